@@ -1,0 +1,67 @@
+#!/usr/bin/env bash
+# Build and run one test under Verilator
+#
+# Usage: tools/verilate.sh FILELIST TOP SEED BUILD_DIR [--random-init=MODULE] [ARGS...]
+#
+# Takes the same arguments as tools/sim.sh. Every register starts from a
+# random value drawn from SEED, so --random-init is accepted and needs no
+# module. Arguments that start with + are passed to the run, the rest to the
+# build. COVERAGE=1 adds line and branch coverage.
+set -euo pipefail
+
+if [ $# -lt 4 ]; then
+  echo "usage: $0 FILELIST TOP SEED BUILD_DIR [--random-init=MODULE] [ARGS...]" >&2
+  exit 2
+fi
+
+filelist=$1
+top=$2
+seed=$3
+build_dir=$4
+shift 4
+
+build_args=()
+run_args=()
+for arg in "$@"; do
+  case $arg in
+    --random-init=*) ;;
+    +define+* | +incdir+*) build_args+=("$arg") ;;
+    +*) run_args+=("$arg") ;;
+    *) build_args+=("$arg") ;;
+  esac
+done
+
+if [ "${COVERAGE:-0}" = 1 ]; then
+  build_args+=(--coverage-line --coverage-user)
+fi
+
+mkdir -p "$build_dir"
+log=$build_dir/verilator.log
+
+# build
+echo "verilate: building $top" > "$log"
+if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-initial unique --x-assign unique -j 0 \
+  -f "$filelist" --top-module "$top" -Mdir "$build_dir/obj" -o "V$top" \
+  "${build_args[@]}" >> "$log" 2>&1 < /dev/null; then
+  echo "verilate: FAIL $top: build failed (log $log)" >&2
+  exit 1
+fi
+
+# run
+set +e
+"$build_dir/obj/V$top" +verilator+seed+"$seed" +verilator+rand+reset+2 "${run_args[@]}" \
+  >> "$log" 2>&1 < /dev/null
+status=$?
+set -e
+
+error_line=$(grep -m1 -E '^%(Error|Fatal)|^\[[0-9]+\] %Error' "$log" || true)
+last_line=$(grep -v '^[[:space:]]*$' "$log" | grep -v '^- ' | tail -n 1 || true)
+
+if [ "$status" -ne 0 ] || [ -n "$error_line" ] || [ "$last_line" != "TEST PASSED" ]; then
+  reason=${error_line:-$last_line}
+  echo "verilate: FAIL $top seed $seed: $reason (log $log)" >&2
+  exit 1
+fi
+
+echo "verilate: PASS $top seed $seed (log $log)"
