@@ -1,0 +1,94 @@
+# Bassano-RDMA build and check targets
+
+include tools/tools.mk
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+BUILDS := 200g 400g
+BUILD_DIR := build
+MODELS := dv/models/models.f
+
+# Set TOP_FALLBACK to 0 once bsr_top is in the file lists, so that a missing
+# top fails lint and elaboration.
+TOP ?= bsr_top
+TOP_FALLBACK ?= 1
+
+T ?=
+JOBS ?= $(shell nproc)
+MODEL_TIME_LIMIT ?= 300
+
+.PHONY: all ci lint test elab verilate model synth pnr setup clean
+
+all: ci
+
+ci: lint elab test
+
+lint:
+	@for build in $(BUILDS); do \
+	  rtl/lint/lint.sh rtl/bsr_$$build.f $(TOP) $(TOP_FALLBACK); \
+	done
+
+test:
+	@python3 dv/run_tests.py --jobs $(JOBS) $(if $(T),--filter '$(T)')
+
+verilate:
+	@python3 dv/run_tests.py --runner verilate --jobs $(JOBS) --build-dir $(BUILD_DIR)/verilate \
+	  $(if $(T),--filter '$(T)')
+
+elab:
+	@for build in $(BUILDS); do \
+	  tops=$$(rtl/lint/tops.sh rtl/bsr_$$build.f $(TOP) $(TOP_FALLBACK)); \
+	  for top in $$tops; do \
+	    $(ELABORATE) rtl/bsr_$$build.f $$top $(MODELS); \
+	  done; \
+	done
+
+model:
+	@mkdir -p $(BUILD_DIR)/model
+	@models=$$(ls model/*.m 2>/dev/null || true); \
+	if [ -z "$$models" ]; then echo "model: no model/*.m found"; exit 1; fi; \
+	for source in $$models; do \
+	  name=$$(basename $$source .m); \
+	  echo "model: $$name"; \
+	  rumur --output $(BUILD_DIR)/model/$$name.c $$source; \
+	  gcc -O2 -mcx16 -o $(BUILD_DIR)/model/$$name $(BUILD_DIR)/model/$$name.c -lpthread; \
+	  status=0; \
+	  timeout $(MODEL_TIME_LIMIT) $(BUILD_DIR)/model/$$name > $(BUILD_DIR)/model/$$name.log 2>&1 || status=$$?; \
+	  tail -n 5 $(BUILD_DIR)/model/$$name.log; \
+	  if [ $$status -eq 124 ]; then echo "model: FAIL $$name: time-out after $(MODEL_TIME_LIMIT) s"; exit 1; fi; \
+	  if [ $$status -ne 0 ]; then echo "model: FAIL $$name: exit $$status"; exit 1; fi; \
+	  echo "model: PASS $$name"; \
+	done
+
+synth:
+	@for build in $(BUILDS); do \
+	  tops=$$(rtl/lint/tops.sh rtl/bsr_$$build.f $(TOP) $(TOP_FALLBACK)); \
+	  for top in $$tops; do \
+	    $(SYNTHESIZE) rtl/bsr_$$build.f $$top $(BUILD_DIR)/synth/$$build/$$top; \
+	  done; \
+	done
+
+# Layout is outside CI. It needs bsr_top and a netlist from make synth.
+pnr:
+	@for build in $(BUILDS); do \
+	  BSR_BUILD=$$build $(PLACE_AND_ROUTE) $(BUILD_DIR)/synth/$$build/$(TOP)/$(TOP).v \
+	    $(BUILD_DIR)/pnr/$$build; \
+	done
+
+setup:
+	@missing=""; \
+	for package in rumur tshark python3-pip; do \
+	  dpkg -s $$package > /dev/null 2>&1 || missing="$$missing $$package"; \
+	done; \
+	if [ -n "$$missing" ]; then \
+	  echo "setup: installing$$missing"; \
+	  sudo=""; [ "$$(id -u)" = 0 ] || sudo=sudo; \
+	  $$sudo apt-get update; \
+	  DEBIAN_FRONTEND=noninteractive $$sudo apt-get install -y $$missing; \
+	fi
+	@python3 -c 'import scapy' 2> /dev/null || python3 -m pip install scapy
+	@echo "setup: done"
+
+clean:
+	rm -rf $(BUILD_DIR)

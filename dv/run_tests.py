@@ -1,0 +1,183 @@
+#!/usr/bin/env python3
+"""Run the tests of dv/tests.list in parallel."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import signal
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+BUILDS = ("200g", "400g")
+DEFAULT_TIMEOUT = 600
+RUNNERS = {"sim": "tools/sim.sh", "verilate": "tools/verilate.sh"}
+
+
+class Test:
+    def __init__(self, line_number, fields):
+        if len(fields) < 5:
+            raise ValueError("expected name, build, file list, top and seed")
+        self.line_number = line_number
+        self.name, self.build, self.file_list, self.top, self.seed = fields[:5]
+        self.plusargs = []
+        self.random_modules = []
+        self.timeout = DEFAULT_TIMEOUT
+        self.xfail = None
+
+        if self.build not in BUILDS:
+            raise ValueError(f"build {self.build} is not one of {', '.join(BUILDS)}")
+        if not self.seed.isdigit():
+            raise ValueError(f"seed {self.seed} is not a number")
+        if not re.fullmatch(r"[A-Za-z0-9_.-]+", self.name):
+            raise ValueError(f"name {self.name} holds characters other than letters, digits, _ . -")
+
+        for field in fields[5:]:
+            if field.startswith("+"):
+                self.plusargs.append(field)
+            elif field.startswith("random="):
+                self.random_modules.append(field[len("random="):])
+            elif field.startswith("timeout="):
+                self.timeout = float(field[len("timeout="):])
+            elif field.startswith("xfail="):
+                self.xfail = field[len("xfail="):] or "no reason given"
+            else:
+                raise ValueError(f"unknown field {field}")
+
+
+def read_list(path):
+    tests = []
+    errors = []
+    names = set()
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        text = line.strip()
+        if not text or text.startswith("#"):
+            continue
+        try:
+            test = Test(number, shlex.split(text))
+        except ValueError as error:
+            errors.append(f"{path}:{number}: {error}")
+            continue
+        if test.name in names:
+            errors.append(f"{path}:{number}: test {test.name} is listed twice")
+            continue
+        names.add(test.name)
+        tests.append(test)
+    return tests, errors
+
+
+def last_error(log_text):
+    lines = [line for line in log_text.splitlines() if line.strip()]
+    for line in lines:
+        if re.match(r"^(ERROR|FATAL|%Error|%Fatal)|: error:", line):
+            return line.strip()
+    for line in reversed(lines):
+        if line.startswith("TEST FAILED"):
+            return line.strip()
+    return lines[-1].strip() if lines else "no output"
+
+
+def run_test(test, runner, build_root):
+    work = build_root / test.name
+    work.mkdir(parents=True, exist_ok=True)
+    file_list = work / "files.f"
+    checkers = sorted((ROOT / "dv" / "checkers").glob("*.sv"))
+    entries = [f"-f rtl/bsr_{test.build}.f", "-f dv/models/models.f"]
+    entries += [str(path.relative_to(ROOT)) for path in checkers]
+    entries.append(f"-f {test.file_list}")
+    file_list.write_text("\n".join(entries) + "\n")
+
+    if not (ROOT / test.file_list).is_file():
+        return "FAIL", f"file list {test.file_list} not found", 0.0
+
+    command = [str(ROOT / RUNNERS[runner]), str(file_list.relative_to(ROOT)), test.top, test.seed,
+               str(work.relative_to(ROOT))]
+    command += [f"--random-init={module}" for module in test.random_modules]
+    command += test.plusargs
+
+    start = time.monotonic()
+    output_path = work / "run.log"
+    with open(output_path, "w") as output:
+        process = subprocess.Popen(command, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        try:
+            status = process.wait(timeout=test.timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "FAIL", f"time-out after {test.timeout:.0f} s", time.monotonic() - start
+    elapsed = time.monotonic() - start
+
+    if status == 0:
+        return "PASS", "", elapsed
+    log_name = "sim.log" if runner == "sim" else "verilator.log"
+    log_path = work / log_name
+    log_text = log_path.read_text(errors="replace") if log_path.exists() else ""
+    if not log_text:
+        log_text = output_path.read_text(errors="replace")
+    return "FAIL", last_error(log_text), elapsed
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--list", default=str(ROOT / "dv" / "tests.list"))
+    parser.add_argument("--filter", default="", help="regular expression on test names")
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--runner", choices=sorted(RUNNERS), default="sim")
+    parser.add_argument("--build-dir", default=str(ROOT / "build" / "tests"))
+    args = parser.parse_args()
+
+    tests, errors = read_list(Path(args.list))
+    for error in errors:
+        print(error)
+    if args.filter:
+        tests = [test for test in tests if re.search(args.filter, test.name)]
+    if not tests and not errors:
+        print(f"no test matches '{args.filter}'")
+        print("0 passed, 1 failed")
+        return 1
+
+    build_root = Path(args.build_dir)
+    if not build_root.is_absolute():
+        build_root = ROOT / build_root
+    build_root.mkdir(parents=True, exist_ok=True)
+    print(f"running {len(tests)} tests on {args.jobs} jobs", flush=True)
+
+    passed = 0
+    failed = len(errors)
+    known = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {pool.submit(run_test, test, args.runner, build_root): test for test in tests}
+        for future in concurrent.futures.as_completed(futures):
+            test = futures[future]
+            try:
+                verdict, reason, elapsed = future.result()
+            except Exception as error:
+                verdict, reason, elapsed = "FAIL", f"runner error: {error}", 0.0
+            if verdict == "PASS" and test.xfail:
+                print(f"XPASS {test.name}", flush=True)
+                passed += 1
+            elif verdict == "PASS":
+                print(f"PASS {test.name} ({elapsed:.1f} s)", flush=True)
+                passed += 1
+            elif test.xfail:
+                print(f"XFAIL {test.name}: {test.xfail}", flush=True)
+                known.append(test.name)
+            else:
+                print(f"FAIL {test.name}: {reason}", flush=True)
+                failed += 1
+
+    summary = f"{passed} passed, {failed} failed"
+    if known:
+        print(f"{len(known)} skipped: known failures marked xfail ({', '.join(sorted(known))})")
+        summary += f", {len(known)} skipped"
+    print(summary)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

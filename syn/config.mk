@@ -1,0 +1,31 @@
+# OpenROAD flow settings for ASAP7
+
+BSR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+BSR_BUILD ?= 200g
+
+export DESIGN_NAME = bsr_top
+export DESIGN_NICKNAME = bsr_$(BSR_BUILD)
+export PLATFORM = asap7
+
+export VERILOG_FILES = $(addprefix $(BSR_ROOT)/,$(shell grep -E '\.s?v$$' $(BSR_ROOT)/rtl/bsr_$(BSR_BUILD).f))
+export VERILOG_INCLUDE_DIRS = $(BSR_ROOT)/rtl
+ifeq ($(BSR_BUILD),400g)
+export VERILOG_DEFINES = -D BSR_BUILD_400G
+endif
+export SDC_FILE = $(BSR_ROOT)/syn/bsr.sdc
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+BSR_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 \
+             fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 \
+             fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(BSR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(BSR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 2 2
