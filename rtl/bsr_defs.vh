@@ -1,0 +1,606 @@
+// Bassano-RDMA shared definitions
+
+`ifndef BSR_DEFS_VH
+`define BSR_DEFS_VH
+
+// Build selection
+`ifdef BSR_BUILD_400G
+`define BSR_DATA_W 1024
+`define BSR_BEAT_LOG2 7
+`define BSR_BUF_AW 17
+`else
+`define BSR_DATA_W 512
+`define BSR_BEAT_LOG2 6
+`define BSR_BUF_AW 16
+`endif
+`define BSR_KEEP_W (`BSR_DATA_W / 8)
+
+// Identification
+`define BSR_ID_VALUE 32'h4253_5201
+`define BSR_VERSION 32'h0001_0000
+
+// Widths
+`define BSR_QPN_W 16
+`define BSR_WIRE_QPN_W 24
+`define BSR_SLOT_W 10
+`define BSR_SET_W 7
+`define BSR_WAYS 8
+`define BSR_WAIT_W 5
+`define BSR_PSN_W 24
+`define BSR_MSN_W 24
+`define BSR_SSN_W 24
+`define BSR_REC_W 13
+`define BSR_PTAG_W 7
+`define BSR_MR_W 12
+`define BSR_KEY_W 32
+`define BSR_PD_W 24
+`define BSR_CQN_W 12
+`define BSR_EQN_W 6
+`define BSR_SRQN_W 10
+`define BSR_VEC_W 6
+`define BSR_WSEQ_W 16
+`define BSR_ADDR_W 64
+`define BSR_LEN_W 32
+`define BSR_PKTLEN_W 13
+`define BSR_HANDLE_W 9
+`define BSR_IDX_W 16
+`define BSR_TICK_W 16
+`define BSR_STAT_W 32
+
+// Shipped table sizes
+`define BSR_NUM_QP 65536
+`define BSR_NUM_SLOTS 1024
+`define BSR_NUM_WAIT 32
+`define BSR_NUM_REC 8192
+`define BSR_NUM_PTAG 128
+`define BSR_NUM_MR 4096
+`define BSR_NUM_XLATE 512
+`define BSR_NUM_CQ 4096
+`define BSR_NUM_EQ 64
+`define BSR_NUM_VEC 64
+`define BSR_NUM_SRQ 1024
+`define BSR_MAX_ORD 16
+`define BSR_MAX_IRD 16
+
+// Network constants
+`define BSR_ETHERTYPE_IPV4 16'h0800
+`define BSR_ETHERTYPE_IPV6 16'h86DD
+`define BSR_ETHERTYPE_VLAN 16'h8100
+`define BSR_UDP_PORT_ROCE 16'd4791
+`define BSR_IP_PROTO_UDP 8'd17
+`define BSR_BTH_BYTES 12
+`define BSR_RETH_BYTES 16
+`define BSR_AETH_BYTES 4
+`define BSR_ATOMICETH_BYTES 28
+`define BSR_ATOMICACK_BYTES 8
+`define BSR_IMMDT_BYTES 4
+`define BSR_ICRC_BYTES 4
+`define BSR_DEFAULT_PKEY 16'hFFFF
+`define BSR_MIN_FRAME_BYTES 60
+
+// BTH opcodes, reliable connection
+`define BSR_OP_SEND_FIRST 8'h00
+`define BSR_OP_SEND_MIDDLE 8'h01
+`define BSR_OP_SEND_LAST 8'h02
+`define BSR_OP_SEND_LAST_IMM 8'h03
+`define BSR_OP_SEND_ONLY 8'h04
+`define BSR_OP_SEND_ONLY_IMM 8'h05
+`define BSR_OP_WRITE_FIRST 8'h06
+`define BSR_OP_WRITE_MIDDLE 8'h07
+`define BSR_OP_WRITE_LAST 8'h08
+`define BSR_OP_WRITE_LAST_IMM 8'h09
+`define BSR_OP_WRITE_ONLY 8'h0A
+`define BSR_OP_WRITE_ONLY_IMM 8'h0B
+`define BSR_OP_READ_REQ 8'h0C
+`define BSR_OP_READ_RESP_FIRST 8'h0D
+`define BSR_OP_READ_RESP_MIDDLE 8'h0E
+`define BSR_OP_READ_RESP_LAST 8'h0F
+`define BSR_OP_READ_RESP_ONLY 8'h10
+`define BSR_OP_ACK 8'h11
+`define BSR_OP_ATOMIC_ACK 8'h12
+`define BSR_OP_CMP_SWAP 8'h13
+`define BSR_OP_FETCH_ADD 8'h14
+`define BSR_OP_SEND_LAST_INV 8'h16
+`define BSR_OP_SEND_ONLY_INV 8'h17
+`define BSR_OP_CNP 8'h81
+
+// AETH syndrome classes (bits 7:5) and NAK codes (bits 4:0)
+`define BSR_SYN_ACK 3'b000
+`define BSR_SYN_RNR 3'b001
+`define BSR_SYN_NAK 3'b011
+`define BSR_NAK_PSN_SEQ 5'd0
+`define BSR_NAK_INV_REQ 5'd1
+`define BSR_NAK_REM_ACCESS 5'd2
+`define BSR_NAK_REM_OP 5'd3
+`define BSR_NAK_INV_RD_REQ 5'd4
+`define BSR_CREDIT_INVALID 5'd31
+
+// QP states
+`define BSR_QPS_W 3
+`define BSR_QPS_RESET 3'd0
+`define BSR_QPS_INIT 3'd1
+`define BSR_QPS_RTR 3'd2
+`define BSR_QPS_RTS 3'd3
+`define BSR_QPS_SQD 3'd4
+`define BSR_QPS_SQE 3'd5
+`define BSR_QPS_ERR 3'd6
+
+// Path MTU codes
+`define BSR_PMTU_256 3'd1
+`define BSR_PMTU_512 3'd2
+`define BSR_PMTU_1024 3'd3
+`define BSR_PMTU_2048 3'd4
+`define BSR_PMTU_4096 3'd5
+
+// Send queue WQE opcodes
+`define BSR_WQE_OP_W 4
+`define BSR_WQE_SEND 4'd0
+`define BSR_WQE_SEND_IMM 4'd1
+`define BSR_WQE_WRITE 4'd2
+`define BSR_WQE_WRITE_IMM 4'd3
+`define BSR_WQE_READ 4'd4
+`define BSR_WQE_CMP_SWAP 4'd5
+`define BSR_WQE_FETCH_ADD 4'd6
+
+// WQE flags
+`define BSR_WQE_FLAG_SIGNALED 0
+`define BSR_WQE_FLAG_SOLICITED 1
+`define BSR_WQE_FLAG_FENCE 2
+
+// CQE opcodes
+`define BSR_CQE_OP_SEND 8'd0
+`define BSR_CQE_OP_WRITE 8'd1
+`define BSR_CQE_OP_READ 8'd2
+`define BSR_CQE_OP_CMP_SWAP 8'd3
+`define BSR_CQE_OP_FETCH_ADD 8'd4
+`define BSR_CQE_OP_RECV 8'd128
+`define BSR_CQE_OP_RECV_WRITE_IMM 8'd129
+
+// CQE status
+`define BSR_ST_SUCCESS 8'd0
+`define BSR_ST_LOC_LEN_ERR 8'd1
+`define BSR_ST_LOC_QP_OP_ERR 8'd2
+`define BSR_ST_LOC_PROT_ERR 8'd4
+`define BSR_ST_WR_FLUSH_ERR 8'd5
+`define BSR_ST_BAD_RESP_ERR 8'd7
+`define BSR_ST_LOC_ACCESS_ERR 8'd8
+`define BSR_ST_REM_INV_REQ_ERR 8'd9
+`define BSR_ST_REM_ACCESS_ERR 8'd10
+`define BSR_ST_REM_OP_ERR 8'd11
+`define BSR_ST_RETRY_EXC_ERR 8'd12
+`define BSR_ST_RNR_RETRY_EXC_ERR 8'd13
+`define BSR_ST_FATAL_ERR 8'd19
+`define BSR_ST_GENERAL_ERR 8'd21
+
+// CQE flags
+`define BSR_CQE_FLAG_IMM 0
+`define BSR_CQE_FLAG_SOLICITED 1
+
+// EQE types
+`define BSR_EQE_COMPLETION 8'd0
+`define BSR_EQE_QP_FATAL 8'd1
+`define BSR_EQE_CQ_ERROR 8'd2
+`define BSR_EQE_SRQ_LAST_WQE 8'd3
+`define BSR_EQE_SRQ_LIMIT 8'd4
+`define BSR_EQE_CTX_ERROR 8'd5
+
+// Memory access rights
+`define BSR_ACC_W 4
+`define BSR_ACC_LOCAL_WRITE 0
+`define BSR_ACC_REMOTE_READ 1
+`define BSR_ACC_REMOTE_WRITE 2
+`define BSR_ACC_REMOTE_ATOMIC 3
+
+// Memory check status
+`define BSR_MCHK_W 3
+`define BSR_MCHK_OK 3'd0
+`define BSR_MCHK_KEY 3'd1
+`define BSR_MCHK_PD 3'd2
+`define BSR_MCHK_ACCESS 3'd3
+`define BSR_MCHK_BOUNDS 3'd4
+`define BSR_MCHK_XLATE 3'd5
+
+// Host structure sizes in bytes
+`define BSR_CTX_BYTES 256
+`define BSR_SQ_WQE_BYTES 64
+`define BSR_RQ_WQE_BYTES 32
+`define BSR_CQE_BYTES 32
+`define BSR_EQE_BYTES 16
+`define BSR_RESP_ENTRY_BYTES 32
+
+// Send queue WQE, bit ranges within the 64-byte entry
+`define BSR_SWQE_OPCODE 3:0
+`define BSR_SWQE_FLAGS 15:8
+`define BSR_SWQE_IMM 63:32
+`define BSR_SWQE_WR_ID 127:64
+`define BSR_SWQE_LADDR 191:128
+`define BSR_SWQE_LKEY 223:192
+`define BSR_SWQE_LEN 255:224
+`define BSR_SWQE_RADDR 319:256
+`define BSR_SWQE_RKEY 351:320
+`define BSR_SWQE_SWAP 447:384
+`define BSR_SWQE_CMP 511:448
+
+// Receive queue WQE, bit ranges within the 32-byte entry
+`define BSR_RWQE_WR_ID 63:0
+`define BSR_RWQE_LADDR 127:64
+`define BSR_RWQE_LKEY 159:128
+`define BSR_RWQE_LEN 191:160
+
+// CQE, bit ranges within the 32-byte entry
+`define BSR_CQE_WR_ID 63:0
+`define BSR_CQE_BYTE_LEN 95:64
+`define BSR_CQE_IMM 127:96
+`define BSR_CQE_QPN 151:128
+`define BSR_CQE_OPCODE 167:160
+`define BSR_CQE_STATUS 175:168
+`define BSR_CQE_FLAGS 183:176
+`define BSR_CQE_WQE_IDX 207:192
+`define BSR_CQE_OWNER 248
+
+// EQE, bit ranges within the 16-byte entry
+`define BSR_EQE_TYPE 7:0
+`define BSR_EQE_SOURCE 55:32
+`define BSR_EQE_OWNER 120
+
+// QP context, byte offsets in the 256-byte host context
+`define BSR_CTX_DMAC 0
+`define BSR_CTX_SMAC 6
+`define BSR_CTX_VLAN 12
+`define BSR_CTX_NETFLAGS 14
+`define BSR_CTX_TCLASS 15
+`define BSR_CTX_HOPLIMIT 16
+`define BSR_CTX_FLOWLABEL 17
+`define BSR_CTX_UDP_SPORT 20
+`define BSR_CTX_SIP 24
+`define BSR_CTX_DIP 40
+`define BSR_CTX_REMOTE_QPN 56
+`define BSR_CTX_PMTU 59
+`define BSR_CTX_PD 60
+`define BSR_CTX_ACCESS 63
+`define BSR_CTX_SQ_BASE 64
+`define BSR_CTX_SQ_LOG 72
+`define BSR_CTX_RQ_LOG 73
+`define BSR_CTX_SRQN 74
+`define BSR_CTX_QPFLAGS 76
+`define BSR_CTX_RETRY 77
+`define BSR_CTX_MIN_RNR 78
+`define BSR_CTX_ACK_TIMEOUT 79
+`define BSR_CTX_RQ_BASE 80
+`define BSR_CTX_SEND_CQN 88
+`define BSR_CTX_RECV_CQN 90
+`define BSR_CTX_MAX_ORD 92
+`define BSR_CTX_MAX_IRD 93
+`define BSR_CTX_WEIGHT 94
+`define BSR_CTX_DYN 96
+`define BSR_CTX_STATE 96
+`define BSR_CTX_COMP_SLICE 100
+`define BSR_CTX_COMP_PSN 100
+`define BSR_CTX_TX_SLICE 128
+`define BSR_CTX_TX_PSN 128
+`define BSR_CTX_RX_SLICE 160
+`define BSR_CTX_RX_EPSN 160
+`define BSR_CTX_RSP_SLICE 208
+`define BSR_CTX_CC_SLICE 232
+
+// Context slice sizes in bytes
+`define BSR_SLICE_COMP_BYTES 28
+`define BSR_SLICE_TX_BYTES 32
+`define BSR_SLICE_RX_BYTES 48
+`define BSR_SLICE_RSP_BYTES 24
+`define BSR_SLICE_CC_BYTES 24
+
+// Context flag bits
+`define BSR_NETF_VLAN 0
+`define BSR_NETF_IPV6 1
+`define BSR_QPF_SRQ 0
+
+// Context fields as bit ranges of the 2,048-bit context
+`define BSR_CB_DMAC 47:0
+`define BSR_CB_SMAC 95:48
+`define BSR_CB_VLAN 111:96
+`define BSR_CB_NETFLAGS 119:112
+`define BSR_CB_TCLASS 127:120
+`define BSR_CB_HOPLIMIT 135:128
+`define BSR_CB_FLOWLABEL 155:136
+`define BSR_CB_UDP_SPORT 175:160
+`define BSR_CB_SIP 319:192
+`define BSR_CB_DIP 447:320
+`define BSR_CB_REMOTE_QPN 471:448
+`define BSR_CB_PMTU 474:472
+`define BSR_CB_PD 503:480
+`define BSR_CB_ACCESS 507:504
+`define BSR_CB_SQ_BASE 575:512
+`define BSR_CB_SQ_LOG 580:576
+`define BSR_CB_RQ_LOG 588:584
+`define BSR_CB_SRQN 601:592
+`define BSR_CB_QPFLAGS 615:608
+`define BSR_CB_RETRY_CNT 618:616
+`define BSR_CB_RNR_RETRY 621:619
+`define BSR_CB_MIN_RNR 628:624
+`define BSR_CB_ACK_TIMEOUT 636:632
+`define BSR_CB_RQ_BASE 703:640
+`define BSR_CB_SEND_CQN 715:704
+`define BSR_CB_RECV_CQN 731:720
+`define BSR_CB_MAX_ORD 740:736
+`define BSR_CB_MAX_IRD 748:744
+`define BSR_CB_WEIGHT 759:752
+`define BSR_CB_STATE 770:768
+`define BSR_CB_COMP_PSN 823:800
+`define BSR_CB_COMP_SLICE 1023:800
+`define BSR_CB_TX_PSN 1047:1024
+`define BSR_CB_TX_SLICE 1279:1024
+`define BSR_CB_RX_EPSN 1303:1280
+`define BSR_CB_RX_SLICE 1663:1280
+`define BSR_CB_RSP_SLICE 1855:1664
+`define BSR_CB_CC_SLICE 2047:1856
+`define BSR_CTX_W 2048
+
+// Packet header bundle shared by receive descriptors and transmit descriptors
+`define BSR_PH_OPCODE 7:0
+`define BSR_PH_PSN 31:8
+`define BSR_PH_ACKREQ 32
+`define BSR_PH_SE 33
+`define BSR_PH_PADCNT 35:34
+`define BSR_PH_BECN 36
+`define BSR_PH_QPN 60:37
+`define BSR_PH_IMM 92:61
+`define BSR_PH_SYN 100:93
+`define BSR_PH_MSN 124:101
+`define BSR_PH_VA 188:125
+`define BSR_PH_RKEY 220:189
+`define BSR_PH_DMALEN 252:221
+`define BSR_PH_SWAP 316:253
+`define BSR_PH_CMP 380:317
+`define BSR_PH_PAYLEN 393:381
+`define BSR_PH_PAYOFF 410:394
+`define BSR_PH_W 411
+
+// Receive descriptor: header bundle plus parser fields
+`define BSR_ND_CE 411
+`define BSR_ND_IPV6 412
+`define BSR_ND_HANDLE 421:413
+`define BSR_ND_W 422
+
+// Transmit descriptor: header bundle plus slot and pin release
+`define BSR_TD_SLOT 420:411
+`define BSR_TD_PIN_REL 421
+`define BSR_TD_W 422
+
+// Local-port item kinds
+`define BSR_LK_W 4
+`define BSR_LK_SQ_DB 4'd0
+`define BSR_LK_RQ_DB 4'd1
+`define BSR_LK_GRANT 4'd2
+`define BSR_LK_TIMER 4'd3
+`define BSR_LK_REWIND 4'd4
+`define BSR_LK_CREDIT 4'd5
+`define BSR_LK_CQ 4'd6
+`define BSR_LK_ADVANCE 4'd7
+
+// Local-port item: kind, QPN and a 128-bit body
+`define BSR_LI_KIND 3:0
+`define BSR_LI_QPN 19:4
+`define BSR_LI_BODY 147:20
+`define BSR_LI_BODY_W 128
+`define BSR_LI_W 148
+
+// Local item bodies, bit ranges within the 128-bit body
+`define BSR_LB_DB_INDEX 15:0
+`define BSR_LB_GRANT_QUANTUM 23:0
+`define BSR_LB_TIMER_KIND 1:0
+`define BSR_LB_TIMER_GEN 9:2
+`define BSR_LB_CREDIT_SSN 23:0
+`define BSR_LB_CREDIT_PSN 47:24
+`define BSR_LB_ADV_SSN 23:0
+`define BSR_LB_ADV_PSN 47:24
+`define BSR_LB_ADV_SQ_IDX 63:48
+`define BSR_LB_REW_REC 12:0
+`define BSR_LB_REW_PSN 39:16
+`define BSR_LB_REW_OFFSET 71:40
+`define BSR_LB_REW_SSN 95:72
+`define BSR_LB_REW_SQ_IDX 111:96
+
+// Cache item routed to an owning unit: header, then a descriptor or a local body
+`define BSR_CI_BODY 421:0
+`define BSR_CI_QPN 437:422
+`define BSR_CI_KIND 441:438
+`define BSR_CI_NET 442
+`define BSR_CI_STATE 445:443
+`define BSR_CI_SLOT 455:446
+`define BSR_CI_W 456
+
+// Append message from requester transmit to requester completion
+`define BSR_AP_SLOT 9:0
+`define BSR_AP_QPN 25:10
+`define BSR_AP_SSN 49:26
+`define BSR_AP_FIRST_PSN 73:50
+`define BSR_AP_LAST_PSN 97:74
+`define BSR_AP_OPCODE 101:98
+`define BSR_AP_FLAGS 109:102
+`define BSR_AP_SQ_IDX 125:110
+`define BSR_AP_LEN 157:126
+`define BSR_AP_LADDR 221:158
+`define BSR_AP_LKEY 253:222
+`define BSR_AP_WR_ID 317:254
+`define BSR_AP_W 318
+
+// Completion request to the completion engine
+`define BSR_CR_CQN 11:0
+`define BSR_CR_WR_ID 75:12
+`define BSR_CR_BYTE_LEN 107:76
+`define BSR_CR_IMM 139:108
+`define BSR_CR_QPN 163:140
+`define BSR_CR_OPCODE 171:164
+`define BSR_CR_STATUS 179:172
+`define BSR_CR_FLAGS 187:180
+`define BSR_CR_WQE_IDX 203:188
+`define BSR_CR_WAIT_EN 204
+`define BSR_CR_WAIT_SEQ 220:205
+`define BSR_CR_W 221
+
+// Doorbell stream from the register block
+`define BSR_DB_KIND_W 3
+`define BSR_DB_SQ 3'd0
+`define BSR_DB_RQ 3'd1
+`define BSR_DB_SRQ 3'd2
+`define BSR_DB_CQ 3'd3
+`define BSR_DB_EQ 3'd4
+`define BSR_DB_KIND 2:0
+`define BSR_DB_TARGET 18:3
+`define BSR_DB_VALUE 34:19
+`define BSR_DB_ARM 36:35
+`define BSR_DB_W 37
+
+// Doorbell register words
+`define BSR_DBW_TARGET 15:0
+`define BSR_DBW_INDEX 31:16
+`define BSR_DBW_CQN 11:0
+`define BSR_DBW_CQ_ARM_ANY 12
+`define BSR_DBW_CQ_ARM_SOL 13
+`define BSR_DBW_EQN 5:0
+`define BSR_DBW_EQ_ARM 12
+
+// Indirect table write stream from the register block
+`define BSR_TBL_MR 3'd0
+`define BSR_TBL_CQ 3'd1
+`define BSR_TBL_EQ 3'd2
+`define BSR_TBL_SRQ 3'd3
+`define BSR_TBL_MSIX 3'd4
+`define BSR_TW_TABLE 2:0
+`define BSR_TW_INDEX 18:3
+`define BSR_TW_DATA 274:19
+`define BSR_TW_W 275
+
+// Memory region entry, bit ranges within the 256-bit table word
+`define BSR_MRE_VA 63:0
+`define BSR_MRE_LEN 127:64
+`define BSR_MRE_BASE 191:128
+`define BSR_MRE_PD 215:192
+`define BSR_MRE_TAG 223:216
+`define BSR_MRE_ACCESS 227:224
+`define BSR_MRE_VALID 228
+`define BSR_MRE_PAGED 229
+`define BSR_MRE_PAGE_SHIFT 236:232
+
+// CQ entry, bit ranges within the 256-bit table word
+`define BSR_CQE_T_BASE 63:0
+`define BSR_CQE_T_LOG 68:64
+`define BSR_CQE_T_EQN 77:72
+`define BSR_CQE_T_VALID 80
+`define BSR_CQE_T_EQ_EN 81
+
+// EQ entry, bit ranges within the 256-bit table word
+`define BSR_EQE_T_BASE 63:0
+`define BSR_EQE_T_LOG 68:64
+`define BSR_EQE_T_VEC 77:72
+`define BSR_EQE_T_VALID 80
+`define BSR_EQE_T_MSIX_EN 81
+
+// SRQ entry, bit ranges within the 256-bit table word
+`define BSR_SRQE_T_BASE 63:0
+`define BSR_SRQE_T_LOG 68:64
+`define BSR_SRQE_T_PD 103:80
+`define BSR_SRQE_T_LIMIT 127:112
+`define BSR_SRQE_T_VALID 128
+
+// MSI-X entry, bit ranges within the 256-bit table word
+`define BSR_MSIX_ADDR 63:0
+`define BSR_MSIX_DATA 95:64
+`define BSR_MSIX_MASK 96
+
+// QP commands
+`define BSR_CMD_W 3
+`define BSR_CMD_NOP 3'd0
+`define BSR_CMD_LOAD 3'd1
+`define BSR_CMD_INVALIDATE 3'd2
+`define BSR_CMD_MODIFY 3'd3
+`define BSR_CMD_ERROR 3'd4
+`define BSR_CMD_INVALIDATE_KEY 3'd5
+
+// Register map, byte addresses on the register port
+`define BSR_REG_ID 16'h0000
+`define BSR_REG_VERSION 16'h0004
+`define BSR_REG_BUILD 16'h0008
+`define BSR_REG_CONTROL 16'h000C
+`define BSR_REG_STATUS 16'h0010
+`define BSR_REG_CTX_BASE_LO 16'h0020
+`define BSR_REG_CTX_BASE_HI 16'h0024
+`define BSR_REG_RESP_BASE_LO 16'h0028
+`define BSR_REG_RESP_BASE_HI 16'h002C
+`define BSR_REG_REC_CAP 16'h0030
+`define BSR_REG_QUANTUM 16'h0034
+`define BSR_REG_ACK_COALESCE 16'h0038
+`define BSR_REG_ENTROPY_SEED 16'h003C
+`define BSR_REG_CMD_QPN 16'h0080
+`define BSR_REG_CMD_ARG 16'h0084
+`define BSR_REG_CMD_OP 16'h0088
+`define BSR_REG_CMD_STATUS 16'h008C
+`define BSR_REG_DB_SQ 16'h0100
+`define BSR_REG_DB_RQ 16'h0104
+`define BSR_REG_DB_SRQ 16'h0108
+`define BSR_REG_DB_CQ 16'h010C
+`define BSR_REG_DB_EQ 16'h0110
+`define BSR_REG_TBL_SELECT 16'h0200
+`define BSR_REG_TBL_INDEX 16'h0204
+`define BSR_REG_TBL_COMMIT 16'h0208
+`define BSR_REG_TBL_STATUS 16'h020C
+`define BSR_REG_TBL_DATA0 16'h0220
+`define BSR_REG_CC_BASE 16'h0300
+`define BSR_REG_STAT_BASE 16'h0400
+`define BSR_REG_FWRX_BASE_LO 16'h0600
+`define BSR_REG_FWRX_BASE_HI 16'h0604
+`define BSR_REG_FWRX_LOG 16'h0608
+`define BSR_REG_FWRX_PROD 16'h060C
+`define BSR_REG_FWRX_CONS 16'h0610
+`define BSR_REG_FWTX_BASE_LO 16'h0620
+`define BSR_REG_FWTX_BASE_HI 16'h0624
+`define BSR_REG_FWTX_LOG 16'h0628
+`define BSR_REG_FWTX_PROD 16'h062C
+`define BSR_REG_FWTX_CONS 16'h0630
+`define BSR_REG_MSIX_BASE 16'h1000
+
+// Control register bits
+`define BSR_CTRL_ENABLE 0
+
+// Statistics counters, index times four above the statistics base
+`define BSR_STAT_NUM 32
+`define BSR_STAT_RX_FRAMES 0
+`define BSR_STAT_RX_BAD_FCS 1
+`define BSR_STAT_RX_BAD_ICRC 2
+`define BSR_STAT_RX_NO_ROOM 3
+`define BSR_STAT_RX_FW 4
+`define BSR_STAT_RX_RUNT 5
+`define BSR_STAT_TX_FRAMES 6
+`define BSR_STAT_TX_REQ 7
+`define BSR_STAT_TX_RSP 8
+`define BSR_STAT_TX_FW 9
+`define BSR_STAT_RX_REQ 10
+`define BSR_STAT_RX_RSP 11
+`define BSR_STAT_RX_DUP 12
+`define BSR_STAT_RX_OOS 13
+`define BSR_STAT_NAK_SEQ_TX 14
+`define BSR_STAT_RNR_TX 15
+`define BSR_STAT_NAK_ERR_TX 16
+`define BSR_STAT_NAK_RX 17
+`define BSR_STAT_RNR_RX 18
+`define BSR_STAT_RETRANSMIT 19
+`define BSR_STAT_TIMEOUT 20
+`define BSR_STAT_CQE 21
+`define BSR_STAT_EQE 22
+`define BSR_STAT_MSIX 23
+`define BSR_STAT_CTX_MISS 24
+`define BSR_STAT_CTX_EVICT 25
+`define BSR_STAT_CNP_TX 26
+`define BSR_STAT_CNP_RX 27
+`define BSR_STAT_DMA_ERR 28
+`define BSR_STAT_QP_ERR 29
+`define BSR_STAT_RX_DROP_QP 30
+`define BSR_STAT_WAIT_REFUSED 31
+
+// AXI response codes
+`define BSR_RESP_OKAY 2'b00
+`define BSR_RESP_SLVERR 2'b10
+`define BSR_RESP_DECERR 2'b11
+
+`endif
