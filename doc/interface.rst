@@ -1,0 +1,916 @@
+Interface specification
+=======================
+
+Bassano-RDMA is a RoCEv2 reliable-connection transport engine. It reads work
+from rings in host memory, sends and receives RoCEv2 frames through a MAC
+stream pair, and writes data and completions back to host memory. This page
+specifies everything you can see at its ports: the signals, the registers, the
+host-memory structures, the frames on the wire and the outcome of requests
+that meet on one resource. The values of every constant named here are in
+``rtl/bsr_defs.vh`` and, for software, in ``sw/bsr_regs.h``.
+
+Builds
+------
+
+One source produces two builds. The build sets the MAC stream width and the
+host data width together.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - File list
+     - ``DATA_W``
+     - MAC rate at 480 MHz
+     - Host rate each way
+   * - 200G
+     - ``rtl/bsr_200g.f``
+     - 512
+     - 245.8 Gb/s
+     - 245.8 Gb/s
+   * - 400G
+     - ``rtl/bsr_400g.f`` (defines ``BSR_BUILD_400G``)
+     - 1,024
+     - 491.5 Gb/s
+     - 491.5 Gb/s
+
+The host data bus widens with the MAC in the 400G build because a 512-bit read
+channel at 480 MHz carries only 245.8 Gb/s, and 95% of 400 Gb/s of RDMA Write
+payload needs about 373 Gb/s of host reads.
+
+Ports
+-----
+
+``KEEP_W`` is ``DATA_W/8``. Every port is synchronous to ``clk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 10 62
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Core clock, 480 MHz.
+   * - ``rst``
+     - in
+     - 1
+     - Synchronous reset, active high.
+   * - ``tick``
+     - in
+     - 1
+     - One-cycle pulse every 1.024 us. Advances the timers and rate state.
+   * - ``m_axi_aw*``
+     - out
+     - 
+     - ``awid`` (8), ``awaddr`` (64), ``awlen`` (8), ``awsize`` (3, always
+       log2 of ``KEEP_W``), ``awburst`` (2, INCR), ``awvalid``; ``awready`` in.
+   * - ``m_axi_w*``
+     - out
+     - 
+     - ``wdata`` (``DATA_W``), ``wstrb`` (``KEEP_W``), ``wlast``,
+       ``wvalid``; ``wready`` in. Write data follows AW order.
+   * - ``m_axi_b*``
+     - in
+     - 
+     - ``bid`` (8), ``bresp`` (2), ``bvalid``; ``bready`` out.
+   * - ``m_axi_ar*``
+     - out
+     - 
+     - ``arid`` (8), ``araddr`` (64), ``arlen`` (8), ``arsize`` (3),
+       ``arburst`` (2, INCR), ``arvalid``; ``arready`` in.
+   * - ``m_axi_r*``
+     - in
+     - 
+     - ``rid`` (8), ``rdata`` (``DATA_W``), ``rresp`` (2), ``rlast``,
+       ``rvalid``; ``rready`` out.
+   * - ``s_axil_aw*``
+     - in
+     - 
+     - ``awaddr`` (16), ``awprot`` (3, ignored), ``awvalid``; ``awready``
+       out.
+   * - ``s_axil_w*``
+     - in
+     - 
+     - ``wdata`` (32), ``wstrb`` (4), ``wvalid``; ``wready`` out.
+   * - ``s_axil_b*``
+     - out
+     - 
+     - ``bresp`` (2), ``bvalid``; ``bready`` in.
+   * - ``s_axil_ar*``
+     - in
+     - 
+     - ``araddr`` (16), ``arprot`` (3, ignored), ``arvalid``; ``arready``
+       out.
+   * - ``s_axil_r*``
+     - out
+     - 
+     - ``rdata`` (32), ``rresp`` (2), ``rvalid``; ``rready`` in.
+   * - ``s_axis_rx_*``
+     - in
+     - 
+     - ``tdata`` (``DATA_W``), ``tkeep`` (``KEEP_W``), ``tlast``,
+       ``tuser`` (1), ``tvalid``; ``tready`` out.
+   * - ``m_axis_tx_*``
+     - out
+     - 
+     - ``tdata`` (``DATA_W``), ``tkeep`` (``KEEP_W``), ``tlast``,
+       ``tvalid``; ``tready`` in.
+
+Host memory port
+~~~~~~~~~~~~~~~~
+
+The AXI4 master addresses host memory with 64-bit byte addresses. The byte at
+address ``A`` travels in lane ``A mod KEEP_W`` of the data bus, and host memory
+is little-endian. Every beat is a full bus width (``awsize`` and ``arsize`` are
+log2 of ``KEEP_W``), unused lanes of a write have their strobes low, and no
+burst crosses a 4 KB boundary. Every outstanding read has its own ARID, so the
+interconnect may return read data out of order and interleaved across IDs.
+Writes may share IDs. The engine accepts every R and B beat it has asked for
+(``rready`` and ``bready`` stay high outside reset). SLVERR and DECERR are both
+treated as errors of the access that got them.
+
+Register port
+~~~~~~~~~~~~~
+
+The AXI4-Lite slave has a 16-bit byte address and 32-bit registers. Address
+and write data may arrive in either order. The block takes one write and one
+read per cycle when you do not backpressure its responses. An access to an
+unmapped address completes with SLVERR, and a write that is refused (for
+example a command while one is busy) completes with SLVERR and has no effect.
+Byte strobes are honoured only by the statistics and table-data registers;
+every other register is written whole.
+
+MAC stream ports
+~~~~~~~~~~~~~~~~
+
+Frame byte 0, the first byte of the destination MAC address, is in
+``tdata[7:0]`` of the first beat. ``tkeep`` is all ones on every beat except
+the last, where it is contiguous from lane 0. Frames carry no FCS, preamble or
+inter-frame gap; the MAC adds them on transmit and checks the FCS on receive.
+On receive, ``tuser`` asserted with ``tlast`` marks a frame whose FCS failed,
+and the engine drops and counts it. ``s_axis_rx_tready`` is high whenever
+``rst`` is low. A frame that finds no room in the receive buffer is dropped and
+counted, never backpressured. On transmit, a frame once started is sent with no
+gap in ``tvalid``.
+
+Reset
+-----
+
+``rst`` resets the whole block, because it has one clock domain. While ``rst``
+is asserted, every ``valid`` and ``ready`` output is low, so no port accepts or
+offers a transfer. Reset clears every table's valid state, every counter and
+register to the reset values given below, drops every cached context without
+writing it back, and abandons outstanding AXI transactions. The host
+interconnect must be reset with the engine, because responses to abandoned
+transactions would otherwise arrive with IDs that the engine reuses.
+
+After reset, firmware writes the configuration registers, rewrites in host
+memory the contexts of the QPs it wants (the engine's view of them was lost),
+loads the tables and only then rings doorbells. The first cycle after ``rst``
+falls already accepts register accesses and frames.
+
+Register map
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 12 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x42535201
+     - Block identifier.
+   * - 0x0004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - Major version in bits 31:16, minor in 15:0.
+   * - 0x0008
+     - ``BUILD``
+     - RO
+     - 200 or 400
+     - Build in Gb/s.
+   * - 0x000C
+     - ``CONTROL``
+     - RW
+     - 0
+     - Bit 0 enables the scheduler. While it is clear, doorbells are recorded
+       but no QP is granted transmission.
+   * - 0x0010
+     - ``STATUS``
+     - RO
+     - 0
+     - Bit 0 is set while any command or table write is in progress.
+   * - 0x0020, 0x0024
+     - ``CTX_BASE_LO``, ``_HI``
+     - RW
+     - 0
+     - Host address of the QP context table. QP ``n`` sits at base plus
+       ``n*256``. Must be 256-byte aligned.
+   * - 0x0028, 0x002C
+     - ``RESP_BASE_LO``, ``_HI``
+     - RW
+     - 0
+     - Host address of the responder's response rings (512 bytes per QP).
+   * - 0x0030
+     - ``REC_CAP``
+     - RW
+     - 64
+     - Most unacknowledged WQEs one QP may have in flight (1 to 8,192).
+   * - 0x0034
+     - ``QUANTUM``
+     - RW
+     - 16,384
+     - Bytes granted to a QP per scheduler turn, times its weight.
+   * - 0x0038
+     - ``ACK_COALESCE``
+     - RW
+     - 4
+     - Requests a responder may accept before an ACK is due without AckReq.
+   * - 0x003C
+     - ``ENTROPY_SEED``
+     - RW
+     - 0
+     - Mixed into the UDP source port of CNPs.
+   * - 0x0080
+     - ``CMD_QPN``
+     - RW
+     - 0
+     - QPN (or memory key) a command acts on.
+   * - 0x0084
+     - ``CMD_ARG``
+     - RW
+     - 0
+     - Command argument.
+   * - 0x0088
+     - ``CMD_OP``
+     - WO
+     - 
+     - Writing an opcode starts the command (table below).
+   * - 0x008C
+     - ``CMD_STATUS``
+     - RO
+     - 0
+     - Bit 0 busy, bit 1 done, bit 2 error. Reading clears done and error.
+   * - 0x0100
+     - ``DB_SQ``
+     - WO
+     - 
+     - Send queue doorbell: QPN in bits 15:0, producer index in 31:16.
+   * - 0x0104
+     - ``DB_RQ``
+     - WO
+     - 
+     - Receive queue doorbell: QPN in bits 15:0, producer index in 31:16.
+   * - 0x0108
+     - ``DB_SRQ``
+     - WO
+     - 
+     - Shared receive queue doorbell: SRQN in bits 9:0, producer index in
+       31:16.
+   * - 0x010C
+     - ``DB_CQ``
+     - WO
+     - 
+     - CQ doorbell: CQN in bits 11:0, arm for any completion in bit 12, arm
+       for a solicited completion in bit 13, consumer index in 31:16.
+   * - 0x0110
+     - ``DB_EQ``
+     - WO
+     - 
+     - EQ doorbell: EQN in bits 5:0, arm in bit 12, consumer index in 31:16.
+   * - 0x0200
+     - ``TBL_SELECT``
+     - RW
+     - 0
+     - Table for the next indirect write: 0 memory regions, 1 CQs, 2 EQs,
+       3 SRQs.
+   * - 0x0204
+     - ``TBL_INDEX``
+     - RW
+     - 0
+     - Entry index.
+   * - 0x0208
+     - ``TBL_COMMIT``
+     - WO
+     - 
+     - Any write copies the eight data words into the selected entry.
+   * - 0x020C
+     - ``TBL_STATUS``
+     - RO
+     - 0
+     - Bit 0 busy.
+   * - 0x0220 to 0x023C
+     - ``TBL_DATA0`` to ``7``
+     - RW
+     - 0
+     - Entry contents, bits 31:0 in ``TBL_DATA0``.
+   * - 0x0300 to 0x033C
+     - ``CC_PARAM0`` to ``15``
+     - RW
+     - 0
+     - Congestion parameters.
+   * - 0x0400 to 0x047C
+     - ``STAT0`` to ``31``
+     - RC
+     - 0
+     - Statistics counters (table below). 32-bit, wrapping; any write clears
+       the counter.
+   * - 0x0600 to 0x0630
+     - ``FWRX_*``, ``FWTX_*``
+     - 
+     - 0
+     - Firmware frame rings (see below).
+   * - 0x1000 to 0x13FF
+     - ``MSIX``
+     - RW
+     - 0
+     - 64 MSI-X entries of 16 bytes: address low, address high, data, and
+       vector control (bit 0 masks the vector).
+
+QP commands
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - Op
+     - Name
+     - Effect
+   * - 1
+     - ``LOAD``
+     - Fetch the QP's context into the cache (no effect if it is cached).
+   * - 2
+     - ``INVALIDATE``
+     - Write the QP's context back to host memory if it is cached and drop
+       it. Waits until no work of the QP holds the entry.
+   * - 3
+     - ``MODIFY``
+     - Set the QP state to ``CMD_ARG[2:0]``.
+   * - 4
+     - ``ERROR``
+     - Move the QP to ERR, as a fatal error would.
+   * - 5
+     - ``INVALIDATE_KEY``
+     - Invalidate memory key ``CMD_QPN``. Done is reported only once no
+       access through that key is in flight and no translation of it is
+       cached, so its pages may then be reused.
+
+To change a QP's configuration fields, invalidate it, write the context in
+host memory, and issue LOAD or let the next packet or doorbell fetch it.
+
+Statistics counters
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Index
+     - Name
+     - Counts
+   * - 0
+     - ``RX_FRAMES``
+     - Frames received from the MAC.
+   * - 1
+     - ``RX_BAD_FCS``
+     - Frames dropped because ``tuser`` flagged a bad FCS.
+   * - 2
+     - ``RX_BAD_ICRC``
+     - RoCE frames dropped because the ICRC did not match.
+   * - 3
+     - ``RX_NO_ROOM``
+     - Frames dropped because the receive buffer or firmware ring was full.
+   * - 4
+     - ``RX_FW``
+     - Frames passed to the firmware receive ring.
+   * - 5
+     - ``RX_RUNT``
+     - Frames too short for their headers.
+   * - 6
+     - ``TX_FRAMES``
+     - Frames sent to the MAC.
+   * - 7
+     - ``TX_REQ``
+     - Request packets sent.
+   * - 8
+     - ``TX_RSP``
+     - Responses (ACK, NAK, read response, atomic ACK) sent.
+   * - 9
+     - ``TX_FW``
+     - Firmware frames sent.
+   * - 10
+     - ``RX_REQ``
+     - Request packets received.
+   * - 11
+     - ``RX_RSP``
+     - Response packets received.
+   * - 12
+     - ``RX_DUP``
+     - Duplicate requests received.
+   * - 13
+     - ``RX_OOS``
+     - Out-of-sequence requests dropped.
+   * - 14 to 16
+     - ``NAK_SEQ_TX``, ``RNR_TX``, ``NAK_ERR_TX``
+     - NAKs sent, by kind.
+   * - 17, 18
+     - ``NAK_RX``, ``RNR_RX``
+     - NAKs received.
+   * - 19, 20
+     - ``RETRANSMIT``, ``TIMEOUT``
+     - Rewinds and transport timeouts.
+   * - 21 to 23
+     - ``CQE``, ``EQE``, ``MSIX``
+     - Completion writes, by kind.
+   * - 24, 25
+     - ``CTX_MISS``, ``CTX_EVICT``
+     - Context cache misses and evictions.
+   * - 26, 27
+     - ``CNP_TX``, ``CNP_RX``
+     - Congestion notification packets.
+   * - 28
+     - ``DMA_ERR``
+     - Host accesses that returned SLVERR or DECERR.
+   * - 29
+     - ``QP_ERR``
+     - QPs moved to ERR.
+   * - 30
+     - ``RX_DROP_QP``
+     - Packets dropped because the QP was not ready to receive.
+   * - 31
+     - ``WAIT_REFUSED``
+     - Cache misses refused for lack of a wait entry.
+
+Indirect tables
+---------------
+
+You load memory regions, CQs, EQs and SRQs by writing the eight
+``TBL_DATA`` words, then ``TBL_SELECT`` and ``TBL_INDEX``, then
+``TBL_COMMIT``. The entry is a 256-bit word, bit ``32*k`` in bit 0 of
+``TBL_DATA``\ ``k``. Clearing an entry's valid bit removes it.
+
+Memory region (table 0, 4,096 entries)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 63:0
+     - ``VA``
+     - Start of the region in the owner's virtual address space.
+   * - 127:64
+     - ``LEN``
+     - Length in bytes.
+   * - 191:128
+     - ``BASE``
+     - For a contiguous region, the host address of ``VA``. For a paged
+       region, the host address of its page list.
+   * - 215:192
+     - ``PD``
+     - Protection domain.
+   * - 223:216
+     - ``TAG``
+     - Key tag; must equal bits 7:0 of every key that names the region.
+   * - 227:224
+     - ``ACCESS``
+     - Bit 0 local write, 1 remote read, 2 remote write, 3 remote atomic.
+       Local read is always allowed.
+   * - 228
+     - ``VALID``
+     - 
+   * - 229
+     - ``PAGED``
+     - The region is described by a page list.
+   * - 236:232
+     - ``PAGE_SHIFT``
+     - log2 of the page size, 12 to 21.
+
+A key is ``{12'b0, index[11:0], tag[7:0]}``. An access with key ``K``,
+protection domain ``P``, right ``R`` and range ``[A, A+L)`` is allowed when the
+entry ``K[19:8]`` is valid, ``K[31:20]`` is zero, the tag matches, the PD
+equals ``P``, ``R`` is granted, and ``VA <= A`` and ``A+L <= VA+LEN``. A
+zero-length access needs no key and is always allowed.
+
+A page list is an array of 64-bit host page addresses. Byte ``A`` of a paged
+region is at ``list[(A - (VA & ~(page-1))) >> PAGE_SHIFT] + (A & (page-1))``,
+so the first page may start part way in.
+
+Completion queue (table 1, 4,096 entries)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Bits 63:0 ring base (32-byte aligned), 68:64 log2 of the number of entries,
+77:72 EQN, 80 valid, 81 EQ reporting enabled.
+
+Event queue (table 2, 64 entries)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Bits 63:0 ring base (16-byte aligned), 68:64 log2 of the number of entries,
+77:72 MSI-X vector, 80 valid, 81 MSI-X enabled.
+
+Shared receive queue (table 3, 1,024 entries)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Bits 63:0 ring base (32-byte entries), 68:64 log2 of the number of entries,
+103:80 PD, 127:112 limit (an SRQ-limit event is raised when the posted count
+falls below it; zero disables), 128 valid.
+
+Host memory structures
+----------------------
+
+QP context
+~~~~~~~~~~
+
+Each QP has a 256-byte context at ``CTX_BASE + QPN*256``. Bytes 0 to 95 hold
+configuration that the engine only reads. Bytes 96 to 255 hold state that the
+engine writes back when it evicts the QP. Multi-byte integers are
+little-endian. MAC and IP addresses are stored in network order, the first
+byte on the wire at the lowest address, and an IPv4 address takes the first
+four bytes of its field.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 8 22 60
+
+   * - Byte
+     - Size
+     - Field
+     - Meaning
+   * - 0
+     - 6
+     - ``DMAC``
+     - Destination MAC address.
+   * - 6
+     - 6
+     - ``SMAC``
+     - Source MAC address.
+   * - 12
+     - 2
+     - ``VLAN``
+     - VLAN tag control (PCP, DEI, VID), used when the VLAN flag is set.
+   * - 14
+     - 1
+     - ``NETFLAGS``
+     - Bit 0 insert a VLAN tag, bit 1 IPv6.
+   * - 15
+     - 1
+     - ``TCLASS``
+     - Traffic class; bits 7:2 become the DSCP. The ECN bits are always sent
+       as ECT(0).
+   * - 16
+     - 1
+     - ``HOPLIMIT``
+     - IPv4 TTL or IPv6 hop limit.
+   * - 17
+     - 3
+     - ``FLOWLABEL``
+     - IPv6 flow label, bits 19:0.
+   * - 20
+     - 2
+     - ``UDP_SPORT``
+     - UDP source port (the flow's entropy).
+   * - 24
+     - 16
+     - ``SIP``
+     - Source IP address.
+   * - 40
+     - 16
+     - ``DIP``
+     - Destination IP address.
+   * - 56
+     - 3
+     - ``REMOTE_QPN``
+     - Peer QPN.
+   * - 59
+     - 1
+     - ``PMTU``
+     - Path MTU code: 1 = 256, 2 = 512, 3 = 1,024, 4 = 2,048, 5 = 4,096 bytes.
+   * - 60
+     - 3
+     - ``PD``
+     - Protection domain.
+   * - 63
+     - 1
+     - ``ACCESS``
+     - Remote rights the QP grants: bit 1 read, 2 write, 3 atomic.
+   * - 64
+     - 8
+     - ``SQ_BASE``
+     - Host address of the send queue ring (64-byte entries).
+   * - 72
+     - 1
+     - ``SQ_LOG``
+     - log2 of the number of SQ entries (1 to 15).
+   * - 73
+     - 1
+     - ``RQ_LOG``
+     - log2 of the number of RQ entries (1 to 15).
+   * - 74
+     - 2
+     - ``SRQN``
+     - Shared receive queue number, used when the SRQ flag is set.
+   * - 76
+     - 1
+     - ``QPFLAGS``
+     - Bit 0 receive from the SRQ instead of the RQ.
+   * - 77
+     - 1
+     - ``RETRY``
+     - Bits 2:0 retry count, bits 5:3 RNR retry count (7 means unlimited).
+   * - 78
+     - 1
+     - ``MIN_RNR``
+     - RNR timer code sent in this QP's RNR NAKs.
+   * - 79
+     - 1
+     - ``ACK_TIMEOUT``
+     - Local ACK timeout exponent: 4.096 us times 2 to this power.
+   * - 80
+     - 8
+     - ``RQ_BASE``
+     - Host address of the receive queue ring (32-byte entries).
+   * - 88
+     - 2
+     - ``SEND_CQN``
+     - CQ for send completions.
+   * - 90
+     - 2
+     - ``RECV_CQN``
+     - CQ for receive completions.
+   * - 92
+     - 1
+     - ``MAX_ORD``
+     - Reads and atomics this QP may have outstanding as requester (1 to 16).
+   * - 93
+     - 1
+     - ``MAX_IRD``
+     - Reads and atomics it accepts as responder (1 to 16).
+   * - 94
+     - 1
+     - ``WEIGHT``
+     - Scheduler weight (0 is treated as 1).
+   * - 96
+     - 1
+     - ``STATE``
+     - QP state: 0 RESET, 1 INIT, 2 RTR, 3 RTS, 4 SQD, 5 SQE, 6 ERR.
+   * - 100
+     - 28
+     - completion state
+     - Bytes 100 to 102 hold the send start PSN. Written back by the engine.
+   * - 128
+     - 32
+     - transmit state
+     - Bytes 128 to 130 hold the send start PSN. Written back by the engine.
+   * - 160
+     - 48
+     - receive state
+     - Bytes 160 to 162 hold the expected receive PSN. Written back by the
+       engine.
+   * - 208
+     - 24
+     - response state
+     - Written back by the engine.
+   * - 232
+     - 24
+     - congestion state
+     - Written back by the engine.
+
+To create a QP, write the configuration bytes, set ``STATE``, write the send
+start PSN at bytes 100 and 128 and the expected receive PSN at byte 160, and
+zero every other byte from 96 to 255. The engine treats that as a QP with no
+history: SSN and MSN zero, empty rings, no outstanding work. The first WQE
+posted has SSN 1. A QP in RESET or INIT drops every received packet. A QP in
+RTR receives but does not send. A QP in RTS does both.
+
+Send queue WQE
+~~~~~~~~~~~~~~
+
+64 bytes. The SQ holds ``2^SQ_LOG`` entries and the doorbell's producer index
+counts modulo 2^16; entry ``i`` sits at ``SQ_BASE + (i mod 2^SQ_LOG)*64``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 8 18 64
+
+   * - Byte
+     - Size
+     - Field
+     - Meaning
+   * - 0
+     - 1
+     - ``OPCODE``
+     - 0 Send, 1 Send with Immediate, 2 RDMA Write, 3 RDMA Write with
+       Immediate, 4 RDMA Read, 5 Compare-and-Swap, 6 Fetch-and-Add.
+   * - 1
+     - 1
+     - ``FLAGS``
+     - Bit 0 signaled (a successful completion writes a CQE), bit 1
+       solicited event, bit 2 fence (wait for earlier Reads and Atomics).
+   * - 4
+     - 4
+     - ``IMM``
+     - Immediate data, sent most significant byte first.
+   * - 8
+     - 8
+     - ``WR_ID``
+     - Returned in the CQE.
+   * - 16
+     - 8
+     - ``LADDR``
+     - Local virtual address of the data (Read and Atomic: where the result
+       is placed).
+   * - 24
+     - 4
+     - ``LKEY``
+     - Local key.
+   * - 28
+     - 4
+     - ``LEN``
+     - Length in bytes (up to 2^31). Atomics use 8.
+   * - 32
+     - 8
+     - ``RADDR``
+     - Remote virtual address (Write, Read, Atomic).
+   * - 40
+     - 4
+     - ``RKEY``
+     - Remote key.
+   * - 48
+     - 8
+     - ``SWAP``
+     - Swap value (Compare-and-Swap) or addend (Fetch-and-Add).
+   * - 56
+     - 8
+     - ``COMPARE``
+     - Compare value.
+
+Receive WQE
+~~~~~~~~~~~
+
+32 bytes, in an RQ at ``RQ_BASE`` or an SRQ: ``WR_ID`` (bytes 0 to 7),
+``LADDR`` (8 to 15), ``LKEY`` (16 to 19), ``LEN`` (20 to 23). One scatter
+entry per WQE.
+
+Completion queue entry
+~~~~~~~~~~~~~~~~~~~~~~
+
+32 bytes. CQ ``c`` with ``2^LOG`` entries writes entry ``p`` at
+``BASE + (p mod 2^LOG)*32``, where ``p`` is its producer count. The owner bit
+is the complement of bit ``LOG`` of ``p``, so it reads 1 on the first pass of
+a ring that software zeroed, 0 on the second, and so on. Software polls the
+owner bit and returns entries with the CQ doorbell.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 8 18 64
+
+   * - Byte
+     - Size
+     - Field
+     - Meaning
+   * - 0
+     - 8
+     - ``WR_ID``
+     - From the WQE.
+   * - 8
+     - 4
+     - ``BYTE_LEN``
+     - Bytes received (receive completions) or the WQE's length.
+   * - 12
+     - 4
+     - ``IMM``
+     - Immediate data, valid when flag bit 0 is set.
+   * - 16
+     - 3
+     - ``QPN``
+     - Local QP.
+   * - 20
+     - 1
+     - ``OPCODE``
+     - 0 Send, 1 RDMA Write, 2 RDMA Read, 3 Compare-and-Swap,
+       4 Fetch-and-Add, 128 Receive, 129 Receive of an RDMA Write with
+       Immediate.
+   * - 21
+     - 1
+     - ``STATUS``
+     - 0 success, 1 local length error, 2 local QP operation error, 4 local
+       protection error, 5 flushed, 7 bad response, 8 local access error,
+       9 remote invalid request, 10 remote access error, 11 remote operation
+       error, 12 retry count exceeded, 13 RNR retry count exceeded, 19 fatal,
+       21 general error.
+   * - 22
+     - 1
+     - ``FLAGS``
+     - Bit 0 immediate valid, bit 1 solicited.
+   * - 24
+     - 2
+     - ``WQE_IDX``
+     - SQ or RQ index of the WQE.
+   * - 31
+     - 1
+     - ``OWNER``
+     - Bit 0 is the owner bit.
+
+Event queue entry
+~~~~~~~~~~~~~~~~~
+
+16 bytes: type in byte 0 (0 completion, 1 QP fatal error, 2 CQ error, 3 SRQ
+last WQE reached, 4 SRQ limit, 5 context write-back error), source number
+(CQN, QPN or SRQN) in bytes 4 to 6, owner bit in bit 0 of byte 15, following
+the same rule as CQEs.
+
+Frames on the wire
+------------------
+
+Frames follow the RoCEv2 annex and the InfiniBand base transport headers as
+scapy's RoCE layers and tshark's InfiniBand dissector implement them.
+Requests and responses use the RC opcodes 0x00 to 0x14, and CNPs opcode 0x81.
+The engine sends:
+
+- Ethernet II with the context's MAC addresses, and an 802.1Q tag when the
+  VLAN flag is set.
+- IPv4 (DF set, TTL from the hop limit, correct header checksum) or IPv6 (flow
+  label and hop limit from the context). The DSCP comes from the traffic class
+  and the ECN field is ECT(0), except that CNPs carry the traffic class as
+  given.
+- UDP to port 4791 from the context's source port, checksum zero.
+- BTH with P_Key 0xFFFF, TVer 0, the pad count that makes the payload a
+  multiple of four bytes, AckReq on the last packet of every request message,
+  and SE on the last packet of a solicited Send.
+- The extension headers that the opcode carries, payload, pad and the ICRC.
+- Padding to the 60-byte minimum frame after the ICRC.
+
+A received RoCE frame is accepted only when its FCS and ICRC are good and its
+IP and UDP headers are consistent with its length. Frames that are not RoCEv2,
+and RoCEv2 frames for QP 0 or QP 1, go whole to the firmware receive ring.
+
+Completion and ordering rules
+-----------------------------
+
+Requester
+~~~~~~~~~
+
+WQEs of one SQ start and complete in posting order. The engine assigns SSNs in
+posting order from 1 and retires WQEs exactly as the InfiniBand rules for the
+SQ logic's use of the MSN require (InfiniBand Architecture, the chapter "SQ
+Logic Can Use MSN to Complete WQEs"): an ACK whose AETH carries MSN ``m`` and
+PSN ``p`` retires WQEs in order while the WQE's SSN is at most ``m``, its last
+request PSN is at most ``p``, and it is not an RDMA Read or Atomic whose
+response has not arrived in full. A signaled WQE that completes successfully
+writes a CQE to the QP's send CQ. Every WQE that completes with an error
+writes one, signaled or not. A CQE is written only once the data it reports
+is in host memory.
+
+Responder
+~~~~~~~~~
+
+Each receive WQE is consumed exactly once, at the first packet of the Send
+that uses it, whatever is retransmitted. A receive completion is written after
+the last packet's data is in host memory. The responder may coalesce ACKs: an
+ACK is sent when a request carries AckReq or after ``ACK_COALESCE`` requests
+without one, and it is sent only once the
+placement writes of every request it acknowledges are in host memory. NAKs
+wait for the same writes. A duplicate request is acknowledged again and never
+placed again.
+
+Requests that meet on one resource
+----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - Two QPs on one SRQ receive Sends in the same or adjacent cycles.
+     - The SRQ's WQEs are bound in the order the requests reach the responder
+       pipeline; each WQE is bound exactly once. Which QP gets which WQE is
+       free.
+   * - Several QPs complete to one CQ.
+     - CQEs are written in the order the completion engine accepts them, each
+       to its own entry. Between QPs the order is free; within one QP's SQ, or
+       one QP's RQ, it is posting order.
+   * - A doorbell arrives for a QP that is being flushed or is in ERR.
+     - The WQEs it posts complete with flush errors in posting order.
+   * - A QP command arrives while packets of that QP are in flight.
+     - The command takes effect between two items of the QP. Items ahead of it
+       see the old state and items after it see the new.
+   * - A memory key is invalidated while a Write to it is in progress.
+     - Packets processed after the invalidation takes effect are refused with
+       a remote access error. The command completes only after every access
+       already translated has completed.
