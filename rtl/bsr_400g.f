@@ -10,3 +10,12 @@ rtl/lib/bsr_ram_sp.v
 rtl/lib/bsr_ram_sp_macro.v
 rtl/lib/bsr_ram_sp_tile.v
 rtl/lib/bsr_skid.v
+rtl/bsr_dma_rd.v
+rtl/bsr_dma_wr.v
+rtl/bsr_dma_wdata.v
+rtl/bsr_dma_wdone.v
+rtl/bsr_dma.v
+rtl/bsr_csr_msix.v
+rtl/bsr_csr_stats.v
+rtl/bsr_csr_out.v
+rtl/bsr_csr.v

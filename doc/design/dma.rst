@@ -1,0 +1,284 @@
+Host memory master (bsr_dma)
+============================
+
+``bsr_dma`` is the engine's only AXI4 master toward host memory. It takes
+read requests from nine clients and write requests from six, turns each
+request into one AXI burst, routes read data back to its client, and numbers
+every write so that clients can wait until earlier writes have landed. It
+carries one R beat and one W beat per cycle in both builds (512-bit and
+1,024-bit data).
+
+The unit is split into four blocks: ``bsr_dma_rd`` (read issue and routing),
+``bsr_dma_wr`` (write issue and numbering), ``bsr_dma_wdata`` (write data and
+receive-ring realignment) and ``bsr_dma_wdone`` (B responses, errors and the
+done number). ``bsr_dma`` only connects them.
+
+Clients
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - index
+     - read client
+     - write client
+   * - 0
+     - context fill (``bsr_qpc``)
+     - context writeback (``bsr_qpc``)
+   * - 1
+     - SQ WQE fetch (``bsr_req_tx``)
+     - send and write placement (``bsr_resp_rx``)
+   * - 2
+     - transmit payload (``bsr_req_tx``)
+     - read and atomic placement (``bsr_req_comp``)
+   * - 3
+     - receive WQE fetch (``bsr_resp_rx``)
+     - CQE, EQE and MSI-X (``bsr_cq``)
+   * - 4
+     - page-list fetch (``bsr_mpt``)
+     - response-ring entries (``bsr_resp_rd``)
+   * - 5
+     - response payload (``bsr_resp_rd``)
+     - firmware receive ring (``bsr_rx_parse``)
+   * - 6
+     - response-ring read (``bsr_resp_rd``)
+     -
+   * - 7
+     - flush WQE read (``bsr_cq``)
+     -
+   * - 8
+     - firmware transmit ring (``bsr_tx_encap``)
+     -
+
+Ports
+-----
+
+Per-client vectors are flattened, client ``i`` at ``[i*W +: W]``.
+``DATA_W`` is 512 or 1,024 and ``KEEP_W`` is ``DATA_W/8``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``s_rd_req_valid``, ``s_rd_req_ready``
+     - in, out
+     - 9
+     - read request handshake per client
+   * - ``s_rd_req_addr``
+     - in
+     - 9 x 64
+     - byte address
+   * - ``s_rd_req_len``
+     - in
+     - 9 x 13
+     - bytes, 1 to 4,096, never crossing a 4 KB boundary
+   * - ``s_rd_req_tag``
+     - in
+     - 9 x 8
+     - the client's own tag, returned with the data
+   * - ``m_rd_valid``
+     - out
+     - 9
+     - read beat for that client (at most one bit set)
+   * - ``m_rd_data``, ``m_rd_tag``, ``m_rd_last``, ``m_rd_err``
+     - out
+     - ``DATA_W``, 8, 1, 1
+     - shared beat bus
+   * - ``s_wr_req_valid``, ``s_wr_req_ready``
+     - in, out
+     - 6
+     - write request handshake per client
+   * - ``s_wr_req_addr``, ``s_wr_req_len``
+     - in
+     - 6 x 64, 6 x 13
+     - as for reads
+   * - ``s_wr_req_src``
+     - in
+     - 6
+     - 0 inline data, 1 receive ring
+   * - ``s_wr_req_data``
+     - in
+     - 6 x ``DATA_W``
+     - inline data in host lanes, one beat
+   * - ``s_wr_req_ring``
+     - in
+     - 6 x ``BSR_BUF_AW``
+     - ring byte offset of the first byte
+   * - ``s_wr_req_handle``, ``s_wr_req_release``
+     - in
+     - 6 x 9, 6
+     - receive handle, and whether to release it
+   * - ``s_wr_req_tag``
+     - in
+     - 6 x 8
+     - client tag, returned with an error
+   * - ``m_wr_next_seq``
+     - out
+     - 16
+     - number that the next accepted write gets
+   * - ``m_wr_done_seq``
+     - out
+     - 16
+     - every write numbered below it is complete
+   * - ``m_wr_err_valid``, ``s_wr_err_ready``
+     - out, in
+     - 6
+     - write error handshake per client
+   * - ``m_wr_err_seq``, ``m_wr_err_tag``
+     - out
+     - 16, 8
+     - number and tag of the failed write
+   * - ``m_ring_rd_valid``, ``m_ring_rd_addr``
+     - out
+     - 1, ``BSR_BUF_AW-BSR_BEAT_LOG2``
+     - receive-ring beat read
+   * - ``s_ring_rd_data``
+     - in
+     - ``DATA_W``
+     - ring data, two cycles after the read
+   * - ``m_rel_valid``, ``m_rel_ready``, ``m_rel_handle``
+     - out, in, out
+     - 1, 1, 9
+     - receive-handle release to ``bsr_rx_parse`` input 0
+   * - ``m_axi_*``
+     - 
+     - 
+     - AXI4 master as in the top-level port table
+
+Reads
+-----
+
+A round-robin arbiter grants one read request per cycle. The granted
+request is given an ARID from a pool of 256, and its burst length is
+``(addr mod KEEP_W + len - 1) / KEEP_W``. After reset the pool hands out IDs
+0 to 255 in turn and then recycles IDs freed by the last beat of their
+burst, so every outstanding read has its own ID. A request waits only when
+all 256 IDs are outstanding.
+
+An ID table holds the client and tag of each outstanding ID. The slave may
+return bursts of different IDs out of order and interleaved. Each R beat is
+looked up by RID and leaves on ``m_rd_*`` two cycles after it was taken,
+with the bit of its client set in ``m_rd_valid``. ``m_axi_rready`` is high
+whenever ``rst`` is low, and the data bus has no ready, so a client must
+have room for the data of every request it has issued. Beats of one request
+arrive in address order. Requests of one client can complete in any order.
+
+The first beat holds the bytes below the start address, and the last beat
+the bytes past the end. The client ignores them.
+
+Writes
+------
+
+A round-robin arbiter grants one write request per cycle. The accepted write
+gets the number on ``m_wr_next_seq``, which then increments (16 bits,
+wrapping). Its AWID is the low byte of that number. The AW and the data job
+are queued in the same cycle, so write data always follows AW order. Note
+that W beats may reach the bus before their AW when the slave holds
+``m_axi_awready`` low, which AXI4 allows.
+
+An inline write is one beat, with ``wstrb`` set from the start lane to the
+end lane. The request must fit in one beat after alignment.
+
+A ring write reads the receive ring one beat per cycle through the ring
+port, whose data returns exactly two cycles after the read. Ring bytes are
+moved to host lanes by a rotator over two pipeline stages. It combines the
+current and the previous ring beat of the write and shifts them by the
+difference of the two start lanes. ``wstrb`` is cut on the first and last
+beats only, and lanes without a strobe are driven as zero. When the last
+ring beat of a write marked release has been read, its handle is queued for
+``m_rel_*``.
+
+A ring write costs as many cycles as it has host beats, with one exception.
+When the start lane in the ring is above the start lane in host memory and
+the ring span has as many beats as the host span, the write takes one extra
+cycle.
+
+Room in the W queue and the release queue is reserved when a slot is
+issued, so the data pipeline never stalls and the fixed ring latency always
+holds.
+
+Write completion
+----------------
+
+A B response marks its write complete in a 256-entry bitmap indexed by the
+AWID. ``m_wr_done_seq`` advances by one per cycle over complete writes, so
+it passes a write only after every earlier write has its B response. B
+responses may come back in any order. At most 256 writes are outstanding
+between ``m_wr_done_seq`` and ``m_wr_next_seq``, which keeps the AWIDs unique
+and the window from wrapping. A client that must not act before a write is
+visible records ``m_wr_next_seq`` at its handshake and waits until
+``m_wr_done_seq`` is after it (modular compare).
+
+Errors
+------
+
+A B response of SLVERR or DECERR is presented to the issuing client on
+``m_wr_err_*`` with the write's number and tag. The write is marked complete
+only when the client takes the error, so ``m_wr_done_seq`` never passes an
+error that has not been recorded. While an error waits, ``m_axi_bready`` is
+low, so other B responses wait behind it.
+
+A read burst that returns SLVERR or DECERR sets ``m_rd_err`` on that beat and
+on every later beat of the request. The last beat therefore carries the
+request's outcome.
+
+Reset
+-----
+
+Reset abandons every outstanding transaction. The host interconnect is
+reset with the engine, so no response to an earlier request may arrive
+afterwards. While ``rst`` is high every valid and ready output of the unit
+is low. A request that is waiting when reset ends is accepted in the first
+cycle after it.
+
+Ordering
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - order
+   * - writes of any clients
+     - numbered in acceptance order, data in AW order
+   * - B responses
+     - free; the done number follows number order
+   * - reads of one or several clients
+     - free between requests, in order within a request
+   * - a read and a write to one address
+     - free; a client that needs the write first waits for the done number
+   * - handle releases
+     - in write acceptance order
+
+Verification
+------------
+
+The unit test (``dv/unit/dma``) runs the unit against a memory model with
+random latency, ready patterns, out-of-order and interleaved read data,
+out-of-order B responses, and SLVERR and DECERR on fixed pages. All read
+and write clients run at once with random requests. The test checks every
+byte of every read beat, the routing of every beat, every byte written to
+host memory (including bytes that must not be written), every ring read
+address, every handle release, the write numbers, and that the done number
+passes only complete writes. It resets the unit in mid traffic and checks
+that requests waiting at the end of reset are accepted in the first cycle.
+It then measures the sustained rate without backpressure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stream
+     - 512-bit build
+     - 1,024-bit build
+   * - 4 KB reads, one client
+     - 1.000 beats per cycle
+     - 1.000 beats per cycle
+   * - 4 KB ring writes, aligned
+     - 1.000 beats per cycle
+     - 1.000 beats per cycle
+   * - one-beat inline writes
+     - 1.000 beats per cycle
+     - 1.000 beats per cycle

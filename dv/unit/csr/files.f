@@ -1,0 +1,1 @@
+dv/unit/csr/tb_bsr_csr.sv

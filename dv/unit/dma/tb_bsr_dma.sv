@@ -1,0 +1,851 @@
+// Host master test
+
+`include "bsr_defs.vh"
+
+module tb_bsr_dma;
+
+  localparam int DATA_W = `BSR_DATA_W;
+  localparam int KEEP_W = DATA_W / 8;
+  localparam int BEAT_LOG2 = `BSR_BEAT_LOG2;
+  localparam int BUF_AW = `BSR_BUF_AW;
+  localparam int RING_BYTES = 1 << BUF_AW;
+  localparam int RING_BEATS = RING_BYTES / KEEP_W;
+  localparam int NRD = 9;
+  localparam int NWR = 6;
+  localparam longint RD_BASE = 64'h0000_0001_0000_0000;
+  localparam longint WR_BASE = 64'h0000_0002_0000_0000;
+  localparam int WR_SPAN = 64 * 1024;
+  localparam int RD_SPAN = 1024 * 1024;
+
+  // client modes
+  localparam int MODE_RANDOM = 0;
+  localparam int MODE_READ_STREAM = 1;
+  localparam int MODE_RING_STREAM = 2;
+  localparam int MODE_INLINE_STREAM = 3;
+  localparam int MODE_RELEASE_BURST = 4;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  logic fast;
+  longint cycle = 0;
+  int errors;
+
+  always #1 clk = ~clk;
+
+  // DUT ports
+  logic [NRD-1:0] s_rd_req_valid;
+  logic [NRD-1:0] s_rd_req_ready;
+  logic [NRD*64-1:0] s_rd_req_addr;
+  logic [NRD*13-1:0] s_rd_req_len;
+  logic [NRD*8-1:0] s_rd_req_tag;
+  logic [NRD-1:0] m_rd_valid;
+  logic [DATA_W-1:0] m_rd_data;
+  logic [7:0] m_rd_tag;
+  logic m_rd_last;
+  logic m_rd_err;
+  logic [NWR-1:0] s_wr_req_valid;
+  logic [NWR-1:0] s_wr_req_ready;
+  logic [NWR*64-1:0] s_wr_req_addr;
+  logic [NWR*13-1:0] s_wr_req_len;
+  logic [NWR-1:0] s_wr_req_src;
+  logic [NWR*DATA_W-1:0] s_wr_req_data;
+  logic [NWR*BUF_AW-1:0] s_wr_req_ring;
+  logic [NWR*9-1:0] s_wr_req_handle;
+  logic [NWR-1:0] s_wr_req_release;
+  logic [NWR*8-1:0] s_wr_req_tag;
+  logic [15:0] m_wr_next_seq;
+  logic [15:0] m_wr_done_seq;
+  logic [NWR-1:0] m_wr_err_valid;
+  logic [15:0] m_wr_err_seq;
+  logic [7:0] m_wr_err_tag;
+  logic [NWR-1:0] s_wr_err_ready;
+  logic m_ring_rd_valid;
+  logic [BUF_AW-BEAT_LOG2-1:0] m_ring_rd_addr;
+  logic [DATA_W-1:0] s_ring_rd_data;
+  logic m_rel_valid;
+  logic m_rel_ready;
+  logic [8:0] m_rel_handle;
+  logic [7:0] awid;
+  logic [63:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic awvalid;
+  logic awready;
+  logic [DATA_W-1:0] wdata;
+  logic [KEEP_W-1:0] wstrb;
+  logic wlast;
+  logic wvalid;
+  logic wready;
+  logic [7:0] bid;
+  logic [1:0] bresp;
+  logic bvalid;
+  logic bready;
+  logic [7:0] arid;
+  logic [63:0] araddr;
+  logic [7:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic arvalid;
+  logic arready;
+  logic [7:0] rid;
+  logic [DATA_W-1:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+  logic rvalid;
+  logic rready;
+  int mem_errors;
+
+  bsr_dma u_dut (
+      .clk(clk),
+      .rst(rst),
+      .s_rd_req_valid(s_rd_req_valid),
+      .s_rd_req_ready(s_rd_req_ready),
+      .s_rd_req_addr(s_rd_req_addr),
+      .s_rd_req_len(s_rd_req_len),
+      .s_rd_req_tag(s_rd_req_tag),
+      .m_rd_valid(m_rd_valid),
+      .m_rd_data(m_rd_data),
+      .m_rd_tag(m_rd_tag),
+      .m_rd_last(m_rd_last),
+      .m_rd_err(m_rd_err),
+      .s_wr_req_valid(s_wr_req_valid),
+      .s_wr_req_ready(s_wr_req_ready),
+      .s_wr_req_addr(s_wr_req_addr),
+      .s_wr_req_len(s_wr_req_len),
+      .s_wr_req_src(s_wr_req_src),
+      .s_wr_req_data(s_wr_req_data),
+      .s_wr_req_ring(s_wr_req_ring),
+      .s_wr_req_handle(s_wr_req_handle),
+      .s_wr_req_release(s_wr_req_release),
+      .s_wr_req_tag(s_wr_req_tag),
+      .m_wr_next_seq(m_wr_next_seq),
+      .m_wr_done_seq(m_wr_done_seq),
+      .m_wr_err_valid(m_wr_err_valid),
+      .m_wr_err_seq(m_wr_err_seq),
+      .m_wr_err_tag(m_wr_err_tag),
+      .s_wr_err_ready(s_wr_err_ready),
+      .m_ring_rd_valid(m_ring_rd_valid),
+      .m_ring_rd_addr(m_ring_rd_addr),
+      .s_ring_rd_data(s_ring_rd_data),
+      .m_rel_valid(m_rel_valid),
+      .m_rel_ready(m_rel_ready),
+      .m_rel_handle(m_rel_handle),
+      .m_axi_awid(awid),
+      .m_axi_awaddr(awaddr),
+      .m_axi_awlen(awlen),
+      .m_axi_awsize(awsize),
+      .m_axi_awburst(awburst),
+      .m_axi_awvalid(awvalid),
+      .m_axi_awready(awready),
+      .m_axi_wdata(wdata),
+      .m_axi_wstrb(wstrb),
+      .m_axi_wlast(wlast),
+      .m_axi_wvalid(wvalid),
+      .m_axi_wready(wready),
+      .m_axi_bid(bid),
+      .m_axi_bresp(bresp),
+      .m_axi_bvalid(bvalid),
+      .m_axi_bready(bready),
+      .m_axi_arid(arid),
+      .m_axi_araddr(araddr),
+      .m_axi_arlen(arlen),
+      .m_axi_arsize(arsize),
+      .m_axi_arburst(arburst),
+      .m_axi_arvalid(arvalid),
+      .m_axi_arready(arready),
+      .m_axi_rid(rid),
+      .m_axi_rdata(rdata),
+      .m_axi_rresp(rresp),
+      .m_axi_rlast(rlast),
+      .m_axi_rvalid(rvalid),
+      .m_axi_rready(rready)
+  );
+
+  dma_axi_mem #(
+      .DATA_W(DATA_W)
+  ) u_mem (
+      .clk(clk),
+      .rst(rst),
+      .fast(fast),
+      .awid(awid),
+      .awaddr(awaddr),
+      .awlen(awlen),
+      .awsize(awsize),
+      .awburst(awburst),
+      .awvalid(awvalid),
+      .awready(awready),
+      .wdata(wdata),
+      .wstrb(wstrb),
+      .wlast(wlast),
+      .wvalid(wvalid),
+      .wready(wready),
+      .bid(bid),
+      .bresp(bresp),
+      .bvalid(bvalid),
+      .bready(bready),
+      .arid(arid),
+      .araddr(araddr),
+      .arlen(arlen),
+      .arsize(arsize),
+      .arburst(arburst),
+      .arvalid(arvalid),
+      .arready(arready),
+      .rid(rid),
+      .rdata(rdata),
+      .rresp(rresp),
+      .rlast(rlast),
+      .rvalid(rvalid),
+      .rready(rready),
+      .errors(mem_errors)
+  );
+
+  // scenario controls
+  int rd_left[NRD];
+  int wr_left[NWR];
+  int rd_mode[NRD];
+  int wr_mode[NWR];
+  int rd_limit[NRD];
+  int rd_outstanding[NRD];
+  bit preload;
+  longint wr_region;
+
+  function automatic bit chance(int percent);
+    return $urandom_range(0, 99) < percent;
+  endfunction
+
+  function automatic bit bad_page(longint a);
+    return a[15:13] == 3'b111;
+  endfunction
+
+  // receive ring with its two-cycle read
+  byte unsigned ring[RING_BYTES];
+  logic ring_d1_valid;
+  logic [BUF_AW-BEAT_LOG2-1:0] ring_d1_addr;
+
+  initial begin
+    for (int i = 0; i < RING_BYTES; i++) ring[i] = byte'($urandom);
+  end
+
+  always @(posedge clk) begin
+    ring_d1_valid <= m_ring_rd_valid;
+    ring_d1_addr  <= m_ring_rd_addr;
+    if (ring_d1_valid) begin
+      for (int lane = 0; lane < KEEP_W; lane++) begin
+        s_ring_rd_data[8*lane+:8] <= ring[int'(ring_d1_addr)*KEEP_W+lane];
+      end
+    end else begin
+      s_ring_rd_data <= 'x;
+    end
+  end
+
+  // reference state of the write path
+  typedef struct {
+    int client;
+    logic [7:0] tag;
+    bit bad;
+  } wr_info_t;
+
+  typedef struct {
+    logic [8:0] handle;
+    longint earliest;
+  } rel_t;
+
+  typedef struct {
+    int beat;
+    bit release_here;
+    logic [8:0] handle;
+  } ring_read_t;
+
+  byte unsigned ref_mem[longint];
+  wr_info_t wr_info[int];
+  bit complete[int];
+  bit err_reported[int];
+  int aw_seq[256];
+  int wr_accepted;
+  int aw_count;
+  int done_seen;
+  int rd_accepted;
+  int rd_finished;
+  int wr_errors_expected;
+  int wr_errors_seen;
+  ring_read_t ring_exp[$];
+  rel_t rel_exp[$];
+
+  // read clients
+  typedef struct {
+    longint addr;
+    int len;
+    int beats;
+    int seen;
+    bit bad;
+  } rd_exp_t;
+
+  for (genvar c = 0; c < NRD; c++) begin : g_rd
+
+    logic valid_r;
+    logic [63:0] addr_r;
+    logic [12:0] len_r;
+    logic [7:0] tag_r;
+    rd_exp_t pending[int];
+    longint stream_addr;
+
+    assign s_rd_req_valid[c] = valid_r;
+    assign s_rd_req_addr[c*64+:64] = addr_r;
+    assign s_rd_req_len[c*13+:13] = len_r;
+    assign s_rd_req_tag[c*8+:8] = tag_r;
+
+    task automatic make_request();
+      int len;
+      int page_off;
+      longint page;
+      logic [7:0] tag;
+      if (rd_mode[c] == MODE_READ_STREAM) begin
+        len = 4096;
+        page_off = 0;
+        while (bad_page(RD_BASE + stream_addr)) stream_addr = (stream_addr + 4096) % RD_SPAN;
+        page = stream_addr;
+        stream_addr = (stream_addr + 4096) % RD_SPAN;
+      end else begin
+        len = chance(30) ? $urandom_range(1, 128) : $urandom_range(1, 4096);
+        page_off = $urandom_range(0, 4096 - len);
+        page = longint'($urandom_range(0, RD_SPAN / 4096 - 1)) * 4096;
+      end
+      do tag = 8'($urandom); while (pending.exists(int'(tag)));
+      addr_r  <= RD_BASE + page + page_off;
+      len_r   <= 13'(len);
+      tag_r   <= tag;
+      valid_r <= 1'b1;
+      rd_left[c]--;
+    endtask
+
+    always @(posedge clk) begin
+      if (rst) begin
+        pending.delete();
+        rd_outstanding[c] = 0;
+        stream_addr = 0;
+        if (!preload) valid_r <= 1'b0;
+        else if (!valid_r && rd_left[c] > 0) make_request();
+      end else begin
+        // record an accepted request
+        if (valid_r && s_rd_req_ready[c]) begin
+          rd_exp_t e;
+          e.addr = addr_r;
+          e.len = len_r;
+          e.beats = ((int'(addr_r[BEAT_LOG2-1:0]) + e.len - 1) >> BEAT_LOG2) + 1;
+          e.seen = 0;
+          e.bad = bad_page(addr_r);
+          pending[int'(tag_r)] = e;
+          valid_r <= 1'b0;
+          rd_accepted++;
+        end
+
+        // check a routed beat
+        if (m_rd_valid[c]) begin
+          if (!pending.exists(int'(m_rd_tag))) begin
+            $display("ERROR: read client %0d: beat for unknown tag %0d", c, m_rd_tag);
+            errors++;
+          end else begin
+            rd_exp_t e;
+            longint  base;
+            e = pending[int'(m_rd_tag)];
+            base = (e.addr & ~longint'(KEEP_W - 1)) + longint'(e.seen) * KEEP_W;
+            if (m_rd_err != e.bad) begin
+              $display("ERROR: read client %0d tag %0d: err %0b, expected %0b", c, m_rd_tag,
+                       m_rd_err, e.bad);
+              errors++;
+            end
+            if (!e.bad) begin
+              for (int lane = 0; lane < KEEP_W; lane++) begin
+                longint a;
+                a = base + lane;
+                if (a >= e.addr && a < e.addr + e.len && m_rd_data[8*lane+:8] != u_mem.pattern(
+                        a
+                    )) begin
+                  $display("ERROR: read client %0d tag %0d: byte %0h is %02h, expected %02h", c,
+                           m_rd_tag, a, m_rd_data[8*lane+:8], u_mem.pattern(a));
+                  errors++;
+                  break;
+                end
+              end
+            end
+            e.seen++;
+            if (m_rd_last != (e.seen == e.beats)) begin
+              $display("ERROR: read client %0d tag %0d: last %0b on beat %0d of %0d", c, m_rd_tag,
+                       m_rd_last, e.seen, e.beats);
+              errors++;
+            end
+            if (e.seen == e.beats) begin
+              pending.delete(int'(m_rd_tag));
+              rd_finished++;
+            end else begin
+              pending[int'(m_rd_tag)] = e;
+            end
+          end
+        end
+
+        rd_outstanding[c] = pending.size();
+
+        // offer the next request
+        if ((!valid_r || s_rd_req_ready[c]) && rd_left[c] > 0 && pending.size() < rd_limit[c] &&
+            (rd_mode[c] != MODE_RANDOM || chance(
+                40
+            ))) begin
+          make_request();
+        end
+      end
+    end
+  end
+
+  // write clients
+  for (genvar c = 0; c < NWR; c++) begin : g_wr
+    logic valid_r;
+    logic [63:0] addr_r;
+    logic [12:0] len_r;
+    logic src_r;
+    logic [DATA_W-1:0] data_r;
+    logic [BUF_AW-1:0] ring_r;
+    logic [8:0] handle_r;
+    logic release_r;
+    logic [7:0] tag_r;
+    logic err_ready_r;
+    longint stream_addr;
+
+    assign s_wr_req_valid[c] = valid_r;
+    assign s_wr_req_addr[c*64+:64] = addr_r;
+    assign s_wr_req_len[c*13+:13] = len_r;
+    assign s_wr_req_src[c] = src_r;
+    assign s_wr_req_data[c*DATA_W+:DATA_W] = data_r;
+    assign s_wr_req_ring[c*BUF_AW+:BUF_AW] = ring_r;
+    assign s_wr_req_handle[c*9+:9] = handle_r;
+    assign s_wr_req_release[c] = release_r;
+    assign s_wr_req_tag[c*8+:8] = tag_r;
+    assign s_wr_err_ready[c] = err_ready_r;
+
+    task automatic make_request();
+      int len;
+      int lane;
+      longint addr;
+      logic [DATA_W-1:0] data;
+      bit ring_src;
+      int ring_off;
+      for (int i = 0; i < DATA_W / 32; i++) data[32*i+:32] = $urandom;
+      ring_src = 1'b0;
+      ring_off = $urandom_range(0, RING_BYTES - 1);
+      case (wr_mode[c])
+        MODE_RING_STREAM: begin
+          ring_src = 1'b1;
+          len = 4096;
+          while (bad_page(wr_region + stream_addr)) stream_addr = (stream_addr + 4096) % WR_SPAN;
+          addr = wr_region + stream_addr;
+          stream_addr = (stream_addr + 4096) % WR_SPAN;
+          ring_off = $urandom_range(0, RING_BEATS - 1) * KEEP_W;
+        end
+        MODE_INLINE_STREAM: begin
+          len = KEEP_W;
+          while (bad_page(wr_region + stream_addr)) stream_addr = (stream_addr + 4096) % WR_SPAN;
+          addr = wr_region + stream_addr;
+          stream_addr = (stream_addr + KEEP_W) % WR_SPAN;
+        end
+        MODE_RELEASE_BURST: begin
+          ring_src = 1'b1;
+          len = $urandom_range(1, KEEP_W);
+          addr = wr_region + longint'($urandom_range(0, WR_SPAN / 4096 - 1)) * 4096;
+          while (bad_page(addr)) addr = addr + 4096;
+        end
+        default: begin
+          ring_src = chance(60);
+          if (ring_src) begin
+            int page_off;
+            len = chance(30) ? $urandom_range(1, 2 * KEEP_W) : $urandom_range(1, 4096);
+            page_off = $urandom_range(0, 4096 - len);
+            addr = wr_region + longint'($urandom_range(0, WR_SPAN / 4096 - 1)) * 4096 + page_off;
+          end else begin
+            lane = $urandom_range(0, KEEP_W - 1);
+            len  = $urandom_range(1, KEEP_W - lane);
+            addr = wr_region + longint'($urandom_range(0, WR_SPAN / KEEP_W - 1)) * KEEP_W + lane;
+          end
+        end
+      endcase
+      addr_r <= addr;
+      len_r <= 13'(len);
+      src_r <= ring_src;
+      data_r <= data;
+      ring_r <= BUF_AW'(ring_off);
+      handle_r <= 9'($urandom);
+      release_r <= ring_src && (wr_mode[c] == MODE_RELEASE_BURST || chance(50));
+      tag_r <= 8'($urandom);
+      valid_r <= 1'b1;
+      wr_left[c]--;
+    endtask
+
+    always @(posedge clk) begin
+      if (rst) begin
+        err_ready_r <= 1'b0;
+        stream_addr = 0;
+        if (!preload) valid_r <= 1'b0;
+        else if (!valid_r && wr_left[c] > 0) make_request();
+      end else begin
+        // apply an accepted write to the reference image
+        if (valid_r && s_wr_req_ready[c]) begin
+          wr_info_t info;
+          int seq;
+          seq = wr_accepted;
+          if (m_wr_next_seq != 16'(seq)) begin
+            $display("ERROR: write client %0d: next_seq %0d, expected %0d", c, m_wr_next_seq,
+                     16'(seq));
+            errors++;
+          end
+          info.client = c;
+          info.tag = tag_r;
+          info.bad = bad_page(addr_r);
+          wr_info[seq] = info;
+          if (info.bad) wr_errors_expected++;
+          if (!info.bad) begin
+            for (int i = 0; i < len_r; i++) begin
+              if (src_r) begin
+                ref_mem[addr_r+i] = ring[(int'(ring_r)+i)%RING_BYTES];
+              end else begin
+                ref_mem[addr_r+i] = data_r[8*(int'(addr_r[BEAT_LOG2-1:0])+i)+:8];
+              end
+            end
+          end
+          if (src_r) begin
+            int first;
+            int beats;
+            first = int'(ring_r) >> BEAT_LOG2;
+            beats = ((int'(ring_r[BEAT_LOG2-1:0]) + int'(len_r) - 1) >> BEAT_LOG2) + 1;
+            for (int b = 0; b < beats; b++) begin
+              ring_exp.push_back('{(first + b) % RING_BEATS, release_r && b == beats - 1, handle_r
+                                 });
+            end
+          end
+          wr_accepted++;
+          valid_r <= 1'b0;
+        end
+
+        // take an error report
+        if (m_wr_err_valid[c] && err_ready_r) begin
+          int seq;
+          seq = done_seen + int'(16'(m_wr_err_seq - 16'(done_seen)));
+          if (!wr_info.exists(
+                  seq
+              ) || wr_info[seq].client != c || !wr_info[seq].bad ||
+                  wr_info[seq].tag != m_wr_err_tag || err_reported.exists(
+                  seq
+              )) begin
+            $display("ERROR: write client %0d: unexpected error report seq %0d tag %0d", c, seq,
+                     m_wr_err_tag);
+            errors++;
+          end
+          err_reported[seq] = 1'b1;
+          complete[seq] = 1'b1;
+          wr_errors_seen++;
+        end
+        err_ready_r <= chance(30);
+
+        // offer the next write
+        if ((!valid_r || s_wr_req_ready[c]) && wr_left[c] > 0 &&
+            (wr_mode[c] != MODE_RANDOM || chance(
+                40
+            ))) begin
+          make_request();
+        end
+      end
+    end
+  end
+
+  // AW, B and done-number monitor
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst) begin
+      wr_info.delete();
+      ref_mem.delete();
+      complete.delete();
+      err_reported.delete();
+      ring_exp.delete();
+      rel_exp.delete();
+      wr_accepted = 0;
+      aw_count = 0;
+      done_seen = 0;
+      wr_errors_expected = 0;
+      wr_errors_seen = 0;
+      if ((|s_rd_req_ready) || (|s_wr_req_ready) || arvalid || awvalid || wvalid || bready ||
+          rready || (|m_rd_valid) || (|m_wr_err_valid) || m_ring_rd_valid || m_rel_valid) begin
+        $display("ERROR: handshake signal high during reset");
+        errors++;
+      end
+    end else begin
+      if ($countones(s_wr_req_valid & s_wr_req_ready) > 1) begin
+        $display("ERROR: two writes accepted in one cycle");
+        errors++;
+      end
+
+      if (awvalid && awready) begin
+        if (awid != 8'(aw_count)) begin
+          $display("ERROR: AWID %0d for write %0d", awid, aw_count);
+          errors++;
+        end
+        aw_seq[awid] = aw_count;
+        aw_count++;
+      end
+
+      if (bvalid && bready) begin
+        int seq;
+        seq = aw_seq[bid];
+        if (!wr_info.exists(seq) || (bresp != 2'b00) != wr_info[seq].bad) begin
+          $display("ERROR: B for write %0d resp %0d unexpected", seq, bresp);
+          errors++;
+        end else if (bresp == 2'b00) begin
+          complete[seq] = 1'b1;
+        end
+      end
+
+      // the done number passes only completed writes
+      if (m_wr_done_seq != 16'(done_seen)) begin
+        int next_done;
+        next_done = done_seen + int'(16'(m_wr_done_seq - 16'(done_seen)));
+        for (int s = done_seen; s < next_done; s++) begin
+          if (!complete.exists(s)) begin
+            $display("ERROR: done number %0d passed write %0d before its completion",
+                     m_wr_done_seq, s);
+            errors++;
+            break;
+          end
+        end
+        done_seen = next_done;
+      end
+    end
+  end
+
+  // ring reads follow the accepted ring writes
+  always @(posedge clk) begin
+    if (!rst && m_ring_rd_valid) begin
+      ring_read_t r;
+      if (ring_exp.size() == 0) begin
+        $display("ERROR: unexpected ring read of beat %0d", m_ring_rd_addr);
+        errors++;
+      end else begin
+        r = ring_exp.pop_front();
+        if (int'(m_ring_rd_addr) != r.beat) begin
+          $display("ERROR: ring read of beat %0d, expected %0d", m_ring_rd_addr, r.beat);
+          errors++;
+        end
+        if (r.release_here) rel_exp.push_back('{r.handle, cycle + 2});
+      end
+    end
+  end
+
+  // handle releases
+  int rel_stall = 0;
+  bit rel_hold = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      m_rel_ready <= 1'b0;
+    end else begin
+      if (m_rel_valid && m_rel_ready) begin
+        rel_t r;
+        if (rel_exp.size() == 0) begin
+          $display("ERROR: unexpected release of handle %0d", m_rel_handle);
+          errors++;
+        end else begin
+          r = rel_exp.pop_front();
+          if (r.handle != m_rel_handle || cycle < r.earliest) begin
+            $display("ERROR: release of handle %0d at %0d, expected %0d after %0d", m_rel_handle,
+                     cycle, r.handle, r.earliest);
+            errors++;
+          end
+        end
+      end
+      // long stalls now and then fill the release queue
+      if (rel_stall > 0) rel_stall <= rel_stall - 1;
+      else if (!fast && chance(2)) rel_stall <= 40;
+      m_rel_ready <= !rel_hold && (fast || (rel_stall == 0 && chance(60)));
+    end
+  end
+
+  // beat counters for the rate measurement
+  longint r_beats = 0;
+  longint w_beats = 0;
+
+  always @(posedge clk) begin
+    if (rvalid && rready) r_beats <= r_beats + 1;
+    if (wvalid && wready) w_beats <= w_beats + 1;
+  end
+
+  // compare host memory with the reference image
+  task automatic check_memory(string name);
+    int compared;
+    int bad;
+    compared = 0;
+    bad = 0;
+    foreach (u_mem.mem[a]) begin
+      if (a >= wr_region && a < wr_region + WR_SPAN) begin
+        if (!ref_mem.exists(a) || ref_mem[a] != u_mem.mem[a]) begin
+          if (bad < 5) begin
+            $display("ERROR: %s: host byte %0h is %02h, reference %s", name, a, u_mem.mem[a],
+                     ref_mem.exists(a) ? $sformatf("%02h", ref_mem[a]) : "unwritten");
+          end
+          bad++;
+        end
+      end
+    end
+    foreach (ref_mem[a]) begin
+      compared++;
+      if (!u_mem.mem.exists(a)) begin
+        if (bad < 5) $display("ERROR: %s: host byte %0h never written", name, a);
+        bad++;
+      end
+    end
+    errors += bad;
+    $display("%s: %0d written bytes compared, %0d mismatches", name, compared, bad);
+  endtask
+
+  task automatic set_all(int rd_count, int wr_count);
+    for (int c = 0; c < NRD; c++) begin
+      rd_left[c]  = rd_count;
+      rd_mode[c]  = MODE_RANDOM;
+      rd_limit[c] = (c == 2) ? 128 : 16;
+    end
+    for (int c = 0; c < NWR; c++) begin
+      wr_left[c] = wr_count;
+      wr_mode[c] = MODE_RANDOM;
+    end
+  endtask
+
+  function automatic bit idle();
+    bit busy;
+    busy = 1'b0;
+    for (int c = 0; c < NRD; c++) busy |= rd_left[c] != 0 || rd_outstanding[c] != 0;
+    for (int c = 0; c < NWR; c++) busy |= wr_left[c] != 0;
+    busy |= (|s_rd_req_valid) || (|s_wr_req_valid);
+    busy |= done_seen != wr_accepted || rel_exp.size() != 0 || m_rel_valid;
+    return !busy;
+  endfunction
+
+  task automatic drain(string name, int limit);
+    int waited;
+    waited = 0;
+    while (!idle() && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!idle()) begin
+      $display("ERROR: %s: not idle after %0d cycles (done %0d of %0d writes)", name, limit,
+               done_seen, wr_accepted);
+      errors++;
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic apply_reset(int cycles);
+    rst <= 1'b1;
+    repeat (cycles) @(posedge clk);
+    rst <= 1'b0;
+  endtask
+
+  task automatic measure(string name, int warmup, int window, bit reads, real minimum);
+    longint start;
+    real rate;
+    repeat (warmup) @(posedge clk);
+    start = reads ? r_beats : w_beats;
+    repeat (window) @(posedge clk);
+    rate = real'((reads ? r_beats : w_beats) - start) / real'(window);
+    $display("%s: %0.3f beats per cycle over %0d cycles", name, rate, window);
+    if (rate < minimum) begin
+      $display("ERROR: %s below %0.2f beats per cycle", name, minimum);
+      errors++;
+    end
+  endtask
+
+  initial begin
+    int count;
+    errors = 0;
+    fast = 1'b0;
+    preload = 1'b0;
+    wr_region = WR_BASE;
+    if (!$value$plusargs("count=%d", count)) count = 60;
+    set_all(0, 0);
+    $display("build %0d bits, %0d requests a client", DATA_W, count);
+
+    // random traffic with backpressure, reordering and errors
+    apply_reset(8);
+    set_all(count, count);
+    $display("random traffic");
+    drain("random traffic", 400000);
+    check_memory("random traffic");
+    $display("reads %0d, writes %0d, write errors %0d of %0d", rd_finished, wr_accepted,
+             wr_errors_seen, wr_errors_expected);
+    if (wr_errors_seen != wr_errors_expected) begin
+      $display("ERROR: %0d write errors reported, %0d expected", wr_errors_seen,
+               wr_errors_expected);
+      errors++;
+    end
+
+    // releases pile up while the receive side holds them off
+    $display("release burst");
+    set_all(0, 0);
+    rel_hold   = 1'b1;
+    wr_mode[4] = MODE_RELEASE_BURST;
+    wr_left[4] = 40;
+    repeat (600) @(posedge clk);
+    rel_hold = 1'b0;
+    drain("release burst", 20000);
+    check_memory("release burst");
+
+    // reset in mid traffic, requests waiting in the first cycle after it
+    $display("reset in mid traffic");
+    set_all(count, count);
+    repeat ($urandom_range(200, 800)) @(posedge clk);
+    preload   = 1'b1;
+    wr_region = WR_BASE + 4 * WR_SPAN;
+    set_all(count / 2, count / 2);
+    apply_reset(3);
+    @(posedge clk);
+    if ((s_rd_req_valid & s_rd_req_ready) == 0 && (s_wr_req_valid & s_wr_req_ready) == 0) begin
+      $display("ERROR: no request accepted in the first cycle after reset");
+      errors++;
+    end
+    preload = 1'b0;
+    drain("after reset", 400000);
+    check_memory("after reset");
+
+    // sustained rates without backpressure
+    fast = 1'b1;
+    wr_region = WR_BASE + 8 * WR_SPAN;
+    ref_mem.delete();
+    set_all(0, 0);
+    rd_mode[2]  = MODE_READ_STREAM;
+    rd_limit[2] = 64;
+    rd_left[2]  = 1000000;
+    measure("read stream", 400, 4000, 1'b1, 0.995);
+    rd_left[2] = 0;
+    drain("read stream", 20000);
+
+    wr_mode[1] = MODE_RING_STREAM;
+    wr_left[1] = 1000000;
+    measure("ring write stream", 400, 4000, 1'b0, 0.995);
+    wr_left[1] = 0;
+    drain("ring write stream", 20000);
+
+    wr_mode[3] = MODE_INLINE_STREAM;
+    wr_left[3] = 1000000;
+    measure("inline write stream", 400, 4000, 1'b0, 0.995);
+    wr_left[3] = 0;
+    drain("inline write stream", 20000);
+    check_memory("streams");
+
+    errors += mem_errors;
+    if (errors == 0) $display("TEST PASSED");
+    else $error("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(2 * 5000000);
+    $error("TEST FAILED: watchdog");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,39 @@
+// Statistics counters
+
+`include "bsr_defs.vh"
+
+module bsr_csr_stats (
+    input wire clk,
+    input wire rst,
+    input wire [`BSR_STAT_NUM-1:0] stat_inc,
+    input wire clear_en,
+    input wire [$clog2(`BSR_STAT_NUM)-1:0] clear_index,
+    input wire [$clog2(`BSR_STAT_NUM)-1:0] rd_index,
+    output wire [`BSR_STAT_W-1:0] rd_value
+);
+
+  localparam NUM = `BSR_STAT_NUM;
+  localparam STAT_W = `BSR_STAT_W;
+
+  reg [STAT_W-1:0] count_reg[0:NUM-1];
+
+  // A clear drops the old count, and an event in the same cycle still counts.
+  genvar k;
+  generate
+    for (k = 0; k < NUM; k = k + 1) begin : g_count
+      wire clear_here = clear_en && (clear_index == k);
+      wire [STAT_W-1:0] base = clear_here ? {STAT_W{1'b0}} : count_reg[k];
+
+      always @(posedge clk) begin
+        if (rst) begin
+          count_reg[k] <= {STAT_W{1'b0}};
+        end else begin
+          count_reg[k] <= base + {{(STAT_W - 1) {1'b0}}, stat_inc[k]};
+        end
+      end
+    end
+  endgenerate
+
+  assign rd_value = count_reg[rd_index];
+
+endmodule
