@@ -141,8 +141,10 @@ and write data may arrive in either order. The block takes one write and one
 read per cycle when you do not backpressure its responses. An access to an
 unmapped address completes with SLVERR, and a write that is refused (for
 example a command while one is busy) completes with SLVERR and has no effect.
-Byte strobes are honoured only by the statistics and table-data registers;
-every other register is written whole.
+Byte strobes apply to storage registers. A doorbell, command or table commit
+uses the whole word whatever the strobes, and MSI-X words are written whole.
+A write to a read-only register is ignored and answered OKAY. Reads and
+writes in flight at the same time are not ordered with each other.
 
 MAC stream ports
 ~~~~~~~~~~~~~~~~
@@ -210,7 +212,8 @@ Register map
      - ``STATUS``
      - RO
      - 0
-     - Bit 0 is set while any command or table write is in progress.
+     - Bit 0 mirrors the enable bit, bit 1 is set while a QP command is
+       busy, bit 2 while a table write has not been taken by its unit.
    * - 0x0020, 0x0024
      - ``CTX_BASE_LO``, ``_HI``
      - RW
@@ -246,12 +249,13 @@ Register map
      - ``CMD_QPN``
      - RW
      - 0
-     - QPN (or memory key) a command acts on.
+     - QPN a command acts on.
    * - 0x0084
      - ``CMD_ARG``
      - RW
      - 0
-     - Command argument.
+     - Command argument: the new state for MODIFY, the key for
+       INVALIDATE_KEY.
    * - 0x0088
      - ``CMD_OP``
      - WO
@@ -282,19 +286,21 @@ Register map
      - ``DB_CQ``
      - WO
      - 
-     - CQ doorbell: CQN in bits 11:0, arm for any completion in bit 12, arm
-       for a solicited completion in bit 13, consumer index in 31:16.
+     - CQ doorbell: CQN in bits 11:0, arm in bits 15:14 (0 leave as is,
+       1 arm for the next completion, 2 arm for the next solicited
+       completion), consumer index in 31:16.
    * - 0x0110
      - ``DB_EQ``
      - WO
      - 
-     - EQ doorbell: EQN in bits 5:0, arm in bit 12, consumer index in 31:16.
+     - EQ doorbell: EQN in bits 5:0, arm in bits 15:14 (1 arms the EQ),
+       consumer index in 31:16.
    * - 0x0200
      - ``TBL_SELECT``
      - RW
      - 0
      - Table for the next indirect write: 0 memory regions, 1 CQs, 2 EQs,
-       3 SRQs.
+       3 SRQs, 4 MSI-X vectors.
    * - 0x0204
      - ``TBL_INDEX``
      - RW
@@ -336,7 +342,8 @@ Register map
      - RW
      - 0
      - 64 MSI-X entries of 16 bytes: address low, address high, data, and
-       vector control (bit 0 masks the vector).
+       vector control (bit 0 masks the vector, set by reset). Address and
+       data are not reset, so write them before you unmask a vector.
 
 QP commands
 ~~~~~~~~~~~
@@ -363,7 +370,7 @@ QP commands
      - Move the QP to ERR, as a fatal error would.
    * - 5
      - ``INVALIDATE_KEY``
-     - Invalidate memory key ``CMD_QPN``. Done is reported only once no
+     - Invalidate the memory key in ``CMD_ARG``. Done is reported only once no
        access through that key is in flight and no translation of it is
        cached, so its pages may then be reused.
 
@@ -458,7 +465,8 @@ Indirect tables
 
 You load memory regions, CQs, EQs and SRQs by writing the eight
 ``TBL_DATA`` words, then ``TBL_SELECT`` and ``TBL_INDEX``, then
-``TBL_COMMIT``. The entry is a 256-bit word, bit ``32*k`` in bit 0 of
+``TBL_COMMIT``. A commit to an index past the table's size completes with
+SLVERR and changes nothing. The entry is a 256-bit word, bit ``32*k`` in bit 0 of
 ``TBL_DATA``\ ``k``. Clearing an entry's valid bit removes it.
 
 Memory region (table 0, 4,096 entries)

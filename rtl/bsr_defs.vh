@@ -455,11 +455,13 @@
 // Doorbell register words
 `define BSR_DBW_TARGET 15:0
 `define BSR_DBW_INDEX 31:16
+`define BSR_DBW_SRQN 9:0
 `define BSR_DBW_CQN 11:0
-`define BSR_DBW_CQ_ARM_ANY 12
-`define BSR_DBW_CQ_ARM_SOL 13
 `define BSR_DBW_EQN 5:0
-`define BSR_DBW_EQ_ARM 12
+`define BSR_DBW_ARM 15:14
+`define BSR_DB_ARM_NONE 2'd0
+`define BSR_DB_ARM_NEXT 2'd1
+`define BSR_DB_ARM_SOLICITED 2'd2
 
 // Indirect table write stream from the register block
 `define BSR_TBL_MR 3'd0
@@ -560,8 +562,29 @@
 `define BSR_REG_FWTX_CONS 16'h0630
 `define BSR_REG_MSIX_BASE 16'h1000
 
-// Control register bits
+// Control and status register bits
 `define BSR_CTRL_ENABLE 0
+`define BSR_STATUS_ENABLE 0
+`define BSR_STATUS_CMD_BUSY 1
+`define BSR_STATUS_TBL_BUSY 2
+`define BSR_CMDST_BUSY 0
+`define BSR_CMDST_DONE 1
+`define BSR_CMDST_ERROR 2
+`define BSR_TBLST_BUSY 0
+
+// Register reset values and register-file sizes
+`define BSR_REC_CAP_RESET 64
+`define BSR_QUANTUM_RESET 16384
+`define BSR_ACK_COALESCE_RESET 4
+`define BSR_FWLOG_W 5
+`define BSR_CC_PARAMS 16
+`define BSR_TBL_WORDS 8
+
+// Host port widths and client counts
+`define BSR_AXI_ID_W 8
+`define BSR_DMA_TAG_W 8
+`define BSR_DMA_NRD 9
+`define BSR_DMA_NWR 6
 
 // Statistics counters, index times four above the statistics base
 `define BSR_STAT_NUM 32
