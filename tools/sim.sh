@@ -55,7 +55,8 @@ set -e
 
 # Poppy reports $error, $fatal and failed assertions as ERROR or FATAL lines.
 error_line=$(grep -m1 -E '^(ERROR|FATAL)|: error:|^Error' "$log" || true)
-last_line=$(grep -v '^[[:space:]]*$' "$log" | tail -n 1 || true)
+# Poppy appends a summary of repeated warnings after the test's own output.
+last_line=$(grep -v -E '^[[:space:]]*$|^poppy: warning: [0-9]+ more like' "$log" | tail -n 1 || true)
 
 if [ "$status" -ne 0 ] || [ -n "$error_line" ] || [ "$last_line" != "TEST PASSED" ]; then
   if [ -n "$error_line" ]; then
