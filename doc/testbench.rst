@@ -1,0 +1,315 @@
+Testbench
+=========
+
+The testbench is built from SystemVerilog modules that stand in for the parts
+of the system around ``bsr_top``: host memory behind the PCIe controller, one
+MAC per engine, the link between two engines and the register bus master. The
+models talk to the engine through its ports and to your test through tasks and
+functions that you call by hierarchical name (``u_mem.write64(...)``). Frames
+move between models as ``bsr_tb_frame`` objects held in named queues of the
+package, so a MAC, the link and a scripted peer can meet without extra wiring.
+
+Every model takes ``DATA_W`` as a parameter. Pass the macro ``BSR_DATA_W`` from
+``rtl/bsr_defs.vh`` so that the same test runs in both builds. The file list
+``dv/tb/tb.f`` names the package, the models and the checkers, with the
+package first and paths relative to the repository root.
+
+Package
+-------
+
+``bsr_tb_pkg`` holds the frame codec and the shared types.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Use
+   * - ``roce_hdr_default()``
+     - A ``roce_hdr_t`` with usable MAC, IP and UDP values
+   * - ``build_roce(h, payload)``
+     - Ethernet, optional VLAN, IPv4 or IPv6, UDP, BTH, extension headers,
+       payload, pad, ICRC, and padding to 60 bytes
+   * - ``parse_roce(frame, h, payload, error)``
+     - The reverse; returns 0 and a reason for a frame that is not RoCEv2
+   * - ``roce_icrc(frame)``, ``roce_icrc_field(frame)``
+     - The ICRC computed over the frame, and the one it carries
+   * - ``corrupt_icrc(frame, bit)``
+     - Flips one ICRC bit in place
+   * - ``crc32(bytes)``, ``ipv4_checksum(frame, offset)``, ``udp6_checksum(frame, offset)``
+     - The checksums on their own
+   * - ``rng_next(state)``, ``rng_chance(state, ppm)``
+     - A seeded xorshift generator that gives the same sequence on every
+       simulator
+
+The builder computes the pad count, the IP and UDP lengths, the IPv4 header
+checksum and the ICRC. A UDP checksum of zero is sent as zero over IPv4 and
+is computed over IPv6, where zero is not allowed. The extension headers
+follow the opcode: RETH, AtomicETH, AETH, AtomicAckETH, ImmDt and IETH.
+
+The ICRC follows the RoCEv2 annex of the InfiniBand Architecture
+Specification. It is the Ethernet CRC-32 of eight bytes of ``0xFF`` followed
+by the IP header, UDP header, BTH and everything up to the ICRC, with these
+fields set to all ones: TOS, TTL and header checksum for IPv4, traffic class,
+flow label and hop limit for IPv6, the UDP checksum, and the BTH byte that
+holds FECN, BECN and the six reserved bits. The ICRC is carried least
+significant byte first.
+
+Host memory
+-----------
+
+``bsr_tb_axi_mem`` is an AXI4 slave with a sparse byte memory. Connect its
+``s_axi_*`` ports to the engine's ``m_axi_*`` ports. Every read and write
+takes its own latency, and the model can return one beat per cycle in each
+direction, so many requests in flight reach the full bus rate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Knob
+     - Default
+     - Meaning
+   * - ``read_latency``, ``write_latency``
+     - 480
+     - Cycles from the address (read) or the last data beat (write) to the
+       first data beat or the write landing. 480 cycles is 1 us.
+   * - ``ar_ready_pct``, ``aw_ready_pct``, ``w_ready_pct``
+     - 100
+     - Chance in percent that a ready is high in a cycle
+   * - ``r_valid_pct``, ``b_valid_pct``
+     - 100
+     - Chance that a due beat or response is offered in a cycle
+   * - ``read_reorder``
+     - 0
+     - Due reads may start in any order
+   * - ``read_interleave``
+     - 0
+     - Beats of different IDs may interleave
+   * - ``fill_byte``
+     - 0
+     - Value read from bytes never written
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task or function
+     - Use
+   * - ``write_byte``, ``write32``, ``write64``, ``write_block(addr, bytes)``
+     - Backdoor writes, little-endian
+   * - ``read_byte``, ``read32``, ``read64``, ``read_block(addr, len)``
+     - Backdoor reads
+   * - ``set_latency(read, write)``, ``set_backpressure(ready_pct, valid_pct)``
+     - Knobs in one call
+   * - ``add_error_range(is_write, lo, hi, resp)``
+     - Every access that overlaps ``[lo, hi)`` gets ``resp`` (2 for SLVERR, 3
+       for DECERR)
+   * - ``inject_errors(is_write, count, resp, lo, hi)``
+     - The next ``count`` matching accesses get ``resp``; counted rules win
+       over ranges
+   * - ``wait_write(lo, hi, timeout, hit)``
+     - Returns once a write that overlaps ``[lo, hi)`` has landed, for polling
+       a completion queue; a timeout of 0 waits for ever
+   * - ``measure_read_bw(cycles, bytes_per_cycle)``
+     - Read bytes per cycle over a window
+
+A write lands in memory when its latency has passed, before its response is
+offered, and a write with an error response is not stored. Read data is taken
+from memory at the time of each beat. The ``write_log`` queue holds the
+address, length, cycle and response of every write, and ``bytes_read``,
+``bytes_written``, ``reads_done`` and ``writes_done`` count the traffic.
+
+The model reports with ``$error`` a burst that crosses 4 KB, a size other
+than the bus width, a burst type other than INCR, a W burst whose length
+does not match AWLEN, and a read ID that is already outstanding.
+
+MAC and link
+------------
+
+``bsr_tb_mac`` takes frames from the engine's transmit stream and drives its
+receive stream. Its ``NAME`` parameter names its two queues, ``NAME.tx`` and
+``NAME.rx``. Transmitted frames are time-stamped at their last beat and put
+in ``NAME.tx``. Frames in ``NAME.rx`` are sent to the engine at line rate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Knob or task
+     - Use
+   * - ``rate_gbps``
+     - Line rate for receive pacing (200 or 400). Each frame costs its length
+       (60 bytes at least) plus 24 bytes for FCS, preamble and gap, which is
+       52.08 bytes per cycle at 200G and 104.17 at 400G.
+   * - ``back_to_back``
+     - Ignore the line rate and send frames without idle cycles
+   * - ``rx_gap_pct``
+     - Chance of an idle cycle inside a received frame (0 by default)
+   * - ``set_tx_ready_random(pct)``, ``set_tx_ready_pattern(on, off)``
+     - Transmit ready pattern; ``tx_ready_mode`` 0 keeps it high
+   * - ``mark_bad_fcs(index)``
+     - Set ``tuser`` on the last beat of receive frame ``index`` (counted from
+       0 after reset)
+   * - ``send_frame(bytes, bad_fcs)``
+     - Queue a frame for the engine
+   * - ``get_tx_frame(frame, timeout)``
+     - Take the next transmitted frame; null after the timeout
+
+``bsr_tb_link`` joins MAC ``A`` to MAC ``B``. It holds two paths, ``a2b`` and
+``b2a``, each with its own fault program and its own seed, so the same seed
+gives the same faults whatever the engine does. Every frame draws the same
+numbers whether or not a fault is enabled.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Knob or task (per path)
+     - Use
+   * - ``set_rates(drop, dup, corrupt, delay)``
+     - Probabilities in parts per million
+   * - ``delay_min``, ``delay_max``
+     - Range of a random delay in cycles
+   * - ``drop_frame(i)``, ``dup_frame(i)``, ``corrupt_frame(i)``, ``delay_frame(i, cycles)``
+     - Faults on frame ``i`` of the path, counted from 0
+   * - ``reorder``
+     - Let a delayed frame be passed by later ones; without it, frames behind a
+       delayed frame wait
+   * - ``wire_delay``
+     - Cycles added to every frame
+   * - ``reseed(seed)``, ``clear_faults()``
+     - Restart the generator, remove every fault
+   * - ``hold``
+     - Keep frames instead of delivering them
+   * - ``take(frame, timeout)``
+     - Take the oldest held frame
+   * - ``inject(bytes, bad_fcs)``
+     - Deliver a frame of your own to the receiving MAC
+   * - ``release_held()``
+     - Deliver the held frames and stop holding
+
+Corruption flips one bit of the ICRC, found from the IP length, so Ethernet
+padding is never touched. Frames that are not RoCEv2 are passed unchanged. The
+counters ``frames_in``, ``dropped``, ``duplicated``, ``corrupted``,
+``delayed`` and ``delivered`` and the ``fate_log`` queue tell what happened.
+A scripted peer sets ``hold`` on the path from the engine, takes its frames
+and answers with ``inject`` on the other path.
+
+Capture
+-------
+
+Place one ``bsr_tb_pcap`` in the testbench to capture every frame that enters
+the link, in both directions, to a libpcap file with nanosecond time stamps
+taken from the cycle count. The plusarg ``+pcap=PATH`` sets the file. A text
+log beside it (``PATH.txt``) gives the direction, the fate and a summary of
+each frame. Frames are written after the fault is applied, so a corrupted
+frame is captured as delivered.
+
+``dv/tb/pcap_check.py PATH`` decodes the capture with tshark and fails on a
+malformed frame, an expert error, or a frame to UDP port 4791 that is not
+decoded as RoCEv2. With ``--check-icrc`` it also recomputes each ICRC and
+fails on a mismatch that the log does not mark as corrupt. ``--csv FILE``
+writes the BTH, AETH and RETH fields of every frame for comparison with the
+reference model, and ``--expect-frames N`` checks the count.
+
+tshark decodes UDP port 4791 as RoCEv2 without options and shows the ICRC
+but never checks it, which is why the script computes it. Its payload
+heuristics read RDMA payloads as RPC over RDMA or similar and report them
+as malformed, so the script turns those heuristics off. A source UDP port
+that belongs to a known protocol (53, for example) takes precedence over
+4791, so test frames use ports from 49152 up.
+
+Register bus
+------------
+
+``bsr_tb_axil_master`` drives the engine's ``s_axil_*`` ports. The tasks queue
+requests and wait for their responses, so a call made during reset goes out
+in the first cycle after it, and calls made one after another go out with no
+idle cycle between them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Use
+   * - ``write32(addr, data, resp, strb)``
+     - One write; ``strb`` defaults to all four bytes
+   * - ``read32(addr, data, resp)``
+     - One read
+   * - ``write32_expect(addr, data, resp)``, ``read32_expect(addr, data, resp, mask)``
+     - Report a mismatch with ``$error`` and count it in ``errors``
+   * - ``write32_pipelined(addrs, data, resps)``, ``read32_pipelined(addrs, data, resps)``
+     - Issue every request before the first response
+
+``max_valid_delay`` adds up to that many idle cycles before each valid, and
+``max_ready_delay`` holds the response ready low for a random number of
+cycles. Both are 0 by default.
+
+Checkers
+--------
+
+The checkers are modules of concurrent assertions with only input ports. Bind
+them to ``bsr_top`` (their port names match the engine's, so ``.*`` connects
+them):
+
+.. code-block:: systemverilog
+
+   bind bsr_top bsr_axi_checker #(.DATA_W(`BSR_DATA_W)) u_axi_check (.*);
+   bind bsr_top bsr_axil_checker u_axil_check (.*);
+
+``bsr_axis_checker`` has generic port names, so connect it by name once for
+each stream, with ``NO_GAPS`` set on the transmit stream and ``ALWAYS_READY``
+on the receive stream.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Rules
+   * - ``bsr_axi_checker``
+     - Valid held until ready, payload stable while stalled, master valid and
+       ready low during reset, size equal to the bus width, INCR bursts, no
+       4 KB crossing, W burst length equal to AWLEN + 1, read IDs unique
+       among outstanding reads, R and B only for outstanding requests
+   * - ``bsr_axil_checker``
+     - Valid held until ready, payload stable while stalled, every valid and
+       ready low during reset, responses only after requests, no EXOKAY
+   * - ``bsr_axis_checker``
+     - Valid held until ready, payload stable while stalled, valid and ready
+       low during reset, ``tkeep`` contiguous from lane 0 and all ones before
+       the last beat, with options for no ``tvalid`` gap inside a frame and
+       ``tready`` high out of reset
+
+The reset rules are checked from the second cycle of reset on, because
+registers still hold their power-up values in the first. The assertions
+avoid ``or``, ``within`` and ``[->N]`` so that both simulators check them.
+
+Self-tests
+----------
+
+The self-tests in ``dv/unit/tb_selftest`` run the models without the
+engine. Each prints its progress and ends with ``TEST PASSED`` or
+``TEST FAILED:`` and a reason.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``tb_crc_selftest``
+     - Parses every frame in ``dv/tests/cases/roce_frames.hex``, recomputes
+       the ICRC and the checksums, and rebuilds each frame byte for byte
+   * - ``tb_axi_mem_selftest``
+     - Writes and reads with backpressure, out-of-order and interleaved read
+       data, error injection, latency, full read bandwidth and the write hook,
+       against the test's own copy of memory
+   * - ``tb_link_selftest``
+     - Two MACs and the link: a clean path, explicit and random faults, a
+       repeat with the same seed, receive pacing at line rate, back-to-back
+       minimum frames, a bad FCS, hold and inject, and the capture checked by
+       ``pcap_check.py``
+   * - ``tb_axil_selftest``
+     - Access in the first cycle after reset, random delays, strobes, error
+       responses and pipelined accesses against a small register slave
+
+``dv/tests/cases/gen_roce_frames.py`` writes ``roce_frames.hex`` with scapy:
+every RC opcode, IPv4 and IPv6, with and without a VLAN tag, and payloads of
+several lengths. Run it again only if you change the set of frames.
+``tb_link_selftest`` runs ``pcap_check.py`` from the repository root, so run
+it from there.

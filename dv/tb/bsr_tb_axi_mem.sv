@@ -1,0 +1,495 @@
+// Host memory model, AXI4 slave
+
+`timescale 1ns/1ps
+
+module bsr_tb_axi_mem #(
+  parameter integer DATA_W = 512,
+  parameter integer ID_W   = 8,
+  parameter integer ADDR_W = 64
+) (
+  input  wire                clk,
+  input  wire                rst,
+
+  input  wire [ID_W-1:0]     s_axi_awid,
+  input  wire [ADDR_W-1:0]   s_axi_awaddr,
+  input  wire [7:0]          s_axi_awlen,
+  input  wire [2:0]          s_axi_awsize,
+  input  wire [1:0]          s_axi_awburst,
+  input  wire                s_axi_awvalid,
+  output reg                 s_axi_awready = 1'b0,
+
+  input  wire [DATA_W-1:0]   s_axi_wdata,
+  input  wire [DATA_W/8-1:0] s_axi_wstrb,
+  input  wire                s_axi_wlast,
+  input  wire                s_axi_wvalid,
+  output reg                 s_axi_wready = 1'b0,
+
+  output reg  [ID_W-1:0]     s_axi_bid,
+  output reg  [1:0]          s_axi_bresp,
+  output reg                 s_axi_bvalid = 1'b0,
+  input  wire                s_axi_bready,
+
+  input  wire [ID_W-1:0]     s_axi_arid,
+  input  wire [ADDR_W-1:0]   s_axi_araddr,
+  input  wire [7:0]          s_axi_arlen,
+  input  wire [2:0]          s_axi_arsize,
+  input  wire [1:0]          s_axi_arburst,
+  input  wire                s_axi_arvalid,
+  output reg                 s_axi_arready = 1'b0,
+
+  output reg  [ID_W-1:0]     s_axi_rid,
+  output reg  [DATA_W-1:0]   s_axi_rdata,
+  output reg  [1:0]          s_axi_rresp,
+  output reg                 s_axi_rlast = 1'b0,
+  output reg                 s_axi_rvalid = 1'b0,
+  input  wire                s_axi_rready
+);
+  import bsr_tb_pkg::*;
+
+  localparam integer KEEP_W = DATA_W / 8;
+  localparam integer SIZE = $clog2(KEEP_W);
+
+  localparam [1:0] RESP_OKAY   = 2'b00;
+  localparam [1:0] RESP_SLVERR = 2'b10;
+  localparam [1:0] RESP_DECERR = 2'b11;
+
+  // Knobs
+  int unsigned read_latency  = 480;
+  int unsigned write_latency = 480;
+  int unsigned aw_ready_pct  = 100;
+  int unsigned w_ready_pct   = 100;
+  int unsigned ar_ready_pct  = 100;
+  int unsigned r_valid_pct   = 100;
+  int unsigned b_valid_pct   = 100;
+  bit          read_reorder    = 0;
+  bit          read_interleave = 0;
+  byte unsigned fill_byte    = 8'h00;
+
+  // Statistics
+  longint unsigned cycle;
+  longint unsigned bytes_read;
+  longint unsigned bytes_written;
+  int unsigned     reads_done;
+  int unsigned     writes_done;
+  int unsigned     reads_out_of_order;
+  int unsigned     protocol_errors;
+
+  typedef struct {
+    longint unsigned addr;
+    int unsigned     len;
+    longint unsigned cycle;
+    bit [1:0]        resp;
+  } write_log_t;
+
+  write_log_t write_log[$];
+
+  // Sparse memory
+  byte unsigned mem[longint unsigned];
+
+  typedef struct {
+    int unsigned     tag;
+    bit [ID_W-1:0]   id;
+    longint unsigned addr;
+    int unsigned     len;
+    int unsigned     beat;
+    longint unsigned due;
+    bit [1:0]        resp;
+  } read_t;
+
+  typedef struct {
+    int unsigned     tag;
+    bit [ID_W-1:0]   id;
+    longint unsigned addr;
+    int unsigned     len;
+    int unsigned     beat;
+    bit [1:0]        resp;
+  } write_t;
+
+  typedef struct {
+    int unsigned     tag;
+    bit [ID_W-1:0]   id;
+    bit [1:0]        resp;
+    longint unsigned addr;
+    int unsigned     len;
+    longint unsigned due;
+    bit              committed;
+  } bresp_t;
+
+  typedef struct {
+    logic [DATA_W-1:0] data;
+    logic [KEEP_W-1:0] strb;
+    logic              last;
+  } wbeat_t;
+
+  typedef struct {
+    bit        is_write;
+    longint unsigned lo;
+    longint unsigned hi;
+    bit [1:0]  resp;
+    int        remaining;
+  } error_rule_t;
+
+  read_t       reads[$];
+  write_t      aw_q[$];
+  wbeat_t      w_q[$];
+  bresp_t      b_q[$];
+  error_rule_t error_rules[$];
+  bit          read_id_busy[int unsigned];
+  int unsigned next_tag;
+  int unsigned read_current_tag;
+  bit          read_current_valid;
+  int unsigned last_read_tag_started;
+
+  longint unsigned pend_addr[$];
+  byte unsigned    pend_data[$];
+  int unsigned     pend_tag[$];
+
+  // Backdoor access
+  function automatic void write_byte(longint unsigned addr, byte unsigned value);
+    mem[addr] = value;
+  endfunction
+
+  function automatic byte unsigned read_byte(longint unsigned addr);
+    return mem.exists(addr) ? mem[addr] : fill_byte;
+  endfunction
+
+  function automatic void write32(longint unsigned addr, bit [31:0] value);
+    for (int i = 0; i < 4; i++) mem[addr + i] = value[8 * i +: 8];
+  endfunction
+
+  function automatic void write64(longint unsigned addr, bit [63:0] value);
+    for (int i = 0; i < 8; i++) mem[addr + i] = value[8 * i +: 8];
+  endfunction
+
+  function automatic bit [31:0] read32(longint unsigned addr);
+    bit [31:0] v;
+    for (int i = 0; i < 4; i++) v[8 * i +: 8] = read_byte(addr + i);
+    return v;
+  endfunction
+
+  function automatic bit [63:0] read64(longint unsigned addr);
+    bit [63:0] v;
+    for (int i = 0; i < 8; i++) v[8 * i +: 8] = read_byte(addr + i);
+    return v;
+  endfunction
+
+  function automatic void write_block(longint unsigned addr, bytes_t data);
+    foreach (data[i]) mem[addr + i] = data[i];
+  endfunction
+
+  function automatic bytes_t read_block(longint unsigned addr, int unsigned len);
+    bytes_t data;
+    for (int unsigned i = 0; i < len; i++) data.push_back(read_byte(addr + i));
+    return data;
+  endfunction
+
+  function automatic void clear_memory();
+    mem.delete();
+  endfunction
+
+  // Knob setters
+  function automatic void set_latency(int unsigned read_cycles, int unsigned write_cycles);
+    read_latency = read_cycles;
+    write_latency = write_cycles;
+  endfunction
+
+  function automatic void set_backpressure(int unsigned ready_pct, int unsigned valid_pct);
+    aw_ready_pct = ready_pct;
+    w_ready_pct = ready_pct;
+    ar_ready_pct = ready_pct;
+    r_valid_pct = valid_pct;
+    b_valid_pct = valid_pct;
+  endfunction
+
+  // Error injection
+  function automatic void add_error_range(bit is_write, longint unsigned lo, longint unsigned hi,
+                                          bit [1:0] resp);
+    error_rule_t r;
+    r = '{is_write: is_write, lo: lo, hi: hi, resp: resp, remaining: -1};
+    error_rules.push_back(r);
+  endfunction
+
+  function automatic void inject_errors(bit is_write, int count, bit [1:0] resp,
+                                        longint unsigned lo = 0,
+                                        longint unsigned hi = 64'hFFFF_FFFF_FFFF_FFFF);
+    error_rule_t r;
+    r = '{is_write: is_write, lo: lo, hi: hi, resp: resp, remaining: count};
+    error_rules.push_back(r);
+  endfunction
+
+  function automatic void clear_errors();
+    error_rules.delete();
+  endfunction
+
+  function automatic bit [1:0] pick_resp(bit is_write, longint unsigned lo, longint unsigned hi);
+    // Counted rules first, so a test can override a standing range
+    foreach (error_rules[i]) begin
+      if (error_rules[i].is_write == is_write && error_rules[i].remaining > 0 &&
+          lo < error_rules[i].hi && hi > error_rules[i].lo) begin
+        error_rules[i].remaining--;
+        return error_rules[i].resp;
+      end
+    end
+    foreach (error_rules[i]) begin
+      if (error_rules[i].is_write == is_write && error_rules[i].remaining < 0 &&
+          lo < error_rules[i].hi && hi > error_rules[i].lo)
+        return error_rules[i].resp;
+    end
+    return RESP_OKAY;
+  endfunction
+
+  // Wait until a write that overlaps [lo, hi) has landed
+  task automatic wait_write(input longint unsigned lo, input longint unsigned hi,
+                            input int unsigned timeout_cycles, output bit hit);
+    int unsigned seen;
+    longint unsigned deadline;
+    seen = write_log.size();
+    deadline = cycle + timeout_cycles;
+    hit = 0;
+    while (!hit && (timeout_cycles == 0 || cycle < deadline)) begin
+      @(posedge clk);
+      #0;
+      while (!hit && seen < write_log.size()) begin
+        if (write_log[seen].addr < hi && write_log[seen].addr + write_log[seen].len > lo) hit = 1;
+        seen++;
+      end
+    end
+  endtask
+
+  task automatic measure_read_bw(input int unsigned cycles, output real bytes_per_cycle);
+    longint unsigned start;
+    start = bytes_read;
+    repeat (cycles) @(posedge clk);
+    bytes_per_cycle = real'(bytes_read - start) / real'(cycles);
+  endtask
+
+  function automatic bit chance(int unsigned pct);
+    return pct >= 100 || $urandom_range(99) < pct;
+  endfunction
+
+  // Protocol checks on an address phase
+  function automatic void check_request(string kind, longint unsigned addr, int unsigned len,
+                                        bit [2:0] size, bit [1:0] burst);
+    longint unsigned first;
+    longint unsigned last;
+    if (size != SIZE) begin
+      protocol_errors++;
+      $error("%m: %s size %0d, bus needs %0d", kind, size, SIZE);
+    end
+    if (burst != 2'b01) begin
+      protocol_errors++;
+      $error("%m: %s burst type %0d is not INCR", kind, burst);
+    end
+    first = addr & ~longint'(KEEP_W - 1);
+    last = first + (len + 1) * KEEP_W - 1;
+    if ((first >> 12) != (last >> 12)) begin
+      protocol_errors++;
+      $error("%m: %s at %h, %0d beats, crosses a 4 KB boundary", kind, addr, len + 1);
+    end
+  endfunction
+
+  function automatic longint unsigned beat_addr(longint unsigned addr, int unsigned beat);
+    return (addr & ~longint'(KEEP_W - 1)) + beat * KEEP_W;
+  endfunction
+
+  // Write data into the pending list; it lands when the response falls due
+  function automatic void take_write_beat(wbeat_t b);
+    longint unsigned base;
+    base = beat_addr(aw_q[0].addr, aw_q[0].beat);
+    for (int i = 0; i < KEEP_W; i++) begin
+      if (b.strb[i]) begin
+        pend_addr.push_back(base + longint'(i));
+        pend_data.push_back(b.data[8 * i +: 8]);
+        pend_tag.push_back(aw_q[0].tag);
+      end
+    end
+  endfunction
+
+  function automatic void commit_write(int index);
+    int unsigned count;
+    write_log_t entry;
+    bresp_t b;
+    b = b_q[index];
+    count = 0;
+    while (pend_tag.size() != 0 && pend_tag[0] == b.tag) begin
+      if (b.resp == RESP_OKAY) mem[pend_addr[0]] = pend_data[0];
+      void'(pend_addr.pop_front());
+      void'(pend_data.pop_front());
+      void'(pend_tag.pop_front());
+      count++;
+    end
+    bytes_written += count;
+    writes_done++;
+    entry = '{addr: b.addr, len: b.len, cycle: cycle, resp: b.resp};
+    write_log.push_back(entry);
+    b_q[index].committed = 1;
+  endfunction
+
+  function automatic logic [DATA_W-1:0] read_beat_data(longint unsigned addr);
+    logic [DATA_W-1:0] d;
+    for (int i = 0; i < KEEP_W; i++) d[8 * i +: 8] = read_byte(addr + i);
+    return d;
+  endfunction
+
+  // Pick the read that sends the next beat, or -1
+  function automatic int pick_read();
+    int due[$];
+    if (read_current_valid) begin
+      foreach (reads[i]) if (reads[i].tag == read_current_tag) return i;
+    end
+    foreach (reads[i]) if (reads[i].due <= cycle) due.push_back(i);
+    if (due.size() == 0) return -1;
+    if (!read_reorder) return (reads[0].due <= cycle) ? 0 : -1;
+    return due[$urandom_range(due.size() - 1)];
+  endfunction
+
+  // Channel state machine
+  always @(posedge clk) begin
+    if (rst) begin
+      s_axi_awready <= 1'b0;
+      s_axi_wready <= 1'b0;
+      s_axi_arready <= 1'b0;
+      s_axi_bvalid <= 1'b0;
+      s_axi_rvalid <= 1'b0;
+      s_axi_rlast <= 1'b0;
+      reads.delete();
+      aw_q.delete();
+      w_q.delete();
+      b_q.delete();
+      read_id_busy.delete();
+      pend_addr.delete();
+      pend_data.delete();
+      pend_tag.delete();
+      read_current_valid = 0;
+      cycle <= cycle + 1;
+    end else begin
+      cycle <= cycle + 1;
+
+      // Address and data handshakes
+      if (s_axi_arvalid && s_axi_arready) begin
+        read_t r;
+        r.tag = next_tag++;
+        r.id = s_axi_arid;
+        r.addr = s_axi_araddr;
+        r.len = s_axi_arlen;
+        r.beat = 0;
+        r.due = cycle + read_latency;
+        r.resp = pick_resp(0, r.addr, beat_addr(r.addr, r.len + 1));
+        check_request("AR", r.addr, r.len, s_axi_arsize, s_axi_arburst);
+        if (read_id_busy.exists(r.id)) begin
+          protocol_errors++;
+          $error("%m: AR ID %h is already outstanding", r.id);
+        end
+        read_id_busy[r.id] = 1;
+        reads.push_back(r);
+      end
+
+      if (s_axi_awvalid && s_axi_awready) begin
+        write_t w;
+        w.tag = next_tag++;
+        w.id = s_axi_awid;
+        w.addr = s_axi_awaddr;
+        w.len = s_axi_awlen;
+        w.beat = 0;
+        w.resp = pick_resp(1, w.addr, beat_addr(w.addr, w.len + 1));
+        check_request("AW", w.addr, w.len, s_axi_awsize, s_axi_awburst);
+        aw_q.push_back(w);
+      end
+
+      if (s_axi_wvalid && s_axi_wready) begin
+        wbeat_t b;
+        b.data = s_axi_wdata;
+        b.strb = s_axi_wstrb;
+        b.last = s_axi_wlast;
+        w_q.push_back(b);
+      end
+
+      // Match write beats to bursts in AW order
+      while (aw_q.size() != 0 && w_q.size() != 0) begin
+        wbeat_t b;
+        bit done;
+        b = w_q.pop_front();
+        take_write_beat(b);
+        done = (aw_q[0].beat == aw_q[0].len);
+        if (b.last != done) begin
+          protocol_errors++;
+          $error("%m: WLAST=%0d on beat %0d of a %0d-beat burst", b.last, aw_q[0].beat + 1,
+                 aw_q[0].len + 1);
+        end
+        aw_q[0].beat++;
+        if (done || b.last) begin
+          bresp_t r;
+          r.tag = aw_q[0].tag;
+          r.id = aw_q[0].id;
+          r.resp = aw_q[0].resp;
+          r.addr = aw_q[0].addr;
+          r.len = (aw_q[0].len + 1) * KEEP_W - (aw_q[0].addr % KEEP_W);
+          r.due = cycle + write_latency;
+          r.committed = 0;
+          b_q.push_back(r);
+          void'(aw_q.pop_front());
+        end
+      end
+
+      // Land writes that are due
+      foreach (b_q[i]) begin
+        if (!b_q[i].committed && b_q[i].due <= cycle) commit_write(i);
+      end
+
+      // Write response
+      if (s_axi_bvalid && s_axi_bready) begin
+        void'(b_q.pop_front());
+        s_axi_bvalid <= 1'b0;
+      end
+      if (!(s_axi_bvalid && !s_axi_bready)) begin
+        if (b_q.size() != 0 && b_q[0].committed && chance(b_valid_pct)) begin
+          s_axi_bvalid <= 1'b1;
+          s_axi_bid <= b_q[0].id;
+          s_axi_bresp <= b_q[0].resp;
+        end else begin
+          s_axi_bvalid <= 1'b0;
+        end
+      end
+
+      // Read data
+      if (s_axi_rvalid && s_axi_rready) begin
+        int i;
+        i = -1;
+        foreach (reads[j]) if (reads[j].tag == read_current_tag) i = j;
+        bytes_read += KEEP_W;
+        reads[i].beat++;
+        if (reads[i].beat > reads[i].len) begin
+          read_id_busy.delete(reads[i].id);
+          reads.delete(i);
+          reads_done++;
+          read_current_valid = 0;
+        end else begin
+          read_current_valid = !read_interleave;
+        end
+      end
+      if (!(s_axi_rvalid && !s_axi_rready)) begin
+        int i;
+        i = chance(r_valid_pct) ? pick_read() : -1;
+        if (i >= 0) begin
+          if (i != 0 && reads[i].beat == 0) reads_out_of_order++;
+          read_current_tag = reads[i].tag;
+          read_current_valid = 1;
+          s_axi_rvalid <= 1'b1;
+          s_axi_rid <= reads[i].id;
+          s_axi_rdata <= read_beat_data(beat_addr(reads[i].addr, reads[i].beat));
+          s_axi_rresp <= reads[i].resp;
+          s_axi_rlast <= (reads[i].beat == reads[i].len);
+        end else begin
+          s_axi_rvalid <= 1'b0;
+          s_axi_rlast <= 1'b0;
+        end
+      end
+
+      // Ready backpressure
+      s_axi_awready <= chance(aw_ready_pct);
+      s_axi_wready <= chance(w_ready_pct);
+      s_axi_arready <= chance(ar_ready_pct);
+    end
+  end
+
+endmodule
