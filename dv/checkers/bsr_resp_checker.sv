@@ -1,0 +1,118 @@
+// Responder checkers
+
+module bsr_resp_rx_checker (
+    input logic clk,
+    input logic rst,
+    input logic m_wr_req_valid,
+    input logic m_wr_req_ready,
+    input logic [63:0] m_wr_req_addr,
+    input logic [12:0] m_wr_req_len,
+    input logic m_cr_valid,
+    input logic m_cr_ready,
+    input logic m_rsp_valid,
+    input logic m_rsp_ready,
+    input logic m_mchk_valid,
+    input logic m_mchk_ready,
+    input logic m_rel_valid,
+    input logic m_rel_ready,
+    input logic m_pin_valid,
+    input logic m_pin_ready,
+    input logic m_rd_req_valid,
+    input logic m_rd_req_ready,
+    input logic m_xwait_open_valid,
+    input logic m_xwait_open_ready,
+    input logic [15:0] m_xwait_open_qpn
+);
+
+  // hold each request until it is taken
+  a_wr_held :
+  assert property (@(posedge clk) disable iff (rst) m_wr_req_valid && !m_wr_req_ready |=>
+      m_wr_req_valid && $stable(m_wr_req_addr) && $stable(m_wr_req_len));
+  a_cr_held :
+  assert property (@(posedge clk) disable iff (rst) m_cr_valid && !m_cr_ready |=> m_cr_valid);
+  a_rsp_held :
+  assert property (@(posedge clk) disable iff (rst) m_rsp_valid && !m_rsp_ready |=> m_rsp_valid);
+  a_mchk_held :
+  assert property (@(posedge clk) disable iff (rst) m_mchk_valid && !m_mchk_ready |=> m_mchk_valid);
+  a_rel_held :
+  assert property (@(posedge clk) disable iff (rst) m_rel_valid && !m_rel_ready |=> m_rel_valid);
+  a_pin_held :
+  assert property (@(posedge clk) disable iff (rst) m_pin_valid && !m_pin_ready |=> m_pin_valid);
+  a_rd_held :
+  assert property (@(posedge clk) disable iff (rst) m_rd_req_valid && !m_rd_req_ready |=>
+      m_rd_req_valid);
+  a_open_held :
+  assert property (@(posedge clk) disable iff (rst) m_xwait_open_valid && !m_xwait_open_ready |=>
+      m_xwait_open_valid && $stable(m_xwait_open_qpn));
+
+  // placement writes stay inside one 4 KB page and are never empty
+  a_wr_shape :
+  assert property (@(posedge clk) disable iff (rst) m_wr_req_valid |->
+      m_wr_req_len != 0 && ({1'b0, m_wr_req_addr[11:0]} + m_wr_req_len) <= 13'd4096);
+
+endmodule
+
+module bsr_resp_rd_checker (
+    input logic clk,
+    input logic rst,
+    input logic m_td_valid,
+    input logic m_td_ready,
+    input logic m_pin_valid,
+    input logic m_pin_ready,
+    input logic s2_valid_reg,
+    input logic [1:0] s2_kind_reg,
+    input logic [191:0] s2_slice_reg
+);
+
+  a_td_held :
+  assert property (@(posedge clk) disable iff (rst) m_td_valid && !m_td_ready |=> m_td_valid);
+  a_pin_held :
+  assert property (@(posedge clk) disable iff (rst) m_pin_valid && !m_pin_ready |=> m_pin_valid);
+
+  // a fenced snapshot leaves only from a slot that holds one
+  a_leave_has_fence :
+  assert property (@(posedge clk) disable iff (rst) s2_valid_reg && s2_kind_reg == 2'd1 |->
+      s2_slice_reg[0]);
+
+  // pending state always keeps a pin on its slot
+  a_pending_pinned :
+  assert property (@(posedge clk) disable iff (rst) s2_valid_reg && (s2_slice_reg[0] ||
+      s2_slice_reg[74]) |-> s2_slice_reg[157]);
+
+endmodule
+
+bind bsr_resp_rx bsr_resp_rx_checker u_bsr_resp_rx_checker (
+    .clk(clk),
+    .rst(rst),
+    .m_wr_req_valid(m_wr_req_valid),
+    .m_wr_req_ready(m_wr_req_ready),
+    .m_wr_req_addr(m_wr_req_addr),
+    .m_wr_req_len(m_wr_req_len),
+    .m_cr_valid(m_cr_valid),
+    .m_cr_ready(m_cr_ready),
+    .m_rsp_valid(m_rsp_valid),
+    .m_rsp_ready(m_rsp_ready),
+    .m_mchk_valid(m_mchk_valid),
+    .m_mchk_ready(m_mchk_ready),
+    .m_rel_valid(m_rel_valid),
+    .m_rel_ready(m_rel_ready),
+    .m_pin_valid(m_pin_valid),
+    .m_pin_ready(m_pin_ready),
+    .m_rd_req_valid(m_rd_req_valid),
+    .m_rd_req_ready(m_rd_req_ready),
+    .m_xwait_open_valid(m_xwait_open_valid),
+    .m_xwait_open_ready(m_xwait_open_ready),
+    .m_xwait_open_qpn(m_xwait_open_qpn)
+);
+
+bind bsr_resp_rd bsr_resp_rd_checker u_bsr_resp_rd_checker (
+    .clk(clk),
+    .rst(rst),
+    .m_td_valid(m_td_valid),
+    .m_td_ready(m_td_ready),
+    .m_pin_valid(m_pin_valid),
+    .m_pin_ready(m_pin_ready),
+    .s2_valid_reg(s2_valid_reg),
+    .s2_kind_reg(s2_kind_reg),
+    .s2_slice_reg(s2_slice_reg)
+);

@@ -1,0 +1,2 @@
+dv/unit/resp/resp_ref.sv
+dv/unit/resp/tb_bsr_resp.sv

@@ -1,0 +1,381 @@
+// Responder test scripts
+
+// statistics seen at the response side
+int stat_count_nak_seq = 0;
+int stat_count_rnr = 0;
+int nak_done_ok = 0;
+bit nak_early = 0;
+
+localparam int ACC_ALL = ACC_REMOTE_WRITE | ACC_REMOTE_READ;
+localparam longint unsigned WRITE_VA = 64'h2000_0000;
+
+// a Send message of len bytes split into PMTU packets
+task automatic send_message(int qpn, inout int psn, input int len, bit with_imm = 0, int imm = 0);
+  int pmtu = qps[qpn].pmtu_bytes;
+  int left = len;
+  bit first = 1;
+  do begin
+    int size = left > pmtu ? pmtu : left;
+    bit last = left <= pmtu;
+    byte unsigned op;
+    if (first && last) op = with_imm ? OP_SEND_ONLY_IMM : OP_SEND_ONLY;
+    else if (first) op = OP_SEND_FIRST;
+    else if (last) op = with_imm ? OP_SEND_LAST_IMM : OP_SEND_LAST;
+    else op = OP_SEND_MIDDLE;
+    add_packet(qpn, op, psn, size, last, 0, 0, 0, imm);
+    psn = (psn + 1) & PSN_MASK;
+    left -= size;
+    first = 0;
+  end while (left > 0);
+endtask
+
+// an RDMA Write message
+task automatic write_message(int qpn, inout int psn, input longint unsigned va, int len, bit with_imm = 0,
+                             int imm = 0, int key = -1);
+  int pmtu = qps[qpn].pmtu_bytes;
+  int left = len;
+  bit first = 1;
+  if (key == -1) key = write_key;
+  do begin
+    int size = left > pmtu ? pmtu : left;
+    bit last = left <= pmtu;
+    byte unsigned op;
+    if (first && last) op = with_imm ? OP_WRITE_ONLY_IMM : OP_WRITE_ONLY;
+    else if (first) op = OP_WRITE_FIRST;
+    else if (last) op = with_imm ? OP_WRITE_LAST_IMM : OP_WRITE_LAST;
+    else op = OP_WRITE_MIDDLE;
+    add_packet(qpn, op, psn, size, last, first ? va : 0, first ? key : 0, first ? len : 0, imm);
+    psn = (psn + 1) & PSN_MASK;
+    left -= size;
+    first = 0;
+  end while (left > 0);
+endtask
+
+task automatic test_basic();
+  int psn = 100;
+  int psn2 = 7;
+  $display("in-order Sends and Writes, with and without immediate");
+  fill_qp(1, psn, ACC_ALL, 1);
+  fill_qp(2, psn2, ACC_ALL, 5);
+  add_rq_db(1, 16, 4096);
+  add_rq_db(2, 8, 8192, 'h900);
+  send_message(1, psn, 100);
+  send_message(1, psn, 0, 1, 32'h1234_5678);
+  send_message(1, psn, 562);
+  send_message(1, psn, 200, 1, 32'hCAFE_F00D);
+  write_message(1, psn, WRITE_VA + 'h100, 200);
+  write_message(1, psn, WRITE_VA + 'h1000, 522, 1, 32'h0BAD_BEEF);
+  write_message(1, psn, WRITE_VA, 0, 1, 32'h7);
+  write_message(1, psn, WRITE_VA + 'h2FA0, 200);
+  $display("4 KB packets crossing page boundaries");
+  send_message(2, psn2, 6000);
+  write_message(2, psn2, WRITE_VA + 'h5800, 9000);
+  send_message(2, psn2, 4096, 1, 32'h55);
+  drain();
+  final_checks();
+endtask
+
+task automatic test_dup();
+  int psn = 2000;
+  int start;
+  $display("duplicates are acknowledged and not placed again");
+  fill_qp(3, psn, ACC_ALL, 1);
+  add_rq_db(3, 8);
+  start = psn;
+  send_message(3, psn, 300);
+  write_message(3, psn, WRITE_VA + 'h4000, 400);
+  add_packet(3, OP_SEND_ONLY, start, 10, 1);
+  add_packet(3, OP_WRITE_FIRST, start + 2, 256, 0, WRITE_VA + 'h8000, write_key, 400);
+  send_message(3, psn, 50);
+  add_packet(3, OP_SEND_ONLY, psn - 1, 50, 1);
+  add_packet(3, OP_SEND_ONLY, psn - 3, 50, 1);
+  send_message(3, psn, 20);
+  drain();
+  final_checks();
+endtask
+
+task automatic test_oos();
+  int psn = 500;
+  $display("out-of-sequence packets draw one NAK per gap");
+  fill_qp(4, psn, ACC_ALL, 1);
+  add_rq_db(4, 16);
+  send_message(4, psn, 40);
+  add_packet(4, OP_SEND_ONLY, psn + 1, 40, 1);
+  add_packet(4, OP_SEND_ONLY, psn + 2, 40, 1);
+  add_packet(4, OP_SEND_ONLY, psn + 3, 40, 1);
+  add_delay(300);
+  send_message(4, psn, 40);
+  send_message(4, psn, 40);
+  add_packet(4, OP_SEND_ONLY, psn + 5, 40, 1);
+  add_packet(4, OP_SEND_ONLY, psn + 6, 40, 1);
+  add_delay(300);
+  send_message(4, psn, 40);
+  drain();
+  final_checks();
+  if (stat_count_nak_seq != 2) fail($sformatf("%0d sequence NAKs, expected 2", stat_count_nak_seq));
+endtask
+
+// two QPs on one SRQ with back-to-back Sends
+task automatic test_srq();
+  int psn_a = 10;
+  int psn_b = 900;
+  int posted = 12;
+  longint unsigned buffer[longint unsigned];
+  bit seen[longint unsigned];
+  int total = 0;
+  $display("two QPs share an SRQ and consume each WQE once");
+  fill_qp(5, psn_a, ACC_ALL, 1, 1, 3);
+  fill_qp(6, psn_b, ACC_ALL, 1, 1, 3);
+  srq_table_write(3, SRQ_BASE, 5);
+  for (int i = 0; i < posted; i++) begin
+    rwqe_t w;
+    w.wr_id = 64'h5A00 + i;
+    w.addr = 64'h1300_0000 + (longint'(i) << 12);
+    w.lkey = recv_key;
+    w.len = 256;
+    buffer[w.wr_id] = w.addr;
+    write_rwqe(SRQ_BASE + 32 * i, w);
+  end
+  begin
+    action_t a;
+    a.kind = A_SRQ_DB;
+    a.qpn = 3;
+    a.value = posted;
+    script.push_back(a);
+  end
+  add_delay(200);
+  for (int i = 0; i < posted / 2; i++) begin
+    add_packet(5, OP_SEND_ONLY, psn_a + i, 64, 1, 0, 0, 0, 0, 0);
+    add_packet(6, OP_SEND_ONLY, psn_b + i, 64, 1, 0, 0, 0, 0, 0);
+  end
+  drain();
+  final_checks(0);
+  foreach (got_cqes[q]) begin
+    cqe_t list[$];
+    list = got_cqes[q];
+    foreach (list[i]) begin
+      cqe_t c;
+      c = list[i];
+      total++;
+      if (c.status != ST_SUCCESS) fail($sformatf("QP %0d completion with status %0d", q, c.status));
+      if (!buffer.exists(c.wr_id)) fail($sformatf("unknown wr_id %h", c.wr_id));
+      else if (seen.exists(c.wr_id)) fail($sformatf("SRQ WQE %h consumed twice", c.wr_id));
+      else seen[c.wr_id] = 1;
+    end
+  end
+  if (total != posted) fail($sformatf("%0d completions, expected %0d", total, posted));
+  if (!got_resps.exists(5) || got_resps[5][$].psn != psn_a + posted / 2 - 1)
+    fail("QP 5 last ACK is wrong");
+  if (!got_resps.exists(6) || got_resps[6][$].psn != psn_b + posted / 2 - 1)
+    fail("QP 6 last ACK is wrong");
+endtask
+
+// posted WQEs not yet on chip park the QP without a NAK
+task automatic test_nowqe();
+  int psn = 40;
+  resp_t list[$];
+  $display("Sends to WQEs that are posted but not on chip");
+  rd_latency = 200;
+  fill_qp(7, psn, ACC_ALL, 1);
+  add_rq_db(7, 6);
+  for (int i = 0; i < 6; i++) send_message(7, psn, 30 + i);
+  add_delay(100);
+  add_rq_db(7, 4);
+  for (int i = 0; i < 4; i++) send_message(7, psn, 8);
+  drain();
+  final_checks();
+  list = got_resps[7];
+  foreach (list[i]) if (list[i].is_nak) fail("NAK while waiting for a WQE");
+endtask
+
+// empty RQ: only RNR NAKs, then completion once WQEs are posted
+task automatic test_rnr();
+  int psn = 77;
+  int start = psn;
+  resp_t list[$];
+  $display("Sends into an empty RQ");
+  fill_qp(8, psn, ACC_ALL, 1);
+  for (int i = 0; i < 3; i++) add_packet(8, OP_SEND_ONLY, start + i, 16, 1);
+  add_delay(400);
+  add_rq_db(8, 4);
+  add_delay(50);
+  for (int i = 0; i < 3; i++) send_message(8, psn, 16);
+  drain();
+  final_checks();
+  list = got_resps[8];
+  foreach (list[i])
+    if (list[i].is_nak && list[i].syn[7:5] != 3'b001)
+      fail($sformatf("NAK with syndrome %02x on an empty RQ", list[i].syn));
+  if (stat_count_rnr == 0) fail("no RNR NAK");
+endtask
+
+// single-QP Write stream keeps ACKs flowing
+task automatic test_stream();
+  int psn = 3000;
+  longint gap = 0;
+  int count = 48;
+  wr_latency = 300;
+  $display("single-QP Write stream, write latency %0d", wr_latency);
+  ack_coalesce = 8'd64;
+  fill_qp(9, psn, ACC_ALL, 5);
+  for (int i = 0; i < count; i++) begin
+    add_packet(9, OP_WRITE_ONLY, psn, 4096, 1, WRITE_VA + 'h1000 * (i % 32),
+               write_key, 4096);
+    add_delay(64);
+    psn++;
+  end
+  drain();
+  final_checks();
+  for (int i = 1; i < td_cycles[9].size(); i++)
+    if (td_cycles[9][i] - td_cycles[9][i-1] > gap) gap = td_cycles[9][i] - td_cycles[9][i-1];
+  $display("  %0d ACKs, largest gap %0d cycles", td_cycles[9].size(), gap);
+  if (td_cycles[9].size() < 3) fail("ACKs did not flow during the stream");
+  if (gap > wr_latency + 100) fail($sformatf("ACK gap %0d cycles exceeds one write latency", gap));
+endtask
+
+// a NAK waits for the writes below it, and a failed write turns it into NAK remote operational
+task automatic test_nakwait(bit with_error);
+  int psn = 600;
+  int qpn = 10;
+  resp_t list[$];
+  $display("NAK ordering behind placement writes%s", with_error ? " with a failed write" : "");
+  wr_latency = 250;
+  fill_qp(qpn, psn, ACC_ALL, 3);
+  if (with_error) fail_write_at = 1;
+  for (int i = 0; i < 3; i++) begin
+    add_packet(qpn, OP_WRITE_ONLY, psn, 1024, 0, WRITE_VA + 'h800 * i, write_key, 1024);
+    psn++;
+  end
+  add_packet(qpn, OP_WRITE_ONLY, psn + 2, 64, 1, WRITE_VA, write_key, 64);
+  drain();
+  final_checks(!with_error);
+  if (nak_done_ok == 0) fail("no NAK seen");
+  if (nak_early) fail("NAK left before the writes below it completed");
+  if (with_error) begin
+    if (!got_resps.exists(qpn) || got_resps[qpn][$].syn != SYN_REM_OP)
+      fail("failed write did not turn the response into NAK remote operational error");
+    list = got_resps[qpn];
+    foreach (list[i])
+      if (!list[i].is_nak && list[i].psn != 600)
+        fail($sformatf("ACK psn %0d covers the failed write", list[i].psn));
+  end
+endtask
+
+// key, bounds, access and length faults
+task automatic test_access();
+  int psn[int];
+  int bad_key;
+  rwqe_t w;
+  $display("key, bounds, access and length faults");
+  bad_key = add_region(7, 64'h4000_0000, 64'h1000, 64'h4000_0000, ACC_REMOTE_READ, PD);
+  for (int q = 11; q <= 16; q++) begin
+    psn[q] = 50 * q;
+    fill_qp(q, psn[q], q == 14 ? ACC_REMOTE_READ : ACC_ALL, 1);
+  end
+  for (int q = 11; q <= 16; q++) add_rq_db(q, 4, q == 15 ? 100 : 4096);
+  // Write with a key of another PD region
+  write_message(11, psn[11], WRITE_VA, 64);
+  write_message(11, psn[11], 64'h4000_0000, 64, 0, 0, bad_key);
+  write_message(11, psn[11], WRITE_VA, 64);
+  // Write past the region
+  write_message(12, psn[12], WRITE_VA + 'h10_0000 - 'h100, 512);
+  write_message(12, psn[12], WRITE_VA, 64);
+  // Send into a WQE whose key is not valid
+  qps[13].ring[qps[13].cons].lkey = 32'h0000_0912;
+  w = qps[13].ring[qps[13].cons];
+  write_rwqe(RQ_BASE + (longint'(13) << 12) + 32 * qps[13].cons, w);
+  send_message(13, psn[13], 64);
+  send_message(13, psn[13], 64);
+  // Write on a QP without remote write
+  write_message(14, psn[14], WRITE_VA, 64);
+  send_message(14, psn[14], 64);
+  // Send longer than its WQE
+  send_message(15, psn[15], 90);
+  send_message(15, psn[15], 300);
+  send_message(15, psn[15], 20);
+  // bad opcode sequence
+  add_packet(16, OP_SEND_MIDDLE, psn[16], 256, 0);
+  drain();
+  final_checks();
+endtask
+
+task automatic test_wrap();
+  int psn = 24'hFF_FFFD;
+  int start = psn;
+  $display("PSN wrap at 2^24");
+  fill_qp(17, psn, ACC_ALL, 1);
+  add_rq_db(17, 12);
+  for (int i = 0; i < 5; i++) send_message(17, psn, 20 + i);
+  add_packet(17, OP_SEND_ONLY, 24'hFF_FFFF, 20, 1);
+  add_packet(17, OP_SEND_ONLY, start, 20, 1);
+  add_packet(17, OP_SEND_ONLY, psn + 3, 20, 1);
+  add_delay(200);
+  send_message(17, psn, 600);
+  write_message(17, psn, WRITE_VA + 'h3F00, 700);
+  drain();
+  final_checks();
+endtask
+
+// random traffic over many QPs
+task automatic test_random();
+  int num_qps = 12;
+  int steps = 400;
+  int psn[int];
+  $display("random traffic over %0d QPs", num_qps);
+  ready_percent = 60;
+  ack_coalesce = 8'd3;
+  for (int q = 20; q < 20 + num_qps; q++) begin
+    psn[q] = $urandom & PSN_MASK;
+    fill_qp(q, psn[q], ACC_ALL, 1 + ($urandom % 3));
+    add_rq_db(q, 60, 2048);
+  end
+  for (int s = 0; s < steps; s++) begin
+    int q = 20 + ($urandom % num_qps);
+    int kind = $urandom % 10;
+    int len = ($urandom % 3 == 0) ? 0 : ($urandom % 1400);
+    if (qps[q].cons + 2 >= qps[q].prod && kind < 5) kind = 6;
+    if (kind < 4) send_message(q, psn[q], len, kind == 0, $urandom);
+    else if (kind == 4)
+      write_message(q, psn[q], WRITE_VA + 'h1_0000 * (q - 20) + ($urandom % 'h8000), len, 1,
+                    $urandom);
+    else if (kind < 8)
+      write_message(q, psn[q], WRITE_VA + 'h1_0000 * (q - 20) + ($urandom % 'h8000), len);
+    else if (kind == 8) add_packet(q, OP_SEND_ONLY, psn[q] - 1 - ($urandom % 3), 8, 1);
+    else add_packet(q, OP_SEND_ONLY, psn[q] + 1 + ($urandom % 3), 8, 1);
+  end
+  drain(5000);
+  final_checks();
+endtask
+
+
+always @(posedge clk) begin
+  if (stat_nak_seq) stat_count_nak_seq <= stat_count_nak_seq + 1;
+  if (stat_rnr) stat_count_rnr <= stat_count_rnr + 1;
+  if (td_valid && td_ready && td_data[`BSR_PH_SYN] != SYN_ACK) begin
+    int qpn;
+    qpn = td_data[`BSR_TD_SLOT];
+    nak_done_ok <= nak_done_ok + 1;
+    if (qp_last_write.exists(qpn) &&
+        ((((seq_done - qp_last_write[qpn]) & 16'hFFFF) == 0) ||
+         (((seq_done - qp_last_write[qpn]) & 16'hFFFF) & 16'h8000)))
+      nak_early <= 1;
+  end
+end
+
+task automatic run_test();
+  case (test_name)
+    "basic": test_basic();
+    "dup": test_dup();
+    "oos": test_oos();
+    "srq": test_srq();
+    "nowqe": test_nowqe();
+    "rnr": test_rnr();
+    "stream": test_stream();
+    "nakwait": test_nakwait(0);
+    "slverr": test_nakwait(1);
+    "access": test_access();
+    "wrap": test_wrap();
+    "random": test_random();
+    default: fail($sformatf("unknown test %s", test_name));
+  endcase
+endtask

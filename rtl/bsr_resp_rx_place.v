@@ -1,0 +1,701 @@
+// Responder receive checks, placement and completion
+
+`include "bsr_defs.vh"
+
+module bsr_resp_rx_place #(
+    parameter JOB_DEPTH  = 8,
+    parameter POST_DEPTH = 4,
+    parameter NUM_JOBS   = 64,
+    parameter IN_FLIGHT  = 3,
+    parameter NUM_SLOTS  = `BSR_NUM_SLOTS
+) (
+    input wire clk,
+    input wire rst,
+
+    // job from the execute stage
+    input wire s_job_valid,
+    input wire [2:0] s_job_kind,
+    input wire [`BSR_SLOT_W-1:0] s_job_slot,
+    input wire [`BSR_QPN_W-1:0] s_job_qpn,
+    input wire s_job_pin,
+    input wire s_job_handle_valid,
+    input wire [`BSR_HANDLE_W-1:0] s_job_handle,
+    input wire s_job_place,
+    input wire [`BSR_KEY_W-1:0] s_job_key,
+    input wire [`BSR_PD_W-1:0] s_job_pd,
+    input wire [`BSR_ACC_W-1:0] s_job_access,
+    input wire [`BSR_ADDR_W-1:0] s_job_va_base,
+    input wire [`BSR_LEN_W-1:0] s_job_va_offset,
+    input wire [`BSR_LEN_W-1:0] s_job_check_len,
+    input wire [`BSR_PKTLEN_W-1:0] s_job_paylen,
+    input wire [`BSR_BUF_AW-1:0] s_job_payoff,
+    input wire [1:0] s_job_resp,
+    input wire [`BSR_PSN_W-1:0] s_job_psn,
+    input wire [`BSR_MSN_W-1:0] s_job_msn,
+    input wire [`BSR_MSN_W-1:0] s_job_msn_prev,
+    input wire [7:0] s_job_syn,
+    input wire s_job_ack_now,
+    input wire s_job_err,
+    input wire [7:0] s_job_fail_syn,
+    input wire [7:0] s_job_fail_status,
+    input wire s_job_cqe,
+    input wire s_job_wqe_bound,
+    input wire [7:0] s_job_cq_opcode,
+    input wire [7:0] s_job_cq_status,
+    input wire [7:0] s_job_cq_flags,
+    input wire [63:0] s_job_cq_wr_id,
+    input wire [`BSR_LEN_W-1:0] s_job_cq_byte_len,
+    input wire [`BSR_IDX_W-1:0] s_job_cq_wqe_idx,
+    input wire [`BSR_CQN_W-1:0] s_job_cq_cqn,
+    input wire [31:0] s_job_imm,
+    input wire [7:0] s_job_opcode,
+    input wire [63:0] s_job_swap,
+    input wire [63:0] s_job_cmp,
+    output wire room,
+
+    // memory checks
+    output wire m_mchk_valid,
+    input wire m_mchk_ready,
+    output wire [`BSR_KEY_W-1:0] m_mchk_key,
+    output wire [`BSR_PD_W-1:0] m_mchk_pd,
+    output wire [`BSR_ACC_W-1:0] m_mchk_access,
+    output wire [`BSR_ADDR_W-1:0] m_mchk_va,
+    output wire [`BSR_LEN_W-1:0] m_mchk_len,
+    output wire [`BSR_QPN_W-1:0] m_mchk_qpn,
+    output wire [7:0] m_mchk_tag,
+    input wire s_mres_valid,
+    output wire s_mres_ready,
+    input wire [`BSR_MCHK_W-1:0] s_mres_status,
+    input wire [`BSR_ADDR_W-1:0] s_mres_iova,
+    input wire [21:0] s_mres_page_left,
+    input wire [`BSR_QPN_W-1:0] s_mres_qpn,
+    input wire [7:0] s_mres_tag,
+
+    // placement writes
+    output wire m_wr_req_valid,
+    input wire m_wr_req_ready,
+    output wire [`BSR_ADDR_W-1:0] m_wr_req_addr,
+    output wire [`BSR_PKTLEN_W-1:0] m_wr_req_len,
+    output wire m_wr_req_src,
+    output wire [`BSR_DATA_W-1:0] m_wr_req_data,
+    output wire [`BSR_BUF_AW-1:0] m_wr_req_ring,
+    output wire [`BSR_HANDLE_W-1:0] m_wr_req_handle,
+    output wire m_wr_req_release,
+    output wire [7:0] m_wr_req_tag,
+    input wire [`BSR_WSEQ_W-1:0] s_wr_next_seq,
+    output wire wnote_valid,
+    output wire [`BSR_WSEQ_W-1:0] wnote_seq,
+    output wire [`BSR_SLOT_W-1:0] wnote_slot,
+
+    // receive completions
+    output wire m_cr_valid,
+    input wire m_cr_ready,
+    output wire [`BSR_CR_W-1:0] m_cr_data,
+
+    // responses to the response side
+    output wire m_rsp_valid,
+    input wire m_rsp_ready,
+    output wire [1:0] m_rsp_kind,
+    output wire [`BSR_SLOT_W-1:0] m_rsp_slot,
+    output wire [`BSR_QPN_W-1:0] m_rsp_qpn,
+    output wire m_rsp_pin,
+    output wire [`BSR_PSN_W-1:0] m_rsp_psn,
+    output wire [`BSR_MSN_W-1:0] m_rsp_msn,
+    output wire [7:0] m_rsp_syn,
+    output wire m_rsp_ack_now,
+    output wire [`BSR_WSEQ_W-1:0] m_rsp_wait_seq,
+    output wire [7:0] m_rsp_opcode,
+    output wire [`BSR_ADDR_W-1:0] m_rsp_va,
+    output wire [`BSR_KEY_W-1:0] m_rsp_rkey,
+    output wire [`BSR_LEN_W-1:0] m_rsp_len,
+    output wire [63:0] m_rsp_swap,
+    output wire [63:0] m_rsp_cmp,
+
+    // receive handle and pin release
+    output wire m_rel_valid,
+    input wire m_rel_ready,
+    output wire [`BSR_HANDLE_W-1:0] m_rel_handle,
+    output wire m_pin_valid,
+    input wire m_pin_ready,
+    output wire [`BSR_SLOT_W-1:0] m_pin_slot,
+
+    // error fence
+    input wire fill_write,
+    input wire [`BSR_SLOT_W-1:0] fill_slot,
+    output wire post_fence_set,
+    output wire [`BSR_SLOT_W-1:0] post_fence_slot,
+    output wire stat_nak_err
+);
+
+  localparam [2:0] JOB_SEND = 3'd1;
+  localparam [2:0] JOB_WRITE = 3'd2;
+  localparam [1:0] RESP_NONE = 2'd0;
+  localparam [1:0] RESP_ACK = 2'd1;
+  localparam [1:0] RESP_NAK = 2'd2;
+  localparam [1:0] RK_ACK = 2'd0;
+  localparam [1:0] RK_NAK = 2'd1;
+  localparam [1:0] RK_JOB = 2'd2;
+
+  // completion flag that asks for the QP error transition without a CQE
+  localparam CR_FLAG_NO_CQE = 7;
+
+  localparam INDEX_W = $clog2(NUM_JOBS);
+  localparam LEN_W = `BSR_LEN_W;
+  localparam PKT_W = `BSR_PKTLEN_W;
+  localparam [PKT_W-1:0] PAGE_BYTES = 13'd4096;
+  localparam HEAD_W = 3 + 1 + `BSR_ADDR_W + LEN_W + PKT_W + `BSR_BUF_AW;
+  localparam ISSUE_W = HEAD_W + `BSR_QPN_W + `BSR_KEY_W + `BSR_PD_W + `BSR_ACC_W + LEN_W;
+  localparam JOB_W = 3 + `BSR_SLOT_W + `BSR_QPN_W + 1 + 1 + `BSR_HANDLE_W + 1 + `BSR_KEY_W +
+      `BSR_PD_W + `BSR_ACC_W + `BSR_ADDR_W + LEN_W + LEN_W + PKT_W + `BSR_BUF_AW + 2 +
+      `BSR_PSN_W + `BSR_MSN_W + `BSR_MSN_W + 8 + 1 + 1 + 8 + 8 + 1 + 1 + 8 + 8 + 8 + 64 + LEN_W +
+      `BSR_IDX_W + `BSR_CQN_W + 32 + 8 + 64 + 64;
+
+  // job queue
+  wire [JOB_W-1:0] job_in = {
+    s_job_kind,
+    s_job_place,
+    s_job_va_base,
+    s_job_va_offset,
+    s_job_paylen,
+    s_job_payoff,
+    s_job_qpn,
+    s_job_key,
+    s_job_pd,
+    s_job_access,
+    s_job_check_len,
+    s_job_slot,
+    s_job_pin,
+    s_job_handle_valid,
+    s_job_handle,
+    s_job_resp,
+    s_job_psn,
+    s_job_msn,
+    s_job_msn_prev,
+    s_job_syn,
+    s_job_ack_now,
+    s_job_err,
+    s_job_fail_syn,
+    s_job_fail_status,
+    s_job_cqe,
+    s_job_wqe_bound,
+    s_job_cq_opcode,
+    s_job_cq_status,
+    s_job_cq_flags,
+    s_job_cq_wr_id,
+    s_job_cq_byte_len,
+    s_job_cq_wqe_idx,
+    s_job_cq_cqn,
+    s_job_imm,
+    s_job_opcode,
+    s_job_swap,
+    s_job_cmp
+  };
+
+  wire queue_valid;
+  wire queue_ready;
+  wire [JOB_W-1:0] queue_job;
+  wire [$clog2(JOB_DEPTH+1)-1:0] queue_count;
+
+  bsr_fifo #(
+      .WIDTH(JOB_W),
+      .DEPTH(JOB_DEPTH)
+  ) u_job_queue (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(s_job_valid),
+      .s_ready(),
+      .s_data(job_in),
+      .m_valid(queue_valid),
+      .m_ready(queue_ready),
+      .m_data(queue_job),
+      .count(queue_count)
+  );
+
+  assign room = queue_count <= JOB_DEPTH - IN_FLIGHT;
+
+  // job index allocation
+  reg [NUM_JOBS-1:0] busy_reg;
+  reg [INDEX_W-1:0] free_index;
+  reg free_found;
+  integer i;
+
+  always @(*) begin
+    free_index = {INDEX_W{1'b0}};
+    free_found = 1'b0;
+    for (i = NUM_JOBS - 1; i >= 0; i = i - 1) begin
+      if (!busy_reg[i]) begin
+        free_index = i[INDEX_W-1:0];
+        free_found = 1'b1;
+      end
+    end
+  end
+
+  // issue stage: fields of the queue head
+  wire [2:0] q_kind;
+  wire q_place;
+  wire [`BSR_ADDR_W-1:0] q_va_base;
+  wire [LEN_W-1:0] q_va_offset;
+  wire [PKT_W-1:0] q_paylen;
+  wire [`BSR_BUF_AW-1:0] q_payoff;
+  wire [`BSR_QPN_W-1:0] q_qpn;
+  wire [`BSR_KEY_W-1:0] q_key;
+  wire [`BSR_PD_W-1:0] q_pd;
+  wire [`BSR_ACC_W-1:0] q_access;
+  wire [LEN_W-1:0] q_check_len;
+
+  assign {q_kind, q_place, q_va_base, q_va_offset, q_paylen, q_payoff, q_qpn, q_key, q_pd,
+          q_access, q_check_len} = queue_job[JOB_W-1-:ISSUE_W];
+
+  // split the packet at the 4 KB boundary of its address
+  wire q_data = (q_kind == JOB_SEND || q_kind == JOB_WRITE) && q_place;
+  wire q_check = q_place;
+  wire [11:0] q_va_low = q_va_base[11:0] + q_va_offset[11:0];
+  wire [PKT_W-1:0] q_to_boundary = PAGE_BYTES - {1'b0, q_va_low};
+  wire q_two = q_data && q_paylen > q_to_boundary;
+  wire [PKT_W-1:0] q_chunk0 = q_two ? q_to_boundary : q_paylen;
+
+  reg iss_valid_reg;
+  reg iss_phase_reg;
+  reg iss_two_reg;
+  reg iss_check_reg;
+  reg [INDEX_W-1:0] iss_index_reg;
+  reg [`BSR_QPN_W-1:0] iss_qpn_reg;
+  reg [`BSR_KEY_W-1:0] iss_key_reg;
+  reg [`BSR_PD_W-1:0] iss_pd_reg;
+  reg [`BSR_ACC_W-1:0] iss_access_reg;
+  reg [`BSR_ADDR_W-1:0] iss_va_reg;
+  reg [LEN_W-1:0] iss_len_reg;
+  reg [PKT_W-1:0] iss_chunk1_reg;
+  reg [`BSR_ADDR_W-1:0] iss_va1_reg;
+
+  wire iss_done = iss_valid_reg && m_mchk_ready && (iss_phase_reg || !iss_two_reg);
+  assign queue_ready = queue_valid && free_found && (!iss_valid_reg || iss_done);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      iss_valid_reg <= 1'b0;
+      iss_phase_reg <= 1'b0;
+    end else if (queue_ready) begin
+      iss_valid_reg <= 1'b1;
+      iss_phase_reg <= 1'b0;
+    end else if (iss_done) begin
+      iss_valid_reg <= 1'b0;
+    end else if (iss_valid_reg && m_mchk_ready) begin
+      iss_phase_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (queue_ready) begin
+      iss_two_reg <= q_two;
+      iss_check_reg <= q_check;
+      iss_index_reg <= free_index;
+      iss_qpn_reg <= q_qpn;
+      iss_key_reg <= q_key;
+      iss_pd_reg <= q_pd;
+      iss_access_reg <= q_access;
+      iss_va_reg <= q_va_base + {{(`BSR_ADDR_W - LEN_W) {1'b0}}, q_va_offset};
+      iss_len_reg <= q_check_len;
+      iss_chunk1_reg <= q_paylen - q_chunk0;
+    end
+    if (iss_valid_reg && !iss_phase_reg) begin
+      iss_va1_reg <= {iss_va_reg[`BSR_ADDR_W-1:12] + 1'b1, 12'd0};
+    end
+  end
+
+  // the second chunk checks only its own range and translation
+  assign m_mchk_valid = iss_valid_reg;
+  assign m_mchk_key = iss_check_reg ? iss_key_reg : {`BSR_KEY_W{1'b0}};
+  assign m_mchk_pd = iss_pd_reg;
+  assign m_mchk_access = iss_check_reg ? iss_access_reg : {`BSR_ACC_W{1'b0}};
+  assign m_mchk_va = !iss_check_reg ? {`BSR_ADDR_W{1'b0}} : iss_phase_reg ? iss_va1_reg : iss_va_reg;
+  assign m_mchk_len = !iss_check_reg ? {LEN_W{1'b0}} :
+      iss_phase_reg ? {{(LEN_W - PKT_W) {1'b0}}, iss_chunk1_reg} : iss_len_reg;
+  assign m_mchk_qpn = iss_qpn_reg;
+  assign m_mchk_tag = {iss_phase_reg, iss_two_reg, {(6 - INDEX_W) {1'b0}}, iss_index_reg};
+
+  // job table
+  wire [JOB_W-1:0] table_job;
+
+  bsr_ram_1r1w #(
+      .DEPTH(NUM_JOBS),
+      .WIDTH(JOB_W)
+  ) u_job_table (
+      .clk(clk),
+      .rst(rst),
+      .wr_en(queue_ready),
+      .wr_addr(free_index),
+      .wr_data(queue_job),
+      .rd_en(s_mres_valid && s_mres_ready),
+      .rd_addr(s_mres_tag[INDEX_W-1:0]),
+      .rd_data(table_job)
+  );
+
+  // result stage 1: table read in flight
+  wire post_room;
+  reg r1_valid_reg;
+  reg [7:0] r1_tag_reg;
+  reg [`BSR_MCHK_W-1:0] r1_status_reg;
+  reg [`BSR_ADDR_W-1:0] r1_iova_reg;
+  reg [21:0] r1_page_left_reg;
+
+  assign s_mres_ready = post_room && !rst;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      r1_valid_reg <= 1'b0;
+    end else begin
+      r1_valid_reg <= s_mres_valid && s_mres_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_mres_valid && s_mres_ready) begin
+      r1_tag_reg <= s_mres_tag;
+      r1_status_reg <= s_mres_status;
+      r1_iova_reg <= s_mres_iova;
+      r1_page_left_reg <= s_mres_page_left;
+    end
+  end
+
+  // result stage 1: work out the chunk
+  wire [2:0] t_kind;
+  wire t_place;
+  wire [`BSR_ADDR_W-1:0] t_va_base;
+  wire [LEN_W-1:0] t_va_offset;
+  wire [PKT_W-1:0] t_paylen;
+  wire [`BSR_BUF_AW-1:0] t_payoff;
+
+  assign {t_kind, t_place, t_va_base, t_va_offset, t_paylen, t_payoff} = table_job[JOB_W-1-:HEAD_W];
+
+  wire r1_phase = r1_tag_reg[7];
+  wire r1_two = r1_tag_reg[6];
+  wire r1_last = r1_phase || !r1_two;
+  wire t_data = (t_kind == JOB_SEND || t_kind == JOB_WRITE) && t_place;
+  wire [11:0] t_va_low = t_va_base[11:0] + t_va_offset[11:0];
+  wire [PKT_W-1:0] t_to_boundary = PAGE_BYTES - {1'b0, t_va_low};
+  wire [PKT_W-1:0] t_chunk0 = r1_two ? t_to_boundary : t_paylen;
+  wire [PKT_W-1:0] r1_chunk = r1_phase ? t_paylen - t_chunk0 : t_chunk0;
+  wire [`BSR_BUF_AW-1:0] r1_ring = r1_phase ? t_payoff + {{(`BSR_BUF_AW - PKT_W) {1'b0}}, t_chunk0} :
+      t_payoff;
+
+  // split the chunk at a page or 4 KB boundary of its translation
+  wire [PKT_W-1:0] r1_iova_room = PAGE_BYTES - {1'b0, r1_iova_reg[11:0]};
+  wire [21:0] r1_chunk_wide = {{(22 - PKT_W) {1'b0}}, r1_chunk};
+  wire [PKT_W-1:0] r1_page_room = (r1_page_left_reg < r1_chunk_wide) ?
+      r1_page_left_reg[PKT_W-1:0] : r1_chunk;
+  wire [PKT_W-1:0] r1_piece0 = (r1_iova_room < r1_page_room) ? r1_iova_room : r1_page_room;
+  wire [PKT_W-1:0] r1_piece1 = r1_chunk - r1_piece0;
+  wire [1:0] r1_pieces = !t_data || r1_chunk == {PKT_W{1'b0}} ? 2'd0 :
+      (r1_piece1 == {PKT_W{1'b0}}) ? 2'd1 : 2'd2;
+
+  // post queue
+  localparam POST_W = JOB_W + INDEX_W + 1 + 1 + 1 + `BSR_MCHK_W + `BSR_ADDR_W + 2 + PKT_W + PKT_W +
+      `BSR_BUF_AW;
+  wire post_valid;
+  wire post_ready;
+  wire [POST_W-1:0] post_data;
+  wire [$clog2(POST_DEPTH+1)-1:0] post_count;
+
+  bsr_fifo #(
+      .WIDTH(POST_W),
+      .DEPTH(POST_DEPTH)
+  ) u_post_queue (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(r1_valid_reg),
+      .s_ready(),
+      .s_data({
+        table_job,
+        r1_tag_reg[INDEX_W-1:0],
+        r1_phase,
+        r1_two,
+        r1_last,
+        r1_status_reg,
+        r1_iova_reg,
+        r1_pieces,
+        r1_piece0,
+        r1_piece1,
+        r1_ring
+      }),
+      .m_valid(post_valid),
+      .m_ready(post_ready),
+      .m_data(post_data),
+      .count(post_count)
+  );
+
+  assign post_room = post_count <= POST_DEPTH - 2;
+
+  // post stage fields
+  wire [2:0] p_kind;
+  wire [`BSR_SLOT_W-1:0] p_slot;
+  wire [`BSR_QPN_W-1:0] p_qpn;
+  wire p_pin;
+  wire p_handle_valid;
+  wire [`BSR_HANDLE_W-1:0] p_handle;
+  wire p_place;
+  wire [`BSR_KEY_W-1:0] p_key;
+  wire [`BSR_PD_W-1:0] p_pd;
+  wire [`BSR_ACC_W-1:0] p_access;
+  wire [`BSR_ADDR_W-1:0] p_va_base;
+  wire [LEN_W-1:0] p_va_offset;
+  wire [LEN_W-1:0] p_check_len;
+  wire [PKT_W-1:0] p_paylen;
+  wire [`BSR_BUF_AW-1:0] p_payoff;
+  wire [1:0] p_resp;
+  wire [`BSR_PSN_W-1:0] p_psn;
+  wire [`BSR_MSN_W-1:0] p_msn;
+  wire [`BSR_MSN_W-1:0] p_msn_prev;
+  wire [7:0] p_syn;
+  wire p_ack_now;
+  wire p_err;
+  wire [7:0] p_fail_syn;
+  wire [7:0] p_fail_status;
+  wire p_cqe;
+  wire p_wqe_bound;
+  wire [7:0] p_cq_opcode;
+  wire [7:0] p_cq_status;
+  wire [7:0] p_cq_flags;
+  wire [63:0] p_cq_wr_id;
+  wire [LEN_W-1:0] p_cq_byte_len;
+  wire [`BSR_IDX_W-1:0] p_cq_wqe_idx;
+  wire [`BSR_CQN_W-1:0] p_cq_cqn;
+  wire [31:0] p_imm;
+  wire [7:0] p_opcode;
+  wire [63:0] p_swap;
+  wire [63:0] p_cmp;
+  wire [INDEX_W-1:0] p_job_index;
+  wire p_phase;
+  wire p_two;
+  wire p_last;
+  wire [`BSR_MCHK_W-1:0] p_status;
+  wire [`BSR_ADDR_W-1:0] p_iova;
+  wire [1:0] p_pieces;
+  wire [PKT_W-1:0] p_piece0;
+  wire [PKT_W-1:0] p_piece1;
+  wire [`BSR_BUF_AW-1:0] p_ring;
+
+  assign {p_kind, p_place, p_va_base, p_va_offset, p_paylen, p_payoff, p_qpn, p_key, p_pd,
+          p_access, p_check_len, p_slot, p_pin, p_handle_valid, p_handle, p_resp, p_psn, p_msn,
+          p_msn_prev, p_syn, p_ack_now, p_err, p_fail_syn, p_fail_status, p_cqe, p_wqe_bound,
+          p_cq_opcode, p_cq_status, p_cq_flags, p_cq_wr_id, p_cq_byte_len, p_cq_wqe_idx, p_cq_cqn,
+          p_imm, p_opcode, p_swap, p_cmp, p_job_index, p_phase, p_two, p_last, p_status, p_iova,
+          p_pieces, p_piece0, p_piece1, p_ring} = post_data;
+
+  // error fence seen by the post stage
+  reg [NUM_SLOTS-1:0] fence_reg;
+  wire p_fenced = fence_reg[p_slot];
+  wire p_fail = p_err || p_status != `BSR_MCHK_OK;
+
+  // piece issue
+  reg [1:0] issued_reg;
+  reg [`BSR_ADDR_W-1:0] piece1_addr_reg;
+
+  wire [1:0] pieces_left = (post_valid && !p_fenced && !p_fail) ? p_pieces - issued_reg : 2'd0;
+  wire p_write = pieces_left != 2'd0;
+  wire piece_second = issued_reg != 2'd0;
+  wire p_final_piece = pieces_left == 2'd1;
+  wire wr_fire = p_write && m_wr_req_ready;
+  wire writes_done = pieces_left == 2'd0 || (pieces_left == 2'd1 && m_wr_req_ready);
+
+  assign m_wr_req_valid = p_write;
+  assign m_wr_req_addr = piece_second ? piece1_addr_reg : p_iova;
+  assign m_wr_req_len = piece_second ? p_piece1 : p_piece0;
+  assign m_wr_req_src = 1'b1;
+  assign m_wr_req_data = {`BSR_DATA_W{1'b0}};
+  assign m_wr_req_ring = piece_second ? p_ring + {{(`BSR_BUF_AW - PKT_W) {1'b0}}, p_piece0} : p_ring;
+  assign m_wr_req_handle = p_handle;
+  assign m_wr_req_release = p_final_piece && p_last;
+  assign m_wr_req_tag = {{(8 - INDEX_W) {1'b0}}, p_job_index};
+
+  assign wnote_valid = wr_fire;
+  assign wnote_seq = s_wr_next_seq;
+  assign wnote_slot = p_slot;
+
+  // output queues
+  wire cr_room;
+  wire rsp_room;
+  wire rel_room;
+  wire pin_room;
+
+  // decide what the entry produces
+  wire p_first = !p_phase;
+  wire p_error = !p_fenced && p_fail;
+  wire need_rsp = !p_fenced && (p_error || (p_last && p_resp != RESP_NONE));
+  wire need_cr = !p_fenced && ((p_error) || (p_last && p_cqe));
+  wire job_had_data = p_pieces != 2'd0 || p_two;
+  wire need_rel = p_handle_valid && ((p_fenced && p_first) || p_error ||
+      (!p_fenced && p_last && !job_had_data));
+  wire need_pin = p_pin && ((p_fenced && p_first) || (!p_error && !p_fenced && p_last &&
+      p_resp == RESP_NONE));
+  wire outputs_ready = (!need_rsp || rsp_room) && (!need_cr || cr_room) &&
+      (!need_rel || rel_room) && (!need_pin || pin_room);
+  wire p_finish = post_valid && outputs_ready && writes_done;
+
+  assign post_ready = p_finish;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      issued_reg <= 2'd0;
+    end else if (p_finish) begin
+      issued_reg <= 2'd0;
+    end else if (wr_fire) begin
+      issued_reg <= issued_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wr_fire && !piece_second) begin
+      piece1_addr_reg <= p_iova + {{(`BSR_ADDR_W - PKT_W) {1'b0}}, p_piece0};
+    end
+  end
+
+  // wait for every write issued so far, including one accepted now
+  wire [`BSR_WSEQ_W-1:0] wait_seq = wr_fire ? s_wr_next_seq : s_wr_next_seq - 1'b1;
+
+  // response to the response side
+  wire [1:0] rsp_kind = p_error ? RK_NAK : (p_resp == RESP_ACK) ? RK_ACK :
+      (p_resp == RESP_NAK) ? RK_NAK : RK_JOB;
+  wire [7:0] rsp_syn = !p_error ? p_syn : p_err ? p_syn : p_fail_syn;
+  wire [`BSR_MSN_W-1:0] rsp_msn = p_error ? p_msn_prev : p_msn;
+  localparam RSP_W = 2 + `BSR_SLOT_W + `BSR_QPN_W + 1 + `BSR_PSN_W + `BSR_MSN_W + 8 + 1 +
+      `BSR_WSEQ_W + 8 + `BSR_ADDR_W + `BSR_KEY_W + LEN_W + 64 + 64;
+  wire [RSP_W-1:0] rsp_out;
+  wire [$clog2(4+1)-1:0] rsp_count;
+  wire [7:0] rsp_opcode = p_opcode;
+
+  bsr_fifo #(
+      .WIDTH(RSP_W),
+      .DEPTH(4)
+  ) u_rsp_queue (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(p_finish && need_rsp),
+      .s_ready(rsp_room),
+      .s_data({
+        rsp_kind,
+        p_slot,
+        p_qpn,
+        p_pin,
+        p_psn,
+        rsp_msn,
+        rsp_syn,
+        p_ack_now,
+        wait_seq,
+        rsp_opcode,
+        p_va_base,
+        p_key,
+        p_check_len,
+        p_swap,
+        p_cmp
+      }),
+      .m_valid(m_rsp_valid),
+      .m_ready(m_rsp_ready),
+      .m_data(rsp_out),
+      .count(rsp_count)
+  );
+
+  assign {m_rsp_kind, m_rsp_slot, m_rsp_qpn, m_rsp_pin, m_rsp_psn, m_rsp_msn, m_rsp_syn,
+          m_rsp_ack_now, m_rsp_wait_seq, m_rsp_opcode, m_rsp_va, m_rsp_rkey, m_rsp_len, m_rsp_swap,
+          m_rsp_cmp} = rsp_out;
+
+  // receive completion, or an error report with no WQE behind it
+  wire [7:0] cr_status = !p_error ? `BSR_ST_SUCCESS : p_err ? p_cq_status : p_fail_status;
+  wire [7:0] cr_flags = (p_error && !p_wqe_bound) ? (p_cq_flags | (8'd1 << CR_FLAG_NO_CQE)) :
+      p_cq_flags;
+  wire [`BSR_CR_W-1:0] cr_in;
+  wire [$clog2(4+1)-1:0] cr_count;
+
+  assign cr_in[`BSR_CR_CQN] = p_cq_cqn;
+  assign cr_in[`BSR_CR_WR_ID] = p_cq_wr_id;
+  assign cr_in[`BSR_CR_BYTE_LEN] = p_cq_byte_len;
+  assign cr_in[`BSR_CR_IMM] = p_imm;
+  assign cr_in[`BSR_CR_QPN] = {{(`BSR_WIRE_QPN_W - `BSR_QPN_W) {1'b0}}, p_qpn};
+  assign cr_in[`BSR_CR_OPCODE] = p_cq_opcode;
+  assign cr_in[`BSR_CR_STATUS] = cr_status;
+  assign cr_in[`BSR_CR_FLAGS] = cr_flags;
+  assign cr_in[`BSR_CR_WQE_IDX] = p_cq_wqe_idx;
+  assign cr_in[`BSR_CR_WAIT_EN] = 1'b1;
+  assign cr_in[`BSR_CR_WAIT_SEQ] = wait_seq;
+
+  bsr_fifo #(
+      .WIDTH(`BSR_CR_W),
+      .DEPTH(4)
+  ) u_cr_queue (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(p_finish && need_cr),
+      .s_ready(cr_room),
+      .s_data(cr_in),
+      .m_valid(m_cr_valid),
+      .m_ready(m_cr_ready),
+      .m_data(m_cr_data),
+      .count(cr_count)
+  );
+
+  wire [$clog2(4+1)-1:0] rel_count;
+  wire [$clog2(4+1)-1:0] pin_count;
+
+  bsr_fifo #(
+      .WIDTH(`BSR_HANDLE_W),
+      .DEPTH(4)
+  ) u_rel_queue (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(p_finish && need_rel),
+      .s_ready(rel_room),
+      .s_data(p_handle),
+      .m_valid(m_rel_valid),
+      .m_ready(m_rel_ready),
+      .m_data(m_rel_handle),
+      .count(rel_count)
+  );
+
+  bsr_fifo #(
+      .WIDTH(`BSR_SLOT_W),
+      .DEPTH(4)
+  ) u_pin_queue (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(p_finish && need_pin),
+      .s_ready(pin_room),
+      .s_data(p_slot),
+      .m_valid(m_pin_valid),
+      .m_ready(m_pin_ready),
+      .m_data(m_pin_slot),
+      .count(pin_count)
+  );
+
+  // set the fence at an error, clear it at a fill
+  assign post_fence_set = p_finish && p_error;
+  assign post_fence_slot = p_slot;
+  assign stat_nak_err = p_finish && p_error && !p_err;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fence_reg <= {NUM_SLOTS{1'b0}};
+    end else begin
+      if (post_fence_set) begin
+        fence_reg[p_slot] <= 1'b1;
+      end
+      if (fill_write) begin
+        fence_reg[fill_slot] <= 1'b0;
+      end
+    end
+  end
+
+  // free the job index after its last chunk
+  always @(posedge clk) begin
+    if (rst) begin
+      busy_reg <= {NUM_JOBS{1'b0}};
+    end else begin
+      if (queue_ready) begin
+        busy_reg[free_index] <= 1'b1;
+      end
+      if (p_finish && p_last) begin
+        busy_reg[p_job_index] <= 1'b0;
+      end
+    end
+  end
+
+endmodule
