@@ -548,8 +548,9 @@ Each QP has a 256-byte context at ``CTX_BASE + QPN*256``. Bytes 0 to 95 hold
 configuration that the engine only reads. Bytes 96 to 255 hold state that the
 engine writes back when it evicts the QP. Multi-byte integers are
 little-endian. MAC and IP addresses are stored in network order, the first
-byte on the wire at the lowest address, and an IPv4 address takes the first
-four bytes of its field.
+byte on the wire at the lowest address. An IPv4 address is stored in its
+IPv4-mapped IPv6 form (``::ffff:a.b.c.d``), so it takes the last four bytes
+of its field.
 
 .. list-table::
    :header-rows: 1

@@ -19,3 +19,19 @@ rtl/bsr_csr_msix.v
 rtl/bsr_csr_stats.v
 rtl/bsr_csr_out.v
 rtl/bsr_csr.v
+rtl/bsr_crc32_rewind.v
+rtl/bsr_crc32_stream.v
+rtl/bsr_tx_encap_hdr.v
+rtl/bsr_tx_encap_beat.v
+rtl/bsr_tx_encap_fw.v
+rtl/bsr_tx_encap.v
+rtl/bsr_rx_parse_hdr.v
+rtl/bsr_rx_parse_fw.v
+rtl/bsr_rx_parse.v
+rtl/bsr_resp_rx_pipe.v
+rtl/bsr_resp_rx_exec.v
+rtl/bsr_resp_rx_park.v
+rtl/bsr_resp_rx_fetch.v
+rtl/bsr_resp_rx_place.v
+rtl/bsr_resp_rx.v
+rtl/bsr_resp_rd.v

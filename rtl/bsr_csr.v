@@ -120,6 +120,7 @@ module bsr_csr (
     input [3:0] strb;
     integer b;
     begin
+      merge = old_value;
       for (b = 0; b < 4; b = b + 1) begin
         merge[8*b+:8] = strb[b] ? new_value[8*b+:8] : old_value[8*b+:8];
       end

@@ -176,6 +176,9 @@
 `define BSR_CQE_FLAG_IMM 0
 `define BSR_CQE_FLAG_SOLICITED 1
 
+// Completion request flag: report a QP error without writing a CQE
+`define BSR_CR_FLAG_NO_CQE 7
+
 // EQE types
 `define BSR_EQE_COMPLETION 8'd0
 `define BSR_EQE_QP_FATAL 8'd1
@@ -355,6 +358,9 @@
 `define BSR_PH_PAYLEN 393:381
 `define BSR_PH_PAYOFF 410:394
 `define BSR_PH_W 411
+
+// Atomic acknowledge data shares the swap field
+`define BSR_PH_ORIG 316:253
 
 // Receive descriptor: header bundle plus parser fields
 `define BSR_ND_CE 411
@@ -620,6 +626,20 @@
 `define BSR_STAT_QP_ERR 29
 `define BSR_STAT_RX_DROP_QP 30
 `define BSR_STAT_WAIT_REFUSED 31
+
+// Firmware frame rings
+`define BSR_FWTX_ENTRY_BYTES 16
+`define BSR_FWTX_ADDR 63:0
+`define BSR_FWTX_LEN 79:64
+`define BSR_FWTX_FLAGS 95:80
+`define BSR_FWTX_MAX_FRAME 2048
+`define BSR_FWRX_SLOT_BYTES 2048
+`define BSR_FWRX_DATA_OFFSET 64
+`define BSR_FWRX_MAX_FRAME 1984
+`define BSR_FWRX_LEN 15:0
+`define BSR_FWRX_FLAGS 31:16
+`define BSR_FWRX_FLAG_ROCE 0
+`define BSR_MAX_FRAME_BYTES 4224
 
 // AXI response codes
 `define BSR_RESP_OKAY 2'b00
