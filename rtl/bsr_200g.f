@@ -34,3 +34,14 @@ rtl/bsr_resp_rx_fetch.v
 rtl/bsr_resp_rx_place.v
 rtl/bsr_resp_rx.v
 rtl/bsr_resp_rd.v
+rtl/bsr_qpc_srcbuf.v
+rtl/bsr_qpc_lookup.v
+rtl/bsr_qpc_wait.v
+rtl/bsr_qpc_park.v
+rtl/bsr_qpc_tags.v
+rtl/bsr_qpc_pins.v
+rtl/bsr_qpc_victim.v
+rtl/bsr_qpc_fill.v
+rtl/bsr_qpc_wb.v
+rtl/bsr_qpc_outq.v
+rtl/bsr_qpc.v

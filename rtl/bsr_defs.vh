@@ -383,6 +383,7 @@
 `define BSR_LK_CREDIT 4'd5
 `define BSR_LK_CQ 4'd6
 `define BSR_LK_ADVANCE 4'd7
+`define BSR_LK_CMD 4'hF
 
 // Local-port item: kind, QPN and a 128-bit body
 `define BSR_LI_KIND 3:0

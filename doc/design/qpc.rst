@@ -1,0 +1,371 @@
+Context cache (bsr_qpc)
+=======================
+
+``bsr_qpc`` keeps the QP contexts that are on chip. It looks up every
+network and local item by QPN, returns the cache slot and the QP state with
+the item, and routes the item to the unit that owns its slice. A miss fetches
+the 256-byte context from ``cfg_ctx_base + qpn * 256``, fans it out to the
+owning units, and parks the items of that QP until the context is there. An
+eviction gathers the writable slices back from the owners and writes bytes 96
+to 255 to host memory.
+
+The shipped cache holds 1,024 contexts as 128 sets of 8 ways. The set is the
+low seven bits of the QPN and the tag is the rest. The slot number is
+``set * WAYS + way``. Tags, valid bits, QP states, pLRU bits and pin counters
+are flops. The cache itself writes only the QP state (context byte 96).
+
+The unit is split into these modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``bsr_qpc``
+     - wiring, command port, owner queues
+   * - ``bsr_qpc_srcbuf``
+     - per-source input buffer that can rewind after a refusal
+   * - ``bsr_qpc_lookup``
+     - one lookup lane (source arbitration, set mux, tag compare)
+   * - ``bsr_qpc_wait``
+     - wait entries and the decision stage of both lanes
+   * - ``bsr_qpc_park``
+     - park buffer, per-entry lists and the replay read
+   * - ``bsr_qpc_tags``
+     - tags, valid bits, QP states and pLRU
+   * - ``bsr_qpc_pins``
+     - pin counters and pin-release arbitration
+   * - ``bsr_qpc_victim``
+     - victim choice and eviction start
+   * - ``bsr_qpc_fill``
+     - context read, fill RAM, fill fan-out, marked QPNs, events
+   * - ``bsr_qpc_wb``
+     - slice gather, writeback writes, writeback tracking
+   * - ``bsr_qpc_outq``
+     - two-input owner queue
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - shipped
+     - meaning
+   * - ``SETS``, ``WAYS``
+     - 128, 8
+     - cache shape; both powers of two, ``SETS`` at least 4, ``WAYS`` at least 2
+   * - ``WAITS``
+     - 32
+     - wait entries
+   * - ``QPN_W``
+     - 16
+     - QPN bits that form the set and tag; higher QPN bits must be zero
+   * - ``PARK``
+     - 256
+     - parked items, split into two banks of ``PARK / 2``
+   * - ``XRESERVE``
+     - 4
+     - wait entries that a lookup miss leaves free for receive-WQE waits
+   * - ``WB_ROWS``
+     - 4
+     - writebacks in flight
+   * - ``MARKS``
+     - 4
+     - QPNs marked by a failed writeback
+   * - ``SRC_DEPTH``
+     - 5
+     - items held per source until their decision
+   * - ``OUT_DEPTH``
+     - 3
+     - owner queue depth
+   * - ``PIN_W``
+     - 8
+     - pin counter width
+
+``cfg_ctx_base`` must be 256-byte aligned. Its low eight bits are ignored.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - width
+     - direction and use
+   * - ``s_net_valid``, ``s_net_ready``, ``s_net_data``
+     - 1, 1, ``BSR_ND_W``
+     - receive descriptors from ``bsr_rx_parse``
+   * - ``s_local_valid``, ``s_local_ready``, ``s_local_data``
+     - 5, 5, 5 x ``BSR_LI_W``
+     - local items, sources 0 to 4 as in the interface document
+   * - ``s_cmd_valid``, ``s_cmd_ready``, ``s_cmd_op``, ``s_cmd_qpn``, ``s_cmd_arg``
+     - 1, 1, ``BSR_CMD_W``, 16, 32
+     - QP commands from ``bsr_csr``
+   * - ``m_cmd_done_valid``, ``m_cmd_done_err``
+     - 1, 1
+     - command completion pulse
+   * - ``s_xwait_open_valid``, ``s_xwait_open_ready``, ``s_xwait_open_qpn``, ``s_xwait_open_slot``
+     - 1, 1, 16, ``BSR_SLOT_W``
+     - receive-WQE wait open from ``bsr_resp_rx``
+   * - ``s_xwait_close_valid``, ``s_xwait_close_qpn``
+     - 1, 16
+     - receive-WQE wait close, no ready
+   * - ``m_txreq_*``, ``m_rxreq_*``, ``m_comp_*``, ``m_cc_*``, ``m_cqreq_*``
+     - valid, ready, ``BSR_CI_W``
+     - items to the owners
+   * - ``m_rel_valid``, ``m_rel_ready``, ``m_rel_handle``
+     - 1, 1, 9
+     - receive handles of dropped network items
+   * - ``s_pin_valid``, ``s_pin_ready``, ``s_pin_slot``
+     - 6, 6, 6 x ``BSR_SLOT_W``
+     - pin releases (tx_encap, req_tx, req_comp, resp_rx, resp_rd, cq)
+   * - ``m_fill_valid``, ``m_fill_slot``, ``m_fill_data``, ``s_fill_ready``
+     - 1, ``BSR_SLOT_W``, ``BSR_CTX_W``, 6
+     - context fan-out
+   * - ``m_wb_valid``, ``m_wb_slot``, ``s_wb_ready``, ``s_wb_data_*``
+     - 1, ``BSR_SLOT_W``, 6, slice widths
+     - slice gather (``s_wb_ready[0]`` is ignored)
+   * - ``m_rd_req_*``, ``s_rd_*``
+     - as ``bsr_dma`` read client
+     - read client 0, tag = wait entry
+   * - ``m_wr_req_*``, ``s_wr_next_seq``, ``s_wr_done_seq``, ``s_wr_err_*``
+     - as ``bsr_dma`` write client
+     - write client 0, tag = writeback row
+   * - ``m_event_valid``, ``m_event_ready``, ``m_event_qpn``
+     - 1, 1, 16
+     - context error events (type ``BSR_EQE_CTX_ERROR``) to ``bsr_cq``
+   * - ``stat_miss``, ``stat_evict``, ``stat_refused``, ``stat_drop``
+     - 1 each
+     - statistics pulses
+
+Lookup pipeline
+---------------
+
+Each lane takes one item per cycle and decides it four cycles later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - accept
+     - the item is written into its source buffer
+   * - S0
+     - replay item or round-robin pick among the source buffers, owner decode
+   * - S1
+     - first-level set mux (16 to 1 on the low set bits) into 8 candidate rows
+   * - S2
+     - second-level mux (8 to 1), 8 tag compares, wait-entry compare (32 x 16 bits)
+   * - S3
+     - decision: route, park, open a wait entry, drop, refuse or run a command
+   * - queue
+     - owner queue, then the owner
+
+Tag and state writes that happen while an item is in S1 to S3 are folded into
+its candidate rows, hit vector and states, so the decision sees the tags of
+the current cycle. Wait entries opened or closed while an item is in S2 or
+S3 are folded into its match vector in the same way. Network items whose
+wire QPN is 65,536 or more, and network items of a QP in RESET or INIT, are
+dropped in S3 and their handle goes to ``m_rel``.
+
+The local lane carries six sources: the five local inputs and the command
+port. The network lane carries only ``s_net``. Parked items of both kinds
+replay through the local lane.
+
+Wait entries, park and replay
+-----------------------------
+
+A wait entry holds one QPN. An S3 item whose QPN matches an open entry is
+parked on it, even when the tag is already valid. A miss with no entry opens
+one (the network lane takes the lowest free entry, the local lane the
+highest) and parks the item. When both lanes miss on one QPN in the same
+cycle, the local item joins the entry that the network item opens. Every
+item parked in one cycle is linked behind the items parked before it, the
+network item ahead of the local item, so each list is in arrival order
+across both ports.
+
+Parked items sit in two 1R1W banks of ``PARK / 2`` items of ``BSR_CI_W``
+bits. The network lane parks into bank 0 and the local lane into bank 1, so
+each bank takes one write per cycle. List heads, tails, counts and links are
+flops. An entry replays when its context is installed and no receive-WQE wait
+is open on it. The replay reads one item per cycle and enters the local lane
+at S0 ahead of new items. The entry closes when its list is empty and none of
+its replayed items is still before S3.
+
+An entry moves through these phases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - phase
+     - left when
+   * - victim
+     - the victim engine reserves a way of the set
+   * - evict
+     - the pins of its own slot are back (INVALIDATE), then the slot is written back
+   * - fetch
+     - no writeback of the QPN is still open, and the read request is taken
+   * - read
+     - the last read beat has arrived
+   * - filled
+     - the gather of the evicted slot is done and every owner took the fill
+   * - ready
+     - the list is empty (close), or an INVALIDATE replays (evict)
+
+A receive-WQE wait (``s_xwait_open``) opens an entry in the ready phase on
+the slot that ``bsr_resp_rx`` names, or marks an existing entry of that QPN.
+``bsr_resp_rx`` must hold a pin on that slot when it opens the wait. The
+close clears the mark and the parked items replay.
+
+Refusal
+-------
+
+A lookup miss may open an entry only while more than ``XRESERVE`` entries are
+free, and any park needs room in its bank. Otherwise the item is refused. Its
+source buffer rewinds to the refused item, flips its epoch so that younger
+items of that source still in the lane are ignored at S3, and stops issuing
+until an entry closes or a park place is freed. The source sees only its
+ready fall once its buffer is full. Other sources of the local lane keep
+flowing. The network port stalls. A replayed item is never refused, so a
+full set of wait entries never blocks a replay.
+
+Receive-WQE waits may take the reserved entries. ``bsr_resp_rx`` must keep no
+more than ``XRESERVE`` waits open, because its open port stalls when no entry
+is free, and replays that ``bsr_resp_rx`` must accept could otherwise hold
+those entries.
+
+Stalls
+------
+
+An S3 item that routes to an owner, or drops a handle, needs room in that
+queue. If the queue is full, its lane stalls at S3 and everything behind it in
+that lane waits. The network lane needs one free place and the local lane two,
+so both lanes can push to one queue in the same cycle with the network item
+first. An owner whose ready stays low therefore stalls each lane only while
+that lane's S3 item is for it. Parking, refusal and commands do not need a
+queue and never stall.
+
+Replays cannot deadlock on the cache. They never wait for a wait entry or a
+park place, and they wait for an owner queue only. An owner must not make its
+ready depend on a cache output other than its own fill and writeback
+handshakes.
+
+Ordering
+--------
+
+Items of one QP from one source reach each owner in the order the source sent
+them. Items of one QP that are parked reach their owners in the order they
+reached S3, across both ports. Items decided in one cycle are ordered network
+first. A MODIFY or ERROR command is ordered with the items of its QP in the
+same way, so every item decided after it carries the new state.
+
+Pins, victims and eviction
+--------------------------
+
+Every routed item adds one pin to its slot in S3. Up to two pin releases are
+taken per cycle, round robin over the six inputs, and applied one cycle
+later. A victim is chosen by tree pLRU among the ways of the set with no pins
+and no wait entry, an empty way first. The victim engine takes one entry at a
+time in four cycles and checks again in its last cycle against the pins
+added in that cycle. A set with every way pinned or held makes the entry try
+again later.
+
+A valid victim is invalidated at once and gets a writeback row. The writeback
+engine gathers the five writable slices when every owner raises
+``s_wb_ready[5:1]`` in one cycle, and writes bytes 96 to 255 as one-beat
+requests (three in the 512-bit build, two in the 1,024-bit build). Bytes 97
+to 99 are written as zero. The fill of the new QPN into that slot waits for
+the gather, and a fill of the evicted QPN waits until ``s_wr_done_seq`` has
+passed the last write of its writeback.
+
+Errors
+------
+
+A write error (``s_wr_err_valid``, matched by tag) marks the writeback row.
+When the row completes, its QPN is entered in the marked table. The next fill
+of a marked QPN clears the mark, installs the QP in ERR and sends an event.
+A fill whose read returns an error does the same. If the marked table is
+full, the event is sent at once and the QPN is not marked.
+
+Commands
+--------
+
+One command is taken at a time. It enters the local lane and is decided in S3
+like an item.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - effect
+   * - LOAD
+     - done on a hit, otherwise the context is fetched first
+   * - MODIFY
+     - QP state = ``arg[2:0]``; a value above ERR completes with error
+   * - ERROR
+     - QP state = ERR
+   * - INVALIDATE
+     - if cached, wait for pins, write back, drop; done after the writeback's
+       B response, with error if the write failed; done at once if not cached
+   * - others
+     - done with error
+
+Memory and flop budget
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - storage
+     - size (shipped)
+     - accesses per item
+   * - tags, valid, state
+     - 1,024 x 13 bit flops
+     - one set read per lane, a write per fill or eviction
+   * - pLRU
+     - 128 x 7 bit flops
+     - one update per routed item
+   * - pin counters
+     - 1,024 x 8 bit flops
+     - one increment per routed item, one decrement per release
+   * - wait entries
+     - 32 entries in flops
+     - one compare per item
+   * - park banks
+     - 2 x 128 x 456 bits, 1R1W
+     - one write per parked item, one read per replayed item
+   * - park links and free lists
+     - 256 x 8 bit flops, 2 x 128 x 7 bit FIFOs
+     - one link write and one free-list pop per parked item
+   * - fill RAM
+     - 128 x 512 bits (64 x 1,024), 1R1W
+     - one write per read beat, one read per beat at fan-out
+   * - source buffers
+     - 5 x 422 and 30 x 148 bit flops
+     - one write and one read per item
+
+Reset
+-----
+
+Reset clears every valid bit, pin counter, wait entry, list, writeback row,
+mark and pLRU bit. Cached contexts are dropped without writeback. While
+``rst`` is high every valid and ready output is low. An item offered in the
+first cycle after reset is accepted.
+
+Decisions left open by the architecture
+---------------------------------------
+
+* Both lanes decide in S3 in the same cycle, network first. Replays of both
+  ports run through the local lane only, which keeps one entry's items in one
+  lane and so in order at the owners.
+* A refused item is held in the cache's own source buffer, not by the source,
+  and its source is blocked until a wait entry or a park place is freed.
+* The receive-WQE wait port carries the slot, and ``XRESERVE`` entries are
+  kept for it.
+* The park buffer is split by lane, so one lane can fill its half while the
+  other half has room.
+* The cache does not copy CE-marked packets to ``bsr_cc``. Only CNPs go there.
+* Statistics pulses of both lanes in one cycle are merged into one pulse.

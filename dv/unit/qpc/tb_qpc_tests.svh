@@ -1,0 +1,308 @@
+// Context cache tests
+
+  string test_name;
+  int items;
+  int qps;
+  int cmd_done_seen = 0;
+  bit cmd_done_err_seen;
+
+  always @(posedge clk) begin
+    if (!rst && m_cmd_done_valid) begin
+      cmd_done_seen++;
+      cmd_done_err_seen = m_cmd_done_err;
+      last_progress = cycle;
+    end
+  end
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // send a firmware command and wait for its done
+  task automatic command(logic [`BSR_CMD_W-1:0] op, int qpn, int arg, bit expect_err);
+    int done_before;
+    done_before = cmd_done_seen;
+    @(posedge clk);
+    s_cmd_valid <= 1'b1;
+    s_cmd_op <= op;
+    s_cmd_qpn <= qpn[15:0];
+    s_cmd_arg <= arg;
+    do @(posedge clk); while (!s_cmd_ready);
+    s_cmd_valid <= 1'b0;
+    if ((op == `BSR_CMD_MODIFY || op == `BSR_CMD_ERROR) && !expect_err) begin
+      old_state[qpn] = state_of(qpn);
+      in_transition[qpn] = 1;
+      ref_state[qpn] = (op == `BSR_CMD_ERROR) ? `BSR_QPS_ERR : arg[2:0];
+    end
+    while (cmd_done_seen == done_before) @(posedge clk);
+    if (cmd_done_err_seen != expect_err) fail($sformatf("command %0d on QP %0d done with error %0d", op, qpn, cmd_done_err_seen));
+  endtask
+
+  // wait until every item sent has come out and every pin is back
+  task automatic drain(string label);
+    int guard;
+    guard = 0;
+    while (net_queue.size() > 0 || local_queue[0].size() > 0 || local_queue[1].size() > 0 ||
+           local_queue[2].size() > 0 || local_queue[3].size() > 0 || local_queue[4].size() > 0 ||
+           delivered + drops_seen + lost < sent) begin
+      @(posedge clk);
+    end
+    $display("%s: %0d items, %0d delivered, %0d dropped, %0d lost to reset, %0d fills, %0d writebacks",
+             label, sent, delivered, drops_seen, lost, fills, writebacks);
+  endtask
+
+  function automatic int pick_qpn(int count);
+    return $urandom_range(count - 1) + 2;
+  endfunction
+
+  // random items from every source over more QPs than entries
+  task automatic random_traffic(int count, int qp_count, bit wide_drops);
+    for (int n = 0; n < count; n++) begin
+      int qpn;
+      int source;
+      qpn = pick_qpn(qp_count);
+      source = $urandom_range(5);
+      if (source == NET_SOURCE) begin
+        send_net(qpn, $urandom_range(2) + 1, wide_drops && $urandom_range(40) == 0);
+      end else begin
+        send_local(source, qpn);
+      end
+      if ($urandom_range(3) == 0) @(posedge clk);
+      while (net_queue.size() > 8 || local_queue[source % 5].size() > 8) @(posedge clk);
+    end
+  endtask
+
+  task automatic test_random();
+    for (int q = 2; q < qps + 2; q++) begin
+      if (q % 13 == 5) u_host.set_state(q, `BSR_QPS_RESET);
+      if (q % 13 == 6) u_host.set_state(q, `BSR_QPS_INIT);
+    end
+    u_host.read_error[7] = 1;
+    expect_err_fill[7] = 1;
+    random_traffic(items, qps, 1);
+    drain("random");
+  endtask
+
+  // more cold QPs than wait entries on both ports at once
+  task automatic test_cold();
+    u_host.read_latency = 300;
+    watchdog = 3000;
+    for (int round = 0; round < 4; round++) begin
+      for (int q = 0; q < 4 * WAITS; q++) begin
+        send_net(100 + round * 4 * WAITS + q, 2);
+        send_local(3, 100 + round * 4 * WAITS + 2 * WAITS + q);
+        send_local(0, 100 + round * 4 * WAITS + q);
+      end
+      $display("cold: round %0d queued", round);
+      drain("cold");
+    end
+  endtask
+
+  // a failed writeback marks the QPN and its next fill moves it to ERR
+  task automatic test_wb_error();
+    int victim;
+    victim = 9;
+    u_host.write_error[victim] = 1;
+    for (int n = 0; n < 5; n++) send_local(0, victim);
+    drain("wb_error: victim cached");
+    command(`BSR_CMD_INVALIDATE, victim, 0, 1);
+    $display("wb_error: invalidate done with error");
+    for (int n = 0; n < 5; n++) begin
+      send_local(0, victim);
+      send_net(victim, 2);
+    end
+    drain("wb_error: refilled");
+    if (state_of(victim) != `BSR_QPS_ERR) fail("victim QP is not in ERR after the failed writeback");
+    random_traffic(items, qps, 0);
+    drain("wb_error: traffic");
+  endtask
+
+  // items of one QP from both ports replay in arrival order
+  task automatic test_order();
+    int want[$];
+    order_qpn = 11;
+    u_host.read_latency = 400;
+    send_local(0, order_qpn);
+    for (int n = 0; n < 24; n++) begin
+      int key;
+      if (n % 2 == 0) begin
+        key = key_of(NET_SOURCE, 2, order_qpn);
+        want.push_back(NET_SOURCE * 1000000 + (gen_next.exists(key) ? gen_next[key] : 0));
+        send_net(order_qpn, 2);
+      end else begin
+        key = key_of(3, 2, order_qpn);
+        want.push_back(3 * 1000000 + (gen_next.exists(key) ? gen_next[key] : 0));
+        send_local(3, order_qpn);
+      end
+      wait_cycles(8);
+    end
+    drain("order");
+    if (order_log.size() != want.size()) fail("order: wrong number of items for the QP");
+    foreach (want[i]) begin
+      if (order_log[i] != want[i]) fail($sformatf("order: item %0d is %0d, expected %0d", i, order_log[i], want[i]));
+    end
+    $display("order: %0d items of QP %0d came out in arrival order", want.size(), order_qpn);
+  endtask
+
+  // a miss into a set whose ways are all pinned waits for a pin to drop
+  task automatic test_pinned();
+    int done_before;
+    hold_set_valid = 1;
+    hold_set = 1;
+    for (int w = 0; w < WAYS; w++) send_local(0, 1 + w * SETS);
+    drain("pinned: set full");
+    done_before = delivered;
+    send_local(0, 1 + WAYS * SETS);
+    wait_cycles(600);
+    if (delivered != done_before) fail("pinned: a miss went through while every way was pinned");
+    $display("pinned: miss held for 600 cycles, releasing pins");
+    hold_set_valid = 0;
+    drain("pinned: released");
+  endtask
+
+  // commands racing items of the same QPs
+  task automatic test_commands();
+    fork
+      random_traffic(items, qps, 0);
+      begin
+        for (int n = 0; n < 40; n++) begin
+          int qpn;
+          int pick;
+          qpn = pick_qpn(qps);
+          pick = $urandom_range(3);
+          case (pick)
+            0: command(`BSR_CMD_LOAD, qpn, 0, 0);
+            1: command(`BSR_CMD_MODIFY, qpn, (state_of(qpn) == `BSR_QPS_RTS) ? `BSR_QPS_SQD : `BSR_QPS_RTS, 0);
+            2: command(`BSR_CMD_INVALIDATE, qpn, 0, 0);
+            default: if (n % 10 == 9) command(`BSR_CMD_ERROR, qpn, 0, 0);
+          endcase
+          wait_cycles($urandom_range(20));
+        end
+        command(`BSR_CMD_MODIFY, 2, 7, 1);
+        command(`BSR_CMD_NOP, 2, 0, 1);
+        $display("commands: 42 commands done");
+      end
+    join
+    drain("commands");
+  endtask
+
+  // items park behind an open receive-WQE wait and replay when it closes
+  task automatic test_xwait();
+    int slot;
+    int done_before;
+    order_qpn = 13;
+    send_local(3, order_qpn);
+    drain("xwait: cached");
+    slot = -1;
+    for (int s = 0; s < SLOTS; s++) if (view_valid[s] && view_qpn[s] == order_qpn) slot = s;
+    if (slot < 0) fail("xwait: QP not cached");
+    pin_delay_max = 2000;
+    send_local(1, order_qpn);
+    drain("xwait: pinned by the responder");
+    @(posedge clk);
+    s_xwait_open_valid <= 1'b1;
+    s_xwait_open_qpn <= order_qpn[15:0];
+    s_xwait_open_slot <= slot[`BSR_SLOT_W-1:0];
+    do @(posedge clk); while (!s_xwait_open_ready);
+    s_xwait_open_valid <= 1'b0;
+    wait_cycles(4);
+    done_before = delivered;
+    for (int n = 0; n < 6; n++) begin
+      send_net(order_qpn, 2);
+      send_local(3, order_qpn);
+      send_local(1, order_qpn);
+    end
+    wait_cycles(300);
+    if (delivered != done_before) fail("xwait: an item passed an open receive-WQE wait");
+    $display("xwait: 18 items parked, closing the wait");
+    @(posedge clk);
+    s_xwait_close_valid <= 1'b1;
+    s_xwait_close_qpn <= order_qpn[15:0];
+    @(posedge clk);
+    s_xwait_close_valid <= 1'b0;
+    pin_delay_max = 30;
+    drain("xwait: replayed");
+    random_traffic(items, qps, 0);
+    drain("xwait: traffic");
+  endtask
+
+  // reset in mid-traffic, then an item in the first cycle after reset
+  task automatic test_reset();
+    random_traffic(items / 2, qps, 0);
+    wait_cycles(20);
+    rst <= 1'b1;
+    wait_cycles(4);
+    lost = sent - delivered - drops_seen - net_queue.size() - local_queue[0].size() - local_queue[1].size() -
+        local_queue[2].size() - local_queue[3].size() - local_queue[4].size();
+    for (int s = 0; s < SLOTS; s++) begin
+      view_valid[s] = 0;
+      pins_out[s] = 0;
+    end
+    for (int p = 0; p < 6; p++) pin_queue[p].delete();
+    foreach (gen_next[k]) begin
+      resync[k] = 1;
+      if (!exp_next.exists(k)) exp_next[k] = 0;
+    end
+    foreach (u_host.ctx[q]) begin
+      for (int o = 0; o < OWNERS; o++) delivered_total[o*65536+q] = u_host.ctx[q][SLICE_LO[o]+:32];
+    end
+    $display("reset: %0d items lost in flight", lost);
+    send_net(3, 2);
+    @(negedge clk);
+    rst = 1'b0;
+    random_traffic(items / 2, qps, 0);
+    drain("reset");
+  endtask
+
+  initial begin
+    s_cmd_valid = 0;
+    s_cmd_op = 0;
+    s_cmd_qpn = 0;
+    s_cmd_arg = 0;
+    s_xwait_open_valid = 0;
+    s_xwait_open_qpn = 0;
+    s_xwait_open_slot = 0;
+    s_xwait_close_valid = 0;
+    s_xwait_close_qpn = 0;
+    s_net_valid = 0;
+    s_local_valid = 0;
+    s_pin_valid = 0;
+    s_fill_ready = 0;
+    s_wb_ready = 0;
+    for (int s = 0; s < SLOTS; s++) begin
+      view_valid[s] = 0;
+      pins_out[s] = 0;
+    end
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("items=%d", items)) items = 2000;
+    if (!$value$plusargs("qps=%d", qps)) qps = 3 * SLOTS;
+    $display("tb_qpc: test %s, %0d sets, %0d ways, %0d wait entries, %0d items over %0d QPs",
+             test_name, SETS, WAYS, WAITS, items, qps);
+
+    rst = 1'b1;
+    wait_cycles(5);
+    @(negedge clk);
+    rst = 1'b0;
+
+    case (test_name)
+      "random": test_random();
+      "cold": test_cold();
+      "wb_error": test_wb_error();
+      "order": test_order();
+      "pinned": test_pinned();
+      "commands": test_commands();
+      "reset": test_reset();
+      "xwait": test_xwait();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    wait_cycles(200);
+    foreach (expect_event[q]) begin
+      if (expect_event[q] != 0) fail($sformatf("QP %0d context event missing", q));
+    end
+    if (delivered + drops_seen + lost != sent) fail("item accounting does not balance");
+    if (drops_seen != drops_expected && test_name != "reset") fail($sformatf("%0d drops seen, %0d expected", drops_seen, drops_expected));
+    $display("tb_qpc: %0d events, %0d cycles", events_seen, cycle);
+    $display("TEST PASSED");
+    $finish;
+  end

@@ -1,0 +1,823 @@
+// Context cache
+
+`include "bsr_defs.vh"
+
+module bsr_qpc #(
+    parameter SETS = 128,
+    parameter WAYS = 8,
+    parameter WAITS = 32,
+    parameter QPN_W = 16,
+    parameter PARK = 256,
+    parameter XRESERVE = 4,
+    parameter WB_ROWS = 4,
+    parameter MARKS = 4,
+    parameter SRC_DEPTH = 5,
+    parameter OUT_DEPTH = 3,
+    parameter PIN_W = 8,
+    parameter LOCALS = 5,
+    parameter RELEASERS = 6,
+    parameter OWNER_SLICES = 6
+) (
+    input wire clk,
+    input wire rst,
+    input wire [`BSR_ADDR_W-1:0] cfg_ctx_base,
+
+    // lookup ports
+    input wire s_net_valid,
+    output wire s_net_ready,
+    input wire [`BSR_ND_W-1:0] s_net_data,
+    input wire [LOCALS-1:0] s_local_valid,
+    output wire [LOCALS-1:0] s_local_ready,
+    input wire [LOCALS*`BSR_LI_W-1:0] s_local_data,
+
+    // firmware commands
+    input wire s_cmd_valid,
+    output wire s_cmd_ready,
+    input wire [`BSR_CMD_W-1:0] s_cmd_op,
+    input wire [`BSR_QPN_W-1:0] s_cmd_qpn,
+    input wire [31:0] s_cmd_arg,
+    output wire m_cmd_done_valid,
+    output wire m_cmd_done_err,
+
+    // receive-WQE waits
+    input wire s_xwait_open_valid,
+    output wire s_xwait_open_ready,
+    input wire [`BSR_QPN_W-1:0] s_xwait_open_qpn,
+    input wire [`BSR_SLOT_W-1:0] s_xwait_open_slot,
+    input wire s_xwait_close_valid,
+    input wire [`BSR_QPN_W-1:0] s_xwait_close_qpn,
+
+    // items to owners
+    output wire m_txreq_valid,
+    input wire m_txreq_ready,
+    output wire [`BSR_CI_W-1:0] m_txreq_data,
+    output wire m_rxreq_valid,
+    input wire m_rxreq_ready,
+    output wire [`BSR_CI_W-1:0] m_rxreq_data,
+    output wire m_comp_valid,
+    input wire m_comp_ready,
+    output wire [`BSR_CI_W-1:0] m_comp_data,
+    output wire m_cc_valid,
+    input wire m_cc_ready,
+    output wire [`BSR_CI_W-1:0] m_cc_data,
+    output wire m_cqreq_valid,
+    input wire m_cqreq_ready,
+    output wire [`BSR_CI_W-1:0] m_cqreq_data,
+    output wire m_rel_valid,
+    input wire m_rel_ready,
+    output wire [`BSR_HANDLE_W-1:0] m_rel_handle,
+
+    // pin releases
+    input wire [RELEASERS-1:0] s_pin_valid,
+    output wire [RELEASERS-1:0] s_pin_ready,
+    input wire [RELEASERS*`BSR_SLOT_W-1:0] s_pin_slot,
+
+    // fill and writeback of owner slices
+    output wire m_fill_valid,
+    output wire [`BSR_SLOT_W-1:0] m_fill_slot,
+    output wire [`BSR_CTX_W-1:0] m_fill_data,
+    input wire [OWNER_SLICES-1:0] s_fill_ready,
+    output wire m_wb_valid,
+    output wire [`BSR_SLOT_W-1:0] m_wb_slot,
+    input wire [OWNER_SLICES-1:0] s_wb_ready,
+    input wire [8*`BSR_SLICE_TX_BYTES-1:0] s_wb_data_tx,
+    input wire [8*`BSR_SLICE_COMP_BYTES-1:0] s_wb_data_comp,
+    input wire [8*`BSR_SLICE_RX_BYTES-1:0] s_wb_data_rx,
+    input wire [8*`BSR_SLICE_RSP_BYTES-1:0] s_wb_data_rsp,
+    input wire [8*`BSR_SLICE_CC_BYTES-1:0] s_wb_data_cc,
+
+    // host memory
+    output wire m_rd_req_valid,
+    input wire m_rd_req_ready,
+    output wire [`BSR_ADDR_W-1:0] m_rd_req_addr,
+    output wire [`BSR_PKTLEN_W-1:0] m_rd_req_len,
+    output wire [7:0] m_rd_req_tag,
+    input wire s_rd_valid,
+    input wire [`BSR_DATA_W-1:0] s_rd_data,
+    input wire [7:0] s_rd_tag,
+    input wire s_rd_last,
+    input wire s_rd_err,
+    output wire m_wr_req_valid,
+    input wire m_wr_req_ready,
+    output wire [`BSR_ADDR_W-1:0] m_wr_req_addr,
+    output wire [`BSR_PKTLEN_W-1:0] m_wr_req_len,
+    output wire m_wr_req_src,
+    output wire [`BSR_DATA_W-1:0] m_wr_req_data,
+    output wire [`BSR_BUF_AW-1:0] m_wr_req_ring,
+    output wire [`BSR_HANDLE_W-1:0] m_wr_req_handle,
+    output wire m_wr_req_release,
+    output wire [7:0] m_wr_req_tag,
+    input wire [`BSR_WSEQ_W-1:0] s_wr_next_seq,
+    input wire [`BSR_WSEQ_W-1:0] s_wr_done_seq,
+    input wire s_wr_err_valid,
+    input wire [`BSR_WSEQ_W-1:0] s_wr_err_seq,
+    input wire [7:0] s_wr_err_tag,
+    output wire s_wr_err_ready,
+
+    // context error events
+    output wire m_event_valid,
+    input wire m_event_ready,
+    output wire [`BSR_QPN_W-1:0] m_event_qpn,
+
+    output wire stat_miss,
+    output wire stat_evict,
+    output wire stat_refused,
+    output wire stat_drop
+);
+
+  localparam LOCAL_SRCS = LOCALS + 1;
+  localparam SET_W = $clog2(SETS);
+  localparam WAY_W = $clog2(WAYS);
+  localparam WAIT_W = $clog2(WAITS);
+  localparam TAG_W = QPN_W - SET_W;
+  localparam SLOTS = SETS * WAYS;
+  localparam SLOT_BITS = SET_W + WAY_W;
+  localparam QPS_W = `BSR_QPS_W;
+  localparam OWNERS = 5;
+  localparam OWNER_W = 3;
+  localparam PHASE_W = 3;
+  localparam [`BSR_LK_W-1:0] KIND_CMD = 4'hF;
+
+  // tag store
+  wire [SLOTS-1:0] tag_valid;
+  wire [SLOTS*TAG_W-1:0] tag_value;
+  wire [SLOTS*QPS_W-1:0] tag_state;
+  wire [SETS*(WAYS-1)-1:0] plru;
+  wire tw_valid;
+  wire [SET_W-1:0] tw_set;
+  wire [WAY_W-1:0] tw_way;
+  wire tw_tag_valid;
+  wire [TAG_W-1:0] tw_tag;
+  wire [QPS_W-1:0] tw_state;
+  wire sw_valid;
+  wire [SLOT_BITS-1:0] sw_slot;
+  wire [QPS_W-1:0] sw_state;
+
+  // lanes
+  wire unused_net_replay_ready;
+  wire [2:0] unused_net_src;
+  wire unused_net_replay;
+  wire [WAIT_W-1:0] unused_net_entry;
+  wire [WAY_W-1:0] unused_net_way;
+  wire unused_local_qpn_high;
+  wire net_s3_valid;
+  wire [`BSR_CI_W-1:0] net_s3_item;
+  wire net_s3_current;
+  wire [OWNER_W-1:0] net_s3_owner;
+  wire net_s3_qpn_high;
+  wire [WAYS-1:0] net_s3_hit;
+  wire [WAYS*QPS_W-1:0] net_s3_state;
+  wire [WAITS-1:0] net_s3_match;
+  wire net_done;
+  wire net_commit;
+  wire net_refuse;
+  wire local_s3_valid;
+  wire [`BSR_CI_W-1:0] local_s3_item;
+  wire [2:0] local_s3_src;
+  wire local_s3_current;
+  wire local_s3_replay;
+  wire [WAIT_W-1:0] local_s3_entry;
+  wire [WAY_W-1:0] local_s3_way;
+  wire [OWNER_W-1:0] local_s3_owner;
+  wire [WAYS-1:0] local_s3_hit;
+  wire [WAYS*QPS_W-1:0] local_s3_state;
+  wire [WAITS-1:0] local_s3_match;
+  wire local_done;
+  wire [LOCAL_SRCS-1:0] local_commit;
+  wire [LOCAL_SRCS-1:0] local_refuse;
+  wire unblock;
+
+  // entries
+  wire [WAITS-1:0] entry_valid;
+  wire [WAITS*`BSR_QPN_W-1:0] entry_qpn;
+  wire [WAITS*PHASE_W-1:0] entry_phase;
+  wire [WAITS*SLOT_BITS-1:0] entry_slot;
+  wire [WAITS*WAY_W-1:0] entry_way;
+  wire [WAITS-1:0] entry_gather;
+  wire [WAITS-1:0] entry_fill_err;
+  wire [WAITS-1:0] entry_idle;
+  wire [WAITS-1:0] entry_replayable;
+  wire [WAITS-1:0] entry_close;
+  wire [SLOT_BITS-1:0] open_slot;
+  wire [2:0] alloc_valid;
+  wire [3*WAIT_W-1:0] alloc_entry;
+  wire [3*`BSR_QPN_W-1:0] alloc_qpn;
+
+  // routing
+  wire [OWNERS-1:0] room_one;
+  wire [OWNERS-1:0] room_two;
+  wire rel_room_one;
+  wire rel_room_two;
+  wire net_push;
+  wire local_push;
+  wire [`BSR_CI_W-1:0] net_push_item;
+  wire [`BSR_CI_W-1:0] local_push_item;
+  wire [OWNER_W-1:0] net_push_owner;
+  wire [OWNER_W-1:0] local_push_owner;
+  wire net_rel;
+  wire local_rel;
+  wire net_pin;
+  wire [SLOT_BITS-1:0] net_pin_slot;
+  wire local_pin;
+  wire [SLOT_BITS-1:0] local_pin_slot;
+
+  // park buffer
+  wire net_room;
+  wire local_room;
+  wire park_freed;
+  wire [WAITS-1:0] list_empty;
+  wire pop_valid;
+  wire [WAIT_W-1:0] pop_entry;
+  wire net_append;
+  wire [WAIT_W-1:0] net_append_entry;
+  wire local_append;
+  wire [WAIT_W-1:0] local_append_entry;
+  wire replay_valid;
+  wire replay_ready;
+  wire [`BSR_CI_W-1:0] replay_item;
+  wire [WAIT_W-1:0] replay_entry;
+  wire [WAY_W-1:0] replay_way;
+
+  // engines
+  wire [SLOTS-1:0] pinned;
+  wire victim_commit;
+  wire [WAIT_W-1:0] victim_entry;
+  wire [SLOT_BITS-1:0] victim_slot;
+  wire victim_gather;
+  wire victim_report;
+  wire [`BSR_QPN_W-1:0] victim_old_qpn;
+  wire [SET_W-1:0] victim_set;
+  wire [WAY_W-1:0] victim_way;
+  wire fetch_valid;
+  wire [WAIT_W-1:0] fetch_entry;
+  wire fetch_force_err;
+  wire filled_valid;
+  wire [WAIT_W-1:0] filled_entry;
+  wire filled_err;
+  wire install_busy;
+  wire install_valid;
+  wire [WAIT_W-1:0] install_entry;
+  wire [SET_W-1:0] install_set;
+  wire [WAY_W-1:0] install_way;
+  wire [TAG_W-1:0] install_tag;
+  wire [QPS_W-1:0] install_state;
+  wire gathered_valid;
+  wire [WAIT_W-1:0] gathered_entry;
+  wire row_free;
+  wire [WB_ROWS-1:0] row_busy;
+  wire [WB_ROWS*`BSR_QPN_W-1:0] row_qpn;
+  wire mark_insert;
+  wire [`BSR_QPN_W-1:0] mark_qpn;
+  wire mark_ready;
+  wire wait_done_valid;
+  wire wait_done_err;
+  wire wb_done_valid;
+  wire wb_done_err;
+
+  // outputs held low during reset
+  wire rd_req_valid;
+  wire fill_valid;
+  wire wb_valid;
+  wire wr_req_valid;
+  wire event_valid;
+  wire rel_valid;
+  wire wait_stat_miss;
+  wire wait_stat_refused;
+  wire wait_stat_drop;
+
+  // one firmware command at a time
+  reg cmd_busy_reg;
+  wire [LOCAL_SRCS-1:0] lane_ready;
+  wire [`BSR_LI_W-1:0] cmd_item;
+  wire cmd_done = wait_done_valid || wb_done_valid;
+
+  assign cmd_item[`BSR_LI_KIND] = KIND_CMD;
+  assign cmd_item[`BSR_LI_QPN] = s_cmd_qpn;
+  assign cmd_item[`BSR_LI_BODY] = {
+    {(`BSR_LI_BODY_W - 32 - `BSR_CMD_W) {1'b0}}, s_cmd_arg, s_cmd_op
+  };
+  assign s_cmd_ready = lane_ready[LOCALS] && !cmd_busy_reg && !rst;
+  assign s_local_ready = lane_ready[LOCALS-1:0];
+  assign m_cmd_done_valid = cmd_done && !rst;
+  assign m_cmd_done_err = wait_done_valid ? wait_done_err : wb_done_err;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cmd_busy_reg <= 1'b0;
+    end else if (s_cmd_valid && s_cmd_ready) begin
+      cmd_busy_reg <= 1'b1;
+    end else if (cmd_done) begin
+      cmd_busy_reg <= 1'b0;
+    end
+  end
+
+  bsr_qpc_tags #(
+      .SETS (SETS),
+      .WAYS (WAYS),
+      .QPN_W(QPN_W)
+  ) u_tags (
+      .clk(clk),
+      .rst(rst),
+      .tw_valid(tw_valid),
+      .tw_set(tw_set),
+      .tw_way(tw_way),
+      .tw_tag_valid(tw_tag_valid),
+      .tw_tag(tw_tag),
+      .tw_state(tw_state),
+      .sw_valid(sw_valid),
+      .sw_slot(sw_slot),
+      .sw_state(sw_state),
+      .touch_valid({victim_commit, local_pin, net_pin}),
+      .touch_set({victim_set, local_pin_slot[SLOT_BITS-1:WAY_W], net_pin_slot[SLOT_BITS-1:WAY_W]}),
+      .touch_way({victim_way, local_pin_slot[WAY_W-1:0], net_pin_slot[WAY_W-1:0]}),
+      .tag_valid(tag_valid),
+      .tag_value(tag_value),
+      .tag_state(tag_state),
+      .plru(plru)
+  );
+
+  // the fill install goes ahead of a victim invalidation, which waits for it
+  assign tw_valid = install_valid || (victim_commit && victim_gather);
+  assign tw_set = install_busy ? install_set : victim_set;
+  assign tw_way = install_busy ? install_way : victim_way;
+  assign tw_tag_valid = install_busy;
+  assign tw_tag = install_tag;
+  assign tw_state = install_state;
+
+  bsr_qpc_lookup #(
+      .NET(1),
+      .SRCS(1),
+      .SRC_W(`BSR_ND_W),
+      .SRC_DEPTH(SRC_DEPTH),
+      .SETS(SETS),
+      .WAYS(WAYS),
+      .WAITS(WAITS),
+      .QPN_W(QPN_W)
+  ) u_net (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(s_net_valid),
+      .s_ready(s_net_ready),
+      .s_data(s_net_data),
+      .replay_valid(1'b0),
+      .replay_ready(unused_net_replay_ready),
+      .replay_item({`BSR_CI_W{1'b0}}),
+      .replay_entry({WAIT_W{1'b0}}),
+      .replay_way({WAY_W{1'b0}}),
+      .src_commit(net_commit),
+      .src_refuse(net_refuse),
+      .src_unblock(unblock),
+      .tag_valid(tag_valid),
+      .tag_value(tag_value),
+      .tag_state(tag_state),
+      .tw_valid(tw_valid),
+      .tw_set(tw_set),
+      .tw_way(tw_way),
+      .tw_tag_valid(tw_tag_valid),
+      .tw_tag(tw_tag),
+      .tw_state(tw_state),
+      .sw_valid(sw_valid),
+      .sw_slot(sw_slot),
+      .sw_state(sw_state),
+      .entry_valid(entry_valid),
+      .entry_qpn(entry_qpn),
+      .entry_close(entry_close),
+      .alloc_valid(alloc_valid),
+      .alloc_entry(alloc_entry),
+      .alloc_qpn(alloc_qpn),
+      .s3_valid(net_s3_valid),
+      .s3_item(net_s3_item),
+      .s3_src(unused_net_src),
+      .s3_current(net_s3_current),
+      .s3_replay(unused_net_replay),
+      .s3_entry(unused_net_entry),
+      .s3_way(unused_net_way),
+      .s3_owner(net_s3_owner),
+      .s3_qpn_high(net_s3_qpn_high),
+      .s3_hit(net_s3_hit),
+      .s3_state(net_s3_state),
+      .s3_match(net_s3_match),
+      .s3_done(net_done)
+  );
+
+  bsr_qpc_lookup #(
+      .NET(0),
+      .SRCS(LOCAL_SRCS),
+      .SRC_W(`BSR_LI_W),
+      .SRC_DEPTH(SRC_DEPTH),
+      .SETS(SETS),
+      .WAYS(WAYS),
+      .WAITS(WAITS),
+      .QPN_W(QPN_W)
+  ) u_local (
+      .clk(clk),
+      .rst(rst),
+      .s_valid({s_cmd_valid && !cmd_busy_reg, s_local_valid}),
+      .s_ready(lane_ready),
+      .s_data({cmd_item, s_local_data}),
+      .replay_valid(replay_valid),
+      .replay_ready(replay_ready),
+      .replay_item(replay_item),
+      .replay_entry(replay_entry),
+      .replay_way(replay_way),
+      .src_commit(local_commit),
+      .src_refuse(local_refuse),
+      .src_unblock(unblock),
+      .tag_valid(tag_valid),
+      .tag_value(tag_value),
+      .tag_state(tag_state),
+      .tw_valid(tw_valid),
+      .tw_set(tw_set),
+      .tw_way(tw_way),
+      .tw_tag_valid(tw_tag_valid),
+      .tw_tag(tw_tag),
+      .tw_state(tw_state),
+      .sw_valid(sw_valid),
+      .sw_slot(sw_slot),
+      .sw_state(sw_state),
+      .entry_valid(entry_valid),
+      .entry_qpn(entry_qpn),
+      .entry_close(entry_close),
+      .alloc_valid(alloc_valid),
+      .alloc_entry(alloc_entry),
+      .alloc_qpn(alloc_qpn),
+      .s3_valid(local_s3_valid),
+      .s3_item(local_s3_item),
+      .s3_src(local_s3_src),
+      .s3_current(local_s3_current),
+      .s3_replay(local_s3_replay),
+      .s3_entry(local_s3_entry),
+      .s3_way(local_s3_way),
+      .s3_owner(local_s3_owner),
+      .s3_qpn_high(unused_local_qpn_high),
+      .s3_hit(local_s3_hit),
+      .s3_state(local_s3_state),
+      .s3_match(local_s3_match),
+      .s3_done(local_done)
+  );
+
+  bsr_qpc_wait #(
+      .SETS(SETS),
+      .WAYS(WAYS),
+      .WAITS(WAITS),
+      .XRESERVE(XRESERVE),
+      .LOCAL_SRCS(LOCAL_SRCS)
+  ) u_wait (
+      .clk(clk),
+      .rst(rst),
+      .net_valid(net_s3_valid),
+      .net_item(net_s3_item),
+      .net_current(net_s3_current),
+      .net_owner(net_s3_owner),
+      .net_qpn_high(net_s3_qpn_high),
+      .net_hit(net_s3_hit),
+      .net_state(net_s3_state),
+      .net_match(net_s3_match),
+      .net_done(net_done),
+      .net_commit(net_commit),
+      .net_refuse(net_refuse),
+      .local_valid(local_s3_valid),
+      .local_item(local_s3_item),
+      .local_src(local_s3_src),
+      .local_current(local_s3_current),
+      .local_replay(local_s3_replay),
+      .local_entry(local_s3_entry),
+      .local_way(local_s3_way),
+      .local_owner(local_s3_owner),
+      .local_hit(local_s3_hit),
+      .local_state(local_s3_state),
+      .local_match(local_s3_match),
+      .local_done(local_done),
+      .local_commit(local_commit),
+      .local_refuse(local_refuse),
+      .unblock(unblock),
+      .room_one(room_one),
+      .room_two(room_two),
+      .rel_room_one(rel_room_one),
+      .rel_room_two(rel_room_two),
+      .net_push(net_push),
+      .local_push(local_push),
+      .net_push_item(net_push_item),
+      .local_push_item(local_push_item),
+      .net_push_owner(net_push_owner),
+      .local_push_owner(local_push_owner),
+      .net_rel(net_rel),
+      .local_rel(local_rel),
+      .net_pin(net_pin),
+      .net_pin_slot(net_pin_slot),
+      .local_pin(local_pin),
+      .local_pin_slot(local_pin_slot),
+      .sw_valid(sw_valid),
+      .sw_slot(sw_slot),
+      .sw_state(sw_state),
+      .net_room(net_room),
+      .local_room(local_room),
+      .park_freed(park_freed),
+      .list_empty(list_empty),
+      .pop_valid(pop_valid),
+      .pop_entry(pop_entry),
+      .net_append(net_append),
+      .net_append_entry(net_append_entry),
+      .local_append(local_append),
+      .local_append_entry(local_append_entry),
+      .victim_valid(victim_commit),
+      .victim_entry(victim_entry),
+      .victim_slot(victim_slot),
+      .victim_gather(victim_gather),
+      .fetch_valid(fetch_valid),
+      .fetch_entry(fetch_entry),
+      .fetch_force_err(fetch_force_err),
+      .filled_valid(filled_valid),
+      .filled_entry(filled_entry),
+      .filled_err(filled_err),
+      .gathered_valid(gathered_valid),
+      .gathered_entry(gathered_entry),
+      .install_valid(install_valid),
+      .install_entry(install_entry),
+      .s_xwait_open_valid(s_xwait_open_valid),
+      .s_xwait_open_ready(s_xwait_open_ready),
+      .s_xwait_open_qpn(s_xwait_open_qpn),
+      .s_xwait_open_slot(s_xwait_open_slot[SLOT_BITS-1:0]),
+      .s_xwait_close_valid(s_xwait_close_valid),
+      .s_xwait_close_qpn(s_xwait_close_qpn),
+      .entry_valid(entry_valid),
+      .entry_qpn(entry_qpn),
+      .entry_phase(entry_phase),
+      .entry_slot(entry_slot),
+      .entry_way(entry_way),
+      .entry_gather(entry_gather),
+      .entry_fill_err(entry_fill_err),
+      .open_slot(open_slot),
+      .entry_idle(entry_idle),
+      .entry_replayable(entry_replayable),
+      .entry_close(entry_close),
+      .alloc_valid(alloc_valid),
+      .alloc_entry(alloc_entry),
+      .alloc_qpn(alloc_qpn),
+      .cmd_done_valid(wait_done_valid),
+      .cmd_done_err(wait_done_err),
+      .stat_miss(wait_stat_miss),
+      .stat_refused(wait_stat_refused),
+      .stat_drop(wait_stat_drop)
+  );
+
+  bsr_qpc_park #(
+      .WAITS(WAITS),
+      .WAYS (WAYS),
+      .PARK (PARK)
+  ) u_park (
+      .clk(clk),
+      .rst(rst),
+      .net_append(net_append),
+      .net_append_entry(net_append_entry),
+      .net_append_item(net_s3_item),
+      .local_append(local_append),
+      .local_append_entry(local_append_entry),
+      .local_append_item(local_s3_item),
+      .net_room(net_room),
+      .local_room(local_room),
+      .freed(park_freed),
+      .entry_replayable(entry_replayable),
+      .entry_way(entry_way),
+      .list_empty(list_empty),
+      .pop_valid(pop_valid),
+      .pop_entry(pop_entry),
+      .replay_valid(replay_valid),
+      .replay_ready(replay_ready),
+      .replay_item(replay_item),
+      .replay_entry(replay_entry),
+      .replay_way(replay_way)
+  );
+
+  bsr_qpc_pins #(
+      .SLOTS(SLOTS),
+      .SLOT_BITS(SLOT_BITS),
+      .PIN_W(PIN_W),
+      .RELEASERS(RELEASERS)
+  ) u_pins (
+      .clk(clk),
+      .rst(rst),
+      .net_pin(net_pin),
+      .net_pin_slot(net_pin_slot),
+      .local_pin(local_pin),
+      .local_pin_slot(local_pin_slot),
+      .s_pin_valid(s_pin_valid),
+      .s_pin_ready(s_pin_ready),
+      .s_pin_slot(s_pin_slot),
+      .pinned(pinned)
+  );
+
+  bsr_qpc_victim #(
+      .SETS (SETS),
+      .WAYS (WAYS),
+      .WAITS(WAITS),
+      .QPN_W(QPN_W)
+  ) u_victim (
+      .clk(clk),
+      .rst(rst),
+      .entry_valid(entry_valid),
+      .entry_qpn(entry_qpn),
+      .entry_phase(entry_phase),
+      .entry_slot(entry_slot),
+      .entry_idle(entry_idle),
+      .tag_valid(tag_valid),
+      .tag_value(tag_value),
+      .plru(plru),
+      .pinned(pinned),
+      .net_pin(net_pin),
+      .net_pin_slot(net_pin_slot),
+      .local_pin(local_pin),
+      .local_pin_slot(local_pin_slot),
+      .alloc_valid(alloc_valid[2:1]),
+      .local_alloc_slot(sw_slot),
+      .open_alloc_slot(open_slot),
+      .install_busy(install_busy),
+      .row_free(row_free),
+      .commit(victim_commit),
+      .commit_entry(victim_entry),
+      .commit_slot(victim_slot),
+      .commit_gather(victim_gather),
+      .commit_report(victim_report),
+      .commit_old_qpn(victim_old_qpn),
+      .commit_set(victim_set),
+      .commit_way(victim_way)
+  );
+
+  bsr_qpc_fill #(
+      .SETS (SETS),
+      .WAYS (WAYS),
+      .WAITS(WAITS),
+      .QPN_W(QPN_W),
+      .ROWS (WB_ROWS),
+      .MARKS(MARKS)
+  ) u_fill (
+      .clk(clk),
+      .rst(rst),
+      .cfg_ctx_base(cfg_ctx_base),
+      .entry_valid(entry_valid),
+      .entry_qpn(entry_qpn),
+      .entry_phase(entry_phase),
+      .entry_slot(entry_slot),
+      .entry_gather(entry_gather),
+      .entry_fill_err(entry_fill_err),
+      .row_busy(row_busy),
+      .row_qpn(row_qpn),
+      .mark_insert(mark_insert),
+      .mark_qpn(mark_qpn),
+      .mark_ready(mark_ready),
+      .m_rd_req_valid(rd_req_valid),
+      .m_rd_req_ready(m_rd_req_ready),
+      .m_rd_req_addr(m_rd_req_addr),
+      .m_rd_req_len(m_rd_req_len),
+      .m_rd_req_tag(m_rd_req_tag),
+      .s_rd_valid(s_rd_valid),
+      .s_rd_data(s_rd_data),
+      .s_rd_tag(s_rd_tag),
+      .s_rd_last(s_rd_last),
+      .s_rd_err(s_rd_err),
+      .m_fill_valid(fill_valid),
+      .m_fill_slot(m_fill_slot),
+      .m_fill_data(m_fill_data),
+      .s_fill_ready(s_fill_ready),
+      .m_event_valid(event_valid),
+      .m_event_ready(m_event_ready),
+      .m_event_qpn(m_event_qpn),
+      .fetch_valid(fetch_valid),
+      .fetch_entry(fetch_entry),
+      .fetch_force_err(fetch_force_err),
+      .filled_valid(filled_valid),
+      .filled_entry(filled_entry),
+      .filled_err(filled_err),
+      .install_busy(install_busy),
+      .install_valid(install_valid),
+      .install_entry(install_entry),
+      .install_set(install_set),
+      .install_way(install_way),
+      .install_tag(install_tag),
+      .install_state(install_state)
+  );
+
+  bsr_qpc_wb #(
+      .WAITS(WAITS),
+      .SLOTS(SLOTS),
+      .ROWS (WB_ROWS)
+  ) u_wb (
+      .clk(clk),
+      .rst(rst),
+      .cfg_ctx_base(cfg_ctx_base),
+      .job_valid(victim_commit && victim_gather),
+      .job_entry(victim_entry),
+      .job_slot(victim_slot),
+      .job_qpn(victim_old_qpn),
+      .job_report(victim_report),
+      .row_free(row_free),
+      .row_busy(row_busy),
+      .row_qpn(row_qpn),
+      .tag_state(tag_state),
+      .m_wb_valid(wb_valid),
+      .m_wb_slot(m_wb_slot),
+      .s_wb_ready(s_wb_ready),
+      .s_wb_data_tx(s_wb_data_tx),
+      .s_wb_data_comp(s_wb_data_comp),
+      .s_wb_data_rx(s_wb_data_rx),
+      .s_wb_data_rsp(s_wb_data_rsp),
+      .s_wb_data_cc(s_wb_data_cc),
+      .gathered_valid(gathered_valid),
+      .gathered_entry(gathered_entry),
+      .m_wr_req_valid(wr_req_valid),
+      .m_wr_req_ready(m_wr_req_ready),
+      .m_wr_req_addr(m_wr_req_addr),
+      .m_wr_req_len(m_wr_req_len),
+      .m_wr_req_data(m_wr_req_data),
+      .m_wr_req_tag(m_wr_req_tag),
+      .s_wr_next_seq(s_wr_next_seq),
+      .s_wr_done_seq(s_wr_done_seq),
+      .s_wr_err_valid(s_wr_err_valid),
+      .s_wr_err_tag(s_wr_err_tag),
+      .s_wr_err_ready(s_wr_err_ready),
+      .mark_insert(mark_insert),
+      .mark_qpn(mark_qpn),
+      .mark_ready(mark_ready),
+      .done_valid(wb_done_valid),
+      .done_err(wb_done_err)
+  );
+
+
+  assign m_rd_req_valid = rd_req_valid && !rst;
+  assign m_fill_valid = fill_valid && !rst;
+  assign m_wb_valid = wb_valid && !rst;
+  assign m_wr_req_valid = wr_req_valid && !rst;
+  assign m_event_valid = event_valid && !rst;
+  assign m_rel_valid = rel_valid && !rst;
+  assign stat_miss = wait_stat_miss && !rst;
+  assign stat_refused = wait_stat_refused && !rst;
+  assign stat_drop = wait_stat_drop && !rst;
+
+  // write errors are matched by tag
+  wire unused_seq = &{1'b0, s_wr_err_seq};
+
+  assign m_wr_req_src = 1'b0;
+  assign m_wr_req_ring = {`BSR_BUF_AW{1'b0}};
+  assign m_wr_req_handle = {`BSR_HANDLE_W{1'b0}};
+  assign m_wr_req_release = 1'b0;
+  assign stat_evict = victim_commit && victim_gather && !rst;
+
+  // owner queues in owner order: tx, rx, comp, cc, cq
+  wire [OWNERS-1:0] queue_valid;
+  wire [OWNERS-1:0] queue_ready = {
+    m_cqreq_ready, m_cc_ready, m_comp_ready, m_rxreq_ready, m_txreq_ready
+  };
+  wire [OWNERS*`BSR_CI_W-1:0] queue_data;
+
+  genvar g;
+  generate
+    for (g = 0; g < OWNERS; g = g + 1) begin : g_owner
+      bsr_qpc_outq #(
+          .WIDTH(`BSR_CI_W),
+          .DEPTH(OUT_DEPTH)
+      ) u_queue (
+          .clk(clk),
+          .rst(rst),
+          .push_a(net_push && net_push_owner == g),
+          .push_a_data(net_push_item),
+          .push_b(local_push && local_push_owner == g),
+          .push_b_data(local_push_item),
+          .room_one(room_one[g]),
+          .room_two(room_two[g]),
+          .m_valid(queue_valid[g]),
+          .m_ready(queue_ready[g]),
+          .m_data(queue_data[g*`BSR_CI_W+:`BSR_CI_W])
+      );
+    end
+  endgenerate
+
+  assign m_txreq_valid = queue_valid[0] && !rst;
+  assign m_txreq_data = queue_data[0*`BSR_CI_W+:`BSR_CI_W];
+  assign m_rxreq_valid = queue_valid[1] && !rst;
+  assign m_rxreq_data = queue_data[1*`BSR_CI_W+:`BSR_CI_W];
+  assign m_comp_valid = queue_valid[2] && !rst;
+  assign m_comp_data = queue_data[2*`BSR_CI_W+:`BSR_CI_W];
+  assign m_cc_valid = queue_valid[3] && !rst;
+  assign m_cc_data = queue_data[3*`BSR_CI_W+:`BSR_CI_W];
+  assign m_cqreq_valid = queue_valid[4] && !rst;
+  assign m_cqreq_data = queue_data[4*`BSR_CI_W+:`BSR_CI_W];
+
+  // handles of dropped network items
+  bsr_qpc_outq #(
+      .WIDTH(`BSR_HANDLE_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_release (
+      .clk(clk),
+      .rst(rst),
+      .push_a(net_rel),
+      .push_a_data(net_s3_item[`BSR_ND_HANDLE]),
+      .push_b(local_rel),
+      .push_b_data(local_s3_item[`BSR_ND_HANDLE]),
+      .room_one(rel_room_one),
+      .room_two(rel_room_two),
+      .m_valid(rel_valid),
+      .m_ready(m_rel_ready),
+      .m_data(m_rel_handle)
+  );
+
+endmodule

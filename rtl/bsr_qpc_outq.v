@@ -1,0 +1,71 @@
+// Context cache owner queue
+
+module bsr_qpc_outq #(
+    parameter WIDTH = 456,
+    parameter DEPTH = 3
+) (
+    input wire clk,
+    input wire rst,
+
+    input wire push_a,
+    input wire [WIDTH-1:0] push_a_data,
+    input wire push_b,
+    input wire [WIDTH-1:0] push_b_data,
+    output wire room_one,
+    output wire room_two,
+
+    output wire m_valid,
+    input wire m_ready,
+    output wire [WIDTH-1:0] m_data
+);
+
+  localparam PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam CNT_W = $clog2(DEPTH + 1);
+  localparam [PTR_W-1:0] LAST_PTR = DEPTH - 1;
+  localparam [CNT_W-1:0] ONE_LEFT = DEPTH - 1;
+  localparam [CNT_W-1:0] TWO_LEFT = DEPTH - 2;
+
+  reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
+  reg [PTR_W-1:0] wr_ptr_reg;
+  reg [PTR_W-1:0] rd_ptr_reg;
+  reg [CNT_W-1:0] count_reg;
+
+  wire pop = m_valid && m_ready;
+  wire [PTR_W-1:0] wr_ptr_plus = (wr_ptr_reg == LAST_PTR) ? {PTR_W{1'b0}} : wr_ptr_reg + 1'b1;
+  wire [PTR_W-1:0] wr_ptr_plus_two = (wr_ptr_plus == LAST_PTR) ? {PTR_W{1'b0}} : wr_ptr_plus + 1'b1;
+  wire [1:0] pushes = {1'b0, push_a} + {1'b0, push_b};
+
+  assign room_one = !rst && (count_reg <= ONE_LEFT);
+  assign room_two = !rst && (count_reg <= TWO_LEFT);
+  assign m_valid  = count_reg != {CNT_W{1'b0}};
+  assign m_data   = mem_reg[rd_ptr_reg];
+
+  // port a goes ahead of port b
+  always @(posedge clk) begin
+    if (rst) begin
+      wr_ptr_reg <= {PTR_W{1'b0}};
+      rd_ptr_reg <= {PTR_W{1'b0}};
+      count_reg  <= {CNT_W{1'b0}};
+    end else begin
+      if (pushes == 2'd2) begin
+        wr_ptr_reg <= wr_ptr_plus_two;
+      end else if (pushes == 2'd1) begin
+        wr_ptr_reg <= wr_ptr_plus;
+      end
+      if (pop) begin
+        rd_ptr_reg <= (rd_ptr_reg == LAST_PTR) ? {PTR_W{1'b0}} : rd_ptr_reg + 1'b1;
+      end
+      count_reg <= count_reg + {{(CNT_W - 2) {1'b0}}, pushes} - {{(CNT_W - 1) {1'b0}}, pop};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (push_a) begin
+      mem_reg[wr_ptr_reg] <= push_a_data;
+    end
+    if (push_b) begin
+      mem_reg[push_a?wr_ptr_plus : wr_ptr_reg] <= push_b_data;
+    end
+  end
+
+endmodule
