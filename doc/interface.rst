@@ -620,7 +620,8 @@ of its field.
    * - 64
      - 8
      - ``SQ_BASE``
-     - Host address of the send queue ring (64-byte entries).
+     - Host address of the send queue ring (64-byte entries), 4 KB
+       aligned.
    * - 72
      - 1
      - ``SQ_LOG``
@@ -652,7 +653,8 @@ of its field.
    * - 80
      - 8
      - ``RQ_BASE``
-     - Host address of the receive queue ring (32-byte entries).
+     - Host address of the receive queue ring (32-byte entries), 4 KB
+       aligned.
    * - 88
      - 2
      - ``SEND_CQN``

@@ -46,3 +46,9 @@ rtl/bsr_qpc_fill.v
 rtl/bsr_qpc_wb.v
 rtl/bsr_qpc_outq.v
 rtl/bsr_qpc.v
+rtl/bsr_sched.v
+rtl/bsr_req_tx_items.v
+rtl/bsr_req_tx_sess.v
+rtl/bsr_req_tx_fetch.v
+rtl/bsr_req_tx_pay.v
+rtl/bsr_req_tx.v

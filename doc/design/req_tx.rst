@@ -1,0 +1,288 @@
+Requester transmit
+==================
+
+Requester transmit (``bsr_req_tx``) turns send queue WQEs into request packet
+descriptors. A grant from the scheduler starts a transmit session for one QP.
+The session fetches WQEs from the SQ ring, cuts each message into PMTU
+packets, assigns PSNs and opcodes, and issues the payload reads. Descriptors
+leave in the order they were issued, each once all of its payload is in the
+transmit payload ring, and encapsulation reads the payload from that ring.
+
+The unit is split into five modules.
+
+=======================  ======================================================
+Module                   Contents
+=======================  ======================================================
+``bsr_req_tx``           Top level and pin release merge
+``bsr_req_tx_items``     Item pipeline, transmit slice and configuration RAMs,
+                         fill and writeback, session create and release
+``bsr_req_tx_sess``      Session table, WQE buffer, segmenter, append and
+                         record credits
+``bsr_req_tx_fetch``     WQE fetch on read client 1
+``bsr_req_tx_pay``       Key checks, payload reads on read client 2, payload
+                         ring, descriptor queue
+=======================  ======================================================
+
+Ports
+-----
+
+=======================================  =========  ====================================
+Port                                     Direction  Use
+=======================================  =========  ====================================
+``s_txreq_*``                            in         Cache items (SQ_DB, GRANT, REWIND,
+                                                    CREDIT, ADVANCE), each with a pin
+``s_fill_*``, ``s_wb_*``                 in/out     Slice fill and writeback, owner 1
+``m_pin_*``                              out        Pin release
+``m_sess_*``                             out        Session end to the scheduler
+``m_ap_*``                               out        Append message (``BSR_AP_*``)
+``s_rec_free_valid``                     in         One freed record per pulse
+``cfg_rec_cap[15:0]``                    in         Unacknowledged WQE cap per QP
+``m_wqe_rd_req_*``                       out        WQE reads (client 1)
+``m_pay_rd_req_*``                       out        Payload reads (client 2)
+``s_wqe_rd_valid``, ``s_pay_rd_valid``   in         Read data valid for clients 1 and 2
+``s_rd_data``, ``s_rd_tag``, ...         in         Shared read data bus (also ``last``
+                                                    and ``err``)
+``m_mchk_*``, ``s_mres_*``               out/in     Transmit port of ``bsr_mpt``
+``m_td_*``, ``m_td_err``, ``s_td_done``  out/in     Descriptors to ``bsr_tx_encap``
+``s_txbuf_rd_*``                         in/out     Payload ring read, data two cycles
+                                                    after the address
+``stat_tx_req``                          out        One pulse per descriptor offered
+=======================================  =========  ====================================
+
+``m_td_err`` marks a descriptor whose payload could not be read (refused key
+or read error). It travels beside ``m_td_data`` until the descriptor has a bit
+for it.
+
+Transmit slice
+--------------
+
+The 32-byte slice at context byte 128 is laid out as below. Firmware writes
+the context with the initial PSN in both PSN fields, SSN 1 and every other
+field zero.
+
+==========  ======================================================
+Bits        Field
+==========  ======================================================
+23:0        PSN of the next packet to send
+47:24       SSN of the WQE at the transmit index
+63:48       SQ producer index
+79:64       SQ transmit index (the WQE being sent)
+95:80       First SQ index without a completion record
+127:96      Byte offset reached in the WQE at the transmit index
+151:128     Highest retired SSN, from CREDIT items
+175:152     Oldest unacknowledged PSN, from CREDIT items
+176         Blocked on the cap or the PSN window, waiting for CREDIT
+==========  ======================================================
+
+The configuration copy (PMTU, PD, SQ base, SQ log size, weight) is taken from
+the same fill into its own slot-indexed RAM. The SQ base must be 4,096-byte
+aligned.
+
+Item pipeline
+-------------
+
+Every operation on a slot passes one pipeline at one per cycle: cache items,
+fills, writebacks, session ends and pool wakes. The first stage reads the
+slice RAM and the configuration RAM (both ``bsr_ram_1r1w``, 1,024 rows). The
+second stage merges the word written in the previous cycle for the same slot,
+decides, and writes the slice back. Each item therefore costs one read and at
+most one write of each RAM. The second stage also compares the slot with the
+16 session slots, and an item for a QP that has a running session is
+forwarded to that session as well.
+
+=============  ==================================================================
+Item           Effect
+=============  ==================================================================
+SQ_DB          Stores the producer index, forwards it to the session
+GRANT          Creates a session with quantum times weight, unless the QP is not
+               in RTS, in which case it ends idle at once
+CREDIT         Stores retired SSN and oldest PSN, forwards them, and wakes the QP
+               if it was blocked and has no session
+REWIND         Sets PSN, SSN, SQ index and byte offset, advances the slot's
+               rewind generation, and wakes the QP if it has no session
+ADVANCE        Moves the resend position forward to the item's WQE if that WQE
+               lies between the current position and the first WQE without a
+               record, and advances the generation
+=============  ==================================================================
+
+Every item except GRANT returns its pin when it leaves the pipeline. A GRANT
+pin is carried by the session (see below). A GRANT is taken only while a
+session is free, so session ends, which free sessions, never wait behind it.
+
+Sessions
+--------
+
+Sixteen sessions run at once, each in flops. A session holds its QP's
+position (transmit index, PSN, SSN, offset), a copy of the producer index and
+credit fields, its quantum and a buffer of four WQEs. The WQE buffer is two
+``bsr_ram_1r1w`` banks (even and odd SQ indices) of 512-bit rows, so a
+1,024-bit read beat that carries two WQEs is written in one cycle.
+
+The fetch stage picks, round-robin, a session that has room in its buffer and
+WQEs posted beyond it, and reads up to four WQEs in one burst from ``SQ base +
+(index mod SQ size) * 64``. A burst stops at the ring end and at a 4 KB
+boundary. One burst per session is outstanding at a time.
+
+The segmenter picks one session per cycle (round-robin) and takes five
+cycles to build a packet: pick, WQE read, decode with the first subtractions,
+length and PSN arithmetic, and commit. A session is not picked again while
+its packet is in flight, so one session alone sends at most one packet every
+five cycles. The commit stage decides one of these:
+
+* Send the packet. For the first packet of a WQE that has no record, the
+  append message is queued in the same cycle and one record credit is spent.
+* End the session: SQ empty, quantum spent (each packet costs its payload plus
+  64 bytes), or the WQE fetch failed.
+* Block the QP at the start of a new WQE (see Blocking).
+
+A commit that finds its output FIFO full is dropped, and the session is
+picked again later. A commit whose session was rewound after the pick is
+dropped the same way.
+
+Opcodes follow the WQE kind and position: First, Middle, Last and Only for
+Send, Send with Immediate, Write and Write with Immediate, one packet for Read
+and the two atomics. AckReq is set on the last packet of every message, SE on
+the last packet of a Send with the solicited flag, ImmDt on the last packet of
+an immediate opcode, RETH on Write First and Only and on Read, and AtomicETH
+on the atomics. A zero-length Send or Write is one Only packet. A Read
+consumes one PSN per response packet. A Read resumed inside its range by a
+rewind is sent as a new Read of the remaining bytes.
+
+Session end and pins
+--------------------
+
+The session's GRANT pin must stay until encapsulation has read the address
+vector of the session's last packet. When the segmenter knows that a packet is
+the session's last (quantum spent, or the last packet of the last posted WQE),
+the packet's descriptor carries ``BSR_TD_PIN_REL``. When the session ends
+without a packet (blocked at a WQE start, or SQ found empty), a pin marker is
+queued in the descriptor queue instead. It is never offered to encapsulation.
+It returns the pin on ``m_pin`` once every earlier descriptor has its
+``s_td_done``. A session that sent nothing returns the pin from the item
+pipeline.
+
+The session end itself goes through the item pipeline, which writes the
+session's position back to the slice and sends the end message. An ending
+session is passed on only after its WQE fetch has returned, so the next
+session on that index never receives stale beats.
+
+Payload reads and ring
+----------------------
+
+Each packet's payload is split at the 4 KB boundary into one or two pieces.
+Every piece gets a tag (one of 128), a key check on the ``bsr_mpt`` transmit
+port and then a read on client 2. Tags come from a bitmap, and the result of a
+key check finds its piece by tag, so results may return in any order.
+
+The payload ring is 64 KB in the 512-bit build and 128 KB in the 1,024-bit
+build, in a ``bsr_ram_1r1w`` of one beat per row. A packet reserves whole
+beats, and its payload sits at the same lane as in host memory
+(``BSR_PH_PAYOFF`` mod beat width equals the host address mod beat width),
+so read data is written as whole beats with no shift. Ring space is reserved
+when the descriptor is queued and freed in descriptor order at ``s_td_done``.
+Read addresses wrap at the ring size.
+
+A piece fails when the key check is refused, when the translated range is not
+inside its page, or when the read returns an error. The descriptor then
+carries ``m_td_err``, its remaining payload is not read, and it is still
+offered so that encapsulation and requester completion see the WQE.
+
+Descriptor queue
+----------------
+
+The descriptor queue holds 256 descriptors in a ``bsr_ram_1r1w``, with a
+piece count and error bit per entry in flops. The head is read when its piece
+count is zero and there is room after it. It is offered to encapsulation
+only after the append of its WQE has been accepted. Packets therefore leave
+in issue order, which keeps each QP's packets in PSN order.
+
+A rewind advances the slot's generation. A descriptor whose generation no
+longer matches the slot's at the head is voided. Its ring space is freed and
+its pin (if it carries one) is returned as for a marker. Because the head
+waits for the voided packet's data, its tag is freed when the data arrives.
+
+Blocking
+--------
+
+Blocking is checked only at the first packet of a WQE that has no record yet.
+A message in progress and a resend after a rewind never block.
+
+==============  ==========================================  ================
+Reason          Condition                                   Woken by
+==============  ==========================================  ================
+Record pool     No record credit left                       A freed record
+Per-QP cap      SSN - retired SSN - 1 >= ``cfg_rec_cap``    CREDIT item
+PSN window      The WQE's last PSN (for a Read, its last    CREDIT item
+                response PSN) is 2^23 or more above the
+                oldest unacknowledged PSN
+Length          WQE length above 2^31                       Not woken (held)
+==============  ==========================================  ================
+
+Record credits start at 8,192 and come back one per ``s_rec_free_valid``
+pulse. A QP blocked on the pool is placed in a 32-entry FIFO. One QP is woken
+for each freed record while that FIFO is not empty, and freed records that
+find it empty are counted so that a QP which blocks just after a record was
+freed is woken at once. When the FIFO is full the session ends with "more"
+instead, so the QP retries on its next turn.
+
+A QP blocked on the cap or the PSN window has the blocked bit set in its
+slice. The next CREDIT item clears it and sends a wake. A CREDIT that arrives
+while the block is being decided turns the end into "more", so it cannot be
+lost.
+
+Not built yet
+-------------
+
+* ORD blocking. It needs a count of retired Reads and Atomics in the CREDIT
+  item.
+* Pacing. The session end always sends ``m_sess_paced`` low and
+  ``m_sess_resume`` zero.
+* A failed WQE fetch ends the session idle. It should move the QP to ERR.
+* A WQE longer than 2^31 is held forever. It should complete with a local
+  length error through requester completion.
+* The unknown WQE opcodes are sent as Sends with the error flag set.
+
+Performance
+-----------
+
+Results from the unit test (all with random seeds fixed in the test list).
+
+====================================  ==========================  =========
+Case                                  Measured                    Build
+====================================  ==========================  =========
+Write, 4 KB PMTU, 64 QPs, 480-cycle   64 KB of reads in flight    512-bit
+read latency                          (ring full)
+Same                                  125 KB of reads in flight   1,024-bit
+512-byte packets, 480-cycle latency   128 payload reads           both
+                                      outstanding
+Zero-length messages, 64 QPs, 20 to   0.49 descriptors a cycle    512-bit
+40-cycle latency
+Sends of up to 32 bytes, same         0.45 descriptors a cycle    512-bit
+====================================  ==========================  =========
+
+One descriptor per cycle is not reached for one-packet messages. Each session
+buffers four WQEs and has one fetch outstanding, so 16 sessions keep at most
+64 WQEs in flight, and the test shows the segmenter idle about half the time
+waiting for WQEs. With a 512-bit bus each small Send also needs a beat for its
+WQE and a beat for its payload, which caps it at 0.5 per cycle.
+
+Verification
+------------
+
+The unit test ``tb_bsr_req_tx`` runs the unit with the real scheduler and
+models of the cache (fill, items with pins), the host reads (random latency,
+interleaved and out of order, read errors on marked pages), the key check
+(identity translation plus a fixed offset, refusal of one key), encapsulation
+(reads every payload byte from the ring and pulses done) and requester
+completion (accepts appends, retires WQEs in order, frees records and sends
+CREDIT items). A reference segmenter in the test predicts every descriptor and
+append: opcode, PSN with wrap at 2^24, AckReq, SE, ImmDt, RETH, AtomicETH,
+payload length and bytes, SSN, last PSN and the error flag. Pins are counted
+per slot and must all come back.
+
+REWIND and ADVANCE items are built but not yet exercised by a test.
+
+The checker ``bsr_req_tx_checker`` asserts the stream rules on every
+interface, read sizes and 4 KB boundaries, ring and queue bounds, tag
+allocation, room in every internal output FIFO, and that no QP gets a second
+session.

@@ -1,0 +1,260 @@
+// Requester transmit checker
+
+module bsr_req_tx_checker #(
+    parameter int NUM_SESS = 16
+) (
+    input logic clk,
+    input logic rst,
+    input logic s_txreq_valid,
+    input logic s_txreq_ready,
+    input logic [455:0] s_txreq_data,
+    input logic m_sess_valid,
+    input logic m_sess_ready,
+    input logic [17:0] m_sess,
+    input logic m_ap_valid,
+    input logic m_ap_ready,
+    input logic [317:0] m_ap_data,
+    input logic m_td_valid,
+    input logic m_td_ready,
+    input logic [421:0] m_td_data,
+    input logic m_pin_valid,
+    input logic m_pin_ready,
+    input logic [9:0] m_pin_slot,
+    input logic m_mchk_valid,
+    input logic m_mchk_ready,
+    input logic [7:0] m_mchk_tag,
+    input logic s_mres_valid,
+    input logic s_mres_ready,
+    input logic [7:0] s_mres_tag,
+    input logic m_wqe_rd_req_valid,
+    input logic m_wqe_rd_req_ready,
+    input logic [84:0] m_wqe_rd_req,
+    input logic m_pay_rd_req_valid,
+    input logic m_pay_rd_req_ready,
+    input logic [84:0] m_pay_rd_req
+);
+
+  bsr_stream_checker #(.WIDTH(456)) u_txreq (
+      .clk(clk),
+      .rst(rst),
+      .valid(s_txreq_valid),
+      .ready(s_txreq_ready),
+      .data(s_txreq_data)
+  );
+
+  bsr_stream_checker #(.WIDTH(18)) u_sess (
+      .clk(clk),
+      .rst(rst),
+      .valid(m_sess_valid),
+      .ready(m_sess_ready),
+      .data(m_sess)
+  );
+
+  bsr_stream_checker #(.WIDTH(318)) u_ap (
+      .clk(clk),
+      .rst(rst),
+      .valid(m_ap_valid),
+      .ready(m_ap_ready),
+      .data(m_ap_data)
+  );
+
+  bsr_stream_checker #(.WIDTH(422)) u_td (
+      .clk(clk),
+      .rst(rst),
+      .valid(m_td_valid),
+      .ready(m_td_ready),
+      .data(m_td_data)
+  );
+
+  bsr_stream_checker #(.WIDTH(10)) u_pin (
+      .clk(clk),
+      .rst(rst),
+      .valid(m_pin_valid),
+      .ready(m_pin_ready),
+      .data(m_pin_slot)
+  );
+
+  bsr_stream_checker #(.WIDTH(8)) u_mchk (
+      .clk(clk),
+      .rst(rst),
+      .valid(m_mchk_valid),
+      .ready(m_mchk_ready),
+      .data(m_mchk_tag)
+  );
+
+  bsr_stream_checker #(.WIDTH(8)) u_mres (
+      .clk(clk),
+      .rst(rst),
+      .valid(s_mres_valid),
+      .ready(s_mres_ready),
+      .data(s_mres_tag)
+  );
+
+  bsr_stream_checker #(.WIDTH(85)) u_wqe_rd (
+      .clk(clk),
+      .rst(rst),
+      .valid(m_wqe_rd_req_valid),
+      .ready(m_wqe_rd_req_ready),
+      .data(m_wqe_rd_req)
+  );
+
+  bsr_stream_checker #(.WIDTH(85)) u_pay_rd (
+      .clk(clk),
+      .rst(rst),
+      .valid(m_pay_rd_req_valid),
+      .ready(m_pay_rd_req_ready),
+      .data(m_pay_rd_req)
+  );
+
+  // reads are 1 to 4,096 bytes and never cross 4 KB
+  a_pay_read_size :
+  assert property (@(posedge clk) disable iff (rst)
+      m_pay_rd_req_valid |-> m_pay_rd_req[20:8] != 0 &&
+      {1'b0, m_pay_rd_req[32:21]} + m_pay_rd_req[20:8] <= 13'd4096);
+
+  a_wqe_read_size :
+  assert property (@(posedge clk) disable iff (rst)
+      m_wqe_rd_req_valid |-> m_wqe_rd_req[20:8] != 0 && m_wqe_rd_req[13:8] == 0 &&
+      {1'b0, m_wqe_rd_req[32:21]} + m_wqe_rd_req[20:8] <= 13'd4096);
+
+endmodule
+
+module bsr_req_tx_pay_checker (
+    input logic clk,
+    input logic rst,
+    input logic [10:0] ring_free,
+    input logic [8:0] dq_count,
+    input logic tag_take,
+    input logic tag_avail,
+    input logic out_push,
+    input logic out_in_ready,
+    input logic pin_push,
+    input logic pinq_in_ready,
+    input logic first_go,
+    input logic ring_room
+);
+
+  a_ring_bound :
+  assert property (@(posedge clk) disable iff (rst) ring_free <= 11'd1024);
+
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (rst) dq_count <= 9'd256);
+
+  a_tag_free :
+  assert property (@(posedge clk) disable iff (rst) tag_take |-> tag_avail);
+
+  a_ring_reserved :
+  assert property (@(posedge clk) disable iff (rst) first_go |-> ring_room);
+
+  // the head reserves room in its output FIFOs before it reads
+  a_out_room :
+  assert property (@(posedge clk) disable iff (rst) out_push |-> out_in_ready);
+
+  a_pin_room :
+  assert property (@(posedge clk) disable iff (rst) pin_push |-> pinq_in_ready);
+
+endmodule
+
+module bsr_req_tx_items_checker #(
+    parameter int NUM_SESS = 16
+) (
+    input logic clk,
+    input logic rst,
+    input logic x_valid,
+    input logic [2:0] x_op,
+    input logic [3:0] x_kind,
+    input logic hit,
+    input logic create_valid,
+    input logic [NUM_SESS-1:0] sess_valid,
+    input logic [4:0] create_index,
+    input logic sess_push,
+    input logic sess_in_ready,
+    input logic pin_push,
+    input logic pin_in_ready
+);
+
+  localparam logic [2:0] OP_ITEM = 3'd0;
+  localparam logic [3:0] KIND_GRANT = 4'd2;
+
+  // the scheduler grants a QP once at a time
+  a_one_session_per_qp :
+  assert property (@(posedge clk) disable iff (rst)
+      x_valid && x_op == OP_ITEM && x_kind == KIND_GRANT |-> !hit);
+
+  a_create_free :
+  assert property (@(posedge clk) disable iff (rst) create_valid |-> !sess_valid[create_index]);
+
+  a_sess_room :
+  assert property (@(posedge clk) disable iff (rst) sess_push |-> sess_in_ready);
+
+  a_pin_room :
+  assert property (@(posedge clk) disable iff (rst) pin_push |-> pin_in_ready);
+
+endmodule
+
+bind bsr_req_tx bsr_req_tx_checker #(
+    .NUM_SESS(NUM_SESS)
+) u_bsr_req_tx_checker (
+    .clk(clk),
+    .rst(rst),
+    .s_txreq_valid(s_txreq_valid),
+    .s_txreq_ready(s_txreq_ready),
+    .s_txreq_data(s_txreq_data),
+    .m_sess_valid(m_sess_valid),
+    .m_sess_ready(m_sess_ready),
+    .m_sess({m_sess_qpn, m_sess_status}),
+    .m_ap_valid(m_ap_valid),
+    .m_ap_ready(m_ap_ready),
+    .m_ap_data(m_ap_data),
+    .m_td_valid(m_td_valid),
+    .m_td_ready(m_td_ready),
+    .m_td_data(m_td_data),
+    .m_pin_valid(m_pin_valid),
+    .m_pin_ready(m_pin_ready),
+    .m_pin_slot(m_pin_slot),
+    .m_mchk_valid(m_mchk_valid),
+    .m_mchk_ready(m_mchk_ready),
+    .m_mchk_tag(m_mchk_tag),
+    .s_mres_valid(s_mres_valid),
+    .s_mres_ready(s_mres_ready),
+    .s_mres_tag(s_mres_tag),
+    .m_wqe_rd_req_valid(m_wqe_rd_req_valid),
+    .m_wqe_rd_req_ready(m_wqe_rd_req_ready),
+    .m_wqe_rd_req({m_wqe_rd_req_addr, m_wqe_rd_req_len, m_wqe_rd_req_tag}),
+    .m_pay_rd_req_valid(m_pay_rd_req_valid),
+    .m_pay_rd_req_ready(m_pay_rd_req_ready),
+    .m_pay_rd_req({m_pay_rd_req_addr, m_pay_rd_req_len, m_pay_rd_req_tag})
+);
+
+bind bsr_req_tx_pay bsr_req_tx_pay_checker u_bsr_req_tx_pay_checker (
+    .clk(clk),
+    .rst(rst),
+    .ring_free(ring_free_reg),
+    .dq_count(dq_count_reg),
+    .tag_take(tag_take),
+    .tag_avail(tag_avail),
+    .out_push(out_push),
+    .out_in_ready(out_in_ready),
+    .pin_push(pin_push),
+    .pinq_in_ready(pinq_in_ready),
+    .first_go(first_go),
+    .ring_room(ring_room)
+);
+
+bind bsr_req_tx_items bsr_req_tx_items_checker #(
+    .NUM_SESS(NUM_SESS)
+) u_bsr_req_tx_items_checker (
+    .clk(clk),
+    .rst(rst),
+    .x_valid(x_valid_reg),
+    .x_op(x_op_reg),
+    .x_kind(x_kind),
+    .hit(hit),
+    .create_valid(create_valid),
+    .sess_valid(sess_valid_reg),
+    .create_index({1'b0, create_index}),
+    .sess_push(sess_push),
+    .sess_in_ready(sess_in_ready),
+    .pin_push(pin_push),
+    .pin_in_ready(pin_in_ready)
+);

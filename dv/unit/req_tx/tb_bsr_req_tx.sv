@@ -1,0 +1,1034 @@
+// Requester transmit unit test
+
+`timescale 1ns / 1ps
+
+`include "bsr_defs.vh"
+
+module tb_bsr_req_tx;
+
+  localparam int DATA_W = `BSR_DATA_W;
+  localparam int KEEP = DATA_W / 8;
+  localparam int BEAT_LOG2 = `BSR_BEAT_LOG2;
+  localparam int RING_BEATS = 1 << (`BSR_BUF_AW - BEAT_LOG2);
+  localparam longint IOVA_OFFSET = 64'h0000_0100_0000_0000;
+  localparam logic [31:0] BAD_KEY = 32'h000F_FF00;
+  localparam int MAX_QP = 64;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #1 clk = ~clk;
+  int cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // options
+  string mode;
+  int num_qp;
+  int wqes_per_qp;
+  int lat_min;
+  int lat_max;
+  int td_ready_percent;
+  int dma_ready_percent;
+  int mchk_ready_percent;
+  int ap_ready_percent;
+  int rec_cap;
+  int quantum;
+
+  // DUT ports
+  logic s_txreq_valid = 1'b0;
+  logic s_txreq_ready;
+  logic [`BSR_CI_W-1:0] s_txreq_data = '0;
+  logic s_fill_valid = 1'b0;
+  logic s_fill_ready;
+  logic [`BSR_SLOT_W-1:0] s_fill_slot = '0;
+  logic [`BSR_CTX_W-1:0] s_fill_data = '0;
+  logic s_wb_ready;
+  logic [255:0] s_wb_data;
+  logic m_pin_valid;
+  logic m_pin_ready = 1'b1;
+  logic [`BSR_SLOT_W-1:0] m_pin_slot;
+  logic m_sess_valid;
+  logic m_sess_ready;
+  logic [15:0] m_sess_qpn;
+  logic [1:0] m_sess_status;
+  logic [15:0] m_sess_resume;
+  logic m_sess_paced;
+  logic m_ap_valid;
+  logic m_ap_ready = 1'b0;
+  logic [`BSR_AP_W-1:0] m_ap_data;
+  logic s_rec_free_valid = 1'b0;
+  logic m_wqe_rd_req_valid;
+  logic m_wqe_rd_req_ready = 1'b0;
+  logic [63:0] m_wqe_rd_req_addr;
+  logic [12:0] m_wqe_rd_req_len;
+  logic [7:0] m_wqe_rd_req_tag;
+  logic m_pay_rd_req_valid;
+  logic m_pay_rd_req_ready = 1'b0;
+  logic [63:0] m_pay_rd_req_addr;
+  logic [12:0] m_pay_rd_req_len;
+  logic [7:0] m_pay_rd_req_tag;
+  logic s_wqe_rd_valid = 1'b0;
+  logic s_pay_rd_valid = 1'b0;
+  logic [DATA_W-1:0] s_rd_data = '0;
+  logic [7:0] s_rd_tag = '0;
+  logic s_rd_last = 1'b0;
+  logic s_rd_err = 1'b0;
+  logic m_mchk_valid;
+  logic m_mchk_ready = 1'b0;
+  logic [31:0] m_mchk_key;
+  logic [23:0] m_mchk_pd;
+  logic [3:0] m_mchk_access;
+  logic [63:0] m_mchk_va;
+  logic [31:0] m_mchk_len;
+  logic [15:0] m_mchk_qpn;
+  logic [7:0] m_mchk_tag;
+  logic s_mres_valid = 1'b0;
+  logic s_mres_ready;
+  logic [2:0] s_mres_status = '0;
+  logic [63:0] s_mres_iova = '0;
+  logic [21:0] s_mres_page_left = '0;
+  logic [15:0] s_mres_qpn = '0;
+  logic [7:0] s_mres_tag = '0;
+  logic m_td_valid;
+  logic m_td_ready = 1'b0;
+  logic [`BSR_TD_W-1:0] m_td_data;
+  logic m_td_err;
+  logic s_td_done = 1'b0;
+  logic s_txbuf_rd_valid = 1'b0;
+  logic [`BSR_BUF_AW-BEAT_LOG2-1:0] s_txbuf_rd_addr = '0;
+  logic [DATA_W-1:0] s_txbuf_rd_data;
+  logic stat_tx_req;
+
+  logic s_db_valid = 1'b0;
+  logic s_db_ready;
+  logic [`BSR_DB_W-1:0] s_db_data = '0;
+  logic m_local_valid;
+  logic m_local_ready = 1'b0;
+  logic [`BSR_LI_W-1:0] m_local_data;
+
+  bsr_req_tx u_dut (
+      .clk(clk),
+      .rst(rst),
+      .s_txreq_valid(s_txreq_valid),
+      .s_txreq_ready(s_txreq_ready),
+      .s_txreq_data(s_txreq_data),
+      .s_fill_valid(s_fill_valid),
+      .s_fill_ready(s_fill_ready),
+      .s_fill_slot(s_fill_slot),
+      .s_fill_data(s_fill_data),
+      .s_wb_valid(1'b0),
+      .s_wb_ready(s_wb_ready),
+      .s_wb_slot(10'd0),
+      .s_wb_data(s_wb_data),
+      .m_pin_valid(m_pin_valid),
+      .m_pin_ready(m_pin_ready),
+      .m_pin_slot(m_pin_slot),
+      .m_sess_valid(m_sess_valid),
+      .m_sess_ready(m_sess_ready),
+      .m_sess_qpn(m_sess_qpn),
+      .m_sess_status(m_sess_status),
+      .m_sess_resume(m_sess_resume),
+      .m_sess_paced(m_sess_paced),
+      .m_ap_valid(m_ap_valid),
+      .m_ap_ready(m_ap_ready),
+      .m_ap_data(m_ap_data),
+      .s_rec_free_valid(s_rec_free_valid),
+      .cfg_rec_cap(rec_cap[15:0]),
+      .m_wqe_rd_req_valid(m_wqe_rd_req_valid),
+      .m_wqe_rd_req_ready(m_wqe_rd_req_ready),
+      .m_wqe_rd_req_addr(m_wqe_rd_req_addr),
+      .m_wqe_rd_req_len(m_wqe_rd_req_len),
+      .m_wqe_rd_req_tag(m_wqe_rd_req_tag),
+      .m_pay_rd_req_valid(m_pay_rd_req_valid),
+      .m_pay_rd_req_ready(m_pay_rd_req_ready),
+      .m_pay_rd_req_addr(m_pay_rd_req_addr),
+      .m_pay_rd_req_len(m_pay_rd_req_len),
+      .m_pay_rd_req_tag(m_pay_rd_req_tag),
+      .s_wqe_rd_valid(s_wqe_rd_valid),
+      .s_pay_rd_valid(s_pay_rd_valid),
+      .s_rd_data(s_rd_data),
+      .s_rd_tag(s_rd_tag),
+      .s_rd_last(s_rd_last),
+      .s_rd_err(s_rd_err),
+      .m_mchk_valid(m_mchk_valid),
+      .m_mchk_ready(m_mchk_ready),
+      .m_mchk_key(m_mchk_key),
+      .m_mchk_pd(m_mchk_pd),
+      .m_mchk_access(m_mchk_access),
+      .m_mchk_va(m_mchk_va),
+      .m_mchk_len(m_mchk_len),
+      .m_mchk_qpn(m_mchk_qpn),
+      .m_mchk_tag(m_mchk_tag),
+      .s_mres_valid(s_mres_valid),
+      .s_mres_ready(s_mres_ready),
+      .s_mres_status(s_mres_status),
+      .s_mres_iova(s_mres_iova),
+      .s_mres_page_left(s_mres_page_left),
+      .s_mres_qpn(s_mres_qpn),
+      .s_mres_tag(s_mres_tag),
+      .m_td_valid(m_td_valid),
+      .m_td_ready(m_td_ready),
+      .m_td_data(m_td_data),
+      .m_td_err(m_td_err),
+      .s_td_done(s_td_done),
+      .s_txbuf_rd_valid(s_txbuf_rd_valid),
+      .s_txbuf_rd_addr(s_txbuf_rd_addr),
+      .s_txbuf_rd_data(s_txbuf_rd_data),
+      .stat_tx_req(stat_tx_req)
+  );
+
+  // the scheduler turns doorbells into grants
+  bsr_sched u_sched (
+      .clk(clk),
+      .rst(rst),
+      .s_db_valid(s_db_valid),
+      .s_db_ready(s_db_ready),
+      .s_db_data(s_db_data),
+      .s_sess_valid(m_sess_valid),
+      .s_sess_ready(m_sess_ready),
+      .s_sess_qpn(m_sess_qpn),
+      .s_sess_status(m_sess_status),
+      .s_sess_resume(m_sess_resume),
+      .s_sess_paced(m_sess_paced),
+      .cfg_quantum(quantum[23:0]),
+      .m_local_valid(m_local_valid),
+      .m_local_ready(m_local_ready),
+      .m_local_data(m_local_data)
+  );
+
+  int errors = 0;
+
+  task automatic fail(string message);
+    errors++;
+    if (errors <= 20) $display("ERROR at cycle %0d: %s", cycle, message);
+  endtask
+
+  // host memory: payload bytes follow from the address, WQEs are stored
+  function automatic byte unsigned host_byte(longint unsigned address);
+    longint unsigned x = address * 64'h9E37_79B9_7F4A_7C15;
+    return x[47:40] ^ address[7:0];
+  endfunction
+
+  logic [511:0] wqe_mem[longint unsigned];
+
+  function automatic bit poisoned(longint unsigned iova);
+    return iova[19:12] == 8'hEE;
+  endfunction
+
+  // queue pairs
+  int qp_qpn[MAX_QP];
+  int qp_pmtu[MAX_QP];
+  int qp_pmtu_code[MAX_QP];
+  longint unsigned qp_sq_base[MAX_QP];
+  int qp_sq_log[MAX_QP];
+  int qp_weight[MAX_QP];
+  int qp_pd[MAX_QP];
+  int qp_index_of[int];
+
+  // reference segmenter state
+  int ref_psn[MAX_QP];
+  int ref_ssn[MAX_QP];
+  int posted[MAX_QP];
+  int retired[MAX_QP];
+
+  typedef struct {
+    logic [7:0] opcode;
+    int psn;
+    bit ackreq;
+    bit se;
+    logic [31:0] imm;
+    bit has_reth;
+    logic [63:0] va;
+    logic [31:0] rkey;
+    logic [31:0] dmalen;
+    bit atomic;
+    logic [63:0] swap;
+    logic [63:0] cmp;
+    int paylen;
+    longint unsigned src;
+    int ssn;
+    bit first_of_wqe;
+    bit expect_err;
+  } packet_t;
+
+  typedef struct {
+    int ssn;
+    int first_psn;
+    int last_psn;
+    logic [3:0] op;
+    logic [7:0] flags;
+    int sq_index;
+    logic [31:0] len;
+    logic [63:0] laddr;
+    logic [31:0] lkey;
+    logic [63:0] wr_id;
+  } append_t;
+
+  packet_t expected[MAX_QP][$];
+  append_t expected_ap[MAX_QP][$];
+  int appended_ssn[MAX_QP];
+  int retire_psn[MAX_QP][$];
+  int packets_seen = 0;
+  int appends_seen = 0;
+
+  // build the expected packets of one WQE
+  task automatic reference_wqe(int q, logic [3:0] op, logic [7:0] flags, logic [31:0] imm,
+                               logic [31:0] len, logic [63:0] laddr, logic [31:0] lkey,
+                               logic [63:0] raddr, logic [31:0] rkey, logic [63:0] swap,
+                               logic [63:0] cmp, logic [63:0] wr_id, int sq_index);
+    packet_t p;
+    append_t a;
+    int pmtu = qp_pmtu[q];
+    int count;
+    int first_psn = ref_psn[q];
+    bit is_imm = op == `BSR_WQE_SEND_IMM || op == `BSR_WQE_WRITE_IMM;
+    bit is_send = op == `BSR_WQE_SEND || op == `BSR_WQE_SEND_IMM;
+    bit bad = 1'b0;
+
+    if (lkey == BAD_KEY) bad = 1'b1;
+    if (op == `BSR_WQE_READ || op == `BSR_WQE_CMP_SWAP || op == `BSR_WQE_FETCH_ADD) begin
+      p = '{default: 0};
+      p.psn = ref_psn[q];
+      p.ackreq = 1'b1;
+      p.has_reth = 1'b1;
+      p.va = raddr;
+      p.rkey = rkey;
+      p.ssn = ref_ssn[q];
+      p.first_of_wqe = 1'b1;
+      if (op == `BSR_WQE_READ) begin
+        p.opcode = `BSR_OP_READ_REQ;
+        p.dmalen = len;
+        count = (len == 0) ? 1 : (len + pmtu - 1) / pmtu;
+      end else begin
+        p.opcode = (op == `BSR_WQE_CMP_SWAP) ? `BSR_OP_CMP_SWAP : `BSR_OP_FETCH_ADD;
+        p.atomic = 1'b1;
+        p.swap = swap;
+        p.cmp = cmp;
+        count = 1;
+      end
+      expected[q].push_back(p);
+      ref_psn[q] = (ref_psn[q] + count) & 24'hFF_FFFF;
+    end else begin
+      count = (len == 0) ? 1 : (len + pmtu - 1) / pmtu;
+      for (int i = 0; i < count; i++) begin
+        bit first = i == 0;
+        bit last = i == count - 1;
+        p = '{default: 0};
+        p.psn = ref_psn[q];
+        p.ackreq = last;
+        p.ssn = ref_ssn[q];
+        p.first_of_wqe = first;
+        p.paylen = last ? len - i * pmtu : pmtu;
+        p.src = laddr + i * pmtu;
+        if (is_send) begin
+          p.opcode = (first && last) ? (is_imm ? `BSR_OP_SEND_ONLY_IMM : `BSR_OP_SEND_ONLY) :
+              first ? `BSR_OP_SEND_FIRST :
+              last ? (is_imm ? `BSR_OP_SEND_LAST_IMM : `BSR_OP_SEND_LAST) : `BSR_OP_SEND_MIDDLE;
+          p.se = last && flags[`BSR_WQE_FLAG_SOLICITED];
+        end else begin
+          p.opcode = (first && last) ? (is_imm ? `BSR_OP_WRITE_ONLY_IMM : `BSR_OP_WRITE_ONLY) :
+              first ? `BSR_OP_WRITE_FIRST :
+              last ? (is_imm ? `BSR_OP_WRITE_LAST_IMM : `BSR_OP_WRITE_LAST) : `BSR_OP_WRITE_MIDDLE;
+          if (first) begin
+            p.has_reth = 1'b1;
+            p.va = raddr;
+            p.rkey = rkey;
+            p.dmalen = len;
+          end
+        end
+        if (is_imm && last) p.imm = imm;
+        if (p.paylen != 0) begin
+          longint unsigned lo = longint'(p.src) + IOVA_OFFSET;
+          longint unsigned hi = lo + p.paylen - 1;
+          p.expect_err = bad || poisoned(lo) || poisoned(hi);
+        end
+        expected[q].push_back(p);
+        ref_psn[q] = (ref_psn[q] + 1) & 24'hFF_FFFF;
+      end
+    end
+
+    a.ssn = ref_ssn[q];
+    a.first_psn = first_psn;
+    a.last_psn = (first_psn + count - 1) & 24'hFF_FFFF;
+    a.op = op;
+    a.flags = flags;
+    a.sq_index = sq_index;
+    a.len = len;
+    a.laddr = laddr;
+    a.lkey = lkey;
+    a.wr_id = wr_id;
+    expected_ap[q].push_back(a);
+    ref_ssn[q] = (ref_ssn[q] + 1) & 24'hFF_FFFF;
+  endtask
+
+  // context for a fill
+  function automatic logic [`BSR_CTX_W-1:0] make_context(int q, int psn, int una);
+    logic [`BSR_CTX_W-1:0] ctx = '0;
+    ctx[`BSR_CB_REMOTE_QPN] = 24'h00_1000 + q;
+    ctx[`BSR_CB_PMTU] = qp_pmtu_code[q][2:0];
+    ctx[`BSR_CB_PD] = qp_pd[q][23:0];
+    ctx[`BSR_CB_SQ_BASE] = qp_sq_base[q];
+    ctx[`BSR_CB_SQ_LOG] = qp_sq_log[q][4:0];
+    ctx[`BSR_CB_MAX_ORD] = 5'd16;
+    ctx[`BSR_CB_WEIGHT] = qp_weight[q][7:0];
+    // transmit slice in host form: next PSN, last SSN started (zero), and the
+    // count of unacknowledged PSNs
+    ctx[`BSR_CTX_TX_SLICE*8+:24] = psn[23:0];
+    ctx[`BSR_CTX_TX_SLICE*8+152+:24] = 24'(psn - una);
+    return ctx;
+  endfunction
+
+  // cache stand-in: items from the scheduler and from the completion model
+  logic [`BSR_CI_W-1:0] comp_items[$];
+  logic [`BSR_CI_W-1:0] sched_items[$];
+  int pins[int];
+
+  function automatic logic [`BSR_CI_W-1:0] make_item(int q, logic [3:0] kind,
+                                                     logic [127:0] body);
+    logic [`BSR_CI_W-1:0] item = '0;
+    item[`BSR_CI_SLOT] = q[9:0];
+    item[`BSR_CI_STATE] = `BSR_QPS_RTS;
+    item[`BSR_CI_KIND] = kind;
+    item[`BSR_CI_QPN] = qp_qpn[q][15:0];
+    item[127:0] = body;
+    return item;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst && m_local_valid && m_local_ready) begin
+      int qpn;
+      qpn = int'(m_local_data[`BSR_LI_QPN]);
+      if (!qp_index_of.exists(qpn)) begin
+        fail($sformatf("scheduler item for unknown QP %0d", qpn));
+      end else begin
+        sched_items.push_back(make_item(qp_index_of[qpn], m_local_data[`BSR_LI_KIND],
+                                        m_local_data[`BSR_LI_BODY]));
+      end
+    end
+    m_local_ready <= sched_items.size() < 8;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s_txreq_valid <= 1'b0;
+    end else begin
+      if (s_txreq_valid && s_txreq_ready) begin
+        int slot;
+        slot = int'(s_txreq_data[`BSR_CI_SLOT]);
+        pins[slot] = (pins.exists(slot) ? pins[slot] : 0) + 1;
+      end
+      if (!s_txreq_valid || s_txreq_ready) begin
+        s_txreq_valid <= 1'b0;
+        if (comp_items.size() != 0) begin
+          s_txreq_valid <= 1'b1;
+          s_txreq_data  <= comp_items.pop_front();
+        end else if (sched_items.size() != 0) begin
+          s_txreq_valid <= 1'b1;
+          s_txreq_data  <= sched_items.pop_front();
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst && m_pin_valid && m_pin_ready) begin
+      int slot;
+      slot = int'(m_pin_slot);
+      pins[slot] = (pins.exists(slot) ? pins[slot] : 0) - 1;
+      if (pins[slot] < 0) fail($sformatf("pin of slot %0d returned twice", slot));
+    end
+    m_pin_ready <= td_ready_percent == 100 || $urandom_range(0, 3) != 0;
+  end
+
+  // memory check model, identity plus a fixed offset
+  typedef struct {
+    int due;
+    logic [7:0] tag;
+    logic [63:0] va;
+    logic [31:0] len;
+    logic [31:0] key;
+    logic [15:0] qpn;
+  } check_t;
+  check_t checks[$];
+
+  always @(posedge clk) begin
+    if (!rst && m_mchk_valid && m_mchk_ready) begin
+      check_t c;
+      c.due = cycle + $urandom_range(2, 12);
+      c.tag = m_mchk_tag;
+      c.va = m_mchk_va;
+      c.len = m_mchk_len;
+      c.key = m_mchk_key;
+      c.qpn = m_mchk_qpn;
+      if (m_mchk_len == 0 || m_mchk_len > 4096) fail("check length out of range");
+      if (m_mchk_va[11:0] + m_mchk_len > 4096) fail("check crosses 4 KB");
+      if (m_mchk_access != 0) fail("check asks for an access right");
+      if (!qp_index_of.exists(int'(m_mchk_qpn))) fail("check for unknown QP");
+      else if (m_mchk_pd != qp_pd[qp_index_of[int'(m_mchk_qpn)]][23:0]) fail("check with wrong PD");
+      checks.push_back(c);
+    end
+    m_mchk_ready <= $urandom_range(0, 99) < mchk_ready_percent;
+
+    if (rst) begin
+      s_mres_valid <= 1'b0;
+    end else if (!s_mres_valid || s_mres_ready) begin
+      s_mres_valid <= 1'b0;
+      if (checks.size() != 0 && checks[0].due <= cycle) begin
+        check_t c;
+        c = checks.pop_front();
+        s_mres_valid <= 1'b1;
+        s_mres_tag <= c.tag;
+        s_mres_qpn <= c.qpn;
+        s_mres_iova <= c.va + IOVA_OFFSET;
+        s_mres_page_left <= 22'd4096 - c.va[11:0];
+        s_mres_status <= (c.key == BAD_KEY) ? `BSR_MCHK_KEY : `BSR_MCHK_OK;
+      end
+    end
+  end
+
+  // host read model: random latency, interleaved and out of order
+  typedef struct {
+    int client;
+    int due;
+    longint unsigned address;
+    int beats;
+    int sent;
+    logic [7:0] tag;
+    bit err;
+  } read_t;
+  read_t reads[$];
+  int pay_outstanding = 0;
+  int pay_outstanding_max = 0;
+  int pay_bytes_outstanding = 0;
+  int pay_bytes_max = 0;
+  bit measure_reads = 1'b0;
+
+  task automatic accept_read(int client, logic [63:0] address, logic [12:0] len, logic [7:0] tag);
+    read_t r;
+    if (len == 0 || len > 4096) fail($sformatf("read length %0d", len));
+    if (address[11:0] + len > 4096) fail("read crosses 4 KB");
+    r.client = client;
+    r.due = cycle + $urandom_range(lat_min, lat_max);
+    r.address = address;
+    r.beats = (int'(address[BEAT_LOG2-1:0]) + len + KEEP - 1) / KEEP;
+    r.sent = 0;
+    r.tag = tag;
+    r.err = client == 2 && (poisoned(address) || poisoned(address + len - 1));
+    reads.push_back(r);
+    if (client == 2) begin
+      pay_outstanding++;
+      pay_bytes_outstanding += len;
+      if (pay_outstanding > pay_outstanding_max) pay_outstanding_max = pay_outstanding;
+      if (pay_bytes_outstanding > pay_bytes_max) pay_bytes_max = pay_bytes_outstanding;
+    end
+  endtask
+
+  int read_len[int];
+
+  always @(posedge clk) begin
+    if (!rst && m_wqe_rd_req_valid && m_wqe_rd_req_ready) begin
+      accept_read(1, m_wqe_rd_req_addr, m_wqe_rd_req_len, m_wqe_rd_req_tag);
+    end
+    if (!rst && m_pay_rd_req_valid && m_pay_rd_req_ready) begin
+      accept_read(2, m_pay_rd_req_addr, m_pay_rd_req_len, m_pay_rd_req_tag);
+      read_len[int'(m_pay_rd_req_tag)] = int'(m_pay_rd_req_len);
+    end
+    m_wqe_rd_req_ready <= $urandom_range(0, 99) < dma_ready_percent;
+    m_pay_rd_req_ready <= $urandom_range(0, 99) < dma_ready_percent;
+
+    // one beat a cycle from a random due read
+    s_wqe_rd_valid <= 1'b0;
+    s_pay_rd_valid <= 1'b0;
+    if (!rst && reads.size() != 0) begin
+      int pick;
+      int tries;
+      pick = -1;
+      tries = 0;
+      while (pick < 0 && tries < 4) begin
+        int k;
+        k = $urandom_range(0, reads.size() - 1);
+        if (reads[k].due <= cycle) pick = k;
+        tries++;
+      end
+      if (pick < 0 && reads[0].due <= cycle) pick = 0;
+      if (pick >= 0) begin
+        longint unsigned beat_address;
+        logic [DATA_W-1:0] data;
+        beat_address = (reads[pick].address & ~longint'(KEEP - 1)) + reads[pick].sent * KEEP;
+        for (int b = 0; b < KEEP; b++) begin
+          if (reads[pick].client == 1) begin
+            longint unsigned entry;
+            entry = (beat_address + b) & ~longint'(63);
+            data[b*8+:8] = wqe_mem.exists(entry) ? wqe_mem[entry][((beat_address+b)%64)*8+:8] : 8'h00;
+          end else begin
+            data[b*8+:8] = host_byte(beat_address + b);
+          end
+        end
+        s_rd_data <= data;
+        s_rd_tag <= reads[pick].tag;
+        s_rd_err <= reads[pick].err;
+        s_rd_last <= reads[pick].sent == reads[pick].beats - 1;
+        if (reads[pick].client == 1) s_wqe_rd_valid <= 1'b1;
+        else s_pay_rd_valid <= 1'b1;
+        reads[pick].sent++;
+        if (reads[pick].sent == reads[pick].beats) begin
+          if (reads[pick].client == 2) begin
+            pay_outstanding--;
+            pay_bytes_outstanding -= read_len[int'(reads[pick].tag)];
+          end
+          reads.delete(pick);
+        end
+      end
+    end
+  end
+
+  // appends toward requester completion
+  always @(posedge clk) begin
+    if (!rst && m_ap_valid && m_ap_ready) begin
+      int q;
+      int qpn;
+      append_t a;
+      appends_seen++;
+      qpn = int'(m_ap_data[`BSR_AP_QPN]);
+      if (!qp_index_of.exists(qpn)) begin
+        fail("append for unknown QP");
+      end else begin
+        q = qp_index_of[qpn];
+        if (expected_ap[q].size() == 0) begin
+          fail($sformatf("unexpected append for QP %0d", qpn));
+        end else begin
+          a = expected_ap[q].pop_front();
+          if (int'(m_ap_data[`BSR_AP_SSN]) != a.ssn ||
+              int'(m_ap_data[`BSR_AP_FIRST_PSN]) != a.first_psn ||
+              int'(m_ap_data[`BSR_AP_LAST_PSN]) != a.last_psn ||
+              m_ap_data[`BSR_AP_OPCODE] != a.op || m_ap_data[`BSR_AP_FLAGS] != a.flags ||
+              int'(m_ap_data[`BSR_AP_SQ_IDX]) != (a.sq_index & 16'hFFFF) ||
+              m_ap_data[`BSR_AP_LEN] != a.len || m_ap_data[`BSR_AP_LADDR] != a.laddr ||
+              m_ap_data[`BSR_AP_LKEY] != a.lkey || m_ap_data[`BSR_AP_WR_ID] != a.wr_id ||
+              int'(m_ap_data[`BSR_AP_SLOT]) != q) begin
+            fail($sformatf("append QP %0d SSN %0d differs from the reference (SSN %0d)", qpn,
+                           m_ap_data[`BSR_AP_SSN], a.ssn));
+          end
+          appended_ssn[q] = a.ssn;
+          retire_psn[q].push_back((a.last_psn + 1) & 24'hFF_FFFF);
+        end
+      end
+    end
+    m_ap_ready <= $urandom_range(0, 99) < ap_ready_percent;
+  end
+
+  // encapsulation model: checks headers, reads payload, returns done and pins
+  typedef struct {
+    int q;
+    int payoff;
+    int paylen;
+    longint unsigned src;
+    bit err;
+    bit pin_rel;
+    int slot;
+  } read_job_t;
+  read_job_t jobs[$];
+  int job_beat = 0;
+  typedef struct {
+    bit valid;
+    bit check;
+    int lane_lo;
+    int lane_hi;
+    longint unsigned src;
+    bit last;
+    bit pin_rel;
+    int slot;
+  } beat_t;
+  beat_t beat_pipe[3];
+  int done_pending = 0;
+  int ack_queue[$];
+  int last_td_cycle = 0;
+  int td_count = 0;
+  int td_first_cycle = -1;
+  int flagged = 0;
+  int blocked_ends = 0;
+  always @(posedge clk) begin
+    if (!rst && m_sess_valid && m_sess_ready && m_sess_status == 2'd2) blocked_ends++;
+  end
+
+  always @(posedge clk) begin
+    if (!rst && m_td_valid && m_td_ready) begin
+      int q;
+      packet_t p;
+      logic [`BSR_PH_W-1:0] h;
+      read_job_t j;
+      h = m_td_data[`BSR_PH_W-1:0];
+      q = int'(m_td_data[`BSR_TD_SLOT]);
+      packets_seen++;
+      td_count++;
+      if (td_first_cycle < 0) td_first_cycle = cycle;
+      last_td_cycle = cycle;
+      if (q >= num_qp || expected[q].size() == 0) begin
+        fail($sformatf("unexpected descriptor for slot %0d", q));
+      end else begin
+        p = expected[q].pop_front();
+        if (h[`BSR_PH_OPCODE] != p.opcode || int'(h[`BSR_PH_PSN]) != p.psn ||
+            h[`BSR_PH_ACKREQ] != p.ackreq || h[`BSR_PH_SE] != p.se ||
+            int'(h[`BSR_PH_PAYLEN]) != p.paylen) begin
+          fail($sformatf("QP %0d PSN %0d: opcode %02x PSN %0d ackreq %0d se %0d len %0d, expected %02x %0d %0d %0d %0d",
+                         qp_qpn[q], p.psn, h[`BSR_PH_OPCODE], h[`BSR_PH_PSN], h[`BSR_PH_ACKREQ],
+                         h[`BSR_PH_SE], h[`BSR_PH_PAYLEN], p.opcode, p.psn, p.ackreq, p.se,
+                         p.paylen));
+        end
+        if (h[`BSR_PH_IMM] != p.imm) fail($sformatf("QP %0d PSN %0d: immediate", qp_qpn[q], p.psn));
+        if (p.has_reth && (h[`BSR_PH_VA] != p.va || h[`BSR_PH_RKEY] != p.rkey ||
+            (!p.atomic && h[`BSR_PH_DMALEN] != p.dmalen))) begin
+          fail($sformatf("QP %0d PSN %0d: RETH", qp_qpn[q], p.psn));
+        end
+        if (p.atomic && (h[`BSR_PH_SWAP] != p.swap || h[`BSR_PH_CMP] != p.cmp)) begin
+          fail($sformatf("QP %0d PSN %0d: AtomicETH", qp_qpn[q], p.psn));
+        end
+        if (m_td_err) flagged++;
+        if (m_td_err != p.expect_err) begin
+          fail($sformatf("QP %0d PSN %0d: error flag %0d, expected %0d", qp_qpn[q], p.psn,
+                         m_td_err, p.expect_err));
+        end
+        if (p.first_of_wqe && ((appended_ssn[q] - p.ssn) & 24'h80_0000) != 0) begin
+          fail($sformatf("QP %0d PSN %0d offered before its append", qp_qpn[q], p.psn));
+        end
+        if (p.ackreq) ack_queue.push_back(q);
+        j.q = q;
+        j.payoff = int'(h[`BSR_PH_PAYOFF]);
+        j.paylen = p.paylen;
+        j.src = p.src;
+        j.err = m_td_err;
+        j.pin_rel = m_td_data[`BSR_TD_PIN_REL];
+        j.slot = q;
+        jobs.push_back(j);
+      end
+    end
+    m_td_ready <= $urandom_range(0, 99) < td_ready_percent;
+  end
+
+  // payload reads from the ring, one beat a cycle
+  always @(posedge clk) begin
+    beat_t b;
+    b = '{default: 0};
+    s_txbuf_rd_valid <= 1'b0;
+    s_td_done <= 1'b0;
+    if (!rst && jobs.size() != 0) begin
+      read_job_t j;
+      int first_beat;
+      int beats;
+      j = jobs[0];
+      first_beat = j.payoff >> BEAT_LOG2;
+      beats = (j.paylen == 0) ? 0 : ((j.payoff % KEEP) + j.paylen + KEEP - 1) / KEEP;
+      if (beats == 0) begin
+        b.valid = 1'b1;
+        b.last = 1'b1;
+        b.pin_rel = j.pin_rel;
+        b.slot = j.slot;
+        void'(jobs.pop_front());
+      end else begin
+        int lo;
+        int hi;
+        s_txbuf_rd_valid <= 1'b1;
+        s_txbuf_rd_addr <= (first_beat + job_beat) % RING_BEATS;
+        lo = (job_beat == 0) ? j.payoff % KEEP : 0;
+        hi = ((j.payoff % KEEP) + j.paylen - 1 - job_beat * KEEP);
+        if (hi > KEEP - 1) hi = KEEP - 1;
+        b.valid = 1'b1;
+        b.check = !j.err;
+        b.lane_lo = lo;
+        b.lane_hi = hi;
+        b.src = j.src + job_beat * KEEP - (j.payoff % KEEP);
+        b.last = job_beat == beats - 1;
+        b.pin_rel = j.pin_rel;
+        b.slot = j.slot;
+        if (job_beat == beats - 1) begin
+          job_beat = 0;
+          void'(jobs.pop_front());
+        end else begin
+          job_beat++;
+        end
+      end
+    end
+
+    // data is valid two cycles after the read
+    if (beat_pipe[2].valid) begin
+      if (beat_pipe[2].check) begin
+        for (int l = beat_pipe[2].lane_lo; l <= beat_pipe[2].lane_hi; l++) begin
+          byte unsigned want;
+          want = host_byte(beat_pipe[2].src + l + IOVA_OFFSET);
+          if (s_txbuf_rd_data[l*8+:8] != want) begin
+            fail($sformatf("payload byte at %0h: %02x, expected %02x", beat_pipe[2].src + l,
+                           s_txbuf_rd_data[l*8+:8], want));
+            break;
+          end
+        end
+      end
+      if (beat_pipe[2].last) begin
+        s_td_done <= 1'b1;
+        if (beat_pipe[2].pin_rel) begin
+          pins[beat_pipe[2].slot] = pins[beat_pipe[2].slot] - 1;
+          if (pins[beat_pipe[2].slot] < 0) fail("pin released twice through a descriptor");
+        end
+      end
+    end
+    beat_pipe[2] = beat_pipe[1];
+    beat_pipe[1] = beat_pipe[0];
+    beat_pipe[0] = b;
+  end
+
+  // completion model: retires WQEs in order, frees records, sends credits
+  int retire_due[$];
+  int retire_qp[$];
+  int free_pending = 0;
+
+  always @(posedge clk) begin
+    s_rec_free_valid <= 1'b0;
+    if (!rst) begin
+      while (ack_queue.size() != 0) begin
+        retire_qp.push_back(ack_queue.pop_front());
+        retire_due.push_back(cycle + $urandom_range(20, 200));
+      end
+      if (retire_due.size() != 0 && retire_due[0] <= cycle) begin
+        int q;
+        logic [127:0] body;
+        void'(retire_due.pop_front());
+        q = retire_qp.pop_front();
+        retired[q]++;
+        free_pending++;
+        body = '0;
+        body[`BSR_LB_CREDIT_SSN] = 24'(retired[q]);
+        body[`BSR_LB_CREDIT_PSN] = 24'(retire_psn[q].pop_front());
+        comp_items.push_back(make_item(q, `BSR_LK_CREDIT, body));
+      end
+      if (free_pending != 0) begin
+        s_rec_free_valid <= 1'b1;
+        free_pending--;
+      end
+    end
+  end
+
+  // post WQEs and ring doorbells
+  task automatic post_wqes(int q, int count, int op_mode);
+    for (int n = 0; n < count; n++) begin
+      logic [511:0] w;
+      logic [3:0] op;
+      logic [31:0] len;
+      logic [63:0] laddr;
+      logic [31:0] lkey;
+      int pick;
+      int idx;
+      int pmtu = qp_pmtu[q];
+      w = '0;
+      pick = $urandom_range(0, 99);
+      if (op_mode == 1) op = `BSR_WQE_SEND;
+      else if (op_mode == 2) op = `BSR_WQE_WRITE;
+      else if (pick < 30) op = `BSR_WQE_SEND;
+      else if (pick < 40) op = `BSR_WQE_SEND_IMM;
+      else if (pick < 65) op = `BSR_WQE_WRITE;
+      else if (pick < 75) op = `BSR_WQE_WRITE_IMM;
+      else if (pick < 88) op = `BSR_WQE_READ;
+      else if (pick < 94) op = `BSR_WQE_CMP_SWAP;
+      else op = `BSR_WQE_FETCH_ADD;
+      pick = $urandom_range(0, 9);
+      if (mode == "zero") begin
+        len = 0;
+        if (op == `BSR_WQE_SEND_IMM || op == `BSR_WQE_WRITE_IMM) op = `BSR_WQE_SEND;
+      end else if (mode == "small") len = $urandom_range(0, 1) == 0 ? 0 : $urandom_range(1, 32);
+      else if (mode == "big") len = 4096 * $urandom_range(1, 4);
+      else if (mode == "mid") len = 512 * $urandom_range(1, 8);
+      else if (pick == 0) len = 0;
+      else if (pick < 4) len = $urandom_range(1, pmtu - 1);
+      else if (pick == 4) len = pmtu;
+      else if (pick == 5) len = pmtu + 1;
+      else if (pick < 9) len = $urandom_range(pmtu + 1, 4 * pmtu);
+      else len = $urandom_range(1, 20000);
+      laddr = {16'h0000, 8'($urandom_range(1, 200)), 8'($urandom), 32'($urandom)};
+      if (mode == "big" || mode == "mid") laddr[6:0] = 7'd0;
+      if (mode == "errors" && $urandom_range(0, 9) == 0) laddr[19:12] = 8'hEE;
+      else if (laddr[19:12] == 8'hEE) laddr[19:12] = 8'h11;
+      if ((laddr + len + 4096) >> 20 != laddr >> 20) laddr[19:16] = 4'h0;
+      lkey = 32'h0000_0100 + q;
+      if (mode == "errors" && $urandom_range(0, 9) == 0) lkey = BAD_KEY;
+      w[`BSR_SWQE_OPCODE] = op;
+      w[`BSR_SWQE_FLAGS] = 8'($urandom_range(0, 3));
+      w[`BSR_SWQE_IMM] = $urandom;
+      w[`BSR_SWQE_WR_ID] = {32'($urandom), 32'(posted[q])};
+      w[`BSR_SWQE_LADDR] = laddr;
+      w[`BSR_SWQE_LKEY] = lkey;
+      w[`BSR_SWQE_LEN] = len;
+      w[`BSR_SWQE_RADDR] = {32'($urandom), 32'($urandom)};
+      w[`BSR_SWQE_RKEY] = $urandom;
+      w[`BSR_SWQE_SWAP] = {32'($urandom), 32'($urandom)};
+      w[`BSR_SWQE_CMP] = {32'($urandom), 32'($urandom)};
+      idx = posted[q];
+      wqe_mem[qp_sq_base[q] + (idx % (1 << qp_sq_log[q])) * 64] = w;
+      reference_wqe(q, op, w[`BSR_SWQE_FLAGS], w[`BSR_SWQE_IMM], len, laddr, lkey,
+                    w[`BSR_SWQE_RADDR], w[`BSR_SWQE_RKEY], w[`BSR_SWQE_SWAP],
+                    w[`BSR_SWQE_CMP], w[`BSR_SWQE_WR_ID], idx);
+      posted[q]++;
+    end
+  endtask
+
+  task automatic ring(int q);
+    @(posedge clk);
+    s_db_valid <= 1'b1;
+    s_db_data <= '0;
+    s_db_data[`BSR_DB_KIND] <= `BSR_DB_SQ;
+    s_db_data[`BSR_DB_TARGET] <= qp_qpn[q][15:0];
+    s_db_data[`BSR_DB_VALUE] <= posted[q][15:0];
+    forever begin
+      @(negedge clk);
+      if (s_db_ready) break;
+    end
+    @(posedge clk);
+    s_db_valid <= 1'b0;
+  endtask
+
+  task automatic fill(int q, int una_back);
+    @(posedge clk);
+    s_fill_valid <= 1'b1;
+    s_fill_slot <= q[9:0];
+    s_fill_data <= make_context(q, ref_psn[q], (ref_psn[q] - una_back) & 24'hFF_FFFF);
+    forever begin
+      @(negedge clk);
+      if (s_fill_ready) break;
+    end
+    @(posedge clk);
+    s_fill_valid <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  function automatic bit all_done();
+    for (int q = 0; q < num_qp; q++) begin
+      if (expected[q].size() != 0 || expected_ap[q].size() != 0) return 1'b0;
+      if (retired[q] != posted[q]) return 1'b0;
+    end
+    return jobs.size() == 0;
+  endfunction
+
+  initial begin
+    int done_cycle;
+    int limit;
+    if (!$value$plusargs("mode=%s", mode)) mode = "mixed";
+    if (!$value$plusargs("qps=%d", num_qp)) num_qp = 24;
+    if (!$value$plusargs("wqes=%d", wqes_per_qp)) wqes_per_qp = 40;
+    if (!$value$plusargs("lat_min=%d", lat_min)) lat_min = 20;
+    if (!$value$plusargs("lat_max=%d", lat_max)) lat_max = 120;
+    if (!$value$plusargs("cap=%d", rec_cap)) rec_cap = 1000;
+    if (!$value$plusargs("quantum=%d", quantum)) quantum = 4096;
+    td_ready_percent = 70;
+    dma_ready_percent = 70;
+    mchk_ready_percent = 70;
+    ap_ready_percent = 60;
+    if (mode == "small" || mode == "big" || mode == "zero" || mode == "mid") begin
+      td_ready_percent = 100;
+      dma_ready_percent = 100;
+      mchk_ready_percent = 100;
+      ap_ready_percent = 100;
+    end
+    if (num_qp > MAX_QP) num_qp = MAX_QP;
+    $display("mode %s, %0d QPs, %0d WQEs each, data width %0d", mode, num_qp, wqes_per_qp,
+             DATA_W);
+
+    for (int q = 0; q < num_qp; q++) begin
+      qp_qpn[q] = (q == 0) ? 65535 : (q * 2731) % 65536;
+      qp_index_of[qp_qpn[q]] = q;
+      qp_pmtu_code[q] = (mode == "big") ? 5 : (mode == "mid") ? 2 : (mode == "small" || mode == "zero") ? 3 : 1 + (q % 5);
+      qp_pmtu[q] = 128 << qp_pmtu_code[q];
+      qp_sq_base[q] = 64'h0000_0040_0000_0000 + 64'(q) * 64'h10_0000;
+      qp_sq_log[q] = (mode == "zero" || mode == "small") ? 7 : 3 + (q % 4);
+      qp_weight[q] = 1 + (q % 3);
+      qp_pd[q] = 24'h100 + q;
+      ref_psn[q] = (q % 4 == 1) ? 24'hFF_FFF0 + (q % 7) : $urandom_range(0, 24'hFF_FFFF);
+      ref_ssn[q] = 1;
+      appended_ssn[q] = 0;  // SSNs start at one
+      posted[q] = 0;
+      retired[q] = 0;
+    end
+
+    $display("reset");
+    repeat (5) @(posedge clk);
+    rst <= 1'b0;
+    for (int q = 0; q < num_qp; q++) fill(q, 0);
+    // the scheduler sweeps its state RAM before it takes doorbells
+    repeat (4200) @(posedge clk);
+
+    $display("posting");
+    fork
+      begin
+        int rounds = 0;
+        while (1) begin
+          bit any;
+          any = 1'b0;
+          for (int q = 0; q < num_qp; q++) begin
+            int room;
+            int count;
+            room = (1 << qp_sq_log[q]) - (posted[q] - retired[q]);
+            count = wqes_per_qp - posted[q];
+            if (count > room) count = room;
+            if (count > 4 && mode != "zero" && mode != "small") count = $urandom_range(1, 4);
+            if (count > 0) begin
+              post_wqes(q, count, 0);
+              ring(q);
+              any = 1'b1;
+            end
+          end
+          if (!any) begin
+            bit finished;
+            finished = 1'b1;
+            for (int q = 0; q < num_qp; q++) if (posted[q] != wqes_per_qp) finished = 1'b0;
+            if (finished) break;
+            repeat (50) @(posedge clk);
+          end
+          rounds++;
+        end
+      end
+    join_none
+
+    limit = 2000000;
+    done_cycle = cycle;
+    while (cycle - done_cycle < limit) begin
+      @(negedge clk);
+      if (all_done()) break;
+      if (cycle - last_td_cycle > 50000 && cycle - done_cycle > 50000) begin
+        fail("no descriptor for 50,000 cycles");
+        break;
+      end
+    end
+    repeat (200) @(posedge clk);
+
+    $display("%0d descriptors, %0d appends, %0d cycles", packets_seen, appends_seen,
+             cycle - done_cycle);
+    $display("%0d descriptors flagged with a payload error", flagged);
+    $display("payload reads outstanding at most %0d, %0d bytes", pay_outstanding_max,
+             pay_bytes_max);
+    if (td_count > 1) begin
+      $display("descriptor rate %0.3f a cycle",
+               real'(td_count) / real'(last_td_cycle - td_first_cycle + 1));
+    end
+    if (mode == "errors" && flagged == 0) fail("no descriptor carried an error");
+    $display("%0d sessions ended blocked", blocked_ends);
+    if (rec_cap < 4 && blocked_ends == 0) fail("the cap never blocked a QP");
+    for (int q = 0; q < num_qp; q++) begin
+      if (expected[q].size() != 0) fail($sformatf("QP %0d: %0d descriptors missing", qp_qpn[q],
+                                                  expected[q].size()));
+      if (expected_ap[q].size() != 0) fail($sformatf("QP %0d: %0d appends missing", qp_qpn[q],
+                                                     expected_ap[q].size()));
+    end
+    foreach (pins[slot]) begin
+      if (pins[slot] != 0) fail($sformatf("slot %0d holds %0d pins", slot, pins[slot]));
+    end
+    if (mode == "mid" && pay_outstanding_max != `BSR_NUM_PTAG) begin
+      fail($sformatf("payload reads reached %0d, not %0d", pay_outstanding_max, `BSR_NUM_PTAG));
+    end
+    if (mode == "big" && pay_bytes_max < DATA_W * 48) begin
+      fail($sformatf("only %0d payload bytes in flight", pay_bytes_max));
+    end
+
+    if (errors != 0) begin
+      $display("TEST FAILED: %0d errors", errors);
+    end else begin
+      $display("TEST PASSED");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,241 @@
+// Send queue WQE fetch
+
+`include "bsr_defs.vh"
+
+module bsr_req_tx_fetch #(
+    parameter NUM_SESS = 16,
+    parameter SESS_W   = 4
+) (
+    input wire clk,
+    input wire rst,
+
+    // sessions that need WQEs, and their rings
+    input wire [            NUM_SESS-1:0] want,
+    input wire [ NUM_SESS*`BSR_IDX_W-1:0] sess_tx,
+    input wire [ NUM_SESS*`BSR_IDX_W-1:0] sess_prod,
+    input wire [NUM_SESS*`BSR_ADDR_W-1:0] sess_sq_base,
+    input wire [          NUM_SESS*5-1:0] sess_sq_log,
+    input wire [          NUM_SESS*8-1:0] sess_gen,
+    input wire [          NUM_SESS*3-1:0] sess_room,
+
+    output wire              start_valid,
+    output wire [SESS_W-1:0] start_index,
+
+    output reg              done_valid,
+    output reg [SESS_W-1:0] done_index,
+    output reg [       7:0] done_gen,
+    output reg [       2:0] done_count,
+    output reg              done_err,
+
+    // WQE buffer writes, even and odd ring indices
+    output reg            wqe_wr_even,
+    output reg            wqe_wr_odd,
+    output reg [SESS_W:0] wqe_wr_row,
+    output reg [   511:0] wqe_wr_data_even,
+    output reg [   511:0] wqe_wr_data_odd,
+
+    output wire                     m_rd_req_valid,
+    input  wire                     m_rd_req_ready,
+    output wire [  `BSR_ADDR_W-1:0] m_rd_req_addr,
+    output wire [`BSR_PKTLEN_W-1:0] m_rd_req_len,
+    output wire [              7:0] m_rd_req_tag,
+
+    input wire                   s_rd_valid,
+    input wire [`BSR_DATA_W-1:0] s_rd_data,
+    input wire [            7:0] s_rd_tag,
+    input wire                   s_rd_last,
+    input wire                   s_rd_err
+);
+
+  localparam IDX_W = `BSR_IDX_W;
+  localparam BEAT_WQES = `BSR_DATA_W / 512;
+
+  integer i;
+
+  // pipeline
+  reg f1_valid_reg;
+  reg [SESS_W-1:0] f1_index_reg;
+  reg [IDX_W-1:0] f1_tx_reg;
+  reg [IDX_W-1:0] f1_prod_reg;
+  reg [`BSR_ADDR_W-1:0] f1_base_reg;
+  reg [4:0] f1_log_reg;
+  reg [7:0] f1_gen_reg;
+  reg [2:0] f1_room_reg;
+
+  reg f2_valid_reg;
+  reg [SESS_W-1:0] f2_index_reg;
+  reg [IDX_W-1:0] f2_tx_reg;
+  reg [IDX_W:0] f2_avail_reg;
+  reg [IDX_W:0] f2_ring_left_reg;
+  reg [32:0] f2_addr_low_reg;
+  reg [31:0] f2_base_high_reg;
+  reg [7:0] f2_gen_reg;
+  reg [2:0] f2_room_reg;
+
+  reg f3_valid_reg;
+  reg [`BSR_ADDR_W-1:0] f3_addr_reg;
+  reg [2:0] f3_count_reg;
+  reg [SESS_W-1:0] f3_index_reg;
+
+  // progress of each session's burst
+  reg [IDX_W*NUM_SESS-1:0] next_index_reg;
+  reg [3*NUM_SESS-1:0] left_reg;
+  reg [3*NUM_SESS-1:0] count_reg;
+  reg [8*NUM_SESS-1:0] gen_reg;
+  reg [NUM_SESS-1:0] err_reg;
+
+  wire stall = f3_valid_reg && !m_rd_req_ready;
+  wire [NUM_SESS-1:0] grant;
+
+  bsr_arb_rr #(
+      .N(NUM_SESS)
+  ) u_arb (
+      .clk(clk),
+      .rst(rst),
+      .req(want),
+      .accept(!stall),
+      .grant(grant)
+  );
+
+  reg [SESS_W-1:0] grant_index;
+  always @(*) begin
+    grant_index = {SESS_W{1'b0}};
+    for (i = 0; i < NUM_SESS; i = i + 1) begin
+      if (grant[i]) begin
+        grant_index = i[SESS_W-1:0];
+      end
+    end
+  end
+
+  assign start_valid = !stall && (|want);
+  assign start_index = grant_index;
+
+  // ring position and address
+  wire [IDX_W:0] ring_size = {{IDX_W{1'b0}}, 1'b1} << f1_log_reg;
+  wire [IDX_W-1:0] ring_mask = ring_size[IDX_W-1:0] - 1'b1;
+  wire [IDX_W-1:0] ring_pos = f1_tx_reg & ring_mask;
+  wire [31:0] ring_offset = {10'd0, ring_pos, 6'd0};
+
+  // burst size: the free buffer places, cut at the ring end and at 4 KB
+  wire [6:0] page_left = 7'd64 - {1'b0, f2_addr_low_reg[11:6]};
+  reg [2:0] count;
+  always @(*) begin
+    count = f2_room_reg;
+    if (f2_avail_reg < {{(IDX_W - 2) {1'b0}}, count}) begin
+      count = f2_avail_reg[2:0];
+    end
+    if (f2_ring_left_reg < {{(IDX_W - 2) {1'b0}}, count}) begin
+      count = f2_ring_left_reg[2:0];
+    end
+    if (page_left < {4'd0, count}) begin
+      count = page_left[2:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!stall) begin
+      f1_index_reg <= grant_index;
+      f1_tx_reg <= sess_tx[grant_index*IDX_W+:IDX_W];
+      f1_prod_reg <= sess_prod[grant_index*IDX_W+:IDX_W];
+      f1_base_reg <= sess_sq_base[grant_index*`BSR_ADDR_W+:`BSR_ADDR_W];
+      f1_log_reg <= sess_sq_log[grant_index*5+:5];
+      f1_gen_reg <= sess_gen[grant_index*8+:8];
+      f1_room_reg <= sess_room[grant_index*3+:3];
+
+      f2_index_reg <= f1_index_reg;
+      f2_tx_reg <= f1_tx_reg;
+      f2_avail_reg <= {1'b0, f1_prod_reg - f1_tx_reg};
+      f2_ring_left_reg <= ring_size - {1'b0, ring_pos};
+      f2_addr_low_reg <= {1'b0, f1_base_reg[31:0]} + {1'b0, ring_offset};
+      f2_base_high_reg <= f1_base_reg[63:32];
+      f2_gen_reg <= f1_gen_reg;
+      f2_room_reg <= f1_room_reg;
+
+      f3_addr_reg <= {f2_base_high_reg + {31'd0, f2_addr_low_reg[32]}, f2_addr_low_reg[31:0]};
+      f3_count_reg <= count;
+      f3_index_reg <= f2_index_reg;
+    end
+  end
+
+  assign m_rd_req_valid = f3_valid_reg;
+  assign m_rd_req_addr  = f3_addr_reg;
+  assign m_rd_req_len   = {4'd0, f3_count_reg, 6'd0};
+  assign m_rd_req_tag   = {{(8 - SESS_W) {1'b0}}, f3_index_reg};
+
+  // write returning beats into the WQE buffer
+  wire [SESS_W-1:0] data_index = s_rd_tag[SESS_W-1:0];
+  wire [IDX_W-1:0] data_next = next_index_reg[data_index*IDX_W+:IDX_W];
+  wire [2:0] data_left = left_reg[data_index*3+:3];
+  reg [2:0] data_taken;
+
+  always @(*) begin
+    wqe_wr_row = {data_index, data_next[1]};
+    wqe_wr_data_even = s_rd_data[511:0];
+    wqe_wr_data_odd = s_rd_data[511:0];
+    wqe_wr_even = 1'b0;
+    wqe_wr_odd = 1'b0;
+    data_taken = 3'd0;
+    if (s_rd_valid && data_left != 3'd0) begin
+      if (BEAT_WQES == 1) begin
+        wqe_wr_even = !data_next[0];
+        wqe_wr_odd  = data_next[0];
+        data_taken  = 3'd1;
+      end else begin
+        wqe_wr_data_odd = s_rd_data[`BSR_DATA_W-1:`BSR_DATA_W-512];
+        if (data_next[0]) begin
+          wqe_wr_odd = 1'b1;
+          data_taken = 3'd1;
+        end else begin
+          wqe_wr_even = 1'b1;
+          wqe_wr_odd  = data_left != 3'd1;
+          data_taken  = (data_left == 3'd1) ? 3'd1 : 3'd2;
+        end
+      end
+    end
+
+    done_valid = s_rd_valid && s_rd_last;
+    done_index = data_index;
+    done_gen   = gen_reg[data_index*8+:8];
+    done_count = count_reg[data_index*3+:3];
+    done_err   = err_reg[data_index] || s_rd_err;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      f1_valid_reg <= 1'b0;
+      f2_valid_reg <= 1'b0;
+      f3_valid_reg <= 1'b0;
+      next_index_reg <= {IDX_W * NUM_SESS{1'b0}};
+      left_reg <= {3 * NUM_SESS{1'b0}};
+      count_reg <= {3 * NUM_SESS{1'b0}};
+      gen_reg <= {8 * NUM_SESS{1'b0}};
+      err_reg <= {NUM_SESS{1'b0}};
+    end else begin
+      if (!stall) begin
+        f1_valid_reg <= start_valid;
+        f2_valid_reg <= f1_valid_reg;
+        f3_valid_reg <= f2_valid_reg;
+      end
+
+      // a burst's progress is set before its request leaves
+      if (!stall && f2_valid_reg) begin
+        next_index_reg[f2_index_reg*IDX_W+:IDX_W] <= f2_tx_reg;
+        left_reg[f2_index_reg*3+:3] <= count;
+        count_reg[f2_index_reg*3+:3] <= count;
+        gen_reg[f2_index_reg*8+:8] <= f2_gen_reg;
+        err_reg[f2_index_reg] <= 1'b0;
+      end
+
+      if (s_rd_valid) begin
+        next_index_reg[data_index*IDX_W+:IDX_W] <= data_next + {13'd0, data_taken};
+        left_reg[data_index*3+:3] <= data_left - data_taken;
+        if (s_rd_err) begin
+          err_reg[data_index] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  wire unused_ok = &{1'b0, s_rd_tag[7:SESS_W], 1'b0};
+
+endmodule

@@ -1,0 +1,549 @@
+// Requester transmit payload reads and descriptor queue
+
+`include "bsr_defs.vh"
+
+module bsr_req_tx_pay #(
+    parameter PKT_W = 562,
+    parameter AP_SEQ_W = 10
+) (
+    input wire clk,
+    input wire rst,
+
+    input  wire             s_pkt_valid,
+    output wire             s_pkt_ready,
+    input  wire [PKT_W-1:0] s_pkt_data,
+
+    output wire                   m_mchk_valid,
+    input  wire                   m_mchk_ready,
+    output wire [ `BSR_KEY_W-1:0] m_mchk_key,
+    output wire [  `BSR_PD_W-1:0] m_mchk_pd,
+    output wire [ `BSR_ACC_W-1:0] m_mchk_access,
+    output wire [`BSR_ADDR_W-1:0] m_mchk_va,
+    output wire [ `BSR_LEN_W-1:0] m_mchk_len,
+    output wire [ `BSR_QPN_W-1:0] m_mchk_qpn,
+    output wire [            7:0] m_mchk_tag,
+
+    input  wire                   s_mres_valid,
+    output wire                   s_mres_ready,
+    input  wire [`BSR_MCHK_W-1:0] s_mres_status,
+    input  wire [`BSR_ADDR_W-1:0] s_mres_iova,
+    input  wire [           21:0] s_mres_page_left,
+    input  wire [ `BSR_QPN_W-1:0] s_mres_qpn,
+    input  wire [            7:0] s_mres_tag,
+
+    output wire                     m_rd_req_valid,
+    input  wire                     m_rd_req_ready,
+    output wire [  `BSR_ADDR_W-1:0] m_rd_req_addr,
+    output wire [`BSR_PKTLEN_W-1:0] m_rd_req_len,
+    output wire [              7:0] m_rd_req_tag,
+
+    input wire                   s_rd_valid,
+    input wire [`BSR_DATA_W-1:0] s_rd_data,
+    input wire [            7:0] s_rd_tag,
+    input wire                   s_rd_last,
+    input wire                   s_rd_err,
+
+    input wire                   gen_wr_en,
+    input wire [`BSR_SLOT_W-1:0] gen_wr_slot,
+    input wire [            7:0] gen_wr_data,
+
+    input wire ap_accepted,
+
+    output wire                 m_td_valid,
+    input  wire                 m_td_ready,
+    output wire [`BSR_TD_W-1:0] m_td_data,
+    output wire                 m_td_err,
+    input  wire                 s_td_done,
+
+    input  wire                                  s_txbuf_rd_valid,
+    input  wire [`BSR_BUF_AW-`BSR_BEAT_LOG2-1:0] s_txbuf_rd_addr,
+    output wire [               `BSR_DATA_W-1:0] s_txbuf_rd_data,
+
+    output wire                   m_pin_valid,
+    input  wire                   m_pin_ready,
+    output wire [`BSR_SLOT_W-1:0] m_pin_slot,
+
+    output wire stat_tx_req
+);
+
+  // packet record fields
+  localparam PK_MARKER = 0;
+  localparam PK_ERR = 1;
+  localparam PK_PIN_REL = 2;
+  localparam PK_SLOT = 3;
+  localparam PK_GEN = 13;
+  localparam PK_AP_SEQ = 21;
+  localparam PK_LADDR = 31;
+  localparam PK_LKEY = 95;
+  localparam PK_PD = 127;
+  localparam PK_PH = 151;
+
+  // descriptor RAM word
+  localparam DE_SLOT = `BSR_PH_W;
+  localparam DE_PIN_REL = DE_SLOT + `BSR_SLOT_W;
+  localparam DE_GEN = DE_PIN_REL + 1;
+  localparam DE_AP_SEQ = DE_GEN + 8;
+  localparam DE_MARKER = DE_AP_SEQ + AP_SEQ_W;
+  localparam DESC_W = DE_MARKER + 1;
+
+  localparam BEAT_LOG2 = `BSR_BEAT_LOG2;
+  localparam RING_W = `BSR_BUF_AW - BEAT_LOG2;
+  localparam [RING_W:0] RING_BEATS = 1 << RING_W;
+  localparam [6:0] PAGE_BEATS = 7'd1 << (12 - BEAT_LOG2);
+  localparam BEATS_W = 7;
+  localparam TAG_W = `BSR_PTAG_W;
+  localparam NUM_TAGS = `BSR_NUM_PTAG;
+  localparam DQ_W = 8;
+  localparam DQ_DEPTH = 1 << DQ_W;
+  localparam OUT_DEPTH = 4;
+  localparam PINQ_DEPTH = 4;
+  localparam DONE_DEPTH = 16;
+  localparam CNT_W = 10;
+  localparam MCHK_W = `BSR_KEY_W + `BSR_PD_W + `BSR_ADDR_W + 13 + `BSR_QPN_W + TAG_W;
+  localparam RDQ_W = `BSR_ADDR_W + 13 + TAG_W;
+  localparam OUT_W = `BSR_TD_W + 1 + BEATS_W + AP_SEQ_W;
+
+  integer i;
+
+  // split each packet into pieces at the 4 KB boundary
+  wire [`BSR_PH_W-1:0] in_header = s_pkt_data[PK_PH+:`BSR_PH_W];
+  wire [12:0] in_len = in_header[`BSR_PH_PAYLEN];
+  wire [`BSR_ADDR_W-1:0] in_va = s_pkt_data[PK_LADDR+:`BSR_ADDR_W];
+  wire in_has_pay = !s_pkt_data[PK_MARKER] && in_len != 13'd0;
+  wire [12:0] in_to_page = 13'd4096 - {1'b0, in_va[11:0]};
+  wire in_two = in_has_pay && in_len > in_to_page;
+  wire [13:0] in_span = {{(14 - BEAT_LOG2) {1'b0}}, in_va[BEAT_LOG2-1:0]} + {1'b0, in_len} +
+      ((14'd1 << BEAT_LOG2) - 14'd1);
+  wire [BEATS_W-1:0] in_beats = in_has_pay ? in_span[BEAT_LOG2+:BEATS_W] : {BEATS_W{1'b0}};
+  wire [BEATS_W-1:0] in_first_beats = PAGE_BEATS -
+      {{(BEATS_W - 12 + BEAT_LOG2) {1'b0}}, in_va[11:BEAT_LOG2]};
+
+  wire i0_valid;
+  wire i0_ready;
+  wire [PKT_W+1+1+2*BEATS_W+13-1:0] i0_data;
+
+  bsr_skid #(
+      .WIDTH(PKT_W + 1 + 1 + 2 * BEATS_W + 13)
+  ) u_split (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(s_pkt_valid),
+      .s_ready(s_pkt_ready),
+      .s_data({in_has_pay, in_two, in_beats, in_first_beats, in_to_page, s_pkt_data}),
+      .m_valid(i0_valid),
+      .m_ready(i0_ready),
+      .m_data(i0_data)
+  );
+
+  wire [PKT_W-1:0] pkt = i0_data[PKT_W-1:0];
+  wire [12:0] to_page = i0_data[PKT_W+:13];
+  wire [BEATS_W-1:0] first_beats = i0_data[PKT_W+13+:BEATS_W];
+  wire [BEATS_W-1:0] beats = i0_data[PKT_W+13+BEATS_W+:BEATS_W];
+  wire two = i0_data[PKT_W+13+2*BEATS_W];
+  wire has_pay = i0_data[PKT_W+13+2*BEATS_W+1];
+  wire [`BSR_PH_W-1:0] header = pkt[PK_PH+:`BSR_PH_W];
+  wire [12:0] pay_len = header[`BSR_PH_PAYLEN];
+  wire [`BSR_ADDR_W-1:0] va = pkt[PK_LADDR+:`BSR_ADDR_W];
+  wire [12:0] first_len = two ? to_page : pay_len;
+  wire [`BSR_WIRE_QPN_W-1:0] header_qpn = header[`BSR_PH_QPN];
+
+  // issue state
+  reg second_reg;
+  reg [DQ_W-1:0] second_desc_reg;
+  reg [RING_W-1:0] second_beat_reg;
+  reg [12:0] second_len_reg;
+  reg [`BSR_ADDR_W-1:0] second_va_reg;
+  reg [DQ_W-1:0] dq_wr_reg;
+  reg [DQ_W-1:0] dq_rd_reg;
+  reg [DQ_W:0] dq_count_reg;
+  reg [RING_W-1:0] ring_wr_reg;
+  reg [RING_W:0] ring_free_reg;
+
+  // tags
+  reg [NUM_TAGS-1:0] tag_free_reg;
+  reg [DQ_W-1:0] tag_desc_reg[0:NUM_TAGS-1];
+  reg [RING_W-1:0] tag_beat_reg[0:NUM_TAGS-1];
+  reg [12:0] tag_len_reg[0:NUM_TAGS-1];
+
+  reg tag_avail;
+  reg [TAG_W-1:0] tag_pick;
+  always @(*) begin
+    tag_avail = 1'b0;
+    tag_pick  = {TAG_W{1'b0}};
+    for (i = NUM_TAGS - 1; i >= 0; i = i - 1) begin
+      if (tag_free_reg[i]) begin
+        tag_avail = 1'b1;
+        tag_pick  = i[TAG_W-1:0];
+      end
+    end
+  end
+
+  wire mchk_in_ready;
+  wire dq_room = dq_count_reg != DQ_DEPTH[DQ_W:0];
+  wire ring_room = ring_free_reg >= {{(RING_W + 1 - BEATS_W) {1'b0}}, beats};
+  wire first_go = i0_valid && !second_reg && dq_room && ring_room &&
+      (!has_pay || (tag_avail && mchk_in_ready));
+  wire second_go = i0_valid && second_reg && tag_avail && mchk_in_ready;
+  wire tag_take = (first_go && has_pay) || second_go;
+
+  assign i0_ready = (first_go && !two) || second_go;
+
+  // piece check requests
+  wire [MCHK_W-1:0] mchk_in = second_reg ?
+      {pkt[PK_LKEY+:32], pkt[PK_PD+:`BSR_PD_W], second_va_reg, second_len_reg,
+       header_qpn[`BSR_QPN_W-1:0], tag_pick} :
+      {pkt[PK_LKEY+:32], pkt[PK_PD+:`BSR_PD_W], va, first_len, header_qpn[`BSR_QPN_W-1:0], tag_pick};
+  wire [MCHK_W-1:0] mchk_out;
+  wire [1:0] mchk_count;
+
+  bsr_fifo #(
+      .WIDTH(MCHK_W),
+      .DEPTH(2)
+  ) u_mchk_fifo (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(tag_take),
+      .s_ready(mchk_in_ready),
+      .s_data(mchk_in),
+      .m_valid(m_mchk_valid),
+      .m_ready(m_mchk_ready),
+      .m_data(mchk_out),
+      .count(mchk_count)
+  );
+
+  wire [12:0] mchk_len13;
+  wire [TAG_W-1:0] mchk_tag7;
+  assign {m_mchk_key, m_mchk_pd, m_mchk_va, mchk_len13, m_mchk_qpn, mchk_tag7} = mchk_out;
+  assign m_mchk_len = {19'd0, mchk_len13};
+  assign m_mchk_tag = {1'b0, mchk_tag7};
+  assign m_mchk_access = {`BSR_ACC_W{1'b0}};
+
+  // check results become reads, or errors on the descriptor
+  wire [TAG_W-1:0] res_tag = s_mres_tag[TAG_W-1:0];
+  wire [12:0] res_len = tag_len_reg[res_tag];
+  wire [12:0] res_end = {1'b0, s_mres_iova[11:0]} + res_len;
+  wire res_ok = s_mres_status == `BSR_MCHK_OK && {9'd0, res_len} <= s_mres_page_left &&
+      res_end <= 13'd4096;
+  wire rdq_in_ready;
+  wire [RDQ_W-1:0] rdq_out;
+  wire [2:0] rdq_count;
+  wire res_take = s_mres_valid && rdq_in_ready;
+  wire res_fail = res_take && !res_ok;
+
+  assign s_mres_ready = rdq_in_ready;
+
+  bsr_fifo #(
+      .WIDTH(RDQ_W),
+      .DEPTH(4)
+  ) u_rdq_fifo (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(res_take && res_ok),
+      .s_ready(rdq_in_ready),
+      .s_data({s_mres_iova, res_len, res_tag}),
+      .m_valid(m_rd_req_valid),
+      .m_ready(m_rd_req_ready),
+      .m_data(rdq_out),
+      .count(rdq_count)
+  );
+
+  wire [TAG_W-1:0] rd_req_tag7;
+  assign {m_rd_req_addr, m_rd_req_len, rd_req_tag7} = rdq_out;
+  assign m_rd_req_tag = {1'b0, rd_req_tag7};
+
+  // read data into the ring
+  wire [TAG_W-1:0] data_tag = s_rd_tag[TAG_W-1:0];
+  wire [RING_W-1:0] data_beat = tag_beat_reg[data_tag];
+  wire data_done = s_rd_valid && s_rd_last;
+
+  wire [`BSR_DATA_W-1:0] ring_rd_data;
+
+  bsr_ram_1r1w #(
+      .DEPTH(1 << RING_W),
+      .WIDTH(`BSR_DATA_W)
+  ) u_ring (
+      .clk(clk),
+      .rst(rst),
+      .wr_en(s_rd_valid),
+      .wr_addr(data_beat),
+      .wr_data(s_rd_data),
+      .rd_en(s_txbuf_rd_valid),
+      .rd_addr(s_txbuf_rd_addr),
+      .rd_data(ring_rd_data)
+  );
+
+  reg [`BSR_DATA_W-1:0] txbuf_data_reg;
+  always @(posedge clk) begin
+    txbuf_data_reg <= ring_rd_data;
+  end
+  assign s_txbuf_rd_data = txbuf_data_reg;
+
+  // descriptor status, one entry per queue place
+  reg [1:0] pieces_reg[0:DQ_DEPTH-1];
+  reg err_reg[0:DQ_DEPTH-1];
+  reg [BEATS_W-1:0] beats_reg[0:DQ_DEPTH-1];
+  wire [DQ_W-1:0] fail_desc = tag_desc_reg[res_tag];
+  wire [DQ_W-1:0] done_desc = tag_desc_reg[data_tag];
+
+  // descriptor RAM
+  wire [`BSR_BUF_AW:0] payoff = {1'b0, ring_wr_reg, va[BEAT_LOG2-1:0]};
+  reg [DESC_W-1:0] desc_in;
+  always @(*) begin
+    desc_in = {DESC_W{1'b0}};
+    desc_in[`BSR_PH_W-1:0] = header;
+    desc_in[`BSR_PH_PAYOFF] = payoff[16:0];
+    desc_in[DE_SLOT+:`BSR_SLOT_W] = pkt[PK_SLOT+:`BSR_SLOT_W];
+    desc_in[DE_PIN_REL] = pkt[PK_PIN_REL];
+    desc_in[DE_GEN+:8] = pkt[PK_GEN+:8];
+    desc_in[DE_AP_SEQ+:AP_SEQ_W] = pkt[PK_AP_SEQ+:AP_SEQ_W];
+    desc_in[DE_MARKER] = pkt[PK_MARKER];
+  end
+
+  // head of the queue
+  wire [2:0] out_count;
+  wire [2:0] pinq_count;
+  reg h1_valid_reg;
+  reg h2_valid_reg;
+  reg h1_err_reg;
+  reg h2_err_reg;
+  reg [BEATS_W-1:0] h1_beats_reg;
+  reg [BEATS_W-1:0] h2_beats_reg;
+  reg [DESC_W-1:0] h2_desc_reg;
+  wire [DESC_W-1:0] desc_rd_data;
+  wire [7:0] gen_rd_data;
+
+  wire [2:0] head_inflight = {2'd0, h1_valid_reg} + {2'd0, h2_valid_reg};
+  wire head_room = (out_count + head_inflight < OUT_DEPTH) &&
+      (pinq_count + head_inflight < PINQ_DEPTH);
+  wire head_go = dq_count_reg != {(DQ_W + 1) {1'b0}} && pieces_reg[dq_rd_reg] == 2'd0 && head_room;
+
+  bsr_ram_1r1w #(
+      .DEPTH(DQ_DEPTH),
+      .WIDTH(DESC_W)
+  ) u_desc_ram (
+      .clk(clk),
+      .rst(rst),
+      .wr_en(first_go),
+      .wr_addr(dq_wr_reg),
+      .wr_data(desc_in),
+      .rd_en(head_go),
+      .rd_addr(dq_rd_reg),
+      .rd_data(desc_rd_data)
+  );
+
+  bsr_ram_1r1w #(
+      .DEPTH(`BSR_NUM_SLOTS),
+      .WIDTH(8)
+  ) u_gen_ram (
+      .clk(clk),
+      .rst(rst),
+      .wr_en(gen_wr_en),
+      .wr_addr(gen_wr_slot),
+      .wr_data(gen_wr_data),
+      .rd_en(h1_valid_reg),
+      .rd_addr(desc_rd_data[DE_SLOT+:`BSR_SLOT_W]),
+      .rd_data(gen_rd_data)
+  );
+
+  // voided packets of a rewound QP and pin markers never reach encapsulation
+  wire h2_marker = h2_desc_reg[DE_MARKER];
+  wire h2_void = !h2_marker && gen_rd_data != h2_desc_reg[DE_GEN+:8];
+  wire out_push = h2_valid_reg && !h2_void && !h2_marker;
+  wire pin_push = h2_valid_reg && (h2_marker || (h2_void && h2_desc_reg[DE_PIN_REL]));
+  wire [BEATS_W-1:0] void_beats = (h2_valid_reg && h2_void) ? h2_beats_reg : {BEATS_W{1'b0}};
+
+  reg [CNT_W-1:0] pushed_reg;
+  reg [CNT_W-1:0] done_reg;
+  reg [AP_SEQ_W-1:0] ap_count_reg;
+
+  wire out_valid;
+  wire [OUT_W-1:0] out_data;
+  wire out_in_ready;
+  wire [`BSR_TD_W-1:0] td_in = {
+    h2_desc_reg[DE_PIN_REL], h2_desc_reg[DE_SLOT+:`BSR_SLOT_W], h2_desc_reg[`BSR_PH_W-1:0]
+  };
+
+  bsr_fifo #(
+      .WIDTH(OUT_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(out_push),
+      .s_ready(out_in_ready),
+      .s_data({h2_desc_reg[DE_AP_SEQ+:AP_SEQ_W], h2_beats_reg, h2_err_reg, td_in}),
+      .m_valid(out_valid),
+      .m_ready(m_td_valid && m_td_ready),
+      .m_data(out_data),
+      .count(out_count)
+  );
+
+  // offer a descriptor once its append has been taken
+  wire [AP_SEQ_W-1:0] out_ap_seq = out_data[OUT_W-1-:AP_SEQ_W];
+  wire [AP_SEQ_W-1:0] ap_gap = ap_count_reg - out_ap_seq;
+  wire done_in_ready;
+  wire [4:0] done_count;
+  wire done_valid;
+  wire [BEATS_W-1:0] done_beats;
+
+  assign m_td_valid = out_valid && !ap_gap[AP_SEQ_W-1] && done_in_ready;
+  assign m_td_data = out_data[`BSR_TD_W-1:0];
+  assign m_td_err = out_data[`BSR_TD_W];
+  assign stat_tx_req = m_td_valid && m_td_ready;
+
+  bsr_fifo #(
+      .WIDTH(BEATS_W),
+      .DEPTH(DONE_DEPTH)
+  ) u_done_fifo (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(m_td_valid && m_td_ready),
+      .s_ready(done_in_ready),
+      .s_data(out_data[`BSR_TD_W+1+:BEATS_W]),
+      .m_valid(done_valid),
+      .m_ready(s_td_done),
+      .m_data(done_beats),
+      .count(done_count)
+  );
+
+  // release a pin once encapsulation has finished every earlier descriptor
+  wire pinq_valid;
+  wire [`BSR_SLOT_W+CNT_W-1:0] pinq_data;
+  wire pinq_in_ready;
+  wire [CNT_W-1:0] pin_wait = done_reg - pinq_data[CNT_W-1:0];
+
+  bsr_fifo #(
+      .WIDTH(`BSR_SLOT_W + CNT_W),
+      .DEPTH(PINQ_DEPTH)
+  ) u_pin_fifo (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(pin_push),
+      .s_ready(pinq_in_ready),
+      .s_data({h2_desc_reg[DE_SLOT+:`BSR_SLOT_W], pushed_reg}),
+      .m_valid(pinq_valid),
+      .m_ready(m_pin_valid && m_pin_ready),
+      .m_data(pinq_data),
+      .count(pinq_count)
+  );
+
+  assign m_pin_valid = pinq_valid && !pin_wait[CNT_W-1];
+  assign m_pin_slot  = pinq_data[CNT_W+:`BSR_SLOT_W];
+
+  // ring space
+  wire [BEATS_W-1:0] alloc_beats = first_go ? beats : {BEATS_W{1'b0}};
+  wire [BEATS_W-1:0] freed_beats = (s_td_done && done_valid) ? done_beats : {BEATS_W{1'b0}};
+  wire [RING_W:0] ring_free_next = ring_free_reg - {{(RING_W + 1 - BEATS_W) {1'b0}}, alloc_beats} +
+      {{(RING_W + 1 - BEATS_W) {1'b0}}, void_beats} + {{(RING_W + 1 - BEATS_W) {1'b0}}, freed_beats};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      second_reg <= 1'b0;
+      dq_wr_reg <= {DQ_W{1'b0}};
+      dq_rd_reg <= {DQ_W{1'b0}};
+      dq_count_reg <= {(DQ_W + 1) {1'b0}};
+      ring_wr_reg <= {RING_W{1'b0}};
+      ring_free_reg <= RING_BEATS;
+      tag_free_reg <= {NUM_TAGS{1'b1}};
+      h1_valid_reg <= 1'b0;
+      h2_valid_reg <= 1'b0;
+      pushed_reg <= {CNT_W{1'b0}};
+      done_reg <= {CNT_W{1'b0}};
+      ap_count_reg <= {AP_SEQ_W{1'b0}};
+      for (i = 0; i < DQ_DEPTH; i = i + 1) begin
+        pieces_reg[i] <= 2'd0;
+        err_reg[i] <= 1'b0;
+        beats_reg[i] <= {BEATS_W{1'b0}};
+      end
+    end else begin
+      // issue
+      if (first_go) begin
+        dq_wr_reg <= dq_wr_reg + 1'b1;
+        ring_wr_reg <= ring_wr_reg + {{(RING_W - BEATS_W) {1'b0}}, beats};
+        second_reg <= two;
+        second_desc_reg <= dq_wr_reg;
+        second_beat_reg <= ring_wr_reg + {{(RING_W - BEATS_W) {1'b0}}, first_beats};
+        second_len_reg <= pay_len - to_page;
+        second_va_reg <= {va[63:12] + 1'b1, 12'd0};
+        pieces_reg[dq_wr_reg] <= has_pay ? (two ? 2'd2 : 2'd1) : 2'd0;
+        err_reg[dq_wr_reg] <= pkt[PK_ERR];
+        beats_reg[dq_wr_reg] <= beats;
+      end
+      if (second_go) begin
+        second_reg <= 1'b0;
+      end
+      ring_free_reg <= ring_free_next;
+
+      // pieces finish by error or by their last beat
+      if (res_fail && data_done && fail_desc == done_desc) begin
+        pieces_reg[fail_desc] <= pieces_reg[fail_desc] - 2'd2;
+        err_reg[fail_desc] <= 1'b1;
+      end else begin
+        if (res_fail) begin
+          pieces_reg[fail_desc] <= pieces_reg[fail_desc] - 2'd1;
+          err_reg[fail_desc] <= 1'b1;
+        end
+        if (data_done) begin
+          pieces_reg[done_desc] <= pieces_reg[done_desc] - 2'd1;
+        end
+      end
+      if (s_rd_valid && s_rd_err) begin
+        err_reg[done_desc] <= 1'b1;
+      end
+
+      // tag bitmap
+      if (tag_take) begin
+        tag_free_reg[tag_pick] <= 1'b0;
+      end
+      if (res_fail) begin
+        tag_free_reg[res_tag] <= 1'b1;
+      end
+      if (data_done) begin
+        tag_free_reg[data_tag] <= 1'b1;
+      end
+
+      // head
+      h1_valid_reg <= head_go;
+      h2_valid_reg <= h1_valid_reg;
+      if (head_go) begin
+        dq_rd_reg <= dq_rd_reg + 1'b1;
+      end
+      if (first_go && !head_go) begin
+        dq_count_reg <= dq_count_reg + 1'b1;
+      end else if (head_go && !first_go) begin
+        dq_count_reg <= dq_count_reg - 1'b1;
+      end
+
+      if (out_push) begin
+        pushed_reg <= pushed_reg + 1'b1;
+      end
+      if (s_td_done) begin
+        done_reg <= done_reg + 1'b1;
+      end
+      if (ap_accepted) begin
+        ap_count_reg <= ap_count_reg + 1'b1;
+      end
+    end
+  end
+
+  // tag table and head registers carry no control state
+  always @(posedge clk) begin
+    if (tag_take) begin
+      tag_desc_reg[tag_pick] <= second_reg ? second_desc_reg : dq_wr_reg;
+      tag_beat_reg[tag_pick] <= second_reg ? second_beat_reg : ring_wr_reg;
+      tag_len_reg[tag_pick]  <= second_reg ? second_len_reg : first_len;
+    end
+    if (s_rd_valid) begin
+      tag_beat_reg[data_tag] <= data_beat + 1'b1;
+    end
+    h1_err_reg   <= err_reg[dq_rd_reg];
+    h1_beats_reg <= beats_reg[dq_rd_reg];
+    h2_err_reg   <= h1_err_reg;
+    h2_beats_reg <= h1_beats_reg;
+    h2_desc_reg  <= desc_rd_data;
+  end
+
+  wire unused_ok = &{1'b0, mchk_count, rdq_count, s_mres_qpn, s_rd_tag[7:TAG_W], s_mres_tag[7:TAG_W],
+      out_in_ready, pinq_in_ready, done_count, payoff, header_qpn, in_header, in_va, in_span, 1'b0};
+
+endmodule
