@@ -517,13 +517,14 @@ zero-length access needs no key and is always allowed.
 
 A page list is an array of 64-bit host page addresses. Byte ``A`` of a paged
 region is at ``list[(A - (VA & ~(page-1))) >> PAGE_SHIFT] + (A & (page-1))``,
-so the first page may start part way in.
+so the first page may start part way in. Page addresses must be aligned to
+the page size, and the page list to 8 bytes.
 
 Completion queue (table 1, 4,096 entries)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Bits 63:0 ring base (32-byte aligned), 68:64 log2 of the number of entries,
-77:72 EQN, 80 valid, 81 EQ reporting enabled.
+Bits 63:0 ring base (32-byte aligned), 68:64 log2 of the number of entries
+(at most 15), 77:72 EQN, 80 valid, 81 EQ reporting enabled.
 
 Event queue (table 2, 64 entries)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -841,7 +842,7 @@ Event queue entry
 ~~~~~~~~~~~~~~~~~
 
 16 bytes: type in byte 0 (0 completion, 1 QP fatal error, 2 CQ error, 3 SRQ
-last WQE reached, 4 SRQ limit, 5 context write-back error), source number
+last WQE reached, 4 SRQ limit, 5 context write-back error, 6 EQ error), source number
 (CQN, QPN or SRQN) in bytes 4 to 6, owner bit in bit 0 of byte 15, following
 the same rule as CQEs.
 

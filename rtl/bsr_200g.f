@@ -51,3 +51,12 @@ rtl/bsr_req_tx_sess.v
 rtl/bsr_req_tx_fetch.v
 rtl/bsr_req_tx_pay.v
 rtl/bsr_req_tx.v
+rtl/bsr_mpt_check.v
+rtl/bsr_mpt_xlc.v
+rtl/bsr_mpt_pool.v
+rtl/bsr_mpt_port.v
+rtl/bsr_mpt.v
+rtl/bsr_cq_in.v
+rtl/bsr_cq_ring.v
+rtl/bsr_cq_eq.v
+rtl/bsr_cq.v

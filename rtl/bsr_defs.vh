@@ -186,6 +186,7 @@
 `define BSR_EQE_SRQ_LAST_WQE 8'd3
 `define BSR_EQE_SRQ_LIMIT 8'd4
 `define BSR_EQE_CTX_ERROR 8'd5
+`define BSR_EQE_EQ_ERROR 8'd6
 
 // Memory access rights
 `define BSR_ACC_W 4

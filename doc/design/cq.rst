@@ -1,0 +1,232 @@
+Completion engine (bsr_cq)
+==========================
+
+``bsr_cq`` turns completion requests into CQEs in host memory, raises
+completion events on EQs for armed CQs, and writes MSI-X messages for armed
+EQs. It also reports asynchronous events and QP errors on EQ 0. Every write
+goes through host write client 3 as a single inline beat. It writes one CQE
+per cycle, also when consecutive CQEs go to the same CQ.
+
+The unit is split into ``bsr_cq_in`` (wait queues of the three request
+sources), ``bsr_cq_ring`` (CQ table and CQE builder), ``bsr_cq_eq`` (EQ table,
+EQEs and MSI-X) and ``bsr_cq`` (write issue, write errors, events and QP
+errors).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``s_tw_valid``, ``s_tw_ready``, ``s_tw_data``
+     - in, out, in
+     - 1, 1, ``BSR_TW_W``
+     - CQ (table 1) and EQ (table 2) writes; other tables are taken and
+       ignored
+   * - ``s_db_valid``, ``s_db_ready``, ``s_db_data``
+     - in, out, in
+     - 1, 1, ``BSR_DB_W``
+     - CQ and EQ doorbells: consumer index in ``BSR_DB_VALUE``; for a CQ,
+       ``BSR_DB_ARM`` bit 0 arms for any completion and bit 1 for a
+       solicited one; for an EQ, bit 0 arms it
+   * - ``s_cr_valid``, ``s_cr_ready``, ``s_cr_data``
+     - in, out, in
+     - 3, 3, 3 x ``BSR_CR_W``
+     - completion requests: 0 ``bsr_req_comp``, 1 ``bsr_resp_rx``, 2 flush
+   * - ``s_event_valid``, ``s_event_ready``, ``s_event_type``,
+       ``s_event_source``
+     - in, out, in, in
+     - 1, 1, 8, 24
+     - asynchronous events of other units, written to EQ 0
+   * - ``s_qperr_valid``, ``s_qperr_ready``, ``s_qperr_qpn``
+     - in, out, in
+     - 1, 1, 16
+     - a QP has failed
+   * - ``m_qperr_valid``, ``m_qperr_ready``, ``m_qperr_qpn``
+     - out, in, out
+     - 1, 1, 16
+     - request to the cache to move the QP to ERR
+   * - ``s_flush_valid``, ``s_flush_ready``, ``s_flush_qpn``,
+       ``s_flush_sq_idx``
+     - in, out, in, in
+     - 1, 1, 16, 16
+     - send-queue flush from ``bsr_req_comp`` (not yet served)
+   * - ``m_local_*``, ``s_cqreq_*``, ``m_pin_*``
+     -
+     -
+     - cache local input 4, items routed back, pin release (not yet used)
+   * - ``m_rd_req_*``, ``s_rd_*``
+     -
+     -
+     - flush WQE reads, host read client 7 (not yet used)
+   * - ``m_wr_req_*``
+     - out
+     -
+     - host write client 3: inline data, never a receive-ring source
+   * - ``s_wr_next_seq``, ``s_wr_done_seq``
+     - in
+     - 16, 16
+     - write numbers of ``bsr_dma``
+   * - ``s_wr_err_valid``, ``s_wr_err_ready``, ``s_wr_err_seq``,
+       ``s_wr_err_tag``
+     - in, out, in, in
+     - 1, 1, 16, 8
+     - write errors of client 3
+   * - ``m_msix_rd_index``, ``s_msix_rd_data``
+     - out, in
+     - 6, 128
+     - MSI-X table read port of ``bsr_csr``, data one cycle after the index
+   * - ``stat_cqe``, ``stat_eqe``, ``stat_msix``
+     - out
+     - 1 each
+     - one pulse per CQE, EQE and MSI-X write issued
+   * - ``stat_cqe_drop``, ``stat_eqe_drop``
+     - out
+     - 1 each
+     - one pulse per CQE or event dropped
+
+Completion requests
+-------------------
+
+Each source has a queue of four requests kept in arrival order. A queue's
+head may go once it needs no wait, or once ``s_wr_done_seq`` is after its
+``BSR_CR_WAIT_SEQ`` in 16-bit modular order, so the data it reports is in
+host memory. A round-robin pick then chooses among the heads that may go, so
+a head that waits holds back only its own source. CQEs of one QP come from
+one source and therefore keep their order.
+
+CQ table
+--------
+
+Each CQ has a configuration word (ring base, log2 size, EQN, valid, EQ
+reporting enabled) and a state word (producer index, consumer index, armed
+for any completion, armed for a solicited completion, error), each in a
+1R1W RAM of 4,096 words. A separate flop bit per CQ records that the CQ was
+written since reset, so reset needs no sweep of the RAMs.
+
+Completion requests, CQ doorbells, CQ table writes and CQ write errors all
+pass one pipeline, which is the only writer of the state RAM. The stage after
+the read decides and writes the state back in the same cycle. The RAM returns
+the old word when the item ahead writes the same CQ in the read cycle, so the
+last written CQ, configuration and state are kept in registers and replace
+the read on a match. Several QPs that complete to one CQ in consecutive
+cycles therefore each get their own entry.
+
+For a completion request the pipeline does this:
+
+- A CQ that is not valid or is in error drops the CQE and pulses
+  ``stat_cqe_drop``.
+- A CQ whose producer index less its consumer index equals its size drops
+  the CQE, enters error and raises a CQ-error event on its own EQ.
+- Otherwise entry ``p`` (the producer index) is written at
+  ``BASE + (p mod 2^LOG)*32`` with the owner bit set to the complement of bit
+  ``LOG`` of ``p``, and the producer index is incremented. ``LOG`` must be at
+  most 15, because the indexes are 16 bits wide.
+- When the CQ has EQ reporting enabled and is armed for any completion, or
+  for a solicited one and the request's solicited flag is set, both arm bits
+  are cleared and a completion event follows the CQE.
+
+A doorbell sets the consumer index and adds its arm bits. Arming takes effect
+for the next CQE written, whether or not older entries are still unread. A
+table write resets the state of that CQ. A doorbell uses one pipeline slot,
+so software that rings once per entry halves the CQE rate of the engine.
+
+Events and EQs
+--------------
+
+EQ configuration and state (64 EQs) are held in flops and updated in one
+cycle, so an EQ needs no bypass. Events come from three places:
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - EQ
+     - when
+   * - completion (type 0, source CQN)
+     - the CQ's EQ
+     - once the CQE's write number is done
+   * - CQ error (type 2, source CQN) of a full CQ
+     - the CQ's EQ
+     - at once
+   * - CQ error (type 2, source CQN) of a failed CQE write
+     - EQ 0
+     - once the error is taken
+   * - EQ error (type 6, source EQN) of a failed EQE write
+     - EQ 0
+     - once the error is taken
+   * - QP fatal (type 1, source QPN) from ``s_qperr``
+     - EQ 0
+     - at once
+   * - ``s_event_*`` of other units, such as context write-back errors
+     - EQ 0
+     - at once
+
+A completion event waits for its CQE's write number in a queue of its own,
+and a round-robin pick chooses among that queue's head, CQ errors and the
+EQ 0 events. An event for an EQ that is not valid or is in error is dropped.
+An event that finds its EQ full puts the EQ in error and is dropped, with no
+further event. Otherwise the EQE is written at ``BASE + (p mod 2^LOG)*16``
+with the owner bit rule of CQEs.
+
+When the EQ is armed and MSI-X is enabled, the EQ is disarmed and an MSI-X
+message follows the EQE once the EQE's write number is done. The engine
+reads the vector from the register block and writes its 32-bit data to its
+address. A masked vector drops the message, and no pending bit is kept.
+Messages are sent one at a time.
+
+Writes and write errors
+-----------------------
+
+CQEs, EQEs and MSI-X messages share one write register, and MSI-X goes
+first, then EQEs, then CQEs. At each write's handshake the engine records
+its kind and CQN or EQN under the write number's low eight bits, which is
+enough because ``bsr_dma`` keeps at most 256 writes outstanding. A write
+error looks the record up. A failed CQE write puts the CQ in error, a failed
+EQE write puts the EQ in error, and each raises its event on EQ 0. A failed
+MSI-X write is taken and ignored.
+
+A QP error raises its event and sends ``m_qperr`` once, so the cache can move
+the QP to ERR through its command path.
+
+Flush
+-----
+
+The flush engine is not built. ``s_flush_ready`` stays low and no context
+lookup or flush read is issued. It needs, per QP, the SQ base, SQ log size,
+send CQN and SQ producer index. They are to be fetched with a ``BSR_LK_CQ``
+local item on cache input 4, whose reply reaches the engine on
+``s_cqreq_*`` with the slot, and the cache and ``bsr_req_tx`` must put those
+fields in the reply.
+
+RAM accesses per item
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - accesses
+   * - CQ configuration (1R1W)
+     - one read per item; one write per CQ table write
+   * - CQ state (1R1W)
+     - one read and at most one write per item
+   * - write owner record (1R1W, flops)
+     - one write per host write; one read per write error
+
+Verification
+------------
+
+``dv/unit/cq/tb_bsr_cq.sv`` models the rings, the host write numbers and the
+MSI-X table from the interface specification. It checks every CQE and EQE
+against its expected bytes and slot, the owner bit over several passes of
+four-entry rings, per-source per-QP order, 600 back-to-back CQEs from two
+sources and many QPs to one CQ, CQEs that wait for write numbers while other
+sources continue, a full CQ with its drops, error and event, the CQE, EQE and
+MSI-X chain with each write issued only after the one before it completed,
+solicited arming, a masked vector, a failed CQE write with the CQ error and
+its event on EQ 0, and events and QP errors on EQ 0. It runs on both builds.

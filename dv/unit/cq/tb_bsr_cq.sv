@@ -1,0 +1,625 @@
+// Completion engine test
+
+`include "bsr_defs.vh"
+
+module tb_bsr_cq;
+
+  localparam int DATA_W = `BSR_DATA_W;
+  localparam int KEEP_W = DATA_W / 8;
+  localparam int CR_W = `BSR_CR_W;
+  localparam int NUM_CQ_USED = 8;
+  localparam int NUM_EQ_USED = 4;
+  localparam longint CQ_AREA = 64'h0000_0010_0000_0000;
+  localparam longint EQ_AREA = 64'h0000_0020_0000_0000;
+  localparam longint MSIX_AREA = 64'h0000_0030_0000_0000;
+
+  typedef struct packed {
+    logic [11:0] cqn;
+    logic [63:0] wr_id;
+    logic [31:0] byte_len;
+    logic [31:0] imm;
+    logic [23:0] qpn;
+    logic [7:0]  opcode;
+    logic [7:0]  status;
+    logic [7:0]  flags;
+    logic [15:0] wqe_idx;
+    logic        wait_en;
+    logic [15:0] wait_seq;
+    logic [1:0]  source;
+  } cr_t;
+
+  typedef struct packed {
+    logic [63:0]  addr;
+    logic [1:0]   kind;
+    logic [255:0] bytes;
+    logic [15:0]  seq;
+    longint       due;
+  } wr_t;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  longint cycle = 0;
+  int errors = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT ports
+  logic s_tw_valid;
+  logic s_tw_ready;
+  logic [`BSR_TW_W-1:0] s_tw_data;
+  logic s_db_valid;
+  logic s_db_ready;
+  logic [`BSR_DB_W-1:0] s_db_data;
+  logic [2:0] s_cr_valid;
+  logic [2:0] s_cr_ready;
+  logic [3*CR_W-1:0] s_cr_data;
+  logic s_event_valid;
+  logic s_event_ready;
+  logic [7:0] s_event_type;
+  logic [23:0] s_event_source;
+  logic s_qperr_valid;
+  logic s_qperr_ready;
+  logic [15:0] s_qperr_qpn;
+  logic m_qperr_valid;
+  logic m_qperr_ready;
+  logic [15:0] m_qperr_qpn;
+  logic s_flush_ready;
+  logic m_local_valid;
+  logic [`BSR_LI_W-1:0] m_local_data;
+  logic s_cqreq_ready;
+  logic m_pin_valid;
+  logic [`BSR_SLOT_W-1:0] m_pin_slot;
+  logic m_rd_req_valid;
+  logic [63:0] m_rd_req_addr;
+  logic [12:0] m_rd_req_len;
+  logic [7:0] m_rd_req_tag;
+  logic m_wr_req_valid;
+  logic m_wr_req_ready;
+  logic [63:0] m_wr_req_addr;
+  logic [12:0] m_wr_req_len;
+  logic m_wr_req_src;
+  logic [DATA_W-1:0] m_wr_req_data;
+  logic [`BSR_BUF_AW-1:0] m_wr_req_ring;
+  logic [8:0] m_wr_req_handle;
+  logic m_wr_req_release;
+  logic [7:0] m_wr_req_tag;
+  logic [15:0] s_wr_next_seq;
+  logic [15:0] s_wr_done_seq;
+  logic s_wr_err_valid;
+  logic s_wr_err_ready;
+  logic [15:0] s_wr_err_seq;
+  logic [7:0] s_wr_err_tag;
+  logic [5:0] m_msix_rd_index;
+  logic [127:0] s_msix_rd_data;
+  logic stat_cqe;
+  logic stat_eqe;
+  logic stat_msix;
+  logic stat_cqe_drop;
+  logic stat_eqe_drop;
+
+  bsr_cq u_dut (
+      .clk(clk),
+      .rst(rst),
+      .s_tw_valid(s_tw_valid),
+      .s_tw_ready(s_tw_ready),
+      .s_tw_data(s_tw_data),
+      .s_db_valid(s_db_valid),
+      .s_db_ready(s_db_ready),
+      .s_db_data(s_db_data),
+      .s_cr_valid(s_cr_valid),
+      .s_cr_ready(s_cr_ready),
+      .s_cr_data(s_cr_data),
+      .s_event_valid(s_event_valid),
+      .s_event_ready(s_event_ready),
+      .s_event_type(s_event_type),
+      .s_event_source(s_event_source),
+      .s_qperr_valid(s_qperr_valid),
+      .s_qperr_ready(s_qperr_ready),
+      .s_qperr_qpn(s_qperr_qpn),
+      .m_qperr_valid(m_qperr_valid),
+      .m_qperr_ready(m_qperr_ready),
+      .m_qperr_qpn(m_qperr_qpn),
+      .s_flush_valid(1'b0),
+      .s_flush_ready(s_flush_ready),
+      .s_flush_qpn(16'd0),
+      .s_flush_sq_idx(16'd0),
+      .m_local_valid(m_local_valid),
+      .m_local_ready(1'b1),
+      .m_local_data(m_local_data),
+      .s_cqreq_valid(1'b0),
+      .s_cqreq_ready(s_cqreq_ready),
+      .s_cqreq_data('0),
+      .m_pin_valid(m_pin_valid),
+      .m_pin_ready(1'b1),
+      .m_pin_slot(m_pin_slot),
+      .m_rd_req_valid(m_rd_req_valid),
+      .m_rd_req_ready(1'b1),
+      .m_rd_req_addr(m_rd_req_addr),
+      .m_rd_req_len(m_rd_req_len),
+      .m_rd_req_tag(m_rd_req_tag),
+      .s_rd_valid(1'b0),
+      .s_rd_data('0),
+      .s_rd_tag(8'd0),
+      .s_rd_last(1'b0),
+      .s_rd_err(1'b0),
+      .m_wr_req_valid(m_wr_req_valid),
+      .m_wr_req_ready(m_wr_req_ready),
+      .m_wr_req_addr(m_wr_req_addr),
+      .m_wr_req_len(m_wr_req_len),
+      .m_wr_req_src(m_wr_req_src),
+      .m_wr_req_data(m_wr_req_data),
+      .m_wr_req_ring(m_wr_req_ring),
+      .m_wr_req_handle(m_wr_req_handle),
+      .m_wr_req_release(m_wr_req_release),
+      .m_wr_req_tag(m_wr_req_tag),
+      .s_wr_next_seq(s_wr_next_seq),
+      .s_wr_done_seq(s_wr_done_seq),
+      .s_wr_err_valid(s_wr_err_valid),
+      .s_wr_err_ready(s_wr_err_ready),
+      .s_wr_err_seq(s_wr_err_seq),
+      .s_wr_err_tag(s_wr_err_tag),
+      .m_msix_rd_index(m_msix_rd_index),
+      .s_msix_rd_data(s_msix_rd_data),
+      .stat_cqe(stat_cqe),
+      .stat_eqe(stat_eqe),
+      .stat_msix(stat_msix),
+      .stat_cqe_drop(stat_cqe_drop),
+      .stat_eqe_drop(stat_eqe_drop)
+  );
+
+  // reference CQ and EQ state, from the interface's table and entry rules
+  logic [63:0] cq_base[NUM_CQ_USED];
+  int cq_log[NUM_CQ_USED];
+  int cq_eqn[NUM_CQ_USED];
+  bit cq_eq_en[NUM_CQ_USED];
+  int cq_prod[NUM_CQ_USED];
+  bit cq_err[NUM_CQ_USED];
+  bit cq_auto_consume[NUM_CQ_USED];
+  int cq_written[NUM_CQ_USED];
+  logic [63:0] eq_base[NUM_EQ_USED];
+  int eq_log[NUM_EQ_USED];
+  int eq_vec[NUM_EQ_USED];
+  int eq_prod[NUM_EQ_USED];
+  logic [127:0] msix_table[64];
+
+  // pending completion requests by CQ, and expected events by EQ
+  cr_t pending[NUM_CQ_USED][$];
+  logic [31:0] expected_events[NUM_EQ_USED][$];
+  logic [15:0] last_cqe_seq[NUM_CQ_USED];
+  logic [15:0] last_eqe_seq[NUM_EQ_USED];
+  int msix_expected[$];
+  int msix_seen = 0;
+  int cqe_total = 0;
+  int eqe_total = 0;
+  int drops = 0;
+  int stat_cqe_count = 0;
+  int stat_eqe_count = 0;
+  int stat_msix_count = 0;
+
+  // host write numbering: this client's writes and other clients' writes
+  bit done_map[int];
+  bit err_seq[int];
+  wr_t inflight[$];
+  logic [63:0] err_addr[$];
+  int wr_ready_pct = 100;
+  int other_write_pct = 20;
+  int lat_min = 20;
+  int lat_max = 80;
+
+  function automatic bit after16(logic [15:0] a, logic [15:0] b);
+    logic [15:0] d;
+    d = a - b;
+    return d != 16'd0 && !d[15];
+  endfunction
+
+  function automatic logic [255:0] take_bytes(logic [DATA_W-1:0] beat, logic [63:0] addr, int len);
+    logic [255:0] out;
+    int lane;
+    out  = '0;
+    lane = int'(addr % KEEP_W);
+    for (int b = 0; b < len; b++) out[b*8+:8] = beat[(lane+b)*8+:8];
+    return out;
+  endfunction
+
+  // expected CQE bytes from the completion queue entry layout
+  function automatic logic [255:0] cqe_bytes(cr_t cr, bit owner);
+    logic [255:0] e;
+    e = '0;
+    e[0+:64] = cr.wr_id;
+    e[64+:32] = cr.byte_len;
+    e[96+:32] = cr.imm;
+    e[128+:24] = cr.qpn;
+    e[160+:8] = cr.opcode;
+    e[168+:8] = cr.status;
+    e[176+:8] = cr.flags;
+    e[192+:16] = cr.wqe_idx;
+    e[248] = owner;
+    return e;
+  endfunction
+
+  // CQ and EQ doorbells share one stream
+  logic [`BSR_DB_W-1:0] db_q[$];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s_db_valid <= 1'b0;
+    end else if (!s_db_valid || s_db_ready) begin
+      if (db_q.size() > 0) begin
+        s_db_valid <= 1'b1;
+        s_db_data  <= db_q.pop_front();
+      end else begin
+        s_db_valid <= 1'b0;
+      end
+    end
+  end
+
+  function automatic logic [`BSR_DB_W-1:0] doorbell(bit eq, int target, int consumer,
+                                                    logic [1:0] arm);
+    logic [`BSR_DB_W-1:0] d;
+    d = '0;
+    d[`BSR_DB_KIND] = eq ? `BSR_DB_EQ : `BSR_DB_CQ;
+    d[`BSR_DB_TARGET] = 16'(target);
+    d[`BSR_DB_VALUE] = 16'(consumer);
+    d[`BSR_DB_ARM] = arm;
+    return d;
+  endfunction
+
+  // completion request drivers, one queue per source
+  cr_t cr_q[3][$];
+  int cr_valid_pct = 100;
+
+  function automatic logic [CR_W-1:0] pack_cr(cr_t cr);
+    logic [CR_W-1:0] w;
+    w = '0;
+    w[`BSR_CR_CQN] = cr.cqn;
+    w[`BSR_CR_WR_ID] = cr.wr_id;
+    w[`BSR_CR_BYTE_LEN] = cr.byte_len;
+    w[`BSR_CR_IMM] = cr.imm;
+    w[`BSR_CR_QPN] = cr.qpn;
+    w[`BSR_CR_OPCODE] = cr.opcode;
+    w[`BSR_CR_STATUS] = cr.status;
+    w[`BSR_CR_FLAGS] = cr.flags;
+    w[`BSR_CR_WQE_IDX] = cr.wqe_idx;
+    w[`BSR_CR_WAIT_EN] = cr.wait_en;
+    w[`BSR_CR_WAIT_SEQ] = cr.wait_seq;
+    return w;
+  endfunction
+
+  function automatic cr_t unpack_cr(logic [CR_W-1:0] w, int source);
+    cr_t cr;
+    cr.cqn = w[`BSR_CR_CQN];
+    cr.wr_id = w[`BSR_CR_WR_ID];
+    cr.byte_len = w[`BSR_CR_BYTE_LEN];
+    cr.imm = w[`BSR_CR_IMM];
+    cr.qpn = w[`BSR_CR_QPN];
+    cr.opcode = w[`BSR_CR_OPCODE];
+    cr.status = w[`BSR_CR_STATUS];
+    cr.flags = w[`BSR_CR_FLAGS];
+    cr.wqe_idx = w[`BSR_CR_WQE_IDX];
+    cr.wait_en = w[`BSR_CR_WAIT_EN];
+    cr.wait_seq = w[`BSR_CR_WAIT_SEQ];
+    cr.source = 2'(source);
+    return cr;
+  endfunction
+
+  always @(posedge clk) begin
+    for (int s = 0; s < 3; s++) begin
+      if (rst) begin
+        s_cr_valid[s] <= 1'b0;
+      end else begin
+        if (s_cr_valid[s] && s_cr_ready[s]) begin
+          cr_t cr;
+          cr = unpack_cr(s_cr_data[s*CR_W+:CR_W], s);
+          if (cr.cqn < NUM_CQ_USED) pending[cr.cqn].push_back(cr);
+        end
+        if (!s_cr_valid[s] || s_cr_ready[s]) begin
+          if (cr_q[s].size() > 0 && $urandom_range(99) < cr_valid_pct) begin
+            s_cr_valid[s] <= 1'b1;
+            s_cr_data[s*CR_W+:CR_W] <= pack_cr(cr_q[s].pop_front());
+          end else begin
+            s_cr_valid[s] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // MSI-X table read port, data one cycle after the index
+  always @(posedge clk) s_msix_rd_data <= msix_table[m_msix_rd_index];
+
+  // host writes: check each one against the reference as it is issued
+  always @(posedge clk) begin
+    if (rst) begin
+      m_wr_req_ready <= 1'b0;
+      s_wr_next_seq  <= 16'hFFC0;
+      s_wr_done_seq  <= 16'hFFC0;
+      s_wr_err_valid <= 1'b0;
+    end else begin
+      logic [15:0] next;
+      next = s_wr_next_seq;
+      if (m_wr_req_valid && m_wr_req_ready) begin
+        wr_t w;
+        w.addr  = m_wr_req_addr;
+        w.seq   = next;
+        w.due   = cycle + $urandom_range(lat_max, lat_min);
+        w.kind  = 2'd0;
+        w.bytes = '0;
+        if (m_wr_req_src != 1'b0 || m_wr_req_release != 1'b0) begin
+          $display("ERROR: write is not inline");
+          errors++;
+        end
+        for (int i = 0; i < err_addr.size(); i++) begin
+          if (err_addr[i] == m_wr_req_addr) begin
+            err_seq[int'(next)] = 1'b1;
+            err_addr.delete(i);
+            break;
+          end
+        end
+        check_write(m_wr_req_addr, int'(m_wr_req_len), m_wr_req_data, next);
+        inflight.push_back(w);
+        next = next + 1'b1;
+      end
+      if ($urandom_range(99) < other_write_pct) begin
+        wr_t w;
+        w.addr  = 64'd0;
+        w.seq   = next;
+        w.due   = cycle + $urandom_range(lat_max, lat_min);
+        w.kind  = 2'd3;
+        w.bytes = '0;
+        inflight.push_back(w);
+        next = next + 1'b1;
+      end
+      s_wr_next_seq  <= next;
+      m_wr_req_ready <= $urandom_range(99) < wr_ready_pct;
+
+      // B responses: an errored write completes once its error is taken
+      if (s_wr_err_valid && s_wr_err_ready) begin
+        done_map[int'(s_wr_err_seq)] = 1'b1;
+        s_wr_err_valid <= 1'b0;
+      end
+      for (int n = 0; n < 2; n++) begin
+        for (int i = 0; i < inflight.size(); i++) begin
+          if (inflight[i].due <= cycle) begin
+            if (err_seq.exists(int'(inflight[i].seq))) begin
+              if (!s_wr_err_valid && n == 0) begin
+                s_wr_err_valid <= 1'b1;
+                s_wr_err_seq   <= inflight[i].seq;
+                s_wr_err_tag   <= 8'd0;
+                err_seq.delete(int'(inflight[i].seq));
+                inflight.delete(i);
+              end
+            end else begin
+              done_map[int'(inflight[i].seq)] = 1'b1;
+              inflight.delete(i);
+            end
+            break;
+          end
+        end
+      end
+      begin
+        logic [15:0] done;
+        done = s_wr_done_seq;
+        for (int n = 0; n < 3; n++) begin
+          if (done_map.exists(int'(done))) begin
+            done_map.delete(int'(done));
+            done = done + 1'b1;
+          end
+        end
+        s_wr_done_seq <= done;
+      end
+    end
+  end
+
+  `include "tb_bsr_cq_ref.svh"
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      stat_cqe_count <= stat_cqe_count + int'(stat_cqe);
+      stat_eqe_count <= stat_eqe_count + int'(stat_eqe);
+      stat_msix_count <= stat_msix_count + int'(stat_msix);
+      drops <= drops + int'(stat_cqe_drop);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) m_qperr_ready <= 1'b0;
+    else m_qperr_ready <= $urandom_range(1);
+  end
+
+  `include "tb_bsr_cq_setup.svh"
+
+  initial begin
+    longint start;
+    int start_count;
+
+    s_tw_valid = 1'b0;
+    s_event_valid = 1'b0;
+    s_qperr_valid = 1'b0;
+    for (int v = 0; v < 64; v++) begin
+      msix_table[v] = '0;
+      msix_table[v][63:0] = MSIX_AREA + 64'(v) * 64'h100 + 64'(4 * $urandom_range(7));
+      msix_table[v][95:64] = $urandom;
+      msix_table[v][96] = (v == 9);
+    end
+
+    repeat (10) @(posedge clk);
+    if (s_tw_ready || s_db_ready || s_cr_ready != 3'b000 || m_wr_req_valid || s_event_ready ||
+        s_qperr_ready || s_wr_err_ready || s_flush_ready || m_local_valid || m_rd_req_valid) begin
+      $display("ERROR: a port is active during reset");
+      errors++;
+    end
+    rst <= 1'b0;
+    @(posedge clk);
+
+    $display("cq: loading CQs and EQs");
+    setup_eq(0, 3, 0, 1'b0);
+    setup_eq(1, 2, 3, 1'b1);
+    setup_eq(2, 4, 9, 1'b1);
+    setup_eq(3, 5, 5, 1'b0);
+    setup_cq(0, 2, 0, 1'b0);
+    setup_cq(1, 3, 1, 1'b1);
+    setup_cq(2, 3, 2, 1'b1);
+    setup_cq(3, 4, 3, 1'b1);
+    setup_cq(4, 2, 3, 1'b0);
+    setup_cq(5, 6, 0, 1'b0);
+    setup_cq(6, 2, 3, 1'b1);
+    setup_cq(7, 5, 0, 1'b0);
+
+    $display("cq: entry layout and owner bit over several ring passes");
+    cr_valid_pct = 8;
+    for (int i = 0; i < 40; i++) cr_q[0].push_back(make_cr(0, 7, 0));
+    for (int i = 0; i < 40; i++) cr_q[1].push_back(make_cr(4, 8, 1));
+    wait_quiet(20000);
+    if (cq_written[0] != 40 || cq_written[4] != 40) begin
+      $display("ERROR: ring passes wrote %0d and %0d entries", cq_written[0], cq_written[4]);
+      errors++;
+    end
+
+    $display("cq: many QPs on one CQ back to back");
+    other_write_pct = 0;
+    cr_valid_pct = 100;
+    start_count = cq_written[5];
+    for (int i = 0; i < 300; i++) begin
+      cr_q[0].push_back(make_cr(5, i % 17, 0));
+      cr_q[1].push_back(make_cr(5, 100 + (i % 13), 1));
+    end
+    start = cycle;
+    wait_quiet(20000);
+    $display("cq: 600 CQEs to one CQ in %0d cycles", cycle - start);
+    if (cq_written[5] - start_count != 600 || cycle - start > 600 + 200) begin
+      $display("ERROR: one-CQ run wrote %0d entries in %0d cycles", cq_written[5] - start_count,
+               cycle - start);
+      errors++;
+    end
+
+    $display("cq: waits on write numbers, random traffic on every CQ");
+    other_write_pct = 40;
+    wr_ready_pct = 70;
+    cr_valid_pct = 70;
+    for (int i = 0; i < 600; i++) begin
+      for (int s = 0; s < 3; s++) begin
+        cr_t cr;
+        int  c;
+        c  = (s == 2) ? 7 : ($urandom_range(1) ? 5 : 7);
+        cr = make_cr(c, $urandom_range(5) + s * 10, s);
+        if (s == 0 && $urandom_range(1) == 1) begin
+          cr.wait_en  = 1'b1;
+          cr.wait_seq = s_wr_next_seq + 16'($urandom_range(60));
+        end
+        cr_q[s].push_back(cr);
+      end
+    end
+    wait_quiet(100000);
+
+    $display("cq: full CQ drops, errs and raises an event");
+    wr_ready_pct = 100;
+    cr_valid_pct = 100;
+    cq_auto_consume[6] = 1'b0;
+    start_count = drops;
+    for (int i = 0; i < 7; i++) cr_q[2].push_back(make_cr(6, 44, 2));
+    expected_events[3].push_back({8'd2, 24'd6});
+    repeat (200) @(posedge clk);
+    cq_err[6] = 1'b1;
+    wait_quiet(20000);
+    if (cq_written[6] != 4 || drops - start_count != 3) begin
+      $display("ERROR: full CQ wrote %0d and dropped %0d", cq_written[6], drops - start_count);
+      errors++;
+    end
+    pending[6].delete();
+
+    $display("cq: armed CQ, EQE and MSI-X in order");
+    db_q.push_back(doorbell(1, 1, 0, 2'b01));
+    db_q.push_back(doorbell(0, 1, cq_prod[1], 2'b01));
+    repeat (20) @(posedge clk);
+    cr_q[0].push_back(make_cr(1, 3, 0));
+    expected_events[1].push_back({8'd0, 24'd1});
+    msix_expected.push_back(3);
+    wait_quiet(20000);
+    // disarmed now: another CQE raises nothing
+    cr_q[0].push_back(make_cr(1, 3, 0));
+    wait_quiet(20000);
+    // solicited arm fires only on a solicited CQE; EQ 2 uses a masked vector
+    db_q.push_back(doorbell(1, 2, eq_prod[2], 2'b01));
+    db_q.push_back(doorbell(0, 2, cq_prod[2], 2'b10));
+    repeat (20) @(posedge clk);
+    begin
+      cr_t cr;
+      cr = make_cr(2, 9, 1);
+      cr.flags = 8'h00;
+      cr_q[1].push_back(cr);
+      cr = make_cr(2, 9, 1);
+      cr.flags = 8'h02;
+      cr_q[1].push_back(cr);
+      expected_events[2].push_back({8'd0, 24'd2});
+    end
+    wait_quiet(20000);
+
+    $display("cq: a failed CQE write puts the CQ in error and tells EQ 0");
+    err_addr.push_back(cq_base[3] + 64'((cq_prod[3] % (1 << cq_log[3])) * 32));
+    cr_q[0].push_back(make_cr(3, 21, 0));
+    expected_events[0].push_back({8'd2, 24'd3});
+    wait_quiet(20000);
+    cq_err[3]   = 1'b1;
+    start_count = drops;
+    for (int i = 0; i < 3; i++) cr_q[0].push_back(make_cr(3, 21, 0));
+    repeat (300) @(posedge clk);
+    if (drops - start_count != 3 || pending[3].size() != 3) begin
+      $display("ERROR: CQ in error dropped %0d of 3", drops - start_count);
+      errors++;
+    end
+    pending[3].delete();
+
+    $display("cq: asynchronous events and QP errors on EQ 0");
+    s_event_valid  <= 1'b1;
+    s_event_type   <= 8'd5;
+    s_event_source <= 24'h00_1234;
+    expected_events[0].push_back({8'd5, 24'h00_1234});
+    @(posedge clk);
+    while (!s_event_ready) @(posedge clk);
+    s_event_valid <= 1'b0;
+    s_qperr_valid <= 1'b1;
+    s_qperr_qpn   <= 16'hBEEF;
+    expected_events[0].push_back({8'd1, 24'h00_BEEF});
+    @(posedge clk);
+    while (!s_qperr_ready) @(posedge clk);
+    s_qperr_valid <= 1'b0;
+    start = cycle;
+    while (!(m_qperr_valid && m_qperr_ready)) begin
+      @(posedge clk);
+      if (cycle - start > 1000) begin
+        $display("ERROR: QP error never reached the cache");
+        errors++;
+        break;
+      end
+    end
+    if (m_qperr_qpn != 16'hBEEF) begin
+      $display("ERROR: QP error for QPN %h", m_qperr_qpn);
+      errors++;
+    end
+    wait_quiet(20000);
+
+    if (stat_cqe_count != cqe_total || stat_eqe_count != eqe_total ||
+        stat_msix_count != msix_seen) begin
+      $display("ERROR: statistics %0d %0d %0d, writes %0d %0d %0d", stat_cqe_count, stat_eqe_count,
+               stat_msix_count, cqe_total, eqe_total, msix_seen);
+      errors++;
+    end
+    $display("cq: %0d CQEs, %0d EQEs, %0d MSI-X writes, %0d drops", cqe_total, eqe_total,
+             msix_seen, drops);
+    if (errors != 0) begin
+      $display("TEST FAILED: %0d errors", errors);
+    end else begin
+      $display("TEST PASSED");
+    end
+    $finish;
+  end
+
+  initial begin
+    #2000000;
+    $display("TEST FAILED: time-out");
+    $finish;
+  end
+
+endmodule

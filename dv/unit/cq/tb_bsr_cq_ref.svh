@@ -1,0 +1,122 @@
+// Completion engine reference
+
+  // one write against the reference rings
+  task automatic check_write(logic [63:0] addr, int len, logic [DATA_W-1:0] beat, logic [15:0] seq);
+    if (addr >= CQ_AREA && addr < EQ_AREA) begin
+      int c;
+      int p;
+      logic [255:0] got;
+      bit found;
+      c = int'((addr - CQ_AREA) >> 16);
+      got = take_bytes(beat, addr, 32);
+      found = 1'b0;
+      p = cq_prod[c];
+      if (len != 32 || addr != cq_base[c] + 64'((p % (1 << cq_log[c])) * 32)) begin
+        $display("ERROR: CQ %0d entry %0d written at %h length %0d", c, p, addr, len);
+        errors++;
+      end
+      // the entry is the oldest pending request of its source and QP
+      for (int i = 0; i < pending[c].size(); i++) begin
+        if (pending[c][i].wr_id == got[63:0]) begin
+          cr_t cr;
+          cr = pending[c][i];
+          for (int j = 0; j < i; j++) begin
+            if (pending[c][j].source == cr.source && pending[c][j].qpn == cr.qpn) begin
+              $display("ERROR: CQ %0d QP %0d written out of order", c, cr.qpn);
+              errors++;
+            end
+          end
+          if (got != cqe_bytes(cr, !p[cq_log[c]])) begin
+            $display("ERROR: CQ %0d entry %0d is %h, expected %h", c, p, got, cqe_bytes(
+                     cr, !p[cq_log[c]]));
+            errors++;
+          end
+          if (cr.wait_en && !after16(s_wr_done_seq, cr.wait_seq)) begin
+            $display("ERROR: CQ %0d entry %0d written ahead of write %h completed", c, p, cr.wait_seq);
+            errors++;
+          end
+          pending[c].delete(i);
+          found = 1'b1;
+          break;
+        end
+      end
+      if (!found) begin
+        $display("ERROR: CQ %0d entry %0d holds unknown wr_id %h", c, p, got[63:0]);
+        errors++;
+      end
+      if (cq_err[c]) begin
+        $display("ERROR: CQ %0d written while in error", c);
+        errors++;
+      end
+      cq_prod[c]++;
+      cq_written[c]++;
+      last_cqe_seq[c] = seq;
+      cqe_total++;
+      // software returns entries a quarter ring at a time
+      if (cq_auto_consume[c] && (cq_prod[c] % (1 << (cq_log[c] - 2))) == 0) begin
+        db_q.push_back(doorbell(0, c, cq_prod[c], 2'b00));
+      end
+    end else if (addr >= EQ_AREA && addr < MSIX_AREA) begin
+      int e;
+      int p;
+      logic [127:0] got;
+      logic [127:0] want;
+      e   = int'((addr - EQ_AREA) >> 16);
+      p   = eq_prod[e];
+      got = take_bytes(beat, addr, 16);
+      if (len != 16 || addr != eq_base[e] + 64'((p % (1 << eq_log[e])) * 16)) begin
+        $display("ERROR: EQ %0d entry %0d written at %h length %0d", e, p, addr, len);
+        errors++;
+      end
+      if (expected_events[e].size() == 0) begin
+        $display("ERROR: EQ %0d unexpected entry %h", e, got);
+        errors++;
+      end else begin
+        logic [31:0] ev;
+        ev = expected_events[e].pop_front();
+        want = '0;
+        want[7:0] = ev[31:24];
+        want[32+:24] = ev[23:0];
+        want[120] = !p[eq_log[e]];
+        if (got != want) begin
+          $display("ERROR: EQ %0d entry %0d is %h, expected %h", e, p, got, want);
+          errors++;
+        end
+        // a completion event follows its CQE's write
+        if (ev[31:24] == 8'd0 && !after16(s_wr_done_seq, last_cqe_seq[ev[11:0]])) begin
+          $display("ERROR: EQE for CQ %0d written ahead of its CQE completed", ev[11:0]);
+          errors++;
+        end
+      end
+      eq_prod[e]++;
+      last_eqe_seq[e] = seq;
+      eqe_total++;
+      db_q.push_back(doorbell(1, e, eq_prod[e], 2'b00));
+    end else if (addr >= MSIX_AREA) begin
+      int v;
+      v = int'((addr - MSIX_AREA) >> 8);
+      if (msix_expected.size() == 0 || msix_expected[0] != v) begin
+        $display("ERROR: unexpected MSI-X write for vector %0d", v);
+        errors++;
+      end else begin
+        void'(msix_expected.pop_front());
+        if (len != 4 || take_bytes(beat, addr, 4) != {224'd0, msix_table[v][95:64]}) begin
+          $display("ERROR: MSI-X write for vector %0d has wrong data", v);
+          errors++;
+        end
+        if (!after16(s_wr_done_seq, last_eqe_seq[eq_of_vec(v)])) begin
+          $display("ERROR: MSI-X write for vector %0d ahead of its EQE completed", v);
+          errors++;
+        end
+      end
+      msix_seen++;
+    end else begin
+      $display("ERROR: write to %h outside every ring", addr);
+      errors++;
+    end
+  endtask
+
+  function automatic int eq_of_vec(int v);
+    for (int e = 0; e < NUM_EQ_USED; e++) if (eq_vec[e] == v) return e;
+    return 0;
+  endfunction

@@ -1,0 +1,2 @@
++incdir+dv/unit/mpt
+dv/unit/mpt/tb_bsr_mpt.sv

@@ -1,0 +1,98 @@
+// Completion request wait queues
+
+`include "bsr_defs.vh"
+
+module bsr_cq_in #(
+    parameter SOURCES = 3,
+    parameter DEPTH   = 4
+) (
+    input wire clk,
+    input wire rst,
+
+    // completion requests by source
+    input  wire [          SOURCES-1:0] s_cr_valid,
+    output wire [          SOURCES-1:0] s_cr_ready,
+    input  wire [SOURCES*`BSR_CR_W-1:0] s_cr_data,
+
+    input wire [`BSR_WSEQ_W-1:0] s_wr_done_seq,
+
+    // requests whose writes are done, one source at a time
+    output wire                 m_cr_valid,
+    input  wire                 m_cr_ready,
+    output reg  [`BSR_CR_W-1:0] m_cr_data
+);
+
+  localparam CR_W = `BSR_CR_W;
+  localparam SEQ_W = `BSR_WSEQ_W;
+  localparam COUNT_W = $clog2(DEPTH + 1);
+
+  integer i;
+
+  wire [SOURCES-1:0] queue_ready;
+  wire [SOURCES-1:0] head_valid;
+  wire [SOURCES*CR_W-1:0] head_data;
+  wire [SOURCES-1:0] head_ready;
+  reg [SOURCES-1:0] head_eligible;
+  wire [SOURCES-1:0] grant;
+  wire [SOURCES*COUNT_W-1:0] queue_count;
+
+  // one queue per source keeps each source in arrival order
+  genvar source;
+  generate
+    for (source = 0; source < SOURCES; source = source + 1) begin : g_queue
+      bsr_fifo #(
+          .WIDTH(CR_W),
+          .DEPTH(DEPTH)
+      ) u_queue (
+          .clk(clk),
+          .rst(rst),
+          .s_valid(s_cr_valid[source]),
+          .s_ready(queue_ready[source]),
+          .s_data(s_cr_data[source*CR_W+:CR_W]),
+          .m_valid(head_valid[source]),
+          .m_ready(head_ready[source]),
+          .m_data(head_data[source*CR_W+:CR_W]),
+          .count(queue_count[source*COUNT_W+:COUNT_W])
+      );
+    end
+  endgenerate
+
+  // a head waits until the done number is after its write number
+  reg [ CR_W-1:0] head_word;
+  reg [SEQ_W-1:0] gap;
+
+  always @(*) begin
+    for (i = 0; i < SOURCES; i = i + 1) begin
+      head_word = head_data[i*CR_W+:CR_W];
+      gap = s_wr_done_seq - head_word[`BSR_CR_WAIT_SEQ];
+      head_eligible[i] = head_valid[i] && (!head_word[`BSR_CR_WAIT_EN] ||
+          ((gap != {SEQ_W{1'b0}}) && !gap[SEQ_W-1]));
+    end
+  end
+
+  bsr_arb_rr #(
+      .N(SOURCES)
+  ) u_arb (
+      .clk(clk),
+      .rst(rst),
+      .req(head_eligible),
+      .accept(m_cr_ready),
+      .grant(grant)
+  );
+
+  always @(*) begin
+    m_cr_data = {CR_W{1'b0}};
+    for (i = 0; i < SOURCES; i = i + 1) begin
+      if (grant[i]) begin
+        m_cr_data = head_data[i*CR_W+:CR_W];
+      end
+    end
+  end
+
+  assign s_cr_ready = rst ? {SOURCES{1'b0}} : queue_ready;
+  assign m_cr_valid = |head_eligible;
+  assign head_ready = m_cr_ready ? grant : {SOURCES{1'b0}};
+
+  wire unused_ok = &{1'b0, queue_count, head_word[203:0], 1'b0};
+
+endmodule

@@ -1,0 +1,297 @@
+// Memory key check and address arithmetic
+
+`include "bsr_defs.vh"
+
+module bsr_mpt_check (
+    input wire clk,
+    input wire rst,
+
+    // request with its table entry
+    input wire                   in_valid,
+    input wire [ `BSR_KEY_W-1:0] in_key,
+    input wire [  `BSR_PD_W-1:0] in_pd,
+    input wire [ `BSR_ACC_W-1:0] in_access,
+    input wire [`BSR_ADDR_W-1:0] in_va,
+    input wire [ `BSR_LEN_W-1:0] in_len,
+    input wire [ `BSR_QPN_W-1:0] in_qpn,
+    input wire [            7:0] in_tag,
+    input wire                   in_epoch,
+    input wire [          255:0] in_entry,
+
+    // checked request
+    output reg                   out_valid,
+    output reg [`BSR_MCHK_W-1:0] out_status,
+    output reg                   out_paged,
+    output reg [`BSR_ADDR_W-1:0] out_iova,
+    output reg [           21:0] out_page_left,
+    output reg [           51:0] out_page_index,
+    output reg [           20:0] out_page_off,
+    output reg [           20:0] out_page_mask,
+    output reg [`BSR_ADDR_W-1:0] out_list_base,
+    output reg [  `BSR_MR_W-1:0] out_region,
+    output reg [ `BSR_QPN_W-1:0] out_qpn,
+    output reg [            7:0] out_tag,
+    output reg                   out_epoch
+);
+
+  localparam ADDR_W = `BSR_ADDR_W;
+  localparam LEN_W = `BSR_LEN_W;
+  localparam MR_W = `BSR_MR_W;
+  localparam MCHK_W = `BSR_MCHK_W;
+  localparam [4:0] MIN_SHIFT = 5'd12;
+  localparam [4:0] MAX_SHIFT = 5'd21;
+  localparam [21:0] SMALL_PAGE = 22'd4096;
+
+  // entry fields
+  wire [ADDR_W-1:0] e_va = in_entry[`BSR_MRE_VA];
+  wire [ADDR_W-1:0] e_len = in_entry[`BSR_MRE_LEN];
+  wire [ADDR_W-1:0] e_base = in_entry[`BSR_MRE_BASE];
+  wire [`BSR_PD_W-1:0] e_pd = in_entry[`BSR_MRE_PD];
+  wire [7:0] e_tag = in_entry[`BSR_MRE_TAG];
+  wire [`BSR_ACC_W-1:0] e_access = in_entry[`BSR_MRE_ACCESS];
+  wire e_valid = in_entry[`BSR_MRE_VALID];
+  wire e_paged = in_entry[`BSR_MRE_PAGED];
+  wire [4:0] e_shift = in_entry[`BSR_MRE_PAGE_SHIFT];
+
+  wire unused_ok = &{1'b0, in_entry[255:237], in_entry[231:230], 1'b0};
+
+  // stage 1: key, PD and rights, low half of the offset
+  wire key_bad_1 = !e_valid || (in_key[31:20] != 12'd0) || (in_key[7:0] != e_tag);
+  wire pd_bad_1 = in_pd != e_pd;
+  wire access_bad_1 = |(in_access & ~e_access);
+  wire shift_bad_1 = e_paged && ((e_shift < MIN_SHIFT) || (e_shift > MAX_SHIFT));
+  wire [20:0] mask_1 = ~({21{1'b1}} << e_shift);
+  wire [32:0] off_lo_1 = {1'b0, in_va[31:0]} - {1'b0, e_va[31:0]};
+
+  reg s2_valid_reg;
+  reg [MCHK_W-1:0] s2_early_reg;
+  reg s2_zero_reg;
+  reg s2_paged_reg;
+  reg s2_shift_bad_reg;
+  reg [4:0] s2_shift_reg;
+  reg [20:0] s2_mask_reg;
+  reg [20:0] s2_first_off_reg;
+  reg [31:0] s2_off_lo_reg;
+  reg s2_borrow_reg;
+  reg [31:0] s2_va_hi_reg;
+  reg [31:0] s2_e_va_hi_reg;
+  reg [LEN_W-1:0] s2_len_reg;
+  reg [ADDR_W-1:0] s2_e_len_reg;
+  reg [ADDR_W-1:0] s2_e_base_reg;
+  reg [MR_W-1:0] s2_region_reg;
+  reg [`BSR_QPN_W-1:0] s2_qpn_reg;
+  reg [7:0] s2_tag_reg;
+  reg s2_epoch_reg;
+
+  reg [MCHK_W-1:0] early_1;
+
+  // pick the first failing check
+  always @(*) begin
+    if (key_bad_1) begin
+      early_1 = `BSR_MCHK_KEY;
+    end else if (pd_bad_1) begin
+      early_1 = `BSR_MCHK_PD;
+    end else if (access_bad_1) begin
+      early_1 = `BSR_MCHK_ACCESS;
+    end else begin
+      early_1 = `BSR_MCHK_OK;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s2_valid_reg <= 1'b0;
+    end else begin
+      s2_valid_reg <= in_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    s2_early_reg <= early_1;
+    s2_zero_reg <= in_len == {LEN_W{1'b0}};
+    s2_paged_reg <= e_paged;
+    s2_shift_bad_reg <= shift_bad_1;
+    s2_shift_reg <= e_shift;
+    s2_mask_reg <= mask_1;
+    s2_first_off_reg <= e_va[20:0] & mask_1;
+    s2_off_lo_reg <= off_lo_1[31:0];
+    s2_borrow_reg <= off_lo_1[32];
+    s2_va_hi_reg <= in_va[63:32];
+    s2_e_va_hi_reg <= e_va[63:32];
+    s2_len_reg <= in_len;
+    s2_e_len_reg <= e_len;
+    s2_e_base_reg <= e_base;
+    s2_region_reg <= in_key[8+:MR_W];
+    s2_qpn_reg <= in_qpn;
+    s2_tag_reg <= in_tag;
+    s2_epoch_reg <= in_epoch;
+  end
+
+  // stage 2: high half of the offset, low halves of the end, IOVA and position
+  wire [32:0] off_hi_2 = {1'b0, s2_va_hi_reg} - {1'b0, s2_e_va_hi_reg} - {32'd0, s2_borrow_reg};
+  wire [32:0] end_lo_2 = {1'b0, s2_off_lo_reg} + {1'b0, s2_len_reg};
+  wire [32:0] iova_lo_2 = {1'b0, s2_e_base_reg[31:0]} + {1'b0, s2_off_lo_reg};
+  wire [32:0] pos_lo_2 = {1'b0, s2_off_lo_reg} + {12'd0, s2_first_off_reg};
+
+  reg s3_valid_reg;
+  reg [MCHK_W-1:0] s3_early_reg;
+  reg s3_zero_reg;
+  reg s3_paged_reg;
+  reg s3_shift_bad_reg;
+  reg [4:0] s3_shift_reg;
+  reg [20:0] s3_mask_reg;
+  reg [31:0] s3_off_hi_reg;
+  reg s3_below_reg;
+  reg [31:0] s3_end_lo_reg;
+  reg s3_end_carry_reg;
+  reg [31:0] s3_iova_lo_reg;
+  reg s3_iova_carry_reg;
+  reg [31:0] s3_pos_lo_reg;
+  reg s3_pos_carry_reg;
+  reg [ADDR_W-1:0] s3_e_len_reg;
+  reg [ADDR_W-1:0] s3_e_base_reg;
+  reg [MR_W-1:0] s3_region_reg;
+  reg [`BSR_QPN_W-1:0] s3_qpn_reg;
+  reg [7:0] s3_tag_reg;
+  reg s3_epoch_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s3_valid_reg <= 1'b0;
+    end else begin
+      s3_valid_reg <= s2_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s3_early_reg <= s2_early_reg;
+    s3_zero_reg <= s2_zero_reg;
+    s3_paged_reg <= s2_paged_reg;
+    s3_shift_bad_reg <= s2_shift_bad_reg;
+    s3_shift_reg <= s2_shift_reg;
+    s3_mask_reg <= s2_mask_reg;
+    s3_off_hi_reg <= off_hi_2[31:0];
+    s3_below_reg <= off_hi_2[32];
+    s3_end_lo_reg <= end_lo_2[31:0];
+    s3_end_carry_reg <= end_lo_2[32];
+    s3_iova_lo_reg <= iova_lo_2[31:0];
+    s3_iova_carry_reg <= iova_lo_2[32];
+    s3_pos_lo_reg <= pos_lo_2[31:0];
+    s3_pos_carry_reg <= pos_lo_2[32];
+    s3_e_len_reg <= s2_e_len_reg;
+    s3_e_base_reg <= s2_e_base_reg;
+    s3_region_reg <= s2_region_reg;
+    s3_qpn_reg <= s2_qpn_reg;
+    s3_tag_reg <= s2_tag_reg;
+    s3_epoch_reg <= s2_epoch_reg;
+  end
+
+  // stage 3: high halves, low compare of the end against the length
+  wire [32:0] end_hi_3 = {1'b0, s3_off_hi_reg} + {32'd0, s3_end_carry_reg};
+  wire [31:0] iova_hi_3 = s3_e_base_reg[63:32] + s3_off_hi_reg + {31'd0, s3_iova_carry_reg};
+  wire [31:0] pos_hi_3 = s3_off_hi_reg + {31'd0, s3_pos_carry_reg};
+  wire end_lo_above_3 = s3_end_lo_reg > s3_e_len_reg[31:0];
+
+  reg s4_valid_reg;
+  reg [MCHK_W-1:0] s4_early_reg;
+  reg s4_zero_reg;
+  reg s4_paged_reg;
+  reg s4_shift_bad_reg;
+  reg [4:0] s4_shift_reg;
+  reg [20:0] s4_mask_reg;
+  reg s4_below_reg;
+  reg [32:0] s4_end_hi_reg;
+  reg s4_end_lo_above_reg;
+  reg [31:0] s4_e_len_hi_reg;
+  reg [ADDR_W-1:0] s4_iova_reg;
+  reg [ADDR_W-1:0] s4_pos_reg;
+  reg [ADDR_W-1:0] s4_e_base_reg;
+  reg [MR_W-1:0] s4_region_reg;
+  reg [`BSR_QPN_W-1:0] s4_qpn_reg;
+  reg [7:0] s4_tag_reg;
+  reg s4_epoch_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s4_valid_reg <= 1'b0;
+    end else begin
+      s4_valid_reg <= s3_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s4_early_reg <= s3_early_reg;
+    s4_zero_reg <= s3_zero_reg;
+    s4_paged_reg <= s3_paged_reg;
+    s4_shift_bad_reg <= s3_shift_bad_reg;
+    s4_shift_reg <= s3_shift_reg;
+    s4_mask_reg <= s3_mask_reg;
+    s4_below_reg <= s3_below_reg;
+    s4_end_hi_reg <= end_hi_3;
+    s4_end_lo_above_reg <= end_lo_above_3;
+    s4_e_len_hi_reg <= s3_e_len_reg[63:32];
+    s4_iova_reg <= {iova_hi_3, s3_iova_lo_reg};
+    s4_pos_reg <= {pos_hi_3, s3_pos_lo_reg};
+    s4_e_base_reg <= s3_e_base_reg;
+    s4_region_reg <= s3_region_reg;
+    s4_qpn_reg <= s3_qpn_reg;
+    s4_tag_reg <= s3_tag_reg;
+    s4_epoch_reg <= s3_epoch_reg;
+  end
+
+  // stage 4: bounds verdict, page index and page room
+  wire end_above_4 = (s4_end_hi_reg > {1'b0, s4_e_len_hi_reg}) ||
+      ((s4_end_hi_reg == {1'b0, s4_e_len_hi_reg}) && s4_end_lo_above_reg);
+  wire bounds_bad_4 = s4_below_reg || end_above_4;
+  wire [51:0] small_index_4 = s4_pos_reg[63:12];
+  wire [4:0] extra_shift_4 = s4_shift_reg - MIN_SHIFT;
+  wire [51:0] page_index_4 = small_index_4 >> extra_shift_4;
+  wire [20:0] page_off_4 = s4_pos_reg[20:0] & s4_mask_reg;
+  wire [21:0] page_size_4 = {1'b0, s4_mask_reg} + 22'd1;
+  wire [21:0] paged_left_4 = page_size_4 - {1'b0, page_off_4};
+  wire [21:0] flat_left_4 = SMALL_PAGE - {10'd0, s4_iova_reg[11:0]};
+
+  reg [MCHK_W-1:0] status_4;
+
+  always @(*) begin
+    if (s4_zero_reg) begin
+      status_4 = `BSR_MCHK_OK;
+    end else if (s4_early_reg != `BSR_MCHK_OK) begin
+      status_4 = s4_early_reg;
+    end else if (bounds_bad_4) begin
+      status_4 = `BSR_MCHK_BOUNDS;
+    end else if (s4_shift_bad_reg) begin
+      status_4 = `BSR_MCHK_XLATE;
+    end else begin
+      status_4 = `BSR_MCHK_OK;
+    end
+  end
+
+  // A zero-length check needs no key, so it never translates and its
+  // address fields read zero.
+  wire translate_4 = (status_4 == `BSR_MCHK_OK) && !s4_zero_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= s4_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    out_status <= status_4;
+    out_paged <= translate_4 && s4_paged_reg;
+    out_iova <= (translate_4 && !s4_paged_reg) ? s4_iova_reg : {ADDR_W{1'b0}};
+    out_page_left <= !translate_4 ? 22'd0 : (s4_paged_reg ? paged_left_4 : flat_left_4);
+    out_page_index <= page_index_4;
+    out_page_off <= page_off_4;
+    out_page_mask <= s4_mask_reg;
+    out_list_base <= s4_e_base_reg;
+    out_region <= s4_region_reg;
+    out_qpn <= s4_qpn_reg;
+    out_tag <= s4_tag_reg;
+    out_epoch <= s4_epoch_reg;
+  end
+
+endmodule
