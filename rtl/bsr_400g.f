@@ -61,3 +61,6 @@ rtl/bsr_cq_in.v
 rtl/bsr_cq_ring.v
 rtl/bsr_cq_eq.v
 rtl/bsr_cq.v
+rtl/bsr_req_comp_exec.v
+rtl/bsr_req_comp_out.v
+rtl/bsr_req_comp.v

@@ -374,6 +374,11 @@
 `define BSR_TD_PIN_REL 421
 `define BSR_TD_W 422
 
+// Timer kinds
+`define BSR_TMR_IDLE 2'd0
+`define BSR_TMR_ACK 2'd1
+`define BSR_TMR_RNR 2'd2
+
 // Local-port item kinds
 `define BSR_LK_W 4
 `define BSR_LK_SQ_DB 4'd0
@@ -384,6 +389,7 @@
 `define BSR_LK_CREDIT 4'd5
 `define BSR_LK_CQ 4'd6
 `define BSR_LK_ADVANCE 4'd7
+`define BSR_LK_CE 4'd8
 `define BSR_LK_CMD 4'hF
 
 // Local-port item: kind, QPN and a 128-bit body
@@ -398,6 +404,7 @@
 `define BSR_LB_GRANT_QUANTUM 23:0
 `define BSR_LB_TIMER_KIND 1:0
 `define BSR_LB_TIMER_GEN 9:2
+`define BSR_LB_CE_TICK 15:0
 `define BSR_LB_CREDIT_SSN 23:0
 `define BSR_LB_CREDIT_PSN 47:24
 `define BSR_LB_ADV_SSN 23:0

@@ -1,0 +1,276 @@
+Requester completion
+====================
+
+Requester completion (``bsr_req_comp``) keeps one record for every WQE that
+the requester has started and not yet completed. It reads every response to
+the QP's requests and every timer expiry, retires WQEs in posting order,
+writes their completion requests, and restarts transmission when packets are
+lost. It is the only writer of the requester-completion slice and of the
+record pool.
+
+The unit is split into three modules.
+
+=======================  ======================================================
+Module                   Contents
+=======================  ======================================================
+``bsr_req_comp``         Input selection, slice fill and writeback, slice,
+                         record and link RAMs, free list, side queues
+``bsr_req_comp_exec``    Execute stage: response and timer rules, retirement,
+                         walk steps, completion and local item contents
+``bsr_req_comp_out``     Ordered event queue to the completion engine, the
+                         cache's local input and the QP error and flush ports
+=======================  ======================================================
+
+Ports
+-----
+
+==============================  =========  ===========================================
+Port                            Direction  Use
+==============================  =========  ===========================================
+``s_fill_*``                    in/out     Slice fill, owner 2 (``s_fill_ready`` out)
+``s_wb_*``                      in/out     Slice writeback, 224 bits on ``s_wb_data``
+``s_ap_*``                      in         Append message from ``bsr_req_tx``
+                                           (``BSR_AP_*``), one per WQE, no pin
+``s_comp_*``                    in         Cache items (``BSR_CI_*``): responses and
+                                           TIMER items, each with a pin
+``m_pin_*``                     out        Pin release
+``m_rel_*``                     out        Receive handle release (index 3 on
+                                           ``bsr_rx_parse``)
+``m_cr_*``                      out        Completion requests (``BSR_CR_*``), input 0
+                                           of ``bsr_cq``
+``m_local_*``                   out        CREDIT, REWIND and ADVANCE items, cache
+                                           local input 2
+``m_rec_free_valid``            out        One freed record per pulse
+``m_tmr_*``                     out        Timer requests: kind, QPN, deadline code,
+                                           generation
+``m_qperr_*``                   out        Request to move the QP to ERR
+``m_flush_*``                   out        QPN and first SQ index without a record,
+                                           after the last error completion
+``stat_nak_rx``,                out        One-cycle statistics pulses
+``stat_rnr_rx``,
+``stat_retransmit``,
+``stat_timeout``
+==============================  =========  ===========================================
+
+The timer kind on ``m_tmr_kind`` is 0 to disarm, 1 for the ACK timer and 2
+for the RNR timer. The deadline code is the context's ``ACK_TIMEOUT`` for the
+ACK timer and the timer field of the RNR NAK's syndrome for the RNR timer. The
+generation counts up by one on every request, and a TIMER item is acted on
+only when its kind and generation match the last request. ``NUM_SLOTS`` and
+``NUM_REC`` are parameters, so that tests can run with small tables.
+
+Pipeline
+--------
+
+Every operation passes three stages: select and slice read, record read, and
+execute with slice write. An operation is an append, a cache item or a walk
+step. Walk steps are operations that the execute stage queues for itself, and
+they go ahead of new inputs, in the way a replay lane does. Appends and items
+alternate when both wait. The unit takes one operation per cycle as long as
+no walk step waits, so a stream of responses to different QPs is taken at one
+per cycle.
+
+The slice RAM holds the 224-bit slice and a copy of the configuration that
+the unit needs (retry count, RNR retry count, PMTU, ACK timeout and send CQN).
+The read stage merges the write made two operations ahead and the execute
+stage merges the write made one operation ahead, so two operations of one
+slot can follow each other without a stall. The read stage reads the head
+record with the head pointer it has. If the operation just ahead in the same
+slot changed the head, the tail or the empty flag, that record read is stale.
+The execute stage then skips the head, and a walk step repeats the work.
+
+A fill or a writeback stops new operations, waits until the two stages are
+empty and then writes or reads the slice RAM. The slot concerned has no pins,
+so no operation of it can be in flight. Ready is held until valid falls or
+the cache moves to another slot.
+
+Record pool
+-----------
+
+A record is allocated when an append is taken, and its body (everything in
+the append except slot and QPN) is written in the same cycle. Records that
+were never used are handed out first, from a counter, and freed records are
+handed out through a free-list FIFO that holds every record, so no reset sweep
+is needed. Records of one QP are linked through a separate link RAM, and the
+slice keeps the head, the tail and an empty flag. Records, links and the free
+list are indexed by record and survive an eviction of the slot.
+
+The RAM accesses per operation are given below. Each RAM is a 1R1W RAM
+behind ``bsr_ram_1r1w``.
+
+=============  ===============  ===========================================
+RAM            Read             Write
+=============  ===============  ===========================================
+Slice          every operation  every operation, and the fill
+Record body    every operation  append
+Link           every operation  append to a non-empty list
+Free list      append (FIFO)    retirement and late appends (FIFO)
+=============  ===============  ===========================================
+
+Retirement
+----------
+
+The slice keeps the oldest unacknowledged PSN (bytes 0 to 2, where firmware
+writes the send start PSN) and the newest MSN. A response moves the
+unacknowledged PSN to one above its own PSN (an ACK or a read response) or to
+its PSN (a NAK), provided the PSN is between the oldest unacknowledged PSN and
+the end of the last WQE sent. The MSN is taken when it is newer. The head
+record retires when both of these hold:
+
+* its SSN is at most the MSN,
+* its last PSN is below the oldest unacknowledged PSN.
+
+A Read's last PSN is the PSN of its last response, so the second rule also
+keeps a Read until all of its responses have arrived. All comparisons are
+modulo 2^24. Retirement stops at the first record that does not retire, so
+WQEs complete in posting order, which is the rule of the InfiniBand
+Architecture chapter "SQ Logic Can Use MSN to Complete WQEs". In its worked
+example the first read response (PSN 3, MSN 4) retires SSNs 1 and 2, the last
+one (PSN 5) retires the Read, and the ACK of PSN 6 retires SSN 4.
+
+An item retires at most the head record in its own pass. When the next record
+may also retire, it starts a walk, which holds the item's pin and retires one
+record per pass until the bounds stop it. Only one walk per QP runs at a time
+(``walking`` in the slice), and items that arrive during a walk only update
+the bounds. When retirement stops, the walk sends a CREDIT item with the
+highest retired SSN and the oldest unacknowledged PSN and returns the pin.
+
+Each retired record is freed and pulses ``m_rec_free_valid``. A signaled WQE,
+and every WQE that completes with an error, gets a completion request with the
+send CQN, the WQE's opcode, length, wr_id and SQ index, the QPN and the
+status.
+
+Reads and atomics
+-----------------
+
+The slice tracks the oldest Read or Atomic that still waits for responses,
+with the PSN of its next expected response. A response at that PSN advances
+it, and the last response of the Read (or the atomic acknowledge) ends the
+tracking. Reads appended while one is tracked are counted, and when the
+tracked one ends a walk finds the next one. Response payload is not placed
+yet: the receive handle of every response is released at once.
+
+Rewinds
+-------
+
+A rewind restarts transmission at the oldest unacknowledged PSN. It is caused
+by these events:
+
+* a NAK-sequence, which first acknowledges everything below its PSN,
+* an implied NAK, which is a response above the next expected response of the
+  tracked Read or Atomic (an ACK at that PSN counts too); the oldest
+  unacknowledged PSN moves to the expected PSN first,
+* an ACK timeout,
+* the end of an RNR wait.
+
+The walk finds the record that holds the PSN and sends a REWIND item with the
+record, the PSN, the SSN, the SQ index and the byte offset, which is the PSN
+less the record's first PSN shifted left by the PMTU code plus 7.
+
+Every rewind opens a gap at its PSN. A NAK-sequence at the gap's PSN does not
+rewind again. When the gap is at an expected Read or Atomic response,
+responses above it are discarded until the response at the gap arrives or the
+timer fires. Any progress past the gap closes it.
+
+After a rewind, retiring the rewound WQE or a later one sends an ADVANCE item
+(the next WQE's SSN, first PSN and SQ index) ahead of that WQE's completion
+request. The output queue keeps the completion request until the cache has
+taken the ADVANCE. This continues until the QP's list is empty or the next
+rewind.
+
+Counters and timers
+-------------------
+
+The retry counter counts the retries used since the last progress. Each
+timeout, rewinding NAK-sequence and implied NAK uses one, and when the count
+already equals the context's retry count the QP fails with a retry-exceeded
+error. Progress of the oldest unacknowledged PSN clears the count.
+
+An RNR NAK arms the RNR timer with its timer code and waits. It uses one RNR
+retry unless the RNR retry count is 7, which means unlimited, and fails with
+an RNR-retry-exceeded error when none is left. While the wait lasts, a
+NAK-sequence acknowledges but never rewinds, and one at the RNR NAK's PSN is
+ignored. The RNR expiry rewinds and arms the ACK timer.
+
+The ACK timer is armed by the first append to a QP with nothing outstanding,
+restarted by every progress and every rewind, and disarmed when everything
+sent has been acknowledged.
+
+Errors, fence and flush
+-----------------------
+
+A fatal NAK (invalid request, remote access, remote operation), an RNR or
+retry exhaustion, or a NAK with a reserved syndrome sets the error fence in
+the slice in the execute stage that decides it. The fence drops every later
+response and timer item of the QP (their pins and handles are returned) and
+sends ``m_qperr``. A walk then completes the QP's records in order. Records
+that satisfy the retirement rules complete successfully, the next one gets
+the error status and the rest get the flush status. When the last record is
+freed, ``m_flush`` hands ``bsr_cq`` the SQ index after it, and it leaves only
+after the last completion request of the QP. An append that arrives after the
+hand-off frees its record at once without a completion request, because that
+WQE lies past the hand-off index and the flush engine completes it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30
+
+   * - Cause
+     - Status
+   * - Retries exhausted
+     - ``BSR_ST_RETRY_EXC_ERR``
+   * - RNR retries exhausted
+     - ``BSR_ST_RNR_RETRY_EXC_ERR``
+   * - NAK invalid request or invalid RD request
+     - ``BSR_ST_REM_INV_REQ_ERR``
+   * - NAK remote access
+     - ``BSR_ST_REM_ACCESS_ERR``
+   * - NAK remote operational error
+     - ``BSR_ST_REM_OP_ERR``
+   * - Reserved syndrome or NAK code
+     - ``BSR_ST_BAD_RESP_ERR``
+
+Slice layout
+------------
+
+Bit positions are within the 224-bit slice (context bytes 100 to 127). A slice
+of zeros with a start PSN in bits 23:0 is a QP with no history.
+
+==========  ===============================================================
+Bits        Field
+==========  ===============================================================
+23:0        Oldest unacknowledged PSN
+47:24       Newest MSN
+71:48       Highest retired SSN
+95:72       PSN after the last appended WQE
+119:96      PSN of the RNR wait
+143:120     Next expected response PSN of the tracked Read or Atomic
+156:144     Head record
+169:157     Tail record
+182:170     Record of the last rewind
+185:183     Retries used
+188:186     RNR retries used
+196:189     Timer generation
+201:197     Reads and atomics appended behind the tracked one
+204:202     Error code
+217:205     Flags: non-empty, read tracked, gap, RNR wait, timer armed, fence,
+            error completed, flushed, walking, rewind pending, read search
+            pending, rewind active, rewound WQE retired
+==========  ===============================================================
+
+Not built yet
+-------------
+
+* Read response and atomic result placement through the receive translation
+  port and the write client 2. A Read or Atomic retires as soon as its last
+  response arrives, and completion requests never set ``BSR_CR_WAIT_EN``.
+* ``bsr_timer``. The timer requests and TIMER items follow the interface
+  above, which the timer unit must adopt.
+* ADVANCE items are not coalesced: one is sent for every WQE retired while a
+  rewind is active.
+* Items that reach a QP while a walk searches for the rewind record may move
+  the rewind PSN to a later oldest unacknowledged PSN than the one that caused
+  the rewind. The resend then starts later, which is safe.
+* The execute stage holds a 24-bit subtract, its compare and the retirement
+  compares in series. Synthesis must confirm 480 MHz, or the PSN differences
+  must move into the record-read stage.

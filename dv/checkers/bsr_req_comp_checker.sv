@@ -1,0 +1,222 @@
+// Requester completion checker
+
+module bsr_req_comp_checker #(
+    parameter int NUM_REC = 8192,
+    parameter int CR_W = 221,
+    parameter int LI_W = 148
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic s_fill_valid,
+    input logic s_fill_ready,
+    input logic s_wb_valid,
+    input logic s_wb_ready,
+    input logic s_ap_valid,
+    input logic s_ap_ready,
+    input logic s_comp_valid,
+    input logic s_comp_ready,
+
+    input logic m_pin_valid,
+    input logic m_pin_ready,
+    input logic [9:0] m_pin_slot,
+    input logic m_rel_valid,
+    input logic m_rel_ready,
+    input logic [8:0] m_rel_handle,
+    input logic m_cr_valid,
+    input logic m_cr_ready,
+    input logic [CR_W-1:0] m_cr_data,
+    input logic m_local_valid,
+    input logic m_local_ready,
+    input logic [LI_W-1:0] m_local_data,
+    input logic m_tmr_valid,
+    input logic m_tmr_ready,
+    input logic [30:0] m_tmr_data,
+    input logic m_flush_valid,
+    input logic m_flush_ready,
+    input logic [31:0] m_flush_data,
+    input logic m_qperr_valid,
+    input logic m_qperr_ready,
+    input logic [15:0] m_qperr_qpn,
+
+    input logic s2_go,
+    input logic walk_push,
+    input logic walk_in_ready,
+    input logic pin_push,
+    input logic pin_in_ready,
+    input logic rel_push,
+    input logic rel_in_ready,
+    input logic tmr_push,
+    input logic tmr_in_ready,
+    input logic free_en,
+    input logic free_in_ready,
+    input logic ev_push,
+    input logic [3:0] ev_count,
+    input logic can_alloc,
+    input logic [$clog2(NUM_REC)+1-1:0] fresh,
+    input logic stale,
+    input logic bypass,
+    input logic rec_free_pulse
+);
+
+  // output streams
+  bsr_stream_checker #(.WIDTH(10)) u_pin (
+      .clk(clk),
+      .rst(rst),
+      .valid(m_pin_valid),
+      .ready(m_pin_ready),
+      .data(m_pin_slot)
+  );
+
+  bsr_stream_checker #(.WIDTH(9)) u_rel (
+      .clk(clk),
+      .rst(rst),
+      .valid(m_rel_valid),
+      .ready(m_rel_ready),
+      .data(m_rel_handle)
+  );
+
+  bsr_stream_checker #(.WIDTH(CR_W)) u_cr (
+      .clk(clk),
+      .rst(rst),
+      .valid(m_cr_valid),
+      .ready(m_cr_ready),
+      .data(m_cr_data)
+  );
+
+  bsr_stream_checker #(.WIDTH(31)) u_tmr (
+      .clk(clk),
+      .rst(rst),
+      .valid(m_tmr_valid),
+      .ready(m_tmr_ready),
+      .data(m_tmr_data)
+  );
+
+  bsr_stream_checker #(.WIDTH(32)) u_flush (
+      .clk(clk),
+      .rst(rst),
+      .valid(m_flush_valid),
+      .ready(m_flush_ready),
+      .data(m_flush_data)
+  );
+
+  bsr_stream_checker #(.WIDTH(16)) u_qperr (
+      .clk(clk),
+      .rst(rst),
+      .valid(m_qperr_valid),
+      .ready(m_qperr_ready),
+      .data(m_qperr_qpn)
+  );
+
+  bsr_stream_checker #(.WIDTH(LI_W)) u_local (
+      .clk(clk),
+      .rst(rst),
+      .valid(m_local_valid),
+      .ready(m_local_ready),
+      .data(m_local_data)
+  );
+
+  // quiet from the second reset edge on
+  a_reset_quiet :
+  assert property (@(posedge clk) rst ##1 rst |-> !(m_pin_valid || m_rel_valid ||
+      m_cr_valid || m_local_valid || m_tmr_valid || m_flush_valid || m_qperr_valid ||
+      s_ap_ready || s_comp_ready || s_fill_ready || s_wb_ready || rec_free_pulse));
+
+  // fill and writeback answer only what is asked
+  a_fill_ready :
+  assert property (@(posedge clk) disable iff (rst) s_fill_ready |-> s_fill_valid);
+
+  a_wb_ready :
+  assert property (@(posedge clk) disable iff (rst) s_wb_ready |-> s_wb_valid);
+
+  a_one_input :
+  assert property (@(posedge clk) disable iff (rst) !(s_ap_ready && s_comp_ready));
+
+  // admission leaves room in every queue the execute stage writes
+  a_walk_room :
+  assert property (@(posedge clk) disable iff (rst) s2_go && walk_push |-> walk_in_ready);
+
+  a_pin_room :
+  assert property (@(posedge clk) disable iff (rst) s2_go && pin_push |-> pin_in_ready);
+
+  a_rel_room :
+  assert property (@(posedge clk) disable iff (rst) s2_go && rel_push |-> rel_in_ready);
+
+  a_tmr_room :
+  assert property (@(posedge clk) disable iff (rst) s2_go && tmr_push |-> tmr_in_ready);
+
+  a_free_room :
+  assert property (@(posedge clk) disable iff (rst) s2_go && free_en |-> free_in_ready);
+
+  a_event_room :
+  assert property (@(posedge clk) disable iff (rst) ev_push |-> ev_count < 8);
+
+  // record pool
+  a_append_has_record :
+  assert property (@(posedge clk) disable iff (rst) s_ap_ready |-> can_alloc);
+
+  a_fresh_range :
+  assert property (@(posedge clk) disable iff (rst) fresh <= NUM_REC);
+
+  a_free_pulse :
+  assert property (@(posedge clk) disable iff (rst) s2_go && free_en |=> rec_free_pulse);
+
+  // a stale head read comes only from the op just ahead in the same slot
+  a_stale_bypass :
+  assert property (@(posedge clk) disable iff (rst) stale |-> bypass);
+
+endmodule
+
+bind bsr_req_comp bsr_req_comp_checker #(
+    .NUM_REC(NUM_REC)
+) u_bsr_req_comp_checker (
+    .clk(clk),
+    .rst(rst),
+    .s_fill_valid(s_fill_valid),
+    .s_fill_ready(s_fill_ready),
+    .s_wb_valid(s_wb_valid),
+    .s_wb_ready(s_wb_ready),
+    .s_ap_valid(s_ap_valid),
+    .s_ap_ready(s_ap_ready),
+    .s_comp_valid(s_comp_valid),
+    .s_comp_ready(s_comp_ready),
+    .m_pin_valid(m_pin_valid),
+    .m_pin_ready(m_pin_ready),
+    .m_pin_slot(m_pin_slot),
+    .m_rel_valid(m_rel_valid),
+    .m_rel_ready(m_rel_ready),
+    .m_rel_handle(m_rel_handle),
+    .m_cr_valid(m_cr_valid),
+    .m_cr_ready(m_cr_ready),
+    .m_cr_data(m_cr_data),
+    .m_local_valid(m_local_valid),
+    .m_local_ready(m_local_ready),
+    .m_local_data(m_local_data),
+    .m_tmr_valid(m_tmr_valid),
+    .m_tmr_ready(m_tmr_ready),
+    .m_tmr_data({m_tmr_gen, m_tmr_code, m_tmr_qpn, m_tmr_kind}),
+    .m_flush_valid(m_flush_valid),
+    .m_flush_ready(m_flush_ready),
+    .m_flush_data({m_flush_sq_idx, m_flush_qpn}),
+    .m_qperr_valid(m_qperr_valid),
+    .m_qperr_ready(m_qperr_ready),
+    .m_qperr_qpn(m_qperr_qpn),
+    .s2_go(s2_go),
+    .walk_push(walk_push),
+    .walk_in_ready(walk_in_ready),
+    .pin_push(pin_push),
+    .pin_in_ready(pin_in_ready),
+    .rel_push(rel_push),
+    .rel_in_ready(rel_in_ready),
+    .tmr_push(tmr_push),
+    .tmr_in_ready(tmr_in_ready),
+    .free_en(free_en),
+    .free_in_ready(free_in_ready),
+    .ev_push(s2_go && (adv_valid || cqe_valid || post_valid || qperr_valid || flush_valid)),
+    .ev_count(ev_count),
+    .can_alloc(can_alloc),
+    .fresh(fresh_reg),
+    .stale(s2_stale),
+    .bypass(s2_bypass),
+    .rec_free_pulse(m_rec_free_valid)
+);

@@ -1,0 +1,409 @@
+// Requester completion directed cases
+
+// evict a slot and fill it back from what the writeback returned
+task automatic evict_and_refill(int qp);
+  logic [`BSR_SLICE_COMP_BYTES*8-1:0] saved;
+  logic [`BSR_CTX_W-1:0] ctx = '0;
+  @(negedge clk);
+  s_wb_valid = 1'b1;
+  s_wb_slot  = qp;
+  @(posedge clk);
+  while (!s_wb_ready) @(posedge clk);
+  saved = s_wb_data;
+  @(negedge clk);
+  s_wb_valid = 1'b0;
+  if (saved[23:0] != qps[qp].ack)
+    fail_check($sformatf("QP %0d: written-back PSN %0h, expected %0h", qp, saved[23:0], qps[qp].ack));
+  ctx[`BSR_CB_PMTU] = qps[qp].pmtu_code;
+  ctx[`BSR_CB_RETRY_CNT] = qps[qp].retry_cnt;
+  ctx[`BSR_CB_RNR_RETRY] = qps[qp].rnr_limit;
+  ctx[`BSR_CB_ACK_TIMEOUT] = 5'd14;
+  ctx[`BSR_CB_SEND_CQN] = qp + 12'h40;
+  ctx[`BSR_CB_COMP_SLICE] = saved;
+  drive_fill(qp + 1, '0);
+  drive_fill(qp, ctx);
+  $display("  slot %0d written back and filled again", qp);
+endtask
+
+// two-packet Send acknowledged packet by packet
+task automatic case_pkt_ack();
+  open_qp(0, 24'd15);
+  post(0, OP_SEND, 2);
+  settle();
+  ack(0, 24'd15, 24'd0);
+  settle();
+  expect_model(qps[0].retired_ssn == 0, "ACK with MSN 0 retired a WQE");
+  expect_cqes(0, 0, "ACK of PSN 15");
+  ack(0, 24'd16, 24'd1);
+  settle();
+  expect_model(qps[0].retired_ssn == 1, "ACK with MSN 1 did not retire SSN 1");
+  expect_cqes(0, 0, "ACK of PSN 16");
+endtask
+
+// three Sends retired by one coalesced ACK, across a writeback
+task automatic case_coalesced();
+  open_qp(0, 24'd1);
+  open_qp(2, 24'h00_1000);
+  for (int i = 0; i < 3; i++) post(0, OP_SEND, 1);
+  for (int i = 0; i < 4; i++) post(2, OP_WRITE, 1, i[0]);
+  settle();
+  ack(0, 24'd3, 24'd3);
+  settle();
+  expect_model(qps[0].retired_ssn == 3, "coalesced ACK did not retire SSNs 1 to 3");
+  expect_cqes(0, 0, "coalesced ACK");
+  ack(2, 24'h00_1001, 24'd2);
+  settle();
+  evict_and_refill(2);
+  ack(2, 24'h00_1003, 24'd4);
+  settle();
+  expect_model(qps[2].retired_ssn == 4, "ACK after refill did not retire");
+endtask
+
+// two Sends, a three-packet Read and a Send, as in the reference chapter
+task automatic case_worked();
+  open_qp(0, 24'd1);
+  post(0, OP_SEND, 1);
+  post(0, OP_SEND, 1);
+  post(0, OP_READ, 3);
+  post(0, OP_SEND, 1);
+  settle();
+  read_resp(0, `BSR_OP_READ_RESP_FIRST, 24'd3, 24'd4);
+  settle();
+  expect_model(qps[0].retired_ssn == 2, "first read response must retire SSNs 1 and 2 only");
+  expect_cqes(0, 0, "first read response");
+  read_resp(0, `BSR_OP_READ_RESP_MIDDLE, 24'd4, 24'd0);
+  settle();
+  expect_model(qps[0].retired_ssn == 2, "middle read response retired a WQE");
+  read_resp(0, `BSR_OP_READ_RESP_LAST, 24'd5, 24'd4);
+  settle();
+  expect_model(qps[0].retired_ssn == 3, "last read response must retire the Read only");
+  expect_cqes(0, 0, "last read response");
+  ack(0, 24'd6, 24'd4);
+  settle();
+  expect_model(qps[0].retired_ssn == 4, "ACK of PSN 6 must retire SSN 4");
+  expect_cqes(0, 0, "final ACK");
+endtask
+
+// a coalesced ACK whose PSN and MSN pass an outstanding Read
+task automatic case_past_read();
+  open_qp(0, 24'd1);
+  post(0, OP_SEND, 1);
+  post(0, OP_READ, 3);
+  post(0, OP_SEND, 1);
+  post(0, OP_SEND, 1);
+  open_qp(1, 24'd1);
+  post(1, OP_SEND, 1);
+  post(1, OP_READ, 3);
+  post(1, OP_SEND, 1);
+  post(1, OP_SEND, 1);
+  settle();
+
+  // read responses lost: the ACK is an implied NAK at PSN 2
+  ack(0, 24'd6, 24'd4);
+  settle();
+  expect_model(qps[0].retired_ssn == 0, "ACK past the Read retired a WQE");
+  read_resp(0, `BSR_OP_READ_RESP_FIRST, 24'd2, 24'd4);
+  read_resp(0, `BSR_OP_READ_RESP_MIDDLE, 24'd3, 24'd0);
+  settle();
+  expect_model(qps[0].retired_ssn == 1, "first read response retired past the Read");
+  read_resp(0, `BSR_OP_READ_RESP_LAST, 24'd4, 24'd4);
+  settle();
+  expect_model(qps[0].retired_ssn == 2, "Read did not retire on its last response");
+  ack(0, 24'd6, 24'd4);
+  settle();
+  expect_model(qps[0].retired_ssn == 4, "final ACK did not retire the Sends");
+
+  // relaxed ordering: the first read response already counts the later Sends
+  read_resp(1, `BSR_OP_READ_RESP_FIRST, 24'd2, 24'd4);
+  settle();
+  expect_model(qps[1].retired_ssn == 1, "MSN 4 retired past the outstanding Read");
+  read_resp(1, `BSR_OP_READ_RESP_MIDDLE, 24'd3, 24'd0);
+  read_resp(1, `BSR_OP_READ_RESP_LAST, 24'd4, 24'd4);
+  ack(1, 24'd6, 24'd4);
+  settle();
+  expect_model(qps[1].retired_ssn == 4, "QP 1 did not finish");
+endtask
+
+// NAK-sequence inside a four-packet Send
+task automatic case_nak_mid();
+  open_qp(0, 24'd10, 3, 7, 3);
+  post(0, OP_SEND, 4);
+  post(0, OP_SEND, 1);
+  open_qp(1, 24'd40, 3, 7, 5);
+  post(1, OP_WRITE, 8);
+  settle();
+  nak(0, 24'd12, 24'd0, 0);
+  settle();
+  expect_model(qps[0].exp_rewind.size() == 0, "no REWIND seen for PSN 12");
+  ack(0, 24'd13, 24'd1);
+  settle();
+  ack(0, 24'd14, 24'd2);
+  nak(1, 24'd45, 24'd0, 0);
+  settle();
+  ack(1, 24'd47, 24'd1);
+  settle();
+  expect_model(qps[0].retired_ssn == 2 && qps[1].retired_ssn == 1, "retirement after the rewinds");
+endtask
+
+// fatal NAK, then flush in order; one QP NAKs while a long retirement is in flight
+task automatic case_fatal();
+  logic [`BSR_CI_W-1:0] first;
+  open_qp(0, 24'd100);
+  for (int i = 0; i < 5; i++) post(0, OP_SEND, 1, i != 1);
+  open_qp(1, 24'd900);
+  for (int i = 0; i < 8; i++) post(1, OP_SEND, 1, 1);
+  settle();
+  $display("  QP 0: ACK of SSN 1, then remote access NAK at PSN 102");
+  ack(0, 24'd100, 24'd1);
+  nak(0, 24'd102, 24'd2, 2);
+  settle(80);
+  expect_model(qps[0].flushed, "QP 0 was not flushed");
+
+  // the NAK arrives on the cycle after a coalesced ACK
+  $display("  QP 1: coalesced ACK of six, remote operation NAK on the next cycle");
+  first = net_item(1, `BSR_OP_ACK, 24'd905, 8'h1F, 24'd6);
+  send_item(first, 0);
+  send_item(net_item(1, `BSR_OP_ACK, 24'd906, {3'b011, 5'd3}, 24'd6));
+  settle(80);
+
+  // late responses and appends after the flush
+  $display("  late responses and appends after the flush");
+  ack(0, 24'd104, 24'd5);
+  post(0, OP_SEND, 1);
+  post(1, OP_SEND, 1);
+  settle(80);
+  expect_model(qps[0].list.size() == 0 && qps[1].list.size() == 0, "records left after flush");
+endtask
+
+// retry exhaustion with acknowledged WQEs not yet retired
+task automatic case_retry();
+  open_qp(0, 24'd200, 2);
+  for (int i = 0; i < 8; i++) post(0, OP_SEND, 1);
+  open_qp(1, 24'd300, 2);
+  for (int i = 0; i < 4; i++) post(1, OP_SEND, 1);
+  settle();
+
+  // MSN lags the PSN, so the first six are acknowledged but not retired
+  $display("  QP 0: one NAK and one timeout spend both retries");
+  ack(0, 24'd205, 24'd0);
+  nak(0, 24'd206, 24'd0, 0);
+  settle();
+  nak(0, 24'd206, 24'd0, 0);
+  settle();
+  expect_model(qps[0].retry_used == 1, "a NAK at the gap PSN spent a retry");
+  fire_timer(0);
+  settle();
+
+  // the MSN arrives with the NAK at the gap, and the last timeout right behind it
+  $display("  QP 0: NAK with MSN 6 and the exhausting timeout on the next cycle");
+  send_item(net_item(0, `BSR_OP_ACK, 24'd206, {3'b011, 5'd0}, 24'd6), 0);
+  fire_timer(0);
+  settle(80);
+  expect_model(qps[0].flushed, "retries did not run out");
+  expect_model(qps[0].retired_ssn == 8, "QP 0 records left");
+
+  $display("  QP 1: three timeouts after one ACK");
+  ack(1, 24'd300, 24'd1);
+  settle();
+  fire_timer(1);
+  settle();
+  fire_timer(1);
+  settle();
+  fire_timer(1);
+  settle(80);
+  expect_model(qps[1].flushed, "timeouts did not exhaust the retries");
+endtask
+
+// PSN wrap at 2^24
+task automatic case_wrap();
+  open_qp(0, 24'hFF_FFFE);
+  post(0, OP_SEND, 3);
+  post(0, OP_SEND, 1);
+  post(0, OP_READ, 2);
+  post(0, OP_SEND, 2);
+  settle();
+  nak(0, 24'hFF_FFFF, 24'd0, 0);
+  settle();
+  ack(0, 24'h00_0000, 24'd1);
+  settle();
+  ack(0, 24'h00_0001, 24'd2);
+  settle();
+  read_resp(0, `BSR_OP_READ_RESP_FIRST, 24'd2, 24'd3);
+  read_resp(0, `BSR_OP_READ_RESP_LAST, 24'd3, 24'd3);
+  ack(0, 24'd5, 24'd4);
+  settle();
+  expect_model(qps[0].retired_ssn == 4, "WQEs across the wrap did not retire");
+endtask
+
+// RNR NAKs, the NAK-sequence they hide and RNR retry exhaustion
+task automatic case_rnr();
+  open_qp(0, 24'd300, 3, 7);
+  post(0, OP_SEND, 1);
+  post(0, OP_SEND, 1);
+  open_qp(1, 24'd50, 3, 1);
+  post(1, OP_SEND, 1);
+  settle();
+  rnr(0, 24'd300, 24'd0, 12);
+  settle();
+  if (tmr_last_kind[0] != 2 || tmr_last_code[0] != 12)
+    fail_check($sformatf("RNR timer armed with kind %0d code %0d", tmr_last_kind[0],
+                         tmr_last_code[0]));
+  nak(0, 24'd300, 24'd0, 0);
+  settle();
+  fire_timer(0);
+  settle();
+  rnr(0, 24'd300, 24'd0, 12);
+  settle();
+  fire_timer(0);
+  settle();
+  if (tmr_last_kind[0] != 1) fail_check("ACK timer not armed after the RNR wait");
+  ack(0, 24'd301, 24'd2);
+  settle();
+  expect_model(qps[0].retired_ssn == 2 && !qps[0].fence, "unlimited RNR retries ended in error");
+
+  rnr(1, 24'd50, 24'd0, 3);
+  settle();
+  fire_timer(1);
+  settle();
+  rnr(1, 24'd50, 24'd0, 3);
+  settle(60);
+  expect_model(qps[1].flushed, "RNR retry limit did not end in error");
+endtask
+
+// one lost response in a 16-packet Read costs one rewind
+task automatic case_read_gap();
+  open_qp(0, 24'd500, 3, 7, 1);
+  post(0, OP_READ, 16);
+  post(0, OP_SEND, 1);
+  settle();
+  read_resp(0, `BSR_OP_READ_RESP_FIRST, 24'd500, 24'd1);
+  for (int p = 502; p < 515; p++) read_resp(0, `BSR_OP_READ_RESP_MIDDLE, p, 24'd0);
+  read_resp(0, `BSR_OP_READ_RESP_LAST, 24'd515, 24'd1);
+  settle();
+  expect_model(qps[0].retry_used == 1, "retry counter must drop by one");
+  for (int p = 501; p < 515; p++) read_resp(0, `BSR_OP_READ_RESP_MIDDLE, p, 24'd0);
+  read_resp(0, `BSR_OP_READ_RESP_LAST, 24'd515, 24'd2);
+  ack(0, 24'd516, 24'd2);
+  settle();
+  expect_model(qps[0].retired_ssn == 2, "Read and Send did not retire");
+endtask
+
+// one response per cycle over many QPs
+task automatic case_stream();
+  int queues = 48;
+  int depth = 5;
+  longint start;
+  longint taken;
+  for (int qp = 0; qp < queues; qp++) open_qp(qp, 24'h10_0000 * qp + 24'hFF_FFFD);
+  for (int round = 0; round < depth; round++)
+    for (int qp = 0; qp < queues; qp++) post(qp, OP_SEND, 1, 1);
+  settle();
+  $display("  %0d ACKs, one per cycle", queues * depth);
+  start = cycle;
+  for (int round = 0; round < depth; round++) begin
+    for (int qp = 0; qp < queues; qp++) begin
+      bit [23:0] psn = 24'h10_0000 * qp + 24'hFF_FFFD + round;
+      send_item(net_item(qp, `BSR_OP_ACK, psn, 8'h1F, round + 1), 0);
+    end
+  end
+  @(negedge clk);
+  s_comp_valid = 1'b0;
+  taken = cycle - start;
+  $display("  %0d items taken in %0d cycles", queues * depth, taken);
+  if (stall_pct == 0 && taken > queues * depth + 4)
+    fail_check($sformatf("%0d items took %0d cycles", queues * depth, taken));
+  settle(100);
+  for (int qp = 0; qp < queues; qp++)
+    expect_model(qps[qp].retired_ssn == depth, $sformatf("QP %0d not fully retired", qp));
+endtask
+
+// MSN a correct responder reports with a response at PSN q
+function automatic bit [23:0] peer_msn(int qp, bit [23:0] q, bit below);
+  bit [23:0] msn = qps[qp].retired_ssn;
+  foreach (qps[qp].list[i]) begin
+    bit [23:0] last = qps[qp].list[i].last;
+    if (below ? after(q, last) : !after(last, q)) msn = qps[qp].list[i].ssn;
+  end
+  return msn;
+endfunction
+
+// random traffic over many QPs against the reference model
+task automatic case_random();
+  int queues = 24;
+  int steps;
+  longint last_item[MAX_QP];
+  if (!$value$plusargs("steps=%d", steps)) steps = 3000;
+  for (int qp = 0; qp < queues; qp++) begin
+    open_qp(qp, $urandom(), 7, 7, $urandom_range(5, 1));
+    last_item[qp] = 0;
+  end
+  for (int step = 0; step < steps; step++) begin
+    int qp = $urandom_range(queues - 1);
+    qp_model m = qps[qp];
+    int outstanding = m.list.size();
+    int pick = $urandom_range(99);
+    bit [23:0] span = m.end_psn() - m.ack;
+    if (step % 500 == 0) $display("  step %0d, %0d records in use", step, appends - frees);
+    if (m.fence) continue;
+    if (cycle - last_item[qp] < 40) begin
+      @(posedge clk);
+      continue;
+    end
+    last_item[qp] = cycle;
+    if (pick < 30 && outstanding < 12 && appends - frees < NUM_REC - 16) begin
+      int op = ($urandom_range(1) == 0) ? OP_SEND : OP_WRITE;
+      post(qp, op, $urandom_range(4, 1), $urandom_range(3) != 0);
+    end else if (outstanding == 0) begin
+      continue;
+    end else if (pick < 70) begin
+      bit [23:0] q = m.ack + $urandom_range(span - 1);
+      ack(qp, q, peer_msn(qp, q, 0));
+    end else if (pick < 80) begin
+      bit [23:0] q = m.ack - 1 - $urandom_range(3);
+      ack(qp, q, peer_msn(qp, m.ack - 1, 0));
+    end else if (pick < 88) begin
+      bit [23:0] p = m.ack + $urandom_range(span - 1);
+      nak(qp, p, peer_msn(qp, p, 1), 0);
+    end else if (pick < 92) begin
+      rnr(qp, m.ack, peer_msn(qp, m.ack, 1), $urandom_range(31));
+    end else if (pick < 99) begin
+      if (tmr_last_kind[qp] != 0) fire_timer(qp);
+    end else begin
+      bit [23:0] p = m.ack + $urandom_range(span - 1);
+      nak(qp, p, peer_msn(qp, p, 1), $urandom_range(3, 1));
+    end
+  end
+
+  // acknowledge everything left, after any RNR wait ends
+  settle(100);
+  for (int qp = 0; qp < queues; qp++) begin
+    if (qps[qp].fence || qps[qp].list.size() == 0) continue;
+    if (qps[qp].rnr_wait) begin
+      fire_timer(qp);
+      settle(60);
+    end
+    ack(qp, qps[qp].end_psn() - 1, peer_msn(qp, qps[qp].end_psn() - 1, 0));
+    settle(60);
+    expect_model(qps[qp].list.size() == 0, $sformatf("QP %0d did not drain", qp));
+  end
+endtask
+
+task automatic run_case(string name);
+  $display("case %s", name);
+  case (name)
+    "pkt_ack": case_pkt_ack();
+    "coalesced": case_coalesced();
+    "worked": case_worked();
+    "past_read": case_past_read();
+    "nak_mid": case_nak_mid();
+    "fatal": case_fatal();
+    "retry": case_retry();
+    "wrap": case_wrap();
+    "rnr": case_rnr();
+    "read_gap": case_read_gap();
+    "stream": case_stream();
+    "random": case_random();
+    default: fail_check({"unknown case ", name});
+  endcase
+  $display("case %s done", name);
+endtask

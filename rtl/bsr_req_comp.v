@@ -1,0 +1,619 @@
+// Requester completion
+
+`include "bsr_defs.vh"
+
+module bsr_req_comp #(
+    parameter NUM_SLOTS = `BSR_NUM_SLOTS,
+    parameter NUM_REC   = `BSR_NUM_REC
+) (
+    input wire clk,
+    input wire rst,
+
+    input wire s_fill_valid,
+    output wire s_fill_ready,
+    input wire [`BSR_SLOT_W-1:0] s_fill_slot,
+    input wire [`BSR_CTX_W-1:0] s_fill_data,
+
+    input wire s_wb_valid,
+    output wire s_wb_ready,
+    input wire [`BSR_SLOT_W-1:0] s_wb_slot,
+    output wire [`BSR_SLICE_COMP_BYTES*8-1:0] s_wb_data,
+
+    input wire s_ap_valid,
+    output wire s_ap_ready,
+    input wire [`BSR_AP_W-1:0] s_ap_data,
+
+    input wire s_comp_valid,
+    output wire s_comp_ready,
+    input wire [`BSR_CI_W-1:0] s_comp_data,
+
+    output wire m_pin_valid,
+    input wire m_pin_ready,
+    output wire [`BSR_SLOT_W-1:0] m_pin_slot,
+
+    output wire m_rel_valid,
+    input wire m_rel_ready,
+    output wire [`BSR_HANDLE_W-1:0] m_rel_handle,
+
+    output wire m_cr_valid,
+    input wire m_cr_ready,
+    output wire [`BSR_CR_W-1:0] m_cr_data,
+
+    output wire m_local_valid,
+    input wire m_local_ready,
+    output wire [`BSR_LI_W-1:0] m_local_data,
+
+    output wire m_rec_free_valid,
+
+    output wire m_tmr_valid,
+    input wire m_tmr_ready,
+    output wire [1:0] m_tmr_kind,
+    output wire [`BSR_QPN_W-1:0] m_tmr_qpn,
+    output wire [4:0] m_tmr_code,
+    output wire [7:0] m_tmr_gen,
+
+    output wire m_flush_valid,
+    input wire m_flush_ready,
+    output wire [`BSR_QPN_W-1:0] m_flush_qpn,
+    output wire [`BSR_IDX_W-1:0] m_flush_sq_idx,
+
+    output wire m_qperr_valid,
+    input wire m_qperr_ready,
+    output wire [`BSR_QPN_W-1:0] m_qperr_qpn,
+
+    output wire stat_nak_rx,
+    output wire stat_rnr_rx,
+    output wire stat_retransmit,
+    output wire stat_timeout
+);
+
+  localparam SLOT_AW = (NUM_SLOTS > 1) ? $clog2(NUM_SLOTS) : 1;
+  localparam REC_AW = $clog2(NUM_REC);
+  localparam FRESH_W = REC_AW + 1;
+  localparam [FRESH_W-1:0] FRESH_END = NUM_REC;
+  localparam COMP_W = `BSR_SLICE_COMP_BYTES * 8;
+  localparam CFG_W = 26;
+  localparam SLICE_W = COMP_W + CFG_W;
+  localparam REC_LSB = 26;
+  localparam REC_W = `BSR_AP_W - REC_LSB;
+
+  // list fields of the slice, for the read stage and the stale check
+  localparam SL_HEAD = 144;
+  localparam SL_TAIL = 157;
+  localparam SL_NONEMPTY = 205;
+  localparam LIST_W = 2 * REC_AW + 1;
+
+  // op kinds and walk modes
+  localparam [1:0] OP_ITEM = 2'd0;
+  localparam [1:0] OP_APPEND = 2'd1;
+  localparam [1:0] OP_WALK = 2'd2;
+  localparam [1:0] WALK_RETIRE = 2'd0;
+
+  // fill and writeback sequencing
+  localparam [2:0] CS_IDLE = 3'd0;
+  localparam [2:0] CS_FILL_DRAIN = 3'd1;
+  localparam [2:0] CS_FILL_ACK = 3'd2;
+  localparam [2:0] CS_WB_DRAIN = 3'd3;
+  localparam [2:0] CS_WB_ACK = 3'd4;
+
+  localparam SIDE_DEPTH = 4;
+  localparam SIDE_CW = $clog2(SIDE_DEPTH + 1);
+  localparam EV_DEPTH = 8;
+  localparam EV_CW = $clog2(EV_DEPTH + 1);
+  localparam WALK_W = `BSR_SLOT_W + `BSR_QPN_W + REC_AW + 3;
+  localparam TMR_W = 2 + `BSR_QPN_W + 5 + 8;
+
+  reg [2:0] cs_reg;
+  reg [2:0] cs_next;
+  reg [`BSR_SLOT_W-1:0] cs_slot_reg;
+  reg [`BSR_SLOT_W-1:0] cs_slot_next;
+  reg turn_reg;
+  reg turn_next;
+  reg [FRESH_W-1:0] fresh_reg;
+  reg [FRESH_W-1:0] fresh_next;
+
+  // read stage
+  reg s1_valid_reg;
+  reg [1:0] s1_kind_reg;
+  reg [`BSR_SLOT_W-1:0] s1_slot_reg;
+  reg [`BSR_QPN_W-1:0] s1_qpn_reg;
+  reg [`BSR_CI_W-1:0] s1_payload_reg;
+  reg [REC_AW-1:0] s1_rec_reg;
+  reg [1:0] s1_mode_reg;
+  reg s1_retired_reg;
+
+  // execute stage
+  reg s2_valid_reg;
+  reg [1:0] s2_kind_reg;
+  reg [`BSR_SLOT_W-1:0] s2_slot_reg;
+  reg [`BSR_QPN_W-1:0] s2_qpn_reg;
+  reg [`BSR_CI_W-1:0] s2_payload_reg;
+  reg [REC_AW-1:0] s2_rec_reg;
+  reg [1:0] s2_mode_reg;
+  reg s2_retired_reg;
+  reg [SLICE_W-1:0] s2_slice_reg;
+  reg [LIST_W-1:0] s2_list_reg;
+
+  // last slice write, for the same-slot bypass
+  reg w1_valid_reg;
+  reg [`BSR_SLOT_W-1:0] w1_slot_reg;
+  reg [SLICE_W-1:0] w1_data_reg;
+  reg w1_valid_next;
+  reg [`BSR_SLOT_W-1:0] w1_slot_next;
+  reg [SLICE_W-1:0] w1_data_next;
+
+  reg free_pulse_reg;
+  reg [3:0] stat_reg;
+
+  wire walk_valid;
+  wire [WALK_W-1:0] walk_data;
+  wire [SIDE_CW-1:0] walk_count;
+  wire walk_in_ready;
+  wire pin_in_ready;
+  wire rel_in_ready;
+  wire tmr_in_ready;
+  wire [SIDE_CW-1:0] pin_count;
+  wire [SIDE_CW-1:0] rel_count;
+  wire [SIDE_CW-1:0] tmr_count;
+  wire [EV_CW-1:0] ev_count;
+  wire free_valid;
+  wire free_in_ready;
+  wire [REC_AW-1:0] free_data;
+  wire [$clog2(NUM_REC+1)-1:0] free_count;
+
+  wire [SLICE_W-1:0] slice_rd_data;
+  wire [REC_W-1:0] rec_rd_data;
+  wire [REC_AW-1:0] next_rd_data;
+
+  // execute outputs
+  wire [SLICE_W-1:0] slice_new;
+  wire next_wr_en;
+  wire [REC_AW-1:0] next_wr_addr;
+  wire [REC_AW-1:0] next_wr_data;
+  wire free_en;
+  wire [REC_AW-1:0] free_rec;
+  wire walk_push;
+  wire [1:0] walk_mode;
+  wire [REC_AW-1:0] walk_rec;
+  wire walk_retired;
+  wire pin_push;
+  wire rel_push;
+  wire tmr_push;
+  wire [1:0] tmr_kind;
+  wire [4:0] tmr_code;
+  wire [7:0] tmr_gen;
+  wire adv_valid;
+  wire [`BSR_LI_W-1:0] adv_item;
+  wire cqe_valid;
+  wire [`BSR_CR_W-1:0] cqe_data;
+  wire post_valid;
+  wire [`BSR_LI_W-1:0] post_item;
+  wire qperr_valid;
+  wire flush_valid;
+  wire [`BSR_IDX_W-1:0] flush_sq_idx;
+  wire stat_nak;
+  wire stat_rnr;
+  wire stat_rexmit;
+  wire stat_tmo;
+
+  // fill image of the slice and the configuration it needs
+  wire [CFG_W-1:0] fill_cfg = {
+    s_fill_data[`BSR_CB_SEND_CQN],
+    s_fill_data[`BSR_CB_ACK_TIMEOUT],
+    s_fill_data[`BSR_CB_PMTU],
+    s_fill_data[`BSR_CB_RNR_RETRY],
+    s_fill_data[`BSR_CB_RETRY_CNT]
+  };
+  wire [SLICE_W-1:0] fill_slice = {fill_cfg, s_fill_data[`BSR_CB_COMP_SLICE]};
+
+  // input selection
+  wire [1:0] in_flight = {1'b0, s1_valid_reg} + {1'b0, s2_valid_reg};
+  wire [SIDE_CW:0] side_need = {{(SIDE_CW - 1) {1'b0}}, in_flight} + 1'b1;
+  wire [EV_CW:0] ev_need = {{(EV_CW - 1) {1'b0}}, in_flight} + 1'b1;
+  wire room_out = ({1'b0, pin_count} + side_need <= SIDE_DEPTH) &&
+      ({1'b0, rel_count} + side_need <= SIDE_DEPTH) &&
+      ({1'b0, tmr_count} + side_need <= SIDE_DEPTH) && ({1'b0, ev_count} + ev_need <= EV_DEPTH);
+  wire room_walk = {1'b0, walk_count} + side_need <= SIDE_DEPTH;
+  wire open_in = (cs_reg == CS_IDLE) && !s_fill_valid && !s_wb_valid && room_out;
+  wire fresh_left = fresh_reg != FRESH_END;
+  wire can_alloc = fresh_left || free_valid;
+
+  wire take_walk = open_in && walk_valid;
+  wire new_open = open_in && !walk_valid && room_walk;
+  wire take_item = new_open && s_comp_valid && (!s_ap_valid || !can_alloc || turn_reg);
+  wire take_ap = new_open && s_ap_valid && can_alloc && !take_item;
+  wire take_any = take_walk || take_item || take_ap;
+  wire [REC_AW-1:0] alloc_rec = fresh_left ? fresh_reg[REC_AW-1:0] : free_data;
+  wire free_pop = take_ap && !fresh_left;
+
+  assign s_comp_ready = take_item;
+  assign s_ap_ready   = take_ap;
+
+  wire [`BSR_SLOT_W-1:0] walk_slot_field = walk_data[0+:`BSR_SLOT_W];
+  wire [`BSR_QPN_W-1:0] walk_qpn_field = walk_data[`BSR_SLOT_W+:`BSR_QPN_W];
+  wire [REC_AW-1:0] walk_rec_field = walk_data[`BSR_SLOT_W+`BSR_QPN_W+:REC_AW];
+  wire [1:0] walk_mode_field = walk_data[`BSR_SLOT_W+`BSR_QPN_W+REC_AW+:2];
+  wire walk_retired_field = walk_data[WALK_W-1];
+
+  reg [1:0] s0_kind;
+  reg [`BSR_SLOT_W-1:0] s0_slot;
+  reg [`BSR_QPN_W-1:0] s0_qpn;
+  reg [`BSR_CI_W-1:0] s0_payload;
+  reg [REC_AW-1:0] s0_rec;
+  reg [1:0] s0_mode;
+  reg s0_retired;
+
+  // form the op entering the pipeline
+  always @(*) begin
+    s0_kind = OP_ITEM;
+    s0_slot = s_comp_data[`BSR_CI_SLOT];
+    s0_qpn = s_comp_data[`BSR_CI_QPN];
+    s0_payload = s_comp_data;
+    s0_rec = alloc_rec;
+    s0_mode = WALK_RETIRE;
+    s0_retired = 1'b0;
+    if (take_walk) begin
+      s0_kind = OP_WALK;
+      s0_slot = walk_slot_field;
+      s0_qpn = walk_qpn_field;
+      s0_rec = walk_rec_field;
+      s0_mode = walk_mode_field;
+      s0_retired = walk_retired_field;
+    end else if (take_ap) begin
+      s0_kind = OP_APPEND;
+      s0_slot = s_ap_data[`BSR_AP_SLOT];
+      s0_qpn = s_ap_data[`BSR_AP_QPN];
+      s0_payload = {{(`BSR_CI_W - `BSR_AP_W) {1'b0}}, s_ap_data};
+    end
+  end
+
+  // fill and writeback wait for the pipeline to drain
+  wire drained = !s1_valid_reg && !s2_valid_reg;
+  wire fill_write = (cs_reg == CS_FILL_DRAIN) && drained;
+  wire wb_read = (cs_reg == CS_WB_DRAIN) && drained;
+
+  always @(*) begin
+    cs_next = cs_reg;
+    cs_slot_next = cs_slot_reg;
+    case (cs_reg)
+      CS_IDLE: begin
+        if (s_fill_valid) begin
+          cs_next = CS_FILL_DRAIN;
+          cs_slot_next = s_fill_slot;
+        end else if (s_wb_valid) begin
+          cs_next = CS_WB_DRAIN;
+          cs_slot_next = s_wb_slot;
+        end
+      end
+      CS_FILL_DRAIN: begin
+        if (drained) begin
+          cs_next = CS_FILL_ACK;
+        end
+      end
+      CS_WB_DRAIN: begin
+        if (drained) begin
+          cs_next = CS_WB_ACK;
+        end
+      end
+      CS_FILL_ACK: begin
+        if (!s_fill_valid || (s_fill_slot != cs_slot_reg)) begin
+          cs_next = CS_IDLE;
+        end
+      end
+      CS_WB_ACK: begin
+        if (!s_wb_valid || (s_wb_slot != cs_slot_reg)) begin
+          cs_next = CS_IDLE;
+        end
+      end
+      default: cs_next = CS_IDLE;
+    endcase
+  end
+
+  assign s_fill_ready = (cs_reg == CS_FILL_ACK) && s_fill_valid && (s_fill_slot == cs_slot_reg);
+  assign s_wb_ready = (cs_reg == CS_WB_ACK) && s_wb_valid && (s_wb_slot == cs_slot_reg);
+  assign s_wb_data = slice_rd_data[COMP_W-1:0];
+
+  // slice RAM, one read and one write per cycle
+  bsr_ram_1r1w #(
+      .DEPTH(NUM_SLOTS),
+      .WIDTH(SLICE_W)
+  ) u_slice_ram (
+      .clk(clk),
+      .rst(rst),
+      .wr_en(s2_valid_reg || fill_write),
+      .wr_addr(fill_write ? cs_slot_reg[SLOT_AW-1:0] : s2_slot_reg[SLOT_AW-1:0]),
+      .wr_data(fill_write ? fill_slice : slice_new),
+      .rd_en(take_any || wb_read),
+      .rd_addr(wb_read ? cs_slot_reg[SLOT_AW-1:0] : s0_slot[SLOT_AW-1:0]),
+      .rd_data(slice_rd_data)
+  );
+
+  // read stage: merge the write of two ops ahead and read the record
+  wire s1_bypass = w1_valid_reg && (w1_slot_reg == s1_slot_reg);
+  wire [SLICE_W-1:0] s1_slice = s1_bypass ? w1_data_reg : slice_rd_data;
+  wire [LIST_W-1:0] s1_list = {
+    s1_slice[SL_NONEMPTY], s1_slice[SL_TAIL+:REC_AW], s1_slice[SL_HEAD+:REC_AW]
+  };
+  wire s1_own_rec = (s1_kind_reg == OP_WALK) && (s1_mode_reg != WALK_RETIRE);
+  wire [REC_AW-1:0] rec_rd_addr = s1_own_rec ? s1_rec_reg : s1_slice[SL_HEAD+:REC_AW];
+
+  bsr_ram_1r1w #(
+      .DEPTH(NUM_REC),
+      .WIDTH(REC_W)
+  ) u_rec_ram (
+      .clk(clk),
+      .rst(rst),
+      .wr_en(take_ap),
+      .wr_addr(alloc_rec),
+      .wr_data(s_ap_data[`BSR_AP_W-1:REC_LSB]),
+      .rd_en(s1_valid_reg),
+      .rd_addr(rec_rd_addr),
+      .rd_data(rec_rd_data)
+  );
+
+  bsr_ram_1r1w #(
+      .DEPTH(NUM_REC),
+      .WIDTH(REC_AW)
+  ) u_next_ram (
+      .clk(clk),
+      .rst(rst),
+      .wr_en(s2_valid_reg && next_wr_en),
+      .wr_addr(next_wr_addr),
+      .wr_data(next_wr_data),
+      .rd_en(s1_valid_reg),
+      .rd_addr(rec_rd_addr),
+      .rd_data(next_rd_data)
+  );
+
+  // execute stage: merge the write of the op just ahead
+  wire s2_bypass = w1_valid_reg && (w1_slot_reg == s2_slot_reg);
+  wire [SLICE_W-1:0] s2_slice = s2_bypass ? w1_data_reg : s2_slice_reg;
+  wire [LIST_W-1:0] w1_list = {
+    w1_data_reg[SL_NONEMPTY], w1_data_reg[SL_TAIL+:REC_AW], w1_data_reg[SL_HEAD+:REC_AW]
+  };
+  wire s2_stale = s2_bypass && (w1_list != s2_list_reg);
+
+  bsr_req_comp_exec #(
+      .REC_AW(REC_AW)
+  ) u_exec (
+      .op_kind(s2_kind_reg),
+      .op_qpn(s2_qpn_reg),
+      .op_payload(s2_payload_reg),
+      .op_rec(s2_rec_reg),
+      .op_mode(s2_mode_reg),
+      .op_retired(s2_retired_reg),
+      .slice_cur(s2_slice),
+      .stale(s2_stale),
+      .rec_word({rec_rd_data, {REC_LSB{1'b0}}}),
+      .rec_next(next_rd_data),
+      .slice_new(slice_new),
+      .next_wr_en(next_wr_en),
+      .next_wr_addr(next_wr_addr),
+      .next_wr_data(next_wr_data),
+      .free_en(free_en),
+      .free_rec(free_rec),
+      .walk_push(walk_push),
+      .walk_mode(walk_mode),
+      .walk_rec(walk_rec),
+      .walk_retired(walk_retired),
+      .pin_push(pin_push),
+      .rel_push(rel_push),
+      .tmr_push(tmr_push),
+      .tmr_kind(tmr_kind),
+      .tmr_code(tmr_code),
+      .tmr_gen(tmr_gen),
+      .adv_valid(adv_valid),
+      .adv_item(adv_item),
+      .cqe_valid(cqe_valid),
+      .cqe_data(cqe_data),
+      .post_valid(post_valid),
+      .post_item(post_item),
+      .qperr_valid(qperr_valid),
+      .flush_valid(flush_valid),
+      .flush_sq_idx(flush_sq_idx),
+      .stat_nak(stat_nak),
+      .stat_rnr(stat_rnr),
+      .stat_retransmit(stat_rexmit),
+      .stat_timeout(stat_tmo)
+  );
+
+  wire s2_go = s2_valid_reg;
+
+  // walk steps come back to the pipeline ahead of new ops
+  bsr_fifo #(
+      .WIDTH(WALK_W),
+      .DEPTH(SIDE_DEPTH)
+  ) u_walk_fifo (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(s2_go && walk_push),
+      .s_ready(walk_in_ready),
+      .s_data({walk_retired, walk_mode, walk_rec, s2_qpn_reg, s2_slot_reg}),
+      .m_valid(walk_valid),
+      .m_ready(take_walk),
+      .m_data(walk_data),
+      .count(walk_count)
+  );
+
+  bsr_fifo #(
+      .WIDTH(`BSR_SLOT_W),
+      .DEPTH(SIDE_DEPTH)
+  ) u_pin_fifo (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(s2_go && pin_push),
+      .s_ready(pin_in_ready),
+      .s_data(s2_slot_reg),
+      .m_valid(m_pin_valid),
+      .m_ready(m_pin_ready),
+      .m_data(m_pin_slot),
+      .count(pin_count)
+  );
+
+  bsr_fifo #(
+      .WIDTH(`BSR_HANDLE_W),
+      .DEPTH(SIDE_DEPTH)
+  ) u_rel_fifo (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(s2_go && rel_push),
+      .s_ready(rel_in_ready),
+      .s_data(s2_payload_reg[`BSR_ND_HANDLE]),
+      .m_valid(m_rel_valid),
+      .m_ready(m_rel_ready),
+      .m_data(m_rel_handle),
+      .count(rel_count)
+  );
+
+  bsr_fifo #(
+      .WIDTH(TMR_W),
+      .DEPTH(SIDE_DEPTH)
+  ) u_tmr_fifo (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(s2_go && tmr_push),
+      .s_ready(tmr_in_ready),
+      .s_data({tmr_gen, tmr_code, s2_qpn_reg, tmr_kind}),
+      .m_valid(m_tmr_valid),
+      .m_ready(m_tmr_ready),
+      .m_data({m_tmr_gen, m_tmr_code, m_tmr_qpn, m_tmr_kind}),
+      .count(tmr_count)
+  );
+
+  // free records, handed out again after the never-used ones run out
+  bsr_fifo_ram #(
+      .WIDTH(REC_AW),
+      .DEPTH(NUM_REC)
+  ) u_free_fifo (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(s2_go && free_en),
+      .s_ready(free_in_ready),
+      .s_data(free_rec),
+      .m_valid(free_valid),
+      .m_ready(free_pop),
+      .m_data(free_data),
+      .count(free_count)
+  );
+
+  bsr_req_comp_out #(
+      .DEPTH(EV_DEPTH)
+  ) u_out (
+      .clk(clk),
+      .rst(rst),
+      .s_ev_valid(s2_go && (adv_valid || cqe_valid || post_valid || qperr_valid || flush_valid)),
+      .s_ev_qpn(s2_qpn_reg),
+      .s_ev_adv_valid(adv_valid),
+      .s_ev_adv_body(adv_item[`BSR_LI_BODY]),
+      .s_ev_cqe_valid(cqe_valid),
+      .s_ev_cqe(cqe_data),
+      .s_ev_post_valid(post_valid),
+      .s_ev_post_kind(post_item[`BSR_LI_KIND]),
+      .s_ev_post_body(post_item[`BSR_LI_BODY]),
+      .s_ev_qperr_valid(qperr_valid),
+      .s_ev_flush_valid(flush_valid),
+      .s_ev_flush_sq_idx(flush_sq_idx),
+      .ev_count(ev_count),
+      .m_local_valid(m_local_valid),
+      .m_local_ready(m_local_ready),
+      .m_local_data(m_local_data),
+      .m_cr_valid(m_cr_valid),
+      .m_cr_ready(m_cr_ready),
+      .m_cr_data(m_cr_data),
+      .m_flush_valid(m_flush_valid),
+      .m_flush_ready(m_flush_ready),
+      .m_flush_qpn(m_flush_qpn),
+      .m_flush_sq_idx(m_flush_sq_idx),
+      .m_qperr_valid(m_qperr_valid),
+      .m_qperr_ready(m_qperr_ready),
+      .m_qperr_qpn(m_qperr_qpn)
+  );
+
+  // The side FIFOs are sized by the admission check, and the free list holds
+  // every record, so their input ready is never low when they are pushed. The
+  // fill carries the whole context, of which only a few fields are kept.
+  wire unused_ok = &{
+    1'b0,
+    walk_in_ready,
+    pin_in_ready,
+    rel_in_ready,
+    tmr_in_ready,
+    free_in_ready,
+    free_count,
+    adv_item[`BSR_LI_KIND],
+    adv_item[`BSR_LI_QPN],
+    post_item[`BSR_LI_QPN],
+    s_fill_data,
+    1'b0
+  };
+
+  // bypass register, fill and allocation state
+  always @(*) begin
+    w1_valid_next = s2_valid_reg || fill_write;
+    w1_slot_next = fill_write ? cs_slot_reg : s2_slot_reg;
+    w1_data_next = fill_write ? fill_slice : slice_new;
+    fresh_next = fresh_reg;
+    if (take_ap && fresh_left) begin
+      fresh_next = fresh_reg + 1'b1;
+    end
+    turn_next = turn_reg;
+    if (take_item) begin
+      turn_next = 1'b0;
+    end else if (take_ap) begin
+      turn_next = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cs_reg <= CS_IDLE;
+      cs_slot_reg <= {`BSR_SLOT_W{1'b0}};
+      turn_reg <= 1'b0;
+      fresh_reg <= {FRESH_W{1'b0}};
+      s1_valid_reg <= 1'b0;
+      s2_valid_reg <= 1'b0;
+      w1_valid_reg <= 1'b0;
+      free_pulse_reg <= 1'b0;
+      stat_reg <= 4'd0;
+    end else begin
+      cs_reg <= cs_next;
+      cs_slot_reg <= cs_slot_next;
+      turn_reg <= turn_next;
+      fresh_reg <= fresh_next;
+      s1_valid_reg <= take_any;
+      s2_valid_reg <= s1_valid_reg;
+      w1_valid_reg <= w1_valid_next;
+      free_pulse_reg <= s2_go && free_en;
+      stat_reg <= s2_go ? {stat_tmo, stat_rexmit, stat_rnr, stat_nak} : 4'd0;
+    end
+  end
+
+  // pipeline data
+  always @(posedge clk) begin
+    s1_kind_reg <= s0_kind;
+    s1_slot_reg <= s0_slot;
+    s1_qpn_reg <= s0_qpn;
+    s1_payload_reg <= s0_payload;
+    s1_rec_reg <= s0_rec;
+    s1_mode_reg <= s0_mode;
+    s1_retired_reg <= s0_retired;
+    s2_kind_reg <= s1_kind_reg;
+    s2_slot_reg <= s1_slot_reg;
+    s2_qpn_reg <= s1_qpn_reg;
+    s2_payload_reg <= s1_payload_reg;
+    s2_rec_reg <= s1_rec_reg;
+    s2_mode_reg <= s1_mode_reg;
+    s2_retired_reg <= s1_retired_reg;
+    s2_slice_reg <= s1_slice;
+    s2_list_reg <= s1_list;
+    w1_slot_reg <= w1_slot_next;
+    w1_data_reg <= w1_data_next;
+  end
+
+  assign m_rec_free_valid = free_pulse_reg;
+  assign stat_nak_rx = stat_reg[0];
+  assign stat_retransmit = stat_reg[2];
+  assign stat_rnr_rx = stat_reg[1];
+  assign stat_timeout = stat_reg[3];
+
+endmodule

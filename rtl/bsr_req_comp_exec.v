@@ -1,0 +1,777 @@
+// Requester completion execute stage
+
+`include "bsr_defs.vh"
+
+module bsr_req_comp_exec #(
+    parameter REC_AW = 13
+) (
+    input wire [1:0] op_kind,
+    input wire [`BSR_QPN_W-1:0] op_qpn,
+    input wire [`BSR_CI_W-1:0] op_payload,
+    input wire [REC_AW-1:0] op_rec,
+    input wire [1:0] op_mode,
+    input wire op_retired,
+
+    input wire [249:0] slice_cur,
+    input wire stale,
+    input wire [`BSR_AP_W-1:0] rec_word,
+    input wire [REC_AW-1:0] rec_next,
+
+    output reg [249:0] slice_new,
+
+    output reg next_wr_en,
+    output reg [REC_AW-1:0] next_wr_addr,
+    output reg [REC_AW-1:0] next_wr_data,
+
+    output reg free_en,
+    output reg [REC_AW-1:0] free_rec,
+
+    output reg walk_push,
+    output reg [1:0] walk_mode,
+    output reg [REC_AW-1:0] walk_rec,
+    output reg walk_retired,
+
+    output reg pin_push,
+    output reg rel_push,
+
+    output reg tmr_push,
+    output reg [1:0] tmr_kind,
+    output reg [4:0] tmr_code,
+    output reg [7:0] tmr_gen,
+
+    output reg adv_valid,
+    output reg [`BSR_LI_W-1:0] adv_item,
+    output reg cqe_valid,
+    output reg [`BSR_CR_W-1:0] cqe_data,
+    output reg post_valid,
+    output reg [`BSR_LI_W-1:0] post_item,
+    output reg qperr_valid,
+    output reg flush_valid,
+    output reg [`BSR_IDX_W-1:0] flush_sq_idx,
+
+    output reg stat_nak,
+    output reg stat_rnr,
+    output reg stat_retransmit,
+    output reg stat_timeout
+);
+
+  // op kinds and walk modes
+  localparam [1:0] OP_ITEM = 2'd0;
+  localparam [1:0] OP_APPEND = 2'd1;
+  localparam [1:0] OP_WALK = 2'd2;
+  localparam [1:0] WALK_RETIRE = 2'd0;
+  localparam [1:0] WALK_SEARCH = 2'd1;
+  localparam [1:0] WALK_FIND = 2'd2;
+
+  // timer kinds
+  localparam [1:0] TMR_IDLE = 2'd0;
+  localparam [1:0] TMR_ACK = 2'd1;
+  localparam [1:0] TMR_RNR = 2'd2;
+
+  // error codes kept in the slice
+  localparam [2:0] ERR_RETRY = 3'd0;
+  localparam [2:0] ERR_RNR = 3'd1;
+  localparam [2:0] ERR_INV_REQ = 3'd2;
+  localparam [2:0] ERR_ACCESS = 3'd3;
+  localparam [2:0] ERR_REM_OP = 3'd4;
+  localparam [2:0] ERR_BAD_RESP = 3'd5;
+
+  localparam PSN_W = `BSR_PSN_W;
+  localparam [2:0] RNR_UNLIMITED = 3'd7;
+
+  // slice fields
+  localparam SL_ACK_PSN = 0;
+  localparam SL_MSN = 24;
+  localparam SL_RETIRE_SSN = 48;
+  localparam SL_END_PSN = 72;
+  localparam SL_RNR_PSN = 96;
+  localparam SL_RD_PSN = 120;
+  localparam SL_HEAD = 144;
+  localparam SL_TAIL = 157;
+  localparam SL_REW_REC = 170;
+  localparam SL_RETRY_USED = 183;
+  localparam SL_RNR_USED = 186;
+  localparam SL_TMR_GEN = 189;
+  localparam SL_RD_COUNT = 197;
+  localparam SL_ERR_CODE = 202;
+  localparam SL_NONEMPTY = 205;
+  localparam SL_RD_VALID = 206;
+  localparam SL_GAP = 207;
+  localparam SL_RNR_WAIT = 208;
+  localparam SL_TMR_ARMED = 209;
+  localparam SL_FENCE = 210;
+  localparam SL_ERR_DONE = 211;
+  localparam SL_FLUSHED = 212;
+  localparam SL_WALKING = 213;
+  localparam SL_REW_PEND = 214;
+  localparam SL_FIND_PEND = 215;
+  localparam SL_REW_ACTIVE = 216;
+  localparam SL_REW_HIT = 217;
+  localparam REC_FIELD_W = 13;
+
+  // configuration copied at fill
+  localparam CF_RETRY = 224;
+  localparam CF_RNR_RETRY = 227;
+  localparam CF_PMTU = 230;
+  localparam CF_ACK_TIMEOUT = 233;
+  localparam CF_SEND_CQN = 238;
+
+  // a is after b in 24-bit sequence space
+  function after;
+    input [PSN_W-1:0] a;
+    input [PSN_W-1:0] b;
+    reg [PSN_W-1:0] diff;
+    begin
+      diff  = a - b;
+      after = (diff != {PSN_W{1'b0}}) && !diff[PSN_W-1];
+    end
+  endfunction
+
+  function is_rd_op;
+    input [`BSR_WQE_OP_W-1:0] op;
+    begin
+      is_rd_op = (op == `BSR_WQE_READ) || (op == `BSR_WQE_CMP_SWAP) || (op == `BSR_WQE_FETCH_ADD);
+    end
+  endfunction
+
+  function [7:0] cqe_opcode;
+    input [`BSR_WQE_OP_W-1:0] op;
+    begin
+      case (op)
+        `BSR_WQE_WRITE, `BSR_WQE_WRITE_IMM: cqe_opcode = `BSR_CQE_OP_WRITE;
+        `BSR_WQE_READ: cqe_opcode = `BSR_CQE_OP_READ;
+        `BSR_WQE_CMP_SWAP: cqe_opcode = `BSR_CQE_OP_CMP_SWAP;
+        `BSR_WQE_FETCH_ADD: cqe_opcode = `BSR_CQE_OP_FETCH_ADD;
+        default: cqe_opcode = `BSR_CQE_OP_SEND;
+      endcase
+    end
+  endfunction
+
+  function [7:0] err_status;
+    input [2:0] code;
+    begin
+      case (code)
+        ERR_RETRY: err_status = `BSR_ST_RETRY_EXC_ERR;
+        ERR_RNR: err_status = `BSR_ST_RNR_RETRY_EXC_ERR;
+        ERR_INV_REQ: err_status = `BSR_ST_REM_INV_REQ_ERR;
+        ERR_ACCESS: err_status = `BSR_ST_REM_ACCESS_ERR;
+        ERR_REM_OP: err_status = `BSR_ST_REM_OP_ERR;
+        default: err_status = `BSR_ST_BAD_RESP_ERR;
+      endcase
+    end
+  endfunction
+
+  // bytes before a PSN inside a message, by path MTU code
+  function [31:0] pmtu_offset;
+    input [PSN_W-1:0] packets;
+    input [2:0] pmtu;
+    begin
+      case (pmtu)
+        `BSR_PMTU_256: pmtu_offset = {packets, 8'd0};
+        `BSR_PMTU_512: pmtu_offset = {packets[22:0], 9'd0};
+        `BSR_PMTU_1024: pmtu_offset = {packets[21:0], 10'd0};
+        `BSR_PMTU_2048: pmtu_offset = {packets[20:0], 11'd0};
+        default: pmtu_offset = {packets[19:0], 12'd0};
+      endcase
+    end
+  endfunction
+
+  // op fields
+  wire op_item = op_kind == OP_ITEM;
+  wire op_append = op_kind == OP_APPEND;
+  wire op_walk = op_kind == OP_WALK;
+  wire [`BSR_CI_BODY] body = op_payload[`BSR_CI_BODY];
+  wire item_net = op_payload[`BSR_CI_NET];
+  wire [`BSR_LK_W-1:0] item_kind = op_payload[`BSR_CI_KIND];
+  wire [`BSR_QPS_W-1:0] item_state = op_payload[`BSR_CI_STATE];
+  wire [7:0] opcode = body[`BSR_PH_OPCODE];
+  wire [PSN_W-1:0] psn = body[`BSR_PH_PSN];
+  wire [7:0] syndrome = body[`BSR_PH_SYN];
+  wire [PSN_W-1:0] aeth_msn = body[`BSR_PH_MSN];
+  wire [1:0] timer_kind = body[`BSR_LB_TIMER_KIND];
+  wire [7:0] timer_gen = body[`BSR_LB_TIMER_GEN];
+  wire [2:0] syn_class = syndrome[7:5];
+  wire [4:0] syn_code = syndrome[4:0];
+  wire [`BSR_AP_W-1:0] ap = op_payload[`BSR_AP_W-1:0];
+
+  // slice fields
+  wire [PSN_W-1:0] ack_psn = slice_cur[SL_ACK_PSN+:PSN_W];
+  wire [PSN_W-1:0] end_psn = slice_cur[SL_END_PSN+:PSN_W];
+  wire [PSN_W-1:0] rnr_psn = slice_cur[SL_RNR_PSN+:PSN_W];
+  wire [PSN_W-1:0] rd_psn = slice_cur[SL_RD_PSN+:PSN_W];
+  wire [REC_AW-1:0] head = slice_cur[SL_HEAD+:REC_AW];
+  wire [REC_AW-1:0] tail = slice_cur[SL_TAIL+:REC_AW];
+  wire [REC_AW-1:0] rew_rec = slice_cur[SL_REW_REC+:REC_AW];
+  wire [2:0] retry_used = slice_cur[SL_RETRY_USED+:3];
+  wire [2:0] rnr_used = slice_cur[SL_RNR_USED+:3];
+  wire [7:0] gen = slice_cur[SL_TMR_GEN+:8];
+  wire [4:0] rd_count = slice_cur[SL_RD_COUNT+:5];
+  wire [2:0] err_code = slice_cur[SL_ERR_CODE+:3];
+  wire nonempty = slice_cur[SL_NONEMPTY];
+  wire rd_valid = slice_cur[SL_RD_VALID];
+  wire gap = slice_cur[SL_GAP];
+  wire rnr_wait = slice_cur[SL_RNR_WAIT];
+  wire armed = slice_cur[SL_TMR_ARMED];
+  wire fence = slice_cur[SL_FENCE];
+  wire flushed = slice_cur[SL_FLUSHED];
+  wire walking = slice_cur[SL_WALKING];
+  wire rew_active = slice_cur[SL_REW_ACTIVE];
+  wire rew_hit = slice_cur[SL_REW_HIT];
+  wire [2:0] cfg_retry = slice_cur[CF_RETRY+:3];
+  wire [2:0] cfg_rnr_retry = slice_cur[CF_RNR_RETRY+:3];
+  wire [2:0] cfg_pmtu = slice_cur[CF_PMTU+:3];
+  wire [4:0] cfg_ack_timeout = slice_cur[CF_ACK_TIMEOUT+:5];
+  wire [`BSR_CQN_W-1:0] cfg_send_cqn = slice_cur[CF_SEND_CQN+:`BSR_CQN_W];
+
+  // record fields
+  wire [PSN_W-1:0] rec_ssn = rec_word[`BSR_AP_SSN];
+  wire [PSN_W-1:0] rec_first = rec_word[`BSR_AP_FIRST_PSN];
+  wire [PSN_W-1:0] rec_last = rec_word[`BSR_AP_LAST_PSN];
+  wire [`BSR_WQE_OP_W-1:0] rec_op = rec_word[`BSR_AP_OPCODE];
+  wire [7:0] rec_flags = rec_word[`BSR_AP_FLAGS];
+  wire [`BSR_IDX_W-1:0] rec_sq_idx = rec_word[`BSR_AP_SQ_IDX];
+
+  // Items, appends and records share wide words of which only a few fields
+  // matter here.
+  wire unused_ok = &{1'b0, op_payload, rec_word, body, ap, rec_flags, 1'b0};
+
+  // PSNs relative to the oldest unacknowledged one
+  wire [PSN_W-1:0] rel_psn = psn - ack_psn;
+  wire [PSN_W-1:0] rel_end = nonempty ? end_psn - ack_psn : {PSN_W{1'b0}};
+  wire [PSN_W-1:0] rel_rd = rd_psn - ack_psn;
+  wire psn_live = rel_psn < rel_end;
+
+  // response classes
+  wire is_ack_pkt = opcode == `BSR_OP_ACK;
+  wire is_read_resp = (opcode >= `BSR_OP_READ_RESP_FIRST) && (opcode <= `BSR_OP_READ_RESP_ONLY);
+  wire is_atomic_ack = opcode == `BSR_OP_ATOMIC_ACK;
+  wire has_aeth = (opcode != `BSR_OP_READ_RESP_MIDDLE);
+  wire ends_read = (opcode == `BSR_OP_READ_RESP_LAST) || (opcode == `BSR_OP_READ_RESP_ONLY) ||
+      is_atomic_ack;
+  wire drop = op_item && ((item_state == `BSR_QPS_ERR) || fence);
+  wire is_resp = op_item && item_net && !drop;
+  wire is_timer = op_item && !item_net && (item_kind == `BSR_LK_TIMER) && !drop;
+
+  // working copies of the slice
+  reg [PSN_W-1:0] n_ack;
+  reg [PSN_W-1:0] n_msn;
+  reg [PSN_W-1:0] n_retire_ssn;
+  reg [PSN_W-1:0] n_end;
+  reg [PSN_W-1:0] n_rnr_psn;
+  reg [PSN_W-1:0] n_rd_psn;
+  reg [REC_AW-1:0] n_head;
+  reg [REC_AW-1:0] n_tail;
+  reg [REC_AW-1:0] n_rew_rec;
+  reg [2:0] n_retry_used;
+  reg [2:0] n_rnr_used;
+  reg [7:0] n_gen;
+  reg [4:0] n_rd_count;
+  reg [2:0] n_err_code;
+  reg n_nonempty;
+  reg n_rd_valid;
+  reg n_gap;
+  reg n_rnr_wait;
+  reg n_armed;
+  reg n_fence;
+  reg n_err_done;
+  reg n_flushed;
+  reg n_walking;
+  reg n_rew_pend;
+  reg n_find_pend;
+  reg n_rew_active;
+  reg n_rew_hit;
+
+  // decisions
+  reg progressed;
+  reg implied;
+  reg retry_req;
+  reg fail_now;
+  reg [2:0] fail_code;
+  reg [1:0] tmr_action;
+  reg eval_head;
+  reg retirable;
+  reg retired;
+  reg more_retire;
+  reg need_walk;
+  reg walk_end;
+  reg [7:0] status;
+  reg [PSN_W-1:0] rel_prog;
+  reg [PSN_W-1:0] prog_psn;
+  reg prog_try;
+  reg take_msn;
+  reg found;
+
+  always @(*) begin
+    n_ack = ack_psn;
+    n_msn = slice_cur[SL_MSN+:PSN_W];
+    n_retire_ssn = slice_cur[SL_RETIRE_SSN+:PSN_W];
+    n_end = end_psn;
+    n_rnr_psn = rnr_psn;
+    n_rd_psn = rd_psn;
+    n_head = head;
+    n_tail = tail;
+    n_rew_rec = rew_rec;
+    n_retry_used = retry_used;
+    n_rnr_used = rnr_used;
+    n_gen = gen;
+    n_rd_count = rd_count;
+    n_err_code = err_code;
+    n_nonempty = nonempty;
+    n_rd_valid = rd_valid;
+    n_gap = gap;
+    n_rnr_wait = rnr_wait;
+    n_armed = armed;
+    n_fence = fence;
+    n_err_done = slice_cur[SL_ERR_DONE];
+    n_flushed = flushed;
+    n_walking = walking;
+    n_rew_pend = slice_cur[SL_REW_PEND];
+    n_find_pend = slice_cur[SL_FIND_PEND];
+    n_rew_active = rew_active;
+    n_rew_hit = rew_hit;
+
+    progressed = 1'b0;
+    implied = 1'b0;
+    retry_req = 1'b0;
+    fail_now = 1'b0;
+    fail_code = ERR_BAD_RESP;
+    tmr_action = TMR_IDLE;
+    tmr_push = 1'b0;
+    prog_try = 1'b0;
+    prog_psn = psn;
+    rel_prog = rel_psn;
+    take_msn = 1'b0;
+    found = 1'b0;
+
+    next_wr_en = 1'b0;
+    next_wr_addr = tail;
+    next_wr_data = op_rec;
+    free_en = 1'b0;
+    free_rec = head;
+    walk_push = 1'b0;
+    walk_mode = WALK_RETIRE;
+    walk_rec = op_rec;
+    walk_retired = op_retired;
+    pin_push = 1'b0;
+    rel_push = 1'b0;
+
+    adv_valid = 1'b0;
+    cqe_valid = 1'b0;
+    post_valid = 1'b0;
+    post_item = {`BSR_LI_W{1'b0}};
+    qperr_valid = 1'b0;
+    flush_valid = 1'b0;
+    flush_sq_idx = rec_sq_idx + 1'b1;
+    stat_nak = 1'b0;
+    stat_rnr = 1'b0;
+    stat_retransmit = 1'b0;
+    stat_timeout = 1'b0;
+
+    // link an appended record
+    if (op_append) begin
+      if (flushed) begin
+        free_en  = 1'b1;
+        free_rec = op_rec;
+      end else begin
+        next_wr_en = nonempty;
+        if (!nonempty) begin
+          n_head = op_rec;
+        end
+        n_tail = op_rec;
+        n_nonempty = 1'b1;
+        n_end = ap[`BSR_AP_LAST_PSN] + 1'b1;
+        if (is_rd_op(ap[`BSR_AP_OPCODE])) begin
+          if (!rd_valid && (rd_count == 5'd0) && !n_find_pend) begin
+            n_rd_valid = 1'b1;
+            n_rd_psn   = ap[`BSR_AP_FIRST_PSN];
+          end else begin
+            n_rd_count = rd_count + 1'b1;
+          end
+        end
+        if (!armed && !rnr_wait && !fence) begin
+          tmr_push   = 1'b1;
+          tmr_action = TMR_ACK;
+        end
+      end
+    end
+
+    // release what every item carries
+    if (op_item) begin
+      rel_push = item_net;
+    end
+
+    // classify a response
+    if (is_resp) begin
+      if (is_ack_pkt) begin
+        case (syn_class)
+          `BSR_SYN_ACK: begin
+            if (psn_live) begin
+              if (rd_valid && (rel_psn >= rel_rd)) begin
+                implied = 1'b1;
+              end else begin
+                prog_try = 1'b1;
+                prog_psn = psn + 1'b1;
+                rel_prog = rel_psn + 1'b1;
+                take_msn = 1'b1;
+              end
+            end
+          end
+          `BSR_SYN_RNR: begin
+            stat_rnr = 1'b1;
+            if (psn_live && !(rnr_wait && (psn == rnr_psn))) begin
+              if (rd_valid && (rel_psn > rel_rd)) begin
+                implied = 1'b1;
+              end else begin
+                prog_try = 1'b1;
+                take_msn = 1'b1;
+              end
+            end
+          end
+          `BSR_SYN_NAK: begin
+            stat_nak = 1'b1;
+            if (psn_live) begin
+              if (syn_code == `BSR_NAK_PSN_SEQ) begin
+                if (rnr_wait && (psn == rnr_psn)) begin
+                  prog_try = 1'b0;
+                end else if (rd_valid && (rel_psn > rel_rd)) begin
+                  implied = 1'b1;
+                end else begin
+                  prog_try  = 1'b1;
+                  take_msn  = 1'b1;
+                  retry_req = !(gap && (psn == ack_psn)) && !rnr_wait;
+                end
+              end else begin
+                prog_try = 1'b1;
+                take_msn = 1'b1;
+                fail_now = 1'b1;
+                case (syn_code)
+                  `BSR_NAK_INV_REQ: fail_code = ERR_INV_REQ;
+                  `BSR_NAK_REM_ACCESS: fail_code = ERR_ACCESS;
+                  `BSR_NAK_REM_OP: fail_code = ERR_REM_OP;
+                  `BSR_NAK_INV_RD_REQ: fail_code = ERR_INV_REQ;
+                  default: fail_code = ERR_BAD_RESP;
+                endcase
+              end
+            end
+          end
+          default: begin
+            if (psn_live) begin
+              fail_now  = 1'b1;
+              fail_code = ERR_BAD_RESP;
+            end
+          end
+        endcase
+      end else if ((is_read_resp || is_atomic_ack) && rd_valid) begin
+        if (psn == rd_psn) begin
+          n_rd_psn = rd_psn + 1'b1;
+          n_gap = 1'b0;
+          prog_try = 1'b1;
+          prog_psn = psn + 1'b1;
+          rel_prog = rel_psn + 1'b1;
+          take_msn = has_aeth;
+          if (ends_read) begin
+            n_rd_valid = 1'b0;
+            if (rd_count != 5'd0) begin
+              n_find_pend = 1'b1;
+            end
+          end
+        end else if (psn_live && (rel_psn > rel_rd)) begin
+          implied = 1'b1;
+        end
+      end
+    end
+
+    // an implied NAK restarts at the awaited response, once per gap
+    if (implied) begin
+      if (!(gap && (ack_psn == rd_psn))) begin
+        prog_try  = 1'b1;
+        prog_psn  = rd_psn;
+        rel_prog  = rel_rd;
+        retry_req = 1'b1;
+      end
+    end
+
+    // acknowledge up to the new PSN
+    if (prog_try && (rel_prog != {PSN_W{1'b0}}) && (rel_prog <= rel_end)) begin
+      n_ack = prog_psn;
+      n_gap = 1'b0;
+      n_retry_used = 3'd0;
+      n_rnr_used = 3'd0;
+      progressed = 1'b1;
+    end
+    if (take_msn && after(aeth_msn, n_msn)) begin
+      n_msn = aeth_msn;
+    end
+
+    // restart the ACK timer on progress
+    if (progressed && !n_rnr_wait) begin
+      tmr_push   = armed || (n_ack != end_psn);
+      tmr_action = (n_ack == end_psn) ? TMR_IDLE : TMR_ACK;
+    end
+
+    // RNR NAK waits, or runs out of RNR retries
+    if (is_resp && is_ack_pkt && (syn_class == `BSR_SYN_RNR) && prog_try && !implied) begin
+      if ((cfg_rnr_retry != RNR_UNLIMITED) && (n_rnr_used == cfg_rnr_retry)) begin
+        fail_now  = 1'b1;
+        fail_code = ERR_RNR;
+      end else begin
+        if (cfg_rnr_retry != RNR_UNLIMITED) begin
+          n_rnr_used = n_rnr_used + 1'b1;
+        end
+        n_rnr_wait = 1'b1;
+        n_rnr_psn = psn;
+        n_rew_pend = 1'b0;
+        n_gap = 1'b0;
+        tmr_push = 1'b1;
+        tmr_action = TMR_RNR;
+      end
+    end
+
+    // timer expiry, dropped when a later arm replaced it
+    if (is_timer && armed && (timer_gen == gen)) begin
+      if ((timer_kind == TMR_ACK) && !rnr_wait) begin
+        stat_timeout = 1'b1;
+        if (!nonempty || (ack_psn == end_psn)) begin
+          tmr_push   = 1'b1;
+          tmr_action = TMR_IDLE;
+        end else begin
+          n_gap = 1'b0;
+          retry_req = 1'b1;
+        end
+      end else if ((timer_kind == TMR_RNR) && rnr_wait) begin
+        n_rnr_wait = 1'b0;
+        n_rew_pend = 1'b1;
+        n_gap = 1'b1;
+        tmr_push = 1'b1;
+        tmr_action = TMR_ACK;
+      end
+    end
+
+    // spend a retry and rewind to the oldest unacknowledged PSN
+    if (retry_req) begin
+      if (n_retry_used == cfg_retry) begin
+        fail_now  = 1'b1;
+        fail_code = ERR_RETRY;
+      end else begin
+        n_retry_used = n_retry_used + 1'b1;
+        n_rew_pend = 1'b1;
+        n_gap = 1'b1;
+        tmr_push = 1'b1;
+        tmr_action = TMR_ACK;
+      end
+    end
+
+    // set the error fence
+    if (fail_now) begin
+      n_fence = 1'b1;
+      n_err_code = fail_code;
+      n_rew_pend = 1'b0;
+      n_find_pend = 1'b0;
+      n_gap = 1'b0;
+      n_rnr_wait = 1'b0;
+      qperr_valid = 1'b1;
+      tmr_push = armed;
+      tmr_action = TMR_IDLE;
+    end
+
+    if (tmr_push) begin
+      n_gen   = gen + 1'b1;
+      n_armed = tmr_action != TMR_IDLE;
+    end
+
+    // retire or flush the head record
+    eval_head = n_nonempty && !stale &&
+        ((op_walk && (op_mode == WALK_RETIRE)) || (op_item && !drop && !walking));
+    retirable = !after(rec_ssn, n_msn) && after(n_ack, rec_last);
+    retired = eval_head && (n_fence || retirable);
+    status = `BSR_ST_SUCCESS;
+    if (retired) begin
+      if (!retirable) begin
+        status = n_err_done ? `BSR_ST_WR_FLUSH_ERR : err_status(n_err_code);
+        n_err_done = 1'b1;
+      end
+      free_en = 1'b1;
+      free_rec = head;
+      cqe_valid = (status != `BSR_ST_SUCCESS) || rec_flags[`BSR_WQE_FLAG_SIGNALED];
+      n_retire_ssn = rec_ssn;
+      if (!n_fence && rew_active && (rew_hit || (head == rew_rec))) begin
+        adv_valid = 1'b1;
+        n_rew_hit = 1'b1;
+      end
+      if (head == n_tail) begin
+        n_nonempty   = 1'b0;
+        n_rew_active = 1'b0;
+        if (n_fence && !n_flushed) begin
+          flush_valid = 1'b1;
+          n_flushed   = 1'b1;
+        end
+      end else begin
+        n_head = rec_next;
+      end
+    end
+    more_retire = n_nonempty &&
+        (n_fence || (!after(rec_ssn + 1'b1, n_msn) && after(n_ack, rec_last + 1'b1)));
+
+    // walk steps and item hand-off
+    need_walk = 1'b0;
+    walk_end = 1'b0;
+    if (op_walk) begin
+      case (op_mode)
+        WALK_SEARCH, WALK_FIND: begin
+          if (n_fence) begin
+            need_walk = 1'b1;
+          end else if (stale) begin
+            need_walk = 1'b1;
+            walk_mode = op_mode;
+          end else begin
+            if (op_mode == WALK_SEARCH) begin
+              found = !after(n_ack, rec_last);
+            end else begin
+              found = is_rd_op(rec_op) && !after(n_ack, rec_last);
+            end
+            need_walk = 1'b1;
+            if (found && (op_mode == WALK_SEARCH)) begin
+              post_valid = 1'b1;
+              post_item[`BSR_LI_KIND] = `BSR_LK_REWIND;
+              post_item[`BSR_LI_QPN] = op_qpn;
+              post_item[`BSR_LI_BODY] = {
+                {(`BSR_LI_BODY_W - 112) {1'b0}},
+                rec_sq_idx,
+                rec_ssn,
+                pmtu_offset(n_ack - rec_first, cfg_pmtu),
+                n_ack,
+                {(16 - REC_AW) {1'b0}},
+                op_rec
+              };
+              n_rew_active = 1'b1;
+              n_rew_rec = op_rec;
+              n_rew_hit = 1'b0;
+              stat_retransmit = 1'b1;
+            end else if (found) begin
+              n_rd_valid = 1'b1;
+              n_rd_psn   = after(rec_first, n_ack) ? rec_first : n_ack;
+              n_rd_count = n_rd_count - 1'b1;
+            end else if (op_rec == n_tail) begin
+              if (op_mode == WALK_FIND) begin
+                n_rd_count = 5'd0;
+              end
+            end else begin
+              walk_mode = op_mode;
+              walk_rec  = rec_next;
+            end
+          end
+        end
+        default: begin
+          walk_retired = op_retired || retired;
+          if (stale) begin
+            need_walk = 1'b1;
+          end else if (retired && more_retire) begin
+            need_walk = 1'b1;
+          end else if (n_fence) begin
+            need_walk = n_nonempty;
+          end else if (n_rew_pend && n_nonempty) begin
+            need_walk  = 1'b1;
+            walk_mode  = WALK_SEARCH;
+            walk_rec   = n_head;
+            n_rew_pend = 1'b0;
+          end else if (n_find_pend && n_nonempty) begin
+            need_walk   = 1'b1;
+            walk_mode   = WALK_FIND;
+            walk_rec    = n_head;
+            n_find_pend = 1'b0;
+          end else begin
+            if (n_find_pend) begin
+              n_rd_count = 5'd0;
+            end
+            n_rew_pend  = 1'b0;
+            n_find_pend = 1'b0;
+          end
+          walk_end = !need_walk;
+        end
+      endcase
+      walk_push = need_walk;
+      if (walk_end) begin
+        n_walking = 1'b0;
+        pin_push  = 1'b1;
+        if (walk_retired) begin
+          post_valid = 1'b1;
+        end
+      end
+    end else if (op_item) begin
+      if (!drop && !walking) begin
+        need_walk = (retired && more_retire) || (n_fence && n_nonempty) ||
+            (!n_fence && n_nonempty && (n_rew_pend || n_find_pend)) ||
+            (stale && n_nonempty && (progressed || take_msn));
+      end
+      walk_push = need_walk;
+      walk_retired = retired;
+      if (need_walk) begin
+        n_walking = 1'b1;
+      end else begin
+        pin_push   = 1'b1;
+        post_valid = retired;
+      end
+    end
+
+    // credit for retired records
+    if (post_valid && !(op_walk && (op_mode != WALK_RETIRE))) begin
+      post_item[`BSR_LI_KIND] = `BSR_LK_CREDIT;
+      post_item[`BSR_LI_QPN]  = op_qpn;
+      post_item[`BSR_LI_BODY] = {{(`BSR_LI_BODY_W - 48) {1'b0}}, n_ack, n_retire_ssn};
+    end
+
+    // advance the resend position past a retired WQE
+    adv_item = {`BSR_LI_W{1'b0}};
+    adv_item[`BSR_LI_KIND] = `BSR_LK_ADVANCE;
+    adv_item[`BSR_LI_QPN] = op_qpn;
+    adv_item[`BSR_LI_BODY] = {
+      {(`BSR_LI_BODY_W - 64) {1'b0}}, rec_sq_idx + 1'b1, rec_last + 1'b1, rec_ssn + 1'b1
+    };
+
+    // completion request
+    cqe_data = {`BSR_CR_W{1'b0}};
+    cqe_data[`BSR_CR_CQN] = cfg_send_cqn;
+    cqe_data[`BSR_CR_WR_ID] = rec_word[`BSR_AP_WR_ID];
+    cqe_data[`BSR_CR_BYTE_LEN] = rec_word[`BSR_AP_LEN];
+    cqe_data[`BSR_CR_QPN] = {{(24 - `BSR_QPN_W) {1'b0}}, op_qpn};
+    cqe_data[`BSR_CR_OPCODE] = cqe_opcode(rec_op);
+    cqe_data[`BSR_CR_STATUS] = status;
+    cqe_data[`BSR_CR_WQE_IDX] = rec_sq_idx;
+
+    // timer request
+    tmr_kind = tmr_action;
+    tmr_code = (tmr_action == TMR_RNR) ? syn_code : cfg_ack_timeout;
+    tmr_gen = n_gen;
+
+    // pack the slice
+    slice_new = slice_cur;
+    slice_new[SL_ACK_PSN+:PSN_W] = n_ack;
+    slice_new[SL_MSN+:PSN_W] = n_msn;
+    slice_new[SL_RETIRE_SSN+:PSN_W] = n_retire_ssn;
+    slice_new[SL_END_PSN+:PSN_W] = n_end;
+    slice_new[SL_RNR_PSN+:PSN_W] = n_rnr_psn;
+    slice_new[SL_RD_PSN+:PSN_W] = n_rd_psn;
+    slice_new[SL_HEAD+:REC_FIELD_W] = {{(REC_FIELD_W - REC_AW) {1'b0}}, n_head};
+    slice_new[SL_TAIL+:REC_FIELD_W] = {{(REC_FIELD_W - REC_AW) {1'b0}}, n_tail};
+    slice_new[SL_REW_REC+:REC_FIELD_W] = {{(REC_FIELD_W - REC_AW) {1'b0}}, n_rew_rec};
+    slice_new[SL_RETRY_USED+:3] = n_retry_used;
+    slice_new[SL_RNR_USED+:3] = n_rnr_used;
+    slice_new[SL_TMR_GEN+:8] = n_gen;
+    slice_new[SL_RD_COUNT+:5] = n_rd_count;
+    slice_new[SL_ERR_CODE+:3] = n_err_code;
+    slice_new[SL_NONEMPTY] = n_nonempty;
+    slice_new[SL_RD_VALID] = n_rd_valid;
+    slice_new[SL_GAP] = n_gap;
+    slice_new[SL_RNR_WAIT] = n_rnr_wait;
+    slice_new[SL_TMR_ARMED] = n_armed;
+    slice_new[SL_FENCE] = n_fence;
+    slice_new[SL_ERR_DONE] = n_err_done;
+    slice_new[SL_FLUSHED] = n_flushed;
+    slice_new[SL_WALKING] = n_walking;
+    slice_new[SL_REW_PEND] = n_rew_pend;
+    slice_new[SL_FIND_PEND] = n_find_pend;
+    slice_new[SL_REW_ACTIVE] = n_rew_active;
+    slice_new[SL_REW_HIT] = n_rew_hit;
+  end
+
+endmodule

@@ -1,0 +1,182 @@
+// Requester completion ordered outputs
+
+`include "bsr_defs.vh"
+
+module bsr_req_comp_out #(
+    parameter DEPTH = 8
+) (
+    input wire clk,
+    input wire rst,
+
+    input wire s_ev_valid,
+    input wire [`BSR_QPN_W-1:0] s_ev_qpn,
+    input wire s_ev_adv_valid,
+    input wire [`BSR_LI_BODY_W-1:0] s_ev_adv_body,
+    input wire s_ev_cqe_valid,
+    input wire [`BSR_CR_W-1:0] s_ev_cqe,
+    input wire s_ev_post_valid,
+    input wire [`BSR_LK_W-1:0] s_ev_post_kind,
+    input wire [`BSR_LI_BODY_W-1:0] s_ev_post_body,
+    input wire s_ev_qperr_valid,
+    input wire s_ev_flush_valid,
+    input wire [`BSR_IDX_W-1:0] s_ev_flush_sq_idx,
+    output wire [$clog2(DEPTH+1)-1:0] ev_count,
+
+    output wire m_local_valid,
+    input wire m_local_ready,
+    output wire [`BSR_LI_W-1:0] m_local_data,
+
+    output wire m_cr_valid,
+    input wire m_cr_ready,
+    output wire [`BSR_CR_W-1:0] m_cr_data,
+
+    output wire m_flush_valid,
+    input wire m_flush_ready,
+    output wire [`BSR_QPN_W-1:0] m_flush_qpn,
+    output wire [`BSR_IDX_W-1:0] m_flush_sq_idx,
+
+    output wire m_qperr_valid,
+    input wire m_qperr_ready,
+    output wire [`BSR_QPN_W-1:0] m_qperr_qpn
+);
+
+  // event word
+  localparam EV_QPN = 0;
+  localparam EV_ADV_VALID = EV_QPN + `BSR_QPN_W;
+  localparam EV_ADV_BODY = EV_ADV_VALID + 1;
+  localparam EV_CQE_VALID = EV_ADV_BODY + `BSR_LI_BODY_W;
+  localparam EV_CQE = EV_CQE_VALID + 1;
+  localparam EV_POST_VALID = EV_CQE + `BSR_CR_W;
+  localparam EV_POST_KIND = EV_POST_VALID + 1;
+  localparam EV_POST_BODY = EV_POST_KIND + `BSR_LK_W;
+  localparam EV_QPERR = EV_POST_BODY + `BSR_LI_BODY_W;
+  localparam EV_FLUSH = EV_QPERR + 1;
+  localparam EV_FLUSH_IDX = EV_FLUSH + 1;
+  localparam EV_W = EV_FLUSH_IDX + `BSR_IDX_W;
+
+  wire [EV_W-1:0] in_word;
+  wire [EV_W-1:0] head_word;
+  wire head_valid;
+  wire head_pop;
+  wire unused_ready;
+
+  reg adv_done_reg;
+  reg adv_done_next;
+  reg cqe_done_reg;
+  reg cqe_done_next;
+  reg post_done_reg;
+  reg post_done_next;
+  reg qperr_done_reg;
+  reg qperr_done_next;
+  reg flush_done_reg;
+  reg flush_done_next;
+
+  assign in_word = {
+    s_ev_flush_sq_idx,
+    s_ev_flush_valid,
+    s_ev_qperr_valid,
+    s_ev_post_body,
+    s_ev_post_kind,
+    s_ev_post_valid,
+    s_ev_cqe,
+    s_ev_cqe_valid,
+    s_ev_adv_body,
+    s_ev_adv_valid,
+    s_ev_qpn
+  };
+
+  // Room is checked before an op enters the pipeline, so a push never meets a
+  // full queue.
+  bsr_fifo #(
+      .WIDTH(EV_W),
+      .DEPTH(DEPTH)
+  ) u_queue (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(s_ev_valid),
+      .s_ready(unused_ready),
+      .s_data(in_word),
+      .m_valid(head_valid),
+      .m_ready(head_pop),
+      .m_data(head_word),
+      .count(ev_count)
+  );
+
+  wire [`BSR_QPN_W-1:0] head_qpn = head_word[EV_QPN+:`BSR_QPN_W];
+  wire head_adv = head_word[EV_ADV_VALID];
+  wire head_cqe = head_word[EV_CQE_VALID];
+  wire head_post = head_word[EV_POST_VALID];
+  wire head_qperr = head_word[EV_QPERR];
+  wire head_flush = head_word[EV_FLUSH];
+
+  // ADVANCE goes before the CQEs it releases, and the flush hand-off after
+  // the last CQE
+  wire adv_pending = head_valid && head_adv && !adv_done_reg;
+  wire post_pending = head_valid && head_post && !post_done_reg;
+  wire cqe_pending = head_valid && head_cqe && !cqe_done_reg;
+  wire adv_clear = !head_adv || adv_done_reg;
+  wire cqe_clear = !head_cqe || cqe_done_reg;
+
+  assign m_local_valid = adv_pending || post_pending;
+  assign m_local_data[`BSR_LI_KIND] = adv_pending ? `BSR_LK_ADVANCE :
+      head_word[EV_POST_KIND+:`BSR_LK_W];
+  assign m_local_data[`BSR_LI_QPN] = head_qpn;
+  assign m_local_data[`BSR_LI_BODY] = adv_pending ? head_word[EV_ADV_BODY+:`BSR_LI_BODY_W] :
+      head_word[EV_POST_BODY+:`BSR_LI_BODY_W];
+
+  assign m_cr_valid = cqe_pending && adv_clear;
+  assign m_cr_data = head_word[EV_CQE+:`BSR_CR_W];
+
+  assign m_qperr_valid = head_valid && head_qperr && !qperr_done_reg;
+  assign m_qperr_qpn = head_qpn;
+
+  assign m_flush_valid = head_valid && head_flush && !flush_done_reg && cqe_clear;
+  assign m_flush_qpn = head_qpn;
+  assign m_flush_sq_idx = head_word[EV_FLUSH_IDX+:`BSR_IDX_W];
+
+  wire adv_fire = adv_pending && m_local_ready;
+  wire post_fire = post_pending && !adv_pending && m_local_ready;
+  wire cqe_fire = m_cr_valid && m_cr_ready;
+  wire qperr_fire = m_qperr_valid && m_qperr_ready;
+  wire flush_fire = m_flush_valid && m_flush_ready;
+
+  assign head_pop = head_valid &&
+      (!head_adv || adv_done_reg || adv_fire) &&
+      (!head_post || post_done_reg || post_fire) &&
+      (!head_cqe || cqe_done_reg || cqe_fire) &&
+      (!head_qperr || qperr_done_reg || qperr_fire) &&
+      (!head_flush || flush_done_reg || flush_fire);
+
+  // track the parts of the head event already sent
+  always @(*) begin
+    adv_done_next   = adv_done_reg || adv_fire;
+    post_done_next  = post_done_reg || post_fire;
+    cqe_done_next   = cqe_done_reg || cqe_fire;
+    qperr_done_next = qperr_done_reg || qperr_fire;
+    flush_done_next = flush_done_reg || flush_fire;
+    if (head_pop) begin
+      adv_done_next   = 1'b0;
+      post_done_next  = 1'b0;
+      cqe_done_next   = 1'b0;
+      qperr_done_next = 1'b0;
+      flush_done_next = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      adv_done_reg   <= 1'b0;
+      post_done_reg  <= 1'b0;
+      cqe_done_reg   <= 1'b0;
+      qperr_done_reg <= 1'b0;
+      flush_done_reg <= 1'b0;
+    end else begin
+      adv_done_reg   <= adv_done_next;
+      post_done_reg  <= post_done_next;
+      cqe_done_reg   <= cqe_done_next;
+      qperr_done_reg <= qperr_done_next;
+      flush_done_reg <= flush_done_next;
+    end
+  end
+
+endmodule
