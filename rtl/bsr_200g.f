@@ -63,3 +63,5 @@ rtl/bsr_cq.v
 rtl/bsr_req_comp_exec.v
 rtl/bsr_req_comp_out.v
 rtl/bsr_req_comp.v
+rtl/bsr_cmd_merge.v
+rtl/bsr_top.v

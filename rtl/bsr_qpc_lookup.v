@@ -113,6 +113,7 @@ module bsr_qpc_lookup #(
           `BSR_LK_RQ_DB: owner_of = OWNER_RX;
           `BSR_LK_TIMER: owner_of = OWNER_COMP;
           `BSR_LK_CQ: owner_of = OWNER_CQ;
+          `BSR_LK_CE: owner_of = OWNER_CC;
           default: owner_of = OWNER_NONE;
         endcase
       end

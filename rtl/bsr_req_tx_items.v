@@ -130,9 +130,9 @@ module bsr_req_tx_items #(
   // In host memory the slice keeps the SSN of the last WQE started and the
   // count of unacknowledged PSNs, so that an all-zero slice is a new QP.
   // Convert to the next SSN and the oldest unacknowledged PSN on fill.
-  wire [`BSR_CTX_W-1:0] fill_word = s_fill_data;
-  wire [`BSR_SSN_W-1:0] fill_ssn_next = fill_word[`BSR_CTX_TX_SLICE*8+SL_SSN+:24] + 24'd1;
-  wire [`BSR_PSN_W-1:0] fill_una = fill_word[`BSR_CTX_TX_SLICE*8+SL_PSN+:24] - fill_word[`BSR_CTX_TX_SLICE*8+SL_UNA+:24];
+  wire [`BSR_SSN_W-1:0] fill_ssn_next = s_fill_data[`BSR_CTX_TX_SLICE*8+SL_SSN+:24] + 24'd1;
+  wire [`BSR_PSN_W-1:0] fill_una =
+      s_fill_data[`BSR_CTX_TX_SLICE*8+SL_PSN+:24] - s_fill_data[`BSR_CTX_TX_SLICE*8+SL_UNA+:24];
   localparam GEN_W = 8;
   localparam WORD_W = SLICE_W + GEN_W;
 

@@ -92,6 +92,7 @@ module bsr_resp_rx #(
     output wire m_xwait_open_valid,
     input wire m_xwait_open_ready,
     output wire [`BSR_QPN_W-1:0] m_xwait_open_qpn,
+    output wire [`BSR_SLOT_W-1:0] m_xwait_open_slot,
     output wire m_xwait_close_valid,
     output wire [`BSR_QPN_W-1:0] m_xwait_close_qpn,
 
@@ -398,6 +399,7 @@ module bsr_resp_rx #(
       .m_xwait_open_valid(m_xwait_open_valid),
       .m_xwait_open_ready(m_xwait_open_ready),
       .m_xwait_open_qpn(m_xwait_open_qpn),
+      .m_xwait_open_slot(m_xwait_open_slot),
       .m_xwait_close_valid(m_xwait_close_valid),
       .m_xwait_close_qpn(m_xwait_close_qpn)
   );

@@ -45,6 +45,7 @@ module bsr_resp_rx_park #(
     output wire m_xwait_open_valid,
     input wire m_xwait_open_ready,
     output wire [`BSR_QPN_W-1:0] m_xwait_open_qpn,
+    output wire [`BSR_SLOT_W-1:0] m_xwait_open_slot,
     output wire m_xwait_close_valid,
     output wire [`BSR_QPN_W-1:0] m_xwait_close_qpn
 );
@@ -299,6 +300,7 @@ module bsr_resp_rx_park #(
 
   assign m_xwait_open_valid = open_found;
   assign m_xwait_open_qpn = qpn_reg[open_index];
+  assign m_xwait_open_slot = slot_reg[open_index];
   assign m_xwait_close_valid = close_fire;
   assign m_xwait_close_qpn = qpn_reg[close_index];
 

@@ -1,0 +1,1235 @@
+// Bassano-RDMA top level
+
+`include "bsr_defs.vh"
+
+module bsr_top (
+    input wire clk,
+    input wire rst,
+    input wire tick,
+
+    output wire [                7:0] m_axi_awid,
+    output wire [   `BSR_ADDR_W-1:0] m_axi_awaddr,
+    output wire [                7:0] m_axi_awlen,
+    output wire [                2:0] m_axi_awsize,
+    output wire [                1:0] m_axi_awburst,
+    output wire                       m_axi_awvalid,
+    input  wire                       m_axi_awready,
+    output wire [   `BSR_DATA_W-1:0] m_axi_wdata,
+    output wire [   `BSR_KEEP_W-1:0] m_axi_wstrb,
+    output wire                       m_axi_wlast,
+    output wire                       m_axi_wvalid,
+    input  wire                       m_axi_wready,
+    input  wire [                7:0] m_axi_bid,
+    input  wire [                1:0] m_axi_bresp,
+    input  wire                       m_axi_bvalid,
+    output wire                       m_axi_bready,
+    output wire [                7:0] m_axi_arid,
+    output wire [   `BSR_ADDR_W-1:0] m_axi_araddr,
+    output wire [                7:0] m_axi_arlen,
+    output wire [                2:0] m_axi_arsize,
+    output wire [                1:0] m_axi_arburst,
+    output wire                       m_axi_arvalid,
+    input  wire                       m_axi_arready,
+    input  wire [                7:0] m_axi_rid,
+    input  wire [   `BSR_DATA_W-1:0] m_axi_rdata,
+    input  wire [                1:0] m_axi_rresp,
+    input  wire                       m_axi_rlast,
+    input  wire                       m_axi_rvalid,
+    output wire                       m_axi_rready,
+
+    input  wire [15:0] s_axil_awaddr,
+    input  wire [ 2:0] s_axil_awprot,
+    input  wire        s_axil_awvalid,
+    output wire        s_axil_awready,
+    input  wire [31:0] s_axil_wdata,
+    input  wire [ 3:0] s_axil_wstrb,
+    input  wire        s_axil_wvalid,
+    output wire        s_axil_wready,
+    output wire [ 1:0] s_axil_bresp,
+    output wire        s_axil_bvalid,
+    input  wire        s_axil_bready,
+    input  wire [15:0] s_axil_araddr,
+    input  wire [ 2:0] s_axil_arprot,
+    input  wire        s_axil_arvalid,
+    output wire        s_axil_arready,
+    output wire [31:0] s_axil_rdata,
+    output wire [ 1:0] s_axil_rresp,
+    output wire        s_axil_rvalid,
+    input  wire        s_axil_rready,
+
+    input  wire [`BSR_DATA_W-1:0] s_axis_rx_tdata,
+    input  wire [`BSR_KEEP_W-1:0] s_axis_rx_tkeep,
+    input  wire                    s_axis_rx_tlast,
+    input  wire                    s_axis_rx_tuser,
+    input  wire                    s_axis_rx_tvalid,
+    output wire                    s_axis_rx_tready,
+
+    output wire [`BSR_DATA_W-1:0] m_axis_tx_tdata,
+    output wire [`BSR_KEEP_W-1:0] m_axis_tx_tkeep,
+    output wire                    m_axis_tx_tlast,
+    output wire                    m_axis_tx_tvalid,
+    input  wire                    m_axis_tx_tready
+);
+
+  // Host read clients
+  localparam NRD = `BSR_DMA_NRD;
+  localparam RD_FILL = 0;
+  localparam RD_WQE = 1;
+  localparam RD_PAY = 2;
+  localparam RD_RWQE = 3;
+  localparam RD_PAGE = 4;
+  localparam RD_RSP_PAY = 5;
+  localparam RD_RSP_RING = 6;
+  localparam RD_FLUSH = 7;
+  localparam RD_FWTX = 8;
+
+  // Host write clients
+  localparam NWR = `BSR_DMA_NWR;
+  localparam WR_WB = 0;
+  localparam WR_PLACE = 1;
+  localparam WR_RDPLACE = 2;
+  localparam WR_CQ = 3;
+  localparam WR_RSP_RING = 4;
+  localparam WR_FWRX = 5;
+
+  // Receive handle releasers
+  localparam NREL = 5;
+  localparam REL_DMA = 0;
+  localparam REL_QPC = 1;
+  localparam REL_RESP = 2;
+  localparam REL_COMP = 3;
+  localparam REL_CC = 4;
+
+  // Cache local sources
+  localparam NLOCAL = 5;
+  localparam LOC_SCHED = 0;
+  localparam LOC_RQDB = 1;
+  localparam LOC_COMP = 2;
+  localparam LOC_TIMER = 3;
+  localparam LOC_CQ = 4;
+
+  // Pin releasers
+  localparam NPIN = 6;
+  localparam PIN_ENCAP = 0;
+  localparam PIN_TX = 1;
+  localparam PIN_COMP = 2;
+  localparam PIN_RESP = 3;
+  localparam PIN_RSP = 4;
+  localparam PIN_CQ = 5;
+
+  // Slice owners
+  localparam NOWN = 6;
+  localparam OWN_AV = 0;
+  localparam OWN_TX = 1;
+  localparam OWN_COMP = 2;
+  localparam OWN_RX = 3;
+  localparam OWN_RSP = 4;
+  localparam OWN_CC = 5;
+
+  localparam BEAT_AW = `BSR_BUF_AW - `BSR_BEAT_LOG2;
+
+  // Configuration
+  wire                         cfg_enable;
+  wire [     `BSR_ADDR_W-1:0] cfg_ctx_base;
+  wire [     `BSR_ADDR_W-1:0] cfg_resp_base;
+  wire [                 15:0] cfg_rec_cap;
+  wire [                 23:0] cfg_quantum;
+  wire [                  7:0] cfg_ack_coalesce;
+  wire [                 15:0] cfg_entropy_seed;
+  wire [  `BSR_CC_PARAMS*32-1:0] cfg_cc_param;
+  wire [     `BSR_ADDR_W-1:0] cfg_fwrx_base;
+  wire [     `BSR_FWLOG_W-1:0] cfg_fwrx_log;
+  wire [      `BSR_IDX_W-1:0] cfg_fwrx_cons;
+  wire [     `BSR_ADDR_W-1:0] cfg_fwtx_base;
+  wire [     `BSR_FWLOG_W-1:0] cfg_fwtx_log;
+  wire [      `BSR_IDX_W-1:0] cfg_fwtx_prod;
+  wire [      `BSR_IDX_W-1:0] fwrx_prod;
+  wire [      `BSR_IDX_W-1:0] fwtx_cons;
+  wire [     `BSR_STAT_NUM-1:0] stat_inc;
+
+  // Doorbells and table writes
+  wire                         db_sq_valid;
+  wire                         db_sq_ready;
+  wire [       `BSR_DB_W-1:0] db_sq_data;
+  wire                         db_srq_valid;
+  wire                         db_srq_ready;
+  wire [       `BSR_DB_W-1:0] db_srq_data;
+  wire                         db_cq_valid;
+  wire                         db_cq_ready;
+  wire [       `BSR_DB_W-1:0] db_cq_data;
+  wire                         tw_mpt_valid;
+  wire                         tw_mpt_ready;
+  wire [       `BSR_TW_W-1:0] tw_mpt_data;
+  wire                         tw_cq_valid;
+  wire                         tw_cq_ready;
+  wire [       `BSR_TW_W-1:0] tw_cq_data;
+  wire                         tw_srq_valid;
+  wire                         tw_srq_ready;
+  wire [       `BSR_TW_W-1:0] tw_srq_data;
+
+  // QP commands
+  wire                         csr_cmd_valid;
+  wire                         csr_cmd_ready;
+  wire [      `BSR_CMD_W-1:0] csr_cmd_op;
+  wire [      `BSR_QPN_W-1:0] csr_cmd_qpn;
+  wire [                 31:0] csr_cmd_arg;
+  wire                         csr_cmd_done_valid;
+  wire                         csr_cmd_done_err;
+  wire                         qpc_cmd_valid;
+  wire                         qpc_cmd_ready;
+  wire [      `BSR_CMD_W-1:0] qpc_cmd_op;
+  wire [      `BSR_QPN_W-1:0] qpc_cmd_qpn;
+  wire [                 31:0] qpc_cmd_arg;
+  wire                         qpc_cmd_done_valid;
+  wire                         qpc_cmd_done_err;
+  wire                         keyinv_valid;
+  wire                         keyinv_ready;
+  wire [      `BSR_KEY_W-1:0] keyinv_key;
+  wire                         keyinv_done;
+  wire                         qperr_valid;
+  wire                         qperr_ready;
+  wire [      `BSR_QPN_W-1:0] qperr_qpn;
+
+  // MSI-X table port
+  wire [      `BSR_VEC_W-1:0] msix_rd_index;
+  wire [                127:0] msix_rd_data;
+
+  // Host memory clients
+  wire [              NRD-1:0] rd_req_valid;
+  wire [              NRD-1:0] rd_req_ready;
+  wire [  NRD*`BSR_ADDR_W-1:0] rd_req_addr;
+  wire [NRD*`BSR_PKTLEN_W-1:0] rd_req_len;
+  wire [            NRD*8-1:0] rd_req_tag;
+  wire [              NRD-1:0] rd_valid;
+  wire [     `BSR_DATA_W-1:0] rd_data;
+  wire [                  7:0] rd_tag;
+  wire                         rd_last;
+  wire                         rd_err;
+  wire [              NWR-1:0] wr_req_valid;
+  wire [              NWR-1:0] wr_req_ready;
+  wire [  NWR*`BSR_ADDR_W-1:0] wr_req_addr;
+  wire [NWR*`BSR_PKTLEN_W-1:0] wr_req_len;
+  wire [              NWR-1:0] wr_req_src;
+  wire [  NWR*`BSR_DATA_W-1:0] wr_req_data;
+  wire [ NWR*`BSR_BUF_AW-1:0] wr_req_ring;
+  wire [NWR*`BSR_HANDLE_W-1:0] wr_req_handle;
+  wire [              NWR-1:0] wr_req_release;
+  wire [            NWR*8-1:0] wr_req_tag;
+  wire [     `BSR_WSEQ_W-1:0] wr_next_seq;
+  wire [     `BSR_WSEQ_W-1:0] wr_done_seq;
+  wire [              NWR-1:0] wr_err_valid;
+  wire [     `BSR_WSEQ_W-1:0] wr_err_seq;
+  wire [                  7:0] wr_err_tag;
+  wire [              NWR-1:0] wr_err_ready;
+
+  // Receive ring
+  wire                         ring_rd_valid;
+  wire [          BEAT_AW-1:0] ring_rd_addr;
+  wire [     `BSR_DATA_W-1:0] ring_rd_data;
+  wire [             NREL-1:0] rel_valid;
+  wire [             NREL-1:0] rel_ready;
+  wire [NREL*`BSR_HANDLE_W-1:0] rel_handle;
+
+  // Context cache
+  wire                         net_valid;
+  wire                         net_ready;
+  wire [       `BSR_ND_W-1:0] net_data;
+  wire [           NLOCAL-1:0] local_valid;
+  wire [           NLOCAL-1:0] local_ready;
+  wire [NLOCAL*`BSR_LI_W-1:0] local_data;
+  wire                         txreq_valid;
+  wire                         txreq_ready;
+  wire [       `BSR_CI_W-1:0] txreq_data;
+  wire                         rxreq_valid;
+  wire                         rxreq_ready;
+  wire [       `BSR_CI_W-1:0] rxreq_data;
+  wire                         comp_valid;
+  wire                         comp_ready;
+  wire [       `BSR_CI_W-1:0] comp_data;
+  wire                         cc_valid;
+  wire                         cc_ready;
+  wire [       `BSR_CI_W-1:0] cc_data;
+  wire                         cqreq_valid;
+  wire                         cqreq_ready;
+  wire [       `BSR_CI_W-1:0] cqreq_data;
+  wire [             NPIN-1:0] pin_valid;
+  wire [             NPIN-1:0] pin_ready;
+  wire [NPIN*`BSR_SLOT_W-1:0] pin_slot;
+  wire                         fill_valid;
+  wire [     `BSR_SLOT_W-1:0] fill_slot;
+  wire [      `BSR_CTX_W-1:0] fill_data;
+  wire [             NOWN-1:0] fill_ready;
+  wire                         wb_valid;
+  wire [     `BSR_SLOT_W-1:0] wb_slot;
+  wire [             NOWN-1:0] wb_ready;
+  wire [8*`BSR_SLICE_TX_BYTES-1:0] wb_data_tx;
+  wire [8*`BSR_SLICE_COMP_BYTES-1:0] wb_data_comp;
+  wire [8*`BSR_SLICE_RX_BYTES-1:0] wb_data_rx;
+  wire [8*`BSR_SLICE_RSP_BYTES-1:0] wb_data_rsp;
+  wire                         xwait_open_valid;
+  wire                         xwait_open_ready;
+  wire [      `BSR_QPN_W-1:0] xwait_open_qpn;
+  wire [     `BSR_SLOT_W-1:0] xwait_open_slot;
+  wire                         xwait_close_valid;
+  wire [      `BSR_QPN_W-1:0] xwait_close_qpn;
+  wire                         event_valid;
+  wire                         event_ready;
+  wire [      `BSR_QPN_W-1:0] event_qpn;
+
+  // Transmit path
+  wire                         sess_valid;
+  wire                         sess_ready;
+  wire [      `BSR_QPN_W-1:0] sess_qpn;
+  wire [                  1:0] sess_status;
+  wire [     `BSR_TICK_W-1:0] sess_resume;
+  wire                         sess_paced;
+  wire                         ap_valid;
+  wire                         ap_ready;
+  wire [       `BSR_AP_W-1:0] ap_data;
+  wire                         rec_free_valid;
+  wire                         req_td_valid;
+  wire                         req_td_ready;
+  wire [       `BSR_TD_W-1:0] req_td_data;
+  wire                         req_td_done;
+  wire                         req_txbuf_rd_valid;
+  wire [          BEAT_AW-1:0] req_txbuf_rd_addr;
+  wire [     `BSR_DATA_W-1:0] req_txbuf_rd_data;
+  wire                         rsp_td_valid;
+  wire                         rsp_td_ready;
+  wire [       `BSR_TD_W-1:0] rsp_td_data;
+
+  // Memory checks
+  wire [                  1:0] mchk_valid;
+  wire [                  1:0] mchk_ready;
+  wire [    2*`BSR_KEY_W-1:0] mchk_key;
+  wire [     2*`BSR_PD_W-1:0] mchk_pd;
+  wire [    2*`BSR_ACC_W-1:0] mchk_access;
+  wire [   2*`BSR_ADDR_W-1:0] mchk_va;
+  wire [    2*`BSR_LEN_W-1:0] mchk_len;
+  wire [    2*`BSR_QPN_W-1:0] mchk_qpn;
+  wire [                 15:0] mchk_tag;
+  wire [                  1:0] mres_valid;
+  wire [                  1:0] mres_ready;
+  wire [   2*`BSR_MCHK_W-1:0] mres_status;
+  wire [   2*`BSR_ADDR_W-1:0] mres_iova;
+  wire [                 43:0] mres_page_left;
+  wire [    2*`BSR_QPN_W-1:0] mres_qpn;
+  wire [                 15:0] mres_tag;
+
+  // Responder internal queue
+  wire                         rsp_valid;
+  wire                         rsp_ready;
+  wire [                  1:0] rsp_kind;
+  wire [     `BSR_SLOT_W-1:0] rsp_slot;
+  wire [      `BSR_QPN_W-1:0] rsp_qpn;
+  wire                         rsp_pin;
+  wire [      `BSR_PSN_W-1:0] rsp_psn;
+  wire [      `BSR_MSN_W-1:0] rsp_msn;
+  wire [                  7:0] rsp_syn;
+  wire                         rsp_ack_now;
+  wire [     `BSR_WSEQ_W-1:0] rsp_wait_seq;
+  wire [                  7:0] rsp_opcode;
+  wire [     `BSR_ADDR_W-1:0] rsp_va;
+  wire [      `BSR_KEY_W-1:0] rsp_rkey;
+  wire [      `BSR_LEN_W-1:0] rsp_len;
+  wire [                 63:0] rsp_swap;
+  wire [                 63:0] rsp_cmp;
+  wire                         wnote_valid;
+  wire [     `BSR_WSEQ_W-1:0] wnote_seq;
+  wire [     `BSR_SLOT_W-1:0] wnote_slot;
+
+  // Completions
+  wire [                  2:0] cr_valid;
+  wire [                  2:0] cr_ready;
+  wire [      3*`BSR_CR_W-1:0] cr_data;
+  wire                         flush_valid;
+  wire                         flush_ready;
+  wire [      `BSR_QPN_W-1:0] flush_qpn;
+  wire [      `BSR_IDX_W-1:0] flush_sq_idx;
+  wire                         comp_qperr_valid;
+  wire                         comp_qperr_ready;
+  wire [      `BSR_QPN_W-1:0] comp_qperr_qpn;
+
+  // Timer arming
+  wire                         tmr_valid;
+  wire                         tmr_ready;
+  wire [                  1:0] tmr_kind;
+  wire [      `BSR_QPN_W-1:0] tmr_qpn;
+  wire [                  4:0] tmr_code;
+  wire [                  7:0] tmr_gen;
+
+  // Statistics sources
+  wire stat_rx_frames;
+  wire stat_rx_bad_fcs;
+  wire stat_rx_bad_icrc;
+  wire stat_rx_no_room;
+  wire stat_rx_fw;
+  wire stat_rx_runt;
+  wire stat_tx_frames;
+  wire stat_tx_req;
+  wire stat_tx_rsp;
+  wire stat_tx_fw;
+  wire stat_cnp_tx;
+  wire stat_req_tx_offered;
+  wire stat_dup;
+  wire stat_oos;
+  wire stat_nak_seq;
+  wire stat_rnr_tx;
+  wire stat_nak_err;
+  wire stat_nak_rx;
+  wire stat_rnr_rx;
+  wire stat_retransmit;
+  wire stat_timeout;
+  wire stat_cqe;
+  wire stat_eqe;
+  wire stat_msix;
+  wire stat_cqe_drop;
+  wire stat_eqe_drop;
+  wire stat_miss;
+  wire stat_evict;
+  wire stat_refused;
+  wire stat_drop;
+  wire req_td_err;
+
+  // Register block
+  bsr_csr u_csr (
+      .clk             (clk),
+      .rst             (rst),
+      .s_axil_awaddr   (s_axil_awaddr),
+      .s_axil_awprot   (s_axil_awprot),
+      .s_axil_awvalid  (s_axil_awvalid),
+      .s_axil_awready  (s_axil_awready),
+      .s_axil_wdata    (s_axil_wdata),
+      .s_axil_wstrb    (s_axil_wstrb),
+      .s_axil_wvalid   (s_axil_wvalid),
+      .s_axil_wready   (s_axil_wready),
+      .s_axil_bresp    (s_axil_bresp),
+      .s_axil_bvalid   (s_axil_bvalid),
+      .s_axil_bready   (s_axil_bready),
+      .s_axil_araddr   (s_axil_araddr),
+      .s_axil_arprot   (s_axil_arprot),
+      .s_axil_arvalid  (s_axil_arvalid),
+      .s_axil_arready  (s_axil_arready),
+      .s_axil_rdata    (s_axil_rdata),
+      .s_axil_rresp    (s_axil_rresp),
+      .s_axil_rvalid   (s_axil_rvalid),
+      .s_axil_rready   (s_axil_rready),
+      .m_db_sq_valid   (db_sq_valid),
+      .m_db_sq_ready   (db_sq_ready),
+      .m_db_sq_data    (db_sq_data),
+      .m_db_rq_valid   (local_valid[LOC_RQDB]),
+      .m_db_rq_ready   (local_ready[LOC_RQDB]),
+      .m_db_rq_data    (local_data[LOC_RQDB*`BSR_LI_W+:`BSR_LI_W]),
+      .m_db_srq_valid  (db_srq_valid),
+      .m_db_srq_ready  (db_srq_ready),
+      .m_db_srq_data   (db_srq_data),
+      .m_db_cq_valid   (db_cq_valid),
+      .m_db_cq_ready   (db_cq_ready),
+      .m_db_cq_data    (db_cq_data),
+      .m_tw_mpt_valid  (tw_mpt_valid),
+      .m_tw_mpt_ready  (tw_mpt_ready),
+      .m_tw_mpt_data   (tw_mpt_data),
+      .m_tw_cq_valid   (tw_cq_valid),
+      .m_tw_cq_ready   (tw_cq_ready),
+      .m_tw_cq_data    (tw_cq_data),
+      .m_tw_srq_valid  (tw_srq_valid),
+      .m_tw_srq_ready  (tw_srq_ready),
+      .m_tw_srq_data   (tw_srq_data),
+      .m_cmd_valid     (csr_cmd_valid),
+      .m_cmd_ready     (csr_cmd_ready),
+      .m_cmd_op        (csr_cmd_op),
+      .m_cmd_qpn       (csr_cmd_qpn),
+      .m_cmd_arg       (csr_cmd_arg),
+      .s_cmd_done_valid(csr_cmd_done_valid),
+      .s_cmd_done_err  (csr_cmd_done_err),
+      .m_keyinv_valid  (keyinv_valid),
+      .m_keyinv_ready  (keyinv_ready),
+      .m_keyinv_key    (keyinv_key),
+      .s_keyinv_done   (keyinv_done),
+      .cfg_enable      (cfg_enable),
+      .cfg_ctx_base    (cfg_ctx_base),
+      .cfg_resp_base   (cfg_resp_base),
+      .cfg_rec_cap     (cfg_rec_cap),
+      .cfg_quantum     (cfg_quantum),
+      .cfg_ack_coalesce(cfg_ack_coalesce),
+      .cfg_entropy_seed(cfg_entropy_seed),
+      .cfg_cc_param    (cfg_cc_param),
+      .cfg_fwrx_base   (cfg_fwrx_base),
+      .cfg_fwrx_log    (cfg_fwrx_log),
+      .cfg_fwrx_cons   (cfg_fwrx_cons),
+      .cfg_fwtx_base   (cfg_fwtx_base),
+      .cfg_fwtx_log    (cfg_fwtx_log),
+      .cfg_fwtx_prod   (cfg_fwtx_prod),
+      .fwrx_prod       (fwrx_prod),
+      .fwtx_cons       (fwtx_cons),
+      .s_msix_rd_index (msix_rd_index),
+      .m_msix_rd_data  (msix_rd_data),
+      .stat_inc        (stat_inc)
+  );
+
+  // QP command merge
+  bsr_cmd_merge u_cmd_merge (
+      .clk                (clk),
+      .rst                (rst),
+      .s_csr_valid        (csr_cmd_valid),
+      .s_csr_ready        (csr_cmd_ready),
+      .s_csr_op           (csr_cmd_op),
+      .s_csr_qpn          (csr_cmd_qpn),
+      .s_csr_arg          (csr_cmd_arg),
+      .m_csr_done_valid   (csr_cmd_done_valid),
+      .m_csr_done_err     (csr_cmd_done_err),
+      .s_err_valid        (qperr_valid),
+      .s_err_ready        (qperr_ready),
+      .s_err_qpn          (qperr_qpn),
+      .m_cmd_valid        (qpc_cmd_valid),
+      .m_cmd_ready        (qpc_cmd_ready),
+      .m_cmd_op           (qpc_cmd_op),
+      .m_cmd_qpn          (qpc_cmd_qpn),
+      .m_cmd_arg          (qpc_cmd_arg),
+      .s_cmd_done_valid   (qpc_cmd_done_valid),
+      .s_cmd_done_err     (qpc_cmd_done_err)
+  );
+
+  // Host AXI master
+  bsr_dma #(
+      .NRD(NRD),
+      .NWR(NWR)
+  ) u_dma (
+      .clk            (clk),
+      .rst            (rst),
+      .s_rd_req_valid (rd_req_valid),
+      .s_rd_req_ready (rd_req_ready),
+      .s_rd_req_addr  (rd_req_addr),
+      .s_rd_req_len   (rd_req_len),
+      .s_rd_req_tag   (rd_req_tag),
+      .m_rd_valid     (rd_valid),
+      .m_rd_data      (rd_data),
+      .m_rd_tag       (rd_tag),
+      .m_rd_last      (rd_last),
+      .m_rd_err       (rd_err),
+      .s_wr_req_valid (wr_req_valid),
+      .s_wr_req_ready (wr_req_ready),
+      .s_wr_req_addr  (wr_req_addr),
+      .s_wr_req_len   (wr_req_len),
+      .s_wr_req_src   (wr_req_src),
+      .s_wr_req_data  (wr_req_data),
+      .s_wr_req_ring  (wr_req_ring),
+      .s_wr_req_handle(wr_req_handle),
+      .s_wr_req_release(wr_req_release),
+      .s_wr_req_tag   (wr_req_tag),
+      .m_wr_next_seq  (wr_next_seq),
+      .m_wr_done_seq  (wr_done_seq),
+      .m_wr_err_valid (wr_err_valid),
+      .m_wr_err_seq   (wr_err_seq),
+      .m_wr_err_tag   (wr_err_tag),
+      .s_wr_err_ready (wr_err_ready),
+      .m_ring_rd_valid(ring_rd_valid),
+      .m_ring_rd_addr (ring_rd_addr),
+      .s_ring_rd_data (ring_rd_data),
+      .m_rel_valid    (rel_valid[REL_DMA]),
+      .m_rel_ready    (rel_ready[REL_DMA]),
+      .m_rel_handle   (rel_handle[REL_DMA*`BSR_HANDLE_W+:`BSR_HANDLE_W]),
+      .m_axi_awid     (m_axi_awid),
+      .m_axi_awaddr   (m_axi_awaddr),
+      .m_axi_awlen    (m_axi_awlen),
+      .m_axi_awsize   (m_axi_awsize),
+      .m_axi_awburst  (m_axi_awburst),
+      .m_axi_awvalid  (m_axi_awvalid),
+      .m_axi_awready  (m_axi_awready),
+      .m_axi_wdata    (m_axi_wdata),
+      .m_axi_wstrb    (m_axi_wstrb),
+      .m_axi_wlast    (m_axi_wlast),
+      .m_axi_wvalid   (m_axi_wvalid),
+      .m_axi_wready   (m_axi_wready),
+      .m_axi_bid      (m_axi_bid),
+      .m_axi_bresp    (m_axi_bresp),
+      .m_axi_bvalid   (m_axi_bvalid),
+      .m_axi_bready   (m_axi_bready),
+      .m_axi_arid     (m_axi_arid),
+      .m_axi_araddr   (m_axi_araddr),
+      .m_axi_arlen    (m_axi_arlen),
+      .m_axi_arsize   (m_axi_arsize),
+      .m_axi_arburst  (m_axi_arburst),
+      .m_axi_arvalid  (m_axi_arvalid),
+      .m_axi_arready  (m_axi_arready),
+      .m_axi_rid      (m_axi_rid),
+      .m_axi_rdata    (m_axi_rdata),
+      .m_axi_rresp    (m_axi_rresp),
+      .m_axi_rlast    (m_axi_rlast),
+      .m_axi_rvalid   (m_axi_rvalid),
+      .m_axi_rready   (m_axi_rready)
+  );
+
+  // Receive parser
+  bsr_rx_parse u_rx_parse (
+      .clk                (clk),
+      .rst                (rst),
+      .s_axis_rx_tdata    (s_axis_rx_tdata),
+      .s_axis_rx_tkeep    (s_axis_rx_tkeep),
+      .s_axis_rx_tlast    (s_axis_rx_tlast),
+      .s_axis_rx_tuser    (s_axis_rx_tuser),
+      .s_axis_rx_tvalid   (s_axis_rx_tvalid),
+      .s_axis_rx_tready   (s_axis_rx_tready),
+      .m_net_valid        (net_valid),
+      .m_net_ready        (net_ready),
+      .m_net_data         (net_data),
+      .s_rel_valid        (rel_valid),
+      .s_rel_handle       (rel_handle),
+      .s_rel_ready        (rel_ready),
+      .s_ring_rd_valid    (ring_rd_valid),
+      .s_ring_rd_addr     (ring_rd_addr),
+      .m_ring_rd_data     (ring_rd_data),
+      .cfg_fwrx_base      (cfg_fwrx_base),
+      .cfg_fwrx_log       (cfg_fwrx_log[3:0]),
+      .cfg_fwrx_cons      (cfg_fwrx_cons),
+      .fwrx_prod          (fwrx_prod),
+      .m_fw_wr_req_valid  (wr_req_valid[WR_FWRX]),
+      .m_fw_wr_req_ready  (wr_req_ready[WR_FWRX]),
+      .m_fw_wr_req_addr   (wr_req_addr[WR_FWRX*`BSR_ADDR_W+:`BSR_ADDR_W]),
+      .m_fw_wr_req_len    (wr_req_len[WR_FWRX*`BSR_PKTLEN_W+:`BSR_PKTLEN_W]),
+      .m_fw_wr_req_src    (wr_req_src[WR_FWRX]),
+      .m_fw_wr_req_data   (wr_req_data[WR_FWRX*`BSR_DATA_W+:`BSR_DATA_W]),
+      .m_fw_wr_req_ring   (wr_req_ring[WR_FWRX*`BSR_BUF_AW+:`BSR_BUF_AW]),
+      .m_fw_wr_req_handle (wr_req_handle[WR_FWRX*`BSR_HANDLE_W+:`BSR_HANDLE_W]),
+      .m_fw_wr_req_release(wr_req_release[WR_FWRX]),
+      .m_fw_wr_req_tag    (wr_req_tag[WR_FWRX*8+:8]),
+      .s_wr_next_seq      (wr_next_seq),
+      .s_wr_done_seq      (wr_done_seq),
+      .s_fw_wr_err_valid  (wr_err_valid[WR_FWRX]),
+      .s_fw_wr_err_ready  (wr_err_ready[WR_FWRX]),
+      .stat_rx_frames     (stat_rx_frames),
+      .stat_rx_bad_fcs    (stat_rx_bad_fcs),
+      .stat_rx_bad_icrc   (stat_rx_bad_icrc),
+      .stat_rx_no_room    (stat_rx_no_room),
+      .stat_rx_fw         (stat_rx_fw),
+      .stat_rx_runt       (stat_rx_runt)
+  );
+
+  // Context cache
+  bsr_qpc #(
+      .XRESERVE(8)
+  ) u_qpc (
+      .clk               (clk),
+      .rst               (rst),
+      .cfg_ctx_base      (cfg_ctx_base),
+      .s_net_valid       (net_valid),
+      .s_net_ready       (net_ready),
+      .s_net_data        (net_data),
+      .s_local_valid     (local_valid),
+      .s_local_ready     (local_ready),
+      .s_local_data      (local_data),
+      .s_cmd_valid       (qpc_cmd_valid),
+      .s_cmd_ready       (qpc_cmd_ready),
+      .s_cmd_op          (qpc_cmd_op),
+      .s_cmd_qpn         (qpc_cmd_qpn),
+      .s_cmd_arg         (qpc_cmd_arg),
+      .m_cmd_done_valid  (qpc_cmd_done_valid),
+      .m_cmd_done_err    (qpc_cmd_done_err),
+      .s_xwait_open_valid(xwait_open_valid),
+      .s_xwait_open_ready(xwait_open_ready),
+      .s_xwait_open_qpn  (xwait_open_qpn),
+      .s_xwait_open_slot (xwait_open_slot),
+      .s_xwait_close_valid(xwait_close_valid),
+      .s_xwait_close_qpn (xwait_close_qpn),
+      .m_txreq_valid     (txreq_valid),
+      .m_txreq_ready     (txreq_ready),
+      .m_txreq_data      (txreq_data),
+      .m_rxreq_valid     (rxreq_valid),
+      .m_rxreq_ready     (rxreq_ready),
+      .m_rxreq_data      (rxreq_data),
+      .m_comp_valid      (comp_valid),
+      .m_comp_ready      (comp_ready),
+      .m_comp_data       (comp_data),
+      .m_cc_valid        (cc_valid),
+      .m_cc_ready        (cc_ready),
+      .m_cc_data         (cc_data),
+      .m_cqreq_valid     (cqreq_valid),
+      .m_cqreq_ready     (cqreq_ready),
+      .m_cqreq_data      (cqreq_data),
+      .m_rel_valid       (rel_valid[REL_QPC]),
+      .m_rel_ready       (rel_ready[REL_QPC]),
+      .m_rel_handle      (rel_handle[REL_QPC*`BSR_HANDLE_W+:`BSR_HANDLE_W]),
+      .s_pin_valid       (pin_valid),
+      .s_pin_ready       (pin_ready),
+      .s_pin_slot        (pin_slot),
+      .m_fill_valid      (fill_valid),
+      .m_fill_slot       (fill_slot),
+      .m_fill_data       (fill_data),
+      .s_fill_ready      (fill_ready),
+      .m_wb_valid        (wb_valid),
+      .m_wb_slot         (wb_slot),
+      .s_wb_ready        (wb_ready),
+      .s_wb_data_tx      (wb_data_tx),
+      .s_wb_data_comp    (wb_data_comp),
+      .s_wb_data_rx      (wb_data_rx),
+      .s_wb_data_rsp     (wb_data_rsp),
+      .s_wb_data_cc      ({8 * `BSR_SLICE_CC_BYTES{1'b0}}),
+      .m_rd_req_valid    (rd_req_valid[RD_FILL]),
+      .m_rd_req_ready    (rd_req_ready[RD_FILL]),
+      .m_rd_req_addr     (rd_req_addr[RD_FILL*`BSR_ADDR_W+:`BSR_ADDR_W]),
+      .m_rd_req_len      (rd_req_len[RD_FILL*`BSR_PKTLEN_W+:`BSR_PKTLEN_W]),
+      .m_rd_req_tag      (rd_req_tag[RD_FILL*8+:8]),
+      .s_rd_valid        (rd_valid[RD_FILL]),
+      .s_rd_data         (rd_data),
+      .s_rd_tag          (rd_tag),
+      .s_rd_last         (rd_last),
+      .s_rd_err          (rd_err),
+      .m_wr_req_valid    (wr_req_valid[WR_WB]),
+      .m_wr_req_ready    (wr_req_ready[WR_WB]),
+      .m_wr_req_addr     (wr_req_addr[WR_WB*`BSR_ADDR_W+:`BSR_ADDR_W]),
+      .m_wr_req_len      (wr_req_len[WR_WB*`BSR_PKTLEN_W+:`BSR_PKTLEN_W]),
+      .m_wr_req_src      (wr_req_src[WR_WB]),
+      .m_wr_req_data     (wr_req_data[WR_WB*`BSR_DATA_W+:`BSR_DATA_W]),
+      .m_wr_req_ring     (wr_req_ring[WR_WB*`BSR_BUF_AW+:`BSR_BUF_AW]),
+      .m_wr_req_handle   (wr_req_handle[WR_WB*`BSR_HANDLE_W+:`BSR_HANDLE_W]),
+      .m_wr_req_release  (wr_req_release[WR_WB]),
+      .m_wr_req_tag      (wr_req_tag[WR_WB*8+:8]),
+      .s_wr_next_seq     (wr_next_seq),
+      .s_wr_done_seq     (wr_done_seq),
+      .s_wr_err_valid    (wr_err_valid[WR_WB]),
+      .s_wr_err_seq      (wr_err_seq),
+      .s_wr_err_tag      (wr_err_tag),
+      .s_wr_err_ready    (wr_err_ready[WR_WB]),
+      .m_event_valid     (event_valid),
+      .m_event_ready     (event_ready),
+      .m_event_qpn       (event_qpn),
+      .stat_miss         (stat_miss),
+      .stat_evict        (stat_evict),
+      .stat_refused      (stat_refused),
+      .stat_drop         (stat_drop)
+  );
+
+  // Scheduler
+  bsr_sched u_sched (
+      .clk           (clk),
+      .rst           (rst),
+      .s_db_valid    (db_sq_valid),
+      .s_db_ready    (db_sq_ready),
+      .s_db_data     (db_sq_data),
+      .s_sess_valid  (sess_valid),
+      .s_sess_ready  (sess_ready),
+      .s_sess_qpn    (sess_qpn),
+      .s_sess_status (sess_status),
+      .s_sess_resume (sess_resume),
+      .s_sess_paced  (sess_paced),
+      .cfg_quantum   (cfg_quantum),
+      .m_local_valid (local_valid[LOC_SCHED]),
+      .m_local_ready (local_ready[LOC_SCHED]),
+      .m_local_data  (local_data[LOC_SCHED*`BSR_LI_W+:`BSR_LI_W])
+  );
+
+  // Requester transmit
+  bsr_req_tx u_req_tx (
+      .clk               (clk),
+      .rst               (rst),
+      .s_txreq_valid     (txreq_valid),
+      .s_txreq_ready     (txreq_ready),
+      .s_txreq_data      (txreq_data),
+      .s_fill_valid      (fill_valid),
+      .s_fill_ready      (fill_ready[OWN_TX]),
+      .s_fill_slot       (fill_slot),
+      .s_fill_data       (fill_data),
+      .s_wb_valid        (wb_valid),
+      .s_wb_ready        (wb_ready[OWN_TX]),
+      .s_wb_slot         (wb_slot),
+      .s_wb_data         (wb_data_tx),
+      .m_pin_valid       (pin_valid[PIN_TX]),
+      .m_pin_ready       (pin_ready[PIN_TX]),
+      .m_pin_slot        (pin_slot[PIN_TX*`BSR_SLOT_W+:`BSR_SLOT_W]),
+      .m_sess_valid      (sess_valid),
+      .m_sess_ready      (sess_ready),
+      .m_sess_qpn        (sess_qpn),
+      .m_sess_status     (sess_status),
+      .m_sess_resume     (sess_resume),
+      .m_sess_paced      (sess_paced),
+      .m_ap_valid        (ap_valid),
+      .m_ap_ready        (ap_ready),
+      .m_ap_data         (ap_data),
+      .s_rec_free_valid  (rec_free_valid),
+      .cfg_rec_cap       (cfg_rec_cap),
+      .m_wqe_rd_req_valid(rd_req_valid[RD_WQE]),
+      .m_wqe_rd_req_ready(rd_req_ready[RD_WQE]),
+      .m_wqe_rd_req_addr (rd_req_addr[RD_WQE*`BSR_ADDR_W+:`BSR_ADDR_W]),
+      .m_wqe_rd_req_len  (rd_req_len[RD_WQE*`BSR_PKTLEN_W+:`BSR_PKTLEN_W]),
+      .m_wqe_rd_req_tag  (rd_req_tag[RD_WQE*8+:8]),
+      .m_pay_rd_req_valid(rd_req_valid[RD_PAY]),
+      .m_pay_rd_req_ready(rd_req_ready[RD_PAY]),
+      .m_pay_rd_req_addr (rd_req_addr[RD_PAY*`BSR_ADDR_W+:`BSR_ADDR_W]),
+      .m_pay_rd_req_len  (rd_req_len[RD_PAY*`BSR_PKTLEN_W+:`BSR_PKTLEN_W]),
+      .m_pay_rd_req_tag  (rd_req_tag[RD_PAY*8+:8]),
+      .s_wqe_rd_valid    (rd_valid[RD_WQE]),
+      .s_pay_rd_valid    (rd_valid[RD_PAY]),
+      .s_rd_data         (rd_data),
+      .s_rd_tag          (rd_tag),
+      .s_rd_last         (rd_last),
+      .s_rd_err          (rd_err),
+      .m_mchk_valid      (mchk_valid[0]),
+      .m_mchk_ready      (mchk_ready[0]),
+      .m_mchk_key        (mchk_key[0+:`BSR_KEY_W]),
+      .m_mchk_pd         (mchk_pd[0+:`BSR_PD_W]),
+      .m_mchk_access     (mchk_access[0+:`BSR_ACC_W]),
+      .m_mchk_va         (mchk_va[0+:`BSR_ADDR_W]),
+      .m_mchk_len        (mchk_len[0+:`BSR_LEN_W]),
+      .m_mchk_qpn        (mchk_qpn[0+:`BSR_QPN_W]),
+      .m_mchk_tag        (mchk_tag[0+:8]),
+      .s_mres_valid      (mres_valid[0]),
+      .s_mres_ready      (mres_ready[0]),
+      .s_mres_status     (mres_status[0+:`BSR_MCHK_W]),
+      .s_mres_iova       (mres_iova[0+:`BSR_ADDR_W]),
+      .s_mres_page_left  (mres_page_left[0+:22]),
+      .s_mres_qpn        (mres_qpn[0+:`BSR_QPN_W]),
+      .s_mres_tag        (mres_tag[0+:8]),
+      .m_td_valid        (req_td_valid),
+      .m_td_ready        (req_td_ready),
+      .m_td_data         (req_td_data),
+      .m_td_err          (req_td_err),
+      .s_td_done         (req_td_done),
+      .s_txbuf_rd_valid  (req_txbuf_rd_valid),
+      .s_txbuf_rd_addr   (req_txbuf_rd_addr),
+      .s_txbuf_rd_data   (req_txbuf_rd_data),
+      .stat_tx_req       (stat_req_tx_offered)
+  );
+
+  // Memory protection
+  bsr_mpt u_mpt (
+      .clk             (clk),
+      .rst             (rst),
+      .s_tw_valid      (tw_mpt_valid),
+      .s_tw_ready      (tw_mpt_ready),
+      .s_tw_data       (tw_mpt_data),
+      .s_mchk_valid    (mchk_valid),
+      .s_mchk_ready    (mchk_ready),
+      .s_mchk_key      (mchk_key),
+      .s_mchk_pd       (mchk_pd),
+      .s_mchk_access   (mchk_access),
+      .s_mchk_va       (mchk_va),
+      .s_mchk_len      (mchk_len),
+      .s_mchk_qpn      (mchk_qpn),
+      .s_mchk_tag      (mchk_tag),
+      .m_mres_valid    (mres_valid),
+      .m_mres_ready    (mres_ready),
+      .m_mres_status   (mres_status),
+      .m_mres_iova     (mres_iova),
+      .m_mres_page_left(mres_page_left),
+      .m_mres_qpn      (mres_qpn),
+      .m_mres_tag      (mres_tag),
+      .m_rd_req_valid  (rd_req_valid[RD_PAGE]),
+      .m_rd_req_ready  (rd_req_ready[RD_PAGE]),
+      .m_rd_req_addr   (rd_req_addr[RD_PAGE*`BSR_ADDR_W+:`BSR_ADDR_W]),
+      .m_rd_req_len    (rd_req_len[RD_PAGE*`BSR_PKTLEN_W+:`BSR_PKTLEN_W]),
+      .m_rd_req_tag    (rd_req_tag[RD_PAGE*8+:8]),
+      .s_rd_valid      (rd_valid[RD_PAGE]),
+      .s_rd_data       (rd_data),
+      .s_rd_tag        (rd_tag),
+      .s_rd_last       (rd_last),
+      .s_rd_err        (rd_err),
+      .s_keyinv_valid  (keyinv_valid),
+      .s_keyinv_ready  (keyinv_ready),
+      .s_keyinv_key    (keyinv_key),
+      .m_keyinv_done   (keyinv_done),
+      .s_wr_next_seq   (wr_next_seq),
+      .s_wr_done_seq   (wr_done_seq)
+  );
+
+  // Transmit encapsulation
+  bsr_tx_encap u_tx_encap (
+      .clk                 (clk),
+      .rst                 (rst),
+      .s_fill_valid        (fill_valid),
+      .s_fill_ready        (fill_ready[OWN_AV]),
+      .s_fill_slot         (fill_slot),
+      .s_fill_data         (fill_data),
+      .s_req_td_valid      (req_td_valid),
+      .s_req_td_ready      (req_td_ready),
+      .s_req_td_data       (req_td_data),
+      .m_req_txbuf_rd_valid(req_txbuf_rd_valid),
+      .m_req_txbuf_rd_addr (req_txbuf_rd_addr),
+      .s_req_txbuf_rd_data (req_txbuf_rd_data),
+      .m_req_td_done       (req_td_done),
+      .s_rsp_td_valid      (rsp_td_valid),
+      .s_rsp_td_ready      (rsp_td_ready),
+      .s_rsp_td_data       (rsp_td_data),
+      .m_rsp_txbuf_rd_valid(),
+      .m_rsp_txbuf_rd_addr (),
+      .s_rsp_txbuf_rd_data ({`BSR_DATA_W{1'b0}}),
+      .m_rsp_td_done       (),
+      .s_cnp_td_valid      (1'b0),
+      .s_cnp_td_ready      (),
+      .s_cnp_td_data       ({`BSR_TD_W{1'b0}}),
+      .cfg_fwtx_base       (cfg_fwtx_base),
+      .cfg_fwtx_log        (cfg_fwtx_log[3:0]),
+      .cfg_fwtx_prod       (cfg_fwtx_prod),
+      .fwtx_cons           (fwtx_cons),
+      .m_fw_rd_req_valid   (rd_req_valid[RD_FWTX]),
+      .m_fw_rd_req_ready   (rd_req_ready[RD_FWTX]),
+      .m_fw_rd_req_addr    (rd_req_addr[RD_FWTX*`BSR_ADDR_W+:`BSR_ADDR_W]),
+      .m_fw_rd_req_len     (rd_req_len[RD_FWTX*`BSR_PKTLEN_W+:`BSR_PKTLEN_W]),
+      .m_fw_rd_req_tag     (rd_req_tag[RD_FWTX*8+:8]),
+      .s_fw_rd_valid       (rd_valid[RD_FWTX]),
+      .s_fw_rd_data        (rd_data),
+      .s_fw_rd_tag         (rd_tag),
+      .s_fw_rd_last        (rd_last),
+      .s_fw_rd_err         (rd_err),
+      .m_pin_valid         (pin_valid[PIN_ENCAP]),
+      .m_pin_ready         (pin_ready[PIN_ENCAP]),
+      .m_pin_slot          (pin_slot[PIN_ENCAP*`BSR_SLOT_W+:`BSR_SLOT_W]),
+      .m_axis_tx_tdata     (m_axis_tx_tdata),
+      .m_axis_tx_tkeep     (m_axis_tx_tkeep),
+      .m_axis_tx_tlast     (m_axis_tx_tlast),
+      .m_axis_tx_tvalid    (m_axis_tx_tvalid),
+      .m_axis_tx_tready    (m_axis_tx_tready),
+      .stat_tx_frames      (stat_tx_frames),
+      .stat_tx_req         (stat_tx_req),
+      .stat_tx_rsp         (stat_tx_rsp),
+      .stat_tx_fw          (stat_tx_fw),
+      .stat_cnp_tx         (stat_cnp_tx)
+  );
+
+  // Responder receive
+  bsr_resp_rx u_resp_rx (
+      .clk                (clk),
+      .rst                (rst),
+      .s_rxreq_valid      (rxreq_valid),
+      .s_rxreq_ready      (rxreq_ready),
+      .s_rxreq_data       (rxreq_data),
+      .s_fill_valid       (fill_valid),
+      .s_fill_ready       (fill_ready[OWN_RX]),
+      .s_fill_slot        (fill_slot),
+      .s_fill_data        (fill_data),
+      .s_wb_valid         (wb_valid),
+      .s_wb_ready         (wb_ready[OWN_RX]),
+      .s_wb_slot          (wb_slot),
+      .s_wb_data          (wb_data_rx),
+      .s_db_srq_valid     (db_srq_valid),
+      .s_db_srq_ready     (db_srq_ready),
+      .s_db_srq_data      (db_srq_data),
+      .s_tw_srq_valid     (tw_srq_valid),
+      .s_tw_srq_ready     (tw_srq_ready),
+      .s_tw_srq_data      (tw_srq_data),
+      .m_rd_req_valid     (rd_req_valid[RD_RWQE]),
+      .m_rd_req_ready     (rd_req_ready[RD_RWQE]),
+      .m_rd_req_addr      (rd_req_addr[RD_RWQE*`BSR_ADDR_W+:`BSR_ADDR_W]),
+      .m_rd_req_len       (rd_req_len[RD_RWQE*`BSR_PKTLEN_W+:`BSR_PKTLEN_W]),
+      .m_rd_req_tag       (rd_req_tag[RD_RWQE*8+:8]),
+      .s_rd_valid         (rd_valid[RD_RWQE]),
+      .s_rd_data          (rd_data),
+      .s_rd_tag           (rd_tag),
+      .s_rd_last          (rd_last),
+      .s_rd_err           (rd_err),
+      .m_wr_req_valid     (wr_req_valid[WR_PLACE]),
+      .m_wr_req_ready     (wr_req_ready[WR_PLACE]),
+      .m_wr_req_addr      (wr_req_addr[WR_PLACE*`BSR_ADDR_W+:`BSR_ADDR_W]),
+      .m_wr_req_len       (wr_req_len[WR_PLACE*`BSR_PKTLEN_W+:`BSR_PKTLEN_W]),
+      .m_wr_req_src       (wr_req_src[WR_PLACE]),
+      .m_wr_req_data      (wr_req_data[WR_PLACE*`BSR_DATA_W+:`BSR_DATA_W]),
+      .m_wr_req_ring      (wr_req_ring[WR_PLACE*`BSR_BUF_AW+:`BSR_BUF_AW]),
+      .m_wr_req_handle    (wr_req_handle[WR_PLACE*`BSR_HANDLE_W+:`BSR_HANDLE_W]),
+      .m_wr_req_release   (wr_req_release[WR_PLACE]),
+      .m_wr_req_tag       (wr_req_tag[WR_PLACE*8+:8]),
+      .s_wr_next_seq      (wr_next_seq),
+      .m_mchk_valid       (mchk_valid[1]),
+      .m_mchk_ready       (mchk_ready[1]),
+      .m_mchk_key         (mchk_key[`BSR_KEY_W+:`BSR_KEY_W]),
+      .m_mchk_pd          (mchk_pd[`BSR_PD_W+:`BSR_PD_W]),
+      .m_mchk_access      (mchk_access[`BSR_ACC_W+:`BSR_ACC_W]),
+      .m_mchk_va          (mchk_va[`BSR_ADDR_W+:`BSR_ADDR_W]),
+      .m_mchk_len         (mchk_len[`BSR_LEN_W+:`BSR_LEN_W]),
+      .m_mchk_qpn         (mchk_qpn[`BSR_QPN_W+:`BSR_QPN_W]),
+      .m_mchk_tag         (mchk_tag[8+:8]),
+      .s_mres_valid       (mres_valid[1]),
+      .s_mres_ready       (mres_ready[1]),
+      .s_mres_status      (mres_status[`BSR_MCHK_W+:`BSR_MCHK_W]),
+      .s_mres_iova        (mres_iova[`BSR_ADDR_W+:`BSR_ADDR_W]),
+      .s_mres_page_left   (mres_page_left[22+:22]),
+      .s_mres_qpn         (mres_qpn[`BSR_QPN_W+:`BSR_QPN_W]),
+      .s_mres_tag         (mres_tag[8+:8]),
+      .m_cr_valid         (cr_valid[1]),
+      .m_cr_ready         (cr_ready[1]),
+      .m_cr_data          (cr_data[`BSR_CR_W+:`BSR_CR_W]),
+      .m_rel_valid        (rel_valid[REL_RESP]),
+      .m_rel_ready        (rel_ready[REL_RESP]),
+      .m_rel_handle       (rel_handle[REL_RESP*`BSR_HANDLE_W+:`BSR_HANDLE_W]),
+      .m_pin_valid        (pin_valid[PIN_RESP]),
+      .m_pin_ready        (pin_ready[PIN_RESP]),
+      .m_pin_slot         (pin_slot[PIN_RESP*`BSR_SLOT_W+:`BSR_SLOT_W]),
+      .m_xwait_open_valid (xwait_open_valid),
+      .m_xwait_open_ready (xwait_open_ready),
+      .m_xwait_open_qpn   (xwait_open_qpn),
+      .m_xwait_open_slot  (xwait_open_slot),
+      .m_xwait_close_valid(xwait_close_valid),
+      .m_xwait_close_qpn  (xwait_close_qpn),
+      .m_rsp_valid        (rsp_valid),
+      .m_rsp_ready        (rsp_ready),
+      .m_rsp_kind         (rsp_kind),
+      .m_rsp_slot         (rsp_slot),
+      .m_rsp_qpn          (rsp_qpn),
+      .m_rsp_pin          (rsp_pin),
+      .m_rsp_psn          (rsp_psn),
+      .m_rsp_msn          (rsp_msn),
+      .m_rsp_syn          (rsp_syn),
+      .m_rsp_ack_now      (rsp_ack_now),
+      .m_rsp_wait_seq     (rsp_wait_seq),
+      .m_rsp_opcode       (rsp_opcode),
+      .m_rsp_va           (rsp_va),
+      .m_rsp_rkey         (rsp_rkey),
+      .m_rsp_len          (rsp_len),
+      .m_rsp_swap         (rsp_swap),
+      .m_rsp_cmp          (rsp_cmp),
+      .m_wnote_valid      (wnote_valid),
+      .m_wnote_seq        (wnote_seq),
+      .m_wnote_slot       (wnote_slot),
+      .stat_dup           (stat_dup),
+      .stat_oos           (stat_oos)
+  );
+
+  // Responder responses
+  bsr_resp_rd u_resp_rd (
+      .clk             (clk),
+      .rst             (rst),
+      .cfg_ack_coalesce(cfg_ack_coalesce),
+      .s_rsp_valid     (rsp_valid),
+      .s_rsp_ready     (rsp_ready),
+      .s_rsp_kind      (rsp_kind),
+      .s_rsp_slot      (rsp_slot),
+      .s_rsp_qpn       (rsp_qpn),
+      .s_rsp_pin       (rsp_pin),
+      .s_rsp_psn       (rsp_psn),
+      .s_rsp_msn       (rsp_msn),
+      .s_rsp_syn       (rsp_syn),
+      .s_rsp_ack_now   (rsp_ack_now),
+      .s_rsp_wait_seq  (rsp_wait_seq),
+      .s_rsp_opcode    (rsp_opcode),
+      .s_rsp_va        (rsp_va),
+      .s_rsp_rkey      (rsp_rkey),
+      .s_rsp_len       (rsp_len),
+      .s_rsp_swap      (rsp_swap),
+      .s_rsp_cmp       (rsp_cmp),
+      .s_wnote_valid   (wnote_valid),
+      .s_wnote_seq     (wnote_seq),
+      .s_wnote_slot    (wnote_slot),
+      .s_wr_done_seq   (wr_done_seq),
+      .s_wr_err_valid  (wr_err_valid[WR_PLACE]),
+      .s_wr_err_ready  (wr_err_ready[WR_PLACE]),
+      .s_wr_err_seq    (wr_err_seq),
+      .s_wr_err_tag    (wr_err_tag),
+      .s_fill_valid    (fill_valid),
+      .s_fill_ready    (fill_ready[OWN_RSP]),
+      .s_fill_slot     (fill_slot),
+      .s_fill_data     (fill_data),
+      .s_wb_valid      (wb_valid),
+      .s_wb_ready      (wb_ready[OWN_RSP]),
+      .s_wb_slot       (wb_slot),
+      .s_wb_data       (wb_data_rsp),
+      .m_td_valid      (rsp_td_valid),
+      .m_td_ready      (rsp_td_ready),
+      .m_td_data       (rsp_td_data),
+      .m_pin_valid     (pin_valid[PIN_RSP]),
+      .m_pin_ready     (pin_ready[PIN_RSP]),
+      .m_pin_slot      (pin_slot[PIN_RSP*`BSR_SLOT_W+:`BSR_SLOT_W]),
+      .stat_nak_seq    (stat_nak_seq),
+      .stat_rnr        (stat_rnr_tx),
+      .stat_nak_err    (stat_nak_err)
+  );
+
+  // Requester completion
+  bsr_req_comp u_req_comp (
+      .clk             (clk),
+      .rst             (rst),
+      .s_fill_valid    (fill_valid),
+      .s_fill_ready    (fill_ready[OWN_COMP]),
+      .s_fill_slot     (fill_slot),
+      .s_fill_data     (fill_data),
+      .s_wb_valid      (wb_valid),
+      .s_wb_ready      (wb_ready[OWN_COMP]),
+      .s_wb_slot       (wb_slot),
+      .s_wb_data       (wb_data_comp),
+      .s_ap_valid      (ap_valid),
+      .s_ap_ready      (ap_ready),
+      .s_ap_data       (ap_data),
+      .s_comp_valid    (comp_valid),
+      .s_comp_ready    (comp_ready),
+      .s_comp_data     (comp_data),
+      .m_pin_valid     (pin_valid[PIN_COMP]),
+      .m_pin_ready     (pin_ready[PIN_COMP]),
+      .m_pin_slot      (pin_slot[PIN_COMP*`BSR_SLOT_W+:`BSR_SLOT_W]),
+      .m_rel_valid     (rel_valid[REL_COMP]),
+      .m_rel_ready     (rel_ready[REL_COMP]),
+      .m_rel_handle    (rel_handle[REL_COMP*`BSR_HANDLE_W+:`BSR_HANDLE_W]),
+      .m_cr_valid      (cr_valid[0]),
+      .m_cr_ready      (cr_ready[0]),
+      .m_cr_data       (cr_data[0+:`BSR_CR_W]),
+      .m_local_valid   (local_valid[LOC_COMP]),
+      .m_local_ready   (local_ready[LOC_COMP]),
+      .m_local_data    (local_data[LOC_COMP*`BSR_LI_W+:`BSR_LI_W]),
+      .m_rec_free_valid(rec_free_valid),
+      .m_tmr_valid     (tmr_valid),
+      .m_tmr_ready     (tmr_ready),
+      .m_tmr_kind      (tmr_kind),
+      .m_tmr_qpn       (tmr_qpn),
+      .m_tmr_code      (tmr_code),
+      .m_tmr_gen       (tmr_gen),
+      .m_flush_valid   (flush_valid),
+      .m_flush_ready   (flush_ready),
+      .m_flush_qpn     (flush_qpn),
+      .m_flush_sq_idx  (flush_sq_idx),
+      .m_qperr_valid   (comp_qperr_valid),
+      .m_qperr_ready   (comp_qperr_ready),
+      .m_qperr_qpn     (comp_qperr_qpn),
+      .stat_nak_rx     (stat_nak_rx),
+      .stat_rnr_rx     (stat_rnr_rx),
+      .stat_retransmit (stat_retransmit),
+      .stat_timeout    (stat_timeout)
+  );
+
+  // Completion engine
+  bsr_cq u_cq (
+      .clk            (clk),
+      .rst            (rst),
+      .s_tw_valid     (tw_cq_valid),
+      .s_tw_ready     (tw_cq_ready),
+      .s_tw_data      (tw_cq_data),
+      .s_db_valid     (db_cq_valid),
+      .s_db_ready     (db_cq_ready),
+      .s_db_data      (db_cq_data),
+      .s_cr_valid     (cr_valid),
+      .s_cr_ready     (cr_ready),
+      .s_cr_data      (cr_data),
+      .s_event_valid  (event_valid),
+      .s_event_ready  (event_ready),
+      .s_event_type   (`BSR_EQE_CTX_ERROR),
+      .s_event_source ({8'd0, event_qpn}),
+      .s_qperr_valid  (comp_qperr_valid),
+      .s_qperr_ready  (comp_qperr_ready),
+      .s_qperr_qpn    (comp_qperr_qpn),
+      .m_qperr_valid  (qperr_valid),
+      .m_qperr_ready  (qperr_ready),
+      .m_qperr_qpn    (qperr_qpn),
+      .s_flush_valid  (flush_valid),
+      .s_flush_ready  (flush_ready),
+      .s_flush_qpn    (flush_qpn),
+      .s_flush_sq_idx (flush_sq_idx),
+      .m_local_valid  (local_valid[LOC_CQ]),
+      .m_local_ready  (local_ready[LOC_CQ]),
+      .m_local_data   (local_data[LOC_CQ*`BSR_LI_W+:`BSR_LI_W]),
+      .s_cqreq_valid  (cqreq_valid),
+      .s_cqreq_ready  (cqreq_ready),
+      .s_cqreq_data   (cqreq_data),
+      .m_pin_valid    (pin_valid[PIN_CQ]),
+      .m_pin_ready    (pin_ready[PIN_CQ]),
+      .m_pin_slot     (pin_slot[PIN_CQ*`BSR_SLOT_W+:`BSR_SLOT_W]),
+      .m_rd_req_valid (rd_req_valid[RD_FLUSH]),
+      .m_rd_req_ready (rd_req_ready[RD_FLUSH]),
+      .m_rd_req_addr  (rd_req_addr[RD_FLUSH*`BSR_ADDR_W+:`BSR_ADDR_W]),
+      .m_rd_req_len   (rd_req_len[RD_FLUSH*`BSR_PKTLEN_W+:`BSR_PKTLEN_W]),
+      .m_rd_req_tag   (rd_req_tag[RD_FLUSH*8+:8]),
+      .s_rd_valid     (rd_valid[RD_FLUSH]),
+      .s_rd_data      (rd_data),
+      .s_rd_tag       (rd_tag),
+      .s_rd_last      (rd_last),
+      .s_rd_err       (rd_err),
+      .m_wr_req_valid (wr_req_valid[WR_CQ]),
+      .m_wr_req_ready (wr_req_ready[WR_CQ]),
+      .m_wr_req_addr  (wr_req_addr[WR_CQ*`BSR_ADDR_W+:`BSR_ADDR_W]),
+      .m_wr_req_len   (wr_req_len[WR_CQ*`BSR_PKTLEN_W+:`BSR_PKTLEN_W]),
+      .m_wr_req_src   (wr_req_src[WR_CQ]),
+      .m_wr_req_data  (wr_req_data[WR_CQ*`BSR_DATA_W+:`BSR_DATA_W]),
+      .m_wr_req_ring  (wr_req_ring[WR_CQ*`BSR_BUF_AW+:`BSR_BUF_AW]),
+      .m_wr_req_handle(wr_req_handle[WR_CQ*`BSR_HANDLE_W+:`BSR_HANDLE_W]),
+      .m_wr_req_release(wr_req_release[WR_CQ]),
+      .m_wr_req_tag   (wr_req_tag[WR_CQ*8+:8]),
+      .s_wr_next_seq  (wr_next_seq),
+      .s_wr_done_seq  (wr_done_seq),
+      .s_wr_err_valid (wr_err_valid[WR_CQ]),
+      .s_wr_err_ready (wr_err_ready[WR_CQ]),
+      .s_wr_err_seq   (wr_err_seq),
+      .s_wr_err_tag   (wr_err_tag),
+      .m_msix_rd_index(msix_rd_index),
+      .s_msix_rd_data (msix_rd_data),
+      .stat_cqe       (stat_cqe),
+      .stat_eqe       (stat_eqe),
+      .stat_msix      (stat_msix),
+      .stat_cqe_drop  (stat_cqe_drop),
+      .stat_eqe_drop  (stat_eqe_drop)
+  );
+
+  // Clients not built in this release
+  assign rd_req_valid[RD_RSP_PAY] = 1'b0;
+  assign rd_req_addr[RD_RSP_PAY*`BSR_ADDR_W+:`BSR_ADDR_W] = {`BSR_ADDR_W{1'b0}};
+  assign rd_req_len[RD_RSP_PAY*`BSR_PKTLEN_W+:`BSR_PKTLEN_W] = {`BSR_PKTLEN_W{1'b0}};
+  assign rd_req_tag[RD_RSP_PAY*8+:8] = 8'd0;
+  assign rd_req_valid[RD_RSP_RING] = 1'b0;
+  assign rd_req_addr[RD_RSP_RING*`BSR_ADDR_W+:`BSR_ADDR_W] = {`BSR_ADDR_W{1'b0}};
+  assign rd_req_len[RD_RSP_RING*`BSR_PKTLEN_W+:`BSR_PKTLEN_W] = {`BSR_PKTLEN_W{1'b0}};
+  assign rd_req_tag[RD_RSP_RING*8+:8] = 8'd0;
+
+  assign wr_req_valid[WR_RDPLACE] = 1'b0;
+  assign wr_req_addr[WR_RDPLACE*`BSR_ADDR_W+:`BSR_ADDR_W] = {`BSR_ADDR_W{1'b0}};
+  assign wr_req_len[WR_RDPLACE*`BSR_PKTLEN_W+:`BSR_PKTLEN_W] = {`BSR_PKTLEN_W{1'b0}};
+  assign wr_req_src[WR_RDPLACE] = 1'b0;
+  assign wr_req_data[WR_RDPLACE*`BSR_DATA_W+:`BSR_DATA_W] = {`BSR_DATA_W{1'b0}};
+  assign wr_req_ring[WR_RDPLACE*`BSR_BUF_AW+:`BSR_BUF_AW] = {`BSR_BUF_AW{1'b0}};
+  assign wr_req_handle[WR_RDPLACE*`BSR_HANDLE_W+:`BSR_HANDLE_W] = {`BSR_HANDLE_W{1'b0}};
+  assign wr_req_release[WR_RDPLACE] = 1'b0;
+  assign wr_req_tag[WR_RDPLACE*8+:8] = 8'd0;
+  assign wr_err_ready[WR_RDPLACE] = 1'b1;
+
+  assign wr_req_valid[WR_RSP_RING] = 1'b0;
+  assign wr_req_addr[WR_RSP_RING*`BSR_ADDR_W+:`BSR_ADDR_W] = {`BSR_ADDR_W{1'b0}};
+  assign wr_req_len[WR_RSP_RING*`BSR_PKTLEN_W+:`BSR_PKTLEN_W] = {`BSR_PKTLEN_W{1'b0}};
+  assign wr_req_src[WR_RSP_RING] = 1'b0;
+  assign wr_req_data[WR_RSP_RING*`BSR_DATA_W+:`BSR_DATA_W] = {`BSR_DATA_W{1'b0}};
+  assign wr_req_ring[WR_RSP_RING*`BSR_BUF_AW+:`BSR_BUF_AW] = {`BSR_BUF_AW{1'b0}};
+  assign wr_req_handle[WR_RSP_RING*`BSR_HANDLE_W+:`BSR_HANDLE_W] = {`BSR_HANDLE_W{1'b0}};
+  assign wr_req_release[WR_RSP_RING] = 1'b0;
+  assign wr_req_tag[WR_RSP_RING*8+:8] = 8'd0;
+  assign wr_err_ready[WR_RSP_RING] = 1'b1;
+
+  assign cr_valid[2] = 1'b0;
+  assign cr_data[2*`BSR_CR_W+:`BSR_CR_W] = {`BSR_CR_W{1'b0}};
+
+  assign rel_valid[REL_CC] = 1'b0;
+  assign rel_handle[REL_CC*`BSR_HANDLE_W+:`BSR_HANDLE_W] = {`BSR_HANDLE_W{1'b0}};
+
+  assign local_valid[LOC_TIMER] = 1'b0;
+  assign local_data[LOC_TIMER*`BSR_LI_W+:`BSR_LI_W] = {`BSR_LI_W{1'b0}};
+  assign tmr_ready = 1'b1;
+
+  assign fill_ready[OWN_CC] = 1'b1;
+  assign wb_ready[OWN_CC] = 1'b1;
+  assign cc_ready = 1'b0;
+
+  // Statistics
+  assign stat_inc[`BSR_STAT_RX_FRAMES] = stat_rx_frames;
+  assign stat_inc[`BSR_STAT_RX_BAD_FCS] = stat_rx_bad_fcs;
+  assign stat_inc[`BSR_STAT_RX_BAD_ICRC] = stat_rx_bad_icrc;
+  assign stat_inc[`BSR_STAT_RX_NO_ROOM] = stat_rx_no_room;
+  assign stat_inc[`BSR_STAT_RX_FW] = stat_rx_fw;
+  assign stat_inc[`BSR_STAT_RX_RUNT] = stat_rx_runt;
+  assign stat_inc[`BSR_STAT_TX_FRAMES] = stat_tx_frames;
+  assign stat_inc[`BSR_STAT_TX_REQ] = stat_tx_req;
+  assign stat_inc[`BSR_STAT_TX_RSP] = stat_tx_rsp;
+  assign stat_inc[`BSR_STAT_TX_FW] = stat_tx_fw;
+  assign stat_inc[`BSR_STAT_RX_REQ] = rxreq_valid & rxreq_ready & rxreq_data[`BSR_CI_NET];
+  assign stat_inc[`BSR_STAT_RX_RSP] = comp_valid & comp_ready & comp_data[`BSR_CI_NET];
+  assign stat_inc[`BSR_STAT_RX_DUP] = stat_dup;
+  assign stat_inc[`BSR_STAT_RX_OOS] = stat_oos;
+  assign stat_inc[`BSR_STAT_NAK_SEQ_TX] = stat_nak_seq;
+  assign stat_inc[`BSR_STAT_RNR_TX] = stat_rnr_tx;
+  assign stat_inc[`BSR_STAT_NAK_ERR_TX] = stat_nak_err;
+  assign stat_inc[`BSR_STAT_NAK_RX] = stat_nak_rx;
+  assign stat_inc[`BSR_STAT_RNR_RX] = stat_rnr_rx;
+  assign stat_inc[`BSR_STAT_RETRANSMIT] = stat_retransmit;
+  assign stat_inc[`BSR_STAT_TIMEOUT] = stat_timeout;
+  assign stat_inc[`BSR_STAT_CQE] = stat_cqe;
+  assign stat_inc[`BSR_STAT_EQE] = stat_eqe;
+  assign stat_inc[`BSR_STAT_MSIX] = stat_msix;
+  assign stat_inc[`BSR_STAT_CTX_MISS] = stat_miss;
+  assign stat_inc[`BSR_STAT_CTX_EVICT] = stat_evict;
+  assign stat_inc[`BSR_STAT_CNP_TX] = stat_cnp_tx;
+  assign stat_inc[`BSR_STAT_CNP_RX] = 1'b0;
+  assign stat_inc[`BSR_STAT_DMA_ERR] = |(wr_err_valid & wr_err_ready);
+  assign stat_inc[`BSR_STAT_QP_ERR] = qperr_valid & qperr_ready;
+  assign stat_inc[`BSR_STAT_RX_DROP_QP] = stat_drop;
+  assign stat_inc[`BSR_STAT_WAIT_REFUSED] = stat_refused;
+
+endmodule
