@@ -25,11 +25,11 @@ module bsr_crc32_rewind #(
     end
   endfunction
 
-  // State bits that feed output bit j after undoing count zero bits. Undoing
+  // State bits that feed one output bit after undoing count zero bits. Undoing
   // moves bit m to bit m+1, so columns past bit 31 come from repeated
   // unshifts of bit 31.
   function [31:0] unshift_mask;
-    input integer j;
+    input integer bit_index;
     input integer count;
     integer m;
     integer k;
@@ -38,13 +38,13 @@ module bsr_crc32_rewind #(
     begin
       mask = 32'd0;
       for (m = 0; m + count < 31; m = m + 1) begin
-        mask[m] = (m + count == j);
+        mask[m] = (m + count == bit_index);
       end
       value = 32'h8000_0000;
       for (k = 0; k <= count; k = k + 1) begin
         m = k + 31 - count;
         if (m >= 0) begin
-          mask[m] = value[j];
+          mask[m] = value[bit_index];
         end
         value = unshift(value);
       end
@@ -54,7 +54,7 @@ module bsr_crc32_rewind #(
 
   wire [32*(TAIL_W+1)-1:0] chain;
   reg [31:0] half_state_reg;
-  reg [TAIL_W-1:0] half_tail_reg;
+  reg [TAIL_W-1:FIRST_STEPS] half_tail_reg;
   reg half_valid_reg;
   reg [31:0] out_crc_reg;
   reg out_valid_reg;
@@ -71,11 +71,7 @@ module bsr_crc32_rewind #(
         assign step_in = half_state_reg;
         assign step_en = half_tail_reg[p];
       end else if (p < FIRST_STEPS) begin : g_first
-        if (p == 0) begin : g_head
-          assign step_in = s_state;
-        end else begin : g_mid
-          assign step_in = chain[32*p+:32];
-        end
+        assign step_in = chain[32*p+:32];
         assign step_en = s_tail[p];
       end else begin : g_second
         assign step_in = chain[32*p+:32];
@@ -100,7 +96,7 @@ module bsr_crc32_rewind #(
       out_valid_reg  <= half_valid_reg;
     end
     half_state_reg <= chain[32*FIRST_STEPS+:32];
-    half_tail_reg <= s_tail;
+    half_tail_reg <= s_tail[TAIL_W-1:FIRST_STEPS];
     out_crc_reg <= ~chain[32*TAIL_W+:32];
   end
 

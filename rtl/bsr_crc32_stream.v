@@ -35,9 +35,9 @@ module bsr_crc32_stream #(
     end
   endfunction
 
-  // Data bits that feed output bit j, for a beat that starts from state zero
+  // Data bits that feed one output bit, for a beat that starts from state zero
   function [BITS-1:0] data_mask;
-    input integer j;
+    input [4:0] bit_index;
     integer k;
     integer lane;
     integer lane_bit;
@@ -50,15 +50,15 @@ module bsr_crc32_stream #(
         value = value[0] ? ((value >> 1) ^ POLY) : (value >> 1);
         lane = BYTES - 1 - ((k - 1) / 8);
         lane_bit = 8 * (BYTES - lane) - k;
-        mask[8*lane+lane_bit] = value[j];
+        mask[8*lane+lane_bit] = value[bit_index];
       end
       data_mask = mask;
     end
   endfunction
 
-  // State bits that feed output bit j after a whole beat
+  // State bits that feed one output bit after a whole beat
   function [31:0] state_mask;
-    input integer j;
+    input [4:0] bit_index;
     integer m;
     reg [31:0] value;
     reg [31:0] mask;
@@ -66,7 +66,7 @@ module bsr_crc32_stream #(
       mask  = 32'd0;
       value = shift_vector(BITS - 31);
       for (m = 31; m >= 0; m = m - 1) begin
-        mask[m] = value[j];
+        mask[m] = value[bit_index];
         value   = value[0] ? ((value >> 1) ^ POLY) : (value >> 1);
       end
       state_mask = mask;

@@ -103,7 +103,6 @@ module bsr_resp_rx_exec #(
   localparam [1:0] EV_ITEM = 2'd0;
   localparam [1:0] EV_ARRIVE = 2'd1;
   localparam [1:0] EV_SRQ_DB = 2'd2;
-  localparam [1:0] EV_SRQ_TW = 2'd3;
 
   // job kinds and responses
   localparam [2:0] JOB_NULL = 3'd0;

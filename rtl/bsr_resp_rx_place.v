@@ -561,7 +561,6 @@ module bsr_resp_rx_place #(
   localparam RSP_W = 2 + `BSR_SLOT_W + `BSR_QPN_W + 1 + `BSR_PSN_W + `BSR_MSN_W + 8 + 1 +
       `BSR_WSEQ_W + 8 + `BSR_ADDR_W + `BSR_KEY_W + LEN_W + 64 + 64;
   wire [RSP_W-1:0] rsp_out;
-  wire [$clog2(4+1)-1:0] rsp_count;
   wire [7:0] rsp_opcode = p_opcode;
 
   bsr_fifo #(
@@ -592,7 +591,7 @@ module bsr_resp_rx_place #(
       .m_valid(m_rsp_valid),
       .m_ready(m_rsp_ready),
       .m_data(rsp_out),
-      .count(rsp_count)
+      .count()
   );
 
   assign {m_rsp_kind, m_rsp_slot, m_rsp_qpn, m_rsp_pin, m_rsp_psn, m_rsp_msn, m_rsp_syn,
@@ -604,7 +603,6 @@ module bsr_resp_rx_place #(
   wire [7:0] cr_flags = (p_error && !p_wqe_bound) ? (p_cq_flags | (8'd1 << CR_FLAG_NO_CQE)) :
       p_cq_flags;
   wire [`BSR_CR_W-1:0] cr_in;
-  wire [$clog2(4+1)-1:0] cr_count;
 
   assign cr_in[`BSR_CR_CQN] = p_cq_cqn;
   assign cr_in[`BSR_CR_WR_ID] = p_cq_wr_id;
@@ -630,11 +628,8 @@ module bsr_resp_rx_place #(
       .m_valid(m_cr_valid),
       .m_ready(m_cr_ready),
       .m_data(m_cr_data),
-      .count(cr_count)
+      .count()
   );
-
-  wire [$clog2(4+1)-1:0] rel_count;
-  wire [$clog2(4+1)-1:0] pin_count;
 
   bsr_fifo #(
       .WIDTH(`BSR_HANDLE_W),
@@ -648,7 +643,7 @@ module bsr_resp_rx_place #(
       .m_valid(m_rel_valid),
       .m_ready(m_rel_ready),
       .m_data(m_rel_handle),
-      .count(rel_count)
+      .count()
   );
 
   bsr_fifo #(
@@ -663,7 +658,7 @@ module bsr_resp_rx_place #(
       .m_valid(m_pin_valid),
       .m_ready(m_pin_ready),
       .m_data(m_pin_slot),
-      .count(pin_count)
+      .count()
   );
 
   // set the fence at an error, clear it at a fill

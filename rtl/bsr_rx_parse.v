@@ -82,7 +82,9 @@ module bsr_rx_parse #(
   localparam [1:0] CLASS_ROCE_FW = 2'd3;
   localparam [REL_W-1:0] BEAT_STEP = BEAT_BYTES;
   localparam [15:0] MIN_FRAME = `BSR_MIN_FRAME_BYTES;
-  localparam [RING_AW:0] ROOM_NEEDED = MAX_BEATS;
+  localparam [RING_AW:0] ROOM_NEEDED = MAX_BEATS[RING_AW:0];
+  // The beat index saturates at 255, so MAX_BEATS must stay below 256.
+  localparam [7:0] INDEX_LIMIT = MAX_BEATS[7:0];
 
   // ICRC masks, as on transmit
   function [HDR_BYTES*8-1:0] icrc_ones;
@@ -194,7 +196,6 @@ module bsr_rx_parse #(
       (first_ipv6 ? (first_vlan ? 17'd54 : 17'd50) : (first_vlan ? 17'd14 : 17'd10));
   reg r1_valid_reg;
   reg [DATA_W-1:0] r1_data_reg;
-  reg [BEAT_BYTES-1:0] r1_keep_reg;
   reg r1_last_reg;
   reg r1_user_reg;
   reg r1_first_reg;
@@ -244,7 +245,6 @@ module bsr_rx_parse #(
       frame_ce_next_reg <= beat_ce - BEAT_STEP;
     end
     r1_data_reg   <= r0_data_reg;
-    r1_keep_reg   <= r0_keep_reg;
     r1_last_reg   <= r0_last_reg;
     r1_user_reg   <= r0_user_reg;
     r1_first_reg  <= r0_first_reg;
@@ -268,7 +268,7 @@ module bsr_rx_parse #(
   wire r1_ce_here = !r1_ce_rel_reg[REL_W-1] && r1_ce_rel_reg <= BEAT_STEP;
   wire crc_feed = r1_valid_reg && (r1_first_reg || crc_active_reg);
   wire crc_end = crc_feed && (r1_ce_here || r1_last_reg);
-  wire [REL_W-1:0] crc_tail = BEAT_STEP - r1_ce_rel_reg;
+  wire [BEAT_LOG2-1:0] crc_tail = BEAT_STEP[BEAT_LOG2-1:0] - r1_ce_rel_reg[BEAT_LOG2-1:0];
 
   always @(*) begin
     case ({
@@ -290,7 +290,7 @@ module bsr_rx_parse #(
     end
     icrc_seen = r1_first_reg ? 32'd0 : icrc_frame_reg;
     for (mask_lane = 0; mask_lane < BEAT_BYTES; mask_lane = mask_lane + 1) begin
-      if ($signed(r1_ce_rel_reg) > mask_lane) begin
+      if ($signed(r1_ce_rel_reg) > $signed(mask_lane[REL_W-1:0])) begin
         crc_data[mask_lane*8+:8] = (r1_data_reg[mask_lane*8+:8] & keep_slice[mask_lane*8+:8]) |
             ones_slice[mask_lane*8+:8];
       end else begin
@@ -314,7 +314,8 @@ module bsr_rx_parse #(
   reg r2_crc_last_reg;
   reg [BEAT_LOG2-1:0] r2_crc_tail_reg;
   reg [DATA_W-1:0] r2_crc_data_reg;
-  wire [15:0] frame_len = {r1_index_reg, {BEAT_LOG2{1'b0}}} + {{(15 - BEAT_LOG2) {1'b0}}, r1_bytes_reg};
+  wire [15:0] frame_len = {{(8 - BEAT_LOG2) {1'b0}}, r1_index_reg, {BEAT_LOG2{1'b0}}} +
+      {{(15 - BEAT_LOG2) {1'b0}}, r1_bytes_reg};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -336,11 +337,11 @@ module bsr_rx_parse #(
     r2_first_reg <= r1_first_reg;
     r2_index_reg <= r1_index_reg;
     r2_ctrl_reg <= {
-      r1_user_reg, r1_index_reg >= MAX_BEATS, frame_len, icrc_seen, r1_ipv6_reg, r1_vlan_reg
+      r1_user_reg, r1_index_reg >= INDEX_LIMIT, frame_len, icrc_seen, r1_ipv6_reg, r1_vlan_reg
     };
     r2_crc_first_reg <= r1_first_reg;
     r2_crc_last_reg <= crc_end;
-    r2_crc_tail_reg <= (r1_ce_pos && r1_ce_here) ? crc_tail[BEAT_LOG2-1:0] : {BEAT_LOG2{1'b0}};
+    r2_crc_tail_reg <= (r1_ce_pos && r1_ce_here) ? crc_tail : {BEAT_LOG2{1'b0}};
     r2_crc_data_reg <= crc_data;
   end
 
@@ -385,8 +386,6 @@ module bsr_rx_parse #(
   wire res_q_valid;
   wire res_q_ready;
   wire [RES_W-1:0] res_q;
-  wire [2:0] crc_q_count;
-  wire [2:0] res_q_count;
 
   bsr_fifo #(
       .WIDTH(32),
@@ -400,7 +399,7 @@ module bsr_rx_parse #(
       .m_valid(crc_q_valid),
       .m_ready(verdict),
       .m_data(crc_q_value),
-      .count(crc_q_count)
+      .count()
   );
 
   bsr_fifo #(
@@ -415,7 +414,7 @@ module bsr_rx_parse #(
       .m_valid(res_q_valid),
       .m_ready(verdict),
       .m_data(res_q),
-      .count(res_q_count)
+      .count()
   );
 
   // Stages 3 to 8: hold the beat until its frame is judged
@@ -467,7 +466,7 @@ module bsr_rx_parse #(
   wire [RING_AW:0] free_beats = RING_BEATS[RING_AW:0] - used;
   wire [`BSR_HANDLE_W:0] handles_used = alloc_reg - head_reg;
   wire start_room = (free_beats >= ROOM_NEEDED) && (handles_used < HANDLES - 1);
-  wire w_write = w_valid && (w_first ? start_room : writing_reg) && (w_index < MAX_BEATS);
+  wire w_write = w_valid && (w_first ? start_room : writing_reg) && (w_index < INDEX_LIMIT);
   wire [RING_AW:0] end_ptr = wr_ptr_reg + {{RING_AW{1'b0}}, w_write};
   wire [RING_AW:0] end_rd_data;
   wire [DATA_W-1:0] ring_rd_data;
@@ -588,7 +587,7 @@ module bsr_rx_parse #(
   );
 
   // Descriptors to the context cache
-  wire [RING_AW:0] start_beat = w_first ? wr_ptr_reg : frame_start_reg;
+  wire [RING_AW-1:0] start_beat = w_first ? wr_ptr_reg[RING_AW-1:0] : frame_start_reg[RING_AW-1:0];
   reg desc_push_reg;
   reg [`BSR_ND_W-1:0] desc_reg;
   wire desc_push_ready;
@@ -603,7 +602,7 @@ module bsr_rx_parse #(
       desc_push_reg <= verdict && accept && !to_fw;
     end
     desc_reg[`BSR_PH_W-1:0] <= res_q[`BSR_PH_W-1:0];
-    desc_reg[`BSR_PH_PAYOFF] <= {start_beat[RING_AW-1:0], {BEAT_LOG2{1'b0}}} +
+    desc_reg[`BSR_PH_PAYOFF] <= {start_beat, {BEAT_LOG2{1'b0}}} +
         {{(`BSR_BUF_AW - 7) {1'b0}}, res_hl};
     desc_reg[`BSR_ND_CE] <= res_q[RES_CE];
     desc_reg[`BSR_ND_IPV6] <= res_q[RES_IPV6];
@@ -643,10 +642,7 @@ module bsr_rx_parse #(
       fw_push_reg <= verdict && accept && to_fw;
     end
     fw_push_job_reg <= {
-      res_class == CLASS_ROCE_FW,
-      alloc_reg[`BSR_HANDLE_W-1:0],
-      w_len[`BSR_PKTLEN_W-1:0],
-      start_beat[RING_AW-1:0]
+      res_class == CLASS_ROCE_FW, alloc_reg[`BSR_HANDLE_W-1:0], w_len[`BSR_PKTLEN_W-1:0], start_beat
     };
   end
 

@@ -70,7 +70,7 @@ module bsr_rx_parse_hdr #(
   // Stage 1: find the layout
   wire vlan = net16(s_hdr[12*8+:16]) == `BSR_ETHERTYPE_VLAN;
   wire [15:0] ethertype = vlan ? net16(s_hdr[16*8+:16]) : net16(s_hdr[12*8+:16]);
-  wire [40*8-1:0] ip_bytes = vlan ? s_hdr[18*8+:40*8] : s_hdr[14*8+:40*8];
+  wire [20*8-1:0] ip_bytes = vlan ? s_hdr[18*8+:20*8] : s_hdr[14*8+:20*8];
   wire is_ipv6 = ethertype == `BSR_ETHERTYPE_IPV6;
   reg [48*8-1:0] upper_bytes;
 
@@ -89,7 +89,7 @@ module bsr_rx_parse_hdr #(
   reg p1_vlan_reg;
   reg p1_ipv4_reg;
   reg p1_ipv6_reg;
-  reg [40*8-1:0] p1_ip_reg;
+  reg [20*8-1:0] p1_ip_reg;
   reg [48*8-1:0] p1_upper_reg;
 
   always @(posedge clk) begin
@@ -194,7 +194,7 @@ module bsr_rx_parse_hdr #(
   reg [15:0] p2_ip_len_reg;
   reg [15:0] p2_udp_len_reg;
   reg [48*8-1:0] p2_upper_reg;
-  reg [7:0] p2_tos_reg;
+  reg [1:0] p2_ecn_reg;
   reg [16*5+4:0] p2_sum_reg;
 
   always @(posedge clk) begin
@@ -214,7 +214,7 @@ module bsr_rx_parse_hdr #(
     p2_ip_len_reg <= p1_ipv6_reg ? p1_v6_payload + 16'd40 : p1_v4_total;
     p2_udp_len_reg <= p1_udp_len;
     p2_upper_reg <= p1_upper_reg;
-    p2_tos_reg <= p1_ipv6_reg ? {p1_ip_reg[3:0], p1_ip_reg[15:12]} : p1_ip_reg[15:8];
+    p2_ecn_reg <= p1_ipv6_reg ? p1_ip_reg[13:12] : p1_ip_reg[9:8];
     p2_sum_reg <= pair_sums;
   end
 
@@ -299,7 +299,7 @@ module bsr_rx_parse_hdr #(
     p3_roce_reg <= p2_roce_reg;
     p3_rc_reg <= p2_rc_reg;
     p3_tver_ok_reg <= p2_upper_reg[9*8+:4] == 4'd0;
-    p3_ce_reg <= p2_tos_reg[1:0] == 2'b11;
+    p3_ce_reg <= p2_ecn_reg == 2'b11;
     p3_hl_reg <= p2_hl_base + {2'd0, p2_ext_len_reg};
     p3_ip_end_reg <= {1'b0, p2_ip_len_reg} + (p2_vlan_reg ? 17'd18 : 17'd14);
     p3_udp_match_reg <= p2_udp_len_reg == p2_ip_len_reg - (p2_ipv6_reg ? 16'd40 : 16'd20);
@@ -351,7 +351,7 @@ module bsr_rx_parse_hdr #(
   wire [15:0] folded = fold[15:0] + {15'd0, fold[16]};
   wire checksum_ok = !p4_ipv4_reg || folded == 16'hFFFF;
   wire [23:0] qpn = p4_ph_reg[`BSR_PH_QPN];
-  wire low_qp = qpn[23:1] == 23'd0;
+  wire low_qp = qpn < 24'd2;
   reg [1:0] frame_class;
   reg p5_valid_reg;
   reg [RES_W-1:0] p5_result_reg;

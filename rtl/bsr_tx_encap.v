@@ -168,7 +168,7 @@ module bsr_tx_encap #(
       grant_src = SRC_CNP;
     end else if (grant_fw) begin
       grant_td = {`BSR_TD_W{1'b0}};
-      grant_td[`BSR_PH_PAYOFF] = fw_frame_offset;
+      grant_td[`BSR_PH_PAYOFF] = {{(17 - `BSR_BUF_AW) {1'b0}}, fw_frame_offset};
       grant_td[`BSR_PH_PAYLEN] = fw_frame_len;
       grant_src = SRC_FW;
     end
@@ -277,7 +277,6 @@ module bsr_tx_encap #(
   wire job_push_ready;
   wire job_valid;
   wire [JOB_W-1:0] job;
-  wire [$clog2(JOB_DEPTH+1)-1:0] job_count;
 
   bsr_fifo_ram #(
       .WIDTH(JOB_W),
@@ -291,7 +290,7 @@ module bsr_tx_encap #(
       .m_valid(job_valid),
       .m_ready(job_pop),
       .m_data(job),
-      .count(job_count)
+      .count()
   );
 
   // Emit beats

@@ -86,12 +86,12 @@ module bsr_tx_encap_beat #(
     reg [HDR_BYTES*8-1:0] mask;
     begin
       mask = {HDR_BYTES * 8{1'b0}};
-      ip   = vlan ? 18 : 14;
-      udp  = ip + (ipv6 ? 40 : 20);
+      ip   = (vlan != 0) ? 18 : 14;
+      udp  = ip + ((ipv6 != 0) ? 40 : 20);
       for (k = ip - 4; k < ip; k = k + 1) begin
         mask[k*8+:8] = 8'hFF;
       end
-      if (ipv6) begin
+      if (ipv6 != 0) begin
         mask[ip*8+:4] = 4'hF;
         mask[(ip+1)*8+:24] = 24'hFF_FFFF;
         mask[(ip+7)*8+:8] = 8'hFF;
@@ -112,7 +112,7 @@ module bsr_tx_encap_beat #(
     reg [HDR_BYTES*8-1:0] mask;
     begin
       mask = {HDR_BYTES * 8{1'b1}};
-      for (k = 0; k < (vlan ? 14 : 10); k = k + 1) begin
+      for (k = 0; k < ((vlan != 0) ? 14 : 10); k = k + 1) begin
         mask[k*8+:8] = 8'h00;
       end
       icrc_keep = mask;
@@ -250,10 +250,8 @@ module bsr_tx_encap_beat #(
 
   wire crc_valid;
   wire [31:0] crc_value;
-  wire out_push_ready;
   wire out_valid;
   wire [OUT_W-1:0] out_data;
-  wire [$clog2(OUT_DEPTH+1)-1:0] out_count;
   wire out_pop = out_valid && m_axis_tx_tready;
 
   // Plan this cycle's buffer read and output beat. The first step of a job
@@ -507,24 +505,24 @@ module bsr_tx_encap_beat #(
 
   always @(*) begin
     for (lane = 0; lane < BEAT_BYTES; lane = lane + 1) begin
-      if ($signed(s4_hl_rel_reg) > lane) begin
+      if ($signed(s4_hl_rel_reg) > $signed(lane[REL_W-1:0])) begin
         merged[lane*8+:8] = s4_hdr_reg[lane*8+:8];
         merged_crc[lane*8+:8] = s4_crc_hdr_reg[lane*8+:8];
-      end else if ($signed(s4_pe_rel_reg) > lane) begin
+      end else if ($signed(s4_pe_rel_reg) > $signed(lane[REL_W-1:0])) begin
         merged[lane*8+:8] = s4_payload_reg[lane*8+:8];
         merged_crc[lane*8+:8] = s4_payload_reg[lane*8+:8];
       end else begin
         merged[lane*8+:8] = 8'd0;
         merged_crc[lane*8+:8] = 8'd0;
       end
-      merged_keep[lane] = $signed(s4_fl_rel_reg) > lane;
+      merged_keep[lane] = $signed(s4_fl_rel_reg) > $signed(lane[REL_W-1:0]);
     end
   end
 
   wire [REL_W-1:0] ce_rel = s4_ce_rel_reg;
   wire crc_in_beat = !ce_rel[REL_W-1] && (ce_rel != {REL_W{1'b0}});
   wire crc_ends = crc_in_beat && (ce_rel <= BEAT_STEP);
-  wire [REL_W-1:0] crc_tail = BEAT_STEP - ce_rel;
+  wire [BEAT_LOG2-1:0] crc_tail = BEAT_STEP[BEAT_LOG2-1:0] - ce_rel[BEAT_LOG2-1:0];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -537,7 +535,7 @@ module bsr_tx_encap_beat #(
     s5_crc_data_reg <= merged_crc;
     s5_crc_first_reg <= s4_first_reg;
     s5_crc_last_reg <= crc_ends;
-    s5_crc_tail_reg <= crc_tail[BEAT_LOG2-1:0];
+    s5_crc_tail_reg <= crc_tail;
     dly_data_reg <= {dly_data_reg[DATA_W*(DLY-1)-1:0], merged};
     dly_keep_reg <= {dly_keep_reg[BEAT_BYTES*(DLY-1)-1:0], merged_keep};
     dly_last_reg <= {dly_last_reg[DLY-2:0], s4_last_reg};
@@ -593,7 +591,7 @@ module bsr_tx_encap_beat #(
       .clk(clk),
       .rst(rst),
       .s_valid(dly_emit_reg[DLY-1]),
-      .s_ready(out_push_ready),
+      .s_ready(),
       .s_data({
         dly_src_reg[2*(DLY-1)+:2],
         dly_last_reg[DLY-1],
@@ -603,7 +601,7 @@ module bsr_tx_encap_beat #(
       .m_valid(out_valid),
       .m_ready(m_axis_tx_tready),
       .m_data(out_data),
-      .count(out_count)
+      .count()
   );
 
   assign m_axis_tx_tvalid = out_valid;

@@ -44,6 +44,8 @@ module bsr_tx_encap_fw #(
   localparam ENTRIES_PER_BEAT = BEAT_BYTES / ENTRY_BYTES;
   localparam [12:0] MAX_FRAME = MAX_FRAME_BYTES;
   localparam [12:0] PAGE_BYTES = 13'd4096;
+  localparam END_W = BEAT_LOG2 + STAGE_AW;
+  localparam [END_W-1:0] BEAT_ROUND = BEAT_BYTES - 1;
 
   localparam [7:0] TAG_ENTRY = 8'd0;
   localparam [7:0] TAG_FIRST = 8'd1;
@@ -89,13 +91,13 @@ module bsr_tx_encap_fw #(
   wire [63:0] entry_addr = cfg_fwtx_base + {44'd0, slot, 4'd0};
 
   // Pick the entry out of its beat
-  reg [127:0] entry;
+  reg [79:0] entry;
   integer e;
   always @(*) begin
-    entry = s_rd_data[127:0];
+    entry = s_rd_data[79:0];
     for (e = 1; e < ENTRIES_PER_BEAT; e = e + 1) begin
       if (addr_reg[BEAT_LOG2-1:4] == e[BEAT_LOG2-5:0]) begin
-        entry = s_rd_data[e*128+:128];
+        entry = s_rd_data[e*128+:80];
       end
     end
   end
@@ -105,7 +107,8 @@ module bsr_tx_encap_fw #(
   wire entry_ok = !s_rd_err && entry_len != 16'd0 && entry_len <= {3'd0, MAX_FRAME};
   wire [12:0] page_left = PAGE_BYTES - {1'b0, entry_host[11:0]};
   wire [12:0] first_len = (entry_len[12:0] > page_left) ? page_left : entry_len[12:0];
-  wire [13:0] first_end = {8'd0, entry_host[BEAT_LOG2-1:0]} + {1'b0, first_len} + (BEAT_BYTES - 1);
+  wire [END_W-1:0] first_end = {{STAGE_AW{1'b0}}, entry_host[BEAT_LOG2-1:0]} +
+      first_len[END_W-1:0] + BEAT_ROUND;
 
   wire data_beat = s_rd_valid && (s_rd_tag == TAG_FIRST || s_rd_tag == TAG_SECOND);
   wire second_beat = s_rd_tag == TAG_SECOND;
@@ -160,7 +163,7 @@ module bsr_tx_encap_fw #(
           addr_next = entry_host;
           len_next = entry_len[12:0];
           first_len_next = first_len;
-          second_base_next = first_end[BEAT_LOG2+:STAGE_AW];
+          second_base_next = first_end[END_W-1:BEAT_LOG2];
           first_beat_next = {STAGE_AW{1'b0}};
           second_beat_next = {STAGE_AW{1'b0}};
           bad_next = 1'b0;

@@ -145,7 +145,8 @@ module bsr_tx_encap_hdr #(
   // stage 5
   reg st5_valid_reg;
   reg [HDR_BYTES*8-1:0] st5_hdr_reg;
-  reg [`BSR_PH_W-1:0] st5_ph_reg;
+  reg [LEN_W-1:0] st5_paylen_reg;
+  reg [OFF_W-1:0] st5_payoff_reg;
   reg [1:0] st5_src_reg;
   reg st5_vlan_reg;
   reg st5_ipv6_reg;
@@ -240,9 +241,10 @@ module bsr_tx_encap_hdr #(
   end
 
   wire [LEN_W-1:0] st2_paylen = {1'b0, st2_ph_reg[`BSR_PH_PAYLEN]};
-  wire [BEAT_LOG2-1:0] st2_lane = st2_ph_reg[`BSR_PH_PAYOFF] & BEAT_ROUND[BEAT_LOG2-1:0];
-  wire [127:0] st2_sip = st2_av_reg[AV_SIP+:128];
-  wire [127:0] st2_dip = st2_av_reg[AV_DIP+:128];
+  wire [16:0] st2_payoff = st2_ph_reg[`BSR_PH_PAYOFF];
+  wire [BEAT_LOG2-1:0] st2_lane = st2_payoff[BEAT_LOG2-1:0];
+  wire [31:0] st2_sip_v4 = st2_av_reg[AV_SIP+96+:32];
+  wire [31:0] st2_dip_v4 = st2_av_reg[AV_DIP+96+:32];
   wire [7:0] st2_tos = {st2_av_reg[AV_TCLASS+2+:6], 2'b10};
 
   // Stage 3: lengths and checksum partial sums
@@ -262,10 +264,10 @@ module bsr_tx_encap_hdr #(
     st3_ce_reg <= st2_paylen + {{(LEN_W - 7) {1'b0}}, st2_hl_pad_reg};
     st3_buf_end_reg <= st2_paylen + {{(LEN_W - BEAT_LOG2) {1'b0}}, st2_lane} + BEAT_ROUND;
     st3_diff_reg <= {2'b00, st2_lane} - {{(BEAT_LOG2 + 2 - 7) {1'b0}}, st2_hl_reg};
-    st3_sum_src_reg <= {1'b0, st2_sip[96+:8], st2_sip[104+:8]} +
-        {1'b0, st2_sip[112+:8], st2_sip[120+:8]};
-    st3_sum_dst_reg <= {1'b0, st2_dip[96+:8], st2_dip[104+:8]} +
-        {1'b0, st2_dip[112+:8], st2_dip[120+:8]};
+    st3_sum_src_reg <= {1'b0, st2_sip_v4[0+:8], st2_sip_v4[8+:8]} +
+        {1'b0, st2_sip_v4[16+:8], st2_sip_v4[24+:8]};
+    st3_sum_dst_reg <= {1'b0, st2_dip_v4[0+:8], st2_dip_v4[8+:8]} +
+        {1'b0, st2_dip_v4[16+:8], st2_dip_v4[24+:8]};
     st3_sum_fixed_reg <= {2'b00, 8'h45, st2_tos} + {2'b00, st2_av_reg[AV_HOP+:8],
         `BSR_IP_PROTO_UDP} + 18'h04000;
   end
@@ -294,7 +296,7 @@ module bsr_tx_encap_hdr #(
     if (st3_ph_reg[`BSR_PH_PAYLEN] == {`BSR_PKTLEN_W{1'b0}}) begin
       st4_nbuf_reg <= {CNT_W{1'b0}};
     end else begin
-      st4_nbuf_reg <= st3_buf_end_reg[LEN_W-1:BEAT_LOG2];
+      st4_nbuf_reg <= {{(CNT_W - LEN_W + BEAT_LOG2) {1'b0}}, st3_buf_end_reg[LEN_W-1:BEAT_LOG2]};
     end
     st4_diff_reg <= st3_diff_reg;
     st4_sum_reg  <= {2'b00, st3_sum_src_reg} + {2'b00, st3_sum_dst_reg} + {1'b0, st3_sum_fixed_reg};
@@ -307,6 +309,7 @@ module bsr_tx_encap_hdr #(
   wire [7:0] st4_tclass = {st4_av_reg[AV_TCLASS+2+:6], 2'b10};
   wire [19:0] st4_flow = st4_av_reg[AV_FLOW+:20];
   wire st4_becn = st4_ph_reg[`BSR_PH_BECN] || (st4_opcode == `BSR_OP_CNP);
+  wire [16:0] st4_payoff = st4_ph_reg[`BSR_PH_PAYOFF];
   reg [28*8-1:0] ext_bytes;
   wire [12*8-1:0] bth_bytes;
   wire [8*8-1:0] udp_bytes;
@@ -434,7 +437,8 @@ module bsr_tx_encap_hdr #(
     end else begin
       st5_hdr_reg <= hdr_bytes;
     end
-    st5_ph_reg <= st4_ph_reg;
+    st5_paylen_reg <= {1'b0, st4_ph_reg[`BSR_PH_PAYLEN]};
+    st5_payoff_reg <= st4_payoff[OFF_W-1:0];
     st5_src_reg <= st4_src_reg;
     st5_vlan_reg <= st4_vlan && (st4_src_reg != SRC_FW);
     st5_ipv6_reg <= st4_ipv6 && (st4_src_reg != SRC_FW);
@@ -443,7 +447,7 @@ module bsr_tx_encap_hdr #(
     st5_flen_reg <= (st4_end_reg < MIN_FRAME) ? MIN_FRAME : st4_end_reg;
     st5_nbuf_reg <= st4_nbuf_reg;
     st5_diff_reg <= st4_diff_reg;
-    st5_sum_reg <= {5'd0, st4_sum_reg[15:0]} + {1'b0, {2'b00, st4_ip_len_reg}} +
+    st5_sum_reg <= {4'd0, st4_sum_reg[15:0]} + {4'd0, 2'b00, st4_ip_len_reg} +
         {17'd0, st4_sum_reg[18:16]};
   end
 
@@ -469,11 +473,13 @@ module bsr_tx_encap_hdr #(
     end
     st6_job_reg[JOB_HDR+:HDR_BYTES*8] <= hdr_final;
     st6_job_reg[JOB_HL+:7] <= st5_hl_reg;
-    st6_job_reg[JOB_PAYLEN+:LEN_W] <= {1'b0, st5_ph_reg[`BSR_PH_PAYLEN]};
-    st6_job_reg[JOB_PAYOFF+:OFF_W] <= st5_ph_reg[`BSR_PH_PAYOFF];
+    st6_job_reg[JOB_PAYLEN+:LEN_W] <= st5_paylen_reg;
+    st6_job_reg[JOB_PAYOFF+:OFF_W] <= st5_payoff_reg;
     st6_job_reg[JOB_CE+:LEN_W] <= st5_ce_reg;
     st6_job_reg[JOB_FLEN+:LEN_W] <= st5_flen_reg;
-    st6_job_reg[JOB_NOUT+:CNT_W] <= flen_round[LEN_W-1:BEAT_LOG2];
+    st6_job_reg[JOB_NOUT+:CNT_W] <= {
+      {(CNT_W - LEN_W + BEAT_LOG2) {1'b0}}, flen_round[LEN_W-1:BEAT_LOG2]
+    };
     st6_job_reg[JOB_NBUF+:CNT_W] <= st5_nbuf_reg;
     st6_job_reg[JOB_SKEW+:2] <= st5_diff_reg[BEAT_LOG2+:2];
     st6_job_reg[JOB_ROT+:BEAT_LOG2] <= st5_diff_reg[BEAT_LOG2-1:0];

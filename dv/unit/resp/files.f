@@ -1,2 +1,3 @@
++incdir+dv/unit/resp
 dv/unit/resp/resp_ref.sv
 dv/unit/resp/tb_bsr_resp.sv
