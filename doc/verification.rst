@@ -1,0 +1,204 @@
+Top-level verification
+======================
+
+The top-level tests run whole engines, built from ``bsr_top``, with the
+models of :doc:`testbench` around them. A transaction-level model of the
+reliable connection predicts every completion, every byte that the engines
+place in host memory and every request packet on the wire. The model and the
+tests are written from :doc:`interface` alone, so where the engine and the
+model disagree the specification decides which one is wrong.
+
+Reference model
+---------------
+
+``bsr_rc_model`` (in ``dv/top/bsr_rc_model_pkg.sv``) holds both ends of every
+connection of a test, side 0 and side 1, with the memory regions, the memory
+contents that the test loaded and the contents that it predicts. You post work
+requests to it in the same order as to the engines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Function
+     - Use
+   * - ``add_mr(side, index, mr)``, ``add_qp(side, cfg)``
+     - Declare a region and one end of a connection (returns the key)
+   * - ``load(side, addr, data)``, ``watch(side, lo, hi)``
+     - Memory as the test wrote it, and ranges to compare at the end
+   * - ``post_recv(side, qpn, wqe)``, ``post_send(side, qpn, wqe)``
+     - Post work requests. A send is segmented at once and, when the other
+       end is modelled, delivered to its responder.
+   * - ``acknowledge(side, qpn, psn, msn)``, ``read_response(...)``
+     - Apply a response seen on the wire and retire what it allows
+   * - ``acknowledge_everything()``
+     - Retire every WQE, as the final ACK of each connection will
+   * - ``check_cqe(side, cqe)``
+     - Compare a completion read from a CQ with the next expected one
+   * - ``expected_byte(side, addr, value)``
+     - The predicted byte, or 0 where the outcome is left open
+   * - ``write_log(file, labels)``, ``write_ack_table(file, labels)``
+     - The request packets, and the MSN after every request PSN
+
+The requester assigns SSNs from 1 and PSNs from the context's start PSN,
+modulo 2^24. A message takes one PSN per PMTU of payload (at least one), a
+Read takes one per response packet and an atomic one. Opcodes follow the first,
+middle, last and only pattern, the RETH goes on the first packet of a Write
+and on a Read, the immediate on the last packet, AckReq on the last packet of
+every message and SE on the last packet of a solicited Send.
+
+The responder checks that each request carries the expected PSN, binds a
+receive WQE at the first packet of a Send (and at the last packet of a Write
+with Immediate), scatters Send data into it, places Write data at the RETH
+address, and advances the MSN at the last packet of each message. It records
+the MSN after every request PSN, which is what an ACK at that PSN must carry.
+
+The requester retires WQEs in posting order on a response that carries an AETH
+with PSN ``p`` and MSN ``m``, while the WQE's SSN is at most ``m``, its last
+PSN is at most ``p``, and it is not an RDMA Read or Atomic whose response has
+not arrived in full (InfiniBand Architecture, "SQ Logic Can Use MSN to
+Complete WQEs"). A signaled WQE then expects a CQE on its send CQ.
+
+Completions are kept in one queue per side, QP and queue (SQ or RQ), because
+the order between QPs is free. The model never predicts when ACKs are sent,
+so any legal coalescing passes. Fields that the specification leaves open are
+not compared: the immediate and flags of send completions, and the bits of
+``WQE_IDX`` above the ring size.
+
+Host tasks
+----------
+
+``bsr_host`` holds one host: the AXI4-Lite master and the AXI4 memory model,
+connected to one engine, and the software view of its rings. Its memory holds
+contexts at 0x1000_0000, response rings at 0x1800_0000, WQE and CQ rings from
+0x2000_0000 and data from 0x4000_0000. One memory region covers the data area
+with a virtual base of 0x7F00_0000_0000, so every access is translated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Task or function
+     - Use
+   * - ``init``, ``enable``
+     - Context and response bases, ACK coalescing, scheduler enable
+   * - ``table_write``, ``add_mr``, ``add_cq``
+     - Indirect table entries, after ``TBL_STATUS`` shows the table idle
+   * - ``create_qp(cfg)``
+     - The 256-byte context of a new QP and its zeroed rings
+   * - ``command(qpn, op, arg, error)``
+     - A QP command, waiting for done
+   * - ``post_send``, ``post_recv``
+     - Write a WQE at the producer index (no doorbell)
+   * - ``ring_sq``, ``ring_rq``, ``ring_cq``
+     - Doorbells with the producer or consumer index
+   * - ``poll_cq(cqn, cqe)``
+     - Take the next CQE when its owner bit shows it is new
+   * - ``reg_write``, ``reg_read``, ``read_stat``
+     - Register access that reports any response other than OKAY
+
+Harnesses
+---------
+
+``bsr_top_node`` puts one engine together with its host, its MAC model and
+stream checkers. Its transmit shaper can hold the engine to line rate, with
+the same per-frame cost as the MAC model (frame length, 60 bytes at least,
+plus 24 bytes). It counts the frames, wire bytes and RoCE payload bytes it
+sends. The AXI4 and AXI4-Lite checkers are bound to every ``bsr_top``.
+
+``tb_top_b2b`` joins two nodes through the link model. ``tb_top_peer`` holds
+one node. The link keeps the engine's frames for a scripted peer, which checks
+them and answers with frames built by ``bsr_tb_pkg`` or read from
+``dv/tests/cases/top``. Both harnesses capture every frame to a pcap file,
+``build/top/TEST_BUILD.pcap`` unless you give ``+pcap=PATH``.
+
+A harness takes the test name as ``+test=NAME``. It fails a test when no
+port makes progress for ``+watchdog=N`` cycles (200,000 by default) or when it
+is still running after ``+max_cycles=N`` (4,000,000). The MAC models leave
+reset one cycle before the engines, so that a frame queued during reset is
+on the receive port in the engine's first cycle.
+
+Tests
+-----
+
+Every test prints its progress and ends with ``TEST PASSED`` or
+``TEST FAILED``. A completion that the model does not expect, a missing
+completion, a differing byte and any checker assertion fail it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Test
+     - Stimulus and checks
+     - Pass rule
+   * - ``top_reset``
+     - Register reads and a frame queued during reset, reset values of every
+       register, SLVERR for an unmapped address, a read-only ID, reset of both
+       engines in the middle of traffic, the same first-cycle accesses, then
+       traffic on new contexts
+     - Every value as in the register map, ``RX_FRAMES`` and ``RX_DROP_QP``
+       equal to 1 after each reset, traffic after reset fully checked
+   * - ``top_send_basic``
+     - One connection, Sends of 0, 1, 1,000, 1,023, 1,024, 1,025, 3,000 and
+       4,103 bytes at a 1,024-byte PMTU, both directions
+     - Model completions, data at each completion, final memory, capture
+   * - ``top_send_imm_write``
+     - 16 connections, IPv4 and IPv6, PMTU 256 to 4,096, random Send, Send
+       with Immediate, Write and Write with Immediate of up to 9,000 bytes at
+       unaligned addresses, 60% signaled, default ACK coalescing
+     - As above
+   * - ``top_psn_wrap``
+     - Four connections whose start PSNs are within 24 of 2^24, messages of
+       600 to 5,000 bytes, so most messages wrap
+     - As above
+   * - ``top_random_backpressure``
+     - Random host latency (40 to 900 cycles), ready and valid backpressure,
+       read reordering and interleaving, register delays, random transmit
+       ready, receive gaps and link delay, from a random register state
+     - As above
+   * - ``top_slverr``
+     - SLVERR on a payload read, a placement write and a CQE write, one case
+       at a time
+     - ``DMA_ERR`` counts each error, the requester of the failed placement
+       completes with a remote operation error and its receiver with an error
+       CQE, and the payload read error gives an error CQE
+   * - ``top_worked_example``
+     - The chapter's worked example against the scripted peer
+     - SSNs 1 and 2 complete after the first read response, the Read after
+       the last, SSN 4 after the ACK, and the read data is placed
+   * - ``top_write_rate``
+     - RDMA Write, 4 KB PMTU, 64 connections, 1 us host latency, sender
+       held to line rate
+     - At least 95% of line rate, counting the Ethernet overhead, between
+       15% and 75% of the payload, then every completion and byte
+   * - ``top_min_frames``
+     - Back-to-back 60-byte Send Only frames (``+frame_kind=write`` sends
+       zero-byte Write Only frames) to eight loaded QPs, one per cycle
+     - No frame dropped, every receive completion, every ACK with the model's
+       MSN and the last PSN acknowledged
+
+In the tests with a capture check, ``dv/tb/pcap_check.py`` decodes the file
+with tshark and ``dv/top/check_capture.py`` compares the result with the
+model. Every request of each flow must match the model's packet, in order, in
+opcode, PSN, AckReq, SE and RETH. Every ACK must carry the MSN that the model
+recorded at its PSN, ACK PSNs must not go back, and each flow's last ACK must
+acknowledge its last request.
+
+``top_worked_example`` is a known failure until RDMA Read is built.
+
+Running a test
+--------------
+
+You run one test, or every test whose name matches a regular expression, with
+the test runner:
+
+.. code-block:: shell
+
+   make test T=top_send_basic_200g
+   make test T='^top_'
+
+The log is ``build/tests/NAME/sim.log``. ``dv/top/tb_rc_model_selftest.sv``
+checks the model without an engine, against expectations written by hand for
+the worked example, a coalesced ACK past a Read and a connection with two
+modelled ends.

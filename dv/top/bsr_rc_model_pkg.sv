@@ -1,0 +1,750 @@
+// Reliable-connection reference model
+
+`include "bsr_defs.vh"
+
+package bsr_rc_model_pkg;
+
+  import bsr_tb_pkg::bytes_t;
+
+  // Send queue work request
+  typedef struct {
+    int unsigned opcode;
+    bit [7:0]    flags;
+    bit [31:0]   imm;
+    bit [63:0]   wr_id;
+    bit [63:0]   laddr;
+    bit [31:0]   lkey;
+    bit [31:0]   len;
+    bit [63:0]   raddr;
+    bit [31:0]   rkey;
+    bit [63:0]   swap;
+    bit [63:0]   compare;
+  } sq_wqe_t;
+
+  // Receive work request
+  typedef struct {
+    bit [63:0] wr_id;
+    bit [63:0] laddr;
+    bit [31:0] lkey;
+    bit [31:0] len;
+  } rq_wqe_t;
+
+  // Completion, with a mask of the fields the specification fixes
+  typedef struct {
+    bit [63:0] wr_id;
+    bit [31:0] byte_len;
+    bit [31:0] imm;
+    bit [23:0] qpn;
+    bit [7:0]  opcode;
+    bit [7:0]  status;
+    bit [7:0]  flags;
+    bit [15:0] wqe_idx;
+    bit        owner;
+    bit        check_wr_id;
+    bit        check_len;
+    bit        check_imm;
+    bit        check_flags;
+    bit        check_opcode;
+    bit        any_error;
+    int        idx_log;
+  } cqe_t;
+
+  // Request or response packet as the model sends it
+  typedef struct {
+    int          side;
+    bit [23:0]   dqpn;
+    bit [7:0]    opcode;
+    bit [23:0]   psn;
+    bit          ackreq;
+    bit          se;
+    bit [63:0]   va;
+    bit [31:0]   rkey;
+    bit [31:0]   dmalen;
+    bit [31:0]   imm;
+    bit [7:0]    syndrome;
+    bit [23:0]   msn;
+    int unsigned payload_len;
+    int unsigned ssn;
+  } pkt_t;
+
+  // Both ends of one connection
+  typedef struct {
+    int unsigned qpn;
+    int unsigned remote_qpn;
+    bit [47:0]   dmac;
+    bit [47:0]   smac;
+    bit          ipv6;
+    bit          vlan;
+    bit [15:0]   vlan_tci;
+    bit [127:0]  sip;
+    bit [127:0]  dip;
+    bit [7:0]    tclass;
+    bit [7:0]    hop_limit;
+    bit [19:0]   flow_label;
+    bit [15:0]   udp_sport;
+    int unsigned pmtu_code;
+    bit [23:0]   pd;
+    bit [3:0]    access;
+    int unsigned sq_log;
+    int unsigned rq_log;
+    int unsigned send_cqn;
+    int unsigned recv_cqn;
+    bit [23:0]   sq_psn;
+    bit [23:0]   rq_psn;
+    int unsigned retry;
+    int unsigned rnr_retry;
+    int unsigned min_rnr;
+    int unsigned ack_timeout;
+    int unsigned max_ord;
+    int unsigned max_ird;
+    int unsigned weight;
+    int unsigned state;
+  } qp_cfg_t;
+
+  // Memory region
+  typedef struct {
+    bit [63:0] va;
+    bit [63:0] len;
+    bit [63:0] base;
+    bit [23:0] pd;
+    bit [7:0]  tag;
+    bit [3:0]  access;
+    bit        valid;
+  } mr_t;
+
+  function automatic int unsigned pmtu_bytes(int unsigned code);
+    return 128 << code;
+  endfunction
+
+  // Sequence compare in the 24-bit space, a at or before b
+  function automatic bit psn_le(bit [23:0] a, bit [23:0] b);
+    bit [23:0] diff;
+    diff = b - a;
+    return !diff[23];
+  endfunction
+
+  function automatic bit is_read_or_atomic(int unsigned op);
+    return op == `BSR_WQE_READ || op == `BSR_WQE_CMP_SWAP || op == `BSR_WQE_FETCH_ADD;
+  endfunction
+
+  function automatic bit [7:0] cqe_opcode_of(int unsigned op);
+    case (op)
+      `BSR_WQE_SEND, `BSR_WQE_SEND_IMM: return `BSR_CQE_OP_SEND;
+      `BSR_WQE_WRITE, `BSR_WQE_WRITE_IMM: return `BSR_CQE_OP_WRITE;
+      `BSR_WQE_READ: return `BSR_CQE_OP_READ;
+      `BSR_WQE_CMP_SWAP: return `BSR_CQE_OP_CMP_SWAP;
+      default: return `BSR_CQE_OP_FETCH_ADD;
+    endcase
+  endfunction
+
+  function automatic string cqe_text(cqe_t c);
+    return $sformatf("qpn=%0h op=%0d st=%0d wr_id=%0h len=%0d imm=%0h fl=%0h idx=%0d", c.qpn,
+                     c.opcode, c.status, c.wr_id, c.byte_len, c.imm, c.flags, c.wqe_idx);
+  endfunction
+
+  // One send queue entry in flight
+  class send_record;
+    int unsigned ssn;
+    int unsigned sq_idx;
+    sq_wqe_t     wqe;
+    bit [23:0]   first_psn;
+    bit [23:0]   last_psn;
+    bit          data_done;
+    bit [7:0]    status;
+    int unsigned read_bytes;
+  endclass
+
+  // One QP of one side
+  class qp_state;
+    int          side;
+    qp_cfg_t     cfg;
+    bit [23:0]   next_psn;
+    int unsigned next_ssn;
+    int unsigned sq_idx;
+    send_record  outstanding[$];
+
+    bit [23:0]   epsn;
+    bit [23:0]   msn;
+    int unsigned rq_idx;
+    rq_wqe_t     rq_posted[$];
+    int unsigned rq_posted_idx[$];
+    bit          recv_bound;
+    rq_wqe_t     recv_wqe;
+    int unsigned recv_idx;
+    int unsigned recv_offset;
+    bit [23:0]   msn_at_psn[int unsigned];
+    bit [23:0]   last_req_psn;
+    int unsigned requests;
+    bit          in_error;
+  endclass
+
+  class bsr_rc_model;
+    string       name = "rc_model";
+    int          errors;
+    bit          verbose;
+    bit          quiet;
+
+    // Host memory as the test loaded it, and the bytes the engines must write
+    byte unsigned mem_init[2][longint unsigned];
+    byte unsigned mem_exp[2][longint unsigned];
+    bit           mem_dont_care[2][longint unsigned];
+    longint unsigned watch_lo[2][$];
+    longint unsigned watch_hi[2][$];
+
+    mr_t          mrs[2][int unsigned];
+    qp_state      qps[2][int unsigned];
+    pkt_t         pkts[$];
+    cqe_t         cqes[string][$];
+
+    // Setup
+    function void load(int side, longint unsigned addr, bytes_t data);
+      foreach (data[i]) mem_init[side][addr + i] = data[i];
+    endfunction
+
+    function void watch(int side, longint unsigned lo, longint unsigned hi);
+      watch_lo[side].push_back(lo);
+      watch_hi[side].push_back(hi);
+    endfunction
+
+    function bit [31:0] add_mr(int side, int unsigned index, mr_t mr);
+      mrs[side][index] = mr;
+      return {12'd0, index[11:0], mr.tag};
+    endfunction
+
+    function void add_qp(int side, qp_cfg_t cfg);
+      qp_state q = new();
+      q.side = side;
+      q.cfg = cfg;
+      q.next_psn = cfg.sq_psn;
+      q.next_ssn = 1;
+      q.epsn = cfg.rq_psn;
+      q.last_req_psn = cfg.rq_psn - 1;
+      qps[side][cfg.qpn] = q;
+    endfunction
+
+    function void fail(string message);
+      errors++;
+      if (quiet) $display("%s: %s", name, message);
+      else $error("%s: %s", name, message);
+    endfunction
+
+    // Translate a keyed access; returns 0 when the region refuses it
+    function bit translate(int side, bit [31:0] key, bit [23:0] pd, int unsigned right,
+                           longint unsigned va, longint unsigned len,
+                           output longint unsigned addr);
+      mr_t mr;
+      int unsigned index;
+      addr = 0;
+      if (len == 0) return 1;
+      index = key[19:8];
+      if (key[31:20] != 0 || !mrs[side].exists(index)) return 0;
+      mr = mrs[side][index];
+      if (!mr.valid || mr.tag != key[7:0] || mr.pd != pd) return 0;
+      if (right < 4 && !mr.access[right]) return 0;
+      if (va < mr.va || va + len > mr.va + mr.len) return 0;
+      addr = mr.base + (va - mr.va);
+      return 1;
+    endfunction
+
+    function byte unsigned src_byte(int side, longint unsigned addr);
+      if (mem_exp[side].exists(addr)) return mem_exp[side][addr];
+      if (mem_init[side].exists(addr)) return mem_init[side][addr];
+      return 8'h00;
+    endfunction
+
+    function void place(int side, longint unsigned addr, bytes_t data);
+      foreach (data[i]) mem_exp[side][addr + i] = data[i];
+    endfunction
+
+    function void mark_dont_care(int side, longint unsigned addr, longint unsigned len);
+      for (longint unsigned i = 0; i < len; i++) mem_dont_care[side][addr + i] = 1;
+    endfunction
+
+    // Expected completions, kept per side, QP and queue
+    function string cq_key(int side, int unsigned qpn, bit recv);
+      return $sformatf("%0d/%0h/%s", side, qpn, recv ? "rq" : "sq");
+    endfunction
+
+    function void expect_cqe(int side, int unsigned qpn, bit recv, cqe_t c);
+      cqes[cq_key(side, qpn, recv)].push_back(c);
+      if (verbose) $display("%s: expect side %0d %s %s", name, side, recv ? "rq" : "sq", cqe_text(c));
+    endfunction
+
+    function int unsigned pending_cqes();
+      int unsigned n = 0;
+      foreach (cqes[k]) n += cqes[k].size();
+      return n;
+    endfunction
+
+    // Compare one completion read from a CQ with the next one expected for its queue
+    function bit check_cqe(int side, cqe_t got);
+      string key;
+      cqe_t want;
+      bit recv;
+      bit ok;
+      bit [15:0] mask;
+      recv = got.opcode >= `BSR_CQE_OP_RECV;
+      key = cq_key(side, got.qpn, recv);
+      if (!cqes.exists(key) || cqes[key].size() == 0) begin
+        fail($sformatf("side %0d unexpected CQE %s", side, cqe_text(got)));
+        return 0;
+      end
+      want = cqes[key].pop_front();
+      mask = (want.idx_log >= 16) ? 16'hFFFF : 16'((1 << want.idx_log) - 1);
+      ok = (want.any_error ? got.status != `BSR_ST_SUCCESS : got.status == want.status) &&
+           got.qpn == want.qpn &&
+           (got.wqe_idx & mask) == (want.wqe_idx & mask);
+      if (want.check_opcode) ok &= got.opcode == want.opcode;
+      if (want.check_wr_id) ok &= got.wr_id == want.wr_id;
+      if (want.check_len) ok &= got.byte_len == want.byte_len;
+      if (want.check_imm) ok &= got.imm == want.imm && got.flags[`BSR_CQE_FLAG_IMM] == want.flags[`BSR_CQE_FLAG_IMM];
+      if (want.check_flags) ok &= got.flags[1:0] == want.flags[1:0];
+      if (!ok) fail($sformatf("side %0d CQE %s, expected %s", side, cqe_text(got), cqe_text(want)));
+      return ok;
+    endfunction
+
+    // Post a send work request; packets go to the peer when it is modelled
+    function void post_send(int side, int unsigned qpn, sq_wqe_t w);
+      qp_state q;
+      send_record r;
+      int unsigned pmtu;
+      int unsigned npkts;
+      int unsigned data_pkts;
+      if (!qps[side].exists(qpn)) begin
+        fail($sformatf("post_send to unknown QP %0h", qpn));
+        return;
+      end
+      q = qps[side][qpn];
+      r = new();
+      r.ssn = q.next_ssn;
+      r.sq_idx = q.sq_idx;
+      r.wqe = w;
+      r.status = `BSR_ST_SUCCESS;
+      q.next_ssn++;
+      q.sq_idx = (q.sq_idx + 1) & 16'hFFFF;
+
+      pmtu = pmtu_bytes(q.cfg.pmtu_code);
+      data_pkts = (w.len + pmtu - 1) / pmtu;
+      if (data_pkts == 0) data_pkts = 1;
+      npkts = (w.opcode == `BSR_WQE_READ) ? data_pkts :
+              (w.opcode == `BSR_WQE_CMP_SWAP || w.opcode == `BSR_WQE_FETCH_ADD) ? 1 : data_pkts;
+      r.first_psn = q.next_psn;
+      r.last_psn = q.next_psn + npkts - 1;
+      q.next_psn = q.next_psn + npkts;
+      q.outstanding.push_back(r);
+
+      // Segment into packets
+      if (w.opcode == `BSR_WQE_READ || w.opcode == `BSR_WQE_CMP_SWAP ||
+          w.opcode == `BSR_WQE_FETCH_ADD) begin
+        emit_request(q, r, 0, 0, 1, 1);
+      end else begin
+        for (int unsigned i = 0; i < data_pkts; i++) begin
+          int unsigned remaining;
+          int unsigned this_len;
+          remaining = w.len - i * pmtu;
+          this_len = remaining > pmtu ? pmtu : remaining;
+          emit_request(q, r, i, this_len, i == 0, i == data_pkts - 1);
+        end
+      end
+    endfunction
+
+    function bit [7:0] request_opcode(int unsigned op, bit first, bit last);
+      case (op)
+        `BSR_WQE_SEND: return first && last ? `BSR_OP_SEND_ONLY : first ? `BSR_OP_SEND_FIRST :
+                              last ? `BSR_OP_SEND_LAST : `BSR_OP_SEND_MIDDLE;
+        `BSR_WQE_SEND_IMM: return first && last ? `BSR_OP_SEND_ONLY_IMM : first ? `BSR_OP_SEND_FIRST :
+                                  last ? `BSR_OP_SEND_LAST_IMM : `BSR_OP_SEND_MIDDLE;
+        `BSR_WQE_WRITE: return first && last ? `BSR_OP_WRITE_ONLY : first ? `BSR_OP_WRITE_FIRST :
+                               last ? `BSR_OP_WRITE_LAST : `BSR_OP_WRITE_MIDDLE;
+        `BSR_WQE_WRITE_IMM: return first && last ? `BSR_OP_WRITE_ONLY_IMM :
+                                   first ? `BSR_OP_WRITE_FIRST :
+                                   last ? `BSR_OP_WRITE_LAST_IMM : `BSR_OP_WRITE_MIDDLE;
+        `BSR_WQE_READ: return `BSR_OP_READ_REQ;
+        `BSR_WQE_CMP_SWAP: return `BSR_OP_CMP_SWAP;
+        default: return `BSR_OP_FETCH_ADD;
+      endcase
+    endfunction
+
+    // Build one request packet, log it and hand it to the responder
+    function void emit_request(qp_state q, send_record r, int unsigned index,
+                               int unsigned payload_len, bit first, bit last);
+      pkt_t p;
+      bytes_t payload;
+      longint unsigned src;
+      int unsigned pmtu;
+      p = '{default: '0};
+      p.side = q.side;
+      p.dqpn = q.cfg.remote_qpn;
+      p.opcode = request_opcode(r.wqe.opcode, first, last);
+      p.psn = r.first_psn + index;
+      p.ackreq = last;
+      p.se = last && r.wqe.flags[`BSR_WQE_FLAG_SOLICITED] &&
+             (r.wqe.opcode == `BSR_WQE_SEND || r.wqe.opcode == `BSR_WQE_SEND_IMM);
+      p.payload_len = payload_len;
+      p.ssn = r.ssn;
+      if (bsr_tb_pkg::op_has_reth(p.opcode) || bsr_tb_pkg::op_has_atomiceth(p.opcode)) begin
+        p.va = r.wqe.raddr;
+        p.rkey = r.wqe.rkey;
+        p.dmalen = r.wqe.len;
+      end
+      if (bsr_tb_pkg::op_has_immdt(p.opcode)) p.imm = r.wqe.imm;
+      pkts.push_back(p);
+
+      // Read the payload from the requester's memory through its local key
+      pmtu = pmtu_bytes(q.cfg.pmtu_code);
+      if (payload_len != 0) begin
+        if (!translate(q.side, r.wqe.lkey, q.cfg.pd, 4, r.wqe.laddr + index * pmtu, payload_len, src))
+          fail($sformatf("side %0d QP %0h SSN %0d: local key %h refuses the payload", q.side,
+                         q.cfg.qpn, r.ssn, r.wqe.lkey));
+        for (int unsigned i = 0; i < payload_len; i++) payload.push_back(src_byte(q.side, src + i));
+      end
+
+      if (qps[1 - q.side].exists(q.cfg.remote_qpn))
+        respond(qps[1 - q.side][q.cfg.remote_qpn], p, payload, r);
+    endfunction
+
+    // Post a receive work request
+    function void post_recv(int side, int unsigned qpn, rq_wqe_t w);
+      qp_state q;
+      if (!qps[side].exists(qpn)) begin
+        fail($sformatf("post_recv to unknown QP %0h", qpn));
+        return;
+      end
+      q = qps[side][qpn];
+      q.rq_posted.push_back(w);
+      q.rq_posted_idx.push_back(q.rq_idx);
+      q.rq_idx = (q.rq_idx + 1) & 16'hFFFF;
+    endfunction
+
+    function bit bind_recv(qp_state q);
+      if (q.rq_posted.size() == 0) begin
+        fail($sformatf("side %0d QP %0h: a Send found no receive WQE; post receives first",
+                       q.side, q.cfg.qpn));
+        return 0;
+      end
+      q.recv_wqe = q.rq_posted.pop_front();
+      q.recv_idx = q.rq_posted_idx.pop_front();
+      q.recv_bound = 1;
+      q.recv_offset = 0;
+      return 1;
+    endfunction
+
+    // Request from a scripted peer to a modelled responder; Sends and empty Writes only
+    function void peer_request(int side, int unsigned qpn, pkt_t p, bytes_t payload);
+      if (!qps[side].exists(qpn)) begin
+        fail($sformatf("peer request to unknown QP %0h", qpn));
+        return;
+      end
+      if (!(p.opcode <= `BSR_OP_SEND_ONLY_IMM || (p.opcode == `BSR_OP_WRITE_ONLY && payload.size() == 0))) begin
+        fail($sformatf("peer request opcode %02h is not modelled", p.opcode));
+        return;
+      end
+      respond(qps[side][qpn], p, payload, null);
+    endfunction
+
+    // Responder: one in-order request packet
+    function void respond(qp_state q, pkt_t p, bytes_t payload, send_record r);
+      longint unsigned dst;
+      bit first;
+      bit last;
+      bit is_send;
+      bit is_write;
+      cqe_t c;
+      int unsigned pmtu;
+
+      if (p.psn != q.epsn)
+        fail($sformatf("side %0d QP %0h: request PSN %h, expected %h", q.side, q.cfg.qpn, p.psn, q.epsn));
+      pmtu = pmtu_bytes(q.cfg.pmtu_code);
+      is_send = p.opcode <= `BSR_OP_SEND_ONLY_IMM;
+      is_write = p.opcode >= `BSR_OP_WRITE_FIRST && p.opcode <= `BSR_OP_WRITE_ONLY_IMM;
+      first = p.opcode inside {`BSR_OP_SEND_FIRST, `BSR_OP_SEND_ONLY, `BSR_OP_SEND_ONLY_IMM,
+                               `BSR_OP_WRITE_FIRST, `BSR_OP_WRITE_ONLY, `BSR_OP_WRITE_ONLY_IMM};
+      last = p.ackreq;
+
+      // Sends bind a receive WQE at their first packet and scatter into it
+      if (is_send) begin
+        if (first) void'(bind_recv(q));
+        if (payload.size() != 0) begin
+          if (q.recv_offset + payload.size() > q.recv_wqe.len)
+            fail($sformatf("side %0d QP %0h: Send longer than the receive WQE", q.side, q.cfg.qpn));
+          else if (!translate(q.side, q.recv_wqe.lkey, q.cfg.pd, `BSR_ACC_LOCAL_WRITE,
+                              q.recv_wqe.laddr + q.recv_offset, payload.size(), dst))
+            fail($sformatf("side %0d QP %0h: receive key %h refuses the data", q.side, q.cfg.qpn,
+                           q.recv_wqe.lkey));
+          else place(q.side, dst, payload);
+        end
+        q.recv_offset += payload.size();
+      end
+
+      // Writes place at the RETH address plus the packet's offset in the message
+      if (is_write && payload.size() != 0) begin
+        longint unsigned va;
+        va = r.wqe.raddr + (p.psn - r.first_psn) * pmtu;
+        if (!translate(q.side, r.wqe.rkey, q.cfg.pd, `BSR_ACC_REMOTE_WRITE, va, payload.size(), dst))
+          fail($sformatf("side %0d QP %0h: remote key %h refuses the Write", q.side, q.cfg.qpn,
+                         r.wqe.rkey));
+        else place(q.side, dst, payload);
+      end
+
+      // Reads and atomics answer from the responder's memory
+      if (p.opcode == `BSR_OP_READ_REQ) serve_read(q, p, r);
+      if (p.opcode == `BSR_OP_CMP_SWAP || p.opcode == `BSR_OP_FETCH_ADD) serve_atomic(q, p, r);
+
+      // Completion of the message
+      if (last) begin
+        q.msn++;
+        if (is_send || p.opcode == `BSR_OP_WRITE_LAST_IMM || p.opcode == `BSR_OP_WRITE_ONLY_IMM) begin
+          if (!is_send) void'(bind_recv(q));
+          c = '{default: '0};
+          c.wr_id = q.recv_wqe.wr_id;
+          c.byte_len = is_send ? q.recv_offset : r.wqe.len;
+          c.qpn = q.cfg.qpn;
+          c.opcode = is_send ? `BSR_CQE_OP_RECV : `BSR_CQE_OP_RECV_WRITE_IMM;
+          c.status = `BSR_ST_SUCCESS;
+          c.wqe_idx = q.recv_idx;
+          c.idx_log = q.cfg.rq_log;
+          c.imm = p.imm;
+          c.flags[`BSR_CQE_FLAG_IMM] = bsr_tb_pkg::op_has_immdt(p.opcode);
+          c.flags[`BSR_CQE_FLAG_SOLICITED] = p.se;
+          c.check_wr_id = 1;
+          c.check_len = 1;
+          c.check_opcode = 1;
+          c.check_imm = 1;
+          c.check_flags = 1;
+          expect_cqe(q.side, q.cfg.qpn, 1, c);
+          q.recv_bound = 0;
+        end
+      end
+      q.msn_at_psn[p.psn] = q.msn;
+      if (p.opcode == `BSR_OP_READ_REQ) q.epsn = r.last_psn + 1;
+      else q.epsn = p.psn + 1;
+      q.last_req_psn = q.epsn - 1;
+      q.requests++;
+    endfunction
+
+    // Responder read: log the responses and copy the data to the requester
+    function void serve_read(qp_state q, pkt_t p, send_record r);
+      longint unsigned src;
+      int unsigned pmtu;
+      int unsigned npkts;
+      pmtu = pmtu_bytes(q.cfg.pmtu_code);
+      npkts = r.last_psn - r.first_psn + 1;
+      if (!translate(q.side, p.rkey, q.cfg.pd, `BSR_ACC_REMOTE_READ, p.va, p.dmalen, src)) begin
+        fail($sformatf("side %0d QP %0h: remote key %h refuses the Read", q.side, q.cfg.qpn, p.rkey));
+        return;
+      end
+      for (int unsigned i = 0; i < npkts; i++) begin
+        pkt_t resp;
+        bytes_t data;
+        int unsigned len;
+        len = p.dmalen - i * pmtu > pmtu ? pmtu : p.dmalen - i * pmtu;
+        for (int unsigned k = 0; k < len; k++) data.push_back(src_byte(q.side, src + i * pmtu + k));
+        resp = '{default: '0};
+        resp.side = q.side;
+        resp.dqpn = q.cfg.remote_qpn;
+        resp.psn = r.first_psn + i;
+        resp.opcode = npkts == 1 ? `BSR_OP_READ_RESP_ONLY : i == 0 ? `BSR_OP_READ_RESP_FIRST :
+                      i == npkts - 1 ? `BSR_OP_READ_RESP_LAST : `BSR_OP_READ_RESP_MIDDLE;
+        resp.msn = q.msn + (i == npkts - 1 ? 1 : 0);
+        resp.payload_len = len;
+        pkts.push_back(resp);
+        read_response(1 - q.side, q.cfg.remote_qpn, resp.opcode, resp.psn, resp.msn, data);
+      end
+    endfunction
+
+    // Responder atomic: execute once and return the original value
+    function void serve_atomic(qp_state q, pkt_t p, send_record r);
+      longint unsigned addr;
+      bit [63:0] original;
+      bit [63:0] result;
+      bytes_t data;
+      if (!translate(q.side, p.rkey, q.cfg.pd, `BSR_ACC_REMOTE_ATOMIC, p.va, 8, addr)) begin
+        fail($sformatf("side %0d QP %0h: remote key %h refuses the atomic", q.side, q.cfg.qpn, p.rkey));
+        return;
+      end
+      for (int i = 0; i < 8; i++) original[8 * i +: 8] = src_byte(q.side, addr + i);
+      if (p.opcode == `BSR_OP_CMP_SWAP) result = (original == r.wqe.compare) ? r.wqe.swap : original;
+      else result = original + r.wqe.swap;
+      for (int i = 0; i < 8; i++) data.push_back(result[8 * i +: 8]);
+      place(q.side, addr, data);
+      data = {};
+      for (int i = 0; i < 8; i++) data.push_back(original[8 * i +: 8]);
+      atomic_response(1 - q.side, q.cfg.remote_qpn, p.psn, q.msn + 1, data);
+    endfunction
+
+    // Requester: read response data, and its AETH when it carries one
+    function void read_response(int side, int unsigned qpn, bit [7:0] opcode, bit [23:0] psn,
+                                bit [23:0] msn, bytes_t data);
+      qp_state q;
+      send_record r;
+      longint unsigned dst;
+      int unsigned pmtu;
+      q = qps[side][qpn];
+      pmtu = pmtu_bytes(q.cfg.pmtu_code);
+      r = null;
+      foreach (q.outstanding[i]) begin
+        if (q.outstanding[i].wqe.opcode == `BSR_WQE_READ && psn_le(q.outstanding[i].first_psn, psn) &&
+            psn_le(psn, q.outstanding[i].last_psn)) begin
+          r = q.outstanding[i];
+          break;
+        end
+      end
+      if (r == null) begin
+        fail($sformatf("side %0d QP %0h: read response PSN %h matches no Read", side, qpn, psn));
+        return;
+      end
+      if (data.size() != 0) begin
+        if (!translate(side, r.wqe.lkey, q.cfg.pd, `BSR_ACC_LOCAL_WRITE,
+                       r.wqe.laddr + (psn - r.first_psn) * pmtu, data.size(), dst))
+          fail($sformatf("side %0d QP %0h: local key refuses the read data", side, qpn));
+        else place(side, dst, data);
+      end
+      r.read_bytes += data.size();
+      if (opcode == `BSR_OP_READ_RESP_LAST || opcode == `BSR_OP_READ_RESP_ONLY) r.data_done = 1;
+      if (opcode != `BSR_OP_READ_RESP_MIDDLE) void'(acknowledge(side, qpn, psn, msn));
+    endfunction
+
+    function void atomic_response(int side, int unsigned qpn, bit [23:0] psn, bit [23:0] msn,
+                                  bytes_t data);
+      qp_state q;
+      longint unsigned dst;
+      q = qps[side][qpn];
+      foreach (q.outstanding[i]) begin
+        if (q.outstanding[i].first_psn == psn && is_read_or_atomic(q.outstanding[i].wqe.opcode)) begin
+          if (!translate(side, q.outstanding[i].wqe.lkey, q.cfg.pd, `BSR_ACC_LOCAL_WRITE,
+                         q.outstanding[i].wqe.laddr, 8, dst))
+            fail($sformatf("side %0d QP %0h: local key refuses the atomic result", side, qpn));
+          else place(side, dst, data);
+          q.outstanding[i].data_done = 1;
+        end
+      end
+      void'(acknowledge(side, qpn, psn, msn));
+    endfunction
+
+    // Requester retirement: in order while SSN <= MSN, the last PSN <= the ACK's PSN,
+    // and the WQE is not a Read or Atomic still waiting for its response
+    function int unsigned acknowledge(int side, int unsigned qpn, bit [23:0] psn, bit [23:0] msn);
+      qp_state q;
+      int unsigned retired = 0;
+      q = qps[side][qpn];
+      while (q.outstanding.size() != 0) begin
+        send_record r;
+        r = q.outstanding[0];
+        if (!psn_le(r.ssn[23:0], msn)) break;
+        if (!psn_le(r.last_psn, psn)) break;
+        if (is_read_or_atomic(r.wqe.opcode) && !r.data_done) break;
+        retire(q, r, `BSR_ST_SUCCESS);
+        void'(q.outstanding.pop_front());
+        retired++;
+      end
+      return retired;
+    endfunction
+
+    function void retire(qp_state q, send_record r, bit [7:0] status);
+      cqe_t c;
+      if (status == `BSR_ST_SUCCESS && !r.wqe.flags[`BSR_WQE_FLAG_SIGNALED]) return;
+      c = '{default: '0};
+      c.wr_id = r.wqe.wr_id;
+      c.byte_len = r.wqe.len;
+      c.qpn = q.cfg.qpn;
+      c.opcode = cqe_opcode_of(r.wqe.opcode);
+      c.status = status;
+      c.wqe_idx = r.sq_idx;
+      c.idx_log = q.cfg.sq_log;
+      c.check_wr_id = 1;
+      c.check_len = status == `BSR_ST_SUCCESS;
+      c.check_opcode = status == `BSR_ST_SUCCESS;
+      expect_cqe(q.side, q.cfg.qpn, 0, c);
+    endfunction
+
+    // Every request acknowledged by the responder's final state
+    function void acknowledge_all(int side, int unsigned qpn);
+      qp_state q;
+      qp_state peer;
+      q = qps[side][qpn];
+      if (!qps[1 - side].exists(q.cfg.remote_qpn)) return;
+      peer = qps[1 - side][q.cfg.remote_qpn];
+      void'(acknowledge(side, qpn, peer.last_req_psn, peer.msn));
+      if (q.outstanding.size() != 0)
+        fail($sformatf("side %0d QP %0h: %0d WQEs left after the final ACK", side, qpn,
+                       q.outstanding.size()));
+    endfunction
+
+    function void acknowledge_everything();
+      for (int side = 0; side < 2; side++) begin
+        qp_state side_qps[int unsigned];
+        side_qps = qps[side];
+        foreach (side_qps[qpn]) acknowledge_all(side, qpn);
+      end
+    endfunction
+
+    // A fatal error on the WQE with this SSN; the ones after it are flushed
+    function void fail_wqe(int side, int unsigned qpn, int unsigned ssn, bit [7:0] status);
+      qp_state q;
+      q = qps[side][qpn];
+      while (q.outstanding.size() != 0 && q.outstanding[0].ssn < ssn) begin
+        retire(q, q.outstanding[0], `BSR_ST_SUCCESS);
+        void'(q.outstanding.pop_front());
+      end
+      foreach (q.outstanding[i]) retire(q, q.outstanding[i], i == 0 ? status : `BSR_ST_WR_FLUSH_ERR);
+      q.outstanding.delete();
+      q.in_error = 1;
+    endfunction
+
+    // The MSN a responder reported for an acknowledgement at this PSN, or -1
+    function longint msn_for_ack(int side, int unsigned qpn, bit [23:0] psn);
+      qp_state q;
+      if (!qps[side].exists(qpn)) return -1;
+      q = qps[side][qpn];
+      if (!q.msn_at_psn.exists(psn)) return -1;
+      return q.msn_at_psn[psn];
+    endfunction
+
+    // Expected byte at a watched address; returns 0 when any value is allowed
+    function bit expected_byte(int side, longint unsigned addr, output byte unsigned value);
+      value = src_byte(side, addr);
+      return !mem_dont_care[side].exists(addr);
+    endfunction
+
+    // Packet log for the capture check: one line per packet the model sent
+    function bit write_log(string file, string labels[2]);
+      int fd;
+      fd = $fopen(file, "w");
+      if (fd == 0) return 0;
+      $fdisplay(fd, "direction,dqpn,opcode,psn,ackreq,se,reth_va,reth_rkey,reth_dmalen,ssn");
+      foreach (pkts[i]) begin
+        pkt_t p;
+        p = pkts[i];
+        if (p.opcode >= `BSR_OP_READ_RESP_FIRST && p.opcode <= `BSR_OP_ATOMIC_ACK) continue;
+        $fdisplay(fd, "%s,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d", labels[p.side], p.dqpn, p.opcode,
+                  p.psn, p.ackreq, p.se, p.va, p.rkey, p.dmalen, p.ssn);
+      end
+      $fclose(fd);
+      return 1;
+    endfunction
+
+    // Acknowledgement table for the capture check: MSN after each request PSN
+    function bit write_ack_table(string file, string labels[2]);
+      int fd;
+      fd = $fopen(file, "w");
+      if (fd == 0) return 0;
+      $fdisplay(fd, "direction,dqpn,psn,msn,last");
+      for (int side = 0; side < 2; side++) begin
+        qp_state side_qps[int unsigned];
+        side_qps = qps[side];
+        foreach (side_qps[qpn]) begin
+          qp_state q;
+          q = side_qps[qpn];
+          if (q.requests == 0) continue;
+          foreach (q.msn_at_psn[psn])
+            $fdisplay(fd, "%s,%0d,%0d,%0d,%0d", labels[side], q.cfg.remote_qpn, psn,
+                      q.msn_at_psn[psn], psn == q.last_req_psn);
+        end
+      end
+      $fclose(fd);
+      return 1;
+    endfunction
+
+  endclass
+
+endpackage

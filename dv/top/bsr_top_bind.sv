@@ -1,0 +1,6 @@
+// Protocol checkers on every engine
+
+`include "bsr_defs.vh"
+
+bind bsr_top bsr_axi_checker #(.DATA_W(`BSR_DATA_W)) u_axi_check (.*);
+bind bsr_top bsr_axil_checker u_axil_check (.*);

@@ -1,0 +1,86 @@
+// Clock, tick, watchdog and verdict shared by the top-level harnesses
+
+  localparam integer DATA_W = `BSR_DATA_W;
+  localparam integer LINE_GBPS = `BSR_DATA_W == 1024 ? 400 : 200;
+
+  // 480 MHz clock
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  logic rst_req = 1'b1;
+  logic tick = 1'b0;
+  always #1.0415 clk = ~clk;
+
+  // The MAC models leave reset one cycle ahead of the engines, so that a frame
+  // queued during reset is on the receive port in the engine's first cycle.
+  always @(posedge clk) rst <= rst_req;
+
+  longint unsigned cycle;
+  int unsigned     errors;
+  string           test_name;
+  int unsigned     watchdog_limit = 200000;
+  longint unsigned max_cycles = 4000000;
+  longint unsigned idle_cycles;
+  wire             progress;
+
+  // Tick every 1.024 us, which is 491.52 cycles
+  int unsigned tick_phase;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    tick_phase = tick_phase + 100;
+    tick <= tick_phase >= 49152;
+    if (tick_phase >= 49152) tick_phase -= 49152;
+  end
+
+  // Verdict
+  function automatic void note(string message);
+    $display("[%0d] %s: %s", cycle, test_name, message);
+  endfunction
+
+  function automatic void fail(string message);
+    errors++;
+    $error("%s: %s", test_name, message);
+  endfunction
+
+  task automatic finish_test();
+    repeat (10) @(posedge clk);
+    if (errors == 0) begin
+      $display("%s: done after %0d cycles", test_name, cycle);
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %s, %0d errors", test_name, errors);
+    end
+    $finish;
+  endtask
+
+  // Fail a test that makes no progress on any port
+  always @(posedge clk) begin
+    if (rst || progress) idle_cycles <= 0;
+    else idle_cycles <= idle_cycles + 1;
+    if (idle_cycles == watchdog_limit) begin
+      $error("%s: no progress on any port for %0d cycles", test_name, watchdog_limit);
+      $display("TEST FAILED: %s, watchdog after %0d idle cycles", test_name, watchdog_limit);
+      $finish;
+    end
+    if (cycle == max_cycles) begin
+      $error("%s: still running after %0d cycles", test_name, max_cycles);
+      $display("TEST FAILED: %s, time limit of %0d cycles", test_name, max_cycles);
+      $finish;
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "top_send_basic";
+    void'($value$plusargs("watchdog=%d", watchdog_limit));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+  end
+
+  // Random helpers
+  function automatic int unsigned rand_range(int unsigned lo, int unsigned hi);
+    return hi <= lo ? lo : lo + $urandom % (hi - lo + 1);
+  endfunction
+
+  function automatic bsr_tb_pkg::bytes_t random_bytes(int unsigned length);
+    bsr_tb_pkg::bytes_t data;
+    for (int unsigned i = 0; i < length; i++) data.push_back($urandom);
+    return data;
+  endfunction

@@ -1,0 +1,422 @@
+// One engine against a scripted peer
+
+`timescale 1ns/1ps
+`include "bsr_defs.vh"
+
+module tb_top_peer;
+  import bsr_tb_pkg::*;
+  import bsr_rc_model_pkg::*;
+
+  `include "bsr_top_common.svh"
+
+  localparam bit [47:0]   ENGINE_MAC = 48'h02_00_00_00_00_0A;
+  localparam bit [47:0]   PEER_MAC = 48'h02_00_00_00_00_0B;
+  localparam bit [31:0]   ENGINE_IP = 32'h0A00_0001;
+  localparam bit [31:0]   PEER_IP = 32'h0A00_0002;
+  localparam int unsigned SEND_CQN = 1;
+  localparam int unsigned RECV_CQN = 2;
+
+  bsr_top_node #(.DATA_W(DATA_W), .NAME("dut")) u_dut (
+    .clk(clk),
+    .rst(rst),
+    .mac_rst(rst_req),
+    .tick(tick),
+    .progress(progress)
+  );
+
+  bsr_tb_link #(.A("dut"), .B("peer"), .SEED(1)) u_link (
+    .clk(clk),
+    .rst(rst)
+  );
+
+  bsr_rc_model model;
+  bit [31:0]   mr_key;
+  int unsigned completions;
+  string       pcap_file;
+
+  // Hold the engine's frames for the peer and capture both directions
+  initial begin
+    u_link.a2b.hold = 1;
+    #0;
+    if (!$value$plusargs("pcap=%s", pcap_file))
+      pcap_file = $sformatf("build/top/%s_%0dg.pcap", test_name, LINE_GBPS);
+    void'($system({"mkdir -p $(dirname ", pcap_file, ")"}));
+    pcap_sink = new();
+    if (!pcap_sink.open(pcap_file, {pcap_file, ".txt"})) $error("cannot open %s", pcap_file);
+  end
+
+  function automatic qp_cfg_t peer_cfg(int unsigned qpn, int unsigned remote_qpn);
+    qp_cfg_t c;
+    c = '{default: '0};
+    c.qpn = qpn;
+    c.remote_qpn = remote_qpn;
+    c.dmac = PEER_MAC;
+    c.smac = ENGINE_MAC;
+    c.sip = ENGINE_IP;
+    c.dip = PEER_IP;
+    c.hop_limit = 64;
+    c.udp_sport = 16'hC000;
+    c.pd = 24'd1;
+    c.access = 4'b1110;
+    c.send_cqn = SEND_CQN;
+    c.recv_cqn = RECV_CQN;
+    c.retry = 7;
+    c.rnr_retry = 7;
+    c.min_rnr = 1;
+    c.ack_timeout = 20;
+    c.max_ord = 16;
+    c.max_ird = 16;
+    c.weight = 1;
+    c.sq_log = 4;
+    c.rq_log = 4;
+    c.state = `BSR_QPS_RTS;
+    return c;
+  endfunction
+
+  task automatic setup(input int unsigned recv_cq_log = 10);
+    mr_t mr;
+    u_dut.u_mac.rate_gbps = LINE_GBPS;
+    u_dut.u_host.init();
+    u_dut.u_host.add_mr(1, 8'h3C, 24'd1, 4'b1111, mr_key, mr);
+    void'(model.add_mr(0, 1, mr));
+    u_dut.u_host.add_cq(SEND_CQN, 10);
+    u_dut.u_host.add_cq(RECV_CQN, recv_cq_log);
+    u_dut.u_host.enable(1);
+  endtask
+
+  // Frame header from the peer to one of the engine's QPs
+  function automatic roce_hdr_t peer_header(bit [23:0] dqpn, bit [7:0] opcode, bit [23:0] psn);
+    roce_hdr_t h;
+    h = roce_hdr_default();
+    h.dst_mac = ENGINE_MAC;
+    h.src_mac = PEER_MAC;
+    h.ip4_src = PEER_IP;
+    h.ip4_dst = ENGINE_IP;
+    h.udp_sport = 16'hC123;
+    h.dqpn = dqpn;
+    h.opcode = opcode;
+    h.psn = psn;
+    return h;
+  endfunction
+
+  // Completions
+  task automatic poll(input int unsigned cqn);
+    cqe_t c;
+    int unsigned n = 0;
+    while (u_dut.u_host.poll_cq(cqn, c)) begin
+      completions++;
+      void'(model.check_cqe(0, c));
+      n++;
+    end
+    if (n != 0) u_dut.u_host.ring_cq(cqn);
+  endtask
+
+  // Poll for the expected completions, then make sure no other one follows
+  task automatic expect_completions(input string step, input int unsigned quiet_cycles);
+    int unsigned waited = 0;
+    while (model.pending_cqes() != 0 && waited < 40000 && errors == 0) begin
+      repeat (32) @(posedge clk);
+      waited += 32;
+      poll(SEND_CQN);
+      poll(RECV_CQN);
+    end
+    if (model.pending_cqes() != 0)
+      fail($sformatf("%s: %0d completions missing after %0d cycles", step, model.pending_cqes(), waited));
+    repeat (quiet_cycles) @(posedge clk);
+    poll(SEND_CQN);
+    poll(RECV_CQN);
+    note($sformatf("%s: %0d completions so far", step, completions));
+  endtask
+
+  // Compare a frame from the engine with the model's packet
+  function automatic void check_request(bsr_tb_frame f, pkt_t want, bytes_t want_payload);
+    roce_hdr_t h;
+    bytes_t payload;
+    string error;
+    if (!parse_roce(f.data, h, payload, error)) begin
+      fail($sformatf("engine frame is not RoCEv2: %s", error));
+      return;
+    end
+    if (roce_icrc(f.data) != h.icrc) fail("engine frame has a bad ICRC");
+    if (h.opcode != want.opcode || h.psn != want.psn || h.dqpn != want.dqpn ||
+        h.ackreq != want.ackreq || h.se != want.se)
+      fail($sformatf("engine sent op %02h psn %h qp %h a %0d se %0d, expected op %02h psn %h qp %h a %0d se %0d",
+                     h.opcode, h.psn, h.dqpn, h.ackreq, h.se, want.opcode, want.psn, want.dqpn,
+                     want.ackreq, want.se));
+    if (op_has_reth(h.opcode) && (h.va != want.va || h.rkey != want.rkey || h.dmalen != want.dmalen))
+      fail($sformatf("RETH %h/%h/%0d, expected %h/%h/%0d", h.va, h.rkey, h.dmalen, want.va, want.rkey,
+                     want.dmalen));
+    if (h.dst_mac != PEER_MAC || h.src_mac != ENGINE_MAC || h.ip4_dst != PEER_IP || h.ip4_src != ENGINE_IP)
+      fail("engine frame addresses differ from the context");
+    if (h.pkey != `BSR_DEFAULT_PKEY || h.ttl != 64 || h.ip_flags != 3'b010 || h.udp_dport != 4791)
+      fail("engine frame header fields differ from the specification");
+    if (payload != want_payload) fail($sformatf("engine frame payload of %0d bytes differs", payload.size()));
+  endfunction
+
+  function automatic bytes_t read_case(string path, string name);
+    int fd;
+    string line;
+    string tag;
+    string hex;
+    bytes_t data;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return data;
+    end
+    while ($fgets(line, fd)) begin
+      if (line.len() == 0 || line.getc(0) == "#") continue;
+      if ($sscanf(line, "%s %s", tag, hex) == 2 && tag == name) begin
+        $fclose(fd);
+        if (!hex_to_bytes(hex, data)) fail($sformatf("bad hex for %s", name));
+        return data;
+      end
+    end
+    $fclose(fd);
+    fail($sformatf("no frame %s in %s", name, path));
+    return data;
+  endfunction
+
+  // Inject a scapy-built response and tell the model
+  task automatic peer_response(input string name);
+    bytes_t f;
+    roce_hdr_t h;
+    bytes_t payload;
+    string error;
+    f = read_case("dv/tests/cases/top/worked_example.hex", name);
+    if (!parse_roce(f, h, payload, error)) begin
+      fail($sformatf("%s does not parse: %s", name, error));
+      return;
+    end
+    note($sformatf("peer sends %s (psn %0d msn %0d)", name, h.psn, h.msn));
+    u_link.b2a.inject(f);
+    if (h.opcode == OP_ACKNOWLEDGE) void'(model.acknowledge(0, h.dqpn, h.psn, h.msn));
+    else model.read_response(0, h.dqpn, h.opcode, h.psn, h.msn, payload);
+  endtask
+
+  // Two Sends, a three-packet Read and a Send, answered as in the worked example
+  task automatic test_worked_example();
+    localparam int unsigned QPN = 16'h0020;
+    qp_cfg_t cfg;
+    sq_wqe_t w[4];
+    longint unsigned read_buf;
+    longint unsigned src;
+    bytes_t payloads[4];
+    int unsigned npkts;
+
+    setup();
+    cfg = peer_cfg(QPN, 24'h000030);
+    cfg.pmtu_code = `BSR_PMTU_256;
+    cfg.sq_psn = 24'd1;
+    cfg.rq_psn = 24'h001000;
+    u_dut.u_host.create_qp(cfg);
+    model.add_qp(0, cfg);
+
+    // Work requests
+    for (int k = 0; k < 4; k++) begin
+      w[k] = '{default: '0};
+      w[k].flags[`BSR_WQE_FLAG_SIGNALED] = 1;
+      w[k].wr_id = 64'hC0DE_0000 + k + 1;
+      w[k].lkey = mr_key;
+      if (k == 2) begin
+        w[k].opcode = `BSR_WQE_READ;
+        w[k].len = 700;
+        read_buf = u_dut.u_host.alloc_data(700, 5);
+        w[k].laddr = u_dut.u_host.data_va(read_buf);
+        w[k].raddr = 64'h0000_0000_0005_0000;
+        w[k].rkey = 32'h0000_1234;
+        model.watch(0, read_buf - 16, read_buf + 716);
+      end else begin
+        w[k].opcode = `BSR_WQE_SEND;
+        w[k].len = 64;
+        src = u_dut.u_host.alloc_data(64, 3);
+        payloads[k] = random_bytes(64);
+        u_dut.u_host.load(src, payloads[k]);
+        model.load(0, src, payloads[k]);
+        w[k].laddr = u_dut.u_host.data_va(src);
+      end
+      u_dut.u_host.post_send(QPN, w[k]);
+      model.post_send(0, QPN, w[k]);
+    end
+    u_dut.u_host.ring_sq(QPN);
+    note("posted SSNs 1 to 4");
+
+    // Requests: PSN 1, 2, the Read at 3 (responses 3 to 5) and the Send at 6
+    npkts = 0;
+    foreach (model.pkts[k]) begin
+      bsr_tb_frame f;
+      u_link.a2b.take(f, 20000);
+      if (f == null) begin
+        fail($sformatf("request %0d not sent", k));
+        return;
+      end
+      check_request(f, model.pkts[k], payloads[k]);
+      npkts++;
+    end
+    note($sformatf("%0d requests checked", npkts));
+    expect_completions("before any response", 2000);
+
+    peer_response("read_response_first");
+    expect_completions("after the first read response", 3000);
+    peer_response("read_response_middle");
+    peer_response("read_response_last");
+    expect_completions("after the last read response", 3000);
+    peer_response("ack_ssn4");
+    expect_completions("after the ACK for SSN 4", 2000);
+
+    // Read data in memory
+    for (longint unsigned a = read_buf - 16; a < read_buf + 716; a++) begin
+      byte unsigned want;
+      void'(model.expected_byte(0, a, want));
+      if (u_dut.u_host.u_mem.read_byte(a) != want) begin
+        fail($sformatf("read data at %h is %02h, expected %02h", a, u_dut.u_host.u_mem.read_byte(a), want));
+        break;
+      end
+    end
+  endtask
+
+  // Back-to-back minimum frames into resident QPs
+  task automatic test_min_frames();
+    localparam int unsigned NQP = 8;
+    localparam int unsigned QPN_BASE = 16'h0040;
+    localparam int unsigned PEER_QPN_BASE = 16'h0080;
+    int unsigned frames = 2048;
+    string kind = "send";
+    bit [23:0] epsn[NQP];
+    int unsigned per_qp[NQP];
+    bsr_tb_frame f;
+    bit [31:0] stat[`BSR_STAT_NUM];
+    bit error;
+    int unsigned acks;
+    bit [23:0] last_ack[NQP];
+    bit [23:0] last_msn[NQP];
+    bit acked[NQP];
+    longint unsigned first_cycle;
+    bytes_t no_payload;
+
+    void'($value$plusargs("frames=%d", frames));
+    void'($value$plusargs("frame_kind=%s", kind));
+    setup(13);
+    for (int q = 0; q < NQP; q++) begin
+      qp_cfg_t cfg;
+      cfg = peer_cfg(QPN_BASE + q, PEER_QPN_BASE + q);
+      cfg.pmtu_code = `BSR_PMTU_1024;
+      cfg.rq_log = 12;
+      cfg.sq_psn = $urandom;
+      cfg.rq_psn = $urandom;
+      epsn[q] = cfg.rq_psn;
+      per_qp[q] = 0;
+      u_dut.u_host.create_qp(cfg);
+      model.add_qp(0, cfg);
+    end
+    for (int k = 0; k < frames; k++) per_qp[k % NQP]++;
+
+    // Receive WQEs for the Sends, then contexts loaded
+    if (kind == "send") begin
+      for (int q = 0; q < NQP; q++) begin
+        for (int k = 0; k < per_qp[q]; k++) begin
+          rq_wqe_t r;
+          r = '{wr_id: 64'hAB00_0000 + q * 65536 + k, laddr: u_dut.u_host.data_va(u_dut.u_host.alloc_data(64, 0)),
+                lkey: mr_key, len: 64};
+          u_dut.u_host.post_recv(QPN_BASE + q, r);
+          model.post_recv(0, QPN_BASE + q, r);
+        end
+        u_dut.u_host.ring_rq(QPN_BASE + q);
+      end
+    end
+    for (int q = 0; q < NQP; q++) u_dut.u_host.command(QPN_BASE + q, `BSR_CMD_LOAD, 0, error);
+    repeat (5000) @(posedge clk);
+
+    // One frame per cycle
+    u_dut.u_mac.back_to_back = 1;
+    for (int k = 0; k < frames; k++) begin
+      int q;
+      roce_hdr_t h;
+      pkt_t p;
+      bytes_t data;
+      q = k % NQP;
+      h = peer_header(QPN_BASE + q, kind == "send" ? OP_SEND_ONLY : OP_WRITE_ONLY, epsn[q]);
+      h.ackreq = k >= frames - NQP || k % 64 == 63;
+      data = build_roce(h, no_payload);
+      u_dut.u_mac.send_frame(data);
+      p = '{default: '0};
+      p.opcode = h.opcode;
+      p.psn = h.psn;
+      p.ackreq = 1;
+      p.dqpn = h.dqpn;
+      model.peer_request(0, QPN_BASE + q, p, no_payload);
+      epsn[q]++;
+    end
+    note($sformatf("%0d %s frames of %0d bytes queued", frames, kind,
+                   kind == "send" ? `BSR_MIN_FRAME_BYTES : 74));
+    first_cycle = cycle;
+    u_dut.u_mac.wait_rx_idle();
+    note($sformatf("frames sent in %0d cycles", cycle - first_cycle));
+
+    // Completions and acknowledgements
+    expect_completions("receive completions", 2000);
+    acks = 0;
+    foreach (acked[q]) acked[q] = 0;
+    forever begin
+      roce_hdr_t h;
+      bytes_t payload;
+      string reason;
+      longint msn;
+      int q;
+      u_link.a2b.take(f, 2000);
+      if (f == null) break;
+      if (!parse_roce(f.data, h, payload, reason) || h.opcode != OP_ACKNOWLEDGE || h.syndrome[7:5] != 0) begin
+        fail($sformatf("engine sent %s, expected only ACKs", roce_summary(f.data)));
+        continue;
+      end
+      q = h.dqpn - PEER_QPN_BASE;
+      if (q < 0 || q >= NQP) begin
+        fail($sformatf("ACK to QP %h", h.dqpn));
+        continue;
+      end
+      msn = model.msn_for_ack(0, QPN_BASE + q, h.psn);
+      if (msn != h.msn) fail($sformatf("ACK psn %h msn %0d, the model has msn %0d there", h.psn, h.msn, msn));
+      if (acked[q] && !psn_le(last_ack[q], h.psn)) fail($sformatf("ACK psn %h goes back", h.psn));
+      acked[q] = 1;
+      last_ack[q] = h.psn;
+      last_msn[q] = h.msn;
+      acks++;
+    end
+    for (int q = 0; q < NQP; q++) begin
+      if (!acked[q] || last_ack[q] != epsn[q] - 1)
+        fail($sformatf("QP %h last ACK psn %h, expected %h", QPN_BASE + q, last_ack[q], epsn[q] - 1));
+    end
+
+    // Counters
+    for (int k = 0; k < `BSR_STAT_NUM; k++) u_dut.u_host.read_stat(k, stat[k]);
+    note($sformatf("frames %0d: received %0d, no room %0d, dropped at QP %0d, out of sequence %0d, ACKs %0d",
+                   frames, stat[`BSR_STAT_RX_FRAMES], stat[`BSR_STAT_RX_NO_ROOM],
+                   stat[`BSR_STAT_RX_DROP_QP], stat[`BSR_STAT_RX_OOS], acks));
+    if (stat[`BSR_STAT_RX_FRAMES] != frames) fail("RX_FRAMES differs from the frames sent");
+    if (stat[`BSR_STAT_RX_REQ] != frames) fail("RX_REQ differs from the frames sent");
+    if (stat[`BSR_STAT_RX_NO_ROOM] != 0) fail("frames dropped for lack of room");
+    if (stat[`BSR_STAT_RX_DROP_QP] != 0) fail("frames dropped at the QP");
+    if (stat[`BSR_STAT_RX_OOS] != 0 || stat[`BSR_STAT_RX_DUP] != 0) fail("frames out of sequence or duplicate");
+    if (stat[`BSR_STAT_RX_BAD_ICRC] != 0) fail("frames with a bad ICRC");
+  endtask
+
+  initial begin
+    #0;
+    model = new();
+    model.name = {test_name, " model"};
+    note("reset");
+    repeat (20) @(posedge clk);
+    rst_req <= 1'b0;
+    repeat (5) @(posedge clk);
+    case (test_name)
+      "top_worked_example": test_worked_example();
+      "top_min_frames": test_min_frames();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    if (u_dut.u_host.errors != 0) fail($sformatf("%0d register access errors", u_dut.u_host.errors));
+    if (model.errors != 0) fail($sformatf("%0d model errors", model.errors));
+    pcap_sink.close();
+    finish_test();
+  end
+
+endmodule
