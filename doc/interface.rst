@@ -900,6 +900,48 @@ placement writes of every request it acknowledges are in host memory. NAKs
 wait for the same writes. A duplicate request is acknowledged again and never
 placed again.
 
+Host access errors
+~~~~~~~~~~~~~~~~~~
+
+An AXI response of SLVERR or DECERR counts in ``DMA_ERR`` and has the
+following outcome.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Access
+     - Outcome
+   * - Requester payload read
+     - The WQE completes with status 2 (local QP operation error), the
+       packet that needed the data is not sent, and the QP moves to ERR.
+   * - Responder placement write
+     - The ACK or NAK that covers the request becomes a NAK with remote
+       operation error, so the requester completes the WQE with status 11
+       and moves to ERR. At the responder, the receive WQE bound to the
+       message completes with status 2 and the QP moves to ERR.
+   * - CQE write
+     - The CQ enters error, the CQE is lost, and an EQE of type 2 (CQ
+       error) is written to EQ 0.
+   * - EQE write
+     - The EQ enters error and an EQE of type 6 (EQ error) is written to
+       EQ 0.
+   * - Context fill
+     - The QP moves to ERR and an EQE of type 5 is written to EQ 0.
+   * - Context writeback
+     - The QP is marked, and its next fill moves it to ERR with an EQE of
+       type 5.
+
+Completion fields
+~~~~~~~~~~~~~~~~~
+
+``WQE_IDX`` is the WQE's 16-bit index counted as the doorbells count it, so
+its low ``SQ_LOG`` or ``RQ_LOG`` bits give the ring slot. ``BYTE_LEN`` of a
+receive completion is the message length, and for an RDMA Write with
+Immediate the Write's length. The solicited flag of a receive CQE is the SE
+bit of the message's last packet. The engine sets SE only on the last packet
+of a Send whose WQE has the solicited flag.
+
 Requests that meet on one resource
 ----------------------------------
 
