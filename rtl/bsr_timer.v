@@ -78,7 +78,7 @@ module bsr_timer #(
   reg [1:0] stage_kind_reg;
   reg [7:0] stage_gen_reg;
   reg [15:0] stage_ticks_reg;
-  reg [PHASE_W-1:0] stage_phase_reg;
+  reg stage_late_reg;
   reg [COUNT_W-1:0] stage_count_reg;
 
   // bank fan-in
@@ -111,13 +111,15 @@ module bsr_timer #(
   wire arm_open = !sweep_reg && synced_reg;
   wire arm_take = s_arm_valid && s_arm_ready;
 
-  // deadline of the staged arm
   // An arm taken after its row's record slot in this tick is one tick
   // further out, so the first scan it meets is never before the expiry.
-  wire [PHASE_W-1:0] stage_fire_phase = {{(PHASE_W - ROW_W) {1'b0}}, stage_row} + FIRE_PHASE;
-  wire stage_late = stage_phase_reg > stage_fire_phase;
+  wire [ROW_W-1:0] arm_row = s_arm_qpn[8+:ROW_W];
+  wire [PHASE_W-1:0] arm_fire_phase = {{(PHASE_W - ROW_W) {1'b0}}, arm_row} + FIRE_PHASE;
+  wire arm_late = phase_reg > arm_fire_phase;
+
+  // deadline of the staged arm
   wire [COUNT_W-1:0] stage_ticks;
-  wire [COUNT_W-1:0] stage_deadline = stage_count_reg + stage_ticks + {{(COUNT_W - 1) {1'b0}}, stage_late};
+  wire [COUNT_W-1:0] stage_deadline = stage_count_reg + stage_ticks + {{(COUNT_W - 1) {1'b0}}, stage_late_reg};
 
   generate
     if (COUNT_W > 16) begin : g_wide_count
@@ -184,7 +186,7 @@ module bsr_timer #(
       stage_kind_reg  <= s_arm_kind;
       stage_gen_reg   <= s_arm_gen;
       stage_ticks_reg <= s_arm_ticks;
-      stage_phase_reg <= phase_reg;
+      stage_late_reg  <= arm_late;
       stage_count_reg <= count_reg;
     end
   end
