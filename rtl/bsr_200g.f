@@ -63,5 +63,9 @@ rtl/bsr_cq.v
 rtl/bsr_req_comp_exec.v
 rtl/bsr_req_comp_out.v
 rtl/bsr_req_comp.v
+rtl/bsr_timer_bank.v
+rtl/bsr_timer_deliver.v
+rtl/bsr_timer.v
+rtl/bsr_timer_code.v
 rtl/bsr_cmd_merge.v
 rtl/bsr_top.v

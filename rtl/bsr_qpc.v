@@ -122,6 +122,7 @@ module bsr_qpc #(
     output wire stat_miss,
     output wire stat_evict,
     output wire stat_refused,
+    output wire m_wait_free,
     output wire stat_drop
 );
 
@@ -491,6 +492,7 @@ module bsr_qpc #(
       .local_commit(local_commit),
       .local_refuse(local_refuse),
       .unblock(unblock),
+      .wait_free(m_wait_free),
       .room_one(room_one),
       .room_two(room_two),
       .rel_room_one(rel_room_one),

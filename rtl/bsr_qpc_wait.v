@@ -29,6 +29,7 @@ module bsr_qpc_wait #(
     input wire [WAYS-1:0] net_hit,
     input wire [WAYS*`BSR_QPS_W-1:0] net_state,
     input wire [WAITS-1:0] net_match,
+    output wire wait_free,
     output reg net_done,
     output reg net_commit,
     output reg net_refuse,
@@ -170,6 +171,9 @@ module bsr_qpc_wait #(
   reg [INFLIGHT_W-1:0] inflight_next[0:WAITS-1];
   reg [CNT_W-1:0] free_count_reg;
   reg [CNT_W-1:0] free_count_next;
+
+  // Free entries beyond the receive-WQE reserve
+  assign wait_free = free_count_reg > RESERVE + 1;
 
   // lowest and highest free entries
   reg [WAIT_W-1:0] free_low;
