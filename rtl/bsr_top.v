@@ -357,6 +357,9 @@ module bsr_top (
   wire [      `BSR_QPN_W-1:0] tmr_qpn;
   wire [                  4:0] tmr_code;
   wire [                  7:0] tmr_gen;
+  wire [                  1:0] tmr_arm_kind;
+  wire [     `BSR_TICK_W-1:0] tmr_arm_ticks;
+  wire                         wait_free;
 
   // Statistics sources
   wire stat_rx_frames;
@@ -696,6 +699,7 @@ module bsr_top (
       .stat_miss         (stat_miss),
       .stat_evict        (stat_evict),
       .stat_refused      (stat_refused),
+      .m_wait_free       (wait_free),
       .stat_drop         (stat_drop)
   );
 
@@ -1152,6 +1156,33 @@ module bsr_top (
       .stat_eqe_drop  (stat_eqe_drop)
   );
 
+  // Timer duration
+  bsr_timer_code u_timer_code (
+      .s_kind (tmr_kind),
+      .s_code (tmr_code),
+      .m_kind (tmr_arm_kind),
+      .m_ticks(tmr_arm_ticks)
+  );
+
+  // Timer wheel
+  bsr_timer u_timer (
+      .clk          (clk),
+      .rst          (rst),
+      .tick         (tick),
+      .s_arm_valid  (tmr_valid),
+      .s_arm_ready  (tmr_ready),
+      .s_arm_qpn    (tmr_qpn),
+      .s_arm_kind   (tmr_arm_kind),
+      .s_arm_gen    (tmr_gen),
+      .s_arm_ticks  (tmr_arm_ticks),
+      .s_wait_free  (wait_free),
+      .m_local_valid(local_valid[LOC_TIMER]),
+      .m_local_ready(local_ready[LOC_TIMER]),
+      .m_local_data (local_data[LOC_TIMER*`BSR_LI_W+:`BSR_LI_W]),
+      .fire_valid   (),
+      .fire_qpn     ()
+  );
+
   // Clients not built in this release
   assign rd_req_valid[RD_RSP_PAY] = 1'b0;
   assign rd_req_addr[RD_RSP_PAY*`BSR_ADDR_W+:`BSR_ADDR_W] = {`BSR_ADDR_W{1'b0}};
@@ -1190,9 +1221,6 @@ module bsr_top (
   assign rel_valid[REL_CC] = 1'b0;
   assign rel_handle[REL_CC*`BSR_HANDLE_W+:`BSR_HANDLE_W] = {`BSR_HANDLE_W{1'b0}};
 
-  assign local_valid[LOC_TIMER] = 1'b0;
-  assign local_data[LOC_TIMER*`BSR_LI_W+:`BSR_LI_W] = {`BSR_LI_W{1'b0}};
-  assign tmr_ready = 1'b1;
 
   assign fill_ready[OWN_CC] = 1'b1;
   assign wb_ready[OWN_CC] = 1'b1;
