@@ -360,6 +360,8 @@ module bsr_top (
   wire [                  1:0] tmr_arm_kind;
   wire [     `BSR_TICK_W-1:0] tmr_arm_ticks;
   wire                         wait_free;
+  wire                         sched_local_valid;
+  wire                         sched_local_ready;
 
   // Statistics sources
   wire stat_rx_frames;
@@ -717,8 +719,8 @@ module bsr_top (
       .s_sess_resume (sess_resume),
       .s_sess_paced  (sess_paced),
       .cfg_quantum   (cfg_quantum),
-      .m_local_valid (local_valid[LOC_SCHED]),
-      .m_local_ready (local_ready[LOC_SCHED]),
+      .m_local_valid (sched_local_valid),
+      .m_local_ready (sched_local_ready),
       .m_local_data  (local_data[LOC_SCHED*`BSR_LI_W+:`BSR_LI_W])
   );
 
@@ -1182,6 +1184,10 @@ module bsr_top (
       .fire_valid   (),
       .fire_qpn     ()
   );
+
+  // Scheduler output held while the engine is disabled
+  assign local_valid[LOC_SCHED] = sched_local_valid & cfg_enable;
+  assign sched_local_ready = local_ready[LOC_SCHED] & cfg_enable;
 
   // Clients not built in this release
   assign rd_req_valid[RD_RSP_PAY] = 1'b0;
