@@ -12,13 +12,13 @@ MODELS := dv/models/models.f
 # Set TOP_FALLBACK to 0 once bsr_top is in the file lists, so that a missing
 # top fails lint and elaboration.
 TOP ?= bsr_top
-TOP_FALLBACK ?= 1
+TOP_FALLBACK ?= 0
 
 T ?=
 JOBS ?= $(shell nproc)
 MODEL_TIME_LIMIT ?= 300
 
-.PHONY: all ci lint test elab verilate model synth pnr setup clean
+.PHONY: all ci lint test elab verilate model synth pnr setup clean mutants
 
 all: ci
 
@@ -43,6 +43,9 @@ elab:
 	    $(ELABORATE) rtl/bsr_$$build.f $$top $(MODELS); \
 	  done; \
 	done
+
+mutants:
+	@python3 dv/mutants/run.py --jobs $(JOBS)
 
 model:
 	@mkdir -p $(BUILD_DIR)/model
