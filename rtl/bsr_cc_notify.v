@@ -54,7 +54,7 @@ module bsr_cc_notify #(
   ) u_ce_fifo (
       .clk(clk),
       .rst(rst),
-      .s_valid(mark_valid_reg),
+      .s_valid(mark_valid_reg && fifo_in_ready),
       .s_ready(fifo_in_ready),
       .s_data(mark_data_reg),
       .m_valid(fifo_valid),

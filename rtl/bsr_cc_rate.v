@@ -11,13 +11,13 @@ module bsr_cc_rate #(
 
     input wire [23:0] cfg_line_rate,
     input wire [23:0] cfg_min_rate,
-    input wire [3:0] cfg_gain_shift,
-    input wire [3:0] cfg_alpha_log,
-    input wire [3:0] cfg_period_log,
-    input wire [4:0] cfg_byte_log,
+    input wire [ 3:0] cfg_gain_shift,
+    input wire [ 3:0] cfg_alpha_log,
+    input wire [ 3:0] cfg_period_log,
+    input wire [ 4:0] cfg_byte_log,
     input wire [23:0] cfg_ai,
     input wire [23:0] cfg_hai,
-    input wire [7:0] cfg_fast_steps,
+    input wire [ 7:0] cfg_fast_steps,
     input wire [23:0] cfg_bucket,
 
     input wire s_valid,
@@ -94,105 +94,105 @@ module bsr_cc_rate #(
   wire [RP_W-1:0] rd_data;
 
   // stage values, named by the stage that reads them
-  reg [15:0] e2_reg;
-  reg [15:0] el2_reg;
-  reg [32:0] bsum2_reg;
+  reg [15:0] elapsed2_reg;
+  reg [15:0] since_query2_reg;
+  reg [32:0] byte_sum2_reg;
   reg [23:0] gap2_reg;
 
-  reg [7:0] tt3_reg;
-  reg [4:0] ash3_reg;
-  reg [15:0] el3_reg;
+  reg [7:0] timer_steps3_reg;
+  reg [4:0] alpha_shift3_reg;
+  reg [15:0] since_query3_reg;
   reg [23:0] gap3_reg;
 
-  reg [7:0] tt4_reg;
-  reg [7:0] tb4_reg;
+  reg [7:0] timer_steps4_reg;
+  reg [7:0] byte_steps4_reg;
   reg [15:0] alpha4_reg;
-  reg [15:0] el4_reg;
+  reg [15:0] since_query4_reg;
   reg [23:0] gap4_reg;
 
-  reg [8:0] n5_reg;
-  reg [7:0] mn5_reg;
+  reg [8:0] steps5_reg;
+  reg [7:0] common_steps5_reg;
   reg [15:0] alpha5_reg;
-  reg [15:0] inc5_reg;
-  reg [15:0] el5_reg;
+  reg [15:0] alpha_gain5_reg;
+  reg [15:0] since_query5_reg;
   reg [23:0] gap5_reg;
 
-  reg [8:0] p6_reg;
-  reg [7:0] h6_reg;
-  reg [4:0] nsh6_reg;
+  reg [8:0] past_steps6_reg;
+  reg [7:0] hyper_steps6_reg;
+  reg [4:0] gap_shift6_reg;
   reg [15:0] alpha6_reg;
-  reg [15:0] anew6_reg;
-  reg [15:0] el6_reg;
+  reg [15:0] alpha_next6_reg;
+  reg [15:0] since_query6_reg;
   reg [23:0] gap6_reg;
 
-  reg [24:0] ai_lo7_reg;
-  reg [16:0] ai_hi7_reg;
-  reg [23:0] hai_lo7_reg;
-  reg [15:0] hai_hi7_reg;
-  reg [23:0] gsh7_reg;
+  reg [24:0] ai_low7_reg;
+  reg [16:0] ai_high7_reg;
+  reg [23:0] hai_low7_reg;
+  reg [15:0] hai_high7_reg;
+  reg [23:0] gap_left7_reg;
   reg [15:0] alpha7_reg;
-  reg [15:0] anew7_reg;
-  reg [15:0] el7_reg;
+  reg [15:0] alpha_next7_reg;
+  reg [15:0] since_query7_reg;
 
-  reg [33:0] up_ai8_reg;
-  reg [32:0] up_hai8_reg;
-  reg [23:0] gsh8_reg;
+  reg [33:0] ai_sum8_reg;
+  reg [32:0] hai_sum8_reg;
+  reg [23:0] gap_left8_reg;
   reg [15:0] alpha8_reg;
-  reg [15:0] anew8_reg;
-  reg [15:0] el8_reg;
+  reg [15:0] alpha_next8_reg;
+  reg [15:0] since_query8_reg;
 
-  reg [25:0] up9_reg;
-  reg [23:0] gsh9_reg;
+  reg [25:0] increase9_reg;
+  reg [23:0] gap_left9_reg;
   reg [15:0] alpha9_reg;
-  reg [15:0] anew9_reg;
-  reg [15:0] el9_reg;
+  reg [15:0] alpha_next9_reg;
+  reg [15:0] since_query9_reg;
 
-  reg [26:0] rtraw10_reg;
-  reg [23:0] gsh10_reg;
+  reg [26:0] target_raw10_reg;
+  reg [23:0] gap_left10_reg;
   reg [15:0] alpha10_reg;
-  reg [15:0] anew10_reg;
-  reg [15:0] el10_reg;
+  reg [15:0] alpha_next10_reg;
+  reg [15:0] since_query10_reg;
 
-  reg [26:0] rcr11_reg;
+  reg [26:0] rate_raw11_reg;
   reg [15:0] alpha11_reg;
-  reg [15:0] anew11_reg;
-  reg [15:0] el11_reg;
+  reg [15:0] alpha_next11_reg;
+  reg [15:0] since_query11_reg;
 
-  reg [23:0] rc12_reg;
+  reg [23:0] rate12_reg;
   reg [15:0] alpha12_reg;
-  reg [15:0] anew12_reg;
-  reg [15:0] el12_reg;
+  reg [15:0] alpha_next12_reg;
+  reg [15:0] since_query12_reg;
 
-  reg [31:0] plo13_reg;
-  reg [23:0] phi13_reg;
-  reg [23:0] rc13_reg;
-  reg atline13_reg;
-  reg [15:0] anew13_reg;
+  reg [31:0] product_low13_reg;
+  reg [23:0] product_high13_reg;
+  reg [23:0] rate13_reg;
+  reg at_line13_reg;
+  reg [15:0] alpha_next13_reg;
 
-  reg [39:0] prod14_reg;
-  reg [23:0] rc14_reg;
-  reg atline14_reg;
-  reg [15:0] anew14_reg;
+  reg [39:0] product14_reg;
+  reg [23:0] rate14_reg;
+  reg at_line14_reg;
+  reg [15:0] alpha_next14_reg;
 
-  reg [26:0] craw15_reg;
+  reg [26:0] credit_raw15_reg;
   reg [23:0] cut15_reg;
-  reg [23:0] rc15_reg;
-  reg atline15_reg;
-  reg [15:0] anew15_reg;
+  reg [23:0] rate15_reg;
+  reg at_line15_reg;
+  reg [15:0] alpha_next15_reg;
 
   reg [26:0] credit16_reg;
-  reg [23:0] rcn16_reg;
-  reg [23:0] rc16_reg;
-  reg atline16_reg;
-  reg [15:0] anew16_reg;
+  reg [23:0] rate_cut16_reg;
+  reg [23:0] rate16_reg;
+  reg at_line16_reg;
+  reg [15:0] alpha_next16_reg;
 
-  reg [26:0] tok17_reg;
-  reg [26:0] def17_reg;
-  reg [23:0] rtn17_reg;
-  reg [23:0] rcn17_reg;
-  reg [23:0] rc17_reg;
-  reg atline17_reg;
-  reg [15:0] anew17_reg;
+  reg [26:0] tokens_left17_reg;
+  reg [26:0] deficit_raw17_reg;
+  reg [23:0] target_cut17_reg;
+  reg [23:0] rate_cut17_reg;
+  reg [23:0] rate17_reg;
+  reg at_line17_reg;
+  reg [15:0] alpha_next17_reg;
 
   // pack the entering item
   wire [RP_W-1:0] in_slice = (s_kind == K_FILL) ? s_fill : {RP_W{1'b0}};
@@ -224,115 +224,115 @@ module bsr_cc_rate #(
   assign probe_c_busy = busy_c;
 
   // stage 1: take the slice from the RAM or the fill
-  wire [B_W-1:0] it1 = line_reg[1];
-  wire [1:0] kind1 = it1[B_KIND+:2];
-  wire [`BSR_TICK_W-1:0] tick1 = it1[B_TICK+:`BSR_TICK_W];
-  wire [RP_W-1:0] slice1 = (kind1 == K_FILL) ? it1[B_SLICE+:RP_W] : rd_data;
-  wire add1 = (kind1 == K_QUERY) && it1[B_APPLY] && slice1[RS_ACTIVE];
-  wire [23:0] add_bytes1 = add1 ? it1[B_BYTES+:24] : 24'd0;
-  wire [B_W-1:0] out1 = {slice1, it1[B_SLICE-1:0]};
+  wire [B_W-1:0] item1 = line_reg[1];
+  wire [1:0] kind1 = item1[B_KIND+:2];
+  wire [`BSR_TICK_W-1:0] tick1 = item1[B_TICK+:`BSR_TICK_W];
+  wire [RP_W-1:0] slice1 = (kind1 == K_FILL) ? item1[B_SLICE+:RP_W] : rd_data;
+  wire add_burst1 = (kind1 == K_QUERY) && item1[B_APPLY] && slice1[RS_ACTIVE];
+  wire [23:0] burst_added1 = add_burst1 ? item1[B_BYTES+:24] : 24'd0;
+  wire [B_W-1:0] item_out1 = {slice1, item1[B_SLICE-1:0]};
 
   // stage 2: saturate the byte count, count timer steps and alpha halvings
-  wire [B_W-1:0] it2 = line_reg[2];
-  wire [31:0] bytes2 = bsum2_reg[32] ? 32'hFFFF_FFFF : bsum2_reg[31:0];
-  wire [15:0] tsteps2 = e2_reg >> cfg_period_log;
-  wire [15:0] halves2 = e2_reg >> cfg_alpha_log;
-  wire [7:0] tt2 = (tsteps2[15:8] != 8'd0) ? 8'hFF : tsteps2[7:0];
-  wire [4:0] ash2 = (halves2 > 16'd16) ? 5'd16 : halves2[4:0];
-  reg [B_W-1:0] out2;
+  wire [B_W-1:0] item2 = line_reg[2];
+  wire [31:0] bytes2 = byte_sum2_reg[32] ? 32'hFFFF_FFFF : byte_sum2_reg[31:0];
+  wire [15:0] timer_count_steps2 = elapsed2_reg >> cfg_period_log;
+  wire [15:0] halves2 = elapsed2_reg >> cfg_alpha_log;
+  wire [7:0] timer_steps2 = (timer_count_steps2[15:8] != 8'd0) ? 8'hFF : timer_count_steps2[7:0];
+  wire [4:0] alpha_shift2 = (halves2 > 16'd16) ? 5'd16 : halves2[4:0];
+  reg [B_W-1:0] item_out2;
   always @(*) begin
-    out2 = it2;
-    out2[B_SLICE+RS_BYTES+:32] = bytes2;
+    item_out2 = item2;
+    item_out2[B_SLICE+RS_BYTES+:32] = bytes2;
   end
 
   // stage 3: count byte steps, decay alpha
   wire [31:0] bytes3 = line_reg[3][B_SLICE+RS_BYTES+:32];
   wire seen3 = line_reg[3][B_SLICE+RS_SEEN];
   wire [15:0] alpha_cut3 = line_reg[3][B_SLICE+RS_ALPHA+:16];
-  wire [31:0] bsteps3 = bytes3 >> cfg_byte_log;
-  wire [7:0] tb3 = (bsteps3[31:8] != 24'd0) ? 8'hFF : bsteps3[7:0];
-  wire [15:0] alpha3 = seen3 ? (alpha_cut3 >> ash3_reg) : ALPHA_ONE;
+  wire [31:0] byte_count_steps3 = bytes3 >> cfg_byte_log;
+  wire [7:0] byte_steps3 = (byte_count_steps3[31:8] != 24'd0) ? 8'hFF : byte_count_steps3[7:0];
+  wire [15:0] alpha3 = seen3 ? (alpha_cut3 >> alpha_shift3_reg) : ALPHA_ONE;
 
   // stage 4: total and common steps, alpha gain
-  wire [8:0] n4 = {1'b0, tt4_reg} + {1'b0, tb4_reg};
-  wire [7:0] mn4 = (tt4_reg < tb4_reg) ? tt4_reg : tb4_reg;
-  wire [15:0] inc4 = (~alpha4_reg) >> cfg_gain_shift;
+  wire [8:0] steps4 = {1'b0, timer_steps4_reg} + {1'b0, byte_steps4_reg};
+  wire [7:0] common_steps4 = (timer_steps4_reg < byte_steps4_reg) ? timer_steps4_reg : byte_steps4_reg;
+  wire [15:0] alpha_gain4 = (~alpha4_reg) >> cfg_gain_shift;
 
   // stage 5: steps past fast recovery, alpha after a cut
-  wire [8:0] p5 = (n5_reg > {1'b0, cfg_fast_steps}) ? n5_reg - {1'b0, cfg_fast_steps} : 9'd0;
-  wire [7:0] h5 = (mn5_reg > cfg_fast_steps) ? mn5_reg - cfg_fast_steps : 8'd0;
-  wire [4:0] nsh5 = (n5_reg > 9'd31) ? 5'd31 : n5_reg[4:0];
-  wire [15:0] anew5 = alpha5_reg + inc5_reg;
+  wire [8:0] past_steps5 = (steps5_reg > {1'b0, cfg_fast_steps}) ? steps5_reg - {1'b0, cfg_fast_steps} : 9'd0;
+  wire [7:0] hyper_steps5 = (common_steps5_reg > cfg_fast_steps) ? common_steps5_reg - cfg_fast_steps : 8'd0;
+  wire [4:0] gap_shift5 = (steps5_reg > 9'd31) ? 5'd31 : steps5_reg[4:0];
+  wire [15:0] alpha_next5 = alpha5_reg + alpha_gain5_reg;
 
   // stage 6: increase products, remaining gap
-  wire [24:0] ai_lo6 = cfg_ai[15:0] * p6_reg;
-  wire [16:0] ai_hi6 = cfg_ai[23:16] * p6_reg;
-  wire [23:0] hai_lo6 = cfg_hai[15:0] * h6_reg;
-  wire [15:0] hai_hi6 = cfg_hai[23:16] * h6_reg;
-  wire [23:0] gsh6 = gap6_reg >> nsh6_reg;
+  wire [24:0] ai_low6 = cfg_ai[15:0] * past_steps6_reg;
+  wire [16:0] ai_high6 = cfg_ai[23:16] * past_steps6_reg;
+  wire [23:0] hai_low6 = cfg_hai[15:0] * hyper_steps6_reg;
+  wire [15:0] hai_high6 = cfg_hai[23:16] * hyper_steps6_reg;
+  wire [23:0] gap_left6 = gap6_reg >> gap_shift6_reg;
 
   // stage 7: sum the partial products
-  wire [33:0] up_ai7 = {9'd0, ai_lo7_reg} + {1'b0, ai_hi7_reg, 16'd0};
-  wire [32:0] up_hai7 = {9'd0, hai_lo7_reg} + {1'b0, hai_hi7_reg, 16'd0};
+  wire [33:0] ai_sum7 = {9'd0, ai_low7_reg} + {1'b0, ai_high7_reg, 16'd0};
+  wire [32:0] hai_sum7 = {9'd0, hai_low7_reg} + {1'b0, hai_high7_reg, 16'd0};
 
   // stage 8: total increase
-  wire [24:0] up_ai_sat8 = (up_ai8_reg[33:25] != 9'd0) ? SAT25 : up_ai8_reg[24:0];
-  wire [24:0] up_hai_sat8 = (up_hai8_reg[32:25] != 8'd0) ? SAT25 : up_hai8_reg[24:0];
-  wire [25:0] up8 = {1'b0, up_ai_sat8} + {1'b0, up_hai_sat8};
+  wire [24:0] ai_sum_sat8 = (ai_sum8_reg[33:25] != 9'd0) ? SAT25 : ai_sum8_reg[24:0];
+  wire [24:0] hai_sum_sat8 = (hai_sum8_reg[32:25] != 8'd0) ? SAT25 : hai_sum8_reg[24:0];
+  wire [25:0] increase8 = {1'b0, ai_sum_sat8} + {1'b0, hai_sum_sat8};
 
   // stage 9: raw target
   wire [23:0] rt0_9 = line_reg[9][B_SLICE+RS_RT0+:24];
-  wire [26:0] rtraw9 = {3'd0, rt0_9} + {1'b0, up9_reg};
+  wire [26:0] target_raw9 = {3'd0, rt0_9} + {1'b0, increase9_reg};
 
   // stage 10: raw current rate
-  wire [26:0] rcr10 = rtraw10_reg - {3'd0, gsh10_reg};
+  wire [26:0] rate_raw10 = target_raw10_reg - {3'd0, gap_left10_reg};
 
   // stage 11: limit to the line rate
   wire active11 = line_reg[11][B_SLICE+RS_ACTIVE];
-  wire over11 = rcr11_reg > {3'd0, cfg_line_rate};
-  wire [23:0] rc11 = (!active11 || over11) ? cfg_line_rate : rcr11_reg[23:0];
+  wire over11 = rate_raw11_reg > {3'd0, cfg_line_rate};
+  wire [23:0] rate11 = (!active11 || over11) ? cfg_line_rate : rate_raw11_reg[23:0];
 
   // stage 12: rate times alpha for a cut, or times elapsed ticks for the bucket
   wire [1:0] kind12 = line_reg[12][B_KIND+:2];
-  wire [15:0] mb12 = (kind12 == K_CNP) ? alpha12_reg : el12_reg;
-  wire [31:0] plo12 = rc12_reg[15:0] * mb12;
-  wire [23:0] phi12 = rc12_reg[23:16] * mb12;
-  wire atline12 = rc12_reg == cfg_line_rate;
+  wire [15:0] multiplier12 = (kind12 == K_CNP) ? alpha12_reg : since_query12_reg;
+  wire [31:0] product_low12 = rate12_reg[15:0] * multiplier12;
+  wire [23:0] product_high12 = rate12_reg[23:16] * multiplier12;
+  wire at_line12 = rate12_reg == cfg_line_rate;
 
   // stage 13: sum the product
-  wire [24:0] prod_hi13 = {1'b0, phi13_reg} + {9'd0, plo13_reg[31:16]};
-  wire [39:0] prod13 = {prod_hi13[23:0], plo13_reg[15:0]};
+  wire [24:0] product_top13 = {1'b0, product_high13_reg} + {9'd0, product_low13_reg[31:16]};
+  wire [39:0] product13 = {product_top13[23:0], product_low13_reg[15:0]};
 
   // stage 14: refill the bucket, cut the rate
   wire [TOKEN_W-1:0] tokens14 = line_reg[14][B_SLICE+RS_TOKENS+:TOKEN_W];
-  wire [24:0] refill14 = (prod14_reg[39:33] != 7'd0) ? SAT25 : prod14_reg[32:8];
-  wire [26:0] craw14 = {{2{tokens14[TOKEN_W-1]}}, tokens14} + {2'd0, refill14};
-  wire [23:0] cut14 = rc14_reg - prod14_reg[39:17];
+  wire [24:0] refill14 = (product14_reg[39:33] != 7'd0) ? SAT25 : product14_reg[32:8];
+  wire [26:0] credit_raw14 = {{2{tokens14[TOKEN_W-1]}}, tokens14} + {2'd0, refill14};
+  wire [23:0] cut14 = rate14_reg - product14_reg[39:17];
 
   // stage 15: cap the credit, floor the cut rate
-  wire credit_over15 = !craw15_reg[26] && (craw15_reg[25:0] > {2'd0, cfg_bucket});
-  wire [26:0] credit15 = credit_over15 ? {3'd0, cfg_bucket} : craw15_reg;
+  wire credit_over15 = !credit_raw15_reg[26] && (credit_raw15_reg[25:0] > {2'd0, cfg_bucket});
+  wire [26:0] credit15 = credit_over15 ? {3'd0, cfg_bucket} : credit_raw15_reg;
   wire [23:0] floor15 = (cut15_reg < cfg_min_rate) ? cfg_min_rate : cut15_reg;
-  wire [23:0] rcn15 = (floor15 == 24'd0) ? 24'd1 : floor15;
+  wire [23:0] rate_cut15 = (floor15 == 24'd0) ? 24'd1 : floor15;
 
   // stage 16: spend the burst, new target
   wire [26:0] burst16 = {3'd0, line_reg[16][B_BYTES+:24]};
-  wire [26:0] tok16 = credit16_reg - burst16;
-  wire [26:0] def16 = burst16 - credit16_reg;
-  wire [23:0] rtn16 = (rc16_reg > rcn16_reg) ? rc16_reg : rcn16_reg;
+  wire [26:0] tokens_left16 = credit16_reg - burst16;
+  wire [26:0] deficit_raw16 = burst16 - credit16_reg;
+  wire [23:0] target_cut16 = (rate16_reg > rate_cut16_reg) ? rate16_reg : rate_cut16_reg;
 
   // stage 17: new slice and results
-  wire [B_W-1:0] it17 = line_reg[17];
-  wire [1:0] kind17 = it17[B_KIND+:2];
-  wire apply17 = it17[B_APPLY];
-  wire [`BSR_TICK_W-1:0] tick17 = it17[B_TICK+:`BSR_TICK_W];
-  wire [RP_W-1:0] slice17 = it17[B_SLICE+:RP_W];
+  wire [B_W-1:0] item17 = line_reg[17];
+  wire [1:0] kind17 = item17[B_KIND+:2];
+  wire apply17 = item17[B_APPLY];
+  wire [`BSR_TICK_W-1:0] tick17 = item17[B_TICK+:`BSR_TICK_W];
+  wire [RP_W-1:0] slice17 = item17[B_SLICE+:RP_W];
   wire active17 = slice17[RS_ACTIVE];
-  wire pace17 = (kind17 == K_QUERY) && apply17 && active17 && !atline17_reg;
-  wire owe17 = !def17_reg[26] && (def17_reg != 27'd0);
-  wire over17 = !def17_reg[26] && (def17_reg[25:24] != 2'd0);
-  wire [23:0] deficit17 = !pace17 ? 24'd0 : over17 ? DEFICIT_MAX : owe17 ? def17_reg[23:0] : 24'd0;
-  wire [TOKEN_W-1:0] tokens17 = over17 ? TOKENS_MIN : tok17_reg[TOKEN_W-1:0];
+  wire pace17 = (kind17 == K_QUERY) && apply17 && active17 && !at_line17_reg;
+  wire owes17 = !deficit_raw17_reg[26] && (deficit_raw17_reg != 27'd0);
+  wire over17 = !deficit_raw17_reg[26] && (deficit_raw17_reg[25:24] != 2'd0);
+  wire [23:0] deficit17 = !pace17 ? 24'd0 : over17 ? DEFICIT_MAX : owes17 ? deficit_raw17_reg[23:0] : 24'd0;
+  wire [TOKEN_W-1:0] tokens17 = over17 ? TOKENS_MIN : tokens_left17_reg[TOKEN_W-1:0];
 
   reg [RP_W-1:0] new17;
   reg write17;
@@ -348,9 +348,9 @@ module bsr_cc_rate #(
           write17 = 1'b1;
           new17[RS_ACTIVE] = 1'b1;
           new17[RS_SEEN] = 1'b1;
-          new17[RS_RC0+:24] = rcn17_reg;
-          new17[RS_RT0+:24] = rtn17_reg;
-          new17[RS_ALPHA+:16] = anew17_reg;
+          new17[RS_RC0+:24] = rate_cut17_reg;
+          new17[RS_RT0+:24] = target_cut17_reg;
+          new17[RS_ALPHA+:16] = alpha_next17_reg;
           new17[RS_TCUT+:16] = tick17;
           new17[RS_BYTES+:32] = 32'd0;
           new17[RS_TOKENS+:TOKEN_W] = {TOKEN_W{1'b0}};
@@ -360,7 +360,7 @@ module bsr_cc_rate #(
       K_QUERY: begin
         if (apply17 && active17) begin
           write17 = 1'b1;
-          if (atline17_reg) begin
+          if (at_line17_reg) begin
             new17[RS_ACTIVE] = 1'b0;
           end else begin
             new17[RS_TOKENS+:TOKEN_W] = tokens17;
@@ -381,7 +381,7 @@ module bsr_cc_rate #(
       .clk(clk),
       .rst(rst),
       .wr_en(valid_reg[LAST] && write17),
-      .wr_addr(it17[B_SLOT+:SLOT_AW]),
+      .wr_addr(item17[B_SLOT+:SLOT_AW]),
       .wr_data(new17),
       .rd_en(s_valid),
       .rd_addr(s_slot[SLOT_AW-1:0]),
@@ -404,8 +404,8 @@ module bsr_cc_rate #(
   // carried items
   always @(posedge clk) begin
     line_reg[1] <= in_item;
-    line_reg[2] <= out1;
-    line_reg[3] <= out2;
+    line_reg[2] <= item_out1;
+    line_reg[3] <= item_out2;
     for (line_k = 4; line_k <= LAST; line_k = line_k + 1) begin
       line_reg[line_k] <= line_reg[line_k-1];
     end
@@ -413,105 +413,105 @@ module bsr_cc_rate #(
 
   // stage values
   always @(posedge clk) begin
-    e2_reg <= tick1 - slice1[RS_TCUT+:16];
-    el2_reg <= tick1 - slice1[RS_TQ+:16];
-    bsum2_reg <= {1'b0, slice1[RS_BYTES+:32]} + {9'd0, add_bytes1};
+    elapsed2_reg <= tick1 - slice1[RS_TCUT+:16];
+    since_query2_reg <= tick1 - slice1[RS_TQ+:16];
+    byte_sum2_reg <= {1'b0, slice1[RS_BYTES+:32]} + {9'd0, burst_added1};
     gap2_reg <= slice1[RS_RT0+:24] - slice1[RS_RC0+:24];
 
-    tt3_reg <= tt2;
-    ash3_reg <= ash2;
-    el3_reg <= el2_reg;
+    timer_steps3_reg <= timer_steps2;
+    alpha_shift3_reg <= alpha_shift2;
+    since_query3_reg <= since_query2_reg;
     gap3_reg <= gap2_reg;
 
-    tt4_reg <= tt3_reg;
-    tb4_reg <= tb3;
+    timer_steps4_reg <= timer_steps3_reg;
+    byte_steps4_reg <= byte_steps3;
     alpha4_reg <= alpha3;
-    el4_reg <= el3_reg;
+    since_query4_reg <= since_query3_reg;
     gap4_reg <= gap3_reg;
 
-    n5_reg <= n4;
-    mn5_reg <= mn4;
+    steps5_reg <= steps4;
+    common_steps5_reg <= common_steps4;
     alpha5_reg <= alpha4_reg;
-    inc5_reg <= inc4;
-    el5_reg <= el4_reg;
+    alpha_gain5_reg <= alpha_gain4;
+    since_query5_reg <= since_query4_reg;
     gap5_reg <= gap4_reg;
 
-    p6_reg <= p5;
-    h6_reg <= h5;
-    nsh6_reg <= nsh5;
+    past_steps6_reg <= past_steps5;
+    hyper_steps6_reg <= hyper_steps5;
+    gap_shift6_reg <= gap_shift5;
     alpha6_reg <= alpha5_reg;
-    anew6_reg <= anew5;
-    el6_reg <= el5_reg;
+    alpha_next6_reg <= alpha_next5;
+    since_query6_reg <= since_query5_reg;
     gap6_reg <= gap5_reg;
 
-    ai_lo7_reg <= ai_lo6;
-    ai_hi7_reg <= ai_hi6;
-    hai_lo7_reg <= hai_lo6;
-    hai_hi7_reg <= hai_hi6;
-    gsh7_reg <= gsh6;
+    ai_low7_reg <= ai_low6;
+    ai_high7_reg <= ai_high6;
+    hai_low7_reg <= hai_low6;
+    hai_high7_reg <= hai_high6;
+    gap_left7_reg <= gap_left6;
     alpha7_reg <= alpha6_reg;
-    anew7_reg <= anew6_reg;
-    el7_reg <= el6_reg;
+    alpha_next7_reg <= alpha_next6_reg;
+    since_query7_reg <= since_query6_reg;
 
-    up_ai8_reg <= up_ai7;
-    up_hai8_reg <= up_hai7;
-    gsh8_reg <= gsh7_reg;
+    ai_sum8_reg <= ai_sum7;
+    hai_sum8_reg <= hai_sum7;
+    gap_left8_reg <= gap_left7_reg;
     alpha8_reg <= alpha7_reg;
-    anew8_reg <= anew7_reg;
-    el8_reg <= el7_reg;
+    alpha_next8_reg <= alpha_next7_reg;
+    since_query8_reg <= since_query7_reg;
 
-    up9_reg <= up8;
-    gsh9_reg <= gsh8_reg;
+    increase9_reg <= increase8;
+    gap_left9_reg <= gap_left8_reg;
     alpha9_reg <= alpha8_reg;
-    anew9_reg <= anew8_reg;
-    el9_reg <= el8_reg;
+    alpha_next9_reg <= alpha_next8_reg;
+    since_query9_reg <= since_query8_reg;
 
-    rtraw10_reg <= rtraw9;
-    gsh10_reg <= gsh9_reg;
+    target_raw10_reg <= target_raw9;
+    gap_left10_reg <= gap_left9_reg;
     alpha10_reg <= alpha9_reg;
-    anew10_reg <= anew9_reg;
-    el10_reg <= el9_reg;
+    alpha_next10_reg <= alpha_next9_reg;
+    since_query10_reg <= since_query9_reg;
 
-    rcr11_reg <= rcr10;
+    rate_raw11_reg <= rate_raw10;
     alpha11_reg <= alpha10_reg;
-    anew11_reg <= anew10_reg;
-    el11_reg <= el10_reg;
+    alpha_next11_reg <= alpha_next10_reg;
+    since_query11_reg <= since_query10_reg;
 
-    rc12_reg <= rc11;
+    rate12_reg <= rate11;
     alpha12_reg <= alpha11_reg;
-    anew12_reg <= anew11_reg;
-    el12_reg <= el11_reg;
+    alpha_next12_reg <= alpha_next11_reg;
+    since_query12_reg <= since_query11_reg;
 
-    plo13_reg <= plo12;
-    phi13_reg <= phi12;
-    rc13_reg <= rc12_reg;
-    atline13_reg <= atline12;
-    anew13_reg <= anew12_reg;
+    product_low13_reg <= product_low12;
+    product_high13_reg <= product_high12;
+    rate13_reg <= rate12_reg;
+    at_line13_reg <= at_line12;
+    alpha_next13_reg <= alpha_next12_reg;
 
-    prod14_reg <= prod13;
-    rc14_reg <= rc13_reg;
-    atline14_reg <= atline13_reg;
-    anew14_reg <= anew13_reg;
+    product14_reg <= product13;
+    rate14_reg <= rate13_reg;
+    at_line14_reg <= at_line13_reg;
+    alpha_next14_reg <= alpha_next13_reg;
 
-    craw15_reg <= craw14;
+    credit_raw15_reg <= credit_raw14;
     cut15_reg <= cut14;
-    rc15_reg <= rc14_reg;
-    atline15_reg <= atline14_reg;
-    anew15_reg <= anew14_reg;
+    rate15_reg <= rate14_reg;
+    at_line15_reg <= at_line14_reg;
+    alpha_next15_reg <= alpha_next14_reg;
 
     credit16_reg <= credit15;
-    rcn16_reg <= rcn15;
-    rc16_reg <= rc15_reg;
-    atline16_reg <= atline15_reg;
-    anew16_reg <= anew15_reg;
+    rate_cut16_reg <= rate_cut15;
+    rate16_reg <= rate15_reg;
+    at_line16_reg <= at_line15_reg;
+    alpha_next16_reg <= alpha_next15_reg;
 
-    tok17_reg <= tok16;
-    def17_reg <= def16;
-    rtn17_reg <= rtn16;
-    rcn17_reg <= rcn16_reg;
-    rc17_reg <= rc16_reg;
-    atline17_reg <= atline16_reg;
-    anew17_reg <= anew16_reg;
+    tokens_left17_reg <= tokens_left16;
+    deficit_raw17_reg <= deficit_raw16;
+    target_cut17_reg <= target_cut16;
+    rate_cut17_reg <= rate_cut16_reg;
+    rate17_reg <= rate16_reg;
+    at_line17_reg <= at_line16_reg;
+    alpha_next17_reg <= alpha_next16_reg;
   end
 
   assign m_wb_valid = valid_reg[1] && (kind1 == K_WB);
@@ -519,14 +519,14 @@ module bsr_cc_rate #(
 
   assign m_query_valid = valid_reg[LAST] && (kind17 == K_QUERY);
   assign m_query_deficit = deficit17;
-  assign m_query_rate = apply17 ? rc17_reg : cfg_line_rate;
+  assign m_query_rate = apply17 ? rate17_reg : cfg_line_rate;
 
   assign m_cnp_valid = valid_reg[LAST] && (kind17 == K_CNP);
-  assign m_cnp_slot = it17[B_SLOT+:`BSR_SLOT_W];
-  assign m_cnp_handle = it17[B_HANDLE+:`BSR_HANDLE_W];
+  assign m_cnp_slot = item17[B_SLOT+:`BSR_SLOT_W];
+  assign m_cnp_handle = item17[B_HANDLE+:`BSR_HANDLE_W];
 
   // Product bits past the rate width are zero by construction, and the
   // refill drops the fraction of a byte.
-  wire unused_ok = &{1'b0, prod_hi13[24], prod14_reg[7:0], tok17_reg[26:TOKEN_W], 1'b0};
+  wire unused_ok = &{1'b0, product_top13[24], product14_reg[7:0], tokens_left17_reg[26:TOKEN_W], 1'b0};
 
 endmodule

@@ -1,0 +1,2 @@
+dv/unit/cc/cc_ref_pkg.sv
+dv/unit/cc/tb_bsr_cc.sv
