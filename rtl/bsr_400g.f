@@ -64,6 +64,12 @@ rtl/bsr_cq.v
 rtl/bsr_req_comp_exec.v
 rtl/bsr_req_comp_out.v
 rtl/bsr_req_comp.v
+rtl/bsr_cc_recip.v
+rtl/bsr_cc_notify.v
+rtl/bsr_cc_ce.v
+rtl/bsr_cc_rate.v
+rtl/bsr_cc_wait.v
+rtl/bsr_cc.v
 rtl/bsr_timer_bank.v
 rtl/bsr_timer_deliver.v
 rtl/bsr_timer.v

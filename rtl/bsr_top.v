@@ -101,21 +101,23 @@ module bsr_top (
   localparam REL_CC = 4;
 
   // Cache local sources
-  localparam NLOCAL = 5;
+  localparam NLOCAL = 6;
   localparam LOC_SCHED = 0;
   localparam LOC_RQDB = 1;
   localparam LOC_COMP = 2;
   localparam LOC_TIMER = 3;
   localparam LOC_CQ = 4;
+  localparam LOC_CC = 5;
 
   // Pin releasers
-  localparam NPIN = 6;
+  localparam NPIN = 7;
   localparam PIN_ENCAP = 0;
   localparam PIN_TX = 1;
   localparam PIN_COMP = 2;
   localparam PIN_RESP = 3;
   localparam PIN_RSP = 4;
   localparam PIN_CQ = 5;
+  localparam PIN_CC = 6;
 
   // Slice owners
   localparam NOWN = 6;
@@ -266,6 +268,7 @@ module bsr_top (
   wire [8*`BSR_SLICE_COMP_BYTES-1:0] wb_data_comp;
   wire [8*`BSR_SLICE_RX_BYTES-1:0] wb_data_rx;
   wire [8*`BSR_SLICE_RSP_BYTES-1:0] wb_data_rsp;
+  wire [8*`BSR_SLICE_CC_BYTES-1:0] wb_data_cc;
   wire                         xwait_open_valid;
   wire                         xwait_open_ready;
   wire [      `BSR_QPN_W-1:0] xwait_open_qpn;
@@ -295,6 +298,9 @@ module bsr_top (
   wire [          BEAT_AW-1:0] req_txbuf_rd_addr;
   wire [     `BSR_DATA_W-1:0] req_txbuf_rd_data;
   wire                         rsp_td_valid;
+  wire                         cnp_td_valid;
+  wire                         cnp_td_ready;
+  wire [       `BSR_TD_W-1:0] cnp_td_data;
   wire                         rsp_td_ready;
   wire [       `BSR_TD_W-1:0] rsp_td_data;
 
@@ -375,6 +381,7 @@ module bsr_top (
   wire stat_tx_rsp;
   wire stat_tx_fw;
   wire stat_cnp_tx;
+  wire stat_cnp_rx;
   wire stat_req_tx_offered;
   wire stat_dup;
   wire stat_oos;
@@ -612,7 +619,9 @@ module bsr_top (
 
   // Context cache
   bsr_qpc #(
-      .XRESERVE(8)
+      .XRESERVE (8),
+      .LOCALS   (NLOCAL),
+      .RELEASERS(NPIN)
   ) u_qpc (
       .clk               (clk),
       .rst               (rst),
@@ -668,7 +677,7 @@ module bsr_top (
       .s_wb_data_comp    (wb_data_comp),
       .s_wb_data_rx      (wb_data_rx),
       .s_wb_data_rsp     (wb_data_rsp),
-      .s_wb_data_cc      ({8 * `BSR_SLICE_CC_BYTES{1'b0}}),
+      .s_wb_data_cc      (wb_data_cc),
       .m_rd_req_valid    (rd_req_valid[RD_FILL]),
       .m_rd_req_ready    (rd_req_ready[RD_FILL]),
       .m_rd_req_addr     (rd_req_addr[RD_FILL*`BSR_ADDR_W+:`BSR_ADDR_W]),
@@ -859,9 +868,9 @@ module bsr_top (
       .m_rsp_txbuf_rd_addr (),
       .s_rsp_txbuf_rd_data ({`BSR_DATA_W{1'b0}}),
       .m_rsp_td_done       (),
-      .s_cnp_td_valid      (1'b0),
-      .s_cnp_td_ready      (),
-      .s_cnp_td_data       ({`BSR_TD_W{1'b0}}),
+      .s_cnp_td_valid      (cnp_td_valid),
+      .s_cnp_td_ready      (cnp_td_ready),
+      .s_cnp_td_data       (cnp_td_data),
       .cfg_fwtx_base       (cfg_fwtx_base),
       .cfg_fwtx_log        (cfg_fwtx_log[3:0]),
       .cfg_fwtx_prod       (cfg_fwtx_prod),
@@ -1158,6 +1167,49 @@ module bsr_top (
       .stat_eqe_drop  (stat_eqe_drop)
   );
 
+  // Congestion
+  bsr_cc u_cc (
+      .clk             (clk),
+      .rst             (rst),
+      .tick            (tick),
+      .cfg_cc_param    (cfg_cc_param),
+      .s_rxmon_valid   (net_valid & net_ready),
+      .s_rxmon_data    (net_data),
+      .m_local_valid   (local_valid[LOC_CC]),
+      .m_local_ready   (local_ready[LOC_CC]),
+      .m_local_data    (local_data[LOC_CC*`BSR_LI_W+:`BSR_LI_W]),
+      .s_cc_valid      (cc_valid),
+      .s_cc_ready      (cc_ready),
+      .s_cc_data       (cc_data),
+      .s_fill_valid    (fill_valid),
+      .s_fill_ready    (fill_ready[OWN_CC]),
+      .s_fill_slot     (fill_slot),
+      .s_fill_data     (fill_data),
+      .s_wb_valid      (wb_valid),
+      .s_wb_ready      (wb_ready[OWN_CC]),
+      .s_wb_slot       (wb_slot),
+      .s_wb_data       (wb_data_cc),
+      .s_rq_valid      (1'b0),
+      .s_rq_ready      (),
+      .s_rq_slot       ({`BSR_SLOT_W{1'b0}}),
+      .s_rq_bytes      (24'd0),
+      .m_rq_valid      (),
+      .m_rq_wait_ticks (),
+      .m_rq_rate       (),
+      .m_cnp_td_valid  (cnp_td_valid),
+      .m_cnp_td_ready  (cnp_td_ready),
+      .m_cnp_td_data   (cnp_td_data),
+      .m_pin_valid     (pin_valid[PIN_CC]),
+      .m_pin_ready     (pin_ready[PIN_CC]),
+      .m_pin_slot      (pin_slot[PIN_CC*`BSR_SLOT_W+:`BSR_SLOT_W]),
+      .m_rel_valid     (rel_valid[REL_CC]),
+      .m_rel_ready     (rel_ready[REL_CC]),
+      .m_rel_handle    (rel_handle[REL_CC*`BSR_HANDLE_W+:`BSR_HANDLE_W]),
+      .stat_cnp_tx_req (),
+      .stat_cnp_rx     (stat_cnp_rx),
+      .stat_ce_drop    ()
+  );
+
   // Timer duration
   bsr_timer_code u_timer_code (
       .s_kind (tmr_kind),
@@ -1224,13 +1276,8 @@ module bsr_top (
   assign cr_valid[2] = 1'b0;
   assign cr_data[2*`BSR_CR_W+:`BSR_CR_W] = {`BSR_CR_W{1'b0}};
 
-  assign rel_valid[REL_CC] = 1'b0;
-  assign rel_handle[REL_CC*`BSR_HANDLE_W+:`BSR_HANDLE_W] = {`BSR_HANDLE_W{1'b0}};
 
 
-  assign fill_ready[OWN_CC] = 1'b1;
-  assign wb_ready[OWN_CC] = 1'b1;
-  assign cc_ready = 1'b0;
 
   // Statistics
   assign stat_inc[`BSR_STAT_RX_FRAMES] = stat_rx_frames;
@@ -1260,7 +1307,7 @@ module bsr_top (
   assign stat_inc[`BSR_STAT_CTX_MISS] = stat_miss;
   assign stat_inc[`BSR_STAT_CTX_EVICT] = stat_evict;
   assign stat_inc[`BSR_STAT_CNP_TX] = stat_cnp_tx;
-  assign stat_inc[`BSR_STAT_CNP_RX] = 1'b0;
+  assign stat_inc[`BSR_STAT_CNP_RX] = stat_cnp_rx;
   assign stat_inc[`BSR_STAT_DMA_ERR] = |(wr_err_valid & wr_err_ready);
   assign stat_inc[`BSR_STAT_QP_ERR] = qperr_valid & qperr_ready;
   assign stat_inc[`BSR_STAT_RX_DROP_QP] = stat_drop;

@@ -148,3 +148,41 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_resp_rd.v" -match "*'s_wnote_seq'*"
 
 // Only the response slice of the context fill is stored here.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_resp_rd.v" -match "*'s_fill_data'*"
+
+// Top-level ports of features not built in this release: the response payload
+// buffer for Read responses, the pacing query and the timer's debug fire port.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/bsr_top.v" -match "*'m_rsp_txbuf_rd_valid'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/bsr_top.v" -match "*'m_rsp_txbuf_rd_addr'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/bsr_top.v" -match "*'m_rsp_td_done'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/bsr_top.v" -match "*'s_rq_ready'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/bsr_top.v" -match "*'m_rq_valid'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/bsr_top.v" -match "*'m_rq_wait_ticks'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/bsr_top.v" -match "*'m_rq_rate'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/bsr_top.v" -match "*'fire_valid'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/bsr_top.v" -match "*'fire_qpn'*"
+
+// Congestion statistics without a counter index in the register map.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/bsr_top.v" -match "*'stat_cnp_tx_req'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/bsr_top.v" -match "*'stat_ce_drop'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_top.v" -match "*'stat_cqe_drop'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_top.v" -match "*'stat_eqe_drop'*"
+
+// Request packets are counted where they leave, in encapsulation.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_top.v" -match "*'stat_req_tx_offered'*"
+
+// The response ring base serves Read responses, which are not built yet.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_top.v" -match "*'cfg_resp_base'*"
+
+// The CNP source port takes the address vector's entropy field; the seed
+// register has no consumer yet.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_top.v" -match "*'cfg_entropy_seed'*"
+
+// Firmware rings hold at most 2^15 entries, so the top bit of the log is unused.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_top.v" -match "*'cfg_fwrx_log'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_top.v" -match "*'cfg_fwtx_log'*"
+
+// Completion input 2 serves the flush engine, which is not built yet.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_top.v" -match "*'cr_ready'*"
+
+// Payload read errors are not yet passed to requester completion.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_top.v" -match "*'req_td_err'*"
