@@ -86,11 +86,18 @@ Units
    * - ``bsr_cq``
      - CQEs, EQEs, MSI-X writes, QP error transitions, flush
      - CQ and EQ tables
+   * - ``bsr_timer``
+     - ACK timeout and RNR timer for every QP
+     - Timer banks, expired bitmap
+   * - ``bsr_cc``
+     - CNP generation from CE marks, per-QP DCQCN rate state, pacing wait
+     - Congestion slice
 
 Unit pages: :doc:`design/qpc`, :doc:`design/dma`, :doc:`design/csr`,
 :doc:`design/sched`, :doc:`design/req_tx`, :doc:`design/encap`,
 :doc:`design/parse`, :doc:`design/resp_rx`, :doc:`design/resp_rd`,
-:doc:`design/req_comp`, :doc:`design/mpt`, :doc:`design/cq`. What the
+:doc:`design/req_comp`, :doc:`design/mpt`, :doc:`design/cq`,
+:doc:`design/timer`, :doc:`design/cc`. What the
 protocol model checks found is in :doc:`model_check`.
 
 Context slices
