@@ -1237,6 +1237,9 @@ module bsr_top (
       .fire_qpn     ()
   );
 
+  // The address vector is never written back
+  assign wb_ready[OWN_AV] = 1'b1;
+
   // Scheduler output held while the engine is disabled
   assign local_valid[LOC_SCHED] = sched_local_valid & cfg_enable;
   assign sched_local_ready = local_ready[LOC_SCHED] & cfg_enable;

@@ -1,0 +1,328 @@
+Synthesis
+=========
+
+The engine is synthesized on the ASAP7 slow corner (RVT cells, SS libraries)
+against ``syn/bsr.sdc``, which sets one clock ``clk`` of 2,083 ps (480 MHz)
+with 50 ps of uncertainty and 600 ps of input and output delay on every data
+port. RAMs of more than 4,096 bits are built by ``bsr_ram_sp`` and
+``bsr_ram_1r1w`` from fakeram7 and fakeregfile macros, whose Liberty models are
+read after the standard cells. Smaller arrays are built from flops. Registers
+keep their polarity so that an equivalence check can pair them with the RTL.
+The tool, its version and its scripts are described in ``tools/README.rst``.
+
+Running synthesis
+-----------------
+
+``make synth`` synthesizes ``bsr_top`` for the 200G and 400G builds and writes
+each result to ``build/synth/<build>/bsr_top``.
+
+To synthesize units as their own tops, run the unit script from the
+repository root with a file list, a build folder and the unit names:
+
+.. code-block:: sh
+
+   tools/synth_units.py rtl/bsr_200g.f build/synth/200g bsr_csr bsr_dma bsr_cq
+
+Two units are synthesized at a time with two threads each (``--jobs`` and
+``--threads`` change this). The script reports each start and finish, then
+prints one line per unit, the RAM macros of each RAM instance, the flop arrays
+over 4,096 bits and the worst paths. ``--summary-only`` reads the reports of
+an earlier run again. The script fails when a run fails, when a report is
+missing or cannot be parsed, or when a netlist contains a latch or a cell that
+is not in the libraries.
+
+.. list-table:: Settings
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Variable
+     - Effect
+   * - ``SYNTH_THREADS``
+     - Threads of one run (2 by default)
+   * - ``SYNTH_MEMORY_MAX_BITS``
+     - Largest array built from flops (4,096 by default). A larger array
+       stops the run.
+   * - ``SDC``
+     - Constraints (``syn/bsr.sdc`` by default)
+   * - ``FLOW_HOME``
+     - OpenROAD flow scripts, which hold the ASAP7 libraries
+
+.. list-table:: Files in each unit folder
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Contents
+   * - ``<top>.v``
+     - Gate netlist
+   * - ``synth.log``
+     - Messages of the run
+   * - ``reports/results.rpt``, ``reports/cells.rpt``
+     - Cell count, area and cell usage
+   * - ``reports/memories.rpt``
+     - Arrays built from flops
+   * - ``reports/estimate.rpt``
+     - Latest paths, timed with estimated wires, clock tree and port buffers
+   * - ``reports/paths.rpt``, ``reports/endpoints.rpt``
+     - Paths of the netlist as written, with ideal clocks
+
+Results
+-------
+
+The figures below are for the RTL of commit ``8d09541``. They were measured
+with these commands, run from the repository root at that commit:
+
+.. code-block:: sh
+
+   export SYNTH_MEMORY_MAX_BITS=65536
+   tools/synth_units.py rtl/bsr_200g.f build/synth/200g \
+       bsr_csr bsr_dma bsr_rx_parse bsr_tx_encap bsr_qpc bsr_sched bsr_req_tx \
+       bsr_req_comp bsr_resp_rx bsr_resp_rd bsr_mpt bsr_cq
+   tools/synth_units.py --jobs 1 rtl/bsr_200g.f build/synth/200g bsr_top
+   tools/synth_units.py --jobs 1 rtl/bsr_400g.f build/synth/400g bsr_top
+
+The limit was raised because five arrays of the RTL exceed 4,096 bits (see
+below). With the default limit ``bsr_dma``, ``bsr_qpc``, ``bsr_resp_rx``,
+``bsr_mpt`` and ``bsr_top`` stop at the first such array, so ``make synth``
+fails until the arrays move to RAMs or you raise the limit. Each unit took
+2 s to 68 s with two threads, and each build of ``bsr_top`` about 3 minutes. Slack is the worst setup slack
+at 2,083 ps, with wires, clock tree and port buffers estimated for layout.
+Depth counts the logic cells of the worst path, without the launching flop
+and the buffers that layout will add. Area is in um\ :sup:`2` and includes
+the macros.
+
+.. list-table:: Synthesis results, 200G build unless stated
+   :header-rows: 1
+   :widths: 13 9 9 24 7 38
+
+   * - Unit
+     - Cells
+     - Area
+     - RAM macros
+     - Slack (ps)
+     - Worst path (depth)
+   * - ``bsr_csr``
+     - 43,632
+     - 6,357
+     - none
+     - 64
+     - ``rst`` to ``s_axil_rvalid`` (1)
+   * - ``bsr_dma``
+     - 71,413
+     - 10,433
+     - none
+     - 15
+     - ``s_wr_req_valid`` to ``u_wr.u_job_fifo.mem_reg`` (28)
+   * - ``bsr_rx_parse``
+     - 44,573
+     - 26,658
+     - 68 fakeregfile_128x64, 10 fakeregfile_32x46
+     - 59
+     - ``u_res_q.rd_ptr_reg`` to ``stat_rx_fw`` (18)
+   * - ``bsr_tx_encap``
+     - 57,813
+     - 29,634
+     - 56 fakeregfile_128x64, 38 fakeregfile_32x46, 8 fakeregfile_64x64
+     - 67
+     - ``cfg_fwtx_log`` to ``m_fw_rd_req_addr`` (14)
+   * - ``bsr_qpc``
+     - 238,778
+     - 40,381
+     - 22 fakeregfile_128x64
+     - 47
+     - ``u_wait.open_qpn_reg`` to ``stat_evict`` (15)
+   * - ``bsr_sched``
+     - 9,672
+     - 150,796
+     - 544 fakeregfile_128x64
+     - 49
+     - ``e1_qpn_reg`` to ``u_ready_fifo.count_reg`` (33)
+   * - ``bsr_req_tx``
+     - 99,888
+     - 56,231
+     - 142 fakeregfile_128x64, 24 fakeregfile_32x46
+     - 4
+     - ``u_sess.s2_tx_reg`` to ``u_sess.s3_rem_reg`` (32)
+   * - ``bsr_req_comp``
+     - 25,407
+     - 135,715
+     - 480 fakeregfile_128x64
+     - 8
+     - ``w1_slot_reg`` to ``u_slice_ram`` write data (45)
+   * - ``bsr_resp_rx``
+     - 92,989
+     - 57,721
+     - 152 fakeregfile_128x64, 30 fakeregfile_32x46
+     - 60
+     - ``u_place.u_post_queue.rd_ptr_reg`` to ``m_wnote_valid`` (14)
+   * - ``bsr_resp_rd``
+     - 16,077
+     - 11,077
+     - 32 fakeregfile_128x64
+     - 131
+     - ``s2_slice_reg`` to ``stat_nak_err`` (18)
+   * - ``bsr_mpt``
+     - 142,277
+     - 115,784
+     - 256 fakeram7_128x64, 32 fakeregfile_64x64
+     - 92
+     - ``u_check.s2_off_lo_reg`` to ``u_check.s3_end_carry_reg`` (34)
+   * - ``bsr_cq``
+     - 85,822
+     - 38,915
+     - 96 fakeregfile_128x64
+     - 13
+     - ``s_wr_done_seq`` to ``u_ring.known_reg`` (33)
+   * - ``bsr_top``
+     - 867,909
+     - 670,999
+     - 1,984: 256 fakeram7_128x64, 1,592 fakeregfile_128x64,
+       96 fakeregfile_32x46, 40 fakeregfile_64x64
+     - −146
+     - ``u_req_comp.s2_slot_reg`` to ``u_req_comp.u_slice_ram`` write
+       data (54)
+   * - ``bsr_top`` 400G
+     - 952,672
+     - 722,345
+     - 2,148: 256 fakeram7_128x64, 1,712 fakeregfile_128x64,
+       132 fakeregfile_32x46, 48 fakeregfile_64x64
+     - −93
+     - ``u_mpt.g_port[0].u_port.u_check.s2_off_lo_reg`` to
+       ``s3_iova_lo_reg`` (32)
+
+No netlist contains a latch, a black box or a cell that the libraries lack.
+The tool trades spare time for area, so a unit that meets the clock shows a
+slack of tens of picoseconds whatever its real margin. Built for speed,
+``bsr_csr``, ``bsr_dma``, ``bsr_sched``, ``bsr_resp_rd`` and ``bsr_cq`` would
+have 460 ps to 820 ps to spare by the tool's own guess. The other units got no
+such note, so their worst paths are close to the clock. The tool relaxes the
+whole clock when one path misses it by more than 15 %. That did not happen in
+any run: the largest miss was 7.0 % (``bsr_top`` 200G).
+
+Both builds of ``bsr_top`` miss 480 MHz, although every unit meets it on its
+own. In ``bsr_top`` the same paths are timed with the wires of a far larger
+block, and ``rst``, which arrives 600 ps into the cycle, drives 208,627
+registers (233,458 in the 400G build) through one buffer tree.
+
+Three RAM instances hold most of the macros. ``bsr_sched`` uses 512 macros for
+``u_ready_fifo`` (65,536 words of 16 bits in macros 64 bits wide, so three
+quarters of each macro is unused), ``bsr_req_comp`` uses 320 for ``u_rec_ram``,
+and ``bsr_mpt`` uses 256 for its two table copies. The macro count of every RAM
+instance is printed by the unit script.
+
+.. list-table:: Flop arrays over 4,096 bits (200G unless stated)
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Array
+     - Words x bits
+     - Bits
+   * - ``bsr_qpc``: ``u_tags.tag_reg``
+     - 1,024 x 9
+     - 9,216
+   * - ``bsr_mpt``: ``u_xlc.line_region_reg`` (each port)
+     - 512 x 12
+     - 6,144
+   * - ``bsr_resp_rx``: ``u_place.u_job_queue.mem_reg``
+     - 8 x 676
+     - 5,408
+   * - ``bsr_dma``: ``u_wdata.u_w_fifo.mem_reg``
+     - 8 x 577 (8 x 1,153 in 400G)
+     - 4,616 (9,224)
+   * - ``bsr_req_comp``: ``u_out.u_queue.mem_reg``
+     - 8 x 518
+     - 4,144
+
+``bsr_cq`` also holds ``u_ring.cfg_known_reg`` (4,096 x 1 bits) in flops, at
+the limit, with a write port for every entry. During the ``bsr_top`` runs the
+tool counted it as the source of 47 % of the gates at an early step.
+
+Worst paths
+-----------
+
+The table lists the ten worst paths of all runs above, with the bits of one
+signal counted once and paths that share a fix merged. Slack and depth are
+from the same commands as the results table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 5 35 52
+
+   * - Slack (ps)
+     - Depth
+     - Start to end
+     - Suggested RTL change
+   * - −146
+     - 54
+     - ``bsr_req_comp``: ``s2_slot_reg`` and ``w1_slot_reg`` to
+       ``u_slice_ram`` write data and ``u_out.u_queue.mem_reg``
+       (``bsr_top``)
+     - Compare ``w1_slot_next`` with ``s1_slot_reg`` one stage early and
+       register the result as the ``s2_bypass`` select.
+   * - −93
+     - 32
+     - ``bsr_mpt_check``: ``s2_off_lo_reg`` to ``s3_iova_lo_reg``,
+       ``s3_iova_carry_reg`` and ``s3_end_carry_reg`` (``bsr_top`` 400G)
+     - Split the 32-bit sums ``iova_lo_2`` and ``end_lo_2`` into 16-bit
+       halves with a registered carry, or form them a stage earlier from
+       ``off_lo_1``.
+   * - −80
+     - 29
+     - ``rst`` to ``u_dma.u_rd.u_ar_skid.m_data_reg`` and
+       ``skid_data_reg`` (``bsr_top``)
+     - Register ``rst`` in ``bsr_top`` with one copy per unit, so that the
+       port delay and the reset tree are not in series with logic.
+   * - −78
+     - 6
+     - ``rst`` to ``s_axil_wready``, ``s_axil_arready``, ``s_axil_rvalid``
+       and ``m_axi_bready`` (``bsr_top``)
+     - Drop ``!rst`` from the ready and valid outputs of ``bsr_csr`` and
+       ``bsr_dma`` (``s_axil_wready = w_s_ready && !rst``), and let reset
+       clear the registers that drive them.
+   * - −70
+     - 34
+     - ``rst`` to ``u_csr.u_stats.count_reg`` (``bsr_top``)
+     - Register the counter select decoded from ``w1_addr_reg`` and take
+       ``rst`` from the registered copy.
+   * - 4
+     - 32
+     - ``bsr_req_tx``: ``u_sess.s2_tx_reg`` to ``u_sess.s3_rem_reg``,
+       ``s3_laddr_low_reg`` and ``s3_raddr_low_reg``
+     - Register the even and odd WQE select (``wqe``) and form the length and
+       address sums in the next stage.
+   * - 13
+     - 33
+     - ``bsr_cq``: ``s_wr_done_seq`` to ``u_ring.known_reg``
+     - Register ``s_wr_done_seq`` at the unit input and hold
+       ``cfg_known_reg`` as 64 words of 64 bits, so that the read is not a
+       4,096-to-1 multiplexer.
+   * - 15
+     - 28
+     - ``bsr_dma``: ``s_wr_req_valid`` to ``u_wr.u_job_fifo.mem_reg``
+     - Put a skid register on the write requests ahead of the arbiter.
+   * - 33
+     - 33
+     - ``bsr_req_tx``: ``u_items.x_slot_reg`` to ``u_items.wb_data_reg``
+     - Register the bypassed ``word`` and form the SSN and unacknowledged
+       differences one cycle later.
+   * - 38
+     - 13
+     - ``bsr_req_comp``: ``u_out.u_queue.rd_ptr_reg`` to ``m_local_data``
+     - Move the 8 x 518 queue to a RAM with a registered read, or register
+       ``m_local_data`` behind a skid buffer.
+
+The timing of the netlist as written, with ideal clocks and without the
+buffers that layout adds, is negative in 11 of the 12 units (down to
+−1,789 ps in ``bsr_req_tx``, ``reports/paths.rpt``). Those paths end in wide
+nets, such as write data fanned out to 32 rows of macros, which must be
+buffered in layout.
+
+Not run
+-------
+
+* Layout, equivalence checks and hold timing. Synthesis times setup only.
+* The fast corner.
+* The units of the 400G build as their own tops.
+* ``bsr_cc`` and ``bsr_timer``, which are in neither file list.
+* Builds at higher effort or for speed, which would give the real margin of
+  the units that meet the clock.
