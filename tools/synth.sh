@@ -1,7 +1,11 @@
 #!/usr/bin/env bash
-# Synthesize one build with gatesyn on the ASAP7 slow corner
+# Synthesize one top on the ASAP7 slow corner
 #
 # Usage: tools/synth.sh FILELIST TOP BUILD_DIR
+#
+# SYNTH_THREADS sets the thread count (2 by default), SDC the constraints and
+# SYNTH_MEMORY_MAX_BITS the largest array built from flops (4096 by default,
+# as in the OpenROAD flow).
 set -euo pipefail
 
 if [ $# -lt 3 ]; then
@@ -9,20 +13,19 @@ if [ $# -lt 3 ]; then
   exit 2
 fi
 
+tools_dir=$(cd "$(dirname "$0")" && pwd)
 filelist=$1
 top=$2
 build_dir=$3
-sdc=${SDC:-syn/bsr.sdc}
+sdc=${SDC:-$tools_dir/../syn/bsr.sdc}
+threads=${SYNTH_THREADS:-2}
+memory_bits=${SYNTH_MEMORY_MAX_BITS:-4096}
 lib_dir=${FLOW_HOME:?FLOW_HOME must point at the flow scripts}/platforms/asap7/lib/NLDM
 
-for tool in gatesyn; do
-  command -v "$tool" > /dev/null || {
-    echo "synth: $tool is not on PATH" >&2
-    exit 1
-  }
-done
-
-mkdir -p "$build_dir"
+command -v gatesyn > /dev/null || {
+  echo "synth: gatesyn is not on PATH" >&2
+  exit 1
+}
 
 # Standard cells come first because the first library sets the time unit
 # (ps), and the macro libraries, which are in ns, follow.
@@ -36,20 +39,28 @@ libs=(
 for macro in "$lib_dir"/fakeram7_*.lib "$lib_dir"/fakeregfile_*.lib; do
   libs+=("$macro")
 done
-
-cmd=(gatesyn --top "$top" --same-polarity --threads "$(nproc)" --sdc "$sdc"
-  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*'
-  -o "$build_dir/$top.v")
 for lib in "${libs[@]}"; do
-  cmd+=(--lib "$lib")
+  [ -f "$lib" ] || {
+    echo "synth: library $lib not found" >&2
+    exit 1
+  }
 done
-cmd+=(-f "$filelist")
 
-echo "synth: $top from $filelist into $build_dir"
-if ! "${cmd[@]}" < /dev/null > "$build_dir/synth.log" 2>&1; then
+# Start from an empty folder so that no old report is read as new
+rm -rf "$build_dir"
+mkdir -p "$build_dir"
+printf '%s\n' "${libs[@]}" > "$build_dir/libs.txt"
+
+echo "synth: $top from $filelist into $build_dir ($threads threads, flop arrays up to $memory_bits bits)"
+start=$(date +%s)
+status=0
+gatesyn "$tools_dir/synth.tcl" "$filelist" "$top" "$build_dir" "$sdc" "$threads" "$memory_bits" "${libs[@]}" \
+  < /dev/null > "$build_dir/synth.log" 2>&1 || status=$?
+echo "synth: $top took $(($(date +%s) - start)) s"
+if [ "$status" -ne 0 ] || [ ! -s "$build_dir/$top.v" ]; then
   tail -n 20 "$build_dir/synth.log" >&2
-  echo "synth: FAIL $top (log $build_dir/synth.log)" >&2
+  echo "synth: FAIL $top (exit $status, log $build_dir/synth.log)" >&2
   exit 1
 fi
-tail -n 20 "$build_dir/synth.log"
+grep -E '\[FLOW-04[0-9]\]' "$build_dir/synth.log" || true
 echo "synth: PASS $top (netlist $build_dir/$top.v)"
