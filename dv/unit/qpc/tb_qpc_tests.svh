@@ -254,6 +254,192 @@
     drain("reset");
   endtask
 
+  // a fill of a QP whose writeback is still being written waits for the write numbers
+  bit wb_watch_arm = 0;
+  int wb_watch_qpn = -1;
+  int wb_writes = 0;
+  int wb_last_seq = 0;
+  longint wb_gather_cycle = 0;
+  int wb_fill_reads = 0;
+  int wb_fills_checked = 0;
+  localparam int WB_WRITES = 255 / (`BSR_DATA_W / 8) - `BSR_CTX_DYN / (`BSR_DATA_W / 8) + 1;
+
+  function automatic int context_qpn(logic [63:0] addr);
+    logic [63:0] offset;
+    offset = addr - CTX_BASE;
+    return int'(offset >> 8);
+  endfunction
+
+  always @(posedge clk) begin : wb_fill_monitor
+    logic [15:0] done_after;
+    if (!rst && wb_watch_arm && wb_watch_qpn < 0 && m_wb_valid && (&s_wb_ready[5:1])) begin
+      wb_watch_qpn = view_qpn[m_wb_slot];
+      wb_gather_cycle = cycle;
+    end
+    if (!rst && wb_watch_qpn >= 0) begin
+      if (m_wr_req_valid && m_wr_req_ready && context_qpn(m_wr_req_addr) == wb_watch_qpn) begin
+        wb_writes++;
+        wb_last_seq = wr_next_seq;
+      end
+      if (m_rd_req_valid && m_rd_req_ready && context_qpn(m_rd_req_addr) == wb_watch_qpn) begin
+        done_after = wr_done_seq - wb_last_seq[15:0];
+        wb_fill_reads++;
+        $display("fill_after_wb: QP %0d read issued %0d cycles after the gather, %0d writes issued, done number %0d, last write %0d",
+                 wb_watch_qpn, cycle - wb_gather_cycle, wb_writes, wr_done_seq, wb_last_seq);
+        if (wb_writes != WB_WRITES)
+          fail($sformatf("fill_after_wb: QP %0d read issued after %0d of %0d writeback writes", wb_watch_qpn,
+                         wb_writes, WB_WRITES));
+        else if (done_after == 0 || done_after[15])
+          fail($sformatf("fill_after_wb: QP %0d read issued at done number %0d before write %0d completed",
+                         wb_watch_qpn, wr_done_seq, wb_last_seq));
+      end
+      if (m_fill_valid && (&s_fill_ready) && m_fill_data[15:0] == wb_watch_qpn) begin
+        wb_fills_checked++;
+        if (m_fill_data[`BSR_CTX_W-1:`BSR_CTX_DYN*8] != expect_image[wb_watch_qpn][`BSR_CTX_W-1:`BSR_CTX_DYN*8])
+          fail($sformatf("fill_after_wb: QP %0d fill differs from its written-back bytes", wb_watch_qpn));
+      end
+    end
+  end
+
+  task automatic test_fill_after_wb();
+    int victim;
+    // three QPs of set 2 in a two-way set; QP 2 is the least recently used
+    send_local(3, 2);
+    drain("fill_after_wb: QP 2 cached");
+    wait_cycles(80);
+    send_local(3, 6);
+    drain("fill_after_wb: QP 6 cached");
+    wait_cycles(80);
+
+    // slow write completions, then a miss that evicts one of them
+    u_host.write_latency = 1500;
+    wb_watch_arm = 1;
+    send_local(3, 10);
+    while (wb_watch_qpn < 0) @(posedge clk);
+    victim = wb_watch_qpn;
+    $display("fill_after_wb: QP %0d gathered for writeback, sending its items at once", victim);
+    send_local(3, victim);
+    send_net(victim, 2);
+    drain("fill_after_wb: victim refilled");
+    if (wb_fill_reads != 1) fail($sformatf("fill_after_wb: %0d context reads of QP %0d", wb_fill_reads, victim));
+    if (wb_fills_checked != 1) fail($sformatf("fill_after_wb: %0d fills of QP %0d", wb_fills_checked, victim));
+    u_host.write_latency = 30;
+    wb_watch_arm = 0;
+    wb_watch_qpn = -1;
+    random_traffic(items, qps, 0);
+    drain("fill_after_wb: traffic");
+  endtask
+
+  // two wait entries in a set whose other way is pinned; the second waits for a victim
+  function automatic int owned_by_comp(int qpn);
+    return delivered_total.exists(2 * 65536 + qpn) ? delivered_total[2*65536+qpn] : 0;
+  endfunction
+
+  task automatic reserve_round(int pinned_qpn, int first_qpn, int second_qpn, string label);
+    int fills_before;
+    int got_first;
+    int got_second;
+    hold_set_valid = 1;
+    hold_set = 3;
+    send_local(3, pinned_qpn);
+    drain($sformatf("reserve %s: QP %0d pinned", label, pinned_qpn));
+    fills_before = fills;
+
+    // both misses in one cycle, the rest spread over both ports
+    send_net(first_qpn, 2);
+    send_local(3, second_qpn);
+    for (int n = 0; n < 3; n++) begin
+      wait_cycles(2);
+      send_local(3, first_qpn);
+      send_net(second_qpn, 2);
+    end
+    wait_cycles(600);
+    got_first = owned_by_comp(first_qpn);
+    got_second = owned_by_comp(second_qpn);
+    $display("reserve %s: after 600 cycles %0d fills, QP %0d has %0d items, QP %0d has %0d", label,
+             fills - fills_before, first_qpn, got_first, second_qpn, got_second);
+    if (fills - fills_before != 1) fail($sformatf("reserve %s: %0d fills while only one way was free", label,
+                                                  fills - fills_before));
+    if (!((got_first == 4 && got_second == 0) || (got_first == 0 && got_second == 4)))
+      fail($sformatf("reserve %s: items delivered %0d and %0d, expected 4 and 0", label, got_first, got_second));
+
+    // releasing the pins lets the waiting entry choose a victim
+    hold_set_valid = 0;
+    drain($sformatf("reserve %s: released", label));
+    if (fills - fills_before != 2) fail($sformatf("reserve %s: %0d fills in all", label, fills - fills_before));
+    wait_cycles(100);
+  endtask
+
+  task automatic test_reserve();
+    int cached[$];
+    // an empty way first, then a way held by an unpinned QP
+    reserve_round(3, 7, 11, "empty way");
+    for (int w = 0; w < WAYS; w++) if (view_valid[3 * WAYS + w]) cached.push_back(view_qpn[3 * WAYS + w]);
+    if (cached.size() != 2) fail($sformatf("reserve: set 3 holds %0d QPs", cached.size()));
+    reserve_round(cached[0], 15, 19, "valid way");
+    random_traffic(items, qps, 0);
+    drain("reserve: traffic");
+  endtask
+
+  // items that arrive on both ports while a fill completes keep arrival order
+  int arrival_log[$];
+  bit arrival_watch = 0;
+  bit order_fill_seen = 0;
+  int parked_total = 0;
+  int late_arrivals = 0;
+
+  always @(posedge clk) begin : arrival_monitor
+    if (!rst && arrival_watch) begin
+      if (s_net_valid && s_net_ready && s_net_data[`BSR_PH_QPN] == order_qpn) begin
+        arrival_log.push_back(NET_SOURCE * 1000000 + int'(s_net_data[`BSR_PH_PSN]));
+        // count arrivals after the fill that find parked items not yet at the owner
+        if (order_fill_seen && order_log.size() < parked_total) late_arrivals++;
+      end
+      if (s_local_valid[3] && s_local_ready[3] && s_local_data[3*`BSR_LI_W+4+:16] == order_qpn)
+        arrival_log.push_back(3 * 1000000 + int'(s_local_data[3*`BSR_LI_W+20+:32]));
+      if (m_fill_valid && (&s_fill_ready) && m_fill_data[15:0] == order_qpn) order_fill_seen = 1;
+    end
+  end
+
+  task automatic test_fill_arrival();
+    int rounds = 10;
+    order_qpn = 17;
+    owner_ready_percent = 100;
+    u_host.read_latency = 60;
+    arrival_watch = 1;
+    for (int round = 0; round < rounds; round++) begin
+      order_fill_seen = 0;
+
+      // items that park while the context is read
+      for (int n = 0; n < 6; n++) begin
+        if (n % 2 == 0) send_net(order_qpn, 2);
+        else send_local(3, order_qpn);
+        wait_cycles(6);
+      end
+      parked_total += 6;
+
+      // more items on both ports as the fill lands
+      while (!order_fill_seen) @(posedge clk);
+      wait_cycles(round % 5);
+      for (int n = 0; n < 3; n++) send_net(order_qpn, 2);
+      while (net_queue.size() > 0) @(posedge clk);
+      for (int n = 0; n < 3; n++) send_local(3, order_qpn);
+      drain($sformatf("fill_arrival: round %0d", round));
+      parked_total += 6;
+      command(`BSR_CMD_INVALIDATE, order_qpn, 0, 0);
+    end
+    arrival_watch = 0;
+    if (order_log.size() != arrival_log.size())
+      fail($sformatf("fill_arrival: %0d items at the owner, %0d arrived", order_log.size(), arrival_log.size()));
+    foreach (arrival_log[i]) begin
+      if (order_log[i] != arrival_log[i])
+        fail($sformatf("fill_arrival: item %0d at the owner is %0d, arrived %0d", i, order_log[i], arrival_log[i]));
+    end
+    $display("fill_arrival: %0d items of QP %0d in arrival order over %0d fills, %0d arrived behind parked items",
+             arrival_log.size(), order_qpn, rounds, late_arrivals);
+    if (late_arrivals == 0) fail("fill_arrival: no item arrived after a fill while parked items were waiting");
+  endtask
+
   initial begin
     s_cmd_valid = 0;
     s_cmd_op = 0;
@@ -293,6 +479,9 @@
       "commands": test_commands();
       "reset": test_reset();
       "xwait": test_xwait();
+      "fill_after_wb": test_fill_after_wb();
+      "reserve": test_reserve();
+      "fill_arrival": test_fill_arrival();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -388,6 +388,185 @@ task automatic case_random();
   end
 endtask
 
+// RNR wait ends at the ack cursor when an ACK retired the RNR WQE meanwhile
+task automatic case_rnr_retired();
+  int rnr_gen[2];
+  bit [23:0] start[2] = '{24'd10, 24'h7F_FFFE};
+  bit [23:0] cursor_psn[2];
+  for (int qp = 0; qp < 2; qp++) begin
+    open_qp(qp, start[qp]);
+    post(qp, OP_SEND, 2);
+    post(qp, OP_SEND, 2);
+  end
+  settle();
+
+  // RNR NAK at the first packet of SSN 1
+  for (int qp = 0; qp < 2; qp++) rnr(qp, start[qp], 24'd0, 9);
+  settle();
+  for (int qp = 0; qp < 2; qp++) begin
+    if (tmr_last_kind[qp] != 2)
+      fail_check($sformatf("QP %0d: RNR NAK armed timer kind %0d", qp, tmr_last_kind[qp]));
+    rnr_gen[qp] = tmr_last_gen[qp];
+  end
+
+  // the duplicate copy is accepted and its ACK retires SSN 1 during the wait
+  $display("  ACK during the RNR wait: QP 0 ends at SSN 1, QP 1 one packet into SSN 2");
+  ack(0, start[0] + 1, 24'd1);
+  ack(1, start[1] + 2, 24'd1);
+  settle();
+  for (int qp = 0; qp < 2; qp++) begin
+    expect_model(qps[qp].retired_ssn == 1 && qps[qp].rnr_wait, "SSN 1 retired inside the RNR wait");
+    cursor_psn[qp] = qps[qp].ack;
+    if (tmr_last_kind[qp] != 2 || tmr_last_gen[qp] != rnr_gen[qp])
+      fail_check($sformatf("QP %0d: ACK in the RNR wait replaced the RNR timer (kind %0d gen %0d, was gen %0d)",
+                           qp, tmr_last_kind[qp], tmr_last_gen[qp], rnr_gen[qp]));
+  end
+
+  // expiry restarts at the cursor, not at the retired WQE
+  for (int qp = 0; qp < 2; qp++) begin
+    $display("  QP %0d: RNR expiry, cursor at PSN %0h", qp, cursor_psn[qp]);
+    fire_timer(qp);
+  end
+  settle();
+  for (int qp = 0; qp < 2; qp++)
+    expect_model(qps[qp].exp_rewind.size() == 0, $sformatf("QP %0d: REWIND at the cursor not seen", qp));
+
+  // acknowledge the resend
+  for (int qp = 0; qp < 2; qp++) ack(qp, start[qp] + 3, 24'd2);
+  settle();
+  for (int qp = 0; qp < 2; qp++)
+    expect_model(qps[qp].retired_ssn == 2, $sformatf("QP %0d did not finish", qp));
+endtask
+
+// an ADVANCE to the first unretired WQE goes out before the retired WQEs' CQEs
+bit watch_offer = 1'b0;
+int offer_qp = 0;
+int offer_adv_ssn = 0;
+longint unsigned adv_log[$];
+
+always @(posedge clk) begin : offer_monitor
+  int ssn;
+  logic [127:0] body;
+  if (!rst && watch_offer) begin
+    // CQEs of WQEs at or after the rewind need an earlier ADVANCE past them
+    if (m_cr_valid && qp_of(m_cr_data[`BSR_CR_QPN]) == offer_qp) begin
+      ssn = int'(m_cr_data[`BSR_CR_WQE_IDX]) + 1;
+      if (offer_adv_ssn <= ssn)
+        fail_check($sformatf("QP %0d: CQE of SSN %0d offered while the last ADVANCE taken names SSN %0d",
+                             offer_qp, ssn, offer_adv_ssn));
+    end
+    if (m_local_valid && m_local_ready && m_local_data[`BSR_LI_KIND] == `BSR_LK_ADVANCE &&
+        qp_of(m_local_data[`BSR_LI_QPN]) == offer_qp) begin
+      body = m_local_data[`BSR_LI_BODY];
+      offer_adv_ssn = int'(body[`BSR_LB_ADV_SSN]);
+      adv_log.push_back({body[`BSR_LB_ADV_SQ_IDX], body[`BSR_LB_ADV_PSN], body[`BSR_LB_ADV_SSN]});
+    end
+  end
+end
+
+// check every ADVANCE taken against the posted WQEs
+function automatic void check_adv_log(int qp, int lowest, int highest, bit [23:0] first_psn[int]);
+  int top = 0;
+  foreach (adv_log[i]) begin
+    int ssn = int'(adv_log[i][23:0]);
+    bit [23:0] psn = adv_log[i][47:24];
+    int sq_idx = int'(adv_log[i][63:48]);
+    if (ssn < lowest || ssn > highest || !first_psn.exists(ssn) || psn != first_psn[ssn] ||
+        sq_idx != ssn - 1)
+      fail_check($sformatf("QP %0d: ADVANCE SSN %0d PSN %0h SQ %0d does not name a WQE in %0d to %0d",
+                           qp, ssn, psn, sq_idx, lowest, highest));
+    if (ssn < top) fail_check($sformatf("QP %0d: ADVANCE went back to SSN %0d", qp, ssn));
+    if (ssn > top) top = ssn;
+  end
+  if (top != highest)
+    fail_check($sformatf("QP %0d: last ADVANCE names SSN %0d, expected %0d", qp, top, highest));
+endfunction
+
+task automatic case_advance_order();
+  bit [23:0] first_psn[int];
+  int cqes_before;
+  int packets[5] = '{1, 3, 2, 1, 2};
+  int ops[5] = '{OP_SEND, OP_WRITE, OP_SEND, OP_SEND, OP_WRITE};
+  open_qp(0, 24'd100);
+  for (int i = 0; i < 5; i++) begin
+    first_psn[i + 1] = qps[0].next_psn;
+    post(0, ops[i], packets[i]);
+  end
+  first_psn[6] = qps[0].next_psn;
+  settle();
+  offer_qp = 0;
+  watch_offer = 1'b1;
+
+  // rewind to SSN 1
+  $display("  NAK-sequence at PSN 100 rewinds to SSN 1");
+  nak(0, 24'd100, 24'd0, 0);
+  settle();
+  expect_model(qps[0].exp_rewind.size() == 0, "REWIND to SSN 1 not seen");
+
+  // a coalesced ACK retires SSNs 1 to 3 while the cache refuses local items
+  $display("  coalesced ACK of PSN 105 with the local output held");
+  hold_local = 1'b1;
+  cqes_before = cqe_count;
+  ack(0, 24'd105, 24'd3);
+  settle(200);
+  if (cqe_count != cqes_before)
+    fail_check($sformatf("%0d CQEs taken while no ADVANCE could leave", cqe_count - cqes_before));
+  hold_local = 1'b0;
+  settle();
+  expect_model(qps[0].retired_ssn == 3, "coalesced ACK did not retire SSNs 1 to 3");
+  expect_cqes(0, 0, "coalesced ACK");
+  check_adv_log(0, 2, 4, first_psn);
+
+  // the rest retires with the output running
+  adv_log.delete();
+  ack(0, 24'd108, 24'd5);
+  settle();
+  expect_model(qps[0].retired_ssn == 5, "final ACK did not retire SSNs 4 and 5");
+  check_adv_log(0, 5, 6, first_psn);
+  watch_offer = 1'b0;
+endtask
+
+// a coalesced ACK above a NAK-sequence rewind inside a Write acknowledges it
+task automatic case_coalesced_after_rewind();
+  // one retry only, so a discarded ACK would exhaust the counter at the next timeout
+  open_qp(0, 24'd20, 1, 7, 3);
+  post(0, OP_WRITE, 4);
+  post(0, OP_SEND, 1);
+  open_qp(1, 24'hFF_FFFE, 1, 7, 5);
+  post(1, OP_WRITE, 5);
+  post(1, OP_SEND, 1);
+  settle();
+
+  $display("  NAK-sequence at the third packet of each Write");
+  nak(0, 24'd22, 24'd0, 0);
+  nak(1, 24'h00_0000, 24'd0, 0);
+  settle();
+  expect_model(qps[0].exp_rewind.size() == 0 && qps[1].exp_rewind.size() == 0,
+               "REWIND into the Write not seen");
+
+  // QP 0: one ACK past the whole resend; QP 1: one ACK at the Write's last packet
+  $display("  coalesced ACKs above the rewind PSN");
+  ack(0, 24'd24, 24'd2);
+  ack(1, 24'h00_0002, 24'd1);
+  settle();
+  expect_model(qps[0].retired_ssn == 2, "QP 0: coalesced ACK did not retire the Write and the Send");
+  expect_model(qps[1].retired_ssn == 1, "QP 1: coalesced ACK did not retire the Write");
+  expect_model(qps[0].retry_used == 0 && qps[1].retry_used == 0, "retry count not cleared");
+
+  // a later loss still has its retry
+  $display("  a timeout after the ACK rewinds instead of failing");
+  post(0, OP_SEND, 1);
+  settle();
+  fire_timer(0);
+  fire_timer(1);
+  settle();
+  expect_model(!qps[0].fence && !qps[1].fence, "timeout after the coalesced ACK exhausted the retries");
+  ack(0, 24'd25, 24'd3);
+  ack(1, 24'h00_0003, 24'd2);
+  settle();
+  expect_model(qps[0].retired_ssn == 3 && qps[1].retired_ssn == 2, "WQEs left after the resend");
+endtask
+
 task automatic run_case(string name);
   $display("case %s", name);
   case (name)
@@ -403,6 +582,9 @@ task automatic run_case(string name);
     "read_gap": case_read_gap();
     "stream": case_stream();
     "random": case_random();
+    "rnr_retired": case_rnr_retired();
+    "advance_order": case_advance_order();
+    "coalesced_after_rewind": case_coalesced_after_rewind();
     default: fail_check({"unknown case ", name});
   endcase
   $display("case %s done", name);

@@ -157,9 +157,10 @@ module tb_bsr_req_comp;
   endfunction
 
   // output readiness, stalled at random when asked
+  bit hold_local = 1'b0;
   always @(posedge clk) begin
     m_cr_ready <= ($urandom_range(99) >= stall_pct);
-    m_local_ready <= ($urandom_range(99) >= stall_pct);
+    m_local_ready <= ($urandom_range(99) >= stall_pct) && !hold_local;
     m_pin_ready <= ($urandom_range(99) >= stall_pct);
     m_rel_ready <= ($urandom_range(99) >= stall_pct);
     m_tmr_ready <= ($urandom_range(99) >= stall_pct);

@@ -775,6 +775,7 @@ module tb_bsr_req_tx;
   end
 
   // completion model: retires WQEs in order, frees records, sends credits
+  bit model_completion = 1'b1;
   int retire_due[$];
   int retire_qp[$];
   int free_pending = 0;
@@ -782,7 +783,7 @@ module tb_bsr_req_tx;
   always @(posedge clk) begin
     s_rec_free_valid <= 1'b0;
     if (!rst) begin
-      while (ack_queue.size() != 0) begin
+      while (model_completion && ack_queue.size() != 0) begin
         retire_qp.push_back(ack_queue.pop_front());
         retire_due.push_back(cycle + $urandom_range(20, 200));
       end
@@ -904,6 +905,287 @@ module tb_bsr_req_tx;
     return jobs.size() == 0;
   endfunction
 
+  // directed cases, selected with +test=NAME
+  string test_name;
+  int sess_ends[MAX_QP];
+  int sess_blocked[MAX_QP];
+  int advances_taken = 0;
+
+  always @(posedge clk) begin : directed_monitor
+    int q;
+    if (!rst && m_sess_valid && m_sess_ready && qp_index_of.exists(int'(m_sess_qpn))) begin
+      q = qp_index_of[int'(m_sess_qpn)];
+      sess_ends[q]++;
+      if (m_sess_status == 2'd2) sess_blocked[q]++;
+    end
+    if (!rst && s_txreq_valid && s_txreq_ready && s_txreq_data[`BSR_CI_KIND] == `BSR_LK_ADVANCE)
+      advances_taken++;
+  end
+
+  // post one WQE with the given opcode and length
+  task automatic post_one(int q, logic [3:0] op, logic [31:0] len, logic [63:0] laddr);
+    logic [511:0] w;
+    int idx;
+    idx = posted[q];
+    w = '0;
+    w[`BSR_SWQE_OPCODE] = op;
+    w[`BSR_SWQE_FLAGS] = 8'h01;
+    w[`BSR_SWQE_IMM] = 32'h5A00_0000 + idx;
+    w[`BSR_SWQE_WR_ID] = {16'hD1, 16'(q), 32'(idx)};
+    w[`BSR_SWQE_LADDR] = laddr;
+    w[`BSR_SWQE_LKEY] = 32'h0000_0100 + q;
+    w[`BSR_SWQE_LEN] = len;
+    w[`BSR_SWQE_RADDR] = 64'h0000_7700_0000_0000 + 64'(idx) * 64'h1_0000;
+    w[`BSR_SWQE_RKEY] = 32'h0000_2200 + q;
+    w[`BSR_SWQE_SWAP] = 64'h1111_0000 + idx;
+    w[`BSR_SWQE_CMP] = 64'h2222_0000 + idx;
+    wqe_mem[qp_sq_base[q] + (idx % (1 << qp_sq_log[q])) * 64] = w;
+    reference_wqe(q, op, w[`BSR_SWQE_FLAGS], w[`BSR_SWQE_IMM], len, laddr, w[`BSR_SWQE_LKEY],
+                  w[`BSR_SWQE_RADDR], w[`BSR_SWQE_RKEY], w[`BSR_SWQE_SWAP], w[`BSR_SWQE_CMP],
+                  w[`BSR_SWQE_WR_ID], idx);
+    posted[q]++;
+  endtask
+
+  // items as the completion unit sends them through the cache
+  task automatic send_local_item(int q, logic [3:0] kind, logic [127:0] body);
+    @(negedge clk);
+    comp_items.push_back(make_item(q, kind, body));
+  endtask
+
+  task automatic send_credit(int q, int ssn, int una);
+    logic [127:0] body;
+    body = '0;
+    body[`BSR_LB_CREDIT_SSN] = 24'(ssn);
+    body[`BSR_LB_CREDIT_PSN] = 24'(una);
+    $display("  CREDIT QP %0d: retired SSN %0d, oldest PSN %06h", qp_qpn[q], ssn, 24'(una));
+    send_local_item(q, `BSR_LK_CREDIT, body);
+  endtask
+
+  // reset, fill the QPs and let the scheduler sweep its state
+  task automatic directed_start(int count);
+    num_qp = count;
+    $display("reset");
+    repeat (5) @(posedge clk);
+    rst <= 1'b0;
+    for (int q = 0; q < num_qp; q++) fill(q, 0);
+    repeat (4200) @(posedge clk);
+  endtask
+
+  // wait until a QP has at most the given number of descriptors left
+  task automatic wait_left(int q, int packets, int limit, string what);
+    int start;
+    start = cycle;
+    while (expected[q].size() > packets && cycle - start < limit) @(negedge clk);
+    if (expected[q].size() > packets)
+      fail($sformatf("%s: QP %0d still waits for %0d descriptors after %0d cycles", what, qp_qpn[q],
+                     expected[q].size(), limit));
+  endtask
+
+  function automatic int pins_held();
+    int held = 0;
+    foreach (pins[slot]) held += pins[slot];
+    return held;
+  endfunction
+
+  task automatic directed_finish();
+    int start;
+    start = cycle;
+    while (!all_done() && cycle - start < 400000) @(negedge clk);
+
+    // queued CREDIT items and the grants they cause still hold pins
+    while ((comp_items.size() != 0 || sched_items.size() != 0 || pins_held() != 0) &&
+           cycle - start < 400000)
+      @(negedge clk);
+    repeat (200) @(posedge clk);
+    $display("%0d descriptors, %0d appends, %0d sessions ended blocked", packets_seen, appends_seen,
+             blocked_ends);
+    for (int q = 0; q < num_qp; q++) begin
+      if (expected[q].size() != 0) fail($sformatf("QP %0d: %0d descriptors missing", qp_qpn[q],
+                                                  expected[q].size()));
+      if (expected_ap[q].size() != 0) fail($sformatf("QP %0d: %0d appends missing", qp_qpn[q],
+                                                     expected_ap[q].size()));
+      if (retired[q] != posted[q]) fail($sformatf("QP %0d: %0d of %0d WQEs retired", qp_qpn[q],
+                                                  retired[q], posted[q]));
+    end
+    foreach (pins[slot]) begin
+      if (pins[slot] != 0) fail($sformatf("slot %0d holds %0d pins", slot, pins[slot]));
+    end
+  endtask
+
+  // a resend after REWIND and ADVANCE starts at the ADVANCE, not in reused slots
+  task automatic case_advance_resend();
+    packet_t resend[$];
+    int first_psn[5];
+    int lens[4] = '{600, 256, 300, 1000};
+    logic [3:0] ops[4] = '{`BSR_WQE_SEND, `BSR_WQE_WRITE, `BSR_WQE_SEND_IMM, `BSR_WQE_WRITE};
+    logic [127:0] body;
+    int adv_before;
+    qp_pmtu_code[0] = 1;
+    qp_pmtu[0] = 256;
+    qp_sq_log[0] = 2;
+    ref_psn[0] = 24'hFF_FFFC;
+    model_completion = 1'b0;
+    directed_start(1);
+
+    // four WQEs fill the ring and are sent
+    for (int i = 0; i < 4; i++) begin
+      first_psn[i] = ref_psn[0];
+      post_one(0, ops[i], lens[i], 64'h0000_0031_0000_0000 + 64'(i) * 64'h2000 + 64'h44);
+    end
+    first_psn[4] = ref_psn[0];
+    for (int i = 0; i < expected[0].size(); i++)
+      if (expected[0][i].ssn >= 3) resend.push_back(expected[0][i]);
+    ring(0);
+    wait_left(0, 0, 20000, "first pass");
+    repeat (500) @(posedge clk);
+    $display("  first pass sent, %0d descriptors", packets_seen);
+
+    // rewind to SSN 1; the ACK that retired SSNs 1 and 2 moves the resend to SSN 3
+    foreach (resend[i]) expected[0].push_back(resend[i]);
+    adv_before = advances_taken;
+    body = '0;
+    body[`BSR_LB_REW_PSN] = 24'(first_psn[0]);
+    body[`BSR_LB_REW_OFFSET] = 32'd0;
+    body[`BSR_LB_REW_SSN] = 24'd1;
+    body[`BSR_LB_REW_SQ_IDX] = 16'd0;
+    $display("  REWIND to SSN 1 at PSN %06h, ADVANCE to SSN 3 at PSN %06h", 24'(first_psn[0]),
+             24'(first_psn[2]));
+    send_local_item(0, `BSR_LK_REWIND, body);
+    body = '0;
+    body[`BSR_LB_ADV_SSN] = 24'd3;
+    body[`BSR_LB_ADV_PSN] = 24'(first_psn[2]);
+    body[`BSR_LB_ADV_SQ_IDX] = 16'd2;
+    send_local_item(0, `BSR_LK_ADVANCE, body);
+    send_credit(0, 2, first_psn[2]);
+    retired[0] = 2;
+    free_pending += 2;
+    while (advances_taken == adv_before) @(posedge clk);
+
+    // software reuses the slots of SSNs 1 and 2 once their CQEs are out
+    @(negedge clk);
+    $display("  slots 0 and 1 rewritten with SSNs 5 and 6");
+    post_one(0, `BSR_WQE_READ, 5000, 64'h0000_0032_0000_0000);
+    post_one(0, `BSR_WQE_SEND, 0, 64'h0000_0033_0000_0000);
+    ring(0);
+    wait_left(0, 0, 20000, "resend");
+
+    // retire the rest
+    send_credit(0, 6, ref_psn[0]);
+    retired[0] = 6;
+    free_pending += 4;
+    directed_finish();
+  endtask
+
+  // a Read whose last response PSN reaches half the PSN space waits for CREDIT
+  task automatic case_half_window();
+    int una;
+    int blocked_before;
+    qp_pmtu_code[0] = 1;
+    qp_pmtu[0] = 256;
+    qp_sq_log[0] = 3;
+    ref_psn[0] = 24'hFF_FF00;
+    una = ref_psn[0];
+    model_completion = 1'b0;
+    directed_start(1);
+
+    // 2^22 and 2^22 - 2 response PSNs, then a Read ending exactly 2^23 above
+    post_one(0, `BSR_WQE_READ, 32'h4000_0000, 64'h0000_0041_0000_0000);
+    post_one(0, `BSR_WQE_READ, 32'h4000_0000 - 512, 64'h0000_0042_0000_0000);
+    post_one(0, `BSR_WQE_READ, 768, 64'h0000_0043_0000_0000);
+    $display("  third Read ends at PSN %06h, oldest unacknowledged PSN %06h", 24'(ref_psn[0] - 1),
+             24'(una));
+    ring(0);
+    wait_left(0, 1, 20000, "first two Reads");
+    repeat (3000) @(posedge clk);
+    if (expected[0].size() != 1 || expected_ap[0].size() != 1)
+      fail("Read at 2^23 above the oldest PSN was sent");
+    $display("  third Read held, %0d blocked session ends", sess_blocked[0]);
+    if (sess_blocked[0] == 0) fail("QP never ended a session blocked");
+
+    // a CREDIT that keeps the oldest PSN keeps the Read held
+    blocked_before = sess_blocked[0];
+    send_credit(0, 0, una);
+    repeat (3000) @(posedge clk);
+    if (expected[0].size() != 1 || expected_ap[0].size() != 1)
+      fail("Read sent after a CREDIT that did not move the oldest PSN");
+    $display("  still held, %0d more blocked session ends", sess_blocked[0] - blocked_before);
+
+    // one PSN of progress releases it
+    send_credit(0, 0, una + 1);
+    wait_left(0, 0, 20000, "released Read");
+    $display("  third Read sent");
+
+    send_credit(0, 3, ref_psn[0]);
+    retired[0] = 3;
+    free_pending += 3;
+    directed_finish();
+  endtask
+
+  // a QP in the middle of a Write keeps sending while the record pool is empty
+  task automatic case_pool_mid_message();
+    int start;
+    int ends_before;
+    int count;
+    int fillers = 8191;
+    for (int q = 1; q <= 8; q++) qp_sq_log[q] = 10;
+    qp_pmtu_code[0] = 1;
+    qp_pmtu[0] = 256;
+    qp_weight[0] = 1;
+    rec_cap = 8192;
+    model_completion = 1'b0;
+    directed_start(9);
+
+    // eight QPs take all records but one with zero-length Sends
+    for (int q = 1; q <= 8; q++) begin
+      count = (q == 8) ? fillers - 7 * 1024 : 1024;
+      for (int n = 0; n < count; n++) post_one(q, `BSR_WQE_SEND, 0, 64'h0000_0050_0000_0000);
+      ring(q);
+    end
+    start = cycle;
+    while (appends_seen < fillers && cycle - start < 300000) @(negedge clk);
+    $display("  %0d records taken in %0d cycles", appends_seen, cycle - start);
+    if (appends_seen != fillers) fail($sformatf("only %0d of %0d filler appends", appends_seen, fillers));
+
+    // a 256-packet Write takes the last record, with a Send behind it
+    post_one(0, `BSR_WQE_WRITE, 65536, 64'h0000_0021_0000_0000);
+    post_one(0, `BSR_WQE_SEND, 100, 64'h0000_0022_0000_0000);
+    ring(0);
+    start = cycle;
+    while (appends_seen < fillers + 1 && cycle - start < 20000) @(negedge clk);
+    ends_before = sess_ends[0];
+    $display("  pool empty with %0d Write packets left", expected[0].size() - 1);
+    if (expected[0].size() < 200) fail("Write nearly done before the pool ran out");
+
+    // a new WQE on another QP finds the pool empty
+    post_one(8, `BSR_WQE_SEND, 0, 64'h0000_0050_0000_0000);
+    ring(8);
+
+    wait_left(0, 1, 200000, "Write with the pool empty");
+    $display("  Write finished over %0d more sessions with no record free", sess_ends[0] - ends_before);
+    if (sess_ends[0] == ends_before) fail("Write never needed a new grant while the pool was empty");
+    repeat (3000) @(posedge clk);
+    if (appends_seen != fillers + 1)
+      fail($sformatf("%0d appends with %0d records", appends_seen, fillers + 1));
+    if (expected_ap[0].size() != 1 || expected_ap[8].size() != 1)
+      fail("a new WQE started while the pool was empty");
+    $display("  new WQEs held, %0d sessions ended blocked; freeing records", blocked_ends);
+
+    model_completion = 1'b1;
+    directed_finish();
+  endtask
+
+  task automatic run_directed(string name);
+    $display("case %s", name);
+    case (name)
+      "advance_resend": case_advance_resend();
+      "half_window": case_half_window();
+      "pool_mid_message": case_pool_mid_message();
+      default: fail({"unknown case ", name});
+    endcase
+    if (errors != 0) $display("TEST FAILED: %0d errors", errors);
+    else $display("TEST PASSED");
+  endtask
+
   initial begin
     int done_cycle;
     int limit;
@@ -942,6 +1224,11 @@ module tb_bsr_req_tx;
       appended_ssn[q] = 0;  // SSNs start at one
       posted[q] = 0;
       retired[q] = 0;
+    end
+
+    if ($value$plusargs("test=%s", test_name)) begin
+      run_directed(test_name);
+      $finish;
     end
 
     $display("reset");
