@@ -23,14 +23,15 @@ exist yet says so.
      - high
      - The host data width follows the build: 512 bits at 200G, 1,024 bits at
        400G.
-     - not yet covered
+     - ``dma_random_400g_s1`` (one beat per cycle each way at 1,024 bits)
+       and ``top_write_rate_400g``
    * - R2
      - 33 QPs miss while all 32 wait entries are busy. The 33rd miss holds its
        port, the replays behind it cannot enter, and the port deadlocks.
      - high
      - A miss with no free wait entry is refused and retried at its source.
        Replays have their own lane ahead of new items.
-     - not yet covered
+     - ``qpc_cold``, ``qpc_cold_s2``, ``qpc_ship_cold``
    * - R3
      - One lost response of a 16-packet Read makes each later response an
        implied NAK, each spending a retry, and the QP errs.
@@ -38,7 +39,7 @@ exist yet says so.
      - One rewind per gap. After a rewind to an awaited Read or Atomic
        response PSN, later responses are discarded until that PSN arrives or
        the timer fires.
-     - not yet covered
+     - ``req_comp_read_gap``; ``model/gbn.m``
    * - R4
      - A placement write or writeback returns SLVERR, yet the ACK or CQE
        waiting on it reports success, or the next fill loads a stale context.
@@ -46,14 +47,15 @@ exist yet says so.
      - The done write number passes an errored write only after its unit has
        recorded the error. A failed writeback marks the QPN and its next fill
        moves the QP to ERR.
-     - not yet covered
+     - ``qpc_wb_error`` (writeback), ``resp_slverr`` (placement),
+       ``cq_200g`` (CQE write)
    * - R5
      - A duplicate Atomic matches a replay entry whose value is not yet
        written, and is answered with garbage.
      - high
      - A duplicate Atomic is answered only from an entry whose value is
        present, and waits behind the original otherwise.
-     - not yet covered
+     - not yet covered, because atomics are not built
    * - R6
      - An evicted QP has a parked ACK and a parked timer expiry. The expiry is
        processed first, the QP errs, and the ACK then retires a WQE that the
@@ -62,60 +64,63 @@ exist yet says so.
      - Wait entries replay in arrival order across both ports, and the
        completion unit takes both on one ordered stream. The error fence is
        set where the error is decided.
-     - not yet covered
+     - ``qpc_order``, ``qpc_fill_arrival``, ``req_comp_fatal``;
+       ``model/qpc_pipe.m``
    * - R7
      - A single-QP Write stream moves the pending ACK on every packet, so the
        ACK chases its own write fence and never leaves.
      - medium
      - Two snapshots per QP: a fenced ACK that waits for its writes and the
        latest, promoted when the fenced one leaves.
-     - not yet covered
+     - ``resp_stream``
    * - R8
      - Two QPs on one SRQ bind the same WQE in consecutive cycles because the
        slot bypass does not cover the SRQ index.
      - high
      - Every table not keyed by the slot has its own same-key bypass.
-     - not yet covered
+     - ``resp_srq``, ``cq_200g``
    * - R9
      - A Send waits for a receive WQE that is not yet on chip, and the next
        request, already past lookup, is dropped as out of sequence.
      - medium
      - While a receive-WQE wait is open, the responder parks every later
        request of that QP in lookup order.
-     - not yet covered
+     - ``resp_nowqe``
    * - R10
      - An empty RQ draws an RNR NAK, the next request a NAK-sequence, which
        spends a transport retry every round trip until the QP errs.
      - high
      - Every NAK, RNR included, sets the NAK-sent flag. A NAK-sequence at the
        PSN an RNR wait holds is ignored.
-     - not yet covered
+     - ``resp_rnr``, ``req_comp_rnr``
    * - R11
      - A 0-byte Send stream needs more than one slice access per cycle on a
        single-port memory.
      - high
      - Per-item state lives in flops or 1R1W register files. Single-port
        memories hold only state written at fills or every other cycle.
-     - not yet covered
+     - ``parse_200g_s1`` (back-to-back minimum frames); macro counts in
+       the synthesis results
    * - R12
      - A NAK with 250 one-packet WQEs unacknowledged walks 249 records, and 16
        queued 4 KB packets leave before the retransmission.
      - high
      - A per-QP cap on unacknowledged WQEs. A rewind voids the QP's issued
        but unsent packets.
-     - not yet covered
+     - ``req_tx_cap``, ``req_comp_nak_mid``; the NAK-latency figure is
+       not yet measured
    * - R13
      - With every QP armed, expiries of uncached QPs back up behind 32 wait
        entries, and late rows fire up to 1.52 ticks late.
      - high
      - Expiry is recorded in a bitmap at the row's fixed scan slot, and
        delivery follows, paced by free wait entries.
-     - not yet covered
+     - ``timer_full``, ``timer_full_400g``, ``timer_throttle``
    * - R14
      - The pacing wait is a divide on signals.
      - medium
      - The wait is the deficit times a reciprocal from a constant table.
-     - not yet covered
+     - ``cc_200g_s1``, ``cc_400g_s1``
    * - R15
      - After a rewind, late ACKs retire every WQE and software reuses the SQ
        slots. The resend then fetches a new WQE under an old PSN, which the
@@ -123,13 +128,14 @@ exist yet says so.
      - high
      - The completion unit sends an ADVANCE to the first unretired WQE and
        holds those CQEs until it is taken.
-     - not yet covered
+     - ``req_comp_advance_order``, ``req_tx_advance_resend``;
+       ``model/gbn.m``
    * - R16
      - With the record pool empty, every QP in mid-message leaves the ready
        set, and no record can free because no message ends.
      - high
      - Record, cap and ORD blocks apply only at the start of a new WQE.
-     - not yet covered
+     - ``req_tx_pool_mid_message``
    * - R17
      - After a rewind into a Write, the peer answers the resent packets with
        one coalesced ACK above the rewind PSN, which is discarded until the
@@ -137,25 +143,26 @@ exist yet says so.
      - high
      - Discard above the rewind PSN only while it is an awaited Read or
        Atomic response.
-     - not yet covered
+     - ``req_comp_coalesced_after_rewind``; ``model/gbn.m``
    * - R18
      - A key is invalidated while a Write to it is in progress, and later
        packets or queued writes land in pages that were handed back.
      - high
      - Key invalidation is a command that blocks, purges and drains before it
        completes. Every Write packet rechecks its key.
-     - not yet covered
+     - ``mpt_200g`` (invalidation with drain), ``resp_access`` (key
+       checked on every Write packet)
    * - R19
      - A NAK-sequence leaves before an earlier Write's placement completes,
        and that write then fails, after the requester has completed it.
      - high
      - Every NAK waits for the placement writes below its PSN, and turns into
        a remote operation error if one failed.
-     - not yet covered
+     - ``resp_nakwait``, ``resp_slverr``
    * - R20
      - Three 1 GiB Reads at a 256-byte PMTU span more than half the PSN space,
        so a retried Read is classified out of sequence and never answered.
      - high
      - A new WQE is held until its last PSN is less than 2^23 above the
        oldest unacknowledged PSN.
-     - not yet covered
+     - ``req_tx_half_window``

@@ -191,7 +191,7 @@ final model.
      - Decision 11.
      - Duplicate a Send First that finds an empty receive queue, post a
        receive WQE before the copy arrives, and check that the requester
-       resumes at the cursor.
+       resumes at the cursor (``req_comp_rnr_retired``).
    * - RNR NAK acknowledges a lost atomic result
      - The atomic response is dropped. The next Send finds the receive queue
        empty and draws an RNR NAK at the next PSN. The requester takes it as
@@ -199,7 +199,8 @@ final model.
        gets its result, so the retry counter runs out.
      - Decision 6 (RNR NAK case).
      - Drop an atomic response ahead of an RNR NAK and check that the Atomic
-       is resent and answered from the replay entry.
+       is resent and answered from the replay entry. Not yet written, because
+       atomics are not built.
    * - Transmitter fetches a reused slot
      - The requester rewinds. ACKs then retire the WQEs that the resend has
        not reached, new WQEs are posted into the freed slots, and the resend
@@ -207,7 +208,8 @@ final model.
      - Advance the resend position to the first unretired WQE on every
        retirement.
      - Rewind, let a coalesced ACK retire the WQEs ahead of the resend, post
-       into the freed slots, and check the first resent WQE.
+       into the freed slots, and check the first resent WQE
+       (``req_comp_advance_order``, ``req_tx_advance_resend``).
    * - One lost Send packet exhausts the retry counter
      - The second packet of a two-packet Send is lost and the timer rewinds
        to the first packet. The coalesced ACK of the resent packets is above
@@ -215,14 +217,15 @@ final model.
        the counter runs out.
      - A response at or above a Send gap PSN acknowledges it.
      - Drop the second packet of a two-packet Send and check that one timeout
-       and one coalesced ACK complete the WQE.
+       and one coalesced ACK complete the WQE
+       (``req_comp_coalesced_after_rewind``).
    * - One lost read response exhausts the retry counter
      - The first response of the Read is dropped. Every later response of the
        same Read is an implied NAK and counts again.
      - After a rewind to an awaited response PSN, discard responses above it
        without counting until that PSN arrives or the timer fires.
      - Drop the first response of a three-packet Read and check that there is
-       exactly one rewind and one retry count.
+       exactly one rewind and one retry count (``req_comp_read_gap``).
 
 Taking out decisions 3, 7 and 12, or the rule that ignores a NAK-sequence at
 the PSN of an RNR wait, breaks no property at this size. They are kept
@@ -328,26 +331,28 @@ the failures below.
        writeback.
      - Issue a fill only after the writeback response for its QP.
      - Evict a QP and send one of its items at once while the writeback
-       response is held back. Check that the fill waits.
+       response is held back. Check that the fill waits
+       (``qpc_fill_after_wb``).
    * - Replaying entry finds its slot taken
      - With two wait entries, the second entry chooses the slot that the first
        one reserved. The first entry's fill then lands in a slot that now
        holds another QP.
      - Decision 3.
      - Open two wait entries while one slot is pinned, and check that the
-       second entry waits for a victim.
+       second entry waits for a victim (``qpc_reserve``).
    * - Items executed out of order (no bypass)
      - Two items of one QP issue in back-to-back cycles. The second reads the
        counter before the first one's result is written.
      - Same-slot bypass from execute to read.
-     - Issue back-to-back items of one QP and check the counter.
+     - Issue back-to-back items of one QP and check the counter
+       (``qpc_order``, ``qpc_random``).
    * - Items executed out of order (hit overtakes parked items)
      - An item that arrives after the fill hits the valid tag and issues ahead
        of the items parked on the entry.
      - Park on an open entry even on a valid tag, and let the replay lane go
        ahead of the ports.
      - Complete a fill while more items for that QP arrive on both ports, and
-       check the order at the owning unit.
+       check the order at the owning unit (``qpc_fill_arrival``).
 
 Either rule of the last fix is enough on its own in this model, because the
 replay lane and the ports share the issue queue. Both are kept.
