@@ -372,10 +372,17 @@ module bsr_cq_eq (
     end
   end
 
+  // Reset the index and load it only from a queued entry, because it drives the
+  // table read address in every cycle and the empty queue holds unknown data.
   always @(posedge clk) begin
-    if (irq_state_reg == IRQ_IDLE) begin
+    if (rst) begin
+      irq_index_reg <= {VEC_W{1'b0}};
+    end else if (irq_state_reg == IRQ_IDLE && irq_valid) begin
       irq_index_reg <= irq_word[SEQ_W+:VEC_W];
     end
+  end
+
+  always @(posedge clk) begin
     if (irq_state_reg == IRQ_READ) begin
       msix_addr_reg <= s_msix_rd_data[`BSR_MSIX_ADDR];
       msix_word_reg <= s_msix_rd_data[`BSR_MSIX_DATA];

@@ -182,6 +182,7 @@ module bsr_resp_rx_exec #(
   localparam [7:0] SYN_REM_ACCESS = {`BSR_SYN_NAK, `BSR_NAK_REM_ACCESS};
   localparam [7:0] SYN_REM_OP = {`BSR_SYN_NAK, `BSR_NAK_REM_OP};
   localparam [7:0] FLAG_IMM = 8'd1 << `BSR_CQE_FLAG_IMM;
+  localparam [7:0] FLAG_SOLICITED = 8'd1 << `BSR_CQE_FLAG_SOLICITED;
 
   assign lookup_srqn = lookup_ctx[CF_SRQN+:`BSR_SRQN_W];
 
@@ -208,6 +209,7 @@ module bsr_resp_rx_exec #(
   wire [7:0] opcode = header[`BSR_PH_OPCODE];
   wire [PSN_W-1:0] psn = header[`BSR_PH_PSN];
   wire ack_request = header[`BSR_PH_ACKREQ];
+  wire [7:0] se_flag = header[`BSR_PH_SE] ? FLAG_SOLICITED : 8'd0;
   wire [`BSR_PKTLEN_W-1:0] paylen = header[`BSR_PH_PAYLEN];
   wire [LEN_W-1:0] paylen_wide = {{(LEN_W - `BSR_PKTLEN_W) {1'b0}}, paylen};
   wire [`BSR_LEN_W-1:0] dmalen = header[`BSR_PH_DMALEN];
@@ -551,7 +553,7 @@ module bsr_resp_rx_exec #(
                 job_place = paylen != {`BSR_PKTLEN_W{1'b0}};
                 job_fail_syn = SYN_REM_OP;
                 job_fail_status = `BSR_ST_LOC_PROT_ERR;
-                job_cq_flags = op_imm ? FLAG_IMM : 8'd0;
+                job_cq_flags = (op_imm ? FLAG_IMM : 8'd0) | se_flag;
                 if (op_binds && src_werr) begin
                   // receive WQE read failed
                   stat_nak_err = 1'b1;
@@ -591,7 +593,7 @@ module bsr_resp_rx_exec #(
                 job_wqe_bound = op_binds;
                 job_cq_opcode = `BSR_CQE_OP_RECV_WRITE_IMM;
                 job_cq_byte_len = write_total;
-                job_cq_flags = FLAG_IMM;
+                job_cq_flags = FLAG_IMM | se_flag;
                 if (op_binds && src_werr) begin
                   stat_nak_err = 1'b1;
                   fence_set = 1'b1;

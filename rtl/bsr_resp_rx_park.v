@@ -189,7 +189,13 @@ module bsr_resp_rx_park #(
       opened_next[free_index] = 1'b0;
     end
 
-    // a replayed item waits again, and later copies become stale
+    if (replay_issue) begin
+      rd_ptr_next[replay_index] = rd_ptr_reg[replay_index] + 1'b1;
+    end
+
+    // A rewait must win over a replay issued from the same context in this
+    // cycle, because that copy is already stale and its read pointer step
+    // would skip the items still to be replayed.
     if (act_valid && act_rewait) begin
       state_next[act_ctx]  = ST_WAIT;
       rd_ptr_next[act_ctx] = cm_ptr_reg[act_ctx];
@@ -208,10 +214,6 @@ module bsr_resp_rx_park #(
           state_next[i] = ST_REPLAY;
         end
       end
-    end
-
-    if (replay_issue) begin
-      rd_ptr_next[replay_index] = rd_ptr_reg[replay_index] + 1'b1;
     end
 
     if (open_found && m_xwait_open_ready) begin

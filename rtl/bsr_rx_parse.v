@@ -136,16 +136,7 @@ module bsr_rx_parse #(
   localparam [HDR_BYTES*8-1:0] KEEP_PLAIN = icrc_keep(0);
   localparam [HDR_BYTES*8-1:0] KEEP_VLAN = icrc_keep(1);
 
-  reg  live_reg;
-  wire live = live_reg && !rst;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      live_reg <= 1'b0;
-    end else begin
-      live_reg <= 1'b1;
-    end
-  end
+  wire live = !rst;
 
   assign s_axis_rx_tready = live;
 
