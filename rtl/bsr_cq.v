@@ -136,6 +136,18 @@ module bsr_cq (
 
   assign s_db_ready = db_cq ? ring_db_ready : eq_db_ready;
 
+  // A done number one cycle old only holds requests back a cycle longer, and
+  // it keeps the port off the path into the CQ table read.
+  reg [`BSR_WSEQ_W-1:0] done_seq_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      done_seq_reg <= {`BSR_WSEQ_W{1'b0}};
+    end else begin
+      done_seq_reg <= s_wr_done_seq;
+    end
+  end
+
   // completion requests wait for their data
   wire cr_valid;
   wire cr_ready;
@@ -150,7 +162,7 @@ module bsr_cq (
       .s_cr_valid(s_cr_valid),
       .s_cr_ready(s_cr_ready),
       .s_cr_data(s_cr_data),
-      .s_wr_done_seq(s_wr_done_seq),
+      .s_wr_done_seq(done_seq_reg),
       .m_cr_valid(cr_valid),
       .m_cr_ready(cr_ready),
       .m_cr_data(cr_data)
@@ -455,7 +467,7 @@ module bsr_cq (
       .s_misc_ready(misc_ready),
       .s_misc_type(misc_type),
       .s_misc_source(misc_source),
-      .s_wr_done_seq(s_wr_done_seq),
+      .s_wr_done_seq(done_seq_reg),
       .m_eqe_valid(eqe_valid),
       .m_eqe_ready(eqe_ready),
       .m_eqe_addr(eqe_addr),

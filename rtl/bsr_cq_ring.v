@@ -62,6 +62,10 @@ module bsr_cq_ring (
   localparam CQE_FIFO_W = 256 + ADDR_W + CQN_W + 1 + EQN_W;
   localparam EVENT_FIFO_DEPTH = 4;
   localparam EVENT_FIFO_W = 8 + 24 + EQN_W;
+  localparam KNOWN_WORD_W = 64;
+  localparam KNOWN_BIT_W = 6;
+  localparam KNOWN_WORDS = `BSR_NUM_CQ / KNOWN_WORD_W;
+  localparam KNOWN_AW = CQN_W - KNOWN_BIT_W;
 
   // item kinds
   localparam [1:0] ITEM_CR = 2'd0;
@@ -191,34 +195,69 @@ module bsr_cq_ring (
   reg [CQN_W-1:0] last_cqn_reg;
   reg [CFG_W-1:0] last_cfg_reg;
   reg [STATE_W-1:0] last_state_reg;
-  reg cfg_known_reg[0:`BSR_NUM_CQ-1];
 
   wire bypass = last_valid_reg && (last_cqn_reg == p1_cqn_reg);
   wire [CFG_W-1:0] cfg_cur = bypass ? last_cfg_reg : cfg_rd;
   wire [STATE_W-1:0] state_cur = bypass ? last_state_reg : state_rd;
 
-  // A CQ never written since reset reads as invalid without a RAM sweep.
-  reg known_reg;
+  // Known bits mark the CQs written since reset, 64 to a RAM word. A word
+  // never written since reset reads as zero through its valid flop, so reset
+  // needs no RAM sweep.
+  wire [KNOWN_AW-1:0] known_rd_addr = p0_cqn[CQN_W-1:KNOWN_BIT_W];
+  wire [KNOWN_AW-1:0] known_addr = p1_cqn_reg[CQN_W-1:KNOWN_BIT_W];
+  wire [KNOWN_BIT_W-1:0] known_bit = p1_cqn_reg[KNOWN_BIT_W-1:0];
+  wire [KNOWN_WORD_W-1:0] known_rd;
+  reg [KNOWN_WORDS-1:0] known_word_valid_reg;
+  reg known_rd_valid_reg;
+  reg known_last_valid_reg;
+  reg [KNOWN_AW-1:0] known_last_addr_reg;
+  reg [KNOWN_WORD_W-1:0] known_last_word_reg;
 
   always @(posedge clk) begin
     if (take) begin
-      known_reg <= cfg_known_reg[p0_cqn];
+      known_rd_valid_reg <= known_word_valid_reg[known_rd_addr];
     end
   end
 
-  integer i;
+  // take the word of the last write to the same address
+  wire known_bypass = known_last_valid_reg && (known_last_addr_reg == known_addr);
+  wire [KNOWN_WORD_W-1:0] known_word = known_bypass ? known_last_word_reg :
+      (known_rd_valid_reg ? known_rd : {KNOWN_WORD_W{1'b0}});
+  wire [KNOWN_WORD_W-1:0] known_word_new = known_word |
+      ({{(KNOWN_WORD_W - 1) {1'b0}}, 1'b1} << known_bit);
+  wire known = known_word[known_bit];
+
+  bsr_ram_1r1w #(
+      .DEPTH(KNOWN_WORDS),
+      .WIDTH(KNOWN_WORD_W)
+  ) u_known (
+      .clk(clk),
+      .rst(rst),
+      .wr_en(cfg_wr),
+      .wr_addr(known_addr),
+      .wr_data(known_word_new),
+      .rd_en(take),
+      .rd_addr(known_rd_addr),
+      .rd_data(known_rd)
+  );
 
   always @(posedge clk) begin
     if (rst) begin
-      for (i = 0; i < `BSR_NUM_CQ; i = i + 1) begin
-        cfg_known_reg[i] <= 1'b0;
-      end
+      known_word_valid_reg <= {KNOWN_WORDS{1'b0}};
+      known_last_valid_reg <= 1'b0;
     end else if (cfg_wr) begin
-      cfg_known_reg[p1_cqn_reg] <= 1'b1;
+      known_word_valid_reg[known_addr] <= 1'b1;
+      known_last_valid_reg <= 1'b1;
     end
   end
 
-  wire known = bypass || known_reg;
+  always @(posedge clk) begin
+    if (cfg_wr) begin
+      known_last_addr_reg <= known_addr;
+      known_last_word_reg <= known_word_new;
+    end
+  end
+
   wire [63:0] c_base = cfg_cur[63:0];
   wire [4:0] c_log = cfg_cur[68:64];
   wire [EQN_W-1:0] c_eqn = cfg_cur[69+:EQN_W];

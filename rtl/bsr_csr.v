@@ -220,45 +220,44 @@ module bsr_csr (
   reg [4:0] fwtx_log_reg;
   reg [15:0] fwtx_prod_reg;
 
-  // current value of a storage register
-  function [31:0] stored;
-    input [15:0] addr;
-    begin
-      stored = 32'd0;
-      case (addr)
-        `BSR_REG_CONTROL: stored = {31'd0, control_enable_reg};
-        `BSR_REG_CTX_BASE_LO: stored = ctx_base_reg[31:0];
-        `BSR_REG_CTX_BASE_HI: stored = ctx_base_reg[63:32];
-        `BSR_REG_RESP_BASE_LO: stored = resp_base_reg[31:0];
-        `BSR_REG_RESP_BASE_HI: stored = resp_base_reg[63:32];
-        `BSR_REG_REC_CAP: stored = {16'd0, rec_cap_reg};
-        `BSR_REG_QUANTUM: stored = {8'd0, quantum_reg};
-        `BSR_REG_ACK_COALESCE: stored = {24'd0, ack_coalesce_reg};
-        `BSR_REG_ENTROPY_SEED: stored = {16'd0, entropy_seed_reg};
-        `BSR_REG_CMD_QPN: stored = {16'd0, cmd_qpn_reg};
-        `BSR_REG_CMD_ARG: stored = cmd_arg_reg;
-        `BSR_REG_CMD_OP: stored = {29'd0, cmd_op_reg};
-        `BSR_REG_TBL_SELECT: stored = {29'd0, tbl_select_reg};
-        `BSR_REG_TBL_INDEX: stored = {16'd0, tbl_index_reg};
-        `BSR_REG_FWRX_BASE_LO: stored = fwrx_base_reg[31:0];
-        `BSR_REG_FWRX_BASE_HI: stored = fwrx_base_reg[63:32];
-        `BSR_REG_FWRX_LOG: stored = {27'd0, fwrx_log_reg};
-        `BSR_REG_FWRX_CONS: stored = {16'd0, fwrx_cons_reg};
-        `BSR_REG_FWTX_BASE_LO: stored = fwtx_base_reg[31:0];
-        `BSR_REG_FWTX_BASE_HI: stored = fwtx_base_reg[63:32];
-        `BSR_REG_FWTX_LOG: stored = {27'd0, fwtx_log_reg};
-        `BSR_REG_FWTX_PROD: stored = {16'd0, fwtx_prod_reg};
-        default: begin
-          if (addr[15:5] == TBL_DATA_BASE[15:5]) begin
-            stored = tbl_data_reg[addr[4:2]];
-          end
-          if (addr[15:6] == CC_BASE[15:6]) begin
-            stored = cc_param_reg[addr[5:2]];
-          end
+  // current value of the register being written
+  reg [31:0] w_stored;
+
+  always @(*) begin
+    w_stored = 32'd0;
+    case (w1_addr_reg)
+      `BSR_REG_CONTROL: w_stored = {31'd0, control_enable_reg};
+      `BSR_REG_CTX_BASE_LO: w_stored = ctx_base_reg[31:0];
+      `BSR_REG_CTX_BASE_HI: w_stored = ctx_base_reg[63:32];
+      `BSR_REG_RESP_BASE_LO: w_stored = resp_base_reg[31:0];
+      `BSR_REG_RESP_BASE_HI: w_stored = resp_base_reg[63:32];
+      `BSR_REG_REC_CAP: w_stored = {16'd0, rec_cap_reg};
+      `BSR_REG_QUANTUM: w_stored = {8'd0, quantum_reg};
+      `BSR_REG_ACK_COALESCE: w_stored = {24'd0, ack_coalesce_reg};
+      `BSR_REG_ENTROPY_SEED: w_stored = {16'd0, entropy_seed_reg};
+      `BSR_REG_CMD_QPN: w_stored = {16'd0, cmd_qpn_reg};
+      `BSR_REG_CMD_ARG: w_stored = cmd_arg_reg;
+      `BSR_REG_CMD_OP: w_stored = {29'd0, cmd_op_reg};
+      `BSR_REG_TBL_SELECT: w_stored = {29'd0, tbl_select_reg};
+      `BSR_REG_TBL_INDEX: w_stored = {16'd0, tbl_index_reg};
+      `BSR_REG_FWRX_BASE_LO: w_stored = fwrx_base_reg[31:0];
+      `BSR_REG_FWRX_BASE_HI: w_stored = fwrx_base_reg[63:32];
+      `BSR_REG_FWRX_LOG: w_stored = {27'd0, fwrx_log_reg};
+      `BSR_REG_FWRX_CONS: w_stored = {16'd0, fwrx_cons_reg};
+      `BSR_REG_FWTX_BASE_LO: w_stored = fwtx_base_reg[31:0];
+      `BSR_REG_FWTX_BASE_HI: w_stored = fwtx_base_reg[63:32];
+      `BSR_REG_FWTX_LOG: w_stored = {27'd0, fwtx_log_reg};
+      `BSR_REG_FWTX_PROD: w_stored = {16'd0, fwtx_prod_reg};
+      default: begin
+        if (w1_addr_reg[15:5] == TBL_DATA_BASE[15:5]) begin
+          w_stored = tbl_data_reg[w1_addr_reg[4:2]];
         end
-      endcase
-    end
-  endfunction
+        if (w1_addr_reg[15:6] == CC_BASE[15:6]) begin
+          w_stored = cc_param_reg[w1_addr_reg[5:2]];
+        end
+      end
+    endcase
+  end
 
   // write decode
 
@@ -375,7 +374,7 @@ module bsr_csr (
   assign w1_fire = w1_valid_reg && b_s_ready && streams_ready;
 
   wire w_apply = w1_fire && w_ok;
-  wire [31:0] w_merged = merge(stored(w1_addr_reg), wdata, w1_strb_reg);
+  wire [31:0] w_merged = merge(w_stored, wdata, w1_strb_reg);
 
   // register updates
   always @(posedge clk) begin
@@ -634,6 +633,45 @@ module bsr_csr (
     end
   end
 
+  // current value of the register being read
+  reg [31:0] r_stored;
+
+  always @(*) begin
+    r_stored = 32'd0;
+    case (r1_addr_reg)
+      `BSR_REG_CONTROL: r_stored = {31'd0, control_enable_reg};
+      `BSR_REG_CTX_BASE_LO: r_stored = ctx_base_reg[31:0];
+      `BSR_REG_CTX_BASE_HI: r_stored = ctx_base_reg[63:32];
+      `BSR_REG_RESP_BASE_LO: r_stored = resp_base_reg[31:0];
+      `BSR_REG_RESP_BASE_HI: r_stored = resp_base_reg[63:32];
+      `BSR_REG_REC_CAP: r_stored = {16'd0, rec_cap_reg};
+      `BSR_REG_QUANTUM: r_stored = {8'd0, quantum_reg};
+      `BSR_REG_ACK_COALESCE: r_stored = {24'd0, ack_coalesce_reg};
+      `BSR_REG_ENTROPY_SEED: r_stored = {16'd0, entropy_seed_reg};
+      `BSR_REG_CMD_QPN: r_stored = {16'd0, cmd_qpn_reg};
+      `BSR_REG_CMD_ARG: r_stored = cmd_arg_reg;
+      `BSR_REG_CMD_OP: r_stored = {29'd0, cmd_op_reg};
+      `BSR_REG_TBL_SELECT: r_stored = {29'd0, tbl_select_reg};
+      `BSR_REG_TBL_INDEX: r_stored = {16'd0, tbl_index_reg};
+      `BSR_REG_FWRX_BASE_LO: r_stored = fwrx_base_reg[31:0];
+      `BSR_REG_FWRX_BASE_HI: r_stored = fwrx_base_reg[63:32];
+      `BSR_REG_FWRX_LOG: r_stored = {27'd0, fwrx_log_reg};
+      `BSR_REG_FWRX_CONS: r_stored = {16'd0, fwrx_cons_reg};
+      `BSR_REG_FWTX_BASE_LO: r_stored = fwtx_base_reg[31:0];
+      `BSR_REG_FWTX_BASE_HI: r_stored = fwtx_base_reg[63:32];
+      `BSR_REG_FWTX_LOG: r_stored = {27'd0, fwtx_log_reg};
+      `BSR_REG_FWTX_PROD: r_stored = {16'd0, fwtx_prod_reg};
+      default: begin
+        if (r1_addr_reg[15:5] == TBL_DATA_BASE[15:5]) begin
+          r_stored = tbl_data_reg[r1_addr_reg[4:2]];
+        end
+        if (r1_addr_reg[15:6] == CC_BASE[15:6]) begin
+          r_stored = cc_param_reg[r1_addr_reg[5:2]];
+        end
+      end
+    endcase
+  end
+
   // read multiplexer
   wire r_in_tbl_data = r1_addr_reg[15:5] == TBL_DATA_BASE[15:5];
   wire r_in_cc = r1_addr_reg[15:6] == CC_BASE[15:6];
@@ -666,11 +704,11 @@ module bsr_csr (
       `BSR_REG_TBL_SELECT, `BSR_REG_TBL_INDEX, `BSR_REG_FWRX_BASE_LO, `BSR_REG_FWRX_BASE_HI,
       `BSR_REG_FWRX_LOG, `BSR_REG_FWRX_CONS, `BSR_REG_FWTX_BASE_LO, `BSR_REG_FWTX_BASE_HI,
       `BSR_REG_FWTX_LOG, `BSR_REG_FWTX_PROD:
-      r_data = stored(r1_addr_reg);
+      r_data = r_stored;
       default: begin
         r_mapped = r_in_tbl_data || r_in_cc || r_in_stat || r_in_msix;
         if (r_in_tbl_data || r_in_cc) begin
-          r_data = stored(r1_addr_reg);
+          r_data = r_stored;
         end
         if (r_in_stat) begin
           r_data = stat_value;

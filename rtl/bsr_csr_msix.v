@@ -108,8 +108,19 @@ module bsr_csr_msix (
     end
   end
 
-  assign rd_data = (rd_sel_reg == SEL_CTRL) ? {31'd0, rd_mask_reg} :
-      host_rd_data[32*rd_sel_reg+:32];
+  // The control word has no RAM column, so select it before indexing.
+  reg [31:0] rd_word;
+
+  always @(*) begin
+    case (rd_sel_reg)
+      2'd0: rd_word = host_rd_data[0+:32];
+      2'd1: rd_word = host_rd_data[32+:32];
+      2'd2: rd_word = host_rd_data[64+:32];
+      default: rd_word = {31'd0, rd_mask_reg};
+    endcase
+  end
+
+  assign rd_data = rd_word;
 
   // completion-engine read
   reg engine_mask_reg;

@@ -47,8 +47,8 @@ module bsr_dma_wdata (
   localparam FINE_BYTES = 1 << FINE_W;
   localparam COARSE_OUT_W = DATA_W + 8 * FINE_BYTES;
   localparam W_WIDTH = DATA_W + KEEP_W + 1;
-  localparam W_DEPTH = 8;
-  localparam W_COUNT_W = 4;
+  localparam W_DEPTH = 16;
+  localparam W_COUNT_W = 5;
   localparam REL_DEPTH = 4;
   localparam REL_COUNT_W = 3;
 
@@ -89,9 +89,10 @@ module bsr_dma_wdata (
 
   wire [W_COUNT_W-1:0] w_count;
   wire [REL_COUNT_W-1:0] rel_count;
-  wire [W_COUNT_W-1:0] emit_in_flight = {3'd0, p1_valid_reg && p1_emit_reg} +
-      {3'd0, p2_valid_reg && p2_emit_reg} + {3'd0, p3_valid_reg && p3_emit_reg} +
-      {3'd0, s2_valid_reg && s2_emit_reg};
+  wire [W_COUNT_W-1:0] emit_in_flight = {{(W_COUNT_W - 1) {1'b0}}, p1_valid_reg && p1_emit_reg} +
+      {{(W_COUNT_W - 1) {1'b0}}, p2_valid_reg && p2_emit_reg} +
+      {{(W_COUNT_W - 1) {1'b0}}, p3_valid_reg && p3_emit_reg} +
+      {{(W_COUNT_W - 1) {1'b0}}, s2_valid_reg && s2_emit_reg};
   wire [REL_COUNT_W-1:0] rel_in_flight = {2'd0, p1_valid_reg && p1_rel_reg} +
       {2'd0, p2_valid_reg && p2_rel_reg} + {2'd0, p3_valid_reg && p3_rel_reg};
   wire w_room = (w_count + emit_in_flight) < W_DEPTH;
@@ -280,7 +281,9 @@ module bsr_dma_wdata (
   wire w_valid;
   wire rel_valid;
 
-  bsr_fifo #(
+  // The RAM queue holds a word for four cycles on its way through, so it is
+  // twice as deep as the four slots in flight to keep W at full rate.
+  bsr_fifo_ram #(
       .WIDTH(W_WIDTH),
       .DEPTH(W_DEPTH)
   ) u_w_fifo (

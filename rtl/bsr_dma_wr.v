@@ -76,7 +76,10 @@ module bsr_dma_wr #(
   wire [NWR-1:0] grant;
   wire aw_s_ready;
   wire job_s_ready;
-  wire can_issue = !rst && aw_s_ready && job_s_ready && !win_full;
+  reg st_valid_reg;
+  wire st_push = st_valid_reg && aw_s_ready && job_s_ready;
+  wire st_free = !st_valid_reg || st_push;
+  wire can_issue = !rst && st_free && !win_full;
   wire issue = can_issue && (|s_wr_req_valid);
 
   assign s_wr_req_ready = can_issue ? grant : {NWR{1'b0}};
@@ -128,25 +131,67 @@ module bsr_dma_wr #(
   end
 
   // host and ring beat counts
-  wire [BEAT_LOG2-1:0] host_lane = sel_addr[BEAT_LOG2-1:0];
-  wire [BEAT_LOG2-1:0] ring_lane = sel_ring_off[BEAT_LOG2-1:0];
-  wire [SPAN_W-1:0] host_span = {{(SPAN_W - BEAT_LOG2) {1'b0}}, host_lane} +
+  wire [BEAT_LOG2-1:0] sel_host_lane = sel_addr[BEAT_LOG2-1:0];
+  wire [BEAT_LOG2-1:0] sel_ring_lane = sel_ring_off[BEAT_LOG2-1:0];
+  wire [SPAN_W-1:0] host_span = {{(SPAN_W - BEAT_LOG2) {1'b0}}, sel_host_lane} +
       {{(SPAN_W - LEN_W) {1'b0}}, sel_len} - 1'b1;
-  wire [SPAN_W-1:0] ring_span = {{(SPAN_W - BEAT_LOG2) {1'b0}}, ring_lane} +
+  wire [SPAN_W-1:0] ring_span = {{(SPAN_W - BEAT_LOG2) {1'b0}}, sel_ring_lane} +
       {{(SPAN_W - LEN_W) {1'b0}}, sel_len} - 1'b1;
   wire [7:0] host_beats = sel_ring ? host_span[BEAT_LOG2+:8] : 8'd0;
   wire [7:0] ring_beats = ring_span[BEAT_LOG2+:8];
-  wire [BEAT_LOG2-1:0] last_lane = host_span[BEAT_LOG2-1:0];
-  wire unused_span = &{1'b0, host_span[SPAN_W-1:BEAT_LOG2+8], ring_span};
+  wire unused_span = &{1'b0, host_span[SPAN_W-1:BEAT_LOG2+8], ring_span[SPAN_W-1:BEAT_LOG2+8],
+      ring_span[BEAT_LOG2-1:0]};
+
+  // Hold the accepted write for a cycle before it is queued, so that the
+  // request valids do not reach the queues. It loads whenever it is free,
+  // which keeps the valids off its enable too.
+  reg [ID_W-1:0] st_id_reg;
+  reg [ADDR_W-BEAT_LOG2-1:0] st_base_reg;
+  reg [BEAT_LOG2-1:0] st_host_lane_reg;
+  reg [BEAT_LOG2-1:0] st_ring_lane_reg;
+  reg [BEAT_LOG2-1:0] st_last_lane_reg;
+  reg st_ring_reg;
+  reg [DATA_W-1:0] st_data_reg;
+  reg [RING_AW-1:0] st_ring_beat_reg;
+  reg [7:0] st_host_beats_reg;
+  reg [7:0] st_ring_beats_reg;
+  reg [HANDLE_W-1:0] st_handle_reg;
+  reg st_release_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      st_valid_reg <= 1'b0;
+    end else if (st_free) begin
+      st_valid_reg <= issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (st_free) begin
+      st_id_reg <= next_seq_reg[ID_W-1:0];
+      st_base_reg <= sel_addr[ADDR_W-1:BEAT_LOG2];
+      st_host_lane_reg <= sel_host_lane;
+      st_ring_lane_reg <= sel_ring_lane;
+      st_last_lane_reg <= host_span[BEAT_LOG2-1:0];
+      st_ring_reg <= sel_ring;
+      st_data_reg <= sel_data;
+      st_ring_beat_reg <= sel_ring_off[BUF_AW-1:BEAT_LOG2];
+      st_host_beats_reg <= host_beats;
+      st_ring_beats_reg <= ring_beats;
+      st_handle_reg <= sel_handle;
+      st_release_reg <= sel_release;
+    end
+  end
 
   // A ring lane above the host lane needs the next ring beat for every host
   // beat, so the first ring beat emits nothing. A ring lane at or below the
   // host lane shifts by a full beat less, which selects the newer ring beat.
-  wire skip = ring_lane > host_lane;
-  wire [BEAT_LOG2-1:0] lane_diff = ring_lane - host_lane;
-  wire [BEAT_LOG2:0] shift = sel_ring ? {!skip && (lane_diff == {BEAT_LOG2{1'b0}}), lane_diff} :
-      {(BEAT_LOG2 + 1) {1'b0}};
-  wire flush = skip ? (host_beats == ring_beats) : (host_beats != ring_beats);
+  wire skip = st_ring_lane_reg > st_host_lane_reg;
+  wire [BEAT_LOG2-1:0] lane_diff = st_ring_lane_reg - st_host_lane_reg;
+  wire [BEAT_LOG2:0] shift = st_ring_reg ?
+      {!skip && (lane_diff == {BEAT_LOG2{1'b0}}), lane_diff} : {(BEAT_LOG2 + 1) {1'b0}};
+  wire flush = skip ? (st_host_beats_reg == st_ring_beats_reg) :
+      (st_host_beats_reg != st_ring_beats_reg);
 
   // write numbering
   always @(posedge clk) begin
@@ -166,16 +211,16 @@ module bsr_dma_wr #(
   // AW output register, AWID is the low byte of the write number
   wire [AW_W-1:0] aw_data;
   wire aw_valid;
-  wire [ADDR_W-1:0] sel_base = {sel_addr[ADDR_W-1:BEAT_LOG2], {BEAT_LOG2{1'b0}}};
+  wire [ADDR_W-1:0] st_base = {st_base_reg, {BEAT_LOG2{1'b0}}};
 
   bsr_skid #(
       .WIDTH(AW_W)
   ) u_aw_skid (
       .clk(clk),
       .rst(rst),
-      .s_valid(issue),
+      .s_valid(st_push),
       .s_ready(aw_s_ready),
-      .s_data({next_seq_reg[ID_W-1:0], sel_base, host_beats}),
+      .s_data({st_id_reg, st_base, st_host_beats_reg}),
       .m_valid(aw_valid),
       .m_ready(m_axi_awready),
       .m_data(aw_data)
@@ -191,18 +236,18 @@ module bsr_dma_wr #(
 
   // data job queue
   wire [JOB_W-1:0] job_in = {
-    sel_ring,
-    sel_data,
-    sel_ring_off[BUF_AW-1:BEAT_LOG2],
-    host_lane,
-    last_lane,
-    host_beats,
-    ring_beats,
+    st_ring_reg,
+    st_data_reg,
+    st_ring_beat_reg,
+    st_host_lane_reg,
+    st_last_lane_reg,
+    st_host_beats_reg,
+    st_ring_beats_reg,
     skip,
     flush,
     shift,
-    sel_handle,
-    sel_release
+    st_handle_reg,
+    st_release_reg
   };
   wire [JOB_W-1:0] job_out;
   wire [1:0] job_count;
@@ -213,7 +258,7 @@ module bsr_dma_wr #(
   ) u_job_fifo (
       .clk(clk),
       .rst(rst),
-      .s_valid(issue),
+      .s_valid(st_push),
       .s_ready(job_s_ready),
       .s_data(job_in),
       .m_valid(m_job_valid),

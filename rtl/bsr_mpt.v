@@ -69,6 +69,7 @@ module bsr_mpt (
   localparam [2:0] INV_DRAIN = 3'd3;
   localparam [2:0] INV_PURGE = 3'd4;
   localparam [2:0] INV_WRITES = 3'd5;
+  localparam [2:0] INV_SWEEP = 3'd6;
 
   reg [2:0] inv_state_reg;
   reg [2:0] inv_state_next;
@@ -157,6 +158,7 @@ module bsr_mpt (
   wire [2*ADDR_W-1:0] fetch_addr;
   wire [2*SLOT_W-1:0] fetch_slot;
   wire purge_valid = inv_state_reg == INV_PURGE;
+  wire [1:0] purge_busy;
 
   generate
     for (port = 0; port < 2; port = port + 1) begin : g_port
@@ -190,6 +192,7 @@ module bsr_mpt (
           .epoch_empty(epoch_empty[port*2+:2]),
           .purge_valid(purge_valid),
           .purge_region(inv_index),
+          .purge_busy(purge_busy[port]),
           .m_fetch_valid(fetch_valid[port]),
           .m_fetch_ready(fetch_ready[port]),
           .m_fetch_addr(fetch_addr[port*ADDR_W+:ADDR_W]),
@@ -277,7 +280,12 @@ module bsr_mpt (
         end
       end
       INV_PURGE: begin
-        inv_state_next = INV_WRITES;
+        inv_state_next = INV_SWEEP;
+      end
+      INV_SWEEP: begin
+        if (purge_busy == 2'b00) begin
+          inv_state_next = INV_WRITES;
+        end
       end
       INV_WRITES: begin
         if (writes_done) begin

@@ -55,13 +55,24 @@ module bsr_mpt_check (
 
   wire unused_ok = &{1'b0, in_entry[255:237], in_entry[231:230], 1'b0};
 
-  // stage 1: key, PD and rights, low half of the offset
+  // stage 1: key, PD and rights, offset limbs
   wire key_bad_1 = !e_valid || (in_key[31:20] != 12'd0) || (in_key[7:0] != e_tag);
   wire pd_bad_1 = in_pd != e_pd;
   wire access_bad_1 = |(in_access & ~e_access);
   wire shift_bad_1 = e_paged && ((e_shift < MIN_SHIFT) || (e_shift > MAX_SHIFT));
   wire [20:0] mask_1 = ~({21{1'b1}} << e_shift);
-  wire [32:0] off_lo_1 = {1'b0, in_va[31:0]} - {1'b0, e_va[31:0]};
+
+  // The 64-bit offset is formed in 16-bit limbs so that no stage holds a
+  // carry chain longer than 17 bits. Each upper limb is formed for both
+  // borrows in, and bit 16 of a limb is its borrow out. The borrow-in form
+  // uses va + ~VA = va - VA - 1 + 2^16, whose carry out is the inverted borrow.
+  wire [16:0] off0_1 = {1'b0, in_va[15:0]} - {1'b0, e_va[15:0]};
+  wire [16:0] off1_1 = {1'b0, in_va[31:16]} - {1'b0, e_va[31:16]};
+  wire [16:0] off2_1 = {1'b0, in_va[47:32]} - {1'b0, e_va[47:32]};
+  wire [16:0] off3_1 = {1'b0, in_va[63:48]} - {1'b0, e_va[63:48]};
+  wire [16:0] off1_sum_1 = {1'b0, in_va[31:16]} + {1'b0, ~e_va[31:16]};
+  wire [16:0] off2_sum_1 = {1'b0, in_va[47:32]} + {1'b0, ~e_va[47:32]};
+  wire [16:0] off3_sum_1 = {1'b0, in_va[63:48]} + {1'b0, ~e_va[63:48]};
 
   reg s2_valid_reg;
   reg [MCHK_W-1:0] s2_early_reg;
@@ -71,10 +82,13 @@ module bsr_mpt_check (
   reg [4:0] s2_shift_reg;
   reg [20:0] s2_mask_reg;
   reg [20:0] s2_first_off_reg;
-  reg [31:0] s2_off_lo_reg;
-  reg s2_borrow_reg;
-  reg [31:0] s2_va_hi_reg;
-  reg [31:0] s2_e_va_hi_reg;
+  reg [16:0] s2_off0_reg;
+  reg [16:0] s2_off1_reg;
+  reg [16:0] s2_off2_reg;
+  reg [16:0] s2_off3_reg;
+  reg [16:0] s2_off1_borrow_reg;
+  reg [16:0] s2_off2_borrow_reg;
+  reg [16:0] s2_off3_borrow_reg;
   reg [LEN_W-1:0] s2_len_reg;
   reg [ADDR_W-1:0] s2_e_len_reg;
   reg [ADDR_W-1:0] s2_e_base_reg;
@@ -114,10 +128,13 @@ module bsr_mpt_check (
     s2_shift_reg <= e_shift;
     s2_mask_reg <= mask_1;
     s2_first_off_reg <= e_va[20:0] & mask_1;
-    s2_off_lo_reg <= off_lo_1[31:0];
-    s2_borrow_reg <= off_lo_1[32];
-    s2_va_hi_reg <= in_va[63:32];
-    s2_e_va_hi_reg <= e_va[63:32];
+    s2_off0_reg <= off0_1;
+    s2_off1_reg <= off1_1;
+    s2_off2_reg <= off2_1;
+    s2_off3_reg <= off3_1;
+    s2_off1_borrow_reg <= {~off1_sum_1[16], off1_sum_1[15:0]};
+    s2_off2_borrow_reg <= {~off2_sum_1[16], off2_sum_1[15:0]};
+    s2_off3_borrow_reg <= {~off3_sum_1[16], off3_sum_1[15:0]};
     s2_len_reg <= in_len;
     s2_e_len_reg <= e_len;
     s2_e_base_reg <= e_base;
@@ -127,11 +144,33 @@ module bsr_mpt_check (
     s2_epoch_reg <= in_epoch;
   end
 
-  // stage 2: high half of the offset, low halves of the end, IOVA and position
-  wire [32:0] off_hi_2 = {1'b0, s2_va_hi_reg} - {1'b0, s2_e_va_hi_reg} - {32'd0, s2_borrow_reg};
-  wire [32:0] end_lo_2 = {1'b0, s2_off_lo_reg} + {1'b0, s2_len_reg};
-  wire [32:0] iova_lo_2 = {1'b0, s2_e_base_reg[31:0]} + {1'b0, s2_off_lo_reg};
-  wire [32:0] pos_lo_2 = {1'b0, s2_off_lo_reg} + {12'd0, s2_first_off_reg};
+  // stage 2: resolve the offset borrows
+  wire borrow0_2 = s2_off0_reg[16];
+  wire [16:0] off1_2 = borrow0_2 ? s2_off1_borrow_reg : s2_off1_reg;
+  wire [16:0] off2_2 = off1_2[16] ? s2_off2_borrow_reg : s2_off2_reg;
+  wire [16:0] off3_2 = off2_2[16] ? s2_off3_borrow_reg : s2_off3_reg;
+
+  // Sum the limbs for both carries in. Adding {a, 1} and {b, 1} gives
+  // a + b + 1 in bits 17:1 from a single adder.
+  wire [16:0] end0_2 = {1'b0, s2_off0_reg[15:0]} + {1'b0, s2_len_reg[15:0]};
+  wire [16:0] end1_2 = {1'b0, off1_2[15:0]} + {1'b0, s2_len_reg[31:16]};
+  wire [17:0] end1_carry_2 = {1'b0, off1_2[15:0], 1'b1} + {1'b0, s2_len_reg[31:16], 1'b1};
+
+  wire [16:0] iova0_2 = {1'b0, s2_off0_reg[15:0]} + {1'b0, s2_e_base_reg[15:0]};
+  wire [16:0] iova1_2 = {1'b0, off1_2[15:0]} + {1'b0, s2_e_base_reg[31:16]};
+  wire [17:0] iova1_carry_2 = {1'b0, off1_2[15:0], 1'b1} + {1'b0, s2_e_base_reg[31:16], 1'b1};
+  wire [16:0] iova2_2 = {1'b0, off2_2[15:0]} + {1'b0, s2_e_base_reg[47:32]};
+  wire [17:0] iova2_carry_2 = {1'b0, off2_2[15:0], 1'b1} + {1'b0, s2_e_base_reg[47:32], 1'b1};
+  wire [15:0] iova3_2 = off3_2[15:0] + s2_e_base_reg[63:48];
+  wire [16:0] iova3_carry_2 = {off3_2[15:0], 1'b1} + {s2_e_base_reg[63:48], 1'b1};
+
+  wire [16:0] pos0_2 = {1'b0, s2_off0_reg[15:0]} + {1'b0, s2_first_off_reg[15:0]};
+  wire [16:0] pos1_2 = {1'b0, off1_2[15:0]} + {12'd0, s2_first_off_reg[20:16]};
+  wire [17:0] pos1_carry_2 = {1'b0, off1_2[15:0], 1'b1} + {12'd0, s2_first_off_reg[20:16], 1'b1};
+
+  // the high word of the end and position is the offset plus a carry
+  wire [16:0] off2_inc_2 = {1'b0, off2_2[15:0]} + 17'd1;
+  wire [16:0] off3_inc_2 = {1'b0, off3_2[15:0]} + 17'd1;
 
   reg s3_valid_reg;
   reg [MCHK_W-1:0] s3_early_reg;
@@ -140,14 +179,24 @@ module bsr_mpt_check (
   reg s3_shift_bad_reg;
   reg [4:0] s3_shift_reg;
   reg [20:0] s3_mask_reg;
-  reg [31:0] s3_off_hi_reg;
   reg s3_below_reg;
-  reg [31:0] s3_end_lo_reg;
-  reg s3_end_carry_reg;
-  reg [31:0] s3_iova_lo_reg;
-  reg s3_iova_carry_reg;
-  reg [31:0] s3_pos_lo_reg;
-  reg s3_pos_carry_reg;
+  reg [15:0] s3_off2_reg;
+  reg [15:0] s3_off3_reg;
+  reg [16:0] s3_off2_inc_reg;
+  reg [16:0] s3_off3_inc_reg;
+  reg [16:0] s3_end0_reg;
+  reg [16:0] s3_end1_reg;
+  reg [16:0] s3_end1_carry_reg;
+  reg [16:0] s3_iova0_reg;
+  reg [16:0] s3_iova1_reg;
+  reg [16:0] s3_iova1_carry_reg;
+  reg [16:0] s3_iova2_reg;
+  reg [16:0] s3_iova2_carry_reg;
+  reg [15:0] s3_iova3_reg;
+  reg [15:0] s3_iova3_carry_reg;
+  reg [16:0] s3_pos0_reg;
+  reg [16:0] s3_pos1_reg;
+  reg [16:0] s3_pos1_carry_reg;
   reg [ADDR_W-1:0] s3_e_len_reg;
   reg [ADDR_W-1:0] s3_e_base_reg;
   reg [MR_W-1:0] s3_region_reg;
@@ -170,14 +219,24 @@ module bsr_mpt_check (
     s3_shift_bad_reg <= s2_shift_bad_reg;
     s3_shift_reg <= s2_shift_reg;
     s3_mask_reg <= s2_mask_reg;
-    s3_off_hi_reg <= off_hi_2[31:0];
-    s3_below_reg <= off_hi_2[32];
-    s3_end_lo_reg <= end_lo_2[31:0];
-    s3_end_carry_reg <= end_lo_2[32];
-    s3_iova_lo_reg <= iova_lo_2[31:0];
-    s3_iova_carry_reg <= iova_lo_2[32];
-    s3_pos_lo_reg <= pos_lo_2[31:0];
-    s3_pos_carry_reg <= pos_lo_2[32];
+    s3_below_reg <= off3_2[16];
+    s3_off2_reg <= off2_2[15:0];
+    s3_off3_reg <= off3_2[15:0];
+    s3_off2_inc_reg <= off2_inc_2;
+    s3_off3_inc_reg <= off3_inc_2;
+    s3_end0_reg <= end0_2;
+    s3_end1_reg <= end1_2;
+    s3_end1_carry_reg <= end1_carry_2[17:1];
+    s3_iova0_reg <= iova0_2;
+    s3_iova1_reg <= iova1_2;
+    s3_iova1_carry_reg <= iova1_carry_2[17:1];
+    s3_iova2_reg <= iova2_2;
+    s3_iova2_carry_reg <= iova2_carry_2[17:1];
+    s3_iova3_reg <= iova3_2;
+    s3_iova3_carry_reg <= iova3_carry_2[16:1];
+    s3_pos0_reg <= pos0_2;
+    s3_pos1_reg <= pos1_2;
+    s3_pos1_carry_reg <= pos1_carry_2[17:1];
     s3_e_len_reg <= s2_e_len_reg;
     s3_e_base_reg <= s2_e_base_reg;
     s3_region_reg <= s2_region_reg;
@@ -186,11 +245,36 @@ module bsr_mpt_check (
     s3_epoch_reg <= s2_epoch_reg;
   end
 
-  // stage 3: high halves, low compare of the end against the length
-  wire [32:0] end_hi_3 = {1'b0, s3_off_hi_reg} + {32'd0, s3_end_carry_reg};
-  wire [31:0] iova_hi_3 = s3_e_base_reg[63:32] + s3_off_hi_reg + {31'd0, s3_iova_carry_reg};
-  wire [31:0] pos_hi_3 = s3_off_hi_reg + {31'd0, s3_pos_carry_reg};
-  wire end_lo_above_3 = s3_end_lo_reg > s3_e_len_reg[31:0];
+  // stage 3: select the limbs by their carries in
+  wire [16:0] end1_3 = s3_end0_reg[16] ? s3_end1_carry_reg : s3_end1_reg;
+  wire end_carry_3 = end1_3[16];
+  wire [15:0] end2_3 = end_carry_3 ? s3_off2_inc_reg[15:0] : s3_off2_reg;
+  wire end_carry2_3 = end_carry_3 && s3_off2_inc_reg[16];
+  wire [15:0] end3_3 = end_carry2_3 ? s3_off3_inc_reg[15:0] : s3_off3_reg;
+  wire end_top_3 = end_carry2_3 && s3_off3_inc_reg[16];
+
+  wire [16:0] iova1_3 = s3_iova0_reg[16] ? s3_iova1_carry_reg : s3_iova1_reg;
+  wire [16:0] iova2_3 = iova1_3[16] ? s3_iova2_carry_reg : s3_iova2_reg;
+  wire [15:0] iova3_3 = iova2_3[16] ? s3_iova3_carry_reg : s3_iova3_reg;
+
+  wire [16:0] pos1_3 = s3_pos0_reg[16] ? s3_pos1_carry_reg : s3_pos1_reg;
+  wire pos_carry_3 = pos1_3[16];
+  wire [15:0] pos2_3 = pos_carry_3 ? s3_off2_inc_reg[15:0] : s3_off2_reg;
+  wire pos_carry2_3 = pos_carry_3 && s3_off2_inc_reg[16];
+  wire [15:0] pos3_3 = pos_carry2_3 ? s3_off3_inc_reg[15:0] : s3_off3_reg;
+
+  // compare the 65-bit end with the length limb by limb
+  wire end0_above_3 = s3_end0_reg[15:0] > s3_e_len_reg[15:0];
+  wire end1_above_3 = end1_3[15:0] > s3_e_len_reg[31:16];
+  wire end1_equal_3 = end1_3[15:0] == s3_e_len_reg[31:16];
+  wire end2_above_3 = end2_3 > s3_e_len_reg[47:32];
+  wire end2_equal_3 = end2_3 == s3_e_len_reg[47:32];
+  wire end3_above_3 = end3_3 > s3_e_len_reg[63:48];
+  wire end3_equal_3 = end3_3 == s3_e_len_reg[63:48];
+  wire end_lo_above_3 = end1_above_3 || (end1_equal_3 && end0_above_3);
+  wire end_hi_above_3 = end_top_3 || end3_above_3 || (end3_equal_3 && end2_above_3);
+  wire end_hi_equal_3 = !end_top_3 && end3_equal_3 && end2_equal_3;
+  wire end_above_3 = end_hi_above_3 || (end_hi_equal_3 && end_lo_above_3);
 
   reg s4_valid_reg;
   reg [MCHK_W-1:0] s4_early_reg;
@@ -200,9 +284,7 @@ module bsr_mpt_check (
   reg [4:0] s4_shift_reg;
   reg [20:0] s4_mask_reg;
   reg s4_below_reg;
-  reg [32:0] s4_end_hi_reg;
-  reg s4_end_lo_above_reg;
-  reg [31:0] s4_e_len_hi_reg;
+  reg s4_end_above_reg;
   reg [ADDR_W-1:0] s4_iova_reg;
   reg [ADDR_W-1:0] s4_pos_reg;
   reg [ADDR_W-1:0] s4_e_base_reg;
@@ -227,11 +309,9 @@ module bsr_mpt_check (
     s4_shift_reg <= s3_shift_reg;
     s4_mask_reg <= s3_mask_reg;
     s4_below_reg <= s3_below_reg;
-    s4_end_hi_reg <= end_hi_3;
-    s4_end_lo_above_reg <= end_lo_above_3;
-    s4_e_len_hi_reg <= s3_e_len_reg[63:32];
-    s4_iova_reg <= {iova_hi_3, s3_iova_lo_reg};
-    s4_pos_reg <= {pos_hi_3, s3_pos_lo_reg};
+    s4_end_above_reg <= end_above_3;
+    s4_iova_reg <= {iova3_3, iova2_3[15:0], iova1_3[15:0], s3_iova0_reg[15:0]};
+    s4_pos_reg <= {pos3_3, pos2_3, pos1_3[15:0], s3_pos0_reg[15:0]};
     s4_e_base_reg <= s3_e_base_reg;
     s4_region_reg <= s3_region_reg;
     s4_qpn_reg <= s3_qpn_reg;
@@ -239,10 +319,11 @@ module bsr_mpt_check (
     s4_epoch_reg <= s3_epoch_reg;
   end
 
+  wire unused_carry_ok = &{1'b0, end1_carry_2[0], iova1_carry_2[0], iova2_carry_2[0],
+      iova3_carry_2[0], pos1_carry_2[0], 1'b0};
+
   // stage 4: bounds verdict, page index and page room
-  wire end_above_4 = (s4_end_hi_reg > {1'b0, s4_e_len_hi_reg}) ||
-      ((s4_end_hi_reg == {1'b0, s4_e_len_hi_reg}) && s4_end_lo_above_reg);
-  wire bounds_bad_4 = s4_below_reg || end_above_4;
+  wire bounds_bad_4 = s4_below_reg || s4_end_above_reg;
   wire [51:0] small_index_4 = s4_pos_reg[63:12];
   wire [4:0] extra_shift_4 = s4_shift_reg - MIN_SHIFT;
   wire [51:0] page_index_4 = small_index_4 >> extra_shift_4;

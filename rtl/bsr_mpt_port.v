@@ -40,6 +40,7 @@ module bsr_mpt_port #(
     output wire [          1:0] epoch_empty,
     input  wire                 purge_valid,
     input  wire [`BSR_MR_W-1:0] purge_region,
+    output wire                 purge_busy,
 
     // page-list reads
     output wire                   m_fetch_valid,
@@ -219,7 +220,8 @@ module bsr_mpt_port #(
       .fill_page_index(fill_page_index),
       .fill_page(fill_page),
       .purge_valid(purge_valid),
-      .purge_region(purge_region)
+      .purge_region(purge_region),
+      .purge_busy(purge_busy)
   );
 
   // results in order per QPN

@@ -45,8 +45,9 @@ module bsr_mpt_xlc (
     input wire [         51:0] fill_page,
 
     // drop every translation of one region
-    input wire                 purge_valid,
-    input wire [`BSR_MR_W-1:0] purge_region
+    input  wire                 purge_valid,
+    input  wire [`BSR_MR_W-1:0] purge_region,
+    output wire                 purge_busy
 );
 
   localparam ADDR_W = `BSR_ADDR_W;
@@ -63,13 +64,32 @@ module bsr_mpt_xlc (
 
   // line state in flops
   reg [LINES-1:0] line_valid_reg;
-  reg [MR_W-1:0] line_region_reg[0:LINES-1];
   reg [WAY_W-1:0] victim_reg[0:SETS-1];
+
+  // purge sweep, one set a cycle
+  reg sweep_active_reg;
+  reg [SET_W-1:0] sweep_set_reg;
+  reg [MR_W-1:0] sweep_region_reg;
+  reg sweep_check_reg;
+  reg [SET_W-1:0] sweep_check_set_reg;
+  wire [MR_W*WAYS-1:0] region_rd_data;
+  reg [WAYS-1:0] sweep_drop;
 
   // lookup read
   wire [SET_W-1:0] set_5 = in_page_index[SET_W-1:0] ^ in_region[SET_W-1:0];
   wire lookup_5 = in_valid && in_paged;
-  wire [32:0] list_lo_5 = {1'b0, in_list_base[31:0]} + {1'b0, in_page_index[28:0], 3'b000};
+  wire [ADDR_W-1:0] list_step_5 = {9'd0, in_page_index, 3'b000};
+
+  // Form the list address in 16-bit limbs, each upper limb for both carries
+  // in. Adding {a, 1} and {b, 1} gives a + b + 1 in the bits above bit 0.
+  wire [16:0] list0_5 = {1'b0, in_list_base[15:0]} + {1'b0, list_step_5[15:0]};
+  wire [16:0] list1_5 = {1'b0, in_list_base[31:16]} + {1'b0, list_step_5[31:16]};
+  wire [17:0] list1_carry_5 = {1'b0, in_list_base[31:16], 1'b1} + {1'b0, list_step_5[31:16], 1'b1};
+  wire [16:0] list2_5 = {1'b0, in_list_base[47:32]} + {1'b0, list_step_5[47:32]};
+  wire [17:0] list2_carry_5 = {1'b0, in_list_base[47:32], 1'b1} + {1'b0, list_step_5[47:32], 1'b1};
+  wire [15:0] list3_5 = in_list_base[63:48] + list_step_5[63:48];
+  wire [16:0] list3_carry_5 = {in_list_base[63:48], 1'b1} + {list_step_5[63:48], 1'b1};
+  wire unused_carry_ok = &{1'b0, list1_carry_5[0], list2_carry_5[0], list3_carry_5[0], 1'b0};
   wire [LINE_W*WAYS-1:0] way_rd_data;
 
   // choose the fill victim, an empty way first
@@ -107,30 +127,71 @@ module bsr_mpt_xlc (
           .rd_addr(set_5),
           .rd_data(way_rd_data[way*LINE_W+:LINE_W])
       );
+
+      // region copy for the purge sweep, so that it never takes a lookup read
+      bsr_ram_1r1w #(
+          .DEPTH(SETS),
+          .WIDTH(MR_W)
+      ) u_region (
+          .clk(clk),
+          .rst(rst),
+          .wr_en(fill_valid && (fill_way == way)),
+          .wr_addr(fill_set),
+          .wr_data(fill_region),
+          .rd_en(sweep_active_reg),
+          .rd_addr(sweep_set_reg),
+          .rd_data(region_rd_data[way*MR_W+:MR_W])
+      );
     end
   endgenerate
 
-  // update line state
+  // walk the sets after a purge request
+  assign purge_busy = sweep_active_reg || sweep_check_reg;
+
   always @(posedge clk) begin
     if (rst) begin
-      line_valid_reg <= {LINES{1'b0}};
+      sweep_active_reg <= 1'b0;
+      sweep_set_reg <= {SET_W{1'b0}};
+      sweep_check_reg <= 1'b0;
     end else begin
-      if (purge_valid) begin
-        for (i = 0; i < LINES; i = i + 1) begin
-          if (line_region_reg[i] == purge_region) begin
-            line_valid_reg[i] <= 1'b0;
-          end
-        end
-      end
-      if (fill_valid) begin
-        line_valid_reg[{fill_set, fill_way}] <= 1'b1;
+      sweep_check_reg <= sweep_active_reg;
+      if (purge_valid && !sweep_active_reg) begin
+        sweep_active_reg <= 1'b1;
+        sweep_set_reg <= {SET_W{1'b0}};
+      end else if (sweep_active_reg) begin
+        sweep_active_reg <= sweep_set_reg != {SET_W{1'b1}};
+        sweep_set_reg <= sweep_set_reg + 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (fill_valid) begin
-      line_region_reg[{fill_set, fill_way}] <= fill_region;
+    if (purge_valid && !sweep_active_reg) begin
+      sweep_region_reg <= purge_region;
+    end
+    sweep_check_set_reg <= sweep_set_reg;
+  end
+
+  always @(*) begin
+    for (i = 0; i < WAYS; i = i + 1) begin
+      sweep_drop[i] = sweep_check_reg && (region_rd_data[i*MR_W+:MR_W] == sweep_region_reg);
+    end
+  end
+
+  // A fill in the cycle that the sweep drops its line wins, because the
+  // line then holds the new region.
+  always @(posedge clk) begin
+    if (rst) begin
+      line_valid_reg <= {LINES{1'b0}};
+    end else begin
+      for (i = 0; i < WAYS; i = i + 1) begin
+        if (sweep_drop[i]) begin
+          line_valid_reg[sweep_check_set_reg*WAYS+i] <= 1'b0;
+        end
+      end
+      if (fill_valid) begin
+        line_valid_reg[{fill_set, fill_way}] <= 1'b1;
+      end
     end
   end
 
@@ -154,9 +215,13 @@ module bsr_mpt_xlc (
   reg [51:0] s6_page_index_reg;
   reg [20:0] s6_page_off_reg;
   reg [20:0] s6_page_mask_reg;
-  reg [31:0] s6_list_lo_reg;
-  reg s6_list_carry_reg;
-  reg [31:0] s6_list_hi_base_reg;
+  reg [16:0] s6_list0_reg;
+  reg [16:0] s6_list1_reg;
+  reg [16:0] s6_list1_carry_reg;
+  reg [16:0] s6_list2_reg;
+  reg [16:0] s6_list2_carry_reg;
+  reg [15:0] s6_list3_reg;
+  reg [15:0] s6_list3_carry_reg;
   reg [SET_W-1:0] s6_set_reg;
   reg [MR_W-1:0] s6_region_reg;
   reg [`BSR_QPN_W-1:0] s6_qpn_reg;
@@ -182,9 +247,13 @@ module bsr_mpt_xlc (
     s6_page_index_reg <= in_page_index;
     s6_page_off_reg <= in_page_off;
     s6_page_mask_reg <= in_page_mask;
-    s6_list_lo_reg <= list_lo_5[31:0];
-    s6_list_carry_reg <= list_lo_5[32];
-    s6_list_hi_base_reg <= in_list_base[63:32];
+    s6_list0_reg <= list0_5;
+    s6_list1_reg <= list1_5;
+    s6_list1_carry_reg <= list1_carry_5[17:1];
+    s6_list2_reg <= list2_5;
+    s6_list2_carry_reg <= list2_carry_5[17:1];
+    s6_list3_reg <= list3_5;
+    s6_list3_carry_reg <= list3_carry_5[16:1];
     s6_set_reg <= set_5;
     s6_region_reg <= in_region;
     s6_qpn_reg <= in_qpn;
@@ -195,8 +264,11 @@ module bsr_mpt_xlc (
   reg [WAYS-1:0] hit_6;
   reg [51:0] page_6;
   wire [KEY_W-1:0] key_6 = {s6_region_reg, s6_page_index_reg};
-  wire [31:0] list_hi_6 = s6_list_hi_base_reg + {9'd0, s6_page_index_reg[51:29]} +
-      {31'd0, s6_list_carry_reg};
+
+  // select the list address limbs by their carries in
+  wire [16:0] list1_6 = s6_list0_reg[16] ? s6_list1_carry_reg : s6_list1_reg;
+  wire [16:0] list2_6 = list1_6[16] ? s6_list2_carry_reg : s6_list2_reg;
+  wire [15:0] list3_6 = list2_6[16] ? s6_list3_carry_reg : s6_list3_reg;
 
   always @(*) begin
     page_6 = 52'd0;
@@ -226,7 +298,7 @@ module bsr_mpt_xlc (
     out_miss <= miss_6;
     out_iova <= s6_paged_reg ? page_iova_6 : s6_iova_reg;
     out_page_left <= s6_page_left_reg;
-    out_fetch_addr <= {list_hi_6, s6_list_lo_reg};
+    out_fetch_addr <= {list3_6, list2_6[15:0], list1_6[15:0], s6_list0_reg[15:0]};
     out_page_index <= s6_page_index_reg;
     out_page_off <= s6_page_off_reg;
     out_page_mask <= s6_page_mask_reg;

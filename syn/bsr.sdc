@@ -14,3 +14,8 @@ set_input_delay -clock clk -max $input_delay_max $data_inputs
 set_input_delay -clock clk -min $input_delay_min $data_inputs
 set_output_delay -clock clk -max $output_delay_max [all_outputs]
 set_output_delay -clock clk -min $output_delay_min [all_outputs]
+
+# Reset is unbuffered before layout, and the layout flow buffers and times it.
+if {![info exists ::env(BSR_LAYOUT)] || $::env(BSR_LAYOUT) != 1} {
+  set_false_path -from [get_ports rst]
+}

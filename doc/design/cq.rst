@@ -97,7 +97,9 @@ head may go once it needs no wait, or once ``s_wr_done_seq`` is after its
 ``BSR_CR_WAIT_SEQ`` in 16-bit modular order, so the data it reports is in
 host memory. A round-robin pick then chooses among the heads that may go, so
 a head that waits holds back only its own source. CQEs of one QP come from
-one source and therefore keep their order.
+one source and therefore keep their order. The unit registers
+``s_wr_done_seq`` at its input, so a head, an interrupt or an EQ write that
+waits for a write number goes one cycle after the done number passes it.
 
 CQ table
 --------
@@ -105,8 +107,13 @@ CQ table
 Each CQ has a configuration word (ring base, log2 size, EQN, valid, EQ
 reporting enabled) and a state word (producer index, consumer index, armed
 for any completion, armed for a solicited completion, error), each in a
-1R1W RAM of 4,096 words. A separate flop bit per CQ records that the CQ was
-written since reset, so reset needs no sweep of the RAMs.
+1R1W RAM of 4,096 words. A known bit per CQ records that the CQ was written
+since reset, so reset needs no sweep of the RAMs. The known bits are held 64
+to a word in a 1R1W RAM of 64 words, which is read with the CQ's words. A
+table write sets its bit by a read-modify-write of the word, and the last
+word written replaces the read when the item ahead wrote the same word. A
+flop per word marks the words written since reset, and a word without it
+reads as zero.
 
 Completion requests, CQ doorbells, CQ table writes and CQ write errors all
 pass one pipeline, which is the only writer of the state RAM. The stage after
@@ -215,6 +222,8 @@ RAM accesses per item
      - one read per item; one write per CQ table write
    * - CQ state (1R1W)
      - one read and at most one write per item
+   * - CQ known bits (1R1W, flops)
+     - one read per item; one write per CQ table write
    * - write owner record (1R1W, flops)
      - one write per host write; one read per write error
 

@@ -174,8 +174,10 @@ Writes
 
 A round-robin arbiter grants one write request per cycle. The accepted write
 gets the number on ``m_wr_next_seq``, which then increments (16 bits,
-wrapping). Its AWID is the low byte of that number. The AW and the data job
-are queued in the same cycle, so write data always follows AW order. Note
+wrapping). Its AWID is the low byte of that number. The accepted write waits
+one cycle in a register stage, so that the request valids reach neither
+queue, and its AW and data job are then queued in the same cycle. Write data
+therefore always follows AW order. Note
 that W beats may reach the bus before their AW when the slave holds
 ``m_axi_awready`` low, which AXI4 allows.
 
@@ -198,7 +200,9 @@ cycle.
 
 Room in the W queue and the release queue is reserved when a slot is
 issued, so the data pipeline never stalls and the fixed ring latency always
-holds.
+holds. The W queue is a RAM FIFO of 16 beats. It counts a beat for four
+cycles on its way through, and four more slots can be in flight, so 16
+beats keep W at one beat per cycle.
 
 Write completion
 ----------------

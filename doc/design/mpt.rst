@@ -119,9 +119,13 @@ in the list must be aligned to the page size and the list itself must be
 8-byte aligned. The page room is then the true distance to the end of the
 page, up to 2 MB.
 
-The check pipeline runs from the table read to the result in nine cycles. A
-stage holds at most one 32-bit add: the 64-bit offset, end and IOVA are each
-formed from two 32-bit halves in consecutive stages.
+The check pipeline runs from the table read to the result in nine cycles.
+The 64-bit offset, end, IOVA and page position are added in 16-bit limbs.
+The stage that adds a sum forms each upper limb for both carries in, and the
+next stage picks the limbs by the carries, so no stage holds a carry chain
+longer than 17 bits. The offset is added in the first check stage, the end,
+IOVA and position in the second, and the third picks their limbs and compares
+the end with the region length limb by limb.
 
 Translation cache
 -----------------
@@ -129,8 +133,9 @@ Translation cache
 Each port has its own cache of 512 translations, 64 sets of eight ways. The
 set is the low six bits of the page index XORed with the low six bits of the
 region index, and the tag is the region index with the whole page index. Tags
-and page addresses are held in eight 1R1W RAMs, one per way, and the valid
-bits and region indexes are held in flops. A lookup reads all eight ways of
+and page addresses are held in eight 1R1W RAMs, one per way. Eight more
+1R1W RAMs of 64 words hold the region index of every line for purges, and
+the valid bits are held in flops. A lookup reads all eight ways of
 its set in one cycle and compares them in the next, using the valid bits
 sampled in the read cycle. A fill picks an empty way first and otherwise a
 per-set round-robin victim.
@@ -174,9 +179,12 @@ Invalidation follows these steps:
    accepted afterwards fails with ``BSR_MCHK_KEY``.
 #. The unit waits until every result of the old epoch has been taken on both
    ports. Checks of the new epoch keep flowing meanwhile.
-#. Both translation caches drop every line of the region in one cycle.
-#. The unit takes ``s_wr_next_seq`` and waits until ``s_wr_done_seq`` has
-   reached it, so every host write issued by then has its B response.
+#. The unit takes ``s_wr_next_seq``, and both translation caches sweep their
+   64 sets, one set per cycle, and drop every line of the region. The sweep
+   takes 66 cycles. A fill in the cycle that its line is dropped keeps the
+   line, because it holds the new region.
+#. The unit waits until ``s_wr_done_seq`` has reached the number it took, so
+   every host write issued by then has its B response.
 #. ``m_keyinv_done`` pulses.
 
 The drain assumes that a client issues the host write of an access before,
@@ -198,6 +206,9 @@ RAM accesses per check
      - one read per check; one write per table write, in both copies
    * - translation ways of the port (1R1W, eight)
      - one read of all eight per paged check; one write per page-list fill
+   * - region copies of the port (1R1W, eight, flops)
+     - one read of all eight per set of a purge sweep; one write per
+       page-list fill
 
 Verification
 ------------
