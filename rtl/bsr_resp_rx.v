@@ -3,8 +3,10 @@
 `include "bsr_defs.vh"
 
 module bsr_resp_rx #(
-    parameter NUM_SLOTS = `BSR_NUM_SLOTS,
-    parameter NUM_SRQ   = `BSR_NUM_SRQ
+    parameter NUM_SLOTS  = `BSR_NUM_SLOTS,
+    parameter NUM_SRQ    = `BSR_NUM_SRQ,
+    parameter RQ_WINDOW  = (`BSR_DATA_W > 512) ? 16 : 8,
+    parameter SRQ_WINDOW = 4
 ) (
     input wire clk,
     input wire rst,
@@ -123,8 +125,11 @@ module bsr_resp_rx #(
     output wire stat_oos
 );
 
-  localparam CTX_W = 723;
-  localparam SRQ_W = 337;
+  // window sizes are powers of two, the SRQ one no larger than the RQ one
+  localparam COUNT_W = $clog2(RQ_WINDOW) + 1;
+  localparam ENTRY_W = 193;
+  localparam CTX_W = 512 + RQ_WINDOW + COUNT_W + `BSR_QPN_W;
+  localparam SRQ_W = 142 + SRQ_WINDOW + COUNT_W;
   localparam EV_DATA_W = 256;
   localparam PARK_TAG_W = 6;
   localparam SLICE_W = 8 * `BSR_SLICE_RX_BYTES;
@@ -142,6 +147,8 @@ module bsr_resp_rx #(
   wire [EV_DATA_W-1:0] ev_data;
   wire [CTX_W-1:0] ev_ctx;
   wire [SRQ_W-1:0] ev_srq;
+  wire [RQ_WINDOW*ENTRY_W-1:0] ev_rq_window;
+  wire [SRQ_WINDOW*ENTRY_W-1:0] ev_srq_window;
   wire ev_fence;
   wire [CTX_W-1:0] lookup_ctx;
   wire [`BSR_SRQN_W-1:0] lookup_srqn;
@@ -153,6 +160,10 @@ module bsr_resp_rx #(
   wire [CTX_W-1:0] ctx_next;
   wire srq_we;
   wire [SRQ_W-1:0] srq_next;
+  wire rq_window_we;
+  wire [RQ_WINDOW*ENTRY_W-1:0] rq_window_next;
+  wire srq_window_we;
+  wire [SRQ_WINDOW*ENTRY_W-1:0] srq_window_next;
   wire fence_set;
   wire post_fence_set;
   wire [`BSR_SLOT_W-1:0] post_fence_slot;
@@ -194,6 +205,7 @@ module bsr_resp_rx #(
   wire [`BSR_ADDR_W-1:0] fetch_base;
   wire [4:0] fetch_log;
   wire [`BSR_IDX_W-1:0] fetch_index;
+  wire [COUNT_W-1:0] fetch_count;
   wire park_push;
   wire park_open;
   wire park_rewait;
@@ -229,6 +241,9 @@ module bsr_resp_rx #(
   bsr_resp_rx_pipe #(
       .CTX_W(CTX_W),
       .SRQ_W(SRQ_W),
+      .RQ_WINDOW(RQ_WINDOW),
+      .SRQ_WINDOW(SRQ_WINDOW),
+      .ENTRY_W(ENTRY_W),
       .EV_DATA_W(EV_DATA_W),
       .PARK_TAG_W(PARK_TAG_W),
       .SLICE_W(SLICE_W),
@@ -278,6 +293,8 @@ module bsr_resp_rx #(
       .ev_data(ev_data),
       .ev_ctx(ev_ctx),
       .ev_srq(ev_srq),
+      .ev_rq_window(ev_rq_window),
+      .ev_srq_window(ev_srq_window),
       .ev_fence(ev_fence),
       .lookup_ctx(lookup_ctx),
       .lookup_srqn(lookup_srqn),
@@ -285,12 +302,20 @@ module bsr_resp_rx #(
       .ctx_next(ctx_next),
       .srq_we(srq_we),
       .srq_next(srq_next),
+      .rq_window_we(rq_window_we),
+      .rq_window_next(rq_window_next),
+      .srq_window_we(srq_window_we),
+      .srq_window_next(srq_window_next),
       .fence_set(fence_set),
       .post_fence_set(post_fence_set),
       .post_fence_slot(post_fence_slot)
   );
 
   bsr_resp_rx_exec #(
+      .RQ_WINDOW(RQ_WINDOW),
+      .SRQ_WINDOW(SRQ_WINDOW),
+      .COUNT_W(COUNT_W),
+      .ENTRY_W(ENTRY_W),
       .CTX_W(CTX_W),
       .SRQ_W(SRQ_W),
       .EV_DATA_W(EV_DATA_W),
@@ -307,6 +332,8 @@ module bsr_resp_rx #(
       .ev_data(ev_data),
       .ctx(ev_ctx),
       .srq(ev_srq),
+      .rq_window(ev_rq_window),
+      .srq_window(ev_srq_window),
       .fence(ev_fence),
       .park_hit(park_hit),
       .park_hit_tag(park_hit_tag),
@@ -319,6 +346,10 @@ module bsr_resp_rx #(
       .ctx_next(ctx_next),
       .srq_we(srq_we),
       .srq_next(srq_next),
+      .rq_window_we(rq_window_we),
+      .rq_window_next(rq_window_next),
+      .srq_window_we(srq_window_we),
+      .srq_window_next(srq_window_next),
       .job_valid(job_valid),
       .job_kind(job_kind),
       .job_pin(job_pin),
@@ -353,6 +384,7 @@ module bsr_resp_rx #(
       .fetch_base(fetch_base),
       .fetch_log(fetch_log),
       .fetch_index(fetch_index),
+      .fetch_count(fetch_count),
       .park_push(park_push),
       .park_open(park_open),
       .park_rewait(park_rewait),
@@ -405,6 +437,7 @@ module bsr_resp_rx #(
   );
 
   bsr_resp_rx_fetch #(
+      .COUNT_W  (COUNT_W),
       .EV_DATA_W(EV_DATA_W)
   ) u_fetch (
       .clk(clk),
@@ -417,6 +450,7 @@ module bsr_resp_rx #(
       .s_fetch_base(fetch_base),
       .s_fetch_log(fetch_log),
       .s_fetch_index(fetch_index),
+      .s_fetch_count(fetch_count),
       .room(fetch_room),
       .m_rd_req_valid(m_rd_req_valid),
       .m_rd_req_ready(m_rd_req_ready),

@@ -3,8 +3,12 @@
 `include "bsr_defs.vh"
 
 module bsr_resp_rx_exec #(
-    parameter CTX_W = 723,
-    parameter SRQ_W = 337,
+    parameter RQ_WINDOW = 8,
+    parameter SRQ_WINDOW = 4,
+    parameter COUNT_W = 4,
+    parameter ENTRY_W = 193,
+    parameter CTX_W = 540,
+    parameter SRQ_W = 150,
     parameter EV_DATA_W = 256,
     parameter PARK_TAG_W = 6
 ) (
@@ -20,6 +24,8 @@ module bsr_resp_rx_exec #(
     input wire [EV_DATA_W-1:0] ev_data,
     input wire [CTX_W-1:0] ctx,
     input wire [SRQ_W-1:0] srq,
+    input wire [RQ_WINDOW*ENTRY_W-1:0] rq_window,
+    input wire [SRQ_WINDOW*ENTRY_W-1:0] srq_window,
     input wire fence,
 
     // park lookup for ev_slot
@@ -40,6 +46,10 @@ module bsr_resp_rx_exec #(
     output reg [CTX_W-1:0] ctx_next,
     output reg srq_we,
     output reg [SRQ_W-1:0] srq_next,
+    output reg rq_window_we,
+    output reg [RQ_WINDOW*ENTRY_W-1:0] rq_window_next,
+    output reg srq_window_we,
+    output reg [SRQ_WINDOW*ENTRY_W-1:0] srq_window_next,
 
     // job to placement
     output reg job_valid,
@@ -78,6 +88,7 @@ module bsr_resp_rx_exec #(
     output reg [`BSR_ADDR_W-1:0] fetch_base,
     output reg [4:0] fetch_log,
     output reg [`BSR_IDX_W-1:0] fetch_index,
+    output reg [COUNT_W-1:0] fetch_count,
 
     // park actions
     output reg park_push,
@@ -147,12 +158,10 @@ module bsr_resp_rx_exec #(
   localparam CF_PMTU = 509;
   localparam CFG_END = 512;
 
-  // context word: on-chip window, cleared at fill
+  // context word: window state, cleared at fill
   localparam DY_WVALID = 512;
-  localparam DY_WPEND = 513;
-  localparam DY_WERR = 514;
-  localparam DY_WQE = 515;
-  localparam DY_QPN = 707;
+  localparam DY_RCOUNT = DY_WVALID + RQ_WINDOW;
+  localparam DY_QPN = DY_RCOUNT + COUNT_W;
 
   // SRQ word
   localparam SQ_BASE = 0;
@@ -163,9 +172,7 @@ module bsr_resp_rx_exec #(
   localparam SQ_PROD = 110;
   localparam SQ_CONS = 126;
   localparam SQ_WVALID = 142;
-  localparam SQ_WPEND = 143;
-  localparam SQ_WERR = 144;
-  localparam SQ_WQE = 145;
+  localparam SQ_RCOUNT = SQ_WVALID + SRQ_WINDOW;
 
   // arrival event data
   localparam AR_WQE = 0;
@@ -173,6 +180,10 @@ module bsr_resp_rx_exec #(
   localparam AR_ERR = 208;
   localparam AR_QPN = 209;
   localparam WQE_W = 192;
+  localparam RQ_POS_W = $clog2(RQ_WINDOW);
+  localparam SRQ_POS_W = $clog2(SRQ_WINDOW);
+  localparam [COUNT_W-1:0] RQ_LIMIT = RQ_WINDOW;
+  localparam [COUNT_W-1:0] SRQ_LIMIT = SRQ_WINDOW;
 
   localparam PSN_W = `BSR_PSN_W;
   localparam IDX_W = `BSR_IDX_W;
@@ -242,10 +253,8 @@ module bsr_resp_rx_exec #(
   wire [`BSR_ACC_W-1:0] qp_access = ctx[CF_ACCESS+:`BSR_ACC_W];
   wire [`BSR_CQN_W-1:0] recv_cqn = ctx[CF_CQN+:`BSR_CQN_W];
   wire [2:0] pmtu = ctx[CF_PMTU+:3];
-  wire qp_wvalid = ctx[DY_WVALID];
-  wire qp_wpend = ctx[DY_WPEND];
-  wire qp_werr = ctx[DY_WERR];
-  wire [WQE_W-1:0] qp_wqe = ctx[DY_WQE+:WQE_W];
+  wire [RQ_WINDOW-1:0] qp_wvalid = ctx[DY_WVALID+:RQ_WINDOW];
+  wire [COUNT_W-1:0] qp_rcount = ctx[DY_RCOUNT+:COUNT_W];
   wire [`BSR_QPN_W-1:0] ctx_qpn = ctx[DY_QPN+:`BSR_QPN_W];
 
   // SRQ fields
@@ -254,10 +263,8 @@ module bsr_resp_rx_exec #(
   wire srq_valid = srq[SQ_VALID];
   wire [IDX_W-1:0] srq_prod = srq[SQ_PROD+:IDX_W];
   wire [IDX_W-1:0] srq_cons = srq[SQ_CONS+:IDX_W];
-  wire srq_wvalid = srq[SQ_WVALID];
-  wire srq_wpend = srq[SQ_WPEND];
-  wire srq_werr = srq[SQ_WERR];
-  wire [WQE_W-1:0] srq_wqe = srq[SQ_WQE+:WQE_W];
+  wire [SRQ_WINDOW-1:0] srq_wvalid = srq[SQ_WVALID+:SRQ_WINDOW];
+  wire [COUNT_W-1:0] srq_rcount = srq[SQ_RCOUNT+:COUNT_W];
 
   // arrival fields
   wire [WQE_W-1:0] arrive_wqe = ev_data[AR_WQE+:WQE_W];
@@ -308,16 +315,70 @@ module bsr_resp_rx_exec #(
   wire size_bad = (op_full_packet && (paylen != pmtu_bytes)) ||
       ((op_send_last || op_send_only || op_write_last || op_write_only) && (paylen > pmtu_bytes));
 
-  // receive WQE source
-  wire [IDX_W-1:0] src_cons = use_srq ? srq_cons : rq_cons;
-  wire [IDX_W-1:0] src_prod = use_srq ? srq_prod : rq_prod;
-  wire src_wvalid = use_srq ? srq_wvalid : qp_wvalid;
-  wire src_wpend = use_srq ? srq_wpend : qp_wpend;
-  wire src_werr = use_srq ? srq_werr : qp_werr;
-  wire [WQE_W-1:0] src_wqe = use_srq ? srq_wqe : qp_wqe;
+  // head entries of both windows
+  wire [RQ_POS_W-1:0] qp_head_pos = rq_cons[RQ_POS_W-1:0];
+  wire [SRQ_POS_W-1:0] srq_head_pos = srq_cons[SRQ_POS_W-1:0];
+  reg [ENTRY_W-1:0] qp_head;
+  reg [ENTRY_W-1:0] srq_head;
+  integer i;
+
+  always @(*) begin
+    qp_head = rq_window[ENTRY_W-1:0];
+    for (i = 0; i < RQ_WINDOW; i = i + 1) begin
+      if (qp_head_pos == i[RQ_POS_W-1:0]) begin
+        qp_head = rq_window[i*ENTRY_W+:ENTRY_W];
+      end
+    end
+    srq_head = srq_window[ENTRY_W-1:0];
+    for (i = 0; i < SRQ_WINDOW; i = i + 1) begin
+      if (srq_head_pos == i[SRQ_POS_W-1:0]) begin
+        srq_head = srq_window[i*ENTRY_W+:ENTRY_W];
+      end
+    end
+  end
+
+  // receive WQE source, the QP's RQ or an SRQ
+  wire is_rq_db = ev_kind == EV_ITEM && !item_net && item_kind == `BSR_LK_RQ_DB;
+  wire on_srq = (ev_kind == EV_ITEM) ? use_srq : ev_is_srq;
+  wire [IDX_W-1:0] src_cons = on_srq ? srq_cons : rq_cons;
+  wire [IDX_W-1:0] src_prod = on_srq ? srq_prod : rq_prod;
+  wire [COUNT_W-1:0] src_rcount = on_srq ? srq_rcount : qp_rcount;
+  wire src_wvalid = use_srq ? srq_wvalid[srq_head_pos] : qp_wvalid[qp_head_pos];
+  // mask the head while it is not on chip, because its RAM word may never have been written
+  wire [ENTRY_W-1:0] src_head = (use_srq ? srq_head : qp_head) & {ENTRY_W{src_wvalid}};
+  wire src_werr = src_head[WQE_W];
+  wire [WQE_W-1:0] src_wqe = src_head[WQE_W-1:0];
+  wire [RQ_WINDOW-1:0] qp_head_bit = {{(RQ_WINDOW - 1) {1'b0}}, 1'b1} << qp_head_pos;
+  wire [SRQ_WINDOW-1:0] srq_head_bit = {{(SRQ_WINDOW - 1) {1'b0}}, 1'b1} << srq_head_pos;
   wire [IDX_W-1:0] src_cons_inc = src_cons + 1'b1;
   wire src_empty = src_cons == src_prod || (use_srq && !srq_valid);
-  wire src_more = src_cons_inc != src_prod;
+
+  // window top-up: request every posted WQE that fits, from the end of the requested run
+  wire [IDX_W-1:0] new_prod = (ev_kind == EV_SRQ_DB) ? ev_data[IDX_W-1:0] : db_index;
+  wire [IDX_W-1:0] prod_now = (is_rq_db || ev_kind == EV_SRQ_DB) ? new_prod : src_prod;
+  wire [IDX_W-1:0] posted = prod_now - src_cons;
+  wire [IDX_W-1:0] posted_after_bind = prod_now + ~src_cons;
+  wire posted_full = on_srq ? posted[IDX_W-1:SRQ_POS_W] != 0 : posted[IDX_W-1:RQ_POS_W] != 0;
+  wire posted_after_full = on_srq ? posted_after_bind[IDX_W-1:SRQ_POS_W] != 0 :
+      posted_after_bind[IDX_W-1:RQ_POS_W] != 0;
+  wire [COUNT_W-1:0] limit = on_srq ? SRQ_LIMIT : RQ_LIMIT;
+  wire [COUNT_W-1:0] top_target = posted_full ? limit : posted[COUNT_W-1:0];
+  wire [COUNT_W-1:0] bind_target = posted_after_full ? limit : posted_after_bind[COUNT_W-1:0];
+  wire [COUNT_W-1:0] bind_rcount = src_rcount - 1'b1;
+  wire top_fetch = top_target > src_rcount;
+  wire bind_fetch = bind_target > bind_rcount;
+  wire [IDX_W-1:0] run_end = src_cons + {{(IDX_W - COUNT_W) {1'b0}}, src_rcount};
+
+  // arrival inside the requested run
+  wire [IDX_W-1:0] arrive_offset = arrive_index - src_cons;
+  wire arrive_in_run = arrive_offset[IDX_W-1:COUNT_W] == 0 &&
+      arrive_offset[COUNT_W-1:0] < src_rcount;
+  wire arrive_take = arrive_in_run && (ev_is_srq ? srq_valid : arrive_qpn == ctx_qpn);
+  wire arrive_at_head = arrive_offset == {IDX_W{1'b0}};
+  wire [RQ_POS_W-1:0] arrive_rq_pos = arrive_index[RQ_POS_W-1:0];
+  wire [SRQ_POS_W-1:0] arrive_srq_pos = arrive_index[SRQ_POS_W-1:0];
+  wire [RQ_WINDOW-1:0] arrive_rq_bit = {{(RQ_WINDOW - 1) {1'b0}}, 1'b1} << arrive_rq_pos;
+  wire [SRQ_WINDOW-1:0] arrive_srq_bit = {{(SRQ_WINDOW - 1) {1'b0}}, 1'b1} << arrive_srq_pos;
 
   // WQE of the message
   wire [63:0] wqe_wr_id = op_binds ? src_wqe[`BSR_RWQE_WR_ID] : bound_wr_id;
@@ -357,6 +418,10 @@ module bsr_resp_rx_exec #(
     ctx_next = ctx;
     srq_we = 1'b0;
     srq_next = srq;
+    rq_window_we = 1'b0;
+    rq_window_next = rq_window;
+    srq_window_we = 1'b0;
+    srq_window_next = srq_window;
 
     job_valid = 1'b0;
     job_kind = JOB_NULL;
@@ -388,10 +453,11 @@ module bsr_resp_rx_exec #(
     job_cq_cqn = recv_cqn;
 
     fetch_valid = 1'b0;
-    fetch_is_srq = use_srq;
-    fetch_base = use_srq ? srq_base : rq_base;
-    fetch_log = use_srq ? srq_log : rq_log;
-    fetch_index = src_cons;
+    fetch_is_srq = on_srq;
+    fetch_base = on_srq ? srq_base : rq_base;
+    fetch_log = on_srq ? srq_log : rq_log;
+    fetch_index = run_end;
+    fetch_count = top_target - src_rcount;
 
     park_push = 1'b0;
     park_open = 1'b0;
@@ -437,11 +503,11 @@ module bsr_resp_rx_exec #(
               job_kind = JOB_NULL;
             end else if (!item_net) begin
               // RQ doorbell
-              if (item_kind == `BSR_LK_RQ_DB) begin
+              if (is_rq_db) begin
                 ctx_next[SL_PROD+:IDX_W] = db_index;
-                if (!use_srq && !qp_wvalid && !qp_wpend && db_index != rq_cons) begin
+                if (!use_srq && top_fetch) begin
                   fetch_valid = 1'b1;
-                  ctx_next[DY_WPEND] = 1'b1;
+                  ctx_next[DY_RCOUNT+:COUNT_W] = top_target;
                 end
               end
             end else if (psn_dup) begin
@@ -494,14 +560,15 @@ module bsr_resp_rx_exec #(
               ctx_we = 1'b0;
               park_open = !ev_replay;
               park_rewait = ev_replay;
-              if (!src_wpend) begin
+              if (top_fetch) begin
+                // nothing requested yet, as after a refill of the slot
                 fetch_valid = 1'b1;
                 if (use_srq) begin
                   srq_we = 1'b1;
-                  srq_next[SQ_WPEND] = 1'b1;
+                  srq_next[SQ_RCOUNT+:COUNT_W] = top_target;
                 end else begin
                   ctx_we = 1'b1;
-                  ctx_next[DY_WPEND] = 1'b1;
+                  ctx_next[DY_RCOUNT+:COUNT_W] = top_target;
                 end
               end
             end else if ((op_write || op_read || op_atomic) && ((op_write_first || op_write_only) &&
@@ -528,18 +595,18 @@ module bsr_resp_rx_exec #(
 
               // bind the receive WQE
               if (op_binds) begin
+                fetch_valid = bind_fetch;
+                fetch_count = bind_target - bind_rcount;
                 if (use_srq) begin
                   srq_we = 1'b1;
                   srq_next[SQ_CONS+:IDX_W] = src_cons_inc;
-                  srq_next[SQ_WVALID] = 1'b0;
-                  srq_next[SQ_WPEND] = src_more;
+                  srq_next[SQ_WVALID+:SRQ_WINDOW] = srq_wvalid & ~srq_head_bit;
+                  srq_next[SQ_RCOUNT+:COUNT_W] = bind_fetch ? bind_target : bind_rcount;
                 end else begin
                   ctx_next[SL_CONS+:IDX_W] = src_cons_inc;
-                  ctx_next[DY_WVALID] = 1'b0;
-                  ctx_next[DY_WPEND] = src_more;
+                  ctx_next[DY_WVALID+:RQ_WINDOW] = qp_wvalid & ~qp_head_bit;
+                  ctx_next[DY_RCOUNT+:COUNT_W] = bind_fetch ? bind_target : bind_rcount;
                 end
-                fetch_valid = src_more;
-                fetch_index = src_cons_inc;
               end
 
               if (op_send) begin
@@ -654,34 +721,28 @@ module bsr_resp_rx_exec #(
         end
 
         EV_ARRIVE: begin
-          wake_valid = 1'b1;
-          if (ev_is_srq) begin
-            if (srq_wpend && arrive_index == srq_cons) begin
-              srq_we = 1'b1;
-              srq_next[SQ_WVALID] = 1'b1;
-              srq_next[SQ_WPEND] = 1'b0;
-              srq_next[SQ_WERR] = arrive_err;
-              srq_next[SQ_WQE+:WQE_W] = arrive_wqe;
-            end
-          end else if (qp_wpend && arrive_index == rq_cons && arrive_qpn == ctx_qpn) begin
+          // Only the head can release a wait. An arrival that is not taken
+          // still wakes the key, so a wait never outlives its fetch.
+          wake_valid = !arrive_take || arrive_at_head;
+          if (arrive_take && ev_is_srq) begin
+            srq_we = 1'b1;
+            srq_next[SQ_WVALID+:SRQ_WINDOW] = srq_wvalid | arrive_srq_bit;
+            srq_window_we = 1'b1;
+            srq_window_next[arrive_srq_pos*ENTRY_W+:ENTRY_W] = {arrive_err, arrive_wqe};
+          end else if (arrive_take) begin
             ctx_we = 1'b1;
-            ctx_next[DY_WVALID] = 1'b1;
-            ctx_next[DY_WPEND] = 1'b0;
-            ctx_next[DY_WERR] = arrive_err;
-            ctx_next[DY_WQE+:WQE_W] = arrive_wqe;
+            ctx_next[DY_WVALID+:RQ_WINDOW] = qp_wvalid | arrive_rq_bit;
+            rq_window_we = 1'b1;
+            rq_window_next[arrive_rq_pos*ENTRY_W+:ENTRY_W] = {arrive_err, arrive_wqe};
           end
         end
 
         EV_SRQ_DB: begin
           srq_we = 1'b1;
-          srq_next[SQ_PROD+:IDX_W] = ev_data[IDX_W-1:0];
-          if (srq_valid && !srq_wvalid && !srq_wpend && ev_data[IDX_W-1:0] != srq_cons) begin
+          srq_next[SQ_PROD+:IDX_W] = new_prod;
+          if (srq_valid && top_fetch) begin
             fetch_valid = 1'b1;
-            fetch_is_srq = 1'b1;
-            fetch_base = srq_base;
-            fetch_log = srq_log;
-            fetch_index = srq_cons;
-            srq_next[SQ_WPEND] = 1'b1;
+            srq_next[SQ_RCOUNT+:COUNT_W] = top_target;
           end
         end
 

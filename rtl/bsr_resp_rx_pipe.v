@@ -3,8 +3,11 @@
 `include "bsr_defs.vh"
 
 module bsr_resp_rx_pipe #(
-    parameter CTX_W = 723,
-    parameter SRQ_W = 337,
+    parameter CTX_W = 540,
+    parameter SRQ_W = 150,
+    parameter RQ_WINDOW = 8,
+    parameter SRQ_WINDOW = 4,
+    parameter ENTRY_W = 193,
     parameter EV_DATA_W = 256,
     parameter PARK_TAG_W = 6,
     parameter SLICE_W = 384,
@@ -68,6 +71,8 @@ module bsr_resp_rx_pipe #(
     output wire [EV_DATA_W-1:0] ev_data,
     output wire [CTX_W-1:0] ev_ctx,
     output wire [SRQ_W-1:0] ev_srq,
+    output wire [RQ_WINDOW*ENTRY_W-1:0] ev_rq_window,
+    output wire [SRQ_WINDOW*ENTRY_W-1:0] ev_srq_window,
     output wire ev_fence,
     output wire [CTX_W-1:0] lookup_ctx,
     input wire [`BSR_SRQN_W-1:0] lookup_srqn,
@@ -77,6 +82,10 @@ module bsr_resp_rx_pipe #(
     input wire [CTX_W-1:0] ctx_next,
     input wire srq_we,
     input wire [SRQ_W-1:0] srq_next,
+    input wire rq_window_we,
+    input wire [RQ_WINDOW*ENTRY_W-1:0] rq_window_next,
+    input wire srq_window_we,
+    input wire [SRQ_WINDOW*ENTRY_W-1:0] srq_window_next,
     input wire fence_set,
     input wire post_fence_set,
     input wire [`BSR_SLOT_W-1:0] post_fence_slot
@@ -89,6 +98,8 @@ module bsr_resp_rx_pipe #(
 
   localparam SLOT_W = `BSR_SLOT_W;
   localparam SRQN_W = `BSR_SRQN_W;
+  localparam RQ_WORD_W = RQ_WINDOW * ENTRY_W;
+  localparam SRQ_WORD_W = SRQ_WINDOW * ENTRY_W;
 
   // maintenance access states
   localparam [1:0] MT_IDLE = 2'd0;
@@ -124,6 +135,12 @@ module bsr_resp_rx_pipe #(
   reg srq_wr_valid_reg;
   reg [SRQN_W-1:0] srq_wr_srqn_reg;
   reg [SRQ_W-1:0] srq_wr_data_reg;
+  reg rq_window_wr_valid_reg;
+  reg [SLOT_W-1:0] rq_window_wr_slot_reg;
+  reg [RQ_WORD_W-1:0] rq_window_wr_data_reg;
+  reg srq_window_wr_valid_reg;
+  reg [SRQN_W-1:0] srq_window_wr_srqn_reg;
+  reg [SRQ_WORD_W-1:0] srq_window_wr_data_reg;
 
   reg [NUM_SLOTS-1:0] fence_reg;
 
@@ -218,6 +235,44 @@ module bsr_resp_rx_pipe #(
   assign ev_srq = (srq_wr_valid_reg && srq_wr_srqn_reg == s2_srqn_reg) ? srq_wr_data_reg :
       srq_ram_rdata;
 
+  // receive WQE windows, read at S1 and written at S2 like the SRQ RAM
+  wire [ RQ_WORD_W-1:0] rq_window_rdata;
+  wire [SRQ_WORD_W-1:0] srq_window_rdata;
+
+  bsr_ram_1r1w #(
+      .DEPTH(NUM_SLOTS),
+      .WIDTH(RQ_WORD_W)
+  ) u_rq_window_ram (
+      .clk(clk),
+      .rst(rst),
+      .wr_en(s2_valid_reg && rq_window_we),
+      .wr_addr(s2_slot_reg),
+      .wr_data(rq_window_next),
+      .rd_en(s1_valid_reg),
+      .rd_addr(s1_slot_reg),
+      .rd_data(rq_window_rdata)
+  );
+
+  bsr_ram_1r1w #(
+      .DEPTH(NUM_SRQ),
+      .WIDTH(SRQ_WORD_W)
+  ) u_srq_window_ram (
+      .clk(clk),
+      .rst(rst),
+      .wr_en(s2_valid_reg && srq_window_we),
+      .wr_addr(s2_srqn_reg),
+      .wr_data(srq_window_next),
+      .rd_en(s1_valid_reg),
+      .rd_addr(s1_srqn),
+      .rd_data(srq_window_rdata)
+  );
+
+  // bypass the window write made while the read was in flight
+  assign ev_rq_window = (rq_window_wr_valid_reg && rq_window_wr_slot_reg == s2_slot_reg) ?
+      rq_window_wr_data_reg : rq_window_rdata;
+  assign ev_srq_window = (srq_window_wr_valid_reg && srq_window_wr_srqn_reg == s2_srqn_reg) ?
+      srq_window_wr_data_reg : srq_window_rdata;
+
   assign ev_valid = s2_valid_reg;
   assign ev_kind = s2_kind_reg;
   assign ev_item = s2_item_reg;
@@ -270,9 +325,13 @@ module bsr_resp_rx_pipe #(
     if (rst) begin
       ctx_wr_valid_reg <= 1'b0;
       srq_wr_valid_reg <= 1'b0;
+      rq_window_wr_valid_reg <= 1'b0;
+      srq_window_wr_valid_reg <= 1'b0;
     end else begin
       ctx_wr_valid_reg <= ctx_ram_we;
       srq_wr_valid_reg <= s2_valid_reg && srq_we;
+      rq_window_wr_valid_reg <= s2_valid_reg && rq_window_we;
+      srq_window_wr_valid_reg <= s2_valid_reg && srq_window_we;
     end
   end
 
@@ -281,6 +340,10 @@ module bsr_resp_rx_pipe #(
     ctx_wr_data_reg <= ctx_ram_wdata;
     srq_wr_srqn_reg <= s2_srqn_reg;
     srq_wr_data_reg <= srq_next;
+    rq_window_wr_slot_reg <= s2_slot_reg;
+    rq_window_wr_data_reg <= rq_window_next;
+    srq_window_wr_srqn_reg <= s2_srqn_reg;
+    srq_window_wr_data_reg <= srq_window_next;
   end
 
   // error fence, cleared when the slot is filled again

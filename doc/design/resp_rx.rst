@@ -16,7 +16,7 @@ module                      contents
                             writeback
 ``bsr_resp_rx_exec``        execute stage: PSN check, WQE bind, opcode and length checks
 ``bsr_resp_rx_park``        receive WQE waits, parked items and their replay
-``bsr_resp_rx_fetch``       receive WQE reads on host read client 3
+``bsr_resp_rx_fetch``       receive WQE burst reads on host read client 3
 ``bsr_resp_rx_place``       memory checks, placement writes, completions, releases
 =========================== ==============================================================
 
@@ -33,24 +33,42 @@ for the three events that can be in flight.
 stage   work
 ======= ==============================================================================
 S0      choose the event, read the context RAM by slot
-S1      bypass the last write, read the SRQ RAM by the context's SRQ number
-S2      bypass the SRQ write of the previous cycle, execute, write both RAMs
+S1      bypass the last write, read the SRQ RAM by the context's SRQ number, read the
+        RQ window RAM by slot and the SRQ window RAM by SRQ number
+S2      bypass the window and SRQ writes of the previous cycle, execute, write the RAMs
 ======= ==============================================================================
 
-The context RAM is a 1R1W array of 1,024 words of 723 bits. Each word holds the 48-byte
-responder slice, a 128-bit copy of the configuration fields taken at fill (RQ base and size,
-SRQ number and flag, minimum RNR timer, PD, access, receive CQN, PMTU), and a one-entry
-receive WQE window with its QPN. The SRQ RAM is a 1R1W array of 1,024 words of 337 bits keyed
-by SRQ number. Every event reads each RAM once and writes each at most once.
+The context RAM holds, per slot, the 48-byte responder slice, a 128-bit copy of the
+configuration fields taken at fill (RQ base and size, SRQ number and flag, minimum RNR timer,
+PD, access, receive CQN, PMTU), the window state and the QPN of the last item. The SRQ RAM
+holds the SRQ table entry, its indices and its window state. The WQE bodies sit in two window
+RAMs of their own, so that a bind writes only the small context or SRQ word. Every event
+reads each RAM once and writes each at most once.
+
+=================== =========== ==================== ==================== =====================
+RAM                 key         200G words x bits    400G words x bits    written by
+=================== =========== ==================== ==================== =====================
+context             slot        1,024 x 540          1,024 x 549          items, arrivals, fill
+SRQ                 SRQ number  1,024 x 150          1,024 x 151          binds, arrivals,
+                                                                          doorbells, table
+                                                                          writes
+RQ window           slot        1,024 x 1,544        1,024 x 3,088        arrivals
+SRQ window          SRQ number  1,024 x 772          1,024 x 772          arrivals
+fetch buffer        read, beat  128 x 384            128 x 768            read data
+=================== =========== ==================== ==================== =====================
 
 Two items of one slot in consecutive cycles see each other's result through the context
 bypass (the write of the previous cycle at S1, the write of the same cycle at the S1 to S2
 transfer). Two QPs that share an SRQ and arrive in consecutive cycles see each other's bind
-through the SRQ bypass, so one SRQ WQE is never bound twice.
+through the SRQ bypass, so one SRQ WQE is never bound twice. The window RAMs are read at S1
+and written at S2 like the SRQ RAM, and each has the same one-cycle bypass keyed by slot or
+SRQ number.
 
-A fill waits for an empty pipeline and writes the slice, the configuration copy and a cleared
-window in one cycle. A writeback waits for an empty pipeline, reads the slot and returns the
-low 384 bits of the word.
+A fill waits for an empty pipeline and writes the slice, the configuration copy and cleared
+window state in one cycle. The window RAM is not written, because no entry counts as on chip
+until an arrival sets its valid bit. A writeback waits for an empty pipeline, reads the slot
+and returns the low 384 bits of the word, so only the indices go back to host memory and the
+window is fetched again after the next fill.
 
 Slice layout
 ------------
@@ -87,14 +105,72 @@ Receive WQEs
 ------------
 
 A Send First, Send Only, Write Last with Immediate or Write Only with Immediate binds the next
-receive WQE of the QP's RQ, or of its SRQ when the SRQ flag is set. The bind takes the WQE from
-the on-chip window, advances the consumer index and, when a further WQE is posted, requests
-it at once. So a QP that keeps its RQ stocked normally finds its next WQE on chip.
+receive WQE of the QP's RQ, or of its SRQ when the SRQ flag is set. The bind takes the WQE at
+the consumer index from the on-chip window and advances the consumer index. A retransmitted
+packet is a duplicate and binds nothing, so each WQE is consumed exactly once and in order.
+
+Each slot has a window of ``RQ_WINDOW`` WQEs (8 in the 200G build, 16 in the 400G build) and
+each SRQ has one of ``SRQ_WINDOW`` WQEs (4). Both sizes are powers of two. WQE ``i`` sits in
+entry ``i mod W`` of the window word, which holds ``W`` entries of 193 bits (the 192-bit WQE
+and a read-error flag). The context or SRQ word holds the window state.
+
+=========== ========== ===========================================================
+field       bits       meaning
+=========== ========== ===========================================================
+WVALID      W          entry holds its WQE, set by an arrival, cleared by the bind
+RCOUNT      log2 W + 1 WQEs from CONS on that are on chip or being read
+=========== ========== ===========================================================
+
+The window is topped up to ``min(W, PROD - CONS)`` requested WQEs whenever that is more than
+RCOUNT. This is checked at every bind, every RQ or SRQ doorbell and every parked bind. The
+missing WQEs, from ``CONS + RCOUNT`` on, are requested as one burst, and RCOUNT is raised at
+once, so a burst is never requested twice. After a doorbell the burst covers the whole window.
+In a steady stream each bind requests the one WQE it freed, and several of these reads are in
+flight at a time.
+
+A QP finds its next WQE on chip as long as it binds no more than ``W`` WQEs per host read
+latency. At a read latency of 1 us (480 cycles) this covers one-packet Sends of 4 KB at line
+rate in both builds, and smaller one-packet Sends at a proportionally lower rate. Multi-packet
+messages bind one WQE per message.
+
+An arrival is accepted when its index lies in ``[CONS, CONS + RCOUNT)`` and, for an RQ, its
+QPN matches the slot's. It writes its entry and sets WVALID. Any other arrival is stale (the
+slot was refilled or the SRQ was rewritten) and is dropped. Arrivals may come in any order.
+An accepted arrival at the consumer index, and every dropped arrival, wakes the waits on its
+key.
 
 When the queue is empty the packet draws an RNR NAK with the QP's minimum RNR timer, EPSN does
-not move and NAKS is set. When a WQE is posted but not yet on chip, the item is parked, the
-fetch is requested if none is pending, and a wait is opened in the cache
-(``m_xwait_open_*``).
+not move and NAKS is set. When a WQE is posted but not yet on chip, the item is parked, a burst
+is requested if the window was not topped up (as after a refill of the slot), and a wait is
+opened in the cache (``m_xwait_open_*``).
+
+Receive WQE fetch
+-----------------
+
+A burst request names the ring base, its size, the first index and a count of 1 to ``W``. The
+fetch unit splits it at the ring's end and at every 4 KB boundary of host memory, one read per
+cycle, so a burst becomes one to three reads of whole 32-byte WQEs. Each read takes one of 16
+tags and owns eight beat rows of the fetch buffer. The buffer keeps the WQE lanes of each beat
+(two lanes in the 200G build, four in the 400G build), so it has room for every read in flight
+and never backpressures the read data. Reads may complete in any order, and beats of
+different reads may interleave. When the last beat of a read arrives, its WQEs leave one per
+cycle as arrival events, each carrying its index, read-error flag and QPN.
+
+Each arrival takes one pipeline slot, behind replays and ahead of new items, so a stream of
+Sends costs at most one extra event per bound WQE.
+
+RAM accesses per item
+---------------------
+
+============== ========================== ==========================================
+RAM            read                       write
+============== ========================== ==========================================
+context        every event at S0          item or arrival that changes it, fill
+SRQ            every event at S1          SRQ bind, arrival, doorbell, table write
+RQ window      every event at S1          accepted RQ arrival
+SRQ window     every event at S1          accepted SRQ arrival
+fetch buffer   one row per arrival        one row per read beat
+============== ========================== ==========================================
 
 Park and replay
 ---------------
@@ -102,7 +178,7 @@ Park and replay
 The park module holds eight waits of sixteen items each. A wait is keyed by the slot of its
 QP and by what it waits for (the QP's window or an SRQ). While a wait is open, every later
 item of that slot is parked behind it in lookup order, including items that passed lookup
-before the cache opened its own entry. A WQE arrival wakes every wait on its key, and the
+before the cache opened its own entry. An arrival that fills the head of a window wakes every wait on its key, and the
 parked items replay through the replay lane ahead of every other event.
 
 A replayed item that again finds no WQE on chip puts its wait back to waiting and restarts
@@ -170,4 +246,6 @@ Not built yet
 Read and Atomic requests are validated, advance EPSN (a Read by its response count) and, for
 a Read, the MSN, and are queued to ``bsr_resp_rd``, which does not execute them yet. Send
 with Invalidate is treated as a plain Send. The SRQ limit event is not raised. Rewriting an
-SRQ table entry while a fetch for it is pending is not supported.
+SRQ table entry while a fetch for it is pending is not supported. The windows are kept per slot
+and per SRQ, which costs 2.4 Mbit of RAM in the 200G build and 4.0 Mbit in the 400G build. A
+shared pool of windows allocated to the QPs that are receiving would need far less.

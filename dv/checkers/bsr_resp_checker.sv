@@ -19,6 +19,8 @@ module bsr_resp_rx_checker (
     input logic m_pin_ready,
     input logic m_rd_req_valid,
     input logic m_rd_req_ready,
+    input logic [63:0] m_rd_req_addr,
+    input logic [12:0] m_rd_req_len,
     input logic m_xwait_open_valid,
     input logic m_xwait_open_ready,
     input logic [15:0] m_xwait_open_qpn
@@ -40,7 +42,7 @@ module bsr_resp_rx_checker (
   assert property (@(posedge clk) disable iff (rst) m_pin_valid && !m_pin_ready |=> m_pin_valid);
   a_rd_held :
   assert property (@(posedge clk) disable iff (rst) m_rd_req_valid && !m_rd_req_ready |=>
-      m_rd_req_valid);
+      m_rd_req_valid && $stable(m_rd_req_addr) && $stable(m_rd_req_len));
   a_open_held :
   assert property (@(posedge clk) disable iff (rst) m_xwait_open_valid && !m_xwait_open_ready |=>
       m_xwait_open_valid && $stable(m_xwait_open_qpn));
@@ -49,6 +51,12 @@ module bsr_resp_rx_checker (
   a_wr_shape :
   assert property (@(posedge clk) disable iff (rst) m_wr_req_valid |->
       m_wr_req_len != 0 && ({1'b0, m_wr_req_addr[11:0]} + m_wr_req_len) <= 13'd4096);
+
+  // receive WQE reads are whole WQEs inside one 4 KB page
+  a_rd_shape :
+  assert property (@(posedge clk) disable iff (rst) m_rd_req_valid |->
+      m_rd_req_len != 0 && m_rd_req_len[4:0] == 5'd0 && m_rd_req_addr[4:0] == 5'd0 &&
+      ({1'b0, m_rd_req_addr[11:0]} + m_rd_req_len) <= 13'd4096);
 
 endmodule
 
@@ -100,6 +108,8 @@ bind bsr_resp_rx bsr_resp_rx_checker u_bsr_resp_rx_checker (
     .m_pin_ready(m_pin_ready),
     .m_rd_req_valid(m_rd_req_valid),
     .m_rd_req_ready(m_rd_req_ready),
+    .m_rd_req_addr(m_rd_req_addr),
+    .m_rd_req_len(m_rd_req_len),
     .m_xwait_open_valid(m_xwait_open_valid),
     .m_xwait_open_ready(m_xwait_open_ready),
     .m_xwait_open_qpn(m_xwait_open_qpn)

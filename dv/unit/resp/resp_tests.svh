@@ -348,7 +348,213 @@ task automatic test_random();
 endtask
 
 
+// window probes, sampled in the statistics block below
+int parks = 0;
+int arrivals[int];
+int rewaits = 0;
+int rewait_with_replay = 0;
+
+// count the Sends that park once the QP's window has filled
+task automatic test_burst_sends();
+  int qpn = 40;
+  int psn = 1000;
+  int count = 64;
+  int size = 4096;
+  int gap = (size + 64 + KEEP_W - 1) / KEEP_W;
+  int window = u_rx.RQ_WINDOW;
+  rd_latency = 480;
+  $display("%0d one-packet Sends at line rate, window %0d, read latency %0d", count, window,
+           rd_latency);
+  fill_qp(qpn, psn, ACC_ALL, 5);
+  add_rq_db(qpn, count);
+  add_delay(rd_latency + 200);
+  for (int i = 0; i < count; i++) begin
+    send_message(qpn, psn, size, i % 3 == 0, 32'h600D_0000 + i);
+    add_delay(gap);
+  end
+  while (!arrivals.exists(qpn) || arrivals[qpn] < window) @(posedge clk);
+  $display("  window filled at cycle %0d, %0d Sends parked before", cycle, parks);
+  parks = 0;
+  drain();
+  final_checks();
+  $display("  %0d WQEs in %0d reads, %0d Sends parked after the window filled", wqes_read,
+           wqe_reads, parks);
+  if (parks != 0) fail($sformatf("%0d Sends parked after the window filled", parks));
+  if (wqes_read != count) fail($sformatf("%0d WQEs read for %0d posted", wqes_read, count));
+endtask
+
+// write count SRQ WQEs from index first, in ring slots of a 2^log_size ring
+task automatic post_srq(int srqn, longint unsigned base, int log_size, int first, int count,
+                        ref longint unsigned buffer[longint unsigned], input int len = 512);
+  action_t a;
+  for (int i = first; i < first + count; i++) begin
+    rwqe_t w;
+    w.wr_id = 64'h5B00_0000 + (longint'(srqn) << 16) + i;
+    w.addr = 64'h1300_0000 + (longint'(srqn) << 20) + (longint'(i) << 12);
+    w.lkey = recv_key;
+    w.len = len;
+    buffer[w.wr_id] = w.addr;
+    write_rwqe(base + 32 * (i % (1 << log_size)), w);
+  end
+  a.kind = A_SRQ_DB;
+  a.qpn = srqn;
+  a.value = first + count;
+  script.push_back(a);
+endtask
+
+// a Send on an SRQ and its placed bytes, for checks without the per-QP model
+typedef struct {
+  int qpn;
+  byte unsigned payload[];
+} srq_send_t;
+
+task automatic srq_send(int qpn, inout int psn, input int size, ref srq_send_t sends[$]);
+  srq_send_t one;
+  add_packet(qpn, OP_SEND_ONLY, psn, size, 1, 0, 0, 0, 0, 0);
+  one.qpn = qpn;
+  one.payload = script[$].pkt.payload;
+  sends.push_back(one);
+  psn = (psn + 1) & PSN_MASK;
+endtask
+
+// every completion names a posted WQE once, in SRQ order, and its buffer holds the Send's bytes
+task automatic check_srq_sends(srq_send_t sends[$], longint unsigned buffer[longint unsigned],
+                               int expected);
+  bit seen[longint unsigned];
+  int next[int];
+  int total = 0;
+  longint unsigned last_wr_id[int];
+  foreach (got_cqes[q]) begin
+    cqe_t list[$];
+    list = got_cqes[q];
+    next[q] = 0;
+    foreach (list[i]) begin
+      cqe_t c;
+      c = list[i];
+      total++;
+      if (c.status != ST_SUCCESS) fail($sformatf("QP %0d completion with status %0d", q, c.status));
+      if (!buffer.exists(c.wr_id)) begin
+        fail($sformatf("unknown wr_id %h", c.wr_id));
+        continue;
+      end
+      if (seen.exists(c.wr_id)) fail($sformatf("SRQ WQE %h consumed twice", c.wr_id));
+      seen[c.wr_id] = 1;
+      if (last_wr_id.exists(q) && c.wr_id <= last_wr_id[q])
+        fail($sformatf("QP %0d bound WQE %h after %h", q, c.wr_id, last_wr_id[q]));
+      last_wr_id[q] = c.wr_id;
+      // find the QP's i-th Send
+      begin
+        int n = 0;
+        foreach (sends[k]) begin
+          if (sends[k].qpn != q) continue;
+          if (n++ != i) continue;
+          if (c.byte_len != sends[k].payload.size())
+            fail($sformatf("QP %0d completion %0d length %0d, expected %0d", q, i, c.byte_len,
+                           sends[k].payload.size()));
+          foreach (sends[k].payload[b]) begin
+            if (host_mem[buffer[c.wr_id]+b] != sends[k].payload[b]) begin
+              fail($sformatf("QP %0d Send %0d byte %0d in WQE %h is %02x, expected %02x", q, i, b,
+                             c.wr_id, host_mem[buffer[c.wr_id]+b], sends[k].payload[b]));
+              break;
+            end
+          end
+        end
+      end
+    end
+  end
+  if (total != expected) fail($sformatf("%0d completions, expected %0d", total, expected));
+endtask
+
+// a Send First waits for its SRQ WQE, loses it to another QP, and waits again
+task automatic test_rewait();
+  int srqn = 5;
+  int log_size = 4;
+  longint unsigned base = SRQ_BASE + 'h4000;
+  int psn_a = 300;
+  int psn_b = 700;
+  longint unsigned buffer[longint unsigned];
+  srq_send_t sends[$];
+  $display("Send First that waits twice for its SRQ WQE");
+  rd_latency = 300;
+  open_ready_percent = 3;
+  fill_qp(41, psn_a, ACC_ALL, 1, 1, srqn);
+  fill_qp(42, psn_b, ACC_ALL, 1, 1, srqn);
+  srq_table_write(srqn, base, log_size);
+  post_srq(srqn, base, log_size, 0, 1, buffer, 2048);
+  add_delay(20);
+  srq_send(41, psn_a, 64, sends);
+  add_delay(4);
+  // five PMTU packets on QP 42, parked in the unit while the cache is slow to open its wait
+  begin
+    srq_send_t one;
+    byte unsigned all[$];
+    one.qpn = 42;
+    for (int i = 0; i < 5; i++) begin
+      add_packet(42, i == 0 ? OP_SEND_FIRST : i == 4 ? OP_SEND_LAST : OP_SEND_MIDDLE, psn_b + i,
+                 256, i == 4, 0, 0, 0, 0, 0);
+      foreach (script[$].pkt.payload[b]) all.push_back(script[$].pkt.payload[b]);
+    end
+    one.payload = all;
+    sends.push_back(one);
+  end
+  add_delay(100);
+  post_srq(srqn, base, log_size, 1, 1, buffer, 2048);
+  drain();
+  final_checks(0);
+  check_srq_sends(sends, buffer, 2);
+  $display("  %0d rewaits, %0d with a replay of the same wait in the cycle", rewaits,
+           rewait_with_replay);
+  if (rewait_with_replay == 0) fail("no rewait met a replay of its own wait");
+  if (!got_resps.exists(42) || got_resps[42][$].psn != psn_b + 4 || got_resps[42][$].is_nak)
+    fail("QP 42 message not acknowledged");
+endtask
+
+// two QPs on one SRQ with back-to-back Sends across the ring's end and a 4 KB boundary
+task automatic test_srq_burst();
+  int srqn = 6;
+  int log_size = 5;
+  longint unsigned base = SRQ_BASE + 'h1F00;
+  int psn_a = 50;
+  int psn_b = 24'hFF_FFF0;
+  longint unsigned buffer[longint unsigned];
+  srq_send_t sends[$];
+  $display("two QPs share an SRQ with back-to-back Sends, window %0d", u_rx.SRQ_WINDOW);
+  rd_latency = 120;
+  fill_qp(43, psn_a, ACC_ALL, 3, 1, srqn);
+  fill_qp(44, psn_b, ACC_ALL, 3, 1, srqn);
+  srq_table_write(srqn, base, log_size);
+  post_srq(srqn, base, log_size, 0, 32, buffer);
+  add_delay(200);
+  for (int i = 0; i < 12; i++) begin
+    srq_send(43, psn_a, 1 + $urandom % 512, sends);
+    srq_send(44, psn_b, 1 + $urandom % 512, sends);
+  end
+  drain();
+  // reuse the ring slots of the consumed WQEs
+  post_srq(srqn, base, log_size, 32, 24, buffer);
+  for (int i = 0; i < 16; i++) begin
+    srq_send(43, psn_a, 1 + $urandom % 512, sends);
+    srq_send(44, psn_b, 1 + $urandom % 512, sends);
+  end
+  drain();
+  final_checks(0);
+  check_srq_sends(sends, buffer, 56);
+  $display("  %0d WQEs in %0d reads", wqes_read, wqe_reads);
+  if (wqes_read != 56) fail($sformatf("%0d SRQ WQEs read for 56 posted", wqes_read));
+endtask
+
+
 always @(posedge clk) begin
+  if (u_rx.ev_valid && u_rx.ev_kind == 2'd0 &&
+      (u_rx.park_open || u_rx.park_push || u_rx.park_rewait))
+    parks <= parks + 1;
+  if (u_rx.ev_valid && u_rx.ev_kind == 2'd1 && !u_rx.ev_is_srq)
+    arrivals[u_rx.ev_slot] = arrivals.exists(u_rx.ev_slot) ? arrivals[u_rx.ev_slot] + 1 : 1;
+  if (u_rx.u_park.act_valid && u_rx.u_park.act_rewait) begin
+    rewaits <= rewaits + 1;
+    if (u_rx.u_park.replay_issue && u_rx.u_park.replay_index == u_rx.u_park.act_ctx)
+      rewait_with_replay <= rewait_with_replay + 1;
+  end
   if (stat_nak_seq) stat_count_nak_seq <= stat_count_nak_seq + 1;
   if (stat_rnr) stat_count_rnr <= stat_count_rnr + 1;
   if (td_valid && td_ready && td_data[`BSR_PH_SYN] != SYN_ACK) begin
@@ -376,6 +582,9 @@ task automatic run_test();
     "access": test_access();
     "wrap": test_wrap();
     "random": test_random();
+    "burst_sends": test_burst_sends();
+    "rewait": test_rewait();
+    "srq_burst": test_srq_burst();
     default: fail($sformatf("unknown test %s", test_name));
   endcase
 endtask

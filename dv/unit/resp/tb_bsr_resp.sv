@@ -23,6 +23,7 @@ module tb_bsr_resp;
   int rd_latency = 20;
   int wr_latency = 40;
   int ready_percent = 80;
+  int open_ready_percent = 70;
   int errors = 0;
   longint cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
@@ -515,7 +516,7 @@ module tb_bsr_resp;
         if (!qp_held.exists(xclose_qpn)) fail($sformatf("close without open on QP %0d", xclose_qpn));
         qp_held.delete(xclose_qpn);
       end
-      xopen_ready <= chance(70);
+      xopen_ready <= chance(open_ready_percent);
     end
   end
 
@@ -525,11 +526,35 @@ module tb_bsr_resp;
   typedef struct {
     longint due;
     longint unsigned addr;
+    int len;
     int tag;
+    int beat;
+    int beats;
   } read_t;
 
+  typedef struct {
+    longint unsigned base;
+    int bytes;
+  } ring_t;
+
   read_t reads[$];
+  ring_t rings[$];
   bit rd_err_next = 0;
+  int wqe_reads = 0;
+  int wqes_read = 0;
+  int read_interleave = 1;
+
+  // every receive WQE read covers whole WQEs inside one ring and one 4 KB page
+  task automatic check_read(longint unsigned addr, int len);
+    bit in_ring = 0;
+    if (len < 32 || len % 32 != 0 || addr % 32 != 0)
+      fail($sformatf("receive WQE read at %h of %0d bytes is not whole WQEs", addr, len));
+    if ((addr & 64'hFFF) + len > 4096)
+      fail($sformatf("receive WQE read at %h of %0d bytes crosses 4 KB", addr, len));
+    foreach (rings[i])
+      if (addr >= rings[i].base && addr + len <= rings[i].base + rings[i].bytes) in_ring = 1;
+    if (!in_ring) fail($sformatf("receive WQE read at %h of %0d bytes leaves its ring", addr, len));
+  endtask
 
   initial begin
     rd_req_ready = 0;
@@ -538,30 +563,41 @@ module tb_bsr_resp;
       @(posedge clk);
       if (rd_req_valid && rd_req_ready) begin
         read_t r;
-        if (rd_req_len != 32) fail("receive WQE read is not 32 bytes");
+        check_read(rd_req_addr, rd_req_len);
         r.due = cycle + rd_latency + ($urandom % 4);
         r.addr = rd_req_addr;
+        r.len = rd_req_len;
         r.tag = rd_req_tag;
+        r.beat = 0;
+        r.beats = ((rd_req_addr % KEEP_W) + rd_req_len + KEEP_W - 1) / KEEP_W;
         reads.push_back(r);
+        wqe_reads++;
+        wqes_read += rd_req_len / 32;
       end
       rd_req_ready <= chance(80);
       rd_valid <= 0;
-      foreach (reads[i]) begin
-        if (reads[i].due <= cycle) begin
+      begin
+        int due[$];
+        due.delete();
+        foreach (reads[i]) if (reads[i].due <= cycle) due.push_back(i);
+        if (due.size() != 0) begin
+          int i;
           logic [DATA_W-1:0] beat;
           longint unsigned base;
+          // beats of different reads interleave, beats of one read stay in order
+          i = read_interleave ? due[$urandom % due.size()] : due[0];
           beat = '0;
-          base = reads[i].addr & ~longint'(KEEP_W - 1);
+          base = (reads[i].addr & ~longint'(KEEP_W - 1)) + longint'(reads[i].beat) * KEEP_W;
           for (int b = 0; b < KEEP_W; b++) begin
             if (host_mem.exists(base + b)) beat[8*b+:8] = host_mem[base+b];
           end
           rd_data <= beat;
           rd_tag <= reads[i].tag;
-          rd_last <= 1;
+          rd_last <= reads[i].beat == reads[i].beats - 1;
           rd_err <= rd_err_next;
           rd_valid <= 1;
-          reads.delete(i);
-          break;
+          reads[i].beat++;
+          if (reads[i].beat == reads[i].beats) reads.delete(i);
         end
       end
     end
@@ -789,6 +825,12 @@ module tb_bsr_resp;
     d[`BSR_CB_RECV_CQN] = qpn;
     d[`BSR_CB_PMTU] = pmtu_code;
     qps[qpn] = new(qpn, epsn, PD, access, 128 << pmtu_code, 12);
+    begin
+      ring_t r;
+      r.base = RQ_BASE + (longint'(qpn) << 12);
+      r.bytes = 32 << RQ_LOG;
+      rings.push_back(r);
+    end
     fill_slot <= qpn;
     fill_data <= d;
     fill_valid <= 1;
@@ -799,6 +841,10 @@ module tb_bsr_resp;
 
   task automatic srq_table_write(int srqn, longint unsigned base, int log_size);
     logic [255:0] d = '0;
+    ring_t r;
+    r.base = base;
+    r.bytes = 32 << log_size;
+    rings.push_back(r);
     d[`BSR_SRQE_T_BASE] = base;
     d[`BSR_SRQE_T_LOG] = log_size;
     d[`BSR_SRQE_T_PD] = PD;
@@ -819,8 +865,8 @@ module tb_bsr_resp;
     return a.is_nak == b.is_nak && a.psn == b.psn && a.msn == b.msn && a.syn == b.syn;
   endfunction
 
-  // every response is a model point in order, NAKs are only skipped when a later ACK covers
-  // them, and the last response equals the model's last one
+  // every response is a model point in order, NAKs are only skipped when a later ACK or
+  // NAK-sequence covers them, and the last response equals the model's last one
   task automatic check_responses(int qpn);
     resp_t want[$] = qps[qpn].resps;
     resp_t got[$];
@@ -828,7 +874,10 @@ module tb_bsr_resp;
     if (got_resps.exists(qpn)) got = got_resps[qpn];
     foreach (got[g]) begin
       while (w < want.size() && !same_resp(want[w], got[g])) begin
-        if (want[w].is_nak && !(!got[g].is_nak && psn_after_or_equal(got[g].psn, want[w].psn))) begin
+        // a later NAK-sequence covers an earlier one, because it acknowledges every PSN below its own
+        if (want[w].is_nak && !(!got[g].is_nak && psn_after_or_equal(got[g].psn, want[w].psn)) &&
+            !(want[w].syn == SYN_NAK_SEQ && got[g].syn == SYN_NAK_SEQ &&
+              psn_after_or_equal(got[g].psn, want[w].psn + 1))) begin
           fail($sformatf("QP %0d: expected NAK psn %0d syn %02x msn %0d, got psn %0d syn %02x msn %0d",
                          qpn, want[w].psn, want[w].syn, want[w].msn, got[g].psn, got[g].syn,
                          got[g].msn));
