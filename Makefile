@@ -18,7 +18,7 @@ T ?=
 JOBS ?= $(shell nproc)
 MODEL_TIME_LIMIT ?= 300
 
-.PHONY: all ci lint test elab verilate model synth pnr setup clean mutants
+.PHONY: all ci lint test elab verilate model synth pnr setup clean mutants formal
 
 all: ci
 
@@ -43,6 +43,9 @@ elab:
 	    $(ELABORATE) rtl/bsr_$$build.f $$top $(MODELS); \
 	  done; \
 	done
+
+formal:
+	@formal/run.sh
 
 mutants:
 	@python3 dv/mutants/run.py --jobs $(JOBS)
