@@ -105,6 +105,9 @@ direction, so many requests in flight reach the full bus rate.
    * - ``inject_errors(is_write, count, resp, lo, hi)``
      - The next ``count`` matching accesses get ``resp``; counted rules win
        over ranges
+   * - ``count_writes(lo, hi)``
+     - Count the writes that land on each byte of ``[lo, hi)`` in
+       ``write_count``, indexed by address
    * - ``wait_write(lo, hi, timeout, hit)``
      - Returns once a write that overlaps ``[lo, hi)`` has landed, for polling
        a completion queue; a timeout of 0 waits for ever
@@ -151,6 +154,14 @@ in ``NAME.tx``. Frames in ``NAME.rx`` are sent to the engine at line rate.
      - Queue a frame for the engine
    * - ``get_tx_frame(frame, timeout)``
      - Take the next transmitted frame; null after the timeout
+   * - ``rx_at_reset_exit``
+     - Load a frame queued during reset while reset is still asserted, so
+       that its first beat is on the port in the first cycle after it
+       (0 by default)
+
+The receive valid is masked while ``rst`` is asserted. When reset is asserted,
+the MAC drops the frames already in ``NAME.rx`` and any frame in progress.
+Frames that you queue while it is still asserted are kept.
 
 ``bsr_tb_link`` joins MAC ``A`` to MAC ``B``. It holds two paths, ``a2b`` and
 ``b2a``, each with its own fault program and its own seed, so the same seed
@@ -184,6 +195,10 @@ numbers whether or not a fault is enabled.
    * - ``release_held()``
      - Deliver the held frames and stop holding
 
+While ``rst`` is asserted, each path drops its frames in flight, its held
+frames and the frames its sending MAC has handed over, and counts them in
+``flushed``.
+
 Corruption flips one bit of the ICRC, found from the IP length, so Ethernet
 padding is never touched. Frames that are not RoCEv2 are passed unchanged. The
 counters ``frames_in``, ``dropped``, ``duplicated``, ``corrupted``,
@@ -203,7 +218,10 @@ frame is captured as delivered.
 
 ``dv/tb/pcap_check.py PATH`` decodes the capture with tshark and fails on a
 malformed frame, an expert error, or a frame to UDP port 4791 that is not
-decoded as RoCEv2. With ``--check-icrc`` it also recomputes each ICRC and
+decoded as RoCEv2. The engine sends a zero UDP checksum over IPv6 as well as
+IPv4, which tshark reports as an illegal checksum value. That one expert
+error is accepted on a RoCEv2 frame over IPv6 whose checksum is zero, and the
+script prints how many such frames it saw. With ``--check-icrc`` it also recomputes each ICRC and
 fails on a mismatch that the log does not mark as corrupt. ``--csv FILE``
 writes the BTH, AETH and RETH fields of every frame for comparison with the
 reference model, and ``--expect-frames N`` checks the count.

@@ -24,6 +24,8 @@ requests to it in the same order as to the engines.
      - Use
    * - ``add_mr(side, index, mr)``, ``add_qp(side, cfg)``
      - Declare a region and one end of a connection (returns the key)
+   * - ``post_srq(side, srqn, wqe)``, ``srq_consumed(side, srqn)``
+     - Post to a shared receive queue, and count the WQEs taken from it
    * - ``load(side, addr, data)``, ``watch(side, lo, hi)``
      - Memory as the test wrote it, and ranges to compare at the end
    * - ``post_recv(side, qpn, wqe)``, ``post_send(side, qpn, wqe)``
@@ -59,6 +61,16 @@ PSN is at most ``p``, and it is not an RDMA Read or Atomic whose response has
 not arrived in full (InfiniBand Architecture, "SQ Logic Can Use MSN to
 Complete WQEs"). A signaled WQE then expects a CQE on its send CQ.
 
+A QP whose ``srq`` field is set receives from a shared receive queue. Which
+WQE a Send takes is free, so the model keeps the data of each completed Send
+and binds it when the receive completion arrives. The WQE named by that
+completion's ``WR_ID`` must have been posted to the QP's SRQ and not taken
+before, must be long enough, and then expects the data. The completion's
+``WR_ID`` and ``WQE_IDX`` are not compared with a prediction.
+
+Sequence arithmetic is done in 24 bits, so that the offset of a packet in its
+message stays right when the PSN wraps.
+
 Completions are kept in one queue per side, QP and queue (SQ or RQ), because
 the order between QPs is free. The model never predicts when ACKs are sent,
 so any legal coalescing passes. Fields that the specification leaves open are
@@ -73,6 +85,9 @@ connected to one engine, and the software view of its rings. Its memory holds
 contexts at 0x1000_0000, response rings at 0x1800_0000, WQE and CQ rings from
 0x2000_0000 and data from 0x4000_0000. One memory region covers the data area
 with a virtual base of 0x7F00_0000_0000, so every access is translated.
+After a reset ``clear_state`` forgets the rings, but data buffers are never
+handed out twice, because memory keeps what the earlier traffic left and the
+model assumes that a new buffer holds zeros.
 
 .. list-table::
    :header-rows: 1
@@ -82,16 +97,18 @@ with a virtual base of 0x7F00_0000_0000, so every access is translated.
      - Use
    * - ``init``, ``enable``
      - Context and response bases, ACK coalescing, scheduler enable
-   * - ``table_write``, ``add_mr``, ``add_cq``
+   * - ``table_write``, ``add_mr``, ``add_cq``, ``add_srq``
      - Indirect table entries, after ``TBL_STATUS`` shows the table idle
    * - ``create_qp(cfg)``
      - The 256-byte context of a new QP and its zeroed rings
    * - ``command(qpn, op, arg, error)``
      - A QP command, waiting for done
-   * - ``post_send``, ``post_recv``
+   * - ``post_send``, ``post_recv``, ``post_srq``
      - Write a WQE at the producer index (no doorbell)
-   * - ``ring_sq``, ``ring_rq``, ``ring_cq``
+   * - ``ring_sq``, ``ring_rq``, ``ring_srq``, ``ring_cq``
      - Doorbells with the producer or consumer index
+   * - ``ring_sq_many(qpns)``
+     - Send queue doorbells of many QPs with no idle cycle between them
    * - ``poll_cq(cqn, cqe)``
      - Take the next CQE when its owner bit shows it is new
    * - ``reg_write``, ``reg_read``, ``read_stat``
@@ -114,9 +131,17 @@ them and answers with frames built by ``bsr_tb_pkg`` or read from
 
 A harness takes the test name as ``+test=NAME``. It fails a test when no
 port makes progress for ``+watchdog=N`` cycles (200,000 by default) or when it
-is still running after ``+max_cycles=N`` (4,000,000). The MAC models leave
-reset one cycle before the engines, so that a frame queued during reset is
-on the receive port in the engine's first cycle.
+is still running after ``+max_cycles=N`` (4,000,000). Before it stops, it
+prints the link counters, the completions that each queue still awaits and
+every statistics counter that is not zero. Every model shares the engines'
+reset. ``top_reset`` sets the MAC option ``rx_at_reset_exit``, so that a frame
+queued during reset is on the receive port in the engine's first cycle.
+
+The connections of ``tb_top_b2b`` join QP ``0x100 + i*stride`` on side a with
+``0x200 + i*stride`` on side b, with a stride of 1 unless a test changes it.
+Their contexts set an ACK timeout exponent of 4 (65.5 us, about 31,500
+cycles), short enough that a lost response is retried well inside the
+watchdog.
 
 Tests
 -----
@@ -184,6 +209,79 @@ model. Every request of each flow must match the model's packet, in order, in
 opcode, PSN, AckReq, SE and RETH. Every ACK must carry the MSN that the model
 recorded at its PSN, ACK PSNs must not go back, and each flow's last ACK must
 acknowledge its last request.
+
+The engine may drop a frame that finds no room in its receive buffer, and then
+recovers with NAKs, timeouts and resent requests. When ``RX_NO_ROOM`` is not
+zero on either side after the traffic, the harness passes
+``--allow-recovery``, and ``top_rnr`` always passes it. In that mode every
+request must match the model's packet at its PSN and every model packet must
+be sent at least once, a NAK-sequence or RNR NAK must name a requested PSN
+and carry the MSN recorded at the PSN before it, ACKs keep their MSN check,
+ACK PSNs may go back, and the last ACK must still acknowledge the last
+request.
+
+The following tests cover rows of :doc:`design_review` on the Send and Write
+path. Each runs in both builds under the watchdog, and every completion and
+watched byte is checked against the model as above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 46 30
+
+   * - Test
+     - Row
+     - Stimulus and checks
+     - Pass rule
+   * - ``top_cold_qps``
+     - R2
+     - 48 connections of uncached QPs, two Writes each way on every one.
+       Side a rings its 48 doorbells back to back, and side b rings its own
+       once the first Write from a reaches it, so b misses on both ports at
+       once. The watchdog is 50,000 cycles.
+     - ``WAIT_REFUSED`` is not zero on either side, every completion and byte
+       as predicted, capture check
+   * - ``top_ack_gap``
+     - R7
+     - One connection, 200 RDMA Writes of 4,096 bytes at a 4,096-byte PMTU,
+       ACK timeout exponent 2 (16.4 us). From the first Write that reaches
+       side b to the last, the harness measures the largest interval between
+       frames that b sends, counting from the first Write and up to the last.
+     - Largest interval below twice b's host write latency plus 500 cycles
+       (1,460 cycles at the default latency), ``TIMEOUT`` and ``RETRANSMIT``
+       zero on side a, capture check
+   * - ``top_srq``
+     - R8
+     - Eight connections, 24 Sends and Sends with Immediate of 0 to 1,500
+       bytes each from side a. Side b's QPs are loaded and share SRQ 5, which
+       holds 16 WQEs more than the Sends need, all of 1,500 bytes. Every QP
+       completes to the same send CQ (a) and receive CQ (b).
+     - Each receive completion names an SRQ WQE taken once, which holds its
+       Send's data; exactly one WQE consumed per Send; in both CQs every
+       byte of the used slots written once and no other slot written;
+       capture check
+   * - ``top_rq_late``
+     - R9
+     - Two loaded connections, 32 back-to-back Sends of 16 to 900 bytes each
+       from side a, 300 cycles of wire delay. Side b writes its receive WQEs
+       and rings its RQ doorbells only when the first Send enters the link,
+       so the Sends arrive while the WQEs are still being read.
+     - ``NAK_SEQ_TX``, ``RNR_TX`` and ``NAK_ERR_TX`` zero on side b,
+       ``RETRANSMIT`` and ``TIMEOUT`` zero on side a, capture check
+   * - ``top_rnr``
+     - R10
+     - One connection with RNR retry 7 and an RNR timer code of 1, 16
+       back-to-back Sends from side a into side b's empty RQ. Side b posts
+       its receives once it has sent two RNR NAKs.
+     - At least two ``RNR_TX`` on b and one ``RNR_RX`` on a, ``NAK_SEQ_TX``
+       and ``NAK_ERR_TX`` zero on b, ``QP_ERR`` zero on both, every
+       completion, capture check with recovery
+   * - ``top_evict``
+     - eviction
+     - 16 connections with a QPN stride of 128, so that all the QPs of a side
+       share one of the 128 cache sets of eight ways. Six messages of every
+       kind each way on every connection, PMTU 256 to 4,096, 70% signaled.
+     - ``CTX_EVICT`` not zero on either side, every completion and byte as
+       predicted, capture check
 
 ``top_worked_example`` is a known failure until RDMA Read is built.
 

@@ -73,6 +73,7 @@ module bsr_tb_axi_mem #(
   int unsigned     writes_done;
   int unsigned     reads_out_of_order;
   int unsigned     protocol_errors;
+  int unsigned     error_responses;
 
   typedef struct {
     longint unsigned addr;
@@ -82,6 +83,11 @@ module bsr_tb_axi_mem #(
   } write_log_t;
 
   write_log_t write_log[$];
+
+  // Bytes written, counted per address inside the ranges given to count_writes
+  longint unsigned count_lo[$];
+  longint unsigned count_hi[$];
+  int unsigned     write_count[longint unsigned];
 
   // Sparse memory
   byte unsigned mem[longint unsigned];
@@ -227,13 +233,16 @@ module bsr_tb_axi_mem #(
       if (error_rules[i].is_write == is_write && error_rules[i].remaining > 0 &&
           lo < error_rules[i].hi && hi > error_rules[i].lo) begin
         error_rules[i].remaining--;
+        error_responses++;
         return error_rules[i].resp;
       end
     end
     foreach (error_rules[i]) begin
       if (error_rules[i].is_write == is_write && error_rules[i].remaining < 0 &&
-          lo < error_rules[i].hi && hi > error_rules[i].lo)
+          lo < error_rules[i].hi && hi > error_rules[i].lo) begin
+        error_responses++;
         return error_rules[i].resp;
+      end
     end
     return RESP_OKAY;
   endfunction
@@ -305,6 +314,20 @@ module bsr_tb_axi_mem #(
     end
   endfunction
 
+  function automatic void count_writes(longint unsigned lo, longint unsigned hi);
+    count_lo.push_back(lo);
+    count_hi.push_back(hi);
+  endfunction
+
+  function automatic void count_byte(longint unsigned addr);
+    foreach (count_lo[k]) begin
+      if (addr >= count_lo[k] && addr < count_hi[k]) begin
+        write_count[addr]++;
+        return;
+      end
+    end
+  endfunction
+
   function automatic void commit_write(int index);
     int unsigned count;
     write_log_t entry;
@@ -312,7 +335,10 @@ module bsr_tb_axi_mem #(
     b = b_q[index];
     count = 0;
     while (pend_tag.size() != 0 && pend_tag[0] == b.tag) begin
-      if (b.resp == RESP_OKAY) mem[pend_addr[0]] = pend_data[0];
+      if (b.resp == RESP_OKAY) begin
+        mem[pend_addr[0]] = pend_data[0];
+        if (count_lo.size() != 0) count_byte(pend_addr[0]);
+      end
       void'(pend_addr.pop_front());
       void'(pend_data.pop_front());
       void'(pend_tag.pop_front());

@@ -39,6 +39,7 @@ module bsr_tb_link_path #(
   int unsigned delayed;
   int unsigned delivered;
   int unsigned injected;
+  int unsigned flushed;
   string       fate_log[$];
 
   bsr_tb_chan      src_chan;
@@ -179,9 +180,23 @@ module bsr_tb_link_path #(
     end
   endfunction
 
+  // Lose every frame on the wire and every held frame, as a link reset would
+  function automatic void flush();
+    int unsigned lost;
+    lost = flight.size() + held.size() + src_chan.q.size();
+    flight.delete();
+    flight_due.delete();
+    held.delete();
+    src_chan.q.delete();
+    last_due = 0;
+    flushed += lost;
+  endfunction
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (!rst) begin
+    if (rst) begin
+      flush();
+    end else begin
       bsr_tb_frame f;
 
       // Take frames from the sender

@@ -15,7 +15,7 @@ module bsr_tb_mac #(
   output reg  [DATA_W/8-1:0] m_axis_rx_tkeep = '0,
   output reg                 m_axis_rx_tlast = 1'b0,
   output reg                 m_axis_rx_tuser = 1'b0,
-  output reg                 m_axis_rx_tvalid = 1'b0,
+  output wire                m_axis_rx_tvalid,
   input  wire                m_axis_rx_tready,
 
   // From the engine transmit port
@@ -40,6 +40,7 @@ module bsr_tb_mac #(
   int unsigned tx_ready_pct   = 100;
   int unsigned tx_ready_on    = 1;
   int unsigned tx_ready_off   = 0;
+  bit          rx_at_reset_exit = 0;
   bit          bad_fcs_at[int unsigned];
 
   // Statistics
@@ -111,15 +112,76 @@ module bsr_tb_mac #(
   bsr_tb_frame rx_frame;
   int unsigned rx_offset;
   int unsigned rx_index;
+  reg          rx_valid_q = 1'b0;
+  reg          rst_q = 1'b0;
+
+  // Valid is masked during reset, so a beat loaded then is on the port in the
+  // first cycle after it
+  assign m_axis_rx_tvalid = rx_valid_q && !rst;
+
+  // Take the next queued frame and charge its wire time
+  function automatic void start_frame();
+    int unsigned wire_bytes;
+    rx_frame = rx_chan.try_get();
+    rx_frame.index = rx_index;
+    if (bad_fcs_at.exists(rx_index)) rx_frame.bad_fcs = 1;
+    rx_index++;
+    rx_offset = 0;
+    wire_bytes = rx_frame.data.size() < ETH_MIN_FRAME ? ETH_MIN_FRAME : rx_frame.data.size();
+    credit -= longint'(wire_bytes + WIRE_OVERHEAD) * 8 * CLK_MHZ;
+    if (rx_frames == 0) rx_first_cycle = cycle;
+    rx_last_cycle = cycle;
+  endfunction
+
+  // Load the next beat of the current frame into the output registers
+  function automatic void drive_beat();
+    int unsigned remaining;
+    logic [DATA_W-1:0] data;
+    logic [KEEP_W-1:0] keep;
+    remaining = rx_frame.data.size() - rx_offset;
+    data = '0;
+    keep = '0;
+    for (int i = 0; i < KEEP_W && i < remaining; i++) begin
+      data[8 * i +: 8] = rx_frame.data[rx_offset + i];
+      keep[i] = 1'b1;
+    end
+    rx_valid_q <= 1'b1;
+    m_axis_rx_tdata <= data;
+    m_axis_rx_tkeep <= keep;
+    m_axis_rx_tlast <= remaining <= KEEP_W;
+    m_axis_rx_tuser <= remaining <= KEEP_W && rx_frame.bad_fcs;
+    rx_offset += KEEP_W;
+    if (remaining <= KEEP_W) begin
+      rx_frames++;
+      rx_bytes += rx_frame.data.size();
+      rx_frame = null;
+    end
+  endfunction
+
+  function automatic void idle_beat();
+    rx_valid_q <= 1'b0;
+    m_axis_rx_tlast <= 1'b0;
+    m_axis_rx_tuser <= 1'b0;
+  endfunction
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    rst_q <= rst;
     if (rst) begin
-      m_axis_rx_tvalid <= 1'b0;
-      m_axis_rx_tlast <= 1'b0;
-      m_axis_rx_tuser <= 1'b0;
-      rx_frame = null;
+      // Drop what arrived before the reset; frames queued during it are kept
+      if (!rst_q) begin
+        rx_chan.q.delete();
+        rx_frame = null;
+        idle_beat();
+      end
       credit = 0;
+      if (rx_at_reset_exit && !rx_valid_q && rx_frame == null && rx_chan.q.size() != 0) begin
+        start_frame();
+        drive_beat();
+      end else if (!rx_at_reset_exit) begin
+        rx_frame = null;
+        idle_beat();
+      end
     end else begin
       credit += longint'(rate_gbps) * 1000;
       if (rx_frame == null && rx_chan.q.size() == 0 && credit > 0) credit = 0;
@@ -129,47 +191,11 @@ module bsr_tb_mac #(
         $error("%m: receive TREADY low out of reset");
       end else begin
         // Start the next frame when the line has room
-        if (rx_frame == null && rx_chan.q.size() != 0 && (back_to_back || credit >= 0)) begin
-          int unsigned wire_bytes;
-          rx_frame = rx_chan.try_get();
-          rx_frame.index = rx_index;
-          if (bad_fcs_at.exists(rx_index)) rx_frame.bad_fcs = 1;
-          rx_index++;
-          rx_offset = 0;
-          wire_bytes = rx_frame.data.size() < ETH_MIN_FRAME ? ETH_MIN_FRAME : rx_frame.data.size();
-          credit -= longint'(wire_bytes + WIRE_OVERHEAD) * 8 * CLK_MHZ;
-          if (rx_frames == 0) rx_first_cycle = cycle;
-          rx_last_cycle = cycle;
-        end
+        if (rx_frame == null && rx_chan.q.size() != 0 && (back_to_back || credit >= 0)) start_frame();
 
         // Drive one beat
-        if (rx_frame != null && (rx_gap_pct == 0 || $urandom_range(99) >= rx_gap_pct)) begin
-          int unsigned remaining;
-          logic [DATA_W-1:0] data;
-          logic [KEEP_W-1:0] keep;
-          remaining = rx_frame.data.size() - rx_offset;
-          data = '0;
-          keep = '0;
-          for (int i = 0; i < KEEP_W && i < remaining; i++) begin
-            data[8 * i +: 8] = rx_frame.data[rx_offset + i];
-            keep[i] = 1'b1;
-          end
-          m_axis_rx_tvalid <= 1'b1;
-          m_axis_rx_tdata <= data;
-          m_axis_rx_tkeep <= keep;
-          m_axis_rx_tlast <= remaining <= KEEP_W;
-          m_axis_rx_tuser <= remaining <= KEEP_W && rx_frame.bad_fcs;
-          rx_offset += KEEP_W;
-          if (remaining <= KEEP_W) begin
-            rx_frames++;
-            rx_bytes += rx_frame.data.size();
-            rx_frame = null;
-          end
-        end else begin
-          m_axis_rx_tvalid <= 1'b0;
-          m_axis_rx_tlast <= 1'b0;
-          m_axis_rx_tuser <= 1'b0;
-        end
+        if (rx_frame != null && (rx_gap_pct == 0 || $urandom_range(99) >= rx_gap_pct)) drive_beat();
+        else idle_beat();
       end
     end
   end

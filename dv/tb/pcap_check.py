@@ -25,12 +25,19 @@ FIELDS = [
     ("reth_va", "infiniband.reth.va"),
     ("reth_rkey", "infiniband.reth.r_key"),
     ("reth_dmalen", "infiniband.reth.dmalen"),
+    ("ipv6", "ipv6.version"),
+    ("udp_checksum", "udp.checksum"),
     ("malformed", "_ws.malformed"),
     ("severity", "_ws.expert.severity"),
     ("expert", "_ws.expert.message"),
 ]
 
 SEVERITY_ERROR = 0x800000
+
+# The engine sends RoCEv2 with a zero UDP checksum over IPv6 as well as IPv4,
+# which tshark reports as an expert error for IPv6. Only that message is
+# forgiven, and only on a RoCEv2 frame over IPv6 whose checksum really is zero.
+ZERO_CHECKSUM = "Illegal checksum value (0)"
 
 
 def fail(message):
@@ -157,16 +164,26 @@ def main():
     errors = []
     records = []
     icrc_bad = 0
+    zero_v6_count = 0
     for i, cols in enumerate(rows):
         if len(cols) != len(FIELDS):
             fail("unparsed tshark line %d: %r" % (i + 1, cols))
         rec = dict(zip([name for name, _ in FIELDS], cols))
         direction, fate = log[i] if log else ("", "")
         severities = [int(s, 0) for s in rec["severity"].split("|") if s]
+        messages = rec["expert"].split("|") if rec["expert"] else []
+        zero_v6 = (rec["ipv6"] != "" and rec["opcode"] != "" and
+                   int(rec["udp_checksum"] or "1", 0) == 0)
+        if len(severities) != len(messages):
+            fail("frame %d: %d expert severities for %d messages" % (i + 1, len(severities), len(messages)))
+        serious = [m for s, m in zip(severities, messages) if s >= SEVERITY_ERROR and
+                   not (zero_v6 and m == ZERO_CHECKSUM)]
+        if zero_v6:
+            zero_v6_count += 1
         if rec["malformed"]:
             errors.append("frame %d malformed: %s" % (i + 1, rec["expert"]))
-        elif any(s >= SEVERITY_ERROR for s in severities):
-            errors.append("frame %d expert error: %s" % (i + 1, rec["expert"]))
+        elif serious:
+            errors.append("frame %d expert error: %s" % (i + 1, "|".join(serious)))
         icrc = roce_icrc(frames[i][1])
         icrc_ok = ""
         if icrc is not None:
@@ -191,7 +208,8 @@ def main():
             w.writerows(records)
         print("pcap_check: wrote %s" % args.csv)
 
-    print("pcap_check: %d RoCEv2 frames with a bad ICRC" % icrc_bad)
+    print("pcap_check: %d RoCEv2 frames with a bad ICRC, %d over IPv6 with a zero UDP checksum" % (
+        icrc_bad, zero_v6_count))
     if args.expect_frames is not None and args.expect_frames != len(frames):
         errors.append("%d frames, %d expected" % (len(frames), args.expect_frames))
     for e in errors[:20]:

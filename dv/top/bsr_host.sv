@@ -151,20 +151,26 @@ module bsr_host #(
 
   qp_rings_t       qp_rings[int unsigned];
   cq_ring_t        cq_rings[int unsigned];
+  cq_ring_t        srq_rings[int unsigned];
   cq_ring_t        eq_rings[int unsigned];
   longint unsigned ring_next;
   longint unsigned data_next;
 
-  // Forget the software view, as after a reset
+  // Forget the software view, as after a reset. Data buffers are not reused,
+  // because memory still holds what the last traffic left there and the
+  // reference model starts from zeroed buffers.
   function automatic void clear_state();
     qp_rings.delete();
     cq_rings.delete();
+    srq_rings.delete();
     eq_rings.delete();
     ring_next = RING_BASE;
-    data_next = DATA_BASE;
   endfunction
 
-  initial clear_state();
+  initial begin
+    clear_state();
+    data_next = DATA_BASE;
+  end
 
   // Allocate ring and data space
   function automatic longint unsigned alloc_ring(longint unsigned bytes);
@@ -283,6 +289,42 @@ module bsr_host #(
     table_write(`BSR_TBL_CQ, cqn, e);
   endtask
 
+  // Shared receive queue; its producer index is kept in the cons field
+  task automatic add_srq(input int unsigned srqn, input int unsigned log_entries, input bit [23:0] pd);
+    bit [255:0] e;
+    cq_ring_t r;
+    r.base = alloc_ring(`BSR_RQ_WQE_BYTES << log_entries);
+    r.log = log_entries;
+    r.cons = 0;
+    zero(r.base, `BSR_RQ_WQE_BYTES << log_entries);
+    srq_rings[srqn] = r;
+    e = '0;
+    e[`BSR_SRQE_T_BASE] = r.base;
+    e[`BSR_SRQE_T_LOG] = log_entries;
+    e[`BSR_SRQE_T_PD] = pd;
+    e[`BSR_SRQE_T_VALID] = 1'b1;
+    table_write(`BSR_TBL_SRQ, srqn, e);
+  endtask
+
+  function automatic void post_srq(int unsigned srqn, rq_wqe_t w);
+    bit [255:0] e;
+    longint unsigned addr;
+    cq_ring_t r;
+    r = srq_rings[srqn];
+    e = '0;
+    e[`BSR_RWQE_WR_ID] = w.wr_id;
+    e[`BSR_RWQE_LADDR] = w.laddr;
+    e[`BSR_RWQE_LKEY] = w.lkey;
+    e[`BSR_RWQE_LEN] = w.len;
+    addr = r.base + longint'(r.cons % (1 << r.log)) * `BSR_RQ_WQE_BYTES;
+    for (int i = 0; i < `BSR_RQ_WQE_BYTES; i++) u_mem.write_byte(addr + i, e[8 * i +: 8]);
+    srq_rings[srqn].cons = (r.cons + 1) & 16'hFFFF;
+  endfunction
+
+  task automatic ring_srq(input int unsigned srqn);
+    reg_write(`BSR_REG_DB_SRQ, {srq_rings[srqn].cons[15:0], 6'd0, srqn[9:0]});
+  endtask
+
   // Context in host memory, as firmware writes it for a new QP
   task automatic create_qp(input qp_cfg_t cfg);
     longint unsigned ctx;
@@ -327,7 +369,8 @@ module bsr_host #(
     end
     c[`BSR_CTX_SQ_LOG] = cfg.sq_log;
     c[`BSR_CTX_RQ_LOG] = cfg.rq_log;
-    c[`BSR_CTX_QPFLAGS] = 8'h00;
+    c[`BSR_CTX_QPFLAGS] = {7'd0, cfg.srq};
+    {c[`BSR_CTX_SRQN + 1], c[`BSR_CTX_SRQN]} = cfg.srqn[15:0];
     c[`BSR_CTX_RETRY] = {2'd0, cfg.rnr_retry[2:0], cfg.retry[2:0]};
     c[`BSR_CTX_MIN_RNR] = cfg.min_rnr;
     c[`BSR_CTX_ACK_TIMEOUT] = cfg.ack_timeout;
@@ -409,6 +452,24 @@ module bsr_host #(
   // Doorbells
   task automatic ring_sq(input int unsigned qpn);
     reg_write(`BSR_REG_DB_SQ, {qp_rings[qpn].sq_prod[15:0], qpn[15:0]});
+  endtask
+
+  // Send queue doorbells of many QPs, issued back to back
+  task automatic ring_sq_many(input int unsigned qpns[$]);
+    bit [15:0] addrs[$];
+    bit [31:0] data[$];
+    bit [1:0] resps[$];
+    foreach (qpns[k]) begin
+      addrs.push_back(`BSR_REG_DB_SQ);
+      data.push_back({qp_rings[qpns[k]].sq_prod[15:0], qpns[k][15:0]});
+    end
+    u_axil.write32_pipelined(addrs, data, resps);
+    foreach (resps[k]) begin
+      if (resps[k] != `BSR_RESP_OKAY) begin
+        errors++;
+        $error("%m: %s doorbell of QP %0h answered %0d", NAME, qpns[k], resps[k]);
+      end
+    end
   endtask
 
   task automatic ring_rq(input int unsigned qpn);

@@ -99,6 +99,8 @@ package bsr_rc_model_pkg;
     int unsigned max_ird;
     int unsigned weight;
     int unsigned state;
+    bit          srq;
+    int unsigned srqn;
   } qp_cfg_t;
 
   // Memory region
@@ -121,6 +123,14 @@ package bsr_rc_model_pkg;
     bit [23:0] diff;
     diff = b - a;
     return !diff[23];
+  endfunction
+
+  // Packets from a to b in the 24-bit space. The difference is taken in 24 bits
+  // because a wider context would sign-extend it across the wrap.
+  function automatic int unsigned psn_distance(bit [23:0] a, bit [23:0] b);
+    bit [23:0] diff;
+    diff = b - a;
+    return diff;
   endfunction
 
   function automatic bit is_read_or_atomic(int unsigned op);
@@ -176,6 +186,8 @@ package bsr_rc_model_pkg;
     bit [23:0]   last_req_psn;
     int unsigned requests;
     bit          in_error;
+    bytes_t      srq_data;
+    bytes_t      srq_done[$];
   endclass
 
   class bsr_rc_model;
@@ -193,6 +205,8 @@ package bsr_rc_model_pkg;
 
     mr_t          mrs[2][int unsigned];
     qp_state      qps[2][int unsigned];
+    rq_wqe_t      srq_wqes[2][int unsigned][bit [63:0]];
+    bit           srq_used[2][int unsigned][bit [63:0]];
     pkt_t         pkts[$];
     cqe_t         cqes[string][$];
 
@@ -300,6 +314,8 @@ package bsr_rc_model_pkg;
       if (want.check_imm) ok &= got.imm == want.imm && got.flags[`BSR_CQE_FLAG_IMM] == want.flags[`BSR_CQE_FLAG_IMM];
       if (want.check_flags) ok &= got.flags[1:0] == want.flags[1:0];
       if (!ok) fail($sformatf("side %0d CQE %s, expected %s", side, cqe_text(got), cqe_text(want)));
+      if (ok && recv && qps[side].exists(got.qpn) && qps[side][got.qpn].cfg.srq)
+        ok = take_srq_wqe(side, qps[side][got.qpn], got);
       return ok;
     endfunction
 
@@ -416,6 +432,55 @@ package bsr_rc_model_pkg;
       q.rq_idx = (q.rq_idx + 1) & 16'hFFFF;
     endfunction
 
+    // Shared receive queue: the WQE a Send takes is free, so it is resolved
+    // from the WR_ID of the receive completion
+    function void post_srq(int side, int unsigned srqn, rq_wqe_t w);
+      if (srq_wqes[side][srqn].exists(w.wr_id)) fail($sformatf("SRQ %0d WR_ID %h posted twice", srqn, w.wr_id));
+      srq_wqes[side][srqn][w.wr_id] = w;
+    endfunction
+
+    function int unsigned srq_consumed(int side, int unsigned srqn);
+      return srq_used[side][srqn].size();
+    endfunction
+
+    // Bind the next completed Send of an SRQ QP to the WQE its completion names
+    function bit take_srq_wqe(int side, qp_state q, cqe_t got);
+      rq_wqe_t w;
+      bytes_t data;
+      longint unsigned dst;
+      int unsigned srqn;
+      srqn = q.cfg.srqn;
+      if (q.srq_done.size() == 0) begin
+        fail($sformatf("side %0d QP %0h: SRQ completion with no Send", side, q.cfg.qpn));
+        return 0;
+      end
+      data = q.srq_done.pop_front();
+      if (!srq_wqes[side][srqn].exists(got.wr_id)) begin
+        fail($sformatf("side %0d QP %0h: WR_ID %h was never posted to SRQ %0d", side, q.cfg.qpn,
+                       got.wr_id, srqn));
+        return 0;
+      end
+      if (srq_used[side][srqn].exists(got.wr_id)) begin
+        fail($sformatf("side %0d QP %0h: SRQ %0d WQE %h consumed twice", side, q.cfg.qpn, srqn, got.wr_id));
+        return 0;
+      end
+      srq_used[side][srqn][got.wr_id] = 1;
+      w = srq_wqes[side][srqn][got.wr_id];
+      if (data.size() > w.len) begin
+        fail($sformatf("side %0d QP %0h: Send of %0d bytes in SRQ WQE of %0d", side, q.cfg.qpn,
+                       data.size(), w.len));
+        return 0;
+      end
+      if (data.size() != 0) begin
+        if (!translate(side, w.lkey, q.cfg.pd, `BSR_ACC_LOCAL_WRITE, w.laddr, data.size(), dst)) begin
+          fail($sformatf("side %0d QP %0h: SRQ key %h refuses the data", side, q.cfg.qpn, w.lkey));
+          return 0;
+        end
+        place(side, dst, data);
+      end
+      return 1;
+    endfunction
+
     function bit bind_recv(qp_state q);
       if (q.rq_posted.size() == 0) begin
         fail($sformatf("side %0d QP %0h: a Send found no receive WQE; post receives first",
@@ -461,8 +526,15 @@ package bsr_rc_model_pkg;
                                `BSR_OP_WRITE_FIRST, `BSR_OP_WRITE_ONLY, `BSR_OP_WRITE_ONLY_IMM};
       last = p.ackreq;
 
+      // Sends on an SRQ collect their data until the completion names the WQE
+      if (is_send && q.cfg.srq) begin
+        if (first) q.srq_data = {};
+        foreach (payload[i]) q.srq_data.push_back(payload[i]);
+        q.recv_offset = first ? payload.size() : q.recv_offset + payload.size();
+      end
+
       // Sends bind a receive WQE at their first packet and scatter into it
-      if (is_send) begin
+      else if (is_send) begin
         if (first) void'(bind_recv(q));
         if (payload.size() != 0) begin
           if (q.recv_offset + payload.size() > q.recv_wqe.len)
@@ -479,7 +551,7 @@ package bsr_rc_model_pkg;
       // Writes place at the RETH address plus the packet's offset in the message
       if (is_write && payload.size() != 0) begin
         longint unsigned va;
-        va = r.wqe.raddr + (p.psn - r.first_psn) * pmtu;
+        va = r.wqe.raddr + longint'(psn_distance(r.first_psn, p.psn)) * pmtu;
         if (!translate(q.side, r.wqe.rkey, q.cfg.pd, `BSR_ACC_REMOTE_WRITE, va, payload.size(), dst))
           fail($sformatf("side %0d QP %0h: remote key %h refuses the Write", q.side, q.cfg.qpn,
                          r.wqe.rkey));
@@ -493,6 +565,8 @@ package bsr_rc_model_pkg;
       // Completion of the message
       if (last) begin
         q.msn++;
+        if (!is_send && q.cfg.srq && (p.opcode == `BSR_OP_WRITE_LAST_IMM || p.opcode == `BSR_OP_WRITE_ONLY_IMM))
+          fail($sformatf("side %0d QP %0h: Write with Immediate on an SRQ is not modelled", q.side, q.cfg.qpn));
         if (is_send || p.opcode == `BSR_OP_WRITE_LAST_IMM || p.opcode == `BSR_OP_WRITE_ONLY_IMM) begin
           if (!is_send) void'(bind_recv(q));
           c = '{default: '0};
@@ -511,6 +585,12 @@ package bsr_rc_model_pkg;
           c.check_opcode = 1;
           c.check_imm = 1;
           c.check_flags = 1;
+          if (q.cfg.srq) begin
+            c.wr_id = 0;
+            c.check_wr_id = 0;
+            c.idx_log = 0;
+            q.srq_done.push_back(q.srq_data);
+          end
           expect_cqe(q.side, q.cfg.qpn, 1, c);
           q.recv_bound = 0;
         end
@@ -528,7 +608,7 @@ package bsr_rc_model_pkg;
       int unsigned pmtu;
       int unsigned npkts;
       pmtu = pmtu_bytes(q.cfg.pmtu_code);
-      npkts = r.last_psn - r.first_psn + 1;
+      npkts = psn_distance(r.first_psn, r.last_psn) + 1;
       if (!translate(q.side, p.rkey, q.cfg.pd, `BSR_ACC_REMOTE_READ, p.va, p.dmalen, src)) begin
         fail($sformatf("side %0d QP %0h: remote key %h refuses the Read", q.side, q.cfg.qpn, p.rkey));
         return;
@@ -595,7 +675,7 @@ package bsr_rc_model_pkg;
       end
       if (data.size() != 0) begin
         if (!translate(side, r.wqe.lkey, q.cfg.pd, `BSR_ACC_LOCAL_WRITE,
-                       r.wqe.laddr + (psn - r.first_psn) * pmtu, data.size(), dst))
+                       r.wqe.laddr + longint'(psn_distance(r.first_psn, psn)) * pmtu, data.size(), dst))
           fail($sformatf("side %0d QP %0h: local key refuses the read data", side, qpn));
         else place(side, dst, data);
       end

@@ -10,8 +10,7 @@
   logic tick = 1'b0;
   always #1.0415 clk = ~clk;
 
-  // The MAC models leave reset one cycle ahead of the engines, so that a frame
-  // queued during reset is on the receive port in the engine's first cycle.
+  // Register the reset request
   always @(posedge clk) rst <= rst_req;
 
   longint unsigned cycle;
@@ -52,21 +51,52 @@
     $finish;
   endtask
 
-  // Fail a test that makes no progress on any port
+  // Fail a test that makes no progress on any port, after the harness has
+  // printed its state with report_hang
+  event  hang_detected;
+  bit    hang_seen;
+  string hang_reason;
+
   always @(posedge clk) begin
     if (rst || progress) idle_cycles <= 0;
     else idle_cycles <= idle_cycles + 1;
-    if (idle_cycles == watchdog_limit) begin
+    if (!hang_seen && idle_cycles == watchdog_limit) begin
       $error("%s: no progress on any port for %0d cycles", test_name, watchdog_limit);
-      $display("TEST FAILED: %s, watchdog after %0d idle cycles", test_name, watchdog_limit);
-      $finish;
+      hang_reason = $sformatf("watchdog after %0d idle cycles", watchdog_limit);
+      hang_seen = 1;
+      -> hang_detected;
     end
-    if (cycle == max_cycles) begin
+    if (!hang_seen && cycle == max_cycles) begin
       $error("%s: still running after %0d cycles", test_name, max_cycles);
-      $display("TEST FAILED: %s, time limit of %0d cycles", test_name, max_cycles);
-      $finish;
+      hang_reason = $sformatf("time limit of %0d cycles", max_cycles);
+      hang_seen = 1;
+      -> hang_detected;
     end
   end
+
+  initial begin
+    @(hang_detected);
+    fork
+      report_hang();
+      repeat (20000) @(posedge clk);
+    join_any
+    $display("TEST FAILED: %s, %s", test_name, hang_reason);
+    $finish;
+  end
+
+  // Print the statistics counters that are not zero
+  function automatic string stat_line(bit [31:0] stat[`BSR_STAT_NUM]);
+    string names[`BSR_STAT_NUM] = '{"RX_FRAMES", "RX_BAD_FCS", "RX_BAD_ICRC", "RX_NO_ROOM", "RX_FW",
+                                    "RX_RUNT", "TX_FRAMES", "TX_REQ", "TX_RSP", "TX_FW", "RX_REQ",
+                                    "RX_RSP", "RX_DUP", "RX_OOS", "NAK_SEQ_TX", "RNR_TX",
+                                    "NAK_ERR_TX", "NAK_RX", "RNR_RX", "RETRANSMIT", "TIMEOUT", "CQE",
+                                    "EQE", "MSIX", "CTX_MISS", "CTX_EVICT", "CNP_TX", "CNP_RX",
+                                    "DMA_ERR", "QP_ERR", "RX_DROP_QP", "WAIT_REFUSED"};
+    string line = "";
+    for (int k = 0; k < `BSR_STAT_NUM; k++)
+      if (stat[k] != 0) line = {line, $sformatf(" %s=%0d", names[k], stat[k])};
+    return line;
+  endfunction
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "top_send_basic";

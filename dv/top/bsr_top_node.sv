@@ -9,7 +9,6 @@ module bsr_top_node #(
 ) (
   input  wire clk,
   input  wire rst,
-  input  wire mac_rst,
   input  wire tick,
   output wire progress
 );
@@ -203,7 +202,7 @@ module bsr_top_node #(
 
   bsr_tb_mac #(.DATA_W(DATA_W), .NAME(NAME), .CLK_MHZ(CLK_MHZ)) u_mac (
     .clk(clk),
-    .rst(mac_rst),
+    .rst(rst),
     .m_axis_rx_tdata(rx_tdata),
     .m_axis_rx_tkeep(rx_tkeep),
     .m_axis_rx_tlast(rx_tlast),

@@ -225,6 +225,67 @@ module tb_rc_model_selftest;
     check(model.errors == 0, "no model errors with two ends");
   endtask
 
+  // A Write whose packets cross the PSN wrap is placed packet by packet
+  task automatic write_across_wrap();
+    bit [31:0] key;
+    sq_wqe_t w;
+    bytes_t data;
+    byte unsigned v;
+    $display("model self-test: Write across the PSN wrap");
+    model = fresh(key);
+    model.add_qp(0, cfg(16'h101, 16'h201, `BSR_PMTU_256, 24'hFFFFFE, 24'd0));
+    model.add_qp(1, cfg(16'h201, 16'h101, `BSR_PMTU_256, 24'd0, 24'hFFFFFE));
+    for (int i = 0; i < 1000; i++) data.push_back(i * 7);
+    model.load(0, BASE, data);
+    w = wqe(`BSR_WQE_WRITE, 1000, VA, key, 30);
+    w.raddr = VA + 65536;
+    w.rkey = key;
+    model.post_send(0, 16'h101, w);
+    check(model.pkts.size() == 4 && model.pkts[2].psn == 24'h000000 && model.pkts[3].psn == 24'h000001,
+          "four packets, the last two after the wrap");
+    void'(model.expected_byte(1, BASE + 65536 + 999, v));
+    check(v == 8'(999 * 7), "last packet placed at its offset after the wrap");
+    check(model.errors == 0, "no model errors across the wrap");
+  endtask
+
+  // Sends on an SRQ take the WQE that their completion names, once
+  task automatic shared_receive_queue();
+    bit [31:0] key;
+    qp_cfg_t c0;
+    qp_cfg_t c1;
+    rq_wqe_t r;
+    bytes_t data;
+    cqe_t c;
+    byte unsigned v;
+    $display("model self-test: shared receive queue");
+    model = fresh(key);
+    model.quiet = 1;
+    c0 = cfg(16'h102, 16'h202, `BSR_PMTU_1024, 24'd0, 24'd0);
+    c1 = cfg(16'h202, 16'h102, `BSR_PMTU_1024, 24'd0, 24'd0);
+    c1.srq = 1;
+    c1.srqn = 4;
+    model.add_qp(0, c0);
+    model.add_qp(1, c1);
+    for (int i = 0; i < 40; i++) data.push_back(i + 1);
+    model.load(0, BASE, data);
+    r = '{wr_id: 64'hA1, laddr: VA + 4096, lkey: key, len: 64};
+    model.post_srq(1, 4, r);
+    r = '{wr_id: 64'hA2, laddr: VA + 8192, lkey: key, len: 64};
+    model.post_srq(1, 4, r);
+    model.post_send(0, 16'h102, wqe(`BSR_WQE_SEND, 40, VA, key, 40));
+    model.post_send(0, 16'h102, wqe(`BSR_WQE_SEND, 40, VA, key, 41));
+    c = '{default: '0};
+    c.qpn = 16'h202;
+    c.wr_id = 64'hA2;
+    c.opcode = `BSR_CQE_OP_RECV;
+    c.byte_len = 40;
+    check(model.check_cqe(1, c), "first Send takes the second SRQ WQE");
+    void'(model.expected_byte(1, BASE + 8192 + 39, v));
+    check(v == 40, "data placed in the WQE the completion names");
+    check(!model.check_cqe(1, c), "the same SRQ WQE refused a second time");
+    check(model.srq_consumed(1, 4) == 1 && model.errors == 1, "one WQE consumed, one error counted");
+  endtask
+
   // The model must refuse a wrong completion
   task automatic detects_mismatch();
     bit [31:0] key;
@@ -244,6 +305,8 @@ module tb_rc_model_selftest;
     worked_example();
     ack_past_read();
     back_to_back();
+    write_across_wrap();
+    shared_receive_queue();
     detects_mismatch();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d checks failed", errors);

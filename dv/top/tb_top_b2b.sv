@@ -27,7 +27,6 @@ module tb_top_b2b;
   bsr_top_node #(.DATA_W(DATA_W), .NAME("a")) u_a (
     .clk(clk),
     .rst(rst),
-    .mac_rst(rst_req),
     .tick(tick),
     .progress(progress_a)
   );
@@ -35,7 +34,6 @@ module tb_top_b2b;
   bsr_top_node #(.DATA_W(DATA_W), .NAME("b")) u_b (
     .clk(clk),
     .rst(rst),
-    .mac_rst(rst_req),
     .tick(tick),
     .progress(progress_b)
   );
@@ -82,6 +80,18 @@ module tb_top_b2b;
   int unsigned completions[2];
   longint unsigned wr_seq;
 
+  // Connection i joins QP base[0] + i*stride on side a with base[1] + i*stride
+  // on side b; the tests change the stride and the context fields below
+  int unsigned qpn_base[2] = '{QPN_A, QPN_B};
+  int unsigned qpn_stride = 1;
+  int unsigned ack_timeout_code = 4;
+  bit          srq_side[2];
+  int unsigned srq_number = 5;
+
+  function automatic int unsigned qpn_of(int side, int unsigned i);
+    return qpn_base[side] + i * qpn_stride;
+  endfunction
+
   // Capture of both directions
   initial begin
     #0;
@@ -118,6 +128,34 @@ module tb_top_b2b;
     `ON_HOST(side, read_stat(index, value));
   endtask
 
+  task automatic read_stats(input int side, output bit [31:0] stat[`BSR_STAT_NUM]);
+    for (int k = 0; k < `BSR_STAT_NUM; k++) read_stat(side, k, stat[k]);
+  endtask
+
+  task automatic note_stats(input string when);
+    bit [31:0] stat[`BSR_STAT_NUM];
+    for (int side = 0; side < 2; side++) begin
+      read_stats(side, stat);
+      note($sformatf("%s, side %0d:%s", when, side, stat_line(stat)));
+    end
+  endtask
+
+  // State at a hang: counters, link and the completions still awaited
+  task automatic report_hang();
+    int unsigned shown = 0;
+    note($sformatf("link a>b in %0d delivered %0d, b>a in %0d delivered %0d", u_link.a2b.frames_in,
+                   u_link.a2b.delivered, u_link.b2a.frames_in, u_link.b2a.delivered));
+    if (model != null) begin
+      foreach (model.cqes[key]) begin
+        if (model.cqes[key].size() == 0 || shown >= 16) continue;
+        note($sformatf("queue %s awaits %0d completions, next %s", key, model.cqes[key].size(),
+                       cqe_text(model.cqes[key][0])));
+        shown++;
+      end
+    end
+    note_stats("at the hang");
+  endtask
+
   function automatic void load(int side, longint unsigned addr, bytes_t data);
     `ON_HOST(side, load(addr, data));
     model.load(side, addr, data);
@@ -127,14 +165,6 @@ module tb_top_b2b;
   task automatic reset_all(input int unsigned cycles, input bit release_reset = 1);
     rst_req <= 1'b1;
     repeat (3) @(posedge clk);
-    u_link.a2b.flight.delete();
-    u_link.a2b.flight_due.delete();
-    u_link.b2a.flight.delete();
-    u_link.b2a.flight_due.delete();
-    get_chan("a.tx").q.delete();
-    get_chan("b.tx").q.delete();
-    get_chan("a.rx").q.delete();
-    get_chan("b.rx").q.delete();
     u_a.u_host.clear_state();
     u_b.u_host.clear_state();
     repeat (cycles) @(posedge clk);
@@ -185,7 +215,7 @@ module tb_top_b2b;
     c.retry = 7;
     c.rnr_retry = 7;
     c.min_rnr = 1;
-    c.ack_timeout = 14;
+    c.ack_timeout = 4;
     c.max_ord = 16;
     c.max_ird = 16;
     c.weight = 1;
@@ -205,8 +235,11 @@ module tb_top_b2b;
     qp_cfg_t ca;
     qp_cfg_t cb;
     ca = base_cfg();
-    ca.qpn = QPN_A + i;
-    ca.remote_qpn = QPN_B + i;
+    ca.qpn = qpn_of(0, i);
+    ca.remote_qpn = qpn_of(1, i);
+    ca.ack_timeout = ack_timeout_code;
+    ca.srq = srq_side[0];
+    ca.srqn = srq_number;
     ca.dmac = MAC_B;
     ca.smac = MAC_A;
     ca.ipv6 = t.ipv6_mix && i[0];
@@ -222,8 +255,9 @@ module tb_top_b2b;
     ca.rq_log = ring_log(t.msgs);
 
     cb = ca;
-    cb.qpn = QPN_B + i;
-    cb.remote_qpn = QPN_A + i;
+    cb.qpn = qpn_of(1, i);
+    cb.remote_qpn = qpn_of(0, i);
+    cb.srq = srq_side[1];
     cb.dmac = MAC_A;
     cb.smac = MAC_B;
     cb.sip = ca.dip;
@@ -269,8 +303,8 @@ module tb_top_b2b;
     int unsigned rqpn;
     int unsigned pmtu;
     other = 1 - side;
-    sqpn = (side == 0 ? QPN_A : QPN_B) + i;
-    rqpn = (side == 0 ? QPN_B : QPN_A) + i;
+    sqpn = qpn_of(side, i);
+    rqpn = qpn_of(other, i);
     pmtu = pmtu_bytes(qp_cfg[side][sqpn].pmtu_code);
 
     for (int unsigned m = 0; m < t.msgs; m++) begin
@@ -436,10 +470,22 @@ module tb_top_b2b;
   endfunction
 
   // Decode the capture with tshark and match it with the model's packet log
-  task automatic check_capture();
+  task automatic check_capture(input bit recovery = 0);
     string base;
+    string options;
     int rc;
+    bit [31:0] no_room[2];
     base = pcap_file;
+
+    // Resent requests and NAKs are legal only after a frame was dropped for lack of room
+    read_stat(0, `BSR_STAT_RX_NO_ROOM, no_room[0]);
+    read_stat(1, `BSR_STAT_RX_NO_ROOM, no_room[1]);
+    options = recovery ? " --allow-recovery" : "";
+    if (!recovery && no_room[0] + no_room[1] != 0) begin
+      note($sformatf("%0d frames dropped for lack of room, so resent requests and NAKs are accepted",
+                     no_room[0] + no_room[1]));
+      options = " --allow-recovery";
+    end
     if (!model.write_log({base, ".model.csv"}, labels)) fail("cannot write the model log");
     if (!model.write_ack_table({base, ".acks.csv"}, labels)) fail("cannot write the ACK table");
     note($sformatf("checking %0d captured frames with tshark", pcap_sink.count));
@@ -447,8 +493,8 @@ module tb_top_b2b;
     rc = $system($sformatf("python3 dv/tb/pcap_check.py %s --check-icrc --expect-frames %0d --csv %s.csv",
                            base, pcap_sink.count, base));
     if (rc != 0) fail($sformatf("pcap_check.py exited %0d", rc));
-    rc = $system($sformatf("python3 dv/top/check_capture.py %s.csv %s.model.csv %s.acks.csv", base, base,
-                           base));
+    rc = $system($sformatf("python3 dv/top/check_capture.py %s.csv %s.model.csv %s.acks.csv%s", base, base,
+                           base, options));
     if (rc != 0) fail($sformatf("check_capture.py exited %0d", rc));
   endtask
 
@@ -488,6 +534,7 @@ module tb_top_b2b;
     post_all(ring_in_chunks);
     drain();
     check_memory();
+    note_stats("after the traffic");
     if (t.capture) check_capture();
   endtask
 
@@ -634,6 +681,8 @@ module tb_top_b2b;
 
   // Accesses queued during reset go out in the first cycle after it
   task automatic first_cycle_accesses();
+    u_a.u_mac.rx_at_reset_exit = 1;
+    u_b.u_mac.rx_at_reset_exit = 1;
     u_a.u_mac.send_frame(stray_frame(MAC_A));
     u_b.u_mac.send_frame(stray_frame(MAC_B));
     fork
@@ -646,6 +695,8 @@ module tb_top_b2b;
         if (!u_a.rx_tvalid || !u_b.rx_tvalid) fail("no receive beat in the first cycle after reset");
         if (!u_a.axil_arvalid || !u_b.axil_arvalid) fail("no register read in the first cycle after reset");
         if (!u_a.rx_tready || !u_b.rx_tready) fail("receive ready low in the first cycle after reset");
+        u_a.u_mac.rx_at_reset_exit = 0;
+        u_b.u_mac.rx_at_reset_exit = 0;
       end
       begin
         repeat (3) @(posedge clk);
@@ -768,6 +819,8 @@ module tb_top_b2b;
     c.idx_log = 16;
     model.expect_cqe(0, QPN_A, 0, c);
     drain(4000);
+    note($sformatf("side a memory returned %0d error responses", u_a.u_host.u_mem.error_responses));
+    if (u_a.u_host.u_mem.error_responses != 1) fail("the payload read error was not returned exactly once");
     read_stat(0, `BSR_STAT_DMA_ERR, dma_err[0]);
     if (dma_err[0] != 1) fail($sformatf("side a DMA_ERR %0d after one read error, expected 1", dma_err[0]));
 
@@ -800,6 +853,8 @@ module tb_top_b2b;
     c.idx_log = 16;
     model.expect_cqe(1, QPN_B + 1, 1, c);
     drain(4000);
+    note($sformatf("side b memory returned %0d error responses", u_b.u_host.u_mem.error_responses));
+    if (u_b.u_host.u_mem.error_responses != 1) fail("the placement write error was not returned exactly once");
     read_stat(1, `BSR_STAT_DMA_ERR, dma_err[1]);
     if (dma_err[1] != 1) fail($sformatf("side b DMA_ERR %0d after one write error, expected 1", dma_err[1]));
 
@@ -830,6 +885,8 @@ module tb_top_b2b;
     c.idx_log = 16;
     model.expect_cqe(1, QPN_B + 2, 1, c);
     drain(4000);
+    note($sformatf("side a memory returned %0d error responses", u_a.u_host.u_mem.error_responses));
+    if (u_a.u_host.u_mem.error_responses != 2) fail("the CQE write error was not returned exactly once");
     read_stat(0, `BSR_STAT_DMA_ERR, v);
     if (v != 2) fail($sformatf("side a DMA_ERR %0d after a read and a CQE write error, expected 2", v));
     read_stat(0, `BSR_STAT_CQE, v);
@@ -893,6 +950,362 @@ module tb_top_b2b;
     check_memory();
   endtask
 
+  // Post the prepared sends of one side without doorbells, and ring them later
+  function automatic void post_sends_quiet(int side);
+    sq_wqe_t side_sends[int unsigned][$];
+    side_sends = send_list[side];
+    foreach (side_sends[qpn]) begin
+      sq_wqe_t list[$];
+      list = side_sends[qpn];
+      foreach (list[k]) begin
+        `ON_HOST(side, post_send(qpn, list[k]));
+        model.post_send(side, qpn, list[k]);
+      end
+    end
+  endfunction
+
+  task automatic ring_sends(input int side);
+    sq_wqe_t side_sends[int unsigned][$];
+    int unsigned qpns[$];
+    side_sends = send_list[side];
+    foreach (side_sends[qpn]) qpns.push_back(qpn);
+    `ON_HOST(side, ring_sq_many(qpns));
+  endtask
+
+  // Receives go to the model at once, and to the host when the test says
+  function automatic void post_recvs_model(int side);
+    rq_wqe_t side_recvs[int unsigned][$];
+    side_recvs = recv_list[side];
+    foreach (side_recvs[qpn]) foreach (side_recvs[qpn][k]) model.post_recv(side, qpn, side_recvs[qpn][k]);
+  endfunction
+
+  task automatic post_recvs_host(input int side);
+    rq_wqe_t side_recvs[int unsigned][$];
+    side_recvs = recv_list[side];
+    foreach (side_recvs[qpn]) begin
+      foreach (side_recvs[qpn][k]) `ON_HOST(side, post_recv(qpn, side_recvs[qpn][k]));
+      `ON_HOST(side, ring_rq(qpn));
+    end
+  endtask
+
+  task automatic load_contexts(input int side, input int unsigned nqp);
+    bit error;
+    for (int unsigned i = 0; i < nqp; i++) `ON_HOST(side, command(qpn_of(side, i), `BSR_CMD_LOAD, 0, error));
+  endtask
+
+  // Every slot below count written exactly once, and none above it
+  function automatic void check_cqe_slots(int side, int unsigned cqn, int unsigned count);
+    longint unsigned base;
+    int unsigned log_entries;
+    int unsigned bad = 0;
+    int unsigned seen;
+    if (side == 0) begin
+      base = u_a.u_host.cq_rings[cqn].base;
+      log_entries = u_a.u_host.cq_rings[cqn].log;
+    end else begin
+      base = u_b.u_host.cq_rings[cqn].base;
+      log_entries = u_b.u_host.cq_rings[cqn].log;
+    end
+    for (int unsigned slot = 0; slot < (1 << log_entries); slot++) begin
+      for (int unsigned k = 0; k < `BSR_CQE_BYTES; k++) begin
+        longint unsigned addr;
+        addr = base + slot * `BSR_CQE_BYTES + k;
+        if (side == 0) seen = u_a.u_host.u_mem.write_count.exists(addr) ? u_a.u_host.u_mem.write_count[addr] : 0;
+        else seen = u_b.u_host.u_mem.write_count.exists(addr) ? u_b.u_host.u_mem.write_count[addr] : 0;
+        if (seen != (slot < count ? 1 : 0)) begin
+          if (bad < 4) fail($sformatf("side %0d CQ %0d slot %0d byte %0d written %0d times, expected %0d", side,
+                                      cqn, slot, k, seen, slot < count ? 1 : 0));
+          bad++;
+          break;
+        end
+      end
+    end
+    note($sformatf("side %0d CQ %0d: %0d slots each written once, %0d slots wrong", side, cqn, count, bad));
+  endfunction
+
+  function automatic void count_cq_writes(int side, int unsigned cqn);
+    longint unsigned base;
+    longint unsigned bytes;
+    if (side == 0) begin
+      base = u_a.u_host.cq_rings[cqn].base;
+      bytes = `BSR_CQE_BYTES << u_a.u_host.cq_rings[cqn].log;
+      u_a.u_host.u_mem.count_writes(base, base + bytes);
+    end else begin
+      base = u_b.u_host.cq_rings[cqn].base;
+      bytes = `BSR_CQE_BYTES << u_b.u_host.cq_rings[cqn].log;
+      u_b.u_host.u_mem.count_writes(base, base + bytes);
+    end
+  endfunction
+
+  function automatic int unsigned total_sends(int side);
+    int unsigned n = 0;
+    sq_wqe_t side_sends[int unsigned][$];
+    side_sends = send_list[side];
+    foreach (side_sends[qpn]) n += side_sends[qpn].size();
+    return n;
+  endfunction
+
+  // More cold QPs than wait entries: doorbells on side b while side a's
+  // Writes reach the same QPs, so both ports of b miss at once
+  task automatic test_cold_qps();
+    traffic_t t;
+    bit [31:0] refused[2];
+    t = traffic_default();
+    t.nqp = 48;
+    t.msgs = 2;
+    t.max_len = 3000;
+    t.ops = 4'b0100;
+    t.capture = 1;
+    setup_side(0);
+    setup_side(1);
+    for (int unsigned i = 0; i < t.nqp; i++) connect(i, t, `BSR_PMTU_1024, $urandom, $urandom);
+    for (int unsigned i = 0; i < t.nqp; i++) begin
+      make_messages(0, i, t);
+      make_messages(1, i, t);
+    end
+    post_sends_quiet(0);
+    post_sends_quiet(1);
+    model.acknowledge_everything();
+    note($sformatf("%0d QPs a side, %0d completions expected", t.nqp, model.pending_cqes()));
+
+    ring_sends(0);
+    note("side a rang its doorbells");
+    wait (u_link.a2b.delivered != 0);
+    ring_sends(1);
+    note("first Write reached side b, which rang its doorbells");
+    drain();
+    check_memory();
+    note_stats("after the traffic");
+    read_stat(0, `BSR_STAT_WAIT_REFUSED, refused[0]);
+    read_stat(1, `BSR_STAT_WAIT_REFUSED, refused[1]);
+    if (refused[0] == 0 || refused[1] == 0)
+      fail($sformatf("WAIT_REFUSED is %0d and %0d, so the wait entries never ran out", refused[0], refused[1]));
+    check_capture();
+  endtask
+
+  // ACK spacing from side b while side a's Write stream runs
+  bit              gap_armed;
+  int unsigned     gap_target;
+  int unsigned     gap_requests;
+  int unsigned     gap_acks;
+  longint unsigned gap_last;
+  longint unsigned gap_max;
+
+  always @(posedge clk) begin
+    if (gap_armed && gap_requests < gap_target) begin
+      if (gap_requests != 0 && u_b.tx_tvalid && u_b.tx_tready && u_b.tx_tlast) begin
+        if (cycle - gap_last > gap_max) gap_max = cycle - gap_last;
+        gap_last = cycle;
+        gap_acks++;
+      end
+      if (u_b.rx_tvalid && u_b.rx_tready && u_b.rx_tlast) begin
+        if (gap_requests == 0) gap_last = cycle;
+        gap_requests++;
+        if (gap_requests == gap_target && cycle - gap_last > gap_max) gap_max = cycle - gap_last;
+      end
+    end
+  end
+
+  // One QP streams 4 KB Writes; an ACK must leave once per write latency
+  task automatic test_ack_gap();
+    traffic_t t;
+    int unsigned msgs = 200;
+    longint unsigned limit;
+    bit [31:0] stat[`BSR_STAT_NUM];
+    void'($value$plusargs("gap_msgs=%d", msgs));
+    t = traffic_default();
+    t.nqp = 1;
+    t.msgs = msgs;
+    t.min_len = 4096;
+    t.max_len = 4096;
+    t.ops = 4'b0100;
+    t.both_dirs = 0;
+    t.signal_pct = 0;
+    t.unaligned = 0;
+    t.capture = 1;
+    ack_timeout_code = 2;
+    setup_side(0);
+    setup_side(1);
+    connect(0, t, `BSR_PMTU_4096, $urandom, $urandom);
+    make_messages(0, 0, t);
+    limit = 2 * u_b.u_host.u_mem.write_latency + 500;
+    gap_target = msgs;
+    gap_armed = 1;
+    post_all(0);
+    wait (gap_requests == gap_target);
+    note($sformatf("%0d Writes received, %0d ACKs sent meanwhile, largest gap %0d cycles (limit %0d)",
+                   gap_requests, gap_acks, gap_max, limit));
+    if (gap_max >= limit) fail($sformatf("no ACK for %0d cycles during the stream", gap_max));
+    drain();
+    check_memory();
+    read_stats(0, stat);
+    note($sformatf("side a:%s", stat_line(stat)));
+    if (stat[`BSR_STAT_TIMEOUT] != 0 || stat[`BSR_STAT_RETRANSMIT] != 0)
+      fail($sformatf("side a TIMEOUT %0d RETRANSMIT %0d, expected 0", stat[`BSR_STAT_TIMEOUT],
+                     stat[`BSR_STAT_RETRANSMIT]));
+    check_capture();
+  endtask
+
+  // Several QPs share one SRQ and complete to one CQ
+  task automatic test_srq();
+    traffic_t t;
+    int unsigned spare = 16;
+    int unsigned sends;
+    int unsigned wqe_len;
+    t = traffic_default();
+    t.nqp = 8;
+    t.msgs = 24;
+    t.min_len = 0;
+    t.max_len = 1500;
+    t.ops = 4'b0011;
+    t.both_dirs = 0;
+    t.capture = 1;
+    wqe_len = t.max_len;
+    srq_side[1] = 1;
+    setup_side(0);
+    setup_side(1);
+    u_b.u_host.add_srq(srq_number, 8, 24'd1);
+    for (int unsigned i = 0; i < t.nqp; i++) connect(i, t, `BSR_PMTU_1024, $urandom, $urandom);
+    for (int unsigned i = 0; i < t.nqp; i++) make_messages(0, i, t);
+
+    // The per-QP receives become SRQ WQEs of one size
+    recv_list[1].delete();
+    sends = total_sends(0);
+    for (int unsigned k = 0; k < sends + spare; k++) begin
+      rq_wqe_t w;
+      longint unsigned buffer;
+      region_t r;
+      buffer = alloc_data(1, wqe_len, $urandom % 64);
+      w = '{wr_id: 64'h5100_0000_0000 + k, laddr: data_va(1, buffer), lkey: mr_key[1], len: wqe_len};
+      u_b.u_host.post_srq(srq_number, w);
+      model.post_srq(1, srq_number, w);
+      r = '{side: 1, lo: buffer - 16, hi: buffer + wqe_len + 16};
+      watched.push_back(r);
+      cqe_regions[$sformatf("1/%0h", w.wr_id)].push_back(r);
+    end
+    u_b.u_host.ring_srq(srq_number);
+    load_contexts(1, t.nqp);
+    count_cq_writes(0, SEND_CQN);
+    count_cq_writes(1, RECV_CQN);
+    note($sformatf("%0d Sends from %0d QPs into SRQ %0d with %0d WQEs", sends, t.nqp, srq_number, sends + spare));
+
+    post_all(0);
+    drain();
+    check_memory();
+    note_stats("after the traffic");
+    if (model.srq_consumed(1, srq_number) != sends)
+      fail($sformatf("%0d SRQ WQEs consumed for %0d Sends", model.srq_consumed(1, srq_number), sends));
+    check_cqe_slots(0, SEND_CQN, sends);
+    check_cqe_slots(1, RECV_CQN, sends);
+    check_capture();
+  endtask
+
+  // Sends reach a QP whose receive WQEs are posted but still being fetched
+  task automatic test_rq_late();
+    traffic_t t;
+    bit [31:0] stat[2][`BSR_STAT_NUM];
+    t = traffic_default();
+    t.nqp = 2;
+    t.msgs = 32;
+    t.min_len = 16;
+    t.max_len = 900;
+    t.ops = 4'b0011;
+    t.both_dirs = 0;
+    t.capture = 1;
+    setup_side(0);
+    setup_side(1);
+    for (int unsigned i = 0; i < t.nqp; i++) connect(i, t, `BSR_PMTU_1024, $urandom, $urandom);
+    for (int unsigned i = 0; i < t.nqp; i++) make_messages(0, i, t);
+    load_contexts(0, t.nqp);
+    load_contexts(1, t.nqp);
+    u_link.a2b.wire_delay = 300;
+    repeat (2000) @(posedge clk);
+
+    post_recvs_model(1);
+    post_sends_quiet(0);
+    model.acknowledge_everything();
+    ring_sends(0);
+    wait (u_link.a2b.frames_in != 0);
+    post_recvs_host(1);
+    note("receive doorbells rung as the first Send went on the wire");
+    drain();
+    check_memory();
+    read_stats(0, stat[0]);
+    read_stats(1, stat[1]);
+    note($sformatf("side a:%s", stat_line(stat[0])));
+    note($sformatf("side b:%s", stat_line(stat[1])));
+    if (stat[1][`BSR_STAT_NAK_SEQ_TX] + stat[1][`BSR_STAT_RNR_TX] + stat[1][`BSR_STAT_NAK_ERR_TX] != 0)
+      fail("side b sent NAKs");
+    if (stat[0][`BSR_STAT_RETRANSMIT] + stat[0][`BSR_STAT_TIMEOUT] != 0) fail("side a retried");
+    check_capture();
+  endtask
+
+  // Sends into an empty RQ draw RNR NAKs until the receives are posted
+  task automatic test_rnr();
+    traffic_t t;
+    bit [31:0] rnr;
+    bit [31:0] stat[2][`BSR_STAT_NUM];
+    int unsigned waited = 0;
+    t = traffic_default();
+    t.nqp = 1;
+    t.msgs = 16;
+    t.min_len = 16;
+    t.max_len = 900;
+    t.ops = 4'b0011;
+    t.both_dirs = 0;
+    t.capture = 1;
+    setup_side(0);
+    setup_side(1);
+    connect(0, t, `BSR_PMTU_1024, $urandom, $urandom);
+    make_messages(0, 0, t);
+    load_contexts(1, 1);
+
+    post_recvs_model(1);
+    post_sends_quiet(0);
+    model.acknowledge_everything();
+    ring_sends(0);
+    do begin
+      repeat (500) @(posedge clk);
+      waited += 500;
+      read_stat(1, `BSR_STAT_RNR_TX, rnr);
+    end while (rnr < 2 && waited < 100000);
+    note($sformatf("%0d RNR NAKs after %0d cycles, posting the receives", rnr, waited));
+    if (rnr < 2) fail("fewer than two RNR NAKs while the RQ was empty");
+    post_recvs_host(1);
+    drain();
+    check_memory();
+    read_stats(0, stat[0]);
+    read_stats(1, stat[1]);
+    note($sformatf("side a:%s", stat_line(stat[0])));
+    note($sformatf("side b:%s", stat_line(stat[1])));
+    if (stat[1][`BSR_STAT_NAK_SEQ_TX] != 0) fail($sformatf("side b sent %0d NAK-sequence", stat[1][`BSR_STAT_NAK_SEQ_TX]));
+    if (stat[1][`BSR_STAT_NAK_ERR_TX] != 0) fail("side b sent error NAKs");
+    if (stat[0][`BSR_STAT_QP_ERR] + stat[1][`BSR_STAT_QP_ERR] != 0) fail("a QP moved to ERR");
+    if (stat[0][`BSR_STAT_RNR_RX] == 0) fail("side a saw no RNR NAK");
+    check_capture(1);
+  endtask
+
+  // More active QPs than ways in one cache set
+  task automatic test_evict();
+    traffic_t t;
+    bit [31:0] evict[2];
+    t = traffic_default();
+    t.nqp = 16;
+    t.msgs = 6;
+    t.max_len = 5000;
+    t.ops = 4'b1111;
+    t.pmtu_lo = `BSR_PMTU_256;
+    t.pmtu_hi = `BSR_PMTU_4096;
+    t.signal_pct = 70;
+    t.capture = 1;
+    qpn_stride = 128;
+    run_traffic(t, 1);
+    read_stat(0, `BSR_STAT_CTX_EVICT, evict[0]);
+    read_stat(1, `BSR_STAT_CTX_EVICT, evict[1]);
+    if (evict[0] == 0 || evict[1] == 0)
+      fail($sformatf("CTX_EVICT is %0d and %0d, so no context was written back", evict[0], evict[1]));
+  endtask
+
   // Test sequence
   initial begin
     #0;
@@ -910,6 +1323,12 @@ module tb_top_b2b;
       "top_random_backpressure": test_random_backpressure();
       "top_slverr": test_slverr();
       "top_write_rate": test_write_rate();
+      "top_cold_qps": test_cold_qps();
+      "top_ack_gap": test_ack_gap();
+      "top_srq": test_srq();
+      "top_rq_late": test_rq_late();
+      "top_rnr": test_rnr();
+      "top_evict": test_evict();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (u_a.u_host.errors + u_b.u_host.errors != 0)

@@ -19,7 +19,6 @@ module tb_top_peer;
   bsr_top_node #(.DATA_W(DATA_W), .NAME("dut")) u_dut (
     .clk(clk),
     .rst(rst),
-    .mac_rst(rst_req),
     .tick(tick),
     .progress(progress)
   );
@@ -98,6 +97,14 @@ module tb_top_peer;
     h.psn = psn;
     return h;
   endfunction
+
+  // State at a hang: counters and the completions still awaited
+  task automatic report_hang();
+    bit [31:0] stat[`BSR_STAT_NUM];
+    if (model != null) note($sformatf("%0d completions awaited", model.pending_cqes()));
+    for (int k = 0; k < `BSR_STAT_NUM; k++) u_dut.u_host.read_stat(k, stat[k]);
+    note($sformatf("at the hang:%s", stat_line(stat)));
+  endtask
 
   // Completions
   task automatic poll(input int unsigned cqn);
