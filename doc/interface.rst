@@ -138,7 +138,11 @@ Register port
 
 The AXI4-Lite slave has a 16-bit byte address and 32-bit registers. Address
 and write data may arrive in either order. The block takes one write and one
-read per cycle when you do not backpressure its responses. An access to an
+read per cycle when you do not backpressure its responses. A doorbell, table
+or command write is accepted once the unit it goes to has room for it. An SQ
+doorbell passes through the context cache, so a burst of doorbells to QPs
+whose contexts are not cached is accepted at the rate the contexts are
+fetched. An access to an
 unmapped address completes with SLVERR, and a write that is refused (for
 example a command while one is busy) completes with SLVERR and has no effect.
 Byte strobes apply to storage registers. A doorbell, command or table commit
@@ -860,7 +864,9 @@ The engine sends:
   label and hop limit from the context). The DSCP comes from the traffic class
   and the ECN field is ECT(0), except that CNPs carry the traffic class as
   given.
-- UDP to port 4791 from the context's source port, checksum zero.
+- UDP to port 4791 from the context's source port, checksum zero over IPv4
+  and IPv6 alike, as the RoCEv2 annex allows because the ICRC covers the
+  packet.
 - BTH with P_Key 0xFFFF, TVer 0, the pad count that makes the payload a
   multiple of four bytes, AckReq on the last packet of every request message,
   and SE on the last packet of a solicited Send.
