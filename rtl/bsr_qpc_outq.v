@@ -31,6 +31,18 @@ module bsr_qpc_outq #(
   reg [CNT_W-1:0] count_reg;
 
   wire pop = m_valid && m_ready;
+
+  // read the head entry, with a pointer past the end reading zero
+  reg [WIDTH-1:0] head_word;
+  integer k;
+  always @(*) begin
+    head_word = {WIDTH{1'b0}};
+    for (k = 0; k < DEPTH; k = k + 1) begin
+      if (rd_ptr_reg == k[PTR_W-1:0]) begin
+        head_word = mem_reg[k];
+      end
+    end
+  end
   wire [PTR_W-1:0] wr_ptr_plus = (wr_ptr_reg == LAST_PTR) ? {PTR_W{1'b0}} : wr_ptr_reg + 1'b1;
   wire [PTR_W-1:0] wr_ptr_plus_two = (wr_ptr_plus == LAST_PTR) ? {PTR_W{1'b0}} : wr_ptr_plus + 1'b1;
   wire [1:0] pushes = {1'b0, push_a} + {1'b0, push_b};
@@ -38,7 +50,7 @@ module bsr_qpc_outq #(
   assign room_one = !rst && (count_reg <= ONE_LEFT);
   assign room_two = !rst && (count_reg <= TWO_LEFT);
   assign m_valid  = count_reg != {CNT_W{1'b0}};
-  assign m_data   = mem_reg[rd_ptr_reg];
+  assign m_data   = head_word;
 
   // port a goes ahead of port b
   always @(posedge clk) begin

@@ -45,9 +45,21 @@ module bsr_qpc_srcbuf #(
 
   wire push = s_valid && s_ready;
 
+  // read the issue entry, with a pointer past the end reading zero
+  reg [WIDTH-1:0] issue_word;
+  integer k;
+  always @(*) begin
+    issue_word = {WIDTH{1'b0}};
+    for (k = 0; k < DEPTH; k = k + 1) begin
+      if (spec_ptr_reg == k[PTR_W-1:0]) begin
+        issue_word = mem_reg[k];
+      end
+    end
+  end
+
   assign s_ready = !rst && (count_reg != FULL_COUNT);
   assign issue_valid = (pending_reg != {CNT_W{1'b0}}) && !blocked_reg;
-  assign issue_data = mem_reg[spec_ptr_reg];
+  assign issue_data = issue_word;
   assign issue_epoch = epoch_reg;
   assign blocked = blocked_reg;
 

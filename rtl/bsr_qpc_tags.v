@@ -42,7 +42,6 @@ module bsr_qpc_tags #(
 
   reg [SLOTS-1:0] valid_reg;
   reg [SLOTS-1:0] valid_next;
-  reg [TAG_W-1:0] tag_reg[0:SLOTS-1];
   reg [QPS_W-1:0] state_reg[0:SLOTS-1];
   reg [QPS_W-1:0] state_next[0:SLOTS-1];
   reg [NODES-1:0] plru_reg[0:SETS-1];
@@ -125,17 +124,26 @@ module bsr_qpc_tags #(
     end
   end
 
-  // tags are qualified by the valid bits
-  always @(posedge clk) begin
-    if (tw_valid && tw_tag_valid) begin
-      tag_reg[tw_slot] <= tw_tag;
-    end
-  end
-
   genvar g;
+  genvar w;
   generate
+    // Keep one tag array per way so that no flop array passes the limit of
+    // the RAM wrappers. Tags are qualified by the valid bits.
+    for (w = 0; w < WAYS; w = w + 1) begin : g_way
+      reg [TAG_W-1:0] tag_reg[0:SETS-1];
+
+      always @(posedge clk) begin
+        if (tw_valid && tw_tag_valid && (tw_way == w)) begin
+          tag_reg[tw_set] <= tw_tag;
+        end
+      end
+
+      for (g = 0; g < SETS; g = g + 1) begin : g_entry
+        assign tag_value[(g*WAYS+w)*TAG_W+:TAG_W] = tag_reg[g];
+      end
+    end
+
     for (g = 0; g < SLOTS; g = g + 1) begin : g_slot
-      assign tag_value[g*TAG_W+:TAG_W] = tag_reg[g];
       assign tag_state[g*QPS_W+:QPS_W] = state_reg[g];
     end
     for (g = 0; g < SETS; g = g + 1) begin : g_set

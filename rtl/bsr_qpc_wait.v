@@ -249,6 +249,24 @@ module bsr_qpc_wait #(
   wire cmd_sets_state = (cmd_op == `BSR_CMD_MODIFY) || (cmd_op == `BSR_CMD_ERROR);
   wire [QPS_W-1:0] cmd_state = (cmd_op == `BSR_CMD_ERROR) ? `BSR_QPS_ERR : cmd_arg_state;
 
+  // Read the owner queues' room with an owner code past the last queue reading
+  // no room, which is what simulation does with the unknown bit.
+  reg net_owner_room;
+  reg local_owner_room;
+  integer q;
+  always @(*) begin
+    net_owner_room   = 1'b0;
+    local_owner_room = 1'b0;
+    for (q = 0; q < OWNERS; q = q + 1) begin
+      if (net_owner == q[OWNER_W-1:0]) begin
+        net_owner_room = room_one[q];
+      end
+      if (local_owner == q[OWNER_W-1:0]) begin
+        local_owner_room = room_two[q];
+      end
+    end
+  end
+
   // network lane decision
   reg net_alloc;
   reg net_miss;
@@ -296,7 +314,7 @@ module bsr_qpc_wait #(
           net_rel = 1'b1;
           net_stat_drop = 1'b1;
         end
-      end else if (room_one[net_owner]) begin
+      end else if (net_owner_room) begin
         net_done = 1'b1;
         net_commit = 1'b1;
         net_push = 1'b1;
@@ -383,7 +401,7 @@ module bsr_qpc_wait #(
       end else if (local_owner == OWNER_NONE) begin
         local_done   = 1'b1;
         local_retire = 1'b1;
-      end else if (room_two[local_owner]) begin
+      end else if (local_owner_room) begin
         local_done = 1'b1;
         local_retire = 1'b1;
         local_push = 1'b1;
@@ -427,7 +445,7 @@ module bsr_qpc_wait #(
       end else if (local_owner == OWNER_NONE) begin
         local_done = 1'b1;
         local_commit[local_src] = 1'b1;
-      end else if (room_two[local_owner]) begin
+      end else if (local_owner_room) begin
         local_done = 1'b1;
         local_commit[local_src] = 1'b1;
         local_push = 1'b1;

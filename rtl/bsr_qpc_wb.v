@@ -209,6 +209,18 @@ module bsr_qpc_wb #(
     endcase
   end
 
+  // pick the beat of the request, with a count past the last beat reading zero
+  reg [DATA_W-1:0] req_data;
+  integer beat;
+  always @(*) begin
+    req_data = {DATA_W{1'b0}};
+    for (beat = 0; beat < REQS; beat = beat + 1) begin
+      if (req_reg == beat[REQ_W-1:0]) begin
+        req_data = context_reg[(FIRST_BEAT+beat)*DATA_W+:DATA_W];
+      end
+    end
+  end
+
   wire [REQ_W:0] req_beat = FIRST_BEAT[REQ_W:0] + {1'b0, req_reg};
   wire [7:0] beat_offset = {{(7 - REQ_W) {1'b0}}, req_beat} * BEAT_BYTES8;
   wire [7:0] req_offset = (req_reg == {REQ_W{1'b0}}) ? FIRST_OFFSET : beat_offset;
@@ -221,7 +233,7 @@ module bsr_qpc_wb #(
   assign m_wr_req_valid = step_reg == STEP_WRITE;
   assign m_wr_req_addr = {base_reg, req_offset};
   assign m_wr_req_len = (req_reg == {REQ_W{1'b0}}) ? FIRST_LEN : BEAT_LEN;
-  assign m_wr_req_data = context_reg[req_beat*DATA_W+:DATA_W];
+  assign m_wr_req_data = req_data;
   assign m_wr_req_tag = {{(8 - ROW_W) {1'b0}}, row_reg};
   assign s_wr_err_ready = !rst;
 

@@ -102,6 +102,8 @@ module bsr_req_comp #(
   localparam EV_CW = $clog2(EV_DEPTH + 1);
   localparam WALK_W = `BSR_SLOT_W + `BSR_QPN_W + REC_AW + 3;
   localparam TMR_W = 2 + `BSR_QPN_W + 5 + 8;
+  localparam ADV_BODY_W = 64;
+  localparam POST_BODY_W = 112;
 
   reg [2:0] cs_reg;
   reg [2:0] cs_next;
@@ -133,6 +135,8 @@ module bsr_req_comp #(
   reg s2_retired_reg;
   reg [SLICE_W-1:0] s2_slice_reg;
   reg [LIST_W-1:0] s2_list_reg;
+  reg s2_bypass_reg;
+  reg s2_bypass_next;
 
   // last slice write, for the same-slot bypass
   reg w1_valid_reg;
@@ -366,7 +370,7 @@ module bsr_req_comp #(
   );
 
   // execute stage: merge the write of the op just ahead
-  wire s2_bypass = w1_valid_reg && (w1_slot_reg == s2_slot_reg);
+  wire s2_bypass = s2_bypass_reg;
   wire [SLICE_W-1:0] s2_slice = s2_bypass ? w1_data_reg : s2_slice_reg;
   wire [LIST_W-1:0] w1_list = {
     w1_data_reg[SL_NONEMPTY], w1_data_reg[SL_TAIL+:REC_AW], w1_data_reg[SL_HEAD+:REC_AW]
@@ -418,6 +422,8 @@ module bsr_req_comp #(
   );
 
   wire s2_go = s2_valid_reg;
+  wire [`BSR_LI_BODY_W-1:0] adv_body = adv_item[`BSR_LI_BODY];
+  wire [`BSR_LI_BODY_W-1:0] post_body = post_item[`BSR_LI_BODY];
 
   // walk steps come back to the pipeline ahead of new ops
   bsr_fifo #(
@@ -496,20 +502,24 @@ module bsr_req_comp #(
       .count(free_count)
   );
 
+  // The bodies of ADVANCE, CREDIT and REWIND items end at bit 63 and bit 111,
+  // so the event queue keeps only those bits to stay within a flop array.
   bsr_req_comp_out #(
-      .DEPTH(EV_DEPTH)
+      .DEPTH(EV_DEPTH),
+      .ADV_BODY_W(ADV_BODY_W),
+      .POST_BODY_W(POST_BODY_W)
   ) u_out (
       .clk(clk),
       .rst(rst),
       .s_ev_valid(s2_go && (adv_valid || cqe_valid || post_valid || qperr_valid || flush_valid)),
       .s_ev_qpn(s2_qpn_reg),
       .s_ev_adv_valid(adv_valid),
-      .s_ev_adv_body(adv_item[`BSR_LI_BODY]),
+      .s_ev_adv_body(adv_body[ADV_BODY_W-1:0]),
       .s_ev_cqe_valid(cqe_valid),
       .s_ev_cqe(cqe_data),
       .s_ev_post_valid(post_valid),
       .s_ev_post_kind(post_item[`BSR_LI_KIND]),
-      .s_ev_post_body(post_item[`BSR_LI_BODY]),
+      .s_ev_post_body(post_body[POST_BODY_W-1:0]),
       .s_ev_qperr_valid(qperr_valid),
       .s_ev_flush_valid(flush_valid),
       .s_ev_flush_sq_idx(flush_sq_idx),
@@ -543,6 +553,8 @@ module bsr_req_comp #(
     adv_item[`BSR_LI_KIND],
     adv_item[`BSR_LI_QPN],
     post_item[`BSR_LI_QPN],
+    adv_body[`BSR_LI_BODY_W-1:ADV_BODY_W],
+    post_body[`BSR_LI_BODY_W-1:POST_BODY_W],
     s_fill_data,
     1'b0
   };
@@ -552,6 +564,7 @@ module bsr_req_comp #(
     w1_valid_next = s2_valid_reg || fill_write;
     w1_slot_next = fill_write ? cs_slot_reg : s2_slot_reg;
     w1_data_next = fill_write ? fill_slice : slice_new;
+    s2_bypass_next = w1_valid_next && (w1_slot_next == s1_slot_reg);
     fresh_next = fresh_reg;
     if (take_ap && fresh_left) begin
       fresh_next = fresh_reg + 1'b1;
@@ -573,6 +586,19 @@ module bsr_req_comp #(
       s1_valid_reg <= 1'b0;
       s2_valid_reg <= 1'b0;
       w1_valid_reg <= 1'b0;
+      w1_slot_reg <= {`BSR_SLOT_W{1'b0}};
+      s2_bypass_reg <= 1'b0;
+      s1_kind_reg <= OP_ITEM;
+      s1_slot_reg <= {`BSR_SLOT_W{1'b0}};
+      s1_rec_reg <= {REC_AW{1'b0}};
+      s1_mode_reg <= WALK_RETIRE;
+      s1_retired_reg <= 1'b0;
+      s2_kind_reg <= OP_ITEM;
+      s2_slot_reg <= {`BSR_SLOT_W{1'b0}};
+      s2_rec_reg <= {REC_AW{1'b0}};
+      s2_mode_reg <= WALK_RETIRE;
+      s2_retired_reg <= 1'b0;
+      s2_list_reg <= {LIST_W{1'b0}};
       free_pulse_reg <= 1'b0;
       stat_reg <= 4'd0;
     end else begin
@@ -583,6 +609,19 @@ module bsr_req_comp #(
       s1_valid_reg <= take_any;
       s2_valid_reg <= s1_valid_reg;
       w1_valid_reg <= w1_valid_next;
+      w1_slot_reg <= w1_slot_next;
+      s2_bypass_reg <= s2_bypass_next;
+      s1_kind_reg <= s0_kind;
+      s1_slot_reg <= s0_slot;
+      s1_rec_reg <= s0_rec;
+      s1_mode_reg <= s0_mode;
+      s1_retired_reg <= s0_retired;
+      s2_kind_reg <= s1_kind_reg;
+      s2_slot_reg <= s1_slot_reg;
+      s2_rec_reg <= s1_rec_reg;
+      s2_mode_reg <= s1_mode_reg;
+      s2_retired_reg <= s1_retired_reg;
+      s2_list_reg <= s1_list;
       free_pulse_reg <= s2_go && free_en;
       stat_reg <= s2_go ? {stat_tmo, stat_rexmit, stat_rnr, stat_nak} : 4'd0;
     end
@@ -590,23 +629,11 @@ module bsr_req_comp #(
 
   // pipeline data
   always @(posedge clk) begin
-    s1_kind_reg <= s0_kind;
-    s1_slot_reg <= s0_slot;
     s1_qpn_reg <= s0_qpn;
     s1_payload_reg <= s0_payload;
-    s1_rec_reg <= s0_rec;
-    s1_mode_reg <= s0_mode;
-    s1_retired_reg <= s0_retired;
-    s2_kind_reg <= s1_kind_reg;
-    s2_slot_reg <= s1_slot_reg;
     s2_qpn_reg <= s1_qpn_reg;
     s2_payload_reg <= s1_payload_reg;
-    s2_rec_reg <= s1_rec_reg;
-    s2_mode_reg <= s1_mode_reg;
-    s2_retired_reg <= s1_retired_reg;
     s2_slice_reg <= s1_slice;
-    s2_list_reg <= s1_list;
-    w1_slot_reg <= w1_slot_next;
     w1_data_reg <= w1_data_next;
   end
 

@@ -74,7 +74,6 @@ module bsr_req_comp_exec #(
   localparam [2:0] ERR_INV_REQ = 3'd2;
   localparam [2:0] ERR_ACCESS = 3'd3;
   localparam [2:0] ERR_REM_OP = 3'd4;
-  localparam [2:0] ERR_BAD_RESP = 3'd5;
 
   localparam PSN_W = `BSR_PSN_W;
   localparam [2:0] RNR_UNLIMITED = 3'd7;
@@ -243,14 +242,50 @@ module bsr_req_comp_exec #(
 
   // response classes
   wire is_ack_pkt = opcode == `BSR_OP_ACK;
-  wire is_read_resp = (opcode >= `BSR_OP_READ_RESP_FIRST) && (opcode <= `BSR_OP_READ_RESP_ONLY);
-  wire is_atomic_ack = opcode == `BSR_OP_ATOMIC_ACK;
-  wire has_aeth = (opcode != `BSR_OP_READ_RESP_MIDDLE);
-  wire ends_read = (opcode == `BSR_OP_READ_RESP_LAST) || (opcode == `BSR_OP_READ_RESP_ONLY) ||
-      is_atomic_ack;
   wire drop = op_item && ((item_state == `BSR_QPS_ERR) || fence);
   wire is_resp = op_item && item_net && !drop;
   wire is_timer = op_item && !item_net && (item_kind == `BSR_LK_TIMER) && !drop;
+
+  wire implied;
+  wire prog_try;
+  wire [PSN_W-1:0] prog_psn;
+  wire [PSN_W-1:0] rel_prog;
+  wire take_msn;
+  wire resp_retry;
+  wire resp_fail;
+  wire [2:0] resp_fail_code;
+  wire rd_step;
+  wire rd_end;
+  wire resp_stat_nak;
+  wire resp_stat_rnr;
+
+  bsr_req_comp_resp u_resp (
+      .is_resp(is_resp),
+      .opcode(opcode),
+      .psn(psn),
+      .syndrome(syndrome),
+      .ack_psn(ack_psn),
+      .rnr_psn(rnr_psn),
+      .rd_psn(rd_psn),
+      .rel_psn(rel_psn),
+      .rel_rd(rel_rd),
+      .psn_live(psn_live),
+      .rd_valid(rd_valid),
+      .gap(gap),
+      .rnr_wait(rnr_wait),
+      .implied(implied),
+      .prog_try(prog_try),
+      .prog_psn(prog_psn),
+      .rel_prog(rel_prog),
+      .take_msn(take_msn),
+      .retry_req(resp_retry),
+      .fail_now(resp_fail),
+      .fail_code(resp_fail_code),
+      .rd_step(rd_step),
+      .rd_end(rd_end),
+      .stat_nak(resp_stat_nak),
+      .stat_rnr(resp_stat_rnr)
+  );
 
   // working copies of the slice
   reg [PSN_W-1:0] n_ack;
@@ -283,7 +318,6 @@ module bsr_req_comp_exec #(
 
   // decisions
   reg progressed;
-  reg implied;
   reg retry_req;
   reg fail_now;
   reg [2:0] fail_code;
@@ -295,10 +329,6 @@ module bsr_req_comp_exec #(
   reg need_walk;
   reg walk_end;
   reg [7:0] status;
-  reg [PSN_W-1:0] rel_prog;
-  reg [PSN_W-1:0] prog_psn;
-  reg prog_try;
-  reg take_msn;
   reg found;
 
   always @(*) begin
@@ -331,16 +361,11 @@ module bsr_req_comp_exec #(
     n_rew_hit = rew_hit;
 
     progressed = 1'b0;
-    implied = 1'b0;
-    retry_req = 1'b0;
-    fail_now = 1'b0;
-    fail_code = ERR_BAD_RESP;
+    retry_req = resp_retry;
+    fail_now = resp_fail;
+    fail_code = resp_fail_code;
     tmr_action = TMR_IDLE;
     tmr_push = 1'b0;
-    prog_try = 1'b0;
-    prog_psn = psn;
-    rel_prog = rel_psn;
-    take_msn = 1'b0;
     found = 1'b0;
 
     next_wr_en = 1'b0;
@@ -362,8 +387,8 @@ module bsr_req_comp_exec #(
     qperr_valid = 1'b0;
     flush_valid = 1'b0;
     flush_sq_idx = rec_sq_idx + 1'b1;
-    stat_nak = 1'b0;
-    stat_rnr = 1'b0;
+    stat_nak = resp_stat_nak;
+    stat_rnr = resp_stat_rnr;
     stat_retransmit = 1'b0;
     stat_timeout = 1'b0;
 
@@ -400,94 +425,15 @@ module bsr_req_comp_exec #(
       rel_push = item_net;
     end
 
-    // classify a response
-    if (is_resp) begin
-      if (is_ack_pkt) begin
-        case (syn_class)
-          `BSR_SYN_ACK: begin
-            if (psn_live) begin
-              if (rd_valid && (rel_psn >= rel_rd)) begin
-                implied = 1'b1;
-              end else begin
-                prog_try = 1'b1;
-                prog_psn = psn + 1'b1;
-                rel_prog = rel_psn + 1'b1;
-                take_msn = 1'b1;
-              end
-            end
-          end
-          `BSR_SYN_RNR: begin
-            stat_rnr = 1'b1;
-            if (psn_live && !(rnr_wait && (psn == rnr_psn))) begin
-              if (rd_valid && (rel_psn > rel_rd)) begin
-                implied = 1'b1;
-              end else begin
-                prog_try = 1'b1;
-                take_msn = 1'b1;
-              end
-            end
-          end
-          `BSR_SYN_NAK: begin
-            stat_nak = 1'b1;
-            if (psn_live) begin
-              if (syn_code == `BSR_NAK_PSN_SEQ) begin
-                if (rnr_wait && (psn == rnr_psn)) begin
-                  prog_try = 1'b0;
-                end else if (rd_valid && (rel_psn > rel_rd)) begin
-                  implied = 1'b1;
-                end else begin
-                  prog_try  = 1'b1;
-                  take_msn  = 1'b1;
-                  retry_req = !(gap && (psn == ack_psn)) && !rnr_wait;
-                end
-              end else begin
-                prog_try = 1'b1;
-                take_msn = 1'b1;
-                fail_now = 1'b1;
-                case (syn_code)
-                  `BSR_NAK_INV_REQ: fail_code = ERR_INV_REQ;
-                  `BSR_NAK_REM_ACCESS: fail_code = ERR_ACCESS;
-                  `BSR_NAK_REM_OP: fail_code = ERR_REM_OP;
-                  `BSR_NAK_INV_RD_REQ: fail_code = ERR_INV_REQ;
-                  default: fail_code = ERR_BAD_RESP;
-                endcase
-              end
-            end
-          end
-          default: begin
-            if (psn_live) begin
-              fail_now  = 1'b1;
-              fail_code = ERR_BAD_RESP;
-            end
-          end
-        endcase
-      end else if ((is_read_resp || is_atomic_ack) && rd_valid) begin
-        if (psn == rd_psn) begin
-          n_rd_psn = rd_psn + 1'b1;
-          n_gap = 1'b0;
-          prog_try = 1'b1;
-          prog_psn = psn + 1'b1;
-          rel_prog = rel_psn + 1'b1;
-          take_msn = has_aeth;
-          if (ends_read) begin
-            n_rd_valid = 1'b0;
-            if (rd_count != 5'd0) begin
-              n_find_pend = 1'b1;
-            end
-          end
-        end else if (psn_live && (rel_psn > rel_rd)) begin
-          implied = 1'b1;
+    // step the tracked Read or Atomic
+    if (rd_step) begin
+      n_rd_psn = rd_psn + 1'b1;
+      n_gap = 1'b0;
+      if (rd_end) begin
+        n_rd_valid = 1'b0;
+        if (rd_count != 5'd0) begin
+          n_find_pend = 1'b1;
         end
-      end
-    end
-
-    // an implied NAK restarts at the awaited response, once per gap
-    if (implied) begin
-      if (!(gap && (ack_psn == rd_psn))) begin
-        prog_try  = 1'b1;
-        prog_psn  = rd_psn;
-        rel_prog  = rel_rd;
-        retry_req = 1'b1;
       end
     end
 

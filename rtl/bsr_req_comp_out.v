@@ -3,7 +3,9 @@
 `include "bsr_defs.vh"
 
 module bsr_req_comp_out #(
-    parameter DEPTH = 8
+    parameter DEPTH = 8,
+    parameter ADV_BODY_W = 64,
+    parameter POST_BODY_W = 112
 ) (
     input wire clk,
     input wire rst,
@@ -11,12 +13,12 @@ module bsr_req_comp_out #(
     input wire s_ev_valid,
     input wire [`BSR_QPN_W-1:0] s_ev_qpn,
     input wire s_ev_adv_valid,
-    input wire [`BSR_LI_BODY_W-1:0] s_ev_adv_body,
+    input wire [ADV_BODY_W-1:0] s_ev_adv_body,
     input wire s_ev_cqe_valid,
     input wire [`BSR_CR_W-1:0] s_ev_cqe,
     input wire s_ev_post_valid,
     input wire [`BSR_LK_W-1:0] s_ev_post_kind,
-    input wire [`BSR_LI_BODY_W-1:0] s_ev_post_body,
+    input wire [POST_BODY_W-1:0] s_ev_post_body,
     input wire s_ev_qperr_valid,
     input wire s_ev_flush_valid,
     input wire [`BSR_IDX_W-1:0] s_ev_flush_sq_idx,
@@ -44,12 +46,12 @@ module bsr_req_comp_out #(
   localparam EV_QPN = 0;
   localparam EV_ADV_VALID = EV_QPN + `BSR_QPN_W;
   localparam EV_ADV_BODY = EV_ADV_VALID + 1;
-  localparam EV_CQE_VALID = EV_ADV_BODY + `BSR_LI_BODY_W;
+  localparam EV_CQE_VALID = EV_ADV_BODY + ADV_BODY_W;
   localparam EV_CQE = EV_CQE_VALID + 1;
   localparam EV_POST_VALID = EV_CQE + `BSR_CR_W;
   localparam EV_POST_KIND = EV_POST_VALID + 1;
   localparam EV_POST_BODY = EV_POST_KIND + `BSR_LK_W;
-  localparam EV_QPERR = EV_POST_BODY + `BSR_LI_BODY_W;
+  localparam EV_QPERR = EV_POST_BODY + POST_BODY_W;
   localparam EV_FLUSH = EV_QPERR + 1;
   localparam EV_FLUSH_IDX = EV_FLUSH + 1;
   localparam EV_W = EV_FLUSH_IDX + `BSR_IDX_W;
@@ -121,8 +123,9 @@ module bsr_req_comp_out #(
   assign m_local_data[`BSR_LI_KIND] = adv_pending ? `BSR_LK_ADVANCE :
       head_word[EV_POST_KIND+:`BSR_LK_W];
   assign m_local_data[`BSR_LI_QPN] = head_qpn;
-  assign m_local_data[`BSR_LI_BODY] = adv_pending ? head_word[EV_ADV_BODY+:`BSR_LI_BODY_W] :
-      head_word[EV_POST_BODY+:`BSR_LI_BODY_W];
+  assign m_local_data[`BSR_LI_BODY] = adv_pending ?
+      {{(`BSR_LI_BODY_W - ADV_BODY_W) {1'b0}}, head_word[EV_ADV_BODY+:ADV_BODY_W]} :
+      {{(`BSR_LI_BODY_W - POST_BODY_W) {1'b0}}, head_word[EV_POST_BODY+:POST_BODY_W]};
 
   assign m_cr_valid = cqe_pending && adv_clear;
   assign m_cr_data = head_word[EV_CQE+:`BSR_CR_W];

@@ -171,6 +171,7 @@ module bsr_req_tx_items #(
 
   reg fill_done_reg;
   reg wb_done_reg;
+  reg wb_form_reg;
   reg [SLICE_W-1:0] wb_data_reg;
 
   reg last_valid_reg;
@@ -198,7 +199,7 @@ module bsr_req_tx_items #(
   wire grant_room = sess_count_reg + {{SESS_W{1'b0}},
       x_valid_reg && x_op_reg == OP_ITEM && x_item_reg[`BSR_CI_KIND] == `BSR_LK_GRANT} < SESS_LIMIT;
   wire fill_busy = x_valid_reg && x_op_reg == OP_FILL;
-  wire wb_busy = x_valid_reg && x_op_reg == OP_WB;
+  wire wb_busy = (x_valid_reg && x_op_reg == OP_WB) || wb_form_reg;
 
   wire take_fill = !rst && s_fill_valid && !fill_done_reg && !fill_busy;
   wire take_wb = !rst && !take_fill && s_wb_valid && !wb_done_reg && !wb_busy;
@@ -378,7 +379,7 @@ module bsr_req_tx_items #(
     pool_pop = take_pool;
     end_status = SESS_IDLE;
     fill_done_next = fill_done_reg && s_fill_valid;
-    wb_done_next = wb_done_reg && s_wb_valid;
+    wb_done_next = (wb_done_reg || wb_form_reg) && s_wb_valid;
 
     if (x_valid_reg) begin
       case (x_op_reg)
@@ -399,7 +400,7 @@ module bsr_req_tx_items #(
         end
 
         OP_WB: begin
-          wb_done_next = s_wb_valid;
+          // the word is captured for the writeback below
         end
 
         OP_POOL: begin
@@ -602,10 +603,15 @@ module bsr_req_tx_items #(
     if (slice_wr_en) begin
       last_word_reg <= slice_wr_data;
     end
+    // Capture the merged word first and form the SSN and unacknowledged
+    // counts from it in the next cycle, so that the slot compare of the merge
+    // is not in series with the subtractions.
     if (x_valid_reg && x_op_reg == OP_WB) begin
       wb_data_reg <= word[SLICE_W-1:0];
-      wb_data_reg[SL_SSN+:24] <= word[SL_SSN+:24] - 24'd1;
-      wb_data_reg[SL_UNA+:24] <= word[SL_PSN+:24] - word[SL_UNA+:24];
+    end
+    if (wb_form_reg) begin
+      wb_data_reg[SL_SSN+:24] <= wb_data_reg[SL_SSN+:24] - 24'd1;
+      wb_data_reg[SL_UNA+:24] <= wb_data_reg[SL_PSN+:24] - wb_data_reg[SL_UNA+:24];
     end
   end
 
@@ -615,6 +621,7 @@ module bsr_req_tx_items #(
       x_op_reg <= OP_ITEM;
       fill_done_reg <= 1'b0;
       wb_done_reg <= 1'b0;
+      wb_form_reg <= 1'b0;
       last_valid_reg <= 1'b0;
       last_slot_reg <= {SLOT_W{1'b0}};
       sess_valid_reg <= {NUM_SESS{1'b0}};
@@ -636,6 +643,7 @@ module bsr_req_tx_items #(
       end
       fill_done_reg <= fill_done_next;
       wb_done_reg <= wb_done_next;
+      wb_form_reg <= x_valid_reg && x_op_reg == OP_WB;
       last_valid_reg <= slice_wr_en;
       if (slice_wr_en) begin
         last_slot_reg <= x_slot_reg;

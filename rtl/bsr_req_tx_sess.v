@@ -292,8 +292,6 @@ module bsr_req_tx_sess #(
   // S2: decode the WQE, first subtractions
   wire [511:0] wqe = s2_tx_reg[0] ? wqe_odd : wqe_even;
   wire [LEN_W-1:0] w_len = wqe[`BSR_SWQE_LEN];
-  wire [ADDR_W-1:0] w_laddr = wqe[`BSR_SWQE_LADDR];
-  wire [ADDR_W-1:0] w_raddr = wqe[`BSR_SWQE_RADDR];
 
   reg [12:0] pmtu_bytes;
   reg [3:0] pmtu_shift;
@@ -346,8 +344,7 @@ module bsr_req_tx_sess #(
   reg [LEN_W-1:0] s3_rem_m1_reg;
   reg [PSN_W-1:0] s3_psn_gap_reg;
   reg [`BSR_SSN_W-1:0] s3_unacked_reg;
-  reg [32:0] s3_laddr_low_reg;
-  reg [32:0] s3_raddr_low_reg;
+  reg [LEN_W-1:0] s3_offset_reg;
   reg [LEN_W-1:0] s3_offset_next_reg;
   reg [33:0] s3_quantum_reg;
 
@@ -375,8 +372,7 @@ module bsr_req_tx_sess #(
     s3_rem_m1_reg <= w_len + ~s2_offset_reg;
     s3_psn_gap_reg <= s2_psn_reg - s2_una_reg;
     s3_unacked_reg <= s2_ssn_reg + ~s2_retired_reg;
-    s3_laddr_low_reg <= {1'b0, w_laddr[31:0]} + {1'b0, s2_offset_reg};
-    s3_raddr_low_reg <= {1'b0, w_raddr[31:0]} + {1'b0, s2_offset_reg};
+    s3_offset_reg <= s2_offset_reg;
     s3_offset_next_reg <= s2_offset_reg + {19'd0, pmtu_bytes};
     s3_quantum_reg <= s2_quantum_reg - PACKET_COST;
   end
@@ -403,6 +399,13 @@ module bsr_req_tx_sess #(
   wire len_big = len[31] && (|len[30:0]);
   wire window_block = (|window[31:23]) || len_big;
   wire cap_block = s3_unacked_reg >= {8'd0, cfg_rec_cap};
+
+  // Add the offset to the buffer addresses here rather than with the WQE
+  // select, and pick the upper word by the carry.
+  wire [32:0] laddr_low = {1'b0, laddr[31:0]} + {1'b0, s3_offset_reg};
+  wire [32:0] raddr_low = {1'b0, raddr[31:0]} + {1'b0, s3_offset_reg};
+  wire [31:0] laddr_high_up = laddr[63:32] + 32'd1;
+  wire [31:0] raddr_high_up = raddr[63:32] + 32'd1;
 
   reg [7:0] opcode;
   always @(*) begin
@@ -502,8 +505,8 @@ module bsr_req_tx_sess #(
     s4_opcode_reg <= opcode;
     s4_pay_len_reg <= pay_len;
     s4_rem_reg <= s3_rem_reg;
-    s4_laddr_reg <= {laddr[63:32] + {31'd0, s3_laddr_low_reg[32]}, s3_laddr_low_reg[31:0]};
-    s4_raddr_reg <= {raddr[63:32] + {31'd0, s3_raddr_low_reg[32]}, s3_raddr_low_reg[31:0]};
+    s4_laddr_reg <= {laddr_low[32] ? laddr_high_up : laddr[63:32], laddr_low[31:0]};
+    s4_raddr_reg <= {raddr_low[32] ? raddr_high_up : raddr[63:32], raddr_low[31:0]};
     s4_offset_next_reg <= s3_offset_next_reg;
     s4_quantum_reg <= s3_quantum_reg - {21'd0, pay_len};
   end
@@ -697,8 +700,7 @@ module bsr_req_tx_sess #(
       .count(end_count)
   );
 
-  wire unused_ok = &{1'b0, pkt_count, ap_count, end_count, w_laddr, w_raddr, laddr, raddr, window,
-      s4_wqe_reg, 1'b0};
+  wire unused_ok = &{1'b0, pkt_count, ap_count, end_count, window, s4_wqe_reg, 1'b0};
 
   // record credits
   reg [CREDIT_W-1:0] credits_next;

@@ -323,7 +323,7 @@ Memory and flop budget
      - size (shipped)
      - accesses per item
    * - tags, valid, state
-     - 1,024 x 13 bit flops
+     - 1,024 x 13 bit flops, tags as one 128 x 9 bit array per way
      - one set read per lane, a write per fill or eviction
    * - pLRU
      - 128 x 7 bit flops

@@ -8,15 +8,17 @@ writes their completion requests, and restarts transmission when packets are
 lost. It is the only writer of the requester-completion slice and of the
 record pool.
 
-The unit is split into three modules.
+The unit is split into four modules.
 
 =======================  ======================================================
 Module                   Contents
 =======================  ======================================================
 ``bsr_req_comp``         Input selection, slice fill and writeback, slice,
                          record and link RAMs, free list, side queues
-``bsr_req_comp_exec``    Execute stage: response and timer rules, retirement,
+``bsr_req_comp_exec``    Execute stage: timer rules, counters, retirement,
                          walk steps, completion and local item contents
+``bsr_req_comp_resp``    Response classes of the execute stage: progress,
+                         implied NAKs, rewind requests and fatal NAKs
 ``bsr_req_comp_out``     Ordered event queue to the completion engine, the
                          cache's local input and the QP error and flush ports
 =======================  ======================================================
@@ -74,7 +76,9 @@ The slice RAM holds the 224-bit slice and a copy of the configuration that
 the unit needs (retry count, RNR retry count, PMTU, ACK timeout and send CQN).
 The read stage merges the write made two operations ahead and the execute
 stage merges the write made one operation ahead, so two operations of one
-slot can follow each other without a stall. The read stage reads the head
+slot can follow each other without a stall. The execute stage's merge select
+is compared in the read stage and registered, so that the slot compare is not
+in series with the execute logic. The read stage reads the head
 record with the head pointer it has. If the operation just ahead in the same
 slot changed the head, the tail or the empty flag, that record read is stale.
 The execute stage then skips the head, and a walk step repeats the work.
@@ -175,7 +179,9 @@ timer fires. Any progress past the gap closes it.
 After a rewind, retiring the rewound WQE or a later one sends an ADVANCE item
 (the next WQE's SSN, first PSN and SQ index) ahead of that WQE's completion
 request. The output queue keeps the completion request until the cache has
-taken the ADVANCE. This continues until the QP's list is empty or the next
+taken the ADVANCE. The queue holds eight events in flops and keeps only the
+low 64 bits of an ADVANCE body and the low 112 bits of a CREDIT or REWIND
+body, because the bits above them are always zero. This continues until the QP's list is empty or the next
 rewind.
 
 Counters and timers

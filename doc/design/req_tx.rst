@@ -88,7 +88,9 @@ second stage merges the word written in the previous cycle for the same slot,
 decides, and writes the slice back. Each item therefore costs one read and at
 most one write of each RAM. The second stage also compares the slot with the
 16 session slots, and an item for a QP that has a running session is
-forwarded to that session as well.
+forwarded to that session as well. A writeback captures the merged word in
+the second stage and forms the written-back SSN and unacknowledged count from
+it in the next cycle. ``s_wb_ready`` rises in the cycle after that.
 
 =============  ==================================================================
 Item           Effect
@@ -125,7 +127,7 @@ boundary. One burst per session is outstanding at a time.
 
 The segmenter picks one session per cycle (round-robin) and takes five
 cycles to build a packet: pick, WQE read, decode with the first subtractions,
-length and PSN arithmetic, and commit. A session is not picked again while
+length, address and PSN arithmetic, and commit. A session is not picked again while
 its packet is in flight, so one session alone sends at most one packet every
 five cycles. The commit stage decides one of these:
 
