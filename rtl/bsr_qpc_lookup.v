@@ -298,28 +298,11 @@ module bsr_qpc_lookup #(
   end
 
   // keep hits, states and wait matches current in stages 2 and 3
-  task fold_writes;
-    input integer stage;
-    input [SET_W-1:0] set;
-    input [TAG_W-1:0] tag;
-    input [`BSR_QPN_W-1:0] qpn;
-    integer a;
-    begin
-      if (sw_valid && sw_set == set) begin
-        state_next[stage][sw_way*QPS_W+:QPS_W] = sw_state;
-      end
-      if (tw_valid && tw_set == set) begin
-        hit_next[stage][tw_way] = tw_tag_valid && (tw_tag == tag);
-        state_next[stage][tw_way*QPS_W+:QPS_W] = tw_state;
-      end
-      match_next[stage] = match_next[stage] & ~entry_close;
-      for (a = 0; a < ALLOCS; a = a + 1) begin
-        if (alloc_valid[a] && alloc_qpn[a*`BSR_QPN_W+:`BSR_QPN_W] == qpn) begin
-          match_next[stage][alloc_entry[a*WAIT_W+:WAIT_W]] = 1'b1;
-        end
-      end
-    end
-  endtask
+  reg [SET_W-1:0] fold_set;
+  reg [TAG_W-1:0] fold_tag;
+  reg [`BSR_QPN_W-1:0] fold_qpn;
+  integer stage;
+  integer a;
 
   always @(*) begin
     if (advance) begin
@@ -329,8 +312,6 @@ module bsr_qpc_lookup #(
       hit_next[3]   = hit_reg[2];
       state_next[3] = state_reg[2];
       match_next[3] = match_reg[2];
-      fold_writes(2, set_of_s1, tag_of_s1, qpn_of_s1);
-      fold_writes(3, set_of_s2, tag_of_s2, qpn_of_s2);
     end else begin
       hit_next[2]   = hit_reg[2];
       state_next[2] = state_reg[2];
@@ -338,8 +319,33 @@ module bsr_qpc_lookup #(
       hit_next[3]   = hit_reg[3];
       state_next[3] = state_reg[3];
       match_next[3] = match_reg[3];
-      fold_writes(2, set_of_s2, tag_of_s2, qpn_of_s2);
-      fold_writes(3, set_of_s3, tag_of_s3, qpn_of_s3);
+    end
+
+    // Fold this cycle's state, tag and wait-entry writes into both stages.
+    // The writes are read here directly so the block stays sensitive to them.
+    for (stage = 2; stage <= 3; stage = stage + 1) begin
+      if (stage == 2) begin
+        fold_set = advance ? set_of_s1 : set_of_s2;
+        fold_tag = advance ? tag_of_s1 : tag_of_s2;
+        fold_qpn = advance ? qpn_of_s1 : qpn_of_s2;
+      end else begin
+        fold_set = advance ? set_of_s2 : set_of_s3;
+        fold_tag = advance ? tag_of_s2 : tag_of_s3;
+        fold_qpn = advance ? qpn_of_s2 : qpn_of_s3;
+      end
+      if (sw_valid && sw_set == fold_set) begin
+        state_next[stage][sw_way*QPS_W+:QPS_W] = sw_state;
+      end
+      if (tw_valid && tw_set == fold_set) begin
+        hit_next[stage][tw_way] = tw_tag_valid && (tw_tag == fold_tag);
+        state_next[stage][tw_way*QPS_W+:QPS_W] = tw_state;
+      end
+      match_next[stage] = match_next[stage] & ~entry_close;
+      for (a = 0; a < ALLOCS; a = a + 1) begin
+        if (alloc_valid[a] && alloc_qpn[a*`BSR_QPN_W+:`BSR_QPN_W] == fold_qpn) begin
+          match_next[stage][alloc_entry[a*WAIT_W+:WAIT_W]] = 1'b1;
+        end
+      end
     end
   end
 
