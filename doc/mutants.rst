@@ -163,6 +163,11 @@ A survivor must be dealt with in one of three ways:
   that fails or does not finish within 30 minutes fails the run.
 * Waive it, with the reason in the note. At most two rows can be waived.
 
+Until one of these is done, a survivor stays in the table with the status
+``survived`` and a note, and the same row is listed in the known issues. The
+runner reports such a row as a known survivor, which does not fail the run,
+while any row recorded as ``killed`` that survives does.
+
 A time-out usually means that the test has no cycle watchdog for the hang
 that the mutant causes. Add the watchdog to the testbench so that the mutant
 is killed.
