@@ -488,9 +488,18 @@ module bsr_cq (
       .drop_pulse(stat_eqe_drop)
   );
 
-  // The flush engine is not built yet: flush requests are refused and no
-  // context lookup or flush read is issued.
-  assign s_flush_ready = 1'b0;
+  // The flush engine is not built yet. Flush hand-offs are taken and dropped,
+  // because requester completion queues them in order with its CQEs and a
+  // refused hand-off would stall the completions of every other QP.
+  reg flush_ready_reg;
+  always @(posedge clk) begin
+    if (rst) begin
+      flush_ready_reg <= 1'b0;
+    end else begin
+      flush_ready_reg <= 1'b1;
+    end
+  end
+  assign s_flush_ready = flush_ready_reg;
   assign m_local_valid = 1'b0;
   assign m_local_data = {`BSR_LI_W{1'b0}};
   assign s_cqreq_ready = 1'b0;

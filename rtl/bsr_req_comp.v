@@ -23,6 +23,12 @@ module bsr_req_comp #(
     output wire s_ap_ready,
     input wire [`BSR_AP_W-1:0] s_ap_data,
 
+    input wire s_txerr_valid,
+    output wire s_txerr_ready,
+    input wire [`BSR_SLOT_W-1:0] s_txerr_slot,
+    input wire [`BSR_QPN_W-1:0] s_txerr_qpn,
+    input wire [`BSR_PSN_W-1:0] s_txerr_psn,
+
     input wire s_comp_valid,
     output wire s_comp_ready,
     input wire [`BSR_CI_W-1:0] s_comp_data,
@@ -87,7 +93,10 @@ module bsr_req_comp #(
   localparam [1:0] OP_ITEM = 2'd0;
   localparam [1:0] OP_APPEND = 2'd1;
   localparam [1:0] OP_WALK = 2'd2;
+  localparam [1:0] OP_TXERR = 2'd3;
   localparam [1:0] WALK_RETIRE = 2'd0;
+  localparam [1:0] WALK_SEARCH = 2'd1;
+  localparam [1:0] WALK_FIND = 2'd2;
 
   // fill and writeback sequencing
   localparam [2:0] CS_IDLE = 3'd0;
@@ -224,14 +233,17 @@ module bsr_req_comp #(
 
   wire take_walk = open_in && walk_valid;
   wire new_open = open_in && !walk_valid && room_walk;
-  wire take_item = new_open && s_comp_valid && (!s_ap_valid || !can_alloc || turn_reg);
-  wire take_ap = new_open && s_ap_valid && can_alloc && !take_item;
-  wire take_any = take_walk || take_item || take_ap;
+  wire take_txerr = new_open && s_txerr_valid;
+  wire take_item = new_open && !s_txerr_valid && s_comp_valid &&
+      (!s_ap_valid || !can_alloc || turn_reg);
+  wire take_ap = new_open && !s_txerr_valid && s_ap_valid && can_alloc && !take_item;
+  wire take_any = take_walk || take_item || take_ap || take_txerr;
   wire [REC_AW-1:0] alloc_rec = fresh_left ? fresh_reg[REC_AW-1:0] : free_data;
   wire free_pop = take_ap && !fresh_left;
 
   assign s_comp_ready = take_item;
-  assign s_ap_ready   = take_ap;
+  assign s_ap_ready = take_ap;
+  assign s_txerr_ready = take_txerr;
 
   wire [`BSR_SLOT_W-1:0] walk_slot_field = walk_data[0+:`BSR_SLOT_W];
   wire [`BSR_QPN_W-1:0] walk_qpn_field = walk_data[`BSR_SLOT_W+:`BSR_QPN_W];
@@ -268,6 +280,11 @@ module bsr_req_comp #(
       s0_slot = s_ap_data[`BSR_AP_SLOT];
       s0_qpn = s_ap_data[`BSR_AP_QPN];
       s0_payload = {{(`BSR_CI_W - `BSR_AP_W) {1'b0}}, s_ap_data};
+    end else if (take_txerr) begin
+      s0_kind = OP_TXERR;
+      s0_slot = s_txerr_slot;
+      s0_qpn = s_txerr_qpn;
+      s0_payload = {{(`BSR_CI_W - `BSR_PSN_W) {1'b0}}, s_txerr_psn};
     end
   end
 
@@ -338,7 +355,8 @@ module bsr_req_comp #(
   wire [LIST_W-1:0] s1_list = {
     s1_slice[SL_NONEMPTY], s1_slice[SL_TAIL+:REC_AW], s1_slice[SL_HEAD+:REC_AW]
   };
-  wire s1_own_rec = (s1_kind_reg == OP_WALK) && (s1_mode_reg != WALK_RETIRE);
+  wire s1_own_rec = (s1_kind_reg == OP_WALK) &&
+      ((s1_mode_reg == WALK_SEARCH) || (s1_mode_reg == WALK_FIND));
   wire [REC_AW-1:0] rec_rd_addr = s1_own_rec ? s1_rec_reg : s1_slice[SL_HEAD+:REC_AW];
 
   bsr_ram_1r1w #(

@@ -59,9 +59,11 @@ module bsr_req_comp_exec #(
   localparam [1:0] OP_ITEM = 2'd0;
   localparam [1:0] OP_APPEND = 2'd1;
   localparam [1:0] OP_WALK = 2'd2;
+  localparam [1:0] OP_TXERR = 2'd3;
   localparam [1:0] WALK_RETIRE = 2'd0;
   localparam [1:0] WALK_SEARCH = 2'd1;
   localparam [1:0] WALK_FIND = 2'd2;
+  localparam [1:0] WALK_LOCAL = 2'd3;
 
   // timer kinds
   localparam [1:0] TMR_IDLE = 2'd0;
@@ -74,6 +76,7 @@ module bsr_req_comp_exec #(
   localparam [2:0] ERR_INV_REQ = 3'd2;
   localparam [2:0] ERR_ACCESS = 3'd3;
   localparam [2:0] ERR_REM_OP = 3'd4;
+  localparam [2:0] ERR_LOCAL = 3'd6;
 
   localparam PSN_W = `BSR_PSN_W;
   localparam [2:0] RNR_UNLIMITED = 3'd7;
@@ -155,6 +158,7 @@ module bsr_req_comp_exec #(
         ERR_INV_REQ: err_status = `BSR_ST_REM_INV_REQ_ERR;
         ERR_ACCESS: err_status = `BSR_ST_REM_ACCESS_ERR;
         ERR_REM_OP: err_status = `BSR_ST_REM_OP_ERR;
+        ERR_LOCAL: err_status = `BSR_ST_LOC_QP_OP_ERR;
         default: err_status = `BSR_ST_BAD_RESP_ERR;
       endcase
     end
@@ -179,6 +183,8 @@ module bsr_req_comp_exec #(
   wire op_item = op_kind == OP_ITEM;
   wire op_append = op_kind == OP_APPEND;
   wire op_walk = op_kind == OP_WALK;
+  wire op_txerr = op_kind == OP_TXERR;
+  wire [PSN_W-1:0] txerr_psn = op_payload[PSN_W-1:0];
   wire [`BSR_CI_BODY] body = op_payload[`BSR_CI_BODY];
   wire item_net = op_payload[`BSR_CI_NET];
   wire [`BSR_LK_W-1:0] item_kind = op_payload[`BSR_CI_KIND];
@@ -245,6 +251,8 @@ module bsr_req_comp_exec #(
   wire drop = op_item && ((item_state == `BSR_QPS_ERR) || fence);
   wire is_resp = op_item && item_net && !drop;
   wire is_timer = op_item && !item_net && (item_kind == `BSR_LK_TIMER) && !drop;
+  wire txerr_live = op_txerr && !fence;
+  wire walk_retire_mode = (op_mode == WALK_RETIRE) || (op_mode == WALK_LOCAL);
 
   wire implied;
   wire prog_try;
@@ -507,6 +515,13 @@ module bsr_req_comp_exec #(
       end
     end
 
+    // fail on a payload read error and keep its PSN for the walk
+    if (txerr_live) begin
+      fail_now  = 1'b1;
+      fail_code = ERR_LOCAL;
+      n_rnr_psn = txerr_psn;
+    end
+
     // set the error fence
     if (fail_now) begin
       n_fence = 1'b1;
@@ -526,13 +541,19 @@ module bsr_req_comp_exec #(
     end
 
     // retire or flush the head record
-    eval_head = n_nonempty && !stale &&
-        ((op_walk && (op_mode == WALK_RETIRE)) || (op_item && !drop && !walking));
+    eval_head = n_nonempty && !stale && ((op_walk && walk_retire_mode) ||
+        (op_item && !drop && !walking) || (txerr_live && !walking));
     retirable = !after(rec_ssn, n_msn) && after(n_ack, rec_last);
     retired = eval_head && (n_fence || retirable);
     status = `BSR_ST_SUCCESS;
     if (retired) begin
-      if (!retirable) begin
+      // Flush the WQEs ahead of the one whose payload read failed, so that
+      // the local error status lands on the WQE that caused it.
+      if (!retirable && !n_err_done && (n_err_code == ERR_LOCAL) && after(
+              n_rnr_psn, rec_last
+          )) begin
+        status = `BSR_ST_WR_FLUSH_ERR;
+      end else if (!retirable) begin
         status = n_err_done ? `BSR_ST_WR_FLUSH_ERR : err_status(n_err_code);
         n_err_done = 1'b1;
       end
@@ -608,6 +629,7 @@ module bsr_req_comp_exec #(
           end
         end
         default: begin
+          walk_mode = op_mode;
           walk_retired = op_retired || retired;
           if (stale) begin
             need_walk = 1'b1;
@@ -638,7 +660,7 @@ module bsr_req_comp_exec #(
       walk_push = need_walk;
       if (walk_end) begin
         n_walking = 1'b0;
-        pin_push  = 1'b1;
+        pin_push  = op_mode != WALK_LOCAL;
         if (walk_retired) begin
           post_valid = 1'b1;
         end
@@ -657,10 +679,23 @@ module bsr_req_comp_exec #(
         pin_push   = 1'b1;
         post_valid = retired;
       end
+    end else if (op_txerr) begin
+      // the error message holds no pin, so its walk returns none
+      if (txerr_live && !walking) begin
+        need_walk = n_nonempty;
+      end
+      walk_push = need_walk;
+      walk_mode = WALK_LOCAL;
+      walk_retired = retired;
+      if (need_walk) begin
+        n_walking = 1'b1;
+      end else begin
+        post_valid = retired;
+      end
     end
 
     // credit for retired records
-    if (post_valid && !(op_walk && (op_mode != WALK_RETIRE))) begin
+    if (post_valid && !(op_walk && !walk_retire_mode)) begin
       post_item[`BSR_LI_KIND] = `BSR_LK_CREDIT;
       post_item[`BSR_LI_QPN]  = op_qpn;
       post_item[`BSR_LI_BODY] = {{(`BSR_LI_BODY_W - 48) {1'b0}}, n_ack, n_retire_ssn};

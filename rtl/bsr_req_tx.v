@@ -83,11 +83,17 @@ module bsr_req_tx #(
     input  wire [ `BSR_QPN_W-1:0] s_mres_qpn,
     input  wire [            7:0] s_mres_tag,
 
+    // payload read failures toward requester completion
+    output wire                   m_txerr_valid,
+    input  wire                   m_txerr_ready,
+    output wire [`BSR_SLOT_W-1:0] m_txerr_slot,
+    output wire [ `BSR_QPN_W-1:0] m_txerr_qpn,
+    output wire [ `BSR_PSN_W-1:0] m_txerr_psn,
+
     // descriptors and payload toward encapsulation
     output wire                                  m_td_valid,
     input  wire                                  m_td_ready,
     output wire [                 `BSR_TD_W-1:0] m_td_data,
-    output wire                                  m_td_err,
     input  wire                                  s_td_done,
     input  wire                                  s_txbuf_rd_valid,
     input  wire [`BSR_BUF_AW-`BSR_BEAT_LOG2-1:0] s_txbuf_rd_addr,
@@ -430,7 +436,11 @@ module bsr_req_tx #(
       .m_td_valid(m_td_valid),
       .m_td_ready(m_td_ready),
       .m_td_data(m_td_data),
-      .m_td_err(m_td_err),
+      .m_txerr_valid(m_txerr_valid),
+      .m_txerr_ready(m_txerr_ready),
+      .m_txerr_slot(m_txerr_slot),
+      .m_txerr_qpn(m_txerr_qpn),
+      .m_txerr_psn(m_txerr_psn),
       .s_td_done(s_td_done),
       .s_txbuf_rd_valid(s_txbuf_rd_valid),
       .s_txbuf_rd_addr(s_txbuf_rd_addr),

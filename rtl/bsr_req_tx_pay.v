@@ -52,8 +52,13 @@ module bsr_req_tx_pay #(
     output wire                 m_td_valid,
     input  wire                 m_td_ready,
     output wire [`BSR_TD_W-1:0] m_td_data,
-    output wire                 m_td_err,
     input  wire                 s_td_done,
+
+    output wire                   m_txerr_valid,
+    input  wire                   m_txerr_ready,
+    output wire [`BSR_SLOT_W-1:0] m_txerr_slot,
+    output wire [ `BSR_QPN_W-1:0] m_txerr_qpn,
+    output wire [ `BSR_PSN_W-1:0] m_txerr_psn,
 
     input  wire                                  s_txbuf_rd_valid,
     input  wire [`BSR_BUF_AW-`BSR_BEAT_LOG2-1:0] s_txbuf_rd_addr,
@@ -99,6 +104,7 @@ module bsr_req_tx_pay #(
   localparam PINQ_DEPTH = 4;
   localparam DONE_DEPTH = 16;
   localparam CNT_W = 10;
+  localparam OWED_W = 5;
   localparam MCHK_W = `BSR_KEY_W + `BSR_PD_W + `BSR_ADDR_W + 13 + `BSR_QPN_W + TAG_W;
   localparam RDQ_W = `BSR_ADDR_W + 13 + TAG_W;
   localparam OUT_W = `BSR_TD_W + 1 + BEATS_W + AP_SEQ_W;
@@ -349,7 +355,7 @@ module bsr_req_tx_pay #(
   wire h2_marker = h2_desc_reg[DE_MARKER];
   wire h2_void = !h2_marker && gen_rd_data != h2_desc_reg[DE_GEN+:8];
   wire out_push = h2_valid_reg && !h2_void && !h2_marker;
-  wire pin_push = h2_valid_reg && (h2_marker || (h2_void && h2_desc_reg[DE_PIN_REL]));
+  wire pin_push = h2_valid_reg && h2_desc_reg[DE_PIN_REL] && (h2_marker || h2_void || h2_err_reg);
   wire [BEATS_W-1:0] void_beats = (h2_valid_reg && h2_void) ? h2_beats_reg : {BEATS_W{1'b0}};
 
   reg [CNT_W-1:0] pushed_reg;
@@ -359,6 +365,8 @@ module bsr_req_tx_pay #(
   wire out_valid;
   wire [OUT_W-1:0] out_data;
   wire out_in_ready;
+  wire out_pop;
+  wire done_pop;
   wire [`BSR_TD_W-1:0] td_in = {
     h2_desc_reg[DE_PIN_REL], h2_desc_reg[DE_SLOT+:`BSR_SLOT_W], h2_desc_reg[`BSR_PH_W-1:0]
   };
@@ -373,7 +381,7 @@ module bsr_req_tx_pay #(
       .s_ready(out_in_ready),
       .s_data({h2_desc_reg[DE_AP_SEQ+:AP_SEQ_W], h2_beats_reg, h2_err_reg, td_in}),
       .m_valid(out_valid),
-      .m_ready(m_td_valid && m_td_ready),
+      .m_ready(out_pop),
       .m_data(out_data),
       .count(out_count)
   );
@@ -384,33 +392,54 @@ module bsr_req_tx_pay #(
   wire done_in_ready;
   wire [4:0] done_count;
   wire done_valid;
+  wire done_skip;
   wire [BEATS_W-1:0] done_beats;
+  wire out_err = out_data[`BSR_TD_W];
+  wire out_go = out_valid && !ap_gap[AP_SEQ_W-1] && done_in_ready;
+  wire [`BSR_PH_W-1:0] out_header = out_data[`BSR_PH_W-1:0];
+  wire [`BSR_WIRE_QPN_W-1:0] out_qpn = out_header[`BSR_PH_QPN];
 
-  assign m_td_valid = out_valid && !ap_gap[AP_SEQ_W-1] && done_in_ready;
+  // A descriptor whose payload failed goes to requester completion instead
+  // of encapsulation. It still takes its place in the done queue, so ring
+  // space and later pins are released in descriptor order.
+  assign m_td_valid = out_go && !out_err;
   assign m_td_data = out_data[`BSR_TD_W-1:0];
-  assign m_td_err = out_data[`BSR_TD_W];
+  assign m_txerr_valid = out_go && out_err;
+  assign m_txerr_slot = out_data[`BSR_TD_SLOT];
+  assign m_txerr_qpn = out_qpn[`BSR_QPN_W-1:0];
+  assign m_txerr_psn = out_header[`BSR_PH_PSN];
   assign stat_tx_req = m_td_valid && m_td_ready;
 
+  assign out_pop = (m_td_valid && m_td_ready) || (m_txerr_valid && m_txerr_ready);
+
   bsr_fifo #(
-      .WIDTH(BEATS_W),
+      .WIDTH(BEATS_W + 1),
       .DEPTH(DONE_DEPTH)
   ) u_done_fifo (
       .clk(clk),
       .rst(rst),
-      .s_valid(m_td_valid && m_td_ready),
+      .s_valid(out_pop),
       .s_ready(done_in_ready),
-      .s_data(out_data[`BSR_TD_W+1+:BEATS_W]),
+      .s_data({out_err, out_data[`BSR_TD_W+1+:BEATS_W]}),
       .m_valid(done_valid),
-      .m_ready(s_td_done),
-      .m_data(done_beats),
+      .m_ready(done_pop),
+      .m_data({done_skip, done_beats}),
       .count(done_count)
   );
+
+  // pair done pulses with sent descriptors, skipping failed ones
+  reg [OWED_W-1:0] owed_reg;
+  wire owed_any = owed_reg != {OWED_W{1'b0}};
+  assign done_pop = done_valid && (done_skip || s_td_done || owed_any);
+  wire owed_take = done_pop && !done_skip && owed_any;
+  wire owed_add = s_td_done && !(done_pop && !done_skip && !owed_any);
 
   // release a pin once encapsulation has finished every earlier descriptor
   wire pinq_valid;
   wire [`BSR_SLOT_W+CNT_W-1:0] pinq_data;
   wire pinq_in_ready;
   wire [CNT_W-1:0] pin_wait = done_reg - pinq_data[CNT_W-1:0];
+  wire [CNT_W-1:0] pin_after = pushed_reg + {{(CNT_W - 1) {1'b0}}, out_push};
 
   bsr_fifo #(
       .WIDTH(`BSR_SLOT_W + CNT_W),
@@ -420,7 +449,7 @@ module bsr_req_tx_pay #(
       .rst(rst),
       .s_valid(pin_push),
       .s_ready(pinq_in_ready),
-      .s_data({h2_desc_reg[DE_SLOT+:`BSR_SLOT_W], pushed_reg}),
+      .s_data({h2_desc_reg[DE_SLOT+:`BSR_SLOT_W], pin_after}),
       .m_valid(pinq_valid),
       .m_ready(m_pin_valid && m_pin_ready),
       .m_data(pinq_data),
@@ -432,7 +461,7 @@ module bsr_req_tx_pay #(
 
   // ring space
   wire [BEATS_W-1:0] alloc_beats = first_go ? beats : {BEATS_W{1'b0}};
-  wire [BEATS_W-1:0] freed_beats = (s_td_done && done_valid) ? done_beats : {BEATS_W{1'b0}};
+  wire [BEATS_W-1:0] freed_beats = done_pop ? done_beats : {BEATS_W{1'b0}};
   wire [RING_W:0] ring_free_next = ring_free_reg - {{(RING_W + 1 - BEATS_W) {1'b0}}, alloc_beats} +
       {{(RING_W + 1 - BEATS_W) {1'b0}}, void_beats} + {{(RING_W + 1 - BEATS_W) {1'b0}}, freed_beats};
 
@@ -449,6 +478,7 @@ module bsr_req_tx_pay #(
       h2_valid_reg <= 1'b0;
       pushed_reg <= {CNT_W{1'b0}};
       done_reg <= {CNT_W{1'b0}};
+      owed_reg <= {OWED_W{1'b0}};
       ap_count_reg <= {AP_SEQ_W{1'b0}};
       for (i = 0; i < DQ_DEPTH; i = i + 1) begin
         pieces_reg[i] <= 2'd0;
@@ -517,8 +547,13 @@ module bsr_req_tx_pay #(
       if (out_push) begin
         pushed_reg <= pushed_reg + 1'b1;
       end
-      if (s_td_done) begin
+      if (done_pop) begin
         done_reg <= done_reg + 1'b1;
+      end
+      if (owed_add && !owed_take) begin
+        owed_reg <= owed_reg + 1'b1;
+      end else if (owed_take && !owed_add) begin
+        owed_reg <= owed_reg - 1'b1;
       end
       if (ap_accepted) begin
         ap_count_reg <= ap_count_reg + 1'b1;
@@ -544,6 +579,7 @@ module bsr_req_tx_pay #(
   end
 
   wire unused_ok = &{1'b0, mchk_count, rdq_count, s_mres_qpn, s_rd_tag[7:TAG_W], s_mres_tag[7:TAG_W],
-      out_in_ready, pinq_in_ready, done_count, payoff, header_qpn, in_header, in_va, in_span, 1'b0};
+      out_in_ready, pinq_in_ready, done_count, payoff, header_qpn, in_header, in_va, in_span,
+      out_header, out_qpn, 1'b0};
 
 endmodule

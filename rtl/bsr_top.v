@@ -401,7 +401,11 @@ module bsr_top (
   wire stat_evict;
   wire stat_refused;
   wire stat_drop;
-  wire req_td_err;
+  wire req_txerr_valid;
+  wire req_txerr_ready;
+  wire [`BSR_SLOT_W-1:0] req_txerr_slot;
+  wire [`BSR_QPN_W-1:0] req_txerr_qpn;
+  wire [`BSR_PSN_W-1:0] req_txerr_psn;
 
   // Register block
   bsr_csr u_csr (
@@ -797,7 +801,11 @@ module bsr_top (
       .m_td_valid        (req_td_valid),
       .m_td_ready        (req_td_ready),
       .m_td_data         (req_td_data),
-      .m_td_err          (req_td_err),
+      .m_txerr_valid     (req_txerr_valid),
+      .m_txerr_ready     (req_txerr_ready),
+      .m_txerr_slot      (req_txerr_slot),
+      .m_txerr_qpn       (req_txerr_qpn),
+      .m_txerr_psn       (req_txerr_psn),
       .s_td_done         (req_td_done),
       .s_txbuf_rd_valid  (req_txbuf_rd_valid),
       .s_txbuf_rd_addr   (req_txbuf_rd_addr),
@@ -1061,6 +1069,11 @@ module bsr_top (
       .s_ap_valid      (ap_valid),
       .s_ap_ready      (ap_ready),
       .s_ap_data       (ap_data),
+      .s_txerr_valid   (req_txerr_valid),
+      .s_txerr_ready   (req_txerr_ready),
+      .s_txerr_slot    (req_txerr_slot),
+      .s_txerr_qpn     (req_txerr_qpn),
+      .s_txerr_psn     (req_txerr_psn),
       .s_comp_valid    (comp_valid),
       .s_comp_ready    (comp_ready),
       .s_comp_data     (comp_data),
@@ -1283,6 +1296,32 @@ module bsr_top (
 
 
   // Statistics
+  // merge read and write errors into one pulse a cycle
+  localparam DMA_OWED_W = 8;
+  reg [DMA_OWED_W-1:0] dma_err_owed_reg;
+  reg [3:0] dma_err_new;
+  integer wr_index;
+  always @(*) begin
+    dma_err_new = {3'd0, (|rd_valid) && rd_last && rd_err};
+    for (wr_index = 0; wr_index < NWR; wr_index = wr_index + 1) begin
+      dma_err_new = dma_err_new + {3'd0, wr_err_valid[wr_index] && wr_err_ready[wr_index]};
+    end
+  end
+  wire [DMA_OWED_W:0] dma_err_total = {1'b0, dma_err_owed_reg} +
+      {{(DMA_OWED_W - 3) {1'b0}}, dma_err_new};
+  wire dma_err_pulse = dma_err_total != {(DMA_OWED_W + 1) {1'b0}};
+  wire [DMA_OWED_W:0] dma_err_left = dma_err_total - {{DMA_OWED_W{1'b0}}, dma_err_pulse};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      dma_err_owed_reg <= {DMA_OWED_W{1'b0}};
+    end else if (dma_err_left[DMA_OWED_W]) begin
+      dma_err_owed_reg <= {DMA_OWED_W{1'b1}};
+    end else begin
+      dma_err_owed_reg <= dma_err_left[DMA_OWED_W-1:0];
+    end
+  end
+
   assign stat_inc[`BSR_STAT_RX_FRAMES] = stat_rx_frames;
   assign stat_inc[`BSR_STAT_RX_BAD_FCS] = stat_rx_bad_fcs;
   assign stat_inc[`BSR_STAT_RX_BAD_ICRC] = stat_rx_bad_icrc;
@@ -1311,7 +1350,7 @@ module bsr_top (
   assign stat_inc[`BSR_STAT_CTX_EVICT] = stat_evict;
   assign stat_inc[`BSR_STAT_CNP_TX] = stat_cnp_tx;
   assign stat_inc[`BSR_STAT_CNP_RX] = stat_cnp_rx;
-  assign stat_inc[`BSR_STAT_DMA_ERR] = |(wr_err_valid & wr_err_ready);
+  assign stat_inc[`BSR_STAT_DMA_ERR] = dma_err_pulse;
   assign stat_inc[`BSR_STAT_QP_ERR] = qperr_valid & qperr_ready;
   assign stat_inc[`BSR_STAT_RX_DROP_QP] = stat_drop;
   assign stat_inc[`BSR_STAT_WAIT_REFUSED] = stat_refused;

@@ -54,7 +54,7 @@ Ports
        ``s_flush_sq_idx``
      - in, out, in, in
      - 1, 1, 16, 16
-     - send-queue flush from ``bsr_req_comp`` (not yet served)
+     - send-queue flush from ``bsr_req_comp`` (taken and dropped)
    * - ``m_local_*``, ``s_cqreq_*``, ``m_pin_*``
      -
      -
@@ -203,8 +203,12 @@ the QP to ERR through its command path.
 Flush
 -----
 
-The flush engine is not built. ``s_flush_ready`` stays low and no context
-lookup or flush read is issued. It needs, per QP, the SQ base, SQ log size,
+The flush engine is not built. Flush hand-offs are taken one a cycle from
+the cycle after reset and dropped, and no context lookup or flush read is
+issued. They must not be refused, because ``bsr_req_comp`` sends them in
+order with its completion requests, and a refused hand-off would hold back
+the CQEs of every QP. WQEs posted past the hand-off index therefore get no
+flush completion yet. It needs, per QP, the SQ base, SQ log size,
 send CQN and SQ producer index. They are to be fetched with a ``BSR_LK_CQ``
 local item on cache input 4, whose reply reaches the engine on
 ``s_cqreq_*`` with the slot, and the cache and ``bsr_req_tx`` must put those

@@ -33,6 +33,8 @@ Port                            Direction  Use
 ``s_wb_*``                      in/out     Slice writeback, 224 bits on ``s_wb_data``
 ``s_ap_*``                      in         Append message from ``bsr_req_tx``
                                            (``BSR_AP_*``), one per WQE, no pin
+``s_txerr_*``                   in         Payload read failure from ``bsr_req_tx``:
+                                           slot, QPN and PSN, no pin
 ``s_comp_*``                    in         Cache items (``BSR_CI_*``): responses and
                                            TIMER items, each with a pin
 ``m_pin_*``                     out        Pin release
@@ -67,8 +69,8 @@ Pipeline
 Every operation passes three stages: select and slice read, record read, and
 execute with slice write. An operation is an append, a cache item or a walk
 step. Walk steps are operations that the execute stage queues for itself, and
-they go ahead of new inputs, in the way a replay lane does. Appends and items
-alternate when both wait. The unit takes one operation per cycle as long as
+they go ahead of new inputs, in the way a replay lane does. A payload failure
+goes next, then appends and items, which alternate when both wait. The unit takes one operation per cycle as long as
 no walk step waits, so a stream of responses to different QPs is taken at one
 per cycle.
 
@@ -206,8 +208,9 @@ Errors, fence and flush
 -----------------------
 
 A fatal NAK (invalid request, remote access, remote operation), an RNR or
-retry exhaustion, or a NAK with a reserved syndrome sets the error fence in
-the slice in the execute stage that decides it. The fence drops every later
+retry exhaustion, a NAK with a reserved syndrome, or a payload failure from
+``bsr_req_tx`` sets the error fence in the slice in the execute stage that
+decides it. The fence drops every later
 response and timer item of the QP (their pins and handles are returned) and
 sends ``m_qperr``. A walk then completes the QP's records in order. Records
 that satisfy the retirement rules complete successfully, the next one gets
@@ -216,6 +219,15 @@ freed, ``m_flush`` hands ``bsr_cq`` the SQ index after it, and it leaves only
 after the last completion request of the QP. An append that arrives after the
 hand-off frees its record at once without a completion request, because that
 WQE lies past the hand-off index and the flush engine completes it.
+
+A payload failure names the PSN of the packet that was not sent. Because
+``bsr_req_tx`` reports it only after the WQE's append was taken, the record
+is always in the list. The PSN is kept in the RNR wait field, which a fenced
+QP no longer uses. In the walk, records that end below that PSN and do not
+satisfy the retirement rules get the flush status, and the first record that
+reaches it gets ``BSR_ST_LOC_QP_OP_ERR``. The error message holds no pin, so
+its walk runs in its own mode that returns none at the end. A payload failure
+for a QP that is already fenced is dropped.
 
 .. list-table::
    :header-rows: 1
@@ -235,6 +247,8 @@ WQE lies past the hand-off index and the flush engine completes it.
      - ``BSR_ST_REM_OP_ERR``
    * - Reserved syndrome or NAK code
      - ``BSR_ST_BAD_RESP_ERR``
+   * - Payload read failure in ``bsr_req_tx``
+     - ``BSR_ST_LOC_QP_OP_ERR``
 
 Slice layout
 ------------
@@ -249,7 +263,7 @@ Bits        Field
 47:24       Newest MSN
 71:48       Highest retired SSN
 95:72       PSN after the last appended WQE
-119:96      PSN of the RNR wait
+119:96      PSN of the RNR wait, or of the failed packet once fenced
 143:120     Next expected response PSN of the tracked Read or Atomic
 156:144     Head record
 169:157     Tail record

@@ -43,15 +43,15 @@ Port                                     Direction  Use
 ``s_rd_data``, ``s_rd_tag``, ...         in         Shared read data bus (also ``last``
                                                     and ``err``)
 ``m_mchk_*``, ``s_mres_*``               out/in     Transmit port of ``bsr_mpt``
-``m_td_*``, ``m_td_err``, ``s_td_done``  out/in     Descriptors to ``bsr_tx_encap``
+``m_td_*``, ``s_td_done``               out/in     Descriptors to ``bsr_tx_encap``
+``m_txerr_*``                            out        Payload failures to ``bsr_req_comp``
 ``s_txbuf_rd_*``                         in/out     Payload ring read, data two cycles
                                                     after the address
 ``stat_tx_req``                          out        One pulse per descriptor offered
 =======================================  =========  ====================================
 
-``m_td_err`` marks a descriptor whose payload could not be read (refused key
-or read error). It travels beside ``m_td_data`` until the descriptor has a bit
-for it.
+``m_txerr_*`` reports a packet whose payload could not be read. It carries
+the slot, the QPN and the packet's PSN, and no pin.
 
 Transmit slice
 --------------
@@ -185,9 +185,8 @@ when the descriptor is queued and freed in descriptor order at ``s_td_done``.
 Read addresses wrap at the ring size.
 
 A piece fails when the key check is refused, when the translated range is not
-inside its page, or when the read returns an error. The descriptor then
-carries ``m_td_err``, its remaining payload is not read, and it is still
-offered so that encapsulation and requester completion see the WQE.
+inside its page, or when the read returns an error. The descriptor is then
+marked failed and its remaining payload is not read.
 
 Descriptor queue
 ----------------
@@ -197,6 +196,21 @@ piece count and error bit per entry in flops. The head is read when its piece
 count is zero and there is room after it. It is offered to encapsulation
 only after the append of its WQE has been accepted. Packets therefore leave
 in issue order, which keeps each QP's packets in PSN order.
+
+A failed descriptor is never offered to encapsulation. When it reaches the
+output with its append taken, it leaves on ``m_txerr`` instead, and requester
+completion fails the WQE with a local QP operation error and moves the QP to
+ERR. Packets of the QP that were queued behind it are still sent until the
+QP's state stops the session, and the responder's answers to them are dropped
+by the error fence in requester completion.
+
+The failed descriptor keeps its place in the done queue. Its entry is marked
+as skipped, so it frees its ring space without a ``s_td_done`` pulse, but
+only after every descriptor ahead of it has had its pulse. A pulse that
+arrives while a skipped entry is at the head is kept for the next entry. Pins
+queued behind the failed descriptor (markers, voided packets, and the failed
+descriptor itself when it carries ``BSR_TD_PIN_REL``) are returned once the
+done count has passed it.
 
 A rewind advances the slot's generation. A descriptor whose generation no
 longer matches the slot's at the head is voided. Its ring space is freed and
@@ -242,7 +256,8 @@ Not built yet
 * A failed WQE fetch ends the session idle. It should move the QP to ERR.
 * A WQE longer than 2^31 is held forever. It should complete with a local
   length error through requester completion.
-* The unknown WQE opcodes are sent as Sends with the error flag set.
+* The unknown WQE opcodes are marked failed, so they end the QP with a local
+  QP operation error instead of a dedicated status.
 
 Performance
 -----------
@@ -279,7 +294,9 @@ interleaved and out of order, read errors on marked pages), the key check
 completion (accepts appends, retires WQEs in order, frees records and sends
 CREDIT items). A reference segmenter in the test predicts every descriptor and
 append: opcode, PSN with wrap at 2^24, AckReq, SE, ImmDt, RETH, AtomicETH,
-payload length and bytes, SSN, last PSN and the error flag. Pins are counted
+payload length and bytes, SSN and last PSN. Every packet that the model
+marks as failed must arrive on ``m_txerr`` with its slot, QPN and PSN, after
+its WQE's append, and never on ``m_td``. Pins are counted
 per slot and must all come back.
 
 REWIND and ADVANCE items are built but not yet exercised by a test.

@@ -175,6 +175,39 @@ task automatic case_fatal();
   expect_model(qps[0].list.size() == 0 && qps[1].list.size() == 0, "records left after flush");
 endtask
 
+// payload read errors reported by the transmitter
+task automatic case_local_err();
+  open_qp(0, 24'd300);
+  for (int i = 0; i < 4; i++) post(0, OP_SEND, 2, i != 0);
+  open_qp(1, 24'd700);
+  for (int i = 0; i < 3; i++) post(1, OP_SEND, 3, 1);
+  settle();
+
+  // QP 0 has SSN 1 acknowledged, SSN 2 in flight and SSN 3 failed at its
+  // second packet, so SSN 2 is flushed ahead of the error on SSN 3
+  $display("  QP 0: ACK of SSN 1, then a read error at PSN 305");
+  ack(0, 24'd301, 24'd1);
+  tx_err(0, 24'd305);
+  settle(80);
+  expect_model(qps[0].flushed, "QP 0 was not flushed");
+
+  // the error arrives right behind an ACK that retires the head
+  $display("  QP 1: ACK of SSN 1 and a read error at PSN 703 back to back");
+  send_item(net_item(1, `BSR_OP_ACK, 24'd702, 8'h1F, 24'd1), 0);
+  tx_err(1, 24'd703);
+  settle(80);
+  expect_model(qps[1].flushed, "QP 1 was not flushed");
+
+  // a second error, late responses and appends after the flush are ignored
+  $display("  second error, late responses and appends after the flush");
+  tx_err(0, 24'd306);
+  ack(0, 24'd307, 24'd4);
+  post(0, OP_SEND, 1);
+  post(1, OP_SEND, 1);
+  settle(80);
+  expect_model(qps[0].list.size() == 0 && qps[1].list.size() == 0, "records left after flush");
+endtask
+
 // retry exhaustion with acknowledged WQEs not yet retired
 task automatic case_retry();
   open_qp(0, 24'd200, 2);
@@ -576,6 +609,7 @@ task automatic run_case(string name);
     "past_read": case_past_read();
     "nak_mid": case_nak_mid();
     "fatal": case_fatal();
+    "local_err": case_local_err();
     "retry": case_retry();
     "wrap": case_wrap();
     "rnr": case_rnr();

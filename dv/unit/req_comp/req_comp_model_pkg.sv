@@ -4,6 +4,7 @@ package req_comp_model_pkg;
 
   localparam int ST_SUCCESS = 0;
   localparam int ST_FLUSH = 5;
+  localparam int ST_LOC_QP_OP = 2;
   localparam int ST_BAD_RESP = 7;
   localparam int ST_REM_INV_REQ = 9;
   localparam int ST_REM_ACCESS = 10;
@@ -79,6 +80,8 @@ package req_comp_model_pkg;
     bit flushed;
     bit rew_active;
     int unsigned rew_ssn;
+    bit local_err;
+    bit [23:0] local_psn;
 
     cqe_t exp_cqe[$];
     rewind_t exp_rewind[$];
@@ -181,7 +184,9 @@ package req_comp_model_pkg;
     function automatic void retire_one(wqe_t w, bit ok);
       int status = ST_SUCCESS;
       cqe_t c;
-      if (!ok) begin
+      if (!ok && local_err && !err_done && after(local_psn, w.last)) begin
+        status = ST_FLUSH;
+      end else if (!ok) begin
         status = err_done ? ST_FLUSH : err_status;
         err_done = 1;
       end
@@ -215,6 +220,14 @@ package req_comp_model_pkg;
       rnr_wait = 0;
       gap = 0;
       retire();
+    endfunction
+
+    // the packet at p could not read its payload; its WQE takes the error
+    function automatic void on_local_err(bit [23:0] p);
+      if (fence) return;
+      local_err = 1;
+      local_psn = p;
+      fail(ST_LOC_QP_OP);
     endfunction
 
     // go back to the oldest unacknowledged PSN

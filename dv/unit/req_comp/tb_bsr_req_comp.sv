@@ -33,6 +33,11 @@ module tb_bsr_req_comp;
   logic s_ap_valid;
   logic s_ap_ready;
   logic [`BSR_AP_W-1:0] s_ap_data;
+  logic s_txerr_valid;
+  logic s_txerr_ready;
+  logic [`BSR_SLOT_W-1:0] s_txerr_slot;
+  logic [`BSR_QPN_W-1:0] s_txerr_qpn;
+  logic [23:0] s_txerr_psn;
   logic s_comp_valid;
   logic s_comp_ready;
   logic [`BSR_CI_W-1:0] s_comp_data;
@@ -84,6 +89,11 @@ module tb_bsr_req_comp;
       .s_ap_valid(s_ap_valid),
       .s_ap_ready(s_ap_ready),
       .s_ap_data(s_ap_data),
+      .s_txerr_valid(s_txerr_valid),
+      .s_txerr_ready(s_txerr_ready),
+      .s_txerr_slot(s_txerr_slot),
+      .s_txerr_qpn(s_txerr_qpn),
+      .s_txerr_psn(s_txerr_psn),
       .s_comp_valid(s_comp_valid),
       .s_comp_ready(s_comp_ready),
       .s_comp_data(s_comp_data),
@@ -421,6 +431,21 @@ module tb_bsr_req_comp;
     end
   endfunction
 
+  // report a failed payload read of the packet at psn, as the transmitter does
+  task automatic tx_err(int qp, bit [23:0] psn);
+    @(negedge clk);
+    s_comp_valid = 1'b0;
+    s_txerr_valid = 1'b1;
+    s_txerr_slot = qp;
+    s_txerr_qpn = QPN_BASE + qp;
+    s_txerr_psn = psn;
+    @(posedge clk);
+    while (!s_txerr_ready) @(posedge clk);
+    qps[qp].on_local_err(psn);
+    @(negedge clk);
+    s_txerr_valid = 1'b0;
+  endtask
+
   task automatic ack(int qp, bit [23:0] psn, bit [23:0] msn);
     send_item(net_item(qp, `BSR_OP_ACK, psn, 8'h1F, msn));
   endtask
@@ -529,6 +554,10 @@ module tb_bsr_req_comp;
     s_ap_data = '0;
     s_comp_valid = 0;
     s_comp_data = '0;
+    s_txerr_valid = 0;
+    s_txerr_slot = 0;
+    s_txerr_qpn = 0;
+    s_txerr_psn = 0;
     foreach (tmr_last_kind[i]) tmr_last_kind[i] = 0;
     $display("test %s, output stall %0d%%", test_name, stall_pct);
     repeat (5) @(posedge clk);

@@ -91,7 +91,11 @@ module tb_bsr_req_tx;
   logic m_td_valid;
   logic m_td_ready = 1'b0;
   logic [`BSR_TD_W-1:0] m_td_data;
-  logic m_td_err;
+  logic m_txerr_valid;
+  logic m_txerr_ready = 1'b0;
+  logic [`BSR_SLOT_W-1:0] m_txerr_slot;
+  logic [15:0] m_txerr_qpn;
+  logic [23:0] m_txerr_psn;
   logic s_td_done = 1'b0;
   logic s_txbuf_rd_valid = 1'b0;
   logic [`BSR_BUF_AW-BEAT_LOG2-1:0] s_txbuf_rd_addr = '0;
@@ -168,7 +172,11 @@ module tb_bsr_req_tx;
       .m_td_valid(m_td_valid),
       .m_td_ready(m_td_ready),
       .m_td_data(m_td_data),
-      .m_td_err(m_td_err),
+      .m_txerr_valid(m_txerr_valid),
+      .m_txerr_ready(m_txerr_ready),
+      .m_txerr_slot(m_txerr_slot),
+      .m_txerr_qpn(m_txerr_qpn),
+      .m_txerr_psn(m_txerr_psn),
       .s_td_done(s_td_done),
       .s_txbuf_rd_valid(s_txbuf_rd_valid),
       .s_txbuf_rd_addr(s_txbuf_rd_addr),
@@ -682,10 +690,9 @@ module tb_bsr_req_tx;
         if (p.atomic && (h[`BSR_PH_SWAP] != p.swap || h[`BSR_PH_CMP] != p.cmp)) begin
           fail($sformatf("QP %0d PSN %0d: AtomicETH", qp_qpn[q], p.psn));
         end
-        if (m_td_err) flagged++;
-        if (m_td_err != p.expect_err) begin
-          fail($sformatf("QP %0d PSN %0d: error flag %0d, expected %0d", qp_qpn[q], p.psn,
-                         m_td_err, p.expect_err));
+        if (p.expect_err) begin
+          fail($sformatf("QP %0d PSN %0d: sent although its payload read failed", qp_qpn[q],
+                         p.psn));
         end
         if (p.first_of_wqe && ((appended_ssn[q] - p.ssn) & 24'h80_0000) != 0) begin
           fail($sformatf("QP %0d PSN %0d offered before its append", qp_qpn[q], p.psn));
@@ -695,13 +702,43 @@ module tb_bsr_req_tx;
         j.payoff = int'(h[`BSR_PH_PAYOFF]);
         j.paylen = p.paylen;
         j.src = p.src;
-        j.err = m_td_err;
+        j.err = 1'b0;
         j.pin_rel = m_td_data[`BSR_TD_PIN_REL];
         j.slot = q;
         jobs.push_back(j);
       end
     end
     m_td_ready <= $urandom_range(0, 99) < td_ready_percent;
+  end
+
+  // failed packets come to requester completion instead, after their append
+  always @(posedge clk) begin
+    if (!rst && m_txerr_valid && m_txerr_ready) begin
+      int q;
+      packet_t p;
+      q = int'(m_txerr_slot);
+      packets_seen++;
+      flagged++;
+      if (q >= num_qp || expected[q].size() == 0) begin
+        fail($sformatf("unexpected payload error for slot %0d", q));
+      end else begin
+        p = expected[q].pop_front();
+        if (!p.expect_err) begin
+          fail($sformatf("QP %0d PSN %0d: payload error reported, none expected", qp_qpn[q],
+                         p.psn));
+        end
+        if (int'(m_txerr_psn) != p.psn || m_txerr_qpn != qp_qpn[q][15:0]) begin
+          fail($sformatf("QP %0d PSN %0d: payload error for QPN %0d PSN %0d", qp_qpn[q], p.psn,
+                         m_txerr_qpn, m_txerr_psn));
+        end
+        if (((appended_ssn[q] - p.ssn) & 24'h80_0000) != 0) begin
+          fail($sformatf("QP %0d PSN %0d: payload error reported before its append", qp_qpn[q],
+                         p.psn));
+        end
+        if (p.ackreq) ack_queue.push_back(q);
+      end
+    end
+    m_txerr_ready <= $urandom_range(0, 99) < td_ready_percent;
   end
 
   // payload reads from the ring, one beat a cycle
