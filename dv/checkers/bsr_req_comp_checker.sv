@@ -8,6 +8,11 @@ module bsr_req_comp_checker #(
     input logic clk,
     input logic rst,
 
+    input logic s_txerr_valid,
+    input logic s_txerr_ready,
+    input logic [`BSR_SLOT_W-1:0] s_txerr_slot,
+    input logic [`BSR_QPN_W-1:0] s_txerr_qpn,
+    input logic [`BSR_PSN_W-1:0] s_txerr_psn,
     input logic s_fill_valid,
     input logic s_fill_ready,
     input logic s_wb_valid,
@@ -60,6 +65,14 @@ module bsr_req_comp_checker #(
 );
 
   // output streams
+  bsr_stream_checker #(.WIDTH(`BSR_SLOT_W + `BSR_QPN_W + `BSR_PSN_W)) u_txerr (
+      .clk(clk),
+      .rst(rst),
+      .valid(s_txerr_valid),
+      .ready(s_txerr_ready),
+      .data({s_txerr_psn, s_txerr_qpn, s_txerr_slot})
+  );
+
   bsr_stream_checker #(.WIDTH(10)) u_pin (
       .clk(clk),
       .rst(rst),
@@ -172,6 +185,11 @@ bind bsr_req_comp bsr_req_comp_checker #(
 ) u_bsr_req_comp_checker (
     .clk(clk),
     .rst(rst),
+    .s_txerr_valid(s_txerr_valid),
+    .s_txerr_ready(s_txerr_ready),
+    .s_txerr_slot(s_txerr_slot),
+    .s_txerr_qpn(s_txerr_qpn),
+    .s_txerr_psn(s_txerr_psn),
     .s_fill_valid(s_fill_valid),
     .s_fill_ready(s_fill_ready),
     .s_wb_valid(s_wb_valid),
