@@ -2,8 +2,8 @@ Known issues
 ============
 
 Every known failure, missed target, missing feature and weakness is listed
-here with its reason. A test named here is in ``dv/tests.list`` and is marked
-``xfail`` there when it fails, so that it is reported without failing the run.
+here with its reason. A failing test is kept in ``dv/tests.list`` and marked
+``xfail`` there, so that it is reported without failing the run.
 
 Features not built
 ------------------
@@ -19,29 +19,62 @@ Features not built
        ``bsr_resp_rd`` drops the jobs, so a requester waits for responses that
        never come. The per-QP response queue, the response payload buffer and
        the atomic unit with its replay buffer are not built.
+       ``top_worked_example`` is marked ``xfail`` for this reason.
    * - Read response and atomic result placement at the requester
      - ``bsr_req_comp`` retires a Read on its last response but places no data;
        the receive handles are released at once.
-   * - Timer wheel at the top level
-     - ``bsr_timer`` is not yet wired into ``bsr_top``, so no ACK timeout or
-       RNR timer fires in a whole engine. Transport retries after a lost
-       packet depend on NAKs alone.
    * - Flush of unsent WQEs
-     - ``bsr_cq`` accepts no flush request, because its flush engine needs the
-       SQ base, size, send CQN and producer index of the QP, which no unit
-       supplies to it yet. Records already in flight are flushed by
-       ``bsr_req_comp``.
-   * - Congestion control
-     - CNP generation, the DCQCN rate state and the pacing calendar in
-       ``bsr_sched`` are not connected. The scheduler treats a paced session
-       end as "more work".
+     - ``bsr_cq`` accepts the flush hand-off from ``bsr_req_comp`` and drops
+       it, because its flush engine needs the SQ base, size, send CQN and
+       producer index of the QP, which no unit supplies to it yet. Records
+       already in flight are flushed by ``bsr_req_comp``. WQEs posted after a
+       QP enters ERR get no flush completion.
+   * - Pacing
+     - ``bsr_cc`` computes the rate and the pacing wait, but its query port is
+       not connected to ``bsr_req_tx`` and the scheduler has no pacing
+       calendar, so a paced session end counts as "more work".
    * - ORD limit
      - ``bsr_req_tx`` does not yet block a QP whose next WQE is a Read or
        Atomic with its ORD count full.
-   * - Payload read errors
-     - A payload read error marks the transmit descriptor (``m_td_err``), but
-       the mark is not passed to ``bsr_req_comp``, so the WQE does not
-       complete with a local error.
+   * - Responder placement error completion
+     - A placement write that returns SLVERR turns the requester's ACK into a
+       NAK with remote operation error as specified, but the responder's
+       receive CQE still reports success and the responder QP stays usable.
+       ``top_slverr_200g`` and ``top_slverr_400g`` fail on this part and are
+       marked ``xfail``.
+
+Missed targets and failing tests
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - ``top_min_frames``: back-to-back 60-byte Send Only frames at one per
+       cycle into the 200G build drop most frames
+     - Every Send Only needs a placement write and a CQE write, which is two
+       host writes per frame against one AW per cycle. The test offers frames
+       at one per cycle, above the 297.6 Mpps of the requirement (one every
+       1.6 cycles). The parser itself takes one frame per cycle
+       (``parse_200g_s1``), and zero-byte Write Only frames back to back pass
+       at the top level (``top_min_frames_write``). The requirement's figure
+       with contexts resident is therefore shown at the parser and for
+       frames that need no host write, not for Sends. Marked ``xfail``.
+   * - One-packet messages reach about 0.45 to 0.49 descriptors per cycle in
+       ``bsr_req_tx``
+     - Each session holds four WQEs with one fetch outstanding, so sixteen
+       sessions keep at most 64 WQEs in flight, and on the 512-bit bus a small
+       Send needs one beat for its WQE and one for its payload. Measured by
+       ``req_tx_small_rate`` and ``req_tx_zero_rate``.
+   * - NAK to first retransmitted packet within 150 cycles plus one host read
+       latency
+     - Not yet measured.
+   * - Timing at 480 MHz for the whole top
+     - Every unit meets 2,083 ps on its own at the slow corner. The whole top
+       has not been re-synthesized since the worst paths were fixed; the last
+       measurement and the state of layout are in ``doc/synthesis.rst``.
 
 Weaknesses
 ----------
@@ -52,18 +85,14 @@ Weaknesses
 
    * - Item
      - Reason
-   * - One-packet messages reach about 0.45 to 0.49 descriptors per cycle in
-       ``bsr_req_tx``
-     - Each session holds four WQEs with one fetch outstanding, so sixteen
-       sessions keep at most 64 WQEs in flight, and on the 512-bit bus a small
-       Send needs one beat for its WQE and one for its payload. Measured by
-       ``req_tx_small_rate`` and ``req_tx_zero_rate``.
-   * - Timing at 480 MHz is not confirmed by synthesis
-     - Several execute stages (``bsr_req_comp_exec``, ``bsr_resp_rx_exec``,
-       the items stage of ``bsr_req_tx``) chain an add with compares.
+   * - Receive ring reclaimed in handle order
+     - A request held by the responder keeps its receive-ring space, and the
+       ring is reclaimed in arrival order, so a long hold makes the parser
+       drop frames for lack of room. Dropped requests are recovered by NAKs
+       or transport timeouts.
    * - Files past the 600-line guide
-     - ``bsr_req_tx_sess.v``, ``bsr_req_comp_exec.v``, ``bsr_qpc_wait.v`` and
-       ``bsr_qpc.v`` should be split.
+     - ``bsr_req_tx_sess.v``, ``bsr_req_comp_exec.v``, ``bsr_resp_rx_exec.v``,
+       ``bsr_qpc_wait.v`` and ``bsr_qpc.v`` should be split.
    * - Key invalidation drain
      - The drain covers host writes issued before the last old result was
        taken; host reads through the key have no write number and are not
@@ -71,3 +100,10 @@ Weaknesses
    * - Receive and transmit payload rings use 1R1W macros
      - They are read and written in the same cycle at full rate; a banked
        single-port arrangement is not done.
+   * - Receive WQE window memory
+     - The per-QP window of receive WQEs costs about 2 Mbit of RAM at 200G
+       and 3.7 Mbit at 400G. A shared pool for the QPs that are receiving
+       would be much smaller.
+   * - RNR timer codes above 61.44 ms
+     - The timer wheel counts at most 65,535 ticks, so longer RNR waits are
+       cut to 67 ms, and ACK timeout exponents above 13 to 33.6 ms.
