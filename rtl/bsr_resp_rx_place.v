@@ -5,6 +5,7 @@
 module bsr_resp_rx_place #(
     parameter JOB_DEPTH  = 8,
     parameter POST_DEPTH = 4,
+    parameter CR_DEPTH   = 64,
     parameter NUM_JOBS   = 64,
     parameter IN_FLIGHT  = 3,
     parameter NUM_SLOTS  = `BSR_NUM_SLOTS
@@ -616,9 +617,11 @@ module bsr_resp_rx_place #(
   assign cr_in[`BSR_CR_WAIT_EN] = 1'b1;
   assign cr_in[`BSR_CR_WAIT_SEQ] = wait_seq;
 
-  bsr_fifo #(
+  // Hold a host write latency of completions here, because the completion
+  // engine keeps each one until its write is done and has room for four.
+  bsr_fifo_ram #(
       .WIDTH(`BSR_CR_W),
-      .DEPTH(4)
+      .DEPTH(CR_DEPTH)
   ) u_cr_queue (
       .clk(clk),
       .rst(rst),

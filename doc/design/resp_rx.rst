@@ -55,6 +55,7 @@ SRQ                 SRQ number  1,024 x 150          1,024 x 151          binds,
 RQ window           slot        1,024 x 1,544        1,024 x 3,088        arrivals
 SRQ window          SRQ number  1,024 x 772          1,024 x 772          arrivals
 fetch buffer        read, beat  128 x 384            128 x 768            read data
+completion queue    FIFO        64 x 221             64 x 221             post stage
 =================== =========== ==================== ==================== =====================
 
 Two items of one slot in consecutive cycles see each other's result through the context
@@ -217,6 +218,15 @@ releases its receive handle on ``m_rel_*``.
 A receive completion is sent to completion input 1 after the last piece of its message, with
 ``WAIT_EN`` set and ``WAIT_SEQ`` equal to the number of the last write issued so far. Every
 response handed to ``bsr_resp_rd`` carries the same number and the item's pin.
+
+The completion engine holds each of these requests until its write number is done, which is
+one host write latency after the last piece, and it has room for only four. Completions
+therefore leave through a RAM queue of ``CR_DEPTH`` (64) entries, and the post stage stalls
+only when that queue is full. Together with the engine's four entries it sustains one
+completion per seven cycles at a write latency of 1 us (480 cycles), which at 400G line rate
+is a stream of one-packet messages of about 650 bytes. A shallower queue stalls placement
+behind waiting completions, and the receive parser then drops frames for lack of descriptor
+room.
 
 Errors
 ------
