@@ -58,6 +58,21 @@ error_line=$(grep -m1 -E '^(ERROR|FATAL)|: error:|^Error' "$log" || true)
 # Poppy appends a summary of repeated warnings after the test's own output.
 last_line=$(grep -v -E '^[[:space:]]*$|^poppy: warning: [0-9]+ more like' "$log" | tail -n 1 || true)
 
+# Record a verdict for scripts that must tell a build fault from a failed check:
+# compile and elaboration faults read FILE:LINE: error:, run-time checks
+# ERROR: or FATAL: at the start of a line.
+build_line=$(grep -m1 -E '(^|: )error:' "$log" | grep -v -E '^(ERROR|FATAL)|TEST FAILED' || true)
+check_line=$(grep -m1 -E '^(ERROR|FATAL)\b|TEST FAILED' "$log" || true)
+if [ "$status" -eq 0 ] && [ -z "$error_line" ] && [ "$last_line" = "TEST PASSED" ]; then
+  printf 'passed\n' > "$build_dir/sim.verdict"
+elif [ -n "$build_line" ]; then
+  printf 'build-error\t%s\n' "$build_line" > "$build_dir/sim.verdict"
+elif [ -n "$check_line" ]; then
+  printf 'check-failed\t%s\n' "$check_line" > "$build_dir/sim.verdict"
+else
+  printf 'other\t%s\n' "$last_line" > "$build_dir/sim.verdict"
+fi
+
 if [ "$status" -ne 0 ] || [ -n "$error_line" ] || [ "$last_line" != "TEST PASSED" ]; then
   if [ -n "$error_line" ]; then
     reason=$error_line
