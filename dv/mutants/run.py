@@ -25,10 +25,6 @@ MIN_TIME_LIMIT = 60
 TIME_FACTOR = 20
 PROOF_TIME_LIMIT = 1800
 
-# Poppy prints compile and elaboration faults as FILE:LINE: error: and
-# run-time checks as ERROR: or FATAL: at the start of a line.
-BUILD_ERROR = re.compile(r"(^|: )error:")
-CHECK_FAILED = re.compile(r"^(ERROR|FATAL)\b|TEST FAILED")
 
 
 def read_units(path):
@@ -98,16 +94,16 @@ def simulate(test, target, time_limit):
             return "time-out", f"no result after {time_limit:.0f} s", time.monotonic() - start
     elapsed = time.monotonic() - start
 
-    log_path = work / "sim.log"
-    log = log_path.read_text(errors="replace").splitlines() if log_path.exists() else []
-    build_errors = [line for line in log if BUILD_ERROR.search(line) and not CHECK_FAILED.search(line)]
-    checks = [line for line in log if CHECK_FAILED.search(line)]
-    if status == 0:
+    # the simulator wrapper writes its verdict beside the log
+    verdict_path = work / "sim.verdict"
+    verdict, _, detail = (verdict_path.read_text(errors="replace").strip().partition("\t")
+                          if verdict_path.exists() else ("", "", ""))
+    if status == 0 and verdict == "passed":
         return "passed", "", elapsed
-    if build_errors:
-        return "no build", build_errors[0].strip(), elapsed
-    if checks:
-        return "killed", checks[0].strip(), elapsed
+    if verdict == "build-error":
+        return "no build", detail, elapsed
+    if verdict == "check-failed":
+        return "killed", detail, elapsed
     wrapper = (target / "run.log").read_text(errors="replace").strip().splitlines()
     return "error", wrapper[-1] if wrapper else f"sim.sh exited with {status}", elapsed
 
