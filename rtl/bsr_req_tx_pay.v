@@ -107,7 +107,7 @@ module bsr_req_tx_pay #(
   localparam OWED_W = 5;
   localparam MCHK_W = `BSR_KEY_W + `BSR_PD_W + `BSR_ADDR_W + 13 + `BSR_QPN_W + TAG_W;
   localparam RDQ_W = `BSR_ADDR_W + 13 + TAG_W;
-  localparam OUT_W = `BSR_TD_W + 1 + BEATS_W + AP_SEQ_W;
+  localparam OUT_W = `BSR_TD_W + 2 + BEATS_W + AP_SEQ_W;
 
   integer i;
 
@@ -354,9 +354,8 @@ module bsr_req_tx_pay #(
   // voided packets of a rewound QP and pin markers never reach encapsulation
   wire h2_marker = h2_desc_reg[DE_MARKER];
   wire h2_void = !h2_marker && gen_rd_data != h2_desc_reg[DE_GEN+:8];
-  wire out_push = h2_valid_reg && !h2_void && !h2_marker;
+  wire out_push = h2_valid_reg && !h2_marker;
   wire pin_push = h2_valid_reg && h2_desc_reg[DE_PIN_REL] && (h2_marker || h2_void || h2_err_reg);
-  wire [BEATS_W-1:0] void_beats = (h2_valid_reg && h2_void) ? h2_beats_reg : {BEATS_W{1'b0}};
 
   reg [CNT_W-1:0] pushed_reg;
   reg [CNT_W-1:0] done_reg;
@@ -379,7 +378,7 @@ module bsr_req_tx_pay #(
       .rst(rst),
       .s_valid(out_push),
       .s_ready(out_in_ready),
-      .s_data({h2_desc_reg[DE_AP_SEQ+:AP_SEQ_W], h2_beats_reg, h2_err_reg, td_in}),
+      .s_data({h2_desc_reg[DE_AP_SEQ+:AP_SEQ_W], h2_beats_reg, h2_void, h2_err_reg, td_in}),
       .m_valid(out_valid),
       .m_ready(out_pop),
       .m_data(out_data),
@@ -395,22 +394,25 @@ module bsr_req_tx_pay #(
   wire done_skip;
   wire [BEATS_W-1:0] done_beats;
   wire out_err = out_data[`BSR_TD_W];
-  wire out_go = out_valid && !ap_gap[AP_SEQ_W-1] && done_in_ready;
+  wire out_void = out_data[`BSR_TD_W+1];
+  wire out_go = out_valid && (out_void || !ap_gap[AP_SEQ_W-1]) && done_in_ready;
   wire [`BSR_PH_W-1:0] out_header = out_data[`BSR_PH_W-1:0];
   wire [`BSR_WIRE_QPN_W-1:0] out_qpn = out_header[`BSR_PH_QPN];
 
   // A descriptor whose payload failed goes to requester completion instead
-  // of encapsulation. It still takes its place in the done queue, so ring
-  // space and later pins are released in descriptor order.
-  assign m_td_valid = out_go && !out_err;
+  // of encapsulation, and a voided one goes nowhere. Both still take their
+  // place in the done queue, so ring space and later pins are released in
+  // ring order, after every earlier descriptor has been read.
+  assign m_td_valid = out_go && !out_err && !out_void;
   assign m_td_data = out_data[`BSR_TD_W-1:0];
-  assign m_txerr_valid = out_go && out_err;
+  assign m_txerr_valid = out_go && out_err && !out_void;
   assign m_txerr_slot = out_data[`BSR_TD_SLOT];
   assign m_txerr_qpn = out_qpn[`BSR_QPN_W-1:0];
   assign m_txerr_psn = out_header[`BSR_PH_PSN];
   assign stat_tx_req = m_td_valid && m_td_ready;
 
-  assign out_pop = (m_td_valid && m_td_ready) || (m_txerr_valid && m_txerr_ready);
+  assign out_pop = (m_td_valid && m_td_ready) || (m_txerr_valid && m_txerr_ready) ||
+      (out_go && out_void);
 
   bsr_fifo #(
       .WIDTH(BEATS_W + 1),
@@ -420,14 +422,14 @@ module bsr_req_tx_pay #(
       .rst(rst),
       .s_valid(out_pop),
       .s_ready(done_in_ready),
-      .s_data({out_err, out_data[`BSR_TD_W+1+:BEATS_W]}),
+      .s_data({out_err || out_void, out_data[`BSR_TD_W+2+:BEATS_W]}),
       .m_valid(done_valid),
       .m_ready(done_pop),
       .m_data({done_skip, done_beats}),
       .count(done_count)
   );
 
-  // pair done pulses with sent descriptors, skipping failed ones
+  // pair done pulses with sent descriptors, skipping failed and voided ones
   reg [OWED_W-1:0] owed_reg;
   wire owed_any = owed_reg != {OWED_W{1'b0}};
   assign done_pop = done_valid && (done_skip || s_td_done || owed_any);
@@ -463,7 +465,7 @@ module bsr_req_tx_pay #(
   wire [BEATS_W-1:0] alloc_beats = first_go ? beats : {BEATS_W{1'b0}};
   wire [BEATS_W-1:0] freed_beats = done_pop ? done_beats : {BEATS_W{1'b0}};
   wire [RING_W:0] ring_free_next = ring_free_reg - {{(RING_W + 1 - BEATS_W) {1'b0}}, alloc_beats} +
-      {{(RING_W + 1 - BEATS_W) {1'b0}}, void_beats} + {{(RING_W + 1 - BEATS_W) {1'b0}}, freed_beats};
+      {{(RING_W + 1 - BEATS_W) {1'b0}}, freed_beats};
 
   always @(posedge clk) begin
     if (rst) begin

@@ -181,8 +181,10 @@ build, in a ``bsr_ram_1r1w`` of one beat per row. A packet reserves whole
 beats, and its payload sits at the same lane as in host memory
 (``BSR_PH_PAYOFF`` mod beat width equals the host address mod beat width),
 so read data is written as whole beats with no shift. Ring space is reserved
-when the descriptor is queued and freed in descriptor order at ``s_td_done``.
-Read addresses wrap at the ring size.
+when the descriptor is queued. It is freed in ring order as the descriptor
+leaves the done queue, which happens at its ``s_td_done`` or, for a failed or
+voided descriptor, once every earlier descriptor has had its pulse. Read
+addresses wrap at the ring size.
 
 A piece fails when the key check is refused, when the translated range is not
 inside its page, or when the read returns an error. The descriptor is then
@@ -213,9 +215,17 @@ descriptor itself when it carries ``BSR_TD_PIN_REL``) are returned once the
 done count has passed it.
 
 A rewind advances the slot's generation. A descriptor whose generation no
-longer matches the slot's at the head is voided. Its ring space is freed and
-its pin (if it carries one) is returned as for a marker. Because the head
-waits for the voided packet's data, its tag is freed when the data arrives.
+longer matches the slot's at the head is voided. It is neither offered to
+encapsulation nor reported on ``m_txerr``, but it keeps its place in the done
+queue as a skipped entry, as a failed descriptor does. Its pin (if it
+carries one) is returned once the done count has passed it. The head reads a
+descriptor only when all of its pieces have finished, so every read into a
+voided packet's ring space has landed and its tags are free before the space
+can be reused.
+
+Descriptors that passed the head before the rewind are still sent. Freeing a
+voided packet's space at the head would be wrong, because those earlier
+packets may not have been read yet and new read data could overwrite them.
 
 Blocking
 --------
@@ -299,9 +309,30 @@ marks as failed must arrive on ``m_txerr`` with its slot, QPN and PSN, after
 its WQE's append, and never on ``m_td``. Pins are counted
 per slot and must all come back.
 
-REWIND and ADVANCE items are built but not yet exercised by a test.
+The encapsulation model also tracks every ring beat of an offered
+descriptor until it has read it, and fails if read data is written to such a
+beat.
+
+Directed cases are selected with ``+test=NAME``.
+
+=====================  ==============================================================
+Case                   Scenario
+=====================  ==============================================================
+``advance_resend``     REWIND followed by ADVANCE, resend into reused SQ slots
+``half_window``        A Read whose last response PSN is 2^23 above the oldest PSN
+``pool_mid_message``   A Write keeps sending while the record pool is empty
+``ring_rewind``        REWIND of a QP while the ring is full, its packets are
+                       partly read by a slow encapsulation (held across the rewind
+                       for three read latencies) and its payload reads are in flight
+=====================  ==============================================================
+
+In ``ring_rewind`` the QP's descriptors must continue in PSN order up to one
+jump back to the rewind PSN, after which the whole resend must follow.
 
 The checker ``bsr_req_tx_checker`` asserts the stream rules on every
 interface, read sizes and 4 KB boundaries, ring and queue bounds, tag
 allocation, room in every internal output FIFO, and that no QP gets a second
-session.
+session. It also models the held part of the payload ring and asserts that
+space is taken right after it and released from its oldest beat, that the
+free count matches the model, and that read data and encapsulation reads fall
+only inside it.

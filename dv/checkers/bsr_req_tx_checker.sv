@@ -1,5 +1,7 @@
 // Requester transmit checker
 
+`include "bsr_defs.vh"
+
 module bsr_req_tx_checker #(
     parameter int NUM_SESS = 16
 ) (
@@ -119,7 +121,11 @@ module bsr_req_tx_checker #(
 
 endmodule
 
-module bsr_req_tx_pay_checker (
+module bsr_req_tx_pay_checker #(
+    parameter int RING_W = 10,
+    parameter int BEAT_LOG2 = 6,
+    parameter int BEATS_W = 7
+) (
     input logic clk,
     input logic rst,
     input logic [10:0] ring_free,
@@ -131,8 +137,20 @@ module bsr_req_tx_pay_checker (
     input logic pin_push,
     input logic pinq_in_ready,
     input logic first_go,
-    input logic ring_room
+    input logic ring_room,
+    input logic [RING_W-1:0] ring_wr,
+    input logic [BEATS_W-1:0] alloc_beats,
+    input logic out_pop,
+    input logic [16:0] out_payoff,
+    input logic done_pop,
+    input logic [BEATS_W-1:0] done_beats,
+    input logic ring_wr_en,
+    input logic [RING_W-1:0] ring_wr_addr,
+    input logic ring_rd_en,
+    input logic [RING_W-1:0] ring_rd_addr
 );
+
+  localparam int RING_BEATS = 1 << RING_W;
 
   a_ring_bound :
   assert property (@(posedge clk) disable iff (rst) ring_free <= 11'd1024);
@@ -152,6 +170,54 @@ module bsr_req_tx_pay_checker (
 
   a_pin_room :
   assert property (@(posedge clk) disable iff (rst) pin_push |-> pinq_in_ready);
+
+  // track the held part of the ring, from its oldest beat, and the starts of
+  // the descriptors waiting in the done queue
+  logic [RING_W-1:0] oldest_beat;
+  int held;
+  logic [RING_W-1:0] done_starts[$];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      oldest_beat <= '0;
+      held <= 0;
+      done_starts.delete();
+    end else begin
+      if (out_pop) done_starts.push_back(out_payoff[BEAT_LOG2+:RING_W]);
+      if (done_pop) begin
+        void'(done_starts.pop_front());
+        oldest_beat <= oldest_beat + RING_W'(done_beats);
+      end
+      held <= held + int'(alloc_beats) - (done_pop ? int'(done_beats) : 0);
+    end
+  end
+
+  function automatic int ring_distance(logic [RING_W-1:0] beat, logic [RING_W-1:0] oldest);
+    logic [RING_W-1:0] distance;
+    distance = beat - oldest;
+    return int'(distance);
+  endfunction
+
+  // space is taken right after the held part and released from its start
+  a_ring_alloc_order :
+  assert property (@(posedge clk) disable iff (rst)
+      first_go && alloc_beats != 0 |-> ring_distance(ring_wr, oldest_beat) == held % RING_BEATS);
+
+  a_ring_release_order :
+  assert property (@(posedge clk) disable iff (rst)
+      done_pop && done_beats != 0 |-> done_starts.size() != 0 && done_starts[0] == oldest_beat);
+
+  a_ring_free_count :
+  assert property (@(posedge clk) disable iff (rst) int'(ring_free) == RING_BEATS - held);
+
+  // read data lands only in held space, and encapsulation reads only held space
+  a_ring_write_held :
+  assert property (@(posedge clk) disable iff (rst)
+      ring_wr_en |-> ring_distance(ring_wr_addr, oldest_beat) < held);
+
+  a_ring_read_held :
+  assert property (@(posedge clk) disable iff (rst)
+      ring_rd_en |-> ring_distance(ring_rd_addr, oldest_beat) < held);
 
 endmodule
 
@@ -226,7 +292,11 @@ bind bsr_req_tx bsr_req_tx_checker #(
     .m_pay_rd_req({m_pay_rd_req_addr, m_pay_rd_req_len, m_pay_rd_req_tag})
 );
 
-bind bsr_req_tx_pay bsr_req_tx_pay_checker u_bsr_req_tx_pay_checker (
+bind bsr_req_tx_pay bsr_req_tx_pay_checker #(
+    .RING_W(RING_W),
+    .BEAT_LOG2(BEAT_LOG2),
+    .BEATS_W(BEATS_W)
+) u_bsr_req_tx_pay_checker (
     .clk(clk),
     .rst(rst),
     .ring_free(ring_free_reg),
@@ -238,7 +308,17 @@ bind bsr_req_tx_pay bsr_req_tx_pay_checker u_bsr_req_tx_pay_checker (
     .pin_push(pin_push),
     .pinq_in_ready(pinq_in_ready),
     .first_go(first_go),
-    .ring_room(ring_room)
+    .ring_room(ring_room),
+    .ring_wr(ring_wr_reg),
+    .alloc_beats(alloc_beats),
+    .out_pop(out_pop),
+    .out_payoff(out_header[`BSR_PH_PAYOFF]),
+    .done_pop(done_pop),
+    .done_beats(done_beats),
+    .ring_wr_en(s_rd_valid),
+    .ring_wr_addr(data_beat),
+    .ring_rd_en(s_txbuf_rd_valid),
+    .ring_rd_addr(s_txbuf_rd_addr)
 );
 
 bind bsr_req_tx_items bsr_req_tx_items_checker #(

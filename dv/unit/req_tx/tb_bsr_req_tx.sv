@@ -624,6 +624,30 @@ module tb_bsr_req_tx;
     m_ap_ready <= $urandom_range(0, 99) < ap_ready_percent;
   end
 
+  // After a REWIND, descriptors already past the queue head are still sent. The
+  // first descriptor at the rewind PSN that does not continue the old order
+  // switches the QP to its resend list.
+  packet_t resend[MAX_QP][$];
+
+  // ring beats offered to encapsulation and not yet read
+  bit ring_unread[RING_BEATS];
+  int ring_claim_psn[RING_BEATS];
+
+  task automatic claim_ring(int payoff, int paylen, int q, int psn);
+    int beats;
+    int beat;
+    beats = (paylen == 0) ? 0 : ((payoff % KEEP) + paylen + KEEP - 1) / KEEP;
+    for (int n = 0; n < beats; n++) begin
+      beat = ((payoff >> BEAT_LOG2) + n) % RING_BEATS;
+      if (ring_unread[beat]) begin
+        fail($sformatf("QP %0d PSN %06h: ring beat %0d still holds unread PSN %06h", qp_qpn[q],
+                       psn, beat, ring_claim_psn[beat]));
+      end
+      ring_unread[beat] = 1'b1;
+      ring_claim_psn[beat] = psn;
+    end
+  endtask
+
   // encapsulation model: checks headers, reads payload, returns done and pins
   typedef struct {
     int q;
@@ -670,6 +694,13 @@ module tb_bsr_req_tx;
       td_count++;
       if (td_first_cycle < 0) td_first_cycle = cycle;
       last_td_cycle = cycle;
+      if (q < num_qp && resend[q].size() != 0 && int'(h[`BSR_PH_PSN]) == resend[q][0].psn &&
+          (expected[q].size() == 0 || int'(h[`BSR_PH_PSN]) != expected[q][0].psn)) begin
+        $display("  QP %0d resends from PSN %06h, %0d earlier descriptors never offered",
+                 qp_qpn[q], resend[q][0].psn, expected[q].size());
+        expected[q] = resend[q];
+        resend[q].delete();
+      end
       if (q >= num_qp || expected[q].size() == 0) begin
         fail($sformatf("unexpected descriptor for slot %0d", q));
       end else begin
@@ -701,6 +732,7 @@ module tb_bsr_req_tx;
         j.q = q;
         j.payoff = int'(h[`BSR_PH_PAYOFF]);
         j.paylen = p.paylen;
+        claim_ring(j.payoff, p.paylen, q, p.psn);
         j.src = p.src;
         j.err = 1'b0;
         j.pin_rel = m_td_data[`BSR_TD_PIN_REL];
@@ -741,16 +773,36 @@ module tb_bsr_req_tx;
     m_txerr_ready <= $urandom_range(0, 99) < td_ready_percent;
   end
 
-  // payload reads from the ring, one beat a cycle
+  // payload reads from the ring, one beat a cycle unless slowed or held
+  int encap_gap = 0;
+  bit encap_hold = 1'b0;
+  int encap_idle = 0;
+
   always @(posedge clk) begin
     beat_t b;
+    int ring_beat;
+
+    // a ring write may land only in beats that encapsulation has read, and a
+    // read in the same cycle still returns the old beat
+    if (!rst && u_dut.u_pay.s_rd_valid) begin
+      ring_beat = int'(u_dut.u_pay.data_beat);
+      if (ring_unread[ring_beat] && !(s_txbuf_rd_valid && int'(s_txbuf_rd_addr) == ring_beat)) begin
+        fail($sformatf("ring beat %0d of PSN %06h overwritten before encapsulation read it",
+                       ring_beat, ring_claim_psn[ring_beat]));
+      end
+    end
+    if (!rst && s_txbuf_rd_valid) ring_unread[int'(s_txbuf_rd_addr)] = 1'b0;
+
     b = '{default: 0};
     s_txbuf_rd_valid <= 1'b0;
     s_td_done <= 1'b0;
-    if (!rst && jobs.size() != 0) begin
+    if (encap_idle != 0) begin
+      encap_idle--;
+    end else if (!rst && !encap_hold && jobs.size() != 0) begin
       read_job_t j;
       int first_beat;
       int beats;
+      encap_idle = encap_gap;
       j = jobs[0];
       first_beat = j.payoff >> BEAT_LOG2;
       beats = (j.paylen == 0) ? 0 : ((j.payoff % KEEP) + j.paylen + KEEP - 1) / KEEP;
@@ -947,6 +999,7 @@ module tb_bsr_req_tx;
   int sess_ends[MAX_QP];
   int sess_blocked[MAX_QP];
   int advances_taken = 0;
+  int voided = 0;
 
   always @(posedge clk) begin : directed_monitor
     int q;
@@ -957,6 +1010,9 @@ module tb_bsr_req_tx;
     end
     if (!rst && s_txreq_valid && s_txreq_ready && s_txreq_data[`BSR_CI_KIND] == `BSR_LK_ADVANCE)
       advances_taken++;
+
+    // voided descriptors at the queue head
+    if (!rst && u_dut.u_pay.h2_valid_reg && u_dut.u_pay.h2_void) voided++;
   end
 
   // post one WQE with the given opcode and length
@@ -1211,12 +1267,112 @@ module tb_bsr_req_tx;
     directed_finish();
   endtask
 
+  function automatic int reads_in_flight(int q);
+    int count = 0;
+    foreach (reads[k]) begin
+      if (reads[k].client == 2 && reads[k].address >= qp_data_base(q) + IOVA_OFFSET &&
+          reads[k].address < qp_data_base(q) + IOVA_OFFSET + 64'h1_0000_0000)
+        count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int jobs_waiting(int q);
+    int count = 0;
+    foreach (jobs[k]) if (jobs[k].q == q) count++;
+    return count;
+  endfunction
+
+  function automatic longint unsigned qp_data_base(int q);
+    return 64'h0000_0060_0000_0000 + 64'(q) * 64'h1_0000_0000;
+  endfunction
+
+  // rewind a QP while the ring is full, its packets are partly read by a slow
+  // encapsulation and its payload reads are still in flight
+  task automatic case_ring_rewind();
+    logic [127:0] body;
+    int first_psn;
+    int start;
+    int in_flight;
+    int unread;
+    int free_beats;
+    int packet_beats = (4096 + 2 * KEEP - 1) / KEEP;
+    for (int q = 0; q < 4; q++) begin
+      qp_pmtu_code[q] = 5;
+      qp_pmtu[q] = 4096;
+      qp_sq_log[q] = 4;
+    end
+    lat_min = 400;
+    lat_max = 700;
+
+    // one packet takes encapsulation about two read latencies
+    encap_gap = 2 * lat_max / packet_beats;
+    model_completion = 1'b0;
+    directed_start(4);
+
+    // four-packet Writes that start inside a beat, so every packet spans a
+    // 4 KB boundary and takes two reads
+    first_psn = ref_psn[0];
+    for (int q = 0; q < 4; q++) begin
+      for (int n = 0; n < 8; n++)
+        post_one(q, `BSR_WQE_WRITE, 16384, qp_data_base(q) + 64'(n) * 64'h1_0000 + 64'h144);
+    end
+    resend[0] = expected[0];
+    for (int q = 0; q < 4; q++) ring(q);
+
+    // wait, between two descriptors, for a full ring with QP 0 both in the
+    // ring and on the bus
+    start = cycle;
+    forever begin
+      @(negedge clk);
+      free_beats = int'(u_dut.u_pay.ring_free_reg);
+      in_flight = reads_in_flight(0);
+      unread = jobs_waiting(0);
+      if (free_beats < packet_beats && in_flight != 0 && unread != 0 && job_beat == 0 &&
+          cycle - start > 3000)
+        break;
+      if (cycle - start > 100000) begin
+        fail("the ring never filled with QP 0 packets unread and its reads in flight");
+        break;
+      end
+    end
+    $display("  ring has %0d free beats, QP %0d has %0d reads in flight and %0d descriptors unread",
+             free_beats, qp_qpn[0], in_flight, unread);
+
+    // hold encapsulation across the rewind for longer than any read takes
+    encap_hold = 1'b1;
+    body = '0;
+    body[`BSR_LB_REW_PSN] = 24'(first_psn);
+    body[`BSR_LB_REW_OFFSET] = 32'd0;
+    body[`BSR_LB_REW_SSN] = 24'd1;
+    body[`BSR_LB_REW_SQ_IDX] = 16'd0;
+    $display("  REWIND QP %0d to SSN 1 at PSN %06h", qp_qpn[0], 24'(first_psn));
+    send_local_item(0, `BSR_LK_REWIND, body);
+    repeat (3 * lat_max) @(posedge clk);
+    $display("  releasing encapsulation, %0d descriptors voided so far", voided);
+    encap_hold = 1'b0;
+
+    for (int q = 0; q < 4; q++) wait_left(q, 0, 200000, "ring rewind");
+    if (voided == 0) fail("no descriptor was voided by the rewind");
+    if (resend[0].size() != 0) fail("QP 0 never resent after the rewind");
+    $display("  %0d descriptors voided", voided);
+
+    // retire everything
+    for (int q = 0; q < 4; q++) begin
+      send_credit(q, posted[q], ref_psn[q]);
+      retired[q] = posted[q];
+      free_pending += posted[q];
+    end
+    directed_finish();
+  endtask
+
   task automatic run_directed(string name);
     $display("case %s", name);
     case (name)
       "advance_resend": case_advance_resend();
       "half_window": case_half_window();
       "pool_mid_message": case_pool_mid_message();
+      "ring_rewind": case_ring_rewind();
       default: fail({"unknown case ", name});
     endcase
     if (errors != 0) $display("TEST FAILED: %0d errors", errors);
