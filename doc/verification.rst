@@ -283,6 +283,94 @@ watched byte is checked against the model as above.
      - ``CTX_EVICT`` not zero on either side, every completion and byte as
        predicted, capture check
 
+Lossy link and go-back-N
+------------------------
+
+The following tests check recovery from lost, duplicated and corrupted
+frames. Each connection has retry count 7 and ACK timeout exponent 4 unless
+the row says otherwise. The capture check runs with ``--allow-recovery``, and
+every completion and watched byte is checked against the model as above.
+Each test prints the ``RETRANSMIT``, ``TIMEOUT``, ``NAK_SEQ_TX``, ``NAK_RX``,
+``RX_DUP``, ``RX_OOS`` and ``RX_BAD_ICRC`` counters of both sides.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Test
+     - Stimulus and checks
+     - Pass rule
+   * - ``top_lossy``
+     - Eight connections, IPv4 and IPv6, PMTU 256 to 4,096, twelve Sends,
+       Sends with Immediate, Writes and Writes with Immediate of up to 9,000
+       bytes each way on every one. Each link path drops 1% of frames,
+       duplicates 1% and corrupts the ICRC of 0.5%, from a fixed seed
+       (``+link_seed=N`` changes it).
+     - Every completion and byte as predicted, each receive CQE slot written
+       exactly once, ``RX_BAD_ICRC`` on each side equal to the corrupted
+       frames that the link delivered to it, ``QP_ERR`` and ``NAK_ERR_TX``
+       zero, at least one frame dropped, capture check
+   * - ``top_psn_wrap_lossy``
+     - As ``top_lossy`` with four connections whose start PSNs are within 8
+       of 2^24, messages of 600 to 5,000 bytes and PMTU 256 to 1,024
+     - As ``top_lossy``
+   * - ``top_lossy_directed``
+     - One connection, PMTU 1,024, one message from side a at a time with one
+       fault placed by frame index: the first packet of a three-packet Send
+       dropped, the middle packet of a three-packet Write dropped, the only
+       ACK of a Send with Immediate dropped, the first request of a Write
+       with Immediate dropped together with the NAK-sequence it draws, a Send
+       duplicated, and the ICRC of the first packet of a two-packet Send with
+       Immediate corrupted
+     - Every completion and byte as predicted after each case. Lost request:
+       ``RETRANSMIT`` counts on a (and ``NAK_SEQ_TX`` on b for the Write). Lost
+       ACK: a ``TIMEOUT`` and an ``RX_DUP``. Lost NAK: fewer NAKs received
+       than sent, and a ``TIMEOUT``. Duplicate: ``RX_DUP`` up by one and no
+       retry. Corrupted ICRC: ``RX_BAD_ICRC`` up by one and a rewind.
+       Capture check.
+   * - ``top_gbn_nak_mid``
+     - Scripted peer, PMTU 256, start PSN a few below 2^24. A Write of six
+       packets and a Write with Immediate of three. The peer sends a
+       NAK-sequence at the fourth packet of the first Write, acknowledges it,
+       then a NAK-sequence at the first packet of the second.
+     - Each resend starts at the NAK PSN with the model's packet (Write
+       Middle without RETH, then Write First with the RETH) and its payload
+       bytes, both WQEs complete, no frame for 40,000 cycles after the last
+       ACK, ``NAK_RX`` and ``RETRANSMIT`` 2, ``TIMEOUT`` 0
+   * - ``top_gbn_coalesced``
+     - Scripted peer, an SQ of two entries. A Write of six packets and a Send
+       of three. The peer sends a NAK-sequence at the third packet and, after
+       the first resent packet, one ACK at the Send's last PSN. A new Send is
+       then posted into the reused slot.
+     - Both WQEs complete on the ACK, any further resend continues in order
+       within the old range, the new Send goes out at the next PSN with its
+       own data, no frame for 45,000 cycles after its ACK, ``RETRANSMIT`` 1,
+       ``TIMEOUT`` 0
+   * - ``top_gbn_rnr``
+     - Scripted peer, RNR retry 7. One Send. A NAK-sequence first measures
+       the time from a NAK to the resent packet. The peer then sends RNR NAKs
+       with timer codes 4 (40 us) and 7 (120 us), and an ACK.
+     - Each resend comes no earlier than the code's delay and no later than
+       its delay rounded up to ticks of 1.024 us plus one tick, both plus the
+       measured resend time (within 64 cycles). ``RNR_RX`` 2, ``TIMEOUT`` 0,
+       ``QP_ERR`` 0.
+   * - ``top_gbn_retry_exhausted``
+     - Scripted peer, retry count 1. Five WQEs, of which the peer
+       acknowledges the first two and then answers nothing.
+     - The first two complete successfully, the third with status 12 and
+       the rest with status 5, in posting order. The resend starts no earlier
+       than the ACK timeout after the ACK, exactly one round of resends is
+       sent, no frame follows the error, ``QP_ERR`` 1 and ``RETRANSMIT`` 1.
+
+``top_gbn_flush_after_err`` runs ``top_gbn_retry_exhausted`` with
+``+flush_after_err``, which then posts one more WQE to the QP in ERR and
+expects it to complete with status 5 and no packet.
+
+``top_gbn_resend_budget`` runs ``top_gbn_nak_mid`` with ``+check_budget``,
+which also fails when the first resent packet leaves more than 150 cycles plus
+one host read latency (and 32 cycles of transit) after the NAK reaches the
+engine.
+
 ``top_worked_example`` is a known failure until RDMA Read is built.
 
 Running a test

@@ -326,6 +326,12 @@ module bsr_host #(
   endtask
 
   // Context in host memory, as firmware writes it for a new QP
+  function automatic bit [7:0] ipv4_mapped_byte(input bit [31:0] address, input int index);
+    if (index >= 12) return address[31-8*(index-12)-:8];
+    if (index >= 10) return 8'hFF;
+    return 8'h00;
+  endfunction
+
   task automatic create_qp(input qp_cfg_t cfg);
     longint unsigned ctx;
     qp_rings_t r;
@@ -351,8 +357,9 @@ module bsr_host #(
     {c[`BSR_CTX_FLOWLABEL + 2], c[`BSR_CTX_FLOWLABEL + 1], c[`BSR_CTX_FLOWLABEL]} = {4'd0, cfg.flow_label};
     {c[`BSR_CTX_UDP_SPORT + 1], c[`BSR_CTX_UDP_SPORT]} = cfg.udp_sport;
     for (int i = 0; i < 16; i++) begin
-      c[`BSR_CTX_SIP + i] = cfg.ipv6 ? cfg.sip[127 - 8 * i -: 8] : (i < 4 ? cfg.sip[31 - 8 * i -: 8] : 8'h00);
-      c[`BSR_CTX_DIP + i] = cfg.ipv6 ? cfg.dip[127 - 8 * i -: 8] : (i < 4 ? cfg.dip[31 - 8 * i -: 8] : 8'h00);
+      // IPv4 addresses are stored in their IPv4-mapped form, ::ffff:a.b.c.d
+      c[`BSR_CTX_SIP + i] = cfg.ipv6 ? cfg.sip[127 - 8 * i -: 8] : ipv4_mapped_byte(cfg.sip[31:0], i);
+      c[`BSR_CTX_DIP + i] = cfg.ipv6 ? cfg.dip[127 - 8 * i -: 8] : ipv4_mapped_byte(cfg.dip[31:0], i);
     end
     for (int i = 0; i < 3; i++) begin
       c[`BSR_CTX_REMOTE_QPN + i] = cfg.remote_qpn[8 * i +: 8];

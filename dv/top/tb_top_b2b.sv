@@ -1306,6 +1306,202 @@ module tb_top_b2b;
       fail($sformatf("CTX_EVICT is %0d and %0d, so no context was written back", evict[0], evict[1]));
   endtask
 
+  // Corrupted frames that reached the far side, duplicates counted twice
+  function automatic int unsigned corrupted_arrivals(int side_from);
+    int unsigned n = 0;
+    string fates[$];
+    if (side_from == 0) fates = u_link.a2b.fate_log;
+    else fates = u_link.b2a.fate_log;
+    foreach (fates[k]) begin
+      if (fates[k].len() < 7 || fates[k].substr(0, 6) != "corrupt") continue;
+      n += 1;
+      for (int c = 0; c + 4 <= fates[k].len(); c++)
+        if (fates[k].substr(c, c + 3) == "+dup") n += 1;
+    end
+    return n;
+  endfunction
+
+  function automatic void note_link();
+    note($sformatf("link a>b: %0d frames, %0d dropped, %0d duplicated, %0d corrupted", u_link.a2b.frames_in,
+                   u_link.a2b.dropped, u_link.a2b.duplicated, u_link.a2b.corrupted));
+    note($sformatf("link b>a: %0d frames, %0d dropped, %0d duplicated, %0d corrupted", u_link.b2a.frames_in,
+                   u_link.b2a.dropped, u_link.b2a.duplicated, u_link.b2a.corrupted));
+  endfunction
+
+  // Recovery counters, bad ICRC counts against the link and no QP in ERR
+  task automatic check_recovery(input bit [31:0] stat[2][`BSR_STAT_NUM]);
+    for (int side = 0; side < 2; side++) begin
+      int unsigned bad;
+      bad = corrupted_arrivals(1 - side);
+      note($sformatf("side %0d: RETRANSMIT %0d TIMEOUT %0d NAK_SEQ_TX %0d NAK_RX %0d RNR_RX %0d RX_DUP %0d RX_OOS %0d RX_BAD_ICRC %0d",
+                     side, stat[side][`BSR_STAT_RETRANSMIT], stat[side][`BSR_STAT_TIMEOUT],
+                     stat[side][`BSR_STAT_NAK_SEQ_TX], stat[side][`BSR_STAT_NAK_RX], stat[side][`BSR_STAT_RNR_RX],
+                     stat[side][`BSR_STAT_RX_DUP], stat[side][`BSR_STAT_RX_OOS], stat[side][`BSR_STAT_RX_BAD_ICRC]));
+      if (stat[side][`BSR_STAT_RX_BAD_ICRC] != bad)
+        fail($sformatf("side %0d RX_BAD_ICRC %0d, the link corrupted %0d frames to it", side,
+                       stat[side][`BSR_STAT_RX_BAD_ICRC], bad));
+      if (stat[side][`BSR_STAT_QP_ERR] != 0) fail($sformatf("side %0d QP_ERR %0d", side, stat[side][`BSR_STAT_QP_ERR]));
+      if (stat[side][`BSR_STAT_NAK_ERR_TX] != 0) fail($sformatf("side %0d sent error NAKs", side));
+    end
+  endtask
+
+  // Mixed traffic over a link that drops, duplicates and corrupts frames
+  task automatic test_lossy(input bit near_wrap);
+    traffic_t t;
+    bit [31:0] stat[2][`BSR_STAT_NUM];
+    int unsigned seed = 1;
+    int unsigned sends[2];
+    void'($value$plusargs("link_seed=%d", seed));
+    u_link.a2b.reseed(seed);
+    u_link.b2a.reseed(seed * 7 + 3);
+    u_link.a2b.set_rates(10000, 10000, 5000, 0);
+    u_link.b2a.set_rates(10000, 10000, 5000, 0);
+    t = traffic_default();
+    t.nqp = near_wrap ? 4 : 8;
+    t.msgs = near_wrap ? 10 : 12;
+    t.min_len = near_wrap ? 600 : 0;
+    t.max_len = near_wrap ? 5000 : 9000;
+    t.ops = 4'b1111;
+    t.pmtu_lo = `BSR_PMTU_256;
+    t.pmtu_hi = near_wrap ? `BSR_PMTU_1024 : `BSR_PMTU_4096;
+    t.psn_near_wrap = near_wrap;
+    t.ipv6_mix = 1;
+    t.signal_pct = 60;
+    setup_side(0);
+    setup_side(1);
+    for (int unsigned i = 0; i < t.nqp; i++) begin
+      bit [23:0] psn_a;
+      bit [23:0] psn_b;
+      psn_a = near_wrap ? 24'hFFFFFF - ($urandom % 8) : $urandom;
+      psn_b = near_wrap ? 24'hFFFFFF - ($urandom % 8) : $urandom;
+      connect(i, t, rand_range(t.pmtu_lo, t.pmtu_hi), psn_a, psn_b);
+    end
+    for (int unsigned i = 0; i < t.nqp; i++) begin
+      make_messages(0, i, t);
+      make_messages(1, i, t);
+    end
+    count_cq_writes(0, RECV_CQN);
+    count_cq_writes(1, RECV_CQN);
+    for (int side = 0; side < 2; side++) begin
+      rq_wqe_t side_recvs[int unsigned][$];
+      side_recvs = recv_list[side];
+      sends[side] = 0;
+      foreach (side_recvs[qpn]) sends[side] += side_recvs[qpn].size();
+    end
+    post_all(1);
+    drain(4000);
+    check_memory();
+    note_link();
+    read_stats(0, stat[0]);
+    read_stats(1, stat[1]);
+    note($sformatf("side a:%s", stat_line(stat[0])));
+    note($sformatf("side b:%s", stat_line(stat[1])));
+    check_recovery(stat);
+
+    // Every receive WQE consumed once: one CQE slot each, no other slot written
+    check_cqe_slots(0, RECV_CQN, sends[0]);
+    check_cqe_slots(1, RECV_CQN, sends[1]);
+    if (u_link.a2b.dropped + u_link.b2a.dropped == 0) fail("the link dropped nothing");
+    check_capture(1);
+  endtask
+
+  // One message of one kind and length from a to b, with faults set by the caller
+  task automatic directed_message(input string what, input int unsigned op, input int unsigned len,
+                                  output bit [31:0] delta[2][`BSR_STAT_NUM]);
+    traffic_t one;
+    bit [31:0] start[2][`BSR_STAT_NUM];
+    bit [31:0] finish[2][`BSR_STAT_NUM];
+    read_stats(0, start[0]);
+    read_stats(1, start[1]);
+    one = traffic_default();
+    one.msgs = 1;
+    one.min_len = len;
+    one.max_len = len;
+    one.ops = 4'b0001 << op;
+    one.unaligned = 1;
+    send_list[0].delete();
+    recv_list[1].delete();
+    make_messages(0, 0, one);
+    post_all(0);
+    drain(3000);
+    read_stats(0, finish[0]);
+    read_stats(1, finish[1]);
+    for (int side = 0; side < 2; side++)
+      for (int k = 0; k < `BSR_STAT_NUM; k++) delta[side][k] = finish[side][k] - start[side][k];
+    note($sformatf("%s: a RETRANSMIT +%0d TIMEOUT +%0d NAK_RX +%0d RX_RSP +%0d, b NAK_SEQ_TX +%0d RX_DUP +%0d RX_OOS +%0d RX_BAD_ICRC +%0d TX_RSP +%0d",
+                   what, delta[0][`BSR_STAT_RETRANSMIT], delta[0][`BSR_STAT_TIMEOUT],
+                   delta[0][`BSR_STAT_NAK_RX], delta[0][`BSR_STAT_RX_RSP], delta[1][`BSR_STAT_NAK_SEQ_TX],
+                   delta[1][`BSR_STAT_RX_DUP], delta[1][`BSR_STAT_RX_OOS], delta[1][`BSR_STAT_RX_BAD_ICRC],
+                   delta[1][`BSR_STAT_TX_RSP]));
+    if (model.pending_cqes() != 0) fail($sformatf("%s: %0d completions missing", what, model.pending_cqes()));
+  endtask
+
+  // Faults placed on chosen frames, one message at a time
+  task automatic test_lossy_directed();
+    traffic_t t;
+    bit [31:0] d[2][`BSR_STAT_NUM];
+    int unsigned base_a;
+    int unsigned base_b;
+    t = traffic_default();
+    t.msgs = 16;
+    setup_side(0);
+    setup_side(1);
+    connect(0, t, `BSR_PMTU_1024, $urandom, $urandom);
+
+    // Lose the first packet of a three-packet Send
+    base_a = u_link.a2b.frames_in;
+    u_link.a2b.drop_frame(base_a);
+    directed_message("first packet of a Send dropped", `BSR_WQE_SEND, 3000, d);
+    if (d[0][`BSR_STAT_RETRANSMIT] == 0) fail("Send: no rewind after its first packet was lost");
+
+    // Lose the middle packet of a three-packet Write
+    base_a = u_link.a2b.frames_in;
+    u_link.a2b.drop_frame(base_a + 1);
+    directed_message("middle packet of a Write dropped", `BSR_WQE_WRITE, 2500, d);
+    if (d[0][`BSR_STAT_RETRANSMIT] == 0) fail("Write: no rewind after its middle packet was lost");
+    if (d[1][`BSR_STAT_NAK_SEQ_TX] == 0) fail("Write: no NAK-sequence for the packet after the gap");
+
+    // Lose the only ACK of a one-packet Send
+    base_b = u_link.b2a.frames_in;
+    u_link.b2a.drop_frame(base_b);
+    directed_message("ACK dropped", `BSR_WQE_SEND_IMM, 700, d);
+    if (d[1][`BSR_STAT_TX_RSP] != d[0][`BSR_STAT_RX_RSP] + 1 || d[1][`BSR_STAT_NAK_SEQ_TX] != 0)
+      fail("ACK case: the dropped frame was not the ACK");
+    if (d[0][`BSR_STAT_TIMEOUT] == 0) fail("ACK case: no timeout after the lost ACK");
+    if (d[1][`BSR_STAT_RX_DUP] == 0) fail("ACK case: the resent request was not seen as a duplicate");
+
+    // Lose the first request and the NAK-sequence that the second one draws
+    base_a = u_link.a2b.frames_in;
+    base_b = u_link.b2a.frames_in;
+    u_link.a2b.drop_frame(base_a);
+    u_link.b2a.drop_frame(base_b);
+    directed_message("NAK-sequence dropped", `BSR_WQE_WRITE_IMM, 3000, d);
+    if (d[1][`BSR_STAT_NAK_SEQ_TX] == 0 || d[0][`BSR_STAT_NAK_RX] >= d[1][`BSR_STAT_NAK_SEQ_TX])
+      fail("NAK case: the dropped response was not a NAK-sequence");
+    if (d[0][`BSR_STAT_TIMEOUT] == 0) fail("NAK case: no timeout after the lost NAK");
+
+    // Deliver a request twice
+    base_a = u_link.a2b.frames_in;
+    u_link.a2b.dup_frame(base_a);
+    directed_message("request duplicated", `BSR_WQE_SEND, 500, d);
+    if (d[1][`BSR_STAT_RX_DUP] != 1) fail($sformatf("duplicate case: RX_DUP +%0d, expected 1", d[1][`BSR_STAT_RX_DUP]));
+    if (d[0][`BSR_STAT_RETRANSMIT] + d[0][`BSR_STAT_TIMEOUT] != 0) fail("duplicate case: the requester retried");
+
+    // Corrupt the ICRC of the first packet of a two-packet Send
+    base_a = u_link.a2b.frames_in;
+    u_link.a2b.corrupt_frame(base_a);
+    directed_message("request ICRC corrupted", `BSR_WQE_SEND_IMM, 1500, d);
+    if (d[1][`BSR_STAT_RX_BAD_ICRC] != 1)
+      fail($sformatf("ICRC case: RX_BAD_ICRC +%0d, expected 1", d[1][`BSR_STAT_RX_BAD_ICRC]));
+    if (d[0][`BSR_STAT_RETRANSMIT] == 0) fail("ICRC case: no rewind after the corrupted packet");
+
+    model.acknowledge_everything();
+    check_memory();
+    note_link();
+    note_stats("after the cases");
+    check_capture(1);
+  endtask
+
   // Test sequence
   initial begin
     #0;
@@ -1329,6 +1525,9 @@ module tb_top_b2b;
       "top_rq_late": test_rq_late();
       "top_rnr": test_rnr();
       "top_evict": test_evict();
+      "top_lossy": test_lossy(0);
+      "top_lossy_directed": test_lossy_directed();
+      "top_psn_wrap_lossy": test_lossy(1);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (u_a.u_host.errors + u_b.u_host.errors != 0)

@@ -407,6 +407,367 @@ module tb_top_peer;
     if (stat[`BSR_STAT_RX_BAD_ICRC] != 0) fail("frames with a bad ICRC");
   endtask
 
+  // Go-back-N cases share one QP with a short ACK timeout
+  localparam int unsigned GBN_QPN = 16'h0060;
+  localparam int unsigned GBN_PEER_QPN = 16'h00A0;
+  localparam real         TICK_CYCLES = 491.52;
+
+  typedef bit [31:0] stat_vec_t[`BSR_STAT_NUM];
+
+  bytes_t      gbn_payload[$];
+
+  task automatic gbn_setup(input int unsigned retry, input int unsigned sq_log, output qp_cfg_t cfg);
+    setup();
+    cfg = peer_cfg(GBN_QPN, GBN_PEER_QPN);
+    cfg.pmtu_code = `BSR_PMTU_256;
+    cfg.sq_psn = 24'hFFFFFF - 24'd2 - ($urandom % 4);
+    cfg.ack_timeout = 4;
+    cfg.retry = retry;
+    cfg.rnr_retry = 7;
+    cfg.min_rnr = 4;
+    cfg.sq_log = sq_log;
+    u_dut.u_host.create_qp(cfg);
+    model.add_qp(0, cfg);
+
+    note($sformatf("QP %h, start PSN %h, retry %0d, ACK timeout exponent 4", GBN_QPN, cfg.sq_psn, retry));
+  endtask
+
+  // Post one signaled WQE; the model gives its packets, the test keeps their payloads
+  function automatic void gbn_post(int unsigned op, int unsigned len, bit [63:0] wr_id);
+    sq_wqe_t w;
+    longint unsigned src;
+    bytes_t data;
+    int unsigned first;
+    int unsigned pmtu;
+    w = '{default: '0};
+    w.opcode = op;
+    w.len = len;
+    w.wr_id = wr_id;
+    w.imm = $urandom;
+    w.flags[`BSR_WQE_FLAG_SIGNALED] = 1;
+    src = u_dut.u_host.alloc_data(len, $urandom % 16);
+    data = random_bytes(len);
+    u_dut.u_host.load(src, data);
+    model.load(0, src, data);
+    w.laddr = u_dut.u_host.data_va(src);
+    w.lkey = mr_key;
+    if (op == `BSR_WQE_WRITE || op == `BSR_WQE_WRITE_IMM) begin
+      w.raddr = 64'h0000_7A00_0000_0000 + $urandom % 4096;
+      w.rkey = 32'h0000_5A11;
+    end
+    first = model.pkts.size();
+    u_dut.u_host.post_send(GBN_QPN, w);
+    model.post_send(0, GBN_QPN, w);
+    pmtu = pmtu_bytes(`BSR_PMTU_256);
+    for (int unsigned k = first; k < model.pkts.size(); k++) begin
+      bytes_t slice;
+      for (int unsigned i = 0; i < model.pkts[k].payload_len; i++) slice.push_back(data[(k - first) * pmtu + i]);
+      gbn_payload.push_back(slice);
+    end
+  endfunction
+
+  function automatic int gbn_index(bit [23:0] psn);
+    foreach (model.pkts[k]) if (model.pkts[k].psn == psn) return k;
+    return -1;
+  endfunction
+
+  // Take the engine's next frame and check it against the model's packet at this PSN
+  task automatic gbn_expect(input string what, input bit [23:0] psn, input int unsigned timeout_cycles,
+                            output longint unsigned at_cycle, output bit ok);
+    bsr_tb_frame f;
+    int k;
+    int errors_before;
+    ok = 0;
+    at_cycle = 0;
+    k = gbn_index(psn);
+    u_link.a2b.take(f, timeout_cycles);
+    if (f == null) begin
+      fail($sformatf("%s: no frame within %0d cycles, expected PSN %h", what, timeout_cycles, psn));
+      return;
+    end
+    at_cycle = cycle;
+    if (k < 0) begin
+      fail($sformatf("%s: PSN %h is not a model packet", what, psn));
+      return;
+    end
+    errors_before = errors;
+    check_request(f, model.pkts[k], gbn_payload[k]);
+    note($sformatf("%s: %s", what, roce_summary(f.data)));
+    ok = errors == errors_before;
+  endtask
+
+  // The peer answers with an ACK, NAK-sequence or RNR NAK
+  function automatic void gbn_respond(string what, bit [7:0] syndrome, bit [23:0] psn, bit [23:0] msn);
+    roce_hdr_t h;
+    bytes_t none;
+    h = peer_header(GBN_QPN, OP_ACKNOWLEDGE, psn);
+    h.syndrome = syndrome;
+    h.msn = msn;
+    u_link.b2a.inject(build_roce(h, none));
+    note($sformatf("peer sends %s: syndrome %02h psn %h msn %0d", what, syndrome, psn, msn));
+    if (syndrome[7:5] == 3'b000) void'(model.acknowledge(0, GBN_QPN, psn, msn));
+    else void'(model.acknowledge(0, GBN_QPN, psn - 24'd1, msn));
+  endfunction
+
+  task automatic gbn_stats(output stat_vec_t stat);
+    for (int k = 0; k < `BSR_STAT_NUM; k++) u_dut.u_host.read_stat(k, stat[k]);
+  endtask
+
+  // Completions with a limit that allows for timeouts
+  task automatic gbn_completions(input string step, input int unsigned limit, input int unsigned quiet_cycles);
+    int unsigned waited = 0;
+    while (model.pending_cqes() != 0 && waited < limit) begin
+      repeat (64) @(posedge clk);
+      waited += 64;
+      poll(SEND_CQN);
+    end
+    if (model.pending_cqes() != 0)
+      fail($sformatf("%s: %0d completions missing after %0d cycles", step, model.pending_cqes(), waited));
+    repeat (quiet_cycles) @(posedge clk);
+    poll(SEND_CQN);
+    poll(RECV_CQN);
+    note($sformatf("%s: %0d completions so far", step, completions));
+  endtask
+
+  // Nothing more on the wire for a while
+  task automatic gbn_quiet(input string step, input int unsigned cycles);
+    bsr_tb_frame f;
+    u_link.a2b.take(f, cycles);
+    if (f != null) fail($sformatf("%s: engine sent %s", step, roce_summary(f.data)));
+    else note($sformatf("%s: no frame for %0d cycles", step, cycles));
+  endtask
+
+  // A NAK-sequence inside a Write and at the first PSN of another
+  task automatic test_gbn_nak_mid();
+    qp_cfg_t cfg;
+    longint unsigned at;
+    longint unsigned sent_at;
+    bit ok;
+    bit [23:0] s;
+    stat_vec_t stat;
+    gbn_setup(7, 4, cfg);
+    s = cfg.sq_psn;
+    gbn_post(`BSR_WQE_WRITE, 1500, 64'hAA01);
+    gbn_post(`BSR_WQE_WRITE_IMM, 700, 64'hAA02);
+    u_dut.u_host.ring_sq(GBN_QPN);
+    note($sformatf("Write of 6 packets from PSN %h, Write with Immediate of 3 from %h", s, s + 24'd6));
+    for (int k = 0; k < 9; k++) gbn_expect("first pass", s + k, 20000, at, ok);
+
+    // NAK in the middle of the first Write: resend from its fourth packet, a Write Middle
+    gbn_respond("NAK-sequence", 8'h60, s + 24'd3, 0);
+    sent_at = cycle;
+    gbn_expect("first resent packet", s + 24'd3, 20000, at, ok);
+    if (ok && model.pkts[gbn_index(s + 24'd3)].opcode != OP_WRITE_MIDDLE) fail("model packet is not a Write Middle");
+    note($sformatf("NAK to first resent packet: %0d cycles, budget %0d plus transit", at - sent_at,
+                   150 + u_dut.u_host.u_mem.read_latency));
+    if ($test$plusargs("check_budget") && at - sent_at > 150 + u_dut.u_host.u_mem.read_latency + 32)
+      fail($sformatf("first resent packet %0d cycles after the NAK, budget 150 plus %0d of host read latency",
+                     at - sent_at, u_dut.u_host.u_mem.read_latency));
+    for (int k = 4; k < 9; k++) gbn_expect("resend", s + k, 20000, at, ok);
+
+    // The first Write completes; NAK at the second's first PSN resends its Write First with the RETH
+    gbn_respond("ACK", 8'h00, s + 24'd5, 1);
+    gbn_completions("after the ACK of the first Write", 20000, 500);
+    gbn_respond("NAK-sequence", 8'h60, s + 24'd6, 1);
+    gbn_expect("first resent packet of the second Write", s + 24'd6, 20000, at, ok);
+    for (int k = 7; k < 9; k++) gbn_expect("resend", s + k, 20000, at, ok);
+    gbn_respond("ACK", 8'h00, s + 24'd8, 2);
+    gbn_completions("after the last ACK", 20000, 500);
+    gbn_quiet("after the last ACK", 40000);
+
+    gbn_stats(stat);
+    note($sformatf("counters:%s", stat_line(stat)));
+    if (stat[`BSR_STAT_NAK_RX] != 2) fail($sformatf("NAK_RX %0d, expected 2", stat[`BSR_STAT_NAK_RX]));
+    if (stat[`BSR_STAT_RETRANSMIT] != 2) fail($sformatf("RETRANSMIT %0d, expected 2", stat[`BSR_STAT_RETRANSMIT]));
+    if (stat[`BSR_STAT_TIMEOUT] != 0) fail($sformatf("TIMEOUT %0d, expected 0", stat[`BSR_STAT_TIMEOUT]));
+  endtask
+
+  // After a rewind, one coalesced ACK past the NAK PSN retires everything
+  task automatic test_gbn_coalesced();
+    qp_cfg_t cfg;
+    longint unsigned at;
+    bit ok;
+    bit [23:0] s;
+    bit [23:0] last_psn;
+    stat_vec_t stat;
+    bsr_tb_frame f;
+    gbn_setup(7, 1, cfg);
+    s = cfg.sq_psn;
+    gbn_post(`BSR_WQE_WRITE, 1500, 64'hBB01);
+    gbn_post(`BSR_WQE_SEND, 600, 64'hBB02);
+    u_dut.u_host.ring_sq(GBN_QPN);
+    note($sformatf("Write of 6 packets from PSN %h, Send of 3 from %h, SQ of 2 entries", s, s + 24'd6));
+    for (int k = 0; k < 9; k++) gbn_expect("first pass", s + k, 20000, at, ok);
+
+    // Rewind to the third packet, then acknowledge both messages after one resent packet
+    gbn_respond("NAK-sequence", 8'h60, s + 24'd2, 0);
+    gbn_expect("first resent packet", s + 24'd2, 20000, at, ok);
+    gbn_respond("coalesced ACK", 8'h00, s + 24'd8, 2);
+    gbn_completions("after the coalesced ACK", 20000, 0);
+
+    // Resends already under way may still arrive, in order and within the old range
+    last_psn = s + 24'd2;
+    forever begin
+      int k;
+      roce_hdr_t h;
+      bytes_t payload;
+      string reason;
+      u_link.a2b.take(f, 3000);
+      if (f == null) break;
+      if (!parse_roce(f.data, h, payload, reason)) begin
+        fail($sformatf("engine frame is not RoCEv2: %s", reason));
+        continue;
+      end
+      k = gbn_index(h.psn);
+      if (k < 0 || !psn_le(h.psn, s + 24'd8) || h.psn != last_psn + 24'd1) begin
+        fail($sformatf("after the coalesced ACK the engine sent %s", roce_summary(f.data)));
+        continue;
+      end
+      check_request(f, model.pkts[k], gbn_payload[k]);
+      note($sformatf("late resend: %s", roce_summary(f.data)));
+      last_psn = h.psn;
+    end
+
+    // A new WQE in a reused slot goes out at the next PSN with its own data
+    gbn_post(`BSR_WQE_SEND, 100, 64'hBB03);
+    u_dut.u_host.ring_sq(GBN_QPN);
+    gbn_expect("new Send in a reused slot", s + 24'd9, 20000, at, ok);
+    gbn_respond("ACK", 8'h00, s + 24'd9, 3);
+    gbn_completions("after the ACK of the new Send", 20000, 500);
+    gbn_quiet("no further retry", 45000);
+
+    gbn_stats(stat);
+    note($sformatf("counters:%s", stat_line(stat)));
+    if (stat[`BSR_STAT_RETRANSMIT] != 1) fail($sformatf("RETRANSMIT %0d, expected 1", stat[`BSR_STAT_RETRANSMIT]));
+    if (stat[`BSR_STAT_TIMEOUT] != 0) fail($sformatf("TIMEOUT %0d, expected 0", stat[`BSR_STAT_TIMEOUT]));
+    if (stat[`BSR_STAT_QP_ERR] != 0) fail("the QP went to ERR");
+  endtask
+
+  // RNR delay of a timer code in microseconds (InfiniBand RNR NAK timer field)
+  function automatic real rnr_delay_us(int unsigned code);
+    real table_ms[32] = '{655.36, 0.01, 0.02, 0.03, 0.04, 0.06, 0.08, 0.12, 0.16, 0.24, 0.32, 0.48, 0.64,
+                          0.96, 1.28, 1.92, 2.56, 3.84, 5.12, 7.68, 10.24, 15.36, 20.48, 30.72, 40.96,
+                          61.44, 81.92, 122.88, 163.84, 245.76, 327.68, 491.52};
+    return table_ms[code] * 1000.0;
+  endfunction
+
+  // RNR NAKs with two timer codes: the engine waits each out and resends
+  task automatic test_gbn_rnr();
+    qp_cfg_t cfg;
+    longint unsigned at;
+    longint unsigned sent_at;
+    bit ok;
+    bit [23:0] s;
+    stat_vec_t stat;
+    int unsigned codes[2] = '{4, 7};
+    longint unsigned resend_cycles;
+    gbn_setup(7, 4, cfg);
+    s = cfg.sq_psn;
+    gbn_post(`BSR_WQE_SEND, 200, 64'hCC01);
+    u_dut.u_host.ring_sq(GBN_QPN);
+    gbn_expect("Send", s, 20000, at, ok);
+
+    // Measure the rewind to resend time with a NAK-sequence, so that the waits below are timer alone
+    gbn_respond("NAK-sequence", 8'h60, s, 0);
+    sent_at = cycle;
+    gbn_expect("resend after the NAK", s, 20000, at, ok);
+    resend_cycles = at - sent_at;
+    note($sformatf("NAK to resend: %0d cycles", resend_cycles));
+
+    foreach (codes[n]) begin
+      real delay_cycles;
+      int unsigned ticks;
+      real low;
+      real high;
+      delay_cycles = rnr_delay_us(codes[n]) * 480.0;
+      ticks = $ceil(rnr_delay_us(codes[n]) / 1.024);
+      low = delay_cycles + resend_cycles - 64;
+      high = (ticks + 1) * TICK_CYCLES + resend_cycles + 64;
+      gbn_respond($sformatf("RNR NAK with timer code %0d", codes[n]), 8'h20 | codes[n], s, 0);
+      sent_at = cycle;
+      gbn_expect("resend after the RNR wait", s, 200000, at, ok);
+      note($sformatf("RNR code %0d (%0.2f us, %0d ticks): resent after %0d cycles, allowed %0.0f to %0.0f",
+                     codes[n], rnr_delay_us(codes[n]), ticks, at - sent_at, low, high));
+      if (at != 0 && (real'(at - sent_at) < low || real'(at - sent_at) > high))
+        fail($sformatf("RNR wait of %0d cycles for code %0d is outside %0.0f to %0.0f", at - sent_at, codes[n],
+                       low, high));
+    end
+    gbn_respond("ACK", 8'h00, s, 1);
+    gbn_completions("after the ACK", 20000, 500);
+    gbn_quiet("after the ACK", 40000);
+
+    gbn_stats(stat);
+    note($sformatf("counters:%s", stat_line(stat)));
+    if (stat[`BSR_STAT_RNR_RX] != 2) fail($sformatf("RNR_RX %0d, expected 2", stat[`BSR_STAT_RNR_RX]));
+    if (stat[`BSR_STAT_NAK_RX] != 1) fail($sformatf("NAK_RX %0d, expected 1", stat[`BSR_STAT_NAK_RX]));
+    if (stat[`BSR_STAT_TIMEOUT] != 0) fail($sformatf("TIMEOUT %0d, expected 0", stat[`BSR_STAT_TIMEOUT]));
+    if (stat[`BSR_STAT_QP_ERR] != 0) fail("the QP went to ERR");
+  endtask
+
+  // Retry count 1: two WQEs acknowledged, then silence until the retries run out
+  task automatic test_gbn_retry_exhausted();
+    qp_cfg_t cfg;
+    longint unsigned at;
+    longint unsigned acked_at;
+    bit ok;
+    bit [23:0] s;
+    stat_vec_t stat;
+    bsr_tb_frame f;
+    int unsigned resent = 0;
+    real timeout_cycles;
+    cqe_t c;
+    gbn_setup(1, 4, cfg);
+    s = cfg.sq_psn;
+    timeout_cycles = 4.096 * 16.0 * 480.0;
+    gbn_post(`BSR_WQE_SEND, 100, 64'hDD01);
+    gbn_post(`BSR_WQE_WRITE, 200, 64'hDD02);
+    gbn_post(`BSR_WQE_SEND_IMM, 150, 64'hDD03);
+    gbn_post(`BSR_WQE_WRITE_IMM, 50, 64'hDD04);
+    gbn_post(`BSR_WQE_SEND, 0, 64'hDD05);
+    u_dut.u_host.ring_sq(GBN_QPN);
+    for (int k = 0; k < 5; k++) gbn_expect("first pass", s + k, 20000, at, ok);
+    gbn_respond("ACK of the first two", 8'h00, s + 24'd1, 2);
+    acked_at = cycle;
+    gbn_completions("after the ACK", 20000, 0);
+
+    // One timeout resends the rest, the next one exhausts the retry count
+    gbn_expect("resend after the timeout", s + 24'd2, 200000, at, ok);
+    note($sformatf("first resend %0d cycles after the ACK, timeout %0.0f cycles", at - acked_at, timeout_cycles));
+    if (at != 0 && real'(at - acked_at) < timeout_cycles) fail("the ACK timeout fired early");
+    for (int k = 3; k < 5; k++) gbn_expect("resend", s + k, 20000, at, ok);
+    model.fail_wqe(0, GBN_QPN, 3, `BSR_ST_RETRY_EXC_ERR);
+    gbn_completions("after the retries ran out", 200000, 2000);
+    u_link.a2b.take(f, 10);
+    if (f != null) fail($sformatf("engine sent %s after the error", roce_summary(f.data)));
+
+    // A WQE posted to the QP in ERR is flushed without a packet
+    if (!$test$plusargs("flush_after_err")) begin
+      gbn_stats(stat);
+      note($sformatf("counters:%s", stat_line(stat)));
+      if (stat[`BSR_STAT_QP_ERR] != 1) fail($sformatf("QP_ERR %0d, expected 1", stat[`BSR_STAT_QP_ERR]));
+      if (stat[`BSR_STAT_RETRANSMIT] != 1) fail($sformatf("RETRANSMIT %0d, expected 1", stat[`BSR_STAT_RETRANSMIT]));
+      return;
+    end
+    gbn_post(`BSR_WQE_SEND, 64, 64'hDD06);
+    void'(model.pkts.pop_back());
+    c = '{default: '0};
+    c.wr_id = 64'hDD06;
+    c.qpn = GBN_QPN;
+    c.status = `BSR_ST_WR_FLUSH_ERR;
+    c.wqe_idx = 5;
+    c.idx_log = 4;
+    c.check_wr_id = 1;
+    model.expect_cqe(0, GBN_QPN, 0, c);
+    u_dut.u_host.ring_sq(GBN_QPN);
+    gbn_completions("after a doorbell in ERR", 20000, 500);
+    gbn_quiet("after the flush", 2000);
+
+    gbn_stats(stat);
+    note($sformatf("counters:%s", stat_line(stat)));
+    if (stat[`BSR_STAT_QP_ERR] != 1) fail($sformatf("QP_ERR %0d, expected 1", stat[`BSR_STAT_QP_ERR]));
+    if (stat[`BSR_STAT_RETRANSMIT] != 1) fail($sformatf("RETRANSMIT %0d, expected 1", stat[`BSR_STAT_RETRANSMIT]));
+  endtask
+
   initial begin
     #0;
     model = new();
@@ -418,6 +779,10 @@ module tb_top_peer;
     case (test_name)
       "top_worked_example": test_worked_example();
       "top_min_frames": test_min_frames();
+      "top_gbn_nak_mid": test_gbn_nak_mid();
+      "top_gbn_coalesced": test_gbn_coalesced();
+      "top_gbn_rnr": test_gbn_rnr();
+      "top_gbn_retry_exhausted": test_gbn_retry_exhausted();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (u_dut.u_host.errors != 0) fail($sformatf("%0d register access errors", u_dut.u_host.errors));
