@@ -28,7 +28,8 @@ Features not built
        it, because its flush engine needs the SQ base, size, send CQN and
        producer index of the QP, which no unit supplies to it yet. Records
        already in flight are flushed by ``bsr_req_comp``. WQEs posted after a
-       QP enters ERR get no flush completion.
+       QP enters ERR get no flush completion (``top_gbn_flush_after_err``,
+       marked ``xfail``).
    * - Pacing
      - ``bsr_cc`` computes the rate and the pacing wait, but its query port is
        not connected to ``bsr_req_tx`` and the scheduler has no pacing
@@ -69,8 +70,10 @@ Missed targets and failing tests
        Send needs one beat for its WQE and one for its payload. Measured by
        ``req_tx_small_rate`` and ``req_tx_zero_rate``.
    * - NAK to first retransmitted packet within 150 cycles plus one host read
-       latency
-     - Not yet measured.
+       latency (630 cycles at a 480-cycle latency)
+     - Measured at 1,075 cycles by ``top_gbn_resend_budget`` (PMTU 256, a
+       NAK-sequence inside a six-packet Write), close to two host read
+       latencies. Marked ``xfail``.
    * - Timing at 480 MHz for the whole top
      - Every unit meets 2,083 ps on its own at the slow corner. The whole top
        has not been re-synthesized since the worst paths were fixed; the last
