@@ -108,7 +108,9 @@ exist yet says so.
      - A per-QP cap on unacknowledged WQEs. A rewind voids the QP's issued
        but unsent packets.
      - ``req_tx_cap``, ``req_comp_nak_mid``; the NAK-latency figure is
-       not yet measured
+       measured by ``top_gbn_resend_budget``, which misses its budget (see
+       the known issues)
+
    * - R13
      - With every QP armed, expiries of uncached QPs back up behind 32 wait
        entries, and late rows fire up to 1.52 ticks late.

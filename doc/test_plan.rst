@@ -64,8 +64,15 @@ Features and tests
      - ``req_comp_*`` unit tests: the reference chapter's examples, coalesced
        ACKs past a Read, rewinds, fatal NAKs and flush
    * - Whole engine
-     - ``top_*`` tests: two engines back to back, scripted peer, reset in
-       traffic, throughput targets
+     - ``top_*`` tests: two engines back to back, lossy link with drops,
+       duplicates and corrupted ICRCs, scripted peer for go-back-N, RNR and
+       retry exhaustion, reset in traffic, throughput targets
+   * - Formal proofs
+     - ``make formal``: FIFOs, arbiter, command merge, write-completion
+       tracker and pin counters (:doc:`formal`)
+   * - Mutation tests
+     - ``make mutants``: thirty one-line faults across the units
+       (:doc:`mutants`)
 
 Cover points
 ------------
@@ -136,7 +143,7 @@ Targets
      - ``parse_min_frames`` (unit), ``top_min_frames`` (top)
    * - PSN sequence NAK to first retransmitted packet
      - 150 cycles plus one host read latency
-     - not yet built (go-back-N timing)
+     - ``top_gbn_resend_budget``
    * - ACK timeout accuracy
      - never early, at most one tick late, every QP armed
-     - not yet built (timer)
+     - ``timer_full``, ``timer_full_400g``
