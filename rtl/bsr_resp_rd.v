@@ -222,7 +222,10 @@ module bsr_resp_rd #(
   // slice RAM
   wire pipe_empty = !s1_valid_reg && !s2_valid_reg;
   wire fill_do = s_fill_valid && fill_state_reg == MT_IDLE && pipe_empty;
-  wire wb_read = s_wb_valid && !s_fill_valid && wb_state_reg == MT_IDLE && pipe_empty;
+  // A fill already written no longer holds off a writeback of another slot;
+  // other owners may take the two in the opposite order.
+  wire fill_pending = s_fill_valid && fill_state_reg != MT_DONE;
+  wire wb_read = s_wb_valid && !fill_pending && wb_state_reg == MT_IDLE && pipe_empty;
   wire ram_we = fill_do || (s2_valid_reg && slice_we);
   wire [SLOT_W-1:0] ram_wslot = fill_do ? s_fill_slot : s2_slot_reg;
   wire [SLICE_W-1:0] ram_wdata = fill_do ? s_fill_data[`BSR_CB_RSP_SLICE] : slice_next;

@@ -150,9 +150,14 @@ module bsr_resp_rx_pipe #(
 
   // choose the next event
   wire maint_busy = s_fill_valid || s_wb_valid;
-  wire admit_open = room && !maint_busy && !rst;
+  wire arrive_open = !maint_busy && !rst;
+  wire admit_open = room && arrive_open;
   wire take_replay = admit_open && s_replay_valid;
-  wire take_arrive = admit_open && !s_replay_valid && s_arrive_valid;
+
+  // Take arrivals without downstream room, because they make no job and no fetch request.
+  // The fetch unit frees its read tags only by delivering arrivals, so gating them on fetch
+  // queue room would deadlock once every tag holds a finished read.
+  wire take_arrive = arrive_open && !take_replay && s_arrive_valid;
   wire take_tw = admit_open && !s_replay_valid && !s_arrive_valid && s_tw_srq_valid;
   wire take_db = admit_open && !s_replay_valid && !s_arrive_valid && !s_tw_srq_valid &&
       s_db_srq_valid;
@@ -183,7 +188,11 @@ module bsr_resp_rx_pipe #(
   // context RAM
   wire pipe_empty = !s1_valid_reg && !s2_valid_reg;
   wire fill_do = s_fill_valid && fill_state_reg == MT_IDLE && pipe_empty;
-  wire wb_read = s_wb_valid && !s_fill_valid && wb_state_reg == MT_IDLE && pipe_empty;
+
+  // Let a fill already written here wait beside a writeback. The cache offers both at
+  // once, and other owners may take the writeback first and hold the fill until it ends.
+  wire fill_pending = s_fill_valid && fill_state_reg != MT_DONE;
+  wire wb_read = s_wb_valid && !fill_pending && wb_state_reg == MT_IDLE && pipe_empty;
   wire ctx_ram_we = fill_do || (s2_valid_reg && ctx_we);
   wire [SLOT_W-1:0] ctx_ram_wslot = fill_do ? s_fill_slot : s2_slot_reg;
   wire [CTX_W-1:0] ctx_ram_wdata = fill_do ? fill_word : ctx_next;

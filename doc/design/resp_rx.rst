@@ -26,8 +26,11 @@ State pipeline
 One event enters per cycle. Events are, in priority order: a replayed parked item, a receive
 WQE arrival, an SRQ table write, an SRQ doorbell and a new item from the cache. A new item is
 admitted only while the park buffer has room for every event in flight. No stage after the
-first ever stalls, because an event is admitted only when the job and fetch queues have room
-for the three events that can be in flight.
+first ever stalls, because every event other than an arrival is admitted only when the job
+and fetch queues have room for the three events that can be in flight. An arrival makes no job
+and no fetch request, so it is admitted without that room and can pass a replay that is held
+for it. This must stay so, because the fetch unit frees a read tag only after the read's
+arrivals have entered, and a full fetch queue would otherwise wait for tags that never free.
 
 ======= ==============================================================================
 stage   work
@@ -66,7 +69,10 @@ and written at S2 like the SRQ RAM, and each has the same one-cycle bypass keyed
 SRQ number.
 
 A fill waits for an empty pipeline and writes the slice, the configuration copy and cleared
-window state in one cycle. The window RAM is not written, because no entry counts as on chip
+window state in one cycle. The cache may offer a fill and a writeback of another slot at the
+same time, and each owner may take them in either order. A fill that has been written here
+therefore does not hold back the writeback while the cache keeps it offered for the other
+owners. The window RAM is not written, because no entry counts as on chip
 until an arrival sets its valid bit. A writeback waits for an empty pipeline, reads the slot
 and returns the low 384 bits of the word, so only the indices go back to host memory and the
 window is fetched again after the next fill.

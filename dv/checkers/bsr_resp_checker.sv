@@ -60,6 +60,37 @@ module bsr_resp_rx_checker (
 
 endmodule
 
+module bsr_resp_rx_fetch_checker #(
+    parameter int QUEUE_DEPTH = 8
+) (
+    input logic clk,
+    input logic rst,
+    input logic s_fetch_valid,
+    input logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count
+);
+
+  // the request queue has no backpressure, so admission must leave it room
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (rst) s_fetch_valid |-> queue_count < QUEUE_DEPTH);
+
+endmodule
+
+module bsr_resp_rx_maint_checker (
+    input logic clk,
+    input logic rst,
+    input logic s_fill_valid,
+    input logic [9:0] s_fill_slot,
+    input logic s_wb_valid,
+    input logic [9:0] s_wb_slot
+);
+
+  // a fill and a writeback offered together may be taken in either order
+  a_fill_wb_apart :
+  assert property (@(posedge clk) disable iff (rst) s_fill_valid && s_wb_valid |->
+      s_fill_slot != s_wb_slot);
+
+endmodule
+
 module bsr_resp_rd_checker (
     input logic clk,
     input logic rst,
@@ -125,4 +156,22 @@ bind bsr_resp_rd bsr_resp_rd_checker u_bsr_resp_rd_checker (
     .s2_valid_reg(s2_valid_reg),
     .s2_kind_reg(s2_kind_reg),
     .s2_slice_reg(s2_slice_reg)
+);
+
+bind bsr_resp_rx_fetch bsr_resp_rx_fetch_checker #(
+    .QUEUE_DEPTH(QUEUE_DEPTH)
+) u_bsr_resp_rx_fetch_checker (
+    .clk(clk),
+    .rst(rst),
+    .s_fetch_valid(s_fetch_valid),
+    .queue_count(queue_count)
+);
+
+bind bsr_resp_rx bsr_resp_rx_maint_checker u_bsr_resp_rx_maint_checker (
+    .clk(clk),
+    .rst(rst),
+    .s_fill_valid(s_fill_valid),
+    .s_fill_slot(s_fill_slot),
+    .s_wb_valid(s_wb_valid),
+    .s_wb_slot(s_wb_slot)
 );

@@ -568,6 +568,159 @@ always @(posedge clk) begin
   end
 end
 
+// arrivals held back while the fetch queue is full
+int fetch_full_arrivals = 0;
+
+always @(posedge clk)
+  if (!rst && u_rx.u_fetch.m_arrive_valid && !u_rx.u_fetch.room) fetch_full_arrivals++;
+
+// many windows topped up at once, so every read tag finishes while requests still queue
+task automatic test_fetch_full();
+  int first_qpn = 16;
+  int qp_count = 24;
+  int rounds = 6;
+  int psn[24];
+  rd_latency = 480;
+  $display("%0d QPs top up their windows at once, read latency %0d", qp_count, rd_latency);
+  for (int q = 0; q < qp_count; q++) begin
+    psn[q] = 1000 + 37 * q;
+    fill_qp(first_qpn + q, psn[q], ACC_ALL, 1);
+  end
+
+  // post more than a window on every QP, then send to all of them
+  for (int q = 0; q < qp_count; q++) add_rq_db(first_qpn + q, 40, 512);
+  for (int r = 0; r < rounds; r++)
+    for (int q = 0; q < qp_count; q++) send_message(first_qpn + q, psn[q], 64 + 8 * r, r == 1, r);
+
+  drain();
+  final_checks();
+  $display("  %0d WQEs in %0d reads, %0d cycles with an arrival waiting on a full fetch queue",
+           wqes_read, wqe_reads, fetch_full_arrivals);
+  if (fetch_full_arrivals == 0) fail("no arrival met a full fetch queue");
+endtask
+
+// context word of a QP the model already holds, with the slices from a writeback
+function automatic logic [`BSR_CTX_W-1:0] refill_data(int qpn, logic [383:0] rx_slice,
+                                                      logic [191:0] rsp_slice);
+  logic [`BSR_CTX_W-1:0] d = '0;
+  d[`BSR_CB_RX_SLICE] = rx_slice;
+  d[`BSR_CB_RSP_SLICE] = rsp_slice;
+  d[`BSR_CB_RQ_BASE] = RQ_BASE + (longint'(qpn) << 12);
+  d[`BSR_CB_RQ_LOG] = RQ_LOG;
+  d[`BSR_CB_MIN_RNR] = 5'd12;
+  d[`BSR_CB_PD] = PD;
+  d[`BSR_CB_ACCESS] = qps[qpn].access;
+  d[`BSR_CB_RECV_CQN] = qpn;
+  d[`BSR_CB_PMTU] = $clog2(qps[qpn].pmtu_bytes) - 7;
+  return d;
+endfunction
+
+// Write back one slot. When fill_qpn is not negative, a fill of that QP is offered in the
+// same cycle and held until the receive side has ended the writeback, as an owner that takes
+// the writeback first would hold it.
+task automatic evict_slot(int qpn, int fill_qpn, output logic [383:0] rx_slice,
+                          output logic [191:0] rsp_slice);
+  longint limit = cycle + 2000;
+  bit rx_done = 0;
+  bit rd_done = 0;
+  bit fill_done = fill_qpn < 0;
+  wb_slot <= qpn;
+  wb_valid <= 1;
+  if (fill_qpn >= 0) begin
+    fill_slot <= fill_qpn;
+    fill_data <= refill_data(fill_qpn, '0, '0);
+    fill_data[`BSR_CB_RX_EPSN] <= qps[fill_qpn].epsn;
+    fill_valid <= 1;
+  end
+  while (!(rx_done && rd_done && fill_done) && cycle < limit) begin
+    @(posedge clk);
+    if (wb_ready_rx && !rx_done) begin
+      rx_slice = wb_data_rx;
+      rx_done = 1;
+    end
+    if (wb_ready_rd && !rd_done) begin
+      rsp_slice = wb_data_rd;
+      rd_done = 1;
+    end
+    if (rx_done && rd_done) wb_valid <= 0;
+    if (!fill_done && rx_done && fill_ready_rx && fill_ready_rd) begin
+      fill_valid <= 0;
+      fill_done = 1;
+    end
+  end
+  wb_valid <= 0;
+  fill_valid <= 0;
+  if (!rx_done || !rd_done) fail($sformatf("writeback of slot %0d never ended", qpn));
+  if (!fill_done) fail($sformatf("fill of slot %0d beside the writeback never ended", fill_qpn));
+  @(posedge clk);
+endtask
+
+// fill a slot again from its writeback
+task automatic refill_slot(int qpn, logic [383:0] rx_slice, logic [191:0] rsp_slice);
+  longint limit = cycle + 2000;
+  fill_slot <= qpn;
+  fill_data <= refill_data(qpn, rx_slice, rsp_slice);
+  fill_valid <= 1;
+  do @(posedge clk); while (!(fill_ready_rx && fill_ready_rd) && cycle < limit);
+  if (cycle >= limit) fail($sformatf("refill of slot %0d never ended", qpn));
+  fill_valid <= 0;
+  @(posedge clk);
+endtask
+
+// check the indices a writeback returns against the model
+task automatic check_slice(int qpn, logic [383:0] rx_slice);
+  if (rx_slice[23:0] != qps[qpn].epsn[23:0] || rx_slice[66:51] != qps[qpn].cons[15:0] ||
+      rx_slice[82:67] != qps[qpn].prod[15:0])
+    fail($sformatf("QP %0d writeback EPSN %0d CONS %0d PROD %0d, expected %0d %0d %0d", qpn,
+                   rx_slice[23:0], rx_slice[66:51], rx_slice[82:67], qps[qpn].epsn,
+                   qps[qpn].cons, qps[qpn].prod));
+endtask
+
+// slots written back and filled again while their window reads are in flight
+task automatic test_evict();
+  int psn[3] = '{500, 900, 1300};
+  logic [383:0] rx_slice[3];
+  logic [191:0] rsp_slice[3];
+  rd_latency = 300;
+  $display("writebacks and fills while window reads are in flight, read latency %0d", rd_latency);
+  for (int q = 0; q < 2; q++) fill_qp(50 + q, psn[q], ACC_ALL, 1);
+  qps[52] = new(52, psn[2], PD, ACC_ALL, 256, 12);
+  begin
+    ring_t r;
+    r.base = RQ_BASE + (longint'(52) << 12);
+    r.bytes = 32 << RQ_LOG;
+    rings.push_back(r);
+  end
+
+  // start window reads on both QPs
+  add_rq_db(50, 24, 1024);
+  add_rq_db(51, 24, 1024);
+  while (script.size() != 0 || rxreq_valid) @(posedge clk);
+  while (rd_req_valid || wqe_reads < 2) @(posedge clk);
+  $display("  %0d window reads in flight at cycle %0d", reads.size(), cycle);
+
+  // slot 50 out with a fill of QP 52 beside it, then back in before its reads land
+  evict_slot(50, 52, rx_slice[0], rsp_slice[0]);
+  check_slice(50, rx_slice[0]);
+  refill_slot(50, rx_slice[0], rsp_slice[0]);
+
+  // slot 51 out while its reads land, then back in
+  evict_slot(51, -1, rx_slice[1], rsp_slice[1]);
+  check_slice(51, rx_slice[1]);
+  while (reads.size() != 0) @(posedge clk);
+  repeat (50) @(posedge clk);
+  refill_slot(51, rx_slice[1], rsp_slice[1]);
+  $display("  slots back at cycle %0d", cycle);
+
+  // traffic on all three QPs
+  add_rq_db(52, 16, 1024);
+  for (int r = 0; r < 10; r++)
+    for (int q = 0; q < 3; q++) send_message(50 + q, psn[q], 100 + 40 * r, r % 4 == 0, r);
+  drain();
+  final_checks();
+  $display("  %0d WQEs in %0d reads", wqes_read, wqe_reads);
+endtask
+
 task automatic run_test();
   case (test_name)
     "basic": test_basic();
@@ -585,6 +738,8 @@ task automatic run_test();
     "burst_sends": test_burst_sends();
     "rewait": test_rewait();
     "srq_burst": test_srq_burst();
+    "fetch_full": test_fetch_full();
+    "evict": test_evict();
     default: fail($sformatf("unknown test %s", test_name));
   endcase
 endtask
