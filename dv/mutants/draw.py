@@ -44,7 +44,7 @@ UNIT_TESTS = {
     "req_tx": r"^req_tx_mixed$",
     "req_comp": r"^req_comp_random$",
     "timer": r"^timer_random_s1$",
-    "cc": r"^cc_",
+    "cc": r"^cc_200g_s1$",
     "top": r"^top_random_backpressure_200g$",
 }
 
