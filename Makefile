@@ -22,7 +22,7 @@ MODEL_TIME_LIMIT ?= 300
 
 all: ci
 
-ci: lint elab test
+ci: lint elab formal mutants test
 
 lint:
 	@for build in $(BUILDS); do \
