@@ -79,6 +79,35 @@ Missed targets and failing tests
        has not been re-synthesized since the worst paths were fixed; the last
        measurement and the state of layout are in ``doc/synthesis.rst``.
 
+Mutants that survive
+--------------------
+
+Five of the thirty mutants in ``dv/mutants/mutants.tsv`` survive their tests.
+Each needs a new test or an equivalence proof. ``make mutants`` reports them
+as known survivors.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Row
+     - Reason
+   * - m001
+     - Reset value of the parser's ring reclaim pointer. No test checks ring
+       accounting before the first wrap after reset.
+   * - m002
+     - Candidate mask in timer delivery. No test detects an extra candidate
+       scan when the summary bits are already clear.
+   * - m009
+     - SRQ table write enable forced in one execute branch of the responder.
+       The rewritten word equals the stored word in every test case.
+   * - m023
+     - Stage-3 wait-entry match taken from stage 2 in the cache lookup. No
+       test opens a wait entry in exactly the cycle that exposes it.
+   * - m029
+     - Upper bits of the event source number in the completion engine. The
+       unit test does not compare the source field of asynchronous events.
+
 Weaknesses
 ----------
 
