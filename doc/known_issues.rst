@@ -82,9 +82,8 @@ Missed targets and failing tests
 Mutants that survive
 --------------------
 
-Five of the thirty mutants in ``dv/mutants/mutants.tsv`` survive their tests.
-Each needs a new test or an equivalence proof. ``make mutants`` reports them
-as known survivors.
+One of the thirty mutants in ``dv/mutants/mutants.tsv`` survives its tests,
+and ``make mutants`` reports it as a known survivor.
 
 .. list-table::
    :header-rows: 1
@@ -92,21 +91,13 @@ as known survivors.
 
    * - Row
      - Reason
-   * - m001
-     - Reset value of the parser's ring reclaim pointer. No test checks ring
-       accounting before the first wrap after reset.
-   * - m002
-     - Candidate mask in timer delivery. No test detects an extra candidate
-       scan when the summary bits are already clear.
    * - m009
      - SRQ table write enable forced in one execute branch of the responder.
-       The rewritten word equals the stored word in every test case.
-   * - m023
-     - Stage-3 wait-entry match taken from stage 2 in the cache lookup. No
-       test opens a wait entry in exactly the cycle that exposes it.
-   * - m029
-     - Upper bits of the event source number in the completion engine. The
-       unit test does not compare the source field of asynchronous events.
+       The forced write stores the word just read, which the read stage and
+       its one-entry bypass keep equal to the stored word, so no port of
+       ``bsr_resp_rx`` shows it. The runner proves equivalent rows with the
+       mutated file's own module as top, where the write enable is an
+       output, so the proof at the unit's top is not wired in yet.
 
 Weaknesses
 ----------

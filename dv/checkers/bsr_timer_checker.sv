@@ -196,9 +196,14 @@ module bsr_timer_bank_checker #(
 
 endmodule
 
-module bsr_timer_deliver_checker (
+module bsr_timer_deliver_checker #(
+    parameter int ROWS = 256,
+    parameter int ROW_W = 8
+) (
     input logic clk,
     input logic rst,
+    input logic [ROWS-1:0] summary_reg,
+    input logic [ROW_W-1:0] next_row_reg,
     input logic bitmap_free,
     input logic bitmap_write,
     input logic write_back,
@@ -214,6 +219,10 @@ module bsr_timer_deliver_checker (
 
   a_fetch_free :
   assert property (@(posedge clk) disable iff (rst) fetch |-> bitmap_free);
+
+  // the scanner only reads a bitmap row that holds expiries
+  a_fetch_summary :
+  assert property (@(posedge clk) disable iff (rst) fetch |-> summary_reg[next_row_reg]);
 
   // a new item is presented only while a wait entry is free
   a_wait_free :
@@ -280,9 +289,14 @@ bind bsr_timer_bank bsr_timer_bank_checker #(
     .free_slots(32'(free_slots))
 );
 
-bind bsr_timer_deliver bsr_timer_deliver_checker u_bsr_timer_deliver_checker (
+bind bsr_timer_deliver bsr_timer_deliver_checker #(
+    .ROWS (ROWS),
+    .ROW_W(ROW_W)
+) u_bsr_timer_deliver_checker (
     .clk(clk),
     .rst(rst),
+    .summary_reg(summary_reg),
+    .next_row_reg(next_row_reg),
     .bitmap_free(bitmap_free),
     .bitmap_write(bitmap_write),
     .write_back(write_back),

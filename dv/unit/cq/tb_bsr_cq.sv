@@ -600,6 +600,19 @@ module tb_bsr_cq;
     end
     wait_quiet(20000);
 
+    $display("cq: a failed EQE write puts the EQ in error and tells EQ 0");
+    err_addr.push_back(eq_base[2] + 64'((eq_prod[2] % (1 << eq_log[2])) * 16));
+    db_q.push_back(doorbell(0, 2, cq_prod[2], 2'b01));
+    repeat (20) @(posedge clk);
+    cr_q[1].push_back(make_cr(2, 9, 1));
+    expected_events[2].push_back({8'd0, 24'd2});
+    expected_events[0].push_back({8'd6, 24'd2});
+    wait_quiet(20000);
+    if (err_addr.size() != 0) begin
+      $display("ERROR: the EQE to fail was never written");
+      errors++;
+    end
+
     if (stat_cqe_count != cqe_total || stat_eqe_count != eqe_total ||
         stat_msix_count != msix_seen) begin
       $display("ERROR: statistics %0d %0d %0d, writes %0d %0d %0d", stat_cqe_count, stat_eqe_count,

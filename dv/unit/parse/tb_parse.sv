@@ -123,6 +123,7 @@ module tb_parse;
   int cycle = 0;
   int desc_count = 0;
   int frames_sent = 0;
+  string test_name;
 
   always @(posedge clk) cycle++;
 
@@ -485,6 +486,12 @@ module tb_parse;
     rst <= 0;
     repeat (4) @(posedge clk);
 
+    if ($value$plusargs("test=%s", test_name)) begin
+      if (test_name == "reset_fill") reset_fill();
+      else fail($sformatf("unknown test %s", test_name));
+      finish_test();
+    end
+
     // Every case, then some good frames with a bad FCS
     foreach (cases[i]) send(cases[i], 0);
     for (int i = 0; i < cases.size(); i += 17) begin
@@ -546,7 +553,11 @@ module tb_parse;
              sent, min_case.frame.size(), rate, desc_count - accepted);
     if (desc_count - accepted != sent) fail($sformatf("%0d minimum frames dropped", sent - (desc_count - accepted)));
 
-    // Counters
+    finish_test();
+  end
+
+  // Check the counters and end the test
+  task automatic finish_test();
     repeat (50) @(posedge clk);
     for (int s = 0; s < 6; s++) begin
       if (stat_count[s] != expected_stat[s])
@@ -558,7 +569,52 @@ module tb_parse;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors, first: %s", errors, failure);
     $finish;
-  end
+  endtask
+
+  // Fill the ring from reset to exactly one maximum frame of room
+  // Nothing is released first, so the room still rests on the reclaim
+  // pointer's reset value when the last frame starts.
+  task automatic reset_fill();
+    case_t big_case;
+    case_t min_case;
+    int room;
+
+    foreach (cases[i]) begin
+      if (cases[i].kind == "roce" && cases[i].frame.size() > big_case.frame.size()) big_case = cases[i];
+      if (cases[i].kind == "roce" && cases[i].frame.size() <= 60 && min_case.frame.size() == 0)
+        min_case = cases[i];
+    end
+    release_hold = 1;
+    ready_percent = 100;
+
+    // Take the ring down to one maximum frame of room
+    while (RING_BEATS - model_used - MAX_BEATS >= (big_case.frame.size() + BEAT - 1) / BEAT)
+      send(big_case, 0);
+    while (RING_BEATS - model_used > MAX_BEATS) send(min_case, 0);
+    room = RING_BEATS - model_used;
+    $display("tb_parse: reset_fill, %0d of %0d beats used by %0d frames, %0d beats of room",
+             model_used, RING_BEATS, model_handles, room);
+    if (room != MAX_BEATS || model_handles >= HANDLES - 1)
+      fail($sformatf("reset_fill: ring left with %0d beats and %0d handles", room, model_handles));
+
+    // The last maximum-room frame fits, the one after it does not
+    send(big_case, 0);
+    send(min_case, 0);
+    if (expected_stat[3] != 1) fail("reset_fill: the reference did not refuse the frame after the edge");
+    settle(100000, "reset_fill");
+    $display("tb_parse: reset_fill, %0d frames accepted, %0d no-room drops", descs_checked,
+             stat_count[3]);
+
+    // Hand every handle back in order and check that the ring takes frames again
+    foreach (held[i]) release_handle(1 + i % 4, held[i]);
+    for (int i = 0; i < held.size(); i++) model_used -= held_beats[i];
+    held.delete();
+    held_beats.delete();
+    release_hold = 0;
+    repeat (20) @(posedge clk);
+    send(big_case, 0);
+    settle(50000, "reset_fill released");
+  endtask
 
   // One-beat frames with no gap between them
   int fast_last_cycle = 0;

@@ -440,6 +440,44 @@
     if (late_arrivals == 0) fail("fill_arrival: no item arrived after a fill while parked items were waiting");
   endtask
 
+  // a hit held at stage 3 while a waiting QP's item sits behind it in the lane
+  task automatic test_stall_match();
+    int hit_qpn;
+    int wait_qpn;
+    int delivered_before;
+    hit_qpn = 13;
+    wait_qpn = 18;
+
+    // Cache another QP of the same set first. The hit then sits in a
+    // different way from the one the waiting QP will fill.
+    send_local(3, hit_qpn + SETS);
+    drain("stall_match: first way cached");
+    send_local(3, hit_qpn);
+    drain("stall_match: hit QP cached");
+
+    // a miss opens a wait entry that stays open while the owners are full
+    u_host.read_latency = 400;
+    owner_ready_percent = 0;
+    wait_cycles(2);
+    send_local(3, wait_qpn);
+    wait_cycles(20);
+
+    // hits fill the owner queue and stall, items of the waiting QP follow them
+    delivered_before = delivered;
+    for (int n = 0; n < 16; n++) begin
+      send_local(3, hit_qpn);
+      send_local(0, wait_qpn);
+    end
+    wait_cycles(200);
+    $display("stall_match: %0d items out while the owners were not ready", delivered - delivered_before);
+    owner_ready_percent = 85;
+    drain("stall_match: released");
+    if (owned_by_comp(hit_qpn) != 17) fail($sformatf("stall_match: QP %0d has %0d items at its owner, expected 17",
+                                                     hit_qpn, owned_by_comp(hit_qpn)));
+    random_traffic(items, qps, 0);
+    drain("stall_match: traffic");
+  endtask
+
   initial begin
     s_cmd_valid = 0;
     s_cmd_op = 0;
@@ -482,6 +520,7 @@
       "fill_after_wb": test_fill_after_wb();
       "reserve": test_reserve();
       "fill_arrival": test_fill_arrival();
+      "stall_match": test_stall_match();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
