@@ -197,7 +197,8 @@ module bsr_resp_rx_place #(
   wire [JOB_W-1:0] queue_job;
   wire [$clog2(JOB_DEPTH+1)-1:0] queue_count;
 
-  bsr_fifo #(
+  // The job word is wide, so the queue sits in a RAM.
+  bsr_fifo_ram #(
       .WIDTH(JOB_W),
       .DEPTH(JOB_DEPTH)
   ) u_job_queue (
