@@ -75,9 +75,12 @@ Missed targets and failing tests
        NAK-sequence inside a six-packet Write), close to two host read
        latencies. Marked ``xfail``.
    * - Timing at 480 MHz for the whole top
-     - Every unit meets 2,083 ps on its own at the slow corner. The whole top
-       has not been re-synthesized since the worst paths were fixed; the last
-       measurement and the state of layout are in ``doc/synthesis.rst``.
+     - Every unit meets 2,083 ps on its own at the slow corner. The 200G top
+       misses by 224 ps after two rounds of path fixes, on the path from
+       ``u_req_comp.s2_bypass_reg`` to its output queue (57 cells deep). The
+       best whole-top figure measured was −146 ps before the fixes moved the
+       worst path. Layout, hold timing and equivalence checks have not been
+       run. See ``doc/synthesis.rst``.
 
 Mutants that survive
 --------------------

@@ -81,10 +81,9 @@ with these commands, run from the repository root at that commit:
    tools/synth_units.py --jobs 1 rtl/bsr_200g.f build/synth/200g bsr_top
    tools/synth_units.py --jobs 1 rtl/bsr_400g.f build/synth/400g bsr_top
 
-The limit was raised because five arrays of the RTL exceed 4,096 bits (see
-below). With the default limit ``bsr_dma``, ``bsr_qpc``, ``bsr_resp_rx``,
-``bsr_mpt`` and ``bsr_top`` stop at the first such array, so ``make synth``
-fails until the arrays move to RAMs or you raise the limit. Each unit took
+The first runs used a raised limit because five arrays of the RTL then
+exceeded 4,096 bits (see below). Those arrays have since moved into RAMs or
+been split, and the whole top now synthesizes with the shipped limit. Each unit took
 2 s to 68 s with two threads, and each build of ``bsr_top`` about 3 minutes. Slack is the worst setup slack
 at 2,083 ps, with wires, clock tree and port buffers estimated for layout.
 Depth counts the logic cells of the worst path, without the launching flop
@@ -199,8 +198,43 @@ such note, so their worst paths are close to the clock. The tool relaxes the
 whole clock when one path misses it by more than 15 %. That did not happen in
 any run: the largest miss was 7.0 % (``bsr_top`` 200G).
 
-Both builds of ``bsr_top`` miss 480 MHz, although every unit meets it on its
-own. In ``bsr_top`` the same paths are timed with the wires of a far larger
+Latest whole-top result
+-----------------------
+
+After the worst paths of the table above were fixed in the RTL, the 200G top
+was synthesized again with the shipped memory limit:
+
+.. code-block:: sh
+
+   SYNTH_MEMORY_MAX_BITS=4096 tools/synth_units.py rtl/bsr_200g.f build/synth_final/200g bsr_top
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 10 30 8 28
+
+   * - Unit
+     - Cells
+     - Area
+     - RAM macros
+     - Slack (ps)
+     - Worst path (depth)
+   * - ``bsr_top``
+     - 1,067,935
+     - 862,588
+     - 256 fakeram7_128x64, 1,024 fakeram7_64x28, 1,894 fakeregfile_128x64,
+       132 fakeregfile_32x46, 40 fakeregfile_64x64
+     - −224
+     - ``u_req_comp.s2_bypass_reg`` to ``u_req_comp.u_out.u_queue.count_reg``
+       (57)
+
+The top still misses 480 MHz after two rounds of path fixes, now in the
+requester-completion execute stage and its output queue. The miss is listed
+in the known issues. The 400G top was not synthesized again.
+
+The earlier runs below show the state before the fixes.
+
+Both builds of ``bsr_top`` missed 480 MHz in the earlier runs, although every
+unit meets it on its own. In ``bsr_top`` the same paths are timed with the wires of a far larger
 block, and ``rst``, which arrives 600 ps into the cycle, drives 208,627
 registers (233,458 in the 400G build) through one buffer tree.
 
