@@ -116,6 +116,10 @@ Weaknesses
        ring is reclaimed in arrival order, so a long hold makes the parser
        drop frames for lack of room. Dropped requests are recovered by NAKs
        or transport timeouts.
+   * - Repeated logic
+     - The ICRC mask functions are written twice, in ``bsr_rx_parse`` and in
+       the encapsulation beat stage, and each slice owner repeats the fill
+       and writeback handshake. Both belong in shared modules.
    * - Files past the 600-line guide
      - ``bsr_req_tx_sess.v``, ``bsr_req_comp_exec.v``, ``bsr_resp_rx_exec.v``,
        ``bsr_qpc_wait.v`` and ``bsr_qpc.v`` should be split.
