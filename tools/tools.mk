@@ -10,3 +10,4 @@ VERILATE := tools/verilate.sh
 ELABORATE := tools/elab.sh
 SYNTHESIZE := tools/synth.sh
 PLACE_AND_ROUTE := tools/pnr.sh
+SYNTHESIZE_UNITS := tools/synth_units.py
