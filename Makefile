@@ -18,7 +18,7 @@ T ?=
 JOBS ?= $(shell nproc)
 MODEL_TIME_LIMIT ?= 300
 
-.PHONY: all ci lint test elab verilate model synth pnr setup clean mutants formal
+.PHONY: all ci lint test elab verilate model synth synth-units pnr setup clean mutants formal
 
 all: ci
 
@@ -74,6 +74,12 @@ synth:
 	    $(SYNTHESIZE) rtl/bsr_$$build.f $$top $(BUILD_DIR)/synth/$$build/$$top; \
 	  done; \
 	done
+
+# Synthesize units as their own tops, for example UNITS="bsr_qpc bsr_mpt".
+BUILD ?= 200g
+UNITS ?= bsr_top
+synth-units:
+	@$(SYNTHESIZE_UNITS) rtl/bsr_$(BUILD).f $(BUILD_DIR)/synth_units/$(BUILD) $(UNITS)
 
 # Layout is outside CI. It needs bsr_top and a netlist from make synth.
 pnr:

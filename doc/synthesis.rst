@@ -16,12 +16,11 @@ Running synthesis
 ``make synth`` synthesizes ``bsr_top`` for the 200G and 400G builds and writes
 each result to ``build/synth/<build>/bsr_top``.
 
-To synthesize units as their own tops, run the unit script from the
-repository root with a file list, a build folder and the unit names:
+To synthesize units as their own tops, name them to ``make synth-units``:
 
 .. code-block:: sh
 
-   tools/synth_units.py rtl/bsr_200g.f build/synth/200g bsr_csr bsr_dma bsr_cq
+   make synth-units BUILD=200g UNITS="bsr_csr bsr_dma bsr_cq"
 
 Two units are synthesized at a time with two threads each (``--jobs`` and
 ``--threads`` change this). The script reports each start and finish, then
@@ -206,7 +205,7 @@ was synthesized again with the shipped memory limit:
 
 .. code-block:: sh
 
-   SYNTH_MEMORY_MAX_BITS=4096 tools/synth_units.py rtl/bsr_200g.f build/synth_final/200g bsr_top
+   make synth-units BUILD=200g UNITS=bsr_top
 
 .. list-table::
    :header-rows: 1
