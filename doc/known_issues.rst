@@ -117,9 +117,11 @@ Weaknesses
        drop frames for lack of room. Dropped requests are recovered by NAKs
        or transport timeouts.
    * - Repeated logic
-     - The ICRC mask functions are written twice, in ``bsr_rx_parse`` and in
-       the encapsulation beat stage, and each slice owner repeats the fill
-       and writeback handshake. Both belong in shared modules.
+     - Each slice owner repeats the fill and writeback handshake, the parser
+       and encapsulation header stages each have their own byte-order
+       functions, and ``bsr_csr`` decodes the stored register value twice,
+       once for the write address and once for the read address. Each
+       belongs in one shared piece.
    * - Files past the 600-line guide
      - ``bsr_req_tx_sess.v``, ``bsr_req_comp_exec.v``, ``bsr_resp_rx_exec.v``,
        ``bsr_qpc_wait.v`` and ``bsr_qpc.v`` should be split.
