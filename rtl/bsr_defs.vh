@@ -392,12 +392,12 @@
 `define BSR_LK_CE 4'd8
 `define BSR_LK_CMD 4'hF
 
-// Local-port item: kind, QPN and a 128-bit body
+// Local-port item: kind, QPN and a 256-bit body
 `define BSR_LI_KIND 3:0
 `define BSR_LI_QPN 19:4
-`define BSR_LI_BODY 147:20
-`define BSR_LI_BODY_W 128
-`define BSR_LI_W 148
+`define BSR_LI_BODY 275:20
+`define BSR_LI_BODY_W 256
+`define BSR_LI_W 276
 
 // Local item bodies, bit ranges within the 128-bit body
 `define BSR_LB_DB_INDEX 15:0
@@ -415,6 +415,10 @@
 `define BSR_LB_REW_OFFSET 71:40
 `define BSR_LB_REW_SSN 95:72
 `define BSR_LB_REW_SQ_IDX 111:96
+`define BSR_LB_REW_LADDR 175:112
+`define BSR_LB_REW_LKEY 207:176
+`define BSR_LB_REW_LEN 239:208
+`define BSR_LB_REW_OPCODE 243:240
 
 // Cache item routed to an owning unit: header, then a descriptor or a local body
 `define BSR_CI_BODY 421:0
