@@ -168,3 +168,109 @@ exist yet says so.
      - A new WQE is held until its last PSN is less than 2^23 above the
        oldest unacknowledged PSN.
      - ``req_tx_half_window``
+
+Shared receive WQE pool
+-----------------------
+
+The per-slot receive WQE window of ``bsr_resp_rx`` is to be replaced by a
+pool of receive WQEs shared by the QPs that are receiving. The proposal
+(P entries of 193 bits, 512 at 200G and 1,024 at 400G, a per-slot map of pool
+indices in the context word, a credit counter reserved at each burst request,
+a free list of pool indices, and a starved list for QPs refused a burst) was
+reviewed before any RTL was written, by a reviewer who saw only the
+requirements and the design description. The pool is not built yet, so no row
+has a covering test. The fixes below are part of the design that will be
+built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - A QP is evicted with WQE reads in flight. Its arrivals come between the
+       writeback and the next fill, match the old QPN and index range, take
+       pool entries, and are cleared by the fill. Entries and credits leak
+       until every Send parks.
+     - high
+     - Each burst carries a per-slot fill epoch, bumped at writeback. An
+       arrival with an old epoch is stale and returns its credit. The
+       writeback also clears the window state.
+     - Not built
+   * - P2
+     - The same QP is evicted and filled into the same slot, and both the old
+       and the new read of one WQE arrive. Each takes an entry, and one entry
+       is referenced nowhere.
+     - high
+     - The epoch of P1. An arrival whose valid bit is already set is stale,
+       and an assertion checks that it never happens.
+     - Not built
+   * - P3
+     - Two Sends of one QP one cycle apart. The second reads the pool at S1
+       before the first one's bind at S2 has advanced the consumer index, and
+       binds the same WQE.
+     - high
+     - Read the pool entries of both CONS and CONS + 1 at S1 (a second pool
+       copy), or read the pool at S2 and add a stage with a bypass of the
+       bound WQE.
+     - Not built
+   * - P4
+     - An arrival of WQE 16 at S2 and a bind of the same slot at S1 in one
+       cycle. The bind reads the pool through the old map entry, which now
+       belongs to another QP, and the forward keyed by pool index misses.
+     - high
+     - Key the forward by slot and WQE index, or compare the last pool write
+       with the map of the bypassed context word.
+     - Not built
+   * - P5
+     - Idle or errored QPs with posted receives hold every entry. A Send to
+       another QP parks for good, and its requester exhausts its retries.
+     - high
+     - Free a slot's entries when its error fence is set, cap the prefetch of
+       a doorbell while the pool is short, and reclaim arrived entries of an
+       idle slot while the starved list waits.
+     - Not built
+   * - P6
+     - A refill event for a starved QP loses its credit to ordinary top-ups
+       and leaves the starved list with nothing requested, so the QP waits
+       for good.
+     - high
+     - The refill event takes its credit when it is offered, goes back on the
+       list when its grant is zero, and returned credits go to the starved
+       list first.
+     - Not built
+   * - P7
+     - The free list is filled by a counter after reset while binds already
+       push freed indices, two pushes in one cycle, so one index is lost.
+     - high
+     - Pops take fresh indices from a counter until it reaches P, and only
+       then from the free list, which is never filled at reset.
+     - Not built
+   * - P8
+     - A writeback frees up to W entries one per cycle with no event
+       admitted, which at one eviction every 15 cycles stalls the pipeline
+       for most cycles.
+     - medium
+     - The writeback copies the map into a release queue whose entries are
+       freed in cycles without a bind.
+     - Not built
+   * - P9
+     - The sizing claim fails at the 200G minimum-frame rate. 64 QPs with a
+       window of 8 fill P = 512 exactly, each Send costs an item and an
+       arrival event (1.24 events per cycle), and 16 fetch tags deliver at
+       most 0.27 WQEs per cycle.
+     - medium
+     - An arrival event carries a whole read beat of WQEs, bursts are at least
+       two WQEs, more fetch tags, and P is sized from the occupancy of the
+       QPs that receive.
+     - Not built
+   * - P10
+     - The RAM saving was overstated.
+     - low
+     - The saving is 1.40 Mbit at 200G and 2.79 Mbit at 400G, or 1.31 and
+       2.59 Mbit with the second pool copy of P3.
+     - Not built
