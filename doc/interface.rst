@@ -928,15 +928,135 @@ following outcome.
        message completes with status 2 and the QP moves to ERR.
    * - CQE write
      - The CQ enters error, the CQE is lost, and an EQE of type 2 (CQ
-       error) is written to EQ 0.
+       error) is written to EQ 0. The QP that the CQE belonged to is not
+       moved to ERR.
    * - EQE write
      - The EQ enters error and an EQE of type 6 (EQ error) is written to
-       EQ 0.
+       EQ 0. When EQ 0 itself failed, the event is dropped.
+   * - Flush WQE read
+     - Each WQE whose data returned with the error completes with status 5
+       in its place in the order, with ``WR_ID``, ``BYTE_LEN`` and
+       ``OPCODE`` zero.
    * - Context fill
      - The QP moves to ERR and an EQE of type 5 is written to EQ 0.
    * - Context writeback
      - The QP is marked, and its next fill moves it to ERR with an EQE of
        type 5.
+
+QP errors and flush
+~~~~~~~~~~~~~~~~~~~
+
+A QP moves to ERR when the requester completes a WQE with an error status,
+when the responder meets a fatal fault, when its context fill fails, and
+when firmware issues ``ERROR`` or ``MODIFY`` to state 6. Each error that the
+requester or the responder reports counts in ``QP_ERR`` and writes an EQE of
+type 1 (QP fatal error, source QPN) to EQ 0. A context fill error writes its
+EQE of type 5 instead, and a firmware command neither counts nor writes an
+EQE.
+
+A QP in ERR sends no request packet and answers no received packet, and each
+of its WQEs still completes, as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - WQEs
+     - Completion, in this order
+   * - SQ WQEs acknowledged before the error
+     - As usual: a CQE only for signaled WQEs, status 0.
+   * - The SQ WQE that failed
+     - A CQE with its error status, signaled or not.
+   * - Every later SQ WQE up to the producer index, sent or not
+     - A CQE with status 5 (flushed), signaled or not, in posting order.
+   * - SQ WQEs posted by doorbells while the QP is in ERR
+     - A CQE with status 5, in posting order, after all of the above.
+   * - Receive WQEs of the RQ not yet consumed, and those posted while the
+       QP is in ERR
+     - A CQE with status 5 and ``OPCODE`` 128 on the receive CQ, in posting
+       order.
+   * - Receive WQEs of an SRQ
+     - None. The SRQ is left alone, and an EQE of type 3 (SRQ last WQE
+       reached, source QPN) is written to EQ 0 once no receive of the QP
+       holds an SRQ WQE.
+
+A flush CQE carries ``WR_ID``, ``WQE_IDX`` and ``QPN`` as a normal
+completion of the same WQE would. For an SQ WQE, ``OPCODE`` follows the
+WQE's opcode and ``BYTE_LEN`` is the WQE's ``LEN``. ``IMM`` and ``FLAGS``
+are zero. Firmware may rely on the CQE order only within one queue. SQ and
+RQ flush CQEs of one QP may interleave when both go to the same CQ.
+
+Responder faults
+~~~~~~~~~~~~~~~~
+
+A fatal fault at the responder sends one NAK, completes the receive WQE bound
+to the message if there is one, and moves the responder QP to ERR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Fault
+     - NAK (requester status)
+     - Receive CQE status
+     - Responder QP
+   * - Opcode sequence or packet size
+     - invalid request (9)
+     - 9 if a Send is bound
+     - ERR
+   * - Send longer than the receive WQE
+     - invalid request (9)
+     - 1
+     - ERR
+   * - Send into a WQE whose key check fails
+     - remote operation (11)
+     - 4
+     - ERR
+   * - Receive WQE read or placement write fails
+     - remote operation (11)
+     - 2
+     - ERR
+   * - Write, Read or Atomic key, PD, bounds or right
+     - remote access (10)
+     - none
+     - ERR
+   * - Misaligned Atomic
+     - invalid request (9)
+     - none
+     - ERR
+
+Full queues
+~~~~~~~~~~~
+
+A CQ is full when its producer index less its consumer index equals its
+size. A CQE that finds its CQ full is dropped, the CQ enters error, and an
+EQE of type 2 (source CQN) is written to the CQ's own EQ. Every later CQE for
+a CQ in error is dropped without a count, and the QPs that complete to it are
+not moved to ERR. An EQ is full by the
+same rule. The event that finds it full is dropped, the EQ enters error, and
+no event reports it, because it could only be reported on an EQ. A CQ or EQ
+leaves error only when you write its table entry again.
+
+Destroying and recreating a QP
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+To take a QP out of service and reuse its QPN, follow these steps:
+
+1. Issue ``ERROR`` and wait for command done.
+2. Poll the send CQ until the CQE of the last posted SQ WQE has arrived, and
+   the receive CQ likewise for the last posted receive WQE (for a QP on an
+   SRQ, wait for the EQE of type 3 instead).
+3. Issue ``MODIFY`` to state 0 (RESET), then ``INVALIDATE``, each waiting
+   for command done.
+4. Write the new context in host memory as described for creating a QP, and
+   issue ``LOAD`` or ring a doorbell.
+
+After step 3 no record, timer, pin, wait entry or queued packet of the old QP
+remains, and a packet or timer expiry of the old QP that arrives later is
+dropped. A packet dropped this way counts in ``RX_DROP_QP``. If you skip
+step 2, the flush CQEs still outstanding may be written after the move to
+RESET, and a QP moved to RESET without ``ERROR`` first completes none of its
+outstanding WQEs.
 
 Completion fields
 ~~~~~~~~~~~~~~~~~

@@ -23,13 +23,19 @@ Features not built
    * - Read response and atomic result placement at the requester
      - ``bsr_req_comp`` retires a Read on its last response but places no data;
        the receive handles are released at once.
-   * - Flush of unsent WQEs
-     - ``bsr_cq`` accepts the flush hand-off from ``bsr_req_comp`` and drops
-       it, because its flush engine needs the SQ base, size, send CQN and
-       producer index of the QP, which no unit supplies to it yet. Records
-       already in flight are flushed by ``bsr_req_comp``. WQEs posted after a
-       QP enters ERR get no flush completion (``top_gbn_flush_after_err``,
-       marked ``xfail``).
+   * - RQ flush and the SRQ last-WQE event
+     - Receive WQEs of a QP in ERR get no flush CQE, and a QP on an SRQ
+       raises no EQE of type 3. ``bsr_resp_rx`` owns the RQ indexes and has
+       no flush path, and no unit tells it that a QP entered ERR.
+   * - Flush after a firmware ``ERROR`` or ``MODIFY``
+     - The SQ flush starts only from the hand-off of ``bsr_req_comp``, which
+       walks its records after an error that it detects itself. A QP moved to
+       ERR by a command, or by a responder fault, gets no SQ flush, and its
+       in-flight records never complete, because later responses and timer
+       expiries of a QP in ERR are dropped. ``MODIFY`` only sets the state
+       held by the cache, and nothing drains the records, timers, pins, wait
+       entries or queued packets of the old QP, so the recreate rule of the
+       interface document is not met yet.
    * - Pacing
      - ``bsr_cc`` computes the rate and the pacing wait, but its query port is
        not connected to ``bsr_req_tx`` and the scheduler has no pacing
@@ -37,12 +43,9 @@ Features not built
    * - ORD limit
      - ``bsr_req_tx`` does not yet block a QP whose next WQE is a Read or
        Atomic with its ORD count full.
-   * - Responder placement error completion
-     - A placement write that returns SLVERR turns the requester's ACK into a
-       NAK with remote operation error as specified, but the responder's
-       receive CQE still reports success and the responder QP stays usable.
-       ``top_slverr_200g`` and ``top_slverr_400g`` fail on this part and are
-       marked ``xfail``.
+   * - Responder placement error of an RDMA Write without immediate
+     - The error NAK is sent, but no receive completion covers the write,
+       so the responder QP is not moved to ERR.
 
 Missed targets and failing tests
 --------------------------------
@@ -136,6 +139,15 @@ Weaknesses
      - The per-QP window of receive WQEs costs about 2 Mbit of RAM at 200G
        and 3.7 Mbit at 400G. A shared pool for the QPs that are receiving
        would be much smaller.
+   * - Placement errors held by the completion engine
+     - Four placement errors can wait for their receive completion at once.
+       A fifth that arrives while four wait is lost, and its receive
+       completes successfully.
+   * - One flush read at a time
+     - The flush engine reads at most eight WQEs per host read latency and
+       takes one range at a time, so one QP with a long SQ delays the flush
+       CQEs of other QPs. When the four-entry range queue of ``bsr_req_tx``
+       is full, its item pipeline stalls for every QP until a range is taken.
    * - RNR timer codes above 61.44 ms
      - The timer wheel counts at most 65,535 ticks, so longer RNR waits are
        cut to 67 ms, and ACK timeout exponents above 13 to 33.6 ms.

@@ -60,6 +60,7 @@ rtl/bsr_mpt.v
 rtl/bsr_cq_in.v
 rtl/bsr_cq_ring.v
 rtl/bsr_cq_eq.v
+rtl/bsr_cq_flush.v
 rtl/bsr_cq.v
 rtl/bsr_req_comp_resp.v
 rtl/bsr_req_comp_exec.v

@@ -44,6 +44,19 @@ module bsr_cq (
     input  wire                 m_local_ready,
     output wire [`BSR_LI_W-1:0] m_local_data,
 
+    input  wire                 s_range_valid,
+    output wire                 s_range_ready,
+    input  wire [`BSR_FR_W-1:0] s_range_data,
+
+    // placement write errors of the responder, by slot
+    input wire                   s_perr_valid,
+    input wire [`BSR_SLOT_W-1:0] s_perr_slot,
+    input wire [`BSR_WSEQ_W-1:0] s_perr_seq,
+
+    // context fills, watched for slot reuse
+    input wire                   s_fill_valid,
+    input wire [`BSR_SLOT_W-1:0] s_fill_slot,
+
     input  wire                 s_cqreq_valid,
     output wire                 s_cqreq_ready,
     input  wire [`BSR_CI_W-1:0] s_cqreq_data,
@@ -149,24 +162,124 @@ module bsr_cq (
   end
 
   // completion requests wait for their data
-  wire cr_valid;
-  wire cr_ready;
-  wire [`BSR_CR_W-1:0] cr_data;
+  wire in_valid;
+  wire in_ready;
+  wire [`BSR_CR_W-1:0] in_data;
+  wire [3:0] in_source;
+  wire [3:0] in_empty;
+  wire flush_cr_valid;
+  wire flush_cr_ready;
+  wire [`BSR_CR_W-1:0] flush_cr_data;
+  wire [3:0] cr_ready_all;
 
   bsr_cq_in #(
-      .SOURCES(3),
+      .SOURCES(4),
       .DEPTH  (4)
   ) u_in (
       .clk(clk),
       .rst(rst),
-      .s_cr_valid(s_cr_valid),
-      .s_cr_ready(s_cr_ready),
-      .s_cr_data(s_cr_data),
+      .s_cr_valid({flush_cr_valid, s_cr_valid}),
+      .s_cr_ready(cr_ready_all),
+      .s_cr_data({flush_cr_data, s_cr_data}),
       .s_wr_done_seq(done_seq_reg),
-      .m_cr_valid(cr_valid),
-      .m_cr_ready(cr_ready),
-      .m_cr_data(cr_data)
+      .m_cr_valid(in_valid),
+      .m_cr_ready(in_ready),
+      .m_cr_data(in_data),
+      .m_cr_source(in_source),
+      .m_empty(in_empty)
   );
+
+  assign s_cr_ready = cr_ready_all[2:0];
+  assign flush_cr_ready = cr_ready_all[3];
+
+  // placement errors waiting for the receive completion that covers them
+  localparam PERR_N = 4;
+
+  reg [PERR_N-1:0] perr_valid_reg;
+  reg [`BSR_SLOT_W*PERR_N-1:0] perr_slot_reg;
+  reg [`BSR_WSEQ_W*PERR_N-1:0] perr_seq_reg;
+  reg [PERR_N-1:0] perr_hit;
+  reg [PERR_N-1:0] perr_free;
+  reg [`BSR_WSEQ_W-1:0] perr_gap;
+  integer e;
+
+  wire in_responder = in_source[1];
+  wire [`BSR_SLOT_W-1:0] in_slot = in_data[`BSR_CR_SLOT];
+  wire [`BSR_WIRE_QPN_W-1:0] in_wire_qpn = in_data[`BSR_CR_QPN];
+  wire [7:0] in_flags = in_data[`BSR_CR_FLAGS];
+
+  always @(*) begin
+    perr_hit  = {PERR_N{1'b0}};
+    perr_free = {PERR_N{1'b0}};
+    perr_gap  = {`BSR_WSEQ_W{1'b0}};
+    for (e = 0; e < PERR_N; e = e + 1) begin
+      perr_gap = in_data[`BSR_CR_WAIT_SEQ] - perr_seq_reg[e*`BSR_WSEQ_W+:`BSR_WSEQ_W];
+      if (perr_valid_reg[e] && in_responder && in_data[`BSR_CR_WAIT_EN] &&
+          perr_slot_reg[e*`BSR_SLOT_W+:`BSR_SLOT_W] == in_slot && !perr_gap[`BSR_WSEQ_W-1] &&
+          perr_hit == {PERR_N{1'b0}}) begin
+        perr_hit[e] = 1'b1;
+      end
+    end
+    for (e = PERR_N - 1; e >= 0; e = e - 1) begin
+      if (!perr_valid_reg[e]) begin
+        perr_free = {PERR_N{1'b0}};
+        perr_free[e] = 1'b1;
+      end
+    end
+  end
+
+  // Mark the receive completion failed and move the QP to ERR, for every
+  // responder request whose status is not success. A request with the no-CQE
+  // flag reports the error only.
+  reg [`BSR_CR_W-1:0] cr_data;
+  wire placement_failed = |perr_hit;
+  wire no_cqe = in_flags[`BSR_CR_FLAG_NO_CQE];
+
+  always @(*) begin
+    cr_data = in_data;
+    if (placement_failed && in_data[`BSR_CR_STATUS] == `BSR_ST_SUCCESS) begin
+      cr_data[`BSR_CR_STATUS] = `BSR_ST_LOC_QP_OP_ERR;
+    end
+  end
+
+  wire resp_error = in_responder && cr_data[`BSR_CR_STATUS] != `BSR_ST_SUCCESS;
+  wire qerr_room;
+  wire in_go = !resp_error || qerr_room;
+  wire cr_valid = in_valid && in_go && !(in_responder && no_cqe);
+  wire cr_ready;
+  wire in_take = in_valid && in_ready;
+  wire resp_error_push = in_take && resp_error;
+
+  assign in_ready = in_go && (cr_ready || (in_responder && no_cqe));
+
+  // A fill of the slot ends an entry that no completion took, such as the
+  // error of an RDMA Write without immediate, so the next QP in the slot
+  // does not inherit it.
+  reg [PERR_N-1:0] perr_refill;
+
+  always @(*) begin
+    for (e = 0; e < PERR_N; e = e + 1) begin
+      perr_refill[e] = s_fill_valid && perr_slot_reg[e*`BSR_SLOT_W+:`BSR_SLOT_W] == s_fill_slot;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      perr_valid_reg <= {PERR_N{1'b0}};
+    end else begin
+      perr_valid_reg <= (perr_valid_reg & ~(in_take ? perr_hit : {PERR_N{1'b0}}) & ~perr_refill) |
+          (s_perr_valid ? perr_free : {PERR_N{1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    for (e = 0; e < PERR_N; e = e + 1) begin
+      if (s_perr_valid && perr_free[e]) begin
+        perr_slot_reg[e*`BSR_SLOT_W+:`BSR_SLOT_W] <= s_perr_slot;
+        perr_seq_reg[e*`BSR_WSEQ_W+:`BSR_WSEQ_W]  <= s_perr_seq;
+      end
+    end
+  end
 
   // CQ table and CQEs
   wire cqerr_valid;
@@ -387,6 +500,29 @@ module bsr_cq (
     end
   end
 
+  // QP errors of the requester and the responder queue up here
+  wire [2:0] qerr_count;
+  wire qerr_valid;
+  wire [QPN_W-1:0] qerr_qpn;
+  wire qerr_take;
+
+  bsr_fifo #(
+      .WIDTH(QPN_W),
+      .DEPTH(4)
+  ) u_qerr (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(resp_error_push || (s_qperr_valid && s_qperr_ready)),
+      .s_ready(qerr_room),
+      .s_data(resp_error_push ? in_wire_qpn[QPN_W-1:0] : s_qperr_qpn),
+      .m_valid(qerr_valid),
+      .m_ready(qerr_take),
+      .m_data(qerr_qpn),
+      .count(qerr_count)
+  );
+
+  assign s_qperr_ready = !rst && qerr_room && !resp_error_push;
+
   // QP errors: an event and a state change, each taken on its own
   reg qperr_event_reg;
   reg qperr_cmd_reg;
@@ -394,16 +530,16 @@ module bsr_cq (
   wire misc_qperr = !misc_eq_err && qperr_event_reg;
   wire misc_ext = !misc_eq_err && !qperr_event_reg && s_event_valid;
 
-  assign s_qperr_ready = !rst && !qperr_event_reg && !qperr_cmd_reg;
+  assign qerr_take = !rst && !qperr_event_reg && !qperr_cmd_reg && qerr_valid;
   assign m_qperr_valid = qperr_cmd_reg && !rst;
-  assign m_qperr_qpn   = qperr_qpn_reg;
+  assign m_qperr_qpn = qperr_qpn_reg;
   assign s_event_ready = misc_ext && misc_ready;
 
   always @(posedge clk) begin
     if (rst) begin
       qperr_event_reg <= 1'b0;
       qperr_cmd_reg   <= 1'b0;
-    end else if (s_qperr_valid && s_qperr_ready) begin
+    end else if (qerr_take) begin
       qperr_event_reg <= 1'b1;
       qperr_cmd_reg   <= 1'b1;
     end else begin
@@ -417,8 +553,8 @@ module bsr_cq (
   end
 
   always @(posedge clk) begin
-    if (s_qperr_valid && s_qperr_ready) begin
-      qperr_qpn_reg <= s_qperr_qpn;
+    if (qerr_take) begin
+      qperr_qpn_reg <= qerr_qpn;
     end
   end
 
@@ -488,30 +624,64 @@ module bsr_cq (
       .drop_pulse(stat_eqe_drop)
   );
 
-  // The flush engine is not built yet. Flush hand-offs are taken and dropped,
-  // because requester completion queues them in order with its CQEs and a
-  // refused hand-off would stall the completions of every other QP.
-  reg flush_ready_reg;
+  // Hand the flush index to requester transmit, which owns the SQ ring. The
+  // hand-off waits until the requester queue is empty, so the flush CQEs
+  // cannot pass the error CQEs sent ahead of it.
+  reg local_valid_reg;
+  reg [QPN_W-1:0] local_qpn_reg;
+  reg [`BSR_IDX_W-1:0] local_index_reg;
+
+  assign s_flush_ready = !rst && (!local_valid_reg || m_local_ready) && in_empty[0];
+
   always @(posedge clk) begin
     if (rst) begin
-      flush_ready_reg <= 1'b0;
-    end else begin
-      flush_ready_reg <= 1'b1;
+      local_valid_reg <= 1'b0;
+    end else if (s_flush_valid && s_flush_ready) begin
+      local_valid_reg <= 1'b1;
+    end else if (m_local_ready) begin
+      local_valid_reg <= 1'b0;
     end
   end
-  assign s_flush_ready = flush_ready_reg;
-  assign m_local_valid = 1'b0;
-  assign m_local_data = {`BSR_LI_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (s_flush_valid && s_flush_ready) begin
+      local_qpn_reg   <= s_flush_qpn;
+      local_index_reg <= s_flush_sq_idx;
+    end
+  end
+
+  assign m_local_valid = local_valid_reg && !rst;
+  assign m_local_data[`BSR_LI_KIND] = `BSR_LK_FLUSH;
+  assign m_local_data[`BSR_LI_QPN] = local_qpn_reg;
+  assign m_local_data[`BSR_LI_BODY] = {{(`BSR_LI_BODY_W - `BSR_IDX_W) {1'b0}}, local_index_reg};
+
+  // flush WQE reads and their completions
+  bsr_cq_flush u_flush (
+      .clk(clk),
+      .rst(rst),
+      .s_range_valid(s_range_valid),
+      .s_range_ready(s_range_ready),
+      .s_range_data(s_range_data),
+      .m_rd_req_valid(m_rd_req_valid),
+      .m_rd_req_ready(m_rd_req_ready),
+      .m_rd_req_addr(m_rd_req_addr),
+      .m_rd_req_len(m_rd_req_len),
+      .m_rd_req_tag(m_rd_req_tag),
+      .s_rd_valid(s_rd_valid),
+      .s_rd_data(s_rd_data),
+      .s_rd_last(s_rd_last),
+      .s_rd_err(s_rd_err),
+      .m_cr_valid(flush_cr_valid),
+      .m_cr_ready(flush_cr_ready),
+      .m_cr_data(flush_cr_data)
+  );
+
   assign s_cqreq_ready = 1'b0;
   assign m_pin_valid = 1'b0;
   assign m_pin_slot = {`BSR_SLOT_W{1'b0}};
-  assign m_rd_req_valid = 1'b0;
-  assign m_rd_req_addr = {ADDR_W{1'b0}};
-  assign m_rd_req_len = {`BSR_PKTLEN_W{1'b0}};
-  assign m_rd_req_tag = 8'd0;
 
-  wire unused_ok = &{1'b0, tw_index[15:CQN_W], db_target[15:CQN_W], s_flush_valid, s_flush_qpn,
-      s_flush_sq_idx, m_local_ready, s_cqreq_valid, s_cqreq_data, m_pin_ready, m_rd_req_ready,
-      s_rd_valid, s_rd_data, s_rd_tag, s_rd_last, s_rd_err, s_wr_err_tag, s_wr_err_seq[15:8], 1'b0};
+  wire unused_ok = &{1'b0, tw_index[15:CQN_W], db_target[15:CQN_W], s_cqreq_valid, s_cqreq_data,
+      m_pin_ready, s_rd_tag, s_wr_err_tag, s_wr_err_seq[15:8], in_source[3:2], in_source[0],
+      in_empty[3:1], qerr_count, perr_gap, in_flags, in_wire_qpn[`BSR_WIRE_QPN_W-1:QPN_W], 1'b0};
 
 endmodule

@@ -19,7 +19,11 @@ module bsr_cq_in #(
     // requests whose writes are done, one source at a time
     output wire                 m_cr_valid,
     input  wire                 m_cr_ready,
-    output reg  [`BSR_CR_W-1:0] m_cr_data
+    output reg  [`BSR_CR_W-1:0] m_cr_data,
+    output reg  [  SOURCES-1:0] m_cr_source,
+
+    // sources whose queue is empty
+    output wire [SOURCES-1:0] m_empty
 );
 
   localparam CR_W = `BSR_CR_W;
@@ -87,12 +91,15 @@ module bsr_cq_in #(
         m_cr_data = head_data[i*CR_W+:CR_W];
       end
     end
+    m_cr_source = grant;
   end
+
+  assign m_empty = ~head_valid;
 
   assign s_cr_ready = rst ? {SOURCES{1'b0}} : queue_ready;
   assign m_cr_valid = |head_eligible;
   assign head_ready = m_cr_ready ? grant : {SOURCES{1'b0}};
 
-  wire unused_ok = &{1'b0, queue_count, head_word[203:0], 1'b0};
+  wire unused_ok = &{1'b0, queue_count, head_word[`BSR_CR_SLOT], head_word[203:0], 1'b0};
 
 endmodule

@@ -486,6 +486,7 @@ module bsr_cq_ring (
   assign m_cqe_eqn   = cqe_out[EQN_W-1:0];
 
   wire unused_ok = &{1'b0, cqe_push_ready, event_ready, s_tw_entry[255:82], s_tw_entry[79:78],
-      s_tw_entry[71:69], cr_flags[7:2], cr_flags[0], p3_cr_reg[220:204], p3_cr_reg[11:0], 1'b0};
+      s_tw_entry[71:69], cr_flags[7:2], cr_flags[0], p3_cr_reg[`BSR_CR_SLOT], p3_cr_reg[220:204],
+      p3_cr_reg[11:0], 1'b0};
 
 endmodule

@@ -390,6 +390,7 @@
 `define BSR_LK_CQ 4'd6
 `define BSR_LK_ADVANCE 4'd7
 `define BSR_LK_CE 4'd8
+`define BSR_LK_FLUSH 4'd9
 `define BSR_LK_CMD 4'hF
 
 // Local-port item: kind, QPN and a 256-bit body
@@ -457,7 +458,17 @@
 `define BSR_CR_WQE_IDX 203:188
 `define BSR_CR_WAIT_EN 204
 `define BSR_CR_WAIT_SEQ 220:205
-`define BSR_CR_W 221
+`define BSR_CR_SLOT 230:221
+`define BSR_CR_W 231
+
+// SQ flush range from requester transmit to the completion engine
+`define BSR_FR_QPN 15:0
+`define BSR_FR_CQN 27:16
+`define BSR_FR_BASE 91:28
+`define BSR_FR_LOG 96:92
+`define BSR_FR_FIRST 112:97
+`define BSR_FR_END 128:113
+`define BSR_FR_W 129
 
 // Doorbell stream from the register block
 `define BSR_DB_KIND_W 3

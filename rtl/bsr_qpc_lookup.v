@@ -108,7 +108,8 @@ module bsr_qpc_lookup #(
         end
       end else begin
         case (kind)
-          `BSR_LK_SQ_DB, `BSR_LK_GRANT, `BSR_LK_REWIND, `BSR_LK_CREDIT, `BSR_LK_ADVANCE:
+          `BSR_LK_SQ_DB, `BSR_LK_GRANT, `BSR_LK_REWIND, `BSR_LK_CREDIT, `BSR_LK_ADVANCE,
+              `BSR_LK_FLUSH:
           owner_of = OWNER_TX;
           `BSR_LK_RQ_DB: owner_of = OWNER_RX;
           `BSR_LK_TIMER: owner_of = OWNER_COMP;

@@ -27,6 +27,11 @@ module bsr_req_tx #(
     input  wire                   m_pin_ready,
     output wire [`BSR_SLOT_W-1:0] m_pin_slot,
 
+    // SQ flush ranges
+    output wire                 m_range_valid,
+    input  wire                 m_range_ready,
+    output wire [`BSR_FR_W-1:0] m_range_data,
+
     // session end toward the scheduler
     output wire                   m_sess_valid,
     input  wire                   m_sess_ready,
@@ -270,7 +275,10 @@ module bsr_req_tx #(
       .m_sess_status(m_sess_status),
       .m_pin_valid(item_pin_valid),
       .m_pin_ready(item_pin_ready),
-      .m_pin_slot(item_pin_slot)
+      .m_pin_slot(item_pin_slot),
+      .m_range_valid(m_range_valid),
+      .m_range_ready(m_range_ready),
+      .m_range_data(m_range_data)
   );
 
   bsr_req_tx_sess #(

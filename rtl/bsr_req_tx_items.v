@@ -93,7 +93,12 @@ module bsr_req_tx_items #(
 
     output wire                   m_pin_valid,
     input  wire                   m_pin_ready,
-    output wire [`BSR_SLOT_W-1:0] m_pin_slot
+    output wire [`BSR_SLOT_W-1:0] m_pin_slot,
+
+    // SQ flush ranges to the completion engine
+    output wire                 m_range_valid,
+    input  wire                 m_range_ready,
+    output wire [`BSR_FR_W-1:0] m_range_data
 );
 
   // session-end reasons from the segmenter
@@ -125,6 +130,7 @@ module bsr_req_tx_items #(
   localparam SL_RETIRED = 128;
   localparam SL_UNA = 152;
   localparam SL_BLOCKED = 176;
+  localparam SL_FLUSHED = 177;
   localparam SLICE_W = 256;
 
   // In host memory the slice keeps the SSN of the last WQE started and the
@@ -142,12 +148,14 @@ module bsr_req_tx_items #(
   localparam CF_SQ_BASE = 27;
   localparam CF_SQ_LOG = 91;
   localparam CF_WEIGHT = 96;
-  localparam CFG_W = 104;
+  localparam CF_SEND_CQN = 104;
+  localparam CFG_W = 116;
 
   localparam SLOT_W = `BSR_SLOT_W;
   localparam NUM_SLOTS = `BSR_NUM_SLOTS;
   localparam SESS_DEPTH = 8;
   localparam PIN_DEPTH = 8;
+  localparam RANGE_DEPTH = 4;
   localparam POOL_DEPTH = 32;
   localparam TOKEN_W = `BSR_REC_W + 1;
   localparam [TOKEN_W-1:0] TOKEN_MAX = `BSR_NUM_REC;
@@ -187,15 +195,18 @@ module bsr_req_tx_items #(
   wire [3:0] sess_fifo_count;
   wire [3:0] pin_fifo_count;
   wire [5:0] pool_fifo_count;
+  wire [2:0] range_fifo_count;
   wire pool_out_valid;
   wire [`BSR_QPN_W-1:0] pool_out_qpn;
   wire pool_in_ready;
   wire sess_in_ready;
   wire pin_in_ready;
+  wire range_in_ready;
 
   wire room_sess = {1'b0, sess_fifo_count} + {4'd0, x_valid_reg} < SESS_DEPTH;
   wire room_pin = {1'b0, pin_fifo_count} + {4'd0, x_valid_reg} < PIN_DEPTH;
-  wire room_out = room_sess && room_pin;
+  wire room_range = {1'b0, range_fifo_count} + {3'd0, x_valid_reg} < RANGE_DEPTH;
+  wire room_out = room_sess && room_pin && room_range;
   wire grant_room = sess_count_reg + {{SESS_W{1'b0}},
       x_valid_reg && x_op_reg == OP_ITEM && x_item_reg[`BSR_CI_KIND] == `BSR_LK_GRANT} < SESS_LIMIT;
   wire fill_busy = x_valid_reg && x_op_reg == OP_FILL;
@@ -326,6 +337,9 @@ module bsr_req_tx_items #(
   reg [`BSR_QPN_W-1:0] sess_qpn;
   reg [1:0] sess_status;
   reg pin_push;
+  reg range_push;
+  reg [`BSR_IDX_W-1:0] range_first;
+  reg [`BSR_IDX_W-1:0] range_end;
   reg pool_push;
   reg pool_pop;
   reg fill_done_next;
@@ -375,6 +389,9 @@ module bsr_req_tx_items #(
     sess_qpn = x_qpn;
     sess_status = SESS_IDLE;
     pin_push = 1'b0;
+    range_push = 1'b0;
+    range_first = word[SL_PROD+:16];
+    range_end = body[`BSR_LB_DB_INDEX];
     pool_push = 1'b0;
     pool_pop = take_pool;
     end_status = SESS_IDLE;
@@ -394,6 +411,7 @@ module bsr_req_tx_items #(
           cfg_wr_data[CF_SQ_BASE+:64] = s_fill_data[`BSR_CB_SQ_BASE];
           cfg_wr_data[CF_SQ_LOG+:5] = s_fill_data[`BSR_CB_SQ_LOG];
           cfg_wr_data[CF_WEIGHT+:8] = s_fill_data[`BSR_CB_WEIGHT];
+          cfg_wr_data[CF_SEND_CQN+:`BSR_CQN_W] = s_fill_data[`BSR_CB_SEND_CQN];
           gen_wr_en = 1'b1;
           gen_wr_data = {GEN_W{1'b0}};
           fill_done_next = s_fill_valid;
@@ -439,6 +457,19 @@ module bsr_req_tx_items #(
               slice_wr_en = 1'b1;
               slice_wr_data[SL_PROD+:16] = body[`BSR_LB_DB_INDEX];
               fwd_prod_valid = hit;
+              pin_push = 1'b1;
+
+              // WQEs posted in ERR after the first flush range
+              range_push = x_state == `BSR_QPS_ERR && word[SL_FLUSHED] &&
+                  word[SL_PROD+:16] != body[`BSR_LB_DB_INDEX];
+            end
+
+            `BSR_LK_FLUSH: begin
+              slice_wr_en = 1'b1;
+              slice_wr_data[SL_FLUSHED] = 1'b1;
+              range_first = body[`BSR_LB_DB_INDEX];
+              range_end = word[SL_PROD+:16];
+              range_push = !word[SL_FLUSHED] && body[`BSR_LB_DB_INDEX] != word[SL_PROD+:16];
               pin_push = 1'b1;
             end
 
@@ -588,9 +619,33 @@ module bsr_req_tx_items #(
       .count(pin_fifo_count)
   );
 
+  wire [`BSR_FR_W-1:0] range_in;
+
+  assign range_in[`BSR_FR_QPN]   = x_qpn;
+  assign range_in[`BSR_FR_CQN]   = cfg_rd_data[CF_SEND_CQN+:`BSR_CQN_W];
+  assign range_in[`BSR_FR_BASE]  = cfg_rd_data[CF_SQ_BASE+:64];
+  assign range_in[`BSR_FR_LOG]   = cfg_rd_data[CF_SQ_LOG+:5];
+  assign range_in[`BSR_FR_FIRST] = range_first;
+  assign range_in[`BSR_FR_END]   = range_end;
+
+  bsr_fifo #(
+      .WIDTH(`BSR_FR_W),
+      .DEPTH(RANGE_DEPTH)
+  ) u_range_fifo (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(range_push),
+      .s_ready(range_in_ready),
+      .s_data(range_in),
+      .m_valid(m_range_valid),
+      .m_ready(m_range_ready),
+      .m_data(m_range_data),
+      .count(range_fifo_count)
+  );
+
   // Room in the output FIFOs is checked when an operation is taken.
-  wire unused_ok = &{1'b0, sess_in_ready, pin_in_ready, body[127:112], pool_fifo_count, s_fill_data,
-      x_item_reg[`BSR_CI_W-1:`BSR_LI_BODY_W], 1'b0};
+  wire unused_ok = &{1'b0, sess_in_ready, pin_in_ready, range_in_ready, body[255:112],
+      pool_fifo_count, s_fill_data, x_item_reg[`BSR_CI_W-1:`BSR_LI_BODY_W], 1'b0};
 
   always @(posedge clk) begin
     if (take_any) begin

@@ -38,6 +38,9 @@ module bsr_resp_rd #(
     output wire s_wr_err_ready,
     input wire [`BSR_WSEQ_W-1:0] s_wr_err_seq,
     input wire [7:0] s_wr_err_tag,
+    output wire m_perr_valid,
+    output wire [`BSR_SLOT_W-1:0] m_perr_slot,
+    output wire [`BSR_WSEQ_W-1:0] m_perr_seq,
 
     // slice fill and writeback
     input wire s_fill_valid,
@@ -180,6 +183,9 @@ module bsr_resp_rd #(
   wire admit = err_take || take_leave || take_rsp;
 
   assign s_wr_err_ready = err_take;
+  assign m_perr_valid = err_take;
+  assign m_perr_slot = err_slot;
+  assign m_perr_seq = s_wr_err_seq;
   assign fence_ready = take_leave;
   assign s_rsp_ready = take_rsp;
 

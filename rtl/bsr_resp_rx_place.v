@@ -617,6 +617,7 @@ module bsr_resp_rx_place #(
   assign cr_in[`BSR_CR_WQE_IDX] = p_cq_wqe_idx;
   assign cr_in[`BSR_CR_WAIT_EN] = 1'b1;
   assign cr_in[`BSR_CR_WAIT_SEQ] = wait_seq;
+  assign cr_in[`BSR_CR_SLOT] = p_slot;
 
   // Hold a host write latency of completions here, because the completion
   // engine keeps each one until its write is done and has room for four.

@@ -251,6 +251,12 @@ module bsr_top (
   wire                         cc_valid;
   wire                         cc_ready;
   wire [       `BSR_CI_W-1:0] cc_data;
+  wire                         range_valid;
+  wire                         range_ready;
+  wire [        `BSR_FR_W-1:0] range_data;
+  wire                         perr_valid;
+  wire [      `BSR_SLOT_W-1:0] perr_slot;
+  wire [      `BSR_WSEQ_W-1:0] perr_seq;
   wire                         cqreq_valid;
   wire                         cqreq_ready;
   wire [       `BSR_CI_W-1:0] cqreq_data;
@@ -755,6 +761,9 @@ module bsr_top (
       .m_pin_valid       (pin_valid[PIN_TX]),
       .m_pin_ready       (pin_ready[PIN_TX]),
       .m_pin_slot        (pin_slot[PIN_TX*`BSR_SLOT_W+:`BSR_SLOT_W]),
+      .m_range_valid     (range_valid),
+      .m_range_ready     (range_ready),
+      .m_range_data      (range_data),
       .m_sess_valid      (sess_valid),
       .m_sess_ready      (sess_ready),
       .m_sess_qpn        (sess_qpn),
@@ -1035,6 +1044,9 @@ module bsr_top (
       .s_wr_err_ready  (wr_err_ready[WR_PLACE]),
       .s_wr_err_seq    (wr_err_seq),
       .s_wr_err_tag    (wr_err_tag),
+      .m_perr_valid    (perr_valid),
+      .m_perr_slot     (perr_slot),
+      .m_perr_seq      (perr_seq),
       .s_fill_valid    (fill_valid),
       .s_fill_ready    (fill_ready[OWN_RSP]),
       .s_fill_slot     (fill_slot),
@@ -1139,6 +1151,14 @@ module bsr_top (
       .m_local_valid  (local_valid[LOC_CQ]),
       .m_local_ready  (local_ready[LOC_CQ]),
       .m_local_data   (local_data[LOC_CQ*`BSR_LI_W+:`BSR_LI_W]),
+      .s_range_valid  (range_valid),
+      .s_range_ready  (range_ready),
+      .s_range_data   (range_data),
+      .s_perr_valid   (perr_valid),
+      .s_perr_slot    (perr_slot),
+      .s_perr_seq     (perr_seq),
+      .s_fill_valid   (fill_valid),
+      .s_fill_slot    (fill_slot),
       .s_cqreq_valid  (cqreq_valid),
       .s_cqreq_ready  (cqreq_ready),
       .s_cqreq_data   (cqreq_data),

@@ -7,10 +7,11 @@ EQs. It also reports asynchronous events and QP errors on EQ 0. Every write
 goes through host write client 3 as a single inline beat. It writes one CQE
 per cycle, also when consecutive CQEs go to the same CQ.
 
-The unit is split into ``bsr_cq_in`` (wait queues of the three request
-sources), ``bsr_cq_ring`` (CQ table and CQE builder), ``bsr_cq_eq`` (EQ table,
-EQEs and MSI-X) and ``bsr_cq`` (write issue, write errors, events and QP
-errors).
+The unit is split into ``bsr_cq_in`` (wait queues of the request sources),
+``bsr_cq_ring`` (CQ table and CQE builder), ``bsr_cq_eq`` (EQ table, EQEs and
+MSI-X), ``bsr_cq_flush`` (SQ flush reads and their completions) and
+``bsr_cq`` (write issue, write errors, events, QP errors and the flush
+hand-off).
 
 Ports
 -----
@@ -36,7 +37,8 @@ Ports
    * - ``s_cr_valid``, ``s_cr_ready``, ``s_cr_data``
      - in, out, in
      - 3, 3, 3 x ``BSR_CR_W``
-     - completion requests: 0 ``bsr_req_comp``, 1 ``bsr_resp_rx``, 2 flush
+     - completion requests: 0 ``bsr_req_comp``, 1 ``bsr_resp_rx``, 2 spare
+       (tied off at the top)
    * - ``s_event_valid``, ``s_event_ready``, ``s_event_type``,
        ``s_event_source``
      - in, out, in, in
@@ -54,15 +56,28 @@ Ports
        ``s_flush_sq_idx``
      - in, out, in, in
      - 1, 1, 16, 16
-     - send-queue flush from ``bsr_req_comp`` (taken and dropped)
-   * - ``m_local_*``, ``s_cqreq_*``, ``m_pin_*``
+     - SQ flush hand-off from ``bsr_req_comp``: QPN and the first SQ index
+       without a record
+   * - ``m_local_valid``, ``m_local_ready``, ``m_local_data``
+     - out, in, out
+     - 1, 1, ``BSR_LI_W``
+     - cache local input 4, carrying ``BSR_LK_FLUSH`` items
+   * - ``s_range_valid``, ``s_range_ready``, ``s_range_data``
+     - in, out, in
+     - 1, 1, ``BSR_FR_W``
+     - SQ flush ranges from ``bsr_req_tx`` (``BSR_FR_*`` fields)
+   * - ``s_perr_valid``, ``s_perr_slot``, ``s_perr_seq``
+     - in, in, in
+     - 1, ``BSR_SLOT_W``, 16
+     - placement write error taken by ``bsr_resp_rd``, one pulse, no ready
+   * - ``s_cqreq_*``, ``m_pin_*``
      -
      -
-     - cache local input 4, items routed back, pin release (not yet used)
+     - items routed back and pin release (not used, tied off)
    * - ``m_rd_req_*``, ``s_rd_*``
      -
      -
-     - flush WQE reads, host read client 7 (not yet used)
+     - flush WQE reads, host read client 7
    * - ``m_wr_req_*``
      - out
      -
@@ -92,12 +107,14 @@ Ports
 Completion requests
 -------------------
 
-Each source has a queue of four requests kept in arrival order. A queue's
-head may go once it needs no wait, or once ``s_wr_done_seq`` is after its
-``BSR_CR_WAIT_SEQ`` in 16-bit modular order, so the data it reports is in
-host memory. A round-robin pick then chooses among the heads that may go, so
-a head that waits holds back only its own source. CQEs of one QP come from
-one source and therefore keep their order. The unit registers
+Each source has a queue of four requests kept in arrival order. Besides the
+three ports there is a fourth source inside the unit, the flush engine. A
+queue's head may go once it needs no wait, or once ``s_wr_done_seq`` is after
+its ``BSR_CR_WAIT_SEQ`` in 16-bit modular order, so the data it reports is in
+host memory. A round-robin pick then chooses among the heads that may go, so a
+head that waits holds back only its own source. The CQEs of one QP's SQ come
+from the requester and then from the flush engine, and they keep their order
+because of the hand-off rule under Flush below. The unit registers
 ``s_wr_done_seq`` at its input, so a head, an interrupt or an EQ write that
 waits for a write number goes one cycle after the done number passes it.
 
@@ -200,19 +217,58 @@ MSI-X write is taken and ignored.
 A QP error raises its event and sends ``m_qperr`` once, so the cache can move
 the QP to ERR through its command path.
 
+Responder errors
+----------------
+
+The request that leaves the wait queues is checked before it enters the CQ
+pipeline. A request of input 1 whose status is not success writes its CQE as
+usual and also queues its QPN as a QP error, which raises the QP fatal event
+and sends ``m_qperr``. A request of input 1 with ``BSR_CR_FLAG_NO_CQE`` set
+reports the QP error only. The QP error queue holds four QPNs and is shared
+with ``s_qperr``, and a responder error that finds it full holds the head of
+the wait queues.
+
+A failed placement write does not reach ``bsr_resp_rx``, so ``bsr_resp_rd``
+reports the slot and write number of every placement error it takes on
+``s_perr``. The engine keeps up to four of them. A responder request that
+waits on a write number, carries the same slot in ``BSR_CR_SLOT`` and waits
+for a number at or after the failed one takes the first such entry, its
+status becomes ``BSR_ST_LOC_QP_OP_ERR`` and the QP error follows. The done
+number passes a failed write only after its error was taken, so the entry is
+always in place before the receive completion that covers it can leave.
+
 Flush
 -----
 
-The flush engine is not built. Flush hand-offs are taken one a cycle from
-the cycle after reset and dropped, and no context lookup or flush read is
-issued. They must not be refused, because ``bsr_req_comp`` sends them in
-order with its completion requests, and a refused hand-off would hold back
-the CQEs of every QP. WQEs posted past the hand-off index therefore get no
-flush completion yet. It needs, per QP, the SQ base, SQ log size,
-send CQN and SQ producer index. They are to be fetched with a ``BSR_LK_CQ``
-local item on cache input 4, whose reply reaches the engine on
-``s_cqreq_*`` with the slot, and the cache and ``bsr_req_tx`` must put those
-fields in the reply.
+The SQ ring belongs to ``bsr_req_tx``, so the flush goes through it and
+every field the engine uses comes from that unit's copy of the context.
+
+1. ``bsr_req_comp`` flushes its in-flight records and then hands over the QPN
+   and the first SQ index without a record on ``s_flush``. The hand-off is
+   taken only while the requester wait queue is empty, so every CQE that
+   ``bsr_req_comp`` sent ahead of it has already entered the CQ pipeline.
+2. The engine sends the index as a ``BSR_LK_FLUSH`` item on cache input 4.
+   The cache routes it to ``bsr_req_tx`` with a pin, which that unit releases.
+3. ``bsr_req_tx`` sets the flushed bit of its slice (bit 177) and, when the
+   index differs from the producer index, sends a range on ``s_range``: QPN,
+   send CQN, SQ base, SQ log size, first index and end index (the producer
+   index). An SQ doorbell for a QP in ERR whose flushed bit is set sends the
+   range from the old producer index to the new one. A doorbell before the
+   hand-off only moves the producer index, and the first range covers it.
+4. ``bsr_cq_flush`` takes one range at a time. It reads the WQEs from the
+   ring in bursts of up to eight, cut at the ring end and at 4 KB, with one
+   read outstanding. Each WQE becomes a completion request on the fourth
+   source with status ``BSR_ST_WR_FLUSH_ERR``, the WQE's ``WR_ID``, length
+   and CQE opcode, and its 16-bit index. A beat that returns with an error
+   gives its WQEs a ``WR_ID``, length and opcode of zero. The next range is
+   taken once the records of the last one have left.
+
+The engine has eight places for records, one read beat each, and a read is
+sized to the free places. With one read at a time the flush rate is at most
+eight WQEs per host read latency.
+
+The RQ flush, the SRQ last-WQE event and the drain of a QP moved to RESET
+are not built (see the known issues).
 
 RAM accesses per item
 ---------------------
@@ -230,6 +286,8 @@ RAM accesses per item
      - one read per item; one write per CQ table write
    * - write owner record (1R1W, flops)
      - one write per host write; one read per write error
+   * - flush records (FIFO, flops)
+     - one write per flush read beat; one read per flush CQE or pair
 
 Verification
 ------------
@@ -242,4 +300,14 @@ sources and many QPs to one CQ, CQEs that wait for write numbers while other
 sources continue, a full CQ with its drops, error and event, the CQE, EQE and
 MSI-X chain with each write issued only after the one before it completed,
 solicited arming, a masked vector, a failed CQE write with the CQ error and
-its event on EQ 0, and events and QP errors on EQ 0. It runs on both builds.
+its event on EQ 0, and events and QP errors on EQ 0. It also checks that
+responder requests with an error status write their CQE (or none with the
+no-CQE flag) and raise the QP error, that a placement error marks only the
+completion of its own slot that covers its write number, the flush ranges
+(ring wrap, 16-bit index wrap, a 4 KB crossing, an empty range, a range
+longer than one burst) against a host read model, a failed flush read, the
+flush hand-off held behind waiting requester completions, and a full EQ
+that drops its events and enters error. It runs on both builds. The checker
+bound to ``bsr_cq_flush`` asserts that every read holds until taken, covers
+whole WQEs, is at most 512 bytes and stays inside one 4 KB page, and that
+every request it sends has the flush status and holds until taken.

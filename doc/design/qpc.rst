@@ -164,6 +164,15 @@ Each lane takes one item per cycle and decides it four cycles later.
    * - queue
      - owner queue, then the owner
 
+The owner decode in S0 sends response packets to ``bsr_req_comp``, CNPs and
+``BSR_LK_CE`` to ``bsr_cc``, other packets and ``BSR_LK_RQ_DB`` to
+``bsr_resp_rx``, ``BSR_LK_TIMER`` to ``bsr_req_comp``, ``BSR_LK_CQ`` to
+``bsr_cq``, and the SQ kinds (``BSR_LK_SQ_DB``, ``BSR_LK_GRANT``,
+``BSR_LK_REWIND``, ``BSR_LK_CREDIT``, ``BSR_LK_ADVANCE`` and the flush
+hand-off ``BSR_LK_FLUSH``) to ``bsr_req_tx``. A flush hand-off is an ordinary
+local item, so it may miss, wait and refill like any other, and it carries the
+QP state like every routed item.
+
 Tag and state writes that happen while an item is in S1 to S3 are folded into
 its candidate rows, hit vector and states, so the decision sees the tags of
 the current cycle. Wait entries opened or closed while an item is in S2 or

@@ -72,11 +72,12 @@ Bits        Field
 151:128     Highest retired SSN, from CREDIT items
 175:152     Oldest unacknowledged PSN, from CREDIT items
 176         Blocked on the cap or the PSN window, waiting for CREDIT
+177         Flush range sent (set by the FLUSH item)
 ==========  ======================================================
 
-The configuration copy (PMTU, PD, SQ base, SQ log size, weight) is taken from
-the same fill into its own slot-indexed RAM. The SQ base must be 4,096-byte
-aligned.
+The configuration copy (PMTU, PD, SQ base, SQ log size, weight, send CQN) is
+taken from the same fill into its own slot-indexed RAM. The SQ base must be
+4,096-byte aligned.
 
 Item pipeline
 -------------
@@ -105,6 +106,10 @@ REWIND         Sets PSN, SSN, SQ index and byte offset, advances the slot's
 ADVANCE        Moves the resend position forward to the item's WQE if that WQE
                lies between the current position and the first WQE without a
                record, and advances the generation
+FLUSH          Sets the flushed bit and sends the completion engine the range
+               from the item's SQ index to the producer index (see the
+               completion engine page). An SQ_DB of a QP in ERR with the bit
+               set sends the range from the old producer index to the new one.
 =============  ==================================================================
 
 Every item except GRANT returns its pin when it leaves the pipeline. A GRANT

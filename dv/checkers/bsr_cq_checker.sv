@@ -162,3 +162,57 @@ bind bsr_cq_eq bsr_cq_eq_checker u_bsr_cq_eq_checker (
     .irq_state_reg(irq_state_reg),
     .m_msix_valid(m_msix_valid)
 );
+
+module bsr_cq_flush_checker (
+    input logic clk,
+    input logic rst,
+    input logic s_range_ready,
+    input logic m_rd_req_valid,
+    input logic m_rd_req_ready,
+    input logic [`BSR_ADDR_W-1:0] m_rd_req_addr,
+    input logic [`BSR_PKTLEN_W-1:0] m_rd_req_len,
+    input logic m_cr_valid,
+    input logic m_cr_ready,
+    input logic [`BSR_CR_W-1:0] m_cr_data
+);
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) rst |-> !s_range_ready && !m_rd_req_valid && !m_cr_valid);
+
+  // reads hold until taken, cover whole WQEs and stay inside one 4 KB page
+  a_rd_held :
+  assert property (@(posedge clk) disable iff (rst) m_rd_req_valid && !m_rd_req_ready |=>
+      m_rd_req_valid && $stable(
+      {m_rd_req_addr, m_rd_req_len}
+  ));
+
+  a_rd_shape :
+  assert property (@(posedge clk) disable iff (rst) m_rd_req_valid |->
+      m_rd_req_addr[5:0] == 6'd0 && m_rd_req_len[5:0] == 6'd0 && m_rd_req_len != 0 &&
+      m_rd_req_len <= 13'd512 && int'(m_rd_req_addr[11:0]) + int'(m_rd_req_len) <= 4096);
+
+  // every request is a flush completion and holds until taken
+  a_cr_held :
+  assert property (@(posedge clk) disable iff (rst) m_cr_valid && !m_cr_ready |=>
+      m_cr_valid && $stable(
+      m_cr_data
+  ));
+
+  a_cr_flush :
+  assert property (@(posedge clk) disable iff (rst) m_cr_valid |->
+      m_cr_data[`BSR_CR_STATUS] == `BSR_ST_WR_FLUSH_ERR && !m_cr_data[`BSR_CR_WAIT_EN]);
+
+endmodule
+
+bind bsr_cq_flush bsr_cq_flush_checker u_bsr_cq_flush_checker (
+    .clk(clk),
+    .rst(rst),
+    .s_range_ready(s_range_ready),
+    .m_rd_req_valid(m_rd_req_valid),
+    .m_rd_req_ready(m_rd_req_ready),
+    .m_rd_req_addr(m_rd_req_addr),
+    .m_rd_req_len(m_rd_req_len),
+    .m_cr_valid(m_cr_valid),
+    .m_cr_ready(m_cr_ready),
+    .m_cr_data(m_cr_data)
+);

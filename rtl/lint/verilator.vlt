@@ -181,7 +181,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_top.v" -match "*'cfg_entropy_seed'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_top.v" -match "*'cfg_fwrx_log'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_top.v" -match "*'cfg_fwtx_log'*"
 
-// Completion input 2 serves the flush engine, which is not built yet.
+// Completion input 2 is spare, because the flush engine feeds the completion engine inside it.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_top.v" -match "*'cr_ready'*"
 
 // Payload read errors are not yet passed to requester completion.

@@ -64,6 +64,22 @@ module tb_bsr_cq;
   logic [15:0] s_qperr_qpn;
   logic m_qperr_valid;
   logic m_qperr_ready;
+  logic s_flush_valid = 1'b0;
+  logic [15:0] s_flush_qpn;
+  logic [15:0] s_flush_sq_idx;
+  logic s_range_valid;
+  logic s_range_ready;
+  logic [`BSR_FR_W-1:0] s_range_data;
+  logic s_perr_valid = 1'b0;
+  logic [`BSR_SLOT_W-1:0] s_perr_slot;
+  logic [15:0] s_perr_seq;
+  logic s_fill_valid = 1'b0;
+  logic [`BSR_SLOT_W-1:0] s_fill_slot;
+  logic m_rd_req_ready;
+  logic s_rd_valid;
+  logic [DATA_W-1:0] s_rd_data;
+  logic s_rd_last;
+  logic s_rd_err;
   logic [15:0] m_qperr_qpn;
   logic s_flush_ready;
   logic m_local_valid;
@@ -121,13 +137,21 @@ module tb_bsr_cq;
       .m_qperr_valid(m_qperr_valid),
       .m_qperr_ready(m_qperr_ready),
       .m_qperr_qpn(m_qperr_qpn),
-      .s_flush_valid(1'b0),
+      .s_flush_valid(s_flush_valid),
       .s_flush_ready(s_flush_ready),
-      .s_flush_qpn(16'd0),
-      .s_flush_sq_idx(16'd0),
+      .s_flush_qpn(s_flush_qpn),
+      .s_flush_sq_idx(s_flush_sq_idx),
       .m_local_valid(m_local_valid),
       .m_local_ready(1'b1),
       .m_local_data(m_local_data),
+      .s_range_valid(s_range_valid),
+      .s_range_ready(s_range_ready),
+      .s_range_data(s_range_data),
+      .s_perr_valid(s_perr_valid),
+      .s_perr_slot(s_perr_slot),
+      .s_perr_seq(s_perr_seq),
+      .s_fill_valid(s_fill_valid),
+      .s_fill_slot(s_fill_slot),
       .s_cqreq_valid(1'b0),
       .s_cqreq_ready(s_cqreq_ready),
       .s_cqreq_data('0),
@@ -135,15 +159,15 @@ module tb_bsr_cq;
       .m_pin_ready(1'b1),
       .m_pin_slot(m_pin_slot),
       .m_rd_req_valid(m_rd_req_valid),
-      .m_rd_req_ready(1'b1),
+      .m_rd_req_ready(m_rd_req_ready),
       .m_rd_req_addr(m_rd_req_addr),
       .m_rd_req_len(m_rd_req_len),
       .m_rd_req_tag(m_rd_req_tag),
-      .s_rd_valid(1'b0),
-      .s_rd_data('0),
+      .s_rd_valid(s_rd_valid),
+      .s_rd_data(s_rd_data),
       .s_rd_tag(8'd0),
-      .s_rd_last(1'b0),
-      .s_rd_err(1'b0),
+      .s_rd_last(s_rd_last),
+      .s_rd_err(s_rd_err),
       .m_wr_req_valid(m_wr_req_valid),
       .m_wr_req_ready(m_wr_req_ready),
       .m_wr_req_addr(m_wr_req_addr),
@@ -182,6 +206,7 @@ module tb_bsr_cq;
   int eq_log[NUM_EQ_USED];
   int eq_vec[NUM_EQ_USED];
   int eq_prod[NUM_EQ_USED];
+  bit eq_auto_consume[NUM_EQ_USED];
   logic [127:0] msix_table[64];
 
   // pending completion requests by CQ, and expected events by EQ
@@ -194,6 +219,7 @@ module tb_bsr_cq;
   int cqe_total = 0;
   int eqe_total = 0;
   int drops = 0;
+  int eqe_drops = 0;
   int stat_cqe_count = 0;
   int stat_eqe_count = 0;
   int stat_msix_count = 0;
@@ -268,6 +294,9 @@ module tb_bsr_cq;
 
   // completion request drivers, one queue per source
   cr_t cr_q[3][$];
+  longint wr_id_next = 64'h1000;
+  logic [7:0] status_override[logic [63:0]];
+  logic [`BSR_SLOT_W-1:0] cr_slot[logic [63:0]];
   int cr_valid_pct = 100;
 
   function automatic logic [CR_W-1:0] pack_cr(cr_t cr);
@@ -284,6 +313,7 @@ module tb_bsr_cq;
     w[`BSR_CR_WQE_IDX] = cr.wqe_idx;
     w[`BSR_CR_WAIT_EN] = cr.wait_en;
     w[`BSR_CR_WAIT_SEQ] = cr.wait_seq;
+    if (cr_slot.exists(cr.wr_id)) w[`BSR_CR_SLOT] = cr_slot[cr.wr_id];
     return w;
   endfunction
 
@@ -312,7 +342,11 @@ module tb_bsr_cq;
         if (s_cr_valid[s] && s_cr_ready[s]) begin
           cr_t cr;
           cr = unpack_cr(s_cr_data[s*CR_W+:CR_W], s);
-          if (cr.cqn < NUM_CQ_USED) pending[cr.cqn].push_back(cr);
+          if (status_override.exists(cr.wr_id)) begin
+            cr.status = status_override[cr.wr_id];
+            status_override.delete(cr.wr_id);
+          end
+          if (cr.cqn < NUM_CQ_USED && !cr.flags[`BSR_CR_FLAG_NO_CQE]) pending[cr.cqn].push_back(cr);
         end
         if (!s_cr_valid[s] || s_cr_ready[s]) begin
           if (cr_q[s].size() > 0 && $urandom_range(99) < cr_valid_pct) begin
@@ -420,6 +454,7 @@ module tb_bsr_cq;
       stat_eqe_count <= stat_eqe_count + int'(stat_eqe);
       stat_msix_count <= stat_msix_count + int'(stat_msix);
       drops <= drops + int'(stat_cqe_drop);
+      eqe_drops <= eqe_drops + int'(stat_eqe_drop);
     end
   end
 
@@ -428,6 +463,7 @@ module tb_bsr_cq;
     else m_qperr_ready <= $urandom_range(1);
   end
 
+  `include "tb_bsr_cq_flush.svh"
   `include "tb_bsr_cq_setup.svh"
 
   initial begin
@@ -611,6 +647,156 @@ module tb_bsr_cq;
     if (err_addr.size() != 0) begin
       $display("ERROR: the EQE to fail was never written");
       errors++;
+    end
+
+    $display("cq: responder errors write their CQE and move the QP to ERR");
+    begin
+      cr_t cr;
+      cr = make_cr(7, 24'h77, 1);
+      cr.status = `BSR_ST_REM_INV_REQ_ERR;
+      cr_q[1].push_back(cr);
+      expected_events[0].push_back({8'd1, 24'h77});
+      cr = make_cr(7, 24'h78, 1);
+      cr.status = `BSR_ST_REM_ACCESS_ERR;
+      cr.flags = 8'h80;
+      cr_q[1].push_back(cr);
+      expected_events[0].push_back({8'd1, 24'h78});
+    end
+    wait_quiet(20000);
+
+    $display("cq: a failed placement write fails the receive completion that covers it");
+    begin
+      cr_t cr;
+      logic [15:0] seq;
+      seq = s_wr_done_seq - 16'd6;
+      @(posedge clk);
+      s_perr_valid <= 1'b1;
+      s_perr_slot  <= 10'd17;
+      s_perr_seq   <= seq;
+      @(posedge clk);
+      s_perr_valid <= 1'b0;
+      // an earlier message of the slot, a message of another slot, then the covering one
+      cr = make_cr(5, 24'h91, 1);
+      cr.wait_en = 1'b1;
+      cr.wait_seq = seq - 16'd1;
+      cr_slot[cr.wr_id] = 10'd17;
+      cr_q[1].push_back(cr);
+      cr = make_cr(5, 24'h92, 1);
+      cr.wait_en = 1'b1;
+      cr.wait_seq = seq + 16'd1;
+      cr_slot[cr.wr_id] = 10'd18;
+      cr_q[1].push_back(cr);
+      cr = make_cr(5, 24'h91, 1);
+      cr.wait_en = 1'b1;
+      cr.wait_seq = seq + 16'd2;
+      cr_slot[cr.wr_id] = 10'd17;
+      status_override[cr.wr_id] = `BSR_ST_LOC_QP_OP_ERR;
+      cr_q[1].push_back(cr);
+      expected_events[0].push_back({8'd1, 24'h91});
+      // the error is taken once
+      cr = make_cr(5, 24'h91, 1);
+      cr.wait_en = 1'b1;
+      cr.wait_seq = seq + 16'd3;
+      cr_slot[cr.wr_id] = 10'd17;
+      cr_q[1].push_back(cr);
+    end
+    wait_quiet(20000);
+
+    $display("cq: a fill of the slot ends a placement error that no completion took");
+    begin
+      cr_t cr;
+      logic [15:0] seq;
+      seq = s_wr_done_seq - 16'd6;
+      @(posedge clk);
+      s_perr_valid <= 1'b1;
+      s_perr_slot  <= 10'd20;
+      s_perr_seq   <= seq;
+      @(posedge clk);
+      s_perr_valid <= 1'b0;
+      s_fill_valid <= 1'b1;
+      s_fill_slot  <= 10'd20;
+      repeat (3) @(posedge clk);
+      s_fill_valid <= 1'b0;
+      cr = make_cr(5, 24'h93, 1);
+      cr.wait_en = 1'b1;
+      cr.wait_seq = seq + 16'd1;
+      cr_slot[cr.wr_id] = 10'd20;
+      cr_q[1].push_back(cr);
+    end
+    wait_quiet(20000);
+
+    $display("cq: flush ranges complete every WQE in posting order");
+    start_count = rd_count;
+    cr_valid_pct = 60;
+    flush_range(7, 16'h60, SQ_AREA, 4, 16'd3, 16'd12, 1'b0);
+    flush_range(7, 16'h61, SQ_AREA + 64'h1_0000, 3, 16'hFFFC, 16'd3, 1'b0);
+    flush_range(7, 16'h62, SQ_AREA + 64'h2_0F40, 6, 16'd0, 16'd10, 1'b0);
+    flush_range(7, 16'h63, SQ_AREA + 64'h3_0000, 5, 16'd5, 16'd5, 1'b0);
+    flush_range(5, 16'h64, SQ_AREA + 64'h4_0000, 7, 16'd100, 16'd131, 1'b0);
+    for (int i = 0; i < 40; i++) cr_q[0].push_back(make_cr(7, 16'h60 + (i % 3), 0));
+    wait_quiet(50000);
+    $display("cq: %0d flush reads", rd_count - start_count);
+
+    $display("cq: a failed flush read completes its WQEs with WR_ID zero");
+    flush_range(7, 16'h65, SQ_AREA + 64'h5_0000, 4, 16'd0, 16'd6, 1'b1);
+    wait_quiet(20000);
+    rd_err_addr.delete();
+
+    $display("cq: the flush hand-off waits behind requester completions and goes to the cache");
+    begin
+      logic [15:0] wait_seq;
+      wait_seq = s_wr_next_seq + 16'd30;
+      for (int i = 0; i < 4; i++) begin
+        cr_t cr;
+        cr = make_cr(7, 16'h66, 0);
+        cr.wait_en = 1'b1;
+        cr.wait_seq = wait_seq;
+        cr_q[0].push_back(cr);
+      end
+      while (cr_q[0].size() != 0 || s_cr_valid[0]) @(posedge clk);
+      s_flush_valid  <= 1'b1;
+      s_flush_qpn    <= 16'h66;
+      s_flush_sq_idx <= 16'h1234;
+      @(posedge clk);
+      while (!s_flush_ready) @(posedge clk);
+      if (!after16(s_wr_done_seq, wait_seq)) begin
+        $display("ERROR: flush hand-off taken ahead of the requester completions before it");
+        errors++;
+      end
+      s_flush_valid <= 1'b0;
+    end
+    @(posedge clk);
+    if (!m_local_valid || m_local_data[`BSR_LI_KIND] != `BSR_LK_FLUSH ||
+        m_local_data[`BSR_LI_QPN] != 16'h66 || m_local_data[`BSR_LI_BODY] != 256'h1234) begin
+      $display("ERROR: flush local item %h", m_local_data);
+      errors++;
+    end
+    wait_quiet(20000);
+
+    // EQ 0 is left in error, so this goes last
+    $display("cq: a full EQ drops the event, enters error and reports nothing more");
+    begin
+      int eqe_before;
+      int drops_before;
+      eq_auto_consume[0] = 1'b0;
+      eqe_before = eqe_total;
+      drops_before = eqe_drops;
+      for (int i = 0; i < (1 << eq_log[0]) + 3; i++) begin
+        if (i < (1 << eq_log[0])) expected_events[0].push_back({8'd5, 24'(i)});
+        s_event_valid  <= 1'b1;
+        s_event_type   <= 8'd5;
+        s_event_source <= 24'(i);
+        @(posedge clk);
+        while (!s_event_ready) @(posedge clk);
+        s_event_valid <= 1'b0;
+        repeat (30) @(posedge clk);
+      end
+      wait_quiet(20000);
+      if (eqe_total - eqe_before != (1 << eq_log[0]) || eqe_drops - drops_before != 3) begin
+        $display("ERROR: full EQ wrote %0d and dropped %0d", eqe_total - eqe_before,
+                 eqe_drops - drops_before);
+        errors++;
+      end
     end
 
     if (stat_cqe_count != cqe_total || stat_eqe_count != eqe_total ||

@@ -91,7 +91,7 @@
       eq_prod[e]++;
       last_eqe_seq[e] = seq;
       eqe_total++;
-      db_q.push_back(doorbell(1, e, eq_prod[e], 2'b00));
+      if (eq_auto_consume[e]) db_q.push_back(doorbell(1, e, eq_prod[e], 2'b00));
     end else if (addr >= MSIX_AREA) begin
       int v;
       v = int'((addr - MSIX_AREA) >> 8);

@@ -37,6 +37,7 @@
     eq_log[e] = log_size;
     eq_vec[e] = vec;
     eq_prod[e] = 0;
+    eq_auto_consume[e] = 1'b1;
     entry[63:0] = eq_base[e];
     entry[68:64] = 5'(log_size);
     entry[77:72] = 6'(vec);
@@ -44,8 +45,6 @@
     entry[81] = msix_en;
     table_write(`BSR_TBL_EQ, e, entry);
   endtask
-
-  longint wr_id_next = 64'h1000;
 
   function automatic cr_t make_cr(int c, int qpn, int source);
     cr_t cr;
@@ -56,7 +55,8 @@
     cr.imm = $urandom;
     cr.qpn = 24'(qpn);
     cr.opcode = 8'($urandom_range(4));
-    cr.status = 8'($urandom_range(21));
+    // responder requests with an error status move the QP to ERR, tested on their own
+    cr.status = (source == 1) ? `BSR_ST_SUCCESS : 8'($urandom_range(21));
     cr.flags = 8'($urandom_range(1));
     cr.wqe_idx = 16'($urandom);
     cr.wait_en = 1'b0;
@@ -76,6 +76,7 @@
       for (int c = 0; c < NUM_CQ_USED; c++) if (pending[c].size() > 0 && !cq_err[c]) busy = 1'b1;
       for (int e = 0; e < NUM_EQ_USED; e++) if (expected_events[e].size() > 0) busy = 1'b1;
       if (msix_expected.size() > 0 || db_q.size() > 0) busy = 1'b1;
+      if (range_q.size() > 0 || rd_q.size() > 0 || s_range_valid) busy = 1'b1;
       foreach (inflight[i]) if (inflight[i].kind == 2'd0) busy = 1'b1;
       if (cycle - start > limit) begin
         $display(
