@@ -248,7 +248,8 @@ Register map
      - ``ENTROPY_SEED``
      - RW
      - 0
-     - Mixed into the UDP source port of CNPs.
+     - Reserved for the UDP source port of CNPs. Stored but not applied,
+       so CNPs carry the QP's ``UDP_SPORT``.
    * - 0x0080
      - ``CMD_QPN``
      - RW
@@ -329,7 +330,7 @@ Register map
      - ``CC_PARAM0`` to ``15``
      - RW
      - 0
-     - Congestion parameters.
+     - Congestion parameters (see Congestion control).
    * - 0x0400 to 0x047C
      - ``STAT0`` to ``31``
      - RC
@@ -393,10 +394,10 @@ Statistics counters
      - Counts
    * - 0
      - ``RX_FRAMES``
-     - Frames received from the MAC.
+     - Frames received from the MAC, good or bad, counted at their last beat.
    * - 1
      - ``RX_BAD_FCS``
-     - Frames dropped because ``tuser`` flagged a bad FCS.
+     - Frames dropped because ``tuser`` was set on their last beat.
    * - 2
      - ``RX_BAD_ICRC``
      - RoCE frames dropped because the ICRC did not match.
@@ -411,10 +412,11 @@ Statistics counters
      - Frames too short for their headers.
    * - 6
      - ``TX_FRAMES``
-     - Frames sent to the MAC.
+     - Frames sent to the MAC, counted at their last beat. Equals the sum of
+       ``TX_REQ``, ``TX_RSP``, ``TX_FW`` and ``CNP_TX``.
    * - 7
      - ``TX_REQ``
-     - Request packets sent.
+     - Request packets sent, retransmissions included.
    * - 8
      - ``TX_RSP``
      - Responses (ACK, NAK, read response, atomic ACK) sent.
@@ -423,10 +425,12 @@ Statistics counters
      - Firmware frames sent.
    * - 10
      - ``RX_REQ``
-     - Request packets received.
+     - Request packets from the network handed to the responder after their
+       context lookup.
    * - 11
      - ``RX_RSP``
-     - Response packets received.
+     - Response packets from the network handed to requester completion
+       after their context lookup.
    * - 12
      - ``RX_DUP``
      - Duplicate requests received.
@@ -450,13 +454,14 @@ Statistics counters
      - Context cache misses and evictions.
    * - 26, 27
      - ``CNP_TX``, ``CNP_RX``
-     - Congestion notification packets.
+     - CNP frames sent, and CNPs received (see Congestion statistics).
    * - 28
      - ``DMA_ERR``
      - Host accesses that returned SLVERR or DECERR.
    * - 29
      - ``QP_ERR``
-     - QPs moved to ERR.
+     - QPs that the engine moves to ERR. An ``ERROR`` command is not
+       counted.
    * - 30
      - ``RX_DROP_QP``
      - Packets dropped because the QP was not ready to receive.
@@ -862,8 +867,7 @@ The engine sends:
   VLAN flag is set.
 - IPv4 (DF set, TTL from the hop limit, correct header checksum) or IPv6 (flow
   label and hop limit from the context). The DSCP comes from the traffic class
-  and the ECN field is ECT(0), except that CNPs carry the traffic class as
-  given.
+  and the ECN field is ECT(0) (10b) in every RoCE frame, CNPs included.
 - UDP to port 4791 from the context's source port, checksum zero over IPv4
   and IPv6 alike, as the RoCEv2 annex allows because the ICRC covers the
   packet.
@@ -876,6 +880,213 @@ The engine sends:
 A received RoCE frame is accepted only when its FCS and ICRC are good and its
 IP and UDP headers are consistent with its length. Frames that are not RoCEv2,
 and RoCEv2 frames for QP 0 or QP 1, go whole to the firmware receive ring.
+
+Congestion control
+------------------
+
+The engine is both ends of DCQCN. As the notification point it answers
+CE-marked packets with CNPs to the sending QP. As the reaction point it cuts
+a QP's rate when a CNP arrives, lets it recover with elapsed ticks and sent
+bytes, and holds the QP back in the scheduler after each burst until the
+rate allows the next one. Every figure below is an integer, and every shift
+and comparison is exact, so a testbench can compute the expected rates and
+waits from the register values.
+
+Ticks and rates
+~~~~~~~~~~~~~~~
+
+The tick counter is 16 bits wide, cleared by reset and advanced by every
+``tick`` pulse. Tick differences are taken modulo 2^16. A rate is in bytes
+per tick as an unsigned 16.8 fixed-point number, so 256 is one byte per tick
+(about 2 Mb/s). The line rate is 6,553,600 (``0x0064_0000``, 25,600 bytes
+per tick) in the 200G build and 13,107,200 (``0x00C8_0000``) in the 400G
+build.
+
+Parameters
+~~~~~~~~~~
+
+Word *n* is ``CC_PARAM``\ *n* at 0x0300 + 4\ *n*. All words reset to zero,
+which turns both ends off. Change a word only while no CNP arrives and no
+QP is sending, because a CNP or a query that is in flight may see the old
+and the new value mixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 18 64
+
+   * - Word
+     - Bits
+     - Name
+     - Meaning
+   * - 0
+     - 0
+     - ``RP_EN``
+     - Reaction point on: CNPs cut rates and QPs are paced.
+   * - 0
+     - 1
+     - ``NP_EN``
+     - Notification point on: CE marks produce CNPs.
+   * - 1
+     - 15:0
+     - ``CNP_INTERVAL``
+     - Least number of ticks between two CNPs to one QP.
+   * - 2
+     - 23:0
+     - ``LINE_RATE``
+     - Line rate. Must be nonzero while ``RP_EN`` is set.
+   * - 3
+     - 23:0
+     - ``MIN_RATE``
+     - Lowest rate a cut can reach.
+   * - 4
+     - 3:0
+     - ``GAIN``
+     - Alpha gain g = 2^-``GAIN``.
+   * - 5
+     - 3:0
+     - ``ALPHA_LOG``
+     - Alpha halves every 2^``ALPHA_LOG`` ticks.
+   * - 6
+     - 3:0
+     - ``PERIOD_LOG``
+     - One timer step every 2^``PERIOD_LOG`` ticks.
+   * - 7
+     - 4:0
+     - ``BYTE_LOG``
+     - One byte step every 2^``BYTE_LOG`` bytes sent.
+   * - 8
+     - 23:0
+     - ``AI``
+     - Target increase per step past fast recovery.
+   * - 9
+     - 23:0
+     - ``HAI``
+     - Further target increase per hyper-increase step.
+   * - 10
+     - 7:0
+     - ``FAST_STEPS``
+     - Number of fast-recovery steps.
+   * - 11
+     - 23:0
+     - ``BUCKET``
+     - Token bucket depth in bytes.
+   * - 12 to 15
+     - 
+     - 
+     - Reserved, write zero.
+
+The usual DCQCN settings are about 49 for ``CNP_INTERVAL`` (50 us), 6 for
+``PERIOD_LOG`` (65 us), 23 for ``BYTE_LOG`` (8 MiB), 164 for ``AI`` (5 Mb/s),
+1,638 for ``HAI`` (50 Mb/s) and 5 for ``FAST_STEPS``.
+
+Notification point
+~~~~~~~~~~~~~~~~~~
+
+A received RoCE packet is a CE mark when ``NP_EN`` is set, its IP ECN field
+is CE (11b), its frame passed the FCS and ICRC checks, its opcode is an RC
+request or response (0x00 to 0x14, 0x16, 0x17) and its destination QPN is
+below 65,536. The mark takes the tick ``t`` at which the packet's headers
+have been parsed, a few cycles after its last beat. Up to
+eight marks wait for their QP's context, and a mark that finds the eight
+places taken is dropped, because CNPs are advisory.
+
+A mark sends a CNP when the QP is in RTR, RTS, SQD or SQE and either no CNP
+has been sent for the QP since its context was created, or
+``(t - last) mod 2^16 >= CNP_INTERVAL``, where ``last`` is the mark tick of
+the previous CNP. Marks of one QP are decided in the order they arrived.
+
+The CNP is addressed from the QP's context exactly as the QP's own requests
+are (MAC and IP addresses, VLAN, traffic class, hop limit, flow label, UDP
+source port ``UDP_SPORT``). Its BTH has opcode 0x81, SE, M and PadCnt zero,
+TVer 0, P_Key 0xFFFF, FECN 0, BECN 1, the destination QP from the context's
+remote QPN, AckReq 0 and PSN 0. Sixteen zero bytes follow the BTH, then the
+ICRC. scapy decodes the frame as ``BTH / CNPPadding``. tshark decodes the
+BTH, shows opcode 129 as unknown and BECN as 0x40 in the byte it calls
+reserved, and shows the sixteen bytes and the ICRC as vendor-specific
+data.
+
+Reaction point
+~~~~~~~~~~~~~~
+
+Each QP keeps its congestion state in bytes 232 to 255 of its context. A
+QP created with those bytes zero is at line rate with alpha one. The state
+holds the values right after the last cut: ``rc0`` (rate), ``rt0``
+(target), ``alpha_cut``, ``t_cut`` (tick), and the bytes ``B`` sent since.
+
+A CNP and a rate query are each evaluated at the tick ``t`` at which the
+engine takes them. Let ``e = (t - t_cut) mod 2^16``, and let ``B`` include
+the burst of the query being evaluated (saturating at 2^32 - 1). Then
+
+* timer steps ``T = min(e >> PERIOD_LOG, 255)``,
+* byte steps ``C = min(B >> BYTE_LOG, 255)``,
+* ``n = T + C``, ``p = max(n - FAST_STEPS, 0)`` and
+  ``h = max(min(T, C) - FAST_STEPS, 0)``,
+* ``alpha = alpha_cut >> min(e >> ALPHA_LOG, 16)``, or 65,535 (one) before
+  the first cut,
+* ``target = rt0 + AI*p + HAI*h``,
+* ``rate = min(target - ((rt0 - rc0) >> min(n, 31)), LINE_RATE)``, or
+  ``LINE_RATE`` while the QP is not rate limited.
+
+The rate thus closes half its gap to the target with every step (fast
+recovery), the target grows by ``AI`` per step past ``FAST_STEPS``
+(additive increase), and by ``HAI`` more per step once both the timer and
+the byte steps are past it (hyper increase). Alpha is 16 bits, 65,535
+standing for one.
+
+A CNP for a QP that is not in ERR, with ``RP_EN`` set, cuts the rate with
+the ``rate`` and ``alpha`` above:
+
+* ``rc0 = max(rate - ((rate * alpha) >> 17), MIN_RATE, 1)``,
+* ``rt0 = max(rate, rc0)``,
+* ``alpha_cut = alpha + ((65,535 - alpha) >> GAIN)``,
+* ``t_cut = t``, ``B = 0``, the token bucket is emptied to zero, and the QP
+  becomes rate limited.
+
+A rate-limited QP whose rate has climbed back to ``LINE_RATE`` stops being
+rate limited at its next query, and is not paced until the next cut.
+
+Pacing
+~~~~~~
+
+While ``RP_EN`` is set, the requester queries the rate at the end of each
+session (one scheduler grant) that sent at least one packet. The burst is
+the sum over the session's packets of the payload length plus 64 bytes. The
+query is evaluated at tick ``t`` as above, and then
+
+* a QP that is not rate limited, or whose rate is ``LINE_RATE``, gets wait
+  0,
+* otherwise ``credit = min(tokens + ((t - t_q) mod 2^16) * rate >> 8,
+  BUCKET)``, ``tokens = max(credit - burst, -(2^24 - 1))`` and ``t_q = t``,
+  where ``tokens`` and ``t_q`` are the bucket and the tick of the previous
+  query (``t_cut`` after a cut),
+* the deficit is ``D = max(-tokens, 0)`` bytes. Let ``Rp`` be the rate
+  with every bit more than eight places below its leading one cleared. The
+  wait ``W`` lies between ``ceil(256*D/Rp)`` and that value plus one, is
+  never below ``ceil(256*D/rate)``, and is at most 65,535.
+
+A session that ends with work left (its quantum spent, or a doorbell seen
+meanwhile) and a nonzero wait is not granted again before tick
+``t + min(W, 32,767)``. It is granted at that tick, or later when other QPs
+are ahead of it, and it does not hold up any other QP meanwhile. A doorbell
+for a QP that waits does not end its wait. Waits longer than 32,767 ticks
+(33.5 ms) are shortened to that, because the pacing calendar compares
+ticks over half the counter range.
+
+A wait of zero returns the QP to the scheduler at once, as without pacing.
+So does a session that ends with the send queue empty, which leaves the QP
+idle until its next doorbell, and a session that ends blocked, which waits
+for its credit as usual. Their deficit stays in the token bucket and
+lengthens the next wait. At most 4,096 QPs wait at a time. A QP that is
+paced while 4,096 others wait returns to the scheduler at once.
+
+Congestion statistics
+~~~~~~~~~~~~~~~~~~~~~
+
+``CNP_TX`` counts CNP frames when their last beat leaves on
+``m_axis_tx``. ``CNP_RX`` counts received CNPs (opcode 0x81 that passed the
+frame checks and addressed a QP below 65,536) when their context lookup
+completes, whether or not they cut the rate. CE marks that find no room are
+not counted.
 
 Completion and ordering rules
 -----------------------------

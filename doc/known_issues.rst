@@ -30,10 +30,15 @@ Features not built
        already in flight are flushed by ``bsr_req_comp``. WQEs posted after a
        QP enters ERR get no flush completion (``top_gbn_flush_after_err``,
        marked ``xfail``).
-   * - Pacing
-     - ``bsr_cc`` computes the rate and the pacing wait, but its query port is
-       not connected to ``bsr_req_tx`` and the scheduler has no pacing
-       calendar, so a paced session end counts as "more work".
+   * - Congestion between two engines
+     - Rate cuts, pacing and CNPs are tested in the units (``cc_*``,
+       ``cc_pace_*``, ``sched_cal_*``) but not yet between two engines,
+       because the link model does not set CE marks. No top-level test
+       sets ``RP_EN`` or ``NP_EN``, and no CNP captured at the top level has
+       been decoded by tshark.
+   * - ``ENTROPY_SEED``
+     - The register is stored but not applied. CNPs carry the QP's own
+       ``UDP_SPORT``.
    * - ORD limit
      - ``bsr_req_tx`` does not yet block a QP whose next WQE is a Read or
        Atomic with its ORD count full.
@@ -136,6 +141,26 @@ Weaknesses
      - The per-QP window of receive WQEs costs about 2 Mbit of RAM at 200G
        and 3.7 Mbit at 400G. A shared pool for the QPs that are receiving
        would be much smaller.
+   * - Pacing calendar size
+     - At most 4,096 QPs wait in the pacing calendar at a time. A paced
+       session end that finds it full returns the QP to the ready FIFO at
+       once, so that QP runs above its rate for one burst.
+   * - Pacing waits above 32,767 ticks
+     - A wait is cut to 32,767 ticks (33.5 ms), because the calendar compares
+       ticks over half the 16-bit range. A QP is affected only when its
+       deficit in bytes exceeds 128 times its rate value, for example a
+       16 KB deficit at a rate below 128 (about 4 Mb/s).
+   * - Session end after the last packet record
+     - The pacing hook holds a session end that sent packets until the
+       session's last packet record has reached the payload stage, also with
+       ``RP_EN`` clear, so that each end is matched with its burst.
+   * - Pacing calendar timing margin
+     - ``bsr_sched`` meets 2,083 ps with 2 ps to spare
+       (``make synth-units UNITS=bsr_sched``), on the path from the pool
+       RAM read through the walker's bucket choice to the bucket head read.
+   * - Dropped CE marks are not counted
+     - ``bsr_cc`` pulses ``stat_ce_drop`` when its eight-entry CE queue is
+       full, but the register map has no counter for it.
    * - RNR timer codes above 61.44 ms
      - The timer wheel counts at most 65,535 ticks, so longer RNR waits are
        cut to 67 ms, and ACK timeout exponents above 13 to 33.6 ms.

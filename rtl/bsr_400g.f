@@ -46,7 +46,10 @@ rtl/bsr_qpc_fill.v
 rtl/bsr_qpc_wb.v
 rtl/bsr_qpc_outq.v
 rtl/bsr_qpc.v
+rtl/bsr_sched_fifo.v
+rtl/bsr_sched_cal.v
 rtl/bsr_sched.v
+rtl/bsr_cc_pace.v
 rtl/bsr_req_tx_items.v
 rtl/bsr_req_tx_sess.v
 rtl/bsr_req_tx_fetch.v

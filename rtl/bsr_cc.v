@@ -8,6 +8,7 @@ module bsr_cc #(
     input wire clk,
     input wire rst,
     input wire tick,
+    output wire [`BSR_TICK_W-1:0] tick_now,
 
     input wire [`BSR_CC_PARAMS*32-1:0] cfg_cc_param,
 
@@ -40,6 +41,7 @@ module bsr_cc #(
     output wire m_rq_valid,
     output wire [15:0] m_rq_wait_ticks,
     output wire [23:0] m_rq_rate,
+    output wire [`BSR_TICK_W-1:0] m_rq_resume,
 
     output wire m_cnp_td_valid,
     input wire m_cnp_td_ready,
@@ -100,6 +102,9 @@ module bsr_cc #(
   localparam DONE_CW = $clog2(DONE_DEPTH + 1);
   localparam [DONE_CW-1:0] DONE_FULL = DONE_DEPTH;
   localparam PIN_DEPTH = 2;
+  localparam RQ_TICK_DEPTH = 32;
+  localparam RQ_TICK_CW = $clog2(RQ_TICK_DEPTH + 1);
+  localparam [15:0] RESUME_MAX = 16'h7FFF;
   localparam PIN_CW = $clog2(PIN_DEPTH + 1);
 
   reg [`BSR_TICK_W-1:0] tick_count_reg;
@@ -310,6 +315,32 @@ module bsr_cc #(
 
   assign m_rq_valid = wait_valid && !rst;
 
+  // Keep the tick of each query for its result. Waits are cut to half the
+  // tick range so that the scheduler can tell a future tick from a past one.
+  wire [`BSR_TICK_W-1:0] query_tick;
+  wire [RQ_TICK_CW-1:0] query_tick_count;
+  wire query_tick_in_ready;
+  wire query_tick_valid;
+  wire [15:0] wait_cut = m_rq_wait_ticks[15] ? RESUME_MAX : m_rq_wait_ticks;
+
+  bsr_fifo #(
+      .WIDTH(`BSR_TICK_W),
+      .DEPTH(RQ_TICK_DEPTH)
+  ) u_query_tick (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(rq_take),
+      .s_ready(query_tick_in_ready),
+      .s_data(tick_count_reg),
+      .m_valid(query_tick_valid),
+      .m_ready(m_rq_valid),
+      .m_data(query_tick),
+      .count(query_tick_count)
+  );
+
+  assign m_rq_resume = query_tick + wait_cut;
+  assign tick_now = tick_count_reg;
+
   // CE decisions, in order: a CNP descriptor or a returned pin
   wire np_head_send = np_head[`BSR_SLOT_W];
   wire [`BSR_SLOT_W-1:0] np_head_slot = np_head[`BSR_SLOT_W-1:0];
@@ -510,6 +541,9 @@ module bsr_cc #(
     1'b0,
     np_in_ready,
     rp_in_ready,
+    query_tick_in_ready,
+    query_tick_valid,
+    query_tick_count,
     np_count,
     rp_count,
     pin_count,

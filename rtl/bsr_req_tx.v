@@ -35,6 +35,16 @@ module bsr_req_tx #(
     output wire [`BSR_TICK_W-1:0] m_sess_resume,
     output wire                   m_sess_paced,
 
+    // rate query to congestion control at the end of each burst
+    input  wire                   cfg_pace_en,
+    output wire                   m_rate_valid,
+    input  wire                   m_rate_ready,
+    output wire [`BSR_SLOT_W-1:0] m_rate_slot,
+    output wire [           23:0] m_rate_bytes,
+    input  wire                   s_rate_valid,
+    input  wire [           15:0] s_rate_wait,
+    input  wire [`BSR_TICK_W-1:0] s_rate_resume,
+
     // append and record credits
     output wire                 m_ap_valid,
     input  wire                 m_ap_ready,
@@ -193,8 +203,53 @@ module bsr_req_tx #(
   wire pkt_ready;
   wire [PKT_W-1:0] pkt_data;
 
-  assign m_sess_resume = {`BSR_TICK_W{1'b0}};
-  assign m_sess_paced  = 1'b0;
+  // pacing hook between the sessions, the payload stage and the scheduler
+  wire sess_pkt_valid;
+  wire sess_pkt_ready;
+  wire item_sess_valid;
+  wire item_sess_ready;
+  wire [`BSR_QPN_W-1:0] item_sess_qpn;
+  wire [1:0] item_sess_status;
+  wire pay_pin_held_valid;
+  wire pay_pin_held_ready;
+
+  bsr_cc_pace #(
+      .PKT_W(PKT_W)
+  ) u_pace (
+      .clk(clk),
+      .rst(rst),
+      .cfg_pace_en(cfg_pace_en),
+      .s_pkt_valid(sess_pkt_valid),
+      .s_pkt_ready(sess_pkt_ready),
+      .s_pkt_data(pkt_data),
+      .m_pkt_valid(pkt_valid),
+      .m_pkt_ready(pkt_ready),
+      .end_valid(release_valid),
+      .end_qpn(snap_qpn),
+      .end_sent(snap_sent),
+      .s_pin_valid(pay_pin_valid),
+      .s_pin_ready(pay_pin_ready),
+      .s_pin_slot(pay_pin_slot),
+      .m_pin_valid(pay_pin_held_valid),
+      .m_pin_ready(pay_pin_held_ready),
+      .s_sess_valid(item_sess_valid),
+      .s_sess_ready(item_sess_ready),
+      .s_sess_qpn(item_sess_qpn),
+      .s_sess_status(item_sess_status),
+      .m_sess_valid(m_sess_valid),
+      .m_sess_ready(m_sess_ready),
+      .m_sess_qpn(m_sess_qpn),
+      .m_sess_status(m_sess_status),
+      .m_sess_resume(m_sess_resume),
+      .m_sess_paced(m_sess_paced),
+      .m_rate_valid(m_rate_valid),
+      .m_rate_ready(m_rate_ready),
+      .m_rate_slot(m_rate_slot),
+      .m_rate_bytes(m_rate_bytes),
+      .s_rate_valid(s_rate_valid),
+      .s_rate_wait(s_rate_wait),
+      .s_rate_resume(s_rate_resume)
+  );
 
   bsr_req_tx_items #(
       .NUM_SESS(NUM_SESS),
@@ -264,10 +319,10 @@ module bsr_req_tx #(
       .gen_wr_en(gen_wr_en),
       .gen_wr_slot(gen_wr_slot),
       .gen_wr_data(gen_wr_data),
-      .m_sess_valid(m_sess_valid),
-      .m_sess_ready(m_sess_ready),
-      .m_sess_qpn(m_sess_qpn),
-      .m_sess_status(m_sess_status),
+      .m_sess_valid(item_sess_valid),
+      .m_sess_ready(item_sess_ready),
+      .m_sess_qpn(item_sess_qpn),
+      .m_sess_status(item_sess_status),
       .m_pin_valid(item_pin_valid),
       .m_pin_ready(item_pin_ready),
       .m_pin_slot(item_pin_slot)
@@ -352,8 +407,8 @@ module bsr_req_tx #(
       .m_ap_valid(m_ap_valid),
       .m_ap_ready(m_ap_ready),
       .m_ap_data(m_ap_data),
-      .m_pkt_valid(pkt_valid),
-      .m_pkt_ready(pkt_ready),
+      .m_pkt_valid(sess_pkt_valid),
+      .m_pkt_ready(sess_pkt_ready),
       .m_pkt_data(pkt_data)
   );
 
@@ -454,10 +509,10 @@ module bsr_req_tx #(
   // merge pin releases, held pins first, keeping a refused offer stable
   wire pin_in_ready;
   reg  pin_keep_item_reg;
-  wire pin_take_pay = pay_pin_valid && !pin_keep_item_reg;
-  wire pin_offer = pay_pin_valid || item_pin_valid;
+  wire pin_take_pay = pay_pin_held_valid && !pin_keep_item_reg;
+  wire pin_offer = pay_pin_held_valid || item_pin_valid;
 
-  assign pay_pin_ready  = pin_in_ready && pin_take_pay;
+  assign pay_pin_held_ready = pin_in_ready && pin_take_pay;
   assign item_pin_ready = pin_in_ready && !pin_take_pay;
 
   always @(posedge clk) begin

@@ -2,9 +2,14 @@
 
 `include "bsr_defs.vh"
 
-module bsr_sched (
+module bsr_sched #(
+    parameter CAL_ENTRIES = 4096,
+    parameter CAL_BUCKETS = 256
+) (
     input wire clk,
     input wire rst,
+
+    input wire [`BSR_TICK_W-1:0] tick_now,
 
     input  wire                 s_db_valid,
     output wire                 s_db_ready,
@@ -38,8 +43,8 @@ module bsr_sched (
 
   localparam NUM_QP = `BSR_NUM_QP;
   localparam QPN_W = `BSR_QPN_W;
-  localparam QP_PER_WORD = 16;
-  localparam LANE_W = 4;
+  localparam QP_PER_WORD = 32;
+  localparam LANE_W = 5;
   localparam WORD_W = 2 * QP_PER_WORD;
   localparam WORDS = NUM_QP / QP_PER_WORD;
   localparam WADDR_W = QPN_W - LANE_W;
@@ -48,6 +53,9 @@ module bsr_sched (
   localparam OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam [OUT_COUNT_W-1:0] OUT_DEPTH_COUNT = OUT_DEPTH;
   localparam READY_COUNT_W = $clog2(NUM_QP + 1);
+  localparam INS_DEPTH = 4;
+  localparam INS_COUNT_W = $clog2(INS_DEPTH + 1);
+  localparam [INS_COUNT_W-1:0] INS_DEPTH_COUNT = INS_DEPTH;
 
   // state RAM initialisation
   reg init_reg;
@@ -60,6 +68,12 @@ module bsr_sched (
   reg e1_valid_next;
   reg e1_is_db_reg;
   reg e1_is_db_next;
+  reg e1_is_rel_reg;
+  reg e1_is_rel_next;
+  reg e1_paced_reg;
+  reg e1_paced_next;
+  reg [`BSR_TICK_W-1:0] e1_resume_reg;
+  reg [`BSR_TICK_W-1:0] e1_resume_next;
   reg [QPN_W-1:0] e1_qpn_reg;
   reg [QPN_W-1:0] e1_qpn_next;
   reg [1:0] e1_status_reg;
@@ -82,6 +96,7 @@ module bsr_sched (
   reg [1:0] state_cur;
   reg [1:0] state_new;
   reg enqueue;
+  reg defer;
 
   wire [WORD_W-1:0] ram_rd_data;
   wire ram_wr_en;
@@ -100,6 +115,17 @@ module bsr_sched (
   wire out_push;
   reg [`BSR_LI_W-1:0] out_item;
 
+  wire ins_valid;
+  wire ins_ready;
+  wire ins_in_ready;
+  wire [INS_COUNT_W-1:0] ins_count;
+  wire [`BSR_QPN_W-1:0] ins_qpn;
+  wire [`BSR_TICK_W-1:0] ins_resume;
+  wire rel_valid;
+  wire [`BSR_QPN_W-1:0] rel_qpn;
+  wire cal_busy;
+  wire cal_full_release;
+
   wire [`BSR_QPN_W-1:0] db_qpn = s_db_data[`BSR_DB_TARGET];
   wire [`BSR_IDX_W-1:0] db_index = s_db_data[`BSR_DB_VALUE];
   wire [WADDR_W-1:0] e1_word_addr = e1_qpn_reg[QPN_W-1:LANE_W];
@@ -107,26 +133,38 @@ module bsr_sched (
 
   // Only SQ doorbells arrive on this stream and the arm bits are for CQs. The
   // ready FIFO holds every QP at most once, so it never fills.
-  wire unused_ok = &{1'b0, s_db_data[`BSR_DB_KIND], s_db_data[`BSR_DB_ARM], s_sess_resume,
-      ready_count, ready_in_ready, out_in_ready, 1'b0};
+  wire unused_ok = &{1'b0, s_db_data[`BSR_DB_KIND], s_db_data[`BSR_DB_ARM], ready_count,
+      ready_in_ready, out_in_ready, ins_in_ready, cal_full_release, 1'b0};
 
   // output room: a doorbell taken now is pushed next cycle
   wire [OUT_COUNT_W:0] out_reserved = {1'b0, out_count} +
       {{OUT_COUNT_W{1'b0}}, e1_valid_reg && e1_is_db_reg} + {{OUT_COUNT_W{1'b0}}, out_push_grant};
   wire db_room = out_reserved < {1'b0, OUT_DEPTH_COUNT};
 
-  // alternate between doorbells and session ends when both wait
-  wire take_sess = !rst && !init_reg && s_sess_valid && (!s_db_valid || !db_room || turn_reg);
-  wire take_db = !rst && !init_reg && s_db_valid && db_room && !take_sess;
+  // room for a paced end that leaves the event stage next cycle
+  wire [INS_COUNT_W:0] ins_reserved = {1'b0, ins_count} + {{INS_COUNT_W{1'b0}}, e1_valid_reg};
+  wire ins_room = ins_reserved < {1'b0, INS_DEPTH_COUNT};
+
+  // Releases from the calendar go first. Doorbells and session ends
+  // alternate when both wait.
+  wire take_open = !rst && !init_reg && !cal_busy;
+  wire take_rel = take_open && rel_valid;
+  wire sess_can = take_open && !rel_valid && s_sess_valid && ins_room;
+  wire db_can = take_open && !rel_valid && s_db_valid && db_room;
+  wire take_sess = sess_can && (!db_can || turn_reg);
+  wire take_db = db_can && !take_sess;
 
   assign s_sess_ready = take_sess;
   assign s_db_ready   = take_db;
 
   always @(*) begin
-    e1_valid_next = take_sess || take_db;
+    e1_valid_next = take_rel || take_sess || take_db;
     e1_is_db_next = take_db;
-    e1_qpn_next = take_db ? db_qpn : s_sess_qpn;
-    e1_status_next = s_sess_paced ? SESS_MORE : s_sess_status;
+    e1_is_rel_next = take_rel;
+    e1_paced_next = take_sess && s_sess_paced;
+    e1_resume_next = s_sess_resume;
+    e1_qpn_next = take_rel ? rel_qpn : (take_db ? db_qpn : s_sess_qpn);
+    e1_status_next = take_rel ? SESS_MORE : s_sess_status;
     e1_index_next = db_index;
     turn_next = turn_reg;
     if (take_sess) begin
@@ -157,7 +195,7 @@ module bsr_sched (
       .wr_en(ram_wr_en),
       .wr_addr(ram_wr_addr),
       .wr_data(ram_wr_data),
-      .rd_en(take_sess || take_db),
+      .rd_en(e1_valid_next),
       .rd_addr(e1_qpn_next[QPN_W-1:LANE_W]),
       .rd_data(ram_rd_data)
   );
@@ -171,8 +209,12 @@ module bsr_sched (
     state_cur = word_cur[e1_lane*2+:2];
     state_new = state_cur;
     enqueue   = 1'b0;
+    defer     = 1'b0;
 
-    if (e1_is_db_reg) begin
+    // a released QP keeps its state and joins the ready FIFO
+    if (e1_is_rel_reg) begin
+      enqueue = 1'b1;
+    end else if (e1_is_db_reg) begin
       case (state_cur)
         ST_IDLE: begin
           state_new = ST_ACTIVE;
@@ -213,6 +255,12 @@ module bsr_sched (
       endcase
     end
 
+    // a paced end waits in the calendar instead of the ready FIFO
+    if (!e1_is_rel_reg && !e1_is_db_reg && e1_paced_reg && e1_status_reg != SESS_WAKE) begin
+      defer   = enqueue;
+      enqueue = 1'b0;
+    end
+
     word_new = word_cur;
     word_new[e1_lane*2+:2] = state_new;
   end
@@ -227,9 +275,44 @@ module bsr_sched (
     last_data_next  = word_new;
   end
 
-  // ready QPs in arrival order
-  bsr_fifo_ram #(
+  // paced QPs on their way to the calendar
+  bsr_fifo #(
+      .WIDTH(QPN_W + `BSR_TICK_W),
+      .DEPTH(INS_DEPTH)
+  ) u_ins_fifo (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(e1_valid_reg && defer),
+      .s_ready(ins_in_ready),
+      .s_data({e1_resume_reg, e1_qpn_reg}),
+      .m_valid(ins_valid),
+      .m_ready(ins_ready),
+      .m_data({ins_resume, ins_qpn}),
+      .count(ins_count)
+  );
+
+  bsr_sched_cal #(
+      .ENTRIES(CAL_ENTRIES),
+      .BUCKETS(CAL_BUCKETS)
+  ) u_cal (
+      .clk(clk),
+      .rst(rst),
+      .tick_now(tick_now),
+      .s_ins_valid(ins_valid),
+      .s_ins_ready(ins_ready),
+      .s_ins_qpn(ins_qpn),
+      .s_ins_resume(ins_resume),
+      .m_rel_valid(rel_valid),
+      .m_rel_ready(take_rel),
+      .m_rel_qpn(rel_qpn),
+      .busy(cal_busy),
+      .full_release(cal_full_release)
+  );
+
+  // ready QPs in arrival order, four to a RAM word
+  bsr_sched_fifo #(
       .WIDTH(QPN_W),
+      .PACK (4),
       .DEPTH(NUM_QP)
   ) u_ready_fifo (
       .clk(clk),
@@ -282,6 +365,9 @@ module bsr_sched (
       init_addr_reg <= {WADDR_W{1'b0}};
       e1_valid_reg <= 1'b0;
       e1_is_db_reg <= 1'b0;
+      e1_is_rel_reg <= 1'b0;
+      e1_paced_reg <= 1'b0;
+      e1_resume_reg <= {`BSR_TICK_W{1'b0}};
       e1_qpn_reg <= {QPN_W{1'b0}};
       e1_status_reg <= SESS_IDLE;
       e1_index_reg <= {`BSR_IDX_W{1'b0}};
@@ -294,6 +380,9 @@ module bsr_sched (
       init_addr_reg <= init_addr_next;
       e1_valid_reg <= e1_valid_next;
       e1_is_db_reg <= e1_is_db_next;
+      e1_is_rel_reg <= e1_is_rel_next;
+      e1_paced_reg <= e1_paced_next;
+      e1_resume_reg <= e1_resume_next;
       e1_qpn_reg <= e1_qpn_next;
       e1_status_reg <= e1_status_next;
       e1_index_reg <= e1_index_next;

@@ -130,6 +130,9 @@ module bsr_top (
 
   localparam BEAT_AW = `BSR_BUF_AW - `BSR_BEAT_LOG2;
 
+  // RP_EN, bit 0 of CC_PARAM0
+  localparam CC_RP_EN = 0;
+
   // Configuration
   wire                         cfg_enable;
   wire [     `BSR_ADDR_W-1:0] cfg_ctx_base;
@@ -286,6 +289,15 @@ module bsr_top (
   wire [                  1:0] sess_status;
   wire [     `BSR_TICK_W-1:0] sess_resume;
   wire                         sess_paced;
+  wire [     `BSR_TICK_W-1:0] tick_now;
+  wire                         pace_en = cfg_cc_param[CC_RP_EN];
+  wire                         rate_valid;
+  wire                         rate_ready;
+  wire [     `BSR_SLOT_W-1:0] rate_slot;
+  wire [                 23:0] rate_bytes;
+  wire                         rate_result_valid;
+  wire [                 15:0] rate_result_wait;
+  wire [     `BSR_TICK_W-1:0] rate_result_resume;
   wire                         ap_valid;
   wire                         ap_ready;
   wire [       `BSR_AP_W-1:0] ap_data;
@@ -722,6 +734,7 @@ module bsr_top (
   bsr_sched u_sched (
       .clk           (clk),
       .rst           (rst),
+      .tick_now      (tick_now),
       .s_db_valid    (db_sq_valid),
       .s_db_ready    (db_sq_ready),
       .s_db_data     (db_sq_data),
@@ -761,6 +774,14 @@ module bsr_top (
       .m_sess_status     (sess_status),
       .m_sess_resume     (sess_resume),
       .m_sess_paced      (sess_paced),
+      .cfg_pace_en       (pace_en),
+      .m_rate_valid      (rate_valid),
+      .m_rate_ready      (rate_ready),
+      .m_rate_slot       (rate_slot),
+      .m_rate_bytes      (rate_bytes),
+      .s_rate_valid      (rate_result_valid),
+      .s_rate_wait       (rate_result_wait),
+      .s_rate_resume     (rate_result_resume),
       .m_ap_valid        (ap_valid),
       .m_ap_ready        (ap_ready),
       .m_ap_data         (ap_data),
@@ -1185,6 +1206,7 @@ module bsr_top (
       .clk             (clk),
       .rst             (rst),
       .tick            (tick),
+      .tick_now        (tick_now),
       .cfg_cc_param    (cfg_cc_param),
       .s_rxmon_valid   (net_valid & net_ready),
       .s_rxmon_data    (net_data),
@@ -1202,13 +1224,14 @@ module bsr_top (
       .s_wb_ready      (wb_ready[OWN_CC]),
       .s_wb_slot       (wb_slot),
       .s_wb_data       (wb_data_cc),
-      .s_rq_valid      (1'b0),
-      .s_rq_ready      (),
-      .s_rq_slot       ({`BSR_SLOT_W{1'b0}}),
-      .s_rq_bytes      (24'd0),
-      .m_rq_valid      (),
-      .m_rq_wait_ticks (),
+      .s_rq_valid      (rate_valid),
+      .s_rq_ready      (rate_ready),
+      .s_rq_slot       (rate_slot),
+      .s_rq_bytes      (rate_bytes),
+      .m_rq_valid      (rate_result_valid),
+      .m_rq_wait_ticks (rate_result_wait),
       .m_rq_rate       (),
+      .m_rq_resume     (rate_result_resume),
       .m_cnp_td_valid  (cnp_td_valid),
       .m_cnp_td_ready  (cnp_td_ready),
       .m_cnp_td_data   (cnp_td_data),

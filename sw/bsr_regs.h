@@ -418,6 +418,27 @@ struct bsr_eqe {
 #define BSR_STAT_RX_DROP_QP 30u
 #define BSR_STAT_WAIT_REFUSED 31u
 
+/* Congestion parameter words (CC_PARAM n) and control bits */
+#define BSR_CC_CTRL 0u
+#define BSR_CC_INTERVAL 1u
+#define BSR_CC_LINE_RATE 2u
+#define BSR_CC_MIN_RATE 3u
+#define BSR_CC_GAIN 4u
+#define BSR_CC_ALPHA_LOG 5u
+#define BSR_CC_PERIOD_LOG 6u
+#define BSR_CC_BYTE_LOG 7u
+#define BSR_CC_AI 8u
+#define BSR_CC_HAI 9u
+#define BSR_CC_FAST_STEPS 10u
+#define BSR_CC_BUCKET 11u
+#define BSR_CC_CTRL_RP_EN (1u << 0)
+#define BSR_CC_CTRL_NP_EN (1u << 1)
+
+/* Rates are bytes per tick in 16.8 fixed point, one tick is 1.024 us */
+#define BSR_CC_LINE_RATE_200G 0x00640000u
+#define BSR_CC_LINE_RATE_400G 0x00C80000u
+#define BSR_CC_PACE_MAX_TICKS 32767u
+
 _Static_assert(sizeof(struct bsr_sq_wqe) == 64, "SQ WQE is 64 bytes");
 _Static_assert(sizeof(struct bsr_rq_wqe) == 32, "RQ WQE is 32 bytes");
 _Static_assert(sizeof(struct bsr_cqe) == 32, "CQE is 32 bytes");

@@ -313,7 +313,55 @@ Statistics
 
 Counter *n* counts the cycles in which ``stat_inc[n]`` is high. A write of
 any value to it clears it, and an event in the same cycle counts after the
-clear.
+clear. Every event is a one-cycle pulse, and ``bsr_top`` drives each bit of
+``stat_inc`` from the unit below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 38 50
+
+   * - Index
+     - Unit
+     - Pulse
+   * - 0 to 5
+     - ``bsr_rx_parse``
+     - Frame verdict at the last beat: every frame, bad FCS, bad ICRC, no
+       room, firmware ring, runt or malformed
+   * - 6 to 9, 26
+     - ``bsr_tx_encap``
+     - Last beat of a frame on ``m_axis_tx``, and of a request, response,
+       firmware frame or CNP
+   * - 10, 11
+     - ``bsr_top``
+     - Network request items taken by ``bsr_resp_rx``, network response
+       items taken by ``bsr_req_comp``
+   * - 12, 13
+     - ``bsr_resp_rx``
+     - Duplicate and out-of-sequence requests
+   * - 14 to 16
+     - ``bsr_resp_rd``
+     - NAK-sequence, RNR NAK and other NAK descriptors queued for
+       transmission
+   * - 17 to 20
+     - ``bsr_req_comp``
+     - NAKs and RNR NAKs received, rewinds, transport timeouts
+   * - 21 to 23
+     - ``bsr_cq``
+     - CQE, EQE and MSI-X writes issued
+   * - 24, 25, 30, 31
+     - ``bsr_qpc``
+     - Misses, evictions, packets dropped for the QP state, refused misses
+   * - 27
+     - ``bsr_cc``
+     - Network CNP items taken
+   * - 28
+     - ``bsr_top``
+     - Read and write errors from ``bsr_dma``, merged to one pulse a cycle
+       with up to 255 owed
+   * - 29
+     - ``bsr_top``
+     - QP error reports from the units, taken by ``bsr_cmd_merge``. An ERROR
+       command from the register block is not counted.
 
 Reset
 -----

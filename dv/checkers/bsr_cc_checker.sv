@@ -239,3 +239,63 @@ bind bsr_cc_rate bsr_cc_rate_checker u_bsr_cc_rate_checker (
       line_reg[1][12:3]
     })
 );
+
+// Pacing hook checker
+module bsr_cc_pace_checker (
+    input logic clk,
+    input logic rst,
+    input logic s_sess_valid,
+    input logic [1:0] s_sess_status,
+    input logic [15:0] s_sess_qpn,
+    input logic end_head_valid,
+    input logic [15:0] end_head_qpn,
+    input logic end_valid,
+    input logic end_in_ready,
+    input logic burst_close,
+    input logic free_found,
+    input logic s_rate_valid,
+    input logic flight_valid,
+    input logic query_fire,
+    input logic flight_in_ready
+);
+
+  localparam logic [1:0] SESS_MORE = 2'd1;
+  localparam logic [1:0] SESS_BLOCKED = 2'd2;
+
+  // an end with work left or blocked is the next session end
+  a_end_matches :
+  assert property (@(posedge clk) disable iff (rst)
+      s_sess_valid && (s_sess_status == SESS_MORE || s_sess_status == SESS_BLOCKED) |->
+      end_head_valid && s_sess_qpn == end_head_qpn);
+
+  a_end_room :
+  assert property (@(posedge clk) disable iff (rst) end_valid |-> end_in_ready);
+
+  a_entry_free :
+  assert property (@(posedge clk) disable iff (rst) burst_close |-> free_found);
+
+  a_result_expected :
+  assert property (@(posedge clk) disable iff (rst) s_rate_valid |-> flight_valid);
+
+  a_flight_room :
+  assert property (@(posedge clk) disable iff (rst) query_fire |-> flight_in_ready);
+
+endmodule
+
+bind bsr_cc_pace bsr_cc_pace_checker u_bsr_cc_pace_checker (
+    .clk(clk),
+    .rst(rst),
+    .s_sess_valid(s_sess_valid),
+    .s_sess_status(s_sess_status),
+    .s_sess_qpn(s_sess_qpn),
+    .end_head_valid(end_head_valid),
+    .end_head_qpn(end_head_qpn),
+    .end_valid(end_valid),
+    .end_in_ready(end_in_ready),
+    .burst_close(burst_close),
+    .free_found(free_found),
+    .s_rate_valid(s_rate_valid),
+    .flight_valid(flight_valid),
+    .query_fire(query_fire),
+    .flight_in_ready(flight_in_ready)
+);

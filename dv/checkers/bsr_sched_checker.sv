@@ -21,7 +21,10 @@ module bsr_sched_checker (
     input logic enqueue,
     input logic ready_in_ready,
     input logic out_push,
-    input logic out_in_ready
+    input logic out_in_ready,
+    input logic e1_is_rel,
+    input logic defer,
+    input logic ins_in_ready
 );
 
   localparam logic [1:0] ST_IDLE = 2'd0;
@@ -75,6 +78,15 @@ module bsr_sched_checker (
   a_out_room :
   assert property (@(posedge clk) disable iff (rst) out_push |-> out_in_ready);
 
+  // a QP leaves the calendar only while it is active
+  a_release_of_active :
+  assert property (@(posedge clk) disable iff (rst)
+      e1_valid && e1_is_rel |-> state_cur != ST_IDLE && state_cur != ST_BLOCKED);
+
+  // room for a paced end is reserved when the end is taken
+  a_calendar_room :
+  assert property (@(posedge clk) disable iff (rst) e1_valid && defer |-> ins_in_ready);
+
 endmodule
 
 bind bsr_sched bsr_sched_checker u_bsr_sched_checker (
@@ -98,5 +110,8 @@ bind bsr_sched bsr_sched_checker u_bsr_sched_checker (
     .enqueue(enqueue),
     .ready_in_ready(ready_in_ready),
     .out_push(out_push),
-    .out_in_ready(out_in_ready)
+    .out_in_ready(out_in_ready),
+    .e1_is_rel(e1_is_rel_reg),
+    .defer(defer),
+    .ins_in_ready(ins_in_ready)
 );

@@ -60,6 +60,8 @@ module tb_bsr_cc;
   logic stat_cnp_tx_req;
   logic stat_cnp_rx;
   logic stat_ce_drop;
+  logic [15:0] tick_now;
+  logic [15:0] m_rq_resume;
 
   bsr_cc #(
       .NUM_SLOTS(NUM_SLOTS)
@@ -67,6 +69,7 @@ module tb_bsr_cc;
       .clk(clk),
       .rst(rst),
       .tick(tick),
+      .tick_now(tick_now),
       .cfg_cc_param(cfg_cc_param),
       .s_rxmon_valid(s_rxmon_valid),
       .s_rxmon_data(s_rxmon_data),
@@ -91,6 +94,7 @@ module tb_bsr_cc;
       .m_rq_valid(m_rq_valid),
       .m_rq_wait_ticks(m_rq_wait_ticks),
       .m_rq_rate(m_rq_rate),
+      .m_rq_resume(m_rq_resume),
       .m_cnp_td_valid(m_cnp_td_valid),
       .m_cnp_td_ready(m_cnp_td_ready),
       .m_cnp_td_data(m_cnp_td_data),
@@ -121,6 +125,7 @@ module tb_bsr_cc;
     longint rate;
     longint deficit;
     int qpn;
+    int tick;
   } rq_t;
 
   typedef struct {
@@ -629,6 +634,7 @@ module tb_bsr_cc;
           fail("query for an empty slot");
         end else begin
           r.qpn = slot_qpn[slot];
+          r.tick = tb_tick;
           s = model[r.qpn];
           query(cfg, s, tb_tick, longint'(s_rq_bytes), r.rate, r.deficit);
           model[r.qpn] = s;
@@ -641,7 +647,16 @@ module tb_bsr_cc;
         if (exp_rq.size() == 0) begin
           fail("unexpected query result");
         end else begin
-          check_wait(exp_rq.pop_front(), int'(m_rq_wait_ticks), longint'(m_rq_rate));
+          rq_t r;
+          int cut;
+          r = exp_rq.pop_front();
+          check_wait(r, int'(m_rq_wait_ticks), longint'(m_rq_rate));
+          // the resume tick is the query tick plus the wait, cut to 32,767
+          cut = m_rq_wait_ticks > 16'h7FFF ? 32'h7FFF : int'(m_rq_wait_ticks);
+          if (int'(m_rq_resume) != ((r.tick + cut) & 16'hFFFF)) begin
+            fail($sformatf("QP %0d resume tick %0d, expected %0d + %0d", r.qpn, m_rq_resume,
+                           r.tick, cut));
+          end
         end
         n_query++;
         last_progress = cycle;
@@ -700,6 +715,7 @@ module tb_bsr_cc;
       if (stat_cnp_tx_req) n_stat_tx++;
       if (stat_cnp_rx) n_stat_rx++;
 
+      if (int'(tick_now) != tb_tick) fail($sformatf("tick_now %0d, expected %0d", tick_now, tb_tick));
       if (tick) tb_tick = (tb_tick + 1) & 16'hFFFF;
     end
   end

@@ -38,6 +38,7 @@ module tb_bsr_sched;
   bsr_sched u_dut (
       .clk(clk),
       .rst(rst),
+      .tick_now(16'd0),
       .s_db_valid(s_db_valid),
       .s_db_ready(s_db_ready),
       .s_db_data(s_db_data),
