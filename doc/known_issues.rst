@@ -81,6 +81,52 @@ Missed targets and failing tests
        best whole-top figure measured was −146 ps before the fixes moved the
        worst path. Layout, hold timing and equivalence checks have not been
        run. See ``doc/synthesis.rst``.
+   * - ``top_flush_retry_exc`` and ``top_flush_rnr_exc``: retry and RNR
+       retry exhaustion with two WQEs unsent behind ``REC_CAP``
+     - The acknowledged WQEs, the failing WQE and the records in flight
+       complete as specified and in posting order, but the unsent WQEs and a
+       WQE posted afterwards get no flush completion, because the flush
+       engine is not built. Marked ``xfail``.
+   * - ``top_flush_fw_error``: the ``ERROR`` command with records in flight,
+       unsent WQEs and posted receive WQEs
+     - No flush completion is written on either queue, ``QP_ERR`` stays 0 and
+       a later request to the QP is not counted in ``RX_DROP_QP``. Marked
+       ``xfail``.
+   * - ``top_flush_srq_last``: a QP on an SRQ moved to ERR
+     - No last-WQE-reached event is written. Marked ``xfail``.
+   * - ``top_err_fw_recreate_200g`` and ``_400g``: a busy QP pair moved to
+       ERR, destroyed and recreated on the same QPNs
+     - It needs the flush of the ``ERROR`` command that
+       ``top_flush_fw_error`` finds missing. The 200G run was stopped while it
+       waited for those completions, so the recreated pair has not been run
+       here. Marked ``xfail``.
+   * - NAK and timeout to first resent packet, 150 cycles plus one host read
+       latency (662 cycles with the frame's transit)
+     - ``top_resend_nak_write_200g`` (NAK-sequence inside a six-packet Write,
+       SQ full, records at ``REC_CAP``) measures 1,077 cycles and
+       ``top_resend_nak_send_200g`` (NAK-sequence at a Send First) 1,074.
+       The 400G runs of both measure 1,071 and 1,070.
+       ``top_resend_timeout_200g`` and ``_400g`` measure 1,534 and 1,540
+       cycles from the computed timer deadline, against 1,154 with one tick
+       of wheel granularity. The implied NAK of ``top_resend_implied_nak_200g``
+       and ``_400g`` resends its Read after 582 and 576 cycles and passes. The
+       failing ones are marked ``xfail``.
+   * - Minimum-size frames at 297.6 Mpps into 64 resident QPs, 200G build
+     - ``top_minrate_send`` offers 2,048 Send Only frames one every 1.612
+       cycles after one warm-up Send per QP. 831 are dropped for lack of room
+       (``RX_NO_ROOM``, with ``WAIT_REFUSED`` at 37), so only 63 complete and
+       the rest arrive out of sequence. ``top_minrate_ack`` offers 2,048 ACKs,
+       one every 1.73 cycles because they are 62 bytes long. 271 are dropped
+       and 1,024 of the 2,048 WQEs retire. ``top_minrate_mix`` (one QP in three
+       of each kind, one frame every 1.71 cycles) loses 191. In all three
+       ``WAIT_REFUSED`` is nonzero. ``top_minrate_write`` passes, but
+       its 74-byte Write Only frames take two bus beats, so they arrive one
+       every 2.0 cycles, below the stated rate. The failing ones are marked
+       ``xfail``.
+   * - ``top_cc_rate_200g`` and ``_400g``, ``top_cc_pacing_200g``: DCQCN rates
+       and pacing accuracy
+     - Pacing is not applied, so QPs send at line rate whatever their rate.
+       Neither test has been run to its end on this tree. Marked ``xfail``.
 
 Mutants that survive
 --------------------

@@ -42,6 +42,19 @@ module bsr_tb_link_path #(
   int unsigned flushed;
   string       fate_log[$];
 
+  // CE marking by destination QPN, on its own number sequence
+  int unsigned     ce_rng_state = SEED * 31 + 17;
+  int unsigned     ce_ppm[int unsigned];
+  int unsigned     ce_marked[int unsigned];
+
+  // Frames and payload bytes by destination QPN, and frames by kind
+  longint unsigned qp_frames[int unsigned];
+  longint unsigned qp_payload[int unsigned];
+  int unsigned     kind_sent[string];
+  int unsigned     kind_arrived[string];
+  longint unsigned cnp_cycles[$];
+  int unsigned     cnp_qpns[$];
+
   bsr_tb_chan      src_chan;
   bsr_tb_chan      dst_chan;
   bsr_tb_frame     held[$];
@@ -91,6 +104,62 @@ module bsr_tb_link_path #(
     delay_at.delete();
   endfunction
 
+  function automatic void mark_ce(int unsigned dqpn, int unsigned ppm);
+    ce_ppm[dqpn] = ppm;
+  endfunction
+
+  function automatic void stop_ce();
+    ce_ppm.delete();
+  endfunction
+
+  // Kind of a frame for the counter checks
+  function automatic string frame_kind(bytes_t d, output int unsigned dqpn, output int unsigned payload);
+    roce_layout_t l;
+    byte unsigned op;
+    bit [7:0] syndrome;
+    dqpn = 0;
+    payload = 0;
+    l = roce_layout(d);
+    if (!l.ok) return "other";
+    op = d[l.bth_offset];
+    dqpn = {d[l.bth_offset + 5], d[l.bth_offset + 6], d[l.bth_offset + 7]};
+    payload = l.icrc_offset - l.payload_offset - d[l.bth_offset + 1][5:4];
+    if (op == 8'h81) return "cnp";
+    if (op <= 8'h0C || op == 8'h13 || op == 8'h14) return "req";
+    if (op != OP_ACKNOWLEDGE) return "rsp";
+    syndrome = d[l.bth_offset + 12];
+    if (syndrome[7:5] == 3'b000) return "ack";
+    if (syndrome[7:5] == 3'b001) return "rnr";
+    if (syndrome[7:5] == 3'b011 && syndrome[4:0] == 0) return "nak_seq";
+    return "nak_err";
+  endfunction
+
+  // Set CE in an ECT frame and redo the IPv4 checksum. The ICRC masks the ECN bits.
+  function automatic bsr_tb_frame set_ce(bsr_tb_frame f);
+    roce_layout_t l;
+    bsr_tb_frame m;
+    int o;
+    l = roce_layout(f.data);
+    o = l.l3_offset;
+    if (!l.is_ipv6 && f.data[o + 1][1:0] != 2'b00) begin
+      int unsigned sum = 0;
+      m = f.copy();
+      m.data[o + 1][1:0] = 2'b11;
+      m.data[o + 10] = 0;
+      m.data[o + 11] = 0;
+      for (int i = 0; i < 20; i += 2) sum += {m.data[o + i], m.data[o + i + 1]};
+      while (sum > 16'hFFFF) sum = (sum & 16'hFFFF) + (sum >> 16);
+      {m.data[o + 10], m.data[o + 11]} = ~sum[15:0];
+      return m;
+    end
+    if (l.is_ipv6 && f.data[o + 1][5:4] != 2'b00) begin
+      m = f.copy();
+      m.data[o + 1][5:4] = 2'b11;
+      return m;
+    end
+    return f;
+  endfunction
+
   // Scripted peer: hold frames, take them, inject others
   task automatic take(output bsr_tb_frame f, input int unsigned timeout_cycles = 0);
     longint unsigned deadline;
@@ -127,6 +196,9 @@ module bsr_tb_link_path #(
     int unsigned bit_index;
     longint unsigned due;
     string fate;
+    string kind;
+    int unsigned dqpn;
+    int unsigned payload_bytes;
 
     // Draw every number for every frame so the sequence does not depend on the rates
     drop = rng_chance(rng_state, drop_ppm) || drop_at.exists(f.index);
@@ -136,6 +208,20 @@ module bsr_tb_link_path #(
             delay_min + rng_next(rng_state) % (delay_max - delay_min + 1) : 0;
     bit_index = rng_next(rng_state) % 32;
     if (delay_at.exists(f.index)) delay = delay_at[f.index];
+
+    // Account, then mark
+    kind = frame_kind(f.data, dqpn, payload_bytes);
+    kind_sent[kind] += 1;
+    qp_frames[dqpn] += 1;
+    qp_payload[dqpn] += payload_bytes;
+    if (ce_ppm.exists(dqpn) && kind != "other" && rng_chance(ce_rng_state, ce_ppm[dqpn])) begin
+      bsr_tb_frame marked;
+      marked = set_ce(f);
+      if (marked != f) begin
+        f = marked;
+        ce_marked[dqpn] += 1;
+      end
+    end
 
     if (hold) begin
       pcap_record(f, LABEL, "held");
@@ -168,6 +254,11 @@ module bsr_tb_link_path #(
     end
     pcap_record(f, LABEL, fate);
     fate_log.push_back(fate);
+    kind_arrived[fate.substr(0, 6) == "corrupt" ? "corrupt" : kind] += dup ? 2 : 1;
+    if (kind == "cnp" && fate.substr(0, 6) != "corrupt") begin
+      cnp_cycles.push_back(cycle);
+      cnp_qpns.push_back(dqpn);
+    end
 
     due = cycle + wire_delay + delay;
     if (!reorder && due < last_due) due = last_due;

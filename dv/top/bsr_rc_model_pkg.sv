@@ -827,4 +827,138 @@ package bsr_rc_model_pkg;
 
   endclass
 
+  // Flush prediction
+
+  // Every receive WQE posted and not yet bound completes flushed, in posting order
+  function automatic void model_flush_rq(bsr_rc_model m, int side, int unsigned qpn);
+    qp_state q;
+    q = m.qps[side][qpn];
+    while (q.rq_posted.size() != 0) begin
+      cqe_t c;
+      rq_wqe_t w;
+      w = q.rq_posted.pop_front();
+      c = '{default: '0};
+      c.wr_id = w.wr_id;
+      c.qpn = qpn;
+      c.opcode = `BSR_CQE_OP_RECV;
+      c.status = `BSR_ST_WR_FLUSH_ERR;
+      c.wqe_idx = q.rq_posted_idx.pop_front();
+      c.idx_log = q.cfg.rq_log;
+      c.check_wr_id = 1;
+      m.expect_cqe(side, qpn, 1, c);
+    end
+    q.in_error = 1;
+  endfunction
+
+  // A send WQE posted to a QP in ERR: no packet, one flushed completion
+  function automatic void model_post_send_in_error(bsr_rc_model m, int side, int unsigned qpn, sq_wqe_t w);
+    qp_state q;
+    cqe_t c;
+    q = m.qps[side][qpn];
+    c = '{default: '0};
+    c.wr_id = w.wr_id;
+    c.qpn = qpn;
+    c.status = `BSR_ST_WR_FLUSH_ERR;
+    c.wqe_idx = q.sq_idx;
+    c.idx_log = q.cfg.sq_log;
+    c.check_wr_id = 1;
+    m.expect_cqe(side, qpn, 0, c);
+    q.next_ssn++;
+    q.sq_idx = (q.sq_idx + 1) & 16'hFFFF;
+  endfunction
+
+  function automatic void model_post_recv_in_error(bsr_rc_model m, int side, int unsigned qpn, rq_wqe_t w);
+    m.post_recv(side, qpn, w);
+    model_flush_rq(m, side, qpn);
+  endfunction
+
+  // Congestion reaction point, from the parameter words
+
+  typedef struct {
+    bit          rp_en;
+    bit          np_en;
+    int unsigned cnp_interval;
+    longint      line_rate;
+    longint      min_rate;
+    int unsigned gain;
+    int unsigned alpha_log;
+    int unsigned period_log;
+    int unsigned byte_log;
+    longint      ai;
+    longint      hai;
+    int unsigned fast_steps;
+    longint      bucket;
+  } cc_param_t;
+
+  typedef struct {
+    bit     active;
+    bit     seen;
+    longint rc0;
+    longint rt0;
+    longint alpha;
+    int     t_cut;
+    longint bytes;
+  } cc_rate_t;
+
+  function automatic bit [31:0] cc_param_word(cc_param_t p, int unsigned k);
+    case (k)
+      0: return {30'd0, p.np_en, p.rp_en};
+      1: return p.cnp_interval;
+      2: return p.line_rate;
+      3: return p.min_rate;
+      4: return p.gain;
+      5: return p.alpha_log;
+      6: return p.period_log;
+      7: return p.byte_log;
+      8: return p.ai;
+      9: return p.hai;
+      10: return p.fast_steps;
+      11: return p.bucket;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Rate in bytes per tick times 256 at tick t, with B bytes sent since the cut
+  function automatic longint cc_rate_at(cc_param_t p, cc_rate_t s, int t, longint sent, output longint alpha);
+    int unsigned e;
+    longint timer_steps;
+    longint byte_steps;
+    longint n;
+    longint past;
+    longint hyper;
+    longint target;
+    longint rate;
+    e = (t - s.t_cut) & 16'hFFFF;
+    timer_steps = (e >> p.period_log) > 255 ? 255 : e >> p.period_log;
+    byte_steps = ((s.bytes + sent) >> p.byte_log) > 255 ? 255 : (s.bytes + sent) >> p.byte_log;
+    n = timer_steps + byte_steps;
+    past = n > p.fast_steps ? n - p.fast_steps : 0;
+    hyper = (timer_steps < byte_steps ? timer_steps : byte_steps);
+    hyper = hyper > p.fast_steps ? hyper - p.fast_steps : 0;
+    alpha = s.seen ? s.alpha >> ((e >> p.alpha_log) > 16 ? 16 : e >> p.alpha_log) : 65535;
+    if (!s.active) return p.line_rate;
+    target = s.rt0 + p.ai * past + p.hai * hyper;
+    rate = target - ((s.rt0 - s.rc0) >> (n > 31 ? 31 : n));
+    return rate > p.line_rate ? p.line_rate : rate;
+  endfunction
+
+  // A CNP accepted at tick t
+  function automatic void cc_cut(cc_param_t p, ref cc_rate_t s, input int t, input longint sent);
+    longint rate;
+    longint alpha;
+    longint rc;
+    if (!p.rp_en) return;
+    rate = cc_rate_at(p, s, t, sent, alpha);
+    rc = rate - ((rate * alpha) >> 17);
+    if (rc < p.min_rate) rc = p.min_rate;
+    if (rc < 1) rc = 1;
+    s.rc0 = rc;
+    s.rt0 = rate > rc ? rate : rc;
+    s.alpha = alpha + ((65535 - alpha) >> p.gain);
+    s.t_cut = t & 16'hFFFF;
+    s.bytes = 0;
+    s.active = 1;
+    s.seen = 1;
+  endfunction
+
 endpackage

@@ -768,6 +768,8 @@ module tb_top_peer;
     if (stat[`BSR_STAT_RETRANSMIT] != 1) fail($sformatf("RETRANSMIT %0d, expected 1", stat[`BSR_STAT_RETRANSMIT]));
   endtask
 
+  `include "tests_peer_err.svh"
+
   initial begin
     #0;
     model = new();
@@ -783,6 +785,19 @@ module tb_top_peer;
       "top_gbn_coalesced": test_gbn_coalesced();
       "top_gbn_rnr": test_gbn_rnr();
       "top_gbn_retry_exhausted": test_gbn_retry_exhausted();
+      "top_flush_retry_exc": test_flush_retry_exc();
+      "top_flush_rnr_exc": test_flush_rnr_exc();
+      "top_flush_fw_error": test_flush_fw_error();
+      "top_flush_srq_last": test_flush_srq_last();
+      "top_err_cq_full": test_err_cq_full();
+      "top_err_cqe_write": test_err_cqe_write();
+      "top_err_eq_overflow": test_err_eq_overflow();
+      "top_resend_nak_write": test_resend_nak_write();
+      "top_resend_nak_send": test_resend_nak_send();
+      "top_resend_implied_nak": test_resend_implied_nak();
+      "top_resend_timeout": test_resend_timeout();
+      "top_minrate": test_minrate();
+      "top_cc_cnp_interval": test_cc_cnp_interval();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (u_dut.u_host.errors != 0) fail($sformatf("%0d register access errors", u_dut.u_host.errors));
