@@ -81,6 +81,16 @@ Missed targets and failing tests
        best whole-top figure measured was −146 ps before the fixes moved the
        worst path. Layout, hold timing and equivalence checks have not been
        run. See ``doc/synthesis.rst``.
+   * - Responder Read and Atomic tests against the scripted peer
+       (``top_rd_*``, ``top_atomic_*``)
+     - They need the responder Read and Atomic engine, which this tree does
+       not have, so no read response or Atomic Acknowledge comes back. All
+       24 rows are marked ``xfail`` until the engine lands.
+   * - Read response rate, 4 KB Reads over 64 QPs at a 1 us host latency
+     - Not measured yet, because ``top_rd_rate_200g`` and
+       ``top_rd_rate_400g`` need the engine. The requirements set no Read
+       target. The 95% of wire rate is the Write target, and a Read figure
+       below it is to be listed here.
 
 Mutants that survive
 --------------------
@@ -136,6 +146,17 @@ Weaknesses
      - The per-QP window of receive WQEs costs about 2 Mbit of RAM at 200G
        and 3.7 Mbit at 400G. A shared pool for the QPs that are receiving
        would be much smaller.
+   * - No unit testbench for ``bsr_resp_rd``
+     - The Read and Atomic engine is covered only at the top level, against
+       the scripted peer. A unit testbench needs the exact port names of the
+       request, translation, host read and write, and descriptor groups,
+       which its design page gives only as groups.
+   * - IRD count in the reference model
+     - The model frees a Read or Atomic against the IRD when the test takes
+       its last response from the link, which is later than the engine
+       frees it. Tests therefore keep at most 16 Reads and Atomics per QP in
+       flight, except ``top_rd_ird``, which holds them all on slow host
+       reads.
    * - RNR timer codes above 61.44 ms
      - The timer wheel counts at most 65,535 ticks, so longer RNR waits are
        cut to 67 ms, and ACK timeout exponents above 13 to 33.6 ms.

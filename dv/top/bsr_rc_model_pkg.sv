@@ -825,6 +825,306 @@ package bsr_rc_model_pkg;
       return 1;
     endfunction
 
+
+    // Responder reads and atomics for a scripted requester
+
+    // One entry of a responder QP's response ring
+    typedef struct {
+      bit [23:0]   first_psn;
+      bit [23:0]   last_psn;
+      bit          atomic;
+      bit [63:0]   original;
+      bit [23:0]   msn;
+      bit          retired;
+    } resp_entry_t;
+
+    resp_entry_t  resp_ring[2][int unsigned][$];
+    int unsigned  resp_order[2][int unsigned][bit [23:0]];
+    int unsigned  resp_injected;
+
+    // The data of an atomic ACK is its original value, least significant byte first
+    function bytes_t bytes_of(bit [63:0] value);
+      bytes_t b;
+      for (int i = 0; i < 8; i++) b.push_back(value[8 * i +: 8]);
+      return b;
+    endfunction
+
+    // Response AETH syndrome, an ACK with the credit field at 31
+    localparam bit [7:0] RESP_AETH_ACK = 8'h1F;
+
+    function bit [7:0] nak_syndrome(bit [4:0] code);
+      return {`BSR_SYN_NAK, code};
+    endfunction
+
+    // Validate a Read or Atomic as the responder does, returning 0 when accepted
+    function bit [7:0] resp_validate(int side, qp_state q, bit atomic, bit [63:0] va, bit [31:0] rkey,
+                                     bit [31:0] len);
+      longint unsigned addr;
+      int unsigned right;
+      right = atomic ? `BSR_ACC_REMOTE_ATOMIC : `BSR_ACC_REMOTE_READ;
+      if (atomic && va[2:0] != 0) return nak_syndrome(`BSR_NAK_INV_REQ);
+      if (!q.cfg.access[right]) return nak_syndrome(`BSR_NAK_REM_ACCESS);
+      if (!translate(side, rkey, q.cfg.pd, right, va, atomic ? 8 : len, addr))
+        return nak_syndrome(`BSR_NAK_REM_ACCESS);
+      return 8'h00;
+    endfunction
+
+    // Reads and atomics the responder still holds against its IRD
+    function int unsigned resp_active(int side, int unsigned qpn);
+      int unsigned n = 0;
+      if (!resp_ring[side].exists(qpn)) return 0;
+      for (int i = 0; i < resp_ring[side][qpn].size(); i++) if (!resp_ring[side][qpn][i].retired) n++;
+      return n;
+    endfunction
+
+    // The test saw the last response of the job that ends at this PSN
+    function void resp_retire(int side, int unsigned qpn, bit [23:0] psn);
+      if (!resp_ring[side].exists(qpn)) return;
+      for (int i = 0; i < resp_ring[side][qpn].size(); i++)
+        if (resp_ring[side][qpn][i].last_psn == psn) resp_ring[side][qpn][i].retired = 1;
+    endfunction
+
+    // Keep the ring IRD deep, dropping the oldest retired entry
+    function void resp_push(int side, qp_state q, resp_entry_t e);
+      resp_ring[side][q.cfg.qpn].push_back(e);
+      if (resp_ring[side][q.cfg.qpn].size() > q.cfg.max_ird) begin
+        for (int i = 0; i < resp_ring[side][q.cfg.qpn].size(); i++) begin
+          if (resp_ring[side][q.cfg.qpn][i].retired) begin
+            resp_ring[side][q.cfg.qpn].delete(i);
+            break;
+          end
+        end
+      end
+    endfunction
+
+    // Arrival order of each request, for the ACK order check
+    function void resp_note_request(int side, int unsigned qpn, bit [23:0] psn);
+      resp_order[side][qpn][psn] = resp_injected++;
+    endfunction
+
+    function int resp_request_order(int side, int unsigned qpn, bit [23:0] psn);
+      if (!resp_order[side].exists(qpn) || !resp_order[side][qpn].exists(psn)) return -1;
+      return resp_order[side][qpn][psn];
+    endfunction
+
+    // NAK for a refused request, which moves the QP to ERR
+    function pkt_t resp_nak(qp_state q, bit [23:0] psn, bit [7:0] syndrome);
+      pkt_t n;
+      n = '{default: '0};
+      n.side = q.side;
+      n.dqpn = q.cfg.remote_qpn;
+      n.opcode = `BSR_OP_ACK;
+      n.psn = psn;
+      n.syndrome = syndrome;
+      n.msn = q.msn;
+      q.in_error = 1;
+      return n;
+    endfunction
+
+    // Response packets of a Read from psn over len bytes at va, with their data
+    function void resp_read_packets(qp_state q, bit [23:0] psn, longint unsigned addr, bit [31:0] len,
+                                    bit [23:0] msn, ref pkt_t resp[$], ref bytes_t data[$]);
+      int unsigned pmtu;
+      int unsigned npkts;
+      pmtu = pmtu_bytes(q.cfg.pmtu_code);
+      npkts = len == 0 ? 1 : (len + pmtu - 1) / pmtu;
+      for (int unsigned i = 0; i < npkts; i++) begin
+        pkt_t r;
+        bytes_t d;
+        int unsigned this_len;
+        this_len = len - i * pmtu > pmtu ? pmtu : len - i * pmtu;
+        for (int unsigned k = 0; k < this_len; k++) d.push_back(src_byte(q.side, addr + i * pmtu + k));
+        r = '{default: '0};
+        r.side = q.side;
+        r.dqpn = q.cfg.remote_qpn;
+        r.psn = psn + i;
+        r.opcode = npkts == 1 ? `BSR_OP_READ_RESP_ONLY : i == 0 ? `BSR_OP_READ_RESP_FIRST :
+                   i == npkts - 1 ? `BSR_OP_READ_RESP_LAST : `BSR_OP_READ_RESP_MIDDLE;
+        r.msn = r.opcode == `BSR_OP_READ_RESP_MIDDLE ? 24'd0 : msn;
+        r.syndrome = r.opcode == `BSR_OP_READ_RESP_MIDDLE ? 8'h00 : RESP_AETH_ACK;
+        r.payload_len = this_len;
+        resp.push_back(r);
+        data.push_back(d);
+      end
+    endfunction
+
+    // New RDMA Read from the peer. Returns the responses, or one NAK when refused.
+    // The MSN counts the Read when it is validated.
+    function void peer_read(int side, int unsigned qpn, bit [23:0] psn, bit [63:0] va, bit [31:0] rkey,
+                            bit [31:0] len, ref pkt_t resp[$], ref bytes_t data[$]);
+      qp_state q;
+      bit [7:0] syndrome;
+      longint unsigned addr;
+      resp_entry_t e;
+      resp = {};
+      data = {};
+      if (!qps[side].exists(qpn)) begin
+        fail($sformatf("peer Read to unknown QP %0h", qpn));
+        return;
+      end
+      q = qps[side][qpn];
+      resp_note_request(side, qpn, psn);
+      if (q.in_error) return;
+      if (psn != q.epsn) fail($sformatf("side %0d QP %0h: peer Read at PSN %h, expected %h", side, qpn, psn, q.epsn));
+      syndrome = resp_validate(side, q, 0, va, rkey, len);
+      if (syndrome == 8'h00 && resp_active(side, qpn) >= q.cfg.max_ird)
+        syndrome = nak_syndrome(`BSR_NAK_INV_REQ);
+      if (syndrome != 8'h00) begin
+        resp.push_back(resp_nak(q, psn, syndrome));
+        data.push_back({});
+        return;
+      end
+      void'(translate(side, rkey, q.cfg.pd, `BSR_ACC_REMOTE_READ, va, len, addr));
+      q.msn++;
+      resp_read_packets(q, psn, addr, len, q.msn, resp, data);
+      e = '{default: '0};
+      e.first_psn = psn;
+      e.last_psn = psn + resp.size() - 1;
+      e.msn = q.msn;
+      resp_push(side, q, e);
+      q.epsn = e.last_psn + 1;
+      q.msn_at_psn[e.last_psn] = q.msn;
+      q.last_req_psn = e.last_psn;
+      q.requests++;
+    endfunction
+
+    // Value an atomic leaves in memory
+    function bit [63:0] atomic_result(bit [7:0] opcode, bit [63:0] original, bit [63:0] swap_add,
+                                      bit [63:0] compare);
+      if (opcode == `BSR_OP_CMP_SWAP) return original == compare ? swap_add : original;
+      return original + swap_add;
+    endfunction
+
+    // New Compare-and-Swap or Fetch-and-Add from the peer, executed at once in call order
+    function void peer_atomic(int side, int unsigned qpn, bit [7:0] opcode, bit [23:0] psn, bit [63:0] va,
+                              bit [31:0] rkey, bit [63:0] swap_add, bit [63:0] compare, ref pkt_t resp[$],
+                              ref bytes_t data[$]);
+      qp_state q;
+      bit [7:0] syndrome;
+      longint unsigned addr;
+      bit [63:0] original;
+      bit [63:0] result;
+      bytes_t bytes;
+      resp_entry_t e;
+      pkt_t a;
+      resp = {};
+      data = {};
+      if (!qps[side].exists(qpn)) begin
+        fail($sformatf("peer atomic to unknown QP %0h", qpn));
+        return;
+      end
+      q = qps[side][qpn];
+      resp_note_request(side, qpn, psn);
+      if (q.in_error) return;
+      if (psn != q.epsn)
+        fail($sformatf("side %0d QP %0h: peer atomic at PSN %h, expected %h", side, qpn, psn, q.epsn));
+      syndrome = resp_validate(side, q, 1, va, rkey, 8);
+      if (syndrome == 8'h00 && resp_active(side, qpn) >= q.cfg.max_ird)
+        syndrome = nak_syndrome(`BSR_NAK_INV_REQ);
+      if (syndrome != 8'h00) begin
+        resp.push_back(resp_nak(q, psn, syndrome));
+        data.push_back({});
+        return;
+      end
+      void'(translate(side, rkey, q.cfg.pd, `BSR_ACC_REMOTE_ATOMIC, va, 8, addr));
+      for (int i = 0; i < 8; i++) original[8 * i +: 8] = src_byte(side, addr + i);
+      result = atomic_result(opcode, original, swap_add, compare);
+      for (int i = 0; i < 8; i++) bytes.push_back(result[8 * i +: 8]);
+      place(side, addr, bytes);
+      q.msn++;
+      a = '{default: '0};
+      a.side = side;
+      a.dqpn = q.cfg.remote_qpn;
+      a.opcode = `BSR_OP_ATOMIC_ACK;
+      a.psn = psn;
+      a.msn = q.msn;
+      a.syndrome = RESP_AETH_ACK;
+      resp.push_back(a);
+      data.push_back(bytes_of(original));
+      e = '{default: '0};
+      e.first_psn = psn;
+      e.last_psn = psn;
+      e.atomic = 1;
+      e.original = original;
+      e.msn = q.msn;
+      resp_push(side, q, e);
+      q.epsn = psn + 1;
+      q.msn_at_psn[psn] = q.msn;
+      q.last_req_psn = psn;
+      q.requests++;
+    endfunction
+
+    // A duplicate Read is executed again from its own PSN with its own RETH when a ring entry
+    // holds the PSN, and dropped when none does (the function then returns 0). The original
+    // Read's MSN is given as the lower bound of the responses' AETH MSN.
+    function bit peer_duplicate_read(int side, int unsigned qpn, bit [23:0] psn, bit [63:0] va,
+                                     bit [31:0] rkey, bit [31:0] len, ref pkt_t resp[$], ref bytes_t data[$]);
+      qp_state q;
+      longint unsigned addr;
+      resp = {};
+      data = {};
+      q = qps[side][qpn];
+      resp_note_request(side, qpn, psn);
+      if (q.in_error || !resp_ring[side].exists(qpn)) return 0;
+      for (int i = 0; i < resp_ring[side][qpn].size(); i++) begin
+        resp_entry_t e;
+        e = resp_ring[side][qpn][i];
+        if (e.atomic || !psn_le(e.first_psn, psn) || !psn_le(psn, e.last_psn)) continue;
+        if (!translate(side, rkey, q.cfg.pd, `BSR_ACC_REMOTE_READ, va, len, addr)) begin
+          fail($sformatf("side %0d QP %0h: duplicate Read at PSN %h is refused by its key", side, qpn, psn));
+          return 0;
+        end
+        resp_read_packets(q, psn, addr, len, e.msn, resp, data);
+        return 1;
+      end
+      return 0;
+    endfunction
+
+    // A duplicate atomic is answered from its entry and not executed again
+    function bit peer_duplicate_atomic(int side, int unsigned qpn, bit [23:0] psn, ref pkt_t resp[$],
+                                       ref bytes_t data[$]);
+      qp_state q;
+      resp = {};
+      data = {};
+      q = qps[side][qpn];
+      resp_note_request(side, qpn, psn);
+      if (q.in_error || !resp_ring[side].exists(qpn)) return 0;
+      for (int i = 0; i < resp_ring[side][qpn].size(); i++) begin
+        pkt_t a;
+        if (!resp_ring[side][qpn][i].atomic || resp_ring[side][qpn][i].first_psn != psn) continue;
+        a = '{default: '0};
+        a.side = side;
+        a.dqpn = q.cfg.remote_qpn;
+        a.opcode = `BSR_OP_ATOMIC_ACK;
+        a.psn = psn;
+        a.msn = resp_ring[side][qpn][i].msn;
+        a.syndrome = RESP_AETH_ACK;
+        resp.push_back(a);
+        data.push_back(bytes_of(resp_ring[side][qpn][i].original));
+        return 1;
+      end
+      return 0;
+    endfunction
+
+    // RDMA Write Only with payload from the peer
+    function void peer_write_only(int side, int unsigned qpn, bit [23:0] psn, bit [63:0] va, bit [31:0] rkey,
+                                  bytes_t payload);
+      qp_state q;
+      longint unsigned addr;
+      q = qps[side][qpn];
+      resp_note_request(side, qpn, psn);
+      if (q.in_error) return;
+      if (psn != q.epsn) fail($sformatf("side %0d QP %0h: peer Write at PSN %h, expected %h", side, qpn, psn, q.epsn));
+      if (!translate(side, rkey, q.cfg.pd, `BSR_ACC_REMOTE_WRITE, va, payload.size(), addr))
+        fail($sformatf("side %0d QP %0h: peer Write refused by key %h", side, qpn, rkey));
+      else place(side, addr, payload);
+      q.msn++;
+      q.msn_at_psn[psn] = q.msn;
+      q.epsn = psn + 1;
+      q.last_req_psn = psn;
+      q.requests++;
+    endfunction
+
   endclass
 
 endpackage

@@ -768,6 +768,8 @@ module tb_top_peer;
     if (stat[`BSR_STAT_RETRANSMIT] != 1) fail($sformatf("RETRANSMIT %0d, expected 1", stat[`BSR_STAT_RETRANSMIT]));
   endtask
 
+  `include "tests_peer_resp.svh"
+
   initial begin
     #0;
     model = new();
@@ -783,6 +785,24 @@ module tb_top_peer;
       "top_gbn_coalesced": test_gbn_coalesced();
       "top_gbn_rnr": test_gbn_rnr();
       "top_gbn_retry_exhausted": test_gbn_retry_exhausted();
+      "top_rd_basic": test_rd_basic();
+      "top_rd_duplicate": test_rd_duplicate();
+      "top_atomic_dup_early": test_atomic_duplicate(1);
+      "top_atomic_dup_late": test_atomic_duplicate(0);
+      "top_atomic_order": test_atomic_order();
+      "top_rd_ird": test_rd_ird();
+      "top_rd_relaxed": test_rd_relaxed();
+      "top_rd_err_rkey": test_rd_error("rkey");
+      "top_rd_err_pd": test_rd_error("pd");
+      "top_rd_err_read_right": test_rd_error("read_right");
+      "top_rd_err_atomic_right": test_rd_error("atomic_right");
+      "top_rd_err_bounds": test_rd_error("bounds");
+      "top_rd_err_misaligned": test_rd_error("misaligned");
+      "top_rd_err_slverr_read": test_rd_error("slverr_read");
+      "top_rd_err_slverr_atomic": test_rd_error("slverr_atomic");
+      "top_rd_backpressure": test_rd_backpressure();
+      "top_rd_reset": test_rd_reset();
+      "top_rd_rate": test_rd_rate();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (u_dut.u_host.errors != 0) fail($sformatf("%0d register access errors", u_dut.u_host.errors));
