@@ -19,7 +19,6 @@ Features not built
        ``bsr_resp_rd`` drops the jobs, so a requester waits for responses that
        never come. The per-QP response queue, the response payload buffer and
        the atomic unit with its replay buffer are not built.
-       ``top_worked_example`` is marked ``xfail`` for this reason.
    * - Read response and atomic result placement at the requester
      - ``bsr_req_comp`` retires a Read on its last response but places no data;
        the receive handles are released at once.
@@ -82,6 +81,37 @@ Missed targets and failing tests
        worst path. Layout, hold timing and equivalence checks have not been
        run. See ``doc/synthesis.rst``.
 
+   * - ``top_req_rd_coalesced_skip``: an ACK whose PSN is past an unanswered
+       Read
+     - The engine asks for the Read again as an implied NAK requires, but it
+       does not retire the Send before the Read until the read responses
+       arrive. The ACK's MSN and the PSN the implied NAK moves to both allow
+       it. The test also needs read response placement. Marked ``xfail``.
+   * - ``top_req_rd_lost_middle``, ``top_req_rd_atomic_lost`` and
+       ``top_worked_example``
+     - The requests, the new Read of the remaining bytes, the resent Atomics
+       and the retirements match the model. The tests fail only on the read
+       data and Atomic results, which are not placed yet. Marked ``xfail``.
+   * - ``top_req_rd_lkey``, ``top_req_rd_pd``, ``top_req_rd_local_write``,
+       ``top_req_rd_bounds`` and ``top_req_rd_slverr``
+     - Read placement is not built, so a Read with a bad local buffer
+       completes successfully and the QP stays in RTS. The specification
+       gives no status yet for a failed read placement write. The test expects
+       status 2 (local QP operation error), as for the other host access errors
+       of a requester. Marked ``xfail``.
+   * - ``top_fence_after_read``
+     - A fenced WQE is sent without waiting for earlier Reads and Atomics.
+       Marked ``xfail``.
+   * - ``top_ord_1``, ``top_ord_4`` and ``top_ord_16``
+     - The ORD checker on the transmit stream sees more Reads and Atomics
+       outstanding than ORD (see "ORD limit" above). Marked ``xfail``.
+   * - ``top_b2b_mix_200g``, ``top_b2b_mix_400g``, ``top_b2b_mix_s2_200g``
+       and ``top_b2b_mix_s3_400g``
+     - The responder does not answer Reads and Atomics, and ORD is not
+       applied. The test checks the capture with tshark and the ICRC only,
+       because the model's packet-log match does not know read responses or
+       partial re-reads yet. Marked ``xfail``.
+
 Mutants that survive
 --------------------
 
@@ -136,6 +166,12 @@ Weaknesses
      - The per-QP window of receive WQEs costs about 2 Mbit of RAM at 200G
        and 3.7 Mbit at 400G. A shared pool for the QPs that are receiving
        would be much smaller.
+   * - ORD checker on the MAC streams
+     - The checker ends a Read at the first frame with its last response PSN
+       that the MAC passes, without checking the ICRC. A response that the
+       link corrupted is dropped by the engine but still ends the Read in the
+       checker, so on a lossy link the checker can miss an excess, never
+       report a false one.
    * - RNR timer codes above 61.44 ms
      - The timer wheel counts at most 65,535 ticks, so longer RNR waits are
        cut to 67 ms, and ACK timeout exponents above 13 to 33.6 ms.

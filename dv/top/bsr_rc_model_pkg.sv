@@ -825,6 +825,53 @@ package bsr_rc_model_pkg;
       return 1;
     endfunction
 
+    // Requester Reads and Atomics
+
+    // The request a requester sends when it resumes at this PSN. Inside a Read
+    // that is a new Read of the remaining bytes; elsewhere it is the packet first sent.
+    function bit request_at(int side, int unsigned qpn, bit [23:0] psn, output pkt_t p);
+      qp_state q;
+      int unsigned offset;
+      p = '{default: '0};
+      if (!qps[side].exists(qpn)) return 0;
+      q = qps[side][qpn];
+      foreach (q.outstanding[i]) begin
+        send_record r;
+        r = q.outstanding[i];
+        if (r.wqe.opcode != `BSR_WQE_READ || !psn_le(r.first_psn, psn) || !psn_le(psn, r.last_psn)) continue;
+        offset = psn_distance(r.first_psn, psn) * pmtu_bytes(q.cfg.pmtu_code);
+        p.side = side;
+        p.dqpn = q.cfg.remote_qpn;
+        p.opcode = `BSR_OP_READ_REQ;
+        p.psn = psn;
+        p.ackreq = 1;
+        p.va = r.wqe.raddr + offset;
+        p.rkey = r.wqe.rkey;
+        p.dmalen = r.wqe.len - offset;
+        p.ssn = r.ssn;
+        return 1;
+      end
+      for (int k = pkts.size() - 1; k >= 0; k--) begin
+        if (pkts[k].side == side && pkts[k].dqpn == q.cfg.remote_qpn && pkts[k].psn == psn &&
+            !(pkts[k].opcode >= `BSR_OP_READ_RESP_FIRST && pkts[k].opcode <= `BSR_OP_ATOMIC_ACK)) begin
+          p = pkts[k];
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    // Status of placing a Read's data or an Atomic's result through the WQE's local key
+    function bit [7:0] placement_status(int side, int unsigned qpn, sq_wqe_t w);
+      longint unsigned dst;
+      longint unsigned len;
+      if (!qps[side].exists(qpn)) return `BSR_ST_GENERAL_ERR;
+      len = w.opcode == `BSR_WQE_READ ? w.len : 8;
+      if (!translate(side, w.lkey, qps[side][qpn].cfg.pd, `BSR_ACC_LOCAL_WRITE, w.laddr, len, dst))
+        return `BSR_ST_LOC_PROT_ERR;
+      return `BSR_ST_SUCCESS;
+    endfunction
+
   endclass
 
 endpackage

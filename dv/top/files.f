@@ -8,5 +8,6 @@ dv/top/bsr_rc_model_pkg.sv
 dv/top/bsr_host.sv
 dv/top/bsr_top_node.sv
 dv/top/bsr_top_bind.sv
+dv/top/bsr_ord_bind.sv
 dv/top/tb_top_b2b.sv
 dv/top/tb_top_peer.sv

@@ -1502,6 +1502,8 @@ module tb_top_b2b;
     check_capture(1);
   endtask
 
+  `include "tests_b2b_mix.svh"
+
   // Test sequence
   initial begin
     #0;
@@ -1528,6 +1530,7 @@ module tb_top_b2b;
       "top_lossy": test_lossy(0);
       "top_lossy_directed": test_lossy_directed();
       "top_psn_wrap_lossy": test_lossy(1);
+      "top_b2b_mix": test_b2b_mix();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (u_a.u_host.errors + u_b.u_host.errors != 0)

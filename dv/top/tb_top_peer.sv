@@ -768,6 +768,8 @@ module tb_top_peer;
     if (stat[`BSR_STAT_RETRANSMIT] != 1) fail($sformatf("RETRANSMIT %0d, expected 1", stat[`BSR_STAT_RETRANSMIT]));
   endtask
 
+  `include "tests_peer_req.svh"
+
   initial begin
     #0;
     model = new();
@@ -783,6 +785,12 @@ module tb_top_peer;
       "top_gbn_coalesced": test_gbn_coalesced();
       "top_gbn_rnr": test_gbn_rnr();
       "top_gbn_retry_exhausted": test_gbn_retry_exhausted();
+      "top_req_rd_coalesced_skip": test_rd_coalesced_skip();
+      "top_req_rd_lost_middle": test_rd_lost_middle();
+      "top_req_rd_atomic_lost": test_rd_atomic_lost();
+      "top_req_rd_local_error": test_rd_local_error();
+      "top_fence_after_read": test_fence();
+      "top_ord": test_ord();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (u_dut.u_host.errors != 0) fail($sformatf("%0d register access errors", u_dut.u_host.errors));
