@@ -1503,6 +1503,7 @@ module tb_top_b2b;
   endtask
 
   `include "tests_b2b_err.svh"
+  `include "tests_b2b_mix.svh"
 
   // Test sequence
   initial begin
@@ -1535,6 +1536,7 @@ module tb_top_b2b;
       "top_cc_rate": test_cc_rate();
       "top_cc_pacing": test_cc_pacing();
       "top_stats_lossy": test_stats_lossy();
+      "top_b2b_mix": test_b2b_mix();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (u_a.u_host.errors + u_b.u_host.errors != 0)

@@ -770,6 +770,7 @@ module tb_top_peer;
 
   `include "tests_peer_err.svh"
   `include "tests_peer_resp.svh"
+  `include "tests_peer_req.svh"
 
   initial begin
     #0;
@@ -817,6 +818,12 @@ module tb_top_peer;
       "top_rd_backpressure": test_rd_backpressure();
       "top_rd_reset": test_rd_reset();
       "top_rd_rate": test_rd_rate();
+      "top_req_rd_coalesced_skip": test_rd_coalesced_skip();
+      "top_req_rd_lost_middle": test_rd_lost_middle();
+      "top_req_rd_atomic_lost": test_rd_atomic_lost();
+      "top_req_rd_local_error": test_rd_local_error();
+      "top_fence_after_read": test_fence();
+      "top_ord": test_ord();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (u_dut.u_host.errors != 0) fail($sformatf("%0d register access errors", u_dut.u_host.errors));
