@@ -886,13 +886,124 @@ Requester
 WQEs of one SQ start and complete in posting order. The engine assigns SSNs in
 posting order from 1 and retires WQEs exactly as the InfiniBand rules for the
 SQ logic's use of the MSN require (InfiniBand Architecture, the chapter "SQ
-Logic Can Use MSN to Complete WQEs"): an ACK whose AETH carries MSN ``m`` and
-PSN ``p`` retires WQEs in order while the WQE's SSN is at most ``m``, its last
-request PSN is at most ``p``, and it is not an RDMA Read or Atomic whose
-response has not arrived in full. A signaled WQE that completes successfully
-writes a CQE to the QP's send CQ. Every WQE that completes with an error
-writes one, signaled or not. A CQE is written only once the data it reports
-is in host memory.
+Logic Can Use MSN to Complete WQEs"). An ACK retires WQEs up to the first
+outstanding RDMA Read or Atomic, or up to the SSN matching the MSN, whichever
+comes first. The engine applies this as a test of the oldest WQE that has not
+completed, repeated until it fails. The oldest WQE completes when all of these
+hold:
+
+* its SSN is at most the newest MSN received (modulo 2^24),
+* its last request PSN is below the oldest unacknowledged PSN, so every
+  response up to that PSN has arrived,
+* for a Read or Atomic, every byte of read data, or the original value, has
+  been written to host memory and the write has an OKAY response.
+
+The newest MSN comes from the AETH of any ACK, NAK, read response First, Last
+or Only, or Atomic Acknowledge that passes the checks below. An ACK with PSN
+``p``, and the read response or Atomic Acknowledge with PSN ``p``, move the
+oldest unacknowledged PSN to ``p + 1``. A NAK with PSN ``p`` moves it to
+``p``. When the last write of a Read or Atomic completes, retirement resumes
+past it under the newest MSN and PSN, so an ACK that arrived during the write
+still retires the WQEs behind it. In the worked example of that chapter, the
+first read response (PSN 3, MSN 4) retires SSNs 1 and 2, the last read
+response (PSN 5, MSN 4) retires the Read once its data is written, and the ACK
+of PSN 6 retires SSN 4.
+
+A signaled WQE that completes successfully writes a CQE to the QP's send CQ.
+Every WQE that completes with an error writes one, signaled or not. A CQE is
+written only once the data it reports is in host memory. A Read or Atomic
+counts against ``MAX_ORD`` from its first transmission until it completes or
+is flushed.
+
+Read responses and Atomic Acknowledges
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Take a Read with first request PSN ``f``, length ``L``, local address ``A`` and
+local key ``K`` on a QP with path MTU ``P`` bytes. Its response with PSN ``p``
+carries the bytes from offset ``(p - f) * P``, which are written to
+``A + (p - f) * P``. Before the write, the range is checked with key ``K``,
+the QP's PD and the local write right, under the access rule of the memory
+region table. An Atomic's Acknowledge writes its 8-byte original value to
+``A`` as a little-endian 64-bit integer, under the same check. ``A`` of an
+Atomic must be a multiple of 8. A zero-length Read writes nothing.
+
+The engine expects the responses of the oldest Read or Atomic that still waits
+for one in PSN order, and it handles every response as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Response
+     - Outcome
+   * - PSN below the oldest unacknowledged PSN, or at or above the PSN of the
+       next request to be sent
+     - Dropped without effect. This covers duplicates and PSNs beyond what
+       was sent.
+   * - Read response or Atomic Acknowledge while no Read or Atomic waits for
+       a response, or below the expected response PSN
+     - Dropped without effect.
+   * - Read response or Atomic Acknowledge at the expected PSN with the
+       opcode that fits
+     - Placed and acknowledged as above. The opcode fits when it is Only for
+       a one-packet Read, First at ``f``, Middle between the first and last
+       PSN and Last at the last PSN of a longer Read, and Atomic Acknowledge
+       for an Atomic.
+   * - Read response or Atomic Acknowledge at the expected PSN with an opcode
+       that does not fit
+     - The Read or Atomic completes with status 7 (bad response) and the QP
+       moves to ERR.
+   * - Read response whose payload is not ``P`` bytes (First and Middle) or
+       not the remaining ``L - (p - f) * P`` bytes (Last and Only)
+     - The Read completes with status 7 and the QP moves to ERR.
+   * - ACK at or above the expected response PSN, or any other response
+       above it
+     - Implied NAK. Transmission restarts at the expected response PSN, as
+       for a NAK-sequence there.
+   * - NAK with code 1 or 4 (invalid request), 2 (remote access) or 3
+       (remote operation)
+     - The NAK acknowledges the requests below its PSN. The oldest WQE that
+       then does not meet the retirement rules completes with status 9, 10
+       or 11, and the QP moves to ERR.
+   * - NAK with a reserved code, or an AETH with a reserved syndrome class
+     - As above with status 7. A reserved class acknowledges nothing.
+
+A placement whose check fails (key, PD, right, bounds or translation), or an
+Atomic whose ``A`` is not a multiple of 8, completes the Read or Atomic with
+status 4 (local protection error), and a
+placement write that gets SLVERR or DECERR completes it with status 2 (local
+QP operation error). Either moves the QP to ERR, and the data of that
+response is not written.
+
+When the QP moves to ERR, the WQEs ahead of the failing one that meet the
+retirement rules complete successfully, the failing WQE completes with its
+error status, and every later WQE in flight completes with status 5
+(flushed), in posting order. For a placement error or a bad read response
+the failing WQE is the Read or Atomic of that response, and WQEs ahead of it
+that do not meet the retirement rules are flushed. The WQEs not yet sent are flushed from the SQ
+ring after them.
+
+Retransmission
+~~~~~~~~~~~~~~
+
+A NAK-sequence with PSN ``p`` acknowledges every request below ``p`` and
+restarts transmission at ``p``. An implied NAK restarts at the expected
+response PSN, a transport timeout at the oldest unacknowledged PSN, and the
+end of an RNR wait at the RNR NAK's PSN. A restart inside a Send or Write
+resends from the packet at ``p``. A restart inside a Read sends a new Read
+request with PSN ``p`` for the remaining bytes, with RETH address
+``RADDR + (p - f) * P`` and length ``L - (p - f) * P``, and its responses
+carry PSNs from ``p``. Every request after the restart point is sent again,
+even if it was already acknowledged.
+
+Each gap costs one restart. After a restart at ``p``, responses above ``p``
+are dropped without counting until a response at ``p`` arrives or the timer
+fires, and a NAK-sequence at ``p`` does not restart again. A timeout, a
+NAK-sequence that restarts and an implied NAK each use one retry, and forward
+progress of the oldest unacknowledged PSN restores the QP's retry count. When
+none is left, the oldest WQE completes with status 12 (retry count exceeded).
+An RNR NAK waits for the RNR timer and uses one RNR retry (7 means unlimited),
+and when none is left the oldest WQE completes with status 13.
 
 Responder
 ~~~~~~~~~
@@ -921,6 +1032,8 @@ following outcome.
    * - Requester payload read
      - The WQE completes with status 2 (local QP operation error), the
        packet that needed the data is not sent, and the QP moves to ERR.
+   * - Requester read or atomic placement write
+     - The Read or Atomic completes with status 2 and the QP moves to ERR.
    * - Responder placement write
      - The ACK or NAK that covers the request becomes a NAK with remote
        operation error, so the requester completes the WQE with status 11

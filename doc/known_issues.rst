@@ -20,9 +20,6 @@ Features not built
        never come. The per-QP response queue, the response payload buffer and
        the atomic unit with its replay buffer are not built.
        ``top_worked_example`` is marked ``xfail`` for this reason.
-   * - Read response and atomic result placement at the requester
-     - ``bsr_req_comp`` retires a Read on its last response but places no data;
-       the receive handles are released at once.
    * - Flush of unsent WQEs
      - ``bsr_cq`` accepts the flush hand-off from ``bsr_req_comp`` and drops
        it, because its flush engine needs the SQ base, size, send CQN and
@@ -139,3 +136,13 @@ Weaknesses
    * - RNR timer codes above 61.44 ms
      - The timer wheel counts at most 65,535 ticks, so longer RNR waits are
        cut to 67 ms, and ACK timeout exponents above 13 to 33.6 ms.
+   * - Placement rate at the requester
+     - ``bsr_req_comp`` places one read response or Atomic Acknowledge at a
+       time, in eight cycles plus the memory check latency, which is below
+       line rate for Reads with a PMTU under 4 KB. Not measured yet.
+   * - Responses for the next Read at the requester
+     - After a Read ends, the record behind it is tracked on trust and moves
+       one record per ACK. A response of the next Read that arrives while
+       that guess still lags behind a coalesced ACK, or while a walk looks
+       for the next Read, is dropped and recovered by an implied NAK or the
+       timer.

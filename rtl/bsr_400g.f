@@ -64,6 +64,7 @@ rtl/bsr_cq.v
 rtl/bsr_req_comp_resp.v
 rtl/bsr_req_comp_exec.v
 rtl/bsr_req_comp_out.v
+rtl/bsr_req_comp_place.v
 rtl/bsr_req_comp.v
 rtl/bsr_cc_recip.v
 rtl/bsr_cc_notify.v

@@ -67,6 +67,35 @@ module bsr_req_comp #(
     input wire m_qperr_ready,
     output wire [`BSR_QPN_W-1:0] m_qperr_qpn,
 
+    output wire m_mchk_valid,
+    input wire m_mchk_ready,
+    output wire [`BSR_KEY_W-1:0] m_mchk_key,
+    output wire [`BSR_PD_W-1:0] m_mchk_pd,
+    output wire [`BSR_ACC_W-1:0] m_mchk_access,
+    output wire [`BSR_ADDR_W-1:0] m_mchk_va,
+    output wire [`BSR_LEN_W-1:0] m_mchk_len,
+    output wire [`BSR_QPN_W-1:0] m_mchk_qpn,
+    input wire s_mres_valid,
+    output wire s_mres_ready,
+    input wire [`BSR_MCHK_W-1:0] s_mres_status,
+    input wire [`BSR_ADDR_W-1:0] s_mres_iova,
+    input wire [21:0] s_mres_page_left,
+
+    output wire m_wr_req_valid,
+    input wire m_wr_req_ready,
+    output wire [`BSR_ADDR_W-1:0] m_wr_req_addr,
+    output wire [`BSR_PKTLEN_W-1:0] m_wr_req_len,
+    output wire m_wr_req_src,
+    output wire [`BSR_DATA_W-1:0] m_wr_req_data,
+    output wire [`BSR_BUF_AW-1:0] m_wr_req_ring,
+    output wire [`BSR_HANDLE_W-1:0] m_wr_req_handle,
+    output wire m_wr_req_release,
+    input wire [15:0] s_wr_next_seq,
+    input wire [15:0] s_wr_done_seq,
+    input wire s_wr_err_valid,
+    output wire s_wr_err_ready,
+    input wire [15:0] s_wr_err_seq,
+
     output wire stat_nak_rx,
     output wire stat_rnr_rx,
     output wire stat_retransmit,
@@ -78,7 +107,7 @@ module bsr_req_comp #(
   localparam FRESH_W = REC_AW + 1;
   localparam [FRESH_W-1:0] FRESH_END = NUM_REC;
   localparam COMP_W = `BSR_SLICE_COMP_BYTES * 8;
-  localparam CFG_W = 26;
+  localparam CFG_W = 50;
   localparam SLICE_W = COMP_W + CFG_W;
   localparam REC_LSB = 26;
   localparam REC_W = `BSR_AP_W - REC_LSB;
@@ -87,6 +116,9 @@ module bsr_req_comp #(
   localparam SL_HEAD = 144;
   localparam SL_TAIL = 157;
   localparam SL_NONEMPTY = 205;
+  localparam SL_RD_REC = 48;
+  localparam SL_RD_VALID = 206;
+  localparam SL_RD_GUESS = 67;
   localparam LIST_W = 2 * REC_AW + 1;
 
   // op kinds and walk modes
@@ -109,10 +141,12 @@ module bsr_req_comp #(
   localparam SIDE_CW = $clog2(SIDE_DEPTH + 1);
   localparam EV_DEPTH = 8;
   localparam EV_CW = $clog2(EV_DEPTH + 1);
-  localparam WALK_W = `BSR_SLOT_W + `BSR_QPN_W + REC_AW + 3;
+  localparam WALK_W = `BSR_SLOT_W + `BSR_QPN_W + REC_AW + 3 + 1 + `BSR_SSN_W + 5;
   localparam TMR_W = 2 + `BSR_QPN_W + 5 + 8;
   localparam ADV_BODY_W = 64;
-  localparam POST_BODY_W = 112;
+  localparam POST_BODY_W = 244;
+  localparam JOB_DEPTH = 4;
+  localparam JOB_CW = $clog2(JOB_DEPTH + 1);
 
   reg [2:0] cs_reg;
   reg [2:0] cs_next;
@@ -132,6 +166,9 @@ module bsr_req_comp #(
   reg [REC_AW-1:0] s1_rec_reg;
   reg [1:0] s1_mode_reg;
   reg s1_retired_reg;
+  reg s1_nopin_reg;
+  reg [`BSR_SSN_W-1:0] s1_ssn_reg;
+  reg [4:0] s1_ord_reg;
 
   // execute stage
   reg s2_valid_reg;
@@ -142,6 +179,11 @@ module bsr_req_comp #(
   reg [REC_AW-1:0] s2_rec_reg;
   reg [1:0] s2_mode_reg;
   reg s2_retired_reg;
+  reg s2_nopin_reg;
+  reg [`BSR_SSN_W-1:0] s2_ssn_reg;
+  reg [4:0] s2_ord_reg;
+  reg s2_rd_sel_reg;
+  reg [REC_AW-1:0] s2_rec_addr_reg;
   reg [SLICE_W-1:0] s2_slice_reg;
   reg [LIST_W-1:0] s2_list_reg;
   reg s2_bypass_reg;
@@ -189,6 +231,14 @@ module bsr_req_comp #(
   wire [1:0] walk_mode;
   wire [REC_AW-1:0] walk_rec;
   wire walk_retired;
+  wire walk_nopin;
+  wire [`BSR_SSN_W-1:0] walk_ssn;
+  wire [4:0] walk_ord;
+  wire place_push;
+  wire place_ring;
+  wire [JOB_CW-1:0] job_count;
+  wire place_ev_valid;
+  wire [`BSR_CI_W-1:0] place_ev_data;
   wire pin_push;
   wire rel_push;
   wire tmr_push;
@@ -211,6 +261,7 @@ module bsr_req_comp #(
 
   // fill image of the slice and the configuration it needs
   wire [CFG_W-1:0] fill_cfg = {
+    s_fill_data[`BSR_CB_PD],
     s_fill_data[`BSR_CB_SEND_CQN],
     s_fill_data[`BSR_CB_ACK_TIMEOUT],
     s_fill_data[`BSR_CB_PMTU],
@@ -226,18 +277,27 @@ module bsr_req_comp #(
   wire room_out = ({1'b0, pin_count} + side_need <= SIDE_DEPTH) &&
       ({1'b0, rel_count} + side_need <= SIDE_DEPTH) &&
       ({1'b0, tmr_count} + side_need <= SIDE_DEPTH) && ({1'b0, ev_count} + ev_need <= EV_DEPTH);
+
+  // Only items can hand a response to placement. Placement events must not
+  // wait for job room, because a full job queue drains only through them.
+  wire room_job = {1'b0, job_count} + side_need[JOB_CW:0] <= JOB_DEPTH;
   wire room_walk = {1'b0, walk_count} + side_need <= SIDE_DEPTH;
   wire open_in = (cs_reg == CS_IDLE) && !s_fill_valid && !s_wb_valid && room_out;
+  wire draining = (cs_reg == CS_FILL_DRAIN) || (cs_reg == CS_WB_DRAIN);
   wire fresh_left = fresh_reg != FRESH_END;
   wire can_alloc = fresh_left || free_valid;
 
-  wire take_walk = open_in && walk_valid;
+  // Walks keep running while a fill or writeback drains, because a walk
+  // started by a response handed to placement holds no pin on its slot.
+  wire take_walk = (open_in || (draining && room_out)) && walk_valid;
   wire new_open = open_in && !walk_valid && room_walk;
   wire take_txerr = new_open && s_txerr_valid;
-  wire take_item = new_open && !s_txerr_valid && s_comp_valid &&
+  wire take_place = new_open && !s_txerr_valid && place_ev_valid;
+  wire new_item_open = new_open && !s_txerr_valid && !place_ev_valid;
+  wire take_item = new_item_open && room_job && s_comp_valid &&
       (!s_ap_valid || !can_alloc || turn_reg);
-  wire take_ap = new_open && !s_txerr_valid && s_ap_valid && can_alloc && !take_item;
-  wire take_any = take_walk || take_item || take_ap || take_txerr;
+  wire take_ap = new_item_open && s_ap_valid && can_alloc && !take_item;
+  wire take_any = take_walk || take_item || take_ap || take_txerr || take_place;
   wire [REC_AW-1:0] alloc_rec = fresh_left ? fresh_reg[REC_AW-1:0] : free_data;
   wire free_pop = take_ap && !fresh_left;
 
@@ -249,7 +309,10 @@ module bsr_req_comp #(
   wire [`BSR_QPN_W-1:0] walk_qpn_field = walk_data[`BSR_SLOT_W+:`BSR_QPN_W];
   wire [REC_AW-1:0] walk_rec_field = walk_data[`BSR_SLOT_W+`BSR_QPN_W+:REC_AW];
   wire [1:0] walk_mode_field = walk_data[`BSR_SLOT_W+`BSR_QPN_W+REC_AW+:2];
-  wire walk_retired_field = walk_data[WALK_W-1];
+  wire walk_retired_field = walk_data[`BSR_SLOT_W+`BSR_QPN_W+REC_AW+2];
+  wire walk_nopin_field = walk_data[`BSR_SLOT_W+`BSR_QPN_W+REC_AW+3];
+  wire [`BSR_SSN_W-1:0] walk_ssn_field = walk_data[`BSR_SLOT_W+`BSR_QPN_W+REC_AW+4+:`BSR_SSN_W];
+  wire [4:0] walk_ord_field = walk_data[WALK_W-5+:5];
 
   reg [1:0] s0_kind;
   reg [`BSR_SLOT_W-1:0] s0_slot;
@@ -258,6 +321,9 @@ module bsr_req_comp #(
   reg [REC_AW-1:0] s0_rec;
   reg [1:0] s0_mode;
   reg s0_retired;
+  reg s0_nopin;
+  reg [`BSR_SSN_W-1:0] s0_ssn;
+  reg [4:0] s0_ord;
 
   // form the op entering the pipeline
   always @(*) begin
@@ -268,6 +334,9 @@ module bsr_req_comp #(
     s0_rec = alloc_rec;
     s0_mode = WALK_RETIRE;
     s0_retired = 1'b0;
+    s0_nopin = 1'b0;
+    s0_ssn = {`BSR_SSN_W{1'b0}};
+    s0_ord = 5'd0;
     if (take_walk) begin
       s0_kind = OP_WALK;
       s0_slot = walk_slot_field;
@@ -275,6 +344,13 @@ module bsr_req_comp #(
       s0_rec = walk_rec_field;
       s0_mode = walk_mode_field;
       s0_retired = walk_retired_field;
+      s0_nopin = walk_nopin_field;
+      s0_ssn = walk_ssn_field;
+      s0_ord = walk_ord_field;
+    end else if (take_place) begin
+      s0_slot = place_ev_data[`BSR_CI_SLOT];
+      s0_qpn = place_ev_data[`BSR_CI_QPN];
+      s0_payload = place_ev_data;
     end else if (take_ap) begin
       s0_kind = OP_APPEND;
       s0_slot = s_ap_data[`BSR_AP_SLOT];
@@ -289,7 +365,7 @@ module bsr_req_comp #(
   end
 
   // fill and writeback wait for the pipeline to drain
-  wire drained = !s1_valid_reg && !s2_valid_reg;
+  wire drained = !s1_valid_reg && !s2_valid_reg && !walk_valid && (walk_count == {SIDE_CW{1'b0}});
   wire fill_write = (cs_reg == CS_FILL_DRAIN) && drained;
   wire wb_read = (cs_reg == CS_WB_DRAIN) && drained;
 
@@ -357,7 +433,15 @@ module bsr_req_comp #(
   };
   wire s1_own_rec = (s1_kind_reg == OP_WALK) &&
       ((s1_mode_reg == WALK_SEARCH) || (s1_mode_reg == WALK_FIND));
-  wire [REC_AW-1:0] rec_rd_addr = s1_own_rec ? s1_rec_reg : s1_slice[SL_HEAD+:REC_AW];
+  wire [7:0] s1_opcode = s1_payload_reg[`BSR_PH_OPCODE];
+  wire s1_rd_resp = (s1_kind_reg == OP_ITEM) && s1_payload_reg[`BSR_CI_NET] &&
+      (((s1_opcode >= `BSR_OP_READ_RESP_FIRST) && (s1_opcode <= `BSR_OP_READ_RESP_ONLY)) ||
+       (s1_opcode == `BSR_OP_ATOMIC_ACK));
+  wire s1_ack = (s1_kind_reg == OP_ITEM) && s1_payload_reg[`BSR_CI_NET] &&
+      (s1_opcode == `BSR_OP_ACK);
+  wire s1_rd_sel = (s1_rd_resp || (s1_ack && s1_slice[SL_RD_GUESS])) && s1_slice[SL_RD_VALID];
+  wire [REC_AW-1:0] rec_rd_addr = s1_own_rec ? s1_rec_reg :
+      (s1_rd_sel ? s1_slice[SL_RD_REC+:REC_AW] : s1_slice[SL_HEAD+:REC_AW]);
 
   bsr_ram_1r1w #(
       .DEPTH(NUM_REC),
@@ -396,7 +480,8 @@ module bsr_req_comp #(
   wire s2_stale = s2_bypass && (w1_list != s2_list_reg);
 
   bsr_req_comp_exec #(
-      .REC_AW(REC_AW)
+      .REC_AW (REC_AW),
+      .SLICE_W(SLICE_W)
   ) u_exec (
       .op_kind(s2_kind_reg),
       .op_qpn(s2_qpn_reg),
@@ -404,10 +489,15 @@ module bsr_req_comp #(
       .op_rec(s2_rec_reg),
       .op_mode(s2_mode_reg),
       .op_retired(s2_retired_reg),
+      .op_nopin(s2_nopin_reg),
+      .op_ssn(s2_ssn_reg),
+      .op_ord(s2_ord_reg),
       .slice_cur(s2_slice),
       .stale(s2_stale),
       .rec_word({rec_rd_data, {REC_LSB{1'b0}}}),
       .rec_next(next_rd_data),
+      .rec_sel_rd(s2_rd_sel_reg),
+      .rec_addr(s2_rec_addr_reg),
       .slice_new(slice_new),
       .next_wr_en(next_wr_en),
       .next_wr_addr(next_wr_addr),
@@ -418,6 +508,11 @@ module bsr_req_comp #(
       .walk_mode(walk_mode),
       .walk_rec(walk_rec),
       .walk_retired(walk_retired),
+      .walk_nopin(walk_nopin),
+      .walk_ssn(walk_ssn),
+      .walk_ord(walk_ord),
+      .place_push(place_push),
+      .place_ring(place_ring),
       .pin_push(pin_push),
       .rel_push(rel_push),
       .tmr_push(tmr_push),
@@ -440,6 +535,69 @@ module bsr_req_comp #(
   );
 
   wire s2_go = s2_valid_reg;
+
+  // read and atomic placement
+  localparam CF_PMTU = COMP_W + 6;
+  localparam CF_PD = COMP_W + 26;
+  wire [`BSR_AP_W-1:0] s2_rec_word = {rec_rd_data, {REC_LSB{1'b0}}};
+  wire [`BSR_WQE_OP_W-1:0] s2_rec_op = s2_rec_word[`BSR_AP_OPCODE];
+  wire [16:0] s2_payoff = s2_payload_reg[`BSR_PH_PAYOFF];
+
+  bsr_req_comp_place #(
+      .JOB_DEPTH(JOB_DEPTH)
+  ) u_place (
+      .clk(clk),
+      .rst(rst),
+      .s_job_valid(s2_go && place_push),
+      .s_job_slot(s2_slot_reg),
+      .s_job_qpn(s2_qpn_reg),
+      .s_job_psn(s2_payload_reg[`BSR_PH_PSN]),
+      .s_job_opcode(s2_payload_reg[`BSR_PH_OPCODE]),
+      .s_job_atomic((s2_rec_op == `BSR_WQE_CMP_SWAP) || (s2_rec_op == `BSR_WQE_FETCH_ADD)),
+      .s_job_ring(place_ring),
+      .s_job_first(s2_rec_word[`BSR_AP_FIRST_PSN]),
+      .s_job_last(s2_rec_word[`BSR_AP_LAST_PSN]),
+      .s_job_len(s2_rec_word[`BSR_AP_LEN]),
+      .s_job_laddr(s2_rec_word[`BSR_AP_LADDR]),
+      .s_job_lkey(s2_rec_word[`BSR_AP_LKEY]),
+      .s_job_pd(s2_slice[CF_PD+:`BSR_PD_W]),
+      .s_job_pmtu(s2_slice[CF_PMTU+:3]),
+      .s_job_handle(s2_payload_reg[`BSR_ND_HANDLE]),
+      .s_job_payoff(s2_payoff[`BSR_BUF_AW-1:0]),
+      .s_job_paylen(s2_payload_reg[`BSR_PH_PAYLEN]),
+      .s_job_orig(s2_payload_reg[`BSR_PH_ORIG]),
+      .job_count(job_count),
+      .m_mchk_valid(m_mchk_valid),
+      .m_mchk_ready(m_mchk_ready),
+      .m_mchk_key(m_mchk_key),
+      .m_mchk_pd(m_mchk_pd),
+      .m_mchk_access(m_mchk_access),
+      .m_mchk_va(m_mchk_va),
+      .m_mchk_len(m_mchk_len),
+      .m_mchk_qpn(m_mchk_qpn),
+      .s_mres_valid(s_mres_valid),
+      .s_mres_ready(s_mres_ready),
+      .s_mres_status(s_mres_status),
+      .s_mres_iova(s_mres_iova),
+      .s_mres_page_left(s_mres_page_left),
+      .m_wr_req_valid(m_wr_req_valid),
+      .m_wr_req_ready(m_wr_req_ready),
+      .m_wr_req_addr(m_wr_req_addr),
+      .m_wr_req_len(m_wr_req_len),
+      .m_wr_req_src(m_wr_req_src),
+      .m_wr_req_data(m_wr_req_data),
+      .m_wr_req_ring(m_wr_req_ring),
+      .m_wr_req_handle(m_wr_req_handle),
+      .m_wr_req_release(m_wr_req_release),
+      .s_wr_next_seq(s_wr_next_seq),
+      .s_wr_done_seq(s_wr_done_seq),
+      .s_wr_err_valid(s_wr_err_valid),
+      .s_wr_err_ready(s_wr_err_ready),
+      .s_wr_err_seq(s_wr_err_seq),
+      .m_ev_valid(place_ev_valid),
+      .m_ev_ready(take_place),
+      .m_ev_data(place_ev_data)
+  );
   wire [`BSR_LI_BODY_W-1:0] adv_body = adv_item[`BSR_LI_BODY];
   wire [`BSR_LI_BODY_W-1:0] post_body = post_item[`BSR_LI_BODY];
 
@@ -452,7 +610,9 @@ module bsr_req_comp #(
       .rst(rst),
       .s_valid(s2_go && walk_push),
       .s_ready(walk_in_ready),
-      .s_data({walk_retired, walk_mode, walk_rec, s2_qpn_reg, s2_slot_reg}),
+      .s_data({
+        walk_ord, walk_ssn, walk_nopin, walk_retired, walk_mode, walk_rec, s2_qpn_reg, s2_slot_reg
+      }),
       .m_valid(walk_valid),
       .m_ready(take_walk),
       .m_data(walk_data),
@@ -520,7 +680,7 @@ module bsr_req_comp #(
       .count(free_count)
   );
 
-  // The bodies of ADVANCE, CREDIT and REWIND items end at bit 63 and bit 111,
+  // The bodies of ADVANCE, CREDIT and REWIND items end at bit 63 and bit 243,
   // so the event queue keeps only those bits to stay within a flop array.
   bsr_req_comp_out #(
       .DEPTH(EV_DEPTH),
@@ -568,6 +728,8 @@ module bsr_req_comp #(
     tmr_in_ready,
     free_in_ready,
     free_count,
+    s2_payoff,
+    s2_rec_word,
     adv_item[`BSR_LI_KIND],
     adv_item[`BSR_LI_QPN],
     post_item[`BSR_LI_QPN],
@@ -611,11 +773,14 @@ module bsr_req_comp #(
       s1_rec_reg <= {REC_AW{1'b0}};
       s1_mode_reg <= WALK_RETIRE;
       s1_retired_reg <= 1'b0;
+      s1_nopin_reg <= 1'b0;
       s2_kind_reg <= OP_ITEM;
       s2_slot_reg <= {`BSR_SLOT_W{1'b0}};
       s2_rec_reg <= {REC_AW{1'b0}};
       s2_mode_reg <= WALK_RETIRE;
       s2_retired_reg <= 1'b0;
+      s2_nopin_reg <= 1'b0;
+      s2_rd_sel_reg <= 1'b0;
       s2_list_reg <= {LIST_W{1'b0}};
       free_pulse_reg <= 1'b0;
       stat_reg <= 4'd0;
@@ -634,11 +799,14 @@ module bsr_req_comp #(
       s1_rec_reg <= s0_rec;
       s1_mode_reg <= s0_mode;
       s1_retired_reg <= s0_retired;
+      s1_nopin_reg <= s0_nopin;
       s2_kind_reg <= s1_kind_reg;
       s2_slot_reg <= s1_slot_reg;
       s2_rec_reg <= s1_rec_reg;
       s2_mode_reg <= s1_mode_reg;
       s2_retired_reg <= s1_retired_reg;
+      s2_nopin_reg <= s1_nopin_reg;
+      s2_rd_sel_reg <= s1_rd_sel && !s1_own_rec;
       s2_list_reg <= s1_list;
       free_pulse_reg <= s2_go && free_en;
       stat_reg <= s2_go ? {stat_tmo, stat_rexmit, stat_rnr, stat_nak} : 4'd0;
@@ -651,6 +819,11 @@ module bsr_req_comp #(
     s1_payload_reg <= s0_payload;
     s2_qpn_reg <= s1_qpn_reg;
     s2_payload_reg <= s1_payload_reg;
+    s1_ssn_reg <= s0_ssn;
+    s1_ord_reg <= s0_ord;
+    s2_ssn_reg <= s1_ssn_reg;
+    s2_ord_reg <= s1_ord_reg;
+    s2_rec_addr_reg <= rec_rd_addr;
     s2_slice_reg <= s1_slice;
     w1_data_reg <= w1_data_next;
   end

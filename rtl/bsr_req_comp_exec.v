@@ -3,7 +3,8 @@
 `include "bsr_defs.vh"
 
 module bsr_req_comp_exec #(
-    parameter REC_AW = 13
+    parameter REC_AW  = 13,
+    parameter SLICE_W = 274
 ) (
     input wire [1:0] op_kind,
     input wire [`BSR_QPN_W-1:0] op_qpn,
@@ -11,13 +12,18 @@ module bsr_req_comp_exec #(
     input wire [REC_AW-1:0] op_rec,
     input wire [1:0] op_mode,
     input wire op_retired,
+    input wire op_nopin,
+    input wire [`BSR_SSN_W-1:0] op_ssn,
+    input wire [4:0] op_ord,
 
-    input wire [249:0] slice_cur,
+    input wire [SLICE_W-1:0] slice_cur,
     input wire stale,
     input wire [`BSR_AP_W-1:0] rec_word,
     input wire [REC_AW-1:0] rec_next,
+    input wire rec_sel_rd,
+    input wire [REC_AW-1:0] rec_addr,
 
-    output reg [249:0] slice_new,
+    output reg [SLICE_W-1:0] slice_new,
 
     output reg next_wr_en,
     output reg [REC_AW-1:0] next_wr_addr,
@@ -30,6 +36,12 @@ module bsr_req_comp_exec #(
     output reg [1:0] walk_mode,
     output reg [REC_AW-1:0] walk_rec,
     output reg walk_retired,
+    output reg walk_nopin,
+    output reg [`BSR_SSN_W-1:0] walk_ssn,
+    output reg [4:0] walk_ord,
+
+    output reg place_push,
+    output reg place_ring,
 
     output reg pin_push,
     output reg rel_push,
@@ -76,7 +88,18 @@ module bsr_req_comp_exec #(
   localparam [2:0] ERR_INV_REQ = 3'd2;
   localparam [2:0] ERR_ACCESS = 3'd3;
   localparam [2:0] ERR_REM_OP = 3'd4;
+  localparam [2:0] ERR_BAD_RESP = 3'd5;
   localparam [2:0] ERR_LOCAL = 3'd6;
+  localparam [2:0] ERR_PROT = 3'd7;
+
+  // placement events
+  localparam [`BSR_LK_W-1:0] KIND_PLACED = 4'hE;
+  localparam [1:0] PS_OK = 2'd0;
+  localparam [1:0] PS_PROT = 2'd1;
+  localparam [1:0] PS_HOST = 2'd2;
+  localparam EV_STATUS = 24;
+  localparam EV_LAST = 26;
+  localparam EV_RELEASE = 27;
 
   localparam PSN_W = `BSR_PSN_W;
   localparam [2:0] RNR_UNLIMITED = 3'd7;
@@ -84,7 +107,10 @@ module bsr_req_comp_exec #(
   // slice fields
   localparam SL_ACK_PSN = 0;
   localparam SL_MSN = 24;
-  localparam SL_RETIRE_SSN = 48;
+  localparam SL_RD_REC = 48;
+  localparam SL_PLACED = 61;
+  localparam SL_ERR_AT_PSN = 66;
+  localparam SL_RD_GUESS = 67;
   localparam SL_END_PSN = 72;
   localparam SL_RNR_PSN = 96;
   localparam SL_RD_PSN = 120;
@@ -159,6 +185,7 @@ module bsr_req_comp_exec #(
         ERR_ACCESS: err_status = `BSR_ST_REM_ACCESS_ERR;
         ERR_REM_OP: err_status = `BSR_ST_REM_OP_ERR;
         ERR_LOCAL: err_status = `BSR_ST_LOC_QP_OP_ERR;
+        ERR_PROT: err_status = `BSR_ST_LOC_PROT_ERR;
         default: err_status = `BSR_ST_BAD_RESP_ERR;
       endcase
     end
@@ -198,6 +225,10 @@ module bsr_req_comp_exec #(
   wire [2:0] syn_class = syndrome[7:5];
   wire [4:0] syn_code = syndrome[4:0];
   wire [`BSR_AP_W-1:0] ap = op_payload[`BSR_AP_W-1:0];
+  wire [1:0] place_status = body[EV_STATUS+:2];
+  wire place_last = body[EV_LAST];
+  wire place_release = body[EV_RELEASE];
+  wire [`BSR_PKTLEN_W-1:0] paylen = body[`BSR_PH_PAYLEN];
 
   // slice fields
   wire [PSN_W-1:0] ack_psn = slice_cur[SL_ACK_PSN+:PSN_W];
@@ -227,6 +258,9 @@ module bsr_req_comp_exec #(
   wire [2:0] cfg_pmtu = slice_cur[CF_PMTU+:3];
   wire [4:0] cfg_ack_timeout = slice_cur[CF_ACK_TIMEOUT+:5];
   wire [`BSR_CQN_W-1:0] cfg_send_cqn = slice_cur[CF_SEND_CQN+:`BSR_CQN_W];
+  wire [REC_AW-1:0] rd_rec = slice_cur[SL_RD_REC+:REC_AW];
+  wire [4:0] placed = slice_cur[SL_PLACED+:5];
+  wire rd_guess = slice_cur[SL_RD_GUESS];
 
   // record fields
   wire [PSN_W-1:0] rec_ssn = rec_word[`BSR_AP_SSN];
@@ -237,8 +271,8 @@ module bsr_req_comp_exec #(
   wire [`BSR_IDX_W-1:0] rec_sq_idx = rec_word[`BSR_AP_SQ_IDX];
 
   // Items, appends and records share wide words of which only a few fields
-  // matter here.
-  wire unused_ok = &{1'b0, op_payload, rec_word, body, ap, rec_flags, 1'b0};
+  // matter here. The PD rides along in the slice for the placement port.
+  wire unused_ok = &{1'b0, op_payload, rec_word, body, ap, rec_flags, slice_cur, 1'b0};
 
   // PSNs relative to the oldest unacknowledged one
   wire [PSN_W-1:0] rel_psn = psn - ack_psn;
@@ -251,6 +285,22 @@ module bsr_req_comp_exec #(
   wire drop = op_item && ((item_state == `BSR_QPS_ERR) || fence);
   wire is_resp = op_item && item_net && !drop;
   wire is_timer = op_item && !item_net && (item_kind == `BSR_LK_TIMER) && !drop;
+  wire is_placed = op_item && !item_net && (item_kind == KIND_PLACED) && !drop;
+  wire rd_opcode = ((opcode >= `BSR_OP_READ_RESP_FIRST) && (opcode <= `BSR_OP_READ_RESP_ONLY)) ||
+      (opcode == `BSR_OP_ATOMIC_ACK);
+
+  // A read response needs the tracked record in this pass. When the read
+  // stage fetched another one, the response is treated as unexpected.
+  // After a Read ends, the record behind it is taken as the next tracked one
+  // on trust, and the first response or ACK that reads it confirms or
+  // refutes that.
+  wire rec_read = rec_sel_rd && rd_valid && (rec_addr == rd_rec) && is_rd_op(rec_op);
+  wire rec_is_rd = rec_read && (opcode != `BSR_OP_ACK);
+  wire guess_live = op_item && item_net && !drop && rd_valid && rd_guess;
+  wire guess_confirm = guess_live && rec_read;
+  wire guess_refute = guess_live && !rec_read && rec_sel_rd && (rec_addr == rd_rec);
+  wire resp_rd_valid = rd_valid && !(item_net && rd_opcode && !rec_is_rd) &&
+      !(rd_guess && !guess_confirm);
   wire txerr_live = op_txerr && !fence;
   wire walk_retire_mode = (op_mode == WALK_RETIRE) || (op_mode == WALK_LOCAL);
 
@@ -278,7 +328,7 @@ module bsr_req_comp_exec #(
       .rel_psn(rel_psn),
       .rel_rd(rel_rd),
       .psn_live(psn_live),
-      .rd_valid(rd_valid),
+      .rd_valid(resp_rd_valid),
       .gap(gap),
       .rnr_wait(rnr_wait),
       .implied(implied),
@@ -298,7 +348,12 @@ module bsr_req_comp_exec #(
   // working copies of the slice
   reg [PSN_W-1:0] n_ack;
   reg [PSN_W-1:0] n_msn;
-  reg [PSN_W-1:0] n_retire_ssn;
+  reg [REC_AW-1:0] n_rd_rec;
+  reg [4:0] n_placed;
+  reg n_err_at_psn;
+  reg n_rd_guess;
+  reg [PSN_W-1:0] credit_ssn;
+  reg [4:0] credit_ord;
   reg [PSN_W-1:0] n_end;
   reg [PSN_W-1:0] n_rnr_psn;
   reg [PSN_W-1:0] n_rd_psn;
@@ -338,11 +393,18 @@ module bsr_req_comp_exec #(
   reg walk_end;
   reg [7:0] status;
   reg found;
+  reg rewind_post;
+  reg [REC_AW-1:0] rewind_rec;
 
   always @(*) begin
     n_ack = ack_psn;
     n_msn = slice_cur[SL_MSN+:PSN_W];
-    n_retire_ssn = slice_cur[SL_RETIRE_SSN+:PSN_W];
+    n_rd_rec = rd_rec;
+    n_placed = placed;
+    n_err_at_psn = slice_cur[SL_ERR_AT_PSN];
+    n_rd_guess = rd_guess;
+    credit_ssn = op_ssn;
+    credit_ord = op_ord;
     n_end = end_psn;
     n_rnr_psn = rnr_psn;
     n_rd_psn = rd_psn;
@@ -375,6 +437,8 @@ module bsr_req_comp_exec #(
     tmr_action = TMR_IDLE;
     tmr_push = 1'b0;
     found = 1'b0;
+    rewind_post = 1'b0;
+    rewind_rec = op_rec;
 
     next_wr_en = 1'b0;
     next_wr_addr = tail;
@@ -385,8 +449,11 @@ module bsr_req_comp_exec #(
     walk_mode = WALK_RETIRE;
     walk_rec = op_rec;
     walk_retired = op_retired;
+    walk_nopin = op_nopin;
     pin_push = 1'b0;
     rel_push = 1'b0;
+    place_push = 1'b0;
+    place_ring = 1'b0;
 
     adv_valid = 1'b0;
     cqe_valid = 1'b0;
@@ -405,6 +472,12 @@ module bsr_req_comp_exec #(
       if (flushed) begin
         free_en  = 1'b1;
         free_rec = op_rec;
+        // a Read appended after the flush still owes its ORD credit
+        if (is_rd_op(ap[`BSR_AP_OPCODE])) begin
+          post_valid = 1'b1;
+          credit_ssn = ap[`BSR_AP_SSN];
+          credit_ord = 5'd1;
+        end
       end else begin
         next_wr_en = nonempty;
         if (!nonempty) begin
@@ -417,6 +490,7 @@ module bsr_req_comp_exec #(
           if (!rd_valid && (rd_count == 5'd0) && !n_find_pend) begin
             n_rd_valid = 1'b1;
             n_rd_psn   = ap[`BSR_AP_FIRST_PSN];
+            n_rd_rec   = op_rec;
           end else begin
             n_rd_count = rd_count + 1'b1;
           end
@@ -430,16 +504,38 @@ module bsr_req_comp_exec #(
 
     // release what every item carries
     if (op_item) begin
-      rel_push = item_net;
+      rel_push = item_net || ((item_kind == KIND_PLACED) && place_release);
     end
 
-    // step the tracked Read or Atomic
+    // settle a guessed next Read or Atomic
+    if (guess_confirm) begin
+      n_rd_guess = 1'b0;
+      n_rd_count = rd_count - 1'b1;
+    end else if (guess_refute && !stale && (rec_addr != tail)) begin
+      n_rd_rec = rec_next;
+      n_rd_psn = rec_last + 1'b1;
+    end else if (guess_refute) begin
+      n_rd_guess  = 1'b0;
+      n_rd_valid  = 1'b0;
+      n_find_pend = 1'b1;
+    end
+
+    // step the tracked Read or Atomic and hand the response to placement
     if (rd_step) begin
       n_rd_psn = rd_psn + 1'b1;
       n_gap = 1'b0;
+      place_push = 1'b1;
+      place_ring = (opcode != `BSR_OP_ATOMIC_ACK) && (paylen != {`BSR_PKTLEN_W{1'b0}});
+      rel_push = !place_ring;
       if (rd_end) begin
         n_rd_valid = 1'b0;
-        if (rd_count != 5'd0) begin
+        n_rd_guess = 1'b0;
+        if ((n_rd_count != 5'd0) && !stale) begin
+          n_rd_valid = 1'b1;
+          n_rd_guess = 1'b1;
+          n_rd_rec   = rec_next;
+          n_rd_psn   = rec_last + 1'b1;
+        end else if (n_rd_count != 5'd0) begin
           n_find_pend = 1'b1;
         end
       end
@@ -517,9 +613,25 @@ module bsr_req_comp_exec #(
 
     // fail on a payload read error and keep its PSN for the walk
     if (txerr_live) begin
-      fail_now  = 1'b1;
+      fail_now = 1'b1;
       fail_code = ERR_LOCAL;
       n_rnr_psn = txerr_psn;
+      n_err_at_psn = 1'b1;
+    end
+
+    // count a finished placement, or fail on a placement error
+    if (is_placed) begin
+      if (place_status == PS_OK) begin
+        if (place_last) begin
+          n_placed = placed + 1'b1;
+        end
+      end else begin
+        fail_now = 1'b1;
+        fail_code = (place_status == PS_PROT) ? ERR_PROT :
+            (place_status == PS_HOST) ? ERR_LOCAL : ERR_BAD_RESP;
+        n_rnr_psn = body[PSN_W-1:0];
+        n_err_at_psn = 1'b1;
+      end
     end
 
     // set the error fence
@@ -541,17 +653,16 @@ module bsr_req_comp_exec #(
     end
 
     // retire or flush the head record
-    eval_head = n_nonempty && !stale && ((op_walk && walk_retire_mode) ||
+    eval_head = n_nonempty && !stale && !rec_sel_rd && ((op_walk && walk_retire_mode) ||
         (op_item && !drop && !walking) || (txerr_live && !walking));
-    retirable = !after(rec_ssn, n_msn) && after(n_ack, rec_last);
+    retirable = !after(rec_ssn, n_msn) && after(n_ack, rec_last) &&
+        (!is_rd_op(rec_op) || (n_placed != 5'd0));
     retired = eval_head && (n_fence || retirable);
     status = `BSR_ST_SUCCESS;
     if (retired) begin
-      // Flush the WQEs ahead of the one whose payload read failed, so that
-      // the local error status lands on the WQE that caused it.
-      if (!retirable && !n_err_done && (n_err_code == ERR_LOCAL) && after(
-              n_rnr_psn, rec_last
-          )) begin
+      // Flush the WQEs ahead of the one whose payload read or placement
+      // failed, so that the error status lands on the WQE that caused it.
+      if (!retirable && !n_err_done && n_err_at_psn && after(n_rnr_psn, rec_last)) begin
         status = `BSR_ST_WR_FLUSH_ERR;
       end else if (!retirable) begin
         status = n_err_done ? `BSR_ST_WR_FLUSH_ERR : err_status(n_err_code);
@@ -560,7 +671,13 @@ module bsr_req_comp_exec #(
       free_en = 1'b1;
       free_rec = head;
       cqe_valid = (status != `BSR_ST_SUCCESS) || rec_flags[`BSR_WQE_FLAG_SIGNALED];
-      n_retire_ssn = rec_ssn;
+      credit_ssn = rec_ssn;
+      if (is_rd_op(rec_op)) begin
+        credit_ord = op_ord + 1'b1;
+        if (n_placed != 5'd0) begin
+          n_placed = n_placed - 1'b1;
+        end
+      end
       if (!n_fence && rew_active && (rew_hit || (head == rew_rec))) begin
         adv_valid = 1'b1;
         n_rew_hit = 1'b1;
@@ -598,24 +715,11 @@ module bsr_req_comp_exec #(
             end
             need_walk = 1'b1;
             if (found && (op_mode == WALK_SEARCH)) begin
-              post_valid = 1'b1;
-              post_item[`BSR_LI_KIND] = `BSR_LK_REWIND;
-              post_item[`BSR_LI_QPN] = op_qpn;
-              post_item[`BSR_LI_BODY] = {
-                {(`BSR_LI_BODY_W - 112) {1'b0}},
-                rec_sq_idx,
-                rec_ssn,
-                pmtu_offset(n_ack - rec_first, cfg_pmtu),
-                n_ack,
-                {(16 - REC_AW) {1'b0}},
-                op_rec
-              };
-              n_rew_active = 1'b1;
-              n_rew_rec = op_rec;
-              n_rew_hit = 1'b0;
-              stat_retransmit = 1'b1;
+              rewind_post = 1'b1;
+              rewind_rec  = op_rec;
             end else if (found) begin
               n_rd_valid = 1'b1;
+              n_rd_rec   = op_rec;
               n_rd_psn   = after(rec_first, n_ack) ? rec_first : n_ack;
               n_rd_count = n_rd_count - 1'b1;
             end else if (op_rec == n_tail) begin
@@ -660,23 +764,44 @@ module bsr_req_comp_exec #(
       walk_push = need_walk;
       if (walk_end) begin
         n_walking = 1'b0;
-        pin_push  = op_mode != WALK_LOCAL;
+        pin_push  = (op_mode != WALK_LOCAL) && !op_nopin;
         if (walk_retired) begin
           post_valid = 1'b1;
         end
       end
     end else if (op_item) begin
+      // rewind at once when the head holds the restart PSN
+      if (!drop && !walking && !stale && !rec_sel_rd && !n_fence && n_nonempty && n_rew_pend &&
+          !retired && !after(
+              n_ack, rec_last
+          )) begin
+        rewind_post = 1'b1;
+        rewind_rec  = head;
+        n_rew_pend  = 1'b0;
+      end
       if (!drop && !walking) begin
         need_walk = (retired && more_retire) || (n_fence && n_nonempty) ||
             (!n_fence && n_nonempty && (n_rew_pend || n_find_pend)) ||
-            (stale && n_nonempty && (progressed || take_msn));
+            (stale && n_nonempty && (progressed || take_msn)) ||
+            (rec_sel_rd && n_nonempty && take_msn);
+      end
+      // A response handed to placement gives its pin to the placement job,
+      // so a walk that it starts returns none.
+      // Start the search at once when the head neither retired nor went
+      // stale, because a retire step would find nothing to retire.
+      if (need_walk && !retired && !stale && !rec_sel_rd && !n_fence && n_rew_pend &&
+          n_nonempty) begin
+        walk_mode  = WALK_SEARCH;
+        walk_rec   = n_head;
+        n_rew_pend = 1'b0;
       end
       walk_push = need_walk;
       walk_retired = retired;
+      walk_nopin = place_push;
       if (need_walk) begin
         n_walking = 1'b1;
       end else begin
-        pin_push   = 1'b1;
+        pin_push   = !place_push;
         post_valid = retired;
       end
     end else if (op_txerr) begin
@@ -694,11 +819,38 @@ module bsr_req_comp_exec #(
       end
     end
 
+    walk_ssn = credit_ssn;
+    walk_ord = credit_ord;
+
+    // rewind item, with the local fields for the first resent payload read
+    if (rewind_post) begin
+      post_valid = 1'b1;
+      post_item[`BSR_LI_KIND] = `BSR_LK_REWIND;
+      post_item[`BSR_LI_QPN] = op_qpn;
+      post_item[`BSR_LI_BODY] = {
+        {(`BSR_LI_BODY_W - 244) {1'b0}},
+        rec_op,
+        rec_word[`BSR_AP_LEN],
+        rec_word[`BSR_AP_LKEY],
+        rec_word[`BSR_AP_LADDR],
+        rec_sq_idx,
+        rec_ssn,
+        pmtu_offset(n_ack - rec_first, cfg_pmtu),
+        n_ack,
+        {(16 - REC_AW) {1'b0}},
+        rewind_rec
+      };
+      n_rew_active = 1'b1;
+      n_rew_rec = rewind_rec;
+      n_rew_hit = 1'b0;
+      stat_retransmit = 1'b1;
+    end
+
     // credit for retired records
-    if (post_valid && !(op_walk && !walk_retire_mode)) begin
+    if (post_valid && !rewind_post && !(op_walk && !walk_retire_mode)) begin
       post_item[`BSR_LI_KIND] = `BSR_LK_CREDIT;
       post_item[`BSR_LI_QPN]  = op_qpn;
-      post_item[`BSR_LI_BODY] = {{(`BSR_LI_BODY_W - 48) {1'b0}}, n_ack, n_retire_ssn};
+      post_item[`BSR_LI_BODY] = {{(`BSR_LI_BODY_W - 53) {1'b0}}, credit_ord, n_ack, credit_ssn};
     end
 
     // advance the resend position past a retired WQE
@@ -728,7 +880,10 @@ module bsr_req_comp_exec #(
     slice_new = slice_cur;
     slice_new[SL_ACK_PSN+:PSN_W] = n_ack;
     slice_new[SL_MSN+:PSN_W] = n_msn;
-    slice_new[SL_RETIRE_SSN+:PSN_W] = n_retire_ssn;
+    slice_new[SL_RD_REC+:REC_FIELD_W] = {{(REC_FIELD_W - REC_AW) {1'b0}}, n_rd_rec};
+    slice_new[SL_PLACED+:5] = n_placed;
+    slice_new[SL_ERR_AT_PSN] = n_err_at_psn;
+    slice_new[SL_RD_GUESS] = n_rd_guess;
     slice_new[SL_END_PSN+:PSN_W] = n_end;
     slice_new[SL_RNR_PSN+:PSN_W] = n_rnr_psn;
     slice_new[SL_RD_PSN+:PSN_W] = n_rd_psn;

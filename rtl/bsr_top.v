@@ -321,6 +321,27 @@ module bsr_top (
   wire [                 43:0] mres_page_left;
   wire [    2*`BSR_QPN_W-1:0] mres_qpn;
   wire [                 15:0] mres_tag;
+  wire                         rx_mchk_valid;
+  wire                         rx_mchk_ready;
+  wire [       `BSR_KEY_W-1:0] rx_mchk_key;
+  wire [        `BSR_PD_W-1:0] rx_mchk_pd;
+  wire [       `BSR_ACC_W-1:0] rx_mchk_access;
+  wire [      `BSR_ADDR_W-1:0] rx_mchk_va;
+  wire [       `BSR_LEN_W-1:0] rx_mchk_len;
+  wire [       `BSR_QPN_W-1:0] rx_mchk_qpn;
+  wire [                  7:0] rx_mchk_tag;
+  wire                         rx_mres_valid;
+  wire                         rx_mres_ready;
+  wire                         comp_mchk_valid;
+  wire                         comp_mchk_ready;
+  wire [       `BSR_KEY_W-1:0] comp_mchk_key;
+  wire [        `BSR_PD_W-1:0] comp_mchk_pd;
+  wire [       `BSR_ACC_W-1:0] comp_mchk_access;
+  wire [      `BSR_ADDR_W-1:0] comp_mchk_va;
+  wire [       `BSR_LEN_W-1:0] comp_mchk_len;
+  wire [       `BSR_QPN_W-1:0] comp_mchk_qpn;
+  wire                         comp_mres_valid;
+  wire                         comp_mres_ready;
 
   // Responder internal queue
   wire                         rsp_valid;
@@ -950,17 +971,17 @@ module bsr_top (
       .m_wr_req_release   (wr_req_release[WR_PLACE]),
       .m_wr_req_tag       (wr_req_tag[WR_PLACE*8+:8]),
       .s_wr_next_seq      (wr_next_seq),
-      .m_mchk_valid       (mchk_valid[1]),
-      .m_mchk_ready       (mchk_ready[1]),
-      .m_mchk_key         (mchk_key[`BSR_KEY_W+:`BSR_KEY_W]),
-      .m_mchk_pd          (mchk_pd[`BSR_PD_W+:`BSR_PD_W]),
-      .m_mchk_access      (mchk_access[`BSR_ACC_W+:`BSR_ACC_W]),
-      .m_mchk_va          (mchk_va[`BSR_ADDR_W+:`BSR_ADDR_W]),
-      .m_mchk_len         (mchk_len[`BSR_LEN_W+:`BSR_LEN_W]),
-      .m_mchk_qpn         (mchk_qpn[`BSR_QPN_W+:`BSR_QPN_W]),
-      .m_mchk_tag         (mchk_tag[8+:8]),
-      .s_mres_valid       (mres_valid[1]),
-      .s_mres_ready       (mres_ready[1]),
+      .m_mchk_valid       (rx_mchk_valid),
+      .m_mchk_ready       (rx_mchk_ready),
+      .m_mchk_key         (rx_mchk_key),
+      .m_mchk_pd          (rx_mchk_pd),
+      .m_mchk_access      (rx_mchk_access),
+      .m_mchk_va          (rx_mchk_va),
+      .m_mchk_len         (rx_mchk_len),
+      .m_mchk_qpn         (rx_mchk_qpn),
+      .m_mchk_tag         (rx_mchk_tag),
+      .s_mres_valid       (rx_mres_valid),
+      .s_mres_ready       (rx_mres_ready),
       .s_mres_status      (mres_status[`BSR_MCHK_W+:`BSR_MCHK_W]),
       .s_mres_iova        (mres_iova[`BSR_ADDR_W+:`BSR_ADDR_W]),
       .s_mres_page_left   (mres_page_left[22+:22]),
@@ -1054,6 +1075,38 @@ module bsr_top (
       .stat_nak_err    (stat_nak_err)
   );
 
+  // Receive translation port, shared by responder and read placement. Read
+  // placement marks its checks with tag 8'h80, a phase and part pair that
+  // responder placement never issues, so results are routed by tag.
+  localparam [7:0] MCHK_TAG_COMP = 8'h80;
+  reg mchk_turn_reg;
+  wire mchk_pick_comp = comp_mchk_valid && (!rx_mchk_valid || mchk_turn_reg);
+  wire mres_to_comp = mres_tag[15:14] == MCHK_TAG_COMP[7:6];
+
+  assign mchk_valid[1] = rx_mchk_valid || comp_mchk_valid;
+  assign mchk_key[`BSR_KEY_W+:`BSR_KEY_W] = mchk_pick_comp ? comp_mchk_key : rx_mchk_key;
+  assign mchk_pd[`BSR_PD_W+:`BSR_PD_W] = mchk_pick_comp ? comp_mchk_pd : rx_mchk_pd;
+  assign mchk_access[`BSR_ACC_W+:`BSR_ACC_W] = mchk_pick_comp ? comp_mchk_access : rx_mchk_access;
+  assign mchk_va[`BSR_ADDR_W+:`BSR_ADDR_W] = mchk_pick_comp ? comp_mchk_va : rx_mchk_va;
+  assign mchk_len[`BSR_LEN_W+:`BSR_LEN_W] = mchk_pick_comp ? comp_mchk_len : rx_mchk_len;
+  assign mchk_qpn[`BSR_QPN_W+:`BSR_QPN_W] = mchk_pick_comp ? comp_mchk_qpn : rx_mchk_qpn;
+  assign mchk_tag[8+:8] = mchk_pick_comp ? MCHK_TAG_COMP : rx_mchk_tag;
+  assign rx_mchk_ready = mchk_ready[1] && !mchk_pick_comp;
+  assign comp_mchk_ready = mchk_ready[1] && mchk_pick_comp;
+
+  assign rx_mres_valid = mres_valid[1] && !mres_to_comp;
+  assign comp_mres_valid = mres_valid[1] && mres_to_comp;
+  assign mres_ready[1] = mres_to_comp ? comp_mres_ready : rx_mres_ready;
+
+  // alternate when both wait
+  always @(posedge clk) begin
+    if (rst) begin
+      mchk_turn_reg <= 1'b0;
+    end else if (mchk_valid[1] && mchk_ready[1]) begin
+      mchk_turn_reg <= !mchk_pick_comp;
+    end
+  end
+
   // Requester completion
   bsr_req_comp u_req_comp (
       .clk             (clk),
@@ -1103,6 +1156,33 @@ module bsr_top (
       .m_qperr_valid   (comp_qperr_valid),
       .m_qperr_ready   (comp_qperr_ready),
       .m_qperr_qpn     (comp_qperr_qpn),
+      .m_mchk_valid    (comp_mchk_valid),
+      .m_mchk_ready    (comp_mchk_ready),
+      .m_mchk_key      (comp_mchk_key),
+      .m_mchk_pd       (comp_mchk_pd),
+      .m_mchk_access   (comp_mchk_access),
+      .m_mchk_va       (comp_mchk_va),
+      .m_mchk_len      (comp_mchk_len),
+      .m_mchk_qpn      (comp_mchk_qpn),
+      .s_mres_valid    (comp_mres_valid),
+      .s_mres_ready    (comp_mres_ready),
+      .s_mres_status   (mres_status[`BSR_MCHK_W+:`BSR_MCHK_W]),
+      .s_mres_iova     (mres_iova[`BSR_ADDR_W+:`BSR_ADDR_W]),
+      .s_mres_page_left(mres_page_left[22+:22]),
+      .m_wr_req_valid  (wr_req_valid[WR_RDPLACE]),
+      .m_wr_req_ready  (wr_req_ready[WR_RDPLACE]),
+      .m_wr_req_addr   (wr_req_addr[WR_RDPLACE*`BSR_ADDR_W+:`BSR_ADDR_W]),
+      .m_wr_req_len    (wr_req_len[WR_RDPLACE*`BSR_PKTLEN_W+:`BSR_PKTLEN_W]),
+      .m_wr_req_src    (wr_req_src[WR_RDPLACE]),
+      .m_wr_req_data   (wr_req_data[WR_RDPLACE*`BSR_DATA_W+:`BSR_DATA_W]),
+      .m_wr_req_ring   (wr_req_ring[WR_RDPLACE*`BSR_BUF_AW+:`BSR_BUF_AW]),
+      .m_wr_req_handle (wr_req_handle[WR_RDPLACE*`BSR_HANDLE_W+:`BSR_HANDLE_W]),
+      .m_wr_req_release(wr_req_release[WR_RDPLACE]),
+      .s_wr_next_seq   (wr_next_seq),
+      .s_wr_done_seq   (wr_done_seq),
+      .s_wr_err_valid  (wr_err_valid[WR_RDPLACE]),
+      .s_wr_err_ready  (wr_err_ready[WR_RDPLACE]),
+      .s_wr_err_seq    (wr_err_seq),
       .stat_nak_rx     (stat_nak_rx),
       .stat_rnr_rx     (stat_rnr_rx),
       .stat_retransmit (stat_retransmit),
@@ -1267,16 +1347,7 @@ module bsr_top (
   assign rd_req_len[RD_RSP_RING*`BSR_PKTLEN_W+:`BSR_PKTLEN_W] = {`BSR_PKTLEN_W{1'b0}};
   assign rd_req_tag[RD_RSP_RING*8+:8] = 8'd0;
 
-  assign wr_req_valid[WR_RDPLACE] = 1'b0;
-  assign wr_req_addr[WR_RDPLACE*`BSR_ADDR_W+:`BSR_ADDR_W] = {`BSR_ADDR_W{1'b0}};
-  assign wr_req_len[WR_RDPLACE*`BSR_PKTLEN_W+:`BSR_PKTLEN_W] = {`BSR_PKTLEN_W{1'b0}};
-  assign wr_req_src[WR_RDPLACE] = 1'b0;
-  assign wr_req_data[WR_RDPLACE*`BSR_DATA_W+:`BSR_DATA_W] = {`BSR_DATA_W{1'b0}};
-  assign wr_req_ring[WR_RDPLACE*`BSR_BUF_AW+:`BSR_BUF_AW] = {`BSR_BUF_AW{1'b0}};
-  assign wr_req_handle[WR_RDPLACE*`BSR_HANDLE_W+:`BSR_HANDLE_W] = {`BSR_HANDLE_W{1'b0}};
-  assign wr_req_release[WR_RDPLACE] = 1'b0;
   assign wr_req_tag[WR_RDPLACE*8+:8] = 8'd0;
-  assign wr_err_ready[WR_RDPLACE] = 1'b1;
 
   assign wr_req_valid[WR_RSP_RING] = 1'b0;
   assign wr_req_addr[WR_RSP_RING*`BSR_ADDR_W+:`BSR_ADDR_W] = {`BSR_ADDR_W{1'b0}};

@@ -5,10 +5,11 @@ Requester completion (``bsr_req_comp``) keeps one record for every WQE that
 the requester has started and not yet completed. It reads every response to
 the QP's requests and every timer expiry, retires WQEs in posting order,
 writes their completion requests, and restarts transmission when packets are
-lost. It is the only writer of the requester-completion slice and of the
-record pool.
+lost. It also writes read response data and atomic results to host memory.
+It is the only writer of the requester-completion slice and of the record
+pool.
 
-The unit is split into four modules.
+The unit is split into five modules.
 
 =======================  ======================================================
 Module                   Contents
@@ -21,6 +22,8 @@ Module                   Contents
                          implied NAKs, rewind requests and fatal NAKs
 ``bsr_req_comp_out``     Ordered event queue to the completion engine, the
                          cache's local input and the QP error and flush ports
+``bsr_req_comp_place``   Read and atomic placement: opcode and length checks,
+                         memory checks, host writes and their B responses
 =======================  ======================================================
 
 Ports
@@ -50,6 +53,14 @@ Port                            Direction  Use
 ``m_qperr_*``                   out        Request to move the QP to ERR
 ``m_flush_*``                   out        QPN and first SQ index without a record,
                                            after the last error completion
+``m_mchk_*``, ``s_mres_*``      out/in     Memory checks on the receive translation port
+                                           (``bsr_mpt`` port 1, shared with
+                                           ``bsr_resp_rx``)
+``m_wr_req_*``                  out        Host write client 2 (read and atomic
+                                           placement)
+``s_wr_next_seq``,              in         Write numbers of ``bsr_dma``
+``s_wr_done_seq``
+``s_wr_err_*``                  in/out     Write errors of client 2
 ``stat_nak_rx``,                out        One-cycle statistics pulses
 ``stat_rnr_rx``,
 ``stat_retransmit``,
@@ -70,12 +81,14 @@ Every operation passes three stages: select and slice read, record read, and
 execute with slice write. An operation is an append, a cache item or a walk
 step. Walk steps are operations that the execute stage queues for itself, and
 they go ahead of new inputs, in the way a replay lane does. A payload failure
-goes next, then appends and items, which alternate when both wait. The unit takes one operation per cycle as long as
-no walk step waits, so a stream of responses to different QPs is taken at one
-per cycle.
+goes next, then placement events, then appends and items, which alternate
+when both wait. The unit takes one operation per cycle as long as no walk
+step waits, so a stream of responses to different QPs is taken at one per
+cycle.
 
 The slice RAM holds the 224-bit slice and a copy of the configuration that
-the unit needs (retry count, RNR retry count, PMTU, ACK timeout and send CQN).
+the unit needs (retry count, RNR retry count, PMTU, ACK timeout, send CQN and
+PD).
 The read stage merges the write made two operations ahead and the execute
 stage merges the write made one operation ahead, so two operations of one
 slot can follow each other without a stall. The execute stage's merge select
@@ -84,11 +97,16 @@ in series with the execute logic. The read stage reads the head
 record with the head pointer it has. If the operation just ahead in the same
 slot changed the head, the tail or the empty flag, that record read is stale.
 The execute stage then skips the head, and a walk step repeats the work.
+A read response or Atomic Acknowledge reads the tracked Read's record instead
+of the head, so its pass never retires the head and starts a walk when the
+MSN it carries may retire more.
 
-A fill or a writeback stops new operations, waits until the two stages are
-empty and then writes or reads the slice RAM. The slot concerned has no pins,
-so no operation of it can be in flight. Ready is held until valid falls or
-the cache moves to another slot.
+A fill or a writeback stops new operations, lets queued walk steps run out,
+waits until the two stages are empty and then writes or reads the slice RAM.
+The slot concerned has no pins, so no item of it can be in flight. Walks
+must finish first, because a walk started by a read response carries no pin
+(the response's pin stays with its placement job). Ready is held until valid falls or the
+cache moves to another slot.
 
 Record pool
 -----------
@@ -121,25 +139,36 @@ writes the send start PSN) and the newest MSN. A response moves the
 unacknowledged PSN to one above its own PSN (an ACK or a read response) or to
 its PSN (a NAK), provided the PSN is between the oldest unacknowledged PSN and
 the end of the last WQE sent. The MSN is taken when it is newer. The head
-record retires when both of these hold:
+record retires when all of these hold:
 
 * its SSN is at most the MSN,
-* its last PSN is below the oldest unacknowledged PSN.
+* its last PSN is below the oldest unacknowledged PSN,
+* for a Read or Atomic, the count of placed Reads and Atomics in the slice is
+  not zero.
 
 A Read's last PSN is the PSN of its last response, so the second rule also
-keeps a Read until all of its responses have arrived. All comparisons are
-modulo 2^24. Retirement stops at the first record that does not retire, so
-WQEs complete in posting order, which is the rule of the InfiniBand
-Architecture chapter "SQ Logic Can Use MSN to Complete WQEs". In its worked
-example the first read response (PSN 3, MSN 4) retires SSNs 1 and 2, the last
-one (PSN 5) retires the Read, and the ACK of PSN 6 retires SSN 4.
+keeps a Read until all of its responses have arrived. Placement finishes in
+posting order, so the placed count tells whether the oldest Read or Atomic
+has its data in host memory. It rises when the last placement write of a
+Read or Atomic has its B response and falls when one retires. All
+comparisons are modulo 2^24. Retirement stops at the first record that does
+not retire, so WQEs complete in posting order, which is the rule of the
+InfiniBand Architecture chapter "SQ Logic Can Use MSN to Complete WQEs". In
+its worked example the first read response (PSN 3, MSN 4) retires SSNs 1 and
+2, the last one (PSN 5) retires the Read once its last write completes, and
+the ACK of PSN 6 retires SSN 4. ``req_comp_worked`` and
+``top_worked_example`` run this example.
 
 An item retires at most the head record in its own pass. When the next record
 may also retire, it starts a walk, which holds the item's pin and retires one
 record per pass until the bounds stop it. Only one walk per QP runs at a time
 (``walking`` in the slice), and items that arrive during a walk only update
 the bounds. When retirement stops, the walk sends a CREDIT item with the
-highest retired SSN and the oldest unacknowledged PSN and returns the pin.
+highest retired SSN, the oldest unacknowledged PSN and the number of Reads
+and Atomics it retired or flushed, and returns the pin. The walk carries the
+retired SSN and that number from step to step. A Read or Atomic appended
+after the flush hand-off is freed at once and gets a CREDIT of its own, so
+that ``bsr_req_tx`` sees every Read and Atomic leave.
 
 Each retired record is freed and pulses ``m_rec_free_valid``. A signaled WQE,
 and every WQE that completes with an error, gets a completion request with the
@@ -150,11 +179,45 @@ Reads and atomics
 -----------------
 
 The slice tracks the oldest Read or Atomic that still waits for responses,
-with the PSN of its next expected response. A response at that PSN advances
-it, and the last response of the Read (or the atomic acknowledge) ends the
-tracking. Reads appended while one is tracked are counted, and when the
-tracked one ends a walk finds the next one. Response payload is not placed
-yet: the receive handle of every response is released at once.
+with its record and the PSN of its next expected response. A read response
+or Atomic Acknowledge reads that record in the read stage. A response at the
+expected PSN advances it, and the last response of the Read (or the Atomic
+Acknowledge) ends the tracking. Reads appended while one is tracked are
+counted. When the tracked one ends and the count is not zero, the record
+behind it is tracked at once on trust, and the first response or ACK that
+reads it settles the matter. If that record is not a Read or Atomic, the
+tracking moves one record further. When the link may be stale (an append to
+the same QP just ahead), a walk finds the next Read instead.
+
+Every accepted response is handed to ``bsr_req_comp_place`` with its pin,
+its receive handle and the record's local address, key and length. The
+placement unit takes one job at a time:
+
+#. It checks the opcode against the position of the PSN in the Read and the
+   payload length against the PMTU or the remaining bytes, and computes the
+   local address ``LADDR + (PSN - first PSN) * PMTU`` over four cycles.
+#. It sends a memory check with the L_Key, the QP's PD and the local write
+   right on the receive translation port.
+#. It writes the payload from the receive ring, or the 8-byte original value
+   inline, and splits the write in two at a page or 4 KB boundary, with a
+   second check for the second part.
+#. It queues the job with the number of its last write until that write has
+   its B response, and then sends a placement event back into the pipeline
+   as an internal item that holds the pin.
+
+An event of a last response raises the placed count and retires from the
+head with the newest bounds. A failed check, a refused opcode or length and a
+write that gets SLVERR or DECERR send an event with the error instead, which
+fences the QP. A write error is taken at once and held until the job that
+owns it reaches the head of the queue. The receive handle goes with the last
+write, and the event releases it when no write took it. The job queue holds
+four jobs in flops, and the queue of jobs waiting for B responses holds
+sixteen in a RAM FIFO behind ``bsr_fifo_ram``. Admission reserves job room
+only for items, because placement events are what drain a full queue.
+
+The shared translation port is arbitrated in ``bsr_top``, alternating when
+both units wait. Placement checks carry tag ``8'h80``, which
+``bsr_resp_rx`` never uses, and results are routed back by that tag.
 
 Rewinds
 -------
@@ -169,9 +232,28 @@ by these events:
 * an ACK timeout,
 * the end of an RNR wait.
 
-The walk finds the record that holds the PSN and sends a REWIND item with the
-record, the PSN, the SSN, the SQ index and the byte offset, which is the PSN
-less the record's first PSN shifted left by the PMTU code plus 7.
+The REWIND item carries the record, the PSN, the SSN, the SQ index and the
+byte offset, which is the PSN less the record's first PSN shifted left by the
+PMTU code plus 7. It also carries the record's local address, local key,
+length and opcode, so that ``bsr_req_tx`` can issue the first resent payload
+read at once. When the head record holds the restart PSN, the pass of the
+NAK itself sends the REWIND. Otherwise the records below the PSN are retired
+first and a walk searches for the record, and every record retired or
+searched adds three cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Case, from the NAK taken to the REWIND leaving the unit
+     - Cycles
+     - Measured by
+   * - Restart PSN in the head record
+     - 3
+     - ``req_comp_nak_latency``
+   * - Five records retired before the search
+     - 18
+     - ``req_comp_nak_latency``
 
 Every rewind opens a gap at its PSN. A NAK-sequence at the gap's PSN does not
 rewind again. When the gap is at an expected Read or Atomic response,
@@ -220,12 +302,13 @@ after the last completion request of the QP. An append that arrives after the
 hand-off frees its record at once without a completion request, because that
 WQE lies past the hand-off index and the flush engine completes it.
 
-A payload failure names the PSN of the packet that was not sent. Because
+A payload failure names the PSN of the packet that was not sent, and a
+placement error names the PSN of the response. Because
 ``bsr_req_tx`` reports it only after the WQE's append was taken, the record
 is always in the list. The PSN is kept in the RNR wait field, which a fenced
 QP no longer uses. In the walk, records that end below that PSN and do not
 satisfy the retirement rules get the flush status, and the first record that
-reaches it gets ``BSR_ST_LOC_QP_OP_ERR``. The error message holds no pin, so
+reaches it gets the error status. The error message holds no pin, so
 its walk runs in its own mode that returns none at the end. A payload failure
 for a QP that is already fenced is dropped.
 
@@ -249,6 +332,13 @@ for a QP that is already fenced is dropped.
      - ``BSR_ST_BAD_RESP_ERR``
    * - Payload read failure in ``bsr_req_tx``
      - ``BSR_ST_LOC_QP_OP_ERR``
+   * - Placement check failure, or an Atomic local address that is not a
+       multiple of 8
+     - ``BSR_ST_LOC_PROT_ERR``
+   * - Placement write error
+     - ``BSR_ST_LOC_QP_OP_ERR``
+   * - Read response of the wrong opcode or length
+     - ``BSR_ST_BAD_RESP_ERR``
 
 Slice layout
 ------------
@@ -261,7 +351,11 @@ Bits        Field
 ==========  ===============================================================
 23:0        Oldest unacknowledged PSN
 47:24       Newest MSN
-71:48       Highest retired SSN
+60:48       Record of the tracked Read or Atomic
+65:61       Reads and Atomics placed and not yet retired
+66          Error status goes to the record holding the error PSN
+67          Tracked record taken on trust
+71:68       Zero
 95:72       PSN after the last appended WQE
 119:96      PSN of the RNR wait, or of the failed packet once fenced
 143:120     Next expected response PSN of the tracked Read or Atomic
@@ -278,19 +372,20 @@ Bits        Field
             pending, rewind active, rewound WQE retired
 ==========  ===============================================================
 
-Not built yet
--------------
+Limitations
+-----------
 
-* Read response and atomic result placement through the receive translation
-  port and the write client 2. A Read or Atomic retires as soon as its last
-  response arrives, and completion requests never set ``BSR_CR_WAIT_EN``.
-* ``bsr_timer``. The timer requests and TIMER items follow the interface
-  above, which the timer unit must adopt.
 * ADVANCE items are not coalesced: one is sent for every WQE retired while a
   rewind is active.
 * Items that reach a QP while a walk searches for the rewind record may move
   the rewind PSN to a later oldest unacknowledged PSN than the one that caused
   the rewind. The resend then starts later, which is safe.
+* Placement takes one response at a time, in eight cycles plus the memory
+  check latency. That keeps up with 4 KB responses but not with a stream of
+  256-byte responses at line rate.
+* A response that arrives while the tracked record is still a guess that
+  lags behind coalesced ACKs, or while a walk looks for the next Read, is
+  dropped and recovered by an implied NAK or the timer.
 * The execute stage holds a 24-bit subtract, its compare and the retirement
   compares in series. Synthesis must confirm 480 MHz, or the PSN differences
   must move into the record-read stage.

@@ -238,3 +238,95 @@ bind bsr_req_comp bsr_req_comp_checker #(
     .bypass(s2_bypass),
     .rec_free_pulse(m_rec_free_valid)
 );
+
+// Read and atomic placement checker
+
+module bsr_req_comp_place_checker (
+    input logic clk,
+    input logic rst,
+
+    input logic m_mchk_valid,
+    input logic m_mchk_ready,
+    input logic [`BSR_ADDR_W+`BSR_LEN_W+`BSR_KEY_W-1:0] m_mchk_data,
+    input logic s_mres_valid,
+    input logic s_mres_ready,
+    input logic m_wr_req_valid,
+    input logic m_wr_req_ready,
+    input logic [`BSR_ADDR_W+`BSR_PKTLEN_W+`BSR_BUF_AW+1-1:0] m_wr_req_data,
+    input logic m_ev_valid,
+    input logic m_ev_ready,
+    input logic [`BSR_CI_W-1:0] m_ev_data,
+
+    input logic s_job_valid,
+    input logic job_in_ready,
+    input logic done_push,
+    input logic done_in_ready,
+    input logic s_wr_err_valid,
+    input logic s_wr_err_ready,
+    input logic err_hold
+);
+
+  bsr_stream_checker #(.WIDTH(`BSR_ADDR_W + `BSR_LEN_W + `BSR_KEY_W)) u_mchk (
+      .clk(clk),
+      .rst(rst),
+      .valid(m_mchk_valid),
+      .ready(m_mchk_ready),
+      .data(m_mchk_data)
+  );
+
+  bsr_stream_checker #(.WIDTH(`BSR_ADDR_W + `BSR_PKTLEN_W + `BSR_BUF_AW + 1)) u_write (
+      .clk(clk),
+      .rst(rst),
+      .valid(m_wr_req_valid),
+      .ready(m_wr_req_ready),
+      .data(m_wr_req_data)
+  );
+
+  bsr_stream_checker #(.WIDTH(`BSR_CI_W)) u_event (
+      .clk(clk),
+      .rst(rst),
+      .valid(m_ev_valid),
+      .ready(m_ev_ready),
+      .data(m_ev_data)
+  );
+
+  // one check and one write at a time, and room for every job and entry
+  a_one_request :
+  assert property (@(posedge clk) disable iff (rst) !(m_mchk_valid && m_wr_req_valid));
+
+  a_result_asked :
+  assert property (@(posedge clk) disable iff (rst) s_mres_valid && s_mres_ready |-> !m_mchk_valid);
+
+  a_job_room :
+  assert property (@(posedge clk) disable iff (rst) s_job_valid |-> job_in_ready);
+
+  a_done_room :
+  assert property (@(posedge clk) disable iff (rst) done_push |-> done_in_ready);
+
+  a_error_held :
+  assert property (@(posedge clk) disable iff (rst) s_wr_err_valid && s_wr_err_ready |=> err_hold);
+
+endmodule
+
+bind bsr_req_comp_place bsr_req_comp_place_checker u_bsr_req_comp_place_checker (
+    .clk(clk),
+    .rst(rst),
+    .m_mchk_valid(m_mchk_valid),
+    .m_mchk_ready(m_mchk_ready),
+    .m_mchk_data({m_mchk_key, m_mchk_len, m_mchk_va}),
+    .s_mres_valid(s_mres_valid),
+    .s_mres_ready(s_mres_ready),
+    .m_wr_req_valid(m_wr_req_valid),
+    .m_wr_req_ready(m_wr_req_ready),
+    .m_wr_req_data({m_wr_req_release, m_wr_req_ring, m_wr_req_len, m_wr_req_addr}),
+    .m_ev_valid(m_ev_valid),
+    .m_ev_ready(m_ev_ready),
+    .m_ev_data(m_ev_data),
+    .s_job_valid(s_job_valid),
+    .job_in_ready(unused_job_ready),
+    .done_push(done_push),
+    .done_in_ready(unused_done_ready),
+    .s_wr_err_valid(s_wr_err_valid),
+    .s_wr_err_ready(s_wr_err_ready),
+    .err_hold(err_hold_reg)
+);

@@ -1,5 +1,119 @@
 // Requester completion directed cases
 
+// Atomic Acknowledge: the original value is written, then the Atomic retires
+task automatic case_atomic();
+  logic [`BSR_CI_W-1:0] item;
+  longint unsigned want_addr;
+  open_qp(0, 24'd100);
+  post(0, OP_SEND, 1);
+  post(0, OP_FETCH_ADD, 1);
+  post(0, OP_SEND, 1);
+  post(0, OP_READ, 1);
+  post(0, OP_CMP_SWAP, 1);
+  settle();
+  want_addr = 64'h8000_0000 + qps[0].list[1].wr_id * 4096;
+  item = net_item(0, `BSR_OP_ATOMIC_ACK, 24'd101, 8'h1F, 24'd2);
+  item[`BSR_PH_ORIG] = 64'h0123_4567_89AB_CDEF;
+  send_item(item);
+  settle(120);
+  expect_model(qps[0].retired_ssn == 2, "atomic acknowledge did not retire SSNs 1 and 2");
+  expect_cqes(0, 0, "atomic acknowledge");
+  if (inline_len != 8 || inline_addr != want_addr || inline_data != 64'h0123_4567_89AB_CDEF)
+    fail_check($sformatf("atomic result written as %0d bytes %h at %h, expected %h at %h",
+                         inline_len, inline_data, inline_addr, 64'h0123_4567_89AB_CDEF,
+                         want_addr));
+  $display("  original value written at %h", inline_addr);
+
+  // an ACK that covers the Send behind the Read arrives before the Read ends
+  ack(0, 24'd102, 24'd3);
+  read_resp(0, `BSR_OP_READ_RESP_ONLY, 24'd103, 24'd4);
+  item = net_item(0, `BSR_OP_ATOMIC_ACK, 24'd104, 8'h1F, 24'd5);
+  item[`BSR_PH_ORIG] = 64'hFEDC_BA98_7654_3210;
+  send_item(item);
+  settle(200);
+  expect_model(qps[0].retired_ssn == 5, "Read and Compare-and-Swap did not retire");
+  expect_cqes(0, 0, "second atomic acknowledge");
+endtask
+
+// a placement check or a placement write fails on the first read response
+task automatic case_place_fault();
+  int kind;
+  if (!$value$plusargs("fault=%d", kind)) kind = 1;
+  open_qp(0, 24'd10, 3, 7, 1);
+  post(0, OP_SEND, 1);
+  post(0, OP_READ, 3);
+  post(0, OP_SEND, 1);
+  post(0, OP_SEND, 1, 0);
+  open_qp(1, 24'd50, 3, 7, 1);
+  post(1, OP_READ, 2);
+  post(1, OP_SEND, 1);
+  settle();
+  ack(0, 24'd10, 24'd1);
+  settle();
+  expect_cqes(0, 0, "ACK of the first Send");
+  $display("  QP 0: %s on the first read response", kind == 1 ? "key failure" : "SLVERR");
+  place_fault_qp = 0;
+  place_fault = kind;
+  read_resp(0, `BSR_OP_READ_RESP_FIRST, 24'd11, 24'd1);
+  qps[0].on_place_err(24'd11, kind == 1 ? ST_LOC_PROT : ST_LOC_QP_OP);
+  settle(200);
+  place_fault = 0;
+  expect_model(qps[0].flushed, "QP 0 was not flushed");
+
+  // the other QP goes on
+  read_resp(1, `BSR_OP_READ_RESP_FIRST, 24'd50, 24'd0);
+  read_resp(1, `BSR_OP_READ_RESP_LAST, 24'd51, 24'd1);
+  ack(1, 24'd52, 24'd2);
+  settle(200);
+  expect_model(qps[1].retired_ssn == 2, "QP 1 did not finish");
+endtask
+
+// read responses of the wrong length or opcode at the expected PSN
+task automatic case_bad_resp();
+  logic [`BSR_CI_W-1:0] item;
+  open_qp(0, 24'd200, 3, 7, 1);
+  post(0, OP_READ, 3);
+  post(0, OP_SEND, 1);
+  open_qp(1, 24'd300, 3, 7, 1);
+  post(1, OP_SEND, 1);
+  post(1, OP_READ, 3);
+  post(1, OP_SEND, 1);
+  settle();
+  $display("  QP 0: first read response 100 bytes short");
+  item = net_item(0, `BSR_OP_READ_RESP_FIRST, 24'd200, 8'h1F, 24'd0);
+  item[`BSR_PH_PAYLEN] = 156;
+  send_item(item);
+  qps[0].on_place_err(24'd200, ST_BAD_RESP);
+  settle(200);
+  expect_model(qps[0].flushed, "QP 0 was not flushed");
+  $display("  QP 1: Only where a First is due");
+  read_resp(1, `BSR_OP_READ_RESP_ONLY, 24'd301, 24'd1);
+  qps[1].on_place_err(24'd301, ST_BAD_RESP);
+  settle(200);
+  expect_model(qps[1].flushed, "QP 1 was not flushed");
+endtask
+
+// cycles from a NAK-sequence taken to its REWIND leaving the unit
+task automatic case_nak_latency();
+  open_qp(0, 24'd400, 3, 7, 1);
+  post(0, OP_SEND, 6);
+  open_qp(1, 24'd500, 3, 7, 1);
+  for (int i = 0; i < 8; i++) post(1, OP_SEND, 1);
+  settle();
+  $display("  QP 0: NAK inside a six-packet Send at the head");
+  nak(0, 24'd403, 24'd0, 0);
+  settle();
+  $display("  QP 1: NAK at the sixth of eight Sends, five retired first");
+  nak(1, 24'd505, 24'd5, 0);
+  settle();
+  ack(0, 24'd405, 24'd1);
+  ack(1, 24'd507, 24'd8);
+  settle();
+  $display("  longest NAK to REWIND: %0d cycles", nak_latency_max);
+  if (nak_latency_max > 150) fail_check("NAK to REWIND above 150 cycles");
+endtask
+
+
 // evict a slot and fill it back from what the writeback returned
 task automatic evict_and_refill(int qp);
   logic [`BSR_SLICE_COMP_BYTES*8-1:0] saved;
@@ -608,6 +722,10 @@ task automatic run_case(string name);
     "worked": case_worked();
     "past_read": case_past_read();
     "nak_mid": case_nak_mid();
+    "atomic": case_atomic();
+    "place_fault": case_place_fault();
+    "bad_resp": case_bad_resp();
+    "nak_latency": case_nak_latency();
     "fatal": case_fatal();
     "local_err": case_local_err();
     "retry": case_retry();

@@ -5,6 +5,7 @@ package req_comp_model_pkg;
   localparam int ST_SUCCESS = 0;
   localparam int ST_FLUSH = 5;
   localparam int ST_LOC_QP_OP = 2;
+  localparam int ST_LOC_PROT = 4;
   localparam int ST_BAD_RESP = 7;
   localparam int ST_REM_INV_REQ = 9;
   localparam int ST_REM_ACCESS = 10;
@@ -93,6 +94,7 @@ package req_comp_model_pkg;
     int stat_rexmit;
     int stat_timeout;
     int freed;
+    int rd_freed;
 
     function new(int unsigned qpn, bit [23:0] start_psn, int retry_cnt, int rnr_limit,
                  int pmtu_code);
@@ -149,6 +151,7 @@ package req_comp_model_pkg;
       next_sq = (next_sq + 1) & 16'hFFFF;
       if (flushed) begin
         freed++;
+        if (is_rd(op)) rd_freed++;
       end else begin
         list.push_back(w);
         if (fence) retire();
@@ -192,6 +195,7 @@ package req_comp_model_pkg;
       end
       void'(list.pop_front());
       freed++;
+      if (is_rd(w.op)) rd_freed++;
       retired_ssn = w.ssn;
       if (status != ST_SUCCESS || w.signaled) begin
         c.wr_id = w.wr_id;
@@ -228,6 +232,14 @@ package req_comp_model_pkg;
       local_err = 1;
       local_psn = p;
       fail(ST_LOC_QP_OP);
+    endfunction
+
+    // the response at p could not be placed; its Read or Atomic takes the error
+    function automatic void on_place_err(bit [23:0] p, int status);
+      if (fence) return;
+      local_err = 1;
+      local_psn = p;
+      fail(status);
     endfunction
 
     // go back to the oldest unacknowledged PSN

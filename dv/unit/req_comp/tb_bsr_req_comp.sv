@@ -71,6 +71,33 @@ module tb_bsr_req_comp;
   logic stat_rnr_rx;
   logic stat_retransmit;
   logic stat_timeout;
+  logic m_mchk_valid;
+  logic m_mchk_ready;
+  logic [`BSR_KEY_W-1:0] m_mchk_key;
+  logic [`BSR_PD_W-1:0] m_mchk_pd;
+  logic [`BSR_ACC_W-1:0] m_mchk_access;
+  logic [`BSR_ADDR_W-1:0] m_mchk_va;
+  logic [`BSR_LEN_W-1:0] m_mchk_len;
+  logic [`BSR_QPN_W-1:0] m_mchk_qpn;
+  logic s_mres_valid;
+  logic s_mres_ready;
+  logic [`BSR_MCHK_W-1:0] s_mres_status;
+  logic [`BSR_ADDR_W-1:0] s_mres_iova;
+  logic [21:0] s_mres_page_left;
+  logic m_wr_req_valid;
+  logic m_wr_req_ready;
+  logic [`BSR_ADDR_W-1:0] m_wr_req_addr;
+  logic [`BSR_PKTLEN_W-1:0] m_wr_req_len;
+  logic m_wr_req_src;
+  logic [`BSR_DATA_W-1:0] m_wr_req_data;
+  logic [`BSR_BUF_AW-1:0] m_wr_req_ring;
+  logic [`BSR_HANDLE_W-1:0] m_wr_req_handle;
+  logic m_wr_req_release;
+  logic [15:0] s_wr_next_seq;
+  logic [15:0] s_wr_done_seq;
+  logic s_wr_err_valid = 1'b0;
+  logic s_wr_err_ready;
+  logic [15:0] s_wr_err_seq;
 
   bsr_req_comp #(
       .NUM_SLOTS(NUM_SLOTS),
@@ -126,8 +153,36 @@ module tb_bsr_req_comp;
       .stat_nak_rx(stat_nak_rx),
       .stat_rnr_rx(stat_rnr_rx),
       .stat_retransmit(stat_retransmit),
-      .stat_timeout(stat_timeout)
+      .stat_timeout(stat_timeout),
+      .m_mchk_valid(m_mchk_valid),
+      .m_mchk_ready(m_mchk_ready),
+      .m_mchk_key(m_mchk_key),
+      .m_mchk_pd(m_mchk_pd),
+      .m_mchk_access(m_mchk_access),
+      .m_mchk_va(m_mchk_va),
+      .m_mchk_len(m_mchk_len),
+      .m_mchk_qpn(m_mchk_qpn),
+      .s_mres_valid(s_mres_valid),
+      .s_mres_ready(s_mres_ready),
+      .s_mres_status(s_mres_status),
+      .s_mres_iova(s_mres_iova),
+      .s_mres_page_left(s_mres_page_left),
+      .m_wr_req_valid(m_wr_req_valid),
+      .m_wr_req_ready(m_wr_req_ready),
+      .m_wr_req_addr(m_wr_req_addr),
+      .m_wr_req_len(m_wr_req_len),
+      .m_wr_req_src(m_wr_req_src),
+      .m_wr_req_data(m_wr_req_data),
+      .m_wr_req_ring(m_wr_req_ring),
+      .m_wr_req_handle(m_wr_req_handle),
+      .m_wr_req_release(m_wr_req_release),
+      .s_wr_next_seq(s_wr_next_seq),
+      .s_wr_done_seq(s_wr_done_seq),
+      .s_wr_err_valid(s_wr_err_valid),
+      .s_wr_err_ready(s_wr_err_ready),
+      .s_wr_err_seq(s_wr_err_seq)
   );
+
 
   // reference state
   qp_model qps[MAX_QP];
@@ -156,6 +211,94 @@ module tb_bsr_req_comp;
   int stat_rexmit_count = 0;
   int stat_timeout_count = 0;
   int items_sent = 0;
+  int ord_credited[MAX_QP];
+  longint nak_taken = -1;
+  int nak_latency_max = 0;
+
+  // memory check model: identity translation, 4 KB pages, and a key
+  // failure for the QP named by place_fault_qp when place_fault is 1
+  int mchk_wait = 0;
+  int mchk_count = 0;
+  int place_fault = 0;
+  int place_fault_qp = -1;
+  always @(posedge clk) begin
+    if (rst) begin
+      s_mres_valid <= 1'b0;
+      m_mchk_ready <= 1'b0;
+      mchk_wait = 0;
+    end else begin
+      if (s_mres_valid && s_mres_ready) s_mres_valid <= 1'b0;
+      if (m_mchk_valid && m_mchk_ready) begin
+        mchk_count++;
+        if (m_mchk_access != (1 << `BSR_ACC_LOCAL_WRITE) || m_mchk_key != 32'h100)
+          fail_check($sformatf("placement check with key %0h access %0b", m_mchk_key,
+                               m_mchk_access));
+        s_mres_status <= (place_fault == 1 && m_mchk_qpn == QPN_BASE + place_fault_qp) ?
+            `BSR_MCHK_KEY : `BSR_MCHK_OK;
+        s_mres_iova <= m_mchk_va;
+        s_mres_page_left <= 22'd4096 - m_mchk_va[11:0];
+        mchk_wait = 3;
+      end else if (mchk_wait > 0) begin
+        mchk_wait--;
+        if (mchk_wait == 0) s_mres_valid <= 1'b1;
+      end
+      m_mchk_ready <= ($urandom_range(99) >= stall_pct) && mchk_wait == 0 && !s_mres_valid;
+    end
+  end
+
+  // host write model: every write completes a few cycles after it is taken,
+  // and the first write while place_fault is 2 gets SLVERR
+  longint write_due[$];
+  bit write_bad[$];
+  int place_writes = 0;
+  longint unsigned inline_addr;
+  longint unsigned inline_data;
+  int inline_len = 0;
+  always @(posedge clk) begin
+    if (rst) begin
+      s_wr_next_seq <= 16'd0;
+      s_wr_done_seq <= 16'd0;
+      m_wr_req_ready <= 1'b0;
+      s_wr_err_valid <= 1'b0;
+      write_due.delete();
+      write_bad.delete();
+    end else begin
+      if (m_wr_req_valid && m_wr_req_ready) begin
+        place_writes++;
+        s_wr_next_seq <= s_wr_next_seq + 1'b1;
+        write_due.push_back(cycle + 6);
+        write_bad.push_back(place_fault == 2);
+        if (place_fault == 2) place_fault = 0;
+        if (!m_wr_req_src) begin
+          inline_addr = m_wr_req_addr;
+          inline_len = m_wr_req_len;
+          inline_data = m_wr_req_data >> (8 * (m_wr_req_addr % (`BSR_DATA_W / 8)));
+        end
+        if (m_wr_req_release) begin
+          if (handle_out[m_wr_req_handle] == 0)
+            fail_check($sformatf("handle %0d released twice by a write", m_wr_req_handle));
+          else handle_out[m_wr_req_handle]--;
+        end
+      end
+      // an errored write completes only once its error is taken
+      if (s_wr_err_valid && s_wr_err_ready) begin
+        s_wr_err_valid <= 1'b0;
+        void'(write_due.pop_front());
+        void'(write_bad.pop_front());
+        s_wr_done_seq <= s_wr_done_seq + 1'b1;
+      end else if (!s_wr_err_valid && write_due.size() != 0 && write_due[0] <= cycle) begin
+        if (write_bad[0]) begin
+          s_wr_err_valid <= 1'b1;
+          s_wr_err_seq   <= s_wr_done_seq;
+        end else begin
+          void'(write_due.pop_front());
+          void'(write_bad.pop_front());
+          s_wr_done_seq <= s_wr_done_seq + 1'b1;
+        end
+      end
+      m_wr_req_ready <= ($urandom_range(99) >= stall_pct);
+    end
+  end
 
   function automatic void fail_check(string message);
     errors++;
@@ -192,6 +335,9 @@ module tb_bsr_req_comp;
   // output monitors
   always @(posedge clk) begin
     if (!rst) begin
+      if (s_comp_valid && s_comp_ready && s_comp_data[`BSR_CI_NET] &&
+          s_comp_data[`BSR_PH_OPCODE] == `BSR_OP_ACK && s_comp_data[`BSR_PH_SYN] == 8'h60)
+        nak_taken = cycle;
       if (m_cr_valid && m_cr_ready) check_cqe(m_cr_data);
       if (m_local_valid && m_local_ready) check_local(m_local_data);
       if (m_pin_valid && m_pin_ready) begin
@@ -269,6 +415,7 @@ module tb_bsr_req_comp;
         credit_seen[qp] = 1;
         credit_ssn[qp]  = body[`BSR_LB_CREDIT_SSN];
         credit_psn[qp]  = body[`BSR_LB_CREDIT_PSN];
+        ord_credited[qp] += body[`BSR_LB_CREDIT_ORD];
       end
       `BSR_LK_ADVANCE: begin
         adv_seen[qp] = 1;
@@ -280,6 +427,11 @@ module tb_bsr_req_comp;
         rewind_t r;
         $display("  QP %0d REWIND PSN %0h offset %0d SSN %0d SQ %0d", qp, body[`BSR_LB_REW_PSN],
                  body[`BSR_LB_REW_OFFSET], body[`BSR_LB_REW_SSN], body[`BSR_LB_REW_SQ_IDX]);
+        if (nak_taken >= 0) begin
+          $display("  NAK taken to REWIND out: %0d cycles", cycle - nak_taken);
+          if (cycle - nak_taken > nak_latency_max) nak_latency_max = cycle - nak_taken;
+          nak_taken = -1;
+        end
         if (qps[qp].exp_rewind.size() == 0) begin
           fail_check($sformatf("QP %0d: unexpected REWIND", qp));
         end else begin
@@ -458,8 +610,11 @@ module tb_bsr_req_comp;
     send_item(net_item(qp, `BSR_OP_ACK, psn, {3'b001, timer_code[4:0]}, msn));
   endtask
 
+  // every Read in these cases is a whole number of PMTU packets
   task automatic read_resp(int qp, int opcode, bit [23:0] psn, bit [23:0] msn);
-    send_item(net_item(qp, opcode, psn, 8'h1F, msn));
+    logic [`BSR_CI_W-1:0] item = net_item(qp, opcode, psn, 8'h1F, msn);
+    item[`BSR_PH_PAYLEN] = 128 << qps[qp].pmtu_code;
+    send_item(item);
   endtask
 
   // fire the QP's timer with the generation it was last armed with
@@ -485,9 +640,10 @@ module tb_bsr_req_comp;
 
   // every expected output was seen and every resource came back
   task automatic final_checks();
-    int occupancy = appends - frees;
+    int occupancy;
     int held = 0;
     settle(100);
+    occupancy = appends - frees;
     foreach (qp_used[qp]) begin
       if (!qp_used[qp]) continue;
       held += qps[qp].list.size();
@@ -504,6 +660,9 @@ module tb_bsr_req_comp;
         fail_check($sformatf("QP %0d: %0d QP error requests", qp, qperr_seen[qp]));
       if (qps[qp].exp_flush != (flush_seen[qp] != 0) || flush_seen[qp] > 1)
         fail_check($sformatf("QP %0d: %0d flush hand-offs", qp, flush_seen[qp]));
+      if (ord_credited[qp] != qps[qp].rd_freed)
+        fail_check($sformatf("QP %0d: credits retire %0d Reads and Atomics, expected %0d", qp,
+                             ord_credited[qp], qps[qp].rd_freed));
     end
     if (occupancy != held)
       fail_check($sformatf("record pool holds %0d records, expected %0d", occupancy, held));
@@ -528,6 +687,7 @@ module tb_bsr_req_comp;
     end
     $display("checked: %0d CQEs, %0d local items, %0d timer requests, %0d records appended, %0d freed",
              cqe_count, local_count, tmr_ops, appends, frees);
+    $display("placement: %0d checks, %0d host writes", mchk_count, place_writes);
   endtask
 
   function automatic void expect_cqes(int qp, int left, string step);
