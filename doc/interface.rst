@@ -229,6 +229,7 @@ Register map
      - RW
      - 0
      - Host address of the responder's response rings (512 bytes per QP).
+       Must be 512-byte aligned.
    * - 0x0030
      - ``REC_CAP``
      - RW
@@ -713,6 +714,51 @@ history: SSN and MSN zero, empty rings, no outstanding work. The first WQE
 posted has SSN 1. A QP in RESET or INIT drops every received packet. A QP in
 RTR receives but does not send. A QP in RTS does both.
 
+Response ring
+~~~~~~~~~~~~~
+
+The responder keeps the last 16 Reads and Atomics of each QP in a ring of 16
+entries of 32 bytes at ``RESP_BASE + QPN*512``. Software must zero a QP's
+ring before the QP receives its first request and must not write it while the
+QP can receive. The entries are written in turn, one per new Read or Atomic,
+starting after the entry that the QP's previous request used. A Read writes
+its entry when its first response is prepared, and an Atomic writes its entry
+after its result and before its Atomic Acknowledge is sent. The entry is in
+host memory before a duplicate of the request is looked up.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 8 22 60
+
+   * - Byte
+     - Size
+     - Field
+     - Meaning
+   * - 0
+     - 3
+     - ``FIRST_PSN``
+     - PSN of the request.
+   * - 3
+     - 1
+     - ``FLAGS``
+     - Bit 0 valid, bit 1 Atomic, bit 2 original value present.
+   * - 4
+     - 3
+     - ``LAST_PSN``
+     - PSN of the last response (``FIRST_PSN`` for an Atomic).
+   * - 7
+     - 1
+     - ``OPCODE``
+     - Request opcode.
+   * - 8
+     - 8
+     - ``ORIG``
+     - Original value at the Atomic's address.
+   * - 16
+     - 16
+     - reserved
+     - Written as zero.
+
 Send queue WQE
 ~~~~~~~~~~~~~~
 
@@ -906,6 +952,74 @@ placement writes of every request it acknowledges are in host memory. NAKs
 wait for the same writes. A duplicate request is acknowledged again and never
 placed again.
 
+Responses of one QP leave in PSN order. A Read or Atomic is answered after
+every earlier request of the QP has been answered, and the ACK or NAK of any
+later request leaves after the Read's last response or the Atomic
+Acknowledge. Later Sends and Writes are still placed, and the MSN still
+advances, while a Read waits for its data. Between QPs the order is free,
+and Reads of different QPs interleave packet by packet.
+
+An RDMA Read of length ``L`` is answered with ``max(1, ceil(L/PMTU))``
+responses whose PSNs count up from the request's PSN: Read Response Only for
+one packet, otherwise First, Middle and Last. Every response but the last
+carries exactly PMTU bytes. The First, Last and Only responses carry an AETH
+with syndrome ACK (credit field 31) and an MSN that is at least the MSN of the
+Read itself, which counts the Read as one message, and at most the QP's MSN
+when the response is sent. It counts later Sends and Writes only once their
+data is in host memory. The data of each response
+is read from host memory after every placement write of an earlier request of
+the QP has completed.
+
+A Compare-and-Swap or Fetch-and-Add reads the 8 bytes at its address after
+every earlier write of the QP has completed, and writes the new value (a
+Compare-and-Swap whose compare data differs writes nothing). It is answered
+with an Atomic Acknowledge carrying the original value and an AETH with the
+MSN that counts the Atomic. Each Atomic executes exactly once.
+
+A QP accepts at most ``MAX_IRD`` Reads and Atomics that have not been
+answered in full. Duplicates do not count.
+
+A duplicate Read is answered from its own PSN with its own RETH when an entry
+of the QP's response ring holds its PSN, so a retransmitted Read that starts
+inside an earlier Read's range gets exactly the responses from that PSN on. A
+duplicate Atomic is answered with an Atomic Acknowledge carrying the original
+value from the entry whose first PSN equals its PSN, and it is not executed
+again. A duplicate that matches no entry is dropped without a response.
+
+Responder Read and Atomic errors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every error below is sent as a NAK at the PSN given, after every response of
+an earlier PSN, and moves the responder QP to ERR. Syndromes are the
+InfiniBand NAK codes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Fault
+     - NAK
+     - PSN
+   * - R_Key invalid, PD mismatch, or range outside the region
+     - remote access
+     - the request's
+   * - QP without the remote read or remote atomic right
+     - remote access
+     - the request's
+   * - Atomic address not 8-byte aligned
+     - invalid request
+     - the request's
+   * - Read or Atomic beyond ``MAX_IRD``
+     - invalid request
+     - the request's
+   * - host read error on Read data
+     - remote operation
+     - the response whose data failed; earlier responses have been sent and
+       no later one is
+   * - host read or write error on an Atomic
+     - remote operation
+     - the request's; no Atomic Acknowledge is sent
+
 Host access errors
 ~~~~~~~~~~~~~~~~~~
 
@@ -926,6 +1040,10 @@ following outcome.
        operation error, so the requester completes the WQE with status 11
        and moves to ERR. At the responder, the receive WQE bound to the
        message completes with status 2 and the QP moves to ERR.
+   * - Responder Read data or Atomic read
+     - As in the table of responder Read and Atomic errors.
+   * - Response-ring entry write of a Read
+     - The responder QP moves to ERR. Responses already queued are sent.
    * - CQE write
      - The CQ enters error, the CQE is lost, and an EQE of type 2 (CQ
        error) is written to EQ 0.
@@ -970,6 +1088,13 @@ Requests that meet on one resource
    * - A QP command arrives while packets of that QP are in flight.
      - The command takes effect between two items of the QP. Items ahead of it
        see the old state and items after it see the new.
+   * - Two Atomics to one 8-byte address, from one QP or from several.
+     - They execute one after the other in the order their translations
+       return, which is PSN order within a QP. The second reads the first
+       one's result. Between QPs the order is free.
+   * - A Read or Atomic of a QP follows an Atomic of the same QP to the same
+       address.
+     - It reads the first Atomic's result.
    * - A memory key is invalidated while a Write to it is in progress.
      - Packets processed after the invalidation takes effect are refused with
        a remote access error. The command completes only after every access

@@ -15,11 +15,24 @@ Features not built
    * - Feature
      - State
    * - RDMA Read and atomic execution at the responder
-     - ``bsr_resp_rx`` validates Read and Atomic requests and queues them, but
-       ``bsr_resp_rd`` drops the jobs, so a requester waits for responses that
-       never come. The per-QP response queue, the response payload buffer and
-       the atomic unit with its replay buffer are not built.
-       ``top_worked_example`` is marked ``xfail`` for this reason.
+     - Built in ``bsr_resp_rd`` and checked only by the unit smoke tests
+       (``resp_rd_smoke_*``). No top-level test sends a Read or an Atomic
+       yet. The rate of read responses and the data in
+       flight at a 1 us read latency have not been measured, and the packet
+       queue head takes three cycles per packet. ``make synth-units
+       UNITS=bsr_resp_rd BUILD=200g`` gives a worst slack of -58 ps, on the
+       path from the 128-bit free bitmap of the payload read tags to the read
+       request tag, and six more paths between -13 and -3 ps.
+   * - Responder job pool limits
+     - The pool holds 32 jobs. A response entry of any kind waits while
+       fewer than three are free, so ACKs of other QPs can wait behind a full
+       pool. An Atomic that waits for its address holds the Atomics behind it
+       in the atomic unit, whatever their address. One duplicate ring search
+       runs at a time. Duplicates do not count toward ``MAX_IRD``, and a QP
+       with 31 jobs queued drops further duplicates.
+   * - Responder ring-entry write error
+     - A failed write of a Read's response-ring entry moves the QP to ERR, but
+       the responses already queued are still sent.
    * - Read response and atomic result placement at the requester
      - ``bsr_req_comp`` retires a Read on its last response but places no data;
        the receive handles are released at once.

@@ -34,6 +34,9 @@ rtl/bsr_resp_rx_park.v
 rtl/bsr_resp_rx_fetch.v
 rtl/bsr_resp_rx_place.v
 rtl/bsr_resp_rx.v
+rtl/bsr_resp_rd_jobs.v
+rtl/bsr_resp_rd_pay.v
+rtl/bsr_resp_rd_atomic.v
 rtl/bsr_resp_rd.v
 rtl/bsr_qpc_srcbuf.v
 rtl/bsr_qpc_lookup.v

@@ -655,6 +655,27 @@
 `define BSR_FWRX_FLAG_ROCE 0
 `define BSR_MAX_FRAME_BYTES 4224
 
+// Responder response kinds from bsr_resp_rx
+`define BSR_RK_ACK 2'd0
+`define BSR_RK_NAK 2'd1
+`define BSR_RK_JOB 2'd2
+`define BSR_RK_DUP 2'd3
+
+// Response-ring entry, bit ranges within the 32-byte entry
+`define BSR_RE_FIRST_PSN 23:0
+`define BSR_RE_VALID 24
+`define BSR_RE_ATOMIC 25
+`define BSR_RE_ORIG_VALID 26
+`define BSR_RE_LAST_PSN 55:32
+`define BSR_RE_OPCODE 63:56
+`define BSR_RE_ORIG 127:64
+`define BSR_RESP_RING_BYTES 512
+`define BSR_RESP_RING_LOG2 9
+
+// Responder check tags and read tags
+`define BSR_MCHK_TAG_RSP 7
+`define BSR_RRD_TAG_ATOMIC 7
+
 // AXI response codes
 `define BSR_RESP_OKAY 2'b00
 `define BSR_RESP_SLVERR 2'b10

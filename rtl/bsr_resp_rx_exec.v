@@ -702,7 +702,7 @@ module bsr_resp_rx_exec #(
               end
 
               // advance MSN at the end of a message and at a validated read
-              if (!job_err && (op_ends || op_read)) begin
+              if (!job_err && (op_ends || op_read || op_atomic)) begin
                 ctx_next[SL_MSN+:`BSR_MSN_W] = msn_inc;
                 job_msn = msn_inc;
               end

@@ -136,6 +136,8 @@ module bsr_resp_rx_place #(
   localparam [1:0] RK_ACK = 2'd0;
   localparam [1:0] RK_NAK = 2'd1;
   localparam [1:0] RK_JOB = 2'd2;
+  localparam [1:0] RK_DUP = 2'd3;
+  localparam [2:0] JOB_DUP = 3'd5;
 
   // completion flag that asks for the QP error transition without a CQE
   localparam CR_FLAG_NO_CQE = 7;
@@ -557,7 +559,7 @@ module bsr_resp_rx_place #(
 
   // response to the response side
   wire [1:0] rsp_kind = p_error ? RK_NAK : (p_resp == RESP_ACK) ? RK_ACK :
-      (p_resp == RESP_NAK) ? RK_NAK : RK_JOB;
+      (p_resp == RESP_NAK) ? RK_NAK : (p_kind == JOB_DUP) ? RK_DUP : RK_JOB;
   wire [7:0] rsp_syn = !p_error ? p_syn : p_err ? p_syn : p_fail_syn;
   wire [`BSR_MSN_W-1:0] rsp_msn = p_error ? p_msn_prev : p_msn;
   localparam RSP_W = 2 + `BSR_SLOT_W + `BSR_QPN_W + 1 + `BSR_PSN_W + `BSR_MSN_W + 8 + 1 +

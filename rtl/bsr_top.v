@@ -322,6 +322,40 @@ module bsr_top (
   wire [    2*`BSR_QPN_W-1:0] mres_qpn;
   wire [                 15:0] mres_tag;
 
+  // Transmit-side check port, shared by the requester and the responder
+  wire                         txchk_valid;
+  wire                         txchk_ready;
+  wire [     `BSR_KEY_W-1:0] txchk_key;
+  wire [      `BSR_PD_W-1:0] txchk_pd;
+  wire [     `BSR_ACC_W-1:0] txchk_access;
+  wire [    `BSR_ADDR_W-1:0] txchk_va;
+  wire [     `BSR_LEN_W-1:0] txchk_len;
+  wire [     `BSR_QPN_W-1:0] txchk_qpn;
+  wire [                  7:0] txchk_tag;
+  wire                         txres_ready;
+  wire                         rspchk_valid;
+  wire                         rspchk_ready;
+  wire [     `BSR_KEY_W-1:0] rspchk_key;
+  wire [      `BSR_PD_W-1:0] rspchk_pd;
+  wire [     `BSR_ACC_W-1:0] rspchk_access;
+  wire [    `BSR_ADDR_W-1:0] rspchk_va;
+  wire [     `BSR_LEN_W-1:0] rspchk_len;
+  wire [     `BSR_QPN_W-1:0] rspchk_qpn;
+  wire [                  7:0] rspchk_tag;
+  wire                         rspres_ready;
+
+  // Responder payload buffer and QP errors
+  wire                         rsp_txbuf_rd_valid;
+  wire [          BEAT_AW-1:0] rsp_txbuf_rd_addr;
+  wire [     `BSR_DATA_W-1:0] rsp_txbuf_rd_data;
+  wire                         rsp_td_done;
+  wire                         rsp_qperr_valid;
+  wire                         rsp_qperr_ready;
+  wire [     `BSR_QPN_W-1:0] rsp_qperr_qpn;
+  wire                         any_qperr_valid;
+  wire                         any_qperr_ready;
+  wire [     `BSR_QPN_W-1:0] any_qperr_qpn;
+
   // Responder internal queue
   wire                         rsp_valid;
   wire                         rsp_ready;
@@ -782,17 +816,17 @@ module bsr_top (
       .s_rd_tag          (rd_tag),
       .s_rd_last         (rd_last),
       .s_rd_err          (rd_err),
-      .m_mchk_valid      (mchk_valid[0]),
-      .m_mchk_ready      (mchk_ready[0]),
-      .m_mchk_key        (mchk_key[0+:`BSR_KEY_W]),
-      .m_mchk_pd         (mchk_pd[0+:`BSR_PD_W]),
-      .m_mchk_access     (mchk_access[0+:`BSR_ACC_W]),
-      .m_mchk_va         (mchk_va[0+:`BSR_ADDR_W]),
-      .m_mchk_len        (mchk_len[0+:`BSR_LEN_W]),
-      .m_mchk_qpn        (mchk_qpn[0+:`BSR_QPN_W]),
-      .m_mchk_tag        (mchk_tag[0+:8]),
-      .s_mres_valid      (mres_valid[0]),
-      .s_mres_ready      (mres_ready[0]),
+      .m_mchk_valid      (txchk_valid),
+      .m_mchk_ready      (txchk_ready),
+      .m_mchk_key        (txchk_key),
+      .m_mchk_pd         (txchk_pd),
+      .m_mchk_access     (txchk_access),
+      .m_mchk_va         (txchk_va),
+      .m_mchk_len        (txchk_len),
+      .m_mchk_qpn        (txchk_qpn),
+      .m_mchk_tag        (txchk_tag),
+      .s_mres_valid      (mres_valid[0] && !mres_tag[`BSR_MCHK_TAG_RSP]),
+      .s_mres_ready      (txres_ready),
       .s_mres_status     (mres_status[0+:`BSR_MCHK_W]),
       .s_mres_iova       (mres_iova[0+:`BSR_ADDR_W]),
       .s_mres_page_left  (mres_page_left[0+:22]),
@@ -872,10 +906,10 @@ module bsr_top (
       .s_rsp_td_valid      (rsp_td_valid),
       .s_rsp_td_ready      (rsp_td_ready),
       .s_rsp_td_data       (rsp_td_data),
-      .m_rsp_txbuf_rd_valid(),
-      .m_rsp_txbuf_rd_addr (),
-      .s_rsp_txbuf_rd_data ({`BSR_DATA_W{1'b0}}),
-      .m_rsp_td_done       (),
+      .m_rsp_txbuf_rd_valid(rsp_txbuf_rd_valid),
+      .m_rsp_txbuf_rd_addr (rsp_txbuf_rd_addr),
+      .s_rsp_txbuf_rd_data (rsp_txbuf_rd_data),
+      .m_rsp_td_done       (rsp_td_done),
       .s_cnp_td_valid      (cnp_td_valid),
       .s_cnp_td_ready      (cnp_td_ready),
       .s_cnp_td_data       (cnp_td_data),
@@ -1010,6 +1044,7 @@ module bsr_top (
       .clk             (clk),
       .rst             (rst),
       .cfg_ack_coalesce(cfg_ack_coalesce),
+      .cfg_resp_base   (cfg_resp_base),
       .s_rsp_valid     (rsp_valid),
       .s_rsp_ready     (rsp_ready),
       .s_rsp_kind      (rsp_kind),
@@ -1031,6 +1066,7 @@ module bsr_top (
       .s_wnote_seq     (wnote_seq),
       .s_wnote_slot    (wnote_slot),
       .s_wr_done_seq   (wr_done_seq),
+      .s_wr_next_seq   (wr_next_seq),
       .s_wr_err_valid  (wr_err_valid[WR_PLACE]),
       .s_wr_err_ready  (wr_err_ready[WR_PLACE]),
       .s_wr_err_seq    (wr_err_seq),
@@ -1043,12 +1079,60 @@ module bsr_top (
       .s_wb_ready      (wb_ready[OWN_RSP]),
       .s_wb_slot       (wb_slot),
       .s_wb_data       (wb_data_rsp),
+      .m_mchk_valid    (rspchk_valid),
+      .m_mchk_ready    (rspchk_ready),
+      .m_mchk_key      (rspchk_key),
+      .m_mchk_pd       (rspchk_pd),
+      .m_mchk_access   (rspchk_access),
+      .m_mchk_va       (rspchk_va),
+      .m_mchk_len      (rspchk_len),
+      .m_mchk_qpn      (rspchk_qpn),
+      .m_mchk_tag      (rspchk_tag),
+      .s_mres_valid    (mres_valid[0] && mres_tag[`BSR_MCHK_TAG_RSP]),
+      .s_mres_ready    (rspres_ready),
+      .s_mres_status   (mres_status[0+:`BSR_MCHK_W]),
+      .s_mres_iova     (mres_iova[0+:`BSR_ADDR_W]),
+      .s_mres_page_left(mres_page_left[0+:22]),
+      .s_mres_tag      (mres_tag[0+:8]),
+      .m_pay_rd_req_valid(rd_req_valid[RD_RSP_PAY]),
+      .m_pay_rd_req_ready(rd_req_ready[RD_RSP_PAY]),
+      .m_pay_rd_req_addr (rd_req_addr[RD_RSP_PAY*`BSR_ADDR_W+:`BSR_ADDR_W]),
+      .m_pay_rd_req_len  (rd_req_len[RD_RSP_PAY*`BSR_PKTLEN_W+:`BSR_PKTLEN_W]),
+      .m_pay_rd_req_tag  (rd_req_tag[RD_RSP_PAY*8+:8]),
+      .m_ring_rd_req_valid(rd_req_valid[RD_RSP_RING]),
+      .m_ring_rd_req_ready(rd_req_ready[RD_RSP_RING]),
+      .m_ring_rd_req_addr (rd_req_addr[RD_RSP_RING*`BSR_ADDR_W+:`BSR_ADDR_W]),
+      .m_ring_rd_req_len  (rd_req_len[RD_RSP_RING*`BSR_PKTLEN_W+:`BSR_PKTLEN_W]),
+      .m_ring_rd_req_tag  (rd_req_tag[RD_RSP_RING*8+:8]),
+      .s_pay_rd_valid  (rd_valid[RD_RSP_PAY]),
+      .s_ring_rd_valid (rd_valid[RD_RSP_RING]),
+      .s_rd_data       (rd_data),
+      .s_rd_tag        (rd_tag),
+      .s_rd_last       (rd_last),
+      .s_rd_err        (rd_err),
+      .m_wr_req_valid  (wr_req_valid[WR_RSP_RING]),
+      .m_wr_req_ready  (wr_req_ready[WR_RSP_RING]),
+      .m_wr_req_addr   (wr_req_addr[WR_RSP_RING*`BSR_ADDR_W+:`BSR_ADDR_W]),
+      .m_wr_req_len    (wr_req_len[WR_RSP_RING*`BSR_PKTLEN_W+:`BSR_PKTLEN_W]),
+      .m_wr_req_data   (wr_req_data[WR_RSP_RING*`BSR_DATA_W+:`BSR_DATA_W]),
+      .m_wr_req_tag    (wr_req_tag[WR_RSP_RING*8+:8]),
+      .s_ring_wr_err_valid(wr_err_valid[WR_RSP_RING]),
+      .s_ring_wr_err_ready(wr_err_ready[WR_RSP_RING]),
+      .s_ring_wr_err_seq  (wr_err_seq),
+      .s_ring_wr_err_tag  (wr_err_tag),
       .m_td_valid      (rsp_td_valid),
       .m_td_ready      (rsp_td_ready),
       .m_td_data       (rsp_td_data),
+      .s_txbuf_rd_valid(rsp_txbuf_rd_valid),
+      .s_txbuf_rd_addr (rsp_txbuf_rd_addr),
+      .m_txbuf_rd_data (rsp_txbuf_rd_data),
+      .s_td_done       (rsp_td_done),
       .m_pin_valid     (pin_valid[PIN_RSP]),
       .m_pin_ready     (pin_ready[PIN_RSP]),
       .m_pin_slot      (pin_slot[PIN_RSP*`BSR_SLOT_W+:`BSR_SLOT_W]),
+      .m_qperr_valid   (rsp_qperr_valid),
+      .m_qperr_ready   (rsp_qperr_ready),
+      .m_qperr_qpn     (rsp_qperr_qpn),
       .stat_nak_seq    (stat_nak_seq),
       .stat_rnr        (stat_rnr_tx),
       .stat_nak_err    (stat_nak_err)
@@ -1126,9 +1210,9 @@ module bsr_top (
       .s_event_ready  (event_ready),
       .s_event_type   (`BSR_EQE_CTX_ERROR),
       .s_event_source ({8'd0, event_qpn}),
-      .s_qperr_valid  (comp_qperr_valid),
-      .s_qperr_ready  (comp_qperr_ready),
-      .s_qperr_qpn    (comp_qperr_qpn),
+      .s_qperr_valid  (any_qperr_valid),
+      .s_qperr_ready  (any_qperr_ready),
+      .s_qperr_qpn    (any_qperr_qpn),
       .m_qperr_valid  (qperr_valid),
       .m_qperr_ready  (qperr_ready),
       .m_qperr_qpn    (qperr_qpn),
@@ -1258,15 +1342,6 @@ module bsr_top (
   assign sched_local_ready = local_ready[LOC_SCHED] & cfg_enable;
 
   // Clients not built in this release
-  assign rd_req_valid[RD_RSP_PAY] = 1'b0;
-  assign rd_req_addr[RD_RSP_PAY*`BSR_ADDR_W+:`BSR_ADDR_W] = {`BSR_ADDR_W{1'b0}};
-  assign rd_req_len[RD_RSP_PAY*`BSR_PKTLEN_W+:`BSR_PKTLEN_W] = {`BSR_PKTLEN_W{1'b0}};
-  assign rd_req_tag[RD_RSP_PAY*8+:8] = 8'd0;
-  assign rd_req_valid[RD_RSP_RING] = 1'b0;
-  assign rd_req_addr[RD_RSP_RING*`BSR_ADDR_W+:`BSR_ADDR_W] = {`BSR_ADDR_W{1'b0}};
-  assign rd_req_len[RD_RSP_RING*`BSR_PKTLEN_W+:`BSR_PKTLEN_W] = {`BSR_PKTLEN_W{1'b0}};
-  assign rd_req_tag[RD_RSP_RING*8+:8] = 8'd0;
-
   assign wr_req_valid[WR_RDPLACE] = 1'b0;
   assign wr_req_addr[WR_RDPLACE*`BSR_ADDR_W+:`BSR_ADDR_W] = {`BSR_ADDR_W{1'b0}};
   assign wr_req_len[WR_RDPLACE*`BSR_PKTLEN_W+:`BSR_PKTLEN_W] = {`BSR_PKTLEN_W{1'b0}};
@@ -1278,16 +1353,41 @@ module bsr_top (
   assign wr_req_tag[WR_RDPLACE*8+:8] = 8'd0;
   assign wr_err_ready[WR_RDPLACE] = 1'b1;
 
-  assign wr_req_valid[WR_RSP_RING] = 1'b0;
-  assign wr_req_addr[WR_RSP_RING*`BSR_ADDR_W+:`BSR_ADDR_W] = {`BSR_ADDR_W{1'b0}};
-  assign wr_req_len[WR_RSP_RING*`BSR_PKTLEN_W+:`BSR_PKTLEN_W] = {`BSR_PKTLEN_W{1'b0}};
+  // Response-ring and atomic writes carry inline data
   assign wr_req_src[WR_RSP_RING] = 1'b0;
-  assign wr_req_data[WR_RSP_RING*`BSR_DATA_W+:`BSR_DATA_W] = {`BSR_DATA_W{1'b0}};
   assign wr_req_ring[WR_RSP_RING*`BSR_BUF_AW+:`BSR_BUF_AW] = {`BSR_BUF_AW{1'b0}};
   assign wr_req_handle[WR_RSP_RING*`BSR_HANDLE_W+:`BSR_HANDLE_W] = {`BSR_HANDLE_W{1'b0}};
   assign wr_req_release[WR_RSP_RING] = 1'b0;
-  assign wr_req_tag[WR_RSP_RING*8+:8] = 8'd0;
-  assign wr_err_ready[WR_RSP_RING] = 1'b1;
+
+  // Check port 0 arbitration between the requester and the responder
+  reg chk_turn_reg;
+  wire chk_rsp = rspchk_valid && (!txchk_valid || chk_turn_reg);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      chk_turn_reg <= 1'b0;
+    end else if (mchk_valid[0] && mchk_ready[0]) begin
+      chk_turn_reg <= !chk_rsp;
+    end
+  end
+
+  assign mchk_valid[0] = txchk_valid || rspchk_valid;
+  assign mchk_key[0+:`BSR_KEY_W] = chk_rsp ? rspchk_key : txchk_key;
+  assign mchk_pd[0+:`BSR_PD_W] = chk_rsp ? rspchk_pd : txchk_pd;
+  assign mchk_access[0+:`BSR_ACC_W] = chk_rsp ? rspchk_access : txchk_access;
+  assign mchk_va[0+:`BSR_ADDR_W] = chk_rsp ? rspchk_va : txchk_va;
+  assign mchk_len[0+:`BSR_LEN_W] = chk_rsp ? rspchk_len : txchk_len;
+  assign mchk_qpn[0+:`BSR_QPN_W] = chk_rsp ? rspchk_qpn : txchk_qpn;
+  assign mchk_tag[0+:8] = chk_rsp ? rspchk_tag : txchk_tag;
+  assign txchk_ready = mchk_ready[0] && !chk_rsp;
+  assign rspchk_ready = mchk_ready[0] && chk_rsp;
+  assign mres_ready[0] = mres_tag[`BSR_MCHK_TAG_RSP] ? rspres_ready : txres_ready;
+
+  // QP errors of requester completion go first
+  assign any_qperr_valid = comp_qperr_valid || rsp_qperr_valid;
+  assign any_qperr_qpn = comp_qperr_valid ? comp_qperr_qpn : rsp_qperr_qpn;
+  assign comp_qperr_ready = any_qperr_ready;
+  assign rsp_qperr_ready = any_qperr_ready && !comp_qperr_valid;
 
   assign cr_valid[2] = 1'b0;
   assign cr_data[2*`BSR_CR_W+:`BSR_CR_W] = {`BSR_CR_W{1'b0}};

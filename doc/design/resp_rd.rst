@@ -1,19 +1,92 @@
 Responder responses
 ===================
 
-``bsr_resp_rd`` turns the responses of ``bsr_resp_rx`` into ACK and NAK descriptors for
-``bsr_tx_encap``. It coalesces ACKs per QP, holds every response until the placement writes it
-covers are complete, and turns a response that covers a failed write into a NAK remote
-operational error.
+``bsr_resp_rd`` answers every request that ``bsr_resp_rx`` has checked. It coalesces ACKs per
+QP, holds every response until the placement writes it covers are complete, executes RDMA Reads
+and Atomics, writes the per-QP response ring in host memory and replays duplicate Reads and
+Atomics from it. All of a QP's responses leave in PSN order.
 
-Pipeline
---------
+The unit is split into four modules.
 
-One event enters per cycle: a write error (highest priority), a fenced snapshot whose writes
-are complete, or a response from ``bsr_resp_rx``. Each event reads the 24-byte slice of its
-slot at S0, takes the bypass of the last write at S1, and executes and writes back at S2, as in
-``bsr_resp_rx``. The slice RAM is a 1R1W array of 1,024 words of 192 bits. An event is admitted
-only while the descriptor and pin queues have room for every event in flight.
+======================== ===================================================================
+module                   contents
+======================== ===================================================================
+``bsr_resp_rd``          slice pipeline: ACK snapshots, per-QP queue state, IRD check, write
+                         errors, fill and writeback, wiring
+``bsr_resp_rd_jobs``     job pool, per-QP job order, round-robin packet issue, response-ring
+                         entries of Reads
+``bsr_resp_rd_pay``      packet queue, translation requests, payload reads, response payload
+                         buffer, output to ``bsr_tx_encap`` and its done pulses
+``bsr_resp_rd_atomic``   atomic address table and execution, response-ring writes and the
+                         duplicate search (host clients 4 and 6)
+======================== ===================================================================
+
+Ports
+-----
+
+Vectors of the host ports are those of one ``bsr_dma`` client. ``BUF_BEAT_W`` is
+``BSR_BUF_AW - BSR_BEAT_LOG2``.
+
+=============================== ===== ===================== ===================================
+port                            dir   width                 meaning
+=============================== ===== ===================== ===================================
+``cfg_ack_coalesce``            in    8                     ``ACK_COALESCE`` register
+``cfg_resp_base``               in    64                    ``RESP_BASE`` register
+``s_rsp_*``                     in    see below             responses and jobs from
+                                                            ``bsr_resp_rx``, in PSN order per QP
+``s_wnote_*``                   in    1, 16, 10             number and slot of every placement
+                                                            write
+``s_wr_done_seq``               in    16                    done number of ``bsr_dma``
+``s_wr_next_seq``               in    16                    number of the next write
+``s_wr_err_*``                  in    1, 16, 8              placement write errors (client 1)
+``s_fill_*``, ``s_wb_*``        in    as every slice owner  slice fill and writeback
+``m_mchk_*``, ``s_mres_*``      out   as a ``bsr_mpt`` port responder translation requests,
+                                                            tag bit 7 set
+``m_pay_rd_req_*``              out   64, 13, 8             payload reads (client 5)
+``m_ring_rd_req_*``             out   64, 13, 8             response-ring and atomic reads
+                                                            (client 6)
+``s_pay_rd_valid``,             in    1, 1                  read beats of clients 5 and 6
+``s_ring_rd_valid``
+``s_rd_data``, ``s_rd_tag``,    in    ``DATA_W``, 8, 1, 1   shared read beat bus
+``s_rd_last``, ``s_rd_err``
+``m_wr_req_*``                  out   64, 13, ``DATA_W``,   response-ring entries and atomic
+                                      8                     results, inline data (client 4)
+``s_ring_wr_err_*``             in    1, 16, 8              write errors of client 4
+``m_td_*``                      out   ``BSR_TD_W``          descriptors to ``bsr_tx_encap``
+``s_txbuf_rd_valid``,           in    1, ``BUF_BEAT_W``     payload buffer read by
+``s_txbuf_rd_addr``                                         ``bsr_tx_encap``
+``m_txbuf_rd_data``             out   ``DATA_W``            buffer data, two cycles after the
+                                                            read
+``s_td_done``                   in    1                     one pulse per descriptor sent
+``m_pin_*``                     out   1, 10                 pin release
+``m_qperr_*``                   out   1, 16                 QP to move to ERR
+``stat_*``                      out   1 each                NAK statistics
+=============================== ===== ===================== ===================================
+
+``s_rsp_kind`` (``BSR_RK_*``) says what an entry of ``s_rsp_*`` is.
+
+========= ===== ===========================================================================
+kind      value fields used
+========= ===== ===========================================================================
+ACK       0     PSN, MSN, AckReq (``s_rsp_ack_now``), write number
+NAK       1     PSN, MSN, syndrome, write number
+JOB       2     a new Read or Atomic: opcode, PSN, MSN after the request, RETH or AtomicETH
+                fields (VA, R_Key, DMA length or 8, swap or add, compare), write number
+DUP       3     a duplicate Read or Atomic with its own RETH or AtomicETH
+========= ===== ===========================================================================
+
+Every entry carries the pin of its item, as before.
+
+Slice pipeline
+--------------
+
+One event enters per cycle, in this priority: a write error, a fenced snapshot whose writes are
+complete, a job end from ``bsr_resp_rd_jobs``, and an entry of ``s_rsp_*``. Each event reads the
+slot's word at S0, takes the bypass of the last write at S1, and executes and writes back at S2.
+The word is 208 bits. The low 192 bits are the slice that is filled and written back, and the
+top 16 bits hold queue state that is zero whenever the slot can be evicted. An event is admitted
+only while the descriptor, pin, job and QP error queues have room for every event in flight, and
+a job or duplicate only while the job pool has a free entry for every event in flight.
 
 ACK snapshots
 -------------
@@ -40,22 +113,232 @@ bits            field       meaning
 157             PIN_HELD    the slice keeps one pin on the slot
 158             ERR         a placement write of this QP failed
 174:159         ERR_SEQ     number of the first failed write
+178:175         RING_IDX    response-ring entry that the next new Read or Atomic writes
+191:179         reserved    zero
+=============== =========== ==========================================================
+
+The queue state above the slice:
+
+=============== =========== ==========================================================
+bits            field       meaning
+=============== =========== ==========================================================
+196:192         JOBS        jobs queued and not yet ended, duplicates included
+201:197         NEW         new Reads and Atomics among them (the IRD count)
+206:202         TAIL        pool index of the newest job
+207             STOP        a fatal NAK was queued, later requests are dropped
 =============== =========== ==========================================================
 
 A response replaces the latest snapshot. An ACK becomes eligible when its packet asked for an
 acknowledgement (AckReq set or a duplicate) or when ``cfg_ack_coalesce`` ACKs have been merged
 (0 and 1 make every ACK eligible). A NAK is always eligible. A duplicate's ACK never replaces a
 NAK at a higher PSN. An eligible latest snapshot is fenced at once when no fenced snapshot is
-present.
+present and JOBS is zero.
 
 A fenced snapshot enters a queue of slot and write number. The head leaves when the write done
 number has passed its write number, and the descriptor is sent from the slice. The latest
-snapshot is then fenced whether it is eligible or not. So under a steady stream an ACK leaves
-about once per write latency, and every NAK, RNR included, waits for the writes of every
-request below it.
+snapshot is then fenced, whether it is eligible or not, if JOBS is zero. So under a steady
+stream an ACK leaves about once per write latency, and every NAK, RNR included, waits for the
+writes of every request below it.
 
 When the fenced snapshot leaves with ERR set and ``ERR_SEQ`` at or below its write number, its
 syndrome is replaced by NAK remote operational error.
+
+Response queue
+--------------
+
+Each QP's Reads, Atomics and duplicates form a queue in PSN order, linked through the job pool.
+A job is queued at S2 of its ``s_rsp_*`` entry. It takes a free pool entry, names the QP's
+previous newest job (``TAIL``) as its predecessor when ``JOBS`` is not zero, and becomes the new
+``TAIL``. At the same time:
+
+- for a new Read or Atomic the latest snapshot is dropped, because the job's first response
+  carries an AETH that acknowledges every earlier request of the QP. A duplicate has a lower PSN,
+  so the snapshot stays and leaves after the duplicate's responses;
+- the job is held behind the fenced snapshot when one is present, and is released when that
+  snapshot leaves;
+- ``JOBS`` rises by one, and ``NEW`` too for a new Read or Atomic.
+
+ACKs and NAKs of later PSNs collect in the latest snapshot while ``JOBS`` is not zero, and they
+are not fenced until the last job ahead of them has ended. A job ends when its last response has
+been taken by ``bsr_tx_encap`` (or when it is dropped), and the end event lowers ``JOBS`` and
+``NEW`` in the pipeline. ACK and NAK descriptors take priority over read responses at the
+output, so an ACK fenced before a job was released always leaves ahead of the job's responses.
+This is read relaxed ordering: later Sends and Writes are placed, and their MSN advances, while
+a Read waits for its data, and the ACK of the later PSN leaves after the Read's last response.
+
+While anything is pending (a snapshot or a job) the slice keeps one pin on the slot. A job end
+that leaves nothing pending returns the pin on ``m_pin_*``.
+
+IRD check
+---------
+
+A new Read or Atomic that finds ``NEW`` at the QP's ``MAX_IRD`` (taken from the context at fill;
+0 counts as 1) is not queued. It becomes a NAK invalid request at its PSN that replaces the
+latest snapshot, ``STOP`` is set and the QP is reported on ``m_qperr``. With ``STOP`` set every
+later entry of the slot is dropped with its pin returned. A fill clears ``STOP``.
+
+Job pool and read execution
+---------------------------
+
+The pool has 32 jobs shared by all QPs. A job holds its slot, QPN, PD, PMTU, opcode, MSN,
+R_Key, swap and compare data in a RAM, and its current PSN, VA and remaining length in flops. A
+job may issue when all of these hold:
+
+- it has no predecessor (the predecessor has issued its last packet and its ring entry);
+- it is not held behind a fenced snapshot;
+- its wait number has passed. A new Read waits for the write number that came with it from
+  ``bsr_resp_rx``, so its data reads follow every earlier placement write of the QP. An
+  Atomic, a duplicate, and a Read whose predecessor is an Atomic record ``s_wr_next_seq`` when
+  they are released and wait for ``s_wr_done_seq`` to pass it, so they also see the earlier
+  atomic results and ring entries.
+
+A round-robin arbiter picks one issuing job per cycle, and a job picked in one cycle is not
+picked in the next, so jobs of different QPs interleave packet by packet. A Read issues one
+response packet per pick. The packet takes ``min(PMTU, remaining)`` bytes, its PSN counts from
+the request's PSN, and its opcode is Only, First, Middle or Last. A zero-length Read gives one
+Read Response Only without payload. The first pick of a new Read also queues its response-ring
+entry write, and the Read counts as issued only once that write has gone to ``bsr_dma``.
+
+Each packet is split at the 4 KB boundary of its VA into one or two chunks, and each chunk is
+translated on the transmit-side check port of ``bsr_mpt`` with the job's R_Key, the QP's PD and
+the remote read right. The translation splits the chunk again at the end of its page or at the
+4 KB boundary of the IOVA, so a packet is read with at most four host reads (pieces), each of
+which never crosses 4 KB. Results of one QPN return in request order, so the two chunks of a
+packet share the packet's tag.
+
+The check port is shared with ``bsr_req_tx`` through a round-robin arbiter in ``bsr_top``.
+Results are routed back by tag bit 7 (set for the responder). The port takes one check per cycle
+and every response packet needs at most two, which is below one check per two cycles at every
+PMTU from 1,024 bytes in either build, so no third port is needed.
+
+Response payload buffer
+-----------------------
+
+The buffer is 64 KB in the 200G build and 128 KB in the 400G build, one beat per row in a
+``bsr_ram_1r1w`` of 1,024 rows. A packet reserves ``ceil(len / beat) + 1`` beats when it is
+issued. Its payload starts in the first reserved beat at the lane of its first IOVA, so read data
+is written as whole beats without a shift, and ``BSR_PH_PAYOFF`` is set when the first chunk's
+translation returns. Space is freed in order at the packet's ``s_td_done`` pulse. At a 1 us read
+latency the 200G build needs about 31 KB in flight and the 400G build about 62 KB, so half of the
+buffer covers the read latency and the other half the packets waiting for the MAC.
+
+Piece reads use 128 tags from a bitmap on host read client 5. A tag records the buffer row of the
+next beat and the packet. The packet queue holds 128 packets in issue order. A packet is offered
+to ``bsr_tx_encap`` when all its chunks are translated and all its pieces have their last beat.
+
+Response output
+---------------
+
+The output offers the head of the ACK and NAK descriptor queue first, and otherwise the head
+packet. The first and last packet of a Read and its only packet carry an AETH with syndrome ACK
+and the job's current MSN. A job starts with the MSN that came with it. An ACK that reaches the
+pipeline while the QP has jobs queued hands its MSN and write number to those jobs, and each job
+takes the MSN once ``s_wr_done_seq`` has passed that number, so the AETH never counts a message
+whose data is not yet in host memory. The MSN is read when the packet is issued. Every descriptor taken by ``bsr_tx_encap`` gives one ``s_td_done`` pulse in
+order, and the unit keeps a queue of the buffer space of each taken descriptor (zero for ACKs) to
+free it at that pulse.
+
+Atomic unit
+-----------
+
+An Atomic issues like a one-packet Read without payload. Its 8-byte range is translated with the
+remote atomic right, and the result enters the atomic unit, which holds up to eight Atomics in
+flight in a table of IOVAs.
+
+1. An Atomic whose IOVA matches a table entry waits until that entry is freed. Later Atomics wait
+   behind it in arrival order, Atomics to different addresses overlap.
+2. It takes an entry and reads the 8 bytes on host read client 6.
+3. It computes the new value. Compare-and-Swap writes the swap data when the original equals the
+   compare data, and Fetch-and-Add writes the sum, added in two 32-bit halves over two stages.
+4. It writes the new value (client 4), skipped for a Compare-and-Swap that does not match, and
+   then the response-ring entry with the original value.
+5. The Atomic Acknowledge (``BSR_PH_ORIG``) is released to the packet queue once the ring entry
+   write has its B response. The table entry is freed when the value write has its B response.
+
+An Atomic of a QP ends its issue when its ring entry has been written, so a later job of the same
+QP, such as a Read of the same address or a duplicate of the Atomic, sees both writes.
+
+Response ring
+-------------
+
+Each QP owns 16 entries of ``BSR_RESP_ENTRY_BYTES`` (32) at ``RESP_BASE + QPN * 512``. Entry
+``RING_IDX`` is written by the next new Read or Atomic, and ``RING_IDX`` then advances modulo 16.
+Because ``NEW`` never exceeds ``MAX_IRD``, an entry is not overwritten while its job is queued.
+A Read writes its entry at its first packet. An Atomic writes it after its result write.
+
+============ ========= =========================================================================
+bytes        field     meaning
+============ ========= =========================================================================
+0 to 2       FIRST     first PSN of the request
+3            FLAGS     bit 0 valid, bit 1 Atomic, bit 2 original value present
+4 to 6       LAST      last PSN (the first PSN plus the response count minus one, for an Atomic
+                       equal to FIRST)
+7            OPCODE    request opcode
+8 to 15      ORIG      original value of an Atomic
+16 to 31     reserved  written as zero
+============ ========= =========================================================================
+
+Duplicates
+----------
+
+A duplicate is queued behind the QP's earlier jobs like any job. When it may issue, it records
+``s_wr_next_seq``, waits for the done number to pass it, and reads the QP's whole ring (512 bytes,
+one read on client 6). The entries are compared as their beats arrive. One ring read is in
+flight at a time for the whole unit, because duplicates are rare.
+
+- A duplicate Read matches a valid Read entry whose PSN range (modulo 2^24) holds its PSN. It is
+  then executed as a new Read from its own PSN with its own RETH, so a partial range after a
+  go-back-N is served exactly. It writes no ring entry.
+- A duplicate Atomic matches a valid Atomic entry with the same first PSN and the original value
+  present, and is answered with an Atomic Acknowledge with that value. It is not executed again.
+- A duplicate that matches nothing, or whose ring read fails, is dropped without a response.
+
+Errors
+------
+
+=========================================== =========== ================== =================
+fault                                       found by    NAK                QP outcome
+=========================================== =========== ================== =================
+R_Key invalid, PD mismatch, out of bounds   resp_rx     remote access      ERR
+QP without the remote read or atomic right  resp_rx     remote access      ERR
+misaligned Atomic                           resp_rx     invalid request    ERR
+Read or Atomic beyond the IRD               resp_rd     invalid request    ERR
+translation of a Read or Atomic refused     resp_rd     remote access      ERR
+host read error on payload                  resp_rd     remote operation   ERR
+host read error on an Atomic                resp_rd     remote operation   ERR
+write error on an Atomic result or entry    resp_rd     remote operation   ERR
+write error on a Read's ring entry          resp_rd     none               ERR
+=========================================== =========== ================== =================
+
+A payload or translation error replaces the packet that needed the data by a NAK at that
+packet's PSN with the Read's MSN. Packets of the Read before it have been sent, and no later
+packet of the job is sent, so data that was not read never leaves. Every later job of the QP in
+the pool is dropped, ``STOP`` is set by the job end, and the QP is reported on ``m_qperr``. An
+Atomic error sends the NAK in place of its Atomic Acknowledge, writes nothing more and frees its
+table entry.
+
+RAM accesses per item
+---------------------
+
+=================== ============ ===================== ==========================================
+RAM                 words x bits read                  write
+=================== ============ ===================== ==========================================
+slice and queue     1,024 x 208  every event at S0     every event at S2, fill
+configuration       1,024 x 32   every event at S0     fill (PD, PMTU, MAX_IRD)
+write number table  256 x 10     write error           every placement write
+job fields          32 x 215     every pick, every     job queued
+                                 duplicate search
+packet descriptors  128 x 95     head packet           packet issued
+translation facts   128 x 37     translation result    packet issued
+payload offsets     128 x 16/17  head packet           first translation result
+original values     128 x 64     head packet           Atomic result, replay issued
+atomic facts        128 x 185    Atomic translation    Atomic issued
+payload buffer      1,024 x      every encap read      every read beat of client 5
+                    ``DATA_W``
+=================== ============ ===================== ==========================================
+
+The job state that every cycle looks at (waits, counters, current PSN, VA and remaining length)
+and the atomic table are flops.
 
 Write errors
 ------------
@@ -66,21 +349,50 @@ accepted in the cycle it enters the pipeline, so the done number cannot pass the
 before the slice records it. The table assumes that fewer than 256 placement writes are
 outstanding.
 
-Ordering and pins
------------------
+Fill and writeback
+------------------
 
-Responses of one QP leave in PSN order because ``bsr_resp_rx`` hands them over in that order and
-each QP has at most one fenced snapshot. Across QPs the order is the order in which snapshots
-were fenced, and it is free.
+A fill waits for an empty pipeline and writes the slice from the context, clears the queue state
+and copies the QP's PD, PMTU and MAX_IRD into the configuration RAM. A writeback waits for an
+empty pipeline and returns the low 192 bits. A slot with jobs pending holds a pin, so it is never
+evicted.
 
-Every response arrives with the pin of its item. The slice keeps the first pin while a snapshot
-is pending and returns every other pin on ``m_pin_*``. The last descriptor of a QP that leaves
-nothing pending carries ``PIN_REL``, so the encapsulation returns the pin after reading the
-address vector.
+Throughput
+----------
 
-Not built yet
--------------
+The packet queue head takes three cycles per packet (RAM read, register, offer), and each Read
+of one QP issues a packet every other cycle at most. A 4,096-byte response takes 64 beats in the
+200G build and 32 in the 400G build, so neither limit matters at that PMTU, but a stream of
+256-byte responses is held to one packet per three cycles. The rate and the data in flight at a
+1 us read latency have not been measured.
 
-Read and Atomic jobs and duplicate Reads and Atomics are accepted and dropped. The per-QP
-response queue that orders ACKs behind read and atomic responses, the response ring and the
-atomic unit are still to come.
+Verification
+------------
+
+``tb_resp_rd_smoke`` (``dv/unit/resp_rd``) drives the unit alone against a contiguous
+translation model, host memory with fixed latencies and an encapsulation model that reads every
+payload byte back from the buffer.
+
+==================================== ==================================================================
+test                                 checks
+==================================== ==================================================================
+``resp_rd_smoke_basic`` (both        a 700-byte Read across a 4 KB boundary at PMTU 256 (opcodes,
+builds)                              PSNs, MSN, payload bytes), the ACK of a later Send after its last
+                                     response, Fetch-and-Add then Compare-and-Swap on one address,
+                                     a duplicate Read from inside the range, a duplicate Atomic
+                                     answered without a second write, a duplicate that matches
+                                     nothing
+``resp_rd_smoke_ird`` (both          four Reads held at the check port and a fifth beyond an IRD of 4
+builds)
+``resp_rd_smoke_error`` (both        a payload read error on the second packet of a Read: NAK remote
+builds)                              operational error at its PSN, nothing after it, one QP error
+``resp_rd_smoke_order`` (both        an ACK fenced behind a slow placement write leaves before a later
+builds)                              Read, a Read that waits for its writes carries the MSN of a later
+                                     Send, and Reads of two QPs keep PSN order per QP with the later
+                                     ACK after the last response
+``resp_rd_smoke_random`` (both       160 random Reads of 0 to 1,500 bytes, Atomics, duplicates of
+builds)                              recent Reads and Atomics and ACKs on four QPs, with random stalls
+                                     on every host, check and transmit port. Every response is
+                                     compared in PSN order per QP, with its payload, original value
+                                     and the final atomic words
+==================================== ==================================================================

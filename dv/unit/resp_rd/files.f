@@ -1,0 +1,1 @@
+dv/unit/resp_rd/tb_resp_rd_smoke.sv

@@ -1,0 +1,565 @@
+// Responder atomic unit and response ring
+
+`include "bsr_defs.vh"
+
+module bsr_resp_rd_atomic #(
+    parameter NUM_JOBS = 32,
+    parameter JOB_W = 5,
+    parameter NUM_ATOMIC = 8
+) (
+    input wire clk,
+    input wire rst,
+    input wire [`BSR_ADDR_W-1:0] cfg_resp_base,
+
+    // ring entries of new Reads
+    input wire s_rw_valid,
+    output wire s_rw_ready,
+    input wire [JOB_W-1:0] s_rw_job,
+    input wire [`BSR_QPN_W-1:0] s_rw_qpn,
+    input wire [3:0] s_rw_index,
+    input wire [127:0] s_rw_entry,
+    output wire m_rw_done_valid,
+    output wire [JOB_W-1:0] m_rw_done_job,
+
+    // duplicate search
+    input wire s_dr_valid,
+    output wire s_dr_ready,
+    input wire [JOB_W-1:0] s_dr_job,
+    input wire [`BSR_QPN_W-1:0] s_dr_qpn,
+    input wire [`BSR_PSN_W-1:0] s_dr_psn,
+    input wire s_dr_atomic,
+    output wire m_dr_res_valid,
+    output wire [JOB_W-1:0] m_dr_res_job,
+    output wire m_dr_res_match,
+    output wire [63:0] m_dr_res_orig,
+
+    // atomic facts at issue
+    input wire s_ai_valid,
+    input wire [6:0] s_ai_packet,
+    input wire [JOB_W-1:0] s_ai_job,
+    input wire [`BSR_QPN_W-1:0] s_ai_qpn,
+    input wire [3:0] s_ai_index,
+    input wire [`BSR_PSN_W-1:0] s_ai_psn,
+    input wire [7:0] s_ai_opcode,
+    input wire [63:0] s_ai_swap,
+    input wire [63:0] s_ai_cmp,
+
+    // atomics after translation
+    input wire s_ax_valid,
+    output wire s_ax_ready,
+    input wire [6:0] s_ax_packet,
+    input wire s_ax_ok,
+    input wire [`BSR_ADDR_W-1:0] s_ax_iova,
+    output wire m_ax_res_valid,
+    input wire m_ax_res_ready,
+    output wire [6:0] m_ax_res_packet,
+    output wire [63:0] m_ax_res_orig,
+    output wire m_ax_res_err,
+
+    // host reads
+    output wire m_rd_req_valid,
+    input wire m_rd_req_ready,
+    output wire [`BSR_ADDR_W-1:0] m_rd_req_addr,
+    output wire [`BSR_PKTLEN_W-1:0] m_rd_req_len,
+    output wire [7:0] m_rd_req_tag,
+    input wire s_rd_valid,
+    input wire [`BSR_DATA_W-1:0] s_rd_data,
+    input wire [7:0] s_rd_tag,
+    input wire s_rd_last,
+    input wire s_rd_err,
+
+    // host writes
+    output wire m_wr_req_valid,
+    input wire m_wr_req_ready,
+    output wire [`BSR_ADDR_W-1:0] m_wr_req_addr,
+    output wire [`BSR_PKTLEN_W-1:0] m_wr_req_len,
+    output wire [`BSR_DATA_W-1:0] m_wr_req_data,
+    output wire [7:0] m_wr_req_tag,
+    input wire [`BSR_WSEQ_W-1:0] s_wr_next_seq,
+    input wire [`BSR_WSEQ_W-1:0] s_wr_done_seq,
+    input wire s_wr_err_valid,
+    output wire s_wr_err_ready,
+    input wire [7:0] s_wr_err_tag,
+
+    // QPs whose ring entry write failed
+    output wire m_qperr_valid,
+    input wire m_qperr_ready,
+    output wire [`BSR_QPN_W-1:0] m_qperr_qpn
+);
+
+  localparam AT_W = $clog2(NUM_ATOMIC);
+  localparam SEQ_W = `BSR_WSEQ_W;
+  localparam DATA_W = `BSR_DATA_W;
+  localparam BEAT_LOG2 = `BSR_BEAT_LOG2;
+  localparam WORDS = DATA_W / 64;
+  localparam ENTRIES = DATA_W / 256;
+  localparam [`BSR_PKTLEN_W-1:0] RING_LEN = `BSR_RESP_RING_BYTES;
+
+  // atomic states
+  localparam [2:0] A_FREE = 3'd0;
+  localparam [2:0] A_READ = 3'd1;
+  localparam [2:0] A_DATA = 3'd2;
+  localparam [2:0] A_VALUE = 3'd3;
+  localparam [2:0] A_RING = 3'd4;
+  localparam [2:0] A_WAIT = 3'd5;
+  localparam [2:0] A_RESULT = 3'd6;
+
+  // write tags
+  localparam TAG_ATOMIC = 7;
+
+  // atomic facts by packet
+  localparam AI_W = JOB_W + `BSR_QPN_W + 4 + `BSR_PSN_W + 8 + 64 + 64;
+  wire [AI_W-1:0] ai_out;
+  wire ax_take = s_ax_valid && s_ax_ready;
+
+  bsr_ram_1r1w #(
+      .DEPTH(128),
+      .WIDTH(AI_W)
+  ) u_info_ram (
+      .clk(clk),
+      .rst(rst),
+      .wr_en(s_ai_valid),
+      .wr_addr(s_ai_packet),
+      .wr_data({s_ai_job, s_ai_qpn, s_ai_index, s_ai_psn, s_ai_opcode, s_ai_swap, s_ai_cmp}),
+      .rd_en(ax_take),
+      .rd_addr(s_ax_packet),
+      .rd_data(ai_out)
+  );
+
+  // table of atomics in flight
+  reg [2:0] state_reg[0:NUM_ATOMIC-1];
+  reg [`BSR_ADDR_W-1:3] addr_reg[0:NUM_ATOMIC-1];
+  reg [6:0] packet_reg[0:NUM_ATOMIC-1];
+  reg [JOB_W-1:0] job_reg[0:NUM_ATOMIC-1];
+  reg [`BSR_QPN_W-1:0] qpn_reg[0:NUM_ATOMIC-1];
+  reg [3:0] index_reg[0:NUM_ATOMIC-1];
+  reg [`BSR_PSN_W-1:0] psn_reg[0:NUM_ATOMIC-1];
+  reg [7:0] opcode_reg[0:NUM_ATOMIC-1];
+  reg [63:0] swap_reg[0:NUM_ATOMIC-1];
+  reg [63:0] cmp_reg[0:NUM_ATOMIC-1];
+  reg [63:0] orig_reg[0:NUM_ATOMIC-1];
+  reg [63:0] value_reg[0:NUM_ATOMIC-1];
+  reg [SEQ_W-1:0] seq_reg[0:NUM_ATOMIC-1];
+  reg err_reg[0:NUM_ATOMIC-1];
+
+  // hold the incoming atomic while its facts are read
+  reg ax_pend_reg;
+  reg ax_have_reg;
+  reg [6:0] ax_packet_reg;
+  reg ax_ok_reg;
+  reg [`BSR_ADDR_W-1:0] ax_iova_reg;
+  reg [AI_W-1:0] ax_info_reg;
+
+  assign s_ax_ready = !ax_pend_reg && !ax_have_reg && !rst;
+
+  always @(posedge clk) begin
+    if (ax_take) begin
+      ax_packet_reg <= s_ax_packet;
+      ax_ok_reg <= s_ax_ok;
+      ax_iova_reg <= s_ax_iova;
+    end
+    if (ax_pend_reg) begin
+      ax_info_reg <= ai_out;
+    end
+  end
+
+  wire [JOB_W-1:0] ax_job;
+  wire [`BSR_QPN_W-1:0] ax_qpn;
+  wire [3:0] ax_index;
+  wire [`BSR_PSN_W-1:0] ax_psn;
+  wire [7:0] ax_opcode;
+  wire [63:0] ax_swap;
+  wire [63:0] ax_cmp;
+
+  assign {ax_job, ax_qpn, ax_index, ax_psn, ax_opcode, ax_swap, ax_cmp} = ax_info_reg;
+
+  // find a free entry and any entry on the same address
+  reg [AT_W-1:0] free_entry;
+  reg free_found;
+  reg addr_busy;
+  integer e;
+  integer f;
+  integer r;
+
+  always @(*) begin
+    free_entry = {AT_W{1'b0}};
+    free_found = 1'b0;
+    addr_busy  = 1'b0;
+    for (e = NUM_ATOMIC - 1; e >= 0; e = e - 1) begin
+      if (state_reg[e] == A_FREE) begin
+        free_entry = e[AT_W-1:0];
+        free_found = 1'b1;
+      end else if (addr_reg[e] == ax_iova_reg[`BSR_ADDR_W-1:3]) begin
+        addr_busy = 1'b1;
+      end
+    end
+  end
+
+  // results in packet order of their completion
+  wire res_push;
+  wire [6:0] res_packet;
+  wire [63:0] res_orig;
+  wire res_err;
+  wire [$clog2(4+1)-1:0] res_count;
+  wire res_room = res_count <= 4 - 2;
+
+  // a refused translation answers at once, without an entry
+  wire ax_refused = ax_have_reg && !ax_ok_reg;
+  wire ax_alloc = ax_have_reg && ax_ok_reg && free_found && !addr_busy;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ax_pend_reg <= 1'b0;
+      ax_have_reg <= 1'b0;
+    end else begin
+      ax_pend_reg <= ax_take;
+      if (ax_pend_reg) begin
+        ax_have_reg <= 1'b1;
+      end else if (ax_alloc || ax_refused && res_room) begin
+        ax_have_reg <= 1'b0;
+      end
+    end
+  end
+
+  // pick work for the read port, the write port and the result queue
+  reg [AT_W-1:0] read_entry;
+  reg read_found;
+  reg [AT_W-1:0] write_entry;
+  reg write_found;
+  reg [AT_W-1:0] res_entry;
+  reg res_entry_found;
+  wire [SEQ_W-1:0] seq_gap[0:NUM_ATOMIC-1];
+
+  genvar g;
+  generate
+    for (g = 0; g < NUM_ATOMIC; g = g + 1) begin : g_gap
+      assign seq_gap[g] = s_wr_done_seq - seq_reg[g];
+    end
+  endgenerate
+
+  always @(*) begin
+    read_entry = {AT_W{1'b0}};
+    read_found = 1'b0;
+    write_entry = {AT_W{1'b0}};
+    write_found = 1'b0;
+    res_entry = {AT_W{1'b0}};
+    res_entry_found = 1'b0;
+    for (f = NUM_ATOMIC - 1; f >= 0; f = f - 1) begin
+      if (state_reg[f] == A_READ) begin
+        read_entry = f[AT_W-1:0];
+        read_found = 1'b1;
+      end
+      if (state_reg[f] == A_VALUE || state_reg[f] == A_RING) begin
+        write_entry = f[AT_W-1:0];
+        write_found = 1'b1;
+      end
+      if (state_reg[f] == A_RESULT || state_reg[f] == A_WAIT && seq_gap[f] != {SEQ_W{1'b0}} &&
+          !seq_gap[f][SEQ_W-1]) begin
+        res_entry = f[AT_W-1:0];
+        res_entry_found = 1'b1;
+      end
+    end
+  end
+
+  // duplicate search, one ring read at a time
+  reg dr_busy_reg;
+  reg dr_issued_reg;
+  reg [JOB_W-1:0] dr_job_reg;
+  reg [`BSR_QPN_W-1:0] dr_qpn_reg;
+  reg [`BSR_PSN_W-1:0] dr_psn_reg;
+  reg dr_atomic_reg;
+  reg dr_match_reg;
+  reg [63:0] dr_orig_reg;
+
+  assign s_dr_ready = !dr_busy_reg && !rst;
+
+  wire [`BSR_ADDR_W-1:0] dr_addr = cfg_resp_base +
+      {{(`BSR_ADDR_W - `BSR_QPN_W - `BSR_RESP_RING_LOG2) {1'b0}}, dr_qpn_reg,
+       {`BSR_RESP_RING_LOG2{1'b0}}};
+
+  // read port, atomics first
+  wire dr_issue = dr_busy_reg && !dr_issued_reg && !read_found;
+  wire [`BSR_ADDR_W-1:0] atomic_addr = {addr_reg[read_entry], 3'b000};
+
+  assign m_rd_req_valid = read_found || dr_issue;
+  assign m_rd_req_addr  = read_found ? atomic_addr : dr_addr;
+  assign m_rd_req_len   = read_found ? 13'd8 : RING_LEN;
+  assign m_rd_req_tag   = read_found ? {1'b1, {(7 - AT_W) {1'b0}}, read_entry} : 8'd0;
+  wire rd_fire = m_rd_req_valid && m_rd_req_ready;
+
+  // read data
+  wire data_atomic = s_rd_valid && s_rd_tag[`BSR_RRD_TAG_ATOMIC];
+  wire data_ring = s_rd_valid && !s_rd_tag[`BSR_RRD_TAG_ATOMIC];
+  wire [AT_W-1:0] data_entry = s_rd_tag[AT_W-1:0];
+  wire [BEAT_LOG2-4:0] data_word = addr_reg[data_entry][BEAT_LOG2-1:3];
+  wire [63:0] data_value = s_rd_data[data_word*64+:64];
+
+  // compute stage 1: compare and low half of the sum
+  reg c1_valid_reg;
+  reg [AT_W-1:0] c1_entry_reg;
+  reg [63:0] c1_orig_reg;
+  reg c1_err_reg;
+  reg c1_equal_reg;
+  reg [32:0] c1_low_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      c1_valid_reg <= 1'b0;
+    end else begin
+      c1_valid_reg <= data_atomic;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (data_atomic) begin
+      c1_entry_reg <= data_entry;
+      c1_orig_reg  <= data_value;
+      c1_err_reg   <= s_rd_err;
+      c1_equal_reg <= data_value == cmp_reg[data_entry];
+      c1_low_reg   <= {1'b0, data_value[31:0]} + {1'b0, swap_reg[data_entry][31:0]};
+    end
+  end
+
+  // compute stage 2: high half and the choice
+  wire c1_add = opcode_reg[c1_entry_reg] == `BSR_OP_FETCH_ADD;
+  wire [31:0] c1_high = c1_orig_reg[63:32] + swap_reg[c1_entry_reg][63:32] + {31'd0, c1_low_reg[32]};
+  wire [63:0] c1_value = c1_add ? {c1_high, c1_low_reg[31:0]} : swap_reg[c1_entry_reg];
+  wire c1_write = c1_add || c1_equal_reg;
+
+  // write port, atomics first
+  wire rw_pick = s_rw_valid && !write_found;
+  wire [`BSR_ADDR_W-1:0] value_addr = {addr_reg[write_entry], 3'b000};
+  wire write_ring = !write_found || state_reg[write_entry] == A_RING;
+  wire [`BSR_QPN_W-1:0] ring_qpn = write_found ? qpn_reg[write_entry] : s_rw_qpn;
+  wire [3:0] ring_index = write_found ? index_reg[write_entry] : s_rw_index;
+  wire [`BSR_ADDR_W-1:0] ring_addr = cfg_resp_base +
+      {{(`BSR_ADDR_W - `BSR_QPN_W - `BSR_RESP_RING_LOG2) {1'b0}}, ring_qpn, ring_index, 5'd0};
+  reg [127:0] atomic_entry;
+
+  always @(*) begin
+    atomic_entry = 128'd0;
+    atomic_entry[`BSR_RE_FIRST_PSN] = psn_reg[write_entry];
+    atomic_entry[`BSR_RE_VALID] = 1'b1;
+    atomic_entry[`BSR_RE_ATOMIC] = 1'b1;
+    atomic_entry[`BSR_RE_ORIG_VALID] = 1'b1;
+    atomic_entry[`BSR_RE_LAST_PSN] = psn_reg[write_entry];
+    atomic_entry[`BSR_RE_OPCODE] = opcode_reg[write_entry];
+    atomic_entry[`BSR_RE_ORIG] = orig_reg[write_entry];
+  end
+
+  // place the inline data in its host lanes
+  wire [127:0] ring_entry = write_found ? atomic_entry : s_rw_entry;
+  reg [DATA_W-1:0] wr_data;
+  integer w;
+
+  always @(*) begin
+    wr_data = {DATA_W{1'b0}};
+    if (write_ring) begin
+      for (w = 0; w < ENTRIES; w = w + 1) begin
+        if (ring_addr[BEAT_LOG2-1:5] == w[BEAT_LOG2-6:0]) begin
+          wr_data[w*256+:128] = ring_entry;
+        end
+      end
+    end else begin
+      for (w = 0; w < WORDS; w = w + 1) begin
+        if (value_addr[BEAT_LOG2-1:3] == w[BEAT_LOG2-4:0]) begin
+          wr_data[w*64+:64] = value_reg[write_entry];
+        end
+      end
+    end
+  end
+
+  assign m_wr_req_valid = write_found || s_rw_valid;
+  assign m_wr_req_addr = write_ring ? ring_addr : value_addr;
+  assign m_wr_req_len = write_ring ? 13'd32 : 13'd8;
+  assign m_wr_req_data = wr_data;
+  assign m_wr_req_tag = write_found ? {1'b1, {(7 - AT_W) {1'b0}}, write_entry} :
+      {{(8 - JOB_W) {1'b0}}, s_rw_job};
+  wire wr_fire = m_wr_req_valid && m_wr_req_ready;
+
+  assign s_rw_ready = rw_pick && m_wr_req_ready;
+  assign m_rw_done_valid = wr_fire && write_ring;
+  assign m_rw_done_job = write_found ? job_reg[write_entry] : s_rw_job;
+
+  // QPN of each Read's ring write, for its error
+  reg [`BSR_QPN_W-1:0] ring_qpn_reg[0:NUM_JOBS-1];
+
+  always @(posedge clk) begin
+    if (s_rw_valid && s_rw_ready) begin
+      ring_qpn_reg[s_rw_job] <= s_rw_qpn;
+    end
+  end
+
+  wire err_atomic = s_wr_err_tag[TAG_ATOMIC];
+  wire [$clog2(2+1)-1:0] qperr_count;
+  wire qperr_room = qperr_count != 2'd2;
+
+  assign s_wr_err_ready = (err_atomic || qperr_room) && !rst;
+
+  bsr_fifo #(
+      .WIDTH(`BSR_QPN_W),
+      .DEPTH(2)
+  ) u_qperr_queue (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(s_wr_err_valid && s_wr_err_ready && !err_atomic),
+      .s_ready(),
+      .s_data(ring_qpn_reg[s_wr_err_tag[JOB_W-1:0]]),
+      .m_valid(m_qperr_valid),
+      .m_ready(m_qperr_ready),
+      .m_data(m_qperr_qpn),
+      .count(qperr_count)
+  );
+
+  // entry updates
+  wire res_from_entry = res_entry_found && res_room;
+  wire [AT_W-1:0] err_entry = s_wr_err_tag[AT_W-1:0];
+
+  always @(posedge clk) begin
+    if (ax_alloc) begin
+      addr_reg[free_entry] <= ax_iova_reg[`BSR_ADDR_W-1:3];
+      packet_reg[free_entry] <= ax_packet_reg;
+      job_reg[free_entry] <= ax_job;
+      qpn_reg[free_entry] <= ax_qpn;
+      index_reg[free_entry] <= ax_index;
+      psn_reg[free_entry] <= ax_psn;
+      opcode_reg[free_entry] <= ax_opcode;
+      swap_reg[free_entry] <= ax_swap;
+      cmp_reg[free_entry] <= ax_cmp;
+      err_reg[free_entry] <= 1'b0;
+    end
+    if (c1_valid_reg) begin
+      orig_reg[c1_entry_reg]  <= c1_orig_reg;
+      value_reg[c1_entry_reg] <= c1_value;
+      if (c1_err_reg) begin
+        err_reg[c1_entry_reg] <= 1'b1;
+      end
+    end
+    if (wr_fire && write_found) begin
+      seq_reg[write_entry] <= s_wr_next_seq;
+    end
+    if (s_wr_err_valid && s_wr_err_ready && err_atomic) begin
+      err_reg[err_entry] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (r = 0; r < NUM_ATOMIC; r = r + 1) begin
+        state_reg[r] <= A_FREE;
+      end
+    end else begin
+      if (ax_alloc) begin
+        state_reg[free_entry] <= A_READ;
+      end
+      if (rd_fire && read_found) begin
+        state_reg[read_entry] <= A_DATA;
+      end
+      if (c1_valid_reg) begin
+        state_reg[c1_entry_reg] <= c1_err_reg ? A_RESULT : c1_write ? A_VALUE : A_RING;
+      end
+      if (wr_fire && write_found) begin
+        state_reg[write_entry] <= (state_reg[write_entry] == A_VALUE) ? A_RING : A_WAIT;
+      end
+      if (res_from_entry && !ax_refused) begin
+        state_reg[res_entry] <= A_FREE;
+      end
+    end
+  end
+
+  assign res_push = ax_refused && res_room || res_from_entry && !ax_refused;
+  assign res_packet = ax_refused ? ax_packet_reg : packet_reg[res_entry];
+  assign res_orig = ax_refused ? 64'd0 : orig_reg[res_entry];
+  assign res_err = ax_refused || err_reg[res_entry];
+
+  bsr_fifo #(
+      .WIDTH(7 + 64 + 1),
+      .DEPTH(4)
+  ) u_result_queue (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(res_push),
+      .s_ready(),
+      .s_data({res_packet, res_orig, res_err}),
+      .m_valid(m_ax_res_valid),
+      .m_ready(m_ax_res_ready),
+      .m_data({m_ax_res_packet, m_ax_res_orig, m_ax_res_err}),
+      .count(res_count)
+  );
+
+  // scan the ring beats for the duplicate's entry
+  reg beat_match;
+  reg [63:0] beat_orig;
+  reg [127:0] entry_bits;
+  reg [`BSR_PSN_W-1:0] psn_off;
+  reg [`BSR_PSN_W-1:0] psn_span;
+
+  always @(*) begin
+    beat_match = 1'b0;
+    beat_orig  = 64'd0;
+    for (r = 0; r < ENTRIES; r = r + 1) begin
+      entry_bits = s_rd_data[r*256+:128];
+      psn_off = dr_psn_reg - entry_bits[`BSR_RE_FIRST_PSN];
+      psn_span = entry_bits[`BSR_RE_LAST_PSN] - entry_bits[`BSR_RE_FIRST_PSN];
+      if (entry_bits[`BSR_RE_VALID]) begin
+        if (dr_atomic_reg && entry_bits[`BSR_RE_ATOMIC] && entry_bits[`BSR_RE_ORIG_VALID] &&
+            psn_off == {`BSR_PSN_W{1'b0}}) begin
+          beat_match = 1'b1;
+          beat_orig  = entry_bits[`BSR_RE_ORIG];
+        end else if (!dr_atomic_reg && !entry_bits[`BSR_RE_ATOMIC] && psn_off <= psn_span) begin
+          beat_match = 1'b1;
+        end
+      end
+    end
+  end
+
+  reg dr_err_reg;
+  reg dr_done_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      dr_busy_reg   <= 1'b0;
+      dr_issued_reg <= 1'b0;
+      dr_done_reg   <= 1'b0;
+    end else begin
+      dr_done_reg <= data_ring && s_rd_last;
+      if (s_dr_valid && s_dr_ready) begin
+        dr_busy_reg   <= 1'b1;
+        dr_issued_reg <= 1'b0;
+      end else if (dr_done_reg) begin
+        dr_busy_reg <= 1'b0;
+      end
+      if (rd_fire && !read_found) begin
+        dr_issued_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_dr_valid && s_dr_ready) begin
+      dr_job_reg <= s_dr_job;
+      dr_qpn_reg <= s_dr_qpn;
+      dr_psn_reg <= s_dr_psn;
+      dr_atomic_reg <= s_dr_atomic;
+      dr_match_reg <= 1'b0;
+      dr_err_reg <= 1'b0;
+    end else if (data_ring) begin
+      if (beat_match) begin
+        dr_match_reg <= 1'b1;
+        dr_orig_reg  <= beat_orig;
+      end
+      if (s_rd_err) begin
+        dr_err_reg <= 1'b1;
+      end
+    end
+  end
+
+  assign m_dr_res_valid = dr_done_reg;
+  assign m_dr_res_job   = dr_job_reg;
+  assign m_dr_res_match = dr_match_reg && !dr_err_reg;
+  assign m_dr_res_orig  = dr_orig_reg;
+
+  wire unused_ok = &{1'b0, s_rd_tag[6:AT_W], ax_iova_reg[2:0], entry_bits[`BSR_RE_OPCODE],
+                     entry_bits[31:27], 1'b0};
+
+endmodule
