@@ -894,6 +894,30 @@ writes a CQE to the QP's send CQ. Every WQE that completes with an error
 writes one, signaled or not. A CQE is written only once the data it reports
 is in host memory.
 
+A QP has at most ``MAX_ORD`` RDMA Reads and Atomics outstanding. One is
+outstanding from its request's first transmission until its WQE completes,
+with success or with an error, or is flushed. A ``MAX_ORD`` of 0 is treated
+as 1. When the next WQE to start is a Read or Atomic and ``MAX_ORD`` of them
+are outstanding, the engine sends nothing more for that QP until one
+completes. The limit applies only to the start of a new WQE. The remaining
+packets of a message already started, and every retransmission, are sent
+whatever the count.
+
+A WQE with the fence flag is not started until every earlier Read and Atomic
+of its QP has completed. No packet of it is sent before the response that
+completes the last of them has been received. The fence does not hold back a
+retransmission of earlier WQEs.
+
+A Read that the engine restarts inside its range, after a PSN sequence NAK,
+an implied NAK or a timeout that names a PSN inside the Read's response
+range, is sent again as a new Read request for the bytes that remain. If the
+restart PSN is ``p`` and the original request had PSN ``q``, the new request
+has PSN ``p``, a RETH with virtual address ``RADDR + (p - q) * PMTU``, the
+same R_Key and DMA length ``LEN - (p - q) * PMTU``, and its responses take
+the PSNs from ``p`` to the original Read's last response PSN. A restart at
+``q`` resends the original request unchanged. A restarted Read is not counted
+again against ``MAX_ORD``.
+
 Responder
 ~~~~~~~~~
 

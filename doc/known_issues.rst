@@ -34,9 +34,6 @@ Features not built
      - ``bsr_cc`` computes the rate and the pacing wait, but its query port is
        not connected to ``bsr_req_tx`` and the scheduler has no pacing
        calendar, so a paced session end counts as "more work".
-   * - ORD limit
-     - ``bsr_req_tx`` does not yet block a QP whose next WQE is a Read or
-       Atomic with its ORD count full.
    * - Responder placement error completion
      - A placement write that returns SLVERR turns the requester's ACK into a
        NAK with remote operation error as specified, but the responder's
@@ -71,9 +68,13 @@ Missed targets and failing tests
        ``req_tx_small_rate`` and ``req_tx_zero_rate``.
    * - NAK to first retransmitted packet within 150 cycles plus one host read
        latency (630 cycles at a 480-cycle latency)
-     - Measured at 1,075 cycles by ``top_gbn_resend_budget`` (PMTU 256, a
-       NAK-sequence inside a six-packet Write), close to two host read
-       latencies. Marked ``xfail``.
+     - Measured at 1,075 cycles by ``top_gbn_resend_budget`` and 1,070 cycles
+       by ``top_gbn_resend_budget_400g`` (PMTU 256, a NAK-sequence inside a
+       six-packet Write), close to two host read latencies. ``bsr_req_tx``
+       reads the first resent payload at the REWIND (``req_tx_rewind_prefetch``),
+       but only when the REWIND carries the record's local address, key,
+       length and opcode, and ``bsr_req_comp`` does not fill them yet. Both
+       are marked ``xfail``.
    * - Timing at 480 MHz for the whole top
      - Every unit meets 2,083 ps on its own at the slow corner. The 200G top
        misses by 224 ps after two rounds of path fixes, on the path from
@@ -123,7 +124,7 @@ Weaknesses
        once for the write address and once for the read address. Each
        belongs in one shared piece.
    * - Files past the 600-line guide
-     - ``bsr_req_tx_sess.v``, ``bsr_req_comp_exec.v``, ``bsr_resp_rx_exec.v``,
+     - ``bsr_req_comp_exec.v``, ``bsr_resp_rx_exec.v``,
        ``bsr_qpc_wait.v`` and ``bsr_qpc.v`` should be split.
    * - Key invalidation drain
      - The drain covers host writes issued before the last old result was
@@ -136,6 +137,19 @@ Weaknesses
      - The per-QP window of receive WQEs costs about 2 Mbit of RAM at 200G
        and 3.7 Mbit at 400G. A shared pool for the QPs that are receiving
        would be much smaller.
+   * - Resend prefetch holds the descriptor queue head
+     - A prefetched resend descriptor keeps its queue place until the resent
+       WQE has been fetched again, so descriptors of other QPs queued behind
+       it wait about one host read latency, which is also how long its own
+       payload read takes. When the ring or the queue fills meanwhile and
+       nothing else can free space, the prefetch is dropped and the payload
+       read again.
+   * - ``MAX_ORD`` and fence release
+     - A QP blocked on ``MAX_ORD`` or a fence is released only by the Read
+       and Atomic count of CREDIT items (``BSR_LB_CREDIT_ORD``). Until
+       ``bsr_req_comp`` fills that field, a QP stops for good once
+       ``MAX_ORD`` Reads and Atomics have been started, and a fenced WQE
+       after any Read or Atomic is never sent.
    * - RNR timer codes above 61.44 ms
      - The timer wheel counts at most 65,535 ticks, so longer RNR waits are
        cut to 67 ms, and ACK timeout exponents above 13 to 33.6 ms.

@@ -47,8 +47,10 @@ rtl/bsr_qpc_outq.v
 rtl/bsr_qpc.v
 rtl/bsr_sched.v
 rtl/bsr_req_tx_items.v
+rtl/bsr_req_tx_seg.v
 rtl/bsr_req_tx_sess.v
 rtl/bsr_req_tx_fetch.v
+rtl/bsr_req_tx_prefetch.v
 rtl/bsr_req_tx_pay.v
 rtl/bsr_req_tx.v
 rtl/bsr_mpt_check.v

@@ -103,8 +103,9 @@ module bsr_req_tx #(
 );
 
   localparam SESS_W = $clog2(NUM_SESS);
-  localparam PKT_W = 562;
+  localparam PKT_W = 566;
   localparam AP_SEQ_W = 10;
+  localparam PF_W = 245;
 
   // item pipeline to sessions
   wire create_valid;
@@ -125,6 +126,10 @@ module bsr_req_tx #(
   wire [`BSR_SSN_W-1:0] create_retired;
   wire [`BSR_PSN_W-1:0] create_una;
   wire [7:0] create_gen;
+  wire [4:0] create_max_ord;
+  wire [4:0] create_ord_started;
+  wire [4:0] create_ord_done;
+  wire create_resend;
   wire fwd_prod_valid;
   wire fwd_credit_valid;
   wire fwd_pos_valid;
@@ -137,6 +142,8 @@ module bsr_req_tx #(
   wire [`BSR_SSN_W-1:0] fwd_ssn;
   wire [`BSR_LEN_W-1:0] fwd_offset;
   wire [7:0] fwd_gen;
+  wire [4:0] fwd_ord_done;
+  wire fwd_resend;
   wire release_valid;
   wire [SESS_W-1:0] release_index;
 
@@ -151,15 +158,22 @@ module bsr_req_tx #(
   wire [7:0] snap_gen;
   wire snap_sent;
   wire snap_credit_seen;
+  wire [4:0] snap_ord_started;
+  wire snap_fence;
+  wire snap_resend;
 
   wire end_valid;
   wire end_ready;
   wire [SESS_W-1:0] end_index;
-  wire [1:0] end_reason;
+  wire [2:0] end_reason;
 
   wire gen_wr_en;
   wire [`BSR_SLOT_W-1:0] gen_wr_slot;
   wire [7:0] gen_wr_data;
+
+  wire prefetch_valid;
+  wire prefetch_ready;
+  wire [PF_W-1:0] prefetch_data;
 
   wire item_pin_valid;
   wire item_pin_ready;
@@ -198,7 +212,8 @@ module bsr_req_tx #(
 
   bsr_req_tx_items #(
       .NUM_SESS(NUM_SESS),
-      .SESS_W  (SESS_W)
+      .SESS_W(SESS_W),
+      .PF_W(PF_W)
   ) u_items (
       .clk(clk),
       .rst(rst),
@@ -229,6 +244,9 @@ module bsr_req_tx #(
       .snap_gen(snap_gen),
       .snap_sent(snap_sent),
       .snap_credit_seen(snap_credit_seen),
+      .snap_ord_started(snap_ord_started),
+      .snap_fence(snap_fence),
+      .snap_resend(snap_resend),
       .create_valid(create_valid),
       .create_index(create_index),
       .create_qpn(create_qpn),
@@ -247,6 +265,10 @@ module bsr_req_tx #(
       .create_retired(create_retired),
       .create_una(create_una),
       .create_gen(create_gen),
+      .create_max_ord(create_max_ord),
+      .create_ord_started(create_ord_started),
+      .create_ord_done(create_ord_done),
+      .create_resend(create_resend),
       .fwd_prod_valid(fwd_prod_valid),
       .fwd_credit_valid(fwd_credit_valid),
       .fwd_pos_valid(fwd_pos_valid),
@@ -259,11 +281,16 @@ module bsr_req_tx #(
       .fwd_ssn(fwd_ssn),
       .fwd_offset(fwd_offset),
       .fwd_gen(fwd_gen),
+      .fwd_ord_done(fwd_ord_done),
+      .fwd_resend(fwd_resend),
       .release_valid(release_valid),
       .release_index(release_index),
       .gen_wr_en(gen_wr_en),
       .gen_wr_slot(gen_wr_slot),
       .gen_wr_data(gen_wr_data),
+      .m_prefetch_valid(prefetch_valid),
+      .m_prefetch_ready(prefetch_ready),
+      .m_prefetch_data(prefetch_data),
       .m_sess_valid(m_sess_valid),
       .m_sess_ready(m_sess_ready),
       .m_sess_qpn(m_sess_qpn),
@@ -301,6 +328,10 @@ module bsr_req_tx #(
       .create_retired(create_retired),
       .create_una(create_una),
       .create_gen(create_gen),
+      .create_max_ord(create_max_ord),
+      .create_ord_started(create_ord_started),
+      .create_ord_done(create_ord_done),
+      .create_resend(create_resend),
       .fwd_prod_valid(fwd_prod_valid),
       .fwd_credit_valid(fwd_credit_valid),
       .fwd_pos_valid(fwd_pos_valid),
@@ -313,6 +344,8 @@ module bsr_req_tx #(
       .fwd_ssn(fwd_ssn),
       .fwd_offset(fwd_offset),
       .fwd_gen(fwd_gen),
+      .fwd_ord_done(fwd_ord_done),
+      .fwd_resend(fwd_resend),
       .release_valid(release_valid),
       .release_index(release_index),
       .snap_index(snap_index),
@@ -326,6 +359,9 @@ module bsr_req_tx #(
       .snap_gen(snap_gen),
       .snap_sent(snap_sent),
       .snap_credit_seen(snap_credit_seen),
+      .snap_ord_started(snap_ord_started),
+      .snap_fence(snap_fence),
+      .snap_resend(snap_resend),
       .m_end_valid(end_valid),
       .m_end_ready(end_ready),
       .m_end_index(end_index),
@@ -396,13 +432,17 @@ module bsr_req_tx #(
 
   bsr_req_tx_pay #(
       .PKT_W(PKT_W),
-      .AP_SEQ_W(AP_SEQ_W)
+      .AP_SEQ_W(AP_SEQ_W),
+      .PF_W(PF_W)
   ) u_pay (
       .clk(clk),
       .rst(rst),
       .s_pkt_valid(pkt_valid),
       .s_pkt_ready(pkt_ready),
       .s_pkt_data(pkt_data),
+      .s_prefetch_valid(prefetch_valid),
+      .s_prefetch_ready(prefetch_ready),
+      .s_prefetch_data(prefetch_data),
       .m_mchk_valid(m_mchk_valid),
       .m_mchk_ready(m_mchk_ready),
       .m_mchk_key(m_mchk_key),

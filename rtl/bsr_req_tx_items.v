@@ -4,7 +4,8 @@
 
 module bsr_req_tx_items #(
     parameter NUM_SESS = 16,
-    parameter SESS_W   = 4
+    parameter SESS_W = 4,
+    parameter PF_W = 245
 ) (
     input wire clk,
     input wire rst,
@@ -29,7 +30,7 @@ module bsr_req_tx_items #(
     input  wire              s_end_valid,
     output wire              s_end_ready,
     input  wire [SESS_W-1:0] s_end_index,
-    input  wire [       1:0] s_end_reason,
+    input  wire [       2:0] s_end_reason,
 
     // session snapshot
     output wire [    SESS_W-1:0] snap_index,
@@ -43,6 +44,9 @@ module bsr_req_tx_items #(
     input  wire [           7:0] snap_gen,
     input  wire                  snap_sent,
     input  wire                  snap_credit_seen,
+    input  wire [           4:0] snap_ord_started,
+    input  wire                  snap_fence,
+    input  wire                  snap_resend,
 
     // session create
     output reg                   create_valid,
@@ -63,6 +67,10 @@ module bsr_req_tx_items #(
     output reg [ `BSR_SSN_W-1:0] create_retired,
     output reg [ `BSR_PSN_W-1:0] create_una,
     output reg [            7:0] create_gen,
+    output reg [            4:0] create_max_ord,
+    output reg [            4:0] create_ord_started,
+    output reg [            4:0] create_ord_done,
+    output reg                   create_resend,
 
     // updates forwarded to a running session
     output reg                  fwd_prod_valid,
@@ -77,6 +85,8 @@ module bsr_req_tx_items #(
     output reg [`BSR_SSN_W-1:0] fwd_ssn,
     output reg [`BSR_LEN_W-1:0] fwd_offset,
     output reg [           7:0] fwd_gen,
+    output reg [           4:0] fwd_ord_done,
+    output reg                  fwd_resend,
 
     output reg              release_valid,
     output reg [SESS_W-1:0] release_index,
@@ -85,6 +95,11 @@ module bsr_req_tx_items #(
     output reg                   gen_wr_en,
     output reg [`BSR_SLOT_W-1:0] gen_wr_slot,
     output reg [            7:0] gen_wr_data,
+
+    // payload read of the first packet after a rewind
+    output reg             m_prefetch_valid,
+    input  wire            m_prefetch_ready,
+    output reg  [PF_W-1:0] m_prefetch_data,
 
     output wire                  m_sess_valid,
     input  wire                  m_sess_ready,
@@ -97,10 +112,11 @@ module bsr_req_tx_items #(
 );
 
   // session-end reasons from the segmenter
-  localparam [1:0] END_NORMAL = 2'd0;
-  localparam [1:0] END_BLOCK = 2'd1;
-  localparam [1:0] END_POOL = 2'd2;
-  localparam [1:0] END_FAIL = 2'd3;
+  localparam [2:0] END_NORMAL = 3'd0;
+  localparam [2:0] END_BLOCK = 3'd1;
+  localparam [2:0] END_POOL = 3'd2;
+  localparam [2:0] END_FAIL = 3'd3;
+  localparam [2:0] END_ORD = 3'd4;
 
   // session-end status toward the scheduler
   localparam [1:0] SESS_IDLE = 2'd0;
@@ -125,6 +141,11 @@ module bsr_req_tx_items #(
   localparam SL_RETIRED = 128;
   localparam SL_UNA = 152;
   localparam SL_BLOCKED = 176;
+  localparam SL_ORD_STARTED = 177;
+  localparam SL_ORD_DONE = 182;
+  localparam SL_ORD_WAIT = 187;
+  localparam SL_FENCE_WAIT = 188;
+  localparam SL_RESEND = 189;
   localparam SLICE_W = 256;
 
   // In host memory the slice keeps the SSN of the last WQE started and the
@@ -142,7 +163,8 @@ module bsr_req_tx_items #(
   localparam CF_SQ_BASE = 27;
   localparam CF_SQ_LOG = 91;
   localparam CF_WEIGHT = 96;
-  localparam CFG_W = 104;
+  localparam CF_MAX_ORD = 104;
+  localparam CFG_W = 109;
 
   localparam SLOT_W = `BSR_SLOT_W;
   localparam NUM_SLOTS = `BSR_NUM_SLOTS;
@@ -166,7 +188,7 @@ module bsr_req_tx_items #(
   reg [SLOT_W-1:0] x_slot_reg;
   reg [`BSR_CI_W-1:0] x_item_reg;
   reg [SESS_W-1:0] x_end_index_reg;
-  reg [1:0] x_end_reason_reg;
+  reg [2:0] x_end_reason_reg;
   reg [`BSR_QPN_W-1:0] x_pool_qpn_reg;
 
   reg fill_done_reg;
@@ -287,6 +309,46 @@ module bsr_req_tx_items #(
   wire [7:0] weight_used = (weight == 8'd0) ? 8'd1 : weight;
   wire [31:0] quantum_scaled = body[23:0] * weight_used;
 
+  // prefetch request for a rewind into a Send or Write
+  localparam PF_SLOT = 0;
+  localparam PF_GEN = 10;
+  localparam PF_QPN = 18;
+  localparam PF_PD = 34;
+  localparam PF_PSN = 58;
+  localparam PF_LADDR = 82;
+  localparam PF_LKEY = 146;
+  localparam PF_LEN = 178;
+  localparam PF_OFFSET = 210;
+  localparam PF_PMTU = 242;
+
+  wire [`BSR_WQE_OP_W-1:0] rew_op = body[`BSR_LB_REW_OPCODE];
+  wire rew_has_pay = rew_op == `BSR_WQE_SEND || rew_op == `BSR_WQE_SEND_IMM ||
+      rew_op == `BSR_WQE_WRITE || rew_op == `BSR_WQE_WRITE_IMM;
+  wire rew_left = body[`BSR_LB_REW_LEN] > body[`BSR_LB_REW_OFFSET];
+  wire rew_prefetch = x_state == `BSR_QPS_RTS && rew_has_pay && rew_left && m_prefetch_ready;
+
+  always @(*) begin
+    m_prefetch_data = {PF_W{1'b0}};
+    m_prefetch_data[PF_SLOT+:`BSR_SLOT_W] = x_slot_reg;
+    m_prefetch_data[PF_GEN+:GEN_W] = word_gen + 8'd1;
+    m_prefetch_data[PF_QPN+:`BSR_QPN_W] = x_qpn;
+    m_prefetch_data[PF_PD+:`BSR_PD_W] = cfg_rd_data[CF_PD+:24];
+    m_prefetch_data[PF_PSN+:`BSR_PSN_W] = body[`BSR_LB_REW_PSN];
+    m_prefetch_data[PF_LADDR+:`BSR_ADDR_W] = body[`BSR_LB_REW_LADDR];
+    m_prefetch_data[PF_LKEY+:`BSR_KEY_W] = body[`BSR_LB_REW_LKEY];
+    m_prefetch_data[PF_LEN+:`BSR_LEN_W] = body[`BSR_LB_REW_LEN];
+    m_prefetch_data[PF_OFFSET+:`BSR_LEN_W] = body[`BSR_LB_REW_OFFSET];
+    m_prefetch_data[PF_PMTU+:3] = cfg_rd_data[CF_PMTU+:3];
+  end
+
+  // outstanding Reads and Atomics after a credit
+  wire [4:0] max_ord = cfg_rd_data[CF_MAX_ORD+:5];
+  wire [4:0] max_ord_used = (max_ord == 5'd0) ? 5'd1 : max_ord;
+  wire [4:0] ord_done_credit = word[SL_ORD_DONE+:5] + body[`BSR_LB_CREDIT_ORD];
+  wire [4:0] ord_left = word[SL_ORD_STARTED+:5] - ord_done_credit;
+  wire ord_wake = word[SL_ORD_WAIT] &&
+      (word[SL_FENCE_WAIT] ? (ord_left == 5'd0) : (ord_left < max_ord_used));
+
   // session that holds the item's slot
   reg hit;
   reg [SESS_W-1:0] hit_index;
@@ -354,6 +416,10 @@ module bsr_req_tx_items #(
     create_retired = word[SL_RETIRED+:24];
     create_una = word[SL_UNA+:24];
     create_gen = word_gen;
+    create_max_ord = max_ord_used;
+    create_ord_started = word[SL_ORD_STARTED+:5];
+    create_ord_done = word[SL_ORD_DONE+:5];
+    create_resend = word[SL_RESEND];
     fwd_prod_valid = 1'b0;
     fwd_credit_valid = 1'b0;
     fwd_pos_valid = 1'b0;
@@ -366,6 +432,9 @@ module bsr_req_tx_items #(
     fwd_ssn = body[`BSR_LB_REW_SSN];
     fwd_offset = body[`BSR_LB_REW_OFFSET];
     fwd_gen = word_gen + 1'b1;
+    fwd_ord_done = ord_done_credit;
+    fwd_resend = 1'b0;
+    m_prefetch_valid = 1'b0;
     release_valid = 1'b0;
     release_index = x_end_index_reg;
     gen_wr_en = 1'b0;
@@ -388,12 +457,14 @@ module bsr_req_tx_items #(
           slice_wr_data = {{GEN_W{1'b0}}, s_fill_data[`BSR_CB_TX_SLICE]};
           slice_wr_data[SL_SSN+:24] = fill_ssn_next;
           slice_wr_data[SL_UNA+:24] = fill_una;
+          slice_wr_data[SL_RESEND] = 1'b0;
           cfg_wr_en = 1'b1;
           cfg_wr_data[CF_PMTU+:3] = s_fill_data[`BSR_CB_PMTU];
           cfg_wr_data[CF_PD+:24] = s_fill_data[`BSR_CB_PD];
           cfg_wr_data[CF_SQ_BASE+:64] = s_fill_data[`BSR_CB_SQ_BASE];
           cfg_wr_data[CF_SQ_LOG+:5] = s_fill_data[`BSR_CB_SQ_LOG];
           cfg_wr_data[CF_WEIGHT+:8] = s_fill_data[`BSR_CB_WEIGHT];
+          cfg_wr_data[CF_MAX_ORD+:5] = s_fill_data[`BSR_CB_MAX_ORD];
           gen_wr_en = 1'b1;
           gen_wr_data = {GEN_W{1'b0}};
           fill_done_next = s_fill_valid;
@@ -415,6 +486,7 @@ module bsr_req_tx_items #(
             END_BLOCK: end_status = snap_credit_seen ? SESS_MORE : SESS_BLOCKED;
             END_POOL: end_status = pool_in_ready ? SESS_BLOCKED : SESS_MORE;
             END_FAIL: end_status = SESS_IDLE;
+            END_ORD: end_status = snap_credit_seen ? SESS_MORE : SESS_BLOCKED;
             default: end_status = SESS_IDLE;
           endcase
           slice_wr_en = 1'b1;
@@ -424,7 +496,16 @@ module bsr_req_tx_items #(
           slice_wr_data[SL_NEW+:16] = snap_new;
           slice_wr_data[SL_OFFSET+:32] = snap_offset;
           slice_wr_data[SL_BLOCKED] = x_end_reason_reg == END_BLOCK && end_status == SESS_BLOCKED;
+          slice_wr_data[SL_ORD_STARTED+:5] = snap_ord_started;
+          slice_wr_data[SL_ORD_WAIT] = x_end_reason_reg == END_ORD && end_status == SESS_BLOCKED;
+          slice_wr_data[SL_FENCE_WAIT] = snap_fence;
+          slice_wr_data[SL_RESEND] = 1'b0;
           slice_wr_data[SLICE_W+:GEN_W] = snap_gen;
+          if (snap_resend) begin
+            slice_wr_data[SLICE_W+:GEN_W] = snap_gen + 8'd1;
+            gen_wr_en = 1'b1;
+            gen_wr_data = snap_gen + 8'd1;
+          end
           release_valid = 1'b1;
           sess_push = 1'b1;
           sess_qpn = snap_qpn;
@@ -447,9 +528,13 @@ module bsr_req_tx_items #(
               slice_wr_data[SL_RETIRED+:24] = body[`BSR_LB_CREDIT_SSN];
               slice_wr_data[SL_UNA+:24] = body[`BSR_LB_CREDIT_PSN];
               slice_wr_data[SL_BLOCKED] = 1'b0;
+              slice_wr_data[SL_ORD_DONE+:5] = ord_done_credit;
               fwd_credit_valid = hit;
               pin_push = 1'b1;
-              if (!hit && word[SL_BLOCKED]) begin
+              if (ord_wake) begin
+                slice_wr_data[SL_ORD_WAIT] = 1'b0;
+              end
+              if (!hit && (word[SL_BLOCKED] || ord_wake)) begin
                 sess_push   = 1'b1;
                 sess_status = SESS_WAKE;
               end
@@ -461,10 +546,13 @@ module bsr_req_tx_items #(
               slice_wr_data[SL_SSN+:24] = body[`BSR_LB_REW_SSN];
               slice_wr_data[SL_TX+:16] = body[`BSR_LB_REW_SQ_IDX];
               slice_wr_data[SL_OFFSET+:32] = body[`BSR_LB_REW_OFFSET];
+              slice_wr_data[SL_RESEND] = rew_prefetch && !hit;
               slice_wr_data[SLICE_W+:GEN_W] = word_gen + 1'b1;
               gen_wr_en = 1'b1;
               fwd_pos_valid = hit;
-              pin_push = 1'b1;
+              fwd_resend = rew_prefetch;
+              m_prefetch_valid = rew_prefetch;
+              pin_push = !rew_prefetch;
               if (!hit) begin
                 sess_push   = 1'b1;
                 sess_status = SESS_WAKE;
@@ -483,6 +571,7 @@ module bsr_req_tx_items #(
                 slice_wr_data[SL_SSN+:24] = body[`BSR_LB_ADV_SSN];
                 slice_wr_data[SL_TX+:16] = body[`BSR_LB_ADV_SQ_IDX];
                 slice_wr_data[SL_OFFSET+:32] = {`BSR_LEN_W{1'b0}};
+                slice_wr_data[SL_RESEND] = 1'b0;
                 slice_wr_data[SLICE_W+:GEN_W] = word_gen + 1'b1;
                 gen_wr_en = 1'b1;
                 fwd_pos_valid = hit;
@@ -493,11 +582,19 @@ module bsr_req_tx_items #(
               if (x_state == `BSR_QPS_RTS) begin
                 slice_wr_en = 1'b1;
                 slice_wr_data[SL_BLOCKED] = 1'b0;
+                slice_wr_data[SL_ORD_WAIT] = 1'b0;
+                slice_wr_data[SL_RESEND] = 1'b0;
                 create_valid = 1'b1;
               end else begin
                 sess_push = 1'b1;
                 sess_status = SESS_IDLE;
                 pin_push = 1'b1;
+                if (word[SL_RESEND]) begin
+                  slice_wr_en = 1'b1;
+                  slice_wr_data[SL_RESEND] = 1'b0;
+                  slice_wr_data[SLICE_W+:GEN_W] = word_gen + 1'b1;
+                  gen_wr_en = 1'b1;
+                end
               end
             end
 
@@ -589,7 +686,7 @@ module bsr_req_tx_items #(
   );
 
   // Room in the output FIFOs is checked when an operation is taken.
-  wire unused_ok = &{1'b0, sess_in_ready, pin_in_ready, body[127:112], pool_fifo_count, s_fill_data,
+  wire unused_ok = &{1'b0, sess_in_ready, pin_in_ready, body[255:244], pool_fifo_count, s_fill_data,
       x_item_reg[`BSR_CI_W-1:`BSR_LI_BODY_W], 1'b0};
 
   always @(posedge clk) begin

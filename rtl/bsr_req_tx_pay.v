@@ -3,8 +3,9 @@
 `include "bsr_defs.vh"
 
 module bsr_req_tx_pay #(
-    parameter PKT_W = 562,
-    parameter AP_SEQ_W = 10
+    parameter PKT_W = 566,
+    parameter AP_SEQ_W = 10,
+    parameter PF_W = 245
 ) (
     input wire clk,
     input wire rst,
@@ -12,6 +13,10 @@ module bsr_req_tx_pay #(
     input  wire             s_pkt_valid,
     output wire             s_pkt_ready,
     input  wire [PKT_W-1:0] s_pkt_data,
+
+    input  wire            s_prefetch_valid,
+    output wire            s_prefetch_ready,
+    input  wire [PF_W-1:0] s_prefetch_data,
 
     output wire                   m_mchk_valid,
     input  wire                   m_mchk_ready,
@@ -82,6 +87,10 @@ module bsr_req_tx_pay #(
   localparam PK_LKEY = 95;
   localparam PK_PD = 127;
   localparam PK_PH = 151;
+  localparam PK_RESEND = 562;
+  localparam PK_PF = 563;
+  localparam PK_PF_INDEX = 564;
+
 
   // descriptor RAM word
   localparam DE_SLOT = `BSR_PH_W;
@@ -111,11 +120,89 @@ module bsr_req_tx_pay #(
 
   integer i;
 
+  // resend prefetch
+  wire pf_valid;
+  wire pf_ready;
+  wire [PKT_W-1:0] pf_record;
+  wire cand_valid;
+  wire patch_go;
+  wire [DQ_W-1:0] patch_desc;
+  wire [16:0] patch_payoff;
+  wire issue_valid;
+  wire [1:0] issue_index;
+  wire [DQ_W-1:0] dq_wr;
+  wire [16:0] issue_payoff;
+  wire [DQ_W-1:0] dq_rd;
+  wire head_pending;
+  wire head_kill;
+  wire head_drop;
+  wire [PKT_W-1:0] pkt;
+  wire [`BSR_ADDR_W-1:0] va;
+  wire [12:0] pay_len;
+
+  bsr_req_tx_prefetch #(
+      .PKT_W(PKT_W),
+      .PF_W (PF_W),
+      .DQ_W (DQ_W)
+  ) u_prefetch (
+      .clk(clk),
+      .rst(rst),
+      .s_prefetch_valid(s_prefetch_valid),
+      .s_prefetch_ready(s_prefetch_ready),
+      .s_prefetch_data(s_prefetch_data),
+      .gen_wr_en(gen_wr_en),
+      .gen_wr_slot(gen_wr_slot),
+      .m_pkt_valid(pf_valid),
+      .m_pkt_ready(pf_ready),
+      .m_pkt_data(pf_record),
+      .cand_valid(cand_valid),
+      .cand_slot(pkt[PK_SLOT+:`BSR_SLOT_W]),
+      .cand_gen(pkt[PK_GEN+:8]),
+      .cand_va(va),
+      .cand_len(pay_len),
+      .cand_lkey(pkt[PK_LKEY+:`BSR_KEY_W]),
+      .cand_pd(pkt[PK_PD+:`BSR_PD_W]),
+      .cand_err(pkt[PK_ERR]),
+      .patch_go(patch_go),
+      .patch_desc(patch_desc),
+      .patch_payoff(patch_payoff),
+      .issue_valid(issue_valid),
+      .issue_index(issue_index),
+      .issue_desc(dq_wr),
+      .issue_payoff(issue_payoff),
+      .head_desc(dq_rd),
+      .head_pending(head_pending),
+      .head_kill(head_kill),
+      .head_drop(head_drop)
+  );
+
+  // Prefetches go ahead of the segmenter's packets. Keep the choice while the
+  // split stage refuses it, so the offered record stays stable.
+  wire split_ready;
+  reg in_hold_reg;
+  reg in_hold_pf_reg;
+  wire in_pf = in_hold_reg ? in_hold_pf_reg : pf_valid;
+  wire in_valid = pf_valid || s_pkt_valid;
+  wire [PKT_W-1:0] in_pkt = in_pf ? pf_record : s_pkt_data;
+
+  assign pf_ready = split_ready && in_pf;
+  assign s_pkt_ready = split_ready && !in_pf;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      in_hold_reg <= 1'b0;
+      in_hold_pf_reg <= 1'b0;
+    end else begin
+      in_hold_reg <= in_valid && !split_ready;
+      in_hold_pf_reg <= in_pf;
+    end
+  end
+
   // split each packet into pieces at the 4 KB boundary
-  wire [`BSR_PH_W-1:0] in_header = s_pkt_data[PK_PH+:`BSR_PH_W];
+  wire [`BSR_PH_W-1:0] in_header = in_pkt[PK_PH+:`BSR_PH_W];
   wire [12:0] in_len = in_header[`BSR_PH_PAYLEN];
-  wire [`BSR_ADDR_W-1:0] in_va = s_pkt_data[PK_LADDR+:`BSR_ADDR_W];
-  wire in_has_pay = !s_pkt_data[PK_MARKER] && in_len != 13'd0;
+  wire [`BSR_ADDR_W-1:0] in_va = in_pkt[PK_LADDR+:`BSR_ADDR_W];
+  wire in_has_pay = !in_pkt[PK_MARKER] && in_len != 13'd0;
   wire [12:0] in_to_page = 13'd4096 - {1'b0, in_va[11:0]};
   wire in_two = in_has_pay && in_len > in_to_page;
   wire [13:0] in_span = {{(14 - BEAT_LOG2) {1'b0}}, in_va[BEAT_LOG2-1:0]} + {1'b0, in_len} +
@@ -133,23 +220,23 @@ module bsr_req_tx_pay #(
   ) u_split (
       .clk(clk),
       .rst(rst),
-      .s_valid(s_pkt_valid),
-      .s_ready(s_pkt_ready),
-      .s_data({in_has_pay, in_two, in_beats, in_first_beats, in_to_page, s_pkt_data}),
+      .s_valid(in_valid),
+      .s_ready(split_ready),
+      .s_data({in_has_pay, in_two, in_beats, in_first_beats, in_to_page, in_pkt}),
       .m_valid(i0_valid),
       .m_ready(i0_ready),
       .m_data(i0_data)
   );
 
-  wire [PKT_W-1:0] pkt = i0_data[PKT_W-1:0];
+  assign pkt = i0_data[PKT_W-1:0];
   wire [12:0] to_page = i0_data[PKT_W+:13];
   wire [BEATS_W-1:0] first_beats = i0_data[PKT_W+13+:BEATS_W];
   wire [BEATS_W-1:0] beats = i0_data[PKT_W+13+BEATS_W+:BEATS_W];
   wire two = i0_data[PKT_W+13+2*BEATS_W];
   wire has_pay = i0_data[PKT_W+13+2*BEATS_W+1];
   wire [`BSR_PH_W-1:0] header = pkt[PK_PH+:`BSR_PH_W];
-  wire [12:0] pay_len = header[`BSR_PH_PAYLEN];
-  wire [`BSR_ADDR_W-1:0] va = pkt[PK_LADDR+:`BSR_ADDR_W];
+  assign pay_len = header[`BSR_PH_PAYLEN];
+  assign va = pkt[PK_LADDR+:`BSR_ADDR_W];
   wire [12:0] first_len = two ? to_page : pay_len;
   wire [`BSR_WIRE_QPN_W-1:0] header_qpn = header[`BSR_PH_QPN];
 
@@ -184,15 +271,24 @@ module bsr_req_tx_pay #(
     end
   end
 
+  // a resend candidate fills the descriptor its prefetch holds
+  wire i0_pf = pkt[PK_PF];
+  assign cand_valid = i0_valid && !second_reg && pkt[PK_RESEND];
+
   wire mchk_in_ready;
   wire dq_room = dq_count_reg != DQ_DEPTH[DQ_W:0];
   wire ring_room = ring_free_reg >= {{(RING_W + 1 - BEATS_W) {1'b0}}, beats};
-  wire first_go = i0_valid && !second_reg && dq_room && ring_room &&
+  wire first_go = i0_valid && !second_reg && !patch_go && dq_room && ring_room &&
       (!has_pay || (tag_avail && mchk_in_ready));
+
+  assign issue_valid = first_go && i0_pf;
+  assign issue_index = pkt[PK_PF_INDEX+:2];
+  assign dq_wr = dq_wr_reg;
+  assign dq_rd = dq_rd_reg;
   wire second_go = i0_valid && second_reg && tag_avail && mchk_in_ready;
   wire tag_take = (first_go && has_pay) || second_go;
 
-  assign i0_ready = (first_go && !two) || second_go;
+  assign i0_ready = patch_go || (first_go && !two) || second_go;
 
   // piece check requests
   wire [MCHK_W-1:0] mchk_in = second_reg ?
@@ -293,13 +389,15 @@ module bsr_req_tx_pay #(
 
   // descriptor RAM
   wire [`BSR_BUF_AW:0] payoff = {1'b0, ring_wr_reg, va[BEAT_LOG2-1:0]};
+
+  assign issue_payoff = payoff[16:0];
   reg [DESC_W-1:0] desc_in;
   always @(*) begin
     desc_in = {DESC_W{1'b0}};
     desc_in[`BSR_PH_W-1:0] = header;
-    desc_in[`BSR_PH_PAYOFF] = payoff[16:0];
+    desc_in[`BSR_PH_PAYOFF] = patch_go ? patch_payoff : payoff[16:0];
     desc_in[DE_SLOT+:`BSR_SLOT_W] = pkt[PK_SLOT+:`BSR_SLOT_W];
-    desc_in[DE_PIN_REL] = pkt[PK_PIN_REL];
+    desc_in[DE_PIN_REL] = pkt[PK_PIN_REL] || patch_go;
     desc_in[DE_GEN+:8] = pkt[PK_GEN+:8];
     desc_in[DE_AP_SEQ+:AP_SEQ_W] = pkt[PK_AP_SEQ+:AP_SEQ_W];
     desc_in[DE_MARKER] = pkt[PK_MARKER];
@@ -312,6 +410,8 @@ module bsr_req_tx_pay #(
   reg h2_valid_reg;
   reg h1_err_reg;
   reg h2_err_reg;
+  reg h1_kill_reg;
+  reg h2_kill_reg;
   reg [BEATS_W-1:0] h1_beats_reg;
   reg [BEATS_W-1:0] h2_beats_reg;
   reg [DESC_W-1:0] h2_desc_reg;
@@ -321,7 +421,8 @@ module bsr_req_tx_pay #(
   wire [2:0] head_inflight = {2'd0, h1_valid_reg} + {2'd0, h2_valid_reg};
   wire head_room = (out_count + head_inflight < OUT_DEPTH) &&
       (pinq_count + head_inflight < PINQ_DEPTH);
-  wire head_go = dq_count_reg != {(DQ_W + 1) {1'b0}} && pieces_reg[dq_rd_reg] == 2'd0 && head_room;
+  wire head_any = dq_count_reg != {(DQ_W + 1) {1'b0}};
+  wire head_go = head_any && pieces_reg[dq_rd_reg] == 2'd0 && !head_pending && head_room;
 
   bsr_ram_1r1w #(
       .DEPTH(DQ_DEPTH),
@@ -329,8 +430,8 @@ module bsr_req_tx_pay #(
   ) u_desc_ram (
       .clk(clk),
       .rst(rst),
-      .wr_en(first_go),
-      .wr_addr(dq_wr_reg),
+      .wr_en(first_go || patch_go),
+      .wr_addr(patch_go ? patch_desc : dq_wr_reg),
       .wr_data(desc_in),
       .rd_en(head_go),
       .rd_addr(dq_rd_reg),
@@ -353,7 +454,7 @@ module bsr_req_tx_pay #(
 
   // voided packets of a rewound QP and pin markers never reach encapsulation
   wire h2_marker = h2_desc_reg[DE_MARKER];
-  wire h2_void = !h2_marker && gen_rd_data != h2_desc_reg[DE_GEN+:8];
+  wire h2_void = !h2_marker && (gen_rd_data != h2_desc_reg[DE_GEN+:8] || h2_kill_reg);
   wire out_push = h2_valid_reg && !h2_marker;
   wire pin_push = h2_valid_reg && h2_desc_reg[DE_PIN_REL] && (h2_marker || h2_void || h2_err_reg);
 
@@ -459,7 +560,14 @@ module bsr_req_tx_pay #(
   );
 
   assign m_pin_valid = pinq_valid && !pin_wait[CNT_W-1];
-  assign m_pin_slot  = pinq_data[CNT_W+:`BSR_SLOT_W];
+  assign m_pin_slot = pinq_data[CNT_W+:`BSR_SLOT_W];
+
+  // A prefetched descriptor that waits at the head for its header while the
+  // input waits for ring or queue room, with nothing after the head left to
+  // free space, is dropped to avoid a deadlock. The resend then reads its
+  // payload again.
+  assign head_drop = head_any && head_pending && i0_valid && !second_reg && !patch_go &&
+      !(dq_room && ring_room) && !h1_valid_reg && !h2_valid_reg && !out_valid && !done_valid;
 
   // ring space
   wire [BEATS_W-1:0] alloc_beats = first_go ? beats : {BEATS_W{1'b0}};
@@ -504,6 +612,7 @@ module bsr_req_tx_pay #(
       if (second_go) begin
         second_reg <= 1'b0;
       end
+
       ring_free_reg <= ring_free_next;
 
       // pieces finish by error or by their last beat
@@ -574,6 +683,8 @@ module bsr_req_tx_pay #(
       tag_beat_reg[data_tag] <= data_beat + 1'b1;
     end
     h1_err_reg   <= err_reg[dq_rd_reg];
+    h1_kill_reg  <= head_kill;
+    h2_kill_reg  <= h1_kill_reg;
     h1_beats_reg <= beats_reg[dq_rd_reg];
     h2_err_reg   <= h1_err_reg;
     h2_beats_reg <= h1_beats_reg;

@@ -5,7 +5,7 @@
 module bsr_req_tx_sess #(
     parameter NUM_SESS = 16,
     parameter SESS_W = 4,
-    parameter PKT_W = 562,
+    parameter PKT_W = 566,
     parameter AP_SEQ_W = 10
 ) (
     input wire clk,
@@ -33,6 +33,10 @@ module bsr_req_tx_sess #(
     input wire [ `BSR_SSN_W-1:0] create_retired,
     input wire [ `BSR_PSN_W-1:0] create_una,
     input wire [            7:0] create_gen,
+    input wire [            4:0] create_max_ord,
+    input wire [            4:0] create_ord_started,
+    input wire [            4:0] create_ord_done,
+    input wire                   create_resend,
 
     input wire                  fwd_prod_valid,
     input wire                  fwd_credit_valid,
@@ -46,6 +50,8 @@ module bsr_req_tx_sess #(
     input wire [`BSR_SSN_W-1:0] fwd_ssn,
     input wire [`BSR_LEN_W-1:0] fwd_offset,
     input wire [           7:0] fwd_gen,
+    input wire [           4:0] fwd_ord_done,
+    input wire                  fwd_resend,
 
     input wire              release_valid,
     input wire [SESS_W-1:0] release_index,
@@ -61,11 +67,14 @@ module bsr_req_tx_sess #(
     output wire [           7:0] snap_gen,
     output wire                  snap_sent,
     output wire                  snap_credit_seen,
+    output wire [           4:0] snap_ord_started,
+    output wire                  snap_fence,
+    output wire                  snap_resend,
 
     output wire              m_end_valid,
     input  wire              m_end_ready,
     output wire [SESS_W-1:0] m_end_index,
-    output wire [       1:0] m_end_reason,
+    output wire [       2:0] m_end_reason,
 
     // WQE fetch
     output wire [            NUM_SESS-1:0] fetch_want,
@@ -98,10 +107,11 @@ module bsr_req_tx_sess #(
 );
 
   // session-end reasons
-  localparam [1:0] END_NORMAL = 2'd0;
-  localparam [1:0] END_BLOCK = 2'd1;
-  localparam [1:0] END_POOL = 2'd2;
-  localparam [1:0] END_FAIL = 2'd3;
+  localparam [2:0] END_NORMAL = 3'd0;
+  localparam [2:0] END_BLOCK = 3'd1;
+  localparam [2:0] END_POOL = 3'd2;
+  localparam [2:0] END_FAIL = 3'd3;
+  localparam [2:0] END_ORD = 3'd4;
 
   localparam IDX_W = `BSR_IDX_W;
   localparam PSN_W = `BSR_PSN_W;
@@ -109,8 +119,6 @@ module bsr_req_tx_sess #(
   localparam ADDR_W = `BSR_ADDR_W;
   localparam CREDIT_W = `BSR_REC_W + 1;
   localparam [CREDIT_W-1:0] CREDIT_INIT = `BSR_NUM_REC;
-  localparam [33:0] PACKET_COST = 34'd64;
-  localparam [PSN_W-1:0] PSN_ONE = 1;
   localparam PKT_DEPTH = 4;
   localparam AP_DEPTH = 4;
   localparam [2:0] BUF_WQES = 3'd4;
@@ -143,7 +151,12 @@ module bsr_req_tx_sess #(
   reg [`BSR_SSN_W-1:0] ssn_reg[0:NUM_SESS-1];
   reg [7:0] gen_reg[0:NUM_SESS-1];
   reg end_sent_reg[0:NUM_SESS-1];
-  reg [1:0] end_reason_reg[0:NUM_SESS-1];
+  reg [2:0] end_reason_reg[0:NUM_SESS-1];
+  reg end_fence_reg[0:NUM_SESS-1];
+  reg resend_reg[0:NUM_SESS-1];
+  reg [4:0] ord_started_reg[0:NUM_SESS-1];
+  reg [4:0] ord_done_reg[0:NUM_SESS-1];
+  reg [4:0] max_ord_reg[0:NUM_SESS-1];
 
   reg [CREDIT_W-1:0] credits_reg;
   reg [AP_SEQ_W-1:0] ap_seq_reg;
@@ -159,6 +172,9 @@ module bsr_req_tx_sess #(
   assign snap_gen = gen_reg[snap_index];
   assign snap_sent = sent_reg[snap_index];
   assign snap_credit_seen = credit_seen_reg[snap_index];
+  assign snap_ord_started = ord_started_reg[snap_index];
+  assign snap_fence = end_fence_reg[snap_index];
+  assign snap_resend = resend_reg[snap_index];
 
   // sessions ready for the segmenter or for a fetch
   reg [NUM_SESS-1:0] pick_want;
@@ -214,6 +230,9 @@ module bsr_req_tx_sess #(
 
   // S1: read the current WQE
   reg s1_valid_reg;
+  reg s2_valid_reg;
+  reg s3_valid_reg;
+  reg s4_valid_reg;
   reg [SESS_W-1:0] s1_index_reg;
   wire [IDX_W-1:0] s1_tx = tx_reg[s1_index_reg];
   wire [511:0] wqe_even;
@@ -247,269 +266,87 @@ module bsr_req_tx_sess #(
       .rd_data(wqe_odd)
   );
 
-  // S2 registers: session snapshot
-  reg s2_valid_reg;
-  reg [SESS_W-1:0] s2_index_reg;
-  reg s2_idle_reg;
-  reg s2_fail_reg;
-  reg s2_sent_reg;
-  reg [`BSR_QPN_W-1:0] s2_qpn_reg;
-  reg [`BSR_SLOT_W-1:0] s2_slot_reg;
-  reg [2:0] s2_pmtu_reg;
-  reg [`BSR_PD_W-1:0] s2_pd_reg;
-  reg [33:0] s2_quantum_reg;
-  reg [IDX_W-1:0] s2_prod_reg;
-  reg [`BSR_SSN_W-1:0] s2_retired_reg;
-  reg [PSN_W-1:0] s2_una_reg;
-  reg [IDX_W-1:0] s2_tx_reg;
-  reg [IDX_W-1:0] s2_new_reg;
-  reg [LEN_W-1:0] s2_offset_reg;
-  reg [PSN_W-1:0] s2_psn_reg;
-  reg [`BSR_SSN_W-1:0] s2_ssn_reg;
-  reg [7:0] s2_gen_reg;
+  // S2 to S4: segmenter datapath
+  wire [SESS_W-1:0] s4_index_reg;
+  wire s4_idle_reg;
+  wire s4_fail_reg;
+  wire s4_sent_reg;
+  wire s4_resend_reg;
+  wire [IDX_W-1:0] s4_tx_next_reg;
+  wire s4_last_wqe_reg;
+  wire [PSN_W-1:0] s4_psn_next_reg;
+  wire [`BSR_SSN_W-1:0] s4_ssn_next_reg;
+  wire [7:0] s4_gen_reg;
+  wire s4_new_reg;
+  wire s4_last_reg;
+  wire s4_ord_op_reg;
+  wire s4_fence_reg;
+  wire s4_block_reg;
+  wire s4_ord_block_reg;
+  wire [LEN_W-1:0] s4_offset_next_reg;
+  wire [33:0] s4_quantum_reg;
+  wire [PKT_W-1:0] pkt_record;
+  wire [`BSR_AP_W-1:0] ap_record;
 
-  always @(posedge clk) begin
-    s2_index_reg <= s1_index_reg;
-    s2_idle_reg <= buf_count_reg[s1_index_reg] == 3'd0;
-    s2_fail_reg <= fetch_fail_reg[s1_index_reg];
-    s2_sent_reg <= sent_reg[s1_index_reg];
-    s2_qpn_reg <= qpn_reg[s1_index_reg];
-    s2_slot_reg <= slot_reg[s1_index_reg];
-    s2_pmtu_reg <= pmtu_reg[s1_index_reg];
-    s2_pd_reg <= pd_reg[s1_index_reg];
-    s2_quantum_reg <= quantum_reg[s1_index_reg];
-    s2_prod_reg <= prod_reg[s1_index_reg];
-    s2_retired_reg <= retired_reg[s1_index_reg];
-    s2_una_reg <= una_reg[s1_index_reg];
-    s2_tx_reg <= s1_tx;
-    s2_new_reg <= new_reg[s1_index_reg];
-    s2_offset_reg <= offset_reg[s1_index_reg];
-    s2_psn_reg <= psn_reg[s1_index_reg];
-    s2_ssn_reg <= ssn_reg[s1_index_reg];
-    s2_gen_reg <= gen_reg[s1_index_reg];
-  end
+  reg send_marker;
+  reg session_last;
+  wire [AP_SEQ_W-1:0] ap_seq_next;
 
-  // S2: decode the WQE, first subtractions
-  wire [511:0] wqe = s2_tx_reg[0] ? wqe_odd : wqe_even;
-  wire [LEN_W-1:0] w_len = wqe[`BSR_SWQE_LEN];
-
-  reg [12:0] pmtu_bytes;
-  reg [3:0] pmtu_shift;
-  always @(*) begin
-    case (s2_pmtu_reg)
-      `BSR_PMTU_512: begin
-        pmtu_bytes = 13'd512;
-        pmtu_shift = 4'd9;
-      end
-      `BSR_PMTU_1024: begin
-        pmtu_bytes = 13'd1024;
-        pmtu_shift = 4'd10;
-      end
-      `BSR_PMTU_2048: begin
-        pmtu_bytes = 13'd2048;
-        pmtu_shift = 4'd11;
-      end
-      `BSR_PMTU_4096: begin
-        pmtu_bytes = 13'd4096;
-        pmtu_shift = 4'd12;
-      end
-      default: begin
-        pmtu_bytes = 13'd256;
-        pmtu_shift = 4'd8;
-      end
-    endcase
-  end
-
-  reg s3_valid_reg;
-  reg [SESS_W-1:0] s3_index_reg;
-  reg s3_idle_reg;
-  reg s3_fail_reg;
-  reg s3_sent_reg;
-  reg [`BSR_QPN_W-1:0] s3_qpn_reg;
-  reg [`BSR_SLOT_W-1:0] s3_slot_reg;
-  reg [`BSR_PD_W-1:0] s3_pd_reg;
-  reg [IDX_W-1:0] s3_tx_reg;
-  reg [IDX_W-1:0] s3_tx_next_reg;
-  reg [IDX_W-1:0] s3_prod_reg;
-  reg [PSN_W-1:0] s3_psn_reg;
-  reg [`BSR_SSN_W-1:0] s3_ssn_reg;
-  reg [`BSR_SSN_W-1:0] s3_ssn_next_reg;
-  reg [7:0] s3_gen_reg;
-  reg [511:0] s3_wqe_reg;
-  reg [12:0] s3_pmtu_bytes_reg;
-  reg [3:0] s3_pmtu_shift_reg;
-  reg s3_new_reg;
-  reg s3_first_reg;
-  reg [LEN_W-1:0] s3_rem_reg;
-  reg [LEN_W-1:0] s3_rem_m1_reg;
-  reg [PSN_W-1:0] s3_psn_gap_reg;
-  reg [`BSR_SSN_W-1:0] s3_unacked_reg;
-  reg [LEN_W-1:0] s3_offset_reg;
-  reg [LEN_W-1:0] s3_offset_next_reg;
-  reg [33:0] s3_quantum_reg;
-
-  always @(posedge clk) begin
-    s3_index_reg <= s2_index_reg;
-    s3_idle_reg <= s2_idle_reg;
-    s3_fail_reg <= s2_fail_reg;
-    s3_sent_reg <= s2_sent_reg;
-    s3_qpn_reg <= s2_qpn_reg;
-    s3_slot_reg <= s2_slot_reg;
-    s3_pd_reg <= s2_pd_reg;
-    s3_tx_reg <= s2_tx_reg;
-    s3_tx_next_reg <= s2_tx_reg + 1'b1;
-    s3_prod_reg <= s2_prod_reg;
-    s3_psn_reg <= s2_psn_reg;
-    s3_ssn_reg <= s2_ssn_reg;
-    s3_ssn_next_reg <= s2_ssn_reg + 1'b1;
-    s3_gen_reg <= s2_gen_reg;
-    s3_wqe_reg <= wqe;
-    s3_pmtu_bytes_reg <= pmtu_bytes;
-    s3_pmtu_shift_reg <= pmtu_shift;
-    s3_new_reg <= s2_tx_reg == s2_new_reg;
-    s3_first_reg <= s2_offset_reg == {LEN_W{1'b0}};
-    s3_rem_reg <= w_len - s2_offset_reg;
-    s3_rem_m1_reg <= w_len + ~s2_offset_reg;
-    s3_psn_gap_reg <= s2_psn_reg - s2_una_reg;
-    s3_unacked_reg <= s2_ssn_reg + ~s2_retired_reg;
-    s3_offset_reg <= s2_offset_reg;
-    s3_offset_next_reg <= s2_offset_reg + {19'd0, pmtu_bytes};
-    s3_quantum_reg <= s2_quantum_reg - PACKET_COST;
-  end
-
-  // S3: packet length, PSNs and the checks for a new WQE
-  wire [`BSR_WQE_OP_W-1:0] op = s3_wqe_reg[`BSR_SWQE_OPCODE];
-  wire [LEN_W-1:0] len = s3_wqe_reg[`BSR_SWQE_LEN];
-  wire [ADDR_W-1:0] laddr = s3_wqe_reg[`BSR_SWQE_LADDR];
-  wire [ADDR_W-1:0] raddr = s3_wqe_reg[`BSR_SWQE_RADDR];
-  wire is_send = op == `BSR_WQE_SEND || op == `BSR_WQE_SEND_IMM;
-  wire is_write = op == `BSR_WQE_WRITE || op == `BSR_WQE_WRITE_IMM;
-  wire is_read = op == `BSR_WQE_READ;
-  wire is_atomic = op == `BSR_WQE_CMP_SWAP || op == `BSR_WQE_FETCH_ADD;
-  wire has_imm = op == `BSR_WQE_SEND_IMM || op == `BSR_WQE_WRITE_IMM;
-  wire bad_op = !is_send && !is_write && !is_read && !is_atomic;
-  wire rem_zero = s3_rem_reg == {LEN_W{1'b0}};
-  wire [LEN_W-1:0] segs_m1 = rem_zero ? {LEN_W{1'b0}} : (s3_rem_m1_reg >> s3_pmtu_shift_reg);
-  wire single = segs_m1 == {LEN_W{1'b0}};
-  wire last = single || is_read || is_atomic;
-  wire [12:0] pay_len = (is_read || is_atomic) ? 13'd0 :
-      (single ? s3_rem_reg[12:0] : s3_pmtu_bytes_reg);
-  wire [PSN_W-1:0] psn_span = is_atomic ? {PSN_W{1'b0}} : segs_m1[PSN_W-1:0];
-  wire [LEN_W-1:0] window = {8'd0, s3_psn_gap_reg} + (is_atomic ? {LEN_W{1'b0}} : segs_m1);
-  wire len_big = len[31] && (|len[30:0]);
-  wire window_block = (|window[31:23]) || len_big;
-  wire cap_block = s3_unacked_reg >= {8'd0, cfg_rec_cap};
-
-  // Add the offset to the buffer addresses here rather than with the WQE
-  // select, and pick the upper word by the carry.
-  wire [32:0] laddr_low = {1'b0, laddr[31:0]} + {1'b0, s3_offset_reg};
-  wire [32:0] raddr_low = {1'b0, raddr[31:0]} + {1'b0, s3_offset_reg};
-  wire [31:0] laddr_high_up = laddr[63:32] + 32'd1;
-  wire [31:0] raddr_high_up = raddr[63:32] + 32'd1;
-
-  reg [7:0] opcode;
-  always @(*) begin
-    case (op)
-      `BSR_WQE_READ: opcode = `BSR_OP_READ_REQ;
-      `BSR_WQE_CMP_SWAP: opcode = `BSR_OP_CMP_SWAP;
-      `BSR_WQE_FETCH_ADD: opcode = `BSR_OP_FETCH_ADD;
-      `BSR_WQE_WRITE, `BSR_WQE_WRITE_IMM: begin
-        if (s3_first_reg && last) begin
-          opcode = has_imm ? `BSR_OP_WRITE_ONLY_IMM : `BSR_OP_WRITE_ONLY;
-        end else if (s3_first_reg) begin
-          opcode = `BSR_OP_WRITE_FIRST;
-        end else if (last) begin
-          opcode = has_imm ? `BSR_OP_WRITE_LAST_IMM : `BSR_OP_WRITE_LAST;
-        end else begin
-          opcode = `BSR_OP_WRITE_MIDDLE;
-        end
-      end
-      default: begin
-        if (s3_first_reg && last) begin
-          opcode = has_imm ? `BSR_OP_SEND_ONLY_IMM : `BSR_OP_SEND_ONLY;
-        end else if (s3_first_reg) begin
-          opcode = `BSR_OP_SEND_FIRST;
-        end else if (last) begin
-          opcode = has_imm ? `BSR_OP_SEND_LAST_IMM : `BSR_OP_SEND_LAST;
-        end else begin
-          opcode = `BSR_OP_SEND_MIDDLE;
-        end
-      end
-    endcase
-  end
-
-  reg s4_valid_reg;
-  reg [SESS_W-1:0] s4_index_reg;
-  reg s4_idle_reg;
-  reg s4_fail_reg;
-  reg s4_sent_reg;
-  reg [`BSR_QPN_W-1:0] s4_qpn_reg;
-  reg [`BSR_SLOT_W-1:0] s4_slot_reg;
-  reg [`BSR_PD_W-1:0] s4_pd_reg;
-  reg [IDX_W-1:0] s4_tx_reg;
-  reg [IDX_W-1:0] s4_tx_next_reg;
-  reg s4_last_wqe_reg;
-  reg [PSN_W-1:0] s4_psn_reg;
-  reg [PSN_W-1:0] s4_psn_next_reg;
-  reg [PSN_W-1:0] s4_psn_last_reg;
-  reg [`BSR_SSN_W-1:0] s4_ssn_reg;
-  reg [`BSR_SSN_W-1:0] s4_ssn_next_reg;
-  reg [7:0] s4_gen_reg;
-  reg [511:0] s4_wqe_reg;
-  reg s4_new_reg;
-  reg s4_first_reg;
-  reg s4_last_reg;
-  reg s4_is_send_reg;
-  reg s4_is_write_reg;
-  reg s4_is_read_reg;
-  reg s4_is_atomic_reg;
-  reg s4_has_imm_reg;
-  reg s4_bad_op_reg;
-  reg s4_block_reg;
-  reg [7:0] s4_opcode_reg;
-  reg [12:0] s4_pay_len_reg;
-  reg [LEN_W-1:0] s4_rem_reg;
-  reg [ADDR_W-1:0] s4_laddr_reg;
-  reg [ADDR_W-1:0] s4_raddr_reg;
-  reg [LEN_W-1:0] s4_offset_next_reg;
-  reg [33:0] s4_quantum_reg;
-
-  always @(posedge clk) begin
-    s4_index_reg <= s3_index_reg;
-    s4_idle_reg <= s3_idle_reg;
-    s4_fail_reg <= s3_fail_reg;
-    s4_sent_reg <= s3_sent_reg;
-    s4_qpn_reg <= s3_qpn_reg;
-    s4_slot_reg <= s3_slot_reg;
-    s4_pd_reg <= s3_pd_reg;
-    s4_tx_reg <= s3_tx_reg;
-    s4_tx_next_reg <= s3_tx_next_reg;
-    s4_last_wqe_reg <= s3_tx_next_reg == s3_prod_reg;
-    s4_psn_reg <= s3_psn_reg;
-    s4_psn_next_reg <= s3_psn_reg + (is_read ? segs_m1[PSN_W-1:0] : {PSN_W{1'b0}}) + PSN_ONE;
-    s4_psn_last_reg <= s3_psn_reg + psn_span;
-    s4_ssn_reg <= s3_ssn_reg;
-    s4_ssn_next_reg <= s3_ssn_next_reg;
-    s4_gen_reg <= s3_gen_reg;
-    s4_wqe_reg <= s3_wqe_reg;
-    s4_new_reg <= s3_new_reg;
-    s4_first_reg <= s3_first_reg;
-    s4_last_reg <= last;
-    s4_is_send_reg <= is_send || bad_op;
-    s4_is_write_reg <= is_write;
-    s4_is_read_reg <= is_read;
-    s4_is_atomic_reg <= is_atomic;
-    s4_has_imm_reg <= has_imm;
-    s4_bad_op_reg <= bad_op;
-    s4_block_reg <= window_block || cap_block;
-    s4_opcode_reg <= opcode;
-    s4_pay_len_reg <= pay_len;
-    s4_rem_reg <= s3_rem_reg;
-    s4_laddr_reg <= {laddr_low[32] ? laddr_high_up : laddr[63:32], laddr_low[31:0]};
-    s4_raddr_reg <= {raddr_low[32] ? raddr_high_up : raddr[63:32], raddr_low[31:0]};
-    s4_offset_next_reg <= s3_offset_next_reg;
-    s4_quantum_reg <= s3_quantum_reg - {21'd0, pay_len};
-  end
+  bsr_req_tx_seg #(
+      .SESS_W(SESS_W),
+      .PKT_W(PKT_W),
+      .AP_SEQ_W(AP_SEQ_W)
+  ) u_seg (
+      .clk(clk),
+      .cfg_rec_cap(cfg_rec_cap),
+      .s1_index(s1_index_reg),
+      .s1_idle(buf_count_reg[s1_index_reg] == 3'd0),
+      .s1_fail(fetch_fail_reg[s1_index_reg]),
+      .s1_sent(sent_reg[s1_index_reg]),
+      .s1_resend(resend_reg[s1_index_reg]),
+      .s1_qpn(qpn_reg[s1_index_reg]),
+      .s1_slot(slot_reg[s1_index_reg]),
+      .s1_pmtu(pmtu_reg[s1_index_reg]),
+      .s1_pd(pd_reg[s1_index_reg]),
+      .s1_quantum(quantum_reg[s1_index_reg]),
+      .s1_prod(prod_reg[s1_index_reg]),
+      .s1_retired(retired_reg[s1_index_reg]),
+      .s1_una(una_reg[s1_index_reg]),
+      .s1_tx(s1_tx),
+      .s1_new(new_reg[s1_index_reg]),
+      .s1_offset(offset_reg[s1_index_reg]),
+      .s1_psn(psn_reg[s1_index_reg]),
+      .s1_ssn(ssn_reg[s1_index_reg]),
+      .s1_gen(gen_reg[s1_index_reg]),
+      .s1_ord_started(ord_started_reg[s1_index_reg]),
+      .s1_ord_done(ord_done_reg[s1_index_reg]),
+      .s1_max_ord(max_ord_reg[s1_index_reg]),
+      .wqe_even(wqe_even),
+      .wqe_odd(wqe_odd),
+      .s4_index_reg(s4_index_reg),
+      .s4_idle_reg(s4_idle_reg),
+      .s4_fail_reg(s4_fail_reg),
+      .s4_sent_reg(s4_sent_reg),
+      .s4_resend_reg(s4_resend_reg),
+      .s4_tx_next_reg(s4_tx_next_reg),
+      .s4_last_wqe_reg(s4_last_wqe_reg),
+      .s4_psn_next_reg(s4_psn_next_reg),
+      .s4_ssn_next_reg(s4_ssn_next_reg),
+      .s4_gen_reg(s4_gen_reg),
+      .s4_new_reg(s4_new_reg),
+      .s4_last_reg(s4_last_reg),
+      .s4_ord_op_reg(s4_ord_op_reg),
+      .s4_fence_reg(s4_fence_reg),
+      .s4_block_reg(s4_block_reg),
+      .s4_ord_block_reg(s4_ord_block_reg),
+      .s4_offset_next_reg(s4_offset_next_reg),
+      .s4_quantum_reg(s4_quantum_reg),
+      .send_marker(send_marker),
+      .pin_release(session_last || send_marker),
+      .ap_seq(ap_seq_next),
+      .pkt_record(pkt_record),
+      .ap_record(ap_record)
+  );
 
   // S4: commit the packet or end the session
   wire pkt_in_ready;
@@ -528,10 +365,10 @@ module bsr_req_tx_sess #(
   reg send_packet;
   reg send_append;
   reg send_end;
-  reg send_marker;
-  reg [1:0] end_reason;
-  reg session_last;
+  reg [2:0] end_reason;
 
+  // The first packet of a resend never ends the session, so that its
+  // descriptor can carry the pin of the rewind that read its payload.
   always @(*) begin
     send_packet = 1'b0;
     send_append = 1'b0;
@@ -546,13 +383,16 @@ module bsr_req_tx_sess #(
     end else if (s4_new_reg && s4_block_reg) begin
       send_end   = 1'b1;
       end_reason = END_BLOCK;
+    end else if (s4_new_reg && s4_ord_block_reg) begin
+      send_end   = 1'b1;
+      end_reason = END_ORD;
     end else if (s4_new_reg && no_credit) begin
       send_end   = 1'b1;
       end_reason = END_POOL;
     end else begin
       send_packet = 1'b1;
       send_append = s4_new_reg;
-      session_last = s4_quantum_spent || (s4_last_reg && s4_last_wqe_reg);
+      session_last = !s4_resend_reg && (s4_quantum_spent || (s4_last_reg && s4_last_wqe_reg));
       send_end = session_last;
     end
     send_marker = send_end && !session_last && s4_sent_reg;
@@ -561,87 +401,14 @@ module bsr_req_tx_sess #(
         (ap_in_ready || !send_append);
   end
 
-  // packet record toward the payload stage
-  localparam PK_MARKER = 0;
-  localparam PK_ERR = 1;
-  localparam PK_PIN_REL = 2;
-  localparam PK_SLOT = 3;
-  localparam PK_GEN = 13;
-  localparam PK_AP_SEQ = 21;
-  localparam PK_LADDR = 31;
-  localparam PK_LKEY = 95;
-  localparam PK_PD = 127;
-  localparam PK_PH = 151;
-
-  reg [PKT_W-1:0] pkt_record;
-  reg [`BSR_PH_W-1:0] header;
-  wire [ADDR_W-1:0] reth_va = s4_is_read_reg ? s4_raddr_reg : s4_wqe_reg[`BSR_SWQE_RADDR];
-  wire has_reth = (s4_is_write_reg && s4_first_reg) || s4_is_read_reg || s4_is_atomic_reg;
-  wire [LEN_W-1:0] dma_len = s4_is_atomic_reg ? 32'd8 :
-      (s4_is_read_reg ? s4_rem_reg : s4_wqe_reg[`BSR_SWQE_LEN]);
-  wire [AP_SEQ_W-1:0] ap_seq_next = ap_seq_reg + {{(AP_SEQ_W - 1) {1'b0}}, send_append};
-
-  always @(*) begin
-    header = {`BSR_PH_W{1'b0}};
-    if (!send_marker) begin
-      header[`BSR_PH_OPCODE] = s4_opcode_reg;
-      header[`BSR_PH_PSN] = s4_psn_reg;
-      header[`BSR_PH_ACKREQ] = s4_last_reg;
-      header[`BSR_PH_SE] = s4_last_reg && s4_is_send_reg && s4_wqe_reg[8+`BSR_WQE_FLAG_SOLICITED];
-      header[`BSR_PH_PADCNT] = 2'd0 - s4_pay_len_reg[1:0];
-      header[`BSR_PH_QPN] = {8'd0, s4_qpn_reg};
-      if (s4_has_imm_reg && s4_last_reg) begin
-        header[`BSR_PH_IMM] = s4_wqe_reg[`BSR_SWQE_IMM];
-      end
-      if (has_reth) begin
-        header[`BSR_PH_VA] = reth_va;
-        header[`BSR_PH_RKEY] = s4_wqe_reg[`BSR_SWQE_RKEY];
-        header[`BSR_PH_DMALEN] = dma_len;
-      end
-      if (s4_is_atomic_reg) begin
-        header[`BSR_PH_SWAP] = s4_wqe_reg[`BSR_SWQE_SWAP];
-        header[`BSR_PH_CMP]  = s4_wqe_reg[`BSR_SWQE_CMP];
-      end
-      header[`BSR_PH_PAYLEN] = s4_pay_len_reg;
-    end
-
-    pkt_record = {PKT_W{1'b0}};
-    pkt_record[PK_MARKER] = send_marker;
-    pkt_record[PK_ERR] = s4_bad_op_reg;
-    pkt_record[PK_PIN_REL] = session_last || send_marker;
-    pkt_record[PK_SLOT+:`BSR_SLOT_W] = s4_slot_reg;
-    pkt_record[PK_GEN+:8] = s4_gen_reg;
-    pkt_record[PK_AP_SEQ+:AP_SEQ_W] = ap_seq_next;
-    pkt_record[PK_LADDR+:ADDR_W] = s4_laddr_reg;
-    pkt_record[PK_LKEY+:32] = s4_wqe_reg[`BSR_SWQE_LKEY];
-    pkt_record[PK_PD+:`BSR_PD_W] = s4_pd_reg;
-    pkt_record[PK_PH+:`BSR_PH_W] = header;
-  end
-
-  // append message toward requester completion
-  reg [`BSR_AP_W-1:0] ap_record;
-  always @(*) begin
-    ap_record = {`BSR_AP_W{1'b0}};
-    ap_record[`BSR_AP_SLOT] = s4_slot_reg;
-    ap_record[`BSR_AP_QPN] = s4_qpn_reg;
-    ap_record[`BSR_AP_SSN] = s4_ssn_reg;
-    ap_record[`BSR_AP_FIRST_PSN] = s4_psn_reg;
-    ap_record[`BSR_AP_LAST_PSN] = s4_psn_last_reg;
-    ap_record[`BSR_AP_OPCODE] = s4_wqe_reg[`BSR_SWQE_OPCODE];
-    ap_record[`BSR_AP_FLAGS] = s4_wqe_reg[`BSR_SWQE_FLAGS];
-    ap_record[`BSR_AP_SQ_IDX] = s4_tx_reg;
-    ap_record[`BSR_AP_LEN] = s4_wqe_reg[`BSR_SWQE_LEN];
-    ap_record[`BSR_AP_LADDR] = s4_wqe_reg[`BSR_SWQE_LADDR];
-    ap_record[`BSR_AP_LKEY] = s4_wqe_reg[`BSR_SWQE_LKEY];
-    ap_record[`BSR_AP_WR_ID] = s4_wqe_reg[`BSR_SWQE_WR_ID];
-  end
+  assign ap_seq_next = ap_seq_reg + {{(AP_SEQ_W - 1) {1'b0}}, send_append};
 
   // An ending session is handed to the item pipeline only once its WQE
   // fetch has returned, because a later session on the same index would
   // otherwise take the beats.
   reg end_push;
   reg [SESS_W-1:0] end_pick_index;
-  reg [1:0] end_pick_reason;
+  reg [2:0] end_pick_reason;
   always @(*) begin
     end_push = 1'b0;
     end_pick_index = {SESS_W{1'b0}};
@@ -686,7 +453,7 @@ module bsr_req_tx_sess #(
   );
 
   bsr_fifo #(
-      .WIDTH(SESS_W + 2),
+      .WIDTH(SESS_W + 3),
       .DEPTH(NUM_SESS)
   ) u_end_fifo (
       .clk(clk),
@@ -700,7 +467,7 @@ module bsr_req_tx_sess #(
       .count(end_count)
   );
 
-  wire unused_ok = &{1'b0, pkt_count, ap_count, end_count, window, s4_wqe_reg, 1'b0};
+  wire unused_ok = &{1'b0, pkt_count, ap_count, end_count, 1'b0};
 
   // record credits
   reg [CREDIT_W-1:0] credits_next;
@@ -747,6 +514,9 @@ module bsr_req_tx_sess #(
         ending_reg[i] <= 1'b0;
         end_sent_reg[i] <= 1'b0;
         end_reason_reg[i] <= END_NORMAL;
+        end_fence_reg[i] <= 1'b0;
+        resend_reg[i] <= 1'b0;
+        ord_started_reg[i] <= 5'd0;
         busy_reg[i] <= 1'b0;
         sent_reg[i] <= 1'b0;
         credit_seen_reg[i] <= 1'b0;
@@ -801,9 +571,14 @@ module bsr_req_tx_sess #(
         if (send_end) begin
           ending_reg[s4_index_reg] <= 1'b1;
           end_reason_reg[s4_index_reg] <= end_reason;
+          end_fence_reg[s4_index_reg] <= s4_fence_reg;
         end
         if (send_packet) begin
-          sent_reg[s4_index_reg] <= 1'b1;
+          sent_reg[s4_index_reg]   <= 1'b1;
+          resend_reg[s4_index_reg] <= 1'b0;
+          if (s4_new_reg && s4_ord_op_reg) begin
+            ord_started_reg[s4_index_reg] <= ord_started_reg[s4_index_reg] + 1'b1;
+          end
           psn_reg[s4_index_reg] <= s4_psn_next_reg;
           quantum_reg[s4_index_reg] <= s4_quantum_reg;
           if (s4_new_reg) begin
@@ -835,6 +610,7 @@ module bsr_req_tx_sess #(
         offset_reg[fwd_index] <= fwd_offset;
         gen_reg[fwd_index] <= fwd_gen;
         fetch_fail_reg[fwd_index] <= 1'b0;
+        resend_reg[fwd_index] <= fwd_resend;
       end
 
       if (end_push) begin
@@ -862,6 +638,9 @@ module bsr_req_tx_sess #(
         psn_reg[create_index] <= create_psn;
         ssn_reg[create_index] <= create_ssn;
         gen_reg[create_index] <= create_gen;
+        resend_reg[create_index] <= create_resend;
+        end_fence_reg[create_index] <= 1'b0;
+        ord_started_reg[create_index] <= create_ord_started;
       end
     end
   end
@@ -877,9 +656,12 @@ module bsr_req_tx_sess #(
       sq_log_reg[create_index] <= create_sq_log;
       retired_reg[create_index] <= create_retired;
       una_reg[create_index] <= create_una;
+      max_ord_reg[create_index] <= create_max_ord;
+      ord_done_reg[create_index] <= create_ord_done;
     end else if (fwd_credit_valid) begin
       retired_reg[fwd_index] <= fwd_retired;
       una_reg[fwd_index] <= fwd_una;
+      ord_done_reg[fwd_index] <= fwd_ord_done;
     end
   end
 

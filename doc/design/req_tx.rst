@@ -8,7 +8,7 @@ packets, assigns PSNs and opcodes, and issues the payload reads. Descriptors
 leave in the order they were issued, each once all of its payload is in the
 transmit payload ring, and encapsulation reads the payload from that ring.
 
-The unit is split into five modules.
+The unit is split into seven modules.
 
 =======================  ======================================================
 Module                   Contents
@@ -16,11 +16,15 @@ Module                   Contents
 ``bsr_req_tx``           Top level and pin release merge
 ``bsr_req_tx_items``     Item pipeline, transmit slice and configuration RAMs,
                          fill and writeback, session create and release
-``bsr_req_tx_sess``      Session table, WQE buffer, segmenter, append and
-                         record credits
+``bsr_req_tx_sess``      Session table, WQE buffer, segmenter pick and commit,
+                         append and record credits
+``bsr_req_tx_seg``       Segmenter datapath from the WQE read to the packet
+                         and append records
 ``bsr_req_tx_fetch``     WQE fetch on read client 1
 ``bsr_req_tx_pay``       Key checks, payload reads on read client 2, payload
                          ring, descriptor queue
+``bsr_req_tx_prefetch``  Resend prefetch entries and the pending flags of the
+                         descriptor queue
 =======================  ======================================================
 
 Ports
@@ -30,7 +34,11 @@ Ports
 Port                                     Direction  Use
 =======================================  =========  ====================================
 ``s_txreq_*``                            in         Cache items (SQ_DB, GRANT, REWIND,
-                                                    CREDIT, ADVANCE), each with a pin
+                                                    CREDIT, ADVANCE), each with a pin.
+                                                    A REWIND carries the record's local
+                                                    address, key, length and opcode,
+                                                    and a CREDIT the number of Reads
+                                                    and Atomics it retires
 ``s_fill_*``, ``s_wb_*``                 in/out     Slice fill and writeback, owner 1
 ``m_pin_*``                              out        Pin release
 ``m_sess_*``                             out        Session end to the scheduler
@@ -43,7 +51,7 @@ Port                                     Direction  Use
 ``s_rd_data``, ``s_rd_tag``, ...         in         Shared read data bus (also ``last``
                                                     and ``err``)
 ``m_mchk_*``, ``s_mres_*``               out/in     Transmit port of ``bsr_mpt``
-``m_td_*``, ``s_td_done``               out/in     Descriptors to ``bsr_tx_encap``
+``m_td_*``, ``s_td_done``                out/in     Descriptors to ``bsr_tx_encap``
 ``m_txerr_*``                            out        Payload failures to ``bsr_req_comp``
 ``s_txbuf_rd_*``                         in/out     Payload ring read, data two cycles
                                                     after the address
@@ -72,11 +80,22 @@ Bits        Field
 151:128     Highest retired SSN, from CREDIT items
 175:152     Oldest unacknowledged PSN, from CREDIT items
 176         Blocked on the cap or the PSN window, waiting for CREDIT
+181:177     Reads and Atomics started, modulo 32
+186:182     Reads and Atomics retired or flushed, modulo 32, from
+            CREDIT items
+187         Blocked on ``MAX_ORD`` or a fence, waiting for CREDIT
+188         The block at bit 187 is a fence
+189         A resend payload was read at the last REWIND and no
+            session has taken it yet
 ==========  ======================================================
 
-The configuration copy (PMTU, PD, SQ base, SQ log size, weight) is taken from
-the same fill into its own slot-indexed RAM. The SQ base must be 4,096-byte
-aligned.
+The outstanding count is bits 181:177 minus bits 186:182. The session owns
+the started count and the item pipeline the retired count, as with the SSN
+and the retired SSN, so neither side ever writes the other's field.
+
+The configuration copy (PMTU, PD, SQ base, SQ log size, weight, ``MAX_ORD``)
+is taken from the same fill into its own slot-indexed RAM. The SQ base must be
+4,096-byte aligned. A ``MAX_ORD`` of 0 is used as 1.
 
 Item pipeline
 -------------
@@ -98,18 +117,22 @@ Item           Effect
 SQ_DB          Stores the producer index, forwards it to the session
 GRANT          Creates a session with quantum times weight, unless the QP is not
                in RTS, in which case it ends idle at once
-CREDIT         Stores retired SSN and oldest PSN, forwards them, and wakes the QP
-               if it was blocked and has no session
+CREDIT         Stores retired SSN and oldest PSN, adds the item's Read and Atomic
+               count to the retired count, forwards them, and wakes the QP if it
+               has no session and was blocked (see Blocking)
 REWIND         Sets PSN, SSN, SQ index and byte offset, advances the slot's
-               rewind generation, and wakes the QP if it has no session
+               rewind generation, starts the resend prefetch (see Resend
+               prefetch), and wakes the QP if it has no session
 ADVANCE        Moves the resend position forward to the item's WQE if that WQE
                lies between the current position and the first WQE without a
                record, and advances the generation
 =============  ==================================================================
 
-Every item except GRANT returns its pin when it leaves the pipeline. A GRANT
-pin is carried by the session (see below). A GRANT is taken only while a
-session is free, so session ends, which free sessions, never wait behind it.
+Every item other than a GRANT, or a REWIND that starts a prefetch, returns its
+pin when it leaves the pipeline. A GRANT pin is carried by the session (see
+below), and the pin of a prefetching REWIND by the prefetched descriptor. A
+GRANT is taken only while a session is free, so session ends, which free
+sessions, never wait behind it.
 
 Sessions
 --------
@@ -133,9 +156,15 @@ five cycles. The commit stage decides one of these:
 
 * Send the packet. For the first packet of a WQE that has no record, the
   append message is queued in the same cycle and one record credit is spent.
+  If that WQE is a Read or Atomic, the session's started count goes up by one.
 * End the session: SQ empty, quantum spent (each packet costs its payload plus
   64 bytes), or the WQE fetch failed.
 * Block the QP at the start of a new WQE (see Blocking).
+
+The first packet after a REWIND that started a prefetch never ends the
+session, even when its quantum is spent or it is the last posted packet. The session is picked once more and
+ends with a pin marker instead, so the packet's descriptor stays free to carry
+the REWIND's pin.
 
 A commit that finds its output FIFO full is dropped, and the session is
 picked again later. A commit whose session was rewound after the pick is
@@ -147,8 +176,13 @@ and the two atomics. AckReq is set on the last packet of every message, SE on
 the last packet of a Send with the solicited flag, ImmDt on the last packet of
 an immediate opcode, RETH on Write First and Only and on Read, and AtomicETH
 on the atomics. A zero-length Send or Write is one Only packet. A Read
-consumes one PSN per response packet. A Read resumed inside its range by a
-rewind is sent as a new Read of the remaining bytes.
+consumes one PSN per response packet.
+
+A Read resumed inside its range by a REWIND with byte offset ``b`` is sent as
+a new Read request at the REWIND's PSN with VA ``RADDR + b`` and DMA length
+``LEN - b``, and it reserves the PSNs up to the original Read's last response
+PSN. It has a record already, so it sends no append, spends no record credit,
+is never blocked and does not count against ``MAX_ORD`` again.
 
 Session end and pins
 --------------------
@@ -227,22 +261,73 @@ Descriptors that passed the head before the rewind are still sent. Freeing a
 voided packet's space at the head would be wrong, because those earlier
 packets may not have been read yet and new read data could overwrite them.
 
+Resend prefetch
+---------------
+
+A REWIND into a Send or Write reads the payload of the first resent packet at
+once, while the session fetches the WQE again for its remote fields. The
+packet leaves when both are in. Without the prefetch the payload read would
+wait for the WQE, which costs a second host read latency.
+
+The item pipeline starts a prefetch when the REWIND's opcode is a Send or
+Write, its length is above its byte offset, the QP is in RTS and one of the
+four prefetch entries in ``bsr_req_tx_prefetch`` is free. The entry takes the slot,
+the new generation, the PSN, the PD and PMTU from the configuration copy, and
+the record's local address, key, length and offset. It forms the packet's
+address (local address + offset) and length (the smaller of the PMTU and
+length - offset) in two cycles and then enters the payload stage ahead of the
+segmenter's packets. There it reserves a descriptor queue entry and ring space
+and issues its key check and read like any packet, but its descriptor is held
+as pending, so the queue head does not pass it. The REWIND's pin stays with
+it.
+
+The REWIND also marks the session (or slice bit 189 when the QP has no
+session, for the next GRANT) so that the session's first packet is flagged as
+the resend candidate. When that packet reaches the payload stage and finds an
+entry of the same slot and generation whose address, length, key and PD
+match, it writes its header into the pending descriptor instead of taking a
+new one. The descriptor then carries ``BSR_TD_PIN_REL`` for the REWIND's pin
+and proceeds in its queue place. The session's own pin is returned later by
+its last packet or a marker.
+
+A prefetch is dropped, and its descriptor voided at the head like a rewound
+packet, in these cases:
+
+* Another REWIND, an ADVANCE or a fill writes the slot's generation.
+* The candidate does not match the entry (the record and the WQE disagree).
+* The session ends before it sends the candidate (a failed fetch), or a GRANT
+  finds the QP out of RTS. Both advance the generation.
+* The pending descriptor is at the queue head, the input waits for ring or
+  queue room, and nothing after the head is left to free space. Dropping it
+  breaks the wait, and the resend reads its payload again.
+
+The unit's own cycles from a REWIND's handshake on ``s_txreq`` to the payload
+read request on ``m_pay_rd_req`` are 7 plus the key check's latency: 6 to the
+key check request on ``m_mchk`` and 1 from the result to the read request
+(measured by ``req_tx_rewind_prefetch``).
+
 Blocking
 --------
 
 Blocking is checked only at the first packet of a WQE that has no record yet.
-A message in progress and a resend after a rewind never block.
+A message in progress and a resend after a rewind never block. The reasons are
+tried in the order of the table.
 
-==============  ==========================================  ================
+==============  ==========================================  ======================
 Reason          Condition                                   Woken by
-==============  ==========================================  ================
-Record pool     No record credit left                       A freed record
+==============  ==========================================  ======================
 Per-QP cap      SSN - retired SSN - 1 >= ``cfg_rec_cap``    CREDIT item
 PSN window      The WQE's last PSN (for a Read, its last    CREDIT item
                 response PSN) is 2^23 or more above the
                 oldest unacknowledged PSN
 Length          WQE length above 2^31                       Not woken (held)
-==============  ==========================================  ================
+``MAX_ORD``     Read or Atomic with ``MAX_ORD`` Reads and   CREDIT item that
+                Atomics outstanding                         leaves fewer
+                                                            outstanding
+Fence           Fence flag with any Read or Atomic          CREDIT item that
+                outstanding                                 leaves none
+Record pool     No record credit left                       A freed record
+==============  ==========================================  ======================
 
 Record credits start at 8,192 and come back one per ``s_rec_free_valid``
 pulse. A QP blocked on the pool is placed in a 32-entry FIFO. One QP is woken
@@ -256,11 +341,19 @@ slice. The next CREDIT item clears it and sends a wake. A CREDIT that arrives
 while the block is being decided turns the end into "more", so it cannot be
 lost.
 
+A QP blocked on ``MAX_ORD`` or a fence ends its session with BLOCKED, and the
+scheduler takes it out of the ready set. The item pipeline sets slice bit 187
+(and bit 188 for a fence) when it writes the session back. Each later CREDIT
+item adds its Read and Atomic count to the retired count and compares the
+outstanding count that results with ``MAX_ORD`` (with zero for a fence). When
+the QP may start the WQE, the CREDIT clears bit 187 and sends WAKE on
+``m_sess``, and the scheduler returns the QP to the ready set. A CREDIT that
+retires only Sends and Writes leaves the QP blocked. A CREDIT that arrives
+while the block is being decided turns the end into MORE, as above.
+
 Not built yet
 -------------
 
-* ORD blocking. It needs a count of retired Reads and Atomics in the CREDIT
-  item.
 * Pacing. The session end always sends ``m_sess_paced`` low and
   ``m_sess_resume`` zero.
 * A failed WQE fetch ends the session idle. It should move the QP to ERR.
@@ -285,7 +378,22 @@ Same                                  125 KB of reads in flight   1,024-bit
 Zero-length messages, 64 QPs, 20 to   0.49 descriptors a cycle    512-bit
 40-cycle latency
 Sends of up to 32 bytes, same         0.45 descriptors a cycle    512-bit
+REWIND into a Write to its payload    10 to 12 cycles             512-bit
+read request, 480-cycle latency
+(``req_tx_rewind_prefetch``)
+Same                                  11 to 16 cycles             1,024-bit
+Same, to the first resent descriptor  504 to 506 cycles           512-bit
+Same, to the first resent descriptor  507 to 509 cycles           1,024-bit
 ====================================  ==========================  =========
+
+The REWIND figures include the test's key check model, which answers in 2 to
+12 cycles, and its random backpressure.
+
+Synthesized on its own (``make synth-units UNITS=bsr_req_tx``, with
+``BUILD=400g`` for the 1,024-bit build), the unit meets 2,083 ps with 53 ps of
+slack in the 512-bit build and 44 ps in the 1,024-bit build. The worst paths
+are the prefetch entry's 32-bit address add and the segmenter's remaining
+length subtraction.
 
 One descriptor per cycle is not reached for one-packet messages. Each session
 buffers four WQEs and has one fetch outstanding, so 16 sessions keep at most
@@ -324,10 +432,30 @@ Case                   Scenario
 ``ring_rewind``        REWIND of a QP while the ring is full, its packets are
                        partly read by a slow encapsulation (held across the rewind
                        for three read latencies) and its payload reads are in flight
+``ord_limit``          ``MAX_ORD`` of 2 with a Read, an atomic, a Read and a Send.
+                       The second Read waits, a CREDIT that retires no Read leaves
+                       it waiting without a wake, and the first Read's CREDIT
+                       releases it
+``fence``              A fenced Write with nothing ahead is sent at once, and a
+                       fenced Send waits until the CREDIT of the Read before it
+``read_restart``       REWIND into a 5,000-byte Read at its eighth response PSN,
+                       across the PSN wrap, then the Send after it
+``rewind_prefetch``    REWINDs into a Write at a 480-cycle read latency: a plain
+                       one (at most 8 cycles of the unit's own to the payload
+                       read, first resent descriptor within the latency plus
+                       100), one whose length disagrees with the WQE, and two in
+                       a row (the dropped prefetch must be voided)
 =====================  ==============================================================
 
 In ``ring_rewind`` the QP's descriptors must continue in PSN order up to one
-jump back to the rewind PSN, after which the whole resend must follow.
+jump back to the rewind PSN, after which the whole resend must follow. With
+``+rewind_fields`` (``req_tx_ring_rewind_prefetch``) the REWIND carries the
+record's fields, so its prefetch waits for ring room behind the full ring. In
+the 512-bit build it reaches the queue head while the input waits for room and
+is dropped, and in the 1,024-bit build the resend candidate fills it.
+
+The test's completion model puts the number of retired Reads and Atomics in
+every CREDIT it sends.
 
 The checker ``bsr_req_tx_checker`` asserts the stream rules on every
 interface, read sizes and 4 KB boundaries, ring and queue bounds, tag

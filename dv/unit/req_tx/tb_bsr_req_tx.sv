@@ -229,6 +229,8 @@ module tb_bsr_req_tx;
   longint unsigned qp_sq_base[MAX_QP];
   int qp_sq_log[MAX_QP];
   int qp_weight[MAX_QP];
+  int qp_max_ord[MAX_QP];
+  logic [7:0] post_flags = 8'h01;
   int qp_pd[MAX_QP];
   int qp_index_of[int];
 
@@ -275,6 +277,7 @@ module tb_bsr_req_tx;
   append_t expected_ap[MAX_QP][$];
   int appended_ssn[MAX_QP];
   int retire_psn[MAX_QP][$];
+  int retire_ord[MAX_QP][$];
   int packets_seen = 0;
   int appends_seen = 0;
 
@@ -376,7 +379,7 @@ module tb_bsr_req_tx;
     ctx[`BSR_CB_PD] = qp_pd[q][23:0];
     ctx[`BSR_CB_SQ_BASE] = qp_sq_base[q];
     ctx[`BSR_CB_SQ_LOG] = qp_sq_log[q][4:0];
-    ctx[`BSR_CB_MAX_ORD] = 5'd16;
+    ctx[`BSR_CB_MAX_ORD] = qp_max_ord[q][4:0];
     ctx[`BSR_CB_WEIGHT] = qp_weight[q][7:0];
     // transmit slice in host form: next PSN, last SSN started (zero), and the
     // count of unacknowledged PSNs
@@ -391,13 +394,13 @@ module tb_bsr_req_tx;
   int pins[int];
 
   function automatic logic [`BSR_CI_W-1:0] make_item(int q, logic [3:0] kind,
-                                                     logic [127:0] body);
+                                                     logic [`BSR_LI_BODY_W-1:0] body);
     logic [`BSR_CI_W-1:0] item = '0;
     item[`BSR_CI_SLOT] = q[9:0];
     item[`BSR_CI_STATE] = `BSR_QPS_RTS;
     item[`BSR_CI_KIND] = kind;
     item[`BSR_CI_QPN] = qp_qpn[q][15:0];
-    item[127:0] = body;
+    item[`BSR_LI_BODY_W-1:0] = body;
     return item;
   endfunction
 
@@ -618,6 +621,8 @@ module tb_bsr_req_tx;
           end
           appended_ssn[q] = a.ssn;
           retire_psn[q].push_back((a.last_psn + 1) & 24'hFF_FFFF);
+          retire_ord[q].push_back(a.op == `BSR_WQE_READ || a.op == `BSR_WQE_CMP_SWAP ||
+                                  a.op == `BSR_WQE_FETCH_ADD);
         end
       end
     end
@@ -886,6 +891,7 @@ module tb_bsr_req_tx;
         body = '0;
         body[`BSR_LB_CREDIT_SSN] = 24'(retired[q]);
         body[`BSR_LB_CREDIT_PSN] = 24'(retire_psn[q].pop_front());
+        body[`BSR_LB_CREDIT_ORD] = 5'(retire_ord[q].pop_front());
         comp_items.push_back(make_item(q, `BSR_LK_CREDIT, body));
       end
       if (free_pending != 0) begin
@@ -1022,7 +1028,7 @@ module tb_bsr_req_tx;
     idx = posted[q];
     w = '0;
     w[`BSR_SWQE_OPCODE] = op;
-    w[`BSR_SWQE_FLAGS] = 8'h01;
+    w[`BSR_SWQE_FLAGS] = post_flags;
     w[`BSR_SWQE_IMM] = 32'h5A00_0000 + idx;
     w[`BSR_SWQE_WR_ID] = {16'hD1, 16'(q), 32'(idx)};
     w[`BSR_SWQE_LADDR] = laddr;
@@ -1040,17 +1046,19 @@ module tb_bsr_req_tx;
   endtask
 
   // items as the completion unit sends them through the cache
-  task automatic send_local_item(int q, logic [3:0] kind, logic [127:0] body);
+  task automatic send_local_item(int q, logic [3:0] kind, logic [`BSR_LI_BODY_W-1:0] body);
     @(negedge clk);
     comp_items.push_back(make_item(q, kind, body));
   endtask
 
-  task automatic send_credit(int q, int ssn, int una);
+  task automatic send_credit(int q, int ssn, int una, int ord = 0);
     logic [127:0] body;
     body = '0;
     body[`BSR_LB_CREDIT_SSN] = 24'(ssn);
     body[`BSR_LB_CREDIT_PSN] = 24'(una);
-    $display("  CREDIT QP %0d: retired SSN %0d, oldest PSN %06h", qp_qpn[q], ssn, 24'(una));
+    body[`BSR_LB_CREDIT_ORD] = 5'(ord);
+    $display("  CREDIT QP %0d: retired SSN %0d, oldest PSN %06h, %0d Reads and Atomics",
+             qp_qpn[q], ssn, 24'(una), ord);
     send_local_item(q, `BSR_LK_CREDIT, body);
   endtask
 
@@ -1289,8 +1297,25 @@ module tb_bsr_req_tx;
 
   // rewind a QP while the ring is full, its packets are partly read by a slow
   // encapsulation and its payload reads are still in flight
+  // rewind body as requester completion builds it from the record
+  function automatic logic [`BSR_LI_BODY_W-1:0] rewind_body(int psn, int offset, int ssn,
+                                                           int sq_index, logic [3:0] op,
+                                                           logic [31:0] len, logic [63:0] laddr,
+                                                           logic [31:0] lkey);
+    logic [`BSR_LI_BODY_W-1:0] body = '0;
+    body[`BSR_LB_REW_PSN] = 24'(psn);
+    body[`BSR_LB_REW_OFFSET] = 32'(offset);
+    body[`BSR_LB_REW_SSN] = 24'(ssn);
+    body[`BSR_LB_REW_SQ_IDX] = 16'(sq_index);
+    body[`BSR_LB_REW_OPCODE] = op;
+    body[`BSR_LB_REW_LEN] = len;
+    body[`BSR_LB_REW_LADDR] = laddr;
+    body[`BSR_LB_REW_LKEY] = lkey;
+    return body;
+  endfunction
+
   task automatic case_ring_rewind();
-    logic [127:0] body;
+    logic [`BSR_LI_BODY_W-1:0] body;
     int first_psn;
     int start;
     int in_flight;
@@ -1346,6 +1371,9 @@ module tb_bsr_req_tx;
     body[`BSR_LB_REW_OFFSET] = 32'd0;
     body[`BSR_LB_REW_SSN] = 24'd1;
     body[`BSR_LB_REW_SQ_IDX] = 16'd0;
+    if ($test$plusargs("rewind_fields"))
+      body = rewind_body(first_psn, 0, 1, 0, `BSR_WQE_WRITE, 16384, qp_data_base(0) + 64'h144,
+                         32'h0000_0100);
     $display("  REWIND QP %0d to SSN 1 at PSN %06h", qp_qpn[0], 24'(first_psn));
     send_local_item(0, `BSR_LK_REWIND, body);
     repeat (3 * lat_max) @(posedge clk);
@@ -1366,6 +1394,230 @@ module tb_bsr_req_tx;
     directed_finish();
   endtask
 
+
+  // at most MAX_ORD Reads and Atomics outstanding, and a credit wakes the QP
+  task automatic case_ord_limit();
+    int una;
+    int ends_before;
+    qp_pmtu_code[0] = 1;
+    qp_pmtu[0] = 256;
+    qp_sq_log[0] = 3;
+    qp_max_ord[0] = 2;
+    ref_psn[0] = 24'h00_1000;
+    una = ref_psn[0];
+    model_completion = 1'b0;
+    directed_start(1);
+
+    // Read of three responses, Compare-and-Swap, Read, Send
+    post_one(0, `BSR_WQE_READ, 600, 64'h0000_0061_0000_0000);
+    post_one(0, `BSR_WQE_CMP_SWAP, 8, 64'h0000_0062_0000_0000);
+    post_one(0, `BSR_WQE_READ, 256, 64'h0000_0063_0000_0000);
+    post_one(0, `BSR_WQE_SEND, 100, 64'h0000_0064_0000_0000);
+    ring(0);
+    wait_left(0, 2, 20000, "first Read and the atomic");
+    repeat (3000) @(posedge clk);
+    if (expected[0].size() != 2) fail("third Read sent with MAX_ORD outstanding");
+    if (sess_blocked[0] == 0) fail("QP never ended a session blocked on MAX_ORD");
+    $display("  third Read held, %0d blocked session ends", sess_blocked[0]);
+
+    // a credit that retires no Read or Atomic keeps it held
+    ends_before = sess_ends[0];
+    send_credit(0, 0, una, 0);
+    repeat (3000) @(posedge clk);
+    if (expected[0].size() != 2) fail("Read sent after a credit that retired no Read");
+    if (sess_ends[0] != ends_before) fail("QP woken by a credit that retired no Read");
+
+    // the first Read completes, so the second Read and the Send follow
+    send_credit(0, 1, una + 3, 1);
+    wait_left(0, 0, 20000, "after the first Read completed");
+    $display("  released by the credit of the first Read");
+
+    send_credit(0, 4, ref_psn[0], 2);
+    retired[0] = 4;
+    free_pending += 4;
+    directed_finish();
+  endtask
+
+  // a fenced WQE waits for every earlier Read and Atomic
+  task automatic case_fence();
+    int una;
+    qp_pmtu_code[0] = 1;
+    qp_pmtu[0] = 256;
+    qp_sq_log[0] = 3;
+    ref_psn[0] = 24'h00_2000;
+    una = ref_psn[0];
+    model_completion = 1'b0;
+    directed_start(1);
+
+    // a fenced Write with no Read ahead of it is not held
+    post_flags = 8'h05;
+    post_one(0, `BSR_WQE_WRITE, 300, 64'h0000_0071_0000_0000);
+    post_flags = 8'h01;
+    post_one(0, `BSR_WQE_READ, 512, 64'h0000_0072_0000_0000);
+    post_flags = 8'h05;
+    post_one(0, `BSR_WQE_SEND, 100, 64'h0000_0073_0000_0000);
+    post_flags = 8'h01;
+    ring(0);
+    wait_left(0, 1, 20000, "Write and Read");
+    repeat (3000) @(posedge clk);
+    if (expected[0].size() != 1) fail("fenced Send sent while a Read was outstanding");
+    if (sess_blocked[0] == 0) fail("QP never ended a session blocked on the fence");
+    $display("  fenced Send held");
+
+    // the Write completes; the Read is still outstanding
+    send_credit(0, 1, una + 2, 0);
+    repeat (3000) @(posedge clk);
+    if (expected[0].size() != 1) fail("fenced Send sent before the Read completed");
+
+    send_credit(0, 2, una + 4, 1);
+    wait_left(0, 0, 20000, "fenced Send");
+    $display("  fenced Send sent after the Read completed");
+
+    send_credit(0, 3, ref_psn[0], 0);
+    retired[0] = 3;
+    free_pending += 3;
+    directed_finish();
+  endtask
+
+
+  // a Read restarted inside its range asks for the remaining bytes
+  task automatic case_read_restart();
+    packet_t p;
+    packet_t send;
+    int first;
+    qp_pmtu_code[0] = 1;
+    qp_pmtu[0] = 256;
+    qp_sq_log[0] = 3;
+    ref_psn[0] = 24'hFF_FFFA;
+    model_completion = 1'b0;
+    directed_start(1);
+
+    first = ref_psn[0];
+    post_one(0, `BSR_WQE_READ, 5000, 64'h0000_0081_0000_0000);
+    post_one(0, `BSR_WQE_SEND, 40, 64'h0000_0082_0000_0000);
+    p = expected[0][0];
+    send = expected[0][1];
+    ring(0);
+    wait_left(0, 0, 20000, "first pass");
+    repeat (500) @(posedge clk);
+
+    // restart at the eighth response PSN, across the PSN wrap
+    p.psn = (first + 7) & 24'hFF_FFFF;
+    p.va = p.va + 64'd1792;
+    p.dmalen = 32'd5000 - 32'd1792;
+    p.first_of_wqe = 1'b0;
+    expected[0].push_back(p);
+    expected[0].push_back(send);
+    $display("  REWIND to PSN %06h, byte offset 1792", p.psn);
+    send_local_item(0, `BSR_LK_REWIND, rewind_body(p.psn, 1792, 1, 0, `BSR_WQE_READ, 5000,
+                                                   64'h0000_0081_0000_0000, 32'h0000_0100));
+    wait_left(0, 0, 20000, "restarted Read");
+
+    send_credit(0, 2, ref_psn[0], 1);
+    retired[0] = 2;
+    free_pending += 2;
+    directed_finish();
+  endtask
+
+  // the payload read of the first resent packet issues at the rewind
+  int rewind_cycle = -1;
+  int rewind_read_cycle = -1;
+  int rewind_td_cycle = -1;
+  int rewind_check_cycle = -1;
+  int rewind_result_cycle = -1;
+  longint unsigned rewind_read_addr;
+
+  always @(posedge clk) begin
+    if (!rst && s_txreq_valid && s_txreq_ready && s_txreq_data[`BSR_CI_KIND] == `BSR_LK_REWIND) begin
+      rewind_cycle = cycle;
+      rewind_read_cycle = -1;
+      rewind_td_cycle = -1;
+      rewind_check_cycle = -1;
+      rewind_result_cycle = -1;
+    end
+    if (!rst && rewind_cycle >= 0 && rewind_check_cycle < 0 && m_mchk_valid)
+      rewind_check_cycle = cycle;
+    if (!rst && rewind_check_cycle >= 0 && rewind_result_cycle < 0 && s_mres_valid && s_mres_ready)
+      rewind_result_cycle = cycle;
+    if (!rst && rewind_cycle >= 0 && rewind_read_cycle < 0 && m_pay_rd_req_valid) begin
+      rewind_read_cycle = cycle;
+      rewind_read_addr = m_pay_rd_req_addr;
+    end
+    if (!rst && rewind_cycle >= 0 && rewind_td_cycle < 0 && m_td_valid && m_td_ready)
+      rewind_td_cycle = cycle;
+  end
+
+  task automatic rewind_once(int resend_from, int offset, logic [31:0] len_sent,
+                             packet_t saved[$], int kind);
+    int voided_before;
+    voided_before = voided;
+    foreach (saved[i]) if (saved[i].psn >= resend_from) expected[0].push_back(saved[i]);
+    $display("  REWIND to PSN %06h, byte offset %0d, rewind length %0d", resend_from, offset,
+             len_sent);
+    send_local_item(0, `BSR_LK_REWIND, rewind_body(resend_from, offset, 1, 0, `BSR_WQE_WRITE,
+                                                   len_sent, 64'h0000_0091_0000_0040,
+                                                   32'h0000_0100));
+    if (kind == 1) begin
+      // a second rewind before the resend drops the first one's payload
+      repeat (3) @(posedge clk);
+      send_local_item(0, `BSR_LK_REWIND, rewind_body(resend_from, offset, 1, 0, `BSR_WQE_WRITE,
+                                                     len_sent, 64'h0000_0091_0000_0040,
+                                                     32'h0000_0100));
+    end
+    wait_left(0, 0, 20000, "resend");
+    repeat (200) @(posedge clk);
+    $display("  rewind to payload read request %0d cycles, to first resent descriptor %0d cycles",
+             rewind_read_cycle - rewind_cycle, rewind_td_cycle - rewind_cycle);
+    $display("  inside the unit: rewind to key check %0d cycles, key result to read request %0d cycles",
+             rewind_check_cycle - rewind_cycle, rewind_read_cycle - rewind_result_cycle);
+    if (kind == 0) begin
+      if (rewind_read_cycle < 0 || rewind_read_addr != 64'h0000_0091_0000_0040 + offset + IOVA_OFFSET)
+        fail($sformatf("first read after the rewind is at %h", rewind_read_addr));
+      else if (rewind_check_cycle - rewind_cycle + rewind_read_cycle - rewind_result_cycle > 8)
+        fail("the unit took more than 8 cycles of its own from the rewind to the payload read");
+      if (rewind_td_cycle - rewind_cycle > lat_max + 100)
+        fail($sformatf("first resent descriptor %0d cycles after the rewind, read latency %0d",
+                       rewind_td_cycle - rewind_cycle, lat_max));
+    end else if (voided == voided_before) begin
+      fail("the dropped prefetch was not voided");
+    end
+  endtask
+
+  task automatic case_rewind_prefetch();
+    packet_t saved[$];
+    int first;
+    qp_pmtu_code[0] = 1;
+    qp_pmtu[0] = 256;
+    qp_sq_log[0] = 3;
+    ref_psn[0] = 24'h00_3000;
+    model_completion = 1'b0;
+    directed_start(1);
+
+    first = ref_psn[0];
+    post_one(0, `BSR_WQE_WRITE, 2000, 64'h0000_0091_0000_0040);
+    saved = expected[0];
+    ring(0);
+    wait_left(0, 0, 20000, "first pass");
+    repeat (500) @(posedge clk);
+
+    // resend from the fourth packet; its payload is read before the WQE returns
+    rewind_once(first + 3, 768, 2000, saved, 0);
+
+    // a rewind whose length disagrees with the WQE falls back to a fresh read
+    rewind_once(first + 7, 1792, 2100, saved, 2);
+
+    // two rewinds in a row
+    rewind_once(first + 1, 256, 2000, saved, 1);
+
+    // the last two packets
+    rewind_once(first + 6, 1536, 2000, saved, 0);
+
+    send_credit(0, 1, ref_psn[0], 0);
+    retired[0] = 1;
+    free_pending += 1;
+    directed_finish();
+  endtask
+
   task automatic run_directed(string name);
     $display("case %s", name);
     case (name)
@@ -1373,6 +1625,10 @@ module tb_bsr_req_tx;
       "half_window": case_half_window();
       "pool_mid_message": case_pool_mid_message();
       "ring_rewind": case_ring_rewind();
+      "ord_limit": case_ord_limit();
+      "fence": case_fence();
+      "read_restart": case_read_restart();
+      "rewind_prefetch": case_rewind_prefetch();
       default: fail({"unknown case ", name});
     endcase
     if (errors != 0) $display("TEST FAILED: %0d errors", errors);
@@ -1411,6 +1667,7 @@ module tb_bsr_req_tx;
       qp_sq_base[q] = 64'h0000_0040_0000_0000 + 64'(q) * 64'h10_0000;
       qp_sq_log[q] = (mode == "zero" || mode == "small") ? 7 : 3 + (q % 4);
       qp_weight[q] = 1 + (q % 3);
+      qp_max_ord[q] = 16;
       qp_pd[q] = 24'h100 + q;
       ref_psn[q] = (q % 4 == 1) ? 24'hFF_FFF0 + (q % 7) : $urandom_range(0, 24'hFF_FFFF);
       ref_ssn[q] = 1;
