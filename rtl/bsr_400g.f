@@ -54,8 +54,10 @@ rtl/bsr_sched_cal.v
 rtl/bsr_sched.v
 rtl/bsr_cc_pace.v
 rtl/bsr_req_tx_items.v
+rtl/bsr_req_tx_seg.v
 rtl/bsr_req_tx_sess.v
 rtl/bsr_req_tx_fetch.v
+rtl/bsr_req_tx_prefetch.v
 rtl/bsr_req_tx_pay.v
 rtl/bsr_req_tx.v
 rtl/bsr_mpt_check.v

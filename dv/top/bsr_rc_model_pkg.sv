@@ -1123,6 +1123,8 @@ package bsr_rc_model_pkg;
       q.epsn = psn + 1;
       q.last_req_psn = psn;
       q.requests++;
+    endfunction
+
     // Requester Reads and Atomics
 
     // The request a requester sends when it resumes at this PSN. Inside a Read
