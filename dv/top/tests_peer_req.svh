@@ -141,7 +141,7 @@
   endtask
 
   // Nothing on the wire for a while
-  task automatic rd_quiet(input string what, input int unsigned cycles);
+  task automatic req_quiet(input string what, input int unsigned cycles);
     bsr_tb_frame f;
     u_link.a2b.take(f, cycles);
     if (f != null) fail($sformatf("%s: engine sent %s", what, roce_summary(f.data)));
@@ -235,7 +235,7 @@
   endfunction
 
   // Watched host memory against the model
-  function automatic void rd_check_memory();
+  function automatic void req_check_memory();
     int unsigned bad = 0;
     int unsigned bytes = 0;
     foreach (model.watch_lo[0][k]) begin
@@ -289,8 +289,8 @@
     expect_completions("after the read responses, the Read", 3000);
     peer_deliver(peer_ack(s + 24'd6, 24'd4));
     expect_completions("after the ACK of the duplicates", 2000);
-    rd_quiet("after the last ACK", 3000);
-    rd_check_memory();
+    req_quiet("after the last ACK", 3000);
+    req_check_memory();
 
     gbn_stats(stat);
     note($sformatf("counters:%s", stat_line(stat)));
@@ -332,8 +332,8 @@
     expect_completions("after the new Read's responses", 3000);
     peer_deliver(peer_ack(s + 24'd4, 24'd2));
     expect_completions("after the ACK of the Send", 2000);
-    rd_quiet("after the last ACK", 3000);
-    rd_check_memory();
+    req_quiet("after the last ACK", 3000);
+    req_check_memory();
 
     gbn_stats(stat);
     note($sformatf("counters:%s", stat_line(stat)));
@@ -382,8 +382,8 @@
     if (real'(cycle - sent_at) < timeout_cycles) fail("the ACK timeout fired early");
     peer_deliver(peer_atomic(atomic_req, 24'd3));
     expect_completions("after the replayed acknowledge", 2000);
-    rd_quiet("after the last acknowledge", 3000);
-    rd_check_memory();
+    req_quiet("after the last acknowledge", 3000);
+    req_check_memory();
 
     foreach (peer_executed[psn])
       if (peer_executed[psn] != 1) fail($sformatf("peer executed the Atomic at PSN %h %0d times", psn, peer_executed[psn]));
@@ -439,8 +439,8 @@
     foreach (rsp[k]) peer_deliver(rsp[k]);
     peer_deliver(peer_ack(s + 24'd9, 24'd6));
     expect_completions("after the unfenced pair", 2000);
-    rd_quiet("after the last ACK", 3000);
-    rd_check_memory();
+    req_quiet("after the last ACK", 3000);
+    req_check_memory();
 
     gbn_stats(stat);
     note($sformatf("counters:%s", stat_line(stat)));
@@ -513,8 +513,8 @@
       end
     end
     expect_completions("after every answer", 2000);
-    rd_quiet("after the last answer", 3000);
-    rd_check_memory();
+    req_quiet("after the last answer", 3000);
+    req_check_memory();
 
     violations = u_dut.u_dut.u_ord_check.violations;
     note($sformatf("ORD %0d: at most %0d outstanding on the wire, %0d checker violations", ord,
@@ -628,8 +628,8 @@
     // The Read fails, the Send behind it is flushed and the QP is in ERR
     model.fail_wqe(0, RD_QPN, ssn, status);
     expect_completions("after the local error", 3000);
-    rd_quiet("after the error", 2000);
-    rd_check_memory();
+    req_quiet("after the error", 2000);
+    req_check_memory();
 
     gbn_stats(stat);
     note($sformatf("counters:%s", stat_line(stat)));
