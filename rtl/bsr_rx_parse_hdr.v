@@ -38,38 +38,11 @@ module bsr_rx_parse_hdr #(
   localparam [2:0] EXT_IMM = 3'd6;
   localparam [2:0] EXT_IETH = 3'd7;
 
-  // Read a field from wire order
-  function [15:0] net16;
-    input [15:0] value;
-    begin
-      net16 = {value[7:0], value[15:8]};
-    end
-  endfunction
-
-  function [23:0] net24;
-    input [23:0] value;
-    begin
-      net24 = {value[7:0], value[15:8], value[23:16]};
-    end
-  endfunction
-
-  function [31:0] net32;
-    input [31:0] value;
-    begin
-      net32 = {net16(value[15:0]), net16(value[31:16])};
-    end
-  endfunction
-
-  function [63:0] net64;
-    input [63:0] value;
-    begin
-      net64 = {net32(value[31:0]), net32(value[63:32])};
-    end
-  endfunction
+  `include "bsr_byte_order.vh"
 
   // Stage 1: find the layout
-  wire vlan = net16(s_hdr[12*8+:16]) == `BSR_ETHERTYPE_VLAN;
-  wire [15:0] ethertype = vlan ? net16(s_hdr[16*8+:16]) : net16(s_hdr[12*8+:16]);
+  wire vlan = byte_swap16(s_hdr[12*8+:16]) == `BSR_ETHERTYPE_VLAN;
+  wire [15:0] ethertype = vlan ? byte_swap16(s_hdr[16*8+:16]) : byte_swap16(s_hdr[12*8+:16]);
   wire [20*8-1:0] ip_bytes = vlan ? s_hdr[18*8+:20*8] : s_hdr[14*8+:20*8];
   wire is_ipv6 = ethertype == `BSR_ETHERTYPE_IPV6;
   reg [48*8-1:0] upper_bytes;
@@ -107,15 +80,15 @@ module bsr_rx_parse_hdr #(
 
   // Stage 2: header checks, opcode, first checksum sums
   wire [7:0] p1_opcode = p1_upper_reg[8*8+:8];
-  wire [15:0] p1_v4_total = net16(p1_ip_reg[2*8+:16]);
-  wire [15:0] p1_v6_payload = net16(p1_ip_reg[4*8+:16]);
-  wire [15:0] p1_udp_len = net16(p1_upper_reg[4*8+:16]);
+  wire [15:0] p1_v4_total = byte_swap16(p1_ip_reg[2*8+:16]);
+  wire [15:0] p1_v6_payload = byte_swap16(p1_ip_reg[4*8+:16]);
+  wire [15:0] p1_udp_len = byte_swap16(p1_upper_reg[4*8+:16]);
   wire p1_v4_ok_version = p1_ip_reg[7:4] == 4'd4;
   wire p1_v6_ok_version = p1_ip_reg[7:4] == 4'd6;
   wire p1_v4_plain = (p1_ip_reg[3:0] == 4'd5) && (p1_ip_reg[6*8+:8] & 8'h3F) == 8'd0 &&
       p1_ip_reg[7*8+:8] == 8'd0 && p1_ip_reg[9*8+:8] == `BSR_IP_PROTO_UDP;
   wire p1_v6_udp = p1_ip_reg[6*8+:8] == `BSR_IP_PROTO_UDP;
-  wire p1_roce_port = net16(p1_upper_reg[2*8+:16]) == `BSR_UDP_PORT_ROCE;
+  wire p1_roce_port = byte_swap16(p1_upper_reg[2*8+:16]) == `BSR_UDP_PORT_ROCE;
   reg [2:0] ext_kind;
   reg [4:0] ext_len;
   reg rc_opcode;
@@ -174,9 +147,9 @@ module bsr_rx_parse_hdr #(
   genvar pair;
   generate
     for (pair = 0; pair < 5; pair = pair + 1) begin : g_pair
-      assign pair_sums[pair*17+:17] = {1'b0, net16(
+      assign pair_sums[pair*17+:17] = {1'b0, byte_swap16(
           p1_ip_reg[pair*32+:16]
-      )} + {1'b0, net16(
+      )} + {1'b0, byte_swap16(
           p1_ip_reg[pair*32+16+:16]
       )};
     end
@@ -233,36 +206,36 @@ module bsr_rx_parse_hdr #(
     ph[`BSR_PH_SE] = p2_upper_reg[9*8+7];
     ph[`BSR_PH_PADCNT] = p2_pad;
     ph[`BSR_PH_BECN] = p2_upper_reg[12*8+6];
-    ph[`BSR_PH_QPN] = net24(p2_upper_reg[13*8+:24]);
+    ph[`BSR_PH_QPN] = byte_swap24(p2_upper_reg[13*8+:24]);
     ph[`BSR_PH_ACKREQ] = p2_upper_reg[16*8+7];
-    ph[`BSR_PH_PSN] = net24(p2_upper_reg[17*8+:24]);
+    ph[`BSR_PH_PSN] = byte_swap24(p2_upper_reg[17*8+:24]);
     case (p2_ext_reg)
       EXT_RETH, EXT_RETH_IMM: begin
-        ph[`BSR_PH_VA] = net64(ext[0+:64]);
-        ph[`BSR_PH_RKEY] = net32(ext[64+:32]);
-        ph[`BSR_PH_DMALEN] = net32(ext[96+:32]);
+        ph[`BSR_PH_VA] = byte_swap64(ext[0+:64]);
+        ph[`BSR_PH_RKEY] = byte_swap32(ext[64+:32]);
+        ph[`BSR_PH_DMALEN] = byte_swap32(ext[96+:32]);
         if (p2_ext_reg == EXT_RETH_IMM) begin
-          ph[`BSR_PH_IMM] = net32(ext[128+:32]);
+          ph[`BSR_PH_IMM] = byte_swap32(ext[128+:32]);
         end
       end
       EXT_AETH, EXT_ATOMIC_ACK: begin
         ph[`BSR_PH_SYN] = ext[0+:8];
-        ph[`BSR_PH_MSN] = net24(ext[8+:24]);
+        ph[`BSR_PH_MSN] = byte_swap24(ext[8+:24]);
         if (p2_ext_reg == EXT_ATOMIC_ACK) begin
-          ph[`BSR_PH_SWAP] = net64(ext[32+:64]);
+          ph[`BSR_PH_SWAP] = byte_swap64(ext[32+:64]);
         end
       end
       EXT_ATOMIC: begin
-        ph[`BSR_PH_VA]   = net64(ext[0+:64]);
-        ph[`BSR_PH_RKEY] = net32(ext[64+:32]);
-        ph[`BSR_PH_SWAP] = net64(ext[96+:64]);
-        ph[`BSR_PH_CMP]  = net64(ext[160+:64]);
+        ph[`BSR_PH_VA]   = byte_swap64(ext[0+:64]);
+        ph[`BSR_PH_RKEY] = byte_swap32(ext[64+:32]);
+        ph[`BSR_PH_SWAP] = byte_swap64(ext[96+:64]);
+        ph[`BSR_PH_CMP]  = byte_swap64(ext[160+:64]);
       end
       EXT_IMM: begin
-        ph[`BSR_PH_IMM] = net32(ext[0+:32]);
+        ph[`BSR_PH_IMM] = byte_swap32(ext[0+:32]);
       end
       EXT_IETH: begin
-        ph[`BSR_PH_RKEY] = net32(ext[0+:32]);
+        ph[`BSR_PH_RKEY] = byte_swap32(ext[0+:32]);
       end
       default: begin
         ph[`BSR_PH_IMM] = 32'd0;

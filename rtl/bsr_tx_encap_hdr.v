@@ -70,34 +70,7 @@ module bsr_tx_encap_hdr #(
   localparam [2:0] EXT_IMM = 3'd6;
   localparam [2:0] EXT_CNP = 3'd7;
 
-  // Swap a field into wire order, first byte in the low bits
-  function [15:0] wire16;
-    input [15:0] value;
-    begin
-      wire16 = {value[7:0], value[15:8]};
-    end
-  endfunction
-
-  function [23:0] wire24;
-    input [23:0] value;
-    begin
-      wire24 = {value[7:0], value[15:8], value[23:16]};
-    end
-  endfunction
-
-  function [31:0] wire32;
-    input [31:0] value;
-    begin
-      wire32 = {wire16(value[15:0]), wire16(value[31:16])};
-    end
-  endfunction
-
-  function [63:0] wire64;
-    input [63:0] value;
-    begin
-      wire64 = {wire32(value[31:0]), wire32(value[63:32])};
-    end
-  endfunction
+  `include "bsr_byte_order.vh"
 
   // stage 2
   reg st2_valid_reg;
@@ -324,32 +297,32 @@ module bsr_tx_encap_hdr #(
     ext_bytes = {28 * 8{1'b0}};
     case (st4_ext_reg)
       EXT_RETH, EXT_RETH_IMM: begin
-        ext_bytes[0+:64]  = wire64(st4_ph_reg[`BSR_PH_VA]);
-        ext_bytes[64+:32] = wire32(st4_ph_reg[`BSR_PH_RKEY]);
-        ext_bytes[96+:32] = wire32(st4_ph_reg[`BSR_PH_DMALEN]);
+        ext_bytes[0+:64]  = byte_swap64(st4_ph_reg[`BSR_PH_VA]);
+        ext_bytes[64+:32] = byte_swap32(st4_ph_reg[`BSR_PH_RKEY]);
+        ext_bytes[96+:32] = byte_swap32(st4_ph_reg[`BSR_PH_DMALEN]);
         if (st4_ext_reg == EXT_RETH_IMM) begin
-          ext_bytes[128+:32] = wire32(st4_ph_reg[`BSR_PH_IMM]);
+          ext_bytes[128+:32] = byte_swap32(st4_ph_reg[`BSR_PH_IMM]);
         end
       end
       EXT_AETH, EXT_ATOMIC_ACK: begin
         ext_bytes[0+:8]  = st4_ph_reg[`BSR_PH_SYN];
-        ext_bytes[8+:24] = wire24(st4_ph_reg[`BSR_PH_MSN]);
+        ext_bytes[8+:24] = byte_swap24(st4_ph_reg[`BSR_PH_MSN]);
         if (st4_ext_reg == EXT_ATOMIC_ACK) begin
-          ext_bytes[32+:64] = wire64(st4_ph_reg[`BSR_PH_SWAP]);
+          ext_bytes[32+:64] = byte_swap64(st4_ph_reg[`BSR_PH_SWAP]);
         end
       end
       EXT_ATOMIC: begin
-        ext_bytes[0+:64]   = wire64(st4_ph_reg[`BSR_PH_VA]);
-        ext_bytes[64+:32]  = wire32(st4_ph_reg[`BSR_PH_RKEY]);
-        ext_bytes[96+:64]  = wire64(st4_ph_reg[`BSR_PH_SWAP]);
-        ext_bytes[160+:64] = wire64(st4_ph_reg[`BSR_PH_CMP]);
+        ext_bytes[0+:64]   = byte_swap64(st4_ph_reg[`BSR_PH_VA]);
+        ext_bytes[64+:32]  = byte_swap32(st4_ph_reg[`BSR_PH_RKEY]);
+        ext_bytes[96+:64]  = byte_swap64(st4_ph_reg[`BSR_PH_SWAP]);
+        ext_bytes[160+:64] = byte_swap64(st4_ph_reg[`BSR_PH_CMP]);
       end
       EXT_IMM: begin
         // Send with Invalidate carries its R_Key in the IETH
         if (st4_opcode == `BSR_OP_SEND_LAST_INV || st4_opcode == `BSR_OP_SEND_ONLY_INV) begin
-          ext_bytes[0+:32] = wire32(st4_ph_reg[`BSR_PH_RKEY]);
+          ext_bytes[0+:32] = byte_swap32(st4_ph_reg[`BSR_PH_RKEY]);
         end else begin
-          ext_bytes[0+:32] = wire32(st4_ph_reg[`BSR_PH_IMM]);
+          ext_bytes[0+:32] = byte_swap32(st4_ph_reg[`BSR_PH_IMM]);
         end
       end
       default: begin
@@ -359,14 +332,14 @@ module bsr_tx_encap_hdr #(
   end
 
   assign bth_bytes = {
-    wire24(st4_ph_reg[`BSR_PH_PSN]),
+    byte_swap24(st4_ph_reg[`BSR_PH_PSN]),
     st4_ph_reg[`BSR_PH_ACKREQ],
     7'd0,
-    wire24(st4_av_reg[AV_RQPN+:24]),
+    byte_swap24(st4_av_reg[AV_RQPN+:24]),
     1'b0,
     st4_becn,
     6'd0,
-    wire16(`BSR_DEFAULT_PKEY),
+    byte_swap16(`BSR_DEFAULT_PKEY),
     st4_ph_reg[`BSR_PH_SE],
     1'b0,
     st4_pad_reg,
@@ -376,9 +349,9 @@ module bsr_tx_encap_hdr #(
 
   assign udp_bytes = {
     16'd0,
-    wire16({2'b00, st4_udp_len_reg}),
-    wire16(`BSR_UDP_PORT_ROCE),
-    wire16(st4_av_reg[AV_SPORT+:16])
+    byte_swap16({2'b00, st4_udp_len_reg}),
+    byte_swap16(`BSR_UDP_PORT_ROCE),
+    byte_swap16(st4_av_reg[AV_SPORT+:16])
   };
 
   assign upper_bytes = {ext_bytes, bth_bytes, udp_bytes};
@@ -390,9 +363,9 @@ module bsr_tx_encap_hdr #(
     16'd0,
     `BSR_IP_PROTO_UDP,
     st4_av_reg[AV_HOP+:8],
-    wire16(16'h4000),
+    byte_swap16(16'h4000),
     16'd0,
-    wire16({2'b00, st4_ip_len_reg}),
+    byte_swap16({2'b00, st4_ip_len_reg}),
     st4_tclass,
     8'h45
   };
@@ -402,8 +375,8 @@ module bsr_tx_encap_hdr #(
     st4_av_reg[AV_SIP+:128],
     st4_av_reg[AV_HOP+:8],
     `BSR_IP_PROTO_UDP,
-    wire16({2'b00, st4_udp_len_reg}),
-    wire16(st4_flow[15:0]),
+    byte_swap16({2'b00, st4_udp_len_reg}),
+    byte_swap16(st4_flow[15:0]),
     st4_tclass[3:0],
     st4_flow[19:16],
     4'd6,
@@ -412,13 +385,13 @@ module bsr_tx_encap_hdr #(
 
   assign l3_bytes = st4_ipv6 ? {upper_bytes, ip6_bytes} : {160'd0, upper_bytes, ip4_bytes};
 
-  assign eth_bytes = st4_vlan ? {wire16(
+  assign eth_bytes = st4_vlan ? {byte_swap16(
       st4_ipv6 ? `BSR_ETHERTYPE_IPV6 : `BSR_ETHERTYPE_IPV4
-  ), wire16(
+  ), byte_swap16(
       st4_av_reg[AV_VLAN+:16]
-  ), wire16(
+  ), byte_swap16(
       `BSR_ETHERTYPE_VLAN
-  ), st4_av_reg[AV_SMAC+:48], st4_av_reg[AV_DMAC+:48]} : {32'd0, wire16(
+  ), st4_av_reg[AV_SMAC+:48], st4_av_reg[AV_DMAC+:48]} : {32'd0, byte_swap16(
       st4_ipv6 ? `BSR_ETHERTYPE_IPV6 : `BSR_ETHERTYPE_IPV4
   ), st4_av_reg[AV_SMAC+:48], st4_av_reg[AV_DMAC+:48]};
 
@@ -461,7 +434,7 @@ module bsr_tx_encap_hdr #(
   always @(*) begin
     hdr_final = st5_hdr_reg;
     if (!st5_ipv6_reg && st5_src_reg != SRC_FW) begin
-      hdr_final[(ip_off+10)*8+:16] = wire16(checksum);
+      hdr_final[(ip_off+10)*8+:16] = byte_swap16(checksum);
     end
   end
 
