@@ -139,6 +139,11 @@ error          The test failed without any of the lines above, for example
                when the simulator crashed.
 =============  ===============================================================
 
+A row whose line has moved within its file, with its text unchanged, keeps
+its mutant. ``python3 dv/mutants/draw.py --relocate`` renumbers such rows and
+names every row whose text is gone from its file or stands on more than one
+line. Those rows are taken out, and a later draw adds their replacements.
+
 Only ``killed`` counts as a catch. A build error, a wall-clock time-out and a
 simulator crash are never a kill. The run fails when any enabled row ends in
 anything other than ``killed``, ``equivalent`` or ``waived``. It also fails

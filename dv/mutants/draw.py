@@ -366,6 +366,36 @@ def seeded_stream(seed, path):
     path.write_bytes(hashlib.shake_256(seed.encode()).digest(STREAM_BYTES))
 
 
+def relocate(table, rows):
+    """Renumber rows whose text now stands on another line of the same file."""
+    gone = 0
+    moved = {}
+    for row in rows:
+        source = (ROOT / row["file"]).read_text().splitlines()
+        number = int(row["line"])
+        if number <= len(source) and source[number - 1] == row["old"]:
+            continue
+        matches = [index + 1 for index, text in enumerate(source) if text == row["old"]]
+        if len(matches) == 1:
+            moved[row["id"]] = matches[0]
+            print(f"draw: {row['id']} {row['file']} line {number} moved to {matches[0]}", flush=True)
+        else:
+            gone += 1
+            print(f"draw: {row['id']} {row['file']}:{number} is gone "
+                  f"({len(matches)} lines read as in the table), take the row out", flush=True)
+
+    # rewrite only the line column of moved rows
+    lines = table.read_text().splitlines(keepends=True)
+    for index, line in enumerate(lines):
+        fields = line.rstrip("\n").split("\t")
+        if fields[0] in moved:
+            fields[3] = str(moved[fields[0]])
+            lines[index] = "\t".join(fields) + "\n"
+    table.write_text("".join(lines))
+    print(f"draw: {len(moved)} rows renumbered, {gone} gone")
+    return 1 if gone else 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", default=str(ROOT / "dv" / "mutants" / "mutants.tsv"))
@@ -375,10 +405,14 @@ def main():
     parser.add_argument("--include-lib", action="store_true", help="draw from rtl/lib as well")
     parser.add_argument("--units", default="", help="comma-separated units to draw from, all if empty")
     parser.add_argument("--work", default=str(ROOT / "build" / "mutants" / "draw"))
+    parser.add_argument("--relocate", action="store_true",
+                        help="renumber rows whose line moved, then stop")
     args = parser.parse_args()
 
     table = Path(args.table)
     rows = read_table(table)
+    if args.relocate:
+        return relocate(table, rows)
     work = Path(args.work)
     names = test_names()
 
