@@ -518,6 +518,21 @@ bind bsr_fifo_ram bsr_fifo_twin #(
     .count(count)
 );
 
+bind bsr_sched_fifo bsr_fifo_twin #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_bsr_fifo_twin (
+    .clk(clk),
+    .rst(rst),
+    .s_valid(s_valid),
+    .s_ready(s_ready),
+    .s_data(s_data),
+    .m_valid(m_valid),
+    .m_ready(m_ready),
+    .m_data(m_data),
+    .count(count)
+);
+
 bind bsr_arb_rr bsr_arb_rr_twin #(
     .N(N)
 ) u_bsr_arb_rr_twin (
