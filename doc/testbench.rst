@@ -206,6 +206,14 @@ counters ``frames_in``, ``dropped``, ``duplicated``, ``corrupted``,
 A scripted peer sets ``hold`` on the path from the engine, takes its frames
 and answers with ``inject`` on the other path.
 
+``mark_ce(qpn, ppm)`` sets the CE codepoint on that fraction, in parts per
+million, of the ECN-capable RoCE frames addressed to one destination QPN, and
+``stop_ce()`` ends the marking. The marks are drawn from a number sequence of
+their own, so the drop, duplicate and corruption sequence of a seed does not
+change when marking is turned on. The IPv4 header checksum is recomputed, and
+the ICRC needs no change because it masks the ECN bits. ``ce_marked[qpn]``
+counts the marked frames.
+
 Capture
 -------
 
@@ -293,6 +301,31 @@ on the receive stream.
        low during reset, ``tkeep`` contiguous from lane 0 and all ones before
        the last beat, with options for no ``tvalid`` gap inside a frame and
        ``tready`` high out of reset
+
+Three checkers watch the engine's traffic for the top-level tests and are
+bound in every one of them. They learn what they need from the register
+writes and the frames, never from inside the engine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Rules
+   * - ``bsr_cqe_order_chk``
+     - Decodes every CQE from the host write channel at the CQ ring addresses
+       that the register writes set up. Each CQE lands in the producer slot
+       with the right owner bit, the SQ and RQ WQE indexes of each QP strictly
+       increase, so SQ WQEs complete in posting order and each RQ WQE is
+       consumed once, and after an error completion only flush errors follow
+       on that queue.
+   * - ``bsr_ord_checker``
+     - Counts the new Read and Atomic requests of each QP on the transmit
+       stream against the responses on the receive stream, without counting
+       a resend twice, and fails when the count exceeds the QP's ORD.
+   * - ``bsr_atomic_write_checker``
+     - Counts host writes to each atomic target that a test arms, and fails
+       when a target is written more often than the atomics sent to it allow,
+       so each atomic executes once.
 
 The reset rules are checked from the second cycle of reset on, because
 registers still hold their power-up values in the first. The assertions
