@@ -64,8 +64,9 @@ Units
        and writeback, QP state
      - Tags, QP state, wait entries
    * - ``bsr_sched``
-     - Ready set, weighted round-robin grants, blocking and wake-up
-     - Per-QP ready state
+     - Ready set, weighted round-robin grants, blocking and wake-up, pacing
+       calendar
+     - Per-QP ready state, calendar
    * - ``bsr_req_tx``
      - Transmit sessions, WQE fetch, segmentation, PSNs and opcodes, payload
        reads

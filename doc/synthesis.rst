@@ -132,7 +132,9 @@ the macros.
    * - ``bsr_sched``
      - 9,672
      - 150,796
-     - 544 fakeregfile_128x64
+     - 544 fakeregfile_128x64 (184 after the ready FIFO was packed four
+       entries to a word and the calendar added, ``make synth-units
+       UNITS=bsr_sched``)
      - 49
      - ``e1_qpn_reg`` to ``u_ready_fifo.count_reg`` (33)
    * - ``bsr_req_tx``

@@ -4,8 +4,11 @@ Memory protection (bsr_mpt)
 ``bsr_mpt`` holds the memory region table that names every L_Key and R_Key,
 checks each access that a unit wants to make through a key, and translates
 the access's virtual address into a host address. It has two check ports,
-port 0 for the transmit side (``bsr_req_tx``, later also read placement) and
-port 1 for the receive side (``bsr_resp_rx``). Each port takes one check per
+port 0 for the transmit side (``bsr_req_tx`` and the responder's Read
+payload in ``bsr_resp_rd``) and port 1 for the receive side (``bsr_resp_rx``
+and the requester's Read and Atomic placement in ``bsr_req_comp``). The top
+level shares each port between its two clients by alternation and returns
+results by tag. Each port takes one check per
 cycle and returns one result per cycle on translation-cache hits and on
 contiguous regions.
 
