@@ -1205,7 +1205,9 @@ for one in PSN order, and it handles every response as follows.
      - Placed and acknowledged as above. The opcode fits when it is Only for
        a one-packet Read, First at ``f``, Middle between the first and last
        PSN and Last at the last PSN of a longer Read, and Atomic Acknowledge
-       for an Atomic.
+       for an Atomic. After a restart inside a Read at ``p``, First (or Only
+       when ``p`` is the last PSN) also fits at ``p``, because the new
+       request begins there.
    * - Read response or Atomic Acknowledge at the expected PSN with an opcode
        that does not fit
      - The Read or Atomic completes with status 7 (bad response) and the QP
@@ -1216,7 +1218,8 @@ for one in PSN order, and it handles every response as follows.
    * - ACK at or above the expected response PSN, or any other response
        above it
      - Implied NAK. Transmission restarts at the expected response PSN, as
-       for a NAK-sequence there.
+       for a NAK-sequence there. The MSN of its AETH is taken, so the WQEs
+       below the expected response PSN retire at once.
    * - NAK with code 1 or 4 (invalid request), 2 (remote access) or 3
        (remote operation)
      - The NAK acknowledges the requests below its PSN. The oldest WQE that

@@ -59,9 +59,6 @@ Features not built
    * - Responder ring-entry write error
      - A failed write of a Read's response-ring entry moves the QP to ERR, but
        the responses already queued are still sent.
-   * - Read response and atomic result placement at the requester
-     - ``bsr_req_comp`` retires a Read on its last response but places no data;
-       the receive handles are released at once.
    * - Flush of unsent WQEs
      - ``bsr_cq`` accepts the flush hand-off from ``bsr_req_comp`` and drops
        it, because its flush engine needs the SQ base, size, send CQN and
@@ -184,24 +181,6 @@ Missed targets and failing tests
        target. The 95% of wire rate is the Write target, and a Read figure
        below it is to be listed here.
 
-   * - ``top_req_rd_coalesced_skip``: an ACK whose PSN is past an unanswered
-       Read
-     - The engine asks for the Read again as an implied NAK requires, but it
-       does not retire the Send before the Read until the read responses
-       arrive. The ACK's MSN and the PSN the implied NAK moves to both allow
-       it. The test also needs read response placement. Marked ``xfail``.
-   * - ``top_req_rd_lost_middle``, ``top_req_rd_atomic_lost`` and
-       ``top_worked_example``
-     - The requests, the new Read of the remaining bytes, the resent Atomics
-       and the retirements match the model. The tests fail only on the read
-       data and Atomic results, which are not placed yet. Marked ``xfail``.
-   * - ``top_req_rd_lkey``, ``top_req_rd_pd``, ``top_req_rd_local_write``,
-       ``top_req_rd_bounds`` and ``top_req_rd_slverr``
-     - Read placement is not built, so a Read with a bad local buffer
-       completes successfully and the QP stays in RTS. The specification
-       gives no status yet for a failed read placement write. The test expects
-       status 2 (local QP operation error), as for the other host access errors
-       of a requester. Marked ``xfail``.
    * - ``top_fence_after_read``
      - A fenced WQE is sent without waiting for earlier Reads and Atomics.
        Marked ``xfail``.
@@ -210,10 +189,15 @@ Missed targets and failing tests
        outstanding than ORD (see "ORD limit" above). Marked ``xfail``.
    * - ``top_b2b_mix_200g``, ``top_b2b_mix_400g``, ``top_b2b_mix_s2_200g``
        and ``top_b2b_mix_s3_400g``
-     - The responder does not answer Reads and Atomics, and ORD is not
-       applied. The test checks the capture with tshark and the ICRC only,
-       because the model's packet-log match does not know read responses or
-       partial re-reads yet. Marked ``xfail``.
+     - None of them has been run to its end on the merged tree. A run of
+       ``top_b2b_mix_200g`` was stopped after 10 minutes with 64 completions
+       outstanding. In its capture the B side requester resent its requests to
+       QP 0x101 from the Compare-and-Swap at PSN 0x0C after every ACK timeout,
+       and did not take the Atomic Acknowledges and the Read Response Only that
+       the A side sent back each time. The cause has not been found. The test
+       checks the capture with tshark and the ICRC only, because the model's
+       packet-log match does not know read responses or partial re-reads yet.
+       Marked ``xfail``.
 
 Mutants that survive
 --------------------

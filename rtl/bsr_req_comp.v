@@ -236,6 +236,7 @@ module bsr_req_comp #(
   wire [4:0] walk_ord;
   wire place_push;
   wire place_ring;
+  wire place_restart;
   wire [JOB_CW-1:0] job_count;
   wire place_ev_valid;
   wire [`BSR_CI_W-1:0] place_ev_data;
@@ -513,6 +514,7 @@ module bsr_req_comp #(
       .walk_ord(walk_ord),
       .place_push(place_push),
       .place_ring(place_ring),
+      .place_restart(place_restart),
       .pin_push(pin_push),
       .rel_push(rel_push),
       .tmr_push(tmr_push),
@@ -555,6 +557,7 @@ module bsr_req_comp #(
       .s_job_opcode(s2_payload_reg[`BSR_PH_OPCODE]),
       .s_job_atomic((s2_rec_op == `BSR_WQE_CMP_SWAP) || (s2_rec_op == `BSR_WQE_FETCH_ADD)),
       .s_job_ring(place_ring),
+      .s_job_restart(place_restart),
       .s_job_first(s2_rec_word[`BSR_AP_FIRST_PSN]),
       .s_job_last(s2_rec_word[`BSR_AP_LAST_PSN]),
       .s_job_len(s2_rec_word[`BSR_AP_LEN]),

@@ -42,6 +42,7 @@ module bsr_req_comp_exec #(
 
     output reg place_push,
     output reg place_ring,
+    output reg place_restart,
 
     output reg pin_push,
     output reg rel_push,
@@ -454,6 +455,7 @@ module bsr_req_comp_exec #(
     rel_push = 1'b0;
     place_push = 1'b0;
     place_ring = 1'b0;
+    place_restart = 1'b0;
 
     adv_valid = 1'b0;
     cqe_valid = 1'b0;
@@ -525,6 +527,7 @@ module bsr_req_comp_exec #(
       n_rd_psn = rd_psn + 1'b1;
       n_gap = 1'b0;
       place_push = 1'b1;
+      place_restart = gap;
       place_ring = (opcode != `BSR_OP_ATOMIC_ACK) && (paylen != {`BSR_PKTLEN_W{1'b0}});
       rel_push = !place_ring;
       if (rd_end) begin
@@ -660,9 +663,12 @@ module bsr_req_comp_exec #(
     retired = eval_head && (n_fence || retirable);
     status = `BSR_ST_SUCCESS;
     if (retired) begin
-      // Flush the WQEs ahead of the one whose payload read or placement
-      // failed, so that the error status lands on the WQE that caused it.
-      if (!retirable && !n_err_done && n_err_at_psn && after(n_rnr_psn, rec_last)) begin
+      // Flush every WQE behind the failed one, even one already acknowledged.
+      // Ahead of a failed payload read or placement, flush the WQEs that do
+      // not retire, so that the error status lands on the WQE that caused it.
+      if (n_fence && n_err_done) begin
+        status = `BSR_ST_WR_FLUSH_ERR;
+      end else if (!retirable && !n_err_done && n_err_at_psn && after(n_rnr_psn, rec_last)) begin
         status = `BSR_ST_WR_FLUSH_ERR;
       end else if (!retirable) begin
         status = n_err_done ? `BSR_ST_WR_FLUSH_ERR : err_status(n_err_code);

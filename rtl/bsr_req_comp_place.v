@@ -16,6 +16,7 @@ module bsr_req_comp_place #(
     input wire [7:0] s_job_opcode,
     input wire s_job_atomic,
     input wire s_job_ring,
+    input wire s_job_restart,
     input wire [`BSR_PSN_W-1:0] s_job_first,
     input wire [`BSR_PSN_W-1:0] s_job_last,
     input wire [`BSR_LEN_W-1:0] s_job_len,
@@ -91,7 +92,7 @@ module bsr_req_comp_place #(
   localparam [3:0] ST_WRITE2 = 4'd11;
   localparam [3:0] ST_FINISH = 4'd12;
 
-  localparam JOB_W = `BSR_SLOT_W + `BSR_QPN_W + 3 * `BSR_PSN_W + 8 + 2 + `BSR_LEN_W +
+  localparam JOB_W = `BSR_SLOT_W + `BSR_QPN_W + 3 * `BSR_PSN_W + 8 + 3 + `BSR_LEN_W +
       `BSR_ADDR_W + `BSR_KEY_W + `BSR_PD_W + 3 + `BSR_HANDLE_W + `BSR_BUF_AW +
       `BSR_PKTLEN_W + 64;
   localparam DONE_W = `BSR_SLOT_W + `BSR_QPN_W + `BSR_PSN_W + 2 + 1 + 1 + `BSR_HANDLE_W + 1 +
@@ -148,6 +149,7 @@ module bsr_req_comp_place #(
         s_job_lkey,
         s_job_laddr,
         s_job_len,
+        s_job_restart,
         s_job_ring,
         s_job_atomic,
         s_job_opcode,
@@ -175,6 +177,7 @@ module bsr_req_comp_place #(
   reg [7:0] opcode_reg;
   reg atomic_reg;
   reg ring_reg;
+  reg restart_reg;
   reg [`BSR_LEN_W-1:0] len_reg;
   reg [`BSR_ADDR_W-1:0] laddr_reg;
   reg [`BSR_KEY_W-1:0] lkey_reg;
@@ -204,7 +207,11 @@ module bsr_req_comp_place #(
   wire [7:0] fit_opcode = is_first_reg ?
       (is_last_reg ? `BSR_OP_READ_RESP_ONLY : `BSR_OP_READ_RESP_FIRST) :
       (is_last_reg ? `BSR_OP_READ_RESP_LAST : `BSR_OP_READ_RESP_MIDDLE);
-  wire opcode_fits = atomic_reg ? (opcode_reg == `BSR_OP_ATOMIC_ACK) : (opcode_reg == fit_opcode);
+  // A Read restarted inside its range is answered First or Only at the
+  // restart PSN, so either opcode also fits the first response after a gap.
+  wire [7:0] restart_opcode = is_last_reg ? `BSR_OP_READ_RESP_ONLY : `BSR_OP_READ_RESP_FIRST;
+  wire read_fits = (opcode_reg == fit_opcode) || (restart_reg && (opcode_reg == restart_opcode));
+  wire opcode_fits = atomic_reg ? (opcode_reg == `BSR_OP_ATOMIC_ACK) : read_fits;
   wire [31:0] due_len = is_last_reg ? remain_reg : {19'd0, pmtu_bytes(pmtu_reg)};
   wire len_fits = atomic_reg || ({19'd0, paylen_reg} == due_len);
   wire nothing_to_write = !atomic_reg && (paylen_reg == {`BSR_PKTLEN_W{1'b0}});
@@ -353,10 +360,12 @@ module bsr_req_comp_place #(
   always @(posedge clk) begin
     if (job_pop) begin
       {orig_reg, paylen_reg, payoff_reg, handle_reg, pmtu_reg, pd_reg, lkey_reg, laddr_reg,
-       len_reg, ring_reg, atomic_reg, opcode_reg, last_reg, first_reg, psn_reg, qpn_reg,
-       slot_reg} <= job_word;
+       len_reg, restart_reg, ring_reg, atomic_reg, opcode_reg, last_reg, first_reg, psn_reg,
+       qpn_reg, slot_reg} <= job_word;
       wrote_reg <= 1'b0;
       result_reg <= PS_OK;
+      seq_first_reg <= s_wr_next_seq;
+      two_reg <= 1'b0;
     end
     if (state_reg == ST_INDEX) begin
       index_reg <= psn_reg - first_reg;

@@ -138,13 +138,15 @@ module bsr_req_comp_resp (
       end
     end
 
-    // an implied NAK restarts at the awaited response, once per gap
+    // An implied NAK restarts at the awaited response, once per gap. Its MSN
+    // still counts, so the WQEs below the awaited response can retire at once.
     if (implied) begin
       if (!(gap && (ack_psn == rd_psn))) begin
         prog_try  = 1'b1;
         prog_psn  = rd_psn;
         rel_prog  = rel_rd;
         retry_req = 1'b1;
+        take_msn  = has_aeth;
       end
     end
   end

@@ -195,7 +195,10 @@ placement unit takes one job at a time:
 
 #. It checks the opcode against the position of the PSN in the Read and the
    payload length against the PMTU or the remaining bytes, and computes the
-   local address ``LADDR + (PSN - first PSN) * PMTU`` over four cycles.
+   local address ``LADDR + (PSN - first PSN) * PMTU`` over four cycles. The
+   first response after a gap may also be First (or Only at the last PSN),
+   because a Read restarted inside its range is a new request that begins
+   there. The job carries the slice's gap bit for this.
 #. It sends a memory check with the L_Key, the QP's PD and the local write
    right on the receive translation port.
 #. It writes the payload from the receive ring, or the 8-byte original value
@@ -228,7 +231,8 @@ by these events:
 * a NAK-sequence, which first acknowledges everything below its PSN,
 * an implied NAK, which is a response above the next expected response of the
   tracked Read or Atomic (an ACK at that PSN counts too); the oldest
-  unacknowledged PSN moves to the expected PSN first,
+  unacknowledged PSN moves to the expected PSN first and the MSN of the
+  response is taken, so the WQEs ahead of the Read retire in the same pass,
 * an ACK timeout,
 * the end of an RNR wait.
 
@@ -308,9 +312,11 @@ placement error names the PSN of the response. Because
 is always in the list. The PSN is kept in the RNR wait field, which a fenced
 QP no longer uses. In the walk, records that end below that PSN and do not
 satisfy the retirement rules get the flush status, and the first record that
-reaches it gets the error status. The error message holds no pin, so
-its walk runs in its own mode that returns none at the end. A payload failure
-for a QP that is already fenced is dropped.
+reaches it gets the error status. Once the error status has been given, every
+later record gets the flush status, even one that meets the retirement rules
+(a Send acknowledged after the failed Read, for example). The error message
+holds no pin, so its walk runs in its own mode that returns none at the end.
+A payload failure for a QP that is already fenced is dropped.
 
 .. list-table::
    :header-rows: 1

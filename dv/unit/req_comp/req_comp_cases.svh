@@ -212,10 +212,10 @@ task automatic case_past_read();
   post(1, OP_SEND, 1);
   settle();
 
-  // read responses lost: the ACK is an implied NAK at PSN 2
+  // read responses lost: the ACK is an implied NAK at PSN 2 and retires SSN 1
   ack(0, 24'd6, 24'd4);
   settle();
-  expect_model(qps[0].retired_ssn == 0, "ACK past the Read retired a WQE");
+  expect_model(qps[0].retired_ssn == 1, "implied NAK did not retire the Send ahead of the Read");
   read_resp(0, `BSR_OP_READ_RESP_FIRST, 24'd2, 24'd4);
   read_resp(0, `BSR_OP_READ_RESP_MIDDLE, 24'd3, 24'd0);
   settle();

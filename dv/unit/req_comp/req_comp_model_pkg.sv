@@ -187,7 +187,9 @@ package req_comp_model_pkg;
     function automatic void retire_one(wqe_t w, bit ok);
       int status = ST_SUCCESS;
       cqe_t c;
-      if (!ok && local_err && !err_done && after(local_psn, w.last)) begin
+      if (fence && err_done) begin
+        status = ST_FLUSH;
+      end else if (!ok && local_err && !err_done && after(local_psn, w.last)) begin
         status = ST_FLUSH;
       end else if (!ok) begin
         status = err_done ? ST_FLUSH : err_status;
@@ -273,9 +275,10 @@ package req_comp_model_pkg;
       end
     endfunction
 
-    function automatic void implied(bit [23:0] e);
+    function automatic void implied(bit [23:0] e, bit aeth, bit [23:0] m);
       if (gap && ack == e) return;
       progress(e);
+      if (aeth) take_msn(m);
       retry_at();
     endfunction
 
@@ -284,7 +287,7 @@ package req_comp_model_pkg;
       if (fence || !live(q)) return;
       a = awaited();
       if (a >= 0 && rel(q) >= rel(expected(a))) begin
-        implied(expected(a));
+        implied(expected(a), 1'b1, m);
         return;
       end
       progress(q + 1);
@@ -301,7 +304,7 @@ package req_comp_model_pkg;
       if (rnr_wait && p == rnr_psn) return;
       a = awaited();
       if (a >= 0 && rel(p) > rel(expected(a))) begin
-        implied(expected(a));
+        implied(expected(a), 1'b1, m);
         return;
       end
       at_gap = gap && p == ack;
@@ -322,7 +325,7 @@ package req_comp_model_pkg;
       if (rnr_wait && p == rnr_psn) return;
       a = awaited();
       if (a >= 0 && rel(p) > rel(expected(a))) begin
-        implied(expected(a));
+        implied(expected(a), 1'b1, m);
         return;
       end
       progress(p);
@@ -358,7 +361,7 @@ package req_comp_model_pkg;
         if (aeth) take_msn(m);
         retire();
       end else if (live(q) && rel(q) > rel(expected(a))) begin
-        implied(expected(a));
+        implied(expected(a), aeth, m);
       end
     endfunction
 
