@@ -33,11 +33,10 @@ Features not built
        entries or queued packets of the old QP, so the recreate rule of the
        interface document is not met yet.
    * - Congestion between two engines
-     - Rate cuts, pacing and CNPs are tested in the units (``cc_*``,
-       ``cc_pace_*``, ``sched_cal_*``) but not yet between two engines,
-       because the link model does not set CE marks. No top-level test
-       sets ``RP_EN`` or ``NP_EN``, and no CNP captured at the top level has
-       been decoded by tshark.
+     - ``top_cc_cnp_interval`` passes against the scripted peer. The two
+       tests between two engines that set ``RP_EN`` fail (see the missed
+       targets below), and no CNP captured at the top level has been decoded
+       by tshark.
    * - ``ENTROPY_SEED``
      - The register is stored but not applied. CNPs carry the QP's own
        ``UDP_SPORT``.
@@ -69,13 +68,6 @@ Features not built
        already in flight are flushed by ``bsr_req_comp``. WQEs posted after a
        QP enters ERR get no flush completion (``top_gbn_flush_after_err``,
        marked ``xfail``).
-   * - Pacing
-     - ``bsr_cc`` computes the rate and the pacing wait, but its query port is
-       not connected to ``bsr_req_tx`` and the scheduler has no pacing
-       calendar, so a paced session end counts as "more work".
-   * - ORD limit
-     - ``bsr_req_tx`` does not yet block a QP whose next WQE is a Read or
-       Atomic with its ORD count full.
    * - Responder placement error of an RDMA Write without immediate
      - The error NAK is sent, but no receive completion covers the write,
        so the responder QP is not moved to ERR.
@@ -111,15 +103,6 @@ Missed targets and failing tests
        sessions keep at most 64 WQEs in flight, and on the 512-bit bus a small
        Send needs one beat for its WQE and one for its payload. Measured by
        ``req_tx_small_rate`` and ``req_tx_zero_rate``.
-   * - NAK to first retransmitted packet within 150 cycles plus one host read
-       latency (630 cycles at a 480-cycle latency)
-     - Measured at 1,075 cycles by ``top_gbn_resend_budget`` and 1,070 cycles
-       by ``top_gbn_resend_budget_400g`` (PMTU 256, a NAK-sequence inside a
-       six-packet Write), close to two host read latencies. ``bsr_req_tx``
-       reads the first resent payload at the REWIND (``req_tx_rewind_prefetch``),
-       but only when the REWIND carries the record's local address, key,
-       length and opcode, and ``bsr_req_comp`` does not fill them yet. Both
-       are marked ``xfail``.
    * - Timing at 480 MHz for the whole top
      - Every unit meets 2,083 ps on its own at the slow corner. The 200G top
        misses by 224 ps after two rounds of path fixes, on the path from
@@ -146,17 +129,6 @@ Missed targets and failing tests
        ``top_flush_fw_error`` finds missing. The 200G run was stopped while it
        waited for those completions, so the recreated pair has not been run
        here. Marked ``xfail``.
-   * - NAK and timeout to first resent packet, 150 cycles plus one host read
-       latency (662 cycles with the frame's transit)
-     - ``top_resend_nak_write_200g`` (NAK-sequence inside a six-packet Write,
-       SQ full, records at ``REC_CAP``) measures 1,077 cycles and
-       ``top_resend_nak_send_200g`` (NAK-sequence at a Send First) 1,074.
-       The 400G runs of both measure 1,071 and 1,070.
-       ``top_resend_timeout_200g`` and ``_400g`` measure 1,534 and 1,540
-       cycles from the computed timer deadline, against 1,154 with one tick
-       of wheel granularity. The implied NAK of ``top_resend_implied_nak_200g``
-       and ``_400g`` resends its Read after 582 and 576 cycles and passes. The
-       failing ones are marked ``xfail``.
    * - Minimum-size frames at 297.6 Mpps into 64 resident QPs, 200G build
      - ``top_minrate_send`` offers 2,048 Send Only frames one every 1.612
        cycles after one warm-up Send per QP. 831 are dropped for lack of room
@@ -169,10 +141,29 @@ Missed targets and failing tests
        its 74-byte Write Only frames take two bus beats, so they arrive one
        every 2.0 cycles, below the stated rate. The failing ones are marked
        ``xfail``.
-   * - ``top_cc_rate_200g`` and ``_400g``, ``top_cc_pacing_200g``: DCQCN rates
-       and pacing accuracy
-     - Pacing is not applied, so QPs send at line rate whatever their rate.
-       Neither test has been run to its end on this tree. Marked ``xfail``.
+   * - ``top_cc_rate_200g``: throughput of unpaced QPs while ``RP_EN`` is set
+     - Four pairs send 16 KB Writes at a 4 KB PMTU. In window 1 every pair
+       sends 45,056 payload bytes, and the unmarked pairs 2 and 3 fall below
+       the test's floor of 46,080 (0.9 of a quarter of the line). A copy of
+       the same test with ``RP_EN`` clear, run outside the list, sends 65,536
+       bytes per pair in that window, so setting ``RP_EN`` costs about a
+       quarter of the throughput even for QPs whose wait is zero. The session
+       ends wait in ``bsr_cc_pace`` for their rate result, one at a time and
+       ahead of every other end, and this path has not been profiled yet.
+       ``top_cc_rate_400g`` shows the same loss. The four pairs send at most
+       65,536 bytes each in windows 1 to 4, against a floor of 92,160 for the
+       unmarked pairs. That run was stopped after window 6. Both are marked
+       ``xfail``.
+   * - ``top_cc_pacing_200g``: paced rate at half the line
+     - The pair sends 8,192 payload bytes a tick against the test's 12,603
+       (65.0%). The test sets ``BUCKET`` to 4,096 bytes, below the 12,800
+       bytes that one tick earns at this rate. When each query falls one tick
+       after its grant (the session first waits one host read for its WQEs),
+       the specification's bucket rule caps the credit at 4,096 and one
+       16,640-byte burst goes out every two ticks, which gives exactly 65.0%.
+       The test's 95% floor at this setting therefore contradicts the
+       specification. The run was stopped after the first rate, so the lower
+       rates were not measured. Marked ``xfail``.
    * - Responder Read and Atomic tests against the scripted peer
        (``top_rd_*``, ``top_atomic_*``)
      - They need the responder Read and Atomic engine, which this tree does

@@ -42,6 +42,8 @@ Port                                     Direction  Use
 ``s_fill_*``, ``s_wb_*``                 in/out     Slice fill and writeback, owner 1
 ``m_pin_*``                              out        Pin release
 ``m_sess_*``                             out        Session end to the scheduler
+``cfg_pace_en``                          in         ``RP_EN``, turns the pacing hook on
+``m_rate_*``, ``s_rate_*``               out/in     Rate query per burst and its wait
 ``m_ap_*``                               out        Append message (``BSR_AP_*``)
 ``s_rec_free_valid``                     in         One freed record per pulse
 ``cfg_rec_cap[15:0]``                    in         Unacknowledged WQE cap per QP
@@ -80,11 +82,6 @@ Bits        Field
 151:128     Highest retired SSN, from CREDIT items
 175:152     Oldest unacknowledged PSN, from CREDIT items
 176         Blocked on the cap or the PSN window, waiting for CREDIT
-
-The configuration copy (PMTU, PD, SQ base, SQ log size, weight, send CQN) is
-taken from the same fill into its own slot-indexed RAM. The SQ base must be
-4,096-byte aligned.
-=======
 181:177     Reads and Atomics started, modulo 32
 186:182     Reads and Atomics retired or flushed, modulo 32, from
             CREDIT items
@@ -364,8 +361,6 @@ while the block is being decided turns the end into MORE, as above.
 Not built yet
 -------------
 
-* Pacing. The session end always sends ``m_sess_paced`` low and
-  ``m_sess_resume`` zero.
 * A failed WQE fetch ends the session idle. It should move the QP to ERR.
 * A WQE longer than 2^31 is held forever. It should complete with a local
   length error through requester completion.
@@ -398,6 +393,27 @@ Same, to the first resent descriptor  507 to 509 cycles           1,024-bit
 
 The REWIND figures include the test's key check model, which answers in 2 to
 12 cycles, and its random backpressure.
+
+At the top level you can measure the time from the NAK, or from the ACK
+timer's deadline, to the first resent packet on the wire. The host read
+latency is 480 cycles. The NAK budget is 662 cycles (150 plus the read
+latency plus 32 of frame transit), and the timeout budget adds one tick of
+timer granularity (1,154 cycles).
+
+==================================  ===============  ===============  ===================================
+Case                                512-bit          1,024-bit        Test
+==================================  ===============  ===============  ===================================
+NAK-sequence inside a Write         575 cycles       569 cycles       ``top_resend_nak_write_200g``,
+                                                                      ``top_resend_nak_write_400g``
+NAK-sequence at a Send First        578 cycles       574 cycles       ``top_resend_nak_send_200g``,
+                                                                      ``top_resend_nak_send_400g``
+Implied NAK of a Read               581 cycles       576 cycles       ``top_resend_implied_nak_200g``,
+                                                                      ``top_resend_implied_nak_400g``
+NAK-sequence, PMTU 256              573 cycles       568 cycles       ``top_gbn_resend_budget``,
+                                                                      ``top_gbn_resend_budget_400g``
+ACK timeout after its deadline      1,032 cycles     1,038 cycles     ``top_resend_timeout_200g``,
+                                                                      ``top_resend_timeout_400g``
+==================================  ===============  ===============  ===================================
 
 Synthesized on its own (``make synth-units UNITS=bsr_req_tx``, with
 ``BUILD=400g`` for the 1,024-bit build), the unit meets 2,083 ps with 53 ps of
