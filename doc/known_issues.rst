@@ -62,13 +62,6 @@ Features not built
    * - Read response and atomic result placement at the requester
      - ``bsr_req_comp`` retires a Read on its last response but places no data;
        the receive handles are released at once.
-   * - Flush of unsent WQEs
-     - ``bsr_cq`` accepts the flush hand-off from ``bsr_req_comp`` and drops
-       it, because its flush engine needs the SQ base, size, send CQN and
-       producer index of the QP, which no unit supplies to it yet. Records
-       already in flight are flushed by ``bsr_req_comp``. WQEs posted after a
-       QP enters ERR get no flush completion (``top_gbn_flush_after_err``,
-       marked ``xfail``).
    * - Pacing
      - ``bsr_cc`` computes the rate and the pacing wait, but its query port is
        not connected to ``bsr_req_tx`` and the scheduler has no pacing
@@ -79,12 +72,6 @@ Features not built
    * - Responder placement error of an RDMA Write without immediate
      - The error NAK is sent, but no receive completion covers the write,
        so the responder QP is not moved to ERR.
-   * - Responder placement error completion
-     - A placement write that returns SLVERR turns the requester's ACK into a
-       NAK with remote operation error as specified, but the responder's
-       receive CQE still reports success and the responder QP stays usable.
-       ``top_slverr_200g`` and ``top_slverr_400g`` fail on this part and are
-       marked ``xfail``.
 
 Missed targets and failing tests
 --------------------------------
@@ -127,25 +114,33 @@ Missed targets and failing tests
        best whole-top figure measured was −146 ps before the fixes moved the
        worst path. Layout, hold timing and equivalence checks have not been
        run. See ``doc/synthesis.rst``.
-   * - ``top_flush_retry_exc`` and ``top_flush_rnr_exc``: retry and RNR
-       retry exhaustion with two WQEs unsent behind ``REC_CAP``
-     - The acknowledged WQEs, the failing WQE and the records in flight
-       complete as specified and in posting order, but the unsent WQEs and a
-       WQE posted afterwards get no flush completion, because the flush
-       engine is not built. Marked ``xfail``.
    * - ``top_flush_fw_error``: the ``ERROR`` command with records in flight,
        unsent WQEs and posted receive WQEs
-     - No flush completion is written on either queue, ``QP_ERR`` stays 0 and
-       a later request to the QP is not counted in ``RX_DROP_QP``. Marked
-       ``xfail``.
+     - Only the receive completed before the command is written. The two
+       records in flight, the four unsent WQEs, the three receive WQEs and
+       the WQEs posted in ERR get no flush CQE, because the command sets the
+       state held by the cache and reaches neither ``bsr_req_comp`` nor
+       ``bsr_resp_rx``. The Send that arrives in ERR is dropped unanswered by
+       ``bsr_resp_rx``, which does not count it in ``RX_DROP_QP``. The test
+       also expects ``QP_ERR`` 1, but the interface document does not count a
+       firmware command there, so that check must change. Marked ``xfail``.
    * - ``top_flush_srq_last``: a QP on an SRQ moved to ERR
-     - No last-WQE-reached event is written. Marked ``xfail``.
+     - No EQE of type 3 is written. The SRQ flag is held only in the context
+       copies of the owning units, and the ``ERROR`` command reaches none of
+       them. Marked ``xfail``.
    * - ``top_err_fw_recreate_200g`` and ``_400g``: a busy QP pair moved to
        ERR, destroyed and recreated on the same QPNs
      - It needs the flush of the ``ERROR`` command that
-       ``top_flush_fw_error`` finds missing. The 200G run was stopped while it
-       waited for those completions, so the recreated pair has not been run
-       here. Marked ``xfail``.
+       ``top_flush_fw_error`` finds missing. Both runs were stopped about
+       three minutes after the command, while they waited for those
+       completions, so the recreated pair has not been run. Marked ``xfail``.
+   * - ``top_err_evict_timer_200g`` and ``_400g``: timers of QPs evicted
+       from one cache set
+     - The traffic, completions and memory check pass, but the write-back
+       slice of ``bsr_req_tx`` contains unknown bits when a context is
+       evicted, so the known-data assertions on the host write port of
+       ``bsr_qpc`` and on the write path of ``bsr_dma`` fail. Marked
+       ``xfail``.
    * - NAK and timeout to first resent packet, 150 cycles plus one host read
        latency (662 cycles with the frame's transit)
      - ``top_resend_nak_write_200g`` (NAK-sequence inside a six-packet Write,
