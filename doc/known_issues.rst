@@ -14,11 +14,6 @@ Features not built
 
    * - Feature
      - State
-   * - RDMA Read and atomic execution at the responder
-     - ``bsr_resp_rx`` validates Read and Atomic requests and queues them, but
-       ``bsr_resp_rd`` drops the jobs, so a requester waits for responses that
-       never come. The per-QP response queue, the response payload buffer and
-       the atomic unit with its replay buffer are not built.
    * - RQ flush and the SRQ last-WQE event
      - Receive WQEs of a QP in ERR get no flush CQE, and a QP on an SRQ
        raises no EQE of type 3. ``bsr_resp_rx`` owns the RQ indexes and has
@@ -41,14 +36,16 @@ Features not built
    * - ``ENTROPY_SEED``
      - The register is stored but not applied. CNPs carry the QP's own
        ``UDP_SPORT``.
-     - Built in ``bsr_resp_rd`` and checked only by the unit smoke tests
-       (``resp_rd_smoke_*``). No top-level test sends a Read or an Atomic
-       yet. The rate of read responses and the data in
+   * - Responder Read and Atomic engine timing and rate
+     - ``bsr_resp_rd`` has no unit testbench apart from the smoke tests
+       (``resp_rd_smoke_*``). The rate of read responses and the data in
        flight at a 1 us read latency have not been measured, and the packet
        queue head takes three cycles per packet. ``make synth-units
-       UNITS=bsr_resp_rd BUILD=200g`` gives a worst slack of -58 ps, on the
+       UNITS=bsr_resp_rd BUILD=200g`` gave a worst slack of -58 ps, on the
        path from the 128-bit free bitmap of the payload read tags to the read
-       request tag, and six more paths between -13 and -3 ps.
+       request tag, and six more paths between -13 and -3 ps. The read tag is
+       now held while its request stalls, which adds a 2:1 multiplexer to
+       that path, and synthesis has not been run again since.
    * - Responder job pool limits
      - The pool holds 32 jobs. A response entry of any kind waits while
        fewer than three are free, so ACKs of other QPs can wait behind a full
@@ -173,16 +170,12 @@ Missed targets and failing tests
        and pacing accuracy
      - Pacing is not applied, so QPs send at line rate whatever their rate.
        Neither test has been run to its end on this tree. Marked ``xfail``.
-   * - Responder Read and Atomic tests against the scripted peer
-       (``top_rd_*``, ``top_atomic_*``)
-     - They need the responder Read and Atomic engine, which this tree does
-       not have, so no read response or Atomic Acknowledge comes back. All
-       24 rows are marked ``xfail`` until the engine lands.
    * - Read response rate, 4 KB Reads over 64 QPs at a 1 us host latency
      - Not measured yet, because ``top_rd_rate_200g`` and
-       ``top_rd_rate_400g`` need the engine. The requirements set no Read
-       target. The 95% of wire rate is the Write target, and a Read figure
-       below it is to be listed here.
+       ``top_rd_rate_400g`` have not been run to their end on this tree.
+       Both are marked ``xfail``. The requirements set no Read target. The
+       95% of wire rate is the Write target, and a Read figure below it is
+       to be listed here.
 
    * - ``top_req_rd_coalesced_skip``: an ACK whose PSN is past an unanswered
        Read

@@ -349,7 +349,9 @@ module bsr_resp_rd_jobs #(
 
   // response count of a new Read, for its ring entry
   wire [LEN_W:0] span = {1'b0, remain} + {{(LEN_W + 1 - PKT_LEN_W) {1'b0}}, pmtu_bytes} - 1'b1;
-  wire [LEN_W:0] span_packets = span >> (st_pmtu + 3'd7);
+  // Widen the shift amount to 4 bits, because a 3-bit sum wraps for every PMTU code above 0.
+  wire [3:0] pmtu_shift = {1'b0, st_pmtu} + 4'd7;
+  wire [LEN_W:0] span_packets = span >> pmtu_shift;
   wire [PSN_W-1:0] packets = remain == {LEN_W{1'b0}} ? {{(PSN_W - 1) {1'b0}}, 1'b1} :
       span_packets[PSN_W-1:0];
   wire unused_ok = &{1'b0, span_packets[LEN_W:PSN_W], 1'b0};

@@ -423,6 +423,12 @@ module bsr_resp_rd_pay #(
     end
   end
 
+  // Hold the offered tag while the request stalls, because a completion can
+  // free a lower tag in the meantime and the request must stay stable.
+  reg stall_reg;
+  reg [TAG_W-1:0] stall_tag_reg;
+  wire [TAG_W-1:0] issue_tag = stall_reg ? stall_tag_reg : free_tag;
+
   wire [BUF_AW-1:0] piece_ring = pq_second_reg ?
       pq_ring + {{(BUF_AW - LEN_W) {1'b0}}, pq_piece0} : pq_ring;
   wire rd_fire = pq_valid && tag_found && m_rd_req_ready;
@@ -432,7 +438,7 @@ module bsr_resp_rd_pay #(
   assign m_rd_req_addr = pq_second_reg ? pq_iova + {{(`BSR_ADDR_W - LEN_W) {1'b0}}, pq_piece0} :
       pq_iova;
   assign m_rd_req_len = pq_second_reg ? pq_piece1 : pq_piece0;
-  assign m_rd_req_tag = {1'b0, free_tag};
+  assign m_rd_req_tag = {1'b0, issue_tag};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -442,6 +448,18 @@ module bsr_resp_rd_pay #(
     end else if (rd_fire) begin
       pq_second_reg <= 1'b1;
     end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      stall_reg <= 1'b0;
+    end else begin
+      stall_reg <= m_rd_req_valid && !m_rd_req_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    stall_tag_reg <= issue_tag;
   end
 
   // tag table
@@ -457,7 +475,7 @@ module bsr_resp_rd_pay #(
       tag_free_reg <= {TAG_N{1'b1}};
     end else begin
       if (rd_fire) begin
-        tag_free_reg[free_tag] <= 1'b0;
+        tag_free_reg[issue_tag] <= 1'b0;
       end
       if (data_done) begin
         tag_free_reg[data_tag] <= 1'b1;
@@ -470,8 +488,8 @@ module bsr_resp_rd_pay #(
       tag_row_reg[data_tag] <= data_row + 1'b1;
     end
     if (rd_fire) begin
-      tag_row_reg[free_tag] <= piece_ring[BUF_AW-1:BEAT_LOG2];
-      tag_pkt_reg[free_tag] <= pq_pkt;
+      tag_row_reg[issue_tag] <= piece_ring[BUF_AW-1:BEAT_LOG2];
+      tag_pkt_reg[issue_tag] <= pq_pkt;
     end
   end
 

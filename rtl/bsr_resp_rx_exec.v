@@ -580,6 +580,7 @@ module bsr_resp_rx_exec #(
               job_err = 1'b1;
               job_resp = RESP_NAK;
               job_syn = SYN_REM_ACCESS;
+              job_cq_status = `BSR_ST_REM_ACCESS_ERR;
               ctx_next[SL_NAKS] = 1'b1;
             end else if (op_atomic && atomic_misaligned) begin
               stat_nak_err = 1'b1;
@@ -587,6 +588,7 @@ module bsr_resp_rx_exec #(
               job_err = 1'b1;
               job_resp = RESP_NAK;
               job_syn = SYN_INV_REQ;
+              job_cq_status = `BSR_ST_REM_INV_REQ_ERR;
               ctx_next[SL_NAKS] = 1'b1;
             end else begin
               // new request

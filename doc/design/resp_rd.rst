@@ -223,7 +223,8 @@ latency the 200G build needs about 31 KB in flight and the 400G build about 62 K
 buffer covers the read latency and the other half the packets waiting for the MAC.
 
 Piece reads use 128 tags from a bitmap on host read client 5. A tag records the buffer row of the
-next beat and the packet. The packet queue holds 128 packets in issue order. A packet is offered
+next beat and the packet. The lowest free tag is offered, and it is held while the request waits
+for ready, because a tag freed in the meantime must not change a pending request. The packet queue holds 128 packets in issue order. A packet is offered
 to ``bsr_tx_encap`` when all its chunks are translated and all its pieces have their last beat.
 
 Response output
