@@ -571,7 +571,7 @@ module bsr_req_tx_sess #(
         if (send_end) begin
           ending_reg[s4_index_reg] <= 1'b1;
           end_reason_reg[s4_index_reg] <= end_reason;
-          end_fence_reg[s4_index_reg] <= s4_fence_reg;
+          end_fence_reg[s4_index_reg] <= end_reason == END_ORD && s4_fence_reg;
         end
         if (send_packet) begin
           sent_reg[s4_index_reg]   <= 1'b1;
