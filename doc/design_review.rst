@@ -39,7 +39,7 @@ exist yet says so.
      - One rewind per gap. After a rewind to an awaited Read or Atomic
        response PSN, later responses are discarded until that PSN arrives or
        the timer fires.
-     - ``req_comp_read_gap``; ``model/gbn.m``
+     - ``req_comp_read_gap``, ``top_req_rd_lost_middle``; ``model/gbn.m``
    * - R4
      - A placement write or writeback returns SLVERR, yet the ACK or CQE
        waiting on it reports success, or the next fill loads a stale context.
@@ -47,15 +47,17 @@ exist yet says so.
      - The done write number passes an errored write only after its unit has
        recorded the error. A failed writeback marks the QPN and its next fill
        moves the QP to ERR.
-     - ``qpc_wb_error`` (writeback), ``resp_slverr`` (placement),
-       ``cq_200g`` (CQE write)
+     - ``qpc_wb_error`` (writeback), ``resp_slverr`` and ``top_slverr_200g``
+       (placement), ``cq_200g`` and ``top_err_cqe_write`` (CQE write)
    * - R5
      - A duplicate Atomic matches a replay entry whose value is not yet
        written, and is answered with garbage.
      - high
      - A duplicate Atomic is answered only from an entry whose value is
        present, and waits behind the original otherwise.
-     - not yet covered, because atomics are not built
+     - ``top_atomic_dup_early_200g`` (duplicate while the original waits on
+       a slow host read) and ``top_atomic_dup_late_200g``, each with the
+       atomic write checker
    * - R6
      - An evicted QP has a parked ACK and a parked timer expiry. The expiry is
        processed first, the QP errs, and the ACK then retires a WQE that the
@@ -64,8 +66,9 @@ exist yet says so.
      - Wait entries replay in arrival order across both ports, and the
        completion unit takes both on one ordered stream. The error fence is
        set where the error is decided.
-     - ``qpc_order``, ``qpc_fill_arrival``, ``req_comp_fatal``;
-       ``model/qpc_pipe.m``
+     - ``qpc_order``, ``qpc_fill_arrival``, ``req_comp_fatal``,
+       ``top_err_evict_timer_200g`` (marked ``xfail``, see the known
+       issues); ``model/qpc_pipe.m``
    * - R7
      - A single-QP Write stream moves the pending ACK on every packet, so the
        ACK chases its own write fence and never leaves.
