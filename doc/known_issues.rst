@@ -86,13 +86,13 @@ Missed targets and failing tests
        multiplexer there. ``bsr_sched`` meets 2,083 ps with 2 ps to spare.
        Layout, hold timing and equivalence checks have not been run. See
        ``doc/synthesis.rst``.
-   * - ``top_err_evict_timer_200g`` and ``_400g``: timers of QPs evicted from
-       one cache set
+   * - ``top_err_evict_timer_400g``: timers of QPs evicted from one cache
+       set
      - The known-data assertion on the context write-back failed because the
        fence bit of the requester transmit slice was written from a session
        end whose WQE buffer was empty. The bit is now written only at an ORD
-       or fence block. The tests stay marked ``xfail`` until they have passed
-       on a full run.
+       or fence block, and ``top_err_evict_timer_200g`` passes. The 400G row
+       stays marked ``xfail`` until it has passed a full run.
    * - ``top_cc_rate_200g`` and ``_400g``: throughput of unpaced QPs while
        ``RP_EN`` is set
      - Four pairs send 16 KB Writes at a 4 KB PMTU. At 200G every pair sends
@@ -141,8 +141,8 @@ Missed targets and failing tests
 Mutants that survive
 --------------------
 
-One of the thirty mutants in ``dv/mutants/mutants.tsv`` survives its tests,
-and ``make mutants`` reports it as a known survivor.
+Two of the thirty mutants in ``dv/mutants/mutants.tsv`` survive their tests,
+and ``make mutants`` reports them as known survivors.
 
 .. list-table::
    :header-rows: 1
@@ -157,6 +157,12 @@ and ``make mutants`` reports it as a known survivor.
        ``bsr_resp_rx`` shows it. The runner proves equivalent rows with the
        mutated file's own module as top, where the write enable is an
        output, so the proof at the unit's top is not wired in yet.
+   * - m034
+     - The MSN-wait flag of a responder Read job is set at allocation instead
+       of cleared. Neither the designer's smoke tests
+       (``resp_rd_smoke_random``) nor ``top_rd_relaxed_200g`` tell the two
+       apart. A directed test of the MSN hand-off to a queued Read job is
+       still to be written.
 
 Weaknesses
 ----------
