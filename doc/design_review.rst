@@ -67,8 +67,7 @@ exist yet says so.
        completion unit takes both on one ordered stream. The error fence is
        set where the error is decided.
      - ``qpc_order``, ``qpc_fill_arrival``, ``req_comp_fatal``,
-       ``top_err_evict_timer_200g`` (marked ``xfail``, see the known
-       issues); ``model/qpc_pipe.m``
+       ``top_err_evict_timer_200g`` and ``_400g``; ``model/qpc_pipe.m``
    * - R7
      - A single-QP Write stream moves the pending ACK on every packet, so the
        ACK chases its own write fence and never leaves.

@@ -86,13 +86,6 @@ Missed targets and failing tests
        multiplexer there. ``bsr_sched`` meets 2,083 ps with 2 ps to spare.
        Layout, hold timing and equivalence checks have not been run. See
        ``doc/synthesis.rst``.
-   * - ``top_err_evict_timer_400g``: timers of QPs evicted from one cache
-       set
-     - The known-data assertion on the context write-back failed because the
-       fence bit of the requester transmit slice was written from a session
-       end whose WQE buffer was empty. The bit is now written only at an ORD
-       or fence block, and ``top_err_evict_timer_200g`` passes. The 400G row
-       stays marked ``xfail`` until it has passed a full run.
    * - ``top_cc_rate_200g`` and ``_400g``: throughput of unpaced QPs while
        ``RP_EN`` is set
      - Four pairs send 16 KB Writes at a 4 KB PMTU. At 200G every pair sends

@@ -145,6 +145,9 @@ def main():
     if not build_root.is_absolute():
         build_root = ROOT / build_root
     build_root.mkdir(parents=True, exist_ok=True)
+    # Start the top-level tests first, longest limit first, so that the short
+    # unit tests fill the jobs at the end instead of a long test running alone
+    tests.sort(key=lambda test: (not test.name.startswith("top_"), -test.timeout))
     print(f"running {len(tests)} tests on {args.jobs} jobs", flush=True)
 
     passed = 0
