@@ -126,6 +126,12 @@ Missed targets and failing tests
        sessions keep at most 64 WQEs in flight, and on the 512-bit bus a small
        Send needs one beat for its WQE and one for its payload. Measured by
        ``req_tx_small_rate`` and ``req_tx_zero_rate``.
+   * - ``make ci`` run time
+     - The suite now holds about 320 tests and took well over the ten-minute
+       aim on a clean clone on an 8-core machine. Known failures that wait for
+       a missing flush (``top_err_fw_recreate_*``, ``top_flush_fw_error``)
+       run until their wall-clock limit instead of failing on a cycle
+       watchdog, and several top-level tests take two to three minutes each.
    * - Congestion between two engines
      - ``top_cc_cnp_interval`` passes against the scripted peer. No CNP
        captured at the top level has been decoded by tshark, which showed
