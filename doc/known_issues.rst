@@ -115,11 +115,6 @@ Missed targets and failing tests
        ``top_b2b_mix_200g`` before the last fixes showed one requester
        resending a Compare-and-Swap after every ACK timeout without taking
        the Atomic Acknowledges that came back. The cause has not been found.
-   * - ``top_rd_rate_200g`` and ``_400g``: Read responses for 4 KB Reads over
-       64 QPs at a 1 us host latency
-     - Not measured, because neither run has reached its end. The
-       requirements set no Read target, and the Write target of 95% of the
-       wire is the figure a Read result is compared with.
    * - One-packet messages reach about 0.45 to 0.49 descriptors per cycle in
        ``bsr_req_tx``
      - Each session holds four WQEs with one fetch outstanding, so sixteen
