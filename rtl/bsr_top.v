@@ -1196,8 +1196,8 @@ module bsr_top (
   // placement marks its checks with tag 8'h80, a phase and part pair that
   // responder placement never issues, so results are routed by tag.
   localparam [7:0] MCHK_TAG_COMP = 8'h80;
-  reg mchk_turn_reg;
-  wire mchk_pick_comp = comp_mchk_valid && (!rx_mchk_valid || mchk_turn_reg);
+  wire [1:0] mchk_grant;
+  wire mchk_pick_comp = mchk_grant[1];
   wire mres_to_comp = mres_tag[15:14] == MCHK_TAG_COMP[7:6];
 
   assign mchk_valid[1] = rx_mchk_valid || comp_mchk_valid;
@@ -1208,7 +1208,7 @@ module bsr_top (
   assign mchk_len[`BSR_LEN_W+:`BSR_LEN_W] = mchk_pick_comp ? comp_mchk_len : rx_mchk_len;
   assign mchk_qpn[`BSR_QPN_W+:`BSR_QPN_W] = mchk_pick_comp ? comp_mchk_qpn : rx_mchk_qpn;
   assign mchk_tag[8+:8] = mchk_pick_comp ? MCHK_TAG_COMP : rx_mchk_tag;
-  assign rx_mchk_ready = mchk_ready[1] && !mchk_pick_comp;
+  assign rx_mchk_ready = mchk_ready[1] && mchk_grant[0];
   assign comp_mchk_ready = mchk_ready[1] && mchk_pick_comp;
 
   assign rx_mres_valid = mres_valid[1] && !mres_to_comp;
@@ -1216,13 +1216,15 @@ module bsr_top (
   assign mres_ready[1] = mres_to_comp ? comp_mres_ready : rx_mres_ready;
 
   // alternate when both wait
-  always @(posedge clk) begin
-    if (rst) begin
-      mchk_turn_reg <= 1'b0;
-    end else if (mchk_valid[1] && mchk_ready[1]) begin
-      mchk_turn_reg <= !mchk_pick_comp;
-    end
-  end
+  bsr_arb_rr #(
+      .N(2)
+  ) u_mchk_arb (
+      .clk   (clk),
+      .rst   (rst),
+      .req   ({comp_mchk_valid, rx_mchk_valid}),
+      .accept(mchk_valid[1] && mchk_ready[1]),
+      .grant (mchk_grant)
+  );
 
   // Requester completion
   bsr_req_comp u_req_comp (
@@ -1474,16 +1476,18 @@ module bsr_top (
   assign wr_req_release[WR_RSP_RING] = 1'b0;
 
   // Check port 0 arbitration between the requester and the responder
-  reg chk_turn_reg;
-  wire chk_rsp = rspchk_valid && (!txchk_valid || chk_turn_reg);
+  wire [1:0] chk_grant;
+  wire chk_rsp = chk_grant[1];
 
-  always @(posedge clk) begin
-    if (rst) begin
-      chk_turn_reg <= 1'b0;
-    end else if (mchk_valid[0] && mchk_ready[0]) begin
-      chk_turn_reg <= !chk_rsp;
-    end
-  end
+  bsr_arb_rr #(
+      .N(2)
+  ) u_chk_arb (
+      .clk   (clk),
+      .rst   (rst),
+      .req   ({rspchk_valid, txchk_valid}),
+      .accept(mchk_valid[0] && mchk_ready[0]),
+      .grant (chk_grant)
+  );
 
   assign mchk_valid[0] = txchk_valid || rspchk_valid;
   assign mchk_key[0+:`BSR_KEY_W] = chk_rsp ? rspchk_key : txchk_key;
@@ -1493,7 +1497,7 @@ module bsr_top (
   assign mchk_len[0+:`BSR_LEN_W] = chk_rsp ? rspchk_len : txchk_len;
   assign mchk_qpn[0+:`BSR_QPN_W] = chk_rsp ? rspchk_qpn : txchk_qpn;
   assign mchk_tag[0+:8] = chk_rsp ? rspchk_tag : txchk_tag;
-  assign txchk_ready = mchk_ready[0] && !chk_rsp;
+  assign txchk_ready = mchk_ready[0] && chk_grant[0];
   assign rspchk_ready = mchk_ready[0] && chk_rsp;
   assign mres_ready[0] = mres_tag[`BSR_MCHK_TAG_RSP] ? rspres_ready : txres_ready;
 
