@@ -391,6 +391,8 @@
 `define BSR_LK_ADVANCE 4'd7
 `define BSR_LK_CE 4'd8
 `define BSR_LK_FLUSH 4'd9
+`define BSR_LK_QPERR 4'd10
+`define BSR_LK_RQ_FLUSH 4'd11
 `define BSR_LK_CMD 4'hF
 
 // Local-port item: kind, QPN and a 256-bit body
