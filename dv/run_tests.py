@@ -176,8 +176,9 @@ def main():
 
     summary = f"{passed} passed, {failed} failed"
     if known:
-        print(f"{len(known)} skipped: known failures marked xfail ({', '.join(sorted(known))})")
-        summary += f", {len(known)} skipped"
+        print(f"{len(known)} known failures marked xfail, run and not counted as failed: "
+              f"{', '.join(sorted(known))}")
+        summary += f", {len(known)} known failures"
     print(summary)
     return 1 if failed else 0
 
