@@ -5,7 +5,10 @@
 #
 # --random-init=MODULE starts every instance of MODULE from random two-state
 # values drawn from SEED. Other arguments (plusargs, +define+, -G) go to the
-# simulator unchanged.
+# simulator unchanged. SIM_CACHE_DIR names the folder where compiled designs
+# are kept between runs (build/sim_cache by default, empty to keep none). The
+# simulator reuses a compiled design only when the file list path and every
+# source are unchanged.
 set -euo pipefail
 
 if [ $# -lt 4 ]; then
@@ -42,6 +45,11 @@ mkdir -p "$build_dir"
 log=$build_dir/sim.log
 
 cmd=(poppy sim -f "$filelist" --top "$top" --seed "$seed")
+cache_dir=${SIM_CACHE_DIR-build/sim_cache}
+if [ -n "$cache_dir" ]; then
+  mkdir -p "$cache_dir"
+  cmd+=(--cache "$cache_dir")
+fi
 for module in "${random_modules[@]}"; do
   cmd+=(--two-state="random:$seed" --two-state-module "$module")
 done
