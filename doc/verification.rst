@@ -384,7 +384,10 @@ the test runner:
    make test T=top_send_basic_200g
    make test T='^top_'
 
-The log is ``build/tests/NAME/sim.log``. ``dv/top/tb_rc_model_selftest.sv``
+The log is ``build/tests/NAME/sim.log``. Tests that share a bench and a build
+read one file list in ``build/tests/lists``, and the runner starts one of them
+first and the others when it has ended, so that they reuse its compiled design.
+``dv/top/tb_rc_model_selftest.sv``
 checks the model without an engine, against expectations written by hand for
 the worked example, a coalesced ACK past a Read and a connection with two
 modelled ends.

@@ -81,15 +81,34 @@ def last_error(log_text):
     return lines[-1].strip() if lines else "no output"
 
 
-def run_test(test, runner, build_root):
-    work = build_root / test.name
-    work.mkdir(parents=True, exist_ok=True)
-    file_list = work / "files.f"
+def group_of(test):
+    """Tests of one group compile the same design and share its compiled copy."""
+    defines = tuple(arg for arg in test.plusargs if arg.startswith("+define+"))
+    return (test.build, test.file_list, test.top, defines)
+
+
+def write_file_list(test, build_root):
+    """Write the test's file list at a path shared by its build and bench.
+
+    The simulator reuses a compiled design only for the same file list path,
+    so tests of one bench read one list.
+    """
+    slug = re.sub(r"[^A-Za-z0-9]+", "_", test.file_list).strip("_")
+    file_list = build_root / "lists" / f"{test.build}_{slug}.f"
     checkers = sorted((ROOT / "dv" / "checkers").glob("*.sv"))
     entries = [f"-f rtl/bsr_{test.build}.f", "-f dv/models/models.f"]
     entries += [str(path.relative_to(ROOT)) for path in checkers]
     entries.append(f"-f {test.file_list}")
-    file_list.write_text("\n".join(entries) + "\n")
+    text = "\n".join(entries) + "\n"
+    file_list.parent.mkdir(parents=True, exist_ok=True)
+    if not file_list.exists() or file_list.read_text() != text:
+        file_list.write_text(text)
+    return file_list
+
+
+def run_test(test, runner, build_root, file_list):
+    work = build_root / test.name
+    work.mkdir(parents=True, exist_ok=True)
 
     if not (ROOT / test.file_list).is_file():
         return "FAIL", f"file list {test.file_list} not found", 0.0
@@ -150,30 +169,56 @@ def main():
     tests.sort(key=lambda test: (not test.name.startswith("top_"), -test.timeout))
     print(f"running {len(tests)} tests on {args.jobs} jobs", flush=True)
 
-    passed = 0
-    failed = len(errors)
-    known = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run_test, test, args.runner, build_root): test for test in tests}
-        for future in concurrent.futures.as_completed(futures):
-            test = futures[future]
-            try:
-                verdict, reason, elapsed = future.result()
-            except Exception as error:
-                verdict, reason, elapsed = "FAIL", f"runner error: {error}", 0.0
-            if verdict == "PASS" and test.xfail:
-                print(f"XPASS {test.name}", flush=True)
-                passed += 1
-            elif verdict == "PASS":
-                print(f"PASS {test.name} ({elapsed:.1f} s)", flush=True)
-                passed += 1
-            elif test.xfail:
-                print(f"XFAIL {test.name}: {test.xfail}", flush=True)
-                known.append(test.name)
-            else:
-                print(f"FAIL {test.name}: {reason}", flush=True)
-                failed += 1
+    # Run one test of each group first, and the rest of the group once it has
+    # ended, so that they find the group's design already compiled. The test
+    # with the shortest limit leads, because the others wait for its end.
+    file_lists = {}
+    waiting = {}
+    for test in tests:
+        waiting.setdefault(group_of(test), []).append(test)
+    first = []
+    for group, members in waiting.items():
+        leader = min(members, key=lambda test: test.timeout)
+        members.remove(leader)
+        first.append(leader)
+        file_lists[group] = write_file_list(leader, build_root)
+    first.sort(key=lambda test: (not test.name.startswith("top_"), -test.timeout))
 
+    counts = {"passed": 0, "failed": len(errors)}
+    known = []
+
+    def report(test, future):
+        try:
+            verdict, reason, elapsed = future.result()
+        except Exception as error:
+            verdict, reason, elapsed = "FAIL", f"runner error: {error}", 0.0
+        if verdict == "PASS" and test.xfail:
+            print(f"XPASS {test.name}", flush=True)
+            counts["passed"] += 1
+        elif verdict == "PASS":
+            print(f"PASS {test.name} ({elapsed:.1f} s)", flush=True)
+            counts["passed"] += 1
+        elif test.xfail:
+            print(f"XFAIL {test.name}: {test.xfail}", flush=True)
+            known.append(test.name)
+        else:
+            print(f"FAIL {test.name}: {reason}", flush=True)
+            counts["failed"] += 1
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        def start(test):
+            return pool.submit(run_test, test, args.runner, build_root, file_lists[group_of(test)])
+
+        futures = {start(test): test for test in first}
+        while futures:
+            done, _ = concurrent.futures.wait(futures, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                test = futures.pop(future)
+                for follower in waiting.pop(group_of(test), []):
+                    futures[start(follower)] = follower
+                report(test, future)
+
+    passed, failed = counts["passed"], counts["failed"]
     summary = f"{passed} passed, {failed} failed"
     if known:
         print(f"{len(known)} known failures marked xfail, run and not counted as failed: "

@@ -84,8 +84,10 @@ def simulate(test, target, time_limit):
 
     start = time.monotonic()
     with open(target / "run.log", "w") as output:
+        # a mutant's design is built once, so keep it out of the compile cache
+        environment = dict(os.environ, SIM_CACHE_DIR="")
         process = subprocess.Popen(command, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT,
-                                   stdin=subprocess.DEVNULL, start_new_session=True)
+                                   stdin=subprocess.DEVNULL, start_new_session=True, env=environment)
         try:
             status = process.wait(timeout=time_limit)
         except subprocess.TimeoutExpired:

@@ -956,6 +956,7 @@ package bsr_rc_model_pkg;
       bit [7:0] syndrome;
       longint unsigned addr;
       resp_entry_t e;
+      bytes_t no_bytes;
       resp = {};
       data = {};
       if (!qps[side].exists(qpn)) begin
@@ -971,7 +972,7 @@ package bsr_rc_model_pkg;
         syndrome = nak_syndrome(`BSR_NAK_INV_REQ);
       if (syndrome != 8'h00) begin
         resp.push_back(resp_nak(q, psn, syndrome));
-        data.push_back({});
+        data.push_back(no_bytes);
         return;
       end
       void'(translate(side, rkey, q.cfg.pd, `BSR_ACC_REMOTE_READ, va, len, addr));
@@ -1007,6 +1008,7 @@ package bsr_rc_model_pkg;
       bytes_t bytes;
       resp_entry_t e;
       pkt_t a;
+      bytes_t no_bytes;
       resp = {};
       data = {};
       if (!qps[side].exists(qpn)) begin
@@ -1023,7 +1025,7 @@ package bsr_rc_model_pkg;
         syndrome = nak_syndrome(`BSR_NAK_INV_REQ);
       if (syndrome != 8'h00) begin
         resp.push_back(resp_nak(q, psn, syndrome));
-        data.push_back({});
+        data.push_back(no_bytes);
         return;
       end
       void'(translate(side, rkey, q.cfg.pd, `BSR_ACC_REMOTE_ATOMIC, va, 8, addr));
