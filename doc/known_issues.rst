@@ -121,6 +121,14 @@ Missed targets and failing tests
        sessions keep at most 64 WQEs in flight, and on the 512-bit bus a small
        Send needs one beat for its WQE and one for its payload. Measured by
        ``req_tx_small_rate`` and ``req_tx_zero_rate``.
+   * - ``resp_rd_spec_fill``: fills of ``bsr_resp_rd`` on consecutive cycles
+     - ``s_fill_ready`` stays high in the cycle after a fill is taken, and a
+       fill taken in that cycle is lost. Entries of that QP are taken but
+       never answered, and ``s_rsp_ready`` later stays low for good. With one
+       idle cycle between fills the same stimulus passes
+       (``resp_rd_spec_read``), so the other ``resp_rd_spec_*`` tests leave
+       that cycle. Whether the context cache can issue fills on consecutive
+       cycles has not been checked.
    * - ``make ci`` run time
      - The suite now holds about 320 tests and took well over the ten-minute
        aim on a clean clone on an 8-core machine. Known failures that wait for
@@ -178,6 +186,19 @@ Weaknesses
        the atomic unit, whatever their address. One duplicate ring search runs
        at a time. Duplicates do not count toward ``MAX_IRD``, and a QP with 31
        jobs queued drops further duplicates.
+   * - Limits of the ``bsr_resp_rd`` unit testbench
+     - ``tb_resp_rd_spec`` translates through contiguous regions only, so a
+       packet chunk never spans two pages of a paged region. It injects no
+       errors on ring-entry writes, and it logs ``m_perr_*`` without a check,
+       because the design page does not describe that port. The MSN of
+       a response is checked as one of the values the specification allows
+       when the descriptor is taken, and exactly only in
+       ``resp_rd_spec_msn``. The MSN of a NAK is not checked, because the
+       design page does not give it. ACK coalescing is checked by order, by
+       write numbers and by the ACKs left unsent at the end, not ACK by ACK.
+       A Read and a later Atomic of the same QP on the same bytes are not
+       sent, because the specification does not say which value the Read
+       returns.
    * - Responder ring-entry write error
      - A failed write of a Read's response-ring entry moves the QP to ERR, but
        the responses already queued are still sent.

@@ -60,6 +60,9 @@ Features and tests
    * - Responder
      - ``resp_*`` unit tests: PSN classes, one NAK per gap, SRQ sharing,
        receive-WQE waits, RNR, ACK snapshots, write errors
+   * - Responder Read and Atomic engine
+     - ``resp_rd_spec_*`` unit tests against a model written from the
+       specification (below), and the designer's ``resp_rd_smoke_*``
    * - Requester completion
      - ``req_comp_*`` unit tests: the reference chapter's examples, coalesced
        ACKs past a Read, rewinds, fatal NAKs and flush
@@ -73,6 +76,102 @@ Features and tests
    * - Mutation tests
      - ``make mutants``: thirty one-line faults across the units
        (:doc:`mutants`)
+
+Responder Read and Atomic unit
+------------------------------
+
+Every ``resp_rd_spec_*`` test checks each descriptor, ring entry, atomic
+write and host access against the reference model described in
+:doc:`testbench`, and ends with every job answered and every pin returned.
+The tests without a build suffix run the 200G build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus
+   * - ``resp_rd_spec_read``, ``_400g``
+     - Reads of 0, 1, PMTU - 1, PMTU, PMTU + 1, 3 PMTU + 17, 5,000 and
+       2 PMTU bytes at odd offsets and across 4 KB, on five QPs with every
+       PMTU and a PSN wrap, then a 1 MB Read at a 4 KB PMTU beside a
+       40,000-byte Read at 256 bytes, whose responses must alternate with at
+       most two in a row from one QP. Then Fetch-and-Add with a carry between
+       the 32-bit halves, Compare-and-Swap that matches and one that does not,
+       and a Read of the Atomic's word.
+   * - ``resp_rd_spec_fill``
+     - The stimulus of ``resp_rd_spec_read`` with its five fills on
+       consecutive cycles.
+   * - ``resp_rd_spec_msn``, ``_400g``
+     - 40 Reads each followed by a Send, so that every job of the pool holds a
+       hand-off, then 40 Reads with nothing behind them, which must carry
+       their own MSN. Then a Read held at a full payload buffer with a second
+       Read queued behind it and a Send whose write completes: the first
+       response carries the Read's MSN, the last response and the queued Read
+       carry the Send's. Last, the same with the Send's write held until the
+       last response has left, which must carry the Read's own MSN.
+   * - ``resp_rd_spec_relaxed``, ``_400g``
+     - A Read whose data takes 3,000 cycles while four later Sends are placed
+       and acknowledged. Every response of the Read leaves before the final
+       ACK. Then a slow Read, a Send, a second Read and three more Sends.
+   * - ``resp_rd_spec_dup``, ``_400g``
+     - Duplicate Reads from the middle and the start of earlier Reads after
+       the responder advanced, across a PSN wrap, one that matches nothing,
+       one whose ring read fails and one whose ring entry was reused by the
+       sixteenth later Read, a duplicate of a Read that is still
+       waiting for its data, a duplicate Atomic while the original waits for
+       its data and again after its Acknowledge, and an Atomic duplicate at a
+       Read's PSN. Each Atomic word is written once.
+   * - ``resp_rd_spec_atomic``, ``_400g``
+     - Five Atomics back to back on one word of one QP with B responses 200 to
+       300 cycles late, a Read of that word, Atomics of three QPs on three
+       words that must overlap, and eight Fetch-and-Adds of four QPs on one
+       word.
+   * - ``resp_rd_spec_ird``, ``_400g``
+     - With the encapsulation stalled, 16 Reads and Atomics on a QP with
+       ``MAX_IRD`` 16 and a seventeenth, two Reads at ``MAX_IRD`` 0, and four
+       Reads plus two duplicates at ``MAX_IRD`` 4. Entries after the NAK are
+       dropped, and the QP of ``MAX_IRD`` 4 takes four more later. The stopped
+       QP is then written back and filled again, which clears its stop, and
+       takes three more Reads.
+   * - ``resp_rd_spec_error``, ``_400g``
+     - At 40% ready on every port: SLVERR in the third packet of a Read, on an
+       Atomic's read and on the write of an Atomic's result, and a refused
+       translation in the second packet of a Read and for an Atomic, beside a
+       QP with normal traffic. Later entries of the failed QPs are dropped,
+       and another QP's Atomic on the failed word runs.
+   * - ``resp_rd_spec_reset``, ``_400g``
+     - Reset in the middle of Reads, Atomics and Sends on two QPs, a fill
+       offered in the first cycle after reset and a Read right behind it,
+       then more traffic. Every valid and ready output is checked low during
+       reset.
+   * - ``resp_rd_spec_evict``, ``_400g``
+     - Reads and an Atomic on one QP, then its writeback and a fill into
+       another slot with the written-back slice while a second QP keeps its
+       traffic going, and a new QP filled into the freed slot. Duplicates of
+       the requests from before the eviction, and new requests, follow.
+   * - ``resp_rd_spec_werr``
+     - Sends on two QPs, then a Send whose last placement write returns
+       SLVERR. Its ACK and every later ACK of that QP must leave as NAKs with
+       syndrome ``0x63``, while a Read of that QP and the other QP are
+       answered as before.
+   * - ``resp_rd_spec_random_s1``, ``_s2``, ``_s3``, ``_400g``
+     - A random mix on four QPs of Reads, Atomics, Sends, sequence and RNR
+       NAK entries, duplicates of recent Reads and Atomics and duplicates that
+       match nothing, with random coalescing, readiness and latencies, one
+       poisoned Read halfway and one failed placement write at three
+       quarters. ``_s3`` runs 800 entries with the write numbers wrapping.
+   * - ``resp_rd_spec_random_8qp``, ``_8qp_400g``
+     - The same with 1,000 entries over eight QPs, more than the job pool
+       holds, with an MSN wrap.
+   * - ``resp_rd_spec_random_slow``
+     - 400 entries over six QPs with every ready at 12%.
+   * - ``resp_rd_spec_random_1us``, ``_1us_400g``
+     - 600 entries over eight QPs with host read latencies up to 480 cycles.
+
+The mutant ``m034`` (the MSN-wait flag of a job set at allocation) is killed
+by ``resp_rd_spec_msn`` and ``_msn_400g``, where a Read with no later request
+carries a stale MSN, and by every ``resp_rd_spec_random_*`` test.
 
 Cover points
 ------------

@@ -364,3 +364,125 @@ every RC opcode, IPv4 and IPv6, with and without a VLAN tag, and payloads of
 several lengths. Run it again only if you change the set of frames.
 ``tb_link_selftest`` runs ``pcap_check.py`` from the repository root, so run
 it from there.
+
+Responder Read and Atomic unit
+------------------------------
+
+``tb_resp_rd_spec`` in ``dv/unit/resp_rd_spec`` drives ``bsr_resp_rd`` alone.
+Its expected values come from the reference model in ``resp_rd_spec_pkg``,
+which is written from the unit's design page and the responder rules of the
+interface document. The models around the unit are in
+``tb_resp_rd_spec_bfm.svh`` and the tests in ``tb_resp_rd_spec_tests.svh``.
+Select a test with ``+test=NAME``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Model
+     - Behaviour
+   * - Receive side
+     - Tasks offer ACK, JOB and DUP entries on ``s_rsp_*``, each with a pin
+       and with the number of the last write issued so far. A Send or Write
+       first issues its placement writes, each noted on ``s_wnote_*``.
+   * - Host writes
+     - Placement writes and the unit's writes share one numbering, as in the
+       host master. Each write completes after a random latency or is held by
+       the test, and memory changes only at completion. The done number
+       advances in number order. ``+first_write=N`` starts the numbering at
+       ``N`` so that it wraps during the test. A failing placement write is
+       offered on ``s_wr_err_*``, and a write of the unit into a failing
+       range on ``s_ring_wr_err_*``. Either completes when the unit takes
+       the error.
+   * - Host reads
+     - Payload and ring-client reads share the beat bus. Data is copied from
+       memory when the request is taken and returned after a random latency,
+       out of order and interleaved between requests. A read that touches a
+       poisoned range returns SLVERR from a random beat to the last, with the
+       data of those beats set to ``0xEE``.
+   * - Translation
+     - Each QP has one contiguous region whose IOVA is the VA plus an offset
+       that ends in ``0xA40``, so VA and IOVA 4 KB boundaries differ and a
+       packet needs up to four pieces. Results keep request order within a
+       QPN and come back in any order between QPNs. A chunk that touches a
+       refused range returns ``BSR_MCHK_BOUNDS``.
+   * - Encapsulation
+     - Takes descriptors with a random ready, reads the payload beats from the
+       buffer with the data two cycles behind each read, and gives one
+       ``s_td_done`` pulse per descriptor in order.
+
+The ready of every input handshake is random in each cycle, with the
+percentages set by the test. Fills are offered with one idle cycle between
+them unless you give ``+fill_gap=0``.
+
+The model predicts the outcome of each entry when the unit takes it, and it
+checks every descriptor when the encapsulation model has read its payload.
+
+- A Read of ``L`` bytes is answered with ``max(1, ceil(L/PMTU))`` responses
+  from the request's PSN, every one but the last of PMTU bytes, with syndrome
+  ``0x1F`` on the First, Last and Only responses and the host bytes behind
+  each VA.
+- The MSN of a First, Last or Only response or an Atomic Acknowledge must be
+  the job's own MSN or that of an ACK entry of the same QP that arrived after
+  the job and whose write number was done when the descriptor was taken. It
+  never falls within a job. ``resp_rd_spec_msn`` also checks exact values
+  where the timing leaves one answer.
+- The descriptors of one QP follow the order of its entries. An ACK or NAK
+  descriptor must equal a later ACK entry (PSN, MSN and syndrome) that waits
+  behind no unanswered job, and it must leave after that entry's writes are
+  done. Once a new Read or Atomic has started its responses, ACK entries
+  before it may no longer appear. After a duplicate they still may. An ACK
+  or NAK entry whose write number is at or after the first failed placement
+  write of its QP leaves with syndrome ``0x63``.
+- A new Read or Atomic that finds ``MAX_IRD`` new jobs of its QP without
+  their last response taken (0 counts as 1) gets a NAK with syndrome
+  ``0x61``, and the QP reports an error. A payload read error gives ``0x63``
+  and a refused translation ``0x62`` at the packet that needed the data. An
+  Atomic whose read or result write fails gets ``0x63`` in place of its
+  Atomic Acknowledge. Nothing of the QP may follow such a NAK, and later
+  entries are dropped.
+- Atomics run in PSN order per QP. Several QPs on one word are accepted in
+  any serial order, and the test checks that the original values form one.
+- Every new Read or Atomic writes one ring entry at ``RESP_BASE + QPN*512``,
+  in order, starting at the ``RING_IDX`` of the fill. A duplicate is resolved
+  against the ring as the earlier entries left it. An Atomic Acknowledge
+  leaves only after the Atomic's ring entry write has completed.
+- Every pin comes back on ``m_pin_*`` or with ``BSR_TD_PIN_REL``. A slot may
+  keep one when its last entries end in an ACK that waits to be coalesced.
+- The pulses on ``stat_nak_seq``, ``stat_rnr`` and ``stat_nak_err`` add up to
+  the NAK descriptors of each kind.
+
+The host models check every access as it is taken.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Access
+     - Check
+   * - Payload read
+     - 1 to 4,096 bytes, inside one translated chunk, not across a 4 KB
+       boundary, and after the write number of its Read is done
+   * - Ring read
+     - 512 bytes at a ring base, after every entry write of that ring has
+       completed
+   * - Atomic read
+     - 8 aligned bytes, after the earlier write to them, the entry writes of
+       the QP's earlier jobs and the write number of the Atomic have all
+       completed
+   * - Write
+     - One beat. A 32-byte write in the ring area must be the next ring entry
+       of its QP. Any other write must be the next value of an Atomic word.
+   * - Translation
+     - The QP's R_Key and PD, the remote read or remote atomic right, tag bit
+       7 set, 8 bytes for an Atomic, and no chunk across a 4 KB boundary
+
+A test fails on a cycle watchdog (``+cycles=N``, 600,000 by default), and each
+drain fails after ``+drain=N`` cycles (300,000 by default) with a list of the
+jobs still open. ``+trace`` prints every descriptor. The random test takes
+``+entries=N``, ``+qps=N`` (1 to 8), ``+ready=P`` (the ready percentage of
+every port) and ``+read_latency=N`` (the longest host read latency).
+
+The models do not cover paged regions or errors on ring-entry writes, and
+``m_perr_*`` is logged but not checked. A writeback is checked for
+``RING_IDX`` and for clear ``F_VALID``, ``PIN_HELD`` and ``ERR`` bits only.
