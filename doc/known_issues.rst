@@ -143,8 +143,8 @@ Missed targets and failing tests
 Mutants that survive
 --------------------
 
-Two of the thirty mutants in ``dv/mutants/mutants.tsv`` survive their tests,
-and ``make mutants`` reports them as known survivors.
+One of the thirty mutants in ``dv/mutants/mutants.tsv`` survives its tests,
+and ``make mutants`` reports it as a known survivor.
 
 .. list-table::
    :header-rows: 1
@@ -159,12 +159,6 @@ and ``make mutants`` reports them as known survivors.
        ``bsr_resp_rx`` shows it. The runner proves equivalent rows with the
        mutated file's own module as top, where the write enable is an
        output, so the proof at the unit's top is not wired in yet.
-   * - m034
-     - The MSN-wait flag of a responder Read job is set at allocation instead
-       of cleared. Neither the designer's smoke tests
-       (``resp_rd_smoke_random``) nor ``top_rd_relaxed_200g`` tell the two
-       apart. A directed test of the MSN hand-off to a queued Read job is
-       still to be written.
 
 Weaknesses
 ----------
@@ -175,10 +169,6 @@ Weaknesses
 
    * - Item
      - Reason
-   * - No unit testbench for ``bsr_resp_rd``
-     - The Read and Atomic engine is covered at the top level against the
-       scripted peer and by its designer's smoke tests (``resp_rd_smoke_*``),
-       not by a testbench written from its specification.
    * - Responder job pool limits
      - The pool holds 32 jobs. A response entry of any kind waits while fewer
        than three are free, so ACKs of other QPs can wait behind a full pool.
