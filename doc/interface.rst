@@ -370,10 +370,13 @@ QP commands
        it. Waits until no work of the QP holds the entry.
    * - 3
      - ``MODIFY``
-     - Set the QP state to ``CMD_ARG[2:0]``.
+     - Set the QP state to ``CMD_ARG[2:0]``. A move to ERR from another
+       state flushes the QP as ``ERROR`` does.
    * - 4
      - ``ERROR``
-     - Move the QP to ERR, as a fatal error would.
+     - Move the QP to ERR and flush its queues (see QP errors and flush).
+       Done is reported when the state is set, before the flush CQEs are
+       written. A QP already in ERR is left as it is.
    * - 5
      - ``INVALIDATE_KEY``
      - Invalidate the memory key in ``CMD_ARG``. Done is reported only once no
@@ -465,7 +468,7 @@ Statistics counters
        counted.
    * - 30
      - ``RX_DROP_QP``
-     - Packets dropped because the QP was not ready to receive.
+     - Packets dropped because their QP was in RESET, INIT or ERR.
    * - 31
      - ``WAIT_REFUSED``
      - Cache misses refused for lack of a wait entry.
@@ -716,8 +719,9 @@ To create a QP, write the configuration bytes, set ``STATE``, write the send
 start PSN at bytes 100 and 128 and the expected receive PSN at byte 160, and
 zero every other byte from 96 to 255. The engine treats that as a QP with no
 history: SSN and MSN zero, empty rings, no outstanding work. The first WQE
-posted has SSN 1. A QP in RESET or INIT drops every received packet. A QP in
-RTR receives but does not send. A QP in RTS does both.
+posted has SSN 1 and SQ index 0. A QP in RESET, INIT or ERR drops every
+received packet. A QP in RTR receives but does not send. A QP in RTS does
+both.
 
 Response ring
 ~~~~~~~~~~~~~

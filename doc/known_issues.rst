@@ -14,21 +14,35 @@ Features not built
 
    * - Feature
      - State
-   * - Flush after a firmware ``ERROR`` or ``MODIFY``
-     - The SQ flush starts only from the hand-off of ``bsr_req_comp``, which
-       walks its records after an error that it detects itself. A QP moved to
-       ERR by a command gets no SQ flush, and its in-flight records never
-       complete, because later responses and timer expiries of a QP in ERR
-       are dropped. ``MODIFY`` only sets the state held by the cache, and
-       nothing drains the records, timers, pins, wait entries or queued
-       packets of the old QP, so the recreate rule of the interface document
-       is not met yet (``top_flush_fw_error``, ``top_err_fw_recreate_200g``
-       and ``_400g``).
+   * - Flush of a QP whose context fill failed
+     - A QP that a failed fill, or the fill after a failed writeback,
+       installs in ERR gets no ``BSR_LK_QPERR`` or ``BSR_LK_RQ_FLUSH``,
+       because only a command that sets ERR sends them. Its SQ and RQ WQEs
+       get no flush CQEs.
+   * - ``MODIFY`` to RESET without ``ERROR``
+     - The records of the old QP in ``bsr_req_comp`` are never freed, so
+       each such QP takes its records out of the pool for good. The
+       interface document asks firmware to issue ``ERROR`` first.
+   * - Late packet between ``INVALIDATE`` and the new context
+     - A packet of the old QPN that arrives after ``INVALIDATE`` and before
+       firmware writes the new context fetches the written-back context in
+       RESET and keeps it cached. The packet is dropped, but the following
+       ``LOAD`` finds the QP cached and does not fetch the new context.
+   * - Acknowledged WQEs at a move to ERR
+     - A WQE that was acknowledged but not yet retired when ``ERROR`` or
+       ``MODIFY`` to ERR is taken (for example one behind a Read whose data
+       is still being placed) completes with status 5 instead of 0.
+   * - ``BSR_LK_QPERR`` in the unit tests of ``bsr_req_comp``
+     - The requester side of a move to ERR is exercised only by the
+       top-level tests (``top_flush_fw_error``, ``top_err_fw_recreate_200g``
+       and ``_400g``). The unit testbench of ``bsr_req_comp`` has no case
+       that sends the item.
    * - RQ flush and the SRQ last-WQE event
      - Receive WQEs of a QP in ERR get no flush CQE, and a QP on an SRQ
        raises no EQE of type 3. ``bsr_resp_rx`` owns the RQ indexes and the
-       SRQ flag and has no flush path, and no unit tells it that a QP entered
-       ERR (``top_flush_fw_error``, ``top_flush_srq_last``).
+       SRQ flag and has no flush path. It returns the pin of the
+       ``BSR_LK_RQ_FLUSH`` item that the cache sends when a QP enters ERR and
+       does nothing else (``top_flush_fw_error``, ``top_flush_srq_last``).
    * - Responder placement error of an RDMA Write without immediate
      - The error NAK is sent, but no receive completion covers the write, so
        the responder QP is not moved to ERR. The branch of
@@ -105,11 +119,10 @@ Missed targets and failing tests
        were not measured.
    * - ``top_flush_fw_error``, ``top_flush_srq_last``,
        ``top_err_fw_recreate_200g`` and ``_400g``
-     - They need the flush after a firmware ``ERROR``, the RQ flush and the
-       SRQ last-WQE event, which are not built. ``top_flush_fw_error`` also
-       expects ``QP_ERR`` to count the command, which the interface document
-       does not, and ``RX_DROP_QP`` to count a Send that arrives in ERR, which
-       the document leaves open.
+     - They need the RQ flush and the SRQ last-WQE event, which are not
+       built. The SQ flush after a firmware ``ERROR`` passes its checks in
+       ``top_flush_fw_error`` and both ``top_err_fw_recreate`` tests, and the
+       missing completions are all receive flush CQEs.
    * - ``top_b2b_mix_200g``, ``_400g``, ``_s2_200g`` and ``_s3_400g``
      - None has been run to its end on the merged tree. A partial run of
        ``top_b2b_mix_200g`` before the last fixes showed one requester
@@ -123,10 +136,9 @@ Missed targets and failing tests
        ``req_tx_small_rate`` and ``req_tx_zero_rate``.
    * - ``make ci`` run time
      - The suite now holds about 320 tests and took well over the ten-minute
-       aim on a clean clone on an 8-core machine. Known failures that wait for
-       a missing flush (``top_err_fw_recreate_*``, ``top_flush_fw_error``)
-       run until their wall-clock limit instead of failing on a cycle
-       watchdog, and several top-level tests take two to three minutes each.
+       aim on a clean clone on an 8-core machine. Several top-level tests
+       take two to three minutes each, and ``top_err_fw_recreate_200g`` takes
+       about five.
    * - Congestion between two engines
      - ``top_cc_cnp_interval`` passes against the scripted peer. No CNP
        captured at the top level has been decoded by tshark, which showed

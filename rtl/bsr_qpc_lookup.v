@@ -111,8 +111,8 @@ module bsr_qpc_lookup #(
           `BSR_LK_SQ_DB, `BSR_LK_GRANT, `BSR_LK_REWIND, `BSR_LK_CREDIT, `BSR_LK_ADVANCE,
               `BSR_LK_FLUSH:
           owner_of = OWNER_TX;
-          `BSR_LK_RQ_DB: owner_of = OWNER_RX;
-          `BSR_LK_TIMER: owner_of = OWNER_COMP;
+          `BSR_LK_RQ_DB, `BSR_LK_RQ_FLUSH: owner_of = OWNER_RX;
+          `BSR_LK_TIMER, `BSR_LK_QPERR: owner_of = OWNER_COMP;
           `BSR_LK_CQ: owner_of = OWNER_CQ;
           `BSR_LK_CE: owner_of = OWNER_CC;
           default: owner_of = OWNER_NONE;

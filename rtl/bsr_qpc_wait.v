@@ -146,6 +146,8 @@ module bsr_qpc_wait #(
   localparam [PHASE_W-1:0] PHASE_READY = 3'd5;
   localparam [PHASE_W-1:0] PHASE_GONE = 3'd6;
 
+  localparam [OWNER_W-1:0] OWNER_RX = 3'd1;
+  localparam [OWNER_W-1:0] OWNER_COMP = 3'd2;
   localparam [OWNER_W-1:0] OWNER_NONE = 3'd7;
   localparam [`BSR_LK_W-1:0] KIND_CMD = 4'hF;
   localparam [CNT_W-1:0] RESERVE = XRESERVE;
@@ -222,7 +224,8 @@ module bsr_qpc_wait #(
   function drops_in_state;
     input [QPS_W-1:0] state;
     begin
-      drops_in_state = (state == `BSR_QPS_RESET) || (state == `BSR_QPS_INIT);
+      drops_in_state = (state == `BSR_QPS_RESET) || (state == `BSR_QPS_INIT) ||
+          (state == `BSR_QPS_ERR);
     end
   endfunction
 
@@ -248,6 +251,24 @@ module bsr_qpc_wait #(
       (cmd_op == `BSR_CMD_MODIFY && cmd_arg_state <= `BSR_QPS_ERR) || (cmd_op == `BSR_CMD_ERROR);
   wire cmd_sets_state = (cmd_op == `BSR_CMD_MODIFY) || (cmd_op == `BSR_CMD_ERROR);
   wire [QPS_W-1:0] cmd_state = (cmd_op == `BSR_CMD_ERROR) ? `BSR_QPS_ERR : cmd_arg_state;
+
+  // A command that moves the QP into ERR holds S3 for a second cycle. The
+  // first cycle writes the state and sends BSR_LK_QPERR to the requester, the
+  // second sends BSR_LK_RQ_FLUSH to the responder and completes the command.
+  reg err_step_reg;
+  reg err_step_next;
+  wire cmd_enters_err = local_is_cmd && cmd_sets_state && cmd_state == `BSR_QPS_ERR &&
+      (err_step_reg || local_way_state != `BSR_QPS_ERR);
+  wire err_room = err_step_reg ? room_two[OWNER_RX] : room_two[OWNER_COMP];
+  wire [`BSR_LK_W-1:0] err_kind = err_step_reg ? `BSR_LK_RQ_FLUSH : `BSR_LK_QPERR;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      err_step_reg <= 1'b0;
+    end else begin
+      err_step_reg <= err_step_next;
+    end
+  end
 
   // Read the owner queues' room with an owner code past the last queue reading
   // no room, which is what simulation does with the unknown bit.
@@ -365,11 +386,22 @@ module bsr_qpc_wait #(
     sw_state = cmd_state;
     cmd_done_valid = 1'b0;
     cmd_done_err = 1'b0;
+    err_step_next = err_step_reg;
     local_pin_slot = {local_set, local_use_way};
     local_push_owner = local_owner;
     local_push_item = local_item;
     local_push_item[`BSR_CI_SLOT] = {{(`BSR_SLOT_W - SLOT_BITS) {1'b0}}, local_set, local_use_way};
     local_push_item[`BSR_CI_STATE] = local_way_state;
+    if (cmd_enters_err) begin
+      local_push_owner = err_step_reg ? OWNER_RX : OWNER_COMP;
+      local_push_item = {`BSR_CI_W{1'b0}};
+      local_push_item[`BSR_CI_KIND] = err_kind;
+      local_push_item[`BSR_CI_QPN] = local_qpn;
+      local_push_item[`BSR_CI_SLOT] = {
+        {(`BSR_SLOT_W - SLOT_BITS) {1'b0}}, local_set, local_use_way
+      };
+      local_push_item[`BSR_CI_STATE] = `BSR_QPS_ERR;
+    end
 
     local_joins_net = net_alloc && (net_qpn == local_qpn);
     local_target_any = (|local_match) || local_joins_net;
@@ -381,7 +413,20 @@ module bsr_qpc_wait #(
       local_done = 1'b1;
     end else if (local_valid && local_replay) begin
       // replayed items never park and are never refused
-      if (local_is_cmd) begin
+      if (cmd_enters_err) begin
+        if (err_room) begin
+          local_push = 1'b1;
+          local_pin = 1'b1;
+          sw_valid = !err_step_reg;
+          err_step_next = !err_step_reg;
+          if (err_step_reg) begin
+            local_done = 1'b1;
+            local_retire = 1'b1;
+            cmd_done_valid = 1'b1;
+            cmd_done_err = fill_err_reg[local_entry];
+          end
+        end
+      end else if (local_is_cmd) begin
         local_done   = 1'b1;
         local_retire = 1'b1;
         if (cmd_op == `BSR_CMD_INVALIDATE) begin
@@ -412,6 +457,16 @@ module bsr_qpc_wait #(
       local_commit[local_src] = 1'b1;
       cmd_done_valid = 1'b1;
       cmd_done_err = 1'b1;
+    end else if (local_valid && err_step_reg) begin
+      // A wait entry opened since the first step must not park the second.
+      if (err_room) begin
+        local_done = 1'b1;
+        local_commit[local_src] = 1'b1;
+        local_push = 1'b1;
+        local_pin = 1'b1;
+        cmd_done_valid = 1'b1;
+        err_step_next = 1'b0;
+      end
     end else if (local_valid && local_target_any) begin
       local_done = 1'b1;
       if (local_room) begin
@@ -429,6 +484,13 @@ module bsr_qpc_wait #(
           local_alloc_evict = 1'b1;
         end else begin
           local_refuse[local_src] = 1'b1;
+        end
+      end else if (cmd_enters_err) begin
+        if (err_room) begin
+          local_push = 1'b1;
+          local_pin = 1'b1;
+          sw_valid = 1'b1;
+          err_step_next = 1'b1;
         end
       end else if (local_is_cmd) begin
         local_done = 1'b1;

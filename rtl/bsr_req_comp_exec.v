@@ -283,7 +283,8 @@ module bsr_req_comp_exec #(
 
   // response classes
   wire is_ack_pkt = opcode == `BSR_OP_ACK;
-  wire drop = op_item && ((item_state == `BSR_QPS_ERR) || fence);
+  wire qperr_live = op_item && !item_net && (item_kind == `BSR_LK_QPERR) && !fence;
+  wire drop = op_item && (((item_state == `BSR_QPS_ERR) && !qperr_live) || fence);
   wire is_resp = op_item && item_net && !drop;
   wire is_timer = op_item && !item_net && (item_kind == `BSR_LK_TIMER) && !drop;
   wire is_placed = op_item && !item_net && (item_kind == KIND_PLACED) && !drop;
@@ -638,14 +639,15 @@ module bsr_req_comp_exec #(
     end
 
     // set the error fence
-    if (fail_now) begin
+    if (fail_now || qperr_live) begin
       n_fence = 1'b1;
+      n_err_done = n_err_done || qperr_live;
       n_err_code = fail_code;
       n_rew_pend = 1'b0;
       n_find_pend = 1'b0;
       n_gap = 1'b0;
       n_rnr_wait = 1'b0;
-      qperr_valid = 1'b1;
+      qperr_valid = !qperr_live;
       tmr_push = armed;
       tmr_action = TMR_IDLE;
     end
@@ -653,6 +655,13 @@ module bsr_req_comp_exec #(
     if (tmr_push) begin
       n_gen   = gen + 1'b1;
       n_armed = tmr_action != TMR_IDLE;
+    end
+
+    // An empty list hands off at once. Every SSN is one WQE, so the MSN is the next SQ index.
+    if (qperr_live && !nonempty) begin
+      flush_valid = 1'b1;
+      n_flushed = 1'b1;
+      flush_sq_idx = n_msn[`BSR_IDX_W-1:0];
     end
 
     // retire or flush the head record

@@ -165,8 +165,9 @@ Each lane takes one item per cycle and decides it four cycles later.
      - owner queue, then the owner
 
 The owner decode in S0 sends response packets to ``bsr_req_comp``, CNPs and
-``BSR_LK_CE`` to ``bsr_cc``, other packets and ``BSR_LK_RQ_DB`` to
-``bsr_resp_rx``, ``BSR_LK_TIMER`` to ``bsr_req_comp``, ``BSR_LK_CQ`` to
+``BSR_LK_CE`` to ``bsr_cc``, other packets, ``BSR_LK_RQ_DB`` and
+``BSR_LK_RQ_FLUSH`` to ``bsr_resp_rx``, ``BSR_LK_TIMER`` and
+``BSR_LK_QPERR`` to ``bsr_req_comp``, ``BSR_LK_CQ`` to
 ``bsr_cq``, and the SQ kinds (``BSR_LK_SQ_DB``, ``BSR_LK_GRANT``,
 ``BSR_LK_REWIND``, ``BSR_LK_CREDIT``, ``BSR_LK_ADVANCE`` and the flush
 hand-off ``BSR_LK_FLUSH``) to ``bsr_req_tx``. A flush hand-off is an ordinary
@@ -177,8 +178,9 @@ Tag and state writes that happen while an item is in S1 to S3 are folded into
 its candidate rows, hit vector and states, so the decision sees the tags of
 the current cycle. Wait entries opened or closed while an item is in S2 or
 S3 are folded into its match vector in the same way. Network items whose
-wire QPN is 65,536 or more, and network items of a QP in RESET or INIT, are
-dropped in S3 and their handle goes to ``m_rel``.
+wire QPN is 65,536 or more, and network items of a QP in RESET, INIT or ERR,
+are dropped in S3 and their handle goes to ``m_rel``. Each such drop pulses
+``stat_drop``, which counts in ``RX_DROP_QP``.
 
 The local lane carries six sources: the five local inputs and the command
 port. The network lane carries only ``s_net``. Parked items of both kinds
@@ -315,12 +317,71 @@ like an item.
    * - MODIFY
      - QP state = ``arg[2:0]``; a value above ERR completes with error
    * - ERROR
-     - QP state = ERR
+     - QP state = ERR (the same as MODIFY to ERR)
    * - INVALIDATE
      - if cached, wait for pins, write back, drop; done after the writeback's
        B response, with error if the write failed; done at once if not cached
    * - others
      - done with error
+
+A MODIFY or ERROR that finds the QP in a state other than ERR and sets ERR
+holds S3 for two cycles. In the first it writes the state and pushes a
+``BSR_LK_QPERR`` item to the ``bsr_req_comp`` queue, and in the second it
+pushes a ``BSR_LK_RQ_FLUSH`` item to the ``bsr_resp_rx`` queue and reports
+done. Both items carry the QPN, the slot, state ERR, a zero body and a pin
+each, so they are ordered behind every item of the QP decided before the
+command and ahead of every item decided after it. Each step waits for room
+for two items in its queue, as any local item does. The command source of
+``bsr_cmd_merge`` does not matter, so the errors that ``bsr_cq`` forwards
+send the same two items. A command that finds the QP already in ERR only
+reports done.
+
+Error hand-off and recreate
+---------------------------
+
+The items sent on a move to ERR start the flushes in the owners:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - unit
+     - on a move to ERR
+   * - ``bsr_req_comp``
+     - On ``BSR_LK_QPERR``, unless its own error fence is already set, it
+       sets the fence without reporting an error, disarms the QP's timer,
+       and walks its records in posting order with status 5. After the last
+       record it hands the SQ index after it to ``bsr_cq``, which sends
+       ``BSR_LK_FLUSH`` to ``bsr_req_tx``. With no record the hand-off goes
+       at once with the MSN as the index, because every WQE takes one SSN
+       and the first WQE has SSN 1 and SQ index 0.
+   * - ``bsr_req_tx``
+     - The FLUSH item sends the range from the hand-off index to the
+       producer index to the flush engine, and every later doorbell of the
+       QP in ERR sends its own range.
+   * - ``bsr_resp_rx``
+     - ``BSR_LK_RQ_FLUSH`` starts the RQ flush, or the SRQ last-WQE event.
+   * - ``bsr_timer``
+     - The disarm removes a queued expiry. An expiry already past the
+       timer's arbiter reaches ``bsr_req_comp`` behind the fence and is
+       dropped.
+   * - ``bsr_qpc``
+     - Network items of the QP are dropped in S3 from the cycle the state
+       is written.
+
+A QPN is reused when firmware issues ``ERROR``, waits for the last flush
+CQEs, then issues MODIFY to RESET and INVALIDATE. By then no record of the
+old QP is left in ``bsr_req_comp`` and its timer is disarmed. INVALIDATE is
+ordered behind every item of the QP, so parked items have replayed and wait
+entries have closed, and it waits until every pin of the slot has been
+returned, so no item of the old QP is left in an owner queue or an owner.
+The writeback carries the fence and the flush flags to host memory, where the
+new context overwrites them. A packet of the old QPN that arrives before
+INVALIDATE finds the QP in RESET and is dropped. One that arrives after
+INVALIDATE but before firmware has written the new context fetches the
+written-back context, which is also in RESET, so the packet is dropped, but
+that cached copy then hides the new context from LOAD. This case is listed
+in the known issues.
 
 Memory and flop budget
 ----------------------

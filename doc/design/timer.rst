@@ -200,6 +200,13 @@ so the result slots must cover the scan. With three slots per bank, the
 full-size test delivered on 85% of the cycles in which a backlog of 1,024
 expiries or more was waiting and the cache was free to take them.
 
+When a QP moves to ERR, ``bsr_req_comp`` sends a disarm for it along with
+its error fence, so no expiry of the QP is queued when firmware reuses the
+QPN after the flush. A QP moved to RESET without ``ERROR`` keeps its entry
+armed. An expiry of that entry before the new QP arms its own timer finds
+the new slice unarmed and is dropped, and the first arm of the new QP
+replaces the entry.
+
 An expiry must be taken within 65,536 ticks of its deadline. After that the
 entry no longer looks due, and the expiry is lost. This can happen only when
 the cache refuses TIMER items for 67 ms.

@@ -316,7 +316,8 @@
     gbn_stats(stat);
     note($sformatf("counters:%s", stat_line(stat)));
     if (stat[`BSR_STAT_RX_DROP_QP] != 1) fail($sformatf("RX_DROP_QP %0d, expected 1", stat[`BSR_STAT_RX_DROP_QP]));
-    if (stat[`BSR_STAT_QP_ERR] != 1) fail($sformatf("QP_ERR %0d, expected 1", stat[`BSR_STAT_QP_ERR]));
+    // A firmware command moves the QP to ERR without counting it
+    if (stat[`BSR_STAT_QP_ERR] != 0) fail($sformatf("QP_ERR %0d, expected 0", stat[`BSR_STAT_QP_ERR]));
     note(u_dut.u_dut.u_cqe_order.summary());
   endtask
 

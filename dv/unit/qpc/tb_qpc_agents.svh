@@ -16,6 +16,14 @@
   int order_log[$];
   int order_qpn = -1;
 
+  // QPs that have been in ERR, and the error items each QP still owes
+  bit err_seen[int];
+  int expect_qperr[int];
+  int expect_rq_flush[int];
+  bit after_qperr[int];
+  bit after_rq_flush[int];
+  int err_items_seen = 0;
+
   int sent = 0;
   int delivered = 0;
   int drops_expected = 0;
@@ -68,10 +76,53 @@
     return mem_state[qpn];
   endfunction
 
+  function automatic bit drop_state(logic [`BSR_QPS_W-1:0] state);
+    return state == `BSR_QPS_RESET || state == `BSR_QPS_INIT || state == `BSR_QPS_ERR;
+  endfunction
+
   function automatic bit drops_net(int qpn);
-    logic [`BSR_QPS_W-1:0] state;
-    state = state_of(qpn);
-    return state == `BSR_QPS_RESET || state == `BSR_QPS_INIT;
+    return drop_state(state_of(qpn));
+  endfunction
+
+  // Record a command that moves the QP to ERR from another state
+  function automatic void expect_err_items(int qpn);
+    err_seen[qpn] = 1;
+    if (!expect_qperr.exists(qpn)) expect_qperr[qpn] = 0;
+    if (!expect_rq_flush.exists(qpn)) expect_rq_flush[qpn] = 0;
+    expect_qperr[qpn]++;
+    expect_rq_flush[qpn]++;
+  endfunction
+
+  // Check a QPERR or RQ_FLUSH item from the cache
+  function automatic void take_err_item(int owner, logic [CI_W-1:0] item);
+    int qpn;
+    int slot;
+    int port;
+    pin_t pin;
+    qpn = item[`BSR_CI_QPN];
+    slot = item[`BSR_CI_SLOT];
+    if (slot >= SLOTS || !view_valid[slot] || view_qpn[slot] != qpn)
+      fail($sformatf("QP %0d error item on slot %0d that owners do not hold for it", qpn, slot));
+    if (item[`BSR_CI_STATE] != `BSR_QPS_ERR) fail($sformatf("QP %0d error item in state %0d", qpn, item[`BSR_CI_STATE]));
+    if (item[`BSR_CI_BODY] != '0) fail($sformatf("QP %0d error item with a body", qpn));
+    if (item[`BSR_CI_KIND] == `BSR_LK_QPERR) begin
+      if (owner != 2) fail($sformatf("QP %0d QPERR routed to owner %0d", qpn, owner));
+      if (!expect_qperr.exists(qpn) || expect_qperr[qpn] == 0) fail($sformatf("QP %0d unexpected QPERR", qpn));
+      expect_qperr[qpn]--;
+      after_qperr[qpn] = 1;
+    end else begin
+      if (owner != 1) fail($sformatf("QP %0d RQ_FLUSH routed to owner %0d", qpn, owner));
+      if (!expect_rq_flush.exists(qpn) || expect_rq_flush[qpn] == 0) fail($sformatf("QP %0d unexpected RQ_FLUSH", qpn));
+      expect_rq_flush[qpn]--;
+      after_rq_flush[qpn] = 1;
+    end
+    err_items_seen++;
+    last_progress = cycle;
+    pins_out[slot]++;
+    pin.slot = slot;
+    pin.due = cycle + $urandom_range(pin_delay_max);
+    port = (owner == 2) ? 2 : 3;
+    pin_queue[port].push_back(pin);
   endfunction
 
   // item builders; owners are 0 tx, 1 rx, 2 comp, 3 cc, 4 cq
@@ -88,7 +139,7 @@
     nd[`BSR_ND_HANDLE] = $urandom_range(511);
     key = key_of(NET_SOURCE, owner, qpn);
     if (!gen_next.exists(key)) gen_next[key] = 0;
-    if (wide || drops_net(qpn)) begin
+    if (wide || (drops_net(qpn) && !err_seen.exists(qpn))) begin
       drops_expected++;
     end else begin
       nd[`BSR_PH_PSN] = gen_next[key];
@@ -153,6 +204,10 @@
     logic [`BSR_QPS_W-1:0] state;
     pin_t pin;
 
+    if (!item[`BSR_CI_NET] && (item[`BSR_CI_KIND] == `BSR_LK_QPERR || item[`BSR_CI_KIND] == `BSR_LK_RQ_FLUSH)) begin
+      take_err_item(owner, item);
+      return;
+    end
     qpn = item[`BSR_CI_QPN];
     slot = item[`BSR_CI_SLOT];
     state = item[`BSR_CI_STATE];
@@ -162,14 +217,20 @@
 
     if (slot >= SLOTS || !view_valid[slot] || view_qpn[slot] != qpn)
       fail($sformatf("QP %0d item on slot %0d that owners do not hold for it", qpn, slot));
-    if (item[`BSR_CI_NET] && drops_net(qpn))
+    if (item[`BSR_CI_NET] && drop_state(state))
       fail($sformatf("QP %0d network item delivered in state %0d", qpn, state));
+    if ((owner == 2 && after_qperr.exists(qpn) && after_qperr[qpn]) ||
+        (owner == 1 && after_rq_flush.exists(qpn) && after_rq_flush[qpn])) begin
+      if (state != `BSR_QPS_ERR) fail($sformatf("QP %0d item in state %0d after its error item", qpn, state));
+    end
     if (state != state_of(qpn) && !(in_transition.exists(qpn) && in_transition[qpn] && state == old_state[qpn]))
       fail($sformatf("QP %0d item state %0d, expected %0d", qpn, state, state_of(qpn)));
     if (state == state_of(qpn)) in_transition[qpn] = 0;
 
     if (!exp_next.exists(key)) exp_next[key] = 0;
-    if (resync.exists(key) && resync[key] && seq >= exp_next[key]) begin
+    // items of a QP that was in ERR may have been dropped
+    if (((resync.exists(key) && resync[key]) || (item[`BSR_CI_NET] && err_seen.exists(qpn))) &&
+        seq >= exp_next[key]) begin
       exp_next[key] = seq;
       resync[key] = 0;
     end
@@ -294,6 +355,7 @@
         stale[qpn] = 1;
         if (!expect_err_fill.exists(qpn)) expect_err_fill[qpn] = 0;
         expect_err_fill[qpn] = 1;
+        err_seen[qpn] = 1;
       end
       view_valid[slot] = 0;
     end

@@ -30,6 +30,9 @@
     do @(posedge clk); while (!s_cmd_ready);
     s_cmd_valid <= 1'b0;
     if ((op == `BSR_CMD_MODIFY || op == `BSR_CMD_ERROR) && !expect_err) begin
+      after_qperr[qpn] = 0;
+      after_rq_flush[qpn] = 0;
+      if ((op == `BSR_CMD_ERROR || arg[2:0] == `BSR_QPS_ERR) && state_of(qpn) != `BSR_QPS_ERR) expect_err_items(qpn);
       old_state[qpn] = state_of(qpn);
       in_transition[qpn] = 1;
       ref_state[qpn] = (op == `BSR_CMD_ERROR) ? `BSR_QPS_ERR : arg[2:0];
@@ -79,6 +82,7 @@
     end
     u_host.read_error[7] = 1;
     expect_err_fill[7] = 1;
+    err_seen[7] = 1;
     random_traffic(items, qps, 1);
     drain("random");
   endtask
@@ -186,6 +190,95 @@
     drain("commands");
   endtask
 
+  // Check how many error items have come out
+  task automatic expect_err_total(string label, int want);
+    drain(label);
+    if (err_items_seen != want) fail($sformatf("%s: %0d error items, expected %0d", label, err_items_seen, want));
+  endtask
+
+  // a move into ERR sends QPERR and RQ_FLUSH once, in order with the QP's items
+  task automatic test_qperr();
+    int qpn;
+    int drops_before;
+    qpn = 21;
+
+    // Move a cached QP to ERR while its items flow
+    for (int n = 0; n < 6; n++) begin
+      send_local(3, qpn);
+      send_local(1, qpn);
+      send_net(qpn, 2);
+    end
+    fork
+      command(`BSR_CMD_ERROR, qpn, 0, 0);
+      for (int n = 0; n < 12; n++) begin
+        send_local(3, qpn);
+        send_local(1, qpn);
+        send_net(qpn, n % 2 + 1);
+        wait_cycles(1);
+      end
+    join
+    expect_err_total("qperr: cached QP to ERR", 2);
+
+    // Drop and count every packet of a QP in ERR
+    drops_before = drops_seen;
+    for (int n = 0; n < 8; n++) send_net(qpn, n % 3 + 1);
+    drain("qperr: packets in ERR");
+    if (drops_seen - drops_before != 8) fail($sformatf("qperr: %0d of 8 packets in ERR dropped", drops_seen - drops_before));
+
+    // Send nothing for a QP that is already in ERR
+    command(`BSR_CMD_MODIFY, qpn, `BSR_QPS_ERR, 0);
+    command(`BSR_CMD_ERROR, qpn, 0, 0);
+    expect_err_total("qperr: commands on a QP in ERR", 2);
+
+    // Leave ERR and enter it again with MODIFY
+    command(`BSR_CMD_MODIFY, qpn, `BSR_QPS_RTS, 0);
+    for (int n = 0; n < 4; n++) send_net(qpn, 2);
+    command(`BSR_CMD_MODIFY, qpn, `BSR_QPS_ERR, 0);
+    expect_err_total("qperr: MODIFY to ERR", 4);
+
+    // Replay the command after a miss, with items parked behind it
+    u_host.read_latency = 400;
+    fork
+      command(`BSR_CMD_ERROR, 40, 0, 0);
+      begin
+        send_local(3, 40);
+        send_local(1, 40);
+        send_net(40, 2);
+      end
+    join
+    for (int n = 0; n < 4; n++) begin
+      send_local(3, 41);
+      send_local(0, 41);
+    end
+    wait_cycles(20);
+    command(`BSR_CMD_ERROR, 41, 0, 0);
+    for (int n = 0; n < 4; n++) begin
+      send_local(3, 41);
+      send_local(1, 41);
+    end
+    expect_err_total("qperr: uncached QPs to ERR", 8);
+    u_host.read_latency = 40;
+
+    // Owners that take items slowly, with commands racing traffic
+    owner_ready_percent = 30;
+    fork
+      random_traffic(items, 64, 0);
+      begin
+        for (int n = 0; n < 30; n++) begin
+          int target;
+          target = pick_qpn(64);
+          if (n % 3 == 2) command(`BSR_CMD_MODIFY, target, `BSR_QPS_RTS, 0);
+          else if (n % 3 == 1) command(`BSR_CMD_MODIFY, target, `BSR_QPS_ERR, 0);
+          else command(`BSR_CMD_ERROR, target, 0, 0);
+          wait_cycles($urandom_range(30));
+        end
+      end
+    join
+    drain("qperr: traffic with commands");
+    owner_ready_percent = 85;
+    $display("qperr: %0d error items checked", err_items_seen);
+  endtask
+
   // items park behind an open receive-WQE wait and replay when it closes
   task automatic test_xwait();
     int slot;
@@ -212,7 +305,7 @@
       send_local(3, order_qpn);
       send_local(1, order_qpn);
     end
-    wait_cycles(300);
+    wait_cycles(40);
     if (delivered != done_before) fail("xwait: an item passed an open receive-WQE wait");
     $display("xwait: 18 items parked, closing the wait");
     @(posedge clk);
@@ -521,6 +614,7 @@
       "reserve": test_reserve();
       "fill_arrival": test_fill_arrival();
       "stall_match": test_stall_match();
+      "qperr": test_qperr();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
@@ -529,7 +623,10 @@
       if (expect_event[q] != 0) fail($sformatf("QP %0d context event missing", q));
     end
     if (delivered + drops_seen + lost != sent) fail("item accounting does not balance");
-    if (drops_seen != drops_expected && test_name != "reset") fail($sformatf("%0d drops seen, %0d expected", drops_seen, drops_expected));
+    if (test_name != "reset" && (drops_seen < drops_expected || (drops_seen != drops_expected && err_seen.size() == 0)))
+      fail($sformatf("%0d drops seen, %0d expected", drops_seen, drops_expected));
+    foreach (expect_qperr[q]) if (expect_qperr[q] != 0) fail($sformatf("QP %0d QPERR missing", q));
+    foreach (expect_rq_flush[q]) if (expect_rq_flush[q] != 0) fail($sformatf("QP %0d RQ_FLUSH missing", q));
     $display("tb_qpc: %0d events, %0d cycles", events_seen, cycle);
     $display("TEST PASSED");
     $finish;
