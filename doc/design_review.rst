@@ -276,3 +276,60 @@ built.
      - The saving is 1.40 Mbit at 200G and 2.79 Mbit at 400G, or 1.31 and
        2.59 Mbit with the second pool copy of P3.
      - Not built
+
+Requester completion pipeline
+-----------------------------
+
+The split of the ``bsr_req_comp`` execute stage into an execute stage and a
+post stage was reviewed before it was built, by a reviewer who saw the
+proposal and the design description. The reviewer worked ops of one QP at
+distances one, two and three through it and found the slice forwarding
+correct. The rows below are the remaining findings. Each covering test is a
+directed case of ``dv/unit/req_comp``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - Two one-packet Reads of one QP are answered in consecutive cycles.
+       The second response reads the first Read's record, because the first
+       has not yet moved the tracking when the second is in the read stage.
+       The review expected the payload in the first Read's buffer. In the
+       RTL the execute stage compares the record index read with the tracked
+       one, so the response was dropped instead and recovered only by an
+       implied NAK or the timer. The RTL before the split did the same.
+     - high
+     - A last response or Atomic Acknowledge at the expected PSN marks the
+       next op of its slot, which then reads the record whose index the link
+       RAM returns for the op ahead. That is the record the op ahead moves
+       the tracking to. A response whose record still differs is dropped, and
+       never placed.
+     - ``req_comp_read_pair``, ``req_comp_read_pair_stall``,
+       ``req_comp_read_pair_400g`` (three one-packet Reads, a three-packet
+       Read before a one-packet Read, and two Atomics, each back to back)
+   * - E2
+     - The proposal gave 4 and 23 cycles from a NAK to its REWIND, which no
+       stage count yields.
+     - medium
+     - An event that finds the event queue empty is loaded into the head
+       register directly, and a walk step enters the select stage from the
+       post stage (E3). The measured figures are 4 and 19 cycles, and the
+       table of the design description gives them.
+     - ``req_comp_nak_latency``
+   * - E3
+     - A NAK-sequence in the newest of 64 records makes a walk retire 63
+       records first. With the walk queue between the post and select stages
+       a step costs four cycles, 257 in all, where 192 were needed before.
+     - medium
+     - A walk step that the post stage pushes into an empty walk queue is
+       taken by the select stage in the same cycle, and its slice comes from
+       the copy of the write made a cycle earlier. A step costs three cycles,
+       and the case takes 193 cycles. That still exceeds 150 cycles, which is
+       listed in the known issues (rewind after a long record walk).
+     - ``req_comp_nak_cap``

@@ -266,3 +266,19 @@ Weaknesses
    * - RNR timer codes above 61.44 ms
      - The timer wheel counts at most 65,535 ticks, so longer RNR waits are
        cut to 67 ms, and ACK timeout exponents above 13 to 33.6 ms.
+   * - Same-QP items in the requester completion random test
+     - ``req_comp_random`` keeps the items of one QP at least 40 cycles
+       apart, because its reference model has no timing. The forwarding
+       between consecutive items of one QP is covered only by the directed
+       cases ``req_comp_same_qp`` and ``req_comp_read_pair``.
+   * - NAK-sequence right behind an ACK of the same QP
+     - When an ACK retires the head record and a NAK-sequence of the same QP
+       follows in the next cycle, the NAK reads the old head, finds it stale
+       and rewinds through a walk. Items that arrive meanwhile can move the
+       rewind to a later PSN than the NAK named. The resend then starts
+       later, which is safe, but the reference model of the unit tests does
+       not expect it, so ``req_comp_same_qp`` leaves a cycle between the two.
+   * - Whole-top timing of the requester completion pipeline
+     - The split execute stage was synthesized only as its own top
+       (``doc/synthesis.rst``). The whole top has not been synthesized with
+       it.

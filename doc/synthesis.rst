@@ -352,6 +352,82 @@ buffers that layout adds, is negative in 11 of the 12 units (down to
 nets, such as write data fanned out to 32 rows of macros, which must be
 buffered in layout.
 
+Requester completion pipeline
+-----------------------------
+
+The execute stage of ``bsr_req_comp`` is now split into an execute stage and
+a post stage, and the unit's outputs leave from registers (see
+``doc/design/req_comp.rst``). You can measure the unit alone with these
+commands:
+
+.. code-block:: sh
+
+   export SYNTH_MEMORY_MAX_BITS=65536
+   make synth-units UNITS=bsr_req_comp BUILD=200g
+   make synth-units UNITS=bsr_req_comp BUILD=400g
+
+The rows marked before are the RTL of commit ``3772121``, measured with the
+same commands. Spare is the time that the tool estimates a build for speed
+would leave on the worst path. A dash means that it gave no estimate because
+the path is close to the clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 10 10 8 8 44
+
+   * - Build
+     - RTL
+     - Cells
+     - Area
+     - Slack (ps)
+     - Spare (ps)
+     - Worst path (depth)
+   * - 200G
+     - before
+     - 46,444
+     - 141,364
+     - 2
+     - −
+     - ``s2_bypass_reg`` to ``u_tmr_fifo.count_reg`` (49)
+   * - 200G
+     - after
+     - 51,836
+     - 141,978
+     - 64
+     - 451
+     - ``u_place.state_reg`` to ``m_wr_req_ring`` (23)
+   * - 400G
+     - before
+     - 46,530
+     - 141,443
+     - 21
+     - −
+     - ``s2_bypass_reg`` to ``u_slice_ram`` write data (41)
+   * - 400G
+     - after
+     - 52,749
+     - 142,049
+     - 70
+     - 423
+     - ``s2_bypass_reg`` to ``s3_walk_rec_reg`` (43)
+
+Both builds use 488 fakeregfile_128x64 macros before and after. The worst
+path of the execute stage now runs from its merge select, or from the link
+RAM output, through the response classification and the retirement decision
+into the post stage registers (40 cells at 200G, 68 ps of slack). The slice
+RAM write data, the FIFO counts and the event queue are fed from registers.
+Before the split, the worst output paths were ``u_place.err_seq_reg`` to
+``s_ap_ready`` (22 cells) and ``u_out.u_queue.rd_ptr_reg`` to
+``m_local_data`` (11 cells). After it, the deepest output path outside the
+placement module is ``s_comp_data`` to ``s_ap_ready`` (7 cells at 200G, 9 at
+400G), an input to output path. The host write and memory check outputs of
+``bsr_req_comp_place`` are not registered. A register on the host write
+request would break the write numbering, which the placement module reads
+when its request is taken. The event queue is now 7 x 580 bits, under the 4,096-bit flop
+limit, where it was 8 x 580 bits. The run warns that the read of this
+seven-entry FIFO can pass its end. Its read pointer wraps at six, so it never
+does. The whole top was not synthesized with this RTL.
+
 Not run
 -------
 

@@ -72,6 +72,7 @@ rtl/bsr_cq_flush.v
 rtl/bsr_cq.v
 rtl/bsr_req_comp_resp.v
 rtl/bsr_req_comp_exec.v
+rtl/bsr_req_comp_post.v
 rtl/bsr_req_comp_out.v
 rtl/bsr_req_comp_place.v
 rtl/bsr_req_comp.v

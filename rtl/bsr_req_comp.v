@@ -119,6 +119,7 @@ module bsr_req_comp #(
   localparam SL_RD_REC = 48;
   localparam SL_RD_VALID = 206;
   localparam SL_RD_GUESS = 67;
+  localparam SL_RD_PSN = 120;
   localparam LIST_W = 2 * REC_AW + 1;
 
   // op kinds and walk modes
@@ -137,7 +138,7 @@ module bsr_req_comp #(
   localparam [2:0] CS_WB_DRAIN = 3'd3;
   localparam [2:0] CS_WB_ACK = 3'd4;
 
-  localparam SIDE_DEPTH = 4;
+  localparam SIDE_DEPTH = 8;
   localparam SIDE_CW = $clog2(SIDE_DEPTH + 1);
   localparam EV_DEPTH = 8;
   localparam EV_CW = $clog2(EV_DEPTH + 1);
@@ -147,6 +148,9 @@ module bsr_req_comp #(
   localparam POST_BODY_W = 244;
   localparam JOB_DEPTH = 4;
   localparam JOB_CW = $clog2(JOB_DEPTH + 1);
+  localparam [SIDE_CW:0] SIDE_MARGIN = 2;
+  localparam [EV_CW:0] EV_MARGIN = 2;
+  localparam [JOB_CW:0] JOB_MARGIN = 2;
 
   reg [2:0] cs_reg;
   reg [2:0] cs_next;
@@ -188,14 +192,56 @@ module bsr_req_comp #(
   reg [LIST_W-1:0] s2_list_reg;
   reg s2_bypass_reg;
   reg s2_bypass_next;
+  reg [`BSR_PSN_W-1:0] s2_psn_next_reg;
+  reg s2_may_place_reg;
 
-  // last slice write, for the same-slot bypass
-  reg w1_valid_reg;
-  reg [`BSR_SLOT_W-1:0] w1_slot_reg;
-  reg [SLICE_W-1:0] w1_data_reg;
-  reg w1_valid_next;
-  reg [`BSR_SLOT_W-1:0] w1_slot_next;
-  reg [SLICE_W-1:0] w1_data_next;
+  // post stage
+  reg s3_valid_reg;
+  reg [`BSR_SLOT_W-1:0] s3_slot_reg;
+  reg [`BSR_QPN_W-1:0] s3_qpn_reg;
+  reg [`BSR_CI_W-1:0] s3_payload_reg;
+  reg [REC_W-1:0] s3_rec_reg;
+  reg s3_may_place_reg;
+  reg s3_free_en_reg;
+  reg [REC_AW-1:0] s3_free_rec_reg;
+  reg s3_walk_push_reg;
+  reg [1:0] s3_walk_mode_reg;
+  reg [REC_AW-1:0] s3_walk_rec_reg;
+  reg s3_walk_retired_reg;
+  reg s3_walk_nopin_reg;
+  reg [`BSR_SSN_W-1:0] s3_credit_ssn_reg;
+  reg [4:0] s3_credit_ord_reg;
+  reg s3_place_push_reg;
+  reg s3_place_ring_reg;
+  reg s3_place_restart_reg;
+  reg s3_pin_push_reg;
+  reg s3_rel_push_reg;
+  reg s3_tmr_push_reg;
+  reg [1:0] s3_tmr_action_reg;
+  reg s3_adv_valid_reg;
+  reg s3_cqe_valid_reg;
+  reg [7:0] s3_status_reg;
+  reg s3_post_valid_reg;
+  reg s3_rewind_post_reg;
+  reg s3_credit_post_reg;
+  reg [REC_AW-1:0] s3_rewind_rec_reg;
+  reg s3_qperr_valid_reg;
+  reg s3_flush_valid_reg;
+  reg [3:0] s3_stat_reg;
+
+  // Keep the slices that reach the RAM too late for the read of a later op.
+  // The post stage's slice is written now, and w2 was written a cycle ago.
+  reg [SLICE_W-1:0] s3_slice_reg;
+  reg [SLICE_W-1:0] w2_data_reg;
+  reg s1_fwd1_reg;
+  reg s1_fwd2_reg;
+  reg s1_rd_next_reg;
+
+  // admission room, registered a cycle early with one op of margin
+  reg room_out_reg;
+  reg room_walk_reg;
+  reg room_job_reg;
+  reg s1_may_place_reg;
 
   reg free_pulse_reg;
   reg [3:0] stat_reg;
@@ -225,40 +271,62 @@ module bsr_req_comp #(
   wire next_wr_en;
   wire [REC_AW-1:0] next_wr_addr;
   wire [REC_AW-1:0] next_wr_data;
-  wire free_en;
-  wire [REC_AW-1:0] free_rec;
-  wire walk_push;
-  wire [1:0] walk_mode;
-  wire [REC_AW-1:0] walk_rec;
-  wire walk_retired;
-  wire walk_nopin;
-  wire [`BSR_SSN_W-1:0] walk_ssn;
-  wire [4:0] walk_ord;
-  wire place_push;
-  wire place_ring;
-  wire place_restart;
-  wire [JOB_CW-1:0] job_count;
-  wire place_ev_valid;
-  wire [`BSR_CI_W-1:0] place_ev_data;
-  wire pin_push;
-  wire rel_push;
-  wire tmr_push;
-  wire [1:0] tmr_kind;
-  wire [4:0] tmr_code;
-  wire [7:0] tmr_gen;
-  wire adv_valid;
-  wire [`BSR_LI_W-1:0] adv_item;
-  wire cqe_valid;
-  wire [`BSR_CR_W-1:0] cqe_data;
-  wire post_valid;
-  wire [`BSR_LI_W-1:0] post_item;
-  wire qperr_valid;
-  wire flush_valid;
-  wire [`BSR_IDX_W-1:0] flush_sq_idx;
+  wire exec_free_en;
+  wire [REC_AW-1:0] exec_free_rec;
+  wire exec_walk_push;
+  wire [1:0] exec_walk_mode;
+  wire [REC_AW-1:0] exec_walk_rec;
+  wire exec_walk_retired;
+  wire exec_walk_nopin;
+  wire [`BSR_SSN_W-1:0] exec_credit_ssn;
+  wire [4:0] exec_credit_ord;
+  wire exec_place_push;
+  wire exec_place_ring;
+  wire exec_place_restart;
+  wire exec_pin_push;
+  wire exec_rel_push;
+  wire exec_tmr_push;
+  wire [1:0] exec_tmr_action;
+  wire exec_adv_valid;
+  wire exec_cqe_valid;
+  wire [7:0] exec_status;
+  wire exec_post_valid;
+  wire exec_rewind_post;
+  wire exec_credit_post;
+  wire [REC_AW-1:0] exec_rewind_rec;
+  wire exec_qperr_valid;
+  wire exec_flush_valid;
   wire stat_nak;
   wire stat_rnr;
   wire stat_rexmit;
   wire stat_tmo;
+
+  // post stage pushes and words
+  wire s3_go = s3_valid_reg;
+  wire free_en = s3_free_en_reg;
+  wire walk_push = s3_walk_push_reg;
+  wire pin_push = s3_pin_push_reg;
+  wire rel_push = s3_rel_push_reg;
+  wire tmr_push = s3_tmr_push_reg;
+  wire adv_valid = s3_adv_valid_reg;
+  wire cqe_valid = s3_cqe_valid_reg;
+  wire post_valid = s3_post_valid_reg;
+  wire qperr_valid = s3_qperr_valid_reg;
+  wire flush_valid = s3_flush_valid_reg;
+  wire [1:0] tmr_kind;
+  wire [4:0] tmr_code;
+  wire [7:0] tmr_gen;
+  wire [`BSR_LI_W-1:0] adv_item;
+  wire [`BSR_CR_W-1:0] cqe_data;
+  wire [`BSR_LI_W-1:0] post_item;
+  wire [`BSR_IDX_W-1:0] flush_sq_idx;
+
+  wire [JOB_CW-1:0] job_count;
+  wire place_ev_valid;
+  wire [`BSR_CI_W-1:0] place_ev_data;
+  wire place_out_valid;
+  wire place_out_ready;
+  wire [`BSR_CI_W-1:0] place_out_data;
 
   // fill image of the slice and the configuration it needs
   wire [CFG_W-1:0] fill_cfg = {
@@ -271,31 +339,62 @@ module bsr_req_comp #(
   };
   wire [SLICE_W-1:0] fill_slice = {fill_cfg, s_fill_data[`BSR_CB_COMP_SLICE]};
 
-  // input selection
-  wire [1:0] in_flight = {1'b0, s1_valid_reg} + {1'b0, s2_valid_reg};
-  wire [SIDE_CW:0] side_need = {{(SIDE_CW - 1) {1'b0}}, in_flight} + 1'b1;
-  wire [EV_CW:0] ev_need = {{(EV_CW - 1) {1'b0}}, in_flight} + 1'b1;
-  wire room_out = ({1'b0, pin_count} + side_need <= SIDE_DEPTH) &&
+  // Count the ops in flight and the room each queue keeps for them. The
+  // flags are registered, so they assume that one more op enters in this
+  // cycle. Pops only add room, so the margin of one op is enough.
+  wire [1:0] in_flight = {1'b0, s1_valid_reg} + {1'b0, s2_valid_reg} + {1'b0, s3_valid_reg};
+  wire [1:0] place_in_flight = {1'b0, s1_may_place_reg} + {1'b0, s2_may_place_reg} +
+      {1'b0, s3_may_place_reg};
+  wire [SIDE_CW:0] side_need = {{(SIDE_CW - 1) {1'b0}}, in_flight} + SIDE_MARGIN;
+  wire [EV_CW:0] ev_need = {{(EV_CW - 1) {1'b0}}, in_flight} + EV_MARGIN;
+  wire [JOB_CW:0] job_need = {{(JOB_CW - 1) {1'b0}}, place_in_flight} + JOB_MARGIN;
+  wire room_out_next = ({1'b0, pin_count} + side_need <= SIDE_DEPTH) &&
       ({1'b0, rel_count} + side_need <= SIDE_DEPTH) &&
       ({1'b0, tmr_count} + side_need <= SIDE_DEPTH) && ({1'b0, ev_count} + ev_need <= EV_DEPTH);
+  wire room_walk_next = {1'b0, walk_count} + side_need <= SIDE_DEPTH;
+  wire room_job_next = {1'b0, job_count} + job_need <= JOB_DEPTH;
 
-  // Only items can hand a response to placement. Placement events must not
-  // wait for job room, because a full job queue drains only through them.
-  wire room_job = {1'b0, job_count} + side_need[JOB_CW:0] <= JOB_DEPTH;
-  wire room_walk = {1'b0, walk_count} + side_need <= SIDE_DEPTH;
+  // Only a read response or Atomic Acknowledge can hand a job to placement.
+  // Placement events must not wait for job room, because a full job queue
+  // drains only through them.
+  wire [7:0] comp_opcode = s_comp_data[`BSR_PH_OPCODE];
+  wire comp_may_place = s_comp_data[`BSR_CI_NET] &&
+      (((comp_opcode >= `BSR_OP_READ_RESP_FIRST) && (comp_opcode <= `BSR_OP_READ_RESP_ONLY)) ||
+       (comp_opcode == `BSR_OP_ATOMIC_ACK));
+
+  // input selection
+  wire room_out = room_out_reg;
   wire open_in = (cs_reg == CS_IDLE) && !s_fill_valid && !s_wb_valid && room_out;
   wire draining = (cs_reg == CS_FILL_DRAIN) || (cs_reg == CS_WB_DRAIN);
   wire fresh_left = fresh_reg != FRESH_END;
   wire can_alloc = fresh_left || free_valid;
 
+  // A walk step that the post stage pushes into an empty walk queue is taken
+  // in the same cycle, so that a step costs three cycles and not four. Its
+  // slice comes from the copy of the write made a cycle earlier.
+  wire walk_post_valid = s3_go && walk_push;
+  wire [WALK_W-1:0] walk_post_data = {
+    s3_credit_ord_reg,
+    s3_credit_ssn_reg,
+    s3_walk_nopin_reg,
+    s3_walk_retired_reg,
+    s3_walk_mode_reg,
+    s3_walk_rec_reg,
+    s3_qpn_reg,
+    s3_slot_reg
+  };
+  wire walk_ready = walk_valid || walk_post_valid;
+  wire [WALK_W-1:0] walk_word = walk_valid ? walk_data : walk_post_data;
+
   // Walks keep running while a fill or writeback drains, because a walk
   // started by a response handed to placement holds no pin on its slot.
-  wire take_walk = (open_in || (draining && room_out)) && walk_valid;
-  wire new_open = open_in && !walk_valid && room_walk;
+  wire take_walk = (open_in || (draining && room_out)) && walk_ready;
+  wire walk_direct = take_walk && !walk_valid;
+  wire new_open = open_in && !walk_ready && room_walk_reg;
   wire take_txerr = new_open && s_txerr_valid;
   wire take_place = new_open && !s_txerr_valid && place_ev_valid;
   wire new_item_open = new_open && !s_txerr_valid && !place_ev_valid;
-  wire take_item = new_item_open && room_job && s_comp_valid &&
+  wire take_item = new_item_open && (room_job_reg || !comp_may_place) && s_comp_valid &&
       (!s_ap_valid || !can_alloc || turn_reg);
   wire take_ap = new_item_open && s_ap_valid && can_alloc && !take_item;
   wire take_any = take_walk || take_item || take_ap || take_txerr || take_place;
@@ -306,14 +405,14 @@ module bsr_req_comp #(
   assign s_ap_ready = take_ap;
   assign s_txerr_ready = take_txerr;
 
-  wire [`BSR_SLOT_W-1:0] walk_slot_field = walk_data[0+:`BSR_SLOT_W];
-  wire [`BSR_QPN_W-1:0] walk_qpn_field = walk_data[`BSR_SLOT_W+:`BSR_QPN_W];
-  wire [REC_AW-1:0] walk_rec_field = walk_data[`BSR_SLOT_W+`BSR_QPN_W+:REC_AW];
-  wire [1:0] walk_mode_field = walk_data[`BSR_SLOT_W+`BSR_QPN_W+REC_AW+:2];
-  wire walk_retired_field = walk_data[`BSR_SLOT_W+`BSR_QPN_W+REC_AW+2];
-  wire walk_nopin_field = walk_data[`BSR_SLOT_W+`BSR_QPN_W+REC_AW+3];
-  wire [`BSR_SSN_W-1:0] walk_ssn_field = walk_data[`BSR_SLOT_W+`BSR_QPN_W+REC_AW+4+:`BSR_SSN_W];
-  wire [4:0] walk_ord_field = walk_data[WALK_W-5+:5];
+  wire [`BSR_SLOT_W-1:0] walk_slot_field = walk_word[0+:`BSR_SLOT_W];
+  wire [`BSR_QPN_W-1:0] walk_qpn_field = walk_word[`BSR_SLOT_W+:`BSR_QPN_W];
+  wire [REC_AW-1:0] walk_rec_field = walk_word[`BSR_SLOT_W+`BSR_QPN_W+:REC_AW];
+  wire [1:0] walk_mode_field = walk_word[`BSR_SLOT_W+`BSR_QPN_W+REC_AW+:2];
+  wire walk_retired_field = walk_word[`BSR_SLOT_W+`BSR_QPN_W+REC_AW+2];
+  wire walk_nopin_field = walk_word[`BSR_SLOT_W+`BSR_QPN_W+REC_AW+3];
+  wire [`BSR_SSN_W-1:0] walk_ssn_field = walk_word[`BSR_SLOT_W+`BSR_QPN_W+REC_AW+4+:`BSR_SSN_W];
+  wire [4:0] walk_ord_field = walk_word[WALK_W-5+:5];
 
   reg [1:0] s0_kind;
   reg [`BSR_SLOT_W-1:0] s0_slot;
@@ -366,7 +465,8 @@ module bsr_req_comp #(
   end
 
   // fill and writeback wait for the pipeline to drain
-  wire drained = !s1_valid_reg && !s2_valid_reg && !walk_valid && (walk_count == {SIDE_CW{1'b0}});
+  wire drained = !s1_valid_reg && !s2_valid_reg && !s3_valid_reg && !walk_valid &&
+      (walk_count == {SIDE_CW{1'b0}});
   wire fill_write = (cs_reg == CS_FILL_DRAIN) && drained;
   wire wb_read = (cs_reg == CS_WB_DRAIN) && drained;
 
@@ -418,17 +518,17 @@ module bsr_req_comp #(
   ) u_slice_ram (
       .clk(clk),
       .rst(rst),
-      .wr_en(s2_valid_reg || fill_write),
-      .wr_addr(fill_write ? cs_slot_reg[SLOT_AW-1:0] : s2_slot_reg[SLOT_AW-1:0]),
-      .wr_data(fill_write ? fill_slice : slice_new),
+      .wr_en(s3_valid_reg || fill_write),
+      .wr_addr(fill_write ? cs_slot_reg[SLOT_AW-1:0] : s3_slot_reg[SLOT_AW-1:0]),
+      .wr_data(fill_write ? fill_slice : s3_slice_reg),
       .rd_en(take_any || wb_read),
       .rd_addr(wb_read ? cs_slot_reg[SLOT_AW-1:0] : s0_slot[SLOT_AW-1:0]),
       .rd_data(slice_rd_data)
   );
 
-  // read stage: merge the write of two ops ahead and read the record
-  wire s1_bypass = w1_valid_reg && (w1_slot_reg == s1_slot_reg);
-  wire [SLICE_W-1:0] s1_slice = s1_bypass ? w1_data_reg : slice_rd_data;
+  // read stage: merge the writes of two and three ops ahead and read the record
+  wire [SLICE_W-1:0] s1_slice = s1_fwd1_reg ? s3_slice_reg :
+      (s1_fwd2_reg ? w2_data_reg : slice_rd_data);
   wire [LIST_W-1:0] s1_list = {
     s1_slice[SL_NONEMPTY], s1_slice[SL_TAIL+:REC_AW], s1_slice[SL_HEAD+:REC_AW]
   };
@@ -441,8 +541,19 @@ module bsr_req_comp #(
   wire s1_ack = (s1_kind_reg == OP_ITEM) && s1_payload_reg[`BSR_CI_NET] &&
       (s1_opcode == `BSR_OP_ACK);
   wire s1_rd_sel = (s1_rd_resp || (s1_ack && s1_slice[SL_RD_GUESS])) && s1_slice[SL_RD_VALID];
+
+  // The last response of the tracked Read, at its expected PSN, moves the
+  // tracking to the record linked behind it. An op of the same slot right
+  // behind it then reads that record, whose index is the link read now. When
+  // this op's own record came the same way, its expected PSN is not in the
+  // slice yet, and the PSN is not compared.
+  wire s1_ends_read = (s1_opcode == `BSR_OP_READ_RESP_LAST) ||
+      (s1_opcode == `BSR_OP_READ_RESP_ONLY) || (s1_opcode == `BSR_OP_ATOMIC_ACK);
+  wire s1_moves_rd = s1_valid_reg && s1_rd_resp && s1_rd_sel && s1_ends_read &&
+      ((s1_payload_reg[`BSR_PH_PSN] == s1_slice[SL_RD_PSN+:`BSR_PSN_W]) || s1_rd_next_reg);
+  wire [REC_AW-1:0] s1_rd_rec = s1_rd_next_reg ? next_rd_data : s1_slice[SL_RD_REC+:REC_AW];
   wire [REC_AW-1:0] rec_rd_addr = s1_own_rec ? s1_rec_reg :
-      (s1_rd_sel ? s1_slice[SL_RD_REC+:REC_AW] : s1_slice[SL_HEAD+:REC_AW]);
+      (s1_rd_sel ? s1_rd_rec : s1_slice[SL_HEAD+:REC_AW]);
 
   bsr_ram_1r1w #(
       .DEPTH(NUM_REC),
@@ -474,19 +585,19 @@ module bsr_req_comp #(
 
   // execute stage: merge the write of the op just ahead
   wire s2_bypass = s2_bypass_reg;
-  wire [SLICE_W-1:0] s2_slice = s2_bypass ? w1_data_reg : s2_slice_reg;
-  wire [LIST_W-1:0] w1_list = {
-    w1_data_reg[SL_NONEMPTY], w1_data_reg[SL_TAIL+:REC_AW], w1_data_reg[SL_HEAD+:REC_AW]
+  wire [SLICE_W-1:0] s2_slice = s2_bypass ? s3_slice_reg : s2_slice_reg;
+  wire [LIST_W-1:0] s3_list = {
+    s3_slice_reg[SL_NONEMPTY], s3_slice_reg[SL_TAIL+:REC_AW], s3_slice_reg[SL_HEAD+:REC_AW]
   };
-  wire s2_stale = s2_bypass && (w1_list != s2_list_reg);
+  wire s2_stale = s2_bypass && (s3_list != s2_list_reg);
 
   bsr_req_comp_exec #(
       .REC_AW (REC_AW),
       .SLICE_W(SLICE_W)
   ) u_exec (
       .op_kind(s2_kind_reg),
-      .op_qpn(s2_qpn_reg),
       .op_payload(s2_payload_reg),
+      .op_psn_next(s2_psn_next_reg),
       .op_rec(s2_rec_reg),
       .op_mode(s2_mode_reg),
       .op_retired(s2_retired_reg),
@@ -503,72 +614,94 @@ module bsr_req_comp #(
       .next_wr_en(next_wr_en),
       .next_wr_addr(next_wr_addr),
       .next_wr_data(next_wr_data),
-      .free_en(free_en),
-      .free_rec(free_rec),
-      .walk_push(walk_push),
-      .walk_mode(walk_mode),
-      .walk_rec(walk_rec),
-      .walk_retired(walk_retired),
-      .walk_nopin(walk_nopin),
-      .walk_ssn(walk_ssn),
-      .walk_ord(walk_ord),
-      .place_push(place_push),
-      .place_ring(place_ring),
-      .place_restart(place_restart),
-      .pin_push(pin_push),
-      .rel_push(rel_push),
-      .tmr_push(tmr_push),
-      .tmr_kind(tmr_kind),
-      .tmr_code(tmr_code),
-      .tmr_gen(tmr_gen),
-      .adv_valid(adv_valid),
-      .adv_item(adv_item),
-      .cqe_valid(cqe_valid),
-      .cqe_data(cqe_data),
-      .post_valid(post_valid),
-      .post_item(post_item),
-      .qperr_valid(qperr_valid),
-      .flush_valid(flush_valid),
-      .flush_sq_idx(flush_sq_idx),
+      .free_en(exec_free_en),
+      .free_rec(exec_free_rec),
+      .walk_push(exec_walk_push),
+      .walk_mode(exec_walk_mode),
+      .walk_rec(exec_walk_rec),
+      .walk_retired(exec_walk_retired),
+      .walk_nopin(exec_walk_nopin),
+      .credit_ssn(exec_credit_ssn),
+      .credit_ord(exec_credit_ord),
+      .place_push(exec_place_push),
+      .place_ring(exec_place_ring),
+      .place_restart(exec_place_restart),
+      .pin_push(exec_pin_push),
+      .rel_push(exec_rel_push),
+      .tmr_push(exec_tmr_push),
+      .tmr_action(exec_tmr_action),
+      .adv_valid(exec_adv_valid),
+      .cqe_valid(exec_cqe_valid),
+      .status(exec_status),
+      .post_valid(exec_post_valid),
+      .rewind_post(exec_rewind_post),
+      .credit_post(exec_credit_post),
+      .rewind_rec(exec_rewind_rec),
+      .qperr_valid(exec_qperr_valid),
+      .flush_valid(exec_flush_valid),
       .stat_nak(stat_nak),
       .stat_rnr(stat_rnr),
       .stat_retransmit(stat_rexmit),
       .stat_timeout(stat_tmo)
   );
 
-  wire s2_go = s2_valid_reg;
+  // post stage: words for the queues, from registers only
+  wire [`BSR_AP_W-1:0] s3_rec_word = {s3_rec_reg, {REC_LSB{1'b0}}};
+
+  bsr_req_comp_post #(
+      .REC_AW (REC_AW),
+      .SLICE_W(SLICE_W)
+  ) u_post (
+      .op_qpn(s3_qpn_reg),
+      .syndrome(s3_payload_reg[`BSR_PH_SYN]),
+      .rec_word(s3_rec_word),
+      .slice_new(s3_slice_reg),
+      .status(s3_status_reg),
+      .rewind_post(s3_rewind_post_reg),
+      .credit_post(s3_credit_post_reg),
+      .rewind_rec(s3_rewind_rec_reg),
+      .credit_ssn(s3_credit_ssn_reg),
+      .credit_ord(s3_credit_ord_reg),
+      .tmr_action(s3_tmr_action_reg),
+      .adv_item(adv_item),
+      .post_item(post_item),
+      .cqe_data(cqe_data),
+      .tmr_kind(tmr_kind),
+      .tmr_code(tmr_code),
+      .tmr_gen(tmr_gen),
+      .flush_sq_idx(flush_sq_idx)
+  );
 
   // read and atomic placement
   localparam CF_PMTU = COMP_W + 6;
   localparam CF_PD = COMP_W + 26;
-  wire [`BSR_AP_W-1:0] s2_rec_word = {rec_rd_data, {REC_LSB{1'b0}}};
-  wire [`BSR_WQE_OP_W-1:0] s2_rec_op = s2_rec_word[`BSR_AP_OPCODE];
-  wire [16:0] s2_payoff = s2_payload_reg[`BSR_PH_PAYOFF];
+  wire [`BSR_WQE_OP_W-1:0] s3_rec_op = s3_rec_word[`BSR_AP_OPCODE];
+  wire [16:0] s3_payoff = s3_payload_reg[`BSR_PH_PAYOFF];
 
   bsr_req_comp_place #(
       .JOB_DEPTH(JOB_DEPTH)
   ) u_place (
       .clk(clk),
       .rst(rst),
-      .s_job_valid(s2_go && place_push),
-      .s_job_slot(s2_slot_reg),
-      .s_job_qpn(s2_qpn_reg),
-      .s_job_psn(s2_payload_reg[`BSR_PH_PSN]),
-      .s_job_opcode(s2_payload_reg[`BSR_PH_OPCODE]),
-      .s_job_atomic((s2_rec_op == `BSR_WQE_CMP_SWAP) || (s2_rec_op == `BSR_WQE_FETCH_ADD)),
-      .s_job_ring(place_ring),
-      .s_job_restart(place_restart),
-      .s_job_first(s2_rec_word[`BSR_AP_FIRST_PSN]),
-      .s_job_last(s2_rec_word[`BSR_AP_LAST_PSN]),
-      .s_job_len(s2_rec_word[`BSR_AP_LEN]),
-      .s_job_laddr(s2_rec_word[`BSR_AP_LADDR]),
-      .s_job_lkey(s2_rec_word[`BSR_AP_LKEY]),
-      .s_job_pd(s2_slice[CF_PD+:`BSR_PD_W]),
-      .s_job_pmtu(s2_slice[CF_PMTU+:3]),
-      .s_job_handle(s2_payload_reg[`BSR_ND_HANDLE]),
-      .s_job_payoff(s2_payoff[`BSR_BUF_AW-1:0]),
-      .s_job_paylen(s2_payload_reg[`BSR_PH_PAYLEN]),
-      .s_job_orig(s2_payload_reg[`BSR_PH_ORIG]),
+      .s_job_valid(s3_go && s3_place_push_reg),
+      .s_job_slot(s3_slot_reg),
+      .s_job_qpn(s3_qpn_reg),
+      .s_job_psn(s3_payload_reg[`BSR_PH_PSN]),
+      .s_job_opcode(s3_payload_reg[`BSR_PH_OPCODE]),
+      .s_job_atomic((s3_rec_op == `BSR_WQE_CMP_SWAP) || (s3_rec_op == `BSR_WQE_FETCH_ADD)),
+      .s_job_ring(s3_place_ring_reg),
+      .s_job_restart(s3_place_restart_reg),
+      .s_job_first(s3_rec_word[`BSR_AP_FIRST_PSN]),
+      .s_job_last(s3_rec_word[`BSR_AP_LAST_PSN]),
+      .s_job_len(s3_rec_word[`BSR_AP_LEN]),
+      .s_job_laddr(s3_rec_word[`BSR_AP_LADDR]),
+      .s_job_lkey(s3_rec_word[`BSR_AP_LKEY]),
+      .s_job_pd(s3_slice_reg[CF_PD+:`BSR_PD_W]),
+      .s_job_pmtu(s3_slice_reg[CF_PMTU+:3]),
+      .s_job_handle(s3_payload_reg[`BSR_ND_HANDLE]),
+      .s_job_payoff(s3_payoff[`BSR_BUF_AW-1:0]),
+      .s_job_paylen(s3_payload_reg[`BSR_PH_PAYLEN]),
+      .s_job_orig(s3_payload_reg[`BSR_PH_ORIG]),
       .job_count(job_count),
       .m_mchk_valid(m_mchk_valid),
       .m_mchk_ready(m_mchk_ready),
@@ -597,9 +730,23 @@ module bsr_req_comp #(
       .s_wr_err_valid(s_wr_err_valid),
       .s_wr_err_ready(s_wr_err_ready),
       .s_wr_err_seq(s_wr_err_seq),
-      .m_ev_valid(place_ev_valid),
-      .m_ev_ready(take_place),
-      .m_ev_data(place_ev_data)
+      .m_ev_valid(place_out_valid),
+      .m_ev_ready(place_out_ready),
+      .m_ev_data(place_out_data)
+  );
+
+  // placement events pass a register before input selection
+  bsr_skid #(
+      .WIDTH(`BSR_CI_W)
+  ) u_place_skid (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(place_out_valid),
+      .s_ready(place_out_ready),
+      .s_data(place_out_data),
+      .m_valid(place_ev_valid),
+      .m_ready(take_place),
+      .m_data(place_ev_data)
   );
   wire [`BSR_LI_BODY_W-1:0] adv_body = adv_item[`BSR_LI_BODY];
   wire [`BSR_LI_BODY_W-1:0] post_body = post_item[`BSR_LI_BODY];
@@ -611,13 +758,11 @@ module bsr_req_comp #(
   ) u_walk_fifo (
       .clk(clk),
       .rst(rst),
-      .s_valid(s2_go && walk_push),
+      .s_valid(walk_post_valid && !walk_direct),
       .s_ready(walk_in_ready),
-      .s_data({
-        walk_ord, walk_ssn, walk_nopin, walk_retired, walk_mode, walk_rec, s2_qpn_reg, s2_slot_reg
-      }),
+      .s_data(walk_post_data),
       .m_valid(walk_valid),
-      .m_ready(take_walk),
+      .m_ready(take_walk && walk_valid),
       .m_data(walk_data),
       .count(walk_count)
   );
@@ -628,9 +773,9 @@ module bsr_req_comp #(
   ) u_pin_fifo (
       .clk(clk),
       .rst(rst),
-      .s_valid(s2_go && pin_push),
+      .s_valid(s3_go && pin_push),
       .s_ready(pin_in_ready),
-      .s_data(s2_slot_reg),
+      .s_data(s3_slot_reg),
       .m_valid(m_pin_valid),
       .m_ready(m_pin_ready),
       .m_data(m_pin_slot),
@@ -643,9 +788,9 @@ module bsr_req_comp #(
   ) u_rel_fifo (
       .clk(clk),
       .rst(rst),
-      .s_valid(s2_go && rel_push),
+      .s_valid(s3_go && rel_push),
       .s_ready(rel_in_ready),
-      .s_data(s2_payload_reg[`BSR_ND_HANDLE]),
+      .s_data(s3_payload_reg[`BSR_ND_HANDLE]),
       .m_valid(m_rel_valid),
       .m_ready(m_rel_ready),
       .m_data(m_rel_handle),
@@ -658,9 +803,9 @@ module bsr_req_comp #(
   ) u_tmr_fifo (
       .clk(clk),
       .rst(rst),
-      .s_valid(s2_go && tmr_push),
+      .s_valid(s3_go && tmr_push),
       .s_ready(tmr_in_ready),
-      .s_data({tmr_gen, tmr_code, s2_qpn_reg, tmr_kind}),
+      .s_data({tmr_gen, tmr_code, s3_qpn_reg, tmr_kind}),
       .m_valid(m_tmr_valid),
       .m_ready(m_tmr_ready),
       .m_data({m_tmr_gen, m_tmr_code, m_tmr_qpn, m_tmr_kind}),
@@ -674,9 +819,9 @@ module bsr_req_comp #(
   ) u_free_fifo (
       .clk(clk),
       .rst(rst),
-      .s_valid(s2_go && free_en),
+      .s_valid(s3_go && free_en),
       .s_ready(free_in_ready),
-      .s_data(free_rec),
+      .s_data(s3_free_rec_reg),
       .m_valid(free_valid),
       .m_ready(free_pop),
       .m_data(free_data),
@@ -692,8 +837,8 @@ module bsr_req_comp #(
   ) u_out (
       .clk(clk),
       .rst(rst),
-      .s_ev_valid(s2_go && (adv_valid || cqe_valid || post_valid || qperr_valid || flush_valid)),
-      .s_ev_qpn(s2_qpn_reg),
+      .s_ev_valid(s3_go && (adv_valid || cqe_valid || post_valid || qperr_valid || flush_valid)),
+      .s_ev_qpn(s3_qpn_reg),
       .s_ev_adv_valid(adv_valid),
       .s_ev_adv_body(adv_body[ADV_BODY_W-1:0]),
       .s_ev_cqe_valid(cqe_valid),
@@ -731,8 +876,9 @@ module bsr_req_comp #(
     tmr_in_ready,
     free_in_ready,
     free_count,
-    s2_payoff,
-    s2_rec_word,
+    s3_payoff,
+    s3_payload_reg,
+    s3_rec_word,
     adv_item[`BSR_LI_KIND],
     adv_item[`BSR_LI_QPN],
     post_item[`BSR_LI_QPN],
@@ -742,12 +888,9 @@ module bsr_req_comp #(
     1'b0
   };
 
-  // bypass register, fill and allocation state
+  // bypass selects, fill and allocation state
   always @(*) begin
-    w1_valid_next = s2_valid_reg || fill_write;
-    w1_slot_next = fill_write ? cs_slot_reg : s2_slot_reg;
-    w1_data_next = fill_write ? fill_slice : slice_new;
-    s2_bypass_next = w1_valid_next && (w1_slot_next == s1_slot_reg);
+    s2_bypass_next = s2_valid_reg && (s2_slot_reg == s1_slot_reg);
     fresh_next = fresh_reg;
     if (take_ap && fresh_left) begin
       fresh_next = fresh_reg + 1'b1;
@@ -768,9 +911,17 @@ module bsr_req_comp #(
       fresh_reg <= {FRESH_W{1'b0}};
       s1_valid_reg <= 1'b0;
       s2_valid_reg <= 1'b0;
-      w1_valid_reg <= 1'b0;
-      w1_slot_reg <= {`BSR_SLOT_W{1'b0}};
+      s3_valid_reg <= 1'b0;
+      s1_fwd1_reg <= 1'b0;
+      s1_fwd2_reg <= 1'b0;
+      s1_rd_next_reg <= 1'b0;
       s2_bypass_reg <= 1'b0;
+      room_out_reg <= 1'b0;
+      room_walk_reg <= 1'b0;
+      room_job_reg <= 1'b0;
+      s1_may_place_reg <= 1'b0;
+      s2_may_place_reg <= 1'b0;
+      s3_may_place_reg <= 1'b0;
       s1_kind_reg <= OP_ITEM;
       s1_slot_reg <= {`BSR_SLOT_W{1'b0}};
       s1_rec_reg <= {REC_AW{1'b0}};
@@ -794,9 +945,17 @@ module bsr_req_comp #(
       fresh_reg <= fresh_next;
       s1_valid_reg <= take_any;
       s2_valid_reg <= s1_valid_reg;
-      w1_valid_reg <= w1_valid_next;
-      w1_slot_reg <= w1_slot_next;
+      s3_valid_reg <= s2_valid_reg;
+      s1_fwd1_reg <= s2_valid_reg && (s2_slot_reg == s0_slot);
+      s1_fwd2_reg <= s3_valid_reg && (s3_slot_reg == s0_slot);
+      s1_rd_next_reg <= s1_moves_rd && (s1_slot_reg == s0_slot);
       s2_bypass_reg <= s2_bypass_next;
+      room_out_reg <= room_out_next;
+      room_walk_reg <= room_walk_next;
+      room_job_reg <= room_job_next;
+      s1_may_place_reg <= take_item && comp_may_place;
+      s2_may_place_reg <= s1_may_place_reg;
+      s3_may_place_reg <= s2_may_place_reg;
       s1_kind_reg <= s0_kind;
       s1_slot_reg <= s0_slot;
       s1_rec_reg <= s0_rec;
@@ -811,8 +970,8 @@ module bsr_req_comp #(
       s2_nopin_reg <= s1_nopin_reg;
       s2_rd_sel_reg <= s1_rd_sel && !s1_own_rec;
       s2_list_reg <= s1_list;
-      free_pulse_reg <= s2_go && free_en;
-      stat_reg <= s2_go ? {stat_tmo, stat_rexmit, stat_rnr, stat_nak} : 4'd0;
+      free_pulse_reg <= s3_go && free_en;
+      stat_reg <= s3_go ? s3_stat_reg : 4'd0;
     end
   end
 
@@ -828,7 +987,43 @@ module bsr_req_comp #(
     s2_ord_reg <= s1_ord_reg;
     s2_rec_addr_reg <= rec_rd_addr;
     s2_slice_reg <= s1_slice;
-    w1_data_reg <= w1_data_next;
+    s2_psn_next_reg <= s1_payload_reg[`BSR_PH_PSN] + 1'b1;
+  end
+
+  // post stage data and decisions
+  always @(posedge clk) begin
+    s3_slot_reg <= s2_slot_reg;
+    s3_qpn_reg <= s2_qpn_reg;
+    s3_payload_reg <= s2_payload_reg;
+    s3_rec_reg <= rec_rd_data;
+    s3_slice_reg <= slice_new;
+    s3_free_en_reg <= exec_free_en;
+    s3_free_rec_reg <= exec_free_rec;
+    s3_walk_push_reg <= exec_walk_push;
+    s3_walk_mode_reg <= exec_walk_mode;
+    s3_walk_rec_reg <= exec_walk_rec;
+    s3_walk_retired_reg <= exec_walk_retired;
+    s3_walk_nopin_reg <= exec_walk_nopin;
+    s3_credit_ssn_reg <= exec_credit_ssn;
+    s3_credit_ord_reg <= exec_credit_ord;
+    s3_place_push_reg <= exec_place_push;
+    s3_place_ring_reg <= exec_place_ring;
+    s3_place_restart_reg <= exec_place_restart;
+    s3_pin_push_reg <= exec_pin_push;
+    s3_rel_push_reg <= exec_rel_push;
+    s3_tmr_push_reg <= exec_tmr_push;
+    s3_tmr_action_reg <= exec_tmr_action;
+    s3_adv_valid_reg <= exec_adv_valid;
+    s3_cqe_valid_reg <= exec_cqe_valid;
+    s3_status_reg <= exec_status;
+    s3_post_valid_reg <= exec_post_valid;
+    s3_rewind_post_reg <= exec_rewind_post;
+    s3_credit_post_reg <= exec_credit_post;
+    s3_rewind_rec_reg <= exec_rewind_rec;
+    s3_qperr_valid_reg <= exec_qperr_valid;
+    s3_flush_valid_reg <= exec_flush_valid;
+    s3_stat_reg <= {stat_tmo, stat_rexmit, stat_rnr, stat_nak};
+    w2_data_reg <= s3_slice_reg;
   end
 
   assign m_rec_free_valid = free_pulse_reg;

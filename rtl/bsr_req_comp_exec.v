@@ -7,8 +7,8 @@ module bsr_req_comp_exec #(
     parameter SLICE_W = 274
 ) (
     input wire [1:0] op_kind,
-    input wire [`BSR_QPN_W-1:0] op_qpn,
     input wire [`BSR_CI_W-1:0] op_payload,
+    input wire [`BSR_PSN_W-1:0] op_psn_next,
     input wire [REC_AW-1:0] op_rec,
     input wire [1:0] op_mode,
     input wire op_retired,
@@ -37,8 +37,8 @@ module bsr_req_comp_exec #(
     output reg [REC_AW-1:0] walk_rec,
     output reg walk_retired,
     output reg walk_nopin,
-    output reg [`BSR_SSN_W-1:0] walk_ssn,
-    output reg [4:0] walk_ord,
+    output reg [`BSR_SSN_W-1:0] credit_ssn,
+    output reg [4:0] credit_ord,
 
     output reg place_push,
     output reg place_ring,
@@ -48,19 +48,17 @@ module bsr_req_comp_exec #(
     output reg rel_push,
 
     output reg tmr_push,
-    output reg [1:0] tmr_kind,
-    output reg [4:0] tmr_code,
-    output reg [7:0] tmr_gen,
+    output reg [1:0] tmr_action,
 
     output reg adv_valid,
-    output reg [`BSR_LI_W-1:0] adv_item,
     output reg cqe_valid,
-    output reg [`BSR_CR_W-1:0] cqe_data,
+    output reg [7:0] status,
     output reg post_valid,
-    output reg [`BSR_LI_W-1:0] post_item,
+    output reg rewind_post,
+    output reg credit_post,
+    output reg [REC_AW-1:0] rewind_rec,
     output reg qperr_valid,
     output reg flush_valid,
-    output reg [`BSR_IDX_W-1:0] flush_sq_idx,
 
     output reg stat_nak,
     output reg stat_rnr,
@@ -141,9 +139,6 @@ module bsr_req_comp_exec #(
   // configuration copied at fill
   localparam CF_RETRY = 224;
   localparam CF_RNR_RETRY = 227;
-  localparam CF_PMTU = 230;
-  localparam CF_ACK_TIMEOUT = 233;
-  localparam CF_SEND_CQN = 238;
 
   // a is after b in 24-bit sequence space
   function after;
@@ -156,23 +151,35 @@ module bsr_req_comp_exec #(
     end
   endfunction
 
+  // after(a, b) from d = a - b
+  function seq_after;
+    input [PSN_W-1:0] d;
+    begin
+      seq_after = (d != {PSN_W{1'b0}}) && !d[PSN_W-1];
+    end
+  endfunction
+
+  // after(a, b + 1) from d = a - b
+  function seq_after_next;
+    input [PSN_W-1:0] d;
+    begin
+      seq_after_next = (seq_after(d) && (d != {{(PSN_W - 1) {1'b0}}, 1'b1})) ||
+          (d == {1'b1, {(PSN_W - 1) {1'b0}}});
+    end
+  endfunction
+
+  // after(a + 1, b) from d = a - b
+  function seq_next_after;
+    input [PSN_W-1:0] d;
+    begin
+      seq_next_after = !d[PSN_W-1] && (d != {1'b0, {(PSN_W - 1) {1'b1}}});
+    end
+  endfunction
+
   function is_rd_op;
     input [`BSR_WQE_OP_W-1:0] op;
     begin
       is_rd_op = (op == `BSR_WQE_READ) || (op == `BSR_WQE_CMP_SWAP) || (op == `BSR_WQE_FETCH_ADD);
-    end
-  endfunction
-
-  function [7:0] cqe_opcode;
-    input [`BSR_WQE_OP_W-1:0] op;
-    begin
-      case (op)
-        `BSR_WQE_WRITE, `BSR_WQE_WRITE_IMM: cqe_opcode = `BSR_CQE_OP_WRITE;
-        `BSR_WQE_READ: cqe_opcode = `BSR_CQE_OP_READ;
-        `BSR_WQE_CMP_SWAP: cqe_opcode = `BSR_CQE_OP_CMP_SWAP;
-        `BSR_WQE_FETCH_ADD: cqe_opcode = `BSR_CQE_OP_FETCH_ADD;
-        default: cqe_opcode = `BSR_CQE_OP_SEND;
-      endcase
     end
   endfunction
 
@@ -188,21 +195,6 @@ module bsr_req_comp_exec #(
         ERR_LOCAL: err_status = `BSR_ST_LOC_QP_OP_ERR;
         ERR_PROT: err_status = `BSR_ST_LOC_PROT_ERR;
         default: err_status = `BSR_ST_BAD_RESP_ERR;
-      endcase
-    end
-  endfunction
-
-  // bytes before a PSN inside a message, by path MTU code
-  function [31:0] pmtu_offset;
-    input [PSN_W-1:0] packets;
-    input [2:0] pmtu;
-    begin
-      case (pmtu)
-        `BSR_PMTU_256: pmtu_offset = {packets, 8'd0};
-        `BSR_PMTU_512: pmtu_offset = {packets[22:0], 9'd0};
-        `BSR_PMTU_1024: pmtu_offset = {packets[21:0], 10'd0};
-        `BSR_PMTU_2048: pmtu_offset = {packets[20:0], 11'd0};
-        default: pmtu_offset = {packets[19:0], 12'd0};
       endcase
     end
   endfunction
@@ -224,7 +216,6 @@ module bsr_req_comp_exec #(
   wire [1:0] timer_kind = body[`BSR_LB_TIMER_KIND];
   wire [7:0] timer_gen = body[`BSR_LB_TIMER_GEN];
   wire [2:0] syn_class = syndrome[7:5];
-  wire [4:0] syn_code = syndrome[4:0];
   wire [`BSR_AP_W-1:0] ap = op_payload[`BSR_AP_W-1:0];
   wire [1:0] place_status = body[EV_STATUS+:2];
   wire place_last = body[EV_LAST];
@@ -256,9 +247,6 @@ module bsr_req_comp_exec #(
   wire rew_hit = slice_cur[SL_REW_HIT];
   wire [2:0] cfg_retry = slice_cur[CF_RETRY+:3];
   wire [2:0] cfg_rnr_retry = slice_cur[CF_RNR_RETRY+:3];
-  wire [2:0] cfg_pmtu = slice_cur[CF_PMTU+:3];
-  wire [4:0] cfg_ack_timeout = slice_cur[CF_ACK_TIMEOUT+:5];
-  wire [`BSR_CQN_W-1:0] cfg_send_cqn = slice_cur[CF_SEND_CQN+:`BSR_CQN_W];
   wire [REC_AW-1:0] rd_rec = slice_cur[SL_RD_REC+:REC_AW];
   wire [4:0] placed = slice_cur[SL_PLACED+:5];
   wire rd_guess = slice_cur[SL_RD_GUESS];
@@ -269,7 +257,6 @@ module bsr_req_comp_exec #(
   wire [PSN_W-1:0] rec_last = rec_word[`BSR_AP_LAST_PSN];
   wire [`BSR_WQE_OP_W-1:0] rec_op = rec_word[`BSR_AP_OPCODE];
   wire [7:0] rec_flags = rec_word[`BSR_AP_FLAGS];
-  wire [`BSR_IDX_W-1:0] rec_sq_idx = rec_word[`BSR_AP_SQ_IDX];
 
   // Items, appends and records share wide words of which only a few fields
   // matter here. The PD rides along in the slice for the placement port.
@@ -280,6 +267,30 @@ module bsr_req_comp_exec #(
   wire [PSN_W-1:0] rel_end = nonempty ? end_psn - ack_psn : {PSN_W{1'b0}};
   wire [PSN_W-1:0] rel_rd = rd_psn - ack_psn;
   wire psn_live = rel_psn < rel_end;
+
+  // The new oldest unacknowledged PSN is the old one, psn + 1, psn or the
+  // awaited Read PSN, and the new MSN the old one or the AETH MSN. Compare
+  // every candidate at once and select afterwards, so that no compare waits
+  // for the classification.
+  wire [PSN_W-1:0] msn_cur = slice_cur[SL_MSN+:PSN_W];
+  wire [PSN_W-1:0] psn_next = op_psn_next;
+  wire [PSN_W-1:0] rel_psn_next = psn_next - ack_psn;
+  wire psn_next_ok = (rel_psn_next != {PSN_W{1'b0}}) && (rel_psn_next <= rel_end);
+  wire psn_ok = (rel_psn != {PSN_W{1'b0}}) && (rel_psn <= rel_end);
+  wire rd_ok = (rel_rd != {PSN_W{1'b0}}) && (rel_rd <= rel_end);
+  wire [PSN_W-1:0] ack_to_last = ack_psn - rec_last;
+  wire [PSN_W-1:0] psn_next_to_last = psn_next - rec_last;
+  wire [PSN_W-1:0] psn_to_last = psn - rec_last;
+  wire [PSN_W-1:0] rd_to_last = rd_psn - rec_last;
+  wire [PSN_W-1:0] txerr_to_last = txerr_psn - rec_last;
+  wire [PSN_W-1:0] event_to_last = body[PSN_W-1:0] - rec_last;
+  wire [PSN_W-1:0] ssn_to_msn = rec_ssn - msn_cur;
+  wire [PSN_W-1:0] ssn_to_aeth = rec_ssn - aeth_msn;
+  wire aeth_newer = after(aeth_msn, msn_cur);
+  wire psn_next_end = psn_next == end_psn;
+  wire psn_end = psn == end_psn;
+  wire rd_end_eq = rd_psn == end_psn;
+  wire rnr_after_last = after(rnr_psn, rec_last);
 
   // response classes
   wire is_ack_pkt = opcode == `BSR_OP_ACK;
@@ -346,6 +357,10 @@ module bsr_req_comp_exec #(
       .stat_rnr(resp_stat_rnr)
   );
 
+  // Progress is checked against every candidate PSN in parallel, so the
+  // relative form of the chosen one is not needed.
+  wire unused_prog = &{1'b0, rel_prog, 1'b0};
+
   // working copies of the slice
   reg [PSN_W-1:0] n_ack;
   reg [PSN_W-1:0] n_msn;
@@ -353,8 +368,6 @@ module bsr_req_comp_exec #(
   reg [4:0] n_placed;
   reg n_err_at_psn;
   reg n_rd_guess;
-  reg [PSN_W-1:0] credit_ssn;
-  reg [4:0] credit_ord;
   reg [PSN_W-1:0] n_end;
   reg [PSN_W-1:0] n_rnr_psn;
   reg [PSN_W-1:0] n_rd_psn;
@@ -380,22 +393,27 @@ module bsr_req_comp_exec #(
   reg n_rew_active;
   reg n_rew_hit;
 
+  // candidate compares after selection
+  reg prog_next;
+  reg prog_same;
+  reg prog_ok;
+  reg prog_end;
+  reg [PSN_W-1:0] ack_last_diff;
+  reg [PSN_W-1:0] ssn_msn_diff;
+  reg n_rnr_after_last;
+
   // decisions
   reg progressed;
   reg retry_req;
   reg fail_now;
   reg [2:0] fail_code;
-  reg [1:0] tmr_action;
   reg eval_head;
   reg retirable;
   reg retired;
   reg more_retire;
   reg need_walk;
   reg walk_end;
-  reg [7:0] status;
   reg found;
-  reg rewind_post;
-  reg [REC_AW-1:0] rewind_rec;
 
   always @(*) begin
     n_ack = ack_psn;
@@ -408,6 +426,7 @@ module bsr_req_comp_exec #(
     credit_ord = op_ord;
     n_end = end_psn;
     n_rnr_psn = rnr_psn;
+    n_rnr_after_last = rnr_after_last;
     n_rd_psn = rd_psn;
     n_head = head;
     n_tail = tail;
@@ -460,10 +479,9 @@ module bsr_req_comp_exec #(
     adv_valid = 1'b0;
     cqe_valid = 1'b0;
     post_valid = 1'b0;
-    post_item = {`BSR_LI_W{1'b0}};
+    credit_post = 1'b0;
     qperr_valid = 1'b0;
     flush_valid = 1'b0;
-    flush_sq_idx = rec_sq_idx + 1'b1;
     stat_nak = resp_stat_nak;
     stat_rnr = resp_stat_rnr;
     stat_retransmit = 1'b0;
@@ -545,21 +563,29 @@ module bsr_req_comp_exec #(
     end
 
     // acknowledge up to the new PSN
-    if (prog_try && (rel_prog != {PSN_W{1'b0}}) && (rel_prog <= rel_end)) begin
+    prog_next = prog_psn == psn_next;
+    prog_same = !prog_next && (prog_psn == psn);
+    prog_ok   = prog_next ? psn_next_ok : (prog_same ? psn_ok : rd_ok);
+    if (prog_try && prog_ok) begin
       n_ack = prog_psn;
       n_gap = 1'b0;
       n_retry_used = 3'd0;
       n_rnr_used = 3'd0;
       progressed = 1'b1;
     end
-    if (take_msn && after(aeth_msn, n_msn)) begin
+    ack_last_diff = !progressed ? ack_to_last :
+        (prog_next ? psn_next_to_last : (prog_same ? psn_to_last : rd_to_last));
+    ssn_msn_diff = ssn_to_msn;
+    if (take_msn && aeth_newer) begin
       n_msn = aeth_msn;
+      ssn_msn_diff = ssn_to_aeth;
     end
 
     // restart the ACK timer on progress
+    prog_end = prog_next ? psn_next_end : (prog_same ? psn_end : rd_end_eq);
     if (progressed && !n_rnr_wait) begin
-      tmr_push   = armed || (n_ack != end_psn);
-      tmr_action = (n_ack == end_psn) ? TMR_IDLE : TMR_ACK;
+      tmr_push   = armed || !prog_end;
+      tmr_action = prog_end ? TMR_IDLE : TMR_ACK;
     end
 
     // RNR NAK waits, or runs out of RNR retries
@@ -573,6 +599,7 @@ module bsr_req_comp_exec #(
         end
         n_rnr_wait = 1'b1;
         n_rnr_psn = psn;
+        n_rnr_after_last = seq_after(psn_to_last);
         n_rew_pend = 1'b0;
         n_gap = 1'b0;
         tmr_push = 1'b1;
@@ -619,6 +646,7 @@ module bsr_req_comp_exec #(
       fail_now = 1'b1;
       fail_code = ERR_LOCAL;
       n_rnr_psn = txerr_psn;
+      n_rnr_after_last = seq_after(txerr_to_last);
       n_err_at_psn = 1'b1;
     end
 
@@ -633,6 +661,7 @@ module bsr_req_comp_exec #(
         fail_code = (place_status == PS_PROT) ? ERR_PROT :
             (place_status == PS_HOST) ? ERR_LOCAL : ERR_BAD_RESP;
         n_rnr_psn = body[PSN_W-1:0];
+        n_rnr_after_last = seq_after(event_to_last);
         n_err_at_psn = 1'b1;
       end
     end
@@ -658,7 +687,7 @@ module bsr_req_comp_exec #(
     // retire or flush the head record
     eval_head = n_nonempty && !stale && !rec_sel_rd && ((op_walk && walk_retire_mode) ||
         (op_item && !drop && !walking) || (txerr_live && !walking));
-    retirable = !after(rec_ssn, n_msn) && after(n_ack, rec_last) &&
+    retirable = !seq_after(ssn_msn_diff) && seq_after(ack_last_diff) &&
         (!is_rd_op(rec_op) || (n_placed != 5'd0));
     retired = eval_head && (n_fence || retirable);
     status = `BSR_ST_SUCCESS;
@@ -668,7 +697,7 @@ module bsr_req_comp_exec #(
       // not retire, so that the error status lands on the WQE that caused it.
       if (n_fence && n_err_done) begin
         status = `BSR_ST_WR_FLUSH_ERR;
-      end else if (!retirable && !n_err_done && n_err_at_psn && after(n_rnr_psn, rec_last)) begin
+      end else if (!retirable && !n_err_done && n_err_at_psn && n_rnr_after_last) begin
         status = `BSR_ST_WR_FLUSH_ERR;
       end else if (!retirable) begin
         status = n_err_done ? `BSR_ST_WR_FLUSH_ERR : err_status(n_err_code);
@@ -700,7 +729,7 @@ module bsr_req_comp_exec #(
       end
     end
     more_retire = n_nonempty &&
-        (n_fence || (!after(rec_ssn + 1'b1, n_msn) && after(n_ack, rec_last + 1'b1)));
+        (n_fence || (!seq_next_after(ssn_msn_diff) && seq_after_next(ack_last_diff)));
 
     // walk steps and item hand-off
     need_walk = 1'b0;
@@ -715,9 +744,9 @@ module bsr_req_comp_exec #(
             walk_mode = op_mode;
           end else begin
             if (op_mode == WALK_SEARCH) begin
-              found = !after(n_ack, rec_last);
+              found = !seq_after(ack_last_diff);
             end else begin
-              found = is_rd_op(rec_op) && !after(n_ack, rec_last);
+              found = is_rd_op(rec_op) && !seq_after(ack_last_diff);
             end
             need_walk = 1'b1;
             if (found && (op_mode == WALK_SEARCH)) begin
@@ -726,7 +755,7 @@ module bsr_req_comp_exec #(
             end else if (found) begin
               n_rd_valid = 1'b1;
               n_rd_rec   = op_rec;
-              n_rd_psn   = after(rec_first, n_ack) ? rec_first : n_ack;
+              n_rd_psn   = after(rec_first, ack_psn) ? rec_first : ack_psn;
               n_rd_count = n_rd_count - 1'b1;
             end else if (op_rec == n_tail) begin
               if (op_mode == WALK_FIND) begin
@@ -778,8 +807,8 @@ module bsr_req_comp_exec #(
     end else if (op_item) begin
       // rewind at once when the head holds the restart PSN
       if (!drop && !walking && !stale && !rec_sel_rd && !n_fence && n_nonempty && n_rew_pend &&
-          !retired && !after(
-              n_ack, rec_last
+          !retired && !seq_after(
+              ack_last_diff
           )) begin
         rewind_post = 1'b1;
         rewind_rec  = head;
@@ -825,27 +854,9 @@ module bsr_req_comp_exec #(
       end
     end
 
-    walk_ssn = credit_ssn;
-    walk_ord = credit_ord;
-
-    // rewind item, with the local fields for the first resent payload read
+    // rewind from the record that holds the restart PSN
     if (rewind_post) begin
       post_valid = 1'b1;
-      post_item[`BSR_LI_KIND] = `BSR_LK_REWIND;
-      post_item[`BSR_LI_QPN] = op_qpn;
-      post_item[`BSR_LI_BODY] = {
-        {(`BSR_LI_BODY_W - 244) {1'b0}},
-        rec_op,
-        rec_word[`BSR_AP_LEN],
-        rec_word[`BSR_AP_LKEY],
-        rec_word[`BSR_AP_LADDR],
-        rec_sq_idx,
-        rec_ssn,
-        pmtu_offset(n_ack - rec_first, cfg_pmtu),
-        n_ack,
-        {(16 - REC_AW) {1'b0}},
-        rewind_rec
-      };
       n_rew_active = 1'b1;
       n_rew_rec = rewind_rec;
       n_rew_hit = 1'b0;
@@ -853,34 +864,7 @@ module bsr_req_comp_exec #(
     end
 
     // credit for retired records
-    if (post_valid && !rewind_post && !(op_walk && !walk_retire_mode)) begin
-      post_item[`BSR_LI_KIND] = `BSR_LK_CREDIT;
-      post_item[`BSR_LI_QPN]  = op_qpn;
-      post_item[`BSR_LI_BODY] = {{(`BSR_LI_BODY_W - 53) {1'b0}}, credit_ord, n_ack, credit_ssn};
-    end
-
-    // advance the resend position past a retired WQE
-    adv_item = {`BSR_LI_W{1'b0}};
-    adv_item[`BSR_LI_KIND] = `BSR_LK_ADVANCE;
-    adv_item[`BSR_LI_QPN] = op_qpn;
-    adv_item[`BSR_LI_BODY] = {
-      {(`BSR_LI_BODY_W - 64) {1'b0}}, rec_sq_idx + 1'b1, rec_last + 1'b1, rec_ssn + 1'b1
-    };
-
-    // completion request
-    cqe_data = {`BSR_CR_W{1'b0}};
-    cqe_data[`BSR_CR_CQN] = cfg_send_cqn;
-    cqe_data[`BSR_CR_WR_ID] = rec_word[`BSR_AP_WR_ID];
-    cqe_data[`BSR_CR_BYTE_LEN] = rec_word[`BSR_AP_LEN];
-    cqe_data[`BSR_CR_QPN] = {{(24 - `BSR_QPN_W) {1'b0}}, op_qpn};
-    cqe_data[`BSR_CR_OPCODE] = cqe_opcode(rec_op);
-    cqe_data[`BSR_CR_STATUS] = status;
-    cqe_data[`BSR_CR_WQE_IDX] = rec_sq_idx;
-
-    // timer request
-    tmr_kind = tmr_action;
-    tmr_code = (tmr_action == TMR_RNR) ? syn_code : cfg_ack_timeout;
-    tmr_gen = n_gen;
+    credit_post = post_valid && !rewind_post && !(op_walk && !walk_retire_mode);
 
     // pack the slice
     slice_new = slice_cur;

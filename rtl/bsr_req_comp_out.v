@@ -56,11 +56,19 @@ module bsr_req_comp_out #(
   localparam EV_FLUSH_IDX = EV_FLUSH + 1;
   localparam EV_W = EV_FLUSH_IDX + `BSR_IDX_W;
 
+  localparam QUEUE_DEPTH = DEPTH - 1;
+  localparam QUEUE_CW = $clog2(QUEUE_DEPTH + 1);
+
   wire [EV_W-1:0] in_word;
-  wire [EV_W-1:0] head_word;
-  wire head_valid;
+  wire [EV_W-1:0] queue_word;
+  wire queue_valid;
+  wire [QUEUE_CW-1:0] queue_count;
   wire head_pop;
   wire unused_ready;
+
+  reg head_valid_reg;
+  reg head_valid_next;
+  reg [EV_W-1:0] head_word_reg;
 
   reg adv_done_reg;
   reg adv_done_next;
@@ -87,55 +95,64 @@ module bsr_req_comp_out #(
     s_ev_qpn
   };
 
+  // The head event sits in a register, so that the output ports are driven
+  // from flops. An event that finds the queue empty and the head free goes
+  // straight to the head.
+  wire head_free = !head_valid_reg || head_pop;
+  wire load_input = s_ev_valid && !queue_valid && head_free;
+  wire load_queue = queue_valid && head_free;
+
   // Room is checked before an op enters the pipeline, so a push never meets a
-  // full queue.
+  // full queue. The queue and the head hold DEPTH events together.
   bsr_fifo #(
       .WIDTH(EV_W),
-      .DEPTH(DEPTH)
+      .DEPTH(QUEUE_DEPTH)
   ) u_queue (
       .clk(clk),
       .rst(rst),
-      .s_valid(s_ev_valid),
+      .s_valid(s_ev_valid && !load_input),
       .s_ready(unused_ready),
       .s_data(in_word),
-      .m_valid(head_valid),
-      .m_ready(head_pop),
-      .m_data(head_word),
-      .count(ev_count)
+      .m_valid(queue_valid),
+      .m_ready(load_queue),
+      .m_data(queue_word),
+      .count(queue_count)
   );
 
-  wire [`BSR_QPN_W-1:0] head_qpn = head_word[EV_QPN+:`BSR_QPN_W];
-  wire head_adv = head_word[EV_ADV_VALID];
-  wire head_cqe = head_word[EV_CQE_VALID];
-  wire head_post = head_word[EV_POST_VALID];
-  wire head_qperr = head_word[EV_QPERR];
-  wire head_flush = head_word[EV_FLUSH];
+  assign ev_count = {{($clog2(DEPTH + 1) - QUEUE_CW) {1'b0}}, queue_count} + head_valid_reg;
+
+  wire [`BSR_QPN_W-1:0] head_qpn = head_word_reg[EV_QPN+:`BSR_QPN_W];
+  wire head_adv = head_word_reg[EV_ADV_VALID];
+  wire head_cqe = head_word_reg[EV_CQE_VALID];
+  wire head_post = head_word_reg[EV_POST_VALID];
+  wire head_qperr = head_word_reg[EV_QPERR];
+  wire head_flush = head_word_reg[EV_FLUSH];
 
   // ADVANCE goes before the CQEs it releases, and the flush hand-off after
   // the last CQE
-  wire adv_pending = head_valid && head_adv && !adv_done_reg;
-  wire post_pending = head_valid && head_post && !post_done_reg;
-  wire cqe_pending = head_valid && head_cqe && !cqe_done_reg;
+  wire adv_pending = head_valid_reg && head_adv && !adv_done_reg;
+  wire post_pending = head_valid_reg && head_post && !post_done_reg;
+  wire cqe_pending = head_valid_reg && head_cqe && !cqe_done_reg;
   wire adv_clear = !head_adv || adv_done_reg;
   wire cqe_clear = !head_cqe || cqe_done_reg;
 
   assign m_local_valid = adv_pending || post_pending;
   assign m_local_data[`BSR_LI_KIND] = adv_pending ? `BSR_LK_ADVANCE :
-      head_word[EV_POST_KIND+:`BSR_LK_W];
+      head_word_reg[EV_POST_KIND+:`BSR_LK_W];
   assign m_local_data[`BSR_LI_QPN] = head_qpn;
   assign m_local_data[`BSR_LI_BODY] = adv_pending ?
-      {{(`BSR_LI_BODY_W - ADV_BODY_W) {1'b0}}, head_word[EV_ADV_BODY+:ADV_BODY_W]} :
-      {{(`BSR_LI_BODY_W - POST_BODY_W) {1'b0}}, head_word[EV_POST_BODY+:POST_BODY_W]};
+      {{(`BSR_LI_BODY_W - ADV_BODY_W) {1'b0}}, head_word_reg[EV_ADV_BODY+:ADV_BODY_W]} :
+      {{(`BSR_LI_BODY_W - POST_BODY_W) {1'b0}}, head_word_reg[EV_POST_BODY+:POST_BODY_W]};
 
   assign m_cr_valid = cqe_pending && adv_clear;
-  assign m_cr_data = head_word[EV_CQE+:`BSR_CR_W];
+  assign m_cr_data = head_word_reg[EV_CQE+:`BSR_CR_W];
 
-  assign m_qperr_valid = head_valid && head_qperr && !qperr_done_reg;
+  assign m_qperr_valid = head_valid_reg && head_qperr && !qperr_done_reg;
   assign m_qperr_qpn = head_qpn;
 
-  assign m_flush_valid = head_valid && head_flush && !flush_done_reg && cqe_clear;
+  assign m_flush_valid = head_valid_reg && head_flush && !flush_done_reg && cqe_clear;
   assign m_flush_qpn = head_qpn;
-  assign m_flush_sq_idx = head_word[EV_FLUSH_IDX+:`BSR_IDX_W];
+  assign m_flush_sq_idx = head_word_reg[EV_FLUSH_IDX+:`BSR_IDX_W];
 
   wire adv_fire = adv_pending && m_local_ready;
   wire post_fire = post_pending && !adv_pending && m_local_ready;
@@ -143,7 +160,7 @@ module bsr_req_comp_out #(
   wire qperr_fire = m_qperr_valid && m_qperr_ready;
   wire flush_fire = m_flush_valid && m_flush_ready;
 
-  assign head_pop = head_valid &&
+  assign head_pop = head_valid_reg &&
       (!head_adv || adv_done_reg || adv_fire) &&
       (!head_post || post_done_reg || post_fire) &&
       (!head_cqe || cqe_done_reg || cqe_fire) &&
@@ -157,6 +174,13 @@ module bsr_req_comp_out #(
     cqe_done_next   = cqe_done_reg || cqe_fire;
     qperr_done_next = qperr_done_reg || qperr_fire;
     flush_done_next = flush_done_reg || flush_fire;
+    head_valid_next = head_valid_reg;
+    if (head_pop) begin
+      head_valid_next = 1'b0;
+    end
+    if (load_input || load_queue) begin
+      head_valid_next = 1'b1;
+    end
     if (head_pop) begin
       adv_done_next   = 1'b0;
       post_done_next  = 1'b0;
@@ -167,13 +191,23 @@ module bsr_req_comp_out #(
   end
 
   always @(posedge clk) begin
+    if (load_queue) begin
+      head_word_reg <= queue_word;
+    end else if (load_input) begin
+      head_word_reg <= in_word;
+    end
+  end
+
+  always @(posedge clk) begin
     if (rst) begin
+      head_valid_reg <= 1'b0;
       adv_done_reg   <= 1'b0;
       post_done_reg  <= 1'b0;
       cqe_done_reg   <= 1'b0;
       qperr_done_reg <= 1'b0;
       flush_done_reg <= 1'b0;
     end else begin
+      head_valid_reg <= head_valid_next;
       adv_done_reg   <= adv_done_next;
       post_done_reg  <= post_done_next;
       cqe_done_reg   <= cqe_done_next;

@@ -9,17 +9,20 @@ lost. It also writes read response data and atomic results to host memory.
 It is the only writer of the requester-completion slice and of the record
 pool.
 
-The unit is split into five modules.
+The unit is split into six modules.
 
 =======================  ======================================================
 Module                   Contents
 =======================  ======================================================
 ``bsr_req_comp``         Input selection, slice fill and writeback, slice,
-                         record and link RAMs, free list, side queues
+                         record and link RAMs, free list, side queues, stage
+                         registers and slice forwarding
 ``bsr_req_comp_exec``    Execute stage: timer rules, counters, retirement,
-                         walk steps, completion and local item contents
+                         walk steps and the decisions for the post stage
 ``bsr_req_comp_resp``    Response classes of the execute stage: progress,
                          implied NAKs, rewind requests and fatal NAKs
+``bsr_req_comp_post``    Post stage: completion request, ADVANCE, CREDIT and
+                         REWIND words, timer request and flush index
 ``bsr_req_comp_out``     Ordered event queue to the completion engine, the
                          cache's local input and the QP error and flush ports
 ``bsr_req_comp_place``   Read and atomic placement: opcode and length checks,
@@ -77,32 +80,87 @@ only when its kind and generation match the last request. ``NUM_SLOTS`` and
 Pipeline
 --------
 
-Every operation passes three stages: select and slice read, record read, and
-execute with slice write. An operation is an append, a cache item or a walk
-step. Walk steps are operations that the execute stage queues for itself, and
-they go ahead of new inputs, in the way a replay lane does. A payload failure
-goes next, then placement events, then appends and items, which alternate
-when both wait. The unit takes one operation per cycle as long as no walk
-step waits, so a stream of responses to different QPs is taken at one per
-cycle.
+Every operation passes four stages. An operation is an append, a cache item,
+a payload failure, a placement event or a walk step. Walk steps are
+operations that the execute stage queues for itself, and they go ahead of new
+inputs, in the way a replay lane does. A payload failure goes next, then
+placement events, then appends and items, which alternate when both wait. A
+walk step that the post stage pushes while the walk queue is empty is taken
+by the select stage in the same cycle, so a walk retires or searches one
+record every three cycles.
+
+=========  ===================================================================
+Stage      Work
+=========  ===================================================================
+Select     Chooses the operation, allocates a record for an append and reads
+           the slice RAM
+Read       Merges slice writes that are not yet in the RAM, and reads the head
+           record (or the tracked Read's record) and its link
+Execute    Computes the new slice and every decision of the operation, and
+           writes the link of an appended record
+Post       Writes the slice RAM, forms the completion request, the local items
+           and the timer request, and pushes every queue and the placement job
+=========  ===================================================================
+
+The unit takes one operation per cycle as long as no walk step waits,
+whether or not consecutive operations belong to the same QP. No stage ever
+stalls. An
+operation is taken only when every queue that the post stage pushes has room
+for it and for all operations in flight. The room flags are registered, so
+each keeps room for one more operation than it counts. The pin, release,
+timer and walk queues hold eight entries each. Only a read response or Atomic
+Acknowledge can hand a job to placement, so only such an item waits for job
+room, counted over the operations in flight that can do the same. Placement
+events pass a skid register before selection.
 
 The slice RAM holds the 224-bit slice and a copy of the configuration that
 the unit needs (retry count, RNR retry count, PMTU, ACK timeout, send CQN and
-PD).
-The read stage merges the write made two operations ahead and the execute
-stage merges the write made one operation ahead, so two operations of one
-slot can follow each other without a stall. The execute stage's merge select
-is compared in the read stage and registered, so that the slot compare is not
-in series with the execute logic. The read stage reads the head
-record with the head pointer it has. If the operation just ahead in the same
-slot changed the head, the tail or the empty flag, that record read is stale.
-The execute stage then skips the head, and a walk step repeats the work.
-A read response or Atomic Acknowledge reads the tracked Read's record instead
-of the head, so its pass never retires the head and starts a walk when the
-MSN it carries may retire more.
+PD). It is read in the select stage and written in the post stage, three
+cycles later, so the slices of the three operations ahead are forwarded:
+
+==================  ==================  =====================================
+Operation ahead     Merged in           Taken from
+==================  ==================  =====================================
+One                 Execute stage       Post stage slice register
+Two                 Read stage          Post stage slice register
+Three               Read stage          Copy of the slice written a cycle ago
+==================  ==================  =====================================
+
+Every merge select is a slot compare made one stage earlier and registered,
+so that no compare is in series with the execute logic. The read stage reads
+the head record with the head pointer it has. If the operation just ahead in
+the same slot changed the head, the tail or the empty flag, that record read
+is stale. The execute stage then skips the head, and a walk step repeats the
+work. The link of an appended record is written in the execute stage, so it
+is in the RAM when the operation two behind reads it. A read response or
+Atomic Acknowledge reads the tracked Read's record instead of the head, so
+its pass never retires the head and starts a walk when the MSN it carries may
+retire more. When the operation just ahead is the last response of the
+tracked Read at its expected PSN, it moves the tracking to the record linked
+behind, and the read stage reads that record, whose index the link RAM
+returns for the operation ahead in the same cycle. The execute stage compares
+the record index that was read with the tracked record, and a response whose
+record differs is dropped and never placed.
+
+To keep the execute stage short, the PSN of the response plus one is formed
+in the read stage, and each PSN that the oldest unacknowledged PSN can move
+to (the old one, the response PSN plus one, the response PSN and the
+expected Read PSN) is compared with the record's last PSN at once. The MSN
+is handled the same way, and the result is selected once the response is
+classified.
+
+The outputs to the cache, the completion engine, the timer and the receive
+parser leave from registers or flop queues. The completion requests, local
+items, flush and QP error requests leave from a head register in front of the
+event queue, which an event enters directly when the queue is empty. An
+operation's outputs, its record free pulse and its statistics pulses appear
+two cycles after its execute stage. The input readies are formed from
+registers and from the valid signals of the other inputs (and the opcode of
+``s_comp_data``). The placement ports are driven by ``bsr_req_comp_place``.
 
 A fill or a writeback stops new operations, lets queued walk steps run out,
-waits until the two stages are empty and then writes or reads the slice RAM.
+waits until the read, execute and post stages are empty and then writes or
+reads the slice RAM.
 The slot concerned has no pins, so no item of it can be in flight. Walks
 must finish first, because a walk started by a read response carries no pin
 (the response's pin stays with its placement job). Ready is held until valid falls or the
@@ -253,11 +311,14 @@ searched adds three cycles.
      - Cycles
      - Measured by
    * - Restart PSN in the head record
-     - 3
+     - 4
      - ``req_comp_nak_latency``
    * - Five records retired before the search
-     - 18
+     - 19
      - ``req_comp_nak_latency``
+   * - 63 records retired before the search
+     - 193
+     - ``req_comp_nak_cap``
 
 Every rewind opens a gap at its PSN. A NAK-sequence at the gap's PSN does not
 rewind again. When the gap is at an expected Read or Atomic response,
@@ -267,10 +328,10 @@ timer fires. Any progress past the gap closes it.
 After a rewind, retiring the rewound WQE or a later one sends an ADVANCE item
 (the next WQE's SSN, first PSN and SQ index) ahead of that WQE's completion
 request. The output queue keeps the completion request until the cache has
-taken the ADVANCE. The queue holds eight events in flops and keeps only the
-low 64 bits of an ADVANCE body and the low 112 bits of a CREDIT or REWIND
-body, because the bits above them are always zero. This continues until the QP's list is empty or the next
-rewind.
+taken the ADVANCE. The queue holds eight events, seven in a flop FIFO and one
+in the head register, and keeps only the low 64 bits of an ADVANCE body and
+the low 244 bits of a CREDIT or REWIND body, because the bits above them are
+always zero. This continues until the QP's list is empty or the next rewind.
 
 Counters and timers
 -------------------
@@ -392,6 +453,12 @@ Limitations
 * A response that arrives while the tracked record is still a guess that
   lags behind coalesced ACKs, or while a walk looks for the next Read, is
   dropped and recovered by an implied NAK or the timer.
-* The execute stage holds a 24-bit subtract, its compare and the retirement
-  compares in series. Synthesis must confirm 480 MHz, or the PSN differences
-  must move into the record-read stage.
+* The execute stage still holds one 24-bit subtract and one 24-bit compare
+  ahead of the response classification, because the oldest unacknowledged
+  PSN of a slot can change in every cycle. Its timing is given in
+  ``doc/synthesis.rst``.
+* An operation that follows another of its slot in the next cycle reads the
+  head record before the one ahead has retired it, so it skips the head and
+  starts a walk. A NAK-sequence right behind an ACK that retires the head
+  therefore rewinds through a walk search, and may rewind later, as in the
+  second item above.

@@ -114,6 +114,27 @@ task automatic case_nak_latency();
 endtask
 
 
+// NAK-sequence in the newest of 64 records, so that a walk retires the 63
+// records below it before the REWIND; each record must cost three cycles
+task automatic case_nak_cap();
+  int records = 64;
+  open_qp(0, 24'd600, 3, 7, 1);
+  for (int i = 0; i < records; i++) post(0, OP_SEND, 1);
+  settle();
+  nak_latency_max = 0;
+  $display("  NAK at the last of %0d one-packet Sends", records);
+  nak(0, 24'd600 + records - 1, records - 1, 0);
+  settle(400);
+  $display("  NAK to REWIND with %0d records retired first: %0d cycles", records - 1,
+           nak_latency_max);
+  if (nak_latency_max == 0) fail_check("no REWIND seen");
+  if (nak_latency_max > 4 + 3 * (records - 1))
+    fail_check($sformatf("%0d cycles, above 4 plus 3 per record retired", nak_latency_max));
+  ack(0, 24'd600 + records - 1, records);
+  settle();
+  expect_model(qps[0].retired_ssn == records, "the last Send did not retire");
+endtask
+
 // evict a slot and fill it back from what the writeback returned
 task automatic evict_and_refill(int qp);
   logic [`BSR_SLICE_COMP_BYTES*8-1:0] saved;
@@ -714,6 +735,151 @@ task automatic case_coalesced_after_rewind();
   expect_model(qps[0].retired_ssn == 3 && qps[1].retired_ssn == 2, "WQEs left after the resend");
 endtask
 
+// send an item and leave gap idle cycles before the next one
+task automatic send_spaced(logic [`BSR_CI_W-1:0] item, int gap);
+  send_item(item, gap != 0);
+  if (gap > 1) repeat (gap - 1) @(negedge clk);
+endtask
+
+// items of one QP one, two and three cycles apart, so that each reads a slice
+// that the one ahead has not yet written to the RAM
+task automatic case_same_qp();
+  int total = 0;
+  bit [23:0] psn = 24'd100;
+  open_qp(0, 24'd100);
+  for (int i = 0; i < 24; i++) post(0, OP_SEND, 1);
+  settle();
+  for (int gap = 0; gap < 4; gap++) begin
+    $display("  four ACKs of QP 0, %0d idle cycles between them", gap);
+    for (int i = 0; i < 4; i++) begin
+      total++;
+      send_spaced(net_item(0, `BSR_OP_ACK, psn, 8'h1F, total), gap);
+      psn++;
+    end
+    @(negedge clk);
+    s_comp_valid = 1'b0;
+    settle();
+    expect_model(qps[0].retired_ssn == total, $sformatf("%0d WQEs retired, expected %0d",
+                                                        qps[0].retired_ssn, total));
+  end
+
+  // The NAK-sequence reads the head that the ACK two ahead retired, and the
+  // ACK right behind it retires the rewound WQE, so its ADVANCE goes first.
+  // Back to back, the NAK would read a stale head and rewind later, which the
+  // reference does not model.
+  $display("  ACK, idle cycle, NAK-sequence and ACK of QP 0");
+  send_spaced(net_item(0, `BSR_OP_ACK, psn, 8'h1F, total + 1), 1);
+  send_spaced(net_item(0, `BSR_OP_ACK, psn + 1, {3'b011, 5'd0}, total + 1), 0);
+  send_spaced(net_item(0, `BSR_OP_ACK, psn + 1, 8'h1F, total + 2), 0);
+  @(negedge clk);
+  s_comp_valid = 1'b0;
+  total += 2;
+  psn += 2;
+  settle(100);
+  expect_model(qps[0].retired_ssn == total, "ACK behind a NAK-sequence did not retire");
+
+  // an append and an ACK of the same QP, taken in turn
+  $display("  appends and ACKs of QP 0 taken in turn");
+  fork
+    for (int i = 0; i < 4; i++) post(0, OP_SEND, 1);
+    for (int i = 0; i < 4; i++) begin
+      total++;
+      send_spaced(net_item(0, `BSR_OP_ACK, psn, 8'h1F, total), 0);
+      psn++;
+    end
+  join
+  @(negedge clk);
+  s_comp_valid = 1'b0;
+  settle(100);
+  expect_model(qps[0].retired_ssn == total, "ACKs beside appends did not retire");
+  ack(0, qps[0].next_psn - 1, qps[0].next_ssn - 1);
+  settle(100);
+  expect_model(qps[0].retired_ssn == qps[0].next_ssn - 1, "WQEs left at the end");
+endtask
+
+// payload writes of read responses, in the order they are taken
+longint unsigned ring_write_addr[$];
+always @(posedge clk) begin
+  if (!rst && m_wr_req_valid && m_wr_req_ready && m_wr_req_src)
+    ring_write_addr.push_back(m_wr_req_addr);
+end
+
+// the next payload write must land at the given address
+function automatic void expect_write(longint unsigned want, string step);
+  if (ring_write_addr.size() == 0) begin
+    fail_check($sformatf("%s: no payload write, expected one at %h", step, want));
+  end else begin
+    longint unsigned got = ring_write_addr.pop_front();
+    if (got != want) fail_check($sformatf("%s: payload written at %h, expected %h", step, got, want));
+  end
+endfunction
+
+// last responses of one QP's Reads and Atomics in consecutive cycles, so
+// that each reaches the read stage before the one ahead has moved the
+// tracking to its record
+task automatic case_read_pair();
+  logic [`BSR_CI_W-1:0] item;
+  longint unsigned laddr[8];
+  int unsigned bytes;
+  open_qp(0, 24'd100, 3, 7, 1);
+  bytes = 128 << qps[0].pmtu_code;
+  for (int i = 0; i < 3; i++) post(0, OP_READ, 1);
+  post(0, OP_READ, 3);
+  post(0, OP_READ, 1);
+  post(0, OP_FETCH_ADD, 1);
+  post(0, OP_CMP_SWAP, 1);
+  post(0, OP_SEND, 1);
+  foreach (laddr[i]) laddr[i] = 64'h8000_0000 + qps[0].list[i].wr_id * 4096;
+  settle();
+  ring_write_addr.delete();
+
+  $display("  three one-packet Reads answered in consecutive cycles");
+  for (int i = 0; i < 3; i++) begin
+    item = net_item(0, `BSR_OP_READ_RESP_ONLY, 24'd100 + i, 8'h1F, i + 1);
+    item[`BSR_PH_PAYLEN] = bytes;
+    send_spaced(item, 0);
+  end
+  @(negedge clk);
+  s_comp_valid = 1'b0;
+  settle(200);
+  for (int i = 0; i < 3; i++) expect_write(laddr[i], $sformatf("Read %0d", i + 1));
+  expect_model(qps[0].retired_ssn == 3, "the three Reads did not retire");
+
+  $display("  last response of a three-packet Read and a one-packet Read back to back");
+  read_resp(0, `BSR_OP_READ_RESP_FIRST, 24'd103, 24'd3);
+  read_resp(0, `BSR_OP_READ_RESP_MIDDLE, 24'd104, 24'd3);
+  for (int i = 0; i < 2; i++) begin
+    item = net_item(0, i == 0 ? `BSR_OP_READ_RESP_LAST : `BSR_OP_READ_RESP_ONLY, 24'd105 + i,
+                    8'h1F, 4 + i);
+    item[`BSR_PH_PAYLEN] = bytes;
+    send_spaced(item, 0);
+  end
+  @(negedge clk);
+  s_comp_valid = 1'b0;
+  settle(200);
+  for (int p = 0; p < 3; p++)
+    expect_write(laddr[3] + p * bytes, $sformatf("three-packet Read, packet %0d", p));
+  expect_write(laddr[4], "one-packet Read behind it");
+  expect_model(qps[0].retired_ssn == 5, "the Reads did not retire");
+
+  $display("  two Atomic Acknowledges back to back");
+  for (int i = 0; i < 2; i++) begin
+    item = net_item(0, `BSR_OP_ATOMIC_ACK, 24'd107 + i, 8'h1F, 6 + i);
+    item[`BSR_PH_ORIG] = 64'h1111_0000 + i;
+    send_spaced(item, 0);
+  end
+  @(negedge clk);
+  s_comp_valid = 1'b0;
+  settle(200);
+  if (inline_data != 64'h1111_0001 || inline_addr != laddr[6])
+    fail_check($sformatf("second original value %h written at %h, expected at %h", inline_data,
+                         inline_addr, laddr[6]));
+  expect_model(qps[0].retired_ssn == 7, "the Atomics did not retire");
+  ack(0, 24'd109, 24'd8);
+  settle();
+  expect_model(qps[0].retired_ssn == 8, "WQEs left at the end");
+endtask
+
 task automatic run_case(string name);
   $display("case %s", name);
   case (name)
@@ -737,6 +903,9 @@ task automatic run_case(string name);
     "rnr_retired": case_rnr_retired();
     "advance_order": case_advance_order();
     "coalesced_after_rewind": case_coalesced_after_rewind();
+    "same_qp": case_same_qp();
+    "read_pair": case_read_pair();
+    "nak_cap": case_nak_cap();
     default: fail_check({"unknown case ", name});
   endcase
   $display("case %s done", name);
