@@ -227,6 +227,7 @@ module bsr_req_comp #(
   reg [REC_AW-1:0] s3_rewind_rec_reg;
   reg s3_qperr_valid_reg;
   reg s3_flush_valid_reg;
+  reg s3_flush_from_msn_reg;
   reg [3:0] s3_stat_reg;
 
   // Keep the slices that reach the RAM too late for the read of a later op.
@@ -296,6 +297,7 @@ module bsr_req_comp #(
   wire [REC_AW-1:0] exec_rewind_rec;
   wire exec_qperr_valid;
   wire exec_flush_valid;
+  wire exec_flush_from_msn;
   wire stat_nak;
   wire stat_rnr;
   wire stat_rexmit;
@@ -639,6 +641,7 @@ module bsr_req_comp #(
       .rewind_rec(exec_rewind_rec),
       .qperr_valid(exec_qperr_valid),
       .flush_valid(exec_flush_valid),
+      .flush_from_msn(exec_flush_from_msn),
       .stat_nak(stat_nak),
       .stat_rnr(stat_rnr),
       .stat_retransmit(stat_rexmit),
@@ -663,6 +666,7 @@ module bsr_req_comp #(
       .credit_ssn(s3_credit_ssn_reg),
       .credit_ord(s3_credit_ord_reg),
       .tmr_action(s3_tmr_action_reg),
+      .flush_from_msn(s3_flush_from_msn_reg),
       .adv_item(adv_item),
       .post_item(post_item),
       .cqe_data(cqe_data),
@@ -1022,6 +1026,7 @@ module bsr_req_comp #(
     s3_rewind_rec_reg <= exec_rewind_rec;
     s3_qperr_valid_reg <= exec_qperr_valid;
     s3_flush_valid_reg <= exec_flush_valid;
+    s3_flush_from_msn_reg <= exec_flush_from_msn;
     s3_stat_reg <= {stat_tmo, stat_rexmit, stat_rnr, stat_nak};
     w2_data_reg <= s3_slice_reg;
   end

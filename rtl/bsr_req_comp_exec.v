@@ -59,6 +59,7 @@ module bsr_req_comp_exec #(
     output reg [REC_AW-1:0] rewind_rec,
     output reg qperr_valid,
     output reg flush_valid,
+    output reg flush_from_msn,
 
     output reg stat_nak,
     output reg stat_rnr,
@@ -483,6 +484,7 @@ module bsr_req_comp_exec #(
     credit_post = 1'b0;
     qperr_valid = 1'b0;
     flush_valid = 1'b0;
+    flush_from_msn = 1'b0;
     stat_nak = resp_stat_nak;
     stat_rnr = resp_stat_rnr;
     stat_retransmit = 1'b0;
@@ -690,7 +692,7 @@ module bsr_req_comp_exec #(
     if (qperr_live && !nonempty) begin
       flush_valid = 1'b1;
       n_flushed = 1'b1;
-      flush_sq_idx = n_msn[`BSR_IDX_W-1:0];
+      flush_from_msn = 1'b1;
     end
 
     // retire or flush the head record

@@ -18,6 +18,7 @@ module bsr_req_comp_post #(
     input wire [`BSR_SSN_W-1:0] credit_ssn,
     input wire [4:0] credit_ord,
     input wire [1:0] tmr_action,
+    input wire flush_from_msn,
 
     output reg [`BSR_LI_W-1:0] adv_item,
     output reg [`BSR_LI_W-1:0] post_item,
@@ -33,6 +34,7 @@ module bsr_req_comp_post #(
 
   // slice fields
   localparam SL_ACK_PSN = 0;
+  localparam SL_MSN = 24;
   localparam SL_TMR_GEN = 189;
   localparam CF_PMTU = 230;
   localparam CF_ACK_TIMEOUT = 233;
@@ -83,7 +85,7 @@ module bsr_req_comp_post #(
   assign tmr_kind = tmr_action;
   assign tmr_code = (tmr_action == TMR_RNR) ? syndrome[4:0] : cfg_ack_timeout;
   assign tmr_gen = slice_new[SL_TMR_GEN+:8];
-  assign flush_sq_idx = rec_sq_idx + 1'b1;
+  assign flush_sq_idx = flush_from_msn ? slice_new[SL_MSN+:`BSR_IDX_W] : rec_sq_idx + 1'b1;
 
   always @(*) begin
     // rewind item, with the local fields for the first resent payload read
