@@ -1046,10 +1046,10 @@ are (MAC and IP addresses, VLAN, traffic class, hop limit, flow label, UDP
 source port ``UDP_SPORT``). Its BTH has opcode 0x81, SE, M and PadCnt zero,
 TVer 0, P_Key 0xFFFF, FECN 0, BECN 1, the destination QP from the context's
 remote QPN, AckReq 0 and PSN 0. Sixteen zero bytes follow the BTH, then the
-ICRC. scapy decodes the frame as ``BTH / CNPPadding``. tshark decodes the
-BTH, shows opcode 129 as unknown and BECN as 0x40 in the byte it calls
-reserved, and shows the sixteen bytes and the ICRC as vendor-specific
-data.
+ICRC. scapy decodes the frame as ``BTH / CNPPadding``. tshark 4.4 decodes
+the BTH, shows opcode 129 as unknown and BECN as 0x40 in the byte it calls
+reserved, shows the sixteen bytes and the ICRC as vendor-specific data, and
+reports neither a malformed packet nor an expert error.
 
 Reaction point
 ~~~~~~~~~~~~~~
@@ -1110,6 +1110,11 @@ query is evaluated at tick ``t`` as above, and then
   wait ``W`` lies between ``ceil(256*D/Rp)`` and that value plus one, is
   never below ``ceil(256*D/rate)``, and is at most 65,535.
 
+The session end of a QP that is not rate limited when its query is taken
+goes to the scheduler at once, without waiting for the query's result. A
+session end that waits for its result does not hold up the session ends of
+other QPs.
+
 A session that ends with work left (its quantum spent, or a doorbell seen
 meanwhile) and a nonzero wait is not granted again before tick
 ``t + min(W, 32,767)``. It is granted at that tick, or later when other QPs
@@ -1117,6 +1122,12 @@ are ahead of it, and it does not hold up any other QP meanwhile. A doorbell
 for a QP that waits does not end its wait. Waits longer than 32,767 ticks
 (33.5 ms) are shortened to that, because the pacing calendar compares
 ticks over half the counter range.
+
+The long-term rate of a busy QP equals its rate only while the credit is not
+capped, so ``BUCKET`` must hold a whole burst plus what the QP earns from its
+resume tick to its next query (its grant, WQE fetch and payload reads). With
+a smaller bucket the QP runs below its rate, because the credit beyond
+``BUCKET`` is lost at every query.
 
 A wait of zero returns the QP to the scheduler at once, as without pacing.
 So does a session that ends with the send queue empty, which leaves the QP

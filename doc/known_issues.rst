@@ -86,23 +86,25 @@ Missed targets and failing tests
        multiplexer there. ``bsr_sched`` meets 2,083 ps with 2 ps to spare.
        Layout, hold timing and equivalence checks have not been run. See
        ``doc/synthesis.rst``.
-   * - ``top_cc_rate_200g`` and ``_400g``: throughput of unpaced QPs while
-       ``RP_EN`` is set
-     - Four pairs send 16 KB Writes at a 4 KB PMTU. At 200G every pair sends
-       45,056 payload bytes in window 1, and the unmarked pairs fall below the
-       test's floor of 46,080 (0.9 of a quarter of the line). The same test
-       with ``RP_EN`` clear sends 65,536 bytes per pair. Session ends wait in
-       ``bsr_cc_pace`` for their rate result one at a time, which is the
-       likely cause and has not been profiled. At 400G the pairs send at most
-       65,536 bytes each in windows 1 to 4, against a floor of 92,160.
-   * - ``top_cc_pacing_200g``: paced rate at half the line
-     - The pair sends 8,192 payload bytes a tick against the test's 12,603
-       (65.0%). The test sets ``BUCKET`` to 4,096 bytes, below the 12,800
-       bytes that one tick earns at this rate, and the specification's bucket
-       rule then gives exactly 65.0% when each rate query falls one tick after
-       its grant. The test's 95% floor at this setting contradicts the
-       specification, and the test must change. The lower rates of the test
-       were not measured.
+   * - ``top_cc_rate_400g``: throughput of unmarked pairs while the marked
+       pairs are paced
+     - Four pairs send 16 KB Writes at a 4 KB PMTU, and each pair is limited
+       by its own grant loop (a WQE fetch and a payload read per 16 KB
+       grant), not by the line. In a run of ``top_cc_rate_400g`` with
+       ``cfg_pace_en`` of side a forced low, the unmarked pairs sent 98,304 to
+       110,592 payload bytes in each of windows 1 to 5. With ``RP_EN`` set
+       they sent 98,304 to 114,688 in windows 1 and 2, but in each of windows
+       3 to 6 at least one of them sent only 81,920 or 86,016, below the
+       test's floor of 92,160 (0.9 of a quarter of the line). A trace of the
+       session ends with ``RP_EN`` set showed grant loops of 718 to 752 cycles
+       for the unmarked pairs, against the 583 to 655 that the forced run's
+       windows imply. In the trace each unmarked pair closed its bursts within
+       35 cycles of a marked pair, and a marked pair that is rate limited but
+       owes nothing still waited about 31 cycles for its full result. The
+       suspected cause is that the WQE fetches of pairs that close in step
+       queue behind each other's payload reads. The read path was not traced.
+       An early answer that also covers a query with no deficit would need the
+       bucket result well before stage 17 of the rate pipeline.
    * - ``top_flush_fw_error``, ``top_flush_srq_last``,
        ``top_err_fw_recreate_200g`` and ``_400g``
      - They need the flush after a firmware ``ERROR``, the RQ flush and the
@@ -127,10 +129,6 @@ Missed targets and failing tests
        a missing flush (``top_err_fw_recreate_*``, ``top_flush_fw_error``)
        run until their wall-clock limit instead of failing on a cycle
        watchdog, and several top-level tests take two to three minutes each.
-   * - Congestion between two engines
-     - ``top_cc_cnp_interval`` passes against the scripted peer. No CNP
-       captured at the top level has been decoded by tshark, which showed
-       opcode 0x81 as unknown on a frame built by scapy in the same format.
 
 Mutants that survive
 --------------------
@@ -221,9 +219,17 @@ Weaknesses
      - The pacing hook holds a session end that sent packets until the
        session's last packet record has reached the payload stage, also with
        ``RP_EN`` clear, so that each end is matched with its burst.
-   * - Dropped CE marks are not counted
-     - ``bsr_cc`` pulses ``stat_ce_drop`` when its eight-entry CE queue is
-       full, but the register map has no counter for it.
+   * - Pacing measured in the 200G build only
+     - ``top_cc_pacing_200g`` measures one paced QP at a time, and one paced
+       QP beside three unpaced ones. There is no 400G pacing test, and many
+       paced QPs at once are run only by the calendar's unit test
+       (``tb_bsr_sched_cal``).
+   * - CE marks are not counted
+     - The register map has no counter of received CE marks, and none for
+       the marks that ``bsr_cc`` drops when its eight-entry CE queue is full
+       (``stat_ce_drop``). The congestion tests therefore compare ``CNP_TX``
+       and ``CNP_RX`` with the link and with the CNPs that tshark decoded,
+       and only bound the CNPs of a marked pair by its CE marks.
    * - Receive ring reclaimed in handle order
      - A request held by the responder keeps its receive-ring space, and the
        ring is reclaimed in arrival order, so a long hold makes the parser

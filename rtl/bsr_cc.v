@@ -38,6 +38,9 @@ module bsr_cc #(
     input wire [`BSR_SLOT_W-1:0] s_rq_slot,
     input wire [23:0] s_rq_bytes,
 
+    output wire m_rq_limit_valid,
+    output wire m_rq_limited,
+
     output wire m_rq_valid,
     output wire [15:0] m_rq_wait_ticks,
     output wire [23:0] m_rq_rate,
@@ -132,6 +135,7 @@ module bsr_cc #(
   wire [RP_W-1:0] rp_wb_data;
   wire np_wb_valid;
   wire [NP_W-1:0] np_wb_data;
+  wire limit_valid;
   wire query_valid;
   wire [23:0] query_deficit;
   wire [23:0] query_rate;
@@ -294,6 +298,8 @@ module bsr_cc #(
       .probe_c_busy(busy_cs),
       .m_wb_valid(rp_wb_valid),
       .m_wb_data(rp_wb_data),
+      .m_limit_valid(limit_valid),
+      .m_limited(m_rq_limited),
       .m_query_valid(query_valid),
       .m_query_deficit(query_deficit),
       .m_query_rate(query_rate),
@@ -314,6 +320,7 @@ module bsr_cc #(
   );
 
   assign m_rq_valid = wait_valid && !rst;
+  assign m_rq_limit_valid = limit_valid && !rst;
 
   // Keep the tick of each query for its result. Waits are cut to half the
   // tick range so that the scheduler can tell a future tick from a past one.

@@ -47,6 +47,8 @@ module bsr_cc_pace #(
     input  wire                   m_rate_ready,
     output wire [`BSR_SLOT_W-1:0] m_rate_slot,
     output wire [           23:0] m_rate_bytes,
+    input  wire                   s_rate_limit_valid,
+    input  wire                   s_rate_limited,
     input  wire                   s_rate_valid,
     input  wire [           15:0] s_rate_wait,
     input  wire [`BSR_TICK_W-1:0] s_rate_resume
@@ -74,6 +76,7 @@ module bsr_cc_pace #(
   localparam COUNT_W = 6;
   localparam [COUNT_W-1:0] ENTRIES_COUNT = ENTRIES;
   localparam END_DEPTH = 8;
+  localparam LIMIT_DEPTH = 4;
   localparam [BYTES_W-1:0] PACKET_COST = 24'd64;
   localparam [BYTES_W-1:0] BYTES_MAX = {BYTES_W{1'b1}};
 
@@ -104,10 +107,15 @@ module bsr_cc_pace #(
   reg [BYTES_W-1:0] query_bytes_reg;
   reg [INDEX_W-1:0] query_index_reg;
 
-  // burst entries
+  // Burst entries. An entry stays until its end has left and its full result
+  // has come back, because results name their entry by index.
   reg [ENTRIES-1:0] entry_valid_reg;
   reg [ENTRIES-1:0] entry_done_reg;
   reg [ENTRIES-1:0] entry_paced_reg;
+  reg [ENTRIES-1:0] entry_pending_reg;
+  reg [ENTRIES-1:0] entry_claimed_reg;
+  reg [ENTRIES-1:0] entry_parked_reg;
+  reg [ENTRIES-1:0] entry_more_reg;
   reg [QPN_W-1:0] entry_qpn_reg[0:ENTRIES-1];
   reg [TICK_W-1:0] entry_resume_reg[0:ENTRIES-1];
   reg [COUNT_W-1:0] used_reg;
@@ -125,6 +133,8 @@ module bsr_cc_pace #(
   reg [INDEX_W-1:0] free_index;
   reg hit;
   reg [INDEX_W-1:0] hit_index;
+  reg parked_found;
+  reg [INDEX_W-1:0] parked_index;
   integer i;
 
   wire [ACC_W-1:0] acc_rd_data;
@@ -132,6 +142,10 @@ module bsr_cc_pace #(
   wire flight_valid;
   wire [INDEX_W-1:0] flight_index;
   wire [$clog2(ENTRIES+1)-1:0] flight_count;
+  wire limit_in_ready;
+  wire limit_head_valid;
+  wire [INDEX_W-1:0] limit_index;
+  wire [$clog2(LIMIT_DEPTH+1)-1:0] limit_count;
   wire end_in_ready;
   wire out_ready;
   wire end_head_valid;
@@ -154,6 +168,9 @@ module bsr_cc_pace #(
     flight_in_ready,
     flight_valid,
     flight_count,
+    limit_in_ready,
+    limit_head_valid,
+    limit_count,
     end_in_ready,
     end_count,
     free_found,
@@ -242,6 +259,25 @@ module bsr_cc_pace #(
       .count(flight_count)
   );
 
+  // entries of queries waiting for the early answer, which comes a few cycles
+  // after the query is taken
+  bsr_fifo #(
+      .WIDTH(INDEX_W),
+      .DEPTH(LIMIT_DEPTH)
+  ) u_limit (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(query_fire),
+      .s_ready(limit_in_ready),
+      .s_data(query_index_reg),
+      .m_valid(limit_head_valid),
+      .m_ready(s_rate_limit_valid),
+      .m_data(limit_index),
+      .count(limit_count)
+  );
+
+  wire limit_free = s_rate_limit_valid && !s_rate_limited;
+
   // Hold a pin release of a slot whose query has not been taken, so that the
   // slot cannot be refilled under the query. An offer already shown is kept.
   wire pin_query = query_valid_reg && s_pin_slot == query_slot_reg;
@@ -263,16 +299,52 @@ module bsr_cc_pace #(
     hit = 1'b0;
     hit_index = {INDEX_W{1'b0}};
     for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
-      if (entry_valid_reg[i] && entry_qpn_reg[i] == s_sess_qpn) begin
+      if (entry_valid_reg[i] && !entry_claimed_reg[i] && entry_qpn_reg[i] == s_sess_qpn) begin
         hit = 1'b1;
         hit_index = i[INDEX_W-1:0];
       end
     end
   end
 
-  wire sess_wait = sess_needs_entry && !(hit && entry_done_reg[hit_index]);
-  wire sess_fire = s_sess_valid && out_ready && !sess_wait;
+  // An end whose result is not in yet is parked in its entry, so that the ends
+  // behind it go on. A blocked end never waits for its result, because the
+  // scheduler does not pace it, and it must not fall behind a later wake.
+  wire sess_blocked = s_sess_status == SESS_BLOCKED;
+  wire sess_wait = sess_needs_entry && !hit;
+  wire sess_park = sess_needs_entry && hit && !sess_blocked && !entry_done_reg[hit_index];
+
+  // ends whose result has come back leave from their entries first
+  always @(*) begin
+    parked_found = 1'b0;
+    parked_index = {INDEX_W{1'b0}};
+    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
+      if (entry_parked_reg[i] && entry_done_reg[i]) begin
+        parked_found = 1'b1;
+        parked_index = i[INDEX_W-1:0];
+      end
+    end
+  end
+
+  // keep an offer that the output has not taken, as the stream rules require
+  reg offer_hold_reg;
+  reg offer_parked_reg;
+  reg [INDEX_W-1:0] offer_index_reg;
+  wire use_parked = offer_hold_reg ? offer_parked_reg : parked_found;
+  wire [INDEX_W-1:0] out_index = (offer_hold_reg && offer_parked_reg) ? offer_index_reg : parked_index;
+  wire out_offer = use_parked || (s_sess_valid && !sess_wait && !sess_park);
+
+  wire parked_fire = use_parked && out_ready;
+  wire sess_pass = s_sess_valid && !sess_wait && !sess_park && !use_parked;
+  wire sess_fire = (sess_pass && out_ready) || (s_sess_valid && sess_park);
   wire sess_claim = sess_fire && sess_needs_entry;
+
+  // free an entry once its end has left and no result is due
+  wire result_late = s_rate_valid && entry_done_reg[flight_index];
+  wire result_hit = s_rate_valid && flight_index == hit_index;
+  wire result_parked = s_rate_valid && flight_index == out_index;
+  wire release_claim = sess_claim && !sess_park && !(entry_pending_reg[hit_index] && !result_hit);
+  wire release_parked = parked_fire && !(entry_pending_reg[out_index] && !result_parked);
+  wire release_result = s_rate_valid && entry_claimed_reg[flight_index] && !entry_parked_reg[flight_index];
 
   // session ends leaving the item stage, in the same order as its queue
   bsr_fifo #(
@@ -290,10 +362,17 @@ module bsr_cc_pace #(
       .count(end_count)
   );
 
-  assign s_sess_ready = out_ready && !sess_wait;
+  assign s_sess_ready = sess_park || (out_ready && !sess_wait && !use_parked);
 
-  wire sess_paced = sess_needs_entry && entry_paced_reg[hit_index];
+  wire sess_paced = sess_needs_entry && !sess_blocked && entry_paced_reg[hit_index];
   wire [TICK_W-1:0] sess_resume = sess_paced ? entry_resume_reg[hit_index] : {TICK_W{1'b0}};
+
+  wire [1:0] parked_status = entry_more_reg[out_index] ? SESS_MORE : SESS_IDLE;
+  wire parked_paced = entry_paced_reg[out_index];
+  wire [TICK_W-1:0] parked_resume = parked_paced ? entry_resume_reg[out_index] : {TICK_W{1'b0}};
+  wire [QPN_W+2+TICK_W:0] out_data = use_parked ?
+      {entry_qpn_reg[out_index], parked_status, parked_resume, parked_paced} :
+      {s_sess_qpn, s_sess_status, sess_resume, sess_paced};
 
   // register the ends, which cross to the scheduler's event stage
   bsr_skid #(
@@ -301,9 +380,9 @@ module bsr_cc_pace #(
   ) u_out (
       .clk(clk),
       .rst(rst),
-      .s_valid(s_sess_valid && !sess_wait),
+      .s_valid(out_offer),
       .s_ready(out_ready),
-      .s_data({s_sess_qpn, s_sess_status, sess_resume, sess_paced}),
+      .s_data(out_data),
       .m_valid(m_sess_valid),
       .m_ready(m_sess_ready),
       .m_data({m_sess_qpn, m_sess_status, m_sess_resume, m_sess_paced})
@@ -326,9 +405,14 @@ module bsr_cc_pace #(
       entry_qpn_reg[free_index] <= acc_qpn;
       entry_resume_reg[free_index] <= {TICK_W{1'b0}};
     end
-    if (s_rate_valid) begin
+    if (s_rate_valid && !result_late) begin
       entry_resume_reg[flight_index] <= s_rate_resume;
     end
+    if (sess_claim && sess_park) begin
+      entry_more_reg[hit_index] <= s_sess_status == SESS_MORE;
+    end
+    offer_parked_reg <= use_parked;
+    offer_index_reg  <= out_index;
     if (rst) begin
       sweep_reg <= 1'b1;
       sweep_slot_reg <= {SLOT_W{1'b0}};
@@ -338,6 +422,10 @@ module bsr_cc_pace #(
       entry_valid_reg <= {ENTRIES{1'b0}};
       entry_done_reg <= {ENTRIES{1'b0}};
       entry_paced_reg <= {ENTRIES{1'b0}};
+      entry_pending_reg <= {ENTRIES{1'b0}};
+      entry_claimed_reg <= {ENTRIES{1'b0}};
+      entry_parked_reg <= {ENTRIES{1'b0}};
+      offer_hold_reg <= 1'b0;
       used_reg <= {COUNT_W{1'b0}};
       pin_offered_reg <= 1'b0;
     end else begin
@@ -355,23 +443,52 @@ module bsr_cc_pace #(
         query_valid_reg <= 1'b0;
       end
 
-      // a burst opens an entry, its result or a closed query fills it, its end frees it
+      // open an entry at the burst's last record
       if (burst_close) begin
         entry_valid_reg[free_index] <= 1'b1;
-        entry_done_reg[free_index]  <= !cfg_pace_en;
+        entry_done_reg[free_index] <= !cfg_pace_en;
         entry_paced_reg[free_index] <= 1'b0;
+        entry_pending_reg[free_index] <= cfg_pace_en;
+        entry_claimed_reg[free_index] <= 1'b0;
+      end
+
+      // complete it from the early answer or the full result
+      if (limit_free) begin
+        entry_done_reg[limit_index] <= 1'b1;
       end
       if (s_rate_valid) begin
-        entry_done_reg[flight_index]  <= 1'b1;
-        entry_paced_reg[flight_index] <= s_rate_wait != 16'd0;
+        entry_pending_reg[flight_index] <= 1'b0;
+        if (!result_late) begin
+          entry_done_reg[flight_index]  <= 1'b1;
+          entry_paced_reg[flight_index] <= s_rate_wait != 16'd0;
+        end
       end
+
+      // close it when its end is taken, and free it when nothing more is due
       if (sess_claim) begin
+        entry_claimed_reg[hit_index] <= 1'b1;
+      end
+      if (sess_claim && sess_park) begin
+        entry_parked_reg[hit_index] <= 1'b1;
+      end
+      if (parked_fire) begin
+        entry_parked_reg[out_index] <= 1'b0;
+      end
+      if (release_claim) begin
         entry_valid_reg[hit_index] <= 1'b0;
       end
+      if (release_parked) begin
+        entry_valid_reg[out_index] <= 1'b0;
+      end
+      if (release_result) begin
+        entry_valid_reg[flight_index] <= 1'b0;
+      end
       used_reg <= used_reg + {{(COUNT_W - 1) {1'b0}}, burst_close} -
-          {{(COUNT_W - 1) {1'b0}}, sess_claim};
+          {{(COUNT_W - 1) {1'b0}}, release_claim} - {{(COUNT_W - 1) {1'b0}}, release_parked} -
+          {{(COUNT_W - 1) {1'b0}}, release_result};
 
       pin_offered_reg <= m_pin_valid && !m_pin_ready;
+      offer_hold_reg <= out_offer && !out_ready;
     end
   end
 

@@ -39,6 +39,9 @@ module bsr_cc_rate #(
     output wire m_wb_valid,
     output wire [RP_W-1:0] m_wb_data,
 
+    output wire m_limit_valid,
+    output wire m_limited,
+
     output wire m_query_valid,
     output wire [23:0] m_query_deficit,
     output wire [23:0] m_query_rate,
@@ -231,6 +234,24 @@ module bsr_cc_rate #(
   wire add_burst1 = (kind1 == K_QUERY) && item1[B_APPLY] && slice1[RS_ACTIVE];
   wire [23:0] burst_added1 = add_burst1 ? item1[B_BYTES+:24] : 24'd0;
   wire [B_W-1:0] item_out1 = {slice1, item1[B_SLICE-1:0]};
+
+  // A query of a QP that is not rate limited will return wait 0, which is
+  // known as soon as its slice is read. The requester uses this answer to end
+  // the session without waiting for the full result.
+  reg limit_valid_reg;
+  reg limited_reg;
+
+  always @(posedge clk) begin
+    limited_reg <= add_burst1;
+    if (rst) begin
+      limit_valid_reg <= 1'b0;
+    end else begin
+      limit_valid_reg <= valid_reg[1] && (kind1 == K_QUERY);
+    end
+  end
+
+  assign m_limit_valid = limit_valid_reg;
+  assign m_limited = limited_reg;
 
   // stage 2: saturate the byte count, count timer steps and alpha halvings
   wire [B_W-1:0] item2 = line_reg[2];

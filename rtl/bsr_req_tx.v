@@ -46,6 +46,8 @@ module bsr_req_tx #(
     input  wire                   m_rate_ready,
     output wire [`BSR_SLOT_W-1:0] m_rate_slot,
     output wire [           23:0] m_rate_bytes,
+    input  wire                   s_rate_limit_valid,
+    input  wire                   s_rate_limited,
     input  wire                   s_rate_valid,
     input  wire [           15:0] s_rate_wait,
     input  wire [`BSR_TICK_W-1:0] s_rate_resume,
@@ -265,6 +267,8 @@ module bsr_req_tx #(
       .m_rate_ready(m_rate_ready),
       .m_rate_slot(m_rate_slot),
       .m_rate_bytes(m_rate_bytes),
+      .s_rate_limit_valid(s_rate_limit_valid),
+      .s_rate_limited(s_rate_limited),
       .s_rate_valid(s_rate_valid),
       .s_rate_wait(s_rate_wait),
       .s_rate_resume(s_rate_resume)

@@ -301,6 +301,8 @@ module bsr_top (
   wire                         rate_ready;
   wire [     `BSR_SLOT_W-1:0] rate_slot;
   wire [                 23:0] rate_bytes;
+  wire                         rate_limit_valid;
+  wire                         rate_limited;
   wire                         rate_result_valid;
   wire [                 15:0] rate_result_wait;
   wire [     `BSR_TICK_W-1:0] rate_result_resume;
@@ -843,6 +845,8 @@ module bsr_top (
       .m_rate_ready      (rate_ready),
       .m_rate_slot       (rate_slot),
       .m_rate_bytes      (rate_bytes),
+      .s_rate_limit_valid(rate_limit_valid),
+      .s_rate_limited    (rate_limited),
       .s_rate_valid      (rate_result_valid),
       .s_rate_wait       (rate_result_wait),
       .s_rate_resume     (rate_result_resume),
@@ -1414,6 +1418,8 @@ module bsr_top (
       .s_rq_ready      (rate_ready),
       .s_rq_slot       (rate_slot),
       .s_rq_bytes      (rate_bytes),
+      .m_rq_limit_valid(rate_limit_valid),
+      .m_rq_limited    (rate_limited),
       .m_rq_valid      (rate_result_valid),
       .m_rq_wait_ticks (rate_result_wait),
       .m_rq_rate       (),

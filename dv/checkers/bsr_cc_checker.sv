@@ -256,7 +256,10 @@ module bsr_cc_pace_checker (
     input logic s_rate_valid,
     input logic flight_valid,
     input logic query_fire,
-    input logic flight_in_ready
+    input logic flight_in_ready,
+    input logic s_rate_limit_valid,
+    input logic limit_head_valid,
+    input logic limit_in_ready
 );
 
   localparam logic [1:0] SESS_MORE = 2'd1;
@@ -280,6 +283,12 @@ module bsr_cc_pace_checker (
   a_flight_room :
   assert property (@(posedge clk) disable iff (rst) query_fire |-> flight_in_ready);
 
+  a_limit_expected :
+  assert property (@(posedge clk) disable iff (rst) s_rate_limit_valid |-> limit_head_valid);
+
+  a_limit_room :
+  assert property (@(posedge clk) disable iff (rst) query_fire |-> limit_in_ready);
+
 endmodule
 
 bind bsr_cc_pace bsr_cc_pace_checker u_bsr_cc_pace_checker (
@@ -297,5 +306,8 @@ bind bsr_cc_pace bsr_cc_pace_checker u_bsr_cc_pace_checker (
     .s_rate_valid(s_rate_valid),
     .flight_valid(flight_valid),
     .query_fire(query_fire),
-    .flight_in_ready(flight_in_ready)
+    .flight_in_ready(flight_in_ready),
+    .s_rate_limit_valid(s_rate_limit_valid),
+    .limit_head_valid(limit_head_valid),
+    .limit_in_ready(limit_in_ready)
 );

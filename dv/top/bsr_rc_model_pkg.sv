@@ -1308,4 +1308,42 @@ package bsr_rc_model_pkg;
     s.seen = 1;
   endfunction
 
+  // CNP frames that tshark decoded in a capture table of pcap_check.py, by direction, and how many of
+  // them the link passed. Returns 0 when the table cannot be read.
+  function automatic bit capture_cnps(input string csv_file, input string direction, output int unsigned sent,
+                                      output int unsigned passed);
+    int fd;
+    string line;
+    string fields[$];
+    sent = 0;
+    passed = 0;
+    fd = $fopen(csv_file, "r");
+    if (fd == 0) return 0;
+    if ($fgets(line, fd) == 0) begin
+      $fclose(fd);
+      return 0;
+    end
+    while ($fgets(line, fd) != 0) begin
+      int from;
+      fields.delete();
+      from = 0;
+      for (int k = 0; k <= line.len(); k++) begin
+        if (k == line.len() || line[k] == "," || line[k] == "\n") begin
+          fields.push_back(line.substr(from, k - 1));
+          from = k + 1;
+        end
+      end
+      if (fields.size() < 6) begin
+        $fclose(fd);
+        return 0;
+      end
+      if (fields[2] == direction && fields[5] == "129") begin
+        sent++;
+        if (fields[3].len() >= 4 && fields[3].substr(0, 3) == "pass") passed++;
+      end
+    end
+    $fclose(fd);
+    return 1;
+  endfunction
+
 endpackage

@@ -5,6 +5,14 @@
 
   always @(posedge clk) if (tick) tick_cycles.push_back(cycle);
 
+  // The engine's tick counter, which reset clears
+  int unsigned engine_ticks;
+
+  always @(posedge clk) begin
+    if (rst) engine_ticks <= 0;
+    else if (tick) engine_ticks <= engine_ticks + 1;
+  end
+
   function automatic int unsigned tick_at(longint unsigned at);
     int lo = 0;
     int hi = tick_cycles.size();
@@ -277,7 +285,7 @@
     void'($value$plusargs("windows=%d", windows));
     t = traffic_default();
     t.nqp = NQP;
-    t.msgs = 24;
+    t.msgs = 40;
     t.min_len = 16384;
     t.max_len = 16384;
     t.ops = 4'b0100;
@@ -354,11 +362,14 @@
                      measured[0], measured[1], measured[2], measured[3], predicted[0], predicted[1], predicted[2],
                      predicted[3]));
       if (w == 0) continue;
+
+      // A marked pair's burst can leave a window late, behind the packets of the unmarked pairs that
+      // fill the link, so each bound allows one burst of a grant (four packets)
       for (int unsigned i = 0; i < NQP; i++) begin
-        if (measured[i] > predicted[i] * 1.10 + 4096)
+        if (measured[i] > predicted[i] * 1.10 + 4096 + 16384)
           fail($sformatf("window %0d pair %0d sent %0.0f bytes, above the predicted %0.0f", w, i, measured[i],
                          predicted[i]));
-        if (predicted[i] < share * 0.8 && measured[i] < predicted[i] * 0.85 - 4096)
+        if (predicted[i] < share * 0.8 && measured[i] < predicted[i] * 0.85 - 4096 - 16384 && qp_bytes(i) < t.msgs * t.max_len)
           fail($sformatf("window %0d pair %0d sent %0.0f bytes, below the predicted %0.0f", w, i, measured[i],
                          predicted[i]));
       end
@@ -379,6 +390,17 @@
     if (cnp_count[0] == 0 || cnp_count[1] == 0) fail($sformatf("CNPs to pairs 0 and 1: %0d and %0d", cnp_count[0],
                                                                cnp_count[1]));
     if (cnp_count[2] != 0 || cnp_count[3] != 0) fail("CNPs to unmarked pairs");
+
+    // A CNP answers a CE mark, and marks closer than the interval share one
+    for (int unsigned i = 0; i < 2; i++) begin
+      int unsigned marks;
+      marks = u_link.a2b.ce_marked.exists(qpn_of(1, i)) ? u_link.a2b.ce_marked[qpn_of(1, i)] : 0;
+      note($sformatf("pair %0d: %0d CE marks, %0d CNPs", i, marks, cnp_count[i]));
+      if (cnp_count[i] > marks) fail($sformatf("pair %0d got %0d CNPs for %0d CE marks", i, cnp_count[i], marks));
+      if (cnp_count[i] > marked_windows * WINDOW / p.cnp_interval + 2)
+        fail($sformatf("pair %0d got %0d CNPs in %0d marked ticks at an interval of %0d", i, cnp_count[i],
+                       marked_windows * WINDOW, p.cnp_interval));
+    end
     drain(4000);
     check_memory();
 
@@ -388,9 +410,11 @@
     note($sformatf("side a:%s", stat_line(stat[0])));
     note($sformatf("side b:%s", stat_line(stat[1])));
     check_link_counters(stat);
+    check_cc_capture();
   endtask
 
-  // Congestion slice of a QP's context with a fixed rate
+  // Congestion slice of a QP's context with a fixed rate. The bucket starts empty a tick before now,
+  // because a query tick behind the bucket's tick would count almost the whole counter range.
   task automatic set_fixed_rate(input int side, input int unsigned qpn, input longint rate);
     bit [191:0] slice;
     longint unsigned ctx;
@@ -400,6 +424,7 @@
     slice[42:19] = rate;
     slice[66:43] = rate;
     slice[82:67] = 16'hFFFF;
+    slice[171:156] = 16'(engine_ticks - 1);
     ctx = (side == 0 ? u_a.u_host.CTX_BASE : u_b.u_host.CTX_BASE) + longint'(qpn) * `BSR_CTX_BYTES + 232;
     for (int i = 0; i < 24; i++) begin
       if (side == 0) u_a.u_host.u_mem.write_byte(ctx + i, slice[8 * i +: 8]);
@@ -407,19 +432,80 @@
     end
   endtask
 
-  // Pacing of one QP at several rates, then a paced QP beside unpaced ones. Every packet is a full 4 KB,
-  // so the payload rate is the rate times 4,096/4,160.
+  // Rate with every bit more than eight places below its leading one cleared, as pacing divides by it
+  function automatic longint pacing_rate(longint rate);
+    int lead = 0;
+    for (int b = 0; b < 24; b++) if (rate[b]) lead = b;
+    return lead <= 8 ? rate : (rate >> (lead - 8)) << (lead - 8);
+  endfunction
+
+  // Burst starts of one pair: the cycle of a frame that follows a silence of the pair, and the
+  // payload bytes the pair had sent before that frame
+  longint unsigned burst_cycle[$];
+  longint unsigned burst_bytes[$];
+  int unsigned burst_pair = 0;
+  bit burst_watch = 0;
+
+  task automatic watch_bursts();
+    localparam int unsigned SILENCE = 600;
+    longint unsigned seen;
+    longint unsigned last_frame;
+    seen = qp_bytes(burst_pair);
+    last_frame = 0;
+    while (burst_watch) begin
+      @(posedge clk);
+      if (qp_bytes(burst_pair) != seen) begin
+        if (last_frame == 0 || cycle - last_frame >= SILENCE) begin
+          burst_cycle.push_back(cycle);
+          burst_bytes.push_back(seen);
+        end
+        last_frame = cycle;
+        seen = qp_bytes(burst_pair);
+      end
+    end
+  endtask
+
+  // Start watching a pair, let it settle, and measure from a burst start to the first burst start at
+  // least the window later. Returns payload bytes a tick and the measured span in ticks.
+  task automatic measure_bursts(input int unsigned pair, input int unsigned settle, input int unsigned window,
+                                output real rate, output real ticks);
+    int unsigned first;
+    int unsigned last;
+    burst_cycle.delete();
+    burst_bytes.delete();
+    burst_pair = pair;
+    burst_watch = 1;
+    fork
+      watch_bursts();
+    join_none
+    repeat (settle) @(posedge clk iff tick);
+    first = burst_cycle.size();
+    while (burst_cycle.size() <= first) @(posedge clk);
+    while (burst_cycle[$] < burst_cycle[first] + longint'(window * 491.52)) @(posedge clk);
+    last = burst_cycle.size() - 1;
+    burst_watch = 0;
+    ticks = real'(burst_cycle[last] - burst_cycle[first]) / 491.52;
+    rate = real'(burst_bytes[last] - burst_bytes[first]) / ticks;
+  endtask
+
+  // Pacing accuracy of one QP at several fixed rates, then a paced QP beside unpaced ones. Every packet
+  // is a full 4 KB, so the payload rate is the rate times 4,096/4,160. The bucket holds a burst and what
+  // the QP earns from its resume tick to its next query, about two ticks of host reads, so that the
+  // bucket rule does not cap the rate. The QP takes several ticks to start, and the credit it earns
+  // meanwhile is spent before the measurement begins.
   task automatic test_cc_pacing();
     localparam int unsigned WINDOW = 64;
-    localparam int unsigned SETTLE = 8;
+    localparam int unsigned SETTLE = 24;
+    localparam int unsigned MIX_WINDOW = 48;
     traffic_t t;
     cc_param_t p;
     bit error;
-    real fractions[3] = '{0.5, 0.125, 0.02};
+    real fractions[3] = '{0.5, 0.25, 0.03125};
+    int unsigned quanta[3] = '{65536, 65536, 4096};
 
     t = traffic_default();
     t.nqp = 4;
-    t.msgs = 96;
+    t.msgs = 128;
     t.min_len = 16384;
     t.max_len = 16384;
     t.ops = 4'b0100;
@@ -429,81 +515,126 @@
     setup_side(0);
     setup_side(1);
 
-    // Keep the rate fixed with no increase and steps far apart
+    // Keep every rate fixed, with no increase and the steps far apart
     p = cc_defaults();
     p.np_en = 0;
     p.period_log = 15;
     p.byte_log = 31;
     p.ai = 0;
     p.hai = 0;
-    p.bucket = 4096;
+    p.bucket = 262144;
     set_cc(0, p);
     set_cc(1, p);
     for (int unsigned i = 0; i < t.nqp; i++) connect(i, t, `BSR_PMTU_4096, $urandom, $urandom);
 
-    // Enough messages to cover the window at each rate, and few more, so that the drain stays short
+    // One QP at each rate. A grant covers several messages at the higher rates, so that the QP
+    // alone can send faster than its rate.
     foreach (fractions[n]) begin
       longint rate;
-      longint unsigned start_bytes;
-      int unsigned start;
+      longint burst;
+      real period;
       real got;
+      real ticks;
       real want;
+      real floor;
+      real slack;
       rate = longint'(fractions[n] * p.line_rate);
       want = real'(rate) / 256.0 * 4096.0 / 4160.0;
+      floor = real'(pacing_rate(rate)) / 256.0 * 4096.0 / 4160.0;
+      burst = longint'(quanta[n]) / 4096 * 4160;
+      period = real'(burst) * 256.0 / real'(rate);
+      u_a.u_host.reg_write(`BSR_REG_QUANTUM, quanta[n]);
+      u_a.u_host.command(qpn_of(0, 0), `BSR_CMD_INVALIDATE, 0, error);
       set_fixed_rate(0, qpn_of(0, 0), rate);
       u_a.u_host.command(qpn_of(0, 0), `BSR_CMD_LOAD, 0, error);
       send_list[0].delete();
       recv_list[1].delete();
-      t.msgs = int'($ceil(want * (WINDOW + SETTLE + 4) / 16384.0)) + 1;
+      t.msgs = int'($ceil(want * (SETTLE + WINDOW + 2 * period + 4) / 16384.0)) + 1;
       make_messages(0, 0, t);
       post_all(0);
-      repeat (SETTLE) @(posedge clk iff tick);
-      start_bytes = qp_bytes(0);
-      start = tick_cycles.size();
-      repeat (WINDOW) @(posedge clk iff tick);
-      got = real'(qp_bytes(0) - start_bytes) / (tick_cycles.size() - start);
-      note($sformatf("pair 0 at %0.3f of the line, %0d messages: %0.1f bytes a tick, expected %0.1f (%0.1f%%)",
-                     fractions[n], t.msgs, got, want, 100.0 * got / want));
-      if (got > want * 1.02 + 64 || got < want * 0.95)
-        fail($sformatf("paced rate %0.1f bytes a tick, expected %0.1f", got, want));
-      drain(2000);
+      measure_bursts(0, SETTLE, WINDOW, got, ticks);
 
-      // Write the context back, so that the next rate can be written over it
-      u_a.u_host.command(qpn_of(0, 0), `BSR_CMD_INVALIDATE, 0, error);
+      // A wait may run a tick long and a tick ends a span, so allow two ticks of the rate over the span
+      slack = want * (0.01 + 2.0 / ticks);
+      note($sformatf("pair 0 at %0.5f of the line, quantum %0d: %0.1f bytes a tick over %0.1f ticks, expected %0.1f to %0.1f (%0.2f%%)",
+                     fractions[n], quanta[n], got, ticks, floor, want, 100.0 * got / want));
+      if (got > want + slack || got < floor - slack)
+        fail($sformatf("paced rate %0.1f bytes a tick, expected %0.1f to %0.1f within %0.1f", got, floor, want, slack));
+      drain(2000);
     end
 
-    // One paced pair at a tenth of the line beside three unpaced ones
+    // One paced pair at a tenth of the line beside three unpaced ones, which must keep at least 0.9
+    // of an equal share of what the paced pair leaves of the line rate
     begin
       longint rate;
       longint unsigned start_bytes[4];
-      int unsigned start;
+      longint unsigned start_cycle;
       real got[4];
+      real ticks;
       real want;
+      real floor;
+      real slack;
+      real share;
       rate = p.line_rate / 10;
       want = real'(rate) / 256.0 * 4096.0 / 4160.0;
+      floor = real'(pacing_rate(rate)) / 256.0 * 4096.0 / 4160.0;
+      share = (real'(p.line_rate) / 256.0 * 4096.0 / 4160.0 - want) / 3.0;
+      u_a.u_host.reg_write(`BSR_REG_QUANTUM, 16384);
+      u_a.u_host.command(qpn_of(0, 0), `BSR_CMD_INVALIDATE, 0, error);
       set_fixed_rate(0, qpn_of(0, 0), rate);
+      u_a.u_host.command(qpn_of(0, 0), `BSR_CMD_LOAD, 0, error);
       send_list[0].delete();
       recv_list[1].delete();
       for (int unsigned i = 0; i < t.nqp; i++) begin
-        t.msgs = i == 0 ? int'($ceil(want * (WINDOW / 4 + SETTLE + 4) / 16384.0)) + 1 :
-                          int'($ceil((real'(p.line_rate) / 256.0 - want) / 3 * (WINDOW / 4 + SETTLE + 4) / 16384.0)) + 1;
+        t.msgs = i == 0 ? int'($ceil(want * (MIX_WINDOW + SETTLE + 24) / 16384.0)) + 2 :
+                          int'($ceil(share * 1.6 * (MIX_WINDOW + SETTLE + 24) / 16384.0)) + 2;
         make_messages(0, i, t);
       end
       post_all(0);
       repeat (SETTLE) @(posedge clk iff tick);
+      start_cycle = cycle;
       foreach (start_bytes[i]) start_bytes[i] = qp_bytes(i);
-      start = tick_cycles.size();
-      repeat (WINDOW / 4) @(posedge clk iff tick);
-      foreach (got[i]) got[i] = real'(qp_bytes(i) - start_bytes[i]) / (tick_cycles.size() - start);
-      note($sformatf("paced pair 0 at a tenth: %0.1f bytes a tick, expected %0.1f; unpaced pairs %0.1f %0.1f %0.1f",
-                     got[0], want, got[1], got[2], got[3]));
-      if (got[0] > want * 1.02 + 64 || got[0] < want * 0.95) fail($sformatf("paced pair at %0.1f, expected %0.1f", got[0], want));
+      measure_bursts(0, 0, MIX_WINDOW, got[0], ticks);
+      for (int i = 1; i < 4; i++) got[i] = real'(qp_bytes(i) - start_bytes[i]) / (real'(cycle - start_cycle) / 491.52);
+      slack = want * (0.01 + 2.0 / ticks);
+      note($sformatf("paced pair 0 at a tenth: %0.1f bytes a tick over %0.1f ticks, expected %0.1f to %0.1f; unpaced pairs %0.1f %0.1f %0.1f, share %0.1f",
+                     got[0], ticks, floor, want, got[1], got[2], got[3], share));
+      if (got[0] > want + slack || got[0] < floor - slack)
+        fail($sformatf("paced pair at %0.1f, expected %0.1f to %0.1f within %0.1f", got[0], floor, want, slack));
       for (int i = 1; i < 4; i++)
-        if (got[i] < (p.line_rate / 256.0 - want) / 3 * 0.85)
-          fail($sformatf("unpaced pair %0d at %0.1f bytes a tick", i, got[i]));
+        if (got[i] < share * 0.9) fail($sformatf("unpaced pair %0d at %0.1f bytes a tick, below 0.9 of %0.1f", i, got[i], share));
       drain(4000);
     end
     check_memory();
+    check_cc_capture();
+  endtask
+
+  // Decode the capture with tshark, which must find no malformed frame, and match the CNPs it decoded
+  // with both engines' counters
+  task automatic check_cc_capture();
+    bit [31:0] stat[2][`BSR_STAT_NUM];
+    int unsigned sent[2];
+    int unsigned passed[2];
+    int rc;
+    note($sformatf("checking %0d captured frames with tshark", pcap_sink.count));
+    pcap_sink.close();
+    rc = $system($sformatf("python3 dv/tb/pcap_check.py %s --check-icrc --expect-frames %0d --csv %s.csv", pcap_file,
+                           pcap_sink.count, pcap_file));
+    if (rc != 0) begin
+      fail($sformatf("pcap_check.py exited %0d", rc));
+      return;
+    end
+    if (!capture_cnps({pcap_file, ".csv"}, "a>b", sent[0], passed[0]) ||
+        !capture_cnps({pcap_file, ".csv"}, "b>a", sent[1], passed[1])) begin
+      fail($sformatf("cannot read %s.csv", pcap_file));
+      return;
+    end
+    read_stats(0, stat[0]);
+    read_stats(1, stat[1]);
+    for (int side = 0; side < 2; side++) begin
+      compare_stat(side, "CNP_TX against the decoded capture", stat[side][`BSR_STAT_CNP_TX], sent[side]);
+      compare_stat(side, "CNP_RX against the decoded capture", stat[side][`BSR_STAT_CNP_RX], passed[1-side]);
+    end
   endtask
 
   // Statistics counters against what the link carried

@@ -861,6 +861,9 @@
     int unsigned want = 0;
     int unsigned cnps = 0;
     int unsigned acks = 0;
+    int unsigned decoded;
+    int unsigned passed;
+    int rc;
     bsr_tb_frame f;
 
     setup();
@@ -907,4 +910,15 @@
                    tick_count, INTERVAL, cnps, want, acks));
     if (cnps != want) fail($sformatf("%0d CNPs, expected %0d", cnps, want));
     check_stat("CNP_TX", `BSR_STAT_CNP_TX, want);
+
+    // Decode the capture with tshark, which must find no malformed frame and the same CNPs
+    note($sformatf("checking %0d captured frames with tshark", pcap_sink.count));
+    pcap_sink.close();
+    rc = $system($sformatf("python3 dv/tb/pcap_check.py %s --check-icrc --expect-frames %0d --csv %s.csv", pcap_file,
+                           pcap_sink.count, pcap_file));
+    if (rc != 0) fail($sformatf("pcap_check.py exited %0d", rc));
+    else if (!capture_cnps({pcap_file, ".csv"}, "dut>peer", decoded, passed))
+      fail($sformatf("cannot read %s.csv", pcap_file));
+    else if (decoded != want) fail($sformatf("tshark decoded %0d CNPs, expected %0d", decoded, want));
+    else note($sformatf("tshark decoded %0d CNPs from the engine", decoded));
   endtask

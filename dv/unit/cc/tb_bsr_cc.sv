@@ -45,6 +45,8 @@ module tb_bsr_cc;
   logic s_rq_ready;
   logic [`BSR_SLOT_W-1:0] s_rq_slot = '0;
   logic [23:0] s_rq_bytes = '0;
+  logic m_rq_limit_valid;
+  logic m_rq_limited;
   logic m_rq_valid;
   logic [15:0] m_rq_wait_ticks;
   logic [23:0] m_rq_rate;
@@ -91,6 +93,8 @@ module tb_bsr_cc;
       .s_rq_ready(s_rq_ready),
       .s_rq_slot(s_rq_slot),
       .s_rq_bytes(s_rq_bytes),
+      .m_rq_limit_valid(m_rq_limit_valid),
+      .m_rq_limited(m_rq_limited),
       .m_rq_valid(m_rq_valid),
       .m_rq_wait_ticks(m_rq_wait_ticks),
       .m_rq_rate(m_rq_rate),
@@ -126,6 +130,7 @@ module tb_bsr_cc;
     longint deficit;
     int qpn;
     int tick;
+    bit limited;
   } rq_t;
 
   typedef struct {
@@ -153,6 +158,8 @@ module tb_bsr_cc;
   ce_t inbox[$];
   td_t exp_td[$];
   rq_t exp_rq[$];
+  rq_t exp_limit[$];
+  int n_unlimited = 0;
   logic [`BSR_CI_W-1:0] cc_queue[$];
   query_t rq_queue[$];
 
@@ -636,14 +643,31 @@ module tb_bsr_cc;
           r.qpn = slot_qpn[slot];
           r.tick = tb_tick;
           s = model[r.qpn];
+          r.limited = cfg.rp_en && s.active;
           query(cfg, s, tb_tick, longint'(s_rq_bytes), r.rate, r.deficit);
           model[r.qpn] = s;
           exp_rq.push_back(r);
+          exp_limit.push_back(r);
         end
         last_progress = cycle;
       end
 
+      // the early answer: whether the QP was rate limited when its query was taken
+      if (m_rq_limit_valid) begin
+        if (exp_limit.size() == 0) begin
+          fail("unexpected early answer");
+        end else begin
+          rq_t r;
+          r = exp_limit.pop_front();
+          if (m_rq_limited != r.limited) begin
+            fail($sformatf("QP %0d early answer limited %0d, expected %0d", r.qpn, m_rq_limited, r.limited));
+          end
+          if (!r.limited) n_unlimited++;
+        end
+      end
+
       if (m_rq_valid) begin
+        if (exp_limit.size() != 0 && exp_limit.size() >= exp_rq.size()) fail("query result before its early answer");
         if (exp_rq.size() == 0) begin
           fail("unexpected query result");
         end else begin
@@ -750,6 +774,7 @@ module tb_bsr_cc;
     exp_ce.delete();
     exp_td.delete();
     exp_rq.delete();
+    exp_limit.delete();
     clear_tables();
     drop_budget   = 0;
     n_exp_stat_tx = n_stat_tx;
@@ -787,6 +812,7 @@ module tb_bsr_cc;
     end
     repeat (40) @(negedge clk);
     if (exp_rq.size() != 0) fail($sformatf("%s: %0d query results missing", what, exp_rq.size()));
+    if (exp_limit.size() != 0) fail($sformatf("%s: %0d early answers missing", what, exp_limit.size()));
     foreach (pins_expected[slot]) begin
       if (pins_expected[slot] != 0)
         fail($sformatf("%s: slot %0d pin count %0d", what, slot, pins_expected[slot]));
@@ -800,8 +826,8 @@ module tb_bsr_cc;
     running = 1'b1;
     repeat (cycles) @(negedge clk);
     drain(name);
-    $display("  %0d CE marks, %0d CE items, %0d drops, %0d CNPs out, %0d CNPs in, %0d queries",
-             n_ce_seen, n_ce_items, n_drop, n_td, n_cnp, n_query);
+    $display("  %0d CE marks, %0d CE items, %0d drops, %0d CNPs out, %0d CNPs in, %0d queries, %0d not limited",
+             n_ce_seen, n_ce_items, n_drop, n_td, n_cnp, n_query, n_unlimited);
     $display("  %0d waits above zero, %0d saturated, %0d fills, %0d writebacks", n_wait_nonzero,
              n_wait_sat, n_fill, n_wb);
   endtask

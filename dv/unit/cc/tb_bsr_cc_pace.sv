@@ -48,6 +48,8 @@ module tb_bsr_cc_pace;
   logic m_rate_ready = 1'b0;
   logic [`BSR_SLOT_W-1:0] m_rate_slot;
   logic [23:0] m_rate_bytes;
+  logic s_rate_limit_valid = 1'b0;
+  logic s_rate_limited = 1'b0;
   logic s_rate_valid = 1'b0;
   logic [15:0] s_rate_wait = '0;
   logic [15:0] s_rate_resume = '0;
@@ -85,6 +87,8 @@ module tb_bsr_cc_pace;
       .m_rate_ready(m_rate_ready),
       .m_rate_slot(m_rate_slot),
       .m_rate_bytes(m_rate_bytes),
+      .s_rate_limit_valid(s_rate_limit_valid),
+      .s_rate_limited(s_rate_limited),
       .s_rate_valid(s_rate_valid),
       .s_rate_wait(s_rate_wait),
       .s_rate_resume(s_rate_resume)
@@ -114,6 +118,8 @@ module tb_bsr_cc_pace;
     int qpn;
     int wait_ticks;
     int resume;
+    bit limited;
+    int id;
     int due;
   } result_t;
 
@@ -121,6 +127,11 @@ module tb_bsr_cc_pace;
   end_t items[$];
   end_t expected[$];
   result_t results[$];
+  result_t answers[$];
+  bit late_due[int];
+  int open_ids[int][$];
+  bit skipped[int];
+  int overtakes = 0;
   int pins[$];
   bit qpn_busy[int];
   bit slot_busy[int];
@@ -139,6 +150,7 @@ module tb_bsr_cc_pace;
   int paced_ends = 0;
   int ends_out = 0;
   int pin_holds = 0;
+  int early_ends = 0;
   int end_pct = 50;
   int ready_pct = 80;
   bit running = 1'b0;
@@ -260,6 +272,7 @@ module tb_bsr_cc_pace;
   always @(posedge clk) begin
     m_rate_ready <= $urandom_range(0, 99) < ready_pct;
     s_rate_valid <= 1'b0;
+    s_rate_limit_valid <= 1'b0;
     if (!rst && m_rate_valid && m_rate_ready) begin
       result_t r;
       int slot;
@@ -271,14 +284,34 @@ module tb_bsr_cc_pace;
           fail($sformatf("QP %0d burst of %0d bytes, expected %0d", closed_qpn[slot],
                          m_rate_bytes, closed_bytes[slot]));
         end
+        // a QP that is not rate limited always gets wait 0, and one at the line rate may too
         r.qpn = closed_qpn[slot];
-        r.wait_ticks = $urandom_range(0, 1) ? 0 : $urandom_range(1, 40000);
+        r.limited = $urandom_range(0, 2) != 0;
+        r.wait_ticks = (!r.limited || $urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 40000);
         r.resume = $urandom_range(0, 65535);
+        r.id = queries;
+        open_ids[r.qpn].push_back(r.id);
+        r.due = cycle + 2;
+        answers.push_back(r);
         r.due = cycle + 28;
         results.push_back(r);
       end
       slot_query_open[slot] = 0;
       queries++;
+    end
+    // the early answer: an end of a QP that is not limited may leave at once
+    if (!rst && answers.size() != 0 && answers[0].due <= cycle) begin
+      result_t r;
+      r = answers.pop_front();
+      s_rate_limit_valid <= 1'b1;
+      s_rate_limited <= r.limited;
+      if (!r.limited && !skipped.exists(r.id)) begin
+        void'(open_ids[r.qpn].pop_front());
+        late_due[r.qpn] = 1'b1;
+        result_of_qpn_valid[r.qpn] = 1'b1;
+        result_of_qpn_wait[r.qpn] = 0;
+        result_of_qpn_resume[r.qpn] = 0;
+      end
     end
     if (!rst && results.size() != 0 && results[0].due <= cycle) begin
       result_t r;
@@ -286,9 +319,13 @@ module tb_bsr_cc_pace;
       s_rate_valid <= 1'b1;
       s_rate_wait <= r.wait_ticks[15:0];
       s_rate_resume <= r.resume[15:0];
-      result_of_qpn_valid[r.qpn] = 1'b1;
-      result_of_qpn_wait[r.qpn] = r.wait_ticks;
-      result_of_qpn_resume[r.qpn] = r.resume;
+      late_due[r.qpn] = 1'b0;
+      if (r.limited && !skipped.exists(r.id)) begin
+        void'(open_ids[r.qpn].pop_front());
+        result_of_qpn_valid[r.qpn] = 1'b1;
+        result_of_qpn_wait[r.qpn] = r.wait_ticks;
+        result_of_qpn_resume[r.qpn] = r.resume;
+      end
     end
   end
 
@@ -355,7 +392,8 @@ module tb_bsr_cc_pace;
     end
   end
 
-  // ends toward the scheduler, in the order they were taken
+  // Ends toward the scheduler. An end that waits for its result may be overtaken
+  // by later items, but every item leaves once and unchanged.
   always @(posedge clk) begin
     m_sess_ready <= $urandom_range(0, 99) < ready_pct;
     if (!rst && s_sess_valid && s_sess_ready) begin
@@ -369,13 +407,27 @@ module tb_bsr_cc_pace;
       end_t e;
       qpn = int'(m_sess_qpn);
       ends_out++;
-      if (expected.size() == 0) begin
-        fail("end out with none taken");
-      end else begin
-        e = expected.pop_front();
-        if (e.qpn != qpn || e.status != m_sess_status) fail("end changed on its way through");
+      begin
+        int found;
+        found = -1;
+        foreach (expected[k]) begin
+          if (found < 0 && expected[k].qpn == qpn && expected[k].status == m_sess_status) found = k;
+        end
+        if (found < 0) begin
+          fail($sformatf("end of QP %0d status %0d out with none such taken", qpn, m_sess_status));
+        end else begin
+          if (found != 0) overtakes++;
+          expected.delete(found);
+        end
       end
-      if (m_sess_status != SESS_WAKE && qpn < 100 && session_sent.exists(qpn) &&
+      if (m_sess_status == SESS_BLOCKED && qpn < 100 && session_sent.exists(qpn) && session_sent[qpn]) begin
+        // a blocked end leaves without its result, which the next end must not take
+        if (m_sess_paced) fail($sformatf("blocked QP %0d paced", qpn));
+        if (cfg_pace_en) begin
+          if (open_ids.exists(qpn) && open_ids[qpn].size() != 0) skipped[open_ids[qpn].pop_front()] = 1'b1;
+          else result_of_qpn_valid[qpn] = 1'b0;
+        end
+      end else if (m_sess_status != SESS_WAKE && qpn < 100 && session_sent.exists(qpn) &&
           session_sent[qpn]) begin
         if (cfg_pace_en) begin
           if (!(result_of_qpn_valid.exists(qpn) && result_of_qpn_valid[qpn])) begin
@@ -394,6 +446,7 @@ module tb_bsr_cc_pace;
           fail($sformatf("QP %0d paced with pacing off", qpn));
         end
         if (m_sess_paced) paced_ends++;
+        if (cfg_pace_en && late_due.exists(qpn) && late_due[qpn]) early_ends++;
         result_of_qpn_valid[qpn] = 1'b0;
       end else if (m_sess_paced) begin
         fail($sformatf("QP %0d paced without a burst", qpn));
@@ -417,7 +470,7 @@ module tb_bsr_cc_pace;
     running = 1'b0;
     start = cycle;
     while ((sessions.size() != 0 || items.size() != 0 || s_sess_valid || pins.size() != 0 ||
-            results.size() != 0 || expected.size() != 0) && cycle - start < 20000) begin
+            results.size() != 0 || answers.size() != 0 || expected.size() != 0) && cycle - start < 20000) begin
       @(posedge clk);
       running = sessions.size() != 0;
     end
@@ -436,8 +489,8 @@ module tb_bsr_cc_pace;
                u_dut.used_reg, u_dut.query_valid_reg, u_dut.end_head_valid, u_dut.end_head_qpn,
                u_dut.end_head_sent, pins.size());
     end
-    $display("  %0d bursts, %0d queries, %0d ends, %0d paced, %0d cycles of held pins", bursts,
-             queries, ends_out, paced_ends, pin_holds);
+    $display("  %0d bursts, %0d queries, %0d ends, %0d paced, %0d before their full result, %0d overtaking, %0d cycles of held pins",
+             bursts, queries, ends_out, paced_ends, early_ends, overtakes, pin_holds);
   endtask
 
   initial begin
@@ -454,6 +507,8 @@ module tb_bsr_cc_pace;
     cfg_pace_en = 1'b0;
     run_phase("phase 4: pacing off", 10000);
     if (queries == 0 || paced_ends == 0) fail("no paced end was seen");
+    if (early_ends == 0) fail("no end of a QP that is not limited left before its full result");
+    if (overtakes == 0) fail("no item overtook an end that waits for its result");
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
     end else begin
