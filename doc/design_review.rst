@@ -276,3 +276,65 @@ built.
      - The saving is 1.40 Mbit at 200G and 2.79 Mbit at 400G, or 1.31 and
        2.59 Mbit with the second pool copy of P3.
      - Not built
+
+CQE write merge
+---------------
+
+CQE write merging was proposed together with a profile of the minimum-frame
+tests, and a reviewer who had no part in it worked the cases of the ordering
+rules through the proposal. The RTL was drafted while the review was pending.
+The merge rule, its wait of zero cycles, the order of the EQE and MSI-X behind
+the merged write and the error lookup held. The rows below are the faults the
+reviewer showed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - CQEs of several CQs alternate in the queue, as with one send CQ per
+       QP or with requester and receive CQEs on two CQs. No pairs form, so an
+       ACK stream still needs 0.606 writes a cycle against the 0.533 that 256
+       outstanding writes allow at a 480-cycle write latency, and frames are
+       dropped.
+     - medium
+     - The measured figures name their CQ layout, one send CQ shared by 64
+       QPs. With one CQ per QP the target still needs a larger write window
+       (two write numbers per AWID, 512 writes), which is not built. Several
+       merge registers keyed by CQN were not built either. They would pair
+       two alternating CQs, but with 64 CQs the next CQE of a CQ comes about
+       64 entries later.
+     - ``top_minrate_ack`` (one CQ, passes), ``top_minrate_ack_cqs`` (one CQ
+       per QP, known failure), ``cq_200g`` (alternating CQs)
+   * - M2
+     - A 128-byte write of four CQEs spans two cache lines, and the host may
+       expose the later line first. The proposal claimed that a later CQE
+       never becomes visible before an earlier one.
+     - low
+     - The interface states that CQEs written together can become visible
+       in any order and that entries must be polled in producer order.
+     - Interface text, no test
+   * - M3
+     - At 400G, writes of three entries, and writes that start at beat
+       position 1 to 3, are legal, but the checker accepted only 64 and 128
+       bytes and no test made them.
+     - low
+     - The rule is stated for positions ``j`` to ``j+n-1`` of one beat. The
+       checker accepts any multiple of 32 bytes that is 32-byte aligned and
+       stays in one beat.
+     - ``cq_400g``, ``cq_merge_400g`` (every start position, groups of 1 to
+       4), ``cq_200g``, and the checker bound to ``bsr_cq_merge``
+   * - M4
+     - A CQE that passes through the merge register reaches the write
+       register one cycle later than before, unless a bypass exists, which
+       the proposal did not describe.
+     - low
+     - The queue head goes straight to the write register while the merge
+       register is empty.
+     - ``cq_200g``, ``cq_400g`` (light load, 6 cycles from request to write,
+       as before the merge)

@@ -449,7 +449,8 @@ Statistics counters
      - Rewinds and transport timeouts.
    * - 21 to 23
      - ``CQE``, ``EQE``, ``MSIX``
-     - Completion writes, by kind.
+     - Completion writes. ``CQE`` counts CQEs, also when several share one
+       host write. ``EQE`` and ``MSIX`` count their writes.
    * - 24, 25
      - ``CTX_MISS``, ``CTX_EVICT``
      - Context cache misses and evictions.
@@ -841,6 +842,16 @@ Completion queue entry
 is the complement of bit ``LOG`` of ``p``, so it reads 1 on the first pass of
 a ring that software zeroed, 0 on the second, and so on. Software polls the
 owner bit and returns entries with the CQ doorbell.
+
+The engine may write several CQEs of one CQ in one host write. Such a write
+covers consecutive entries that lie in one host data beat, which is 64 bytes
+(two entries) in the 200G build and 128 bytes (up to four entries) in the 400G
+build. The engine merges only CQEs that are ready to be written at the same
+time, and it never holds a CQE back to wait for another. Each CQE is still
+written only after the data it reports. A CQE that raises a completion event is
+the last entry of its write, and its EQE is written after that write. CQEs
+written together can become visible in any order, so you must poll entries in
+producer order.
 
 .. list-table::
    :header-rows: 1
@@ -1396,9 +1407,9 @@ following outcome.
    * - Response-ring entry write of a Read
      - The responder QP moves to ERR. Responses already queued are sent.
    * - CQE write
-     - The CQ enters error, the CQE is lost, and an EQE of type 2 (CQ
-       error) is written to EQ 0. The QP that the CQE belonged to is not
-       moved to ERR.
+     - The CQ enters error, every CQE of the write is lost, and one EQE of
+       type 2 (CQ error) is written to EQ 0. The QPs that the CQEs belonged
+       to are not moved to ERR.
    * - EQE write
      - The EQ enters error and an EQE of type 6 (EQ error) is written to
        EQ 0. When EQ 0 itself failed, the event is dropped.

@@ -34,10 +34,16 @@ Features not built
        the responder QP is not moved to ERR. The branch of
        ``bsr_resp_rx_exec`` for a Write whose length does not match also
        leaves the completion status at success.
-   * - Merged CQE writes
-     - CQEs are written one per host write. Merging two 32-byte CQEs of one
-       CQ into one beat, which the minimum-frame target needs, is not built,
-       and its ordering rule has not been reviewed.
+   * - Host write window above 256 writes
+     - ``bsr_dma`` keeps at most 256 writes outstanding, one per AWID, which
+       at the host's 480-cycle write latency allows 0.533 host writes a cycle.
+       ACKs at the minimum-frame rate need 0.606 when their CQEs cannot share
+       writes (``top_minrate_ack_cqs``, one send CQ per QP), and payload Sends
+       at that rate need a placement write as well as their CQE. Two write
+       numbers per AWID would allow 512 writes, because B responses of one ID
+       return in order. The completion tracker of ``bsr_dma``, its formal
+       proof, the DMA unit model (which returns B responses of one ID out of
+       order) and the write owner records of ``bsr_cq`` would change with it.
    * - Shared receive WQE pool
      - The per-slot receive WQE window is still in place. The shared pool
        that replaces it has been reviewed (rows P1 to P10 of
@@ -61,17 +67,26 @@ Missed targets and failing tests
    * - Item
      - Reason
    * - Minimum-size frames at 297.6 Mpps into 64 resident QPs, 200G build
-     - ``top_minrate_send`` offers 2,048 Send Only frames one every 1.612
-       cycles after one warm-up Send per QP. 831 were dropped for lack of
-       room (``RX_NO_ROOM``, with ``WAIT_REFUSED`` at 37). ``top_minrate_ack``
-       offers 2,048 ACKs one every 1.73 cycles (they are 62 bytes long) and
-       lost 271. ``top_minrate_mix`` lost 191. These figures were measured
-       before the Read and Atomic engines were merged, and the three tests
-       still fail on the merged tree. ``top_minrate_write`` passes, but its
-       74-byte Write Only frames take two bus beats, so they arrive one every
-       2.0 cycles. The target is missed after two attempts, and the best
-       figure is that of ``top_minrate_write``. The CQE merge that the host
-       write channel needs is not built.
+     - ``top_minrate_ack`` passes. Its 2,048 ACKs arrive one every 1.651
+       cycles and all 64 QPs complete to one send CQ. AW is 52.5% and W 52.4%
+       busy while the frames arrive, and 2,048 CQEs take 1,793 host writes. With
+       one send CQ per QP no CQE writes pair, and ``top_minrate_ack_cqs``
+       drops 833 ACKs for lack of room, because the host write window is full
+       (see above). ``top_minrate_send`` still drops 831 of 2,048 Send Only
+       frames, one every 1.612 cycles. Its first limit is the receive WQE
+       fetch of ``bsr_resp_rx``, which has 16 read tags and reads one WQE per
+       bind, so it serves 16 binds per host read latency. A profile of the
+       run with handshake counters bound into ``bsr_top`` (not kept in the
+       repository) showed the responder's fetch queue without room in 97 to
+       100% of cycles from the first frame on, and 16 receive WQE reads per
+       512 cycles. Behind that limit, the RTL shows that every receive
+       completion waits for all host writes issued before it, including the
+       CQE writes just ahead of it. At most 68 completions can wait (64 in the
+       responder, 4 in the completion engine), which allows about 0.14
+       receive completions a cycle. ``top_minrate_mix``
+       drops 191 frames through its Send third. ``top_minrate_write`` passes
+       with its 74-byte frames one every 2.0 cycles, because they take two bus
+       beats.
    * - ``top_min_frames``: 60-byte Send Only frames at one per cycle
      - Every Send Only needs a placement write and a CQE write, two host
        writes per frame against one AW per cycle. The test offers frames

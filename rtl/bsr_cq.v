@@ -127,7 +127,6 @@ module bsr_cq (
   localparam [1:0] KIND_EQE = 2'd1;
   localparam [1:0] KIND_MSIX = 2'd2;
 
-  localparam [`BSR_PKTLEN_W-1:0] CQE_LEN = `BSR_CQE_BYTES;
   localparam [`BSR_PKTLEN_W-1:0] EQE_LEN = `BSR_EQE_BYTES;
   localparam [`BSR_PKTLEN_W-1:0] MSIX_LEN = 4;
 
@@ -289,6 +288,8 @@ module bsr_cq (
   wire cqe_ready;
   wire [ADDR_W-1:0] cqe_addr;
   wire [DATA_W-1:0] cqe_data;
+  wire [`BSR_PKTLEN_W-1:0] cqe_len;
+  wire cqe_pulse;
   wire [CQN_W-1:0] cqe_cqn;
   wire cqe_event;
   wire [EQN_W-1:0] cqe_eqn;
@@ -320,6 +321,7 @@ module bsr_cq (
       .m_cqe_ready(cqe_ready),
       .m_cqe_addr(cqe_addr),
       .m_cqe_data(cqe_data),
+      .m_cqe_len(cqe_len),
       .m_cqe_cqn(cqe_cqn),
       .m_cqe_event(cqe_event),
       .m_cqe_eqn(cqe_eqn),
@@ -328,7 +330,8 @@ module bsr_cq (
       .m_event_type(ring_ev_type),
       .m_event_source(ring_ev_source),
       .m_event_eqn(ring_ev_eqn),
-      .drop_pulse(stat_cqe_drop)
+      .drop_pulse(stat_cqe_drop),
+      .cqe_pulse(cqe_pulse)
   );
 
   // write issue
@@ -336,6 +339,7 @@ module bsr_cq (
   reg [1:0] wr_kind_reg;
   reg [ADDR_W-1:0] wr_addr_reg;
   reg [DATA_W-1:0] wr_data_reg;
+  reg [`BSR_PKTLEN_W-1:0] wr_length_reg;
   reg [CQN_W-1:0] wr_number_reg;
   reg wr_follow_reg;
   reg [EQN_W-1:0] wr_eqn_reg;
@@ -396,6 +400,7 @@ module bsr_cq (
         wr_kind_reg   <= KIND_CQE;
         wr_addr_reg   <= cqe_addr;
         wr_data_reg   <= cqe_data;
+        wr_length_reg <= cqe_len;
         wr_number_reg <= cqe_cqn;
         wr_follow_reg <= cqe_event;
       end
@@ -406,7 +411,7 @@ module bsr_cq (
 
   assign m_wr_req_valid = wr_valid_reg && !rst;
   assign m_wr_req_addr = wr_addr_reg;
-  assign m_wr_req_len = (wr_kind_reg == KIND_CQE) ? CQE_LEN :
+  assign m_wr_req_len = (wr_kind_reg == KIND_CQE) ? wr_length_reg :
       ((wr_kind_reg == KIND_EQE) ? EQE_LEN : MSIX_LEN);
   assign m_wr_req_src = 1'b0;
   assign m_wr_req_data = wr_data_reg;
@@ -421,7 +426,7 @@ module bsr_cq (
       stat_eqe  <= 1'b0;
       stat_msix <= 1'b0;
     end else begin
-      stat_cqe  <= wr_fire && (wr_kind_reg == KIND_CQE);
+      stat_cqe  <= cqe_pulse;
       stat_eqe  <= wr_fire && (wr_kind_reg == KIND_EQE);
       stat_msix <= wr_fire && (wr_kind_reg == KIND_MSIX);
     end

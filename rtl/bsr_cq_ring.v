@@ -30,13 +30,14 @@ module bsr_cq_ring (
     input  wire [`BSR_CR_W-1:0] s_cr_data,
 
     // CQE writes
-    output wire                   m_cqe_valid,
-    input  wire                   m_cqe_ready,
-    output wire [`BSR_ADDR_W-1:0] m_cqe_addr,
-    output wire [`BSR_DATA_W-1:0] m_cqe_data,
-    output wire [ `BSR_CQN_W-1:0] m_cqe_cqn,
-    output wire                   m_cqe_event,
-    output wire [ `BSR_EQN_W-1:0] m_cqe_eqn,
+    output wire                     m_cqe_valid,
+    input  wire                     m_cqe_ready,
+    output wire [  `BSR_ADDR_W-1:0] m_cqe_addr,
+    output wire [  `BSR_DATA_W-1:0] m_cqe_data,
+    output wire [`BSR_PKTLEN_W-1:0] m_cqe_len,
+    output wire [   `BSR_CQN_W-1:0] m_cqe_cqn,
+    output wire                     m_cqe_event,
+    output wire [   `BSR_EQN_W-1:0] m_cqe_eqn,
 
     // CQ errors for the event queues
     output wire                  m_event_valid,
@@ -45,7 +46,8 @@ module bsr_cq_ring (
     output wire [          23:0] m_event_source,
     output wire [`BSR_EQN_W-1:0] m_event_eqn,
 
-    output reg drop_pulse
+    output reg  drop_pulse,
+    output wire cqe_pulse
 );
 
   localparam ADDR_W = `BSR_ADDR_W;
@@ -53,9 +55,6 @@ module bsr_cq_ring (
   localparam EQN_W = `BSR_EQN_W;
   localparam IDX_W = `BSR_IDX_W;
   localparam CR_W = `BSR_CR_W;
-  localparam DATA_W = `BSR_DATA_W;
-  localparam LANES = DATA_W / 256;
-  localparam LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
   localparam CFG_W = 64 + 5 + EQN_W + 2;
   localparam STATE_W = 2 * IDX_W + 3;
   localparam CQE_FIFO_DEPTH = 8;
@@ -448,11 +447,11 @@ module bsr_cq_ring (
     cqe_3[`BSR_CQE_OWNER] = p3_owner_reg;
   end
 
-  // CQE queue, placed on its lanes on the way out
+  // CQE queue
   wire cqe_push_ready;
+  wire cqe_pop_valid;
+  wire cqe_pop_ready;
   wire [CQE_FIFO_W-1:0] cqe_out;
-  wire [255:0] cqe_entry = cqe_out[CQE_FIFO_W-1-:256];
-  wire [ADDR_W-1:0] cqe_addr = cqe_out[CQN_W+1+EQN_W+:ADDR_W];
 
   bsr_fifo #(
       .WIDTH(CQE_FIFO_W),
@@ -463,27 +462,34 @@ module bsr_cq_ring (
       .s_valid(p3_valid_reg),
       .s_ready(cqe_push_ready),
       .s_data({cqe_3, addr_hi_3, p3_addr_lo_reg, p3_cqn_reg, p3_fire_reg, p3_eqn_reg}),
-      .m_valid(m_cqe_valid),
-      .m_ready(m_cqe_ready),
+      .m_valid(cqe_pop_valid),
+      .m_ready(cqe_pop_ready),
       .m_data(cqe_out),
       .count(cqe_count)
   );
 
-  wire [LANE_W-1:0] lane;
+  assign cqe_pulse = p3_valid_reg;
 
-  generate
-    if (LANES > 1) begin : g_lane
-      assign lane = cqe_addr[5+:LANE_W];
-    end else begin : g_one_lane
-      assign lane = 1'b0;
-    end
-  endgenerate
-
-  assign m_cqe_data  = {{(DATA_W - 256) {1'b0}}, cqe_entry} << (lane * 256);
-  assign m_cqe_addr  = cqe_addr;
-  assign m_cqe_cqn   = cqe_out[1+EQN_W+:CQN_W];
-  assign m_cqe_event = cqe_out[EQN_W];
-  assign m_cqe_eqn   = cqe_out[EQN_W-1:0];
+  // merge consecutive entries of one CQ into one write
+  bsr_cq_merge u_merge (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(cqe_pop_valid),
+      .s_ready(cqe_pop_ready),
+      .s_entry(cqe_out[CQE_FIFO_W-1-:256]),
+      .s_addr(cqe_out[CQN_W+1+EQN_W+:ADDR_W]),
+      .s_cqn(cqe_out[1+EQN_W+:CQN_W]),
+      .s_event(cqe_out[EQN_W]),
+      .s_eqn(cqe_out[EQN_W-1:0]),
+      .m_valid(m_cqe_valid),
+      .m_ready(m_cqe_ready),
+      .m_addr(m_cqe_addr),
+      .m_data(m_cqe_data),
+      .m_len(m_cqe_len),
+      .m_cqn(m_cqe_cqn),
+      .m_event(m_cqe_event),
+      .m_eqn(m_cqe_eqn)
+  );
 
   wire unused_ok = &{1'b0, cqe_push_ready, event_ready, s_tw_entry[255:82], s_tw_entry[79:78],
       s_tw_entry[71:69], cr_flags[7:2], cr_flags[0], p3_cr_reg[`BSR_CR_SLOT], p3_cr_reg[220:204],

@@ -8,7 +8,8 @@ goes through host write client 3 as a single inline beat. It writes one CQE
 per cycle, also when consecutive CQEs go to the same CQ.
 
 The unit is split into ``bsr_cq_in`` (wait queues of the request sources),
-``bsr_cq_ring`` (CQ table and CQE builder), ``bsr_cq_eq`` (EQ table, EQEs and
+``bsr_cq_ring`` (CQ table and CQE builder, with ``bsr_cq_merge`` for
+merged CQE writes), ``bsr_cq_eq`` (EQ table, EQEs and
 MSI-X), ``bsr_cq_flush`` (SQ flush reads and their completions) and
 ``bsr_cq`` (write issue, write errors, events, QP errors and the flush
 hand-off).
@@ -158,6 +159,43 @@ A doorbell sets the consumer index and adds its arm bits. Arming takes effect
 for the next CQE written, whether or not older entries are still unread. A
 table write resets the state of that CQ. A doorbell uses one pipeline slot,
 so software that rings once per entry halves the CQE rate of the engine.
+
+Merged CQE writes
+-----------------
+
+Built CQEs wait in an eight-entry queue, and ``bsr_cq_merge`` turns them into
+host writes. While the merge register is empty, the queue head goes straight
+to the write register of ``bsr_cq``, and a CQE that finds the write register
+free costs no extra cycle. A head that the write register cannot take is
+loaded into the merge register. In each later cycle in which the write
+register is still busy, the merge register takes the next queue head as well,
+as long as all of these hold:
+
+- the head is for the same CQ,
+- its address is the held write's last entry plus 32 bytes, inside the same
+  beat,
+- no CQE in the held write raised a completion event.
+
+A write thus covers beat positions ``j`` to ``j+n-1`` of one inline beat, with
+``j+n`` at most 2 in the 200G build and at most 4 in the 400G build. The test
+is on addresses, not on producer indexes. Ring wrap and a one-entry ring never
+give adjacent addresses, and when a table write moves the ring between two
+CQEs, each entry still goes to the address it was built for. A CQE that raises
+an event ends its write. A write therefore carries at most one event, and its
+EQE waits for that write. The merge register never holds a CQE that the write
+register could take.
+
+Every CQE entered the CQ pipeline only after its write number was done, so a
+merged write never holds a CQE whose data is not yet in host memory. The
+write register takes the write's length (32 bytes per entry) from the merge
+register and records the CQN for the error lookup, and a failed merged write
+puts its CQ in error once. ``stat_cqe`` pulses once per CQE as it enters the
+queue, and ``CQE`` still counts entries.
+
+Pairs form only while the write register is held and consecutive queue entries
+belong to one CQ. CQEs of many CQs in turn, such as one send CQ per QP, are
+written one per write, and the merge then does not relieve the host write
+window (see the known issues).
 
 Events and EQs
 --------------
@@ -311,3 +349,17 @@ that drops its events and enters error. It runs on both builds. The checker
 bound to ``bsr_cq_flush`` asserts that every read holds until taken, covers
 whole WQEs, is at most 512 bytes and stays inside one 4 KB page, and that
 every request it sends has the flush status and holds until taken.
+
+The merge checks of the same testbench run on both builds. At light load
+every CQE is written alone, 6 cycles after its request is taken, as without
+the merge. With the write port held, a write starts at every beat position and
+ends at the beat end (groups of 1 to 4 at 400G), alternating CQs never share a
+write, an event CQE ends its write, ring wrap and an odd first position stay
+inside the ring and the beat, and a failed merged write of two entries puts its
+CQ in error once. The reference splits every CQ write into its entries and
+checks each one for its slot, owner bit, content, order and write wait.
+``cq_merge_200g`` and ``cq_merge_400g`` run the same checks from random
+register values in ``bsr_cq_merge`` and ``bsr_cq_ring``. The checker bound to
+``bsr_cq_merge`` asserts that every write is whole entries inside one beat,
+that no entry joins a write that raised an event or is leaving, and that a
+held write keeps its address.

@@ -42,7 +42,8 @@ module bsr_cq_checker (
 
   a_wr_sizes :
   assert property (@(posedge clk) disable iff (rst) m_wr_req_valid |->
-      (m_wr_req_len == `BSR_CQE_BYTES && m_wr_req_addr[4:0] == 5'd0) ||
+      (m_wr_req_len >= `BSR_CQE_BYTES && m_wr_req_len % `BSR_CQE_BYTES == 0 &&
+       m_wr_req_addr[4:0] == 5'd0) ||
       (m_wr_req_len == `BSR_EQE_BYTES && m_wr_req_addr[3:0] == 4'd0) ||
       (m_wr_req_len == 13'd4 && m_wr_req_addr[1:0] == 2'd0));
 
@@ -56,12 +57,12 @@ module bsr_cq_checker (
       m_qperr_qpn
   ));
 
-  // one statistics pulse per write
+  // one statistics pulse per EQE or MSI-X write
   a_stat_one :
-  assert property (@(posedge clk) disable iff (rst) $onehot0({stat_cqe, stat_eqe, stat_msix}));
+  assert property (@(posedge clk) disable iff (rst) $onehot0({stat_eqe, stat_msix}));
 
   a_stat_follows_write :
-  assert property (@(posedge clk) disable iff (rst) (stat_cqe || stat_eqe || stat_msix) |-> $past(
+  assert property (@(posedge clk) disable iff (rst) (stat_eqe || stat_msix) |-> $past(
       m_wr_req_valid && m_wr_req_ready
   ));
 

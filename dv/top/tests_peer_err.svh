@@ -687,7 +687,9 @@
     localparam int unsigned NQP = 64;
     localparam int unsigned QPN_BASE = 16'h0400;
     localparam int unsigned PEER_QPN_BASE = 16'h0800;
+    localparam int unsigned CQN_BASE = 16;
     int unsigned per_qp = 32;
+    bit cq_per_qp = $test$plusargs("cq_per_qp");
     string kind = "send";
     string kinds[NQP];
     bit [23:0] epsn[NQP];
@@ -705,6 +707,8 @@
     void'($value$plusargs("per_qp=%d", per_qp));
     void'($value$plusargs("frame_kind=%s", kind));
     setup(13);
+    // The send CQ takes one CQE per ACK and is polled only after the burst
+    u_dut.u_host.add_cq(SEND_CQN, 12);
     u_dut.u_host.reg_write(`BSR_REG_REC_CAP, 128);
     for (int q = 0; q < NQP; q++) begin
       qp_cfg_t cfg;
@@ -717,6 +721,11 @@
       cfg.ack_timeout = 24;
       cfg.sq_psn = $urandom;
       cfg.rq_psn = $urandom;
+      // Each QP may complete its sends to a CQ of its own
+      if (cq_per_qp) begin
+        u_dut.u_host.add_cq(CQN_BASE + q, 6);
+        cfg.send_cqn = CQN_BASE + q;
+      end
       epsn[q] = cfg.rq_psn;
       sq_first[q] = cfg.sq_psn;
       u_dut.u_host.create_qp(cfg);
@@ -805,9 +814,25 @@
     last_cycle = cycle;
     note($sformatf("frames offered in %0d cycles: %0.3f cycles a frame, %0.1f Mpps", last_cycle - first_cycle,
                    real'(last_cycle - first_cycle) / frames, frames * 480.0 / (last_cycle - first_cycle)));
+    note($sformatf("while frames arrive: AW %0.1f%%, W %0.1f%% busy",
+                   100.0 * (aw_beats - aw_at_start) / (last_cycle - first_cycle),
+                   100.0 * (w_beats - w_at_start) / (last_cycle - first_cycle)));
 
     // Completions, then the host write channels over the whole burst
-    expect_completions("completions", 3000);
+    if (cq_per_qp) begin
+      int unsigned waited = 0;
+      while (model.pending_cqes() != 0 && waited < 40000 && errors == 0) begin
+        repeat (32) @(posedge clk);
+        waited += 32;
+        for (int q = 0; q < NQP; q++) poll(CQN_BASE + q);
+      end
+      if (model.pending_cqes() != 0) fail($sformatf("%0d completions missing", model.pending_cqes()));
+      repeat (3000) @(posedge clk);
+      for (int q = 0; q < NQP; q++) poll(CQN_BASE + q);
+      note($sformatf("completions on %0d CQs: %0d", NQP, completions));
+    end else begin
+      expect_completions("completions", 3000);
+    end
     window_open = 0;
     note($sformatf("AW handshakes %0d, W beats %0d over %0d cycles: AW %0.1f%%, W %0.1f%% busy",
                    aw_beats - aw_at_start, w_beats - w_at_start, window_cycles,

@@ -212,7 +212,9 @@ module tb_bsr_cq;
   // pending completion requests by CQ, and expected events by EQ
   cr_t pending[NUM_CQ_USED][$];
   logic [31:0] expected_events[NUM_EQ_USED][$];
-  logic [15:0] last_cqe_seq[NUM_CQ_USED];
+  logic [15:0] event_cqe_seq[NUM_CQ_USED];
+  bit cq_arm_any[NUM_CQ_USED];
+  bit cq_arm_sol[NUM_CQ_USED];
   logic [15:0] last_eqe_seq[NUM_EQ_USED];
   int msix_expected[$];
   int msix_seen = 0;
@@ -385,7 +387,7 @@ module tb_bsr_cq;
           errors++;
         end
         for (int i = 0; i < err_addr.size(); i++) begin
-          if (err_addr[i] == m_wr_req_addr) begin
+          if (err_addr[i] >= m_wr_req_addr && err_addr[i] < m_wr_req_addr + 64'(m_wr_req_len)) begin
             err_seq[int'(next)] = 1'b1;
             err_addr.delete(i);
             break;
@@ -465,6 +467,7 @@ module tb_bsr_cq;
 
   `include "tb_bsr_cq_flush.svh"
   `include "tb_bsr_cq_setup.svh"
+  `include "tb_bsr_cq_merge.svh"
 
   initial begin
     longint start;
@@ -548,6 +551,7 @@ module tb_bsr_cq;
       end
     end
     wait_quiet(100000);
+    merge_checks();
 
     $display("cq: full CQ drops, errs and raises an event");
     wr_ready_pct = 100;

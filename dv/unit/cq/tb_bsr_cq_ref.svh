@@ -1,62 +1,98 @@
 // Completion engine reference
 
+  // CQ arming as the doorbells are taken
+  always @(posedge clk) begin
+    if (!rst && s_db_valid && s_db_ready && s_db_data[`BSR_DB_KIND] == `BSR_DB_CQ) begin
+      int c;
+      logic [1:0] arm;
+      c = int'(s_db_data[`BSR_DB_TARGET]);
+      arm = s_db_data[`BSR_DB_ARM];
+      if (c < NUM_CQ_USED && arm[0]) cq_arm_any[c] = 1'b1;
+      if (c < NUM_CQ_USED && arm[1]) cq_arm_sol[c] = 1'b1;
+    end
+  end
+
   // one write against the reference rings
   task automatic check_write(logic [63:0] addr, int len, logic [DATA_W-1:0] beat, logic [15:0] seq);
     if (addr >= CQ_AREA && addr < EQ_AREA) begin
       int c;
-      int p;
-      logic [255:0] got;
-      bit found;
       c = int'((addr - CQ_AREA) >> 16);
-      got = take_bytes(beat, addr, 32);
-      found = 1'b0;
-      p = cq_prod[c];
-      if (len != 32 || addr != cq_base[c] + 64'((p % (1 << cq_log[c])) * 32)) begin
-        $display("ERROR: CQ %0d entry %0d written at %h length %0d", c, p, addr, len);
+      if (len < 32 || len % 32 != 0 || int'(addr % KEEP_W) + len > KEEP_W) begin
+        $display("ERROR: CQ %0d write at %h of length %0d", c, addr, len);
         errors++;
       end
-      // the entry is the oldest pending request of its source and QP
-      for (int i = 0; i < pending[c].size(); i++) begin
-        if (pending[c][i].wr_id == got[63:0]) begin
-          cr_t cr;
-          cr = pending[c][i];
-          for (int j = 0; j < i; j++) begin
-            if (pending[c][j].source == cr.source && pending[c][j].qpn == cr.qpn) begin
-              $display("ERROR: CQ %0d QP %0d written out of order", c, cr.qpn);
-              errors++;
-            end
-          end
-          if (got != cqe_bytes(cr, !p[cq_log[c]])) begin
-            $display("ERROR: CQ %0d entry %0d is %h, expected %h", c, p, got, cqe_bytes(
-                     cr, !p[cq_log[c]]));
+      for (int k = 0; k < len / 32; k++) check_cqe(c, addr + 64'(32 * k), beat, seq);
+    end else begin
+      check_other_write(addr, len, beat, seq);
+    end
+  endtask
+
+  // one CQE of a CQ write, which may hold several consecutive entries
+  task automatic check_cqe(int c, logic [63:0] addr, logic [DATA_W-1:0] beat, logic [15:0] seq);
+    int p;
+    logic [255:0] got;
+    logic [7:0] flags;
+    bit found;
+    got = take_bytes(beat, addr, 32);
+    found = 1'b0;
+    p = cq_prod[c];
+    if (addr != cq_base[c] + 64'((p % (1 << cq_log[c])) * 32)) begin
+      $display("ERROR: CQ %0d entry %0d written at %h", c, p, addr);
+      errors++;
+    end
+    // the entry is the oldest pending request of its source and QP
+    for (int i = 0; i < pending[c].size(); i++) begin
+      if (pending[c][i].wr_id == got[63:0]) begin
+        cr_t cr;
+        cr = pending[c][i];
+        for (int j = 0; j < i; j++) begin
+          if (pending[c][j].source == cr.source && pending[c][j].qpn == cr.qpn) begin
+            $display("ERROR: CQ %0d QP %0d written out of order", c, cr.qpn);
             errors++;
           end
-          if (cr.wait_en && !after16(s_wr_done_seq, cr.wait_seq)) begin
-            $display("ERROR: CQ %0d entry %0d written ahead of write %h completed", c, p, cr.wait_seq);
-            errors++;
-          end
-          pending[c].delete(i);
-          found = 1'b1;
-          break;
         end
+        if (got != cqe_bytes(cr, !p[cq_log[c]])) begin
+          $display("ERROR: CQ %0d entry %0d is %h, expected %h", c, p, got, cqe_bytes(
+                   cr, !p[cq_log[c]]));
+          errors++;
+        end
+        if (cr.wait_en && !after16(s_wr_done_seq, cr.wait_seq)) begin
+          $display("ERROR: CQ %0d entry %0d written ahead of write %h completed", c, p, cr.wait_seq);
+          errors++;
+        end
+        pending[c].delete(i);
+        found = 1'b1;
+        break;
       end
-      if (!found) begin
-        $display("ERROR: CQ %0d entry %0d holds unknown wr_id %h", c, p, got[63:0]);
-        errors++;
-      end
-      if (cq_err[c]) begin
-        $display("ERROR: CQ %0d written while in error", c);
-        errors++;
-      end
-      cq_prod[c]++;
-      cq_written[c]++;
-      last_cqe_seq[c] = seq;
-      cqe_total++;
-      // software returns entries a quarter ring at a time
-      if (cq_auto_consume[c] && (cq_prod[c] % (1 << (cq_log[c] - 2))) == 0) begin
-        db_q.push_back(doorbell(0, c, cq_prod[c], 2'b00));
-      end
-    end else if (addr >= EQ_AREA && addr < MSIX_AREA) begin
+    end
+    if (!found) begin
+      $display("ERROR: CQ %0d entry %0d holds unknown wr_id %h", c, p, got[63:0]);
+      errors++;
+    end
+    if (cq_err[c]) begin
+      $display("ERROR: CQ %0d written while in error", c);
+      errors++;
+    end
+    // the CQE that fires the event is the one its EQE must follow
+    flags = got[`BSR_CQE_FLAGS];
+    if (found && cq_eq_en[c] && (cq_arm_any[c] || (cq_arm_sol[c] && flags[`BSR_CQE_FLAG_SOLICITED]))) begin
+      event_cqe_seq[c] = seq;
+      cq_arm_any[c] = 1'b0;
+      cq_arm_sol[c] = 1'b0;
+    end
+    cq_prod[c]++;
+    cq_written[c]++;
+    cqe_total++;
+    // software returns entries a quarter ring at a time
+    if (cq_auto_consume[c] && (cq_prod[c] % (1 << (cq_log[c] < 2 ? 0 : cq_log[c] - 2))) == 0) begin
+      db_q.push_back(doorbell(0, c, cq_prod[c], 2'b00));
+    end
+  endtask
+
+  // EQE and MSI-X writes
+  task automatic check_other_write(logic [63:0] addr, int len, logic [DATA_W-1:0] beat,
+                                   logic [15:0] seq);
+    if (addr >= EQ_AREA && addr < MSIX_AREA) begin
       int e;
       int p;
       logic [127:0] got;
@@ -83,7 +119,7 @@
           errors++;
         end
         // a completion event follows its CQE's write
-        if (ev[31:24] == 8'd0 && !after16(s_wr_done_seq, last_cqe_seq[ev[11:0]])) begin
+        if (ev[31:24] == 8'd0 && !after16(s_wr_done_seq, event_cqe_seq[ev[11:0]])) begin
           $display("ERROR: EQE for CQ %0d written ahead of its CQE completed", ev[11:0]);
           errors++;
         end
