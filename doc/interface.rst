@@ -1390,7 +1390,9 @@ following outcome.
      - The ACK or NAK that covers the request becomes a NAK with remote
        operation error, so the requester completes the WQE with status 11
        and moves to ERR. At the responder, the receive WQE bound to the
-       message completes with status 2 and the QP moves to ERR.
+       message completes with status 2 and the QP moves to ERR. An RDMA
+       Write without Immediate has no receive WQE, and its QP moves to ERR
+       all the same.
    * - Responder Read data or Atomic read
      - As in the table of responder Read and Atomic errors.
    * - Response-ring entry write of a Read
@@ -1404,8 +1406,8 @@ following outcome.
        EQ 0. When EQ 0 itself failed, the event is dropped.
    * - Flush WQE read
      - Each WQE whose data returned with the error completes with status 5
-       in its place in the order, with ``WR_ID``, ``BYTE_LEN`` and
-       ``OPCODE`` zero.
+       in its place in the order, with ``WR_ID`` and ``BYTE_LEN`` zero.
+       ``OPCODE`` is zero for an SQ WQE and 128 for a receive WQE.
    * - Context fill
      - The QP moves to ERR and an EQE of type 5 is written to EQ 0.
    * - Context writeback
@@ -1440,20 +1442,30 @@ of its WQEs still completes, as follows.
      - A CQE with status 5 (flushed), signaled or not, in posting order.
    * - SQ WQEs posted by doorbells while the QP is in ERR
      - A CQE with status 5, in posting order, after all of the above.
+   * - The receive WQE bound to a message in progress, from the RQ or an
+       SRQ
+     - A CQE with status 5 and ``OPCODE`` 128 on the receive CQ, ahead of
+       every other receive flush CQE of the QP. A WQE that a responder fault
+       has already completed gets no second CQE.
    * - Receive WQEs of the RQ not yet consumed, and those posted while the
        QP is in ERR
      - A CQE with status 5 and ``OPCODE`` 128 on the receive CQ, in posting
-       order.
-   * - Receive WQEs of an SRQ
+       order, after every receive CQE written before the error.
+   * - Receive WQEs of an SRQ not bound to the QP
      - None. The SRQ is left alone, and an EQE of type 3 (SRQ last WQE
        reached, source QPN) is written to EQ 0 once no receive of the QP
-       holds an SRQ WQE.
+       holds an SRQ WQE, that is after the CQE of the bound WQE if there is
+       one.
 
 A flush CQE carries ``WR_ID``, ``WQE_IDX`` and ``QPN`` as a normal
 completion of the same WQE would. For an SQ WQE, ``OPCODE`` follows the
-WQE's opcode and ``BYTE_LEN`` is the WQE's ``LEN``. ``IMM`` and ``FLAGS``
-are zero. Firmware may rely on the CQE order only within one queue. SQ and
-RQ flush CQEs of one QP may interleave when both go to the same CQ.
+WQE's opcode and ``BYTE_LEN`` is the WQE's ``LEN``. For a receive WQE,
+``BYTE_LEN`` is zero, because no data was received. ``IMM`` and ``FLAGS``
+are zero. An RQ doorbell of a QP in ERR flushes the WQEs it posts. The
+receive flush of the WQEs posted before the error, and the SRQ event, happen
+once, at the first move to ERR after the context was written. Firmware may
+rely on the CQE order only within one queue. SQ and RQ flush CQEs of one QP
+may interleave when both go to the same CQ.
 
 Responder faults
 ~~~~~~~~~~~~~~~~
@@ -1483,7 +1495,11 @@ to the message if there is one, and moves the responder QP to ERR.
      - ERR
    * - Receive WQE read or placement write fails
      - remote operation (11)
-     - 2
+     - 2, none for an RDMA Write without Immediate
+     - ERR
+   * - RDMA Write whose length differs from its RETH DMA length
+     - invalid request (9)
+     - 9 if a Write with Immediate has bound a WQE
      - ERR
    * - Write, Read or Atomic key, PD, bounds or right
      - remote access (10)

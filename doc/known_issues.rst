@@ -24,16 +24,12 @@ Features not built
        packets of the old QP, so the recreate rule of the interface document
        is not met yet (``top_flush_fw_error``, ``top_err_fw_recreate_200g``
        and ``_400g``).
-   * - RQ flush and the SRQ last-WQE event
-     - Receive WQEs of a QP in ERR get no flush CQE, and a QP on an SRQ
-       raises no EQE of type 3. ``bsr_resp_rx`` owns the RQ indexes and the
-       SRQ flag and has no flush path, and no unit tells it that a QP entered
-       ERR (``top_flush_fw_error``, ``top_flush_srq_last``).
-   * - Responder placement error of an RDMA Write without immediate
-     - The error NAK is sent, but no receive completion covers the write, so
-       the responder QP is not moved to ERR. The branch of
-       ``bsr_resp_rx_exec`` for a Write whose length does not match also
-       leaves the completion status at success.
+   * - Start of the RQ flush
+     - The receive flush and the SRQ last-WQE event are built from the
+       ``BSR_LK_RQ_FLUSH`` item on, and the unit tests ``resp_rqflush*`` and
+       ``cq_*`` pass. The context cache does not send that item yet, so a QP
+       in ERR still gets no receive flush at the top level
+       (``top_flush_fw_error``, ``top_flush_srq_last``, ``top_rqflush_*``).
    * - Merged CQE writes
      - CQEs are written one per host write. Merging two 32-byte CQEs of one
        CQ into one beat, which the minimum-frame target needs, is not built,
@@ -103,13 +99,18 @@ Missed targets and failing tests
        its grant. The test's 95% floor at this setting contradicts the
        specification, and the test must change. The lower rates of the test
        were not measured.
+   * - ``top_rqflush_fw_error``, ``top_rqflush_post_in_error``,
+       ``top_rqflush_mid_send`` and ``top_rqflush_srq_event``
+     - They need the ``BSR_LK_RQ_FLUSH`` item of the context cache, which is
+       not sent yet. Without it no receive flush CQE and no SRQ event is
+       written, and each test fails on its missing completions.
    * - ``top_flush_fw_error``, ``top_flush_srq_last``,
        ``top_err_fw_recreate_200g`` and ``_400g``
-     - They need the flush after a firmware ``ERROR``, the RQ flush and the
-       SRQ last-WQE event, which are not built. ``top_flush_fw_error`` also
-       expects ``QP_ERR`` to count the command, which the interface document
-       does not, and ``RX_DROP_QP`` to count a Send that arrives in ERR, which
-       the document leaves open.
+     - They need the flush after a firmware ``ERROR``, which is not built,
+       and the ``BSR_LK_RQ_FLUSH`` item of the context cache.
+       ``top_flush_fw_error`` also expects ``QP_ERR`` to count the command,
+       which the interface document does not, and ``RX_DROP_QP`` to count a
+       Send that arrives in ERR, which the document leaves open.
    * - ``top_b2b_mix_200g``, ``_400g``, ``_s2_200g`` and ``_s3_400g``
      - None has been run to its end on the merged tree. A partial run of
        ``top_b2b_mix_200g`` before the last fixes showed one requester
@@ -202,14 +203,40 @@ Weaknesses
        retired or passed before the rewind costs three cycles, which at the
        64-record cap can exceed the 150 cycles of the resend budget.
    * - Placement errors held by the completion engine
-     - Four placement errors can wait for their receive completion at once.
-       A fifth that arrives while four wait is lost, and its receive
-       completes successfully.
+     - Eight slots can have failed placement writes waiting at once. A ninth
+       slot's error waits in ``bsr_dma``, which holds the done number of
+       every host write behind it. If the requests that cover all eight
+       waiting errors also wait for a write after the held one, nothing moves
+       again. A second error of a slot is merged, so the slot's requests
+       that cover writes between its first and its last failed write are all
+       marked failed, also those whose own writes succeeded.
+   * - Placement error in a message that never ends
+     - A failed write in a Send or Write whose last packet never arrives is
+       covered by no request. The QP is not moved to ERR by it, and the
+       entry stays until a fill or a receive flush of the slot.
+   * - Placement check of an RDMA Write without immediate
+     - Each such Write with data ends with a completion request of its own,
+       so a stream of small Writes takes the completion queue as a stream of
+       Sends does. Not measured.
+   * - SRQ last-WQE event ahead of the last flush CQE
+     - The event waits until the flush request of the bound WQE has left the
+       wait queue, not until its CQE is written. EQEs take the write register
+       ahead of CQEs, so the EQE can reach host memory a few cycles before
+       that CQE.
+   * - Pin of a coalesced ACK in ERR
+     - In ``resp_rqflush_srq``, a Send First without AckReq followed by the
+       move to ERR left one of six pins unreturned, which points at the ACK
+       snapshot that ``bsr_resp_rd`` holds for a QP that answers nothing
+       more. The test sets AckReq to avoid it. Not analysed further.
    * - One flush read at a time
-     - The flush engine reads at most eight WQEs per host read latency and
-       takes one range at a time, so one QP with a long SQ delays the flush
-       CQEs of other QPs. When the four-entry range queue of ``bsr_req_tx``
-       is full, its item pipeline stalls for every QP until a range is taken.
+     - Each flush engine reads at most eight WQEs per host read latency and
+       takes one range at a time, so one QP with a long SQ or RQ delays the
+       flush CQEs of other QPs. The two engines share one read client, and
+       the SQ engine wins when both ask. When the four-entry range queue of
+       ``bsr_req_tx`` is full, its item pipeline stalls for every QP until a
+       range is taken. Four receive ranges can wait for the RQ engine. A
+       fifth waits at the head of the responder's requests, and so do the
+       receive completions of every QP behind it.
    * - Pacing calendar size
      - At most 4,096 QPs wait in the pacing calendar at a time. A paced
        session end that finds it full returns the QP to the ready FIFO at

@@ -49,9 +49,10 @@ module bsr_cq (
     input  wire [`BSR_FR_W-1:0] s_range_data,
 
     // placement write errors of the responder, by slot
-    input wire                   s_perr_valid,
-    input wire [`BSR_SLOT_W-1:0] s_perr_slot,
-    input wire [`BSR_WSEQ_W-1:0] s_perr_seq,
+    input  wire                   s_perr_valid,
+    output wire                   s_perr_ready,
+    input  wire [`BSR_SLOT_W-1:0] s_perr_slot,
+    input  wire [`BSR_WSEQ_W-1:0] s_perr_seq,
 
     // context fills, watched for slot reuse
     input wire                   s_fill_valid,
@@ -65,7 +66,7 @@ module bsr_cq (
     input  wire                   m_pin_ready,
     output wire [`BSR_SLOT_W-1:0] m_pin_slot,
 
-    // flush WQE reads, host read client 7
+    // SQ and RQ flush WQE reads, host read client 7
     output wire                     m_rd_req_valid,
     input  wire                     m_rd_req_ready,
     output wire [  `BSR_ADDR_W-1:0] m_rd_req_addr,
@@ -165,23 +166,28 @@ module bsr_cq (
   wire in_valid;
   wire in_ready;
   wire [`BSR_CR_W-1:0] in_data;
-  wire [3:0] in_source;
-  wire [3:0] in_empty;
+  wire [4:0] in_source;
+  wire [4:0] in_empty;
   wire flush_cr_valid;
   wire flush_cr_ready;
   wire [`BSR_CR_W-1:0] flush_cr_data;
-  wire [3:0] cr_ready_all;
+  wire rflush_cr_valid;
+  wire rflush_cr_ready;
+  wire [`BSR_CR_W-1:0] rflush_cr_data;
+  wire [4:0] cr_ready_all;
+  wire range_room;
 
   bsr_cq_in #(
-      .SOURCES(4),
+      .SOURCES(5),
       .DEPTH  (4)
   ) u_in (
       .clk(clk),
       .rst(rst),
-      .s_cr_valid({flush_cr_valid, s_cr_valid}),
+      .s_cr_valid({rflush_cr_valid, flush_cr_valid, s_cr_valid}),
       .s_cr_ready(cr_ready_all),
-      .s_cr_data({flush_cr_data, s_cr_data}),
+      .s_cr_data({rflush_cr_data, flush_cr_data, s_cr_data}),
       .s_wr_done_seq(done_seq_reg),
+      .range_ready(range_room),
       .m_cr_valid(in_valid),
       .m_cr_ready(in_ready),
       .m_cr_data(in_data),
@@ -191,34 +197,54 @@ module bsr_cq (
 
   assign s_cr_ready = cr_ready_all[2:0];
   assign flush_cr_ready = cr_ready_all[3];
+  assign rflush_cr_ready = cr_ready_all[4];
 
-  // placement errors waiting for the receive completion that covers them
-  localparam PERR_N = 4;
+  // Placement errors wait here for the receive requests that cover them. One entry per slot
+  // holds the first and the last failed write number, and ready is low while no entry is free,
+  // so an error is held back rather than lost.
+  localparam PERR_N = 8;
+  localparam SEQ_W = `BSR_WSEQ_W;
+  localparam SLOT_W = `BSR_SLOT_W;
 
   reg [PERR_N-1:0] perr_valid_reg;
-  reg [`BSR_SLOT_W*PERR_N-1:0] perr_slot_reg;
-  reg [`BSR_WSEQ_W*PERR_N-1:0] perr_seq_reg;
+  reg [SLOT_W*PERR_N-1:0] perr_slot_reg;
+  reg [SEQ_W*PERR_N-1:0] perr_first_reg;
+  reg [SEQ_W*PERR_N-1:0] perr_last_reg;
   reg [PERR_N-1:0] perr_hit;
+  reg [PERR_N-1:0] perr_done;
+  reg [PERR_N-1:0] perr_same;
   reg [PERR_N-1:0] perr_free;
-  reg [`BSR_WSEQ_W-1:0] perr_gap;
+  reg [PERR_N-1:0] perr_later;
+  reg [SEQ_W-1:0] perr_gap;
+  reg [SEQ_W-1:0] perr_tail_gap;
+  reg [SEQ_W-1:0] perr_new_gap;
   integer e;
 
   wire in_responder = in_source[1];
-  wire [`BSR_SLOT_W-1:0] in_slot = in_data[`BSR_CR_SLOT];
+  wire [SLOT_W-1:0] in_slot = in_data[`BSR_CR_SLOT];
   wire [`BSR_WIRE_QPN_W-1:0] in_wire_qpn = in_data[`BSR_CR_QPN];
   wire [7:0] in_flags = in_data[`BSR_CR_FLAGS];
+  wire [SEQ_W-1:0] in_seq = in_data[`BSR_CR_WAIT_SEQ];
+  wire in_range = in_responder && in_flags[`BSR_CR_FLAG_RANGE];
 
+  // A request of the slot at or after the first failed write is marked. It frees the entry
+  // when it also covers the last one, or else moves the first past its own number.
   always @(*) begin
-    perr_hit  = {PERR_N{1'b0}};
+    perr_hit = {PERR_N{1'b0}};
+    perr_done = {PERR_N{1'b0}};
     perr_free = {PERR_N{1'b0}};
-    perr_gap  = {`BSR_WSEQ_W{1'b0}};
+    perr_gap = {SEQ_W{1'b0}};
+    perr_tail_gap = {SEQ_W{1'b0}};
     for (e = 0; e < PERR_N; e = e + 1) begin
-      perr_gap = in_data[`BSR_CR_WAIT_SEQ] - perr_seq_reg[e*`BSR_WSEQ_W+:`BSR_WSEQ_W];
+      perr_gap = in_seq - perr_first_reg[e*SEQ_W+:SEQ_W];
+      perr_tail_gap = in_seq - perr_last_reg[e*SEQ_W+:SEQ_W];
       if (perr_valid_reg[e] && in_responder && in_data[`BSR_CR_WAIT_EN] &&
-          perr_slot_reg[e*`BSR_SLOT_W+:`BSR_SLOT_W] == in_slot && !perr_gap[`BSR_WSEQ_W-1] &&
-          perr_hit == {PERR_N{1'b0}}) begin
-        perr_hit[e] = 1'b1;
+          perr_slot_reg[e*SLOT_W+:SLOT_W] == in_slot && !perr_gap[SEQ_W-1]) begin
+        perr_hit[e]  = 1'b1;
+        perr_done[e] = !perr_tail_gap[SEQ_W-1];
       end
+      perr_new_gap  = s_perr_seq - perr_last_reg[e*SEQ_W+:SEQ_W];
+      perr_later[e] = !perr_new_gap[SEQ_W-1];
     end
     for (e = PERR_N - 1; e >= 0; e = e - 1) begin
       if (!perr_valid_reg[e]) begin
@@ -242,41 +268,59 @@ module bsr_cq (
     end
   end
 
-  wire resp_error = in_responder && cr_data[`BSR_CR_STATUS] != `BSR_ST_SUCCESS;
+  // receive flush ranges go to the RQ flush engine in the order of the responder's requests
+  wire resp_error = in_responder && !in_range && cr_data[`BSR_CR_STATUS] != `BSR_ST_SUCCESS;
   wire qerr_room;
   wire in_go = !resp_error || qerr_room;
-  wire cr_valid = in_valid && in_go && !(in_responder && no_cqe);
+  wire cr_valid = in_valid && !in_range && in_go && !(in_responder && no_cqe);
   wire cr_ready;
   wire in_take = in_valid && in_ready;
   wire resp_error_push = in_take && resp_error;
+  wire range_take = in_take && in_range;
 
-  assign in_ready = in_go && (cr_ready || (in_responder && no_cqe));
+  assign in_ready = in_range ? range_room : in_go && (cr_ready || (in_responder && no_cqe));
 
-  // A fill of the slot ends an entry that no completion took, such as the
-  // error of an RDMA Write without immediate, so the next QP in the slot
-  // does not inherit it.
-  reg [PERR_N-1:0] perr_refill;
+  // A fill of the slot or its flush ends an entry that no request took, so the next QP in the
+  // slot does not inherit it.
+  // An error of a slot whose entry ends in the same cycle takes a new entry.
+  reg [PERR_N-1:0] perr_end;
+  wire perr_take = s_perr_valid && s_perr_ready;
+  wire perr_merge = |perr_same;
 
   always @(*) begin
     for (e = 0; e < PERR_N; e = e + 1) begin
-      perr_refill[e] = s_fill_valid && perr_slot_reg[e*`BSR_SLOT_W+:`BSR_SLOT_W] == s_fill_slot;
+      perr_end[e] = (s_fill_valid && perr_slot_reg[e*SLOT_W+:SLOT_W] == s_fill_slot) ||
+          (range_take && perr_slot_reg[e*SLOT_W+:SLOT_W] == in_slot) ||
+          (in_take && perr_done[e]);
+      perr_same[e] = perr_valid_reg[e] && !perr_end[e] &&
+          perr_slot_reg[e*SLOT_W+:SLOT_W] == s_perr_slot;
     end
   end
+
+  assign s_perr_ready = !rst && perr_free != {PERR_N{1'b0}};
 
   always @(posedge clk) begin
     if (rst) begin
       perr_valid_reg <= {PERR_N{1'b0}};
     end else begin
-      perr_valid_reg <= (perr_valid_reg & ~(in_take ? perr_hit : {PERR_N{1'b0}}) & ~perr_refill) |
-          (s_perr_valid ? perr_free : {PERR_N{1'b0}});
+      perr_valid_reg <= (perr_valid_reg & ~perr_end) |
+          ((perr_take && !perr_merge) ? perr_free : {PERR_N{1'b0}});
     end
   end
 
   always @(posedge clk) begin
     for (e = 0; e < PERR_N; e = e + 1) begin
-      if (s_perr_valid && perr_free[e]) begin
-        perr_slot_reg[e*`BSR_SLOT_W+:`BSR_SLOT_W] <= s_perr_slot;
-        perr_seq_reg[e*`BSR_WSEQ_W+:`BSR_WSEQ_W]  <= s_perr_seq;
+      if (perr_take && !perr_merge && perr_free[e]) begin
+        perr_slot_reg[e*SLOT_W+:SLOT_W] <= s_perr_slot;
+        perr_first_reg[e*SEQ_W+:SEQ_W]  <= s_perr_seq;
+        perr_last_reg[e*SEQ_W+:SEQ_W]   <= s_perr_seq;
+      end else begin
+        if (in_take && perr_hit[e]) begin
+          perr_first_reg[e*SEQ_W+:SEQ_W] <= in_seq + 1'b1;
+        end
+        if (perr_take && perr_same[e] && perr_later[e]) begin
+          perr_last_reg[e*SEQ_W+:SEQ_W] <= s_perr_seq;
+        end
       end
     end
   end
@@ -527,8 +571,12 @@ module bsr_cq (
   reg qperr_event_reg;
   reg qperr_cmd_reg;
   reg [QPN_W-1:0] qperr_qpn_reg;
+  wire srq_event_valid;
+  wire [QPN_W-1:0] srq_event_qpn;
   wire misc_qperr = !misc_eq_err && qperr_event_reg;
   wire misc_ext = !misc_eq_err && !qperr_event_reg && s_event_valid;
+  wire misc_srq = !misc_eq_err && !qperr_event_reg && !s_event_valid && srq_event_valid;
+  wire srq_event_ready = misc_srq && misc_ready;
 
   assign qerr_take = !rst && !qperr_event_reg && !qperr_cmd_reg && qerr_valid;
   assign m_qperr_valid = qperr_cmd_reg && !rst;
@@ -568,6 +616,9 @@ module bsr_cq (
     end else if (qperr_event_reg) begin
       misc_type   = `BSR_EQE_QP_FATAL;
       misc_source = {{(24 - QPN_W) {1'b0}}, qperr_qpn_reg};
+    end else if (!s_event_valid && srq_event_valid) begin
+      misc_type   = `BSR_EQE_SRQ_LAST_WQE;
+      misc_source = {{(24 - QPN_W) {1'b0}}, srq_event_qpn};
     end else begin
       misc_type   = s_event_type;
       misc_source = s_event_source;
@@ -599,7 +650,7 @@ module bsr_cq (
       .s_ring_type(ring_ev_type),
       .s_ring_source(ring_ev_source),
       .s_ring_eqn(ring_ev_eqn),
-      .s_misc_valid(misc_eq_err || qperr_event_reg || s_event_valid),
+      .s_misc_valid(misc_eq_err || qperr_event_reg || s_event_valid || srq_event_valid),
       .s_misc_ready(misc_ready),
       .s_misc_type(misc_type),
       .s_misc_source(misc_source),
@@ -655,25 +706,151 @@ module bsr_cq (
   assign m_local_data[`BSR_LI_QPN] = local_qpn_reg;
   assign m_local_data[`BSR_LI_BODY] = {{(`BSR_LI_BODY_W - `BSR_IDX_W) {1'b0}}, local_index_reg};
 
-  // flush WQE reads and their completions
-  bsr_cq_flush u_flush (
+  // The two flush engines share read client 7, and the tag routes the data back. A request
+  // that waits keeps the port until it is taken.
+  localparam [7:0] TAG_SQ = 8'd0;
+  localparam [7:0] TAG_RQ = 8'd1;
+
+  wire sq_rd_valid;
+  wire sq_rd_ready;
+  wire [ADDR_W-1:0] sq_rd_addr;
+  wire [`BSR_PKTLEN_W-1:0] sq_rd_len;
+  wire [7:0] sq_rd_tag;
+  wire rq_rd_valid;
+  wire rq_rd_ready;
+  wire [ADDR_W-1:0] rq_rd_addr;
+  wire [`BSR_PKTLEN_W-1:0] rq_rd_len;
+  wire [7:0] rq_rd_tag;
+  reg rd_hold_reg;
+  reg rd_hold_rq_reg;
+  wire rd_pick_rq = rd_hold_reg ? rd_hold_rq_reg : (!sq_rd_valid && rq_rd_valid);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rd_hold_reg <= 1'b0;
+    end else begin
+      rd_hold_reg <= m_rd_req_valid && !m_rd_req_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    rd_hold_rq_reg <= rd_pick_rq;
+  end
+
+  assign m_rd_req_valid = rd_pick_rq ? rq_rd_valid : sq_rd_valid;
+  assign m_rd_req_addr = rd_pick_rq ? rq_rd_addr : sq_rd_addr;
+  assign m_rd_req_len = rd_pick_rq ? rq_rd_len : sq_rd_len;
+  assign m_rd_req_tag = rd_pick_rq ? TAG_RQ : TAG_SQ;
+  assign sq_rd_ready = m_rd_req_ready && !rd_pick_rq;
+  assign rq_rd_ready = m_rd_req_ready && rd_pick_rq;
+
+  // SQ flush WQE reads and their completions
+  wire sq_event_valid;
+  wire [QPN_W-1:0] sq_event_qpn;
+
+  bsr_cq_flush #(
+      .RECEIVE(0)
+  ) u_flush (
       .clk(clk),
       .rst(rst),
       .s_range_valid(s_range_valid),
       .s_range_ready(s_range_ready),
       .s_range_data(s_range_data),
-      .m_rd_req_valid(m_rd_req_valid),
-      .m_rd_req_ready(m_rd_req_ready),
-      .m_rd_req_addr(m_rd_req_addr),
-      .m_rd_req_len(m_rd_req_len),
-      .m_rd_req_tag(m_rd_req_tag),
-      .s_rd_valid(s_rd_valid),
+      .s_range_bound(1'b0),
+      .s_range_bound_wr_id(64'd0),
+      .s_range_bound_idx({`BSR_IDX_W{1'b0}}),
+      .s_range_srq(1'b0),
+      .m_rd_req_valid(sq_rd_valid),
+      .m_rd_req_ready(sq_rd_ready),
+      .m_rd_req_addr(sq_rd_addr),
+      .m_rd_req_len(sq_rd_len),
+      .m_rd_req_tag(sq_rd_tag),
+      .s_rd_valid(s_rd_valid && s_rd_tag == TAG_SQ),
       .s_rd_data(s_rd_data),
       .s_rd_last(s_rd_last),
       .s_rd_err(s_rd_err),
       .m_cr_valid(flush_cr_valid),
       .m_cr_ready(flush_cr_ready),
-      .m_cr_data(flush_cr_data)
+      .m_cr_data(flush_cr_data),
+      .cr_drained(in_empty[3]),
+      .m_event_valid(sq_event_valid),
+      .m_event_ready(1'b0),
+      .m_event_qpn(sq_event_qpn)
+  );
+
+  // Receive flush ranges leave the responder's request stream into a queue of their own, so
+  // the receive completions behind a range wait only while the queue is full.
+  localparam RANGE_W = `BSR_FR_W + 1 + 64 + `BSR_IDX_W + 1;
+
+  wire [`BSR_FR_W-1:0] range_in;
+  wire rq_range_valid;
+  wire rq_range_ready;
+  wire [RANGE_W-1:0] rq_range_word;
+  wire [`BSR_FR_W-1:0] rq_range;
+  wire rq_range_bound;
+  wire [63:0] rq_range_wr_id;
+  wire [`BSR_IDX_W-1:0] rq_range_idx;
+  wire rq_range_srq;
+  wire [2:0] range_count;
+
+  assign range_in[`BSR_FR_QPN]   = in_data[`BSR_RR_QPN];
+  assign range_in[`BSR_FR_CQN]   = in_data[`BSR_RR_CQN];
+  assign range_in[`BSR_FR_BASE]  = in_data[`BSR_RR_BASE];
+  assign range_in[`BSR_FR_LOG]   = in_data[`BSR_RR_LOG];
+  assign range_in[`BSR_FR_FIRST] = in_data[`BSR_RR_FIRST];
+  assign range_in[`BSR_FR_END]   = in_data[`BSR_RR_END];
+
+  bsr_fifo #(
+      .WIDTH(RANGE_W),
+      .DEPTH(4)
+  ) u_range_queue (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(range_take),
+      .s_ready(range_room),
+      .s_data({
+        in_data[`BSR_RR_SRQ],
+        in_data[`BSR_RR_BOUND_IDX],
+        in_data[`BSR_RR_BOUND_WR_ID],
+        in_data[`BSR_RR_BOUND],
+        range_in
+      }),
+      .m_valid(rq_range_valid),
+      .m_ready(rq_range_ready),
+      .m_data(rq_range_word),
+      .count(range_count)
+  );
+
+  assign {rq_range_srq, rq_range_idx, rq_range_wr_id, rq_range_bound, rq_range} = rq_range_word;
+
+  bsr_cq_flush #(
+      .RECEIVE(1)
+  ) u_rflush (
+      .clk(clk),
+      .rst(rst),
+      .s_range_valid(rq_range_valid),
+      .s_range_ready(rq_range_ready),
+      .s_range_data(rq_range),
+      .s_range_bound(rq_range_bound),
+      .s_range_bound_wr_id(rq_range_wr_id),
+      .s_range_bound_idx(rq_range_idx),
+      .s_range_srq(rq_range_srq),
+      .m_rd_req_valid(rq_rd_valid),
+      .m_rd_req_ready(rq_rd_ready),
+      .m_rd_req_addr(rq_rd_addr),
+      .m_rd_req_len(rq_rd_len),
+      .m_rd_req_tag(rq_rd_tag),
+      .s_rd_valid(s_rd_valid && s_rd_tag == TAG_RQ),
+      .s_rd_data(s_rd_data),
+      .s_rd_last(s_rd_last),
+      .s_rd_err(s_rd_err),
+      .m_cr_valid(rflush_cr_valid),
+      .m_cr_ready(rflush_cr_ready),
+      .m_cr_data(rflush_cr_data),
+      .cr_drained(in_empty[4]),
+      .m_event_valid(srq_event_valid),
+      .m_event_ready(srq_event_ready),
+      .m_event_qpn(srq_event_qpn)
   );
 
   assign s_cqreq_ready = 1'b0;
@@ -681,7 +858,8 @@ module bsr_cq (
   assign m_pin_slot = {`BSR_SLOT_W{1'b0}};
 
   wire unused_ok = &{1'b0, tw_index[15:CQN_W], db_target[15:CQN_W], s_cqreq_valid, s_cqreq_data,
-      m_pin_ready, s_rd_tag, s_wr_err_tag, s_wr_err_seq[15:8], in_source[3:2], in_source[0],
-      in_empty[3:1], qerr_count, perr_gap, in_flags, in_wire_qpn[`BSR_WIRE_QPN_W-1:QPN_W], 1'b0};
+      m_pin_ready, s_wr_err_tag, s_wr_err_seq[15:8], in_source[4:2], in_source[0], in_empty[2:1],
+      qerr_count, perr_gap, perr_tail_gap, in_flags, in_wire_qpn[`BSR_WIRE_QPN_W-1:QPN_W],
+      sq_rd_tag, rq_rd_tag, sq_event_valid, sq_event_qpn, range_count, 1'b0};
 
 endmodule

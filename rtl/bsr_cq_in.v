@@ -3,8 +3,9 @@
 `include "bsr_defs.vh"
 
 module bsr_cq_in #(
-    parameter SOURCES = 3,
-    parameter DEPTH   = 4
+    parameter SOURCES      = 3,
+    parameter DEPTH        = 4,
+    parameter RANGE_SOURCE = 1
 ) (
     input wire clk,
     input wire rst,
@@ -15,6 +16,9 @@ module bsr_cq_in #(
     input  wire [SOURCES*`BSR_CR_W-1:0] s_cr_data,
 
     input wire [`BSR_WSEQ_W-1:0] s_wr_done_seq,
+
+    // a receive flush range at the head of its source goes only when the flush engine is free
+    input wire range_ready,
 
     // requests whose writes are done, one source at a time
     output wire                 m_cr_valid,
@@ -61,16 +65,21 @@ module bsr_cq_in #(
     end
   endgenerate
 
-  // a head waits until the done number is after its write number
+  // A head waits until the done number is after its write number. A range head that the
+  // flush engine cannot take must not win the pick, because the pick holds until it is taken
+  // and the engine's own requests would then wait behind it.
   reg [ CR_W-1:0] head_word;
   reg [SEQ_W-1:0] gap;
+  reg [      7:0] head_flags;
 
   always @(*) begin
     for (i = 0; i < SOURCES; i = i + 1) begin
       head_word = head_data[i*CR_W+:CR_W];
       gap = s_wr_done_seq - head_word[`BSR_CR_WAIT_SEQ];
+      head_flags = head_word[`BSR_CR_FLAGS];
       head_eligible[i] = head_valid[i] && (!head_word[`BSR_CR_WAIT_EN] ||
-          ((gap != {SEQ_W{1'b0}}) && !gap[SEQ_W-1]));
+          ((gap != {SEQ_W{1'b0}}) && !gap[SEQ_W-1])) &&
+          !(i == RANGE_SOURCE && head_flags[`BSR_CR_FLAG_RANGE] && !range_ready);
     end
   end
 
@@ -100,6 +109,6 @@ module bsr_cq_in #(
   assign m_cr_valid = |head_eligible;
   assign head_ready = m_cr_ready ? grant : {SOURCES{1'b0}};
 
-  wire unused_ok = &{1'b0, queue_count, head_word[`BSR_CR_SLOT], head_word[203:0], 1'b0};
+  wire unused_ok = &{1'b0, queue_count, head_word[`BSR_CR_SLOT], head_word[203:0], head_flags, 1'b0};
 
 endmodule

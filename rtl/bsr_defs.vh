@@ -179,6 +179,9 @@
 // Completion request flag: report a QP error without writing a CQE
 `define BSR_CR_FLAG_NO_CQE 7
 
+// Completion request flag: the word is a receive flush range (BSR_RR_* fields)
+`define BSR_CR_FLAG_RANGE 6
+
 // EQE types
 `define BSR_EQE_COMPLETION 8'd0
 `define BSR_EQE_QP_FATAL 8'd1
@@ -471,6 +474,20 @@
 `define BSR_FR_FIRST 112:97
 `define BSR_FR_END 128:113
 `define BSR_FR_W 129
+
+// Receive flush range, sent in the receive completion stream with BSR_CR_FLAG_RANGE set and
+// BSR_CR_WAIT_EN clear
+`define BSR_RR_CQN 11:0
+`define BSR_RR_BASE 75:12
+`define BSR_RR_BOUND_WR_ID 139:76
+`define BSR_RR_QPN 155:140
+`define BSR_RR_BOUND_IDX 171:156
+`define BSR_RR_LOG 176:172
+`define BSR_RR_SRQ 177
+`define BSR_RR_BOUND 178
+`define BSR_RR_FIRST 203:188
+`define BSR_RR_END 220:205
+`define BSR_RR_SLOT 230:221
 
 // Doorbell stream from the register block
 `define BSR_DB_KIND_W 3

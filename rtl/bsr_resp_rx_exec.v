@@ -122,6 +122,7 @@ module bsr_resp_rx_exec #(
   localparam [2:0] JOB_READ = 3'd3;
   localparam [2:0] JOB_ATOMIC = 3'd4;
   localparam [2:0] JOB_DUP = 3'd5;
+  localparam [2:0] JOB_RANGE = 3'd6;
   localparam [1:0] RESP_NONE = 2'd0;
   localparam [1:0] RESP_ACK = 2'd1;
   localparam [1:0] RESP_NAK = 2'd2;
@@ -145,6 +146,7 @@ module bsr_resp_rx_exec #(
   localparam SL_KEY = 227;
   localparam SL_LEN = 259;
   localparam SL_OFF = 291;
+  localparam SL_FLUSHED = 323;
 
   // context word: configuration copied at fill
   localparam CF_RQBASE = 384;
@@ -245,6 +247,7 @@ module bsr_resp_rx_exec #(
   wire [`BSR_KEY_W-1:0] bound_key = ctx[SL_KEY+:`BSR_KEY_W];
   wire [LEN_W-1:0] bound_len = ctx[SL_LEN+:LEN_W];
   wire [LEN_W-1:0] bound_off = ctx[SL_OFF+:LEN_W];
+  wire rq_flushed = ctx[SL_FLUSHED];
   wire [`BSR_ADDR_W-1:0] rq_base = ctx[CF_RQBASE+:`BSR_ADDR_W];
   wire [4:0] rq_log = ctx[CF_RQLOG+:5];
   wire use_srq = ctx[CF_USESRQ];
@@ -339,6 +342,8 @@ module bsr_resp_rx_exec #(
 
   // receive WQE source, the QP's RQ or an SRQ
   wire is_rq_db = ev_kind == EV_ITEM && !item_net && item_kind == `BSR_LK_RQ_DB;
+  wire is_rq_flush = !item_net && item_kind == `BSR_LK_RQ_FLUSH;
+  wire qp_in_error = item_state == `BSR_QPS_ERR;
   wire on_srq = (ev_kind == EV_ITEM) ? use_srq : ev_is_srq;
   wire [IDX_W-1:0] src_cons = on_srq ? srq_cons : rq_cons;
   wire [IDX_W-1:0] src_prod = on_srq ? srq_prod : rq_prod;
@@ -413,6 +418,12 @@ module bsr_resp_rx_exec #(
 
   reg [1:0] msg_next;
 
+  // receive flush range carried by a range job
+  reg range_bound;
+  reg [IDX_W-1:0] range_first;
+  reg [IDX_W-1:0] range_end;
+  wire [7:0] range_code = {1'b0, range_bound, use_srq, rq_log};
+
   always @(*) begin
     ctx_we = 1'b0;
     ctx_next = ctx;
@@ -476,6 +487,9 @@ module bsr_resp_rx_exec #(
     stat_rnr = 1'b0;
     stat_nak_err = 1'b0;
     msg_next = msg;
+    range_bound = 1'b0;
+    range_first = rq_cons;
+    range_end = rq_prod;
 
     if (ev_valid) begin
       case (ev_kind)
@@ -499,7 +513,29 @@ module bsr_resp_rx_exec #(
             ctx_we = 1'b1;
             ctx_next[DY_QPN+:`BSR_QPN_W] = item_qpn;
 
-            if (item_state == `BSR_QPS_ERR || fence) begin
+            if (is_rq_flush) begin
+              // The first flush after the move to ERR completes the bound WQE and every posted
+              // one. The fence means a fault has already completed the bound WQE.
+              if (!rq_flushed) begin
+                job_kind = JOB_RANGE;
+                range_bound = msg == MSG_SEND && !fence;
+                range_first = use_srq ? rq_prod : rq_cons;
+                ctx_next[SL_FLUSHED] = 1'b1;
+                ctx_next[SL_CONS+:IDX_W] = rq_prod;
+                ctx_next[SL_MSG+:2] = MSG_NONE;
+                ctx_next[DY_WVALID+:RQ_WINDOW] = {RQ_WINDOW{1'b0}};
+                ctx_next[DY_RCOUNT+:COUNT_W] = {COUNT_W{1'b0}};
+              end
+            end else if (is_rq_db && qp_in_error) begin
+              // post in ERR: flush the new WQEs once the first flush is done
+              ctx_next[SL_PROD+:IDX_W] = db_index;
+              if (rq_flushed && !use_srq) begin
+                job_kind = JOB_RANGE;
+                range_first = rq_prod;
+                range_end = db_index;
+                ctx_next[SL_CONS+:IDX_W] = db_index;
+              end
+            end else if (qp_in_error || fence) begin
               job_kind = JOB_NULL;
             end else if (!item_net) begin
               // RQ doorbell
@@ -672,16 +708,20 @@ module bsr_resp_rx_exec #(
                   job_place = 1'b0;
                   job_cq_status = `BSR_ST_LOC_QP_OP_ERR;
                 end else if (write_len_bad) begin
+                  // a Write with Immediate has bound its WQE, which completes with the error
                   stat_nak_err = 1'b1;
                   fence_set = 1'b1;
                   job_err = 1'b1;
                   job_resp = RESP_NAK;
                   job_syn = SYN_INV_REQ;
                   job_place = 1'b0;
-                  job_wqe_bound = 1'b0;
+                  job_cq_status = `BSR_ST_REM_INV_REQ_ERR;
                 end else begin
+                  // A Write without Immediate ends with a request that has no WQE behind it,
+                  // so that a failed placement write still moves the QP to ERR.
                   job_resp = RESP_ACK;
-                  job_cqe = op_write_last_imm || op_write_only_imm;
+                  job_cqe = op_write_last_imm || op_write_only_imm ||
+                      (op_ends && write_total != {LEN_W{1'b0}});
                   msg_next = op_ends ? MSG_NONE : MSG_WRITE;
                   ctx_next[SL_ADDR+:`BSR_ADDR_W] = write_va;
                   ctx_next[SL_KEY+:`BSR_KEY_W] = write_key;
@@ -718,6 +758,15 @@ module bsr_resp_rx_exec #(
             // fatal faults answer at the expected PSN
             if (job_err) begin
               job_psn = epsn;
+            end
+
+            // pack the flush range into the completion fields
+            if (job_kind == JOB_RANGE) begin
+              job_va_base = rq_base;
+              job_cq_opcode = range_code;
+              job_cq_wr_id = bound_wr_id;
+              job_cq_wqe_idx = bound_idx;
+              job_cq_byte_len = {range_end, range_first};
             end
           end
         end

@@ -138,6 +138,7 @@ module bsr_resp_rx_place #(
   localparam [1:0] RK_JOB = 2'd2;
   localparam [1:0] RK_DUP = 2'd3;
   localparam [2:0] JOB_DUP = 3'd5;
+  localparam [2:0] JOB_RANGE = 3'd6;
 
   // completion flag that asks for the QP error transition without a CQE
   localparam CR_FLAG_NO_CQE = 7;
@@ -526,7 +527,8 @@ module bsr_resp_rx_place #(
   wire p_first = !p_phase;
   wire p_error = !p_fenced && p_fail;
   wire need_rsp = !p_fenced && (p_error || (p_last && p_resp != RESP_NONE));
-  wire need_cr = !p_fenced && ((p_error) || (p_last && p_cqe));
+  wire p_range = p_kind == JOB_RANGE;
+  wire need_cr = p_range || (!p_fenced && (p_error || (p_last && p_cqe)));
   wire job_had_data = p_pieces != 2'd0 || p_two;
   wire need_rel = p_handle_valid && ((p_fenced && p_first) || p_error ||
       (!p_fenced && p_last && !job_had_data));
@@ -602,24 +604,43 @@ module bsr_resp_rx_place #(
           m_rsp_ack_now, m_rsp_wait_seq, m_rsp_opcode, m_rsp_va, m_rsp_rkey, m_rsp_len, m_rsp_swap,
           m_rsp_cmp} = rsp_out;
 
-  // receive completion, or an error report with no WQE behind it
+  // receive completion, or a request with no WQE behind it
   wire [7:0] cr_status = !p_error ? `BSR_ST_SUCCESS : p_err ? p_cq_status : p_fail_status;
-  wire [7:0] cr_flags = (p_error && !p_wqe_bound) ? (p_cq_flags | (8'd1 << CR_FLAG_NO_CQE)) :
-      p_cq_flags;
-  wire [`BSR_CR_W-1:0] cr_in;
+  wire [7:0] cr_flags = !p_wqe_bound ? (p_cq_flags | (8'd1 << CR_FLAG_NO_CQE)) : p_cq_flags;
+  wire [`BSR_CR_W-1:0] cr_word;
+  reg [`BSR_CR_W-1:0] range_word;
+  wire [`BSR_CR_W-1:0] cr_in = p_range ? range_word : cr_word;
 
-  assign cr_in[`BSR_CR_CQN] = p_cq_cqn;
-  assign cr_in[`BSR_CR_WR_ID] = p_cq_wr_id;
-  assign cr_in[`BSR_CR_BYTE_LEN] = p_cq_byte_len;
-  assign cr_in[`BSR_CR_IMM] = p_imm;
-  assign cr_in[`BSR_CR_QPN] = {{(`BSR_WIRE_QPN_W - `BSR_QPN_W) {1'b0}}, p_qpn};
-  assign cr_in[`BSR_CR_OPCODE] = p_cq_opcode;
-  assign cr_in[`BSR_CR_STATUS] = cr_status;
-  assign cr_in[`BSR_CR_FLAGS] = cr_flags;
-  assign cr_in[`BSR_CR_WQE_IDX] = p_cq_wqe_idx;
-  assign cr_in[`BSR_CR_WAIT_EN] = 1'b1;
-  assign cr_in[`BSR_CR_WAIT_SEQ] = wait_seq;
-  assign cr_in[`BSR_CR_SLOT] = p_slot;
+  // A fault that fenced the slot after the flush passed the execute stage has already
+  // completed the bound WQE, so the range drops it here.
+  always @(*) begin
+    range_word = {`BSR_CR_W{1'b0}};
+    range_word[`BSR_RR_CQN] = p_cq_cqn;
+    range_word[`BSR_RR_BASE] = p_va_base;
+    range_word[`BSR_RR_BOUND_WR_ID] = p_cq_wr_id;
+    range_word[`BSR_RR_QPN] = p_qpn;
+    range_word[`BSR_RR_BOUND_IDX] = p_cq_wqe_idx;
+    range_word[`BSR_RR_LOG] = p_cq_opcode[4:0];
+    range_word[`BSR_RR_SRQ] = p_cq_opcode[5];
+    range_word[`BSR_RR_BOUND] = p_cq_opcode[6] && !p_fenced;
+    range_word[`BSR_RR_FIRST] = p_cq_byte_len[15:0];
+    range_word[`BSR_RR_END] = p_cq_byte_len[31:16];
+    range_word[`BSR_RR_SLOT] = p_slot;
+    range_word[`BSR_CR_FLAGS] = 8'd1 << `BSR_CR_FLAG_RANGE;
+  end
+
+  assign cr_word[`BSR_CR_CQN] = p_cq_cqn;
+  assign cr_word[`BSR_CR_WR_ID] = p_cq_wr_id;
+  assign cr_word[`BSR_CR_BYTE_LEN] = p_cq_byte_len;
+  assign cr_word[`BSR_CR_IMM] = p_imm;
+  assign cr_word[`BSR_CR_QPN] = {{(`BSR_WIRE_QPN_W - `BSR_QPN_W) {1'b0}}, p_qpn};
+  assign cr_word[`BSR_CR_OPCODE] = p_cq_opcode;
+  assign cr_word[`BSR_CR_STATUS] = cr_status;
+  assign cr_word[`BSR_CR_FLAGS] = cr_flags;
+  assign cr_word[`BSR_CR_WQE_IDX] = p_cq_wqe_idx;
+  assign cr_word[`BSR_CR_WAIT_EN] = 1'b1;
+  assign cr_word[`BSR_CR_WAIT_SEQ] = wait_seq;
+  assign cr_word[`BSR_CR_SLOT] = p_slot;
 
   // Hold a host write latency of completions here, because the completion
   // engine keeps each one until its write is done and has room for four.

@@ -258,6 +258,7 @@ module bsr_top (
   wire                         range_ready;
   wire [        `BSR_FR_W-1:0] range_data;
   wire                         perr_valid;
+  wire                         perr_ready;
   wire [      `BSR_SLOT_W-1:0] perr_slot;
   wire [      `BSR_WSEQ_W-1:0] perr_seq;
   wire                         cqreq_valid;
@@ -1118,7 +1119,7 @@ module bsr_top (
       .s_wnote_slot    (wnote_slot),
       .s_wr_done_seq   (wr_done_seq),
       .s_wr_next_seq   (wr_next_seq),
-      .s_wr_err_valid  (wr_err_valid[WR_PLACE]),
+      .s_wr_err_valid  (wr_err_valid[WR_PLACE] && perr_ready),
       .s_wr_err_ready  (wr_err_ready[WR_PLACE]),
       .s_wr_err_seq    (wr_err_seq),
       .s_wr_err_tag    (wr_err_tag),
@@ -1342,6 +1343,7 @@ module bsr_top (
       .s_range_ready  (range_ready),
       .s_range_data   (range_data),
       .s_perr_valid   (perr_valid),
+      .s_perr_ready   (perr_ready),
       .s_perr_slot    (perr_slot),
       .s_perr_seq     (perr_seq),
       .s_fill_valid   (fill_valid),

@@ -9,9 +9,9 @@ per cycle, also when consecutive CQEs go to the same CQ.
 
 The unit is split into ``bsr_cq_in`` (wait queues of the request sources),
 ``bsr_cq_ring`` (CQ table and CQE builder), ``bsr_cq_eq`` (EQ table, EQEs and
-MSI-X), ``bsr_cq_flush`` (SQ flush reads and their completions) and
-``bsr_cq`` (write issue, write errors, events, QP errors and the flush
-hand-off).
+MSI-X), ``bsr_cq_flush`` (flush reads and their completions, one instance for
+the SQ and one for the RQ) and ``bsr_cq`` (write issue, write errors, events,
+QP errors, placement errors and the flush hand-off).
 
 Ports
 -----
@@ -66,10 +66,12 @@ Ports
      - in, out, in
      - 1, 1, ``BSR_FR_W``
      - SQ flush ranges from ``bsr_req_tx`` (``BSR_FR_*`` fields)
-   * - ``s_perr_valid``, ``s_perr_slot``, ``s_perr_seq``
-     - in, in, in
-     - 1, ``BSR_SLOT_W``, 16
-     - placement write error taken by ``bsr_resp_rd``, one pulse, no ready
+   * - ``s_perr_valid``, ``s_perr_ready``, ``s_perr_slot``, ``s_perr_seq``
+     - in, out, in, in
+     - 1, 1, ``BSR_SLOT_W``, 16
+     - placement write error of ``bsr_resp_rd``; the top gates that unit's
+       write error input with ready, so an error waits rather than being
+       lost
    * - ``s_cqreq_*``, ``m_pin_*``
      -
      -
@@ -77,7 +79,8 @@ Ports
    * - ``m_rd_req_*``, ``s_rd_*``
      -
      -
-     - flush WQE reads, host read client 7
+     - SQ and RQ flush WQE reads, host read client 7, tag 0 for the SQ
+       engine and 1 for the RQ engine
    * - ``m_wr_req_*``
      - out
      -
@@ -108,8 +111,9 @@ Completion requests
 -------------------
 
 Each source has a queue of four requests kept in arrival order. Besides the
-three ports there is a fourth source inside the unit, the flush engine. A
-queue's head may go once it needs no wait, or once ``s_wr_done_seq`` is after
+three ports there are two sources inside the unit, the SQ flush engine
+(source 3) and the RQ flush engine (source 4). A queue's head may go once it
+needs no wait, or once ``s_wr_done_seq`` is after
 its ``BSR_CR_WAIT_SEQ`` in 16-bit modular order, so the data it reports is in
 host memory. A round-robin pick then chooses among the heads that may go, so a
 head that waits holds back only its own source. The CQEs of one QP's SQ come
@@ -117,6 +121,11 @@ from the requester and then from the flush engine, and they keep their order
 because of the hand-off rule under Flush below. The unit registers
 ``s_wr_done_seq`` at its input, so a head, an interrupt or an EQ write that
 waits for a write number goes one cycle after the done number passes it.
+
+A receive flush range at the head of source 1 goes to a queue of four
+ranges in front of the RQ flush engine, and it may go only while that queue
+has room. The pick holds a head until it is taken, so a range that won it
+with the queue full would block the engine's own requests behind it.
 
 CQ table
 --------
@@ -186,6 +195,9 @@ cycle, so an EQ needs no bypass. Events come from three places:
    * - QP fatal (type 1, source QPN) from ``s_qperr``
      - EQ 0
      - at once
+   * - SRQ last WQE reached (type 3, source QPN) of a flushed QP on an SRQ
+     - EQ 0
+     - once the flush CQE of its bound WQE has left the wait queue
    * - ``s_event_*`` of other units, such as context write-back errors
      - EQ 0
      - at once
@@ -230,12 +242,23 @@ the wait queues.
 
 A failed placement write does not reach ``bsr_resp_rx``, so ``bsr_resp_rd``
 reports the slot and write number of every placement error it takes on
-``s_perr``. The engine keeps up to four of them. A responder request that
-waits on a write number, carries the same slot in ``BSR_CR_SLOT`` and waits
-for a number at or after the failed one takes the first such entry, its
-status becomes ``BSR_ST_LOC_QP_OP_ERR`` and the QP error follows. The done
-number passes a failed write only after its error was taken, so the entry is
-always in place before the receive completion that covers it can leave.
+``s_perr``. The engine keeps eight entries, one per slot, each with the
+first and the last failed write number of the slot. A second error of a slot
+updates the last number. While no entry is free, ``s_perr_ready`` is low and
+the error waits in ``bsr_dma``, so no error is lost. The done number passes a
+failed write only after its error was taken, so the entry is always in place
+before the request that covers it can leave.
+
+A responder request that waits on a write number, carries the slot in
+``BSR_CR_SLOT`` and waits for a number at or after the entry's first one is
+marked: its status becomes ``BSR_ST_LOC_QP_OP_ERR`` and the QP error follows.
+A request with flag bit 7 and status success, which ``bsr_resp_rx`` sends at
+the end of every RDMA Write without Immediate that carries data, writes
+nothing unless it is marked. The entry is freed when the marked request
+also covers the last failed number. Otherwise the first number moves past
+the request's own, and the slot's next request that covers a later write is
+marked too. A fill of the slot and a receive flush range of the slot free
+the entry.
 
 Flush
 -----
@@ -267,8 +290,31 @@ The engine has eight places for records, one read beat each, and a read is
 sized to the free places. With one read at a time the flush rate is at most
 eight WQEs per host read latency.
 
-The RQ flush, the SRQ last-WQE event and the drain of a QP moved to RESET
-are not built (see the known issues).
+RQ flush
+~~~~~~~~
+
+``bsr_resp_rx`` owns the RQ indexes, so it sends each receive flush range in
+its own request stream on input 1, marked with ``BSR_CR_FLAG_RANGE`` and laid
+out in ``BSR_RR_*`` fields. Every receive completion of the QP that it sent
+earlier has left the wait queue before the range does. The range goes
+through its queue to a second ``bsr_cq_flush`` built for 32-byte receive
+WQEs, and any placement error entry of its slot ends.
+
+1. When the bound flag is set, the engine first sends one request for the
+   WQE bound to the message in progress, with the ``WR_ID`` and index that
+   the range carries.
+2. It then reads the range from the RQ ring as the SQ engine does, in
+   bursts of up to eight WQEs cut at the ring end and at 4 KB. Each WQE
+   becomes a request with status ``BSR_ST_WR_FLUSH_ERR``, ``OPCODE`` 128,
+   ``BYTE_LEN`` zero and the WQE's ``WR_ID`` and index. A WQE of a failed
+   read gets a ``WR_ID`` of zero.
+3. For a QP on an SRQ the range is empty. Once the engine's requests have
+   left the wait queue, it raises the SRQ last-WQE event on EQ 0.
+
+The two engines share read client 7. The SQ engine wins when both ask, and a
+request that waits keeps the port until it is taken.
+
+The drain of a QP moved to RESET is not built (see the known issues).
 
 RAM accesses per item
 ---------------------
@@ -286,8 +332,10 @@ RAM accesses per item
      - one read per item; one write per CQ table write
    * - write owner record (1R1W, flops)
      - one write per host write; one read per write error
-   * - flush records (FIFO, flops)
-     - one write per flush read beat; one read per flush CQE or pair
+   * - flush records (FIFO, flops, one per engine)
+     - one write per flush read beat; one read per beat's last CQE
+   * - receive flush ranges (FIFO, flops, 4 x 211 bits)
+     - one write per range; one read per range taken by the RQ engine
 
 Verification
 ------------
@@ -307,7 +355,14 @@ completion of its own slot that covers its write number, the flush ranges
 (ring wrap, 16-bit index wrap, a 4 KB crossing, an empty range, a range
 longer than one burst) against a host read model, a failed flush read, the
 flush hand-off held behind waiting requester completions, and a full EQ
-that drops its events and enters error. It runs on both builds. The checker
-bound to ``bsr_cq_flush`` asserts that every read holds until taken, covers
-whole WQEs, is at most 512 bytes and stays inside one 4 KB page, and that
-every request it sends has the flush status and holds until taken.
+that drops its events and enters error. For the RQ engine it checks ranges
+with and without a bound WQE, a wrap, a 4 KB crossing, an empty range, SRQ
+ranges with their events, a failed read, and that a range leaves after a
+responder completion of its QP that waits ahead of it. For placement errors
+it checks that ready drops with eight slots taken, that a ninth error waits
+and is then taken, and that two errors of one slot mark the two requests that
+cover them and not the next. It runs on both builds. The checker bound to
+``bsr_cq_flush`` asserts that every read holds until taken, covers whole
+WQEs, is at most 512 bytes and stays inside one 4 KB page, that every request
+it sends has the flush status and holds until taken, and that the RQ engine
+sends only receive completions with a ``BYTE_LEN`` of zero.

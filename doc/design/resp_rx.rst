@@ -97,6 +97,7 @@ bits            field    meaning
 258:227         KEY      WQE L_Key (Send) or R_Key (Write)
 290:259         LEN      WQE length (Send) or DMA length (Write)
 322:291         OFF      bytes of the message received so far
+323             FLUSHED  the receive flush has been sent for the QP in ERR
 =============== ======== ==========================================================
 
 PSN check
@@ -241,6 +242,9 @@ Errors
 fault                                       NAK               completion
 =========================================== ================= ===============================
 opcode sequence or packet size              invalid request   error CQE if a Send is bound
+Write length differs from the DMA length    invalid request   error CQE if a Write with
+                                                              Immediate bound a WQE, else a
+                                                              QP error report
 Send longer than the WQE                    invalid request   local length error
 Send into a WQE whose key check fails       remote operation  local protection error
 receive WQE read error                      remote operation  local QP operation error
@@ -255,6 +259,51 @@ for items already past it. The fence clears when the slot is filled again. A QP 
 is a completion request with flag bit 7 set and no WQE behind it. The completion engine must
 move the QP to ERR on every input 1 request whose status is not success and write no CQE when
 flag bit 7 is set.
+
+A failed placement write is seen only by the completion engine, which marks the request that
+covers it. An RDMA Write without Immediate has no receive completion, so every such Write that
+carries data ends with a request of its own: flag bit 7 set, status success and the write number
+of its last piece. The completion engine drops it unless a placement error of the slot matches
+it, and then moves the QP to ERR. This costs one completion queue entry per Write message, the
+same as a Send.
+
+QP error flush
+--------------
+
+When a QP enters ERR, the context cache sends a ``BSR_LK_RQ_FLUSH`` item with the QPN and a zero
+body, in order with the QP's other items. It is parked behind an open receive WQE wait like any
+other item, so the Sends ahead of it bind their WQEs first. While FLUSHED is clear, the item
+becomes a range job and sets FLUSHED, sets CONS to PROD, ends the message in progress and clears
+the window state, so that late WQE arrivals are dropped. While FLUSHED is set, it does nothing.
+
+An RQ doorbell of a QP in ERR moves PROD. Once FLUSHED is set, it also becomes a range job from
+the old PROD to the new one and moves CONS along, so each WQE is flushed once and in posting
+order.
+
+The range job passes the memory check port as a null check, so it reaches the post stage behind
+every earlier job of the QP. There it is queued to completion input 1 in place of a completion
+request, with ``BSR_CR_FLAG_RANGE`` set, ``WAIT_EN`` clear and the fields below. Every receive
+completion of the QP written before the error is therefore ahead of it.
+
+=================== ================================================================
+field               contents
+=================== ================================================================
+``BSR_RR_QPN``      QPN of the item
+``BSR_RR_CQN``      receive CQN from the configuration copy
+``BSR_RR_BASE``     RQ base
+``BSR_RR_LOG``      RQ log size
+``BSR_RR_FIRST``    CONS, or the old PROD for a doorbell (PROD for a QP on an SRQ)
+``BSR_RR_END``      PROD, or the doorbell's index
+``BSR_RR_BOUND``    a Send is in progress and its WQE has not completed
+``BSR_RR_BOUND_*``  WRID and WIDX of that WQE, from the slice
+``BSR_RR_SRQ``      the QP is on an SRQ, so the completion engine raises the event
+``BSR_RR_SLOT``     slot, which ends the slot's waiting placement errors
+=================== ================================================================
+
+The bound WQE comes from the slice for an RQ and an SRQ alike, because an SRQ's ring may have
+been reposted. The execute stage sets BOUND when a Send is in progress and the slot has no fence.
+The post stage clears it if the slot is fenced by then, because a fault of a packet just ahead
+has already completed that WQE with its own status.
 
 Not built yet
 -------------

@@ -163,7 +163,9 @@ bind bsr_cq_eq bsr_cq_eq_checker u_bsr_cq_eq_checker (
     .m_msix_valid(m_msix_valid)
 );
 
-module bsr_cq_flush_checker (
+module bsr_cq_flush_checker #(
+    parameter int RECEIVE = 0
+) (
     input logic clk,
     input logic rst,
     input logic s_range_ready,
@@ -173,11 +175,16 @@ module bsr_cq_flush_checker (
     input logic [`BSR_PKTLEN_W-1:0] m_rd_req_len,
     input logic m_cr_valid,
     input logic m_cr_ready,
-    input logic [`BSR_CR_W-1:0] m_cr_data
+    input logic [`BSR_CR_W-1:0] m_cr_data,
+    input logic m_event_valid
 );
 
+  // SQ WQEs are 64 bytes, receive WQEs 32
+  localparam int WQE_MASK = RECEIVE ? 31 : 63;
+
   a_quiet_in_reset :
-  assert property (@(posedge clk) rst |-> !s_range_ready && !m_rd_req_valid && !m_cr_valid);
+  assert property (@(posedge clk) rst |-> !s_range_ready && !m_rd_req_valid && !m_cr_valid &&
+      !m_event_valid);
 
   // reads hold until taken, cover whole WQEs and stay inside one 4 KB page
   a_rd_held :
@@ -188,7 +195,8 @@ module bsr_cq_flush_checker (
 
   a_rd_shape :
   assert property (@(posedge clk) disable iff (rst) m_rd_req_valid |->
-      m_rd_req_addr[5:0] == 6'd0 && m_rd_req_len[5:0] == 6'd0 && m_rd_req_len != 0 &&
+      (m_rd_req_addr[5:0] & 6'(WQE_MASK)) == 6'd0 && (m_rd_req_len[5:0] & 6'(WQE_MASK)) == 6'd0 &&
+      m_rd_req_len != 0 &&
       m_rd_req_len <= 13'd512 && int'(m_rd_req_addr[11:0]) + int'(m_rd_req_len) <= 4096);
 
   // every request is a flush completion and holds until taken
@@ -202,9 +210,19 @@ module bsr_cq_flush_checker (
   assert property (@(posedge clk) disable iff (rst) m_cr_valid |->
       m_cr_data[`BSR_CR_STATUS] == `BSR_ST_WR_FLUSH_ERR && !m_cr_data[`BSR_CR_WAIT_EN]);
 
+  // receive flush CQEs are receive completions, and only the receive engine raises an event
+  a_cr_receive :
+  assert property (@(posedge clk) disable iff (rst) m_cr_valid && RECEIVE |->
+      m_cr_data[`BSR_CR_OPCODE] == `BSR_CQE_OP_RECV && m_cr_data[`BSR_CR_BYTE_LEN] == 32'd0);
+
+  a_event_receive_only :
+  assert property (@(posedge clk) disable iff (rst) !RECEIVE |-> !m_event_valid);
+
 endmodule
 
-bind bsr_cq_flush bsr_cq_flush_checker u_bsr_cq_flush_checker (
+bind bsr_cq_flush bsr_cq_flush_checker #(
+    .RECEIVE(RECEIVE)
+) u_bsr_cq_flush_checker (
     .clk(clk),
     .rst(rst),
     .s_range_ready(s_range_ready),
@@ -214,5 +232,6 @@ bind bsr_cq_flush bsr_cq_flush_checker u_bsr_cq_flush_checker (
     .m_rd_req_len(m_rd_req_len),
     .m_cr_valid(m_cr_valid),
     .m_cr_ready(m_cr_ready),
-    .m_cr_data(m_cr_data)
+    .m_cr_data(m_cr_data),
+    .m_event_valid(m_event_valid)
 );

@@ -771,6 +771,7 @@ module tb_top_peer;
   `include "tests_peer_err.svh"
   `include "tests_peer_resp.svh"
   `include "tests_peer_req.svh"
+  `include "tests_peer_rqflush.svh"
 
   initial begin
     #0;
@@ -791,6 +792,12 @@ module tb_top_peer;
       "top_flush_rnr_exc": test_flush_rnr_exc();
       "top_flush_fw_error": test_flush_fw_error();
       "top_flush_srq_last": test_flush_srq_last();
+      "top_rqflush_fw_error": test_rqflush_fw_error();
+      "top_rqflush_post_in_error": test_rqflush_post_in_error();
+      "top_rqflush_mid_send": test_rqflush_mid_send();
+      "top_rqflush_srq_event": test_rqflush_srq_event();
+      "top_resp_write_slverr": test_resp_write_fault("slverr");
+      "top_resp_write_badlen": test_resp_write_fault("badlen");
       "top_err_cq_full": test_err_cq_full();
       "top_err_cqe_write": test_err_cqe_write();
       "top_err_eq_overflow": test_err_eq_overflow();

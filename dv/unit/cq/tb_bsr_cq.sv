@@ -73,6 +73,8 @@ module tb_bsr_cq;
   logic s_perr_valid = 1'b0;
   logic [`BSR_SLOT_W-1:0] s_perr_slot;
   logic [15:0] s_perr_seq;
+  logic s_perr_ready;
+  logic [7:0] s_rd_tag;
   logic s_fill_valid = 1'b0;
   logic [`BSR_SLOT_W-1:0] s_fill_slot;
   logic m_rd_req_ready;
@@ -150,6 +152,7 @@ module tb_bsr_cq;
       .s_perr_valid(s_perr_valid),
       .s_perr_slot(s_perr_slot),
       .s_perr_seq(s_perr_seq),
+      .s_perr_ready(s_perr_ready),
       .s_fill_valid(s_fill_valid),
       .s_fill_slot(s_fill_slot),
       .s_cqreq_valid(1'b0),
@@ -165,7 +168,7 @@ module tb_bsr_cq;
       .m_rd_req_tag(m_rd_req_tag),
       .s_rd_valid(s_rd_valid),
       .s_rd_data(s_rd_data),
-      .s_rd_tag(8'd0),
+      .s_rd_tag(s_rd_tag),
       .s_rd_last(s_rd_last),
       .s_rd_err(s_rd_err),
       .m_wr_req_valid(m_wr_req_valid),
@@ -295,12 +298,19 @@ module tb_bsr_cq;
   // completion request drivers, one queue per source
   cr_t cr_q[3][$];
   longint wr_id_next = 64'h1000;
+
+  // wr_ids of the CQEs in the order they were written
+  logic [63:0] cqe_log[$];
   logic [7:0] status_override[logic [63:0]];
   logic [`BSR_SLOT_W-1:0] cr_slot[logic [63:0]];
   int cr_valid_pct = 100;
 
+  // receive flush range words, sent in place of the request with the same wr_id
+  logic [CR_W-1:0] range_words[logic [63:0]];
+
   function automatic logic [CR_W-1:0] pack_cr(cr_t cr);
     logic [CR_W-1:0] w;
+    if (range_words.exists(cr.wr_id)) return range_words[cr.wr_id];
     w = '0;
     w[`BSR_CR_CQN] = cr.cqn;
     w[`BSR_CR_WR_ID] = cr.wr_id;
@@ -346,7 +356,9 @@ module tb_bsr_cq;
             cr.status = status_override[cr.wr_id];
             status_override.delete(cr.wr_id);
           end
-          if (cr.cqn < NUM_CQ_USED && !cr.flags[`BSR_CR_FLAG_NO_CQE]) pending[cr.cqn].push_back(cr);
+          if (cr.cqn < NUM_CQ_USED && !cr.flags[`BSR_CR_FLAG_NO_CQE] &&
+              !cr.flags[`BSR_CR_FLAG_RANGE])
+            pending[cr.cqn].push_back(cr);
         end
         if (!s_cr_valid[s] || s_cr_ready[s]) begin
           if (cr_q[s].size() > 0 && $urandom_range(99) < cr_valid_pct) begin
@@ -772,6 +784,108 @@ module tb_bsr_cq;
       errors++;
     end
     wait_quiet(20000);
+
+    $display("cq: receive flush ranges wait behind the responder's requests and keep posting order");
+    begin
+      cr_t cr;
+      logic [63:0] before_id;
+      logic [63:0] first_flush_id;
+      int at_before;
+      int at_flush;
+      cr_valid_pct = 70;
+      cr = make_cr(7, 16'h70, 1);
+      cr.wait_en = 1'b1;
+      cr.wait_seq = s_wr_next_seq + 16'd10;
+      before_id = cr.wr_id;
+      cr_q[1].push_back(cr);
+      first_flush_id = wr_id_next;
+      rq_flush_range(7, 16'h70, RQ_AREA, 4, 16'd3, 16'd12, 1'b1, 16'd2, 1'b0, 1'b0);
+      rq_flush_range(7, 16'h71, RQ_AREA + 64'h1_0000, 3, 16'hFFFC, 16'd3, 1'b0, 16'd0, 1'b0,
+                     1'b0);
+      rq_flush_range(7, 16'h72, RQ_AREA + 64'h2_0F40, 7, 16'd0, 16'd11, 1'b0, 16'd0, 1'b0, 1'b0);
+      rq_flush_range(7, 16'h73, RQ_AREA + 64'h3_0000, 5, 16'd5, 16'd5, 1'b1, 16'd4, 1'b0, 1'b0);
+      rq_flush_range(7, 16'h74, 64'd0, 0, 16'd0, 16'd0, 1'b1, 16'd77, 1'b1, 1'b0);
+      rq_flush_range(7, 16'h75, 64'd0, 0, 16'd0, 16'd0, 1'b0, 16'd0, 1'b1, 1'b0);
+      rq_flush_range(7, 16'h76, RQ_AREA + 64'h4_0000, 6, 16'd40, 16'd61, 1'b0, 16'd0, 1'b0, 1'b0);
+      flush_range(5, 16'h77, SQ_AREA + 64'h6_0000, 4, 16'd0, 16'd9, 1'b0);
+      for (int i = 0; i < 20; i++) cr_q[0].push_back(make_cr(5, 16'h78, 0));
+      wait_quiet(50000);
+      at_before = logged_at(before_id);
+      at_flush = logged_at(first_flush_id);
+      if (at_before < 0 || at_flush < 0 || at_flush < at_before) begin
+        $display("ERROR: flush CQE of QP 70 at %0d, the completion ahead of its range at %0d",
+                 at_flush, at_before);
+        errors++;
+      end
+    end
+
+    $display("cq: a failed receive flush read completes its WQEs with WR_ID zero");
+    rq_flush_range(7, 16'h79, RQ_AREA + 64'h5_0000, 4, 16'd0, 16'd7, 1'b0, 16'd0, 1'b0, 1'b1);
+    wait_quiet(20000);
+    rd_err_addr.delete();
+
+    $display("cq: placement errors merge per slot and hold back once no entry is free");
+    begin
+      cr_t cr;
+      logic [15:0] seq;
+      seq = s_wr_done_seq - 16'd40;
+      for (int i = 0; i < 8; i++) begin
+        @(posedge clk);
+        while (!s_perr_ready) @(posedge clk);
+        s_perr_valid <= 1'b1;
+        s_perr_slot  <= 10'(30 + i);
+        s_perr_seq   <= seq + 16'(i);
+        @(posedge clk);
+        s_perr_valid <= 1'b0;
+      end
+      @(posedge clk);
+      if (s_perr_ready) begin
+        $display("ERROR: placement error port ready with every entry taken");
+        errors++;
+      end
+      // a ninth slot waits for room, and each covering request frees its slot's entry
+      fork
+        begin
+          s_perr_valid <= 1'b1;
+          s_perr_slot  <= 10'd38;
+          s_perr_seq   <= seq + 16'd10;
+          @(posedge clk);
+          while (!s_perr_ready) @(posedge clk);
+          s_perr_valid <= 1'b0;
+        end
+      join_none
+      repeat (20) @(posedge clk);
+      for (int i = 0; i < 9; i++) begin
+        cr = make_cr(5, 24'hA0 + i, 1);
+        cr.wait_en = 1'b1;
+        cr.wait_seq = seq + 16'(i) + 16'd12;
+        cr_slot[cr.wr_id] = 10'(30 + i);
+        status_override[cr.wr_id] = `BSR_ST_LOC_QP_OP_ERR;
+        cr_q[1].push_back(cr);
+        expected_events[0].push_back({8'd1, 24'hA0 + 24'(i)});
+      end
+      wait_quiet(20000);
+
+      // two errors of one slot: the first request covers only the first, so both are marked
+      @(posedge clk);
+      s_perr_valid <= 1'b1;
+      s_perr_slot  <= 10'd40;
+      s_perr_seq   <= seq + 16'd3;
+      @(posedge clk);
+      s_perr_seq <= seq + 16'd9;
+      @(posedge clk);
+      s_perr_valid <= 1'b0;
+      for (int i = 0; i < 3; i++) begin
+        cr = make_cr(5, 24'hB0, 1);
+        cr.wait_en = 1'b1;
+        cr.wait_seq = seq + 16'(4 + 5 * i);
+        cr_slot[cr.wr_id] = 10'd40;
+        if (i < 2) status_override[cr.wr_id] = `BSR_ST_LOC_QP_OP_ERR;
+        cr_q[1].push_back(cr);
+        if (i < 2) expected_events[0].push_back({8'd1, 24'hB0});
+      end
+      wait_quiet(20000);
+    end
 
     // EQ 0 is left in error, so this goes last
     $display("cq: a full EQ drops the event, enters error and reports nothing more");

@@ -52,6 +52,7 @@
       cq_written[c]++;
       last_cqe_seq[c] = seq;
       cqe_total++;
+      cqe_log.push_back(got[63:0]);
       // software returns entries a quarter ring at a time
       if (cq_auto_consume[c] && (cq_prod[c] % (1 << (cq_log[c] - 2))) == 0) begin
         db_q.push_back(doorbell(0, c, cq_prod[c], 2'b00));

@@ -172,12 +172,12 @@ package resp_ref_pkg;
       resps.push_back(r);
     endfunction
 
-    function void error_cqe(byte unsigned status);
+    function void error_cqe(byte unsigned status, byte unsigned opcode = CQ_RECV);
       cqe_t c;
       c.qp_error = 0;
       c.wr_id = bound.wr_id;
       c.status = status;
-      c.opcode = CQ_RECV;
+      c.opcode = opcode;
       c.wqe_idx = bound_idx;
       cqes.push_back(c);
     endfunction
@@ -315,7 +315,8 @@ package resp_ref_pkg;
       end_off = offset + p.paylen;
       if (end_off > write_total || ((last || only) && end_off != write_total)) begin
         nak(SYN_INV_REQ, msn);
-        qp_error();
+        if (binds) error_cqe(ST_REM_INV_REQ_ERR, CQ_RECV_WRITE_IMM);
+        else qp_error();
         fenced = 1;
         return;
       end

@@ -721,6 +721,115 @@ task automatic test_evict();
   $display("  %0d WQEs in %0d reads", wqes_read, wqe_reads);
 endtask
 
+// receive flush after the move to ERR, with a message in progress and posts in ERR
+task automatic test_rqflush();
+  int psn[int];
+  int bad_key = 32'h0000_0912;
+  $display("receive flush ranges after the move to ERR");
+  for (int q = 20; q <= 24; q++) begin
+    psn[q] = 300 * q;
+    fill_qp(q, psn[q], ACC_ALL, 1);
+  end
+
+  // two whole Sends, then a Send cut off after two packets
+  add_rq_db(20, 6, 4096);
+  send_message(20, psn[20], 100);
+  send_message(20, psn[20], 200);
+  add_packet(20, OP_SEND_FIRST, psn[20], 256, 0);
+  add_packet(20, OP_SEND_MIDDLE, psn[20] + 1, 256, 0);
+  add_rq_flush(20);
+  add_rq_db(20, 3, 4096);
+  add_packet(20, OP_SEND_ONLY, psn[20] + 2, 64, 1);
+  add_rq_flush(20);
+  add_rq_db(20, 2, 4096);
+
+  // no message in progress
+  add_rq_db(21, 4, 4096);
+  send_message(21, psn[21], 64);
+  add_rq_flush(21);
+
+  // nothing posted at all
+  add_rq_flush(22);
+
+  // a bad opcode sequence has completed the bound WQE already
+  add_rq_db(23, 4, 4096);
+  add_packet(23, OP_SEND_FIRST, psn[23], 256, 0);
+  add_packet(23, OP_WRITE_MIDDLE, psn[23] + 1, 256, 0);
+  add_rq_flush(23);
+
+  // a key fault in the placement stage completes the bound WQE just ahead of the flush
+  add_rq_db(24, 3, 4096);
+  qps[24].ring[0].lkey = bad_key;
+  write_rwqe(RQ_BASE + (longint'(24) << 12), qps[24].ring[0]);
+  add_packet(24, OP_SEND_FIRST, psn[24], 256, 0);
+  add_rq_flush(24);
+  drain();
+  final_checks();
+endtask
+
+// QPs on an SRQ: the flush names the WQE of a message in progress and asks for the event
+task automatic test_rqflush_srq();
+  int psn_a = 77;
+  int psn_b = 4000;
+  longint unsigned buffer[longint unsigned];
+  $display("receive flush of QPs on an SRQ");
+  fill_qp(26, psn_a, ACC_ALL, 1, 1, 4);
+  fill_qp(27, psn_b, ACC_ALL, 1, 1, 4);
+  srq_table_write(4, SRQ_BASE, 5);
+  post_srq(4, SRQ_BASE, 5, 0, 4, buffer);
+  add_delay(200);
+  // AckReq on the first packet, so that no coalesced ACK keeps its pin once the QP is in ERR
+  add_packet(26, OP_SEND_FIRST, psn_a, 256, 1, 0, 0, 0, 0, 0);
+  add_packet(27, OP_SEND_ONLY, psn_b, 64, 1, 0, 0, 0, 0, 0);
+  add_delay(400);
+  add_rq_flush(26, 1, 1, 64'h5B00_0000 + (longint'(4) << 16), 0);
+  add_rq_flush(27, 1);
+  add_packet(26, OP_SEND_MIDDLE, psn_a + 1, 256, 0, 0, 0, 0, 0, 0);
+  add_rq_flush(26, 1);
+  drain();
+  final_checks(0);
+  if (!got_cqes.exists(27) || got_cqes[27].size() != 1 || got_cqes[27][0].status != ST_SUCCESS)
+    fail("QP 27 Send did not complete once before its flush");
+  if (got_cqes.exists(26)) fail("QP 26 completed a receive that was still in progress");
+endtask
+
+// Writes without immediate end with a placement check, and length faults carry status 9
+task automatic test_write_checks();
+  int psn_a = 500;
+  int psn_b = 9000;
+  int probes;
+  cqe_t list[$];
+  $display("placement checks of Writes and Write length faults");
+  fill_qp(30, psn_a, ACC_ALL, 1);
+  fill_qp(31, psn_b, ACC_ALL, 1);
+  add_rq_db(30, 2, 4096);
+  add_rq_db(31, 2, 4096);
+  write_message(30, psn_a, WRITE_VA, 300);
+  write_message(30, psn_a, WRITE_VA + 'h1000, 64);
+  write_message(30, psn_a, WRITE_VA, 0);
+  write_message(30, psn_a, WRITE_VA + 'h2000, 32, 1, 32'h1234);
+  add_packet(30, OP_WRITE_ONLY, psn_a, 64, 1, WRITE_VA, write_key, 128);
+  add_packet(31, OP_WRITE_ONLY_IMM, psn_b, 64, 1, WRITE_VA, write_key, 100, 32'h55);
+  drain();
+  final_checks();
+  probes = got_probes.exists(30) ? got_probes[30] : 0;
+  if (probes != 2) fail($sformatf("QP 30: %0d placement checks for 2 Writes with data", probes));
+  if (got_probes.exists(31)) fail("QP 31: placement check for a Write with Immediate");
+  if (got_cqes.exists(30)) begin
+    list = got_cqes[30];
+    if (!list[$].qp_error || list[$].status != ST_REM_INV_REQ_ERR)
+      fail($sformatf("QP 30: length fault reported with error %0d status %0d", list[$].qp_error,
+                     list[$].status));
+  end
+  if (got_cqes.exists(31)) begin
+    list = got_cqes[31];
+    if (list[0].qp_error || list[0].status != ST_REM_INV_REQ_ERR ||
+        list[0].opcode != CQ_RECV_WRITE_IMM || list[0].wqe_idx != 0)
+      fail($sformatf("QP 31: length fault completed with status %0d opcode %0d index %0d",
+                     list[0].status, list[0].opcode, list[0].wqe_idx));
+  end
+endtask
+
 task automatic run_test();
   case (test_name)
     "basic": test_basic();
@@ -740,6 +849,9 @@ task automatic run_test();
     "srq_burst": test_srq_burst();
     "fetch_full": test_fetch_full();
     "evict": test_evict();
+    "rqflush": test_rqflush();
+    "rqflush_srq": test_rqflush_srq();
+    "write_checks": test_write_checks();
     default: fail($sformatf("unknown test %s", test_name));
   endcase
 endtask

@@ -381,7 +381,8 @@ module tb_bsr_resp;
     A_PACKET,
     A_RQ_DB,
     A_SRQ_DB,
-    A_DELAY
+    A_DELAY,
+    A_RQ_FLUSH
   } action_kind_t;
 
   typedef struct {
@@ -389,7 +390,11 @@ module tb_bsr_resp;
     int qpn;
     packet_t pkt;
     int value;
+    bit in_error;
   } action_t;
+
+  // QPs that the script has moved to ERR
+  bit qp_in_error[int];
 
   action_t script[$];
   action_t held[int][$];
@@ -405,6 +410,64 @@ module tb_bsr_resp;
   int ring_head = 0;
   int ring_used = 0;
 
+  typedef struct {
+    int first;
+    int last;
+    bit bound;
+    longint unsigned bound_wr_id;
+    int bound_idx;
+    bit srq;
+    int cqn;
+    longint unsigned base;
+    int log_size;
+    int cqes_before;
+  } range_t;
+
+  // expected flush ranges
+  range_t want_ranges[int][$];
+  range_t got_ranges[int][$];
+
+  function automatic void want_range(int qpn, int first, int last, bit bound,
+                                     longint unsigned wr_id, int idx, bit srq);
+    range_t r;
+    r.first = first & 16'hFFFF;
+    r.last = last & 16'hFFFF;
+    r.bound = bound;
+    r.bound_wr_id = bound ? wr_id : 0;
+    r.bound_idx = bound ? idx : 0;
+    r.srq = srq;
+    r.cqes_before = qps[qpn].cqes.size();
+    want_ranges[qpn].push_back(r);
+  endfunction
+
+  task automatic check_ranges();
+    foreach (want_ranges[q]) begin
+      range_t want[$] = want_ranges[q];
+      range_t got[$];
+      if (got_ranges.exists(q)) got = got_ranges[q];
+      if (got.size() != want.size()) begin
+        fail($sformatf("QP %0d: %0d flush ranges, expected %0d", q, got.size(), want.size()));
+        continue;
+      end
+      foreach (want[i]) begin
+        bit bad = got[i].first != want[i].first || got[i].last != want[i].last ||
+            got[i].bound != want[i].bound || got[i].srq != want[i].srq ||
+            got[i].cqn != q || (!want[i].srq && got[i].base != RQ_BASE + (longint'(q) << 12)) ||
+            (!want[i].srq && got[i].log_size != RQ_LOG) ||
+            (!want[i].srq && got[i].cqes_before != want[i].cqes_before);
+        if (want[i].bound)
+          bad |= got[i].bound_wr_id != want[i].bound_wr_id || got[i].bound_idx != want[i].bound_idx;
+        if (bad)
+          fail($sformatf("QP %0d range %0d: got %0d to %0d bound %0d %h/%0d srq %0d, expected %0d to %0d bound %0d %h/%0d srq %0d",
+                         q, i, got[i].first, got[i].last, got[i].bound, got[i].bound_wr_id,
+                         got[i].bound_idx, got[i].srq, want[i].first, want[i].last,
+                         want[i].bound, want[i].bound_wr_id, want[i].bound_idx, want[i].srq));
+      end
+    end
+    foreach (got_ranges[q])
+      if (!want_ranges.exists(q)) fail($sformatf("QP %0d: flush range without a flush", q));
+  endtask
+
   // queue one packet for the model and the script
   task automatic add_packet(int qpn, byte unsigned opcode, int psn, int paylen, bit ack_req,
                             longint unsigned va = 0, int rkey = 0, int dmalen = 0, int imm = 0,
@@ -412,6 +475,7 @@ module tb_bsr_resp;
     action_t a;
     a.kind = A_PACKET;
     a.qpn = qpn;
+    a.in_error = qp_in_error.exists(qpn);
     a.pkt.qpn = qpn;
     a.pkt.opcode = opcode;
     a.pkt.psn = psn & PSN_MASK;
@@ -429,6 +493,7 @@ module tb_bsr_resp;
 
   task automatic add_rq_db(int qpn, int count, int len = 4096, int addr_offset = 0);
     action_t a;
+    int old_prod = qps[qpn].prod;
     for (int i = 0; i < count; i++) begin
       rwqe_t w;
       int idx = qps[qpn].prod;
@@ -442,6 +507,26 @@ module tb_bsr_resp;
     a.kind = A_RQ_DB;
     a.qpn = qpn;
     a.value = qps[qpn].prod;
+    a.in_error = qp_in_error.exists(qpn);
+    if (a.in_error) want_range(qpn, old_prod, qps[qpn].prod, 0, 0, 0, 0);
+    script.push_back(a);
+  endtask
+
+  // the cache's receive flush item, sent when the QP enters ERR
+  task automatic add_rq_flush(int qpn, bit use_srq = 0, bit srq_bound = 0,
+                              longint unsigned srq_wr_id = 0, int srq_idx = 0);
+    action_t a;
+    qp_model m = qps[qpn];
+    if (!qp_in_error.exists(qpn)) begin
+      if (use_srq) want_range(qpn, 0, 0, srq_bound, srq_wr_id, srq_idx, 1);
+      else want_range(qpn, m.cons, m.prod, m.msg == 1 && !m.fenced, m.bound.wr_id, m.bound_idx, 0);
+    end
+    m.fenced = 1;
+    m.cons = m.prod;
+    a.kind = A_RQ_FLUSH;
+    a.qpn = qpn;
+    a.in_error = 1;
+    qp_in_error[qpn] = 1;
     script.push_back(a);
   endtask
 
@@ -453,7 +538,8 @@ module tb_bsr_resp;
     script.push_back(a);
   endtask
 
-  function automatic logic [`BSR_CI_W-1:0] build_item(packet_t p, int off, int handle);
+  function automatic logic [`BSR_CI_W-1:0] build_item(packet_t p, int off, int handle,
+                                                       bit in_error);
     logic [`BSR_CI_W-1:0] ci = '0;
     ci[`BSR_PH_OPCODE] = p.opcode;
     ci[`BSR_PH_PSN] = p.psn;
@@ -468,18 +554,18 @@ module tb_bsr_resp;
     ci[`BSR_ND_HANDLE] = handle;
     ci[`BSR_CI_QPN] = p.qpn;
     ci[`BSR_CI_NET] = 1'b1;
-    ci[`BSR_CI_STATE] = `BSR_QPS_RTS;
+    ci[`BSR_CI_STATE] = in_error ? `BSR_QPS_ERR : `BSR_QPS_RTS;
     ci[`BSR_CI_SLOT] = p.qpn;
     return ci;
   endfunction
 
-  function automatic logic [`BSR_CI_W-1:0] build_db(int qpn, int value);
+  function automatic logic [`BSR_CI_W-1:0] build_db(int qpn, int value, bit flush, bit in_error);
     logic [`BSR_CI_W-1:0] ci = '0;
     ci[`BSR_LB_DB_INDEX] = value;
     ci[`BSR_CI_QPN] = qpn;
-    ci[`BSR_CI_KIND] = `BSR_LK_RQ_DB;
+    ci[`BSR_CI_KIND] = flush ? `BSR_LK_RQ_FLUSH : `BSR_LK_RQ_DB;
     ci[`BSR_CI_NET] = 1'b0;
-    ci[`BSR_CI_STATE] = `BSR_QPS_RTS;
+    ci[`BSR_CI_STATE] = in_error ? `BSR_QPS_ERR : `BSR_QPS_RTS;
     ci[`BSR_CI_SLOT] = qpn;
     return ci;
   endfunction
@@ -541,9 +627,9 @@ module tb_bsr_resp;
         ring_used += a.pkt.paylen + 64;
         ring_head = (ring_head + a.pkt.paylen + 64) % RING_BYTES;
         next_handle = (next_handle + 1) % 512;
-        rxreq_data <= build_item(a.pkt, off, handle);
+        rxreq_data <= build_item(a.pkt, off, handle, a.in_error);
       end else begin
-        rxreq_data <= build_db(a.qpn, a.value);
+        rxreq_data <= build_db(a.qpn, a.value, a.kind == A_RQ_FLUSH, a.in_error);
       end
       script.delete(index);
       rxreq_valid <= 1;
@@ -798,6 +884,7 @@ module tb_bsr_resp;
   // completion, descriptor and pin sinks
 
   cqe_t got_cqes[int][$];
+  int got_probes[int];
   resp_t got_resps[int][$];
   longint td_cycles[int][$];
 
@@ -805,7 +892,33 @@ module tb_bsr_resp;
     cr_ready = 0;
     forever begin
       @(posedge clk);
-      if (cr_valid && cr_ready) begin
+      if (cr_valid && cr_ready && cr_data[`BSR_CR_FLAGS] & (1 << `BSR_CR_FLAG_RANGE)) begin
+        range_t r;
+        int qpn;
+        qpn = cr_data[`BSR_RR_QPN];
+        r.first = cr_data[`BSR_RR_FIRST];
+        r.last = cr_data[`BSR_RR_END];
+        r.bound = cr_data[`BSR_RR_BOUND];
+        r.bound_wr_id = cr_data[`BSR_RR_BOUND_WR_ID];
+        r.bound_idx = cr_data[`BSR_RR_BOUND_IDX];
+        r.srq = cr_data[`BSR_RR_SRQ];
+        r.cqn = cr_data[`BSR_RR_CQN];
+        r.base = cr_data[`BSR_RR_BASE];
+        r.log_size = cr_data[`BSR_RR_LOG];
+        r.cqes_before = got_cqes.exists(qpn) ? got_cqes[qpn].size() : 0;
+        if (cr_data[`BSR_CR_WAIT_EN]) fail("flush range waits for a write number");
+        $display("  cycle %0d: QP %0d flush range %0d to %0d bound %0d (wr_id %h idx %0d) srq %0d",
+                 cycle, qpn, r.first, r.last, r.bound, r.bound_wr_id, r.bound_idx, r.srq);
+        got_ranges[qpn].push_back(r);
+      end else if (cr_valid && cr_ready && (cr_data[`BSR_CR_FLAGS] >> 7) &&
+                   cr_data[`BSR_CR_STATUS] == ST_SUCCESS) begin
+        // a request that only picks up a placement error of its slot
+        int qpn;
+        qpn = cr_data[`BSR_CR_QPN];
+        if (!cr_data[`BSR_CR_WAIT_EN]) fail("placement check does not wait for its writes");
+        if (!got_probes.exists(qpn)) got_probes[qpn] = 0;
+        got_probes[qpn]++;
+      end else if (cr_valid && cr_ready) begin
         cqe_t c;
         int qpn;
         int wait_seq;
@@ -1022,6 +1135,7 @@ module tb_bsr_resp;
   endtask
 
   task automatic final_checks(bit model = 1);
+    check_ranges();
     if (model) begin
       foreach (qps[q]) begin
         check_responses(q);
