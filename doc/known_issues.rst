@@ -37,17 +37,6 @@ Features not built
        top-level tests (``top_flush_fw_error``, ``top_err_fw_recreate_200g``
        and ``_400g``). The unit testbench of ``bsr_req_comp`` has no case
        that sends the item.
-   * - RQ flush and the SRQ last-WQE event
-     - Receive WQEs of a QP in ERR get no flush CQE, and a QP on an SRQ
-       raises no EQE of type 3. ``bsr_resp_rx`` owns the RQ indexes and the
-       SRQ flag and has no flush path. It returns the pin of the
-       ``BSR_LK_RQ_FLUSH`` item that the cache sends when a QP enters ERR and
-       does nothing else (``top_flush_fw_error``, ``top_flush_srq_last``).
-   * - Responder placement error of an RDMA Write without immediate
-     - The error NAK is sent, but no receive completion covers the write, so
-       the responder QP is not moved to ERR. The branch of
-       ``bsr_resp_rx_exec`` for a Write whose length does not match also
-       leaves the completion status at success.
    * - Host write window above 256 writes
      - ``bsr_dma`` keeps at most 256 writes outstanding, one per AWID, which
        at the host's 480-cycle write latency allows 0.533 host writes a cycle.
@@ -62,11 +51,6 @@ Features not built
      - The per-slot receive WQE window is still in place. The shared pool
        that replaces it has been reviewed (rows P1 to P10 of
        ``doc/design_review.rst``), but not built.
-   * - Pipelined execute stage of ``bsr_req_comp``
-     - The execute stage still computes retirement, rewinds, timer requests,
-       record linking, completion requests and the new slice in one cycle.
-       The split into two stages with forwarding has not been designed or
-       reviewed.
    * - ``ENTROPY_SEED``
      - The register is stored but not applied. CNPs carry the QP's own
        ``UDP_SPORT``.
@@ -134,12 +118,6 @@ Missed targets and failing tests
        queue behind each other's payload reads. The read path was not traced.
        An early answer that also covers a query with no deficit would need the
        bucket result well before stage 17 of the rate pipeline.
-   * - ``top_flush_fw_error``, ``top_flush_srq_last``,
-       ``top_err_fw_recreate_200g`` and ``_400g``
-     - They need the RQ flush and the SRQ last-WQE event, which are not
-       built. The SQ flush after a firmware ``ERROR`` passes its checks in
-       ``top_flush_fw_error`` and both ``top_err_fw_recreate`` tests, and the
-       missing completions are all receive flush CQEs.
    * - ``top_b2b_mix_200g``, ``_400g``, ``_s2_200g`` and ``_s3_400g``
      - None has been run to its end on the merged tree. A partial run of
        ``top_b2b_mix_200g`` before the last fixes showed one requester
@@ -238,14 +216,40 @@ Weaknesses
        retired or passed before the rewind costs three cycles, which at the
        64-record cap can exceed the 150 cycles of the resend budget.
    * - Placement errors held by the completion engine
-     - Four placement errors can wait for their receive completion at once.
-       A fifth that arrives while four wait is lost, and its receive
-       completes successfully.
+     - Eight slots can have failed placement writes waiting at once. A ninth
+       slot's error waits in ``bsr_dma``, which holds the done number of
+       every host write behind it. If the requests that cover all eight
+       waiting errors also wait for a write after the held one, nothing moves
+       again. A second error of a slot is merged, so the slot's requests
+       that cover writes between its first and its last failed write are all
+       marked failed, also those whose own writes succeeded.
+   * - Placement error in a message that never ends
+     - A failed write in a Send or Write whose last packet never arrives is
+       covered by no request. The QP is not moved to ERR by it, and the
+       entry stays until a fill or a receive flush of the slot.
+   * - Placement check of an RDMA Write without immediate
+     - Each such Write with data ends with a completion request of its own,
+       so a stream of small Writes takes the completion queue as a stream of
+       Sends does. Not measured.
+   * - SRQ last-WQE event ahead of the last flush CQE
+     - The event waits until the flush request of the bound WQE has left the
+       wait queue, not until its CQE is written. EQEs take the write register
+       ahead of CQEs, so the EQE can reach host memory a few cycles before
+       that CQE.
+   * - Pin of a coalesced ACK in ERR
+     - In ``resp_rqflush_srq``, a Send First without AckReq followed by the
+       move to ERR left one of six pins unreturned, which points at the ACK
+       snapshot that ``bsr_resp_rd`` holds for a QP that answers nothing
+       more. The test sets AckReq to avoid it. Not analysed further.
    * - One flush read at a time
-     - The flush engine reads at most eight WQEs per host read latency and
-       takes one range at a time, so one QP with a long SQ delays the flush
-       CQEs of other QPs. When the four-entry range queue of ``bsr_req_tx``
-       is full, its item pipeline stalls for every QP until a range is taken.
+     - Each flush engine reads at most eight WQEs per host read latency and
+       takes one range at a time, so one QP with a long SQ or RQ delays the
+       flush CQEs of other QPs. The two engines share one read client, and
+       the SQ engine wins when both ask. When the four-entry range queue of
+       ``bsr_req_tx`` is full, its item pipeline stalls for every QP until a
+       range is taken. Four receive ranges can wait for the RQ engine. A
+       fifth waits at the head of the responder's requests, and so do the
+       receive completions of every QP behind it.
    * - Pacing calendar size
      - At most 4,096 QPs wait in the pacing calendar at a time. A paced
        session end that finds it full returns the QP to the ready FIFO at
