@@ -110,11 +110,6 @@ Missed targets and failing tests
        expects ``QP_ERR`` to count the command, which the interface document
        does not, and ``RX_DROP_QP`` to count a Send that arrives in ERR, which
        the document leaves open.
-   * - ``top_b2b_mix_200g``, ``_400g``, ``_s2_200g`` and ``_s3_400g``
-     - None has been run to its end on the merged tree. A partial run of
-       ``top_b2b_mix_200g`` before the last fixes showed one requester
-       resending a Compare-and-Swap after every ACK timeout without taking
-       the Atomic Acknowledges that came back. The cause has not been found.
    * - One-packet messages reach about 0.45 to 0.49 descriptors per cycle in
        ``bsr_req_tx``
      - Each session holds four WQEs with one fetch outstanding, so sixteen
@@ -187,9 +182,11 @@ Weaknesses
        line rate for Reads with a PMTU under 4 KB. Not measured.
    * - Responses for the next Read at the requester
      - After a Read ends, the record behind it is tracked on trust and moves
-       one record per ACK. A response of the next Read that arrives while
-       that guess still lags behind a coalesced ACK, or while a walk looks for
-       the next Read, is dropped and recovered by an implied NAK or the timer.
+       one record per response that shows it is not a Read. Until the next
+       Read or Atomic is found, responses of the QP that could acknowledge
+       past it are dropped and recovered by an implied NAK or the ACK timer.
+       When the dropped response was the last one the responder sent, the
+       QP waits for its ACK timeout.
        The first response after a gap is accepted as a First or Only
        whether or not it answers a restarted request.
    * - Resend prefetch holds the descriptor queue head

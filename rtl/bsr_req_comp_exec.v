@@ -302,6 +302,9 @@ module bsr_req_comp_exec #(
   wire guess_refute = guess_live && !rec_read && rec_sel_rd && (rec_addr == rd_rec);
   wire resp_rd_valid = rd_valid && !(item_net && rd_opcode && !rec_is_rd) &&
       !(rd_guess && !guess_confirm);
+  wire refute_safe = guess_refute && is_ack_pkt && !after(psn, rec_last);
+  wire rd_unknown = ((rd_valid && rd_guess && !guess_confirm) || (!rd_valid && (rd_count != 5'd0))) &&
+      !refute_safe;
   wire txerr_live = op_txerr && !fence;
   wire walk_retire_mode = (op_mode == WALK_RETIRE) || (op_mode == WALK_LOCAL);
 
@@ -330,6 +333,7 @@ module bsr_req_comp_exec #(
       .rel_rd(rel_rd),
       .psn_live(psn_live),
       .rd_valid(resp_rd_valid),
+      .rd_unknown(rd_unknown),
       .gap(gap),
       .rnr_wait(rnr_wait),
       .implied(implied),

@@ -15,6 +15,7 @@ module bsr_req_comp_resp (
     input wire [`BSR_PSN_W-1:0] rel_rd,
     input wire psn_live,
     input wire rd_valid,
+    input wire rd_unknown,
     input wire gap,
     input wire rnr_wait,
 
@@ -48,6 +49,8 @@ module bsr_req_comp_resp (
   wire has_aeth = (opcode != `BSR_OP_READ_RESP_MIDDLE);
   wire ends_read = (opcode == `BSR_OP_READ_RESP_LAST) || (opcode == `BSR_OP_READ_RESP_ONLY) ||
       is_atomic_ack;
+  wire fatal_nak = is_ack_pkt && (syn_class != `BSR_SYN_ACK) && (syn_class != `BSR_SYN_RNR) &&
+      !((syn_class == `BSR_SYN_NAK) && (syn_code == `BSR_NAK_PSN_SEQ));
 
   always @(*) begin
     implied = 1'b0;
@@ -136,6 +139,18 @@ module bsr_req_comp_resp (
           implied = 1'b1;
         end
       end
+    end
+
+    // While the next Read or Atomic is not known, an ACK or NAK-sequence could
+    // acknowledge past it before its responses arrive. Drop every response but
+    // a fatal NAK, and let a later implied NAK or the timer recover it.
+    if (rd_unknown && !fatal_nak) begin
+      implied = 1'b0;
+      prog_try = 1'b0;
+      take_msn = 1'b0;
+      retry_req = 1'b0;
+      rd_step = 1'b0;
+      rd_end = 1'b0;
     end
 
     // An implied NAK restarts at the awaited response, once per gap. Its MSN

@@ -261,6 +261,8 @@ module bsr_resp_rd #(
   // choose the next event
   reg [1:0] fill_state_reg;
   reg [1:0] wb_state_reg;
+  reg [SLOT_W-1:0] fill_slot_reg;
+  reg [SLOT_W-1:0] wb_slot_reg;
   wire maint_busy = s_fill_valid || s_wb_valid;
   wire admit_open = room && !maint_busy && !rst;
   assign err_take = admit_open && err_pend_reg && s_wr_err_valid;
@@ -340,7 +342,8 @@ module bsr_resp_rd #(
   wire fill_do = s_fill_valid && fill_state_reg == MT_IDLE && pipe_empty;
   // A fill already written no longer holds off a writeback of another slot;
   // other owners may take the two in the opposite order.
-  wire fill_pending = s_fill_valid && fill_state_reg != MT_DONE;
+  wire fill_taken = fill_state_reg == MT_DONE && fill_slot_reg == s_fill_slot;
+  wire fill_pending = s_fill_valid && !fill_taken;
   wire wb_read = s_wb_valid && !fill_pending && wb_state_reg == MT_IDLE && pipe_empty;
   wire ram_we = fill_do || (s2_valid_reg && slice_we);
   wire [SLOT_W-1:0] ram_wslot = fill_do ? s_fill_slot : s2_slot_reg;
@@ -1038,18 +1041,28 @@ module bsr_resp_rd #(
   assign stat_nak_err = td_push && td_syn[7:5] == `BSR_SYN_NAK && td_syn != SYN_NAK_SEQ ||
       pay_nak_err;
 
-  // fill handshake
+  // Hold ready until valid falls or the slot changes, because the cache waits
+  // for the ready of every owner at once. A new slot is a new fill.
   always @(posedge clk) begin
     if (rst) begin
       fill_state_reg <= MT_IDLE;
-    end else if (!s_fill_valid) begin
+    end else if (!s_fill_valid || (fill_state_reg == MT_DONE && !fill_taken)) begin
       fill_state_reg <= MT_IDLE;
     end else if (fill_do) begin
       fill_state_reg <= MT_DONE;
     end
   end
 
-  assign s_fill_ready = fill_state_reg == MT_DONE;
+  always @(posedge clk) begin
+    if (fill_do) begin
+      fill_slot_reg <= s_fill_slot;
+    end
+    if (wb_read) begin
+      wb_slot_reg <= s_wb_slot;
+    end
+  end
+
+  assign s_fill_ready = fill_taken;
 
   // writeback read
   always @(posedge clk) begin
@@ -1066,7 +1079,7 @@ module bsr_resp_rd #(
           wb_state_reg <= MT_DONE;
         end
         default: begin
-          if (!s_wb_valid) begin
+          if (!s_wb_valid || s_wb_slot != wb_slot_reg) begin
             wb_state_reg <= MT_IDLE;
           end
         end
@@ -1080,7 +1093,7 @@ module bsr_resp_rd #(
     end
   end
 
-  assign s_wb_ready = wb_state_reg == MT_DONE && s_wb_valid;
+  assign s_wb_ready = wb_state_reg == MT_DONE && s_wb_valid && s_wb_slot == wb_slot_reg;
   assign s_wb_data  = wb_data_reg;
 
 endmodule

@@ -187,7 +187,18 @@ counted. When the tracked one ends and the count is not zero, the record
 behind it is tracked at once on trust, and the first response or ACK that
 reads it settles the matter. If that record is not a Read or Atomic, the
 tracking moves one record further. When the link may be stale (an append to
-the same QP just ahead), a walk finds the next Read instead.
+the same QP just ahead) or the record is the tail, a walk finds the next Read
+instead.
+
+While the next Read or Atomic is not known (a guess not yet confirmed, or a
+walk that looks for it), the responses of the QP are dropped, because an ACK
+or NAK-sequence taken then could acknowledge past a Read whose responses have
+not arrived. That Read would never be placed or retired, and the timer would
+already be disarmed. Two kinds still go through: a fatal NAK, and an ACK, RNR
+NAK or NAK-sequence whose PSN is at or below the last PSN of the record that
+it has just shown not to be a Read. The handle and pin of a dropped response
+are returned as usual, and the responses lost this way are recovered by an
+implied NAK once the Read is found, or by the timer.
 
 Every accepted response is handed to ``bsr_req_comp_place`` with its pin,
 its receive handle and the record's local address, key and length. The
@@ -390,8 +401,8 @@ Limitations
   check latency. That keeps up with 4 KB responses but not with a stream of
   256-byte responses at line rate.
 * A response that arrives while the tracked record is still a guess that
-  lags behind coalesced ACKs, or while a walk looks for the next Read, is
-  dropped and recovered by an implied NAK or the timer.
+  has not been confirmed, or while a walk looks for the next Read, is dropped
+  and recovered by an implied NAK or the timer.
 * The execute stage holds a 24-bit subtract, its compare and the retirement
   compares in series. Synthesis must confirm 480 MHz, or the PSN differences
   must move into the record-read stage.

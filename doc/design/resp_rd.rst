@@ -59,6 +59,9 @@ port                            dir   width                 meaning
                                                             read
 ``s_td_done``                   in    1                     one pulse per descriptor sent
 ``m_pin_*``                     out   1, 10                 pin release
+``m_perr_*``                    out   1, 10, 16             slot and write number of a placement
+                                                            write error, one pulse when it is
+                                                            taken, to ``bsr_cq``
 ``m_qperr_*``                   out   1, 16                 QP to move to ERR
 ``stat_*``                      out   1 each                NAK statistics
 =============================== ===== ===================== ===================================
@@ -134,6 +137,10 @@ acknowledgement (AckReq set or a duplicate) or when ``cfg_ack_coalesce`` ACKs ha
 NAK at a higher PSN. An eligible latest snapshot is fenced at once when no fenced snapshot is
 present and JOBS is zero.
 
+The syndrome field of an ACK entry is ignored. An ACK leaves with syndrome ACK and the invalid
+credit code (``BSR_CREDIT_INVALID``), and a NAK with the syndrome of its entry. Either carries
+the MSN of its entry.
+
 A fenced snapshot enters a queue of slot and write number. The head leaves when the write done
 number has passed its write number, and the descriptor is sent from the slice. The latest
 snapshot is then fenced, whether it is eligible or not, if JOBS is zero. So under a steady
@@ -173,9 +180,10 @@ IRD check
 ---------
 
 A new Read or Atomic that finds ``NEW`` at the QP's ``MAX_IRD`` (taken from the context at fill;
-0 counts as 1) is not queued. It becomes a NAK invalid request at its PSN that replaces the
-latest snapshot, ``STOP`` is set and the QP is reported on ``m_qperr``. With ``STOP`` set every
-later entry of the slot is dropped with its pin returned. A fill clears ``STOP``.
+0 counts as 1) is not queued. It becomes a NAK invalid request at its PSN, which replaces the
+latest snapshot and carries the MSN before the request (the entry's MSN less one). ``STOP`` is
+set and the QP is reported on ``m_qperr``. With ``STOP`` set every later entry of the slot is
+dropped with its pin returned. A fill clears ``STOP``.
 
 Job pool and read execution
 ---------------------------
@@ -201,10 +209,13 @@ entry write, and the Read counts as issued only once that write has gone to ``bs
 
 Each packet is split at the 4 KB boundary of its VA into one or two chunks, and each chunk is
 translated on the transmit-side check port of ``bsr_mpt`` with the job's R_Key, the QP's PD and
-the remote read right. The translation splits the chunk again at the end of its page or at the
-4 KB boundary of the IOVA, so a packet is read with at most four host reads (pieces), each of
-which never crosses 4 KB. Results of one QPN return in request order, so the two chunks of a
-packet share the packet's tag.
+the remote read right. The translation splits the chunk again at the end of its page or at the 4
+KB boundary of the IOVA, so a packet is read with at most four host reads (pieces), each of
+which never crosses 4 KB. Note that a chunk never crosses a page of a paged region, because
+pages are at least 4 KB and keep the offset of the VA. The second piece of a chunk is read from
+the host address that follows the first piece, so a translation whose page ends inside the chunk
+is read as if the memory were contiguous. Results of one QPN return in request order, so the two
+chunks of a packet share the packet's tag.
 
 The check port is shared with ``bsr_req_tx`` through a round-robin arbiter in ``bsr_top``.
 Results are routed back by tag bit 7 (set for the responder). The port takes one check per cycle
@@ -259,13 +270,19 @@ flight in a table of IOVAs.
 An Atomic of a QP ends its issue when its ring entry has been written, so a later job of the same
 QP, such as a Read of the same address or a duplicate of the Atomic, sees both writes.
 
+The other way round, the order is free. An Atomic behind a Read of the same QP starts once the
+Read has issued its packets, which can be before the Read's payload reads reach host memory, so
+a Read of the bytes that the Atomic changes may return the value before or after the Atomic.
+
 Response ring
 -------------
 
 Each QP owns 16 entries of ``BSR_RESP_ENTRY_BYTES`` (32) at ``RESP_BASE + QPN * 512``. Entry
 ``RING_IDX`` is written by the next new Read or Atomic, and ``RING_IDX`` then advances modulo 16.
 Because ``NEW`` never exceeds ``MAX_IRD``, an entry is not overwritten while its job is queued.
-A Read writes its entry at its first packet. An Atomic writes it after its result write.
+Every new Read or Atomic that is queued takes an index, also one that fails later. A request
+refused by the IRD check and a duplicate take none. A Read writes its entry at its first packet.
+An Atomic writes it after its result write.
 
 ============ ========= =========================================================================
 bytes        field     meaning
@@ -312,11 +329,13 @@ write error on a Read's ring entry          resp_rd     none               ERR
 =========================================== =========== ================== =================
 
 A payload or translation error replaces the packet that needed the data by a NAK at that
-packet's PSN with the Read's MSN. Packets of the Read before it have been sent, and no later
-packet of the job is sent, so data that was not read never leaves. Every later job of the QP in
-the pool is dropped, ``STOP`` is set by the job end, and the QP is reported on ``m_qperr``. An
-Atomic error sends the NAK in place of its Atomic Acknowledge, writes nothing more and frees its
-table entry.
+packet's PSN with the MSN that the packet would have carried. Packets of the Read before it have
+been sent, and no later packet of the job is sent, so data that was not read never leaves. Every
+later job of the QP in the pool is dropped, ``STOP`` is set by the job end, and the QP is
+reported on ``m_qperr``. An Atomic error sends the NAK in place of its Atomic Acknowledge,
+writes nothing more and frees its table entry. ACKs and NAKs that reach the QP between the error
+and the end of the failed job collect in the latest snapshot, and the job end discards them, so
+nothing of the QP leaves after the error NAK.
 
 RAM accesses per item
 ---------------------
@@ -355,8 +374,13 @@ Fill and writeback
 
 A fill waits for an empty pipeline and writes the slice from the context, clears the queue state
 and copies the QP's PD, PMTU and MAX_IRD into the configuration RAM. A writeback waits for an
-empty pipeline and returns the low 192 bits. A slot with jobs pending holds a pin, so it is never
-evicted.
+empty pipeline and returns the low 192 bits. Ready is held until valid falls or the slot changes,
+because the cache waits for the ready of every owner at once. A fill or writeback of another slot
+in the next cycle is a new request, and its ready rises only once it has been written or read. A
+slot with jobs pending holds a pin, so it is never evicted.
+
+Entries of ``s_rsp_*`` must name a slot that has been filled since reset. The cache never sends
+another, and the unit does not check it, because neither RAM is cleared by reset.
 
 Throughput
 ----------
