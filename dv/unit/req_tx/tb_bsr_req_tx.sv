@@ -141,6 +141,8 @@ module tb_bsr_req_tx;
       .m_rate_slot(),
       .m_rate_bytes(),
       .s_rate_valid(1'b0),
+      .s_rate_limit_valid(1'b0),
+      .s_rate_limited(1'b0),
       .s_rate_wait(16'd0),
       .s_rate_resume(16'd0),
       .m_ap_valid(m_ap_valid),
