@@ -132,6 +132,22 @@ Missed targets and failing tests
        (``resp_rd_spec_read``), so the other ``resp_rd_spec_*`` tests leave
        that cycle. Whether the context cache can issue fills on consecutive
        cycles has not been checked.
+   * - ``req_comp_qperr_behind_ack``, ``_stall`` and ``_400g``: acknowledged
+       WQE flushed at a move to ERR
+     - Four two-packet Sends, an ACK of PSN 203 with MSN 2 that covers SSNs 1
+       and 2, and ``BSR_LK_QPERR`` in the next cycle. SSN 1 completes with
+       status 0, but SSN 2 completes with status 5 although it meets every
+       retirement rule. The interface document asks for status 0 for every SQ
+       WQE acknowledged before the error. With 20 idle cycles between the two
+       items (``req_comp_qperr_flush``) both complete with status 0.
+   * - ``req_comp_qperr_placing``, ``_stall`` and ``_400g``: Read flushed
+       while its response is placed
+     - A one-packet Read, its Read Response Only (PSN 100, MSN 1), an ACK of
+       the Send behind it (PSN 101, MSN 2) and ``BSR_LK_QPERR``, each in the
+       cycle after the one before. The Read and the Send complete with status
+       5 instead of 0, although the response data is still written to host
+       memory. This is the case of the row on acknowledged WQEs at a move to
+       ERR above.
    * - ``make ci`` run time
      - The suite now holds about 320 tests and took well over the ten-minute
        aim on a clean clone on an 8-core machine. Several top-level tests
@@ -311,6 +327,20 @@ Weaknesses
    * - RNR timer codes above 61.44 ms
      - The timer wheel counts at most 65,535 ticks, so longer RNR waits are
        cut to 67 ms, and ACK timeout exponents above 13 to 33.6 ms.
+   * - Moves to ERR in the requester completion unit tests
+     - ``BSR_LK_QPERR`` is sent only by the directed ``req_comp_qperr_*``
+       cases, never by ``req_comp_random``. A move to ERR in the same cycle as
+       a NAK-sequence's search walk is not sent, because whether the REWIND
+       still leaves is not specified.
+   * - Reference of ``req_comp_qperr_atomic_guess``
+     - The unit may drop responses while the next Read or Atomic is a guess,
+       so this case keeps its own reference instead of the QP model. It
+       accepts every REWIND whose PSN lies between the oldest WQE not yet
+       completed and the Atomic, and answers it, and it fires the ACK timer
+       when nothing else moves. It checks that every WQE completes with
+       status 0 in order, that the Atomic completes only after the write of
+       its original value has finished, and that no more than ten rounds are
+       needed.
    * - Same-QP items in the requester completion random test
      - ``req_comp_random`` keeps the items of one QP at least 40 cycles
        apart, because its reference model has no timing. The forwarding

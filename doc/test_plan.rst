@@ -173,6 +173,56 @@ The mutant ``m034`` (the MSN-wait flag of a job set at allocation) is killed
 by ``resp_rd_spec_msn`` and ``_msn_400g``, where a Read with no later request
 carries a stale MSN, and by every ``resp_rd_spec_random_*`` test.
 
+Requester completion at a move to ERR
+-------------------------------------
+
+The ``req_comp_qperr_*`` tests send the ``BSR_LK_QPERR`` item that a
+firmware ``ERROR`` or ``MODIFY`` to ERR hands to ``bsr_req_comp``, and check
+each completion request, flush hand-off, timer request and statistics pulse
+against the reference model of the unit testbench. WQEs that meet the
+retirement rules must complete with status 0 and the rest with status 5 in
+posting order. The hand-off must then carry the next SQ index, no QP error
+request may leave for the item, and the QP's timer must be disarmed and
+stay so. Each test runs without stalls, with 40% output stalls (``_stall``)
+and in the 400G build with 30% stalls (``_400g``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus
+   * - ``req_comp_qperr_flush``
+     - Six WQEs with a two-packet Read and a Fetch-and-Add, two of them
+       acknowledged, then the move to ERR beside a QP that goes on. Then the
+       old ACK timer expiry, a late ACK, a second move to ERR and a Send and
+       a Read appended after the hand-off.
+   * - ``req_comp_qperr_long``
+     - 40 WQEs across a PSN wrap, five acknowledged, an eviction and refill,
+       a NAK-sequence at SSN 12, then the move to ERR with an ACK right
+       behind it. A second QP moves to ERR in its RNR wait and then gets its
+       old RNR expiry.
+   * - ``req_comp_qperr_empty``
+     - A QP with no history and two QPs with every WQE retired, then appends
+       after the hand-off and a second move to ERR.
+   * - ``req_comp_qperr_after_err``
+     - The move to ERR after retry exhaustion, right behind a remote access
+       NAK, and twice back to back.
+   * - ``req_comp_qperr_behind_ack``
+     - An ACK that retires two WQEs, with the move to ERR in the next cycle.
+   * - ``req_comp_qperr_placing``
+     - A Read response and an ACK of the Send behind it, with the move to ERR
+       while the Read is being placed.
+   * - ``req_comp_qperr_atomic_guess``
+     - A Read, one or two Writes, a Fetch-and-Add and a Send, on 24 QPs. The
+       Read response is followed by zero, one or two Atomic Acknowledges and
+       an ACK past the Atomic, zero to three idle cycles apart, while the
+       first Write is tracked on trust. The test answers every REWIND and
+       fires the ACK timer when nothing moves. The Atomic must not complete
+       before the write of its original value has finished, and every WQE
+       must complete with status 0 within ten rounds. This test sends no
+       move to ERR and keeps its own reference (see :doc:`known_issues`).
+
 Cover points
 ------------
 

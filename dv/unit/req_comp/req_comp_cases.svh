@@ -906,6 +906,13 @@ task automatic run_case(string name);
     "same_qp": case_same_qp();
     "read_pair": case_read_pair();
     "nak_cap": case_nak_cap();
+    "qperr_flush": case_qperr_flush();
+    "qperr_long": case_qperr_long();
+    "qperr_empty": case_qperr_empty();
+    "qperr_after_err": case_qperr_after_err();
+    "qperr_behind_ack": case_qperr_behind_ack();
+    "qperr_placing": case_qperr_placing();
+    "qperr_atomic_guess": case_qperr_atomic_guess();
     default: fail_check({"unknown case ", name});
   endcase
   $display("case %s done", name);

@@ -379,6 +379,24 @@ package req_comp_model_pkg;
       retire();
       rewind();
     endfunction
+
+    // Move to ERR by firmware
+
+    // Records that meet the retirement rules complete as usual and the rest
+    // are flushed. No error is reported, because firmware already knows.
+    function automatic void on_qperr();
+      if (fence) return;
+      fence = 1;
+      err_status = ST_FLUSH;
+      rnr_wait = 0;
+      gap = 0;
+      retire();
+      if (list.size() == 0 && !flushed) begin
+        flushed = 1;
+        exp_flush = 1;
+        exp_flush_sq = next_sq;
+      end
+    endfunction
   endclass
 
 endpackage

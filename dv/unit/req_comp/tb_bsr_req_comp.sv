@@ -700,6 +700,7 @@ module tb_bsr_req_comp;
     if (!condition) fail_check({"reference model: ", message});
   endfunction
 
+  `include "req_comp_qperr_cases.svh"
   `include "req_comp_cases.svh"
 
   initial begin
