@@ -32,11 +32,6 @@ Features not built
      - A WQE that was acknowledged but not yet retired when ``ERROR`` or
        ``MODIFY`` to ERR is taken (for example one behind a Read whose data
        is still being placed) completes with status 5 instead of 0.
-   * - ``BSR_LK_QPERR`` in the unit tests of ``bsr_req_comp``
-     - The requester side of a move to ERR is exercised only by the
-       top-level tests (``top_flush_fw_error``, ``top_err_fw_recreate_200g``
-       and ``_400g``). The unit testbench of ``bsr_req_comp`` has no case
-       that sends the item.
    * - Host write window above 256 writes
      - ``bsr_dma`` keeps at most 256 writes outstanding, one per AWID, which
        at the host's 480-cycle write latency allows 0.533 host writes a cycle.
