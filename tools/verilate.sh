@@ -6,7 +6,9 @@
 # Takes the same arguments as tools/sim.sh. Every register starts from a
 # random value drawn from SEED, so --random-init is accepted and needs no
 # module. Arguments that start with + are passed to the run, the rest to the
-# build. COVERAGE=1 adds line and branch coverage.
+# build. COVERAGE=1 adds line and branch coverage, written to
+# BUILD_DIR/coverage.dat. VERILATE_OBJ_DIR names the build folder (BUILD_DIR/obj
+# by default), and VERILATE_REUSE=1 runs the model already built there.
 set -euo pipefail
 
 if [ $# -lt 4 ]; then
@@ -31,26 +33,34 @@ for arg in "$@"; do
   esac
 done
 
-if [ "${COVERAGE:-0}" = 1 ]; then
-  build_args+=(--coverage-line --coverage-user)
-fi
-
 mkdir -p "$build_dir"
 log=$build_dir/verilator.log
+obj_dir=${VERILATE_OBJ_DIR:-$build_dir/obj}
+mkdir -p "$obj_dir"
+
+if [ "${COVERAGE:-0}" = 1 ]; then
+  build_args+=(--coverage-line --coverage-user)
+  rm -f "$build_dir/coverage.dat"
+  run_args+=("+verilator+coverage+file+$build_dir/coverage.dat")
+fi
 
 # build
-echo "verilate: building $top" > "$log"
-if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-initial unique --x-assign unique -j 0 \
-  -f "$filelist" --top-module "$top" -Mdir "$build_dir/obj" -o "V$top" \
-  "${build_args[@]}" >> "$log" 2>&1 < /dev/null; then
-  echo "verilate: FAIL $top: build failed (log $log)" >&2
-  exit 1
+if [ "${VERILATE_REUSE:-0}" = 1 ] && [ -x "$obj_dir/V$top" ]; then
+  echo "verilate: reusing $obj_dir/V$top" > "$log"
+else
+  echo "verilate: building $top" > "$log"
+  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    --x-initial unique --x-assign unique -j "${VERILATE_JOBS:-0}" \
+    -f "$filelist" --top-module "$top" -Mdir "$obj_dir" -o "V$top" \
+    "${build_args[@]}" >> "$log" 2>&1 < /dev/null; then
+    echo "verilate: FAIL $top: build failed (log $log)" >&2
+    exit 1
+  fi
 fi
 
 # run
 set +e
-"$build_dir/obj/V$top" +verilator+seed+"$seed" +verilator+rand+reset+2 "${run_args[@]}" \
+"$obj_dir/V$top" +verilator+seed+"$seed" +verilator+rand+reset+2 "${run_args[@]}" \
   >> "$log" 2>&1 < /dev/null
 status=$?
 set -e
