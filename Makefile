@@ -18,7 +18,7 @@ T ?=
 JOBS ?= $(shell nproc)
 MODEL_TIME_LIMIT ?= 300
 
-.PHONY: all ci lint test elab verilate model synth synth-units pnr setup clean mutants formal
+.PHONY: all ci lint test elab verilate coverage model synth synth-units pnr setup clean mutants formal
 
 all: ci
 
@@ -31,6 +31,14 @@ lint:
 
 test:
 	@python3 dv/run_tests.py --jobs $(JOBS) $(if $(T),--filter '$(T)')
+
+# Line and branch coverage of the unit tests, run under Verilator
+COVERAGE_TESTS ?= ^(?!top_)
+coverage:
+	@rm -rf $(BUILD_DIR)/coverage
+	@COVERAGE=1 python3 dv/run_tests.py --runner verilate --jobs $(JOBS) \
+	  --build-dir $(BUILD_DIR)/coverage/tests --filter '$(COVERAGE_TESTS)'
+	@python3 dv/coverage/report.py --runs $(BUILD_DIR)/coverage/tests
 
 verilate:
 	@python3 dv/run_tests.py --runner verilate --jobs $(JOBS) --build-dir $(BUILD_DIR)/verilate \

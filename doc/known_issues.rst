@@ -143,6 +143,19 @@ Missed targets and failing tests
        5 instead of 0, although the response data is still written to host
        memory. This is the case of the row on acknowledged WQEs at a move to
        ERR above.
+   * - Line and branch coverage
+     - ``make coverage`` runs the unit tests under Verilator with line and
+       branch coverage and reports the RTL's figures with
+       ``dv/coverage/report.py`` against the 90% target, but it is not part of
+       ``make ci`` and no figure is quoted. In its first run many unit tests
+       failed or timed out under Verilator that pass in the simulator (the
+       ``resp_rd_smoke``, ``req_tx`` and 400G ``resp`` rows among them), and
+       those differences have not been analysed. The two-engine top-level
+       bench was killed at 12.5 GB while Verilator built it, so the top-level
+       tests are not in the coverage run, and ``bsr_top.v``,
+       ``bsr_cmd_merge.v`` and the other top-only files are never reached. No
+       exclusion has been written, and the test plan's cover points are not
+       collected.
    * - ``make ci`` run time
      - The suite now holds about 320 tests and took well over the ten-minute
        aim on a clean clone on an 8-core machine. Several top-level tests

@@ -106,9 +106,15 @@ def write_file_list(test, build_root):
     return file_list
 
 
-def run_test(test, runner, build_root, file_list):
+def run_test(test, runner, build_root, file_list, leader):
     work = build_root / test.name
     work.mkdir(parents=True, exist_ok=True)
+    environment = dict(os.environ)
+    if runner == "verilate":
+        # followers run the model that their group's leader built
+        slug = re.sub(r"[^A-Za-z0-9]+", "_", "_".join(group_of(test)[:3] + group_of(test)[3]))
+        environment["VERILATE_OBJ_DIR"] = str(build_root / "obj" / slug)
+        environment["VERILATE_REUSE"] = "0" if leader else "1"
 
     if not (ROOT / test.file_list).is_file():
         return "FAIL", f"file list {test.file_list} not found", 0.0
@@ -122,7 +128,7 @@ def run_test(test, runner, build_root, file_list):
     output_path = work / "run.log"
     with open(output_path, "w") as output:
         process = subprocess.Popen(command, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT,
-                                   stdin=subprocess.DEVNULL, start_new_session=True)
+                                   stdin=subprocess.DEVNULL, start_new_session=True, env=environment)
         try:
             status = process.wait(timeout=test.timeout)
         except subprocess.TimeoutExpired:
@@ -182,7 +188,6 @@ def main():
         members.remove(leader)
         first.append(leader)
         file_lists[group] = write_file_list(leader, build_root)
-    first.sort(key=lambda test: (not test.name.startswith("top_"), -test.timeout))
 
     counts = {"passed": 0, "failed": len(errors)}
     known = []
@@ -205,17 +210,26 @@ def main():
             print(f"FAIL {test.name}: {reason}", flush=True)
             counts["failed"] += 1
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        def start(test):
-            return pool.submit(run_test, test, args.runner, build_root, file_lists[group_of(test)])
+    # Keep the jobs busy with the most urgent ready test: top-level tests and
+    # long limits first, so that the longest tests do not start last
+    def priority(test):
+        return (not test.name.startswith("top_"), -test.timeout)
 
-        futures = {start(test): test for test in first}
-        while futures:
+    ready = sorted(first, key=priority)
+    leaders = set(id(test) for test in first)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {}
+        while ready or futures:
+            while ready and len(futures) < max(1, args.jobs):
+                test = ready.pop(0)
+                future = pool.submit(run_test, test, args.runner, build_root,
+                                     file_lists[group_of(test)], id(test) in leaders)
+                futures[future] = test
             done, _ = concurrent.futures.wait(futures, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
                 test = futures.pop(future)
-                for follower in waiting.pop(group_of(test), []):
-                    futures[start(follower)] = follower
+                ready.extend(waiting.pop(group_of(test), []))
+                ready.sort(key=priority)
                 report(test, future)
 
     passed, failed = counts["passed"], counts["failed"]
