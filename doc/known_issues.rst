@@ -119,14 +119,6 @@ Missed targets and failing tests
        sessions keep at most 64 WQEs in flight, and on the 512-bit bus a small
        Send needs one beat for its WQE and one for its payload. Measured by
        ``req_tx_small_rate`` and ``req_tx_zero_rate``.
-   * - ``resp_rd_spec_fill``: fills of ``bsr_resp_rd`` on consecutive cycles
-     - ``s_fill_ready`` stays high in the cycle after a fill is taken, and a
-       fill taken in that cycle is lost. Entries of that QP are taken but
-       never answered, and ``s_rsp_ready`` later stays low for good. With one
-       idle cycle between fills the same stimulus passes
-       (``resp_rd_spec_read``), so the other ``resp_rd_spec_*`` tests leave
-       that cycle. Whether the context cache can issue fills on consecutive
-       cycles has not been checked.
    * - ``req_comp_qperr_behind_ack``, ``_stall`` and ``_400g``: acknowledged
        WQE flushed at a move to ERR
      - Four two-packet Sends, an ACK of PSN 203 with MSN 2 that covers SSNs 1
