@@ -254,7 +254,7 @@ module bsr_req_tx_seg #(
   wire fence_block = fence && s3_ord_left_reg != 5'd0;
 
   // Add the offset to the buffer addresses here rather than with the WQE
-  // select, and pick the upper word by the carry.
+  // select.
   wire [32:0] laddr_low = {1'b0, laddr[31:0]} + {1'b0, s3_offset_reg};
   wire [32:0] raddr_low = {1'b0, raddr[31:0]} + {1'b0, s3_offset_reg};
   wire [31:0] laddr_high_up = laddr[63:32] + 32'd1;
@@ -309,8 +309,14 @@ module bsr_req_tx_seg #(
   reg [7:0] s4_opcode_reg;
   reg [12:0] s4_pay_len_reg;
   reg [LEN_W-1:0] s4_rem_reg;
-  reg [ADDR_W-1:0] s4_laddr_reg;
-  reg [ADDR_W-1:0] s4_raddr_reg;
+  reg [31:0] s4_laddr_low_reg;
+  reg s4_laddr_carry_reg;
+  reg [31:0] s4_laddr_high_reg;
+  reg [31:0] s4_laddr_high_up_reg;
+  reg [31:0] s4_raddr_low_reg;
+  reg s4_raddr_carry_reg;
+  reg [31:0] s4_raddr_high_reg;
+  reg [31:0] s4_raddr_high_up_reg;
 
   always @(posedge clk) begin
     s4_index_reg <= s3_index_reg;
@@ -347,15 +353,31 @@ module bsr_req_tx_seg #(
     s4_opcode_reg <= opcode;
     s4_pay_len_reg <= pay_len;
     s4_rem_reg <= s3_rem_reg;
-    s4_laddr_reg <= {laddr_low[32] ? laddr_high_up : laddr[63:32], laddr_low[31:0]};
-    s4_raddr_reg <= {raddr_low[32] ? raddr_high_up : raddr[63:32], raddr_low[31:0]};
+    s4_laddr_low_reg <= laddr_low[31:0];
+    s4_laddr_carry_reg <= laddr_low[32];
+    s4_laddr_high_reg <= laddr[63:32];
+    s4_laddr_high_up_reg <= laddr_high_up;
+    s4_raddr_low_reg <= raddr_low[31:0];
+    s4_raddr_carry_reg <= raddr_low[32];
+    s4_raddr_high_reg <= raddr[63:32];
+    s4_raddr_high_up_reg <= raddr_high_up;
     s4_offset_next_reg <= s3_offset_next_reg;
     s4_quantum_reg <= s3_quantum_reg - {21'd0, pay_len};
   end
 
   // S4: packet record toward the payload stage
+
+  // The upper address word is picked by the carry here, one stage after the
+  // add, because the carry of the 32-bit add cannot also drive 64 select
+  // lines in the stage that computes it.
+  wire [ADDR_W-1:0] s4_laddr = {
+    s4_laddr_carry_reg ? s4_laddr_high_up_reg : s4_laddr_high_reg, s4_laddr_low_reg
+  };
+  wire [ADDR_W-1:0] s4_raddr = {
+    s4_raddr_carry_reg ? s4_raddr_high_up_reg : s4_raddr_high_reg, s4_raddr_low_reg
+  };
   reg [`BSR_PH_W-1:0] header;
-  wire [ADDR_W-1:0] reth_va = s4_is_read_reg ? s4_raddr_reg : s4_wqe_reg[`BSR_SWQE_RADDR];
+  wire [ADDR_W-1:0] reth_va = s4_is_read_reg ? s4_raddr : s4_wqe_reg[`BSR_SWQE_RADDR];
   wire has_reth = (s4_is_write_reg && s4_first_reg) || s4_is_read_reg || s4_is_atomic_reg;
   wire [LEN_W-1:0] dma_len = s4_is_atomic_reg ? 32'd8 :
       (s4_is_read_reg ? s4_rem_reg : s4_wqe_reg[`BSR_SWQE_LEN]);
@@ -396,7 +418,7 @@ module bsr_req_tx_seg #(
     pkt_record[PK_PH+:`BSR_PH_W] = header;
     if (!send_marker) begin
       pkt_record[PK_ERR] = s4_bad_op_reg;
-      pkt_record[PK_LADDR+:ADDR_W] = s4_laddr_reg;
+      pkt_record[PK_LADDR+:ADDR_W] = s4_laddr;
       pkt_record[PK_LKEY+:32] = s4_wqe_reg[`BSR_SWQE_LKEY];
       pkt_record[PK_RESEND] = s4_resend_reg;
     end
