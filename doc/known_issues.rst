@@ -60,9 +60,13 @@ Missed targets and failing tests
    * - Item
      - Reason
    * - Minimum-size frames at 297.6 Mpps into 64 resident QPs, 200G build
-     - ``top_minrate_ack`` passes. Its 2,048 ACKs arrive one every 1.651
-       cycles and all 64 QPs complete to one send CQ. AW is 52.5% and W 52.4%
-       busy while the frames arrive, and 2,048 CQEs take 1,793 host writes. With
+     - The target is missed after two attempts (a larger receive buffer
+       first, then merged CQE writes). ``top_minrate_ack`` offers 2,048 ACKs
+       one every 1.651 cycles, and all 64 QPs complete to one send CQ. On the
+       merged tree it drops 1 ACK for lack of room (none in the tree where
+       the CQE merge was built, before the requester completion pipeline and
+       the Read tracking fix joined it), with AW 52.4% and W 52.3% busy while
+       the frames arrive and 2,048 CQEs in 1,793 host writes. With
        one send CQ per QP no CQE writes pair, and ``top_minrate_ack_cqs``
        drops 833 ACKs for lack of room, because the host write window is full
        (see above). ``top_minrate_send`` still drops 831 of 2,048 Send Only
