@@ -363,7 +363,10 @@ QP commands
      - Effect
    * - 1
      - ``LOAD``
-     - Fetch the QP's context into the cache (no effect if it is cached).
+     - Fetch the QP's context into the cache. A QP that is cached in a state
+       other than RESET is left as it is. A copy cached in RESET is dropped
+       without a writeback and the context is fetched again, so LOAD always
+       ends with the context that host memory holds.
    * - 2
      - ``INVALIDATE``
      - Write the QP's context back to host memory if it is cached and drop
@@ -371,7 +374,9 @@ QP commands
    * - 3
      - ``MODIFY``
      - Set the QP state to ``CMD_ARG[2:0]``. A move to ERR from another
-       state flushes the QP as ``ERROR`` does.
+       state flushes the QP as ``ERROR`` does. So does a move to RESET from
+       a state other than ERR and RESET, and the flush CQEs of that QP are
+       written while it is in RESET.
    * - 4
      - ``ERROR``
      - Move the QP to ERR and flush its queues (see QP errors and flush).
@@ -385,6 +390,9 @@ QP commands
 
 To change a QP's configuration fields, invalidate it, write the context in
 host memory, and issue LOAD or let the next packet or doorbell fetch it.
+Because LOAD drops a copy in RESET without writing it back, you must issue
+``INVALIDATE`` after ``MODIFY`` to RESET and before you write the context,
+or the engine state of that copy is lost.
 
 Statistics counters
 ~~~~~~~~~~~~~~~~~~~
@@ -1444,8 +1452,12 @@ QP errors and flush
 ~~~~~~~~~~~~~~~~~~~
 
 A QP moves to ERR when the requester completes a WQE with an error status,
-when the responder meets a fatal fault, when its context fill fails, and
-when firmware issues ``ERROR`` or ``MODIFY`` to state 6. Each error that the
+when the responder meets a fatal fault, when its context fill fails, and when
+firmware issues ``ERROR`` or ``MODIFY`` to state 6. Each of these moves
+flushes the QP as described below. A QP installed in ERR by a failed fill is
+flushed when its first item after the fill is taken, with the context values
+that the fill delivered. After a failed read those values are whatever the
+read returned, so its flush CQEs cannot be relied on. Each error that the
 requester or the responder reports counts in ``QP_ERR`` and writes an EQE of
 type 1 (QP fatal error, source QPN) to EQ 0. A context fill error writes its
 EQE of type 5 instead, and a firmware command neither counts nor writes an
@@ -1560,14 +1572,26 @@ To take a QP out of service and reuse its QPN, follow these steps:
 3. Issue ``MODIFY`` to state 0 (RESET), then ``INVALIDATE``, each waiting
    for command done.
 4. Write the new context in host memory as described for creating a QP, and
-   issue ``LOAD`` or ring a doorbell.
+   issue ``LOAD``.
 
 After step 3 no record, timer, pin, wait entry or queued packet of the old QP
 remains, and a packet or timer expiry of the old QP that arrives later is
 dropped. A packet dropped this way counts in ``RX_DROP_QP``. If you skip
 step 2, the flush CQEs still outstanding may be written after the move to
-RESET, and a QP moved to RESET without ``ERROR`` first completes none of its
-outstanding WQEs.
+RESET.
+
+A QP moved to RESET by ``MODIFY`` from a state other than ERR is flushed
+as ``ERROR`` would flush it. You get a CQE with status 0 for each signaled
+WQE acknowledged before the move, a CQE with status 5 for every other SQ WQE
+up to the producer index, receive flush CQEs with status 5, and the EQE of
+type 3 for a QP on an SRQ. No EQE of type 1 is written. Wait for these
+completions as in step 2 before step 4.
+
+If a packet of the old QPN arrives between ``INVALIDATE`` and step 4, it
+fetches the written-back context, which is in RESET, and is dropped. The
+``LOAD`` of step 4 then drops that copy and fetches the new context. If you
+let a doorbell or packet fetch the new context instead of issuing ``LOAD``,
+such a copy can stay cached, so always end the sequence with ``LOAD``.
 
 Completion fields
 ~~~~~~~~~~~~~~~~~

@@ -14,24 +14,6 @@ Features not built
 
    * - Feature
      - State
-   * - Flush of a QP whose context fill failed
-     - A QP that a failed fill, or the fill after a failed writeback,
-       installs in ERR gets no ``BSR_LK_QPERR`` or ``BSR_LK_RQ_FLUSH``,
-       because only a command that sets ERR sends them. Its SQ and RQ WQEs
-       get no flush CQEs.
-   * - ``MODIFY`` to RESET without ``ERROR``
-     - The records of the old QP in ``bsr_req_comp`` are never freed, so
-       each such QP takes its records out of the pool for good. The
-       interface document asks firmware to issue ``ERROR`` first.
-   * - Late packet between ``INVALIDATE`` and the new context
-     - A packet of the old QPN that arrives after ``INVALIDATE`` and before
-       firmware writes the new context fetches the written-back context in
-       RESET and keeps it cached. The packet is dropped, but the following
-       ``LOAD`` finds the QP cached and does not fetch the new context.
-   * - Acknowledged WQEs at a move to ERR
-     - A WQE that was acknowledged but not yet retired when ``ERROR`` or
-       ``MODIFY`` to ERR is taken (for example one behind a Read whose data
-       is still being placed) completes with status 5 instead of 0.
    * - ``BSR_LK_QPERR`` in the unit tests of ``bsr_req_comp``
      - The requester side of a move to ERR is exercised only by the
        top-level tests (``top_flush_fw_error``, ``top_err_fw_recreate_200g``
@@ -187,6 +169,18 @@ Weaknesses
        A Read and a later Atomic of the same QP on the same bytes are not
        sent, because the specification does not say which value the Read
        returns.
+   * - ``LOAD`` behind a late packet's context read
+     - ``LOAD`` discards a copy cached in RESET, but a ``LOAD`` that parks
+       on the wait entry of a late packet whose context read is still
+       outstanding replays as a hit on whatever that read returned. If the
+       read was issued before firmware wrote the new context, the old copy
+       in RESET stays cached. ``qpc_load_reset`` covers only the case where
+       the late packet's fill has finished.
+   * - Flush after a failed context read
+     - A QP installed in ERR by a failed read is flushed with the context
+       values that the read delivered, so its SQ range and receive flush
+       come from data returned with the error. ``qpc_fill_err_flush`` checks
+       only that the two items are sent once, not the CQEs that follow.
    * - Responder ring-entry write error
      - A failed write of a Read's response-ring entry moves the QP to ERR, but
        the responses already queued are still sent.

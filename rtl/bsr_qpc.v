@@ -196,6 +196,7 @@ module bsr_qpc #(
   wire [WAITS*WAY_W-1:0] entry_way;
   wire [WAITS-1:0] entry_gather;
   wire [WAITS-1:0] entry_fill_err;
+  wire [WAITS-1:0] entry_discard;
   wire [WAITS-1:0] entry_idle;
   wire [WAITS-1:0] entry_replayable;
   wire [WAITS-1:0] entry_close;
@@ -246,6 +247,7 @@ module bsr_qpc #(
   wire [SLOT_BITS-1:0] victim_slot;
   wire victim_gather;
   wire victim_report;
+  wire victim_discard;
   wire [`BSR_QPN_W-1:0] victim_old_qpn;
   wire [SET_W-1:0] victim_set;
   wire [WAY_W-1:0] victim_way;
@@ -549,6 +551,7 @@ module bsr_qpc #(
       .entry_way(entry_way),
       .entry_gather(entry_gather),
       .entry_fill_err(entry_fill_err),
+      .entry_discard(entry_discard),
       .open_slot(open_slot),
       .entry_idle(entry_idle),
       .entry_replayable(entry_replayable),
@@ -622,6 +625,7 @@ module bsr_qpc #(
       .entry_phase(entry_phase),
       .entry_slot(entry_slot),
       .entry_idle(entry_idle),
+      .entry_discard(entry_discard),
       .tag_valid(tag_valid),
       .tag_value(tag_value),
       .plru(plru),
@@ -640,6 +644,7 @@ module bsr_qpc #(
       .commit_slot(victim_slot),
       .commit_gather(victim_gather),
       .commit_report(victim_report),
+      .commit_discard(victim_discard),
       .commit_old_qpn(victim_old_qpn),
       .commit_set(victim_set),
       .commit_way(victim_way)
@@ -712,6 +717,7 @@ module bsr_qpc #(
       .job_slot(victim_slot),
       .job_qpn(victim_old_qpn),
       .job_report(victim_report),
+      .job_discard(victim_discard),
       .row_free(row_free),
       .row_busy(row_busy),
       .row_qpn(row_qpn),

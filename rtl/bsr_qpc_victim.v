@@ -23,6 +23,7 @@ module bsr_qpc_victim #(
     input wire [WAITS*PHASE_W-1:0] entry_phase,
     input wire [WAITS*SLOT_BITS-1:0] entry_slot,
     input wire [WAITS-1:0] entry_idle,
+    input wire [WAITS-1:0] entry_discard,
 
     input wire [SLOTS-1:0] tag_valid,
     input wire [SLOTS*TAG_W-1:0] tag_value,
@@ -44,6 +45,7 @@ module bsr_qpc_victim #(
     output wire [SLOT_BITS-1:0] commit_slot,
     output reg commit_gather,
     output reg commit_report,
+    output reg commit_discard,
     output wire [`BSR_QPN_W-1:0] commit_old_qpn,
     output wire [SET_W-1:0] commit_set,
     output wire [WAY_W-1:0] commit_way
@@ -104,6 +106,7 @@ module bsr_qpc_victim #(
   reg [1:0] step_reg;
   reg [WAIT_W-1:0] entry_reg;
   reg evict_reg;
+  reg discard_reg;
   reg [SET_W-1:0] set_reg;
   reg [WAY_W-1:0] way_reg;
   reg ok_reg;
@@ -245,7 +248,8 @@ module bsr_qpc_victim #(
     commit = (step_reg == STEP_COMMIT) && ok_reg && entry_still && !pinned_now && !held_elsewhere &&
         !install_busy && (row_free || !old_valid_reg);
     commit_gather = old_valid_reg;
-    commit_report = evict_reg;
+    commit_report = evict_reg && !discard_reg;
+    commit_discard = evict_reg && discard_reg;
   end
 
   assign commit_entry = entry_reg;
@@ -277,8 +281,9 @@ module bsr_qpc_victim #(
       STEP_PICK: begin
         entry_reg <= pick_index;
         evict_reg <= pick_phase == PHASE_EVICT;
-        set_reg   <= pick_set;
-        way_reg   <= pick_way;
+        discard_reg <= entry_discard[pick_index];
+        set_reg <= pick_set;
+        way_reg <= pick_way;
       end
       STEP_ROWS: begin
         for (r = 0; r < ROWS; r = r + 1) begin

@@ -118,6 +118,7 @@ module bsr_qpc_wait #(
     output wire [WAITS*WAY_W-1:0] entry_way,
     output wire [WAITS-1:0] entry_gather,
     output wire [WAITS-1:0] entry_fill_err,
+    output wire [WAITS-1:0] entry_discard,
     output wire [SLOT_BITS-1:0] open_slot,
     output wire [WAITS-1:0] entry_idle,
     output wire [WAITS-1:0] entry_replayable,
@@ -169,6 +170,8 @@ module bsr_qpc_wait #(
   reg [WAITS-1:0] gather_next;
   reg [WAITS-1:0] fill_err_reg;
   reg [WAITS-1:0] fill_err_next;
+  reg [WAITS-1:0] discard_reg;
+  reg [WAITS-1:0] discard_next;
   reg [INFLIGHT_W-1:0] inflight_reg[0:WAITS-1];
   reg [INFLIGHT_W-1:0] inflight_next[0:WAITS-1];
   reg [CNT_W-1:0] free_count_reg;
@@ -255,10 +258,22 @@ module bsr_qpc_wait #(
   // A command that moves the QP into ERR holds S3 for a second cycle. The
   // first cycle writes the state and sends BSR_LK_QPERR to the requester, the
   // second sends BSR_LK_RQ_FLUSH to the responder and completes the command.
+  // A move to RESET from a live state drains the QP the same way, so that no
+  // record or timer of the old QP outlives it.
   reg err_step_reg;
   reg err_step_next;
-  wire cmd_enters_err = local_is_cmd && cmd_sets_state && cmd_state == `BSR_QPS_ERR &&
-      (err_step_reg || local_way_state != `BSR_QPS_ERR);
+  wire cmd_drains = (cmd_state == `BSR_QPS_ERR && local_way_state != `BSR_QPS_ERR) ||
+      (cmd_state == `BSR_QPS_RESET && local_way_state != `BSR_QPS_ERR &&
+       local_way_state != `BSR_QPS_RESET);
+  wire cmd_enters_err = local_is_cmd && cmd_sets_state && (err_step_reg || cmd_drains);
+
+  // The first replay after a failed fill sends the same two items, because the
+  // fill installed the QP in ERR without a command.
+  reg [WAITS-1:0] fill_flush_reg;
+  reg [WAITS-1:0] fill_flush_next;
+  reg fill_flush_sent;
+  wire fill_flush = local_replay && fill_flush_reg[local_entry];
+  wire sends_err = cmd_enters_err || (local_valid && local_current && fill_flush);
   wire err_room = err_step_reg ? room_two[OWNER_RX] : room_two[OWNER_COMP];
   wire [`BSR_LK_W-1:0] err_kind = err_step_reg ? `BSR_LK_RQ_FLUSH : `BSR_LK_QPERR;
 
@@ -358,6 +373,7 @@ module bsr_qpc_wait #(
   // local lane decision, after the network lane so that a same-cycle miss merges
   reg local_alloc;
   reg local_alloc_evict;
+  reg local_alloc_discard;
   reg local_miss;
   reg local_stat_drop;
   reg local_evict_entry;
@@ -377,6 +393,7 @@ module bsr_qpc_wait #(
     local_append = 1'b0;
     local_alloc = 1'b0;
     local_alloc_evict = 1'b0;
+    local_alloc_discard = 1'b0;
     local_miss = 1'b0;
     local_stat_drop = 1'b0;
     local_evict_entry = 1'b0;
@@ -392,7 +409,8 @@ module bsr_qpc_wait #(
     local_push_item = local_item;
     local_push_item[`BSR_CI_SLOT] = {{(`BSR_SLOT_W - SLOT_BITS) {1'b0}}, local_set, local_use_way};
     local_push_item[`BSR_CI_STATE] = local_way_state;
-    if (cmd_enters_err) begin
+    fill_flush_sent = 1'b0;
+    if (sends_err) begin
       local_push_owner = err_step_reg ? OWNER_RX : OWNER_COMP;
       local_push_item = {`BSR_CI_W{1'b0}};
       local_push_item[`BSR_CI_KIND] = err_kind;
@@ -413,7 +431,14 @@ module bsr_qpc_wait #(
       local_done = 1'b1;
     end else if (local_valid && local_replay) begin
       // replayed items never park and are never refused
-      if (cmd_enters_err) begin
+      if (fill_flush) begin
+        if (err_room) begin
+          local_push = 1'b1;
+          local_pin = 1'b1;
+          err_step_next = !err_step_reg;
+          fill_flush_sent = err_step_reg;
+        end
+      end else if (cmd_enters_err) begin
         if (err_room) begin
           local_push = 1'b1;
           local_pin = 1'b1;
@@ -482,6 +507,21 @@ module bsr_qpc_wait #(
           local_commit[local_src] = 1'b1;
           local_alloc = 1'b1;
           local_alloc_evict = 1'b1;
+        end else begin
+          local_refuse[local_src] = 1'b1;
+        end
+      end else if (local_is_cmd && cmd_op == `BSR_CMD_LOAD && local_way_state == `BSR_QPS_RESET) begin
+        // A copy in RESET may predate the context firmware has just written.
+        // Drop it without a writeback, which would overwrite that context, and
+        // park the LOAD on the entry so that it replays after the new fill.
+        local_done = 1'b1;
+        if (local_room && free_count_reg > local_need) begin
+          local_commit[local_src] = 1'b1;
+          local_alloc = 1'b1;
+          local_alloc_evict = 1'b1;
+          local_alloc_discard = 1'b1;
+          local_append = 1'b1;
+          local_append_entry = free_high;
         end else begin
           local_refuse[local_src] = 1'b1;
         end
@@ -618,6 +658,8 @@ module bsr_qpc_wait #(
     xwait_next = xwait_reg;
     gather_next = gather_reg;
     fill_err_next = fill_err_reg;
+    fill_flush_next = fill_flush_reg;
+    discard_next = discard_reg;
     free_count_next = free_count_reg;
     for (e = 0; e < WAITS; e = e + 1) begin
       qpn_next[e] = qpn_reg[e];
@@ -628,8 +670,9 @@ module bsr_qpc_wait #(
 
     // engine progress
     if (victim_valid) begin
-      slot_next[victim_entry]   = victim_slot;
+      slot_next[victim_entry] = victim_slot;
       gather_next[victim_entry] = victim_gather;
+      discard_next[victim_entry] = 1'b0;
       if (phase_reg[victim_entry] == PHASE_EVICT) begin
         phase_next[victim_entry] = PHASE_GONE;
       end else begin
@@ -639,10 +682,15 @@ module bsr_qpc_wait #(
     if (fetch_valid) begin
       phase_next[fetch_entry] = PHASE_READ;
       fill_err_next[fetch_entry] = fetch_force_err;
+      fill_flush_next[fetch_entry] = 1'b0;
     end
     if (filled_valid) begin
       phase_next[filled_entry] = PHASE_FILLED;
       fill_err_next[filled_entry] = fill_err_reg[filled_entry] || filled_err;
+      fill_flush_next[filled_entry] = fill_err_reg[filled_entry] || filled_err;
+    end
+    if (fill_flush_sent) begin
+      fill_flush_next[local_entry] = 1'b0;
     end
     if (gathered_valid) begin
       gather_next[gathered_entry] = 1'b0;
@@ -691,6 +739,8 @@ module bsr_qpc_wait #(
       xwait_next[free_low] = 1'b0;
       gather_next[free_low] = 1'b0;
       fill_err_next[free_low] = 1'b0;
+      fill_flush_next[free_low] = 1'b0;
+      discard_next[free_low] = 1'b0;
       inflight_next[free_low] = {INFLIGHT_W{1'b0}};
       free_count_next = free_count_next - 1'b1;
     end
@@ -702,6 +752,8 @@ module bsr_qpc_wait #(
       xwait_next[free_high] = 1'b0;
       gather_next[free_high] = 1'b0;
       fill_err_next[free_high] = 1'b0;
+      fill_flush_next[free_high] = 1'b0;
+      discard_next[free_high] = local_alloc_discard;
       inflight_next[free_high] = {INFLIGHT_W{1'b0}};
       free_count_next = free_count_next - 1'b1;
     end
@@ -713,6 +765,8 @@ module bsr_qpc_wait #(
       xwait_next[free_low] = !(close_valid_reg && close_qpn_reg == open_qpn_reg);
       gather_next[free_low] = 1'b0;
       fill_err_next[free_low] = 1'b0;
+      fill_flush_next[free_low] = 1'b0;
+      discard_next[free_low] = 1'b0;
       inflight_next[free_low] = {INFLIGHT_W{1'b0}};
       free_count_next = free_count_next - 1'b1;
     end
@@ -726,6 +780,8 @@ module bsr_qpc_wait #(
       xwait_reg <= {WAITS{1'b0}};
       gather_reg <= {WAITS{1'b0}};
       fill_err_reg <= {WAITS{1'b0}};
+      fill_flush_reg <= {WAITS{1'b0}};
+      discard_reg <= {WAITS{1'b0}};
       free_count_reg <= ALL_FREE;
       for (e = 0; e < WAITS; e = e + 1) begin
         phase_reg[e] <= PHASE_VICTIM;
@@ -736,6 +792,8 @@ module bsr_qpc_wait #(
       xwait_reg <= xwait_next;
       gather_reg <= gather_next;
       fill_err_reg <= fill_err_next;
+      fill_flush_reg <= fill_flush_next;
+      discard_reg <= discard_next;
       free_count_reg <= free_count_next;
       for (e = 0; e < WAITS; e = e + 1) begin
         phase_reg[e] <= phase_next[e];
@@ -767,6 +825,7 @@ module bsr_qpc_wait #(
   assign entry_valid = valid_reg;
   assign entry_gather = gather_reg;
   assign entry_fill_err = fill_err_reg;
+  assign entry_discard = discard_reg;
   assign open_slot = open_slot_reg;
 
   assign stat_miss = net_miss || local_miss;

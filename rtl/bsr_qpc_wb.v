@@ -18,6 +18,7 @@ module bsr_qpc_wb #(
     input wire [SLOT_BITS-1:0] job_slot,
     input wire [`BSR_QPN_W-1:0] job_qpn,
     input wire job_report,
+    input wire job_discard,
     output wire row_free,
     output wire [ROWS-1:0] row_busy,
     output wire [ROWS*`BSR_QPN_W-1:0] row_qpn,
@@ -79,6 +80,7 @@ module bsr_qpc_wb #(
   reg [ROWS-1:0] issued_reg;
   reg [ROWS-1:0] err_reg;
   reg [ROWS-1:0] report_reg;
+  reg [ROWS-1:0] discard_reg;
   reg [`BSR_QPN_W-1:0] qpn_reg[0:ROWS-1];
   reg [SLOT_BITS-1:0] slot_reg[0:ROWS-1];
   reg [WAIT_W-1:0] entry_reg[0:ROWS-1];
@@ -145,6 +147,7 @@ module bsr_qpc_wb #(
   reg [`BSR_QPS_W-1:0] state_reg;
 
   wire all_ready = &s_wb_ready[5:1];
+  wire discard_done = (step_reg == STEP_GATHER) && all_ready && discard_reg[row_reg];
   wire write_fire = (step_reg == STEP_WRITE) && m_wr_req_ready;
   wire last_write = write_fire && (req_reg == LAST_REQ);
 
@@ -159,7 +162,9 @@ module bsr_qpc_wb #(
           end
         end
         STEP_GATHER: begin
-          if (all_ready) begin
+          if (discard_done) begin
+            step_reg <= STEP_IDLE;
+          end else if (all_ready) begin
             step_reg <= STEP_ADD;
           end
         end
@@ -248,6 +253,7 @@ module bsr_qpc_wb #(
       issued_reg <= {ROWS{1'b0}};
       err_reg    <= {ROWS{1'b0}};
       report_reg <= {ROWS{1'b0}};
+      discard_reg <= {ROWS{1'b0}};
     end else begin
       if (finish) begin
         busy_reg[finish_row]   <= 1'b0;
@@ -256,7 +262,7 @@ module bsr_qpc_wb #(
       if (step_reg == STEP_IDLE && (|queued_reg)) begin
         queued_reg[queued_row] <= 1'b0;
       end
-      if (last_write) begin
+      if (last_write || discard_done) begin
         issued_reg[row_reg] <= 1'b1;
       end
       if (s_wr_err_valid) begin
@@ -267,6 +273,7 @@ module bsr_qpc_wb #(
         queued_reg[free_row] <= 1'b1;
         err_reg[free_row] <= 1'b0;
         report_reg[free_row] <= job_report;
+        discard_reg[free_row] <= job_discard;
       end
     end
   end
@@ -279,6 +286,11 @@ module bsr_qpc_wb #(
     end
     if (last_write) begin
       seq_reg[row_reg] <= s_wr_next_seq;
+    end
+
+    // Finish a discarded row on the next cycle, with no write of its own
+    if (discard_done) begin
+      seq_reg[row_reg] <= s_wr_done_seq - 1'b1;
     end
   end
 

@@ -135,6 +135,7 @@ module bsr_req_comp_exec #(
   localparam SL_FIND_PEND = 215;
   localparam SL_REW_ACTIVE = 216;
   localparam SL_REW_HIT = 217;
+  localparam SL_QPERR = 218;
   localparam REC_FIELD_W = 13;
 
   // configuration copied at fill
@@ -392,6 +393,7 @@ module bsr_req_comp_exec #(
   reg n_armed;
   reg n_fence;
   reg n_err_done;
+  reg n_qperr;
   reg n_flushed;
   reg n_walking;
   reg n_rew_pend;
@@ -449,6 +451,7 @@ module bsr_req_comp_exec #(
     n_armed = armed;
     n_fence = fence;
     n_err_done = slice_cur[SL_ERR_DONE];
+    n_qperr = slice_cur[SL_QPERR];
     n_flushed = flushed;
     n_walking = walking;
     n_rew_pend = slice_cur[SL_REW_PEND];
@@ -677,6 +680,7 @@ module bsr_req_comp_exec #(
     if (fail_now || qperr_live) begin
       n_fence = 1'b1;
       n_err_done = n_err_done || qperr_live;
+      n_qperr = qperr_live;
       n_err_code = fail_code;
       n_rew_pend = 1'b0;
       n_find_pend = 1'b0;
@@ -710,8 +714,10 @@ module bsr_req_comp_exec #(
       // Flush every WQE behind the failed one, even one already acknowledged.
       // Ahead of a failed payload read or placement, flush the WQEs that do
       // not retire, so that the error status lands on the WQE that caused it.
+      // After a QP error item no WQE has failed, so records already
+      // acknowledged complete as they would have without the error.
       if (n_fence && n_err_done) begin
-        status = `BSR_ST_WR_FLUSH_ERR;
+        status = (n_qperr && retirable) ? `BSR_ST_SUCCESS : `BSR_ST_WR_FLUSH_ERR;
       end else if (!retirable && !n_err_done && n_err_at_psn && n_rnr_after_last) begin
         status = `BSR_ST_WR_FLUSH_ERR;
       end else if (!retirable) begin
@@ -907,6 +913,7 @@ module bsr_req_comp_exec #(
     slice_new[SL_TMR_ARMED] = n_armed;
     slice_new[SL_FENCE] = n_fence;
     slice_new[SL_ERR_DONE] = n_err_done;
+    slice_new[SL_QPERR] = n_qperr;
     slice_new[SL_FLUSHED] = n_flushed;
     slice_new[SL_WALKING] = n_walking;
     slice_new[SL_REW_PEND] = n_rew_pend;

@@ -292,6 +292,10 @@ to 99 are written as zero. The fill of the new QPN into that slot waits for
 the gather, and a fill of the evicted QPN waits until ``s_wr_done_seq`` has
 passed the last write of its writeback.
 
+A writeback row can also be a discard, which the LOAD of a QP cached in RESET
+asks for. It gathers the slot like any row, so that the owners let go of it,
+but writes nothing and finishes in the next cycle without reporting done.
+
 Errors
 ------
 
@@ -300,6 +304,12 @@ When the row completes, its QPN is entered in the marked table. The next fill
 of a marked QPN clears the mark, installs the QP in ERR and sends an event.
 A fill whose read returns an error does the same. If the marked table is
 full, the event is sent at once and the QPN is not marked.
+
+A QP installed in ERR this way is flushed without a command. The wait entry
+keeps a flag from the failed fill, and the first item that replays from it
+holds S3 for two cycles to send ``BSR_LK_QPERR`` and ``BSR_LK_RQ_FLUSH``, as
+a command that sets ERR does, before it is decided. The flag is cleared when
+the entry fetches again.
 
 Commands
 --------
@@ -313,7 +323,10 @@ like an item.
    * - command
      - effect
    * - LOAD
-     - done on a hit, otherwise the context is fetched first
+     - done on a hit in a state other than RESET. A hit in RESET opens an
+       evict entry with a discard row and parks the LOAD on it, so the
+       context is fetched again and the LOAD replays as a hit. On a miss the
+       context is fetched first
    * - MODIFY
      - QP state = ``arg[2:0]``; a value above ERR completes with error
    * - ERROR
@@ -330,11 +343,12 @@ holds S3 for two cycles. In the first it writes the state and pushes a
 pushes a ``BSR_LK_RQ_FLUSH`` item to the ``bsr_resp_rx`` queue and reports
 done. Both items carry the QPN, the slot, state ERR, a zero body and a pin
 each, so they are ordered behind every item of the QP decided before the
-command and ahead of every item decided after it. Each step waits for room
-for two items in its queue, as any local item does. The command source of
-``bsr_cmd_merge`` does not matter, so the errors that ``bsr_cq`` forwards
-send the same two items. A command that finds the QP already in ERR only
-reports done.
+command and ahead of every item decided after it. Each step waits for room for
+two items in its queue, as any local item does. The command source of
+``bsr_cmd_merge`` does not matter, so the errors that ``bsr_cq`` forwards send
+the same two items. A command that finds the QP already in ERR only reports
+done. A MODIFY to RESET that finds the QP in a state other than ERR and RESET
+sends the same two items and writes RESET.
 
 Error hand-off and recreate
 ---------------------------
@@ -350,7 +364,9 @@ The items sent on a move to ERR start the flushes in the owners:
    * - ``bsr_req_comp``
      - On ``BSR_LK_QPERR``, unless its own error fence is already set, it
        sets the fence without reporting an error, disarms the QP's timer,
-       and walks its records in posting order with status 5. After the last
+       and walks its records in posting order. A record that could retire
+       (acknowledged, and placed for a Read or Atomic) completes as usual,
+       every other record with status 5. After the last
        record it hands the SQ index after it to ``bsr_cq``, which sends
        ``BSR_LK_FLUSH`` to ``bsr_req_tx``. With no record the hand-off goes
        at once with the MSN as the index, because every WQE takes one SSN
@@ -379,9 +395,11 @@ The writeback carries the fence and the flush flags to host memory, where the
 new context overwrites them. A packet of the old QPN that arrives before
 INVALIDATE finds the QP in RESET and is dropped. One that arrives after
 INVALIDATE but before firmware has written the new context fetches the
-written-back context, which is also in RESET, so the packet is dropped, but
-that cached copy then hides the new context from LOAD. This case is listed
-in the known issues.
+written-back context, which is also in RESET, and is dropped. The LOAD that
+ends the sequence finds that copy in RESET and discards it, so the new
+context is fetched. A LOAD that parks on the entry of such a packet while its
+read is still outstanding is not covered, because the replayed LOAD takes
+whatever that read returned (see the known issues).
 
 Memory and flop budget
 ----------------------

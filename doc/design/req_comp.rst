@@ -418,6 +418,15 @@ A payload failure for a QP that is already fenced is dropped.
    * - Read response of the wrong opcode or length
      - ``BSR_ST_BAD_RESP_ERR``
 
+A ``BSR_LK_QPERR`` item from the context cache fences the QP in the same way,
+but sends no ``m_qperr`` and names no failed WQE. It also sets the QP error
+flag (bit 218). Under that flag the walk completes every record that
+satisfies the retirement rules as usual, with status 0 and a CQE only when
+signaled, and every other record with the flush status. A Send acknowledged
+behind a Read whose responses are still being placed therefore completes
+successfully, while the Read is flushed (``req_comp_qperr_acked``). Firmware
+writes the bit as zero with the rest of a new context.
+
 Slice layout
 ------------
 
@@ -448,6 +457,7 @@ Bits        Field
 217:205     Flags: non-empty, read tracked, gap, RNR wait, timer armed, fence,
             error completed, flushed, walking, rewind pending, read search
             pending, rewind active, rewound WQE retired
+218         Fence set by a QP error item
 ==========  ===============================================================
 
 Limitations

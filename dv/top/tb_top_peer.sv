@@ -772,6 +772,7 @@ module tb_top_peer;
   `include "tests_peer_resp.svh"
   `include "tests_peer_req.svh"
   `include "tests_peer_rqflush.svh"
+  `include "tests_peer_errfix.svh"
 
   initial begin
     #0;
@@ -796,6 +797,7 @@ module tb_top_peer;
       "top_rqflush_post_in_error": test_rqflush_post_in_error();
       "top_rqflush_mid_send": test_rqflush_mid_send();
       "top_rqflush_srq_event": test_rqflush_srq_event();
+      "top_errfix_reset_drain": test_errfix_reset_drain();
       "top_resp_write_slverr": test_resp_write_fault("slverr");
       "top_resp_write_badlen": test_resp_write_fault("badlen");
       "top_err_cq_full": test_err_cq_full();

@@ -13,6 +13,7 @@
   int expect_err_fill[int];
   int expect_event[int];
   logic [`BSR_CTX_W-1:0] expect_image[int];
+  bit expect_discard[int];
   int order_log[$];
   int order_qpn = -1;
 
@@ -221,7 +222,8 @@
       fail($sformatf("QP %0d network item delivered in state %0d", qpn, state));
     if ((owner == 2 && after_qperr.exists(qpn) && after_qperr[qpn]) ||
         (owner == 1 && after_rq_flush.exists(qpn) && after_rq_flush[qpn])) begin
-      if (state != `BSR_QPS_ERR) fail($sformatf("QP %0d item in state %0d after its error item", qpn, state));
+      if (state != `BSR_QPS_ERR && !(state == `BSR_QPS_RESET && state_of(qpn) == `BSR_QPS_RESET))
+        fail($sformatf("QP %0d item in state %0d after its error item", qpn, state));
     end
     if (state != state_of(qpn) && !(in_transition.exists(qpn) && in_transition[qpn] && state == old_state[qpn]))
       fail($sformatf("QP %0d item state %0d, expected %0d", qpn, state, state_of(qpn)));
@@ -308,6 +310,9 @@
         expect_err_fill[qpn]--;
         ref_state[qpn] = `BSR_QPS_ERR;
         in_transition[qpn] = 0;
+        after_qperr[qpn] = 0;
+        after_rq_flush[qpn] = 0;
+        expect_err_items(qpn);
         if (!expect_event.exists(qpn)) expect_event[qpn] = 0;
         expect_event[qpn]++;
       end else begin
@@ -346,6 +351,11 @@
       if (pins_out[slot] != 0) fail($sformatf("writeback of slot %0d with %0d pins out", slot, pins_out[slot]));
       qpn = view_qpn[slot];
       image = view_image[slot];
+      // a discarded copy writes nothing, so memory keeps what firmware wrote
+      if (expect_discard.exists(qpn) && expect_discard[qpn]) begin
+        expect_discard[qpn] = 0;
+        view_valid[slot] = 0;
+      end else begin
       image[`BSR_CB_STATE] = state_of(qpn);
       image[799:771] = '0;
       expect_image[qpn] = image;
@@ -358,6 +368,7 @@
         err_seen[qpn] = 1;
       end
       view_valid[slot] = 0;
+      end
     end
     for (int i = 0; i < 6; i++) begin
       if (rst || !m_wb_valid || (&s_wb_ready[5:1])) s_wb_ready[i] <= 1'b0;

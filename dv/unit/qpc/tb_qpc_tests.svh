@@ -33,6 +33,9 @@
       after_qperr[qpn] = 0;
       after_rq_flush[qpn] = 0;
       if ((op == `BSR_CMD_ERROR || arg[2:0] == `BSR_QPS_ERR) && state_of(qpn) != `BSR_QPS_ERR) expect_err_items(qpn);
+      if (op == `BSR_CMD_MODIFY && arg[2:0] == `BSR_QPS_RESET && state_of(qpn) != `BSR_QPS_ERR &&
+          state_of(qpn) != `BSR_QPS_RESET)
+        expect_err_items(qpn);
       old_state[qpn] = state_of(qpn);
       in_transition[qpn] = 1;
       ref_state[qpn] = (op == `BSR_CMD_ERROR) ? `BSR_QPS_ERR : arg[2:0];
@@ -193,6 +196,7 @@
   // Check how many error items have come out
   task automatic expect_err_total(string label, int want);
     drain(label);
+    wait_cycles(40);
     if (err_items_seen != want) fail($sformatf("%s: %0d error items, expected %0d", label, err_items_seen, want));
   endtask
 
@@ -277,6 +281,133 @@
     drain("qperr: traffic with commands");
     owner_ready_percent = 85;
     $display("qperr: %0d error items checked", err_items_seen);
+  endtask
+
+  // a move to RESET from a live state drains the QP as a move to ERR does
+  task automatic test_reset_drain();
+    int qpn;
+    qpn = 25;
+
+    // Drain a cached QP in RTS while its items flow
+    for (int n = 0; n < 6; n++) begin
+      send_local(3, qpn);
+      send_net(qpn, 2);
+    end
+    fork
+      command(`BSR_CMD_MODIFY, qpn, `BSR_QPS_RESET, 0);
+      for (int n = 0; n < 8; n++) begin
+        send_local(3, qpn);
+        send_local(1, qpn);
+        wait_cycles(1);
+      end
+    join
+    expect_err_total("reset_drain: cached QP from RTS", 2);
+
+    // Send nothing for RESET to RESET, nor for ERR to RESET
+    command(`BSR_CMD_MODIFY, qpn, `BSR_QPS_RESET, 0);
+    command(`BSR_CMD_MODIFY, qpn, `BSR_QPS_RTS, 0);
+    command(`BSR_CMD_ERROR, qpn, 0, 0);
+    command(`BSR_CMD_MODIFY, qpn, `BSR_QPS_RESET, 0);
+    expect_err_total("reset_drain: RESET after RESET and after ERR", 4);
+
+    // Drain an uncached QP in INIT, with items parked behind the command
+    u_host.set_state(44, `BSR_QPS_INIT);
+    u_host.read_latency = 300;
+    fork
+      command(`BSR_CMD_MODIFY, 44, `BSR_QPS_RESET, 0);
+      begin
+        send_local(3, 44);
+        send_local(1, 44);
+      end
+    join
+    u_host.read_latency = 40;
+    expect_err_total("reset_drain: uncached QP from INIT", 6);
+
+    random_traffic(items, qps, 0);
+    drain("reset_drain: traffic");
+    $display("reset_drain: %0d error items checked", err_items_seen);
+  endtask
+
+  // a failed fill installs the QP in ERR and sends QPERR and RQ_FLUSH once
+  task automatic test_fill_err_flush();
+    int read_victim;
+    int write_victim;
+    read_victim = 33;
+    write_victim = 35;
+
+    // Fail the context read under parked items of both lanes
+    u_host.read_error[read_victim] = 1;
+    expect_err_fill[read_victim] = 1;
+    err_seen[read_victim] = 1;
+    for (int n = 0; n < 4; n++) begin
+      send_local(3, read_victim);
+      send_net(read_victim, 2);
+    end
+    expect_err_total("fill_err_flush: failed read", 2);
+    if (state_of(read_victim) != `BSR_QPS_ERR) fail("fill_err_flush: QP not in ERR after the failed read");
+
+    // Fail the writeback, then refill through a LOAD
+    u_host.write_error[write_victim] = 1;
+    for (int n = 0; n < 3; n++) send_local(0, write_victim);
+    drain("fill_err_flush: writeback victim cached");
+    command(`BSR_CMD_INVALIDATE, write_victim, 0, 1);
+    command(`BSR_CMD_LOAD, write_victim, 0, 1);
+    expect_err_total("fill_err_flush: fill after the failed writeback", 4);
+
+    // Send nothing more for the cached QP in ERR
+    for (int n = 0; n < 4; n++) begin
+      send_local(3, write_victim);
+      send_local(1, read_victim);
+    end
+    command(`BSR_CMD_ERROR, write_victim, 0, 0);
+    expect_err_total("fill_err_flush: QPs stay in ERR", 4);
+
+    random_traffic(items, qps, 0);
+    drain("fill_err_flush: traffic");
+    $display("fill_err_flush: %0d error items checked", err_items_seen);
+  endtask
+
+  // LOAD replaces a copy in RESET that a late packet fetched after INVALIDATE
+  task automatic test_load_reset();
+    int qpn;
+    int drops_before;
+    int delivered_before;
+    qpn = 50;
+
+    // Take the QP out of service as the recreate sequence does
+    for (int n = 0; n < 3; n++) send_local(3, qpn);
+    drain("load_reset: QP cached");
+    command(`BSR_CMD_ERROR, qpn, 0, 0);
+    command(`BSR_CMD_MODIFY, qpn, `BSR_QPS_RESET, 0);
+    command(`BSR_CMD_INVALIDATE, qpn, 0, 0);
+    expect_err_total("load_reset: QP invalidated in RESET", 2);
+
+    // Fetch the written-back context with a late packet
+    drops_before = drops_seen;
+    send_net(qpn, 2);
+    drain("load_reset: late packet");
+    if (drops_seen - drops_before != 1) fail("load_reset: late packet not dropped");
+
+    // Write the new context and load it
+    u_host.set_state(qpn, `BSR_QPS_RTS);
+    ref_state[qpn] = `BSR_QPS_RTS;
+    mem_state[qpn] = `BSR_QPS_RTS;
+    expect_discard[qpn] = 1;
+    command(`BSR_CMD_LOAD, qpn, 0, 0);
+    if (expect_discard[qpn]) fail("load_reset: cached copy in RESET kept by LOAD");
+
+    // Deliver packets of the new QP
+    drops_before = drops_seen;
+    delivered_before = delivered;
+    for (int n = 0; n < 4; n++) send_net(qpn, n % 2 + 1);
+    drain("load_reset: packets of the new QP");
+    if (drops_seen != drops_before || delivered - delivered_before != 4)
+      fail($sformatf("load_reset: %0d of 4 packets delivered", delivered - delivered_before));
+
+    // Leave a LOAD of a live QP a plain hit
+    command(`BSR_CMD_LOAD, qpn, 0, 0);
+    random_traffic(items, qps, 0);
+    drain("load_reset: traffic");
   endtask
 
   // items park behind an open receive-WQE wait and replay when it closes
@@ -615,6 +746,9 @@
       "fill_arrival": test_fill_arrival();
       "stall_match": test_stall_match();
       "qperr": test_qperr();
+      "reset_drain": test_reset_drain();
+      "fill_err_flush": test_fill_err_flush();
+      "load_reset": test_load_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

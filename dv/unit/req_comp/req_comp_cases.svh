@@ -880,6 +880,51 @@ task automatic case_read_pair();
   expect_model(qps[0].retired_ssn == 8, "WQEs left at the end");
 endtask
 
+// A QP error item reaches a Send that an ACK covered while the Read ahead of
+// it still waits for its placement check. The Read and the unsent Send are
+// flushed, and the acknowledged Send completes with status 0.
+task automatic case_qperr_acked();
+  logic [`BSR_CI_W-1:0] item = '0;
+  open_qp(0, 24'd200);
+  post(0, OP_READ, 1);
+  post(0, OP_SEND, 1);
+  post(0, OP_SEND, 1);
+  settle();
+
+  // Hold the placement check so that the Read cannot retire
+  force m_mchk_ready = 1'b0;
+  read_resp(0, `BSR_OP_READ_RESP_ONLY, 24'd200, 24'd1);
+  ack(0, 24'd201, 24'd2);
+  settle(60);
+  expect_cqes(0, 2, "ACK behind the held Read");
+
+  // Flush the Read, keep the acknowledged Send, flush the unsent Send
+  qps[0].exp_cqe[0].status = ST_FLUSH;
+  qps[0].fence = 1;
+  qps[0].err_done = 1;
+  qps[0].retire();
+
+  $display("  QP error item with the Read unplaced");
+  item[`BSR_CI_SLOT] = 0;
+  item[`BSR_CI_STATE] = `BSR_QPS_ERR;
+  item[`BSR_CI_QPN] = QPN_BASE;
+  item[`BSR_CI_KIND] = `BSR_LK_QPERR;
+  @(negedge clk);
+  s_comp_valid = 1'b1;
+  s_comp_data  = item;
+  pins_out[0]++;
+  @(posedge clk);
+  while (!s_comp_ready) @(posedge clk);
+  items_sent++;
+  @(negedge clk);
+  s_comp_valid = 1'b0;
+  settle(80);
+  release m_mchk_ready;
+  settle(200);
+  expect_cqes(0, 0, "QP error item");
+  expect_model(qps[0].list.size() == 0, "records left after the QP error item");
+endtask
+
 task automatic run_case(string name);
   $display("case %s", name);
   case (name)
@@ -906,6 +951,7 @@ task automatic run_case(string name);
     "same_qp": case_same_qp();
     "read_pair": case_read_pair();
     "nak_cap": case_nak_cap();
+    "qperr_acked": case_qperr_acked();
     default: fail_check({"unknown case ", name});
   endcase
   $display("case %s done", name);
