@@ -14,24 +14,6 @@ Features not built
 
    * - Feature
      - State
-   * - Flush of a QP whose context fill failed
-     - A QP that a failed fill, or the fill after a failed writeback,
-       installs in ERR gets no ``BSR_LK_QPERR`` or ``BSR_LK_RQ_FLUSH``,
-       because only a command that sets ERR sends them. Its SQ and RQ WQEs
-       get no flush CQEs.
-   * - ``MODIFY`` to RESET without ``ERROR``
-     - The records of the old QP in ``bsr_req_comp`` are never freed, so
-       each such QP takes its records out of the pool for good. The
-       interface document asks firmware to issue ``ERROR`` first.
-   * - Late packet between ``INVALIDATE`` and the new context
-     - A packet of the old QPN that arrives after ``INVALIDATE`` and before
-       firmware writes the new context fetches the written-back context in
-       RESET and keeps it cached. The packet is dropped, but the following
-       ``LOAD`` finds the QP cached and does not fetch the new context.
-   * - Acknowledged WQEs at a move to ERR
-     - A WQE that was acknowledged but not yet retired when ``ERROR`` or
-       ``MODIFY`` to ERR is taken (for example one behind a Read whose data
-       is still being placed) completes with status 5 instead of 0.
    * - Host write window above 256 writes
      - ``bsr_dma`` keeps at most 256 writes outstanding, one per AWID, which
        at the host's 480-cycle write latency allows 0.533 host writes a cycle.
@@ -123,22 +105,16 @@ Missed targets and failing tests
        sessions keep at most 64 WQEs in flight, and on the 512-bit bus a small
        Send needs one beat for its WQE and one for its payload. Measured by
        ``req_tx_small_rate`` and ``req_tx_zero_rate``.
-   * - ``req_comp_qperr_behind_ack``, ``_stall`` and ``_400g``: acknowledged
-       WQE flushed at a move to ERR
-     - Four two-packet Sends, an ACK of PSN 203 with MSN 2 that covers SSNs 1
-       and 2, and ``BSR_LK_QPERR`` in the next cycle. SSN 1 completes with
-       status 0, but SSN 2 completes with status 5 although it meets every
-       retirement rule. The interface document asks for status 0 for every SQ
-       WQE acknowledged before the error. With 20 idle cycles between the two
-       items (``req_comp_qperr_flush``) both complete with status 0.
    * - ``req_comp_qperr_placing``, ``_stall`` and ``_400g``: Read flushed
        while its response is placed
      - A one-packet Read, its Read Response Only (PSN 100, MSN 1), an ACK of
        the Send behind it (PSN 101, MSN 2) and ``BSR_LK_QPERR``, each in the
        cycle after the one before. The Read and the Send complete with status
        5 instead of 0, although the response data is still written to host
-       memory. This is the case of the row on acknowledged WQEs at a move to
-       ERR above.
+       memory. A QP error item now completes acknowledged WQEs with status 0
+       (``req_comp_qperr_behind_ack`` and ``req_comp_qperr_acked`` pass), but
+       not a Read whose last response arrived and is still being placed, nor
+       the WQEs behind it.
    * - Line and branch coverage
      - ``make coverage`` runs the unit tests under Verilator with line and
        branch coverage and reports the RTL's figures with
@@ -207,6 +183,18 @@ Weaknesses
        A Read and a later Atomic of the same QP on the same bytes are not
        sent, because the specification does not say which value the Read
        returns.
+   * - ``LOAD`` behind a late packet's context read
+     - ``LOAD`` discards a copy cached in RESET, but a ``LOAD`` that parks
+       on the wait entry of a late packet whose context read is still
+       outstanding replays as a hit on whatever that read returned. If the
+       read was issued before firmware wrote the new context, the old copy
+       in RESET stays cached. ``qpc_load_reset`` covers only the case where
+       the late packet's fill has finished.
+   * - Flush after a failed context read
+     - A QP installed in ERR by a failed read is flushed with the context
+       values that the read delivered, so its SQ range and receive flush
+       come from data returned with the error. ``qpc_fill_err_flush`` checks
+       only that the two items are sent once, not the CQEs that follow.
    * - Responder ring-entry write error
      - A failed write of a Read's response-ring entry moves the QP to ERR, but
        the responses already queued are still sent.
