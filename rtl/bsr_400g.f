@@ -18,6 +18,7 @@ rtl/bsr_dma.v
 rtl/bsr_csr_msix.v
 rtl/bsr_csr_stats.v
 rtl/bsr_csr_out.v
+rtl/bsr_csr_stored.v
 rtl/bsr_csr.v
 rtl/bsr_crc32_rewind.v
 rtl/bsr_crc32_stream.v
@@ -37,6 +38,9 @@ rtl/bsr_resp_rx.v
 rtl/bsr_resp_rd_jobs.v
 rtl/bsr_resp_rd_pay.v
 rtl/bsr_resp_rd_atomic.v
+rtl/bsr_resp_rd_exec.v
+rtl/bsr_resp_rd_out.v
+rtl/bsr_resp_rd_maint.v
 rtl/bsr_resp_rd.v
 rtl/bsr_qpc_srcbuf.v
 rtl/bsr_qpc_lookup.v
@@ -53,6 +57,7 @@ rtl/bsr_sched_fifo.v
 rtl/bsr_sched_cal.v
 rtl/bsr_sched.v
 rtl/bsr_cc_pace.v
+rtl/bsr_req_tx_items_out.v
 rtl/bsr_req_tx_items.v
 rtl/bsr_req_tx_seg.v
 rtl/bsr_req_tx_sess.v

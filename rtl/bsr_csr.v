@@ -220,44 +220,52 @@ module bsr_csr (
   reg [4:0] fwtx_log_reg;
   reg [15:0] fwtx_prod_reg;
 
-  // current value of the register being written
-  reg [31:0] w_stored;
+  // flatten the table and CC words
+  reg [32*TBL_WORDS-1:0] tbl_flat;
 
   always @(*) begin
-    w_stored = 32'd0;
-    case (w1_addr_reg)
-      `BSR_REG_CONTROL: w_stored = {31'd0, control_enable_reg};
-      `BSR_REG_CTX_BASE_LO: w_stored = ctx_base_reg[31:0];
-      `BSR_REG_CTX_BASE_HI: w_stored = ctx_base_reg[63:32];
-      `BSR_REG_RESP_BASE_LO: w_stored = resp_base_reg[31:0];
-      `BSR_REG_RESP_BASE_HI: w_stored = resp_base_reg[63:32];
-      `BSR_REG_REC_CAP: w_stored = {16'd0, rec_cap_reg};
-      `BSR_REG_QUANTUM: w_stored = {8'd0, quantum_reg};
-      `BSR_REG_ACK_COALESCE: w_stored = {24'd0, ack_coalesce_reg};
-      `BSR_REG_ENTROPY_SEED: w_stored = {16'd0, entropy_seed_reg};
-      `BSR_REG_CMD_QPN: w_stored = {16'd0, cmd_qpn_reg};
-      `BSR_REG_CMD_ARG: w_stored = cmd_arg_reg;
-      `BSR_REG_CMD_OP: w_stored = {29'd0, cmd_op_reg};
-      `BSR_REG_TBL_SELECT: w_stored = {29'd0, tbl_select_reg};
-      `BSR_REG_TBL_INDEX: w_stored = {16'd0, tbl_index_reg};
-      `BSR_REG_FWRX_BASE_LO: w_stored = fwrx_base_reg[31:0];
-      `BSR_REG_FWRX_BASE_HI: w_stored = fwrx_base_reg[63:32];
-      `BSR_REG_FWRX_LOG: w_stored = {27'd0, fwrx_log_reg};
-      `BSR_REG_FWRX_CONS: w_stored = {16'd0, fwrx_cons_reg};
-      `BSR_REG_FWTX_BASE_LO: w_stored = fwtx_base_reg[31:0];
-      `BSR_REG_FWTX_BASE_HI: w_stored = fwtx_base_reg[63:32];
-      `BSR_REG_FWTX_LOG: w_stored = {27'd0, fwtx_log_reg};
-      `BSR_REG_FWTX_PROD: w_stored = {16'd0, fwtx_prod_reg};
-      default: begin
-        if (w1_addr_reg[15:5] == TBL_DATA_BASE[15:5]) begin
-          w_stored = tbl_data_reg[w1_addr_reg[4:2]];
-        end
-        if (w1_addr_reg[15:6] == CC_BASE[15:6]) begin
-          w_stored = cc_param_reg[w1_addr_reg[5:2]];
-        end
-      end
-    endcase
+    for (i = 0; i < TBL_WORDS; i = i + 1) begin
+      tbl_flat[32*i+:32] = tbl_data_reg[i];
+    end
   end
+
+  genvar k;
+  generate
+    for (k = 0; k < CC_WORDS; k = k + 1) begin : g_cc
+      assign cfg_cc_param[32*k+:32] = cc_param_reg[k];
+    end
+  endgenerate
+
+  // stored value at the write address
+  wire [31:0] w_stored;
+
+  bsr_csr_stored #(
+      .TBL_WORDS(TBL_WORDS),
+      .CC_WORDS (CC_WORDS)
+  ) u_w_stored (
+      .addr(w1_addr_reg),
+      .control_enable(control_enable_reg),
+      .ctx_base(ctx_base_reg),
+      .resp_base(resp_base_reg),
+      .rec_cap(rec_cap_reg),
+      .quantum(quantum_reg),
+      .ack_coalesce(ack_coalesce_reg),
+      .entropy_seed(entropy_seed_reg),
+      .cmd_qpn(cmd_qpn_reg),
+      .cmd_arg(cmd_arg_reg),
+      .cmd_op(cmd_op_reg),
+      .tbl_select(tbl_select_reg),
+      .tbl_index(tbl_index_reg),
+      .fwrx_base(fwrx_base_reg),
+      .fwrx_log(fwrx_log_reg),
+      .fwrx_cons(fwrx_cons_reg),
+      .fwtx_base(fwtx_base_reg),
+      .fwtx_log(fwtx_log_reg),
+      .fwtx_prod(fwtx_prod_reg),
+      .tbl_data(tbl_flat),
+      .cc_param(cfg_cc_param),
+      .value(w_stored)
+  );
 
   // write decode
 
@@ -482,13 +490,6 @@ module bsr_csr (
 
   // doorbell and table-write streams
   wire tbl_busy;
-  reg [32*TBL_WORDS-1:0] tbl_flat;
-
-  always @(*) begin
-    for (i = 0; i < TBL_WORDS; i = i + 1) begin
-      tbl_flat[32*i+:32] = tbl_data_reg[i];
-    end
-  end
 
   bsr_csr_out u_out (
       .clk(clk),
@@ -633,44 +634,36 @@ module bsr_csr (
     end
   end
 
-  // current value of the register being read
-  reg [31:0] r_stored;
+  // stored value at the read address
+  wire [31:0] r_stored;
 
-  always @(*) begin
-    r_stored = 32'd0;
-    case (r1_addr_reg)
-      `BSR_REG_CONTROL: r_stored = {31'd0, control_enable_reg};
-      `BSR_REG_CTX_BASE_LO: r_stored = ctx_base_reg[31:0];
-      `BSR_REG_CTX_BASE_HI: r_stored = ctx_base_reg[63:32];
-      `BSR_REG_RESP_BASE_LO: r_stored = resp_base_reg[31:0];
-      `BSR_REG_RESP_BASE_HI: r_stored = resp_base_reg[63:32];
-      `BSR_REG_REC_CAP: r_stored = {16'd0, rec_cap_reg};
-      `BSR_REG_QUANTUM: r_stored = {8'd0, quantum_reg};
-      `BSR_REG_ACK_COALESCE: r_stored = {24'd0, ack_coalesce_reg};
-      `BSR_REG_ENTROPY_SEED: r_stored = {16'd0, entropy_seed_reg};
-      `BSR_REG_CMD_QPN: r_stored = {16'd0, cmd_qpn_reg};
-      `BSR_REG_CMD_ARG: r_stored = cmd_arg_reg;
-      `BSR_REG_CMD_OP: r_stored = {29'd0, cmd_op_reg};
-      `BSR_REG_TBL_SELECT: r_stored = {29'd0, tbl_select_reg};
-      `BSR_REG_TBL_INDEX: r_stored = {16'd0, tbl_index_reg};
-      `BSR_REG_FWRX_BASE_LO: r_stored = fwrx_base_reg[31:0];
-      `BSR_REG_FWRX_BASE_HI: r_stored = fwrx_base_reg[63:32];
-      `BSR_REG_FWRX_LOG: r_stored = {27'd0, fwrx_log_reg};
-      `BSR_REG_FWRX_CONS: r_stored = {16'd0, fwrx_cons_reg};
-      `BSR_REG_FWTX_BASE_LO: r_stored = fwtx_base_reg[31:0];
-      `BSR_REG_FWTX_BASE_HI: r_stored = fwtx_base_reg[63:32];
-      `BSR_REG_FWTX_LOG: r_stored = {27'd0, fwtx_log_reg};
-      `BSR_REG_FWTX_PROD: r_stored = {16'd0, fwtx_prod_reg};
-      default: begin
-        if (r1_addr_reg[15:5] == TBL_DATA_BASE[15:5]) begin
-          r_stored = tbl_data_reg[r1_addr_reg[4:2]];
-        end
-        if (r1_addr_reg[15:6] == CC_BASE[15:6]) begin
-          r_stored = cc_param_reg[r1_addr_reg[5:2]];
-        end
-      end
-    endcase
-  end
+  bsr_csr_stored #(
+      .TBL_WORDS(TBL_WORDS),
+      .CC_WORDS (CC_WORDS)
+  ) u_r_stored (
+      .addr(r1_addr_reg),
+      .control_enable(control_enable_reg),
+      .ctx_base(ctx_base_reg),
+      .resp_base(resp_base_reg),
+      .rec_cap(rec_cap_reg),
+      .quantum(quantum_reg),
+      .ack_coalesce(ack_coalesce_reg),
+      .entropy_seed(entropy_seed_reg),
+      .cmd_qpn(cmd_qpn_reg),
+      .cmd_arg(cmd_arg_reg),
+      .cmd_op(cmd_op_reg),
+      .tbl_select(tbl_select_reg),
+      .tbl_index(tbl_index_reg),
+      .fwrx_base(fwrx_base_reg),
+      .fwrx_log(fwrx_log_reg),
+      .fwrx_cons(fwrx_cons_reg),
+      .fwtx_base(fwtx_base_reg),
+      .fwtx_log(fwtx_log_reg),
+      .fwtx_prod(fwtx_prod_reg),
+      .tbl_data(tbl_flat),
+      .cc_param(cfg_cc_param),
+      .value(r_stored)
+  );
 
   // read multiplexer
   wire r_in_tbl_data = r1_addr_reg[15:5] == TBL_DATA_BASE[15:5];
@@ -738,13 +731,6 @@ module bsr_csr (
   assign s_axil_rvalid = r_valid && !rst;
 
   // configuration outputs
-
-  genvar k;
-  generate
-    for (k = 0; k < CC_WORDS; k = k + 1) begin : g_cc
-      assign cfg_cc_param[32*k+:32] = cc_param_reg[k];
-    end
-  endgenerate
 
   assign cfg_enable = control_enable_reg;
   assign cfg_ctx_base = ctx_base_reg;

@@ -175,10 +175,6 @@ module bsr_req_tx_items #(
 
   localparam SLOT_W = `BSR_SLOT_W;
   localparam NUM_SLOTS = `BSR_NUM_SLOTS;
-  localparam SESS_DEPTH = 8;
-  localparam PIN_DEPTH = 8;
-  localparam RANGE_DEPTH = 4;
-  localparam POOL_DEPTH = 32;
   localparam TOKEN_W = `BSR_REC_W + 1;
   localparam [TOKEN_W-1:0] TOKEN_MAX = `BSR_NUM_REC;
   localparam [SESS_W:0] SESS_LIMIT = NUM_SESS;
@@ -214,21 +210,12 @@ module bsr_req_tx_items #(
   reg [TOKEN_W-1:0] tokens_reg;
 
   // input selection
-  wire [3:0] sess_fifo_count;
-  wire [3:0] pin_fifo_count;
-  wire [5:0] pool_fifo_count;
-  wire [2:0] range_fifo_count;
   wire pool_out_valid;
   wire [`BSR_QPN_W-1:0] pool_out_qpn;
   wire pool_in_ready;
   wire sess_in_ready;
   wire pin_in_ready;
-  wire range_in_ready;
-
-  wire room_sess = {1'b0, sess_fifo_count} + {4'd0, x_valid_reg} < SESS_DEPTH;
-  wire room_pin = {1'b0, pin_fifo_count} + {4'd0, x_valid_reg} < PIN_DEPTH;
-  wire room_range = {1'b0, range_fifo_count} + {3'd0, x_valid_reg} < RANGE_DEPTH;
-  wire room_out = room_sess && room_pin && room_range;
+  wire room_out;
   wire grant_room = sess_count_reg + {{SESS_W{1'b0}},
       x_valid_reg && x_op_reg == OP_ITEM && x_item_reg[`BSR_CI_KIND] == `BSR_LK_GRANT} < SESS_LIMIT;
   wire fill_busy = x_valid_reg && x_op_reg == OP_FILL;
@@ -670,78 +657,47 @@ module bsr_req_tx_items #(
     end
   end
 
-  // QPs waiting on the record pool
-  bsr_fifo #(
-      .WIDTH(`BSR_QPN_W),
-      .DEPTH(POOL_DEPTH)
-  ) u_pool_fifo (
+  // output queues
+  bsr_req_tx_items_out u_out (
       .clk(clk),
       .rst(rst),
-      .s_valid(pool_push),
-      .s_ready(pool_in_ready),
-      .s_data(snap_qpn),
-      .m_valid(pool_out_valid),
-      .m_ready(pool_pop),
-      .m_data(pool_out_qpn),
-      .count(pool_fifo_count)
+      .x_valid(x_valid_reg),
+      .room(room_out),
+      .pool_push(pool_push),
+      .pool_in_ready(pool_in_ready),
+      .pool_qpn(snap_qpn),
+      .pool_out_valid(pool_out_valid),
+      .pool_pop(pool_pop),
+      .pool_out_qpn(pool_out_qpn),
+      .sess_push(sess_push),
+      .sess_in_ready(sess_in_ready),
+      .sess_qpn(sess_qpn),
+      .sess_status(sess_status),
+      .m_sess_valid(m_sess_valid),
+      .m_sess_ready(m_sess_ready),
+      .m_sess_qpn(m_sess_qpn),
+      .m_sess_status(m_sess_status),
+      .pin_push(pin_push),
+      .pin_in_ready(pin_in_ready),
+      .pin_slot(x_slot_reg),
+      .m_pin_valid(m_pin_valid),
+      .m_pin_ready(m_pin_ready),
+      .m_pin_slot(m_pin_slot),
+      .range_push(range_push),
+      .range_qpn(x_qpn),
+      .range_cqn(cfg_rd_data[CF_SEND_CQN+:`BSR_CQN_W]),
+      .range_base(cfg_rd_data[CF_SQ_BASE+:64]),
+      .range_log(cfg_rd_data[CF_SQ_LOG+:5]),
+      .range_first(range_first),
+      .range_end(range_end),
+      .m_range_valid(m_range_valid),
+      .m_range_ready(m_range_ready),
+      .m_range_data(m_range_data)
   );
 
-  bsr_fifo #(
-      .WIDTH(`BSR_QPN_W + 2),
-      .DEPTH(SESS_DEPTH)
-  ) u_sess_fifo (
-      .clk(clk),
-      .rst(rst),
-      .s_valid(sess_push),
-      .s_ready(sess_in_ready),
-      .s_data({sess_qpn, sess_status}),
-      .m_valid(m_sess_valid),
-      .m_ready(m_sess_ready),
-      .m_data({m_sess_qpn, m_sess_status}),
-      .count(sess_fifo_count)
-  );
-
-  bsr_fifo #(
-      .WIDTH(SLOT_W),
-      .DEPTH(PIN_DEPTH)
-  ) u_pin_fifo (
-      .clk(clk),
-      .rst(rst),
-      .s_valid(pin_push),
-      .s_ready(pin_in_ready),
-      .s_data(x_slot_reg),
-      .m_valid(m_pin_valid),
-      .m_ready(m_pin_ready),
-      .m_data(m_pin_slot),
-      .count(pin_fifo_count)
-  );
-
-  wire [`BSR_FR_W-1:0] range_in;
-
-  assign range_in[`BSR_FR_QPN]   = x_qpn;
-  assign range_in[`BSR_FR_CQN]   = cfg_rd_data[CF_SEND_CQN+:`BSR_CQN_W];
-  assign range_in[`BSR_FR_BASE]  = cfg_rd_data[CF_SQ_BASE+:64];
-  assign range_in[`BSR_FR_LOG]   = cfg_rd_data[CF_SQ_LOG+:5];
-  assign range_in[`BSR_FR_FIRST] = range_first;
-  assign range_in[`BSR_FR_END]   = range_end;
-
-  bsr_fifo #(
-      .WIDTH(`BSR_FR_W),
-      .DEPTH(RANGE_DEPTH)
-  ) u_range_fifo (
-      .clk(clk),
-      .rst(rst),
-      .s_valid(range_push),
-      .s_ready(range_in_ready),
-      .s_data(range_in),
-      .m_valid(m_range_valid),
-      .m_ready(m_range_ready),
-      .m_data(m_range_data),
-      .count(range_fifo_count)
-  );
-
-  // Room in the output FIFOs is checked when an operation is taken.
-  wire unused_ok = &{1'b0, sess_in_ready, pin_in_ready, range_in_ready, body[255:244], pool_fifo_count,
+  // The checker reads the ready of the session and pin queues, and room is checked when an
+  // operation is taken.
+  wire unused_ok = &{1'b0, sess_in_ready, pin_in_ready, body[255:244],
       s_fill_data, x_item_reg[`BSR_CI_W-1:`BSR_LI_BODY_W], 1'b0};
 
   always @(posedge clk) begin

@@ -145,47 +145,6 @@ module bsr_resp_rd #(
   localparam [1:0] EV_ERR = 2'd2;
   localparam [1:0] EV_END = 2'd3;
 
-  // job kinds
-  localparam [1:0] JK_READ = 2'd0;
-  localparam [1:0] JK_ATOMIC = 2'd1;
-  localparam [1:0] JK_DUP_READ = 2'd2;
-  localparam [1:0] JK_DUP_ATOMIC = 2'd3;
-
-  // slice fields
-  localparam F_VALID = 0;
-  localparam F_NAK = 1;
-  localparam F_SYN = 2;
-  localparam F_PSN = 10;
-  localparam F_MSN = 34;
-  localparam F_SEQ = 58;
-  localparam L_VALID = 74;
-  localparam L_ELIG = 75;
-  localparam L_NAK = 76;
-  localparam L_SYN = 77;
-  localparam L_PSN = 85;
-  localparam L_MSN = 109;
-  localparam L_SEQ = 133;
-  localparam L_COUNT = 149;
-  localparam PIN_HELD = 157;
-  localparam ERR = 158;
-  localparam ERR_SEQ = 159;
-  localparam RING_IDX = 175;
-
-  // queue state above the slice
-  localparam Q_JOBS = 0;
-  localparam Q_NEW = 5;
-  localparam Q_TAIL = 10;
-  localparam Q_STOP = 15;
-
-  localparam [7:0] SYN_ACK = {`BSR_SYN_ACK, `BSR_CREDIT_INVALID};
-  localparam [7:0] SYN_REM_OP = {`BSR_SYN_NAK, `BSR_NAK_REM_OP};
-  localparam [7:0] SYN_NAK_SEQ = {`BSR_SYN_NAK, `BSR_NAK_PSN_SEQ};
-  localparam [7:0] SYN_INV_REQ = {`BSR_SYN_NAK, `BSR_NAK_INV_REQ};
-
-  localparam [1:0] MT_IDLE = 2'd0;
-  localparam [1:0] MT_READ = 2'd1;
-  localparam [1:0] MT_DONE = 2'd2;
-
   // write number to slot table
   wire [SLOT_W-1:0] err_slot;
   reg err_pend_reg;
@@ -241,13 +200,9 @@ module bsr_resp_rd #(
       .count()
   );
 
-  // output queues
-  wire [$clog2(OUT_DEPTH+1)-1:0] td_count;
-  wire [$clog2(OUT_DEPTH+1)-1:0] pin_count;
-  wire [$clog2(OUT_DEPTH+1)-1:0] qperr_count;
+  // room in the output queues and the job pool
+  wire room;
   wire [JOB_W:0] free_count;
-  wire room = td_count <= OUT_DEPTH - IN_FLIGHT && pin_count <= OUT_DEPTH - IN_FLIGHT &&
-      qperr_count <= OUT_DEPTH - IN_FLIGHT;
   wire pool_room = free_count >= IN_FLIGHT;
 
   // job ends from the job pool
@@ -259,10 +214,6 @@ module bsr_resp_rd #(
   wire jend_err;
 
   // choose the next event
-  reg [1:0] fill_state_reg;
-  reg [1:0] wb_state_reg;
-  reg [SLOT_W-1:0] fill_slot_reg;
-  reg [SLOT_W-1:0] wb_slot_reg;
   wire maint_busy = s_fill_valid || s_wb_valid;
   wire admit_open = room && !maint_busy && !rst;
   assign err_take = admit_open && err_pend_reg && s_wr_err_valid;
@@ -331,25 +282,38 @@ module bsr_resp_rd #(
   reg wr_valid_reg;
   reg [SLOT_W-1:0] wr_slot_reg;
   reg [WORD_W-1:0] wr_data_reg;
-  reg [SLICE_W-1:0] wb_data_reg;
 
-  reg slice_we;
-  reg [SLICE_W-1:0] slice_next;
-  reg [QUEUE_W-1:0] queue_next;
+  wire slice_we;
+  wire [SLICE_W-1:0] slice_next;
+  wire [QUEUE_W-1:0] queue_next;
+
+  // slice fill and writeback
+  wire pipe_empty = !s1_valid_reg && !s2_valid_reg;
+  wire fill_do;
+  wire wb_read;
+  wire [WORD_W-1:0] ram_rdata;
+
+  bsr_resp_rd_maint u_maint (
+      .clk(clk),
+      .rst(rst),
+      .pipe_empty(pipe_empty),
+      .s_fill_valid(s_fill_valid),
+      .s_fill_ready(s_fill_ready),
+      .s_fill_slot(s_fill_slot),
+      .fill_do(fill_do),
+      .s_wb_valid(s_wb_valid),
+      .s_wb_ready(s_wb_ready),
+      .s_wb_slot(s_wb_slot),
+      .s_wb_data(s_wb_data),
+      .wb_read(wb_read),
+      .ram_rdata(ram_rdata[SLICE_W-1:0])
+  );
 
   // slice RAM
-  wire pipe_empty = !s1_valid_reg && !s2_valid_reg;
-  wire fill_do = s_fill_valid && fill_state_reg == MT_IDLE && pipe_empty;
-  // A fill already written no longer holds off a writeback of another slot;
-  // other owners may take the two in the opposite order.
-  wire fill_taken = fill_state_reg == MT_DONE && fill_slot_reg == s_fill_slot;
-  wire fill_pending = s_fill_valid && !fill_taken;
-  wire wb_read = s_wb_valid && !fill_pending && wb_state_reg == MT_IDLE && pipe_empty;
   wire ram_we = fill_do || (s2_valid_reg && slice_we);
   wire [SLOT_W-1:0] ram_wslot = fill_do ? s_fill_slot : s2_slot_reg;
   wire [WORD_W-1:0] ram_wdata = fill_do ? {{QUEUE_W{1'b0}}, s_fill_data[`BSR_CB_RSP_SLICE]} :
       {queue_next, slice_next};
-  wire [WORD_W-1:0] ram_rdata;
 
   bsr_ram_1r1w #(
       .DEPTH(NUM_SLOTS),
@@ -449,291 +413,118 @@ module bsr_resp_rd #(
   end
 
   // execute stage
-  wire [SLICE_W-1:0] sl = s2_slice_reg;
-  wire f_valid = sl[F_VALID];
-  wire f_nak = sl[F_NAK];
-  wire [7:0] f_syn = sl[F_SYN+:8];
-  wire [PSN_W-1:0] f_psn = sl[F_PSN+:PSN_W];
-  wire [MSN_W-1:0] f_msn = sl[F_MSN+:MSN_W];
-  wire [SEQ_W-1:0] f_seq = sl[F_SEQ+:SEQ_W];
-  wire l_valid = sl[L_VALID];
-  wire l_nak = sl[L_NAK];
-  wire [PSN_W-1:0] l_psn = sl[L_PSN+:PSN_W];
-  wire [7:0] l_count = sl[L_COUNT+:8];
-  wire pin_held = sl[PIN_HELD];
-  wire err = sl[ERR];
-  wire [SEQ_W-1:0] err_seq = sl[ERR_SEQ+:SEQ_W];
-  wire [3:0] ring_idx = sl[RING_IDX+:4];
-
-  wire [4:0] q_jobs = s2_queue_reg[Q_JOBS+:5];
-  wire [4:0] q_new = s2_queue_reg[Q_NEW+:5];
-  wire [JOB_W-1:0] q_tail = s2_queue_reg[Q_TAIL+:JOB_W];
-  wire q_stop = s2_queue_reg[Q_STOP];
-
-  wire [`BSR_PD_W-1:0] cfg_pd;
-  wire [2:0] cfg_pmtu;
-  wire [4:0] cfg_max_ird;
-
-  assign {cfg_pd, cfg_pmtu, cfg_max_ird} = s2_cfg_reg;
-
-  wire [4:0] ird_limit = (cfg_max_ird == 5'd0) ? 5'd1 : cfg_max_ird;
-  wire [SEQ_W-1:0] err_gap = f_seq - err_seq;
-  wire err_covered = err && !err_gap[SEQ_W-1];
-  wire [PSN_W-1:0] psn_gap = s2_psn_reg - l_psn;
-  wire ack_behind_nak = l_valid && l_nak && psn_gap[PSN_W-1];
-  wire [7:0] count_inc = l_valid ? l_count + 1'b1 : 8'd1;
-  wire count_reached = count_inc >= cfg_ack_coalesce;
-  wire rsp_job = s2_rsp_kind_reg == `BSR_RK_JOB || s2_rsp_kind_reg == `BSR_RK_DUP;
-  wire rsp_read = s2_opcode_reg == `BSR_OP_READ_REQ;
+  wire td_push;
+  wire [7:0] td_syn;
+  wire td_pin_rel;
+  wire [PSN_W-1:0] td_psn;
+  wire [MSN_W-1:0] td_msn;
+  wire pin_push;
+  wire [SEQ_W-1:0] fence_push_seq;
+  wire qperr_push;
   wire [JOB_W-1:0] free_index;
+  wire alloc;
+  wire [1:0] alloc_kind;
+  wire [`BSR_PD_W-1:0] alloc_pd;
+  wire [2:0] alloc_pmtu;
+  wire [3:0] alloc_ring_index;
+  wire alloc_pred_valid;
+  wire [JOB_W-1:0] alloc_pred;
+  wire alloc_fence_wait;
+  wire leave_valid;
+  wire msn_valid;
 
-  reg td_push;
-  reg [7:0] td_syn;
-  reg td_pin_rel;
-  reg pin_push;
-  reg fence_push_c;
-  reg [SEQ_W-1:0] fence_push_seq;
-  reg promote;
-  reg pending;
-  reg alloc;
-  reg qperr_push;
+  bsr_resp_rd_exec #(
+      .JOB_W  (JOB_W),
+      .QUEUE_W(QUEUE_W),
+      .CFG_W  (CFG_W)
+  ) u_exec (
+      .cfg_ack_coalesce(cfg_ack_coalesce),
+      .valid(s2_valid_reg),
+      .kind(s2_kind_reg),
+      .seq(s2_seq_reg),
+      .rsp_kind(s2_rsp_kind_reg),
+      .pin(s2_pin_reg),
+      .psn(s2_psn_reg),
+      .msn(s2_msn_reg),
+      .syn(s2_syn_reg),
+      .ack_now(s2_ack_now_reg),
+      .end_new(s2_end_new_reg),
+      .end_err(s2_end_err_reg),
+      .opcode(s2_opcode_reg),
+      .slice(s2_slice_reg),
+      .queue(s2_queue_reg),
+      .cfg(s2_cfg_reg),
+      .slice_we(slice_we),
+      .slice_next(slice_next),
+      .queue_next(queue_next),
+      .td_push(td_push),
+      .td_syn(td_syn),
+      .td_pin_rel(td_pin_rel),
+      .td_psn(td_psn),
+      .td_msn(td_msn),
+      .pin_push(pin_push),
+      .fence_push(fence_push),
+      .fence_seq(fence_push_seq),
+      .qperr_push(qperr_push),
+      .free_index(free_index),
+      .alloc(alloc),
+      .alloc_kind(alloc_kind),
+      .alloc_pd(alloc_pd),
+      .alloc_pmtu(alloc_pmtu),
+      .alloc_ring_index(alloc_ring_index),
+      .alloc_pred_valid(alloc_pred_valid),
+      .alloc_pred(alloc_pred),
+      .alloc_fence_wait(alloc_fence_wait),
+      .leave_valid(leave_valid),
+      .msn_valid(msn_valid)
+  );
 
-  always @(*) begin
-    slice_we = 1'b0;
-    slice_next = sl;
-    queue_next = s2_queue_reg;
-    td_push = 1'b0;
-    td_syn = SYN_ACK;
-    td_pin_rel = 1'b0;
-    pin_push = 1'b0;
-    fence_push_c = 1'b0;
-    fence_push_seq = sl[L_SEQ+:SEQ_W];
-    promote = 1'b0;
-    pending = 1'b0;
-    alloc = 1'b0;
-    qperr_push = 1'b0;
+  assign fence_in = {s2_slot_reg, fence_push_seq};
 
-    if (s2_valid_reg) begin
-      slice_we = 1'b1;
-      case (s2_kind_reg)
-        EV_ERR: begin
-          // keep the first failed write
-          if (!err) begin
-            slice_next[ERR] = 1'b1;
-            slice_next[ERR_SEQ+:SEQ_W] = s2_seq_reg;
-          end
-        end
-
-        EV_LEAVE: begin
-          td_push = 1'b1;
-          td_syn = err_covered ? SYN_REM_OP : f_nak ? f_syn : SYN_ACK;
-          slice_next[F_VALID] = 1'b0;
-          promote = l_valid && q_jobs == 5'd0;
-          pending = l_valid || q_jobs != 5'd0;
-          if (!pending && pin_held) begin
-            td_pin_rel = 1'b1;
-            slice_next[PIN_HELD] = 1'b0;
-          end
-        end
-
-        EV_END: begin
-          // a job has sent its last response or was dropped
-          queue_next[Q_JOBS+:5] = q_jobs - 1'b1;
-          queue_next[Q_NEW+:5] = q_new - {4'd0, s2_end_new_reg};
-          fence_push_seq = sl[L_SEQ+:SEQ_W];
-          promote = !f_valid && l_valid && sl[L_ELIG] && q_jobs == 5'd1;
-          pending = f_valid || l_valid || q_jobs != 5'd1;
-          if (s2_end_err_reg) begin
-            // the job's NAK has been sent, so nothing after it may leave
-            queue_next[Q_STOP] = 1'b1;
-            qperr_push = 1'b1;
-            slice_next[L_VALID] = 1'b0;
-            promote = 1'b0;
-            pending = f_valid || q_jobs != 5'd1;
-          end
-          if (!pending && pin_held) begin
-            pin_push = 1'b1;
-            slice_next[PIN_HELD] = 1'b0;
-          end
-        end
-
-        default: begin
-          if (q_stop) begin
-            // a fatal NAK is queued, so later requests get no answer
-          end else if (rsp_job) begin
-            if (s2_rsp_kind_reg == `BSR_RK_JOB && q_new >= ird_limit) begin
-              // beyond the IRD
-              slice_next[L_VALID] = 1'b1;
-              slice_next[L_ELIG] = 1'b1;
-              slice_next[L_NAK] = 1'b1;
-              slice_next[L_SYN+:8] = SYN_INV_REQ;
-              slice_next[L_PSN+:PSN_W] = s2_psn_reg;
-              slice_next[L_MSN+:MSN_W] = s2_msn_reg - 1'b1;
-              slice_next[L_SEQ+:SEQ_W] = s2_seq_reg;
-              slice_next[L_COUNT+:8] = 8'd0;
-              queue_next[Q_STOP] = 1'b1;
-              qperr_push = 1'b1;
-            end else if (q_jobs != 5'd31) begin
-              // queue the job behind the QP's earlier ones
-              alloc = 1'b1;
-              queue_next[Q_JOBS+:5] = q_jobs + 1'b1;
-              queue_next[Q_TAIL+:JOB_W] = free_index;
-
-              // A new job's first response acknowledges what the latest snapshot holds. A
-              // duplicate's PSN is lower, so the snapshot stays and leaves after it.
-              if (s2_rsp_kind_reg == `BSR_RK_JOB) begin
-                queue_next[Q_NEW+:5] = q_new + 1'b1;
-                slice_next[RING_IDX+:4] = ring_idx + 1'b1;
-                slice_next[L_VALID] = 1'b0;
-                slice_next[L_ELIG] = 1'b0;
-                slice_next[L_COUNT+:8] = 8'd0;
-              end
-            end
-          end else if (s2_rsp_kind_reg == `BSR_RK_NAK) begin
-            // update the latest snapshot
-            slice_next[L_VALID] = 1'b1;
-            slice_next[L_ELIG] = 1'b1;
-            slice_next[L_NAK] = 1'b1;
-            slice_next[L_SYN+:8] = s2_syn_reg;
-            slice_next[L_PSN+:PSN_W] = s2_psn_reg;
-            slice_next[L_MSN+:MSN_W] = s2_msn_reg;
-            slice_next[L_SEQ+:SEQ_W] = s2_seq_reg;
-            slice_next[L_COUNT+:8] = 8'd0;
-          end else if (!ack_behind_nak) begin
-            slice_next[L_VALID] = 1'b1;
-            slice_next[L_ELIG] = sl[L_ELIG] && l_valid || s2_ack_now_reg || count_reached;
-            slice_next[L_NAK] = 1'b0;
-            slice_next[L_PSN+:PSN_W] = s2_psn_reg;
-            slice_next[L_MSN+:MSN_W] = s2_msn_reg;
-            slice_next[L_SEQ+:SEQ_W] = s2_seq_reg;
-            slice_next[L_COUNT+:8] = count_inc;
-          end
-          fence_push_seq = slice_next[L_SEQ+:SEQ_W];
-          promote = !f_valid && slice_next[L_VALID] && slice_next[L_ELIG] &&
-              queue_next[Q_JOBS+:5] == 5'd0;
-          pending = f_valid || slice_next[L_VALID] || queue_next[Q_JOBS+:5] != 5'd0;
-
-          // keep one pin while anything is pending
-          if (s2_pin_reg) begin
-            if (pin_held || !pending) begin
-              pin_push = 1'b1;
-            end else begin
-              slice_next[PIN_HELD] = 1'b1;
-            end
-          end
-        end
-      endcase
-
-      // fence the latest snapshot
-      if (promote) begin
-        fence_push_c = 1'b1;
-        slice_next[F_VALID] = 1'b1;
-        slice_next[F_NAK] = slice_next[L_NAK];
-        slice_next[F_SYN+:8] = slice_next[L_SYN+:8];
-        slice_next[F_PSN+:PSN_W] = slice_next[L_PSN+:PSN_W];
-        slice_next[F_MSN+:MSN_W] = slice_next[L_MSN+:MSN_W];
-        slice_next[F_SEQ+:SEQ_W] = slice_next[L_SEQ+:SEQ_W];
-        slice_next[L_VALID] = 1'b0;
-        slice_next[L_ELIG] = 1'b0;
-        slice_next[L_COUNT+:8] = 8'd0;
-      end
-    end
-  end
-
-  assign fence_push = fence_push_c;
-  assign fence_in   = {s2_slot_reg, fence_push_seq};
-
-  // transmit descriptor
-  wire [`BSR_TD_W-1:0] td_in;
+  // output queues
   wire ack_valid;
   wire ack_ready;
   wire [`BSR_TD_W-1:0] ack_data;
-
-  assign td_in[`BSR_PH_OPCODE] = `BSR_OP_ACK;
-  assign td_in[`BSR_PH_PSN] = f_psn;
-  assign td_in[`BSR_PH_ACKREQ] = 1'b0;
-  assign td_in[`BSR_PH_SE] = 1'b0;
-  assign td_in[`BSR_PH_PADCNT] = 2'd0;
-  assign td_in[`BSR_PH_BECN] = 1'b0;
-  assign td_in[`BSR_PH_QPN] = {`BSR_WIRE_QPN_W{1'b0}};
-  assign td_in[`BSR_PH_IMM] = 32'd0;
-  assign td_in[`BSR_PH_SYN] = td_syn;
-  assign td_in[`BSR_PH_MSN] = f_msn;
-  assign td_in[`BSR_PH_VA] = {`BSR_ADDR_W{1'b0}};
-  assign td_in[`BSR_PH_RKEY] = {`BSR_KEY_W{1'b0}};
-  assign td_in[`BSR_PH_DMALEN] = {`BSR_LEN_W{1'b0}};
-  assign td_in[`BSR_PH_SWAP] = 64'd0;
-  assign td_in[`BSR_PH_CMP] = 64'd0;
-  assign td_in[`BSR_PH_PAYLEN] = {`BSR_PKTLEN_W{1'b0}};
-  assign td_in[`BSR_PH_PAYOFF] = 17'd0;
-  assign td_in[`BSR_TD_SLOT] = s2_slot_reg;
-  assign td_in[`BSR_TD_PIN_REL] = td_pin_rel;
-
-  bsr_fifo #(
-      .WIDTH(`BSR_TD_W),
-      .DEPTH(OUT_DEPTH)
-  ) u_td_queue (
-      .clk(clk),
-      .rst(rst),
-      .s_valid(td_push),
-      .s_ready(),
-      .s_data(td_in),
-      .m_valid(ack_valid),
-      .m_ready(ack_ready),
-      .m_data(ack_data),
-      .count(td_count)
-  );
-
-  bsr_fifo #(
-      .WIDTH(SLOT_W),
-      .DEPTH(OUT_DEPTH)
-  ) u_pin_queue (
-      .clk(clk),
-      .rst(rst),
-      .s_valid(pin_push),
-      .s_ready(),
-      .s_data(s2_slot_reg),
-      .m_valid(m_pin_valid),
-      .m_ready(m_pin_ready),
-      .m_data(m_pin_slot),
-      .count(pin_count)
-  );
-
-  // QP errors of this pipeline and of the ring writes
-  wire pipe_qperr_valid;
-  wire pipe_qperr_ready;
-  wire [`BSR_QPN_W-1:0] pipe_qperr_qpn;
   wire ring_qperr_valid;
   wire ring_qperr_ready;
   wire [`BSR_QPN_W-1:0] ring_qperr_qpn;
+  wire pay_nak_err;
 
-  bsr_fifo #(
-      .WIDTH(`BSR_QPN_W),
-      .DEPTH(OUT_DEPTH)
-  ) u_qperr_queue (
+  bsr_resp_rd_out #(
+      .OUT_DEPTH(OUT_DEPTH),
+      .IN_FLIGHT(IN_FLIGHT)
+  ) u_out (
       .clk(clk),
       .rst(rst),
-      .s_valid(qperr_push),
-      .s_ready(),
-      .s_data(s2_qpn_reg),
-      .m_valid(pipe_qperr_valid),
-      .m_ready(pipe_qperr_ready),
-      .m_data(pipe_qperr_qpn),
-      .count(qperr_count)
+      .slot(s2_slot_reg),
+      .qpn(s2_qpn_reg),
+      .td_push(td_push),
+      .td_syn(td_syn),
+      .td_pin_rel(td_pin_rel),
+      .td_psn(td_psn),
+      .td_msn(td_msn),
+      .pin_push(pin_push),
+      .qperr_push(qperr_push),
+      .room(room),
+      .m_ack_valid(ack_valid),
+      .m_ack_ready(ack_ready),
+      .m_ack_data(ack_data),
+      .m_pin_valid(m_pin_valid),
+      .m_pin_ready(m_pin_ready),
+      .m_pin_slot(m_pin_slot),
+      .s_ring_qperr_valid(ring_qperr_valid),
+      .s_ring_qperr_ready(ring_qperr_ready),
+      .s_ring_qperr_qpn(ring_qperr_qpn),
+      .m_qperr_valid(m_qperr_valid),
+      .m_qperr_ready(m_qperr_ready),
+      .m_qperr_qpn(m_qperr_qpn),
+      .pay_nak_err(pay_nak_err),
+      .stat_nak_seq(stat_nak_seq),
+      .stat_rnr(stat_rnr),
+      .stat_nak_err(stat_nak_err)
   );
 
-  assign m_qperr_valid = pipe_qperr_valid || ring_qperr_valid;
-  assign m_qperr_qpn = pipe_qperr_valid ? pipe_qperr_qpn : ring_qperr_qpn;
-  assign pipe_qperr_ready = m_qperr_ready;
-  assign ring_qperr_ready = m_qperr_ready && !pipe_qperr_valid;
-
   // job pool
-  wire [1:0] alloc_kind = rsp_read ? (s2_rsp_kind_reg == `BSR_RK_DUP ? JK_DUP_READ : JK_READ) :
-      (s2_rsp_kind_reg == `BSR_RK_DUP ? JK_DUP_ATOMIC : JK_ATOMIC);
-  wire leave_valid = s2_valid_reg && s2_kind_reg == EV_LEAVE;
-  wire msn_valid = s2_valid_reg && s2_kind_reg == EV_RSP && s2_rsp_kind_reg == `BSR_RK_ACK &&
-      !q_stop && q_jobs != 5'd0;
-
   wire pkt_valid;
   wire pkt_room;
   wire [6:0] pkt_index;
@@ -794,8 +585,8 @@ module bsr_resp_rd #(
       .s_alloc_kind(alloc_kind),
       .s_alloc_slot(s2_slot_reg),
       .s_alloc_qpn(s2_qpn_reg),
-      .s_alloc_pd(cfg_pd),
-      .s_alloc_pmtu(cfg_pmtu),
+      .s_alloc_pd(alloc_pd),
+      .s_alloc_pmtu(alloc_pmtu),
       .s_alloc_opcode(s2_opcode_reg),
       .s_alloc_psn(s2_psn_reg),
       .s_alloc_msn(s2_msn_reg),
@@ -804,10 +595,10 @@ module bsr_resp_rd #(
       .s_alloc_len(s2_len_reg),
       .s_alloc_swap(s2_swap_reg),
       .s_alloc_cmp(s2_cmp_reg),
-      .s_alloc_ring_index(ring_idx),
-      .s_alloc_pred_valid(q_jobs != 5'd0),
-      .s_alloc_pred(q_tail),
-      .s_alloc_fence_wait(f_valid),
+      .s_alloc_ring_index(alloc_ring_index),
+      .s_alloc_pred_valid(alloc_pred_valid),
+      .s_alloc_pred(alloc_pred),
+      .s_alloc_fence_wait(alloc_fence_wait),
       .s_alloc_wait_seq(s2_seq_reg),
       .m_free_index(free_index),
       .m_free_count(free_count),
@@ -883,7 +674,6 @@ module bsr_resp_rd #(
   wire [6:0] ax_res_packet;
   wire [63:0] ax_res_orig;
   wire ax_res_err;
-  wire pay_nak_err;
 
   bsr_resp_rd_pay #(
       .NUM_JOBS(NUM_JOBS),
@@ -1035,65 +825,5 @@ module bsr_resp_rd #(
   );
 
   wire unused_ok = &{1'b0, s_ring_wr_err_seq, 1'b0};
-
-  assign stat_nak_seq = td_push && td_syn == SYN_NAK_SEQ;
-  assign stat_rnr = td_push && td_syn[7:5] == `BSR_SYN_RNR;
-  assign stat_nak_err = td_push && td_syn[7:5] == `BSR_SYN_NAK && td_syn != SYN_NAK_SEQ ||
-      pay_nak_err;
-
-  // Hold ready until valid falls or the slot changes, because the cache waits
-  // for the ready of every owner at once. A new slot is a new fill.
-  always @(posedge clk) begin
-    if (rst) begin
-      fill_state_reg <= MT_IDLE;
-    end else if (!s_fill_valid || (fill_state_reg == MT_DONE && !fill_taken)) begin
-      fill_state_reg <= MT_IDLE;
-    end else if (fill_do) begin
-      fill_state_reg <= MT_DONE;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (fill_do) begin
-      fill_slot_reg <= s_fill_slot;
-    end
-    if (wb_read) begin
-      wb_slot_reg <= s_wb_slot;
-    end
-  end
-
-  assign s_fill_ready = fill_taken;
-
-  // writeback read
-  always @(posedge clk) begin
-    if (rst) begin
-      wb_state_reg <= MT_IDLE;
-    end else begin
-      case (wb_state_reg)
-        MT_IDLE: begin
-          if (wb_read) begin
-            wb_state_reg <= MT_READ;
-          end
-        end
-        MT_READ: begin
-          wb_state_reg <= MT_DONE;
-        end
-        default: begin
-          if (!s_wb_valid || s_wb_slot != wb_slot_reg) begin
-            wb_state_reg <= MT_IDLE;
-          end
-        end
-      endcase
-    end
-  end
-
-  always @(posedge clk) begin
-    if (wb_state_reg == MT_READ) begin
-      wb_data_reg <= ram_rdata[SLICE_W-1:0];
-    end
-  end
-
-  assign s_wb_ready = wb_state_reg == MT_DONE && s_wb_valid && s_wb_slot == wb_slot_reg;
-  assign s_wb_data  = wb_data_reg;
 
 endmodule

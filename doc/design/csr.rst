@@ -8,8 +8,10 @@ MSI-X table and the statistics counters. The address is 16 bits and every
 register is 32 bits wide.
 
 The unit is split into ``bsr_csr`` (register port, decode and registers),
-``bsr_csr_out`` (doorbell and table-write streams), ``bsr_csr_msix`` (MSI-X
-table) and ``bsr_csr_stats`` (counters).
+``bsr_csr_stored`` (value of a storage register at an address, used once for
+the write merge and once for the read data), ``bsr_csr_out`` (doorbell and
+table-write streams), ``bsr_csr_msix`` (MSI-X table) and ``bsr_csr_stats``
+(counters).
 
 Register port
 -------------

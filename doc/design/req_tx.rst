@@ -8,24 +8,26 @@ packets, assigns PSNs and opcodes, and issues the payload reads. Descriptors
 leave in the order they were issued, each once all of its payload is in the
 transmit payload ring, and encapsulation reads the payload from that ring.
 
-The unit is split into seven modules.
+The unit is split into eight modules.
 
-=======================  ======================================================
-Module                   Contents
-=======================  ======================================================
-``bsr_req_tx``           Top level and pin release merge
-``bsr_req_tx_items``     Item pipeline, transmit slice and configuration RAMs,
-                         fill and writeback, session create and release
-``bsr_req_tx_sess``      Session table, WQE buffer, segmenter pick and commit,
-                         append and record credits
-``bsr_req_tx_seg``       Segmenter datapath from the WQE read to the packet
-                         and append records
-``bsr_req_tx_fetch``     WQE fetch on read client 1
-``bsr_req_tx_pay``       Key checks, payload reads on read client 2, payload
-                         ring, descriptor queue
-``bsr_req_tx_prefetch``  Resend prefetch entries and the pending flags of the
-                         descriptor queue
-=======================  ======================================================
+=========================  ======================================================
+Module                     Contents
+=========================  ======================================================
+``bsr_req_tx``             Top level and pin release merge
+``bsr_req_tx_items``       Item pipeline, transmit slice and configuration RAMs,
+                           fill and writeback, session create and release
+``bsr_req_tx_items_out``   Output queues of the item pipeline (session status,
+                           pins, SQ flush ranges, QPs waiting on the record pool)
+``bsr_req_tx_sess``        Session table, WQE buffer, segmenter pick and commit,
+                           append and record credits
+``bsr_req_tx_seg``         Segmenter datapath from the WQE read to the packet
+                           and append records
+``bsr_req_tx_fetch``       WQE fetch on read client 1
+``bsr_req_tx_pay``         Key checks, payload reads on read client 2, payload
+                           ring, descriptor queue
+``bsr_req_tx_prefetch``    Resend prefetch entries and the pending flags of the
+                           descriptor queue
+=========================  ======================================================
 
 Ports
 -----

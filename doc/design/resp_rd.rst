@@ -6,13 +6,17 @@ QP, holds every response until the placement writes it covers are complete, exec
 and Atomics, writes the per-QP response ring in host memory and replays duplicate Reads and
 Atomics from it. All of a QP's responses leave in PSN order.
 
-The unit is split into four modules.
+The unit is split into the modules below.
 
 ======================== ===================================================================
 module                   contents
 ======================== ===================================================================
-``bsr_resp_rd``          slice pipeline: ACK snapshots, per-QP queue state, IRD check, write
-                         errors, fill and writeback, wiring
+``bsr_resp_rd``          slice pipeline: event choice, stage registers, slice and
+                         configuration RAMs, write errors, fence queue, wiring
+``bsr_resp_rd_exec``     execute stage: ACK snapshots, per-QP queue state, IRD check and
+                         the job pool requests of an event
+``bsr_resp_rd_out``      ACK descriptor, pin and QP error queues, NAK statistics
+``bsr_resp_rd_maint``    slice fill and writeback handshakes
 ``bsr_resp_rd_jobs``     job pool, per-QP job order, round-robin packet issue, response-ring
                          entries of Reads
 ``bsr_resp_rd_pay``      packet queue, translation requests, payload reads, response payload

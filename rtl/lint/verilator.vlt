@@ -129,6 +129,7 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/bsr_resp_rx_place.v" -match "*'count'
 
 // Admission keeps room in the output queues and the fence queue holds one entry per slot.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/bsr_resp_rd.v" -match "*'s_ready'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/bsr_resp_rd_out.v" -match "*'s_ready'*"
 
 // The response job queues are admitted against their counts, so s_ready is not needed.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/bsr_resp_rd_jobs.v" -match "*'s_ready'*"

@@ -1,0 +1,102 @@
+// Response slice fill and writeback
+
+`include "bsr_defs.vh"
+
+module bsr_resp_rd_maint (
+    input wire clk,
+    input wire rst,
+    input wire pipe_empty,
+
+    // slice fill
+    input wire s_fill_valid,
+    output wire s_fill_ready,
+    input wire [`BSR_SLOT_W-1:0] s_fill_slot,
+    output wire fill_do,
+
+    // slice writeback
+    input wire s_wb_valid,
+    output wire s_wb_ready,
+    input wire [`BSR_SLOT_W-1:0] s_wb_slot,
+    output wire [8*`BSR_SLICE_RSP_BYTES-1:0] s_wb_data,
+    output wire wb_read,
+    input wire [8*`BSR_SLICE_RSP_BYTES-1:0] ram_rdata
+);
+
+  localparam SLICE_W = 8 * `BSR_SLICE_RSP_BYTES;
+  localparam SLOT_W = `BSR_SLOT_W;
+
+  localparam [1:0] MT_IDLE = 2'd0;
+  localparam [1:0] MT_READ = 2'd1;
+  localparam [1:0] MT_DONE = 2'd2;
+
+  reg [1:0] fill_state_reg;
+  reg [1:0] wb_state_reg;
+  reg [SLOT_W-1:0] fill_slot_reg;
+  reg [SLOT_W-1:0] wb_slot_reg;
+  reg [SLICE_W-1:0] wb_data_reg;
+
+  assign fill_do = s_fill_valid && fill_state_reg == MT_IDLE && pipe_empty;
+
+  // A fill already written no longer holds off a writeback of another slot;
+  // other owners may take the two in the opposite order.
+  wire fill_taken = fill_state_reg == MT_DONE && fill_slot_reg == s_fill_slot;
+  wire fill_pending = s_fill_valid && !fill_taken;
+
+  assign wb_read = s_wb_valid && !fill_pending && wb_state_reg == MT_IDLE && pipe_empty;
+
+  // Hold ready until valid falls or the slot changes, because the cache waits
+  // for the ready of every owner at once. A new slot is a new fill.
+  always @(posedge clk) begin
+    if (rst) begin
+      fill_state_reg <= MT_IDLE;
+    end else if (!s_fill_valid || (fill_state_reg == MT_DONE && !fill_taken)) begin
+      fill_state_reg <= MT_IDLE;
+    end else if (fill_do) begin
+      fill_state_reg <= MT_DONE;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fill_do) begin
+      fill_slot_reg <= s_fill_slot;
+    end
+    if (wb_read) begin
+      wb_slot_reg <= s_wb_slot;
+    end
+  end
+
+  assign s_fill_ready = fill_taken;
+
+  // writeback read
+  always @(posedge clk) begin
+    if (rst) begin
+      wb_state_reg <= MT_IDLE;
+    end else begin
+      case (wb_state_reg)
+        MT_IDLE: begin
+          if (wb_read) begin
+            wb_state_reg <= MT_READ;
+          end
+        end
+        MT_READ: begin
+          wb_state_reg <= MT_DONE;
+        end
+        default: begin
+          if (!s_wb_valid || s_wb_slot != wb_slot_reg) begin
+            wb_state_reg <= MT_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wb_state_reg == MT_READ) begin
+      wb_data_reg <= ram_rdata;
+    end
+  end
+
+  assign s_wb_ready = wb_state_reg == MT_DONE && s_wb_valid && s_wb_slot == wb_slot_reg;
+  assign s_wb_data  = wb_data_reg;
+
+endmodule
