@@ -202,35 +202,55 @@ any run: the largest miss was 7.0 % (``bsr_top`` 200G).
 Latest whole-top result
 -----------------------
 
-After the worst paths of the table above were fixed in the RTL, the 200G top
-was synthesized again with the shipped memory limit:
+After the execute stage of ``bsr_req_comp`` was split into execute and post
+stages, both builds of the top were synthesized again at full size with the
+raised memory limit of the unit runs above:
 
 .. code-block:: sh
 
-   make synth-units BUILD=200g UNITS=bsr_top
+   export SYNTH_MEMORY_MAX_BITS=65536
+   tools/synth_units.py --jobs 2 rtl/bsr_200g.f build/synth/200g bsr_top
+   tools/synth_units.py --jobs 2 rtl/bsr_400g.f build/synth/400g bsr_top
 
-.. list-table::
+.. list-table:: Whole top, RTL of commit ``c68e875``
    :header-rows: 1
-   :widths: 14 10 10 30 8 28
+   :widths: 12 10 10 32 8 28
 
-   * - Unit
+   * - Build
      - Cells
      - Area
      - RAM macros
      - Slack (ps)
      - Worst path (depth)
-   * - ``bsr_top``
-     - 1,067,935
-     - 862,588
-     - 256 fakeram7_128x64, 1,024 fakeram7_64x28, 1,894 fakeregfile_128x64,
-       132 fakeregfile_32x46, 40 fakeregfile_64x64
-     - −224
-     - ``u_req_comp.s2_bypass_reg`` to ``u_req_comp.u_out.u_queue.count_reg``
-       (57)
+   * - 200G
+     - 1,296,007
+     - 825,912
+     - 3,096: 256 fakeram7_128x64, 1,024 fakeram7_64x28,
+       1,637 fakeregfile_128x64, 135 fakeregfile_32x46,
+       44 fakeregfile_64x64
+     - −55
+     - ``u_req_tx.u_sess.u_seg.s3_offset_reg`` to ``s4_raddr_reg`` (36)
+   * - 400G
+     - 1,400,114
+     - 953,152
+     - 3,535: 256 fakeram7_128x64, 1,024 fakeram7_64x28,
+       2,019 fakeregfile_128x64, 184 fakeregfile_32x46,
+       52 fakeregfile_64x64
+     - 14
+     - ``u_dma.u_rd.out_data_reg`` to ``u_resp_rd.u_atomic.dr_orig_reg`` (33)
 
-The top still misses 480 MHz after two rounds of path fixes, now in the
-requester-completion execute stage and its output queue. The miss is listed
-in the known issues. The 400G top was not synthesized again.
+Before the split, on the RTL of commit ``3772121``, the same commands gave
+−170 ps at 200G and −165 ps at 400G, both on the path from
+``u_req_comp.s2_bypass_reg`` to the output queue of ``bsr_req_comp`` (54
+cells). The 400G top now meets 480 MHz at the slow corner with estimated
+wires. The 200G miss is a 32-bit add of the segment offset to the remote
+address whose carry then selects the upper address word. The carry select has
+since moved one stage later (``s4_laddr`` and ``s4_raddr`` in
+``bsr_req_tx_seg``), and the result of the 200G top with that change is given
+in the known issues. The macro count of every RAM instance is printed by the
+script, and ``u_resp_rx.u_pipe.u_rq_window_ram`` (200 macros at 200G) and
+``u_resp_rx.u_pipe.u_srq_window_ram`` (104) remain the largest candidates for
+the shared receive WQE pool.
 
 The earlier runs below show the state before the fixes.
 
