@@ -347,7 +347,3 @@ Weaknesses
        rewind to a later PSN than the NAK named. The resend then starts
        later, which is safe, but the reference model of the unit tests does
        not expect it, so ``req_comp_same_qp`` leaves a cycle between the two.
-   * - Whole-top timing of the requester completion pipeline
-     - The split execute stage was synthesized only as its own top
-       (``doc/synthesis.rst``). The whole top has not been synthesized with
-       it.
