@@ -71,17 +71,15 @@ Missed targets and failing tests
        writes per frame against one AW per cycle. The test offers frames
        above the rate of the requirement and is kept as it is.
    * - Timing at 480 MHz for the whole top
-     - The 400G top meets 2,083 ps at the slow corner with estimated wires
-       (14 ps of slack), and the 200G top misses by 55 ps on the remote
-       address add of ``bsr_req_tx_seg`` (36 cells), both measured on the RTL
-       of commit ``c68e875`` (``doc/synthesis.rst``). The carry select of that
-       add has since moved one stage later, and the 200G top with that change
-       has not finished synthesis. The attempts at this clock so far are the
-       two earlier rounds of path fixes and the pipelined execute stage of
-       ``bsr_req_comp``. Layout, hold timing and equivalence checks have not
-       been run. Synthesis warns that reads of two arrays can pass their
-       ends (SV-276 in ``rtl/lib/bsr_fifo.v`` and ``rtl/bsr_timer_bank.v``);
-       the warnings were not analysed.
+     - Both builds now meet 2,083 ps at the slow corner with estimated wires:
+       200G with 22 ps of slack (RTL of commit ``43dcf2a``) and 400G with
+       14 ps (commit ``c68e875``), see ``doc/synthesis.rst``. These are
+       estimates before layout, with little margin, and the worst paths sit
+       in ``bsr_req_tx``, ``bsr_timer``, ``bsr_resp_rd`` and ``bsr_dma``.
+       Layout, hold timing and equivalence checks have not been run.
+       Synthesis warns that reads of two arrays can pass their ends (SV-276
+       in ``rtl/lib/bsr_fifo.v`` and ``rtl/bsr_timer_bank.v``); the warnings
+       were not analysed.
    * - ``top_cc_rate_400g``: throughput of unmarked pairs while the marked
        pairs are paced
      - Four pairs send 16 KB Writes at a 4 KB PMTU, and each pair is limited

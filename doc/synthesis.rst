@@ -242,12 +242,38 @@ raised memory limit of the unit runs above:
 Before the split, on the RTL of commit ``3772121``, the same commands gave
 −170 ps at 200G and −165 ps at 400G, both on the path from
 ``u_req_comp.s2_bypass_reg`` to the output queue of ``bsr_req_comp`` (54
-cells). The 400G top now meets 480 MHz at the slow corner with estimated
-wires. The 200G miss is a 32-bit add of the segment offset to the remote
-address whose carry then selects the upper address word. The carry select has
-since moved one stage later (``s4_laddr`` and ``s4_raddr`` in
-``bsr_req_tx_seg``), and the result of the 200G top with that change is given
-in the known issues. The macro count of every RAM instance is printed by the
+cells). The 200G miss of commit ``c68e875`` was a 32-bit add of the segment
+offset to the remote address, whose carry then selected the upper address
+word in the same stage. With the carry select moved one stage later
+(``s4_laddr`` and ``s4_raddr`` in ``bsr_req_tx_seg``, commit ``43dcf2a``) the
+200G top meets the clock:
+
+.. list-table:: Whole top 200G, RTL of commit ``43dcf2a``
+   :header-rows: 1
+   :widths: 12 10 10 32 8 28
+
+   * - Build
+     - Cells
+     - Area
+     - RAM macros
+     - Slack (ps)
+     - Worst path (depth)
+   * - 200G
+     - 1,300,851
+     - 826,202
+     - 3,096, as above
+     - 22
+     - ``u_req_tx.u_items.u_cfg_ram`` read row to ``u_req_tx.u_sess.quantum_reg``
+       (42)
+
+The next paths of that run are ``u_timer.sweep_reg`` to
+``u_timer.u_deliver.next_row_reg`` (36 ps, 43 cells) and
+``u_resp_rd.u_jobs.valid_reg`` to ``u_resp_rd.s1_qpn_reg`` (53 ps, 41 cells).
+The 400G top was not synthesized again at that commit; the carry select only
+shortens its paths. Both figures are estimates before layout, and layout, hold
+timing and equivalence checks have not been run.
+
+The macro count of every RAM instance is printed by the
 script, and ``u_resp_rx.u_pipe.u_rq_window_ram`` (200 macros at 200G) and
 ``u_resp_rx.u_pipe.u_srq_window_ram`` (104) remain the largest candidates for
 the shared receive WQE pool.
