@@ -73,7 +73,7 @@ Missed targets and failing tests
    * - Timing at 480 MHz for the whole top
      - Both builds now meet 2,083 ps at the slow corner with estimated wires:
        200G with 22 ps of slack (RTL of commit ``43dcf2a``) and 400G with
-       14 ps (commit ``c68e875``), see ``doc/synthesis.rst``. These are
+       20 ps (commit ``703a238``), see ``doc/synthesis.rst``. These are
        estimates before layout, with little margin, and the worst paths sit
        in ``bsr_req_tx``, ``bsr_timer``, ``bsr_resp_rd`` and ``bsr_dma``.
        Layout, hold timing and equivalence checks have not been run.

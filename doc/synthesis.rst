@@ -269,8 +269,11 @@ word in the same stage. With the carry select moved one stage later
 The next paths of that run are ``u_timer.sweep_reg`` to
 ``u_timer.u_deliver.next_row_reg`` (36 ps, 43 cells) and
 ``u_resp_rd.u_jobs.valid_reg`` to ``u_resp_rd.s1_qpn_reg`` (53 ps, 41 cells).
-The 400G top was not synthesized again at that commit; the carry select only
-shortens its paths. Both figures are estimates before layout, and layout, hold
+The 400G top of commit ``703a238``, which adds the error state fixes and the
+split files, meets the clock with 20 ps of slack (1,401,831 cells, area
+953,258, the same 3,535 macros), on the path from ``u_dma.u_rd.out_data_reg``
+to ``u_resp_rd.u_atomic.dr_orig_reg`` (34 cells). The 200G top was not
+synthesized again at that commit. Both figures are estimates before layout, and layout, hold
 timing and equivalence checks have not been run.
 
 The macro count of every RAM instance is printed by the
