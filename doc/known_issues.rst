@@ -129,21 +129,14 @@ Missed targets and failing tests
        exclusion has been written, and the test plan's cover points are not
        collected.
    * - ``make ci`` run time
-     - The suite now holds about 320 tests and took well over the ten-minute
-       aim on a clean clone on an 8-core machine. Several top-level tests
-       take two to three minutes each, and ``top_err_fw_recreate_200g`` takes
-       about five.
-
-Mutants that survive
---------------------
-
-One of the thirty mutants in ``dv/mutants/mutants.tsv`` survives its tests,
-and ``make mutants`` reports it as a known survivor.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 88
-
+     - ``.ci/run`` on a clean clone with an empty HOME took 1,757 s (29.3
+       minutes) on an 8-core machine that was also running a synthesis of
+       the top, with 395 test rows, 30 mutants and 7 proofs. That is within
+       the half hour that the requirements give once formal, mutants and
+       coverage join CI, but coverage is not in it yet (see above), and lint,
+       elaboration and the tests alone take well over ten minutes. Compiled
+       designs are now reused between tests of one bench, so most of the time
+       is simulation of the long top-level tests.
    * - Row
      - Reason
    * - m009

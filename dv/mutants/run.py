@@ -309,7 +309,7 @@ def main():
               "then draw their replacements")
     if known:
         print(f"mutants: {known} known survivors, each listed with its reason in the known issues")
-        print(f"{passed} passed, {failed} failed, {known} skipped")
+        print(f"{passed} passed, {failed} failed, {known} known survivors")
     else:
         print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
