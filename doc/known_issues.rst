@@ -72,10 +72,11 @@ Missed targets and failing tests
        above the rate of the requirement and is kept as it is.
    * - Timing at 480 MHz for the whole top
      - Both builds now meet 2,083 ps at the slow corner with estimated wires:
-       200G with 22 ps of slack (RTL of commit ``43dcf2a``) and 400G with
-       20 ps (commit ``703a238``), see ``doc/synthesis.rst``. These are
+       200G with 56 ps of slack and 400G with 20 ps, both on the RTL of
+       commit ``703a238`` (``doc/synthesis.rst``). These are
        estimates before layout, with little margin, and the worst paths sit
-       in ``bsr_req_tx``, ``bsr_timer``, ``bsr_resp_rd`` and ``bsr_dma``.
+       in ``bsr_req_comp``, ``bsr_req_tx``, ``bsr_timer``, ``bsr_resp_rd`` and
+       ``bsr_dma``.
        Layout, hold timing and equivalence checks have not been run.
        Synthesis warns that reads of two arrays can pass their ends (SV-276
        in ``rtl/lib/bsr_fifo.v`` and ``rtl/bsr_timer_bank.v``); the warnings

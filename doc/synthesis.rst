@@ -272,8 +272,10 @@ The next paths of that run are ``u_timer.sweep_reg`` to
 The 400G top of commit ``703a238``, which adds the error state fixes and the
 split files, meets the clock with 20 ps of slack (1,401,831 cells, area
 953,258, the same 3,535 macros), on the path from ``u_dma.u_rd.out_data_reg``
-to ``u_resp_rd.u_atomic.dr_orig_reg`` (34 cells). The 200G top was not
-synthesized again at that commit. Both figures are estimates before layout, and layout, hold
+to ``u_resp_rd.u_atomic.dr_orig_reg`` (34 cells). The 200G top of the same
+commit meets it with 56 ps (1,296,081 cells, area 826,072, the same 3,096
+macros), on the path from ``u_req_comp.s2_bypass_reg`` to
+``u_req_comp.s3_walk_rec_reg`` (47 cells). Both figures are estimates before layout, and layout, hold
 timing and equivalence checks have not been run.
 
 The macro count of every RAM instance is printed by the
