@@ -8,7 +8,8 @@
 # module. Arguments that start with + are passed to the run, the rest to the
 # build. COVERAGE=1 adds line and branch coverage, written to
 # BUILD_DIR/coverage.dat. VERILATE_OBJ_DIR names the build folder (BUILD_DIR/obj
-# by default), and VERILATE_REUSE=1 runs the model already built there.
+# by default), and VERILATE_REUSE=1 runs the model already built there and
+# fails when there is none.
 set -euo pipefail
 
 if [ $# -lt 4 ]; then
@@ -44,8 +45,14 @@ if [ "${COVERAGE:-0}" = 1 ]; then
   run_args+=("+verilator+coverage+file+$build_dir/coverage.dat")
 fi
 
-# build
-if [ "${VERILATE_REUSE:-0}" = 1 ] && [ -x "$obj_dir/V$top" ]; then
+# build, unless another run built this model in the same folder; a missing
+# model then means that build failed, and building it again here would race
+# with the other runs of the group
+if [ "${VERILATE_REUSE:-0}" = 1 ]; then
+  if [ ! -x "$obj_dir/V$top" ]; then
+    echo "verilate: FAIL $top: no model in $obj_dir, whose build failed" | tee "$log" >&2
+    exit 1
+  fi
   echo "verilate: reusing $obj_dir/V$top" > "$log"
 else
   echo "verilate: building $top" > "$log"
