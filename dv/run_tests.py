@@ -87,14 +87,23 @@ def group_of(test):
     return (test.build, test.file_list, test.top, defines)
 
 
+def slug(*parts):
+    """A file name made of the parts."""
+    return re.sub(r"[^A-Za-z0-9]+", "_", "_".join(parts)).strip("_")
+
+
+def priority(test):
+    """Top-level tests and long limits first, so that the longest do not start last."""
+    return (not test.name.startswith("top_"), -test.timeout)
+
+
 def write_file_list(test, build_root):
     """Write the test's file list at a path shared by its build and bench.
 
     The simulator reuses a compiled design only for the same file list path,
     so tests of one bench read one list.
     """
-    slug = re.sub(r"[^A-Za-z0-9]+", "_", test.file_list).strip("_")
-    file_list = build_root / "lists" / f"{test.build}_{slug}.f"
+    file_list = build_root / "lists" / f"{slug(test.build, test.file_list)}.f"
     checkers = sorted((ROOT / "dv" / "checkers").glob("*.sv"))
     entries = [f"-f rtl/bsr_{test.build}.f", "-f dv/models/models.f"]
     entries += [str(path.relative_to(ROOT)) for path in checkers]
@@ -112,8 +121,9 @@ def run_test(test, runner, build_root, file_list, leader):
     environment = dict(os.environ)
     if runner == "verilate":
         # followers run the model that their group's leader built
-        slug = re.sub(r"[^A-Za-z0-9]+", "_", "_".join(group_of(test)[:3] + group_of(test)[3]))
-        environment["VERILATE_OBJ_DIR"] = str(build_root / "obj" / slug)
+        build, file_list_name, top, defines = group_of(test)
+        environment["VERILATE_OBJ_DIR"] = str(build_root / "obj" / slug(build, file_list_name, top,
+                                                                          *defines))
         environment["VERILATE_REUSE"] = "0" if leader else "1"
 
     if not (ROOT / test.file_list).is_file():
@@ -170,9 +180,7 @@ def main():
     if not build_root.is_absolute():
         build_root = ROOT / build_root
     build_root.mkdir(parents=True, exist_ok=True)
-    # Start the top-level tests first, longest limit first, so that the short
-    # unit tests fill the jobs at the end instead of a long test running alone
-    tests.sort(key=lambda test: (not test.name.startswith("top_"), -test.timeout))
+    tests.sort(key=priority)
     print(f"running {len(tests)} tests on {args.jobs} jobs", flush=True)
 
     # Run one test of each group first, and the rest of the group once it has
@@ -210,11 +218,7 @@ def main():
             print(f"FAIL {test.name}: {reason}", flush=True)
             counts["failed"] += 1
 
-    # Keep the jobs busy with the most urgent ready test: top-level tests and
-    # long limits first, so that the longest tests do not start last
-    def priority(test):
-        return (not test.name.startswith("top_"), -test.timeout)
-
+    # Keep the jobs busy with the most urgent ready test
     ready = sorted(first, key=priority)
     leaders = set(id(test) for test in first)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
