@@ -10,6 +10,7 @@ rtl/lib/bsr_ram_sp.v
 rtl/lib/bsr_ram_sp_macro.v
 rtl/lib/bsr_ram_sp_tile.v
 rtl/lib/bsr_skid.v
+rtl/lib/bsr_slice_port.v
 rtl/bsr_dma_rd.v
 rtl/bsr_dma_wr.v
 rtl/bsr_dma_wdata.v
@@ -40,7 +41,6 @@ rtl/bsr_resp_rd_pay.v
 rtl/bsr_resp_rd_atomic.v
 rtl/bsr_resp_rd_exec.v
 rtl/bsr_resp_rd_out.v
-rtl/bsr_resp_rd_maint.v
 rtl/bsr_resp_rd.v
 rtl/bsr_qpc_srcbuf.v
 rtl/bsr_qpc_lookup.v

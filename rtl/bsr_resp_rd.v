@@ -293,7 +293,9 @@ module bsr_resp_rd #(
   wire wb_read;
   wire [WORD_W-1:0] ram_rdata;
 
-  bsr_resp_rd_maint u_maint (
+  bsr_slice_port #(
+      .SLICE_W(SLICE_W)
+  ) u_maint (
       .clk(clk),
       .rst(rst),
       .pipe_empty(pipe_empty),

@@ -16,7 +16,7 @@ module                   contents
 ``bsr_resp_rd_exec``     execute stage: ACK snapshots, per-QP queue state, IRD check and
                          the job pool requests of an event
 ``bsr_resp_rd_out``      ACK descriptor, pin and QP error queues, NAK statistics
-``bsr_resp_rd_maint``    slice fill and writeback handshakes
+``bsr_slice_port``       slice fill and writeback handshakes (shared)
 ``bsr_resp_rd_jobs``     job pool, per-QP job order, round-robin packet issue, response-ring
                          entries of Reads
 ``bsr_resp_rd_pay``      packet queue, translation requests, payload reads, response payload

@@ -1,8 +1,10 @@
-// Response slice fill and writeback
+// Slice fill and writeback port
 
 `include "bsr_defs.vh"
 
-module bsr_resp_rd_maint (
+module bsr_slice_port #(
+    parameter SLICE_W = 64
+) (
     input wire clk,
     input wire rst,
     input wire pipe_empty,
@@ -17,12 +19,11 @@ module bsr_resp_rd_maint (
     input wire s_wb_valid,
     output wire s_wb_ready,
     input wire [`BSR_SLOT_W-1:0] s_wb_slot,
-    output wire [8*`BSR_SLICE_RSP_BYTES-1:0] s_wb_data,
+    output wire [SLICE_W-1:0] s_wb_data,
     output wire wb_read,
-    input wire [8*`BSR_SLICE_RSP_BYTES-1:0] ram_rdata
+    input wire [SLICE_W-1:0] ram_rdata
 );
 
-  localparam SLICE_W = 8 * `BSR_SLICE_RSP_BYTES;
   localparam SLOT_W = `BSR_SLOT_W;
 
   localparam [1:0] MT_IDLE = 2'd0;
