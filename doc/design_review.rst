@@ -180,9 +180,9 @@ pool of receive WQEs shared by the QPs that are receiving. The proposal
 indices in the context word, a credit counter reserved at each burst request,
 a free list of pool indices, and a starved list for QPs refused a burst) was
 reviewed before any RTL was written, by a reviewer who saw only the
-requirements and the design description. The pool is not built yet, so no row
-has a covering test. The fixes below are part of the design that will be
-built.
+requirements and the design description. The pool is built with the fixes
+below. Each covering test is a directed case of ``dv/unit/resp``, and the
+assertions are in ``dv/checkers/bsr_resp_pool_checker.sv``.
 
 .. list-table::
    :header-rows: 1
@@ -202,7 +202,7 @@ built.
      - Each burst carries a per-slot fill epoch, bumped at writeback. An
        arrival with an old epoch is stale and returns its credit. The
        writeback also clears the window state.
-     - Not built
+     - ``resp_pool_p1``, ``resp_pool_p1_400g``
    * - P2
      - The same QP is evicted and filled into the same slot, and both the old
        and the new read of one WQE arrive. Each takes an entry, and one entry
@@ -210,7 +210,8 @@ built.
      - high
      - The epoch of P1. An arrival whose valid bit is already set is stale,
        and an assertion checks that it never happens.
-     - Not built
+     - ``resp_pool_p2``, ``resp_pool_p2_400g`` and the assertion
+       ``a_arrive_into_valid``
    * - P3
      - Two Sends of one QP one cycle apart. The second reads the pool at S1
        before the first one's bind at S2 has advanced the consumer index, and
@@ -219,7 +220,7 @@ built.
      - Read the pool entries of both CONS and CONS + 1 at S1 (a second pool
        copy), or read the pool at S2 and add a stage with a bypass of the
        bound WQE.
-     - Not built
+     - ``resp_pool_p3``, ``resp_pool_p3_400g``
    * - P4
      - An arrival of WQE 16 at S2 and a bind of the same slot at S1 in one
        cycle. The bind reads the pool through the old map entry, which now
@@ -227,7 +228,7 @@ built.
      - high
      - Key the forward by slot and WQE index, or compare the last pool write
        with the map of the bypassed context word.
-     - Not built
+     - ``resp_pool_p4``, ``resp_pool_p4_400g``
    * - P5
      - Idle or errored QPs with posted receives hold every entry. A Send to
        another QP parks for good, and its requester exhausts its retries.
@@ -235,7 +236,8 @@ built.
      - Free a slot's entries when its error fence is set, cap the prefetch of
        a doorbell while the pool is short, and reclaim arrived entries of an
        idle slot while the starved list waits.
-     - Not built
+     - ``resp_pool_p5`` (fence, flush and capped prefetch). Reclaim from idle
+       slots is not built
    * - P6
      - A refill event for a starved QP loses its credit to ordinary top-ups
        and leaves the starved list with nothing requested, so the QP waits
@@ -244,14 +246,15 @@ built.
      - The refill event takes its credit when it is offered, goes back on the
        list when its grant is zero, and returned credits go to the starved
        list first.
-     - Not built
+     - ``resp_pool_p6`` and the assertion ``a_starved_first``
    * - P7
      - The free list is filled by a counter after reset while binds already
        push freed indices, two pushes in one cycle, so one index is lost.
      - high
      - Pops take fresh indices from a counter until it reaches P, and only
        then from the free list, which is never filled at reset.
-     - Not built
+     - ``resp_pool_p7``, ``resp_pool_p7_400g`` and the assertions
+       ``a_alloc_free`` and ``a_push_held``
    * - P8
      - A writeback frees up to W entries one per cycle with no event
        admitted, which at one eviction every 15 cycles stalls the pipeline
@@ -259,7 +262,7 @@ built.
      - medium
      - The writeback copies the map into a release queue whose entries are
        freed in cycles without a bind.
-     - Not built
+     - ``resp_pool_p8``, ``resp_pool_p8_400g``
    * - P9
      - The sizing claim fails at the 200G minimum-frame rate. 64 QPs with a
        window of 8 fill P = 512 exactly, each Send costs an item and an
@@ -269,13 +272,15 @@ built.
      - An arrival event carries a whole read beat of WQEs, bursts are at least
        two WQEs, more fetch tags, and P is sized from the occupancy of the
        QPs that receive.
-     - Not built
+     - P is 64 times the window. Beat-wide arrivals, bursts of at least two
+       WQEs and more fetch tags are not built, and ``top_minrate_send`` stays
+       xfail
    * - P10
      - The RAM saving was overstated.
      - low
      - The saving is 1.40 Mbit at 200G and 2.79 Mbit at 400G, or 1.31 and
        2.59 Mbit with the second pool copy of P3.
-     - Not built
+     - ``make synth-units UNITS=bsr_resp_rx``
 
 Requester completion pipeline
 -----------------------------

@@ -24,10 +24,14 @@ Features not built
        return in order. The completion tracker of ``bsr_dma``, its formal
        proof, the DMA unit model (which returns B responses of one ID out of
        order) and the write owner records of ``bsr_cq`` would change with it.
-   * - Shared receive WQE pool
-     - The per-slot receive WQE window is still in place. The shared pool
-       that replaces it has been reviewed (rows P1 to P10 of
-       ``doc/design_review.rst``), but not built.
+   * - Receive WQE pool, rows P5 and P9 of the pool review
+     - Arrival events still carry one WQE each, a burst may be a single WQE
+       and the fetch unit keeps 16 read tags, so the pool does not raise the
+       rate of small Sends that one host read latency allows. Arrived entries
+       of an idle slot are not reclaimed while the starved list waits. An
+       idle slot gives its entries back only at its writeback, its flush or an
+       error fence, so QPs that prefetched full windows and then went quiet
+       can keep a starved QP waiting until the cache evicts them.
    * - ``ENTROPY_SEED``
      - The register is stored but not applied. CNPs carry the QP's own
        ``UDP_SPORT``.
@@ -164,6 +168,21 @@ Weaknesses
        the atomic unit, whatever their address. One duplicate ring search runs
        at a time. Duplicates do not count toward ``MAX_IRD``, and a QP with 31
        jobs queued drops further duplicates.
+   * - Receive WQE pool limits
+     - An error fence set by the post stage of ``bsr_resp_rx`` does not give
+       the slot's window back to the pool, which happens at the QP's flush.
+       The fill epoch has 4 bits, so a WQE read that lands after eight
+       writebacks and fills of its slot, for the same QPN and index range,
+       would be taken as current. The pool tests with a pool of 32 entries
+       (``resp_pool_p5``, ``resp_pool_p6``, ``resp_pool_random``) run in the
+       200G build only. Synthesis of the unit can warn (FLOW-064) that the
+       pool read addresses are unknown after power-up, where the context
+       bypass chooses between equal words by an unreset slot number. The read
+       enable is low until the first item, but no gate-level run has checked
+       it. The last 200G run of ``make synth-units UNITS=bsr_resp_rx`` met
+       2,083 ps with 3 ps of slack, and the context RAM write path through
+       the burst grant with 14 ps, against 47 ps for the unit before the
+       pool.
    * - Limits of the ``bsr_resp_rd`` unit testbench
      - ``tb_resp_rd_spec`` translates through contiguous regions only, so a
        packet chunk never spans two pages of a paged region. It injects no

@@ -33,6 +33,7 @@ rtl/bsr_resp_rx_pipe.v
 rtl/bsr_resp_rx_exec.v
 rtl/bsr_resp_rx_park.v
 rtl/bsr_resp_rx_fetch.v
+rtl/bsr_resp_rx_pool.v
 rtl/bsr_resp_rx_place.v
 rtl/bsr_resp_rx.v
 rtl/bsr_resp_rd_jobs.v

@@ -711,4 +711,8 @@
 `define BSR_RESP_SLVERR 2'b10
 `define BSR_RESP_DECERR 2'b11
 
+// bsr_resp_rx: receive WQE pool, sized for this many QPs with full windows
+`define BSR_RX_POOL_QPS 64
+`define BSR_RX_EPOCH_W 4
+
 `endif

@@ -6,7 +6,8 @@ module bsr_resp_rx #(
     parameter NUM_SLOTS  = `BSR_NUM_SLOTS,
     parameter NUM_SRQ    = `BSR_NUM_SRQ,
     parameter RQ_WINDOW  = (`BSR_DATA_W > 512) ? 16 : 8,
-    parameter SRQ_WINDOW = 4
+    parameter SRQ_WINDOW = 4,
+    parameter POOL_SIZE  = `BSR_RX_POOL_QPS * RQ_WINDOW
 ) (
     input wire clk,
     input wire rst,
@@ -128,16 +129,18 @@ module bsr_resp_rx #(
   // window sizes are powers of two, the SRQ one no larger than the RQ one
   localparam COUNT_W = $clog2(RQ_WINDOW) + 1;
   localparam ENTRY_W = 193;
-  localparam CTX_W = 512 + RQ_WINDOW + COUNT_W + `BSR_QPN_W;
+  localparam POOL_W = $clog2(POOL_SIZE);
+  localparam EPOCH_W = `BSR_RX_EPOCH_W;
+  localparam CTX_W = 512 + RQ_WINDOW + COUNT_W + `BSR_QPN_W + RQ_WINDOW * POOL_W;
   localparam SRQ_W = 142 + SRQ_WINDOW + COUNT_W;
   localparam EV_DATA_W = 256;
   localparam PARK_TAG_W = 6;
   localparam SLICE_W = 8 * `BSR_SLICE_RX_BYTES;
-  localparam [1:0] EV_ITEM = 2'd0;
+  localparam [2:0] EV_ITEM = 3'd0;
 
   // execute stage operands
   wire ev_valid;
-  wire [1:0] ev_kind;
+  wire [2:0] ev_kind;
   wire [`BSR_CI_W-1:0] ev_item;
   wire ev_replay;
   wire [PARK_TAG_W-1:0] ev_park_tag;
@@ -147,21 +150,57 @@ module bsr_resp_rx #(
   wire [EV_DATA_W-1:0] ev_data;
   wire [CTX_W-1:0] ev_ctx;
   wire [SRQ_W-1:0] ev_srq;
-  wire [RQ_WINDOW*ENTRY_W-1:0] ev_rq_window;
   wire [SRQ_WINDOW*ENTRY_W-1:0] ev_srq_window;
   wire ev_fence;
   wire [CTX_W-1:0] lookup_ctx;
   wire [`BSR_SRQN_W-1:0] lookup_srqn;
   wire [CTX_W-1:0] fill_word;
   wire fill_write;
+  wire wb_read;
+  wire [CTX_W-1:0] wb_ctx;
+  wire [CTX_W-1:0] wb_ctx_clear;
+  wire wb_release;
+  wire [RQ_WINDOW-1:0] wb_rel_mask;
+  wire [RQ_WINDOW*POOL_W-1:0] wb_rel_map;
+
+  // receive WQE pool
+  wire [`BSR_SLOT_W-1:0] s1_slot;
+  wire s1_refill;
+  wire s2_refill;
+  wire [POOL_W-1:0] lookup_pool_a;
+  wire [POOL_W-1:0] lookup_pool_b;
+  wire [ENTRY_W-1:0] ev_pool_a;
+  wire [ENTRY_W-1:0] ev_pool_b;
+  wire ev_pool_use_b;
+  wire ev_fwd_valid;
+  wire [`BSR_SLOT_W-1:0] ev_fwd_slot;
+  wire [`BSR_IDX_W-1:0] ev_fwd_index;
+  wire [ENTRY_W-1:0] ev_fwd_data;
+  wire [EPOCH_W-1:0] ev_epoch;
+  wire [COUNT_W-1:0] grant_limit;
+  wire pool_short;
+  wire [POOL_W-1:0] alloc_index;
+  wire pool_we;
+  wire [ENTRY_W-1:0] pool_wdata;
+  wire [`BSR_IDX_W-1:0] pool_wqe_index;
+  wire alloc;
+  wire bind_free;
+  wire [POOL_W-1:0] bind_index;
+  wire stale_return;
+  wire rel_valid;
+  wire [RQ_WINDOW-1:0] rel_mask;
+  wire [RQ_WINDOW*POOL_W-1:0] rel_map;
+  wire rel_room;
+  wire starved_push;
+  wire refill_valid;
+  wire refill_ready;
+  wire [`BSR_SLOT_W-1:0] refill_slot;
 
   // execute stage results
   wire ctx_we;
   wire [CTX_W-1:0] ctx_next;
   wire srq_we;
   wire [SRQ_W-1:0] srq_next;
-  wire rq_window_we;
-  wire [RQ_WINDOW*ENTRY_W-1:0] rq_window_next;
   wire srq_window_we;
   wire [SRQ_WINDOW*ENTRY_W-1:0] srq_window_next;
   wire fence_set;
@@ -206,6 +245,8 @@ module bsr_resp_rx #(
   wire [4:0] fetch_log;
   wire [`BSR_IDX_W-1:0] fetch_index;
   wire [COUNT_W-1:0] fetch_count;
+  wire [EPOCH_W-1:0] fetch_epoch;
+  wire [`BSR_QPN_W-1:0] fetch_qpn;
   wire park_push;
   wire park_open;
   wire park_rewait;
@@ -241,8 +282,9 @@ module bsr_resp_rx #(
   bsr_resp_rx_pipe #(
       .CTX_W(CTX_W),
       .SRQ_W(SRQ_W),
-      .RQ_WINDOW(RQ_WINDOW),
       .SRQ_WINDOW(SRQ_WINDOW),
+      .POOL_SIZE(POOL_SIZE),
+      .POOL_W(POOL_W),
       .ENTRY_W(ENTRY_W),
       .EV_DATA_W(EV_DATA_W),
       .PARK_TAG_W(PARK_TAG_W),
@@ -265,6 +307,9 @@ module bsr_resp_rx #(
       .s_arrive_slot(arrive_slot),
       .s_arrive_srqn(arrive_srqn),
       .s_arrive_data(arrive_data),
+      .s_refill_valid(refill_valid),
+      .s_refill_ready(refill_ready),
+      .s_refill_slot(refill_slot),
       .s_db_srq_valid(s_db_srq_valid),
       .s_db_srq_ready(s_db_srq_ready),
       .s_db_srq_data(s_db_srq_data),
@@ -280,7 +325,12 @@ module bsr_resp_rx #(
       .s_wb_ready(s_wb_ready),
       .s_wb_slot(s_wb_slot),
       .s_wb_data(s_wb_data),
-      .room(fetch_room && place_room),
+      .wb_read(wb_read),
+      .wb_ctx(wb_ctx),
+      .wb_ctx_clear(wb_ctx_clear),
+      .wb_release(wb_release),
+      .rel_room(rel_room),
+      .room(fetch_room && place_room && rel_room),
       .item_room(item_room),
       .ev_valid(ev_valid),
       .ev_kind(ev_kind),
@@ -293,17 +343,31 @@ module bsr_resp_rx #(
       .ev_data(ev_data),
       .ev_ctx(ev_ctx),
       .ev_srq(ev_srq),
-      .ev_rq_window(ev_rq_window),
       .ev_srq_window(ev_srq_window),
       .ev_fence(ev_fence),
+      .s1_slot(s1_slot),
+      .s1_refill(s1_refill),
+      .s2_refill(s2_refill),
       .lookup_ctx(lookup_ctx),
       .lookup_srqn(lookup_srqn),
+      .lookup_pool_a(lookup_pool_a),
+      .lookup_pool_b(lookup_pool_b),
+      .ev_pool_a(ev_pool_a),
+      .ev_pool_b(ev_pool_b),
+      .ev_pool_use_b(ev_pool_use_b),
+      .ev_fwd_valid(ev_fwd_valid),
+      .ev_fwd_slot(ev_fwd_slot),
+      .ev_fwd_index(ev_fwd_index),
+      .ev_fwd_data(ev_fwd_data),
       .ctx_we(ctx_we),
       .ctx_next(ctx_next),
       .srq_we(srq_we),
       .srq_next(srq_next),
-      .rq_window_we(rq_window_we),
-      .rq_window_next(rq_window_next),
+      .bind_step(bind_free),
+      .pool_we(pool_we),
+      .pool_windex(alloc_index),
+      .pool_wdata(pool_wdata),
+      .pool_wqe_index(pool_wqe_index),
       .srq_window_we(srq_window_we),
       .srq_window_next(srq_window_next),
       .fence_set(fence_set),
@@ -316,6 +380,8 @@ module bsr_resp_rx #(
       .SRQ_WINDOW(SRQ_WINDOW),
       .COUNT_W(COUNT_W),
       .ENTRY_W(ENTRY_W),
+      .POOL_W(POOL_W),
+      .EPOCH_W(EPOCH_W),
       .CTX_W(CTX_W),
       .SRQ_W(SRQ_W),
       .EV_DATA_W(EV_DATA_W),
@@ -332,22 +398,39 @@ module bsr_resp_rx #(
       .ev_data(ev_data),
       .ctx(ev_ctx),
       .srq(ev_srq),
-      .rq_window(ev_rq_window),
       .srq_window(ev_srq_window),
       .fence(ev_fence),
+      .pool_a(ev_pool_a),
+      .pool_b(ev_pool_b),
+      .pool_use_b(ev_pool_use_b),
+      .fwd_valid(ev_fwd_valid),
+      .fwd_slot(ev_fwd_slot),
+      .fwd_index(ev_fwd_index),
+      .fwd_data(ev_fwd_data),
+      .ev_epoch(ev_epoch),
+      .grant_limit(grant_limit),
+      .pool_short(pool_short),
+      .alloc_index(alloc_index),
       .park_hit(park_hit),
       .park_hit_tag(park_hit_tag),
       .park_hit_waiting(park_hit_waiting),
       .lookup_ctx(lookup_ctx),
       .lookup_srqn(lookup_srqn),
+      .lookup_pool_a(lookup_pool_a),
+      .lookup_pool_b(lookup_pool_b),
       .fill_data(s_fill_data),
       .fill_word(fill_word),
+      .wb_ctx(wb_ctx),
+      .wb_ctx_clear(wb_ctx_clear),
+      .wb_rel_mask(wb_rel_mask),
+      .wb_rel_map(wb_rel_map),
       .ctx_we(ctx_we),
       .ctx_next(ctx_next),
       .srq_we(srq_we),
       .srq_next(srq_next),
-      .rq_window_we(rq_window_we),
-      .rq_window_next(rq_window_next),
+      .pool_we(pool_we),
+      .pool_wdata(pool_wdata),
+      .pool_wqe_index(pool_wqe_index),
       .srq_window_we(srq_window_we),
       .srq_window_next(srq_window_next),
       .job_valid(job_valid),
@@ -385,6 +468,16 @@ module bsr_resp_rx #(
       .fetch_log(fetch_log),
       .fetch_index(fetch_index),
       .fetch_count(fetch_count),
+      .fetch_epoch(fetch_epoch),
+      .fetch_qpn(fetch_qpn),
+      .alloc(alloc),
+      .bind_free(bind_free),
+      .bind_index(bind_index),
+      .stale_return(stale_return),
+      .rel_valid(rel_valid),
+      .rel_mask(rel_mask),
+      .rel_map(rel_map),
+      .starved_push(starved_push),
       .park_push(park_push),
       .park_open(park_open),
       .park_rewait(park_rewait),
@@ -438,6 +531,7 @@ module bsr_resp_rx #(
 
   bsr_resp_rx_fetch #(
       .COUNT_W  (COUNT_W),
+      .EPOCH_W  (EPOCH_W),
       .EV_DATA_W(EV_DATA_W)
   ) u_fetch (
       .clk(clk),
@@ -446,7 +540,8 @@ module bsr_resp_rx #(
       .s_fetch_is_srq(fetch_is_srq),
       .s_fetch_slot(ev_slot),
       .s_fetch_srqn(ev_srqn),
-      .s_fetch_qpn(ev_item[`BSR_CI_QPN]),
+      .s_fetch_qpn(fetch_qpn),
+      .s_fetch_epoch(fetch_epoch),
       .s_fetch_base(fetch_base),
       .s_fetch_log(fetch_log),
       .s_fetch_index(fetch_index),
@@ -468,6 +563,45 @@ module bsr_resp_rx #(
       .m_arrive_slot(arrive_slot),
       .m_arrive_srqn(arrive_srqn),
       .m_arrive_data(arrive_data)
+  );
+
+  // receive WQE pool bookkeeping
+  bsr_resp_rx_pool #(
+      .POOL_SIZE(POOL_SIZE),
+      .POOL_W(POOL_W),
+      .RQ_WINDOW(RQ_WINDOW),
+      .COUNT_W(COUNT_W),
+      .EPOCH_W(EPOCH_W),
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_pool (
+      .clk(clk),
+      .rst(rst),
+      .fill_do(fill_write),
+      .fill_slot(s_fill_slot),
+      .wb_read(wb_read),
+      .wb_slot(s_wb_slot),
+      .s1_slot(s1_slot),
+      .ev_epoch(ev_epoch),
+      .s1_refill(s1_refill),
+      .s2_refill(s2_refill),
+      .grant_limit(grant_limit),
+      .pool_short(pool_short),
+      .take_valid(fetch_valid && !fetch_is_srq),
+      .take_count(fetch_count),
+      .stale_return(stale_return),
+      .alloc(alloc),
+      .alloc_index(alloc_index),
+      .bind_free(bind_free),
+      .bind_index(bind_index),
+      .rel_valid(rel_valid || wb_release),
+      .rel_mask(wb_release ? wb_rel_mask : rel_mask),
+      .rel_map(wb_release ? wb_rel_map : rel_map),
+      .rel_room(rel_room),
+      .starved_push(starved_push),
+      .starved_slot(ev_slot),
+      .refill_valid(refill_valid),
+      .refill_ready(refill_ready),
+      .refill_slot(refill_slot)
   );
 
   bsr_resp_rx_place #(

@@ -7,14 +7,16 @@ module bsr_resp_rx_exec #(
     parameter SRQ_WINDOW = 4,
     parameter COUNT_W = 4,
     parameter ENTRY_W = 193,
-    parameter CTX_W = 540,
+    parameter POOL_W = 9,
+    parameter EPOCH_W = 4,
+    parameter CTX_W = 612,
     parameter SRQ_W = 150,
     parameter EV_DATA_W = 256,
     parameter PARK_TAG_W = 6
 ) (
     // event at the execute stage
     input wire ev_valid,
-    input wire [1:0] ev_kind,
+    input wire [2:0] ev_kind,
     input wire [`BSR_CI_W-1:0] ev_item,
     input wire ev_replay,
     input wire [PARK_TAG_W-1:0] ev_park_tag,
@@ -24,9 +26,23 @@ module bsr_resp_rx_exec #(
     input wire [EV_DATA_W-1:0] ev_data,
     input wire [CTX_W-1:0] ctx,
     input wire [SRQ_W-1:0] srq,
-    input wire [RQ_WINDOW*ENTRY_W-1:0] rq_window,
     input wire [SRQ_WINDOW*ENTRY_W-1:0] srq_window,
     input wire fence,
+
+    // pool words read at the previous stage and the last pool write
+    input wire [ENTRY_W-1:0] pool_a,
+    input wire [ENTRY_W-1:0] pool_b,
+    input wire pool_use_b,
+    input wire fwd_valid,
+    input wire [`BSR_SLOT_W-1:0] fwd_slot,
+    input wire [`BSR_IDX_W-1:0] fwd_index,
+    input wire [ENTRY_W-1:0] fwd_data,
+
+    // pool credits and entries
+    input wire [EPOCH_W-1:0] ev_epoch,
+    input wire [COUNT_W-1:0] grant_limit,
+    input wire pool_short,
+    input wire [POOL_W-1:0] alloc_index,
 
     // park lookup for ev_slot
     input wire park_hit,
@@ -36,18 +52,25 @@ module bsr_resp_rx_exec #(
     // SRQ number of the context read at the previous stage
     input wire [CTX_W-1:0] lookup_ctx,
     output wire [`BSR_SRQN_W-1:0] lookup_srqn,
+    output wire [POOL_W-1:0] lookup_pool_a,
+    output wire [POOL_W-1:0] lookup_pool_b,
 
     // fill and writeback layouts
     input wire [`BSR_CTX_W-1:0] fill_data,
     output wire [CTX_W-1:0] fill_word,
+    input wire [CTX_W-1:0] wb_ctx,
+    output wire [CTX_W-1:0] wb_ctx_clear,
+    output wire [RQ_WINDOW-1:0] wb_rel_mask,
+    output wire [RQ_WINDOW*POOL_W-1:0] wb_rel_map,
 
     // next state
     output reg ctx_we,
     output reg [CTX_W-1:0] ctx_next,
     output reg srq_we,
     output reg [SRQ_W-1:0] srq_next,
-    output reg rq_window_we,
-    output reg [RQ_WINDOW*ENTRY_W-1:0] rq_window_next,
+    output reg pool_we,
+    output reg [ENTRY_W-1:0] pool_wdata,
+    output wire [`BSR_IDX_W-1:0] pool_wqe_index,
     output reg srq_window_we,
     output reg [SRQ_WINDOW*ENTRY_W-1:0] srq_window_next,
 
@@ -89,6 +112,18 @@ module bsr_resp_rx_exec #(
     output reg [4:0] fetch_log,
     output reg [`BSR_IDX_W-1:0] fetch_index,
     output reg [COUNT_W-1:0] fetch_count,
+    output wire [EPOCH_W-1:0] fetch_epoch,
+    output wire [`BSR_QPN_W-1:0] fetch_qpn,
+
+    // pool bookkeeping
+    output reg alloc,
+    output reg bind_free,
+    output reg [POOL_W-1:0] bind_index,
+    output reg stale_return,
+    output reg rel_valid,
+    output reg [RQ_WINDOW-1:0] rel_mask,
+    output wire [RQ_WINDOW*POOL_W-1:0] rel_map,
+    output reg starved_push,
 
     // park actions
     output reg park_push,
@@ -111,9 +146,10 @@ module bsr_resp_rx_exec #(
 );
 
   // event kinds
-  localparam [1:0] EV_ITEM = 2'd0;
-  localparam [1:0] EV_ARRIVE = 2'd1;
-  localparam [1:0] EV_SRQ_DB = 2'd2;
+  localparam [2:0] EV_ITEM = 3'd0;
+  localparam [2:0] EV_ARRIVE = 3'd1;
+  localparam [2:0] EV_SRQ_DB = 3'd2;
+  localparam [2:0] EV_REFILL = 3'd4;
 
   // job kinds and responses
   localparam [2:0] JOB_NULL = 3'd0;
@@ -164,6 +200,8 @@ module bsr_resp_rx_exec #(
   localparam DY_WVALID = 512;
   localparam DY_RCOUNT = DY_WVALID + RQ_WINDOW;
   localparam DY_QPN = DY_RCOUNT + COUNT_W;
+  localparam DY_MAP = DY_QPN + `BSR_QPN_W;
+  localparam MAP_W = RQ_WINDOW * POOL_W;
 
   // SRQ word
   localparam SQ_BASE = 0;
@@ -181,6 +219,7 @@ module bsr_resp_rx_exec #(
   localparam AR_INDEX = 192;
   localparam AR_ERR = 208;
   localparam AR_QPN = 209;
+  localparam AR_EPOCH = AR_QPN + `BSR_QPN_W;
   localparam WQE_W = 192;
   localparam RQ_POS_W = $clog2(RQ_WINDOW);
   localparam SRQ_POS_W = $clog2(SRQ_WINDOW);
@@ -198,6 +237,21 @@ module bsr_resp_rx_exec #(
   localparam [7:0] FLAG_SOLICITED = 8'd1 << `BSR_CQE_FLAG_SOLICITED;
 
   assign lookup_srqn = lookup_ctx[CF_SRQN+:`BSR_SRQN_W];
+
+  // pool entries of CONS and CONS + 1 for the read at the previous stage
+  wire [ RQ_WINDOW*POOL_W-1:0] lookup_map = lookup_ctx[DY_MAP+:MAP_W];
+  wire [$clog2(RQ_WINDOW)-1:0] lookup_pos = lookup_ctx[SL_CONS+:$clog2(RQ_WINDOW)];
+  wire [$clog2(RQ_WINDOW)-1:0] lookup_pos_next = lookup_pos + 1'b1;
+
+  assign lookup_pool_a = lookup_map[lookup_pos*POOL_W+:POOL_W];
+  assign lookup_pool_b = lookup_map[lookup_pos_next*POOL_W+:POOL_W];
+
+  // writeback gives the window back
+  assign wb_rel_mask = wb_ctx[DY_WVALID+:RQ_WINDOW];
+  assign wb_rel_map = wb_ctx[DY_MAP+:MAP_W];
+  assign wb_ctx_clear = {
+    wb_ctx[CTX_W-1:DY_QPN], {COUNT_W{1'b0}}, {RQ_WINDOW{1'b0}}, wb_ctx[DY_WVALID-1:0]
+  };
 
   wire [7:0] fill_qpflags = fill_data[`BSR_CB_QPFLAGS];
 
@@ -259,6 +313,7 @@ module bsr_resp_rx_exec #(
   wire [RQ_WINDOW-1:0] qp_wvalid = ctx[DY_WVALID+:RQ_WINDOW];
   wire [COUNT_W-1:0] qp_rcount = ctx[DY_RCOUNT+:COUNT_W];
   wire [`BSR_QPN_W-1:0] ctx_qpn = ctx[DY_QPN+:`BSR_QPN_W];
+  wire [MAP_W-1:0] qp_map = ctx[DY_MAP+:MAP_W];
 
   // SRQ fields
   wire [`BSR_ADDR_W-1:0] srq_base = srq[SQ_BASE+:`BSR_ADDR_W];
@@ -274,6 +329,7 @@ module bsr_resp_rx_exec #(
   wire [IDX_W-1:0] arrive_index = ev_data[AR_INDEX+:IDX_W];
   wire arrive_err = ev_data[AR_ERR];
   wire [`BSR_QPN_W-1:0] arrive_qpn = ev_data[AR_QPN+:`BSR_QPN_W];
+  wire [EPOCH_W-1:0] arrive_epoch = ev_data[AR_EPOCH+:EPOCH_W];
 
   // decode opcode
   wire op_send_first = opcode == `BSR_OP_SEND_FIRST;
@@ -321,17 +377,16 @@ module bsr_resp_rx_exec #(
   // head entries of both windows
   wire [RQ_POS_W-1:0] qp_head_pos = rq_cons[RQ_POS_W-1:0];
   wire [SRQ_POS_W-1:0] srq_head_pos = srq_cons[SRQ_POS_W-1:0];
-  reg [ENTRY_W-1:0] qp_head;
   reg [ENTRY_W-1:0] srq_head;
   integer i;
 
+  // The read at S1 missed the write of the event ahead. Take copy B when that event bound a
+  // WQE of this slot, and the forwarded write when it was the arrival of this very WQE.
+  wire fwd_hit = fwd_valid && fwd_slot == ev_slot && fwd_index == rq_cons;
+  wire [ENTRY_W-1:0] qp_head = fwd_hit ? fwd_data : pool_use_b ? pool_b : pool_a;
+  wire [POOL_W-1:0] qp_head_entry = qp_map[qp_head_pos*POOL_W+:POOL_W];
+
   always @(*) begin
-    qp_head = rq_window[ENTRY_W-1:0];
-    for (i = 0; i < RQ_WINDOW; i = i + 1) begin
-      if (qp_head_pos == i[RQ_POS_W-1:0]) begin
-        qp_head = rq_window[i*ENTRY_W+:ENTRY_W];
-      end
-    end
     srq_head = srq_window[ENTRY_W-1:0];
     for (i = 0; i < SRQ_WINDOW; i = i + 1) begin
       if (srq_head_pos == i[SRQ_POS_W-1:0]) begin
@@ -372,15 +427,26 @@ module bsr_resp_rx_exec #(
   wire [COUNT_W-1:0] bind_rcount = src_rcount - 1'b1;
   wire top_fetch = top_target > src_rcount;
   wire bind_fetch = bind_target > bind_rcount;
+
+  // cut RQ bursts to the pool credits granted
+  wire [COUNT_W-1:0] top_need = top_target - src_rcount;
+  wire [COUNT_W-1:0] bind_need = bind_target - bind_rcount;
+  wire [COUNT_W-1:0] top_grant = (top_need < grant_limit) ? top_need : grant_limit;
+  wire [COUNT_W-1:0] bind_grant = (bind_need < grant_limit) ? bind_need : grant_limit;
+  wire top_granted = top_grant != {COUNT_W{1'b0}};
+  wire bind_granted = bind_grant != {COUNT_W{1'b0}};
+  wire slot_filled = ev_epoch[0];
   wire [IDX_W-1:0] run_end = src_cons + {{(IDX_W - COUNT_W) {1'b0}}, src_rcount};
 
   // arrival inside the requested run
   wire [IDX_W-1:0] arrive_offset = arrive_index - src_cons;
   wire arrive_in_run = arrive_offset[IDX_W-1:COUNT_W] == 0 &&
       arrive_offset[COUNT_W-1:0] < src_rcount;
-  wire arrive_take = arrive_in_run && (ev_is_srq ? srq_valid : arrive_qpn == ctx_qpn);
-  wire arrive_at_head = arrive_offset == {IDX_W{1'b0}};
   wire [RQ_POS_W-1:0] arrive_rq_pos = arrive_index[RQ_POS_W-1:0];
+  wire arrive_rq_match = arrive_in_run && arrive_qpn == ctx_qpn && arrive_epoch == ev_epoch;
+  wire arrive_take = ev_is_srq ? arrive_in_run && srq_valid :
+      arrive_rq_match && !qp_wvalid[arrive_rq_pos];
+  wire arrive_at_head = arrive_offset == {IDX_W{1'b0}};
   wire [SRQ_POS_W-1:0] arrive_srq_pos = arrive_index[SRQ_POS_W-1:0];
   wire [RQ_WINDOW-1:0] arrive_rq_bit = {{(RQ_WINDOW - 1) {1'b0}}, 1'b1} << arrive_rq_pos;
   wire [SRQ_WINDOW-1:0] arrive_srq_bit = {{(SRQ_WINDOW - 1) {1'b0}}, 1'b1} << arrive_srq_pos;
@@ -417,6 +483,12 @@ module bsr_resp_rx_exec #(
   wire replay_current = park_hit && ev_park_tag == park_hit_tag && !park_hit_waiting;
 
   reg [1:0] msg_next;
+  reg window_drop;
+
+  assign pool_wqe_index = arrive_index;
+  assign fetch_epoch = ev_epoch;
+  assign fetch_qpn = (ev_kind == EV_REFILL) ? ctx_qpn : item_qpn;
+  assign rel_map = qp_map;
 
   // receive flush range carried by a range job
   reg range_bound;
@@ -429,8 +501,16 @@ module bsr_resp_rx_exec #(
     ctx_next = ctx;
     srq_we = 1'b0;
     srq_next = srq;
-    rq_window_we = 1'b0;
-    rq_window_next = rq_window;
+    pool_we = 1'b0;
+    pool_wdata = {arrive_err, arrive_wqe};
+    alloc = 1'b0;
+    bind_free = 1'b0;
+    bind_index = qp_head_entry;
+    stale_return = 1'b0;
+    rel_valid = 1'b0;
+    rel_mask = {RQ_WINDOW{1'b0}};
+    starved_push = 1'b0;
+    window_drop = 1'b0;
     srq_window_we = 1'b0;
     srq_window_next = srq_window;
 
@@ -523,8 +603,7 @@ module bsr_resp_rx_exec #(
                 ctx_next[SL_FLUSHED] = 1'b1;
                 ctx_next[SL_CONS+:IDX_W] = rq_prod;
                 ctx_next[SL_MSG+:2] = MSG_NONE;
-                ctx_next[DY_WVALID+:RQ_WINDOW] = {RQ_WINDOW{1'b0}};
-                ctx_next[DY_RCOUNT+:COUNT_W] = {COUNT_W{1'b0}};
+                window_drop = 1'b1;
               end
             end else if (is_rq_db && qp_in_error) begin
               // post in ERR: flush the new WQEs once the first flush is done
@@ -541,9 +620,11 @@ module bsr_resp_rx_exec #(
               // RQ doorbell
               if (is_rq_db) begin
                 ctx_next[SL_PROD+:IDX_W] = db_index;
-                if (!use_srq && top_fetch) begin
+                // no prefetch while the pool is short
+                if (!use_srq && top_fetch && !pool_short && top_granted) begin
                   fetch_valid = 1'b1;
-                  ctx_next[DY_RCOUNT+:COUNT_W] = top_target;
+                  fetch_count = top_grant;
+                  ctx_next[DY_RCOUNT+:COUNT_W] = src_rcount + top_grant;
                 end
               end
             end else if (psn_dup) begin
@@ -596,16 +677,19 @@ module bsr_resp_rx_exec #(
               ctx_we = 1'b0;
               park_open = !ev_replay;
               park_rewait = ev_replay;
-              if (top_fetch) begin
+              if (top_fetch && use_srq) begin
                 // nothing requested yet, as after a refill of the slot
                 fetch_valid = 1'b1;
-                if (use_srq) begin
-                  srq_we = 1'b1;
-                  srq_next[SQ_RCOUNT+:COUNT_W] = top_target;
-                end else begin
-                  ctx_we = 1'b1;
-                  ctx_next[DY_RCOUNT+:COUNT_W] = top_target;
-                end
+                srq_we = 1'b1;
+                srq_next[SQ_RCOUNT+:COUNT_W] = top_target;
+              end else if (top_fetch && top_granted) begin
+                fetch_valid = 1'b1;
+                fetch_count = top_grant;
+                ctx_we = 1'b1;
+                ctx_next[DY_RCOUNT+:COUNT_W] = src_rcount + top_grant;
+              end else if (top_fetch && qp_rcount == {COUNT_W{1'b0}}) begin
+                // wait for a refill, because no credit came and nothing is read for the head
+                starved_push = 1'b1;
               end
             end else if ((op_write || op_read || op_atomic) && ((op_write_first || op_write_only) &&
                 !qp_access[`BSR_ACC_REMOTE_WRITE] || op_read && !qp_access[`BSR_ACC_REMOTE_READ] ||
@@ -641,9 +725,13 @@ module bsr_resp_rx_exec #(
                   srq_next[SQ_WVALID+:SRQ_WINDOW] = srq_wvalid & ~srq_head_bit;
                   srq_next[SQ_RCOUNT+:COUNT_W] = bind_fetch ? bind_target : bind_rcount;
                 end else begin
+                  fetch_valid = bind_fetch && bind_granted;
+                  fetch_count = bind_grant;
+                  bind_free = 1'b1;
                   ctx_next[SL_CONS+:IDX_W] = src_cons_inc;
                   ctx_next[DY_WVALID+:RQ_WINDOW] = qp_wvalid & ~qp_head_bit;
-                  ctx_next[DY_RCOUNT+:COUNT_W] = bind_fetch ? bind_target : bind_rcount;
+                  ctx_next[DY_RCOUNT+:COUNT_W] = (bind_fetch && bind_granted) ?
+                      bind_rcount + bind_grant : bind_rcount;
                 end
               end
 
@@ -760,6 +848,17 @@ module bsr_resp_rx_exec #(
               job_psn = epsn;
             end
 
+            // give the window back to the pool on a fault or a flush
+            if (fence_set) begin
+              window_drop = 1'b1;
+            end
+            if (window_drop) begin
+              rel_valid = 1'b1;
+              rel_mask = ctx_next[DY_WVALID+:RQ_WINDOW];
+              ctx_next[DY_WVALID+:RQ_WINDOW] = {RQ_WINDOW{1'b0}};
+              ctx_next[DY_RCOUNT+:COUNT_W] = {COUNT_W{1'b0}};
+            end
+
             // pack the flush range into the completion fields
             if (job_kind == JOB_RANGE) begin
               job_va_base = rq_base;
@@ -783,8 +882,25 @@ module bsr_resp_rx_exec #(
           end else if (arrive_take) begin
             ctx_we = 1'b1;
             ctx_next[DY_WVALID+:RQ_WINDOW] = qp_wvalid | arrive_rq_bit;
-            rq_window_we = 1'b1;
-            rq_window_next[arrive_rq_pos*ENTRY_W+:ENTRY_W] = {arrive_err, arrive_wqe};
+            ctx_next[DY_MAP+arrive_rq_pos*POOL_W+:POOL_W] = alloc_index;
+            alloc = 1'b1;
+            pool_we = 1'b1;
+          end else if (!ev_is_srq) begin
+            stale_return = 1'b1;
+          end
+        end
+
+        EV_REFILL: begin
+          // A slot that holds no QP any more, or no longer needs the pool, drops the refill.
+          if (slot_filled && !fence && !rq_flushed && !use_srq && top_fetch) begin
+            if (top_granted) begin
+              fetch_valid = 1'b1;
+              fetch_count = top_grant;
+              ctx_we = 1'b1;
+              ctx_next[DY_RCOUNT+:COUNT_W] = src_rcount + top_grant;
+            end else if (qp_rcount == {COUNT_W{1'b0}}) begin
+              starved_push = 1'b1;
+            end
           end
         end
 

@@ -7,6 +7,7 @@ module bsr_resp_rx_fetch #(
     parameter QUEUE_DEPTH = 8,
     parameter IN_FLIGHT   = 3,
     parameter COUNT_W     = 4,
+    parameter EPOCH_W     = 4,
     parameter EV_DATA_W   = 256
 ) (
     input wire clk,
@@ -18,6 +19,7 @@ module bsr_resp_rx_fetch #(
     input wire [`BSR_SLOT_W-1:0] s_fetch_slot,
     input wire [`BSR_SRQN_W-1:0] s_fetch_srqn,
     input wire [`BSR_QPN_W-1:0] s_fetch_qpn,
+    input wire [EPOCH_W-1:0] s_fetch_epoch,
     input wire [`BSR_ADDR_W-1:0] s_fetch_base,
     input wire [4:0] s_fetch_log,
     input wire [`BSR_IDX_W-1:0] s_fetch_index,
@@ -54,7 +56,8 @@ module bsr_resp_rx_fetch #(
   localparam LANES = 1 << LANE_W;
   localparam BEAT_W = COUNT_W - LANE_W;
   localparam BUF_W = LANES * WQE_W;
-  localparam REQ_W = 1 + `BSR_SLOT_W + `BSR_SRQN_W + `BSR_QPN_W + ADDR_W + 5 + IDX_W + COUNT_W;
+  localparam REQ_W = 1 + `BSR_SLOT_W + `BSR_SRQN_W + `BSR_QPN_W + EPOCH_W + ADDR_W + 5 + IDX_W +
+      COUNT_W;
   localparam PAGE_ENTRIES_W = 7;
 
   localparam [1:0] EN_FREE = 2'd0;
@@ -81,6 +84,7 @@ module bsr_resp_rx_fetch #(
         s_fetch_slot,
         s_fetch_srqn,
         s_fetch_qpn,
+        s_fetch_epoch,
         s_fetch_base,
         s_fetch_log,
         s_fetch_index,
@@ -98,12 +102,13 @@ module bsr_resp_rx_fetch #(
   wire [`BSR_SLOT_W-1:0] q_slot;
   wire [`BSR_SRQN_W-1:0] q_srqn;
   wire [`BSR_QPN_W-1:0] q_qpn;
+  wire [EPOCH_W-1:0] q_epoch;
   wire [ADDR_W-1:0] q_base;
   wire [4:0] q_log;
   wire [IDX_W-1:0] q_index;
   wire [COUNT_W-1:0] q_count;
 
-  assign {q_is_srq, q_slot, q_srqn, q_qpn, q_base, q_log, q_index, q_count} = queue_data;
+  assign {q_is_srq, q_slot, q_srqn, q_qpn, q_epoch, q_base, q_log, q_index, q_count} = queue_data;
 
   // per-read state
   reg [1:0] state_reg[0:NUM_FETCH-1];
@@ -111,6 +116,7 @@ module bsr_resp_rx_fetch #(
   reg [`BSR_SLOT_W-1:0] slot_reg[0:NUM_FETCH-1];
   reg [`BSR_SRQN_W-1:0] srqn_reg[0:NUM_FETCH-1];
   reg [`BSR_QPN_W-1:0] qpn_reg[0:NUM_FETCH-1];
+  reg [EPOCH_W-1:0] epoch_reg[0:NUM_FETCH-1];
   reg [IDX_W-1:0] index_reg[0:NUM_FETCH-1];
   reg [COUNT_W-1:0] count_reg[0:NUM_FETCH-1];
   reg [LANE_W-1:0] lane_reg[0:NUM_FETCH-1];
@@ -123,6 +129,7 @@ module bsr_resp_rx_fetch #(
   reg [`BSR_SLOT_W-1:0] cur_slot_reg;
   reg [`BSR_SRQN_W-1:0] cur_srqn_reg;
   reg [`BSR_QPN_W-1:0] cur_qpn_reg;
+  reg [EPOCH_W-1:0] cur_epoch_reg;
   reg [ADDR_W-1:0] cur_base_reg;
   reg [IDX_W-1:0] cur_mask_reg;
   reg [IDX_W:0] cur_size_reg;
@@ -216,6 +223,7 @@ module bsr_resp_rx_fetch #(
       cur_slot_reg <= q_slot;
       cur_srqn_reg <= q_srqn;
       cur_qpn_reg <= q_qpn;
+      cur_epoch_reg <= q_epoch;
       cur_base_reg <= q_base;
       cur_mask_reg <= ~({IDX_W{1'b1}} << q_log);
       cur_size_reg <= {{IDX_W{1'b0}}, 1'b1} << q_log;
@@ -267,6 +275,7 @@ module bsr_resp_rx_fetch #(
   reg [`BSR_SLOT_W-1:0] out_slot_reg;
   reg [`BSR_SRQN_W-1:0] out_srqn_reg;
   reg [`BSR_QPN_W-1:0] out_qpn_reg;
+  reg [EPOCH_W-1:0] out_epoch_reg;
   reg [IDX_W-1:0] out_index_reg;
   reg out_err_reg;
   reg [LANE_W-1:0] out_lane_reg;
@@ -329,6 +338,7 @@ module bsr_resp_rx_fetch #(
       slot_reg[free_index] <= cur_slot_reg;
       srqn_reg[free_index] <= cur_srqn_reg;
       qpn_reg[free_index] <= cur_qpn_reg;
+      epoch_reg[free_index] <= cur_epoch_reg;
       index_reg[free_index] <= cur_index_reg;
       count_reg[free_index] <= piece_count;
       lane_reg[free_index] <= piece_addr_low[`BSR_BEAT_LOG2-1:5];
@@ -355,6 +365,7 @@ module bsr_resp_rx_fetch #(
       out_slot_reg <= slot_reg[emit_entry_reg];
       out_srqn_reg <= srqn_reg[emit_entry_reg];
       out_qpn_reg <= qpn_reg[emit_entry_reg];
+      out_epoch_reg <= epoch_reg[emit_entry_reg];
       out_index_reg <= index_reg[emit_entry_reg] + {{(IDX_W - COUNT_W) {1'b0}}, emit_step_reg};
       out_err_reg <= err_reg[emit_entry_reg];
       out_lane_reg <= emit_slot[LANE_W-1:0];
@@ -378,7 +389,8 @@ module bsr_resp_rx_fetch #(
   assign m_arrive_slot = out_slot_reg;
   assign m_arrive_srqn = out_srqn_reg;
   assign m_arrive_data = {
-    {(EV_DATA_W - WQE_W - IDX_W - 1 - `BSR_QPN_W) {1'b0}},
+    {(EV_DATA_W - WQE_W - IDX_W - 1 - `BSR_QPN_W - EPOCH_W) {1'b0}},
+    out_epoch_reg,
     out_qpn_reg,
     out_err_reg,
     out_index_reg,

@@ -152,6 +152,25 @@ module bsr_resp_rx_park #(
 
   assign item_room = room_ok && free_count >= IN_FLIGHT;
 
+  // Hold an offered open on its context until the cache takes it, because a wait opened
+  // meanwhile on a lower context would otherwise change the request under the cache.
+  reg open_held_reg;
+  reg [CTX_W-1:0] open_held_index_reg;
+  wire open_valid = open_held_reg || open_found;
+  wire [CTX_W-1:0] open_pick = open_held_reg ? open_held_index_reg : open_index;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      open_held_reg <= 1'b0;
+    end else begin
+      open_held_reg <= open_valid && !m_xwait_open_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    open_held_index_reg <= open_pick;
+  end
+
   // a close is held back while an item joins the same context
   wire close_fire = close_found && !(act_valid && act_push && hit_tag[CTX_W-1:0] == close_index);
   wire replay_issue = replay_found && (!out_valid_reg || m_replay_ready);
@@ -216,9 +235,9 @@ module bsr_resp_rx_park #(
       end
     end
 
-    if (open_found && m_xwait_open_ready) begin
-      open_pend_next[open_index] = 1'b0;
-      opened_next[open_index] = 1'b1;
+    if (open_valid && m_xwait_open_ready) begin
+      open_pend_next[open_pick] = 1'b0;
+      opened_next[open_pick] = 1'b1;
     end
 
     if (close_fire) begin
@@ -252,7 +271,6 @@ module bsr_resp_rx_park #(
         opened_reg[i] <= 1'b0;
       end
       out_valid_reg <= 1'b0;
-      out_tag_reg   <= {PARK_TAG_W{1'b0}};
     end else begin
       for (i = 0; i < NUM_CTX; i = i + 1) begin
         state_reg[i] <= state_next[i];
@@ -264,8 +282,11 @@ module bsr_resp_rx_park #(
         opened_reg[i] <= opened_next[i];
       end
       out_valid_reg <= out_valid_next;
-      out_tag_reg   <= out_tag_next;
     end
+  end
+
+  always @(posedge clk) begin
+    out_tag_reg <= out_tag_next;
   end
 
   // context keys
@@ -300,9 +321,9 @@ module bsr_resp_rx_park #(
   assign m_replay_valid = out_valid_reg;
   assign m_replay_tag = out_tag_reg;
 
-  assign m_xwait_open_valid = open_found;
-  assign m_xwait_open_qpn = qpn_reg[open_index];
-  assign m_xwait_open_slot = slot_reg[open_index];
+  assign m_xwait_open_valid = open_valid;
+  assign m_xwait_open_qpn = qpn_reg[open_pick];
+  assign m_xwait_open_slot = slot_reg[open_pick];
   assign m_xwait_close_valid = close_fire;
   assign m_xwait_close_qpn = qpn_reg[close_index];
 

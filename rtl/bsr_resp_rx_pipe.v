@@ -3,10 +3,11 @@
 `include "bsr_defs.vh"
 
 module bsr_resp_rx_pipe #(
-    parameter CTX_W = 540,
+    parameter CTX_W = 612,
     parameter SRQ_W = 150,
-    parameter RQ_WINDOW = 8,
     parameter SRQ_WINDOW = 4,
+    parameter POOL_SIZE = 512,
+    parameter POOL_W = 9,
     parameter ENTRY_W = 193,
     parameter EV_DATA_W = 256,
     parameter PARK_TAG_W = 6,
@@ -36,6 +37,11 @@ module bsr_resp_rx_pipe #(
     input wire [`BSR_SRQN_W-1:0] s_arrive_srqn,
     input wire [EV_DATA_W-1:0] s_arrive_data,
 
+    // refills of starved slots
+    input wire s_refill_valid,
+    output wire s_refill_ready,
+    input wire [`BSR_SLOT_W-1:0] s_refill_slot,
+
     // SRQ doorbells and table writes
     input wire s_db_srq_valid,
     output wire s_db_srq_ready,
@@ -54,6 +60,11 @@ module bsr_resp_rx_pipe #(
     output wire s_wb_ready,
     input wire [`BSR_SLOT_W-1:0] s_wb_slot,
     output wire [SLICE_W-1:0] s_wb_data,
+    output wire wb_read,
+    output wire [CTX_W-1:0] wb_ctx,
+    input wire [CTX_W-1:0] wb_ctx_clear,
+    output wire wb_release,
+    input wire rel_room,
 
     // downstream room for every event in flight
     input wire room,
@@ -61,7 +72,7 @@ module bsr_resp_rx_pipe #(
 
     // execute stage operands
     output wire ev_valid,
-    output wire [1:0] ev_kind,
+    output wire [2:0] ev_kind,
     output wire [`BSR_CI_W-1:0] ev_item,
     output wire ev_replay,
     output wire [PARK_TAG_W-1:0] ev_park_tag,
@@ -71,19 +82,35 @@ module bsr_resp_rx_pipe #(
     output wire [EV_DATA_W-1:0] ev_data,
     output wire [CTX_W-1:0] ev_ctx,
     output wire [SRQ_W-1:0] ev_srq,
-    output wire [RQ_WINDOW*ENTRY_W-1:0] ev_rq_window,
     output wire [SRQ_WINDOW*ENTRY_W-1:0] ev_srq_window,
     output wire ev_fence,
+    output wire [`BSR_SLOT_W-1:0] s1_slot,
+    output wire s1_refill,
+    output wire s2_refill,
     output wire [CTX_W-1:0] lookup_ctx,
     input wire [`BSR_SRQN_W-1:0] lookup_srqn,
+
+    // pool reads at S1 and the last pool write
+    input wire [POOL_W-1:0] lookup_pool_a,
+    input wire [POOL_W-1:0] lookup_pool_b,
+    output wire [ENTRY_W-1:0] ev_pool_a,
+    output wire [ENTRY_W-1:0] ev_pool_b,
+    output wire ev_pool_use_b,
+    output wire ev_fwd_valid,
+    output wire [`BSR_SLOT_W-1:0] ev_fwd_slot,
+    output wire [`BSR_IDX_W-1:0] ev_fwd_index,
+    output wire [ENTRY_W-1:0] ev_fwd_data,
 
     // execute stage results
     input wire ctx_we,
     input wire [CTX_W-1:0] ctx_next,
     input wire srq_we,
     input wire [SRQ_W-1:0] srq_next,
-    input wire rq_window_we,
-    input wire [RQ_WINDOW*ENTRY_W-1:0] rq_window_next,
+    input wire bind_step,
+    input wire pool_we,
+    input wire [POOL_W-1:0] pool_windex,
+    input wire [ENTRY_W-1:0] pool_wdata,
+    input wire [`BSR_IDX_W-1:0] pool_wqe_index,
     input wire srq_window_we,
     input wire [SRQ_WINDOW*ENTRY_W-1:0] srq_window_next,
     input wire fence_set,
@@ -91,24 +118,20 @@ module bsr_resp_rx_pipe #(
     input wire [`BSR_SLOT_W-1:0] post_fence_slot
 );
 
-  localparam [1:0] EV_ITEM = 2'd0;
-  localparam [1:0] EV_ARRIVE = 2'd1;
-  localparam [1:0] EV_SRQ_DB = 2'd2;
-  localparam [1:0] EV_SRQ_TW = 2'd3;
+  localparam [2:0] EV_ITEM = 3'd0;
+  localparam [2:0] EV_ARRIVE = 3'd1;
+  localparam [2:0] EV_SRQ_DB = 3'd2;
+  localparam [2:0] EV_SRQ_TW = 3'd3;
+  localparam [2:0] EV_REFILL = 3'd4;
 
   localparam SLOT_W = `BSR_SLOT_W;
   localparam SRQN_W = `BSR_SRQN_W;
-  localparam RQ_WORD_W = RQ_WINDOW * ENTRY_W;
+  localparam IDX_W = `BSR_IDX_W;
   localparam SRQ_WORD_W = SRQ_WINDOW * ENTRY_W;
-
-  // maintenance access states
-  localparam [1:0] MT_IDLE = 2'd0;
-  localparam [1:0] MT_READ = 2'd1;
-  localparam [1:0] MT_DONE = 2'd2;
 
   // stage 1 and 2 registers
   reg s1_valid_reg;
-  reg [1:0] s1_kind_reg;
+  reg [2:0] s1_kind_reg;
   reg [`BSR_CI_W-1:0] s1_item_reg;
   reg s1_replay_reg;
   reg [PARK_TAG_W-1:0] s1_tag_reg;
@@ -118,7 +141,7 @@ module bsr_resp_rx_pipe #(
   reg [EV_DATA_W-1:0] s1_data_reg;
 
   reg s2_valid_reg;
-  reg [1:0] s2_kind_reg;
+  reg [2:0] s2_kind_reg;
   reg [`BSR_CI_W-1:0] s2_item_reg;
   reg s2_replay_reg;
   reg [PARK_TAG_W-1:0] s2_tag_reg;
@@ -127,6 +150,7 @@ module bsr_resp_rx_pipe #(
   reg s2_is_srq_reg;
   reg [EV_DATA_W-1:0] s2_data_reg;
   reg [CTX_W-1:0] s2_ctx_reg;
+  reg s2_pool_use_b_reg;
 
   // last writes, for the bypasses
   reg ctx_wr_valid_reg;
@@ -135,18 +159,17 @@ module bsr_resp_rx_pipe #(
   reg srq_wr_valid_reg;
   reg [SRQN_W-1:0] srq_wr_srqn_reg;
   reg [SRQ_W-1:0] srq_wr_data_reg;
-  reg rq_window_wr_valid_reg;
-  reg [SLOT_W-1:0] rq_window_wr_slot_reg;
-  reg [RQ_WORD_W-1:0] rq_window_wr_data_reg;
+  reg pool_wr_valid_reg;
+  reg [SLOT_W-1:0] pool_wr_slot_reg;
+  reg [IDX_W-1:0] pool_wr_index_reg;
+  reg [ENTRY_W-1:0] pool_wr_data_reg;
   reg srq_window_wr_valid_reg;
   reg [SRQN_W-1:0] srq_window_wr_srqn_reg;
   reg [SRQ_WORD_W-1:0] srq_window_wr_data_reg;
 
   reg [NUM_SLOTS-1:0] fence_reg;
-
-  reg [1:0] fill_state_reg;
-  reg [1:0] wb_state_reg;
-  reg [SLICE_W-1:0] wb_data_reg;
+  reg wb_release_reg;
+  reg [SLOT_W-1:0] wb_release_slot_reg;
 
   // choose the next event
   wire maint_busy = s_fill_valid || s_wb_valid;
@@ -158,45 +181,83 @@ module bsr_resp_rx_pipe #(
   // The fetch unit frees its read tags only by delivering arrivals, so gating them on fetch
   // queue room would deadlock once every tag holds a finished read.
   wire take_arrive = arrive_open && !take_replay && s_arrive_valid;
-  wire take_tw = admit_open && !s_replay_valid && !s_arrive_valid && s_tw_srq_valid;
-  wire take_db = admit_open && !s_replay_valid && !s_arrive_valid && !s_tw_srq_valid &&
-      s_db_srq_valid;
-  wire take_item = admit_open && item_room && !s_replay_valid && !s_arrive_valid &&
-      !s_tw_srq_valid && !s_db_srq_valid && s_rxreq_valid;
-  wire admit = take_replay || take_arrive || take_tw || take_db || take_item;
+  wire take_refill = admit_open && !s_replay_valid && !s_arrive_valid && s_refill_valid;
+  wire other_open = admit_open && !s_replay_valid && !s_arrive_valid && !s_refill_valid;
+  wire take_tw = other_open && s_tw_srq_valid;
+  wire take_db = other_open && !s_tw_srq_valid && s_db_srq_valid;
+  wire take_item = other_open && item_room && !s_tw_srq_valid && !s_db_srq_valid && s_rxreq_valid;
+  wire admit = take_replay || take_arrive || take_refill || take_tw || take_db || take_item;
 
   assign s_replay_ready = take_replay;
   assign s_arrive_ready = take_arrive;
+  assign s_refill_ready = take_refill;
   assign s_tw_srq_ready = take_tw;
   assign s_db_srq_ready = take_db;
   assign s_rxreq_ready  = take_item;
 
   wire [`BSR_CI_W-1:0] s0_item = take_replay ? s_replay_data : take_item ? s_rxreq_data :
       {`BSR_CI_W{1'b0}};
-  wire [SLOT_W-1:0] s0_slot = take_arrive ? s_arrive_slot :
+  wire [SLOT_W-1:0] s0_slot = take_arrive ? s_arrive_slot : take_refill ? s_refill_slot :
       (take_item || take_replay) ? s0_item[`BSR_CI_SLOT] : {SLOT_W{1'b0}};
   wire [15:0] tw_index = s_tw_srq_data[`BSR_TW_INDEX];
   wire [15:0] db_target = s_db_srq_data[`BSR_DB_TARGET];
   wire [SRQN_W-1:0] s0_srqn = take_arrive ? s_arrive_srqn : take_tw ? tw_index[SRQN_W-1:0] :
       db_target[SRQN_W-1:0];
-  wire [1:0] s0_kind = take_arrive ? EV_ARRIVE : take_tw ? EV_SRQ_TW : take_db ? EV_SRQ_DB :
-      EV_ITEM;
+  wire [2:0] s0_kind = take_arrive ? EV_ARRIVE : take_refill ? EV_REFILL : take_tw ? EV_SRQ_TW :
+      take_db ? EV_SRQ_DB : EV_ITEM;
   wire [EV_DATA_W-1:0] tw_data = s_tw_srq_data[`BSR_TW_DATA];
   wire [EV_DATA_W-1:0] db_data = {{(EV_DATA_W - 16) {1'b0}}, s_db_srq_data[`BSR_DB_VALUE]};
   wire [EV_DATA_W-1:0] s0_data = take_arrive ? s_arrive_data : take_tw ? tw_data : db_data;
 
-  // context RAM
-  wire pipe_empty = !s1_valid_reg && !s2_valid_reg;
-  wire fill_do = s_fill_valid && fill_state_reg == MT_IDLE && pipe_empty;
-
-  // Let a fill already written here wait beside a writeback. The cache offers both at
-  // once, and other owners may take the writeback first and hold the fill until it ends.
-  wire fill_pending = s_fill_valid && fill_state_reg != MT_DONE;
-  wire wb_read = s_wb_valid && !fill_pending && wb_state_reg == MT_IDLE && pipe_empty;
-  wire ctx_ram_we = fill_do || (s2_valid_reg && ctx_we);
-  wire [SLOT_W-1:0] ctx_ram_wslot = fill_do ? s_fill_slot : s2_slot_reg;
-  wire [CTX_W-1:0] ctx_ram_wdata = fill_do ? fill_word : ctx_next;
+  // fill and writeback wait for an idle pipeline and room in the release queue
+  wire pipe_empty = !s1_valid_reg && !s2_valid_reg && !wb_release_reg && rel_room;
+  wire fill_do;
   wire [CTX_W-1:0] ctx_ram_rdata;
+
+  bsr_slice_port #(
+      .SLICE_W(SLICE_W)
+  ) u_slice_port (
+      .clk(clk),
+      .rst(rst),
+      .pipe_empty(pipe_empty),
+      .s_fill_valid(s_fill_valid),
+      .s_fill_ready(s_fill_ready),
+      .s_fill_slot(s_fill_slot),
+      .fill_do(fill_do),
+      .s_wb_valid(s_wb_valid),
+      .s_wb_ready(s_wb_ready),
+      .s_wb_slot(s_wb_slot),
+      .s_wb_data(s_wb_data),
+      .wb_read(wb_read),
+      .ram_rdata(ctx_ram_rdata[SLICE_W-1:0])
+  );
+
+  // Write the word back with its window cleared in the cycle after the writeback read, so a
+  // second writeback of the slot can never release its pool entries twice.
+  always @(posedge clk) begin
+    if (rst) begin
+      wb_release_reg <= 1'b0;
+    end else begin
+      wb_release_reg <= wb_read;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wb_read) begin
+      wb_release_slot_reg <= s_wb_slot;
+    end
+  end
+
+  assign wb_ctx = ctx_ram_rdata;
+  assign wb_release = wb_release_reg;
+
+  // context RAM
+  wire maint_we = fill_do || wb_release_reg;
+  wire [SLOT_W-1:0] maint_slot = fill_do ? s_fill_slot : wb_release_slot_reg;
+  wire [CTX_W-1:0] maint_word = fill_do ? fill_word : wb_ctx_clear;
+  wire ctx_ram_we = maint_we || (s2_valid_reg && ctx_we);
+  wire [SLOT_W-1:0] ctx_ram_wslot = maint_we ? maint_slot : s2_slot_reg;
+  wire [CTX_W-1:0] ctx_ram_wdata = maint_we ? maint_word : ctx_next;
 
   bsr_ram_1r1w #(
       .DEPTH(NUM_SLOTS),
@@ -223,8 +284,9 @@ module bsr_resp_rx_pipe #(
   assign lookup_ctx = s1_ctx;
 
   // SRQ RAM, read with the context's SRQ number
-  wire [SRQN_W-1:0] s1_srqn = (s1_kind_reg == EV_ITEM) ? lookup_srqn : s1_srqn_reg;
-  wire [ SRQ_W-1:0] srq_ram_rdata;
+  wire s1_by_slot = s1_kind_reg == EV_ITEM || s1_kind_reg == EV_REFILL;
+  wire [SRQN_W-1:0] s1_srqn = s1_by_slot ? lookup_srqn : s1_srqn_reg;
+  wire [SRQ_W-1:0] srq_ram_rdata;
 
   bsr_ram_1r1w #(
       .DEPTH(NUM_SRQ),
@@ -244,22 +306,42 @@ module bsr_resp_rx_pipe #(
   assign ev_srq = (srq_wr_valid_reg && srq_wr_srqn_reg == s2_srqn_reg) ? srq_wr_data_reg :
       srq_ram_rdata;
 
-  // receive WQE windows, read at S1 and written at S2 like the SRQ RAM
-  wire [ RQ_WORD_W-1:0] rq_window_rdata;
+  // receive WQE pool, read at S1 at CONS and CONS + 1 and written at S2
+  wire pool_ram_we = s2_valid_reg && pool_we;
+  wire pool_ram_re = s1_valid_reg && s1_kind_reg == EV_ITEM;
+
+  // Copy B serves only an item right behind a bind of its slot, so read it only behind an
+  // event of the same slot.
+  wire s2_same_slot = s2_valid_reg && s2_slot_reg == s1_slot_reg;
+  wire pool_ram_b_re = pool_ram_re && s2_same_slot;
   wire [SRQ_WORD_W-1:0] srq_window_rdata;
 
   bsr_ram_1r1w #(
-      .DEPTH(NUM_SLOTS),
-      .WIDTH(RQ_WORD_W)
-  ) u_rq_window_ram (
+      .DEPTH(POOL_SIZE),
+      .WIDTH(ENTRY_W)
+  ) u_pool_ram_a (
       .clk(clk),
       .rst(rst),
-      .wr_en(s2_valid_reg && rq_window_we),
-      .wr_addr(s2_slot_reg),
-      .wr_data(rq_window_next),
-      .rd_en(s1_valid_reg),
-      .rd_addr(s1_slot_reg),
-      .rd_data(rq_window_rdata)
+      .wr_en(pool_ram_we),
+      .wr_addr(pool_windex),
+      .wr_data(pool_wdata),
+      .rd_en(pool_ram_re),
+      .rd_addr(lookup_pool_a),
+      .rd_data(ev_pool_a)
+  );
+
+  bsr_ram_1r1w #(
+      .DEPTH(POOL_SIZE),
+      .WIDTH(ENTRY_W)
+  ) u_pool_ram_b (
+      .clk(clk),
+      .rst(rst),
+      .wr_en(pool_ram_we),
+      .wr_addr(pool_windex),
+      .wr_data(pool_wdata),
+      .rd_en(pool_ram_b_re),
+      .rd_addr(lookup_pool_b),
+      .rd_data(ev_pool_b)
   );
 
   bsr_ram_1r1w #(
@@ -277,8 +359,6 @@ module bsr_resp_rx_pipe #(
   );
 
   // bypass the window write made while the read was in flight
-  assign ev_rq_window = (rq_window_wr_valid_reg && rq_window_wr_slot_reg == s2_slot_reg) ?
-      rq_window_wr_data_reg : rq_window_rdata;
   assign ev_srq_window = (srq_window_wr_valid_reg && srq_window_wr_srqn_reg == s2_srqn_reg) ?
       srq_window_wr_data_reg : srq_window_rdata;
 
@@ -293,6 +373,14 @@ module bsr_resp_rx_pipe #(
   assign ev_data = s2_data_reg;
   assign ev_ctx = s2_ctx_reg;
   assign ev_fence = fence_reg[s2_slot_reg];
+  assign ev_pool_use_b = s2_pool_use_b_reg;
+  assign ev_fwd_valid = pool_wr_valid_reg;
+  assign ev_fwd_slot = pool_wr_slot_reg;
+  assign ev_fwd_index = pool_wr_index_reg;
+  assign ev_fwd_data = pool_wr_data_reg;
+  assign s1_slot = s1_slot_reg;
+  assign s1_refill = s1_valid_reg && s1_kind_reg == EV_REFILL;
+  assign s2_refill = s2_valid_reg && s2_kind_reg == EV_REFILL;
 
   // advance the stages
   always @(posedge clk) begin
@@ -313,7 +401,7 @@ module bsr_resp_rx_pipe #(
       s1_tag_reg <= s_replay_tag;
       s1_slot_reg <= s0_slot;
       s1_srqn_reg <= s0_srqn;
-      s1_is_srq_reg <= take_arrive ? s_arrive_is_srq : !take_item && !take_replay;
+      s1_is_srq_reg <= take_arrive ? s_arrive_is_srq : !take_item && !take_replay && !take_refill;
       s1_data_reg <= s0_data;
     end
     if (s1_valid_reg) begin
@@ -326,6 +414,7 @@ module bsr_resp_rx_pipe #(
       s2_is_srq_reg <= s1_is_srq_reg;
       s2_data_reg <= s1_data_reg;
       s2_ctx_reg <= s1_ctx_next;
+      s2_pool_use_b_reg <= s2_same_slot && bind_step;
     end
   end
 
@@ -334,12 +423,12 @@ module bsr_resp_rx_pipe #(
     if (rst) begin
       ctx_wr_valid_reg <= 1'b0;
       srq_wr_valid_reg <= 1'b0;
-      rq_window_wr_valid_reg <= 1'b0;
+      pool_wr_valid_reg <= 1'b0;
       srq_window_wr_valid_reg <= 1'b0;
     end else begin
       ctx_wr_valid_reg <= ctx_ram_we;
       srq_wr_valid_reg <= s2_valid_reg && srq_we;
-      rq_window_wr_valid_reg <= s2_valid_reg && rq_window_we;
+      pool_wr_valid_reg <= pool_ram_we;
       srq_window_wr_valid_reg <= s2_valid_reg && srq_window_we;
     end
   end
@@ -349,8 +438,9 @@ module bsr_resp_rx_pipe #(
     ctx_wr_data_reg <= ctx_ram_wdata;
     srq_wr_srqn_reg <= s2_srqn_reg;
     srq_wr_data_reg <= srq_next;
-    rq_window_wr_slot_reg <= s2_slot_reg;
-    rq_window_wr_data_reg <= rq_window_next;
+    pool_wr_slot_reg <= s2_slot_reg;
+    pool_wr_index_reg <= pool_wqe_index;
+    pool_wr_data_reg <= pool_wdata;
     srq_window_wr_srqn_reg <= s2_srqn_reg;
     srq_window_wr_data_reg <= srq_window_next;
   end
@@ -371,50 +461,5 @@ module bsr_resp_rx_pipe #(
       end
     end
   end
-
-  // fill handshake
-  always @(posedge clk) begin
-    if (rst) begin
-      fill_state_reg <= MT_IDLE;
-    end else if (!s_fill_valid) begin
-      fill_state_reg <= MT_IDLE;
-    end else if (fill_do) begin
-      fill_state_reg <= MT_DONE;
-    end
-  end
-
-  assign s_fill_ready = fill_state_reg == MT_DONE;
-
-  // writeback read
-  always @(posedge clk) begin
-    if (rst) begin
-      wb_state_reg <= MT_IDLE;
-    end else begin
-      case (wb_state_reg)
-        MT_IDLE: begin
-          if (wb_read) begin
-            wb_state_reg <= MT_READ;
-          end
-        end
-        MT_READ: begin
-          wb_state_reg <= MT_DONE;
-        end
-        default: begin
-          if (!s_wb_valid) begin
-            wb_state_reg <= MT_IDLE;
-          end
-        end
-      endcase
-    end
-  end
-
-  always @(posedge clk) begin
-    if (wb_state_reg == MT_READ) begin
-      wb_data_reg <= ctx_ram_rdata[SLICE_W-1:0];
-    end
-  end
-
-  assign s_wb_ready = wb_state_reg == MT_DONE && s_wb_valid;
-  assign s_wb_data  = wb_data_reg;
 
 endmodule

@@ -6,17 +6,19 @@ request PSN, binds receive WQEs, validates and places Send and RDMA Write payloa
 the MSN and writes receive completions. It hands every acknowledgement, NAK and validated Read
 or Atomic to ``bsr_resp_rd`` in PSN order per QP.
 
-The unit is split into six modules.
+The unit is split into seven modules.
 
 =========================== ==============================================================
 module                      contents
 =========================== ==============================================================
 ``bsr_resp_rx``             top level and wiring
-``bsr_resp_rx_pipe``        event arbitration, context and SRQ RAMs, bypasses, fill and
-                            writeback
+``bsr_resp_rx_pipe``        event arbitration, context, SRQ and pool RAMs, bypasses, fill
+                            and writeback
 ``bsr_resp_rx_exec``        execute stage: PSN check, WQE bind, opcode and length checks
 ``bsr_resp_rx_park``        receive WQE waits, parked items and their replay
 ``bsr_resp_rx_fetch``       receive WQE burst reads on host read client 3
+``bsr_resp_rx_pool``        receive WQE pool credits, free list, starved list, release
+                            queue and fill epochs
 ``bsr_resp_rx_place``       memory checks, placement writes, completions, releases
 =========================== ==============================================================
 
@@ -24,38 +26,42 @@ State pipeline
 --------------
 
 One event enters per cycle. Events are, in priority order: a replayed parked item, a receive
-WQE arrival, an SRQ table write, an SRQ doorbell and a new item from the cache. A new item is
-admitted only while the park buffer has room for every event in flight. No stage after the
-first ever stalls, because every event other than an arrival is admitted only when the job
-and fetch queues have room for the three events that can be in flight. An arrival makes no job
-and no fetch request, so it is admitted without that room and can pass a replay that is held
-for it. This must stay so, because the fetch unit frees a read tag only after the read's
+WQE arrival, a refill of a starved slot, an SRQ table write, an SRQ doorbell and a new item
+from the cache. A new item is admitted only while the park buffer has room for every event in
+flight. No stage after the first ever stalls, because every event other than an arrival is
+admitted only when the job, fetch and release queues have room for the three events that can
+be in flight. An arrival makes no job, no fetch request and no release, so it is admitted
+without that room and can pass a replay that is held for it. This must stay so, because the fetch unit frees a read tag only after the read's
 arrivals have entered, and a full fetch queue would otherwise wait for tags that never free.
 
 ======= ==============================================================================
 stage   work
 ======= ==============================================================================
 S0      choose the event, read the context RAM by slot
-S1      bypass the last write, read the SRQ RAM by the context's SRQ number, read the
-        RQ window RAM by slot and the SRQ window RAM by SRQ number
-S2      bypass the window and SRQ writes of the previous cycle, execute, write the RAMs
+S1      bypass the last write, read the SRQ RAM by the context's SRQ number, read both
+        pool copies through the slot's map and the SRQ window RAM by SRQ number
+S2      bypass the pool, window and SRQ writes of the previous cycle, execute, write
+        the RAMs
 ======= ==============================================================================
 
 The context RAM holds, per slot, the 48-byte responder slice, a 128-bit copy of the
 configuration fields taken at fill (RQ base and size, SRQ number and flag, minimum RNR timer,
-PD, access, receive CQN, PMTU), the window state and the QPN of the last item. The SRQ RAM
-holds the SRQ table entry, its indices and its window state. The WQE bodies sit in two window
-RAMs of their own, so that a bind writes only the small context or SRQ word. Every event
-reads each RAM once and writes each at most once.
+PD, access, receive CQN, PMTU), the window state with its pool map, and the QPN of the last
+item. The SRQ RAM holds the SRQ table entry, its indices and its window state. RQ WQE bodies
+sit in the shared pool and SRQ WQE bodies in the SRQ window RAM, so that a bind writes only
+the small context or SRQ word. Every event reads each RAM once and writes each at most once.
 
 =================== =========== ==================== ==================== =====================
 RAM                 key         200G words x bits    400G words x bits    written by
 =================== =========== ==================== ==================== =====================
-context             slot        1,024 x 540          1,024 x 549          items, arrivals, fill
+context             slot        1,024 x 612          1,024 x 709          items, arrivals, fill,
+                                                                          writeback
 SRQ                 SRQ number  1,024 x 150          1,024 x 151          binds, arrivals,
                                                                           doorbells, table
                                                                           writes
-RQ window           slot        1,024 x 1,544        1,024 x 3,088        arrivals
+pool, two copies    pool entry  512 x 193            1,024 x 193          RQ arrivals
+free list           FIFO        512 x 9              1,024 x 10           binds, releases
+starved list        FIFO        1,024 x 10           1,024 x 10           parked binds
 SRQ window          SRQ number  1,024 x 772          1,024 x 772          arrivals
 fetch buffer        read, beat  128 x 384            128 x 768            read data
 completion queue    FIFO        64 x 221             64 x 221             post stage
@@ -64,18 +70,19 @@ completion queue    FIFO        64 x 221             64 x 221             post s
 Two items of one slot in consecutive cycles see each other's result through the context
 bypass (the write of the previous cycle at S1, the write of the same cycle at the S1 to S2
 transfer). Two QPs that share an SRQ and arrive in consecutive cycles see each other's bind
-through the SRQ bypass, so one SRQ WQE is never bound twice. The window RAMs are read at S1
-and written at S2 like the SRQ RAM, and each has the same one-cycle bypass keyed by slot or
-SRQ number.
+through the SRQ bypass, so one SRQ WQE is never bound twice. The SRQ window RAM is read at S1
+and written at S2 like the SRQ RAM, with the same one-cycle bypass keyed by SRQ number. The
+pool is read and written the same way, and its bypass is described under the pool below.
 
 A fill waits for an empty pipeline and writes the slice, the configuration copy and cleared
-window state in one cycle. The cache may offer a fill and a writeback of another slot at the
+window state in one cycle. The fill and writeback handshake is the shared slice port
+(``bsr_slice_port``), whose idle input is the empty pipeline with room in the release queue. The cache may offer a fill and a writeback of another slot at the
 same time, and each owner may take them in either order. A fill that has been written here
 therefore does not hold back the writeback while the cache keeps it offered for the other
-owners. The window RAM is not written, because no entry counts as on chip
-until an arrival sets its valid bit. A writeback waits for an empty pipeline, reads the slot
-and returns the low 384 bits of the word, so only the indices go back to host memory and the
-window is fetched again after the next fill.
+owners. A writeback waits for an empty pipeline, reads the slot and returns the low 384 bits
+of the word, so only the indices go back to host memory and the window is fetched again after
+the next fill. In the cycle after the read it hands the slot's map to the release queue and
+writes the word back with its window state cleared.
 
 Slice layout
 ------------
@@ -114,43 +121,204 @@ Receive WQEs
 
 A Send First, Send Only, Write Last with Immediate or Write Only with Immediate binds the next
 receive WQE of the QP's RQ, or of its SRQ when the SRQ flag is set. The bind takes the WQE at
-the consumer index from the on-chip window and advances the consumer index. A retransmitted
-packet is a duplicate and binds nothing, so each WQE is consumed exactly once and in order.
+the consumer index and advances the consumer index. A retransmitted packet is a duplicate and
+binds nothing, so each WQE is consumed exactly once and in order.
 
-Each slot has a window of ``RQ_WINDOW`` WQEs (8 in the 200G build, 16 in the 400G build) and
-each SRQ has one of ``SRQ_WINDOW`` WQEs (4). Both sizes are powers of two. WQE ``i`` sits in
-entry ``i mod W`` of the window word, which holds ``W`` entries of 193 bits (the 192-bit WQE
-and a read-error flag). The context or SRQ word holds the window state.
+Each slot keeps a window of up to ``RQ_WINDOW`` WQEs (8 in the 200G build, 16 in the 400G
+build) and each SRQ one of ``SRQ_WINDOW`` WQEs (4). WQE ``i`` has position ``i mod W`` in the
+window. An SRQ window entry holds its 193 bits (the 192-bit WQE and a read-error flag) in the
+SRQ window RAM. An RQ window entry holds only the number of a pool entry, and the 193 bits sit
+in the shared pool described below. The context or SRQ word holds the window state.
 
-=========== ========== ===========================================================
-field       bits       meaning
-=========== ========== ===========================================================
-WVALID      W          entry holds its WQE, set by an arrival, cleared by the bind
-RCOUNT      log2 W + 1 WQEs from CONS on that are on chip or being read
-=========== ========== ===========================================================
+=========== ============== ===========================================================
+field       bits           meaning
+=========== ============== ===========================================================
+WVALID      W              position holds its WQE, set by an arrival, cleared by the bind
+RCOUNT      log2 W + 1     WQEs from CONS on that are on chip or being read
+MAP         W x log2 P     pool entry of each position (RQ only)
+=========== ============== ===========================================================
 
-The window is topped up to ``min(W, PROD - CONS)`` requested WQEs whenever that is more than
-RCOUNT. This is checked at every bind, every RQ or SRQ doorbell and every parked bind. The
-missing WQEs, from ``CONS + RCOUNT`` on, are requested as one burst, and RCOUNT is raised at
-once, so a burst is never requested twice. After a doorbell the burst covers the whole window.
-In a steady stream each bind requests the one WQE it freed, and several of these reads are in
-flight at a time.
+The window is topped up towards ``min(W, PROD - CONS)`` requested WQEs whenever that is more
+than RCOUNT. This is checked at every bind, every RQ or SRQ doorbell, every parked bind and
+every refill event. The missing WQEs, from ``CONS + RCOUNT`` on, are requested as one burst and
+RCOUNT is raised at once by the count requested, so a burst is never requested twice. For an
+RQ the count is cut to the pool credits granted (see below), and may be zero.
 
-A QP finds its next WQE on chip as long as it binds no more than ``W`` WQEs per host read
-latency. At a read latency of 1 us (480 cycles) this covers one-packet Sends of 4 KB at line
-rate in both builds, and smaller one-packet Sends at a proportionally lower rate. Multi-packet
-messages bind one WQE per message.
-
-An arrival is accepted when its index lies in ``[CONS, CONS + RCOUNT)`` and, for an RQ, its
-QPN matches the slot's. It writes its entry and sets WVALID. Any other arrival is stale (the
-slot was refilled or the SRQ was rewritten) and is dropped. Arrivals may come in any order.
-An accepted arrival at the consumer index, and every dropped arrival, wakes the waits on its
-key.
+An arrival is accepted when its index lies in ``[CONS, CONS + RCOUNT)``, its position is not
+already valid and, for an RQ, its QPN and fill epoch match the slot's. An accepted RQ arrival
+takes a pool entry, writes the WQE there and sets MAP and WVALID. Any other arrival is stale
+(the slot was written back, refilled or flushed, or the SRQ was rewritten) and is dropped, and
+a stale RQ arrival returns its credit. Arrivals may come in any order. An accepted arrival at
+the consumer index, and every dropped arrival, wakes the waits on its key.
 
 When the queue is empty the packet draws an RNR NAK with the QP's minimum RNR timer, EPSN does
-not move and NAKS is set. When a WQE is posted but not yet on chip, the item is parked, a burst
-is requested if the window was not topped up (as after a refill of the slot), and a wait is
-opened in the cache (``m_xwait_open_*``).
+not move and NAKS is set. The pool never causes an RNR NAK. When a WQE is posted but not yet
+on chip, the item is parked, a burst is requested if nothing is being read for the head, and a
+wait is opened in the cache (``m_xwait_open_*``).
+
+Receive WQE pool
+----------------
+
+The pool holds ``POOL_SIZE`` entries of 193 bits for the RQs of every slot. A credit counter,
+a free list of entry numbers, a starved list of slots and a release queue manage it.
+
+Credits. The counter starts at ``POOL_SIZE`` and counts entries that no burst has reserved. A
+burst reserves one credit per WQE in the execute stage, and its count is cut to the credits it
+is granted. A credit comes back when an entry is pushed onto the free list and when a stale RQ
+arrival is dropped. Every requested WQE arrives exactly once, so every reserved credit either
+becomes an entry or comes back.
+
+Free list. An accepted arrival pops one entry number. Pops take numbers from a counter until
+it reaches ``POOL_SIZE`` and only then from the free list FIFO, which is empty after reset. A
+bind pushes its entry. The release queue pushes in cycles without a bind, so there is at most
+one push per cycle.
+
+Release queue. A writeback, a flush and an error fence set in the execute stage each give up
+the slot's whole window. They push the valid mask and the map onto the release queue (8
+entries) and clear WVALID and RCOUNT in the same write. The queue frees one entry per cycle
+without a bind. Reads still in flight for the slot become stale, because the epoch or the
+cleared RCOUNT rejects them. A new item is admitted only while the queue has room for every
+event in flight, and a fill or writeback waits for the same room. A fence set by the post
+stage releases nothing, and the window goes back at the QP's flush.
+
+Fill epoch. Each slot has a 4-bit epoch that steps at every fill and every writeback, so it is
+odd while the slot holds a QP. Every burst carries the epoch of its slot and every arrival
+brings it back. An arrival from before a writeback therefore never takes an entry, even if
+the same QP is filled into the same slot again.
+
+Starved list. A bind that finds its WQE posted but not on chip, with nothing requested and no
+credit granted, puts its slot on the starved list (1,024 entries, at most one per slot) and
+parks as usual. While the list is not empty, ordinary top-ups are granted nothing. The pool is
+short while the list is not empty or fewer than ``POOL_SIZE / 4`` credits are free, and a
+doorbell requests nothing while the pool is short. Whenever a credit is free that no refill in
+flight holds, the head slot enters the pipeline as a refill event, behind
+replays and arrivals and ahead of new items. The refill event re-runs the top-up check of the
+slot and takes every credit it can. If it is granted none while nothing is being read for the
+head, the slot goes back on the list. A refill event for a slot that holds no QP, is fenced,
+flushed or on an SRQ does nothing.
+
+============================== =============== =============== ===================================
+item                           200G            400G            rule
+============================== =============== =============== ===================================
+``POOL_SIZE`` (P)              512             1,024           64 receiving QPs x ``RQ_WINDOW``
+pool copies                    2 x 512 x 193   2 x 1,024 x 193 both written by every arrival
+free list                      512 x 9         1,024 x 10      one pop, one push per cycle
+starved list                   1,024 x 10      1,024 x 10      one entry per slot at most
+release queue                  8 entries       8 entries       one entry per cycle out
+doorbell prefetch cut below    128 credits     256 credits     ``POOL_SIZE / 4``
+============================== =============== =============== ===================================
+
+Bind and forwarding. At S1 the pool is read through MAP of the context word at ``CONS`` in
+copy A and at ``CONS + 1`` in copy B. The word at S1 lacks only the write of the event at S2,
+which can advance CONS by one, so S2 takes copy B when the event ahead bound a WQE of the same
+slot and copy A otherwise. Copy B is read only when the event ahead is of the same slot. An
+accepted arrival at S2 writes its entry one cycle too late for a read at S1, so the last pool
+write is kept with its slot and WQE index and forwarded to a bind of that slot and index.
+
+What you see at the ports. Completions, ACKs and NAKs of a QP come in PSN order as before, and
+each posted WQE completes exactly once, in posting order. A Send whose WQE is posted is never
+refused for lack of pool entries and never draws an RNR NAK for it. It parks, its QP's later
+packets park behind it, and it is replayed when its WQE arrives, which is one host read
+latency after a refill event grants the slot a credit. When more QPs receive at once than the
+pool serves (P / W of them with full windows), QPs are served from the starved list in the
+order they ran short, so a QP that binds many WQEs runs at about one burst per read latency,
+and a flood of Sends over many QPs opens more receive WQE waits in the cache. A doorbell that
+comes while the pool is short prefetches nothing, so the first Send after it parks for one
+host read latency. An RNR NAK is still sent only for an empty RQ or SRQ. A QP that moves to
+ERR gives its entries back at its error fence or at its flush, and the flush completes every
+posted WQE with a flush error as before.
+
+Pool tests
+----------
+
+Each row of the design review's pool section has a directed case in the unit bench
+(``dv/unit/resp``), and ``dv/checkers/bsr_resp_pool_checker.sv`` holds the assertions. Every
+pool case ends by writing back every slot it used and checks that all ``POOL_SIZE`` credits and
+entries are free again. The cases with a pool of 32 entries use ``dv/unit/resp/files_small.f``,
+which sets ``BSR_TB_POOL_SIZE``.
+
+=========================== ====== ==========================================================
+test                        pool   case
+=========================== ====== ==========================================================
+``resp_pool_p1``            full   writeback with reads in flight, arrivals before the fill
+``resp_pool_p2``            full   same QP filled again, old and new reads of one WQE land
+``resp_pool_p3``            full   one-packet Sends of one QP in consecutive cycles
+``resp_pool_p4``            full   a Send right behind the arrival of its WQE
+``resp_pool_p5``            32     idle and errored QPs hold the pool, capped doorbell
+                                   prefetch, starved Send, fence and flush give entries back
+``resp_pool_p6``            32     starved QPs beside a QP that binds without pause
+``resp_pool_p7``            full   binds give entries back while the fresh counter runs
+``resp_pool_p8``            full   writebacks of full windows beside a stream of Sends
+``resp_pool_random``        32     random Sends, Writes and doorbells over 16 QPs
+``resp_pool_random_s15``    32     the same with seed 15, where a second wait opens while
+                                   the cache holds off the first open
+``resp_pool_random_rinit``  32     the same with the pool, pipeline, park and fetch
+                                   modules started from random register values
+=========================== ====== ==========================================================
+
+======================= =====================================================================
+assertion               rule
+======================= =====================================================================
+``a_alloc_free``        an entry is handed out only while it is free
+``a_push_held``         only an entry that is handed out is given back
+``a_free_count``        the free list and the fresh counter hold ``POOL_SIZE`` minus the
+                        entries handed out
+``a_alloc_ready``       an accepted arrival always finds an entry
+``a_credit_take``       a burst never takes more credits than are free
+``a_starved_first``     while the starved list waits, only refill events take credits
+``a_arrive_into_valid`` an arrival that matches its slot, epoch and run finds its position
+                        empty
+``a_bind_copy``         a bind takes copy B exactly when the bind ahead moved CONS
+======================= =====================================================================
+
+Pool RAMs after synthesis
+-------------------------
+
+The figures below come from ``make synth-units UNITS=bsr_resp_rx BUILD=200g`` and
+``BUILD=400g`` with ``SYNTH_MEMORY_MAX_BITS=65536``, run on the window design and on the pool.
+They count 128 x 64 register-file macros. The other macros of the unit (45 of 32 x 46 and 4 of
+64 x 64) did not change.
+
+=========================== ============ ========== ============ ==========
+RAM instance                200G window  200G pool  400G window  400G pool
+=========================== ============ ========== ============ ==========
+``u_pipe.u_rq_window_ram``  200          none       392          none
+``u_pipe.u_pool_ram_a``     none         16         none         32
+``u_pipe.u_pool_ram_b``     none         16         none         32
+``u_pool.u_free``           none         4          none         8
+``u_pool.u_starved``        none         8          none         8
+``u_pipe.u_ctx_ram``        72           80         72           96
+all 128 x 64 macros         414          266        612          324
+worst slack (ps)            47           3          50           45
+=========================== ============ ========== ============ ==========
+
+The worst pool path at 200G runs from ``u_pipe.s2_slot_reg`` to ``stat_oos`` through the PSN
+checks, and at 400G from the post queue read pointer of ``u_place`` to ``m_wr_req_release``.
+Neither path passes through pool logic. The next 200G path, from ``u_pipe.s2_ctx_reg`` to the
+context RAM write, has 14 ps and does pass through the burst grant and the map write. The
+slack moves by tens of picoseconds between runs of almost the same RTL, and a run before the
+last change to the park module gave 38 ps at 200G and 27 ps at 400G.
+
+Design notes
+------------
+
+The pool follows the reviewed proposal with the fixes of rows P1 to P8 of the design review,
+with these departures.
+
+* The two pool copies are kept rather than reading the pool at S2 behind an extra stage,
+  because a new stage would move every bypass of the pipeline. The second copy costs 99 kbit
+  at 200G and 198 kbit at 400G. The choice of copy B is registered at the S1 to S2 transfer
+  from the bind of the event ahead, so no index compare sits in the execute stage.
+* The epoch is kept in flops by slot and steps at the fill as well as the writeback, so that
+  its parity tells whether the slot holds a QP. The starved list is cleared of a slot only by
+  its refill event, which checks that parity instead of a QPN.
+* The SRQ windows stay in their own RAM. An SRQ window is shared by all its QPs, has four
+  entries and is bound across slots through the SRQ bypass. Moving it into the pool would need
+  a second map and a second forward keyed by SRQ number for 104 macros of saving.
+* Reclaiming the arrived entries of an idle slot while the starved list waits is not built. An
+  idle slot gives its entries back when it is written back, flushed or fenced.
+* Arrival events carry one WQE each and the fetch unit keeps 16 read tags. Row P9 asks for
+  arrivals of a whole beat and more tags, which are not built (see the known issues).
 
 Receive WQE fetch
 -----------------
@@ -162,10 +330,10 @@ tags and owns eight beat rows of the fetch buffer. The buffer keeps the WQE lane
 (two lanes in the 200G build, four in the 400G build), so it has room for every read in flight
 and never backpressures the read data. Reads may complete in any order, and beats of
 different reads may interleave. When the last beat of a read arrives, its WQEs leave one per
-cycle as arrival events, each carrying its index, read-error flag and QPN.
+cycle as arrival events, each carrying its index, read-error flag, QPN and fill epoch.
 
-Each arrival takes one pipeline slot, behind replays and ahead of new items, so a stream of
-Sends costs at most one extra event per bound WQE.
+Each arrival takes one pipeline slot, behind replays and ahead of refill events and new items,
+so a stream of Sends costs at most one extra event per bound WQE.
 
 RAM accesses per item
 ---------------------
@@ -173,9 +341,10 @@ RAM accesses per item
 ============== ========================== ==========================================
 RAM            read                       write
 ============== ========================== ==========================================
-context        every event at S0          item or arrival that changes it, fill
+context        every event at S0          item or arrival that changes it, fill,
+                                          writeback
 SRQ            every event at S1          SRQ bind, arrival, doorbell, table write
-RQ window      every event at S1          accepted RQ arrival
+pool copies    every event at S1          accepted RQ arrival
 SRQ window     every event at S1          accepted SRQ arrival
 fetch buffer   one row per arrival        one row per read beat
 ============== ========================== ==========================================
@@ -187,7 +356,9 @@ The park module holds eight waits of sixteen items each. A wait is keyed by the 
 QP and by what it waits for (the QP's window or an SRQ). While a wait is open, every later
 item of that slot is parked behind it in lookup order, including items that passed lookup
 before the cache opened its own entry. An arrival that fills the head of a window wakes every wait on its key, and the
-parked items replay through the replay lane ahead of every other event.
+parked items replay through the replay lane ahead of every other event. An open request
+(``m_xwait_open_*``) stays on its wait until the cache takes it, even when another wait opens
+meanwhile.
 
 A replayed item that again finds no WQE on chip puts its wait back to waiting and restarts
 replay from itself. Copies of later items that were already in the pipeline carry an old
@@ -273,8 +444,8 @@ QP error flush
 When a QP enters ERR, the context cache sends a ``BSR_LK_RQ_FLUSH`` item with the QPN and a zero
 body, in order with the QP's other items. It is parked behind an open receive WQE wait like any
 other item, so the Sends ahead of it bind their WQEs first. While FLUSHED is clear, the item
-becomes a range job and sets FLUSHED, sets CONS to PROD, ends the message in progress and clears
-the window state, so that late WQE arrivals are dropped. While FLUSHED is set, it does nothing.
+becomes a range job and sets FLUSHED, sets CONS to PROD, ends the message in progress and
+releases the window to the pool, so that late WQE arrivals are dropped. While FLUSHED is set, it does nothing.
 
 An RQ doorbell of a QP in ERR moves PROD. Once FLUSHED is set, it also becomes a range job from
 the old PROD to the new one and moves CONS along, so each WQE is flushed once and in posting
@@ -311,6 +482,5 @@ Not built yet
 Read and Atomic requests are validated, advance EPSN (a Read by its response count) and, for
 a Read, the MSN, and are queued to ``bsr_resp_rd``, which does not execute them yet. Send
 with Invalidate is treated as a plain Send. The SRQ limit event is not raised. Rewriting an
-SRQ table entry while a fetch for it is pending is not supported. The windows are kept per slot
-and per SRQ, which costs 2.4 Mbit of RAM in the 200G build and 4.0 Mbit in the 400G build. A
-shared pool of windows allocated to the QPs that are receiving would need far less.
+SRQ table entry while a fetch for it is pending is not supported. The SRQ windows are kept per
+SRQ.

@@ -106,6 +106,16 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_resp_rx_pipe.v" -match "*'s_tw_srq_d
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_resp_rx_pipe.v" -match "*'db_target'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_resp_rx_pipe.v" -match "*'tw_index'*"
 
+// The writeback clears RCOUNT without reading it.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_resp_rx_exec.v" -match "*'wb_ctx'*"
+
+// Credits keep the free list, starved list and release queue from filling.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/bsr_resp_rx_pool.v" -match "*'s_ready'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/bsr_resp_rx_pool.v" -match "*'count'*"
+
+// Credits keep the free list from running dry, so only the bound checker reads its valid.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_resp_rx_pool.v" -match "*'free_valid'*"
+
 // Each stage unpacks the whole job word and reads only the fields it needs.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_resp_rx_place.v" -match "*'q_payoff'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_resp_rx_place.v" -match "*'t_va_base'*"

@@ -545,10 +545,10 @@ endtask
 
 
 always @(posedge clk) begin
-  if (u_rx.ev_valid && u_rx.ev_kind == 2'd0 &&
+  if (u_rx.ev_valid && u_rx.ev_kind == 3'd0 &&
       (u_rx.park_open || u_rx.park_push || u_rx.park_rewait))
     parks <= parks + 1;
-  if (u_rx.ev_valid && u_rx.ev_kind == 2'd1 && !u_rx.ev_is_srq)
+  if (u_rx.ev_valid && u_rx.ev_kind == 3'd1 && !u_rx.ev_is_srq)
     arrivals[u_rx.ev_slot] = arrivals.exists(u_rx.ev_slot) ? arrivals[u_rx.ev_slot] + 1 : 1;
   if (u_rx.u_park.act_valid && u_rx.u_park.act_rewait) begin
     rewaits <= rewaits + 1;
@@ -830,6 +830,309 @@ task automatic test_write_checks();
   end
 endtask
 
+// receive WQE pool probes
+int pool_copy_b = 0;
+int pool_forwards = 0;
+int pool_stale = 0;
+int pool_epoch_drops = 0;
+int pool_starved = 0;
+int pool_refills = 0;
+int pool_fresh_frees = 0;
+int pool_drain_beside = 0;
+int qp_reads[int];
+
+always @(posedge clk) begin
+  if (!rst) begin
+    if (u_rx.u_exec.ev_valid && u_rx.u_exec.bind_free) begin
+      if (u_rx.u_exec.fwd_hit) pool_forwards <= pool_forwards + 1;
+      else if (u_rx.u_exec.pool_use_b) pool_copy_b <= pool_copy_b + 1;
+    end
+    if (u_rx.u_exec.ev_valid && u_rx.u_exec.stale_return) pool_stale <= pool_stale + 1;
+    if (u_rx.u_exec.ev_valid && u_rx.ev_kind == 3'd1 && !u_rx.ev_is_srq &&
+        u_rx.u_exec.arrive_in_run && u_rx.u_exec.arrive_qpn == u_rx.u_exec.ctx_qpn &&
+        u_rx.u_exec.arrive_epoch != u_rx.u_exec.ev_epoch)
+      pool_epoch_drops <= pool_epoch_drops + 1;
+    if (u_rx.u_pool.starved_enq) pool_starved <= pool_starved + 1;
+    if (u_rx.u_pool.starved_pop) pool_refills <= pool_refills + 1;
+    if (u_rx.u_pool.bind_free && u_rx.u_pool.fresh_left) pool_fresh_frees <= pool_fresh_frees + 1;
+    if (u_rx.u_pool.drain_go && u_rx.u_pipe.admit) pool_drain_beside <= pool_drain_beside + 1;
+    if (rd_req_valid && rd_req_ready) begin
+      int q;
+      q = int'((rd_req_addr - RQ_BASE) >> 12);
+      qp_reads[q] = qp_reads.exists(q) ? qp_reads[q] + 1 : 1;
+    end
+  end
+end
+
+function automatic int reads_of(int qpn);
+  return qp_reads.exists(qpn) ? qp_reads[qpn] : 0;
+endfunction
+
+// wait until the script has gone out and the unit is quiet for a while
+task automatic settle(int cycles);
+  while (script.size() != 0 || rxreq_valid) @(posedge clk);
+  repeat (cycles) @(posedge clk);
+endtask
+
+// write back every slot used, then every pool entry and credit must be free
+task automatic check_pool_empty(int slots[$]);
+  logic [383:0] rx_slice;
+  logic [191:0] rsp_slice;
+  int held;
+  foreach (slots[i]) evict_slot(slots[i], -1, rx_slice, rsp_slice);
+  repeat (100) @(posedge clk);
+  held = int'(u_rx.u_pool.fresh_reg) - int'(u_rx.u_pool.u_free.count);
+  $display("  after %0d writebacks: %0d entries held, %0d of %0d credits free", slots.size(),
+           held, u_rx.u_pool.credit_reg, u_rx.POOL_SIZE);
+  if (held != 0 || int'(u_rx.u_pool.credit_reg) != u_rx.POOL_SIZE)
+    fail($sformatf("pool not empty: %0d entries held, %0d credits", held,
+                   u_rx.u_pool.credit_reg));
+endtask
+
+// P1: a slot written back with its reads in flight, the reads land before the next fill
+task automatic test_pool_p1();
+  int qpn = 60;
+  int psn = 3000;
+  logic [383:0] rx_slice;
+  logic [191:0] rsp_slice;
+  rd_latency = 300;
+  $display("writeback with window reads in flight, arrivals before the next fill");
+  fill_qp(qpn, psn, ACC_ALL, 1);
+  add_rq_db(qpn, 12, 512);
+  while (script.size() != 0 || rxreq_valid) @(posedge clk);
+  while (rd_req_valid || reads.size() == 0) @(posedge clk);
+  evict_slot(qpn, -1, rx_slice, rsp_slice);
+  check_slice(qpn, rx_slice);
+  while (reads.size() != 0) @(posedge clk);
+  repeat (50) @(posedge clk);
+  $display("  %0d stale arrivals before the fill", pool_stale);
+  if (pool_stale == 0) fail("no arrival came between the writeback and the fill");
+  refill_slot(qpn, rx_slice, rsp_slice);
+  for (int i = 0; i < 10; i++) send_message(qpn, psn, 64 + 8 * i, i % 3 == 0, i);
+  drain();
+  final_checks();
+  check_pool_empty('{qpn});
+endtask
+
+// P2: the same QP written back and filled again, old and new reads of one WQE both land
+task automatic test_pool_p2();
+  int qpn = 61;
+  int psn = 4000;
+  logic [383:0] rx_slice;
+  logic [191:0] rsp_slice;
+  rd_latency = 300;
+  $display("same QP back in its slot while the reads of its first window are in flight");
+  fill_qp(qpn, psn, ACC_ALL, 1);
+  add_rq_db(qpn, 12, 512);
+  while (script.size() != 0 || rxreq_valid) @(posedge clk);
+  while (rd_req_valid || reads.size() == 0) @(posedge clk);
+  evict_slot(qpn, -1, rx_slice, rsp_slice);
+  refill_slot(qpn, rx_slice, rsp_slice);
+  for (int i = 0; i < 10; i++) send_message(qpn, psn, 64 + 8 * i, i % 3 == 0, i);
+  drain();
+  final_checks();
+  $display("  %0d arrivals dropped by their epoch", pool_epoch_drops);
+  if (pool_epoch_drops == 0) fail("no old arrival met the new run of its slot");
+  check_pool_empty('{qpn});
+endtask
+
+// P3: Sends of one QP in consecutive cycles bind consecutive WQEs
+task automatic test_pool_p3();
+  int qpn = 62;
+  int psn = 5000;
+  $display("back-to-back one-packet Sends of one QP");
+  back_to_back = 1;
+  ready_percent = 100;
+  fill_qp(qpn, psn, ACC_ALL, 1);
+  add_rq_db(qpn, 48, 256);
+  add_delay(300);
+  for (int i = 0; i < 40; i++) send_message(qpn, psn, 16 + i, i % 5 == 0, i);
+  drain();
+  final_checks();
+  $display("  %0d binds took the second pool copy, %0d the forwarded write", pool_copy_b,
+           pool_forwards);
+  if (pool_copy_b == 0) fail("no bind followed a bind of its slot");
+  check_pool_empty('{qpn});
+endtask
+
+// P4: an arrival at the execute stage and a bind of the same WQE right behind it
+task automatic test_pool_p4();
+  int qpn = 63;
+  int psn = 6000;
+  $display("Sends that meet the arrival of their WQE in the pipeline");
+  back_to_back = 1;
+  ready_percent = 100;
+  fill_qp(qpn, psn, ACC_ALL, 1);
+  for (int d = 4; d < 60; d++) begin
+    add_rq_db(qpn, 1, 256);
+    add_delay(d);
+    send_message(qpn, psn, 32, 0, d);
+    add_delay(80);
+  end
+  drain();
+  final_checks();
+  $display("  %0d binds took the forwarded write, %0d Sends parked", pool_forwards, parks);
+  if (pool_forwards == 0) fail("no bind met the arrival of its WQE");
+  check_pool_empty('{qpn});
+endtask
+
+// P5: idle and errored QPs hold the whole pool while another QP needs a WQE
+task automatic test_pool_p5();
+  int psn[int];
+  int idle[$] = '{3, 4};
+  int all[$];
+  $display("pool held by idle and errored QPs, pool of %0d", u_rx.POOL_SIZE);
+  rd_latency = 100;
+  for (int q = 1; q <= 6; q++) begin
+    psn[q] = 100 * q;
+    fill_qp(q, psn[q], ACC_ALL, 1);
+    all.push_back(q);
+  end
+
+  // fill the pool with prefetched windows
+  for (int q = 1; q <= 4; q++) add_rq_db(q, 16, 512);
+  settle(400);
+  $display("  %0d credits left after four doorbells", u_rx.u_pool.credit_reg);
+  if (u_rx.u_pool.credit_reg != 0) fail("four full windows did not take the whole pool");
+
+  // a doorbell while the pool is short prefetches nothing
+  add_rq_db(6, 8, 512);
+  settle(300);
+  if (reads_of(6) != 0) fail("doorbell prefetched while the pool was short");
+
+  // a Send that finds no entry parks on the starved list
+  add_rq_db(5, 4, 512);
+  for (int i = 0; i < 4; i++) send_message(5, psn[5], 40 + i, 0, i);
+  repeat (600) @(posedge clk);
+  $display("  %0d starved pushes, %0d completions on QP 5", pool_starved,
+           got_cqes.exists(5) ? got_cqes[5].size() : 0);
+  if (pool_starved == 0) fail("no Send was put on the starved list");
+
+  // a fault on QP 1 and a flush of QP 2 give their windows back
+  add_packet(1, OP_SEND_FIRST, psn[1], 256, 0);
+  add_packet(1, OP_WRITE_MIDDLE, psn[1] + 1, 256, 0);
+  add_rq_flush(1);
+  add_rq_flush(2);
+  for (int i = 0; i < 4; i++) send_message(6, psn[6], 80 + i, 1, i);
+  foreach (idle[k]) send_message(idle[k], psn[idle[k]], 64, 0, 0);
+  drain();
+  final_checks();
+  $display("  %0d refill events", pool_refills);
+  if (pool_refills == 0) fail("no refill event ran");
+  check_pool_empty(all);
+endtask
+
+// P6: starved QPs get the credits that a busy QP gives back
+task automatic test_pool_p6();
+  int psn[int];
+  int all[$];
+  $display("starved QPs beside a QP that binds without pause, pool of %0d", u_rx.POOL_SIZE);
+  rd_latency = 60;
+  for (int q = 8; q <= 15; q++) begin
+    psn[q] = 77 * q;
+    fill_qp(q, psn[q], ACC_ALL, 1);
+    all.push_back(q);
+  end
+  for (int q = 8; q <= 11; q++) add_rq_db(q, 40, 256);
+  settle(300);
+  for (int q = 12; q <= 15; q++) begin
+    add_rq_db(q, 6, 256);
+    for (int i = 0; i < 6; i++) send_message(q, psn[q], 24 + i, i == 2, i);
+  end
+  for (int i = 0; i < 32; i++) send_message(8, psn[8], 32, 0, i);
+  drain();
+  final_checks();
+  $display("  %0d starved pushes, %0d refill events", pool_starved, pool_refills);
+  if (pool_refills < 4) fail("fewer refill events than starved QPs");
+  check_pool_empty(all);
+endtask
+
+// P7: binds give entries back while fresh numbers still come from the counter
+task automatic test_pool_p7();
+  int qpn = 20;
+  int psn = 700;
+  $display("binds straight after reset, pool of %0d", u_rx.POOL_SIZE);
+  back_to_back = 1;
+  ready_percent = 100;
+  fill_qp(qpn, psn, ACC_ALL, 1);
+
+  // post in rounds that fit the ring
+  for (int r = 0; r < 4; r++) begin
+    add_rq_db(qpn, 40, 64);
+    for (int i = 0; i < 40; i++) send_message(qpn, psn, 8, 0, i);
+    settle(100);
+  end
+  drain();
+  final_checks();
+  $display("  %0d entries given back before the counter ran out", pool_fresh_frees);
+  if (pool_fresh_frees == 0) fail("no entry came back while the counter was running");
+  check_pool_empty('{qpn});
+endtask
+
+// P8: writebacks of full windows while another QP keeps binding
+task automatic test_pool_p8();
+  int psn = 900;
+  int busy = 35;
+  logic [383:0] rx_slice;
+  logic [191:0] rsp_slice;
+  int longest = 0;
+  $display("writebacks of full windows beside a stream of Sends");
+  rd_latency = 40;
+  for (int q = 30; q <= 34; q++) fill_qp(q, 10 * q, ACC_ALL, 1);
+  fill_qp(busy, psn, ACC_ALL, 1);
+  for (int q = 30; q <= 34; q++) add_rq_db(q, 20, 256);
+  add_rq_db(busy, 60, 256);
+  settle(300);
+  for (int i = 0; i < 60; i++) send_message(busy, psn, 16, 0, i);
+  begin
+    int start_items = items_sent;
+    while (items_sent < start_items + 10) @(posedge clk);
+  end
+  for (int q = 30; q <= 34; q++) begin
+    longint start = cycle;
+    evict_slot(q, -1, rx_slice, rsp_slice);
+    check_slice(q, rx_slice);
+    if (cycle - start > longest) longest = cycle - start;
+  end
+  drain();
+  final_checks();
+  $display("  longest writeback %0d cycles, %0d entries freed beside an admitted event", longest,
+           pool_drain_beside);
+  if (pool_drain_beside == 0) fail("no entry was freed beside an admitted event");
+  check_pool_empty('{busy});
+endtask
+
+// many QPs receive into a small pool
+task automatic test_pool_random();
+  int num_qps = 16;
+  int steps = 600;
+  int psn[int];
+  int all[$];
+  $display("random Sends over %0d QPs, pool of %0d", num_qps, u_rx.POOL_SIZE);
+  rd_latency = 80;
+  ready_percent = 90;
+  for (int q = 40; q < 40 + num_qps; q++) begin
+    psn[q] = $urandom & PSN_MASK;
+    fill_qp(q, psn[q], ACC_ALL, 1 + ($urandom % 2));
+    add_rq_db(q, 4 + ($urandom % 12), 2048);
+    all.push_back(q);
+  end
+  for (int s = 0; s < steps; s++) begin
+    int q = 40 + ($urandom % num_qps);
+    int kind = $urandom % 10;
+    if (kind == 0) add_rq_db(q, 1 + ($urandom % 8), 2048);
+    else if (kind == 1) write_message(q, psn[q], WRITE_VA + 'h1_0000 * (q - 40), $urandom % 600);
+    else if (qps[q].cons + 1 >= qps[q].prod && kind < 8) add_rq_db(q, 1 + ($urandom % 4), 2048);
+    else send_message(q, psn[q], $urandom % 1500, kind == 2, $urandom);
+  end
+  drain(5000);
+  final_checks();
+  $display("  %0d starved pushes, %0d refill events, %0d stale arrivals", pool_starved,
+           pool_refills, pool_stale);
+  if (pool_starved == 0) fail("the pool never ran short");
+  check_pool_empty(all);
+endtask
+
 task automatic run_test();
   case (test_name)
     "basic": test_basic();
@@ -852,6 +1155,15 @@ task automatic run_test();
     "rqflush": test_rqflush();
     "rqflush_srq": test_rqflush_srq();
     "write_checks": test_write_checks();
+    "pool_p1": test_pool_p1();
+    "pool_p2": test_pool_p2();
+    "pool_p3": test_pool_p3();
+    "pool_p4": test_pool_p4();
+    "pool_p5": test_pool_p5();
+    "pool_p6": test_pool_p6();
+    "pool_p7": test_pool_p7();
+    "pool_p8": test_pool_p8();
+    "pool_random": test_pool_random();
     default: fail($sformatf("unknown test %s", test_name));
   endcase
 endtask

@@ -23,6 +23,7 @@ module tb_bsr_resp;
   int rd_latency = 20;
   int wr_latency = 40;
   int ready_percent = 80;
+  bit back_to_back = 0;
   int open_ready_percent = 70;
   int errors = 0;
   longint cycle = 0;
@@ -148,7 +149,13 @@ module tb_bsr_resp;
   logic stat_rnr;
   logic stat_nak_err;
 
+`ifdef BSR_TB_POOL_SIZE
+  bsr_resp_rx #(
+      .POOL_SIZE(`BSR_TB_POOL_SIZE)
+  ) u_rx (
+`else
   bsr_resp_rx u_rx (
+`endif
       .clk(clk),
       .rst(rst),
       .s_rxreq_valid(rxreq_valid),
@@ -588,10 +595,12 @@ module tb_bsr_resp;
   task automatic drive_items();
     int index;
     action_t a;
+    bit held_over = 0;
     rxreq_valid <= 0;
     db_srq_valid <= 0;
     forever begin
-      @(posedge clk);
+      if (!held_over) @(posedge clk);
+      held_over = 0;
       if (script.size() == 0) continue;
       index = next_action();
       if (index < 0) continue;
@@ -636,6 +645,7 @@ module tb_bsr_resp;
       do @(posedge clk); while (!rxreq_ready);
       items_sent++;
       rxreq_valid <= 0;
+      held_over = back_to_back;
     end
   endtask
 
@@ -644,6 +654,7 @@ module tb_bsr_resp;
     xopen_ready = 0;
     forever begin
       @(posedge clk);
+      if (rst) continue;
       if (xopen_valid && xopen_ready) begin
         if (qp_held.exists(xopen_qpn)) fail($sformatf("second wait opened for QP %0d", xopen_qpn));
         qp_held[xopen_qpn] = 1;
