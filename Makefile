@@ -18,7 +18,8 @@ T ?=
 JOBS ?= $(shell nproc)
 MODEL_TIME_LIMIT ?= 300
 
-.PHONY: all ci lint test elab verilate coverage model synth synth-units pnr setup clean mutants formal
+.PHONY: all ci lint test elab verilate coverage model synth synth-units reset-report pnr setup clean mutants \
+  formal
 
 all: ci
 
@@ -88,6 +89,12 @@ BUILD ?= 200g
 UNITS ?= bsr_top
 synth-units:
 	@$(SYNTHESIZE_UNITS) rtl/bsr_$(BUILD).f $(BUILD_DIR)/synth_units/$(BUILD) $(UNITS)
+
+# Register bits that the reset drives, per unit instance, from an elaboration
+# of each build by Yosys
+reset-report:
+	@python3 syn/reset_report.py $(foreach build,$(BUILDS),--build $(build)=rtl/bsr_$(build).f) \
+	  --top $(TOP) --models $(MODELS) --build-dir $(BUILD_DIR)/reset_report
 
 # Layout is outside CI. It needs bsr_top and a netlist from make synth.
 pnr:

@@ -130,8 +130,8 @@ log2 of ``KEEP_W``), unused lanes of a write have their strobes low, and no
 burst crosses a 4 KB boundary. Every outstanding read has its own ARID, so the
 interconnect may return read data out of order and interleaved across IDs.
 Writes may share IDs. The engine accepts every R and B beat it has asked for
-(``rready`` and ``bready`` stay high outside reset). SLVERR and DECERR are both
-treated as errors of the access that got them.
+(``rready`` and ``bready`` stay high from the second cycle after reset).
+SLVERR and DECERR are both treated as errors of the access that got them.
 
 Register port
 ~~~~~~~~~~~~~
@@ -166,9 +166,13 @@ gap in ``tvalid``.
 Reset
 -----
 
-``rst`` resets the whole block, because it has one clock domain. While ``rst``
-is asserted, every ``valid`` and ``ready`` output is low, so no port accepts or
-offers a transfer. Reset clears every table's valid state, every counter and
+``rst`` resets the whole block, because it has one clock domain. The block
+registers ``rst`` once for each unit, so the units leave reset one cycle after
+``rst`` falls. While ``rst`` is asserted, and in the first cycle after it
+falls, every ``valid`` and ``ready`` output is low, so no port accepts or
+offers a transfer. The one exception is ``s_axis_rx_tready``, which is high
+from the first cycle after ``rst`` falls because the MAC cannot be held off.
+Reset clears every table's valid state, every counter and
 register to the reset values given below, drops every cached context without
 writing it back, and abandons outstanding AXI transactions. The host
 interconnect must be reset with the engine, because responses to abandoned
@@ -177,7 +181,9 @@ transactions would otherwise arrive with IDs that the engine reuses.
 After reset, firmware writes the configuration registers, rewrites in host
 memory the contexts of the QPs it wants (the engine's view of them was lost),
 loads the tables and only then rings doorbells. The first cycle after ``rst``
-falls already accepts register accesses and frames.
+falls already accepts frames. Register accesses are accepted from the second
+cycle, so an access that you present in the first cycle waits one cycle for
+its ready.
 
 Register map
 ------------

@@ -339,3 +339,16 @@ Weaknesses
        rewind to a later PSN than the NAK named. The resend then starts
        later, which is safe, but the reference model of the unit tests does
        not expect it, so ``req_comp_same_qp`` leaves a cycle between the two.
+   * - Reset registers of ``bsr_top``
+     - No checker asserts that the AXI and AXI4-Lite handshakes stay low in
+       the cycle after ``rst`` falls, while the units are still in reset. The
+       top-level protocol checkers look only at the second and later cycles
+       of ``rst``. The whole top has not been synthesized since the reset
+       registers and the statistics register were added, and the keep
+       attribute that holds the 15 reset registers apart was tried only on a
+       small module.
+   * - Cross-unit paths of the whole top
+     - The outputs registered at unit boundaries were chosen from unit runs
+       (``doc/synthesis.rst``). The depth of each path inside the receiving
+       unit was not measured, and the grant of ``bsr_tx_encap`` still runs
+       from ``s_rsp_td_data`` to ``s_rsp_td_ready`` through 8 cells.

@@ -479,6 +479,141 @@ limit, where it was 8 x 580 bits. The run warns that the read of this
 seven-entry FIFO can pass its end. Its read pointer wraps at six, so it never
 does. The whole top was not synthesized with this RTL.
 
+Reset fanout
+------------
+
+``make reset-report`` elaborates ``bsr_top`` of each build with Yosys
+(``read_slang``, the macro models as black boxes), folds every synchronous
+reset into its flop and counts register bits per unit instance. The script is
+``syn/reset_report.py``, and its files go to ``build/reset_report``. It fails
+when the elaboration fails, when the netlist cannot be read, when a clocked
+cell is of a type it does not know, or when a flop drives a net without a
+name. One build took 9 to 20 minutes on a loaded machine, most of it in the
+elaboration. The counts are taken before synthesis, which removes constant
+and unread bits, so they differ from the register counts of the netlist.
+
+.. list-table:: Columns
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Column
+     - Bits counted
+   * - Reset
+     - Flops whose synchronous reset is driven by ``rst``, directly or
+       through a reset register
+   * - Reset logic
+     - Flops and array bits without a reset of their own, whose data, enable
+       or write logic reads ``rst``
+   * - From pin
+     - Bits of the two columns above whose reset logic reaches the ``rst``
+       pin without passing through a register
+   * - No reset
+     - Flops whose logic never reads ``rst``
+   * - Array
+     - Arrays with a write port (flop FIFOs and RAMs below the macro limit),
+       which are never reset
+   * - Copies
+     - Reset registers, which load ``rst`` and nothing else
+
+The figures below were measured with ``make reset-report`` on the RTL of
+commit ``8d373df``. The arbiters of the memory check ports,
+``u_cmd_merge`` and the error counter of ``bsr_top`` hold the other 14 reset
+bits of the total. In that RTL ``rst`` goes straight to every unit, so every
+bit that reads it is also counted from the pin.
+
+.. table:: Register bits of ``bsr_top`` 200G, RTL of commit ``8d373df``
+
+   ================  =======  ===========  =========  =========  =======
+   Instance            Reset  Reset logic   From pin   No reset    Array
+   ================  =======  ===========  =========  =========  =======
+   ``u_cc``              127        4,473      4,600      2,196    4,597
+   ``u_cq``              506       19,555     20,061        696   25,848
+   ``u_csr``             531        4,280      4,811        400   14,080
+   ``u_dma``             685        7,251      7,936      4,684    9,112
+   ``u_mpt``           5,326        1,954      7,280      4,149   22,100
+   ``u_qpc``           1,706       53,637     55,343        319   51,081
+   ``u_req_comp``        348        9,207      9,555      2,126    8,036
+   ``u_req_tx``        1,373       19,823     21,196      3,540   23,500
+   ``u_resp_rd``         743       20,298     21,041        543   24,732
+   ``u_resp_rx``       2,240       12,918     15,158      2,374    7,228
+   ``u_rx_parse``        743        1,420      2,163     10,016    2,212
+   ``u_sched``           320        1,376      1,696        194    4,624
+   ``u_timer``         1,878          846      2,724      9,500   30,720
+   ``u_tx_encap``        367        1,396      1,763     19,455       40
+   Total              16,907      158,434    175,341     60,192  227,910
+   ================  =======  ===========  =========  =========  =======
+
+The 400G totals are in the next table. Most bits that read ``rst`` are not
+reset at all. They are array bits and data flops whose
+write enable includes a ready or ``live`` term built from ``rst``. Those terms
+put the reset into the data paths and load the reset net as much as the
+resets themselves.
+
+After ``rst`` was registered once for each unit in ``bsr_top`` (see the reset
+section of ``doc/interface.rst``), the same target gives these totals:
+
+.. table:: Register bits of ``bsr_top`` before and after the reset registers
+
+   =====  ===========  =======  ===========  =========  =========  =======  ======
+   Build  RTL            Reset  Reset logic   From pin   No reset    Array  Copies
+   =====  ===========  =======  ===========  =========  =========  =======  ======
+   200G   ``8d373df``   16,907      158,434    175,341     60,192  227,910       1
+   200G   After         16,637      158,613         10     60,572  227,910      16
+   400G   ``8d373df``   16,906      165,150    182,056     83,013  231,536       1
+   400G   After         16,637      165,328         10     83,393  231,536      16
+   =====  ===========  =======  ===========  =========  =========  =======  ======
+
+The ``rst`` pin now loads the 15 reset registers, the 10 bits of the input
+stage of ``bsr_rx_parse``, which must take a beat in the first cycle after
+reset, and the gates that hold the port handshakes low in the first cycle of
+reset. Each reset register drives one unit. The copy counted before the change
+is ``live_reg`` of ``bsr_tx_encap``, which loads ``rst`` alone. In
+``bsr_sched`` and ``bsr_tx_encap`` the fields that a valid bit guards lost
+their reset (194 and 191 reset bits at 200G, down from 320 and 367). The other units
+are being changed in parallel, so the figures will change again when their
+work is merged, and ``make reset-report`` should then be run again.
+
+Unit boundaries
+---------------
+
+These outputs ran logic of one unit straight into the logic of another, and
+now leave from registers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Output
+     - Change
+   * - Statistics pulses of every unit (``stat_*``)
+     - ``bsr_top`` registers all 32 pulses once (``stat_inc_reg``) before
+       the counters of ``bsr_csr``. A counter then moves one cycle later.
+       Before, the verdict logic of ``bsr_rx_parse`` (17 cells from
+       ``cfg_fwrx_cons`` to ``stat_rx_no_room``), the eviction logic of
+       ``bsr_qpc`` and the NAK logic of ``bsr_resp_rd`` (15 and 18 cells in
+       the unit results above) ran on into the counter adders, as did the error sum of ``bsr_top`` and every stat
+       taken from a handshake between two units.
+   * - ``bsr_rx_parse``: ``m_fw_wr_req_addr``
+     - The slot and data addresses of the firmware receive ring are formed
+       one cycle ahead in ``bsr_rx_parse_fw``. Before, the path from
+       ``cfg_fwrx_log`` to this output was 15 cells.
+   * - ``bsr_tx_encap``: ``m_fw_rd_req_addr`` and ``m_fw_rd_req_len``
+     - The entry address, the second page address and the second length of
+       the firmware transmit ring are formed one cycle ahead in
+       ``bsr_tx_encap_fw``. Before, the paths from ``cfg_fwtx_log`` (14
+       cells) and ``u_fw.addr_reg`` (19 cells) ended at this output.
+
+The figures before the change are from ``make synth-units BUILD=200g
+UNITS="bsr_cmd_merge bsr_sched bsr_rx_parse bsr_tx_encap"`` with the raised
+memory limit, where each path ends at the unit's output. Of the ten worst
+paths of that run, the one left through an output is ``s_rsp_td_data`` to
+``s_rsp_td_ready`` of ``bsr_tx_encap`` (8 cells), where the grant of a
+responder descriptor depends on whether its opcode is an ACK.
+``bsr_cmd_merge`` passes commands through two cells (``s_err_valid`` to
+``m_cmd_qpn``). The ready outputs of ``bsr_sched`` were not examined path by
+path. The whole top was not synthesized with this RTL, so the depth of these
+paths inside the receiving units was not measured.
+
 Not run
 -------
 

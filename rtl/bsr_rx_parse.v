@@ -10,6 +10,7 @@ module bsr_rx_parse #(
 ) (
     input wire clk,
     input wire rst,
+    input wire rst_mac,
 
     input wire [DATA_W-1:0] s_axis_rx_tdata,
     input wire [DATA_W/8-1:0] s_axis_rx_tkeep,
@@ -91,7 +92,12 @@ module bsr_rx_parse #(
 
   wire live = !rst;
 
-  assign s_axis_rx_tready = live;
+  // Take beats from the first cycle after rst_mac falls, because the MAC
+  // cannot be stalled. rst may fall one cycle later than rst_mac, which is
+  // when stage 0 first holds a beat, so stage 1 still sees every beat.
+  wire mac_live = !rst_mac;
+
+  assign s_axis_rx_tready = mac_live;
 
   // Stage 0: take the beat
   reg r0_valid_reg;
@@ -105,13 +111,13 @@ module bsr_rx_parse #(
   reg [7:0] next_index_reg;
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_mac) begin
       r0_valid_reg   <= 1'b0;
       mid_frame_reg  <= 1'b0;
       next_index_reg <= 8'd0;
     end else begin
-      r0_valid_reg <= s_axis_rx_tvalid && live;
-      if (s_axis_rx_tvalid && live) begin
+      r0_valid_reg <= s_axis_rx_tvalid && mac_live;
+      if (s_axis_rx_tvalid && mac_live) begin
         mid_frame_reg <= !s_axis_rx_tlast;
         if (s_axis_rx_tlast) begin
           next_index_reg <= 8'd0;

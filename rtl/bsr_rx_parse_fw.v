@@ -34,7 +34,7 @@ module bsr_rx_parse_fw #(
   localparam BEAT_LOG2 = $clog2(DATA_W / 8);
   localparam BEAT_W = `BSR_BUF_AW - BEAT_LOG2;
   localparam SLOT_LOG2 = 11;
-  localparam DATA_OFFSET = 64;
+  localparam [SLOT_LOG2-1:0] DATA_OFFSET = 64;
   localparam PEND_DEPTH = 4;
 
   localparam [1:0] ST_IDLE = 2'd0;
@@ -56,6 +56,9 @@ module bsr_rx_parse_fw #(
   wire job_roce = job_reg[JOB_W-1];
   wire [15:0] ring_mask = ~(16'hFFFF << cfg_fwrx_log);
   wire [63:0] slot_addr = cfg_fwrx_base + {37'd0, slot_reg & ring_mask, {SLOT_LOG2{1'b0}}};
+  wire [`BSR_ADDR_W-1:0] data_addr = cfg_fwrx_base + {37'd0, slot_reg & ring_mask, DATA_OFFSET};
+  reg [`BSR_ADDR_W-1:0] slot_addr_reg;
+  reg [`BSR_ADDR_W-1:0] data_addr_reg;
   wire entry_done = state_reg == ST_ENTRY && m_wr_req_ready;
 
   assign s_job_ready = state_reg == ST_IDLE && pend_ready && pend_count < PEND_DEPTH - 1;
@@ -90,6 +93,14 @@ module bsr_rx_parse_fw #(
     end
   end
 
+  // Form the write addresses a cycle ahead, so that no add runs from here
+  // into the host write arbiter. ST_DATA always follows a cycle of ST_IDLE,
+  // in which slot_reg already holds the slot of the frame.
+  always @(posedge clk) begin
+    slot_addr_reg <= slot_addr;
+    data_addr_reg <= data_addr;
+  end
+
   // Publish a slot once its entry write is complete
   wire [`BSR_WSEQ_W-1:0] seq_gap = s_wr_done_seq - pend_seq;
   wire pend_passed = pend_valid && seq_gap != {`BSR_WSEQ_W{1'b0}} && !seq_gap[`BSR_WSEQ_W-1];
@@ -120,7 +131,7 @@ module bsr_rx_parse_fw #(
 
   assign fwrx_prod = prod_reg;
   assign m_wr_req_valid = state_reg == ST_DATA || state_reg == ST_ENTRY;
-  assign m_wr_req_addr = (state_reg == ST_DATA) ? slot_addr + DATA_OFFSET : slot_addr;
+  assign m_wr_req_addr = (state_reg == ST_DATA) ? data_addr_reg : slot_addr_reg;
   assign m_wr_req_len = (state_reg == ST_DATA) ? job_len : 13'd16;
   assign m_wr_req_src = state_reg == ST_DATA;
   assign m_wr_req_data = {{(DATA_W - 32) {1'b0}}, 15'd0, job_roce, 3'd0, job_len};

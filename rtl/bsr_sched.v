@@ -364,33 +364,28 @@ module bsr_sched #(
       init_reg <= 1'b1;
       init_addr_reg <= {WADDR_W{1'b0}};
       e1_valid_reg <= 1'b0;
-      e1_is_db_reg <= 1'b0;
-      e1_is_rel_reg <= 1'b0;
-      e1_paced_reg <= 1'b0;
-      e1_resume_reg <= {`BSR_TICK_W{1'b0}};
-      e1_qpn_reg <= {QPN_W{1'b0}};
-      e1_status_reg <= SESS_IDLE;
-      e1_index_reg <= {`BSR_IDX_W{1'b0}};
       turn_reg <= 1'b0;
       last_valid_reg <= 1'b0;
-      last_addr_reg <= {WADDR_W{1'b0}};
-      last_data_reg <= {WORD_W{1'b0}};
     end else begin
       init_reg <= init_next;
       init_addr_reg <= init_addr_next;
       e1_valid_reg <= e1_valid_next;
-      e1_is_db_reg <= e1_is_db_next;
-      e1_is_rel_reg <= e1_is_rel_next;
-      e1_paced_reg <= e1_paced_next;
-      e1_resume_reg <= e1_resume_next;
-      e1_qpn_reg <= e1_qpn_next;
-      e1_status_reg <= e1_status_next;
-      e1_index_reg <= e1_index_next;
       turn_reg <= turn_next;
       last_valid_reg <= last_valid_next;
-      last_addr_reg <= last_addr_next;
-      last_data_reg <= last_data_next;
     end
+  end
+
+  // Load the event and bypass fields, which e1_valid_reg and last_valid_reg guard
+  always @(posedge clk) begin
+    e1_is_db_reg <= e1_is_db_next;
+    e1_is_rel_reg <= e1_is_rel_next;
+    e1_paced_reg <= e1_paced_next;
+    e1_resume_reg <= e1_resume_next;
+    e1_qpn_reg <= e1_qpn_next;
+    e1_status_reg <= e1_status_next;
+    e1_index_reg <= e1_index_next;
+    last_addr_reg <= last_addr_next;
+    last_data_reg <= last_data_next;
   end
 
 endmodule

@@ -133,6 +133,59 @@ module bsr_top (
   // RP_EN, bit 0 of CC_PARAM0
   localparam CC_RP_EN = 0;
 
+  // Reset copies
+  localparam NRST = 15;
+  localparam RST_CSR = 0;
+  localparam RST_CMD = 1;
+  localparam RST_DMA = 2;
+  localparam RST_PARSE = 3;
+  localparam RST_QPC = 4;
+  localparam RST_SCHED = 5;
+  localparam RST_REQ_TX = 6;
+  localparam RST_MPT = 7;
+  localparam RST_ENCAP = 8;
+  localparam RST_RESP_RX = 9;
+  localparam RST_RESP_RD = 10;
+  localparam RST_REQ_COMP = 11;
+  localparam RST_CQ = 12;
+  localparam RST_CC = 13;
+  localparam RST_TIMER = 14;
+
+  // Register the reset once for every unit, so that rst, which arrives late
+  // in the cycle, drives a handful of flops. Keep the copies apart, because
+  // synthesis would otherwise join equal registers into one.
+  (* keep *) reg [NRST-1:0] rst_unit_reg;
+
+  always @(posedge clk) begin
+    rst_unit_reg <= {NRST{rst}};
+  end
+
+  // Port handshakes seen by the units
+  wire csr_awready;
+  wire csr_wready;
+  wire csr_bvalid;
+  wire csr_arready;
+  wire csr_rvalid;
+  wire dma_awvalid;
+  wire dma_wvalid;
+  wire dma_bready;
+  wire dma_arvalid;
+  wire dma_rready;
+  wire encap_tvalid;
+
+  // Quiet every port from the first cycle of rst, before the copies follow it
+  assign s_axil_awready = csr_awready && !rst;
+  assign s_axil_wready = csr_wready && !rst;
+  assign s_axil_bvalid = csr_bvalid && !rst;
+  assign s_axil_arready = csr_arready && !rst;
+  assign s_axil_rvalid = csr_rvalid && !rst;
+  assign m_axi_awvalid = dma_awvalid && !rst;
+  assign m_axi_wvalid = dma_wvalid && !rst;
+  assign m_axi_bready = dma_bready && !rst;
+  assign m_axi_arvalid = dma_arvalid && !rst;
+  assign m_axi_rready = dma_rready && !rst;
+  assign m_axis_tx_tvalid = encap_tvalid && !rst;
+
   // Configuration
   wire                         cfg_enable;
   wire [     `BSR_ADDR_W-1:0] cfg_ctx_base;
@@ -150,7 +203,8 @@ module bsr_top (
   wire [      `BSR_IDX_W-1:0] cfg_fwtx_prod;
   wire [      `BSR_IDX_W-1:0] fwrx_prod;
   wire [      `BSR_IDX_W-1:0] fwtx_cons;
-  wire [     `BSR_STAT_NUM-1:0] stat_inc;
+  wire [     `BSR_STAT_NUM-1:0] stat_pulse;
+  reg  [     `BSR_STAT_NUM-1:0] stat_inc_reg;
 
   // Doorbells and table writes
   wire                         db_sq_valid;
@@ -486,25 +540,25 @@ module bsr_top (
   // Register block
   bsr_csr u_csr (
       .clk             (clk),
-      .rst             (rst),
+      .rst             (rst_unit_reg[RST_CSR]),
       .s_axil_awaddr   (s_axil_awaddr),
       .s_axil_awprot   (s_axil_awprot),
       .s_axil_awvalid  (s_axil_awvalid),
-      .s_axil_awready  (s_axil_awready),
+      .s_axil_awready  (csr_awready),
       .s_axil_wdata    (s_axil_wdata),
       .s_axil_wstrb    (s_axil_wstrb),
       .s_axil_wvalid   (s_axil_wvalid),
-      .s_axil_wready   (s_axil_wready),
+      .s_axil_wready   (csr_wready),
       .s_axil_bresp    (s_axil_bresp),
-      .s_axil_bvalid   (s_axil_bvalid),
+      .s_axil_bvalid   (csr_bvalid),
       .s_axil_bready   (s_axil_bready),
       .s_axil_araddr   (s_axil_araddr),
       .s_axil_arprot   (s_axil_arprot),
       .s_axil_arvalid  (s_axil_arvalid),
-      .s_axil_arready  (s_axil_arready),
+      .s_axil_arready  (csr_arready),
       .s_axil_rdata    (s_axil_rdata),
       .s_axil_rresp    (s_axil_rresp),
-      .s_axil_rvalid   (s_axil_rvalid),
+      .s_axil_rvalid   (csr_rvalid),
       .s_axil_rready   (s_axil_rready),
       .m_db_sq_valid   (db_sq_valid),
       .m_db_sq_ready   (db_sq_ready),
@@ -556,13 +610,13 @@ module bsr_top (
       .fwtx_cons       (fwtx_cons),
       .s_msix_rd_index (msix_rd_index),
       .m_msix_rd_data  (msix_rd_data),
-      .stat_inc        (stat_inc)
+      .stat_inc        (stat_inc_reg)
   );
 
   // QP command merge
   bsr_cmd_merge u_cmd_merge (
       .clk                (clk),
-      .rst                (rst),
+      .rst                (rst_unit_reg[RST_CMD]),
       .s_csr_valid        (csr_cmd_valid),
       .s_csr_ready        (csr_cmd_ready),
       .s_csr_op           (csr_cmd_op),
@@ -588,7 +642,7 @@ module bsr_top (
       .NWR(NWR)
   ) u_dma (
       .clk            (clk),
-      .rst            (rst),
+      .rst            (rst_unit_reg[RST_DMA]),
       .s_rd_req_valid (rd_req_valid),
       .s_rd_req_ready (rd_req_ready),
       .s_rd_req_addr  (rd_req_addr),
@@ -626,36 +680,37 @@ module bsr_top (
       .m_axi_awlen    (m_axi_awlen),
       .m_axi_awsize   (m_axi_awsize),
       .m_axi_awburst  (m_axi_awburst),
-      .m_axi_awvalid  (m_axi_awvalid),
+      .m_axi_awvalid  (dma_awvalid),
       .m_axi_awready  (m_axi_awready),
       .m_axi_wdata    (m_axi_wdata),
       .m_axi_wstrb    (m_axi_wstrb),
       .m_axi_wlast    (m_axi_wlast),
-      .m_axi_wvalid   (m_axi_wvalid),
+      .m_axi_wvalid   (dma_wvalid),
       .m_axi_wready   (m_axi_wready),
       .m_axi_bid      (m_axi_bid),
       .m_axi_bresp    (m_axi_bresp),
       .m_axi_bvalid   (m_axi_bvalid),
-      .m_axi_bready   (m_axi_bready),
+      .m_axi_bready   (dma_bready),
       .m_axi_arid     (m_axi_arid),
       .m_axi_araddr   (m_axi_araddr),
       .m_axi_arlen    (m_axi_arlen),
       .m_axi_arsize   (m_axi_arsize),
       .m_axi_arburst  (m_axi_arburst),
-      .m_axi_arvalid  (m_axi_arvalid),
+      .m_axi_arvalid  (dma_arvalid),
       .m_axi_arready  (m_axi_arready),
       .m_axi_rid      (m_axi_rid),
       .m_axi_rdata    (m_axi_rdata),
       .m_axi_rresp    (m_axi_rresp),
       .m_axi_rlast    (m_axi_rlast),
       .m_axi_rvalid   (m_axi_rvalid),
-      .m_axi_rready   (m_axi_rready)
+      .m_axi_rready   (dma_rready)
   );
 
   // Receive parser
   bsr_rx_parse u_rx_parse (
       .clk                (clk),
-      .rst                (rst),
+      .rst                (rst_unit_reg[RST_PARSE]),
+      .rst_mac            (rst),
       .s_axis_rx_tdata    (s_axis_rx_tdata),
       .s_axis_rx_tkeep    (s_axis_rx_tkeep),
       .s_axis_rx_tlast    (s_axis_rx_tlast),
@@ -704,7 +759,7 @@ module bsr_top (
       .RELEASERS(NPIN)
   ) u_qpc (
       .clk               (clk),
-      .rst               (rst),
+      .rst               (rst_unit_reg[RST_QPC]),
       .cfg_ctx_base      (cfg_ctx_base),
       .s_net_valid       (net_valid),
       .s_net_ready       (net_ready),
@@ -797,7 +852,7 @@ module bsr_top (
   // Scheduler
   bsr_sched u_sched (
       .clk           (clk),
-      .rst           (rst),
+      .rst           (rst_unit_reg[RST_SCHED]),
       .tick_now      (tick_now),
       .s_db_valid    (db_sq_valid),
       .s_db_ready    (db_sq_ready),
@@ -817,7 +872,7 @@ module bsr_top (
   // Requester transmit
   bsr_req_tx u_req_tx (
       .clk               (clk),
-      .rst               (rst),
+      .rst               (rst_unit_reg[RST_REQ_TX]),
       .s_txreq_valid     (txreq_valid),
       .s_txreq_ready     (txreq_ready),
       .s_txreq_data      (txreq_data),
@@ -906,7 +961,7 @@ module bsr_top (
   // Memory protection
   bsr_mpt u_mpt (
       .clk             (clk),
-      .rst             (rst),
+      .rst             (rst_unit_reg[RST_MPT]),
       .s_tw_valid      (tw_mpt_valid),
       .s_tw_ready      (tw_mpt_ready),
       .s_tw_data       (tw_mpt_data),
@@ -947,7 +1002,7 @@ module bsr_top (
   // Transmit encapsulation
   bsr_tx_encap u_tx_encap (
       .clk                 (clk),
-      .rst                 (rst),
+      .rst                 (rst_unit_reg[RST_ENCAP]),
       .s_fill_valid        (fill_valid),
       .s_fill_ready        (fill_ready[OWN_AV]),
       .s_fill_slot         (fill_slot),
@@ -989,7 +1044,7 @@ module bsr_top (
       .m_axis_tx_tdata     (m_axis_tx_tdata),
       .m_axis_tx_tkeep     (m_axis_tx_tkeep),
       .m_axis_tx_tlast     (m_axis_tx_tlast),
-      .m_axis_tx_tvalid    (m_axis_tx_tvalid),
+      .m_axis_tx_tvalid    (encap_tvalid),
       .m_axis_tx_tready    (m_axis_tx_tready),
       .stat_tx_frames      (stat_tx_frames),
       .stat_tx_req         (stat_tx_req),
@@ -1001,7 +1056,7 @@ module bsr_top (
   // Responder receive
   bsr_resp_rx u_resp_rx (
       .clk                (clk),
-      .rst                (rst),
+      .rst                (rst_unit_reg[RST_RESP_RX]),
       .s_rxreq_valid      (rxreq_valid),
       .s_rxreq_ready      (rxreq_ready),
       .s_rxreq_data       (rxreq_data),
@@ -1098,7 +1153,7 @@ module bsr_top (
   // Responder responses
   bsr_resp_rd u_resp_rd (
       .clk             (clk),
-      .rst             (rst),
+      .rst             (rst_unit_reg[RST_RESP_RD]),
       .cfg_ack_coalesce(cfg_ack_coalesce),
       .cfg_resp_base   (cfg_resp_base),
       .s_rsp_valid     (rsp_valid),
@@ -1225,7 +1280,7 @@ module bsr_top (
       .N(2)
   ) u_mchk_arb (
       .clk   (clk),
-      .rst   (rst),
+      .rst   (rst_unit_reg[RST_MPT]),
       .req   ({comp_mchk_valid, rx_mchk_valid}),
       .accept(mchk_valid[1] && mchk_ready[1]),
       .grant (mchk_grant)
@@ -1234,7 +1289,7 @@ module bsr_top (
   // Requester completion
   bsr_req_comp u_req_comp (
       .clk             (clk),
-      .rst             (rst),
+      .rst             (rst_unit_reg[RST_REQ_COMP]),
       .s_fill_valid    (fill_valid),
       .s_fill_ready    (fill_ready[OWN_COMP]),
       .s_fill_slot     (fill_slot),
@@ -1316,7 +1371,7 @@ module bsr_top (
   // Completion engine
   bsr_cq u_cq (
       .clk            (clk),
-      .rst            (rst),
+      .rst            (rst_unit_reg[RST_CQ]),
       .s_tw_valid     (tw_cq_valid),
       .s_tw_ready     (tw_cq_ready),
       .s_tw_data      (tw_cq_data),
@@ -1396,7 +1451,7 @@ module bsr_top (
   // Congestion
   bsr_cc u_cc (
       .clk             (clk),
-      .rst             (rst),
+      .rst             (rst_unit_reg[RST_CC]),
       .tick            (tick),
       .tick_now        (tick_now),
       .cfg_cc_param    (cfg_cc_param),
@@ -1451,7 +1506,7 @@ module bsr_top (
   // Timer wheel
   bsr_timer u_timer (
       .clk          (clk),
-      .rst          (rst),
+      .rst          (rst_unit_reg[RST_TIMER]),
       .tick         (tick),
       .s_arm_valid  (tmr_valid),
       .s_arm_ready  (tmr_ready),
@@ -1491,7 +1546,7 @@ module bsr_top (
       .N(2)
   ) u_chk_arb (
       .clk   (clk),
-      .rst   (rst),
+      .rst   (rst_unit_reg[RST_MPT]),
       .req   ({rspchk_valid, txchk_valid}),
       .accept(mchk_valid[0] && mchk_ready[0]),
       .grant (chk_grant)
@@ -1539,7 +1594,7 @@ module bsr_top (
   wire [DMA_OWED_W:0] dma_err_left = dma_err_total - {{DMA_OWED_W{1'b0}}, dma_err_pulse};
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_unit_reg[RST_CSR]) begin
       dma_err_owed_reg <= {DMA_OWED_W{1'b0}};
     end else if (dma_err_left[DMA_OWED_W]) begin
       dma_err_owed_reg <= {DMA_OWED_W{1'b1}};
@@ -1548,37 +1603,47 @@ module bsr_top (
     end
   end
 
-  assign stat_inc[`BSR_STAT_RX_FRAMES] = stat_rx_frames;
-  assign stat_inc[`BSR_STAT_RX_BAD_FCS] = stat_rx_bad_fcs;
-  assign stat_inc[`BSR_STAT_RX_BAD_ICRC] = stat_rx_bad_icrc;
-  assign stat_inc[`BSR_STAT_RX_NO_ROOM] = stat_rx_no_room;
-  assign stat_inc[`BSR_STAT_RX_FW] = stat_rx_fw;
-  assign stat_inc[`BSR_STAT_RX_RUNT] = stat_rx_runt;
-  assign stat_inc[`BSR_STAT_TX_FRAMES] = stat_tx_frames;
-  assign stat_inc[`BSR_STAT_TX_REQ] = stat_tx_req;
-  assign stat_inc[`BSR_STAT_TX_RSP] = stat_tx_rsp;
-  assign stat_inc[`BSR_STAT_TX_FW] = stat_tx_fw;
-  assign stat_inc[`BSR_STAT_RX_REQ] = rxreq_valid & rxreq_ready & rxreq_data[`BSR_CI_NET];
-  assign stat_inc[`BSR_STAT_RX_RSP] = comp_valid & comp_ready & comp_data[`BSR_CI_NET];
-  assign stat_inc[`BSR_STAT_RX_DUP] = stat_dup;
-  assign stat_inc[`BSR_STAT_RX_OOS] = stat_oos;
-  assign stat_inc[`BSR_STAT_NAK_SEQ_TX] = stat_nak_seq;
-  assign stat_inc[`BSR_STAT_RNR_TX] = stat_rnr_tx;
-  assign stat_inc[`BSR_STAT_NAK_ERR_TX] = stat_nak_err;
-  assign stat_inc[`BSR_STAT_NAK_RX] = stat_nak_rx;
-  assign stat_inc[`BSR_STAT_RNR_RX] = stat_rnr_rx;
-  assign stat_inc[`BSR_STAT_RETRANSMIT] = stat_retransmit;
-  assign stat_inc[`BSR_STAT_TIMEOUT] = stat_timeout;
-  assign stat_inc[`BSR_STAT_CQE] = stat_cqe;
-  assign stat_inc[`BSR_STAT_EQE] = stat_eqe;
-  assign stat_inc[`BSR_STAT_MSIX] = stat_msix;
-  assign stat_inc[`BSR_STAT_CTX_MISS] = stat_miss;
-  assign stat_inc[`BSR_STAT_CTX_EVICT] = stat_evict;
-  assign stat_inc[`BSR_STAT_CNP_TX] = stat_cnp_tx;
-  assign stat_inc[`BSR_STAT_CNP_RX] = stat_cnp_rx;
-  assign stat_inc[`BSR_STAT_DMA_ERR] = dma_err_pulse;
-  assign stat_inc[`BSR_STAT_QP_ERR] = qperr_valid & qperr_ready;
-  assign stat_inc[`BSR_STAT_RX_DROP_QP] = stat_drop;
-  assign stat_inc[`BSR_STAT_WAIT_REFUSED] = stat_refused;
+  assign stat_pulse[`BSR_STAT_RX_FRAMES] = stat_rx_frames;
+  assign stat_pulse[`BSR_STAT_RX_BAD_FCS] = stat_rx_bad_fcs;
+  assign stat_pulse[`BSR_STAT_RX_BAD_ICRC] = stat_rx_bad_icrc;
+  assign stat_pulse[`BSR_STAT_RX_NO_ROOM] = stat_rx_no_room;
+  assign stat_pulse[`BSR_STAT_RX_FW] = stat_rx_fw;
+  assign stat_pulse[`BSR_STAT_RX_RUNT] = stat_rx_runt;
+  assign stat_pulse[`BSR_STAT_TX_FRAMES] = stat_tx_frames;
+  assign stat_pulse[`BSR_STAT_TX_REQ] = stat_tx_req;
+  assign stat_pulse[`BSR_STAT_TX_RSP] = stat_tx_rsp;
+  assign stat_pulse[`BSR_STAT_TX_FW] = stat_tx_fw;
+  assign stat_pulse[`BSR_STAT_RX_REQ] = rxreq_valid & rxreq_ready & rxreq_data[`BSR_CI_NET];
+  assign stat_pulse[`BSR_STAT_RX_RSP] = comp_valid & comp_ready & comp_data[`BSR_CI_NET];
+  assign stat_pulse[`BSR_STAT_RX_DUP] = stat_dup;
+  assign stat_pulse[`BSR_STAT_RX_OOS] = stat_oos;
+  assign stat_pulse[`BSR_STAT_NAK_SEQ_TX] = stat_nak_seq;
+  assign stat_pulse[`BSR_STAT_RNR_TX] = stat_rnr_tx;
+  assign stat_pulse[`BSR_STAT_NAK_ERR_TX] = stat_nak_err;
+  assign stat_pulse[`BSR_STAT_NAK_RX] = stat_nak_rx;
+  assign stat_pulse[`BSR_STAT_RNR_RX] = stat_rnr_rx;
+  assign stat_pulse[`BSR_STAT_RETRANSMIT] = stat_retransmit;
+  assign stat_pulse[`BSR_STAT_TIMEOUT] = stat_timeout;
+  assign stat_pulse[`BSR_STAT_CQE] = stat_cqe;
+  assign stat_pulse[`BSR_STAT_EQE] = stat_eqe;
+  assign stat_pulse[`BSR_STAT_MSIX] = stat_msix;
+  assign stat_pulse[`BSR_STAT_CTX_MISS] = stat_miss;
+  assign stat_pulse[`BSR_STAT_CTX_EVICT] = stat_evict;
+  assign stat_pulse[`BSR_STAT_CNP_TX] = stat_cnp_tx;
+  assign stat_pulse[`BSR_STAT_CNP_RX] = stat_cnp_rx;
+  assign stat_pulse[`BSR_STAT_DMA_ERR] = dma_err_pulse;
+  assign stat_pulse[`BSR_STAT_QP_ERR] = qperr_valid & qperr_ready;
+  assign stat_pulse[`BSR_STAT_RX_DROP_QP] = stat_drop;
+  assign stat_pulse[`BSR_STAT_WAIT_REFUSED] = stat_refused;
+
+  // Register the statistics pulses before the counters of the register
+  // block, so that no unit's handshake or verdict logic runs on into them
+  always @(posedge clk) begin
+    if (rst_unit_reg[RST_CSR]) begin
+      stat_inc_reg <= {`BSR_STAT_NUM{1'b0}};
+    end else begin
+      stat_inc_reg <= stat_pulse;
+    end
+  end
 
 endmodule

@@ -202,7 +202,7 @@ module bsr_tx_encap_beat #(
   wire [31:0] crc_value;
   wire out_valid;
   wire [OUT_W-1:0] out_data;
-  wire out_pop = out_valid && m_axis_tx_tready;
+  wire out_pop = m_axis_tx_tvalid && m_axis_tx_tready;
 
   // Plan this cycle's buffer read and output beat. The first step of a job
   // runs before the counters load, so it takes its start values from the job.
@@ -269,13 +269,7 @@ module bsr_tx_encap_beat #(
     if (rst) begin
       started_reg <= 1'b0;
       beat_reg <= {CNT_W{1'b0}};
-      low_reg <= {IDX_W{1'b0}};
       reads_reg <= {CNT_W{1'b0}};
-      rd_addr_reg <= {ADDR_W{1'b0}};
-      hl_rel_reg <= {REL_W{1'b0}};
-      pe_rel_reg <= {REL_W{1'b0}};
-      ce_rel_reg <= {REL_W{1'b0}};
-      fl_rel_reg <= {REL_W{1'b0}};
       credit_reg <= CREDIT_FULL;
     end else begin
       credit_reg <= credit_next;
@@ -285,26 +279,36 @@ module bsr_tx_encap_beat #(
         reads_reg <= {CNT_W{1'b0}};
       end else if (go) begin
         started_reg <= 1'b1;
-        if (!started_reg) begin
-          low_reg <= plan_low;
-          hl_rel_reg <= cur_hl_rel;
-          pe_rel_reg <= cur_pe_rel;
-          ce_rel_reg <= cur_ce_rel;
-          fl_rel_reg <= cur_fl_rel;
-          rd_addr_reg <= job_addr;
-        end
         if (do_read) begin
-          reads_reg   <= reads_after[CNT_W-1:0];
-          rd_addr_reg <= read_addr + 1'b1;
+          reads_reg <= reads_after[CNT_W-1:0];
         end
         if (do_emit) begin
           beat_reg <= beat_reg + 1'b1;
-          low_reg <= high;
-          hl_rel_reg <= cur_hl_rel - BEAT_STEP;
-          pe_rel_reg <= cur_pe_rel - BEAT_STEP;
-          ce_rel_reg <= cur_ce_rel - BEAT_STEP;
-          fl_rel_reg <= cur_fl_rel - BEAT_STEP;
         end
+      end
+    end
+  end
+
+  // Track the job position, which started_reg guards
+  always @(posedge clk) begin
+    if (go && !last_beat) begin
+      if (!started_reg) begin
+        low_reg <= plan_low;
+        hl_rel_reg <= cur_hl_rel;
+        pe_rel_reg <= cur_pe_rel;
+        ce_rel_reg <= cur_ce_rel;
+        fl_rel_reg <= cur_fl_rel;
+        rd_addr_reg <= job_addr;
+      end
+      if (do_read) begin
+        rd_addr_reg <= read_addr + 1'b1;
+      end
+      if (do_emit) begin
+        low_reg <= high;
+        hl_rel_reg <= cur_hl_rel - BEAT_STEP;
+        pe_rel_reg <= cur_pe_rel - BEAT_STEP;
+        ce_rel_reg <= cur_ce_rel - BEAT_STEP;
+        fl_rel_reg <= cur_fl_rel - BEAT_STEP;
       end
     end
   end
@@ -554,7 +558,7 @@ module bsr_tx_encap_beat #(
       .count()
   );
 
-  assign m_axis_tx_tvalid = out_valid;
+  assign m_axis_tx_tvalid = out_valid && !rst;
   assign m_axis_tx_tdata = out_data[DATA_W-1:0];
   assign m_axis_tx_tkeep = out_data[DATA_W+:BEAT_BYTES];
   assign m_axis_tx_tlast = out_data[DATA_W+BEAT_BYTES];

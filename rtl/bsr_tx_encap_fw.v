@@ -85,6 +85,9 @@ module bsr_tx_encap_fw #(
   reg [12:0] req_len;
   reg [7:0] req_tag;
   reg [DATA_W-1:0] stage_data_reg;
+  reg [`BSR_ADDR_W-1:0] entry_addr_reg;
+  reg [`BSR_ADDR_W-1:0] second_addr_reg;
+  reg [`BSR_PKTLEN_W-1:0] second_len_reg;
 
   wire [15:0] ring_mask = ~(16'hFFFF << cfg_fwtx_log);
   wire [15:0] slot = cons_reg & ring_mask;
@@ -127,7 +130,7 @@ module bsr_tx_encap_fw #(
     second_beat_next = second_beat_reg;
     second_base_next = second_base_reg;
     req_valid = 1'b0;
-    req_addr = entry_addr;
+    req_addr = entry_addr_reg;
     req_len = ENTRY_BYTES;
     req_tag = TAG_ENTRY;
 
@@ -153,7 +156,7 @@ module bsr_tx_encap_fw #(
       end
       ST_ENTRY: begin
         req_valid = 1'b1;
-        addr_next = entry_addr;
+        addr_next = entry_addr_reg;
         if (m_rd_req_ready) begin
           state_next = ST_ENTRY_WAIT;
         end
@@ -187,8 +190,8 @@ module bsr_tx_encap_fw #(
       end
       ST_SECOND: begin
         req_valid = 1'b1;
-        req_addr  = {addr_reg[63:12] + 1'b1, 12'd0};
-        req_len   = len_reg - first_len_reg;
+        req_addr  = second_addr_reg;
+        req_len   = second_len_reg;
         req_tag   = TAG_SECOND;
         if (m_rd_req_ready) begin
           pending_next = pending_next + 1'b1;
@@ -222,10 +225,6 @@ module bsr_tx_encap_fw #(
       bad_reg <= 1'b0;
       first_beat_reg <= {STAGE_AW{1'b0}};
       second_beat_reg <= {STAGE_AW{1'b0}};
-      second_base_reg <= {STAGE_AW{1'b0}};
-      addr_reg <= 64'd0;
-      len_reg <= 13'd0;
-      first_len_reg <= 13'd0;
     end else begin
       state_reg <= state_next;
       cons_reg <= cons_next;
@@ -233,11 +232,24 @@ module bsr_tx_encap_fw #(
       bad_reg <= bad_next;
       first_beat_reg <= first_beat_next;
       second_beat_reg <= second_beat_next;
-      second_base_reg <= second_base_next;
-      addr_reg <= addr_next;
-      len_reg <= len_next;
-      first_len_reg <= first_len_next;
     end
+  end
+
+  // Load the entry fields, which the states from ST_ENTRY on guard
+  always @(posedge clk) begin
+    second_base_reg <= second_base_next;
+    addr_reg <= addr_next;
+    len_reg <= len_next;
+    first_len_reg <= first_len_next;
+  end
+
+  // Form the request addresses a cycle ahead, so that no add runs from here
+  // into the host read arbiter. ST_ENTRY always follows a cycle of ST_IDLE,
+  // and ST_SECOND a cycle of ST_FIRST, so the sums are current when used.
+  always @(posedge clk) begin
+    entry_addr_reg  <= entry_addr;
+    second_addr_reg <= {addr_reg[63:12] + 1'b1, 12'd0};
+    second_len_reg  <= len_reg - first_len_reg;
   end
 
   // Staging buffer, two cycles from address to data like the payload buffers

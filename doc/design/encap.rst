@@ -32,7 +32,8 @@ bytes, and delays the beat by five cycles while the ICRC is computed. The ICRC
 is then written behind the pad bytes, and the beat enters a 32-entry output
 queue. A step is issued only when an output entry is free, and the queue is
 deeper than the datapath, so a frame never has a gap in ``tvalid`` once its
-first beat has left.
+first beat has left. ``tvalid`` is held low while ``rst`` is asserted, because
+the output queue only empties at the first clock edge of reset.
 
 Headers
 -------

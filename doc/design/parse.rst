@@ -5,7 +5,13 @@ Receive parser
 the receive payload ring, checks it, and hands one receive descriptor per
 accepted RoCEv2 frame to the context cache. Frames for firmware are copied to
 the firmware receive ring in host memory. ``s_axis_rx_tready`` is high
-whenever ``rst`` is low.
+whenever ``rst_mac`` is low.
+
+The unit has two resets. ``rst_mac`` is the reset input of the top and
+resets only the input stage, which takes beats from the first cycle after it
+falls. ``rst`` comes from the unit's own reset register in ``bsr_top`` and
+falls one cycle later, which is the cycle in which the input stage first holds
+a beat, so no beat is lost. The unit tests drive ``rst`` the same way.
 
 Pipeline
 --------

@@ -5,6 +5,7 @@
 module bsr_parse_checker (
     input logic clk,
     input logic rst,
+    input logic rst_mac,
     input logic s_axis_rx_tready,
     input logic m_net_valid,
     input logic m_net_ready,
@@ -27,12 +28,10 @@ module bsr_parse_checker (
 
   localparam int RING_BEATS = 1 << (`BSR_BUF_AW - $clog2(`BSR_DATA_W / 8));
 
-  logic was_rst;
-  always_ff @(posedge clk) was_rst <= rst;
-
-  // the MAC is never held off outside reset
-  a_always_ready : assert property (@(posedge clk) !rst && !was_rst |-> s_axis_rx_tready);
-  a_reset_quiet : assert property (@(posedge clk) rst |-> !s_axis_rx_tready && s_rel_ready == 0);
+  // the MAC is never held off outside its own reset
+  a_always_ready : assert property (@(posedge clk) !rst_mac |-> s_axis_rx_tready);
+  a_reset_quiet : assert property (@(posedge clk) rst_mac |-> !s_axis_rx_tready);
+  a_release_quiet : assert property (@(posedge clk) rst |-> s_rel_ready == 0);
 
   a_net_stable :
   assert property (@(posedge clk) disable iff (rst)
@@ -57,6 +56,7 @@ endmodule
 bind bsr_rx_parse bsr_parse_checker u_parse_checker (
     .clk(clk),
     .rst(rst),
+    .rst_mac(rst_mac),
     .s_axis_rx_tready(s_axis_rx_tready),
     .m_net_valid(m_net_valid),
     .m_net_ready(m_net_ready),

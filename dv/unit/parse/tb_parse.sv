@@ -29,6 +29,11 @@ module tb_parse;
   logic rst = 1;
   always #1 clk = ~clk;
 
+  // Reset the unit through a register, as the top does, and its MAC stage
+  // with rst itself
+  logic rst_unit = 1;
+  always @(posedge clk) rst_unit <= rst;
+
   logic [DATA_W-1:0] rx_tdata;
   logic [BEAT-1:0] rx_tkeep;
   logic rx_tlast;
@@ -62,7 +67,8 @@ module tb_parse;
 
   bsr_rx_parse u_dut (
       .clk(clk),
-      .rst(rst),
+      .rst(rst_unit),
+      .rst_mac(rst),
       .s_axis_rx_tdata(rx_tdata),
       .s_axis_rx_tkeep(rx_tkeep),
       .s_axis_rx_tlast(rx_tlast),
