@@ -479,6 +479,147 @@ limit, where it was 8 x 580 bits. The run warns that the read of this
 seven-entry FIFO can pass its end. Its read pointer wraps at six, so it never
 does. The whole top was not synthesized with this RTL.
 
+RAM macros
+----------
+
+``bsr_ram_sp`` and ``bsr_ram_1r1w`` build every array of more than 4,096 bits
+from a grid of macros of one kind. Single-port arrays use the fakeram7 kinds,
+and arrays with one read and one write port use the fakeregfile kinds. The
+wrapper picks the kind at elaboration as the one with the least total cost,
+where every macro costs its Liberty area plus the ring of the 2 um halo that
+the floorplan keeps free around it (``MACRO_PLACE_HALO`` in
+``syn/config.mk``). For a macro of W x H um the ring is 4(W + H) + 16 um\ :sup:`2`.
+Without the halo term a narrow array is cut into many small macros. For
+example, a ``fakeram7_64x28`` has 75 um\ :sup:`2` of area and 98 of halo,
+so a timer bank of 256 x 216 bits took 32 of them (2,400 um\ :sup:`2`) where
+one ``fakeram7_256x256`` (2,752) now takes less floor.
+
+No register file is larger than 128 words of 64 bits, so an array with
+separate read and write ports still takes one macro for every 8 Kbit, and a
+narrow one leaves the rest of each 64-bit word unused. For a narrow FIFO you
+can avoid that waste with ``bsr_fifo_packed``, which has the ports of
+``bsr_fifo_ram`` and a ``PACK`` parameter. It gathers ``PACK`` pushed entries into one word before it
+writes the RAM and hands out the entries of a read word one per pop, so the
+RAM is ``DEPTH / PACK`` words of ``PACK x WIDTH`` bits. It takes one push and
+one pop per cycle, and ``m_data`` leaves from a register.
+
+The macro counts below come from these commands, run once on the RTL of
+commit ``8d373df``, before the halo term, and once on the RTL with it. You
+can repeat them from the repository root:
+
+.. code-block:: sh
+
+   export SYNTH_MEMORY_MAX_BITS=65536
+   tools/synth_units.py --jobs 1 rtl/bsr_200g.f build/synth/200g bsr_top
+   tools/synth_units.py rtl/bsr_200g.f build/synth_units/200g \
+       bsr_timer bsr_mpt bsr_resp_rx
+   tools/synth_units.py rtl/bsr_400g.f build/synth_units/400g \
+       bsr_timer bsr_mpt bsr_resp_rx
+
+The halo term changes the macro kind of three instances only, as a listing
+of the kind chosen for every RAM instance of both builds showed. The 200G
+figures are from whole-top runs before and after the change. The whole 400G
+top was not synthesized, so its totals are the 3,535 macros of commit
+``703a238`` above, less the old macros of the three instances, plus the new
+ones from the 400G unit runs.
+
+.. list-table:: RAM macros by instance
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Instance
+     - 200G before
+     - 200G after
+     - 400G before
+     - 400G after
+   * - ``u_timer.g_bank[*].u_bank.u_rows``, 32 banks
+     - 1,024 fakeram7_64x28
+     - 32 fakeram7_256x256
+     - 1,024 fakeram7_64x28
+     - 32 fakeram7_256x256
+   * - ``u_mpt.g_table[*].u_copy``, 2 copies
+     - 256 fakeram7_128x64
+     - 32 fakeram7_256x256
+     - 256 fakeram7_128x64
+     - 32 fakeram7_256x256
+   * - ``u_resp_rx.u_place.u_job_table``
+     - 30 fakeregfile_32x46
+     - 11 fakeregfile_64x64
+     - 30 fakeregfile_32x46
+     - 11 fakeregfile_64x64
+   * - Every other instance
+     - 1,786
+     - 1,786
+     - 2,225
+     - 2,225
+   * - ``bsr_top``
+     - 3,096
+     - 1,861
+     - 3,535
+     - 2,300
+
+The 200G top after the change has 1,291,788 cells and an area of 835,731
+um\ :sup:`2` (826,072 before), and meets the clock with 40 ps of slack on the
+path from ``u_req_tx.u_sess.u_seg.s3_offset_reg`` to ``s4_laddr_low_reg``
+(36 cells). Before the change it met it with 56 ps, on the path from
+``u_req_comp.s2_bypass_reg`` to ``s3_walk_rec_reg``. Neither path passes a
+RAM whose macros changed. The unit runs give the area and slack below (area
+in um\ :sup:`2`, including the macros). The timer grows by the larger macros, and its worst
+path without layout buffers improves from −1,369 ps to −228 ps, because the
+row write data now fans out to one macro per bank instead of 32.
+
+.. list-table:: Units with changed RAMs
+   :header-rows: 1
+   :widths: 20 12 17 17 17 17
+
+   * - Unit
+     - Build
+     - Area before
+     - Area after
+     - Slack before (ps)
+     - Slack after (ps)
+   * - ``bsr_timer``
+     - 200G
+     - 108,840
+     - 118,483
+     - 6
+     - 8
+   * - ``bsr_mpt``
+     - 200G
+     - 115,270
+     - 114,739
+     - 7
+     - 7
+   * - ``bsr_resp_rx``
+     - 200G
+     - 130,589
+     - 130,495
+     - 47
+     - 25
+   * - ``bsr_timer``
+     - 400G
+     - 108,840
+     - 118,483
+     - 6
+     - 8
+   * - ``bsr_mpt``
+     - 400G
+     - 115,347
+     - 114,764
+     - 8
+     - 1
+   * - ``bsr_resp_rx``
+     - 400G
+     - 187,064
+     - 187,064
+     - 50
+     - 34
+
+In both runs the worst path of ``bsr_resp_rx`` runs from
+``u_place.u_post_queue.rd_ptr_reg`` to an output port (``m_wr_req_ring``
+before, ``m_wnote_valid`` after). Layout has not been run with the new
+macros, so the floor that the halo term saves is an estimate.
+
 Not run
 -------
 

@@ -3,6 +3,7 @@
 rtl/lib/bsr_arb_rr.v
 rtl/lib/bsr_fifo.v
 rtl/lib/bsr_fifo_ram.v
+rtl/lib/bsr_fifo_packed.v
 rtl/lib/bsr_ram_1r1w.v
 rtl/lib/bsr_ram_1r1w_macro.v
 rtl/lib/bsr_ram_1r1w_tile.v

@@ -82,8 +82,11 @@ Banks and scan
 
 QPN bits 4:0 select one of 32 banks, bits 7:5 the entry within a row, and bits
 15:8 the row. Each bank is a ``bsr_ram_sp`` of 256 rows of 8 entries of 27 bits
-(kind, generation, deadline). The phase counter restarts at 0 in the cycle
-after each tick.
+(kind, generation, deadline), which the wrapper places on one
+``fakeram7_256x256`` macro. Two banks cannot share a macro, because the scan
+reads row r of every bank in the same cycle and must end well inside the 492
+cycles of a tick. The phase counter restarts at 0 in the cycle after each
+tick.
 
 ==================  ======================================================
 Phase               Port use in every bank

@@ -27,7 +27,6 @@ module bsr_ram_1r1w #(
           .WIDTH(WIDTH)
       ) u_macro (
           .clk(clk),
-          .rst(rst),
           .wr_en(wr_en),
           .wr_addr(wr_addr),
           .wr_data(wr_data),

@@ -5,7 +5,6 @@ module bsr_ram_1r1w_macro #(
     parameter WIDTH = 64
 ) (
     input wire clk,
-    input wire rst,
     input wire wr_en,
     input wire [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] wr_addr,
     input wire [WIDTH-1:0] wr_data,
@@ -50,7 +49,42 @@ module bsr_ram_1r1w_macro #(
     end
   endfunction
 
-  // pick the macro with the least total area
+  // LEF outline, in units of 10 nm
+  function integer kind_size_x;
+    input integer kind;
+    begin
+      case (kind)
+        0: kind_size_x = 608;
+        default: kind_size_x = 836;
+      endcase
+    end
+  endfunction
+
+  function integer kind_size_y;
+    input integer kind;
+    begin
+      case (kind)
+        0: kind_size_y = 1680;
+        1: kind_size_y = 2800;
+        default: kind_size_y = 3360;
+      endcase
+    end
+  endfunction
+
+  // Charge every macro the 2 um halo ring that the floorplan keeps free
+  // around it (MACRO_PLACE_HALO in syn/config.mk), so that a wide shallow
+  // array prefers fewer 64-bit macros to many 32x46 ones.
+  localparam HALO = 200;  // 2 um in outline units
+
+  function integer kind_cost;
+    input integer kind;
+    begin
+      kind_cost = kind_area(kind) +
+          (2 * HALO * (kind_size_x(kind) + kind_size_y(kind)) + 4 * HALO * HALO) / 10000;
+    end
+  endfunction
+
+  // pick the macro with the least total area and halo
   function integer best_kind;
     input integer depth;
     input integer width;
@@ -62,7 +96,7 @@ module bsr_ram_1r1w_macro #(
       best_cost = 0;
       for (kind = 0; kind < KIND_COUNT; kind = kind + 1) begin
         cost = ((width + kind_width(kind) - 1) / kind_width(kind)) *
-            ((depth + kind_depth(kind) - 1) / kind_depth(kind)) * kind_area(kind);
+            ((depth + kind_depth(kind) - 1) / kind_depth(kind)) * kind_cost(kind);
         if (kind == 0 || cost < best_cost) begin
           best_kind = kind;
           best_cost = cost;
@@ -152,11 +186,7 @@ module bsr_ram_1r1w_macro #(
   end
 
   always @(posedge clk) begin
-    if (rst) begin
-      rd_row_reg <= {ROW_WIDTH{1'b0}};
-    end else begin
-      rd_row_reg <= rd_row_next;
-    end
+    rd_row_reg <= rd_row_next;
   end
 
   // select the read row

@@ -25,7 +25,6 @@ module bsr_ram_sp #(
           .WIDTH(WIDTH)
       ) u_macro (
           .clk(clk),
-          .rst(rst),
           .en(en),
           .wr_en(wr_en),
           .addr(addr),

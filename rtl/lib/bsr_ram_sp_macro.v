@@ -5,7 +5,6 @@ module bsr_ram_sp_macro #(
     parameter WIDTH = 64
 ) (
     input wire clk,
-    input wire rst,
     input wire en,
     input wire wr_en,
     input wire [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] addr,
@@ -68,7 +67,57 @@ module bsr_ram_sp_macro #(
     end
   endfunction
 
-  // pick the macro with the least total area
+  // LEF outline, in units of 10 nm
+  function integer kind_size_x;
+    input integer kind;
+    begin
+      case (kind)
+        0: kind_size_x = 551;
+        1: kind_size_x = 1311;
+        2: kind_size_x = 1463;
+        3: kind_size_x = 3325;
+        4: kind_size_x = 1672;
+        5: kind_size_x = 836;
+        6: kind_size_x = 893;
+        7: kind_size_x = 3325;
+        default: kind_size_x = 2033;
+      endcase
+    end
+  endfunction
+
+  function integer kind_size_y;
+    input integer kind;
+    begin
+      case (kind)
+        0: kind_size_y = 1120;
+        1: kind_size_y = 600;
+        2: kind_size_y = 600;
+        3: kind_size_y = 4680;
+        4: kind_size_y = 2160;
+        5: kind_size_y = 4200;
+        6: kind_size_y = 4200;
+        7: kind_size_y = 8400;
+        default: kind_size_y = 16660;
+      endcase
+    end
+  endfunction
+
+  // The floorplan keeps a 2 um halo free of cells around every macro
+  // (MACRO_PLACE_HALO in syn/config.mk), so each macro is charged that ring
+  // on top of its own area. Without it a deep narrow array is split into
+  // dozens of small macros, such as 32 of 64x28 where one 256x256 has 15%
+  // more area but takes less floor.
+  localparam HALO = 200;  // 2 um in outline units
+
+  function integer kind_cost;
+    input integer kind;
+    begin
+      kind_cost = kind_area(kind) +
+          (2 * HALO * (kind_size_x(kind) + kind_size_y(kind)) + 4 * HALO * HALO) / 10000;
+    end
+  endfunction
+
+  // pick the macro with the least total area and halo
   function integer best_kind;
     input integer depth;
     input integer width;
@@ -80,7 +129,7 @@ module bsr_ram_sp_macro #(
       best_cost = 0;
       for (kind = 0; kind < KIND_COUNT; kind = kind + 1) begin
         cost = ((width + kind_width(kind) - 1) / kind_width(kind)) *
-            ((depth + kind_depth(kind) - 1) / kind_depth(kind)) * kind_area(kind);
+            ((depth + kind_depth(kind) - 1) / kind_depth(kind)) * kind_cost(kind);
         if (kind == 0 || cost < best_cost) begin
           best_kind = kind;
           best_cost = cost;
@@ -160,11 +209,7 @@ module bsr_ram_sp_macro #(
   end
 
   always @(posedge clk) begin
-    if (rst) begin
-      rd_row_reg <= {ROW_WIDTH{1'b0}};
-    end else begin
-      rd_row_reg <= rd_row_next;
-    end
+    rd_row_reg <= rd_row_next;
   end
 
   // select the read row

@@ -8,3 +8,4 @@ dv/unit/lib/tb_bsr_skid.sv
 dv/unit/lib/tb_bsr_arb_rr.sv
 dv/unit/lib/tb_bsr_ram_1r1w.sv
 dv/unit/lib/tb_bsr_ram_sp.sv
+dv/unit/lib/tb_bsr_fifo_packed.sv

@@ -5,6 +5,7 @@ module lib_stream_harness #(
     parameter int WIDTH = 8,
     parameter int DEPTH = 4,
     parameter int CAPACITY = DEPTH,
+    parameter int PACK = 4,
     parameter int MIN_RATE_PERCENT = 100
 ) (
     input  logic clk,
@@ -44,6 +45,22 @@ module lib_stream_harness #(
     bsr_fifo_ram #(
         .WIDTH(WIDTH),
         .DEPTH(DEPTH)
+    ) u_dut (
+        .clk(clk),
+        .rst(rst),
+        .s_valid(s_valid),
+        .s_ready(s_ready),
+        .s_data(s_data),
+        .m_valid(m_valid),
+        .m_ready(m_ready),
+        .m_data(m_data),
+        .count(count)
+    );
+  end else if (KIND == "fifo_packed") begin : g_fifo_packed
+    bsr_fifo_packed #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH),
+        .PACK (PACK)
     ) u_dut (
         .clk(clk),
         .rst(rst),
