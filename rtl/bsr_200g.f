@@ -36,10 +36,12 @@ rtl/bsr_resp_rx_fetch.v
 rtl/bsr_resp_rx_place.v
 rtl/bsr_resp_rx.v
 rtl/bsr_resp_rd_jobs.v
+rtl/bsr_resp_rd_read.v
 rtl/bsr_resp_rd_pay.v
 rtl/bsr_resp_rd_atomic.v
 rtl/bsr_resp_rd_exec.v
 rtl/bsr_resp_rd_out.v
+rtl/bsr_resp_rd_serve.v
 rtl/bsr_resp_rd.v
 rtl/bsr_qpc_srcbuf.v
 rtl/bsr_qpc_lookup.v
@@ -57,6 +59,7 @@ rtl/bsr_sched_cal.v
 rtl/bsr_sched.v
 rtl/bsr_cc_pace.v
 rtl/bsr_req_tx_items_out.v
+rtl/bsr_req_tx_items_slice.v
 rtl/bsr_req_tx_items.v
 rtl/bsr_req_tx_seg.v
 rtl/bsr_req_tx_sess.v

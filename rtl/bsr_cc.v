@@ -36,14 +36,14 @@ module bsr_cc #(
     input wire s_rq_valid,
     output wire s_rq_ready,
     input wire [`BSR_SLOT_W-1:0] s_rq_slot,
-    input wire [23:0] s_rq_bytes,
+    input wire [`BSR_CC_BYTES_W-1:0] s_rq_bytes,
 
     output wire m_rq_limit_valid,
     output wire m_rq_limited,
 
     output wire m_rq_valid,
-    output wire [15:0] m_rq_wait_ticks,
-    output wire [23:0] m_rq_rate,
+    output wire [`BSR_CC_WAIT_W-1:0] m_rq_wait_ticks,
+    output wire [`BSR_CC_RATE_W-1:0] m_rq_rate,
     output wire [`BSR_TICK_W-1:0] m_rq_resume,
 
     output wire m_cnp_td_valid,
@@ -480,7 +480,6 @@ module bsr_cc #(
     if (rst) begin
       tick_count_reg <= {`BSR_TICK_W{1'b0}};
       cs_reg <= CS_IDLE;
-      cs_slot_reg <= {`BSR_SLOT_W{1'b0}};
       wb_have_rp_reg <= 1'b0;
       wb_have_np_reg <= 1'b0;
       turn_reg <= 1'b0;

@@ -711,4 +711,79 @@
 `define BSR_RESP_SLVERR 2'b10
 `define BSR_RESP_DECERR 2'b11
 
+// ---- bsr_req_tx items: transmit slice and configuration copy ----
+
+// Field widths of the transmit slice and the copy
+`define BSR_TXS_ORD_W 5
+`define BSR_TXS_GEN_W 8
+`define BSR_TXS_PMTU_W 3
+`define BSR_TXS_SQ_LOG_W 5
+`define BSR_TXS_WEIGHT_W 8
+`define BSR_TXS_QUANTUM_W 34
+`define BSR_TXS_GRANT_W 24
+`define BSR_TXS_REASON_W 3
+`define BSR_TXS_STATUS_W 2
+`define BSR_TXS_BURST_W 3
+`define BSR_TXS_WQE_W (8 * `BSR_SQ_WQE_BYTES)
+`define BSR_TXS_REC_CAP_W 16
+`define BSR_TXS_PAYOFF_W 17
+`define BSR_TXS_PF_INDEX_W 2
+`define BSR_TXS_MCHK_TAG_W 8
+`define BSR_TXS_PAGE_W 22
+
+// Transmit slice fields, offsets within the 256-bit slice
+`define BSR_TXS_PSN 0
+`define BSR_TXS_SSN (`BSR_TXS_PSN + `BSR_PSN_W)
+`define BSR_TXS_PROD (`BSR_TXS_SSN + `BSR_SSN_W)
+`define BSR_TXS_TX (`BSR_TXS_PROD + `BSR_IDX_W)
+`define BSR_TXS_NEW (`BSR_TXS_TX + `BSR_IDX_W)
+`define BSR_TXS_OFFSET (`BSR_TXS_NEW + `BSR_IDX_W)
+`define BSR_TXS_RETIRED (`BSR_TXS_OFFSET + `BSR_LEN_W)
+`define BSR_TXS_UNA (`BSR_TXS_RETIRED + `BSR_SSN_W)
+`define BSR_TXS_BLOCKED (`BSR_TXS_UNA + `BSR_PSN_W)
+`define BSR_TXS_ORD_STARTED (`BSR_TXS_BLOCKED + 1)
+`define BSR_TXS_ORD_DONE (`BSR_TXS_ORD_STARTED + `BSR_TXS_ORD_W)
+`define BSR_TXS_ORD_WAIT (`BSR_TXS_ORD_DONE + `BSR_TXS_ORD_W)
+`define BSR_TXS_FENCE_WAIT (`BSR_TXS_ORD_WAIT + 1)
+`define BSR_TXS_RESEND (`BSR_TXS_FENCE_WAIT + 1)
+`define BSR_TXS_FLUSHED (`BSR_TXS_RESEND + 1)
+`define BSR_TXS_W (8 * `BSR_SLICE_TX_BYTES)
+
+// Configuration copy fields, offsets within the copy
+`define BSR_TXC_PMTU 0
+`define BSR_TXC_PD (`BSR_TXC_PMTU + `BSR_TXS_PMTU_W)
+`define BSR_TXC_SQ_BASE (`BSR_TXC_PD + `BSR_PD_W)
+`define BSR_TXC_SQ_LOG (`BSR_TXC_SQ_BASE + `BSR_ADDR_W)
+`define BSR_TXC_WEIGHT (`BSR_TXC_SQ_LOG + `BSR_TXS_SQ_LOG_W)
+`define BSR_TXC_MAX_ORD (`BSR_TXC_WEIGHT + `BSR_TXS_WEIGHT_W)
+`define BSR_TXC_SEND_CQN (`BSR_TXC_MAX_ORD + `BSR_TXS_ORD_W)
+`define BSR_TXC_W (`BSR_TXC_SEND_CQN + `BSR_CQN_W)
+
+// ---- end of bsr_req_tx items ----
+
+// ---- bsr_resp_rd: responder response engine ----
+
+`define BSR_RRD_OPCODE_W 8
+`define BSR_RRD_SYN_W 8
+`define BSR_RRD_TAG_W 8
+`define BSR_RRD_KIND_W 2
+`define BSR_RRD_PMTU_W 3
+`define BSR_RRD_ATOMIC_W 64
+`define BSR_RRD_RING_IDX_W 4
+`define BSR_RRD_ENTRY_W 128
+`define BSR_RRD_PAGE_W 22
+`define BSR_RRD_PKT_W 7
+`define BSR_RRD_COALESCE_W 8
+`define BSR_RRD_PIECES_W 2
+
+// ---- end of bsr_resp_rd ----
+
+// ---- bsr_cc: congestion control ----
+
+`define BSR_CC_BYTES_W 24
+`define BSR_CC_WAIT_W 16
+`define BSR_CC_RATE_W 24
+
+// ---- end of bsr_cc ----
+
 `endif

@@ -21,30 +21,30 @@ module bsr_req_tx_fetch #(
     output wire              start_valid,
     output wire [SESS_W-1:0] start_index,
 
-    output reg              done_valid,
-    output reg [SESS_W-1:0] done_index,
-    output reg [       7:0] done_gen,
-    output reg [       2:0] done_count,
-    output reg              done_err,
+    output reg                        done_valid,
+    output reg [          SESS_W-1:0] done_index,
+    output reg [  `BSR_TXS_GEN_W-1:0] done_gen,
+    output reg [`BSR_TXS_BURST_W-1:0] done_count,
+    output reg                        done_err,
 
     // WQE buffer writes, even and odd ring indices
-    output reg            wqe_wr_even,
-    output reg            wqe_wr_odd,
-    output reg [SESS_W:0] wqe_wr_row,
-    output reg [   511:0] wqe_wr_data_even,
-    output reg [   511:0] wqe_wr_data_odd,
+    output reg                      wqe_wr_even,
+    output reg                      wqe_wr_odd,
+    output reg [          SESS_W:0] wqe_wr_row,
+    output reg [`BSR_TXS_WQE_W-1:0] wqe_wr_data_even,
+    output reg [`BSR_TXS_WQE_W-1:0] wqe_wr_data_odd,
 
-    output wire                     m_rd_req_valid,
-    input  wire                     m_rd_req_ready,
-    output wire [  `BSR_ADDR_W-1:0] m_rd_req_addr,
-    output wire [`BSR_PKTLEN_W-1:0] m_rd_req_len,
-    output wire [              7:0] m_rd_req_tag,
+    output wire                      m_rd_req_valid,
+    input  wire                      m_rd_req_ready,
+    output wire [   `BSR_ADDR_W-1:0] m_rd_req_addr,
+    output wire [ `BSR_PKTLEN_W-1:0] m_rd_req_len,
+    output wire [`BSR_DMA_TAG_W-1:0] m_rd_req_tag,
 
-    input wire                   s_rd_valid,
-    input wire [`BSR_DATA_W-1:0] s_rd_data,
-    input wire [            7:0] s_rd_tag,
-    input wire                   s_rd_last,
-    input wire                   s_rd_err
+    input wire                      s_rd_valid,
+    input wire [   `BSR_DATA_W-1:0] s_rd_data,
+    input wire [`BSR_DMA_TAG_W-1:0] s_rd_tag,
+    input wire                      s_rd_last,
+    input wire                      s_rd_err
 );
 
   localparam IDX_W = `BSR_IDX_W;
@@ -207,8 +207,6 @@ module bsr_req_tx_fetch #(
       f3_valid_reg <= 1'b0;
       next_index_reg <= {IDX_W * NUM_SESS{1'b0}};
       left_reg <= {3 * NUM_SESS{1'b0}};
-      count_reg <= {3 * NUM_SESS{1'b0}};
-      gen_reg <= {8 * NUM_SESS{1'b0}};
       err_reg <= {NUM_SESS{1'b0}};
     end else begin
       if (!stall) begin
@@ -221,8 +219,6 @@ module bsr_req_tx_fetch #(
       if (!stall && f2_valid_reg) begin
         next_index_reg[f2_index_reg*IDX_W+:IDX_W] <= f2_tx_reg;
         left_reg[f2_index_reg*3+:3] <= count;
-        count_reg[f2_index_reg*3+:3] <= count;
-        gen_reg[f2_index_reg*8+:8] <= f2_gen_reg;
         err_reg[f2_index_reg] <= 1'b0;
       end
 
@@ -233,6 +229,14 @@ module bsr_req_tx_fetch #(
           err_reg[data_index] <= 1'b1;
         end
       end
+    end
+  end
+
+  // burst size and generation, read back when its data returns
+  always @(posedge clk) begin
+    if (!stall && f2_valid_reg) begin
+      count_reg[f2_index_reg*3+:3] <= count;
+      gen_reg[f2_index_reg*8+:8]   <= f2_gen_reg;
     end
   end
 

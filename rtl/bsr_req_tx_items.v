@@ -22,89 +22,89 @@ module bsr_req_tx_items #(
     input  wire                   s_wb_valid,
     output wire                   s_wb_ready,
     input  wire [`BSR_SLOT_W-1:0] s_wb_slot,
-    output wire [          255:0] s_wb_data,
+    output wire [ `BSR_TXS_W-1:0] s_wb_data,
 
     input wire rec_free,
 
     // session end requests
-    input  wire              s_end_valid,
-    output wire              s_end_ready,
-    input  wire [SESS_W-1:0] s_end_index,
-    input  wire [       2:0] s_end_reason,
+    input  wire                         s_end_valid,
+    output wire                         s_end_ready,
+    input  wire [           SESS_W-1:0] s_end_index,
+    input  wire [`BSR_TXS_REASON_W-1:0] s_end_reason,
 
     // session snapshot
-    output wire [    SESS_W-1:0] snap_index,
-    input  wire [`BSR_QPN_W-1:0] snap_qpn,
-    input  wire [`BSR_IDX_W-1:0] snap_prod,
-    input  wire [`BSR_IDX_W-1:0] snap_tx,
-    input  wire [`BSR_IDX_W-1:0] snap_new,
-    input  wire [`BSR_PSN_W-1:0] snap_psn,
-    input  wire [`BSR_SSN_W-1:0] snap_ssn,
-    input  wire [`BSR_LEN_W-1:0] snap_offset,
-    input  wire [           7:0] snap_gen,
-    input  wire                  snap_sent,
-    input  wire                  snap_credit_seen,
-    input  wire [           4:0] snap_ord_started,
-    input  wire                  snap_fence,
-    input  wire                  snap_resend,
+    output wire [        SESS_W-1:0] snap_index,
+    input  wire [    `BSR_QPN_W-1:0] snap_qpn,
+    input  wire [    `BSR_IDX_W-1:0] snap_prod,
+    input  wire [    `BSR_IDX_W-1:0] snap_tx,
+    input  wire [    `BSR_IDX_W-1:0] snap_new,
+    input  wire [    `BSR_PSN_W-1:0] snap_psn,
+    input  wire [    `BSR_SSN_W-1:0] snap_ssn,
+    input  wire [    `BSR_LEN_W-1:0] snap_offset,
+    input  wire [`BSR_TXS_GEN_W-1:0] snap_gen,
+    input  wire                      snap_sent,
+    input  wire                      snap_credit_seen,
+    input  wire [`BSR_TXS_ORD_W-1:0] snap_ord_started,
+    input  wire                      snap_fence,
+    input  wire                      snap_resend,
 
     // session create
-    output reg                   create_valid,
-    output reg [     SESS_W-1:0] create_index,
-    output reg [ `BSR_QPN_W-1:0] create_qpn,
-    output reg [`BSR_SLOT_W-1:0] create_slot,
-    output reg [            2:0] create_pmtu,
-    output reg [  `BSR_PD_W-1:0] create_pd,
-    output reg [`BSR_ADDR_W-1:0] create_sq_base,
-    output reg [            4:0] create_sq_log,
-    output reg [           33:0] create_quantum,
-    output reg [ `BSR_IDX_W-1:0] create_prod,
-    output reg [ `BSR_IDX_W-1:0] create_tx,
-    output reg [ `BSR_IDX_W-1:0] create_new,
-    output reg [ `BSR_PSN_W-1:0] create_psn,
-    output reg [ `BSR_SSN_W-1:0] create_ssn,
-    output reg [ `BSR_LEN_W-1:0] create_offset,
-    output reg [ `BSR_SSN_W-1:0] create_retired,
-    output reg [ `BSR_PSN_W-1:0] create_una,
-    output reg [            7:0] create_gen,
-    output reg [            4:0] create_max_ord,
-    output reg [            4:0] create_ord_started,
-    output reg [            4:0] create_ord_done,
-    output reg                   create_resend,
+    output reg                          create_valid,
+    output reg [            SESS_W-1:0] create_index,
+    output reg [        `BSR_QPN_W-1:0] create_qpn,
+    output reg [       `BSR_SLOT_W-1:0] create_slot,
+    output reg [   `BSR_TXS_PMTU_W-1:0] create_pmtu,
+    output reg [         `BSR_PD_W-1:0] create_pd,
+    output reg [       `BSR_ADDR_W-1:0] create_sq_base,
+    output reg [ `BSR_TXS_SQ_LOG_W-1:0] create_sq_log,
+    output reg [`BSR_TXS_QUANTUM_W-1:0] create_quantum,
+    output reg [        `BSR_IDX_W-1:0] create_prod,
+    output reg [        `BSR_IDX_W-1:0] create_tx,
+    output reg [        `BSR_IDX_W-1:0] create_new,
+    output reg [        `BSR_PSN_W-1:0] create_psn,
+    output reg [        `BSR_SSN_W-1:0] create_ssn,
+    output reg [        `BSR_LEN_W-1:0] create_offset,
+    output reg [        `BSR_SSN_W-1:0] create_retired,
+    output reg [        `BSR_PSN_W-1:0] create_una,
+    output reg [    `BSR_TXS_GEN_W-1:0] create_gen,
+    output reg [    `BSR_TXS_ORD_W-1:0] create_max_ord,
+    output reg [    `BSR_TXS_ORD_W-1:0] create_ord_started,
+    output reg [    `BSR_TXS_ORD_W-1:0] create_ord_done,
+    output reg                          create_resend,
 
     // updates forwarded to a running session
-    output reg                  fwd_prod_valid,
-    output reg                  fwd_credit_valid,
-    output reg                  fwd_pos_valid,
-    output reg [    SESS_W-1:0] fwd_index,
-    output reg [`BSR_IDX_W-1:0] fwd_prod,
-    output reg [`BSR_SSN_W-1:0] fwd_retired,
-    output reg [`BSR_PSN_W-1:0] fwd_una,
-    output reg [`BSR_IDX_W-1:0] fwd_tx,
-    output reg [`BSR_PSN_W-1:0] fwd_psn,
-    output reg [`BSR_SSN_W-1:0] fwd_ssn,
-    output reg [`BSR_LEN_W-1:0] fwd_offset,
-    output reg [           7:0] fwd_gen,
-    output reg [           4:0] fwd_ord_done,
-    output reg                  fwd_resend,
+    output reg                      fwd_prod_valid,
+    output reg                      fwd_credit_valid,
+    output reg                      fwd_pos_valid,
+    output reg [        SESS_W-1:0] fwd_index,
+    output reg [    `BSR_IDX_W-1:0] fwd_prod,
+    output reg [    `BSR_SSN_W-1:0] fwd_retired,
+    output reg [    `BSR_PSN_W-1:0] fwd_una,
+    output reg [    `BSR_IDX_W-1:0] fwd_tx,
+    output reg [    `BSR_PSN_W-1:0] fwd_psn,
+    output reg [    `BSR_SSN_W-1:0] fwd_ssn,
+    output reg [    `BSR_LEN_W-1:0] fwd_offset,
+    output reg [`BSR_TXS_GEN_W-1:0] fwd_gen,
+    output reg [`BSR_TXS_ORD_W-1:0] fwd_ord_done,
+    output reg                      fwd_resend,
 
     output reg              release_valid,
     output reg [SESS_W-1:0] release_index,
 
     // rewind generation per slot
-    output reg                   gen_wr_en,
-    output reg [`BSR_SLOT_W-1:0] gen_wr_slot,
-    output reg [            7:0] gen_wr_data,
+    output reg                      gen_wr_en,
+    output reg [   `BSR_SLOT_W-1:0] gen_wr_slot,
+    output reg [`BSR_TXS_GEN_W-1:0] gen_wr_data,
 
     // payload read of the first packet after a rewind
     output reg             m_prefetch_valid,
     input  wire            m_prefetch_ready,
     output reg  [PF_W-1:0] m_prefetch_data,
 
-    output wire                  m_sess_valid,
-    input  wire                  m_sess_ready,
-    output wire [`BSR_QPN_W-1:0] m_sess_qpn,
-    output wire [           1:0] m_sess_status,
+    output wire                         m_sess_valid,
+    input  wire                         m_sess_ready,
+    output wire [       `BSR_QPN_W-1:0] m_sess_qpn,
+    output wire [`BSR_TXS_STATUS_W-1:0] m_sess_status,
 
     output wire                   m_pin_valid,
     input  wire                   m_pin_ready,
@@ -117,64 +117,58 @@ module bsr_req_tx_items #(
 );
 
   // session-end reasons from the segmenter
-  localparam [2:0] END_NORMAL = 3'd0;
-  localparam [2:0] END_BLOCK = 3'd1;
-  localparam [2:0] END_POOL = 3'd2;
-  localparam [2:0] END_FAIL = 3'd3;
-  localparam [2:0] END_ORD = 3'd4;
+  localparam [`BSR_TXS_REASON_W-1:0] END_NORMAL = 0;
+  localparam [`BSR_TXS_REASON_W-1:0] END_BLOCK = 1;
+  localparam [`BSR_TXS_REASON_W-1:0] END_POOL = 2;
+  localparam [`BSR_TXS_REASON_W-1:0] END_FAIL = 3;
+  localparam [`BSR_TXS_REASON_W-1:0] END_ORD = 4;
 
   // session-end status toward the scheduler
-  localparam [1:0] SESS_IDLE = 2'd0;
-  localparam [1:0] SESS_MORE = 2'd1;
-  localparam [1:0] SESS_BLOCKED = 2'd2;
-  localparam [1:0] SESS_WAKE = 2'd3;
+  localparam [`BSR_TXS_STATUS_W-1:0] SESS_IDLE = 0;
+  localparam [`BSR_TXS_STATUS_W-1:0] SESS_MORE = 1;
+  localparam [`BSR_TXS_STATUS_W-1:0] SESS_BLOCKED = 2;
+  localparam [`BSR_TXS_STATUS_W-1:0] SESS_WAKE = 3;
 
   // pipeline operations
   localparam [2:0] OP_ITEM = 3'd0;
-  localparam [2:0] OP_FILL = 3'd1;
-  localparam [2:0] OP_WB = 3'd2;
   localparam [2:0] OP_END = 3'd3;
   localparam [2:0] OP_POOL = 3'd4;
 
-  // transmit slice fields, bit ranges within the 256-bit slice
-  localparam SL_PSN = 0;
-  localparam SL_SSN = 24;
-  localparam SL_PROD = 48;
-  localparam SL_TX = 64;
-  localparam SL_NEW = 80;
-  localparam SL_OFFSET = 96;
-  localparam SL_RETIRED = 128;
-  localparam SL_UNA = 152;
-  localparam SL_BLOCKED = 176;
-  localparam SL_ORD_STARTED = 177;
-  localparam SL_ORD_DONE = 182;
-  localparam SL_ORD_WAIT = 187;
-  localparam SL_FENCE_WAIT = 188;
-  localparam SL_RESEND = 189;
-  localparam SL_FLUSHED = 190;
-  localparam SLICE_W = 256;
-
-  // In host memory the slice keeps the SSN of the last WQE started and the
-  // count of unacknowledged PSNs, so that an all-zero slice is a new QP.
-  // Convert to the next SSN and the oldest unacknowledged PSN on fill.
-  wire [`BSR_SSN_W-1:0] fill_ssn_next = s_fill_data[`BSR_CTX_TX_SLICE*8+SL_SSN+:24] + 24'd1;
-  wire [`BSR_PSN_W-1:0] fill_una =
-      s_fill_data[`BSR_CTX_TX_SLICE*8+SL_PSN+:24] - s_fill_data[`BSR_CTX_TX_SLICE*8+SL_UNA+:24];
-  localparam GEN_W = 8;
+  // transmit slice and configuration copy fields
+  localparam SL_PSN = `BSR_TXS_PSN;
+  localparam SL_SSN = `BSR_TXS_SSN;
+  localparam SL_PROD = `BSR_TXS_PROD;
+  localparam SL_TX = `BSR_TXS_TX;
+  localparam SL_NEW = `BSR_TXS_NEW;
+  localparam SL_OFFSET = `BSR_TXS_OFFSET;
+  localparam SL_RETIRED = `BSR_TXS_RETIRED;
+  localparam SL_UNA = `BSR_TXS_UNA;
+  localparam SL_BLOCKED = `BSR_TXS_BLOCKED;
+  localparam SL_ORD_STARTED = `BSR_TXS_ORD_STARTED;
+  localparam SL_ORD_DONE = `BSR_TXS_ORD_DONE;
+  localparam SL_ORD_WAIT = `BSR_TXS_ORD_WAIT;
+  localparam SL_FENCE_WAIT = `BSR_TXS_FENCE_WAIT;
+  localparam SL_RESEND = `BSR_TXS_RESEND;
+  localparam SL_FLUSHED = `BSR_TXS_FLUSHED;
+  localparam SLICE_W = `BSR_TXS_W;
+  localparam GEN_W = `BSR_TXS_GEN_W;
   localparam WORD_W = SLICE_W + GEN_W;
 
-  // configuration copy fields
-  localparam CF_PMTU = 0;
-  localparam CF_PD = 3;
-  localparam CF_SQ_BASE = 27;
-  localparam CF_SQ_LOG = 91;
-  localparam CF_WEIGHT = 96;
-  localparam CF_MAX_ORD = 104;
-  localparam CF_SEND_CQN = 109;
-  localparam CFG_W = 121;
+  localparam CF_PMTU = `BSR_TXC_PMTU;
+  localparam CF_PD = `BSR_TXC_PD;
+  localparam CF_SQ_BASE = `BSR_TXC_SQ_BASE;
+  localparam CF_SQ_LOG = `BSR_TXC_SQ_LOG;
+  localparam CF_WEIGHT = `BSR_TXC_WEIGHT;
+  localparam CF_MAX_ORD = `BSR_TXC_MAX_ORD;
+  localparam CF_SEND_CQN = `BSR_TXC_SEND_CQN;
+  localparam CFG_W = `BSR_TXC_W;
+
+  // quantum times weight, and the values that a zero weight or MAX_ORD stands for
+  localparam SCALED_W = `BSR_TXS_GRANT_W + `BSR_TXS_WEIGHT_W;
+  localparam [`BSR_TXS_WEIGHT_W-1:0] WEIGHT_ONE = 1;
+  localparam [`BSR_TXS_ORD_W-1:0] ORD_ONE = 1;
 
   localparam SLOT_W = `BSR_SLOT_W;
-  localparam NUM_SLOTS = `BSR_NUM_SLOTS;
   localparam TOKEN_W = `BSR_REC_W + 1;
   localparam [TOKEN_W-1:0] TOKEN_MAX = `BSR_NUM_REC;
   localparam [SESS_W:0] SESS_LIMIT = NUM_SESS;
@@ -192,17 +186,8 @@ module bsr_req_tx_items #(
   reg [SLOT_W-1:0] x_slot_reg;
   reg [`BSR_CI_W-1:0] x_item_reg;
   reg [SESS_W-1:0] x_end_index_reg;
-  reg [2:0] x_end_reason_reg;
+  reg [`BSR_TXS_REASON_W-1:0] x_end_reason_reg;
   reg [`BSR_QPN_W-1:0] x_pool_qpn_reg;
-
-  reg fill_done_reg;
-  reg wb_done_reg;
-  reg wb_form_reg;
-  reg [SLICE_W-1:0] wb_data_reg;
-
-  reg last_valid_reg;
-  reg [SLOT_W-1:0] last_slot_reg;
-  reg [WORD_W-1:0] last_word_reg;
 
   reg [NUM_SESS-1:0] sess_valid_reg;
   reg [SLOT_W*NUM_SESS-1:0] sess_slot_reg;
@@ -218,23 +203,21 @@ module bsr_req_tx_items #(
   wire room_out;
   wire grant_room = sess_count_reg + {{SESS_W{1'b0}},
       x_valid_reg && x_op_reg == OP_ITEM && x_item_reg[`BSR_CI_KIND] == `BSR_LK_GRANT} < SESS_LIMIT;
-  wire fill_busy = x_valid_reg && x_op_reg == OP_FILL;
-  wire wb_busy = (x_valid_reg && x_op_reg == OP_WB) || wb_form_reg;
 
-  wire take_fill = !rst && s_fill_valid && !fill_done_reg && !fill_busy;
-  wire take_wb = !rst && !take_fill && s_wb_valid && !wb_done_reg && !wb_busy;
-  wire take_end = !rst && !take_fill && !take_wb && s_end_valid && room_out;
-  wire take_pool = !rst && !take_fill && !take_wb && !take_end && pool_out_valid &&
-      tokens_reg != {TOKEN_W{1'b0}} && room_out;
-  wire take_item = !rst && !take_fill && !take_wb && !take_end && !take_pool && s_txreq_valid &&
-      room_out && (!in_is_grant || grant_room);
-  wire take_any = take_fill || take_wb || take_end || take_pool || take_item;
+  // Hold new operations while a fill or writeback waits, so that the
+  // single execute stage drains and the slice RAM is current for it.
+  wire maint_wait = (s_fill_valid && !s_fill_ready) || (s_wb_valid && !s_wb_ready);
+  wire take_open = !rst && !maint_wait;
+
+  wire take_end = take_open && s_end_valid && room_out;
+  wire take_pool = take_open && !take_end && pool_out_valid && tokens_reg != {TOKEN_W{1'b0}} &&
+      room_out;
+  wire take_item = take_open && !take_end && !take_pool && s_txreq_valid && room_out &&
+      (!in_is_grant || grant_room);
+  wire take_any = take_end || take_pool || take_item;
 
   assign s_txreq_ready = take_item;
-  assign s_end_ready = take_end;
-  assign s_fill_ready = fill_done_reg;
-  assign s_wb_ready = wb_done_reg;
-  assign s_wb_data = wb_data_reg;
+  assign s_end_ready   = take_end;
 
   // end requests name a session, so read the slot it holds
   reg [SLOT_W-1:0] end_slot;
@@ -247,65 +230,46 @@ module bsr_req_tx_items #(
     end
   end
 
-  reg [SLOT_W-1:0] r_slot;
-  always @(*) begin
-    r_slot = in_slot;
-    if (take_fill) begin
-      r_slot = s_fill_slot;
-    end else if (take_wb) begin
-      r_slot = s_wb_slot;
-    end else if (take_end) begin
-      r_slot = end_slot;
-    end
-  end
+  wire [SLOT_W-1:0] r_slot = take_end ? end_slot : in_slot;
 
-  // slice and configuration RAMs
-  wire [WORD_W-1:0] slice_rd_data;
-  wire [CFG_W-1:0] cfg_rd_data;
+  // slice store
+  wire fill_do;
   reg slice_wr_en;
   reg [WORD_W-1:0] slice_wr_data;
-  reg cfg_wr_en;
-  reg [CFG_W-1:0] cfg_wr_data;
+  wire [WORD_W-1:0] word;
+  wire [CFG_W-1:0] cfg_rd_data;
 
-  bsr_ram_1r1w #(
-      .DEPTH(NUM_SLOTS),
-      .WIDTH(WORD_W)
-  ) u_slice_ram (
+  bsr_req_tx_items_slice u_slice (
       .clk(clk),
       .rst(rst),
+      .s_fill_valid(s_fill_valid),
+      .s_fill_ready(s_fill_ready),
+      .s_fill_slot(s_fill_slot),
+      .s_fill_data(s_fill_data),
+      .fill_do(fill_do),
+      .s_wb_valid(s_wb_valid),
+      .s_wb_ready(s_wb_ready),
+      .s_wb_slot(s_wb_slot),
+      .s_wb_data(s_wb_data),
+      .rd_en(take_any),
+      .rd_slot(r_slot),
+      .x_valid(x_valid_reg),
+      .x_slot(x_slot_reg),
       .wr_en(slice_wr_en),
-      .wr_addr(x_slot_reg),
       .wr_data(slice_wr_data),
-      .rd_en(take_any),
-      .rd_addr(r_slot),
-      .rd_data(slice_rd_data)
-  );
-
-  bsr_ram_1r1w #(
-      .DEPTH(NUM_SLOTS),
-      .WIDTH(CFG_W)
-  ) u_cfg_ram (
-      .clk(clk),
-      .rst(rst),
-      .wr_en(cfg_wr_en),
-      .wr_addr(x_slot_reg),
-      .wr_data(cfg_wr_data),
-      .rd_en(take_any),
-      .rd_addr(r_slot),
-      .rd_data(cfg_rd_data)
+      .word(word),
+      .cfg(cfg_rd_data)
   );
 
   // execute stage
-  wire [WORD_W-1:0] word = (last_valid_reg && last_slot_reg == x_slot_reg) ?
-      last_word_reg : slice_rd_data;
   wire [`BSR_LI_BODY_W-1:0] body = x_item_reg[`BSR_LI_BODY_W-1:0];
   wire [`BSR_LK_W-1:0] x_kind = x_item_reg[`BSR_CI_KIND];
   wire [`BSR_QPN_W-1:0] x_qpn = x_item_reg[`BSR_CI_QPN];
   wire [`BSR_QPS_W-1:0] x_state = x_item_reg[`BSR_CI_STATE];
   wire [GEN_W-1:0] word_gen = word[SLICE_W+:GEN_W];
-  wire [7:0] weight = cfg_rd_data[CF_WEIGHT+:8];
-  wire [7:0] weight_used = (weight == 8'd0) ? 8'd1 : weight;
-  wire [31:0] quantum_scaled = body[23:0] * weight_used;
+  wire [`BSR_TXS_WEIGHT_W-1:0] weight = cfg_rd_data[CF_WEIGHT+:`BSR_TXS_WEIGHT_W];
+  wire [`BSR_TXS_WEIGHT_W-1:0] weight_used = (|weight) ? weight : WEIGHT_ONE;
+  wire [SCALED_W-1:0] quantum_scaled = body[`BSR_LB_GRANT_QUANTUM] * weight_used;
 
   // prefetch request for a rewind into a Send or Write
   localparam PF_SLOT = 0;
@@ -330,20 +294,20 @@ module bsr_req_tx_items #(
     m_prefetch_data[PF_SLOT+:`BSR_SLOT_W] = x_slot_reg;
     m_prefetch_data[PF_GEN+:GEN_W] = word_gen + 8'd1;
     m_prefetch_data[PF_QPN+:`BSR_QPN_W] = x_qpn;
-    m_prefetch_data[PF_PD+:`BSR_PD_W] = cfg_rd_data[CF_PD+:24];
+    m_prefetch_data[PF_PD+:`BSR_PD_W] = cfg_rd_data[CF_PD+:`BSR_PD_W];
     m_prefetch_data[PF_PSN+:`BSR_PSN_W] = body[`BSR_LB_REW_PSN];
     m_prefetch_data[PF_LADDR+:`BSR_ADDR_W] = body[`BSR_LB_REW_LADDR];
     m_prefetch_data[PF_LKEY+:`BSR_KEY_W] = body[`BSR_LB_REW_LKEY];
     m_prefetch_data[PF_LEN+:`BSR_LEN_W] = body[`BSR_LB_REW_LEN];
     m_prefetch_data[PF_OFFSET+:`BSR_LEN_W] = body[`BSR_LB_REW_OFFSET];
-    m_prefetch_data[PF_PMTU+:3] = cfg_rd_data[CF_PMTU+:3];
+    m_prefetch_data[PF_PMTU+:`BSR_TXS_PMTU_W] = cfg_rd_data[CF_PMTU+:`BSR_TXS_PMTU_W];
   end
 
   // outstanding Reads and Atomics after a credit
-  wire [4:0] max_ord = cfg_rd_data[CF_MAX_ORD+:5];
-  wire [4:0] max_ord_used = (max_ord == 5'd0) ? 5'd1 : max_ord;
-  wire [4:0] ord_done_credit = word[SL_ORD_DONE+:5] + body[`BSR_LB_CREDIT_ORD];
-  wire [4:0] ord_left = word[SL_ORD_STARTED+:5] - ord_done_credit;
+  wire [`BSR_TXS_ORD_W-1:0] max_ord = cfg_rd_data[CF_MAX_ORD+:`BSR_TXS_ORD_W];
+  wire [`BSR_TXS_ORD_W-1:0] max_ord_used = (|max_ord) ? max_ord : ORD_ONE;
+  wire [`BSR_TXS_ORD_W-1:0] ord_done_credit = word[SL_ORD_DONE+:`BSR_TXS_ORD_W] + body[`BSR_LB_CREDIT_ORD];
+  wire [`BSR_TXS_ORD_W-1:0] ord_left = word[SL_ORD_STARTED+:`BSR_TXS_ORD_W] - ord_done_credit;
   wire ord_wake = word[SL_ORD_WAIT] &&
       (word[SL_FENCE_WAIT] ? (ord_left == 5'd0) : (ord_left < max_ord_used));
 
@@ -375,51 +339,47 @@ module bsr_req_tx_items #(
   end
 
   // resend position moves forward only inside the records already sent
-  wire [`BSR_IDX_W-1:0] pos_tx = hit ? snap_tx : word[SL_TX+:16];
-  wire [`BSR_IDX_W-1:0] pos_new = hit ? snap_new : word[SL_NEW+:16];
+  wire [`BSR_IDX_W-1:0] pos_tx = hit ? snap_tx : word[SL_TX+:`BSR_IDX_W];
+  wire [`BSR_IDX_W-1:0] pos_new = hit ? snap_new : word[SL_NEW+:`BSR_IDX_W];
   wire [`BSR_IDX_W-1:0] adv_ahead = body[63:48] - pos_tx;
   wire [`BSR_IDX_W-1:0] new_ahead = pos_new - pos_tx;
   wire adv_moves = adv_ahead != 16'd0 && adv_ahead <= new_ahead;
 
-  reg [1:0] end_status;
+  reg [`BSR_TXS_STATUS_W-1:0] end_status;
   reg sess_push;
   reg [`BSR_QPN_W-1:0] sess_qpn;
-  reg [1:0] sess_status;
+  reg [`BSR_TXS_STATUS_W-1:0] sess_status;
   reg pin_push;
   reg range_push;
   reg [`BSR_IDX_W-1:0] range_first;
   reg [`BSR_IDX_W-1:0] range_end;
   reg pool_push;
   reg pool_pop;
-  reg fill_done_next;
-  reg wb_done_next;
 
   always @(*) begin
     slice_wr_en = 1'b0;
     slice_wr_data = word;
-    cfg_wr_en = 1'b0;
-    cfg_wr_data = {CFG_W{1'b0}};
     create_valid = 1'b0;
     create_index = free_index;
     create_qpn = x_qpn;
     create_slot = x_slot_reg;
-    create_pmtu = cfg_rd_data[CF_PMTU+:3];
-    create_pd = cfg_rd_data[CF_PD+:24];
-    create_sq_base = cfg_rd_data[CF_SQ_BASE+:64];
-    create_sq_log = cfg_rd_data[CF_SQ_LOG+:5];
-    create_quantum = {2'b00, quantum_scaled};
-    create_prod = word[SL_PROD+:16];
-    create_tx = word[SL_TX+:16];
-    create_new = word[SL_NEW+:16];
-    create_psn = word[SL_PSN+:24];
-    create_ssn = word[SL_SSN+:24];
-    create_offset = word[SL_OFFSET+:32];
-    create_retired = word[SL_RETIRED+:24];
-    create_una = word[SL_UNA+:24];
+    create_pmtu = cfg_rd_data[CF_PMTU+:`BSR_TXS_PMTU_W];
+    create_pd = cfg_rd_data[CF_PD+:`BSR_PD_W];
+    create_sq_base = cfg_rd_data[CF_SQ_BASE+:`BSR_ADDR_W];
+    create_sq_log = cfg_rd_data[CF_SQ_LOG+:`BSR_TXS_SQ_LOG_W];
+    create_quantum = {{(`BSR_TXS_QUANTUM_W - SCALED_W) {1'b0}}, quantum_scaled};
+    create_prod = word[SL_PROD+:`BSR_IDX_W];
+    create_tx = word[SL_TX+:`BSR_IDX_W];
+    create_new = word[SL_NEW+:`BSR_IDX_W];
+    create_psn = word[SL_PSN+:`BSR_PSN_W];
+    create_ssn = word[SL_SSN+:`BSR_SSN_W];
+    create_offset = word[SL_OFFSET+:`BSR_LEN_W];
+    create_retired = word[SL_RETIRED+:`BSR_SSN_W];
+    create_una = word[SL_UNA+:`BSR_PSN_W];
     create_gen = word_gen;
     create_max_ord = max_ord_used;
-    create_ord_started = word[SL_ORD_STARTED+:5];
-    create_ord_done = word[SL_ORD_DONE+:5];
+    create_ord_started = word[SL_ORD_STARTED+:`BSR_TXS_ORD_W];
+    create_ord_done = word[SL_ORD_DONE+:`BSR_TXS_ORD_W];
     create_resend = word[SL_RESEND];
     fwd_prod_valid = 1'b0;
     fwd_credit_valid = 1'b0;
@@ -446,39 +406,14 @@ module bsr_req_tx_items #(
     sess_status = SESS_IDLE;
     pin_push = 1'b0;
     range_push = 1'b0;
-    range_first = word[SL_PROD+:16];
+    range_first = word[SL_PROD+:`BSR_IDX_W];
     range_end = body[`BSR_LB_DB_INDEX];
     pool_push = 1'b0;
     pool_pop = take_pool;
     end_status = SESS_IDLE;
-    fill_done_next = fill_done_reg && s_fill_valid;
-    wb_done_next = (wb_done_reg || wb_form_reg) && s_wb_valid;
 
     if (x_valid_reg) begin
       case (x_op_reg)
-        OP_FILL: begin
-          slice_wr_en = 1'b1;
-          slice_wr_data = {{GEN_W{1'b0}}, s_fill_data[`BSR_CB_TX_SLICE]};
-          slice_wr_data[SL_SSN+:24] = fill_ssn_next;
-          slice_wr_data[SL_UNA+:24] = fill_una;
-          slice_wr_data[SL_RESEND] = 1'b0;
-          cfg_wr_en = 1'b1;
-          cfg_wr_data[CF_PMTU+:3] = s_fill_data[`BSR_CB_PMTU];
-          cfg_wr_data[CF_PD+:24] = s_fill_data[`BSR_CB_PD];
-          cfg_wr_data[CF_SQ_BASE+:64] = s_fill_data[`BSR_CB_SQ_BASE];
-          cfg_wr_data[CF_SQ_LOG+:5] = s_fill_data[`BSR_CB_SQ_LOG];
-          cfg_wr_data[CF_WEIGHT+:8] = s_fill_data[`BSR_CB_WEIGHT];
-          cfg_wr_data[CF_MAX_ORD+:5] = s_fill_data[`BSR_CB_MAX_ORD];
-          cfg_wr_data[CF_SEND_CQN+:`BSR_CQN_W] = s_fill_data[`BSR_CB_SEND_CQN];
-          gen_wr_en = 1'b1;
-          gen_wr_data = {GEN_W{1'b0}};
-          fill_done_next = s_fill_valid;
-        end
-
-        OP_WB: begin
-          // the word is captured for the writeback below
-        end
-
         OP_POOL: begin
           sess_push = 1'b1;
           sess_qpn = x_pool_qpn_reg;
@@ -495,13 +430,13 @@ module bsr_req_tx_items #(
             default: end_status = SESS_IDLE;
           endcase
           slice_wr_en = 1'b1;
-          slice_wr_data[SL_PSN+:24] = snap_psn;
-          slice_wr_data[SL_SSN+:24] = snap_ssn;
-          slice_wr_data[SL_TX+:16] = snap_tx;
-          slice_wr_data[SL_NEW+:16] = snap_new;
-          slice_wr_data[SL_OFFSET+:32] = snap_offset;
+          slice_wr_data[SL_PSN+:`BSR_PSN_W] = snap_psn;
+          slice_wr_data[SL_SSN+:`BSR_SSN_W] = snap_ssn;
+          slice_wr_data[SL_TX+:`BSR_IDX_W] = snap_tx;
+          slice_wr_data[SL_NEW+:`BSR_IDX_W] = snap_new;
+          slice_wr_data[SL_OFFSET+:`BSR_LEN_W] = snap_offset;
           slice_wr_data[SL_BLOCKED] = x_end_reason_reg == END_BLOCK && end_status == SESS_BLOCKED;
-          slice_wr_data[SL_ORD_STARTED+:5] = snap_ord_started;
+          slice_wr_data[SL_ORD_STARTED+:`BSR_TXS_ORD_W] = snap_ord_started;
           slice_wr_data[SL_ORD_WAIT] = x_end_reason_reg == END_ORD && end_status == SESS_BLOCKED;
           slice_wr_data[SL_FENCE_WAIT] = snap_fence;
           slice_wr_data[SL_RESEND] = 1'b0;
@@ -523,30 +458,30 @@ module bsr_req_tx_items #(
           case (x_kind)
             `BSR_LK_SQ_DB: begin
               slice_wr_en = 1'b1;
-              slice_wr_data[SL_PROD+:16] = body[`BSR_LB_DB_INDEX];
+              slice_wr_data[SL_PROD+:`BSR_IDX_W] = body[`BSR_LB_DB_INDEX];
               fwd_prod_valid = hit;
               pin_push = 1'b1;
 
               // WQEs posted in ERR after the first flush range
               range_push = x_state == `BSR_QPS_ERR && word[SL_FLUSHED] &&
-                  word[SL_PROD+:16] != body[`BSR_LB_DB_INDEX];
+                  word[SL_PROD+:`BSR_IDX_W] != body[`BSR_LB_DB_INDEX];
             end
 
             `BSR_LK_FLUSH: begin
               slice_wr_en = 1'b1;
               slice_wr_data[SL_FLUSHED] = 1'b1;
               range_first = body[`BSR_LB_DB_INDEX];
-              range_end = word[SL_PROD+:16];
-              range_push = !word[SL_FLUSHED] && body[`BSR_LB_DB_INDEX] != word[SL_PROD+:16];
+              range_end = word[SL_PROD+:`BSR_IDX_W];
+              range_push = !word[SL_FLUSHED] && body[`BSR_LB_DB_INDEX] != word[SL_PROD+:`BSR_IDX_W];
               pin_push = 1'b1;
             end
 
             `BSR_LK_CREDIT: begin
               slice_wr_en = 1'b1;
-              slice_wr_data[SL_RETIRED+:24] = body[`BSR_LB_CREDIT_SSN];
-              slice_wr_data[SL_UNA+:24] = body[`BSR_LB_CREDIT_PSN];
+              slice_wr_data[SL_RETIRED+:`BSR_SSN_W] = body[`BSR_LB_CREDIT_SSN];
+              slice_wr_data[SL_UNA+:`BSR_PSN_W] = body[`BSR_LB_CREDIT_PSN];
               slice_wr_data[SL_BLOCKED] = 1'b0;
-              slice_wr_data[SL_ORD_DONE+:5] = ord_done_credit;
+              slice_wr_data[SL_ORD_DONE+:`BSR_TXS_ORD_W] = ord_done_credit;
               fwd_credit_valid = hit;
               pin_push = 1'b1;
               if (ord_wake) begin
@@ -560,10 +495,10 @@ module bsr_req_tx_items #(
 
             `BSR_LK_REWIND: begin
               slice_wr_en = 1'b1;
-              slice_wr_data[SL_PSN+:24] = body[`BSR_LB_REW_PSN];
-              slice_wr_data[SL_SSN+:24] = body[`BSR_LB_REW_SSN];
-              slice_wr_data[SL_TX+:16] = body[`BSR_LB_REW_SQ_IDX];
-              slice_wr_data[SL_OFFSET+:32] = body[`BSR_LB_REW_OFFSET];
+              slice_wr_data[SL_PSN+:`BSR_PSN_W] = body[`BSR_LB_REW_PSN];
+              slice_wr_data[SL_SSN+:`BSR_SSN_W] = body[`BSR_LB_REW_SSN];
+              slice_wr_data[SL_TX+:`BSR_IDX_W] = body[`BSR_LB_REW_SQ_IDX];
+              slice_wr_data[SL_OFFSET+:`BSR_LEN_W] = body[`BSR_LB_REW_OFFSET];
               slice_wr_data[SL_RESEND] = rew_prefetch && !hit;
               slice_wr_data[SLICE_W+:GEN_W] = word_gen + 1'b1;
               gen_wr_en = 1'b1;
@@ -585,10 +520,10 @@ module bsr_req_tx_items #(
               pin_push = 1'b1;
               if (adv_moves) begin
                 slice_wr_en = 1'b1;
-                slice_wr_data[SL_PSN+:24] = body[`BSR_LB_ADV_PSN];
-                slice_wr_data[SL_SSN+:24] = body[`BSR_LB_ADV_SSN];
-                slice_wr_data[SL_TX+:16] = body[`BSR_LB_ADV_SQ_IDX];
-                slice_wr_data[SL_OFFSET+:32] = {`BSR_LEN_W{1'b0}};
+                slice_wr_data[SL_PSN+:`BSR_PSN_W] = body[`BSR_LB_ADV_PSN];
+                slice_wr_data[SL_SSN+:`BSR_SSN_W] = body[`BSR_LB_ADV_SSN];
+                slice_wr_data[SL_TX+:`BSR_IDX_W] = body[`BSR_LB_ADV_SQ_IDX];
+                slice_wr_data[SL_OFFSET+:`BSR_LEN_W] = {`BSR_LEN_W{1'b0}};
                 slice_wr_data[SL_RESEND] = 1'b0;
                 slice_wr_data[SLICE_W+:GEN_W] = word_gen + 1'b1;
                 gen_wr_en = 1'b1;
@@ -622,6 +557,13 @@ module bsr_req_tx_items #(
           endcase
         end
       endcase
+    end
+
+    // clear the rewind generation of a filled slot
+    if (fill_do) begin
+      gen_wr_en   = 1'b1;
+      gen_wr_slot = s_fill_slot;
+      gen_wr_data = {GEN_W{1'b0}};
     end
   end
 
@@ -686,8 +628,8 @@ module bsr_req_tx_items #(
       .range_push(range_push),
       .range_qpn(x_qpn),
       .range_cqn(cfg_rd_data[CF_SEND_CQN+:`BSR_CQN_W]),
-      .range_base(cfg_rd_data[CF_SQ_BASE+:64]),
-      .range_log(cfg_rd_data[CF_SQ_LOG+:5]),
+      .range_base(cfg_rd_data[CF_SQ_BASE+:`BSR_ADDR_W]),
+      .range_log(cfg_rd_data[CF_SQ_LOG+:`BSR_TXS_SQ_LOG_W]),
       .range_first(range_first),
       .range_end(range_end),
       .m_range_valid(m_range_valid),
@@ -698,7 +640,7 @@ module bsr_req_tx_items #(
   // The checker reads the ready of the session and pin queues, and room is checked when an
   // operation is taken.
   wire unused_ok = &{1'b0, sess_in_ready, pin_in_ready, body[255:244],
-      s_fill_data, x_item_reg[`BSR_CI_W-1:`BSR_LI_BODY_W], 1'b0};
+      x_item_reg[`BSR_CI_W-1:`BSR_LI_BODY_W], 1'b0};
 
   always @(posedge clk) begin
     if (take_any) begin
@@ -708,53 +650,23 @@ module bsr_req_tx_items #(
       x_end_reason_reg <= s_end_reason;
       x_pool_qpn_reg <= pool_out_qpn;
     end
-    if (slice_wr_en) begin
-      last_word_reg <= slice_wr_data;
-    end
-    // Capture the merged word first and form the SSN and unacknowledged
-    // counts from it in the next cycle, so that the slot compare of the merge
-    // is not in series with the subtractions.
-    if (x_valid_reg && x_op_reg == OP_WB) begin
-      wb_data_reg <= word[SLICE_W-1:0];
-    end
-    if (wb_form_reg) begin
-      wb_data_reg[SL_SSN+:24] <= wb_data_reg[SL_SSN+:24] - 24'd1;
-      wb_data_reg[SL_UNA+:24] <= wb_data_reg[SL_PSN+:24] - wb_data_reg[SL_UNA+:24];
-    end
   end
 
   always @(posedge clk) begin
     if (rst) begin
       x_valid_reg <= 1'b0;
       x_op_reg <= OP_ITEM;
-      fill_done_reg <= 1'b0;
-      wb_done_reg <= 1'b0;
-      wb_form_reg <= 1'b0;
-      last_valid_reg <= 1'b0;
-      last_slot_reg <= {SLOT_W{1'b0}};
       sess_valid_reg <= {NUM_SESS{1'b0}};
-      sess_slot_reg <= {SLOT_W * NUM_SESS{1'b0}};
       sess_count_reg <= {(SESS_W + 1) {1'b0}};
       tokens_reg <= {TOKEN_W{1'b0}};
     end else begin
       x_valid_reg <= take_any;
-      if (take_fill) begin
-        x_op_reg <= OP_FILL;
-      end else if (take_wb) begin
-        x_op_reg <= OP_WB;
-      end else if (take_end) begin
+      if (take_end) begin
         x_op_reg <= OP_END;
       end else if (take_pool) begin
         x_op_reg <= OP_POOL;
       end else begin
         x_op_reg <= OP_ITEM;
-      end
-      fill_done_reg <= fill_done_next;
-      wb_done_reg <= wb_done_next;
-      wb_form_reg <= x_valid_reg && x_op_reg == OP_WB;
-      last_valid_reg <= slice_wr_en;
-      if (slice_wr_en) begin
-        last_slot_reg <= x_slot_reg;
       end
       sess_valid_reg <= sess_valid_next;
       sess_slot_reg <= sess_slot_next;

@@ -18,39 +18,39 @@ module bsr_req_tx_pay #(
     output wire            s_prefetch_ready,
     input  wire [PF_W-1:0] s_prefetch_data,
 
-    output wire                   m_mchk_valid,
-    input  wire                   m_mchk_ready,
-    output wire [ `BSR_KEY_W-1:0] m_mchk_key,
-    output wire [  `BSR_PD_W-1:0] m_mchk_pd,
-    output wire [ `BSR_ACC_W-1:0] m_mchk_access,
-    output wire [`BSR_ADDR_W-1:0] m_mchk_va,
-    output wire [ `BSR_LEN_W-1:0] m_mchk_len,
-    output wire [ `BSR_QPN_W-1:0] m_mchk_qpn,
-    output wire [            7:0] m_mchk_tag,
+    output wire                           m_mchk_valid,
+    input  wire                           m_mchk_ready,
+    output wire [         `BSR_KEY_W-1:0] m_mchk_key,
+    output wire [          `BSR_PD_W-1:0] m_mchk_pd,
+    output wire [         `BSR_ACC_W-1:0] m_mchk_access,
+    output wire [        `BSR_ADDR_W-1:0] m_mchk_va,
+    output wire [         `BSR_LEN_W-1:0] m_mchk_len,
+    output wire [         `BSR_QPN_W-1:0] m_mchk_qpn,
+    output wire [`BSR_TXS_MCHK_TAG_W-1:0] m_mchk_tag,
 
-    input  wire                   s_mres_valid,
-    output wire                   s_mres_ready,
-    input  wire [`BSR_MCHK_W-1:0] s_mres_status,
-    input  wire [`BSR_ADDR_W-1:0] s_mres_iova,
-    input  wire [           21:0] s_mres_page_left,
-    input  wire [ `BSR_QPN_W-1:0] s_mres_qpn,
-    input  wire [            7:0] s_mres_tag,
+    input  wire                           s_mres_valid,
+    output wire                           s_mres_ready,
+    input  wire [        `BSR_MCHK_W-1:0] s_mres_status,
+    input  wire [        `BSR_ADDR_W-1:0] s_mres_iova,
+    input  wire [    `BSR_TXS_PAGE_W-1:0] s_mres_page_left,
+    input  wire [         `BSR_QPN_W-1:0] s_mres_qpn,
+    input  wire [`BSR_TXS_MCHK_TAG_W-1:0] s_mres_tag,
 
-    output wire                     m_rd_req_valid,
-    input  wire                     m_rd_req_ready,
-    output wire [  `BSR_ADDR_W-1:0] m_rd_req_addr,
-    output wire [`BSR_PKTLEN_W-1:0] m_rd_req_len,
-    output wire [              7:0] m_rd_req_tag,
+    output wire                      m_rd_req_valid,
+    input  wire                      m_rd_req_ready,
+    output wire [   `BSR_ADDR_W-1:0] m_rd_req_addr,
+    output wire [ `BSR_PKTLEN_W-1:0] m_rd_req_len,
+    output wire [`BSR_DMA_TAG_W-1:0] m_rd_req_tag,
 
-    input wire                   s_rd_valid,
-    input wire [`BSR_DATA_W-1:0] s_rd_data,
-    input wire [            7:0] s_rd_tag,
-    input wire                   s_rd_last,
-    input wire                   s_rd_err,
+    input wire                      s_rd_valid,
+    input wire [   `BSR_DATA_W-1:0] s_rd_data,
+    input wire [`BSR_DMA_TAG_W-1:0] s_rd_tag,
+    input wire                      s_rd_last,
+    input wire                      s_rd_err,
 
-    input wire                   gen_wr_en,
-    input wire [`BSR_SLOT_W-1:0] gen_wr_slot,
-    input wire [            7:0] gen_wr_data,
+    input wire                      gen_wr_en,
+    input wire [   `BSR_SLOT_W-1:0] gen_wr_slot,
+    input wire [`BSR_TXS_GEN_W-1:0] gen_wr_data,
 
     input wire ap_accepted,
 
@@ -191,7 +191,6 @@ module bsr_req_tx_pay #(
   always @(posedge clk) begin
     if (rst) begin
       in_hold_reg <= 1'b0;
-      in_hold_pf_reg <= 1'b0;
     end else begin
       in_hold_reg <= in_valid && !split_ready;
       in_hold_pf_reg <= in_pf;
@@ -593,7 +592,6 @@ module bsr_req_tx_pay #(
       for (i = 0; i < DQ_DEPTH; i = i + 1) begin
         pieces_reg[i] <= 2'd0;
         err_reg[i] <= 1'b0;
-        beats_reg[i] <= {BEATS_W{1'b0}};
       end
     end else begin
       // issue

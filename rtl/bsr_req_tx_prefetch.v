@@ -24,23 +24,23 @@ module bsr_req_tx_prefetch #(
     output reg  [PKT_W-1:0] m_pkt_data,
 
     // resend candidate at the payload stage input
-    input  wire                   cand_valid,
-    input  wire [`BSR_SLOT_W-1:0] cand_slot,
-    input  wire [            7:0] cand_gen,
-    input  wire [`BSR_ADDR_W-1:0] cand_va,
-    input  wire [           12:0] cand_len,
-    input  wire [ `BSR_KEY_W-1:0] cand_lkey,
-    input  wire [  `BSR_PD_W-1:0] cand_pd,
-    input  wire                   cand_err,
-    output wire                   patch_go,
-    output wire [       DQ_W-1:0] patch_desc,
-    output wire [           16:0] patch_payoff,
+    input  wire                         cand_valid,
+    input  wire [      `BSR_SLOT_W-1:0] cand_slot,
+    input  wire [   `BSR_TXS_GEN_W-1:0] cand_gen,
+    input  wire [      `BSR_ADDR_W-1:0] cand_va,
+    input  wire [    `BSR_PKTLEN_W-1:0] cand_len,
+    input  wire [       `BSR_KEY_W-1:0] cand_lkey,
+    input  wire [        `BSR_PD_W-1:0] cand_pd,
+    input  wire                         cand_err,
+    output wire                         patch_go,
+    output wire [             DQ_W-1:0] patch_desc,
+    output wire [`BSR_TXS_PAYOFF_W-1:0] patch_payoff,
 
     // descriptor taken by a prefetch record
-    input wire            issue_valid,
-    input wire [     1:0] issue_index,
-    input wire [DQ_W-1:0] issue_desc,
-    input wire [    16:0] issue_payoff,
+    input wire                           issue_valid,
+    input wire [`BSR_TXS_PF_INDEX_W-1:0] issue_index,
+    input wire [               DQ_W-1:0] issue_desc,
+    input wire [  `BSR_TXS_PAYOFF_W-1:0] issue_payoff,
 
     // queue head
     input  wire [DQ_W-1:0] head_desc,
@@ -155,7 +155,6 @@ module bsr_req_tx_prefetch #(
   always @(posedge clk) begin
     if (rst) begin
       hold_reg <= 1'b0;
-      hold_index_reg <= 2'd0;
     end else begin
       hold_reg <= ready_any && !m_pkt_ready;
       hold_index_reg <= offer_index;

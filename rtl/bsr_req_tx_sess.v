@@ -11,70 +11,70 @@ module bsr_req_tx_sess #(
     input wire clk,
     input wire rst,
 
-    input wire [15:0] cfg_rec_cap,
-    input wire        rec_free,
+    input wire [`BSR_TXS_REC_CAP_W-1:0] cfg_rec_cap,
+    input wire                          rec_free,
 
     // session create, forwards and release from the item pipeline
-    input wire                   create_valid,
-    input wire [     SESS_W-1:0] create_index,
-    input wire [ `BSR_QPN_W-1:0] create_qpn,
-    input wire [`BSR_SLOT_W-1:0] create_slot,
-    input wire [            2:0] create_pmtu,
-    input wire [  `BSR_PD_W-1:0] create_pd,
-    input wire [`BSR_ADDR_W-1:0] create_sq_base,
-    input wire [            4:0] create_sq_log,
-    input wire [           33:0] create_quantum,
-    input wire [ `BSR_IDX_W-1:0] create_prod,
-    input wire [ `BSR_IDX_W-1:0] create_tx,
-    input wire [ `BSR_IDX_W-1:0] create_new,
-    input wire [ `BSR_PSN_W-1:0] create_psn,
-    input wire [ `BSR_SSN_W-1:0] create_ssn,
-    input wire [ `BSR_LEN_W-1:0] create_offset,
-    input wire [ `BSR_SSN_W-1:0] create_retired,
-    input wire [ `BSR_PSN_W-1:0] create_una,
-    input wire [            7:0] create_gen,
-    input wire [            4:0] create_max_ord,
-    input wire [            4:0] create_ord_started,
-    input wire [            4:0] create_ord_done,
-    input wire                   create_resend,
+    input wire                          create_valid,
+    input wire [            SESS_W-1:0] create_index,
+    input wire [        `BSR_QPN_W-1:0] create_qpn,
+    input wire [       `BSR_SLOT_W-1:0] create_slot,
+    input wire [   `BSR_TXS_PMTU_W-1:0] create_pmtu,
+    input wire [         `BSR_PD_W-1:0] create_pd,
+    input wire [       `BSR_ADDR_W-1:0] create_sq_base,
+    input wire [ `BSR_TXS_SQ_LOG_W-1:0] create_sq_log,
+    input wire [`BSR_TXS_QUANTUM_W-1:0] create_quantum,
+    input wire [        `BSR_IDX_W-1:0] create_prod,
+    input wire [        `BSR_IDX_W-1:0] create_tx,
+    input wire [        `BSR_IDX_W-1:0] create_new,
+    input wire [        `BSR_PSN_W-1:0] create_psn,
+    input wire [        `BSR_SSN_W-1:0] create_ssn,
+    input wire [        `BSR_LEN_W-1:0] create_offset,
+    input wire [        `BSR_SSN_W-1:0] create_retired,
+    input wire [        `BSR_PSN_W-1:0] create_una,
+    input wire [    `BSR_TXS_GEN_W-1:0] create_gen,
+    input wire [    `BSR_TXS_ORD_W-1:0] create_max_ord,
+    input wire [    `BSR_TXS_ORD_W-1:0] create_ord_started,
+    input wire [    `BSR_TXS_ORD_W-1:0] create_ord_done,
+    input wire                          create_resend,
 
-    input wire                  fwd_prod_valid,
-    input wire                  fwd_credit_valid,
-    input wire                  fwd_pos_valid,
-    input wire [    SESS_W-1:0] fwd_index,
-    input wire [`BSR_IDX_W-1:0] fwd_prod,
-    input wire [`BSR_SSN_W-1:0] fwd_retired,
-    input wire [`BSR_PSN_W-1:0] fwd_una,
-    input wire [`BSR_IDX_W-1:0] fwd_tx,
-    input wire [`BSR_PSN_W-1:0] fwd_psn,
-    input wire [`BSR_SSN_W-1:0] fwd_ssn,
-    input wire [`BSR_LEN_W-1:0] fwd_offset,
-    input wire [           7:0] fwd_gen,
-    input wire [           4:0] fwd_ord_done,
-    input wire                  fwd_resend,
+    input wire                      fwd_prod_valid,
+    input wire                      fwd_credit_valid,
+    input wire                      fwd_pos_valid,
+    input wire [        SESS_W-1:0] fwd_index,
+    input wire [    `BSR_IDX_W-1:0] fwd_prod,
+    input wire [    `BSR_SSN_W-1:0] fwd_retired,
+    input wire [    `BSR_PSN_W-1:0] fwd_una,
+    input wire [    `BSR_IDX_W-1:0] fwd_tx,
+    input wire [    `BSR_PSN_W-1:0] fwd_psn,
+    input wire [    `BSR_SSN_W-1:0] fwd_ssn,
+    input wire [    `BSR_LEN_W-1:0] fwd_offset,
+    input wire [`BSR_TXS_GEN_W-1:0] fwd_gen,
+    input wire [`BSR_TXS_ORD_W-1:0] fwd_ord_done,
+    input wire                      fwd_resend,
 
     input wire              release_valid,
     input wire [SESS_W-1:0] release_index,
 
-    input  wire [    SESS_W-1:0] snap_index,
-    output wire [`BSR_QPN_W-1:0] snap_qpn,
-    output wire [`BSR_IDX_W-1:0] snap_prod,
-    output wire [`BSR_IDX_W-1:0] snap_tx,
-    output wire [`BSR_IDX_W-1:0] snap_new,
-    output wire [`BSR_PSN_W-1:0] snap_psn,
-    output wire [`BSR_SSN_W-1:0] snap_ssn,
-    output wire [`BSR_LEN_W-1:0] snap_offset,
-    output wire [           7:0] snap_gen,
-    output wire                  snap_sent,
-    output wire                  snap_credit_seen,
-    output wire [           4:0] snap_ord_started,
-    output wire                  snap_fence,
-    output wire                  snap_resend,
+    input  wire [        SESS_W-1:0] snap_index,
+    output wire [    `BSR_QPN_W-1:0] snap_qpn,
+    output wire [    `BSR_IDX_W-1:0] snap_prod,
+    output wire [    `BSR_IDX_W-1:0] snap_tx,
+    output wire [    `BSR_IDX_W-1:0] snap_new,
+    output wire [    `BSR_PSN_W-1:0] snap_psn,
+    output wire [    `BSR_SSN_W-1:0] snap_ssn,
+    output wire [    `BSR_LEN_W-1:0] snap_offset,
+    output wire [`BSR_TXS_GEN_W-1:0] snap_gen,
+    output wire                      snap_sent,
+    output wire                      snap_credit_seen,
+    output wire [`BSR_TXS_ORD_W-1:0] snap_ord_started,
+    output wire                      snap_fence,
+    output wire                      snap_resend,
 
-    output wire              m_end_valid,
-    input  wire              m_end_ready,
-    output wire [SESS_W-1:0] m_end_index,
-    output wire [       2:0] m_end_reason,
+    output wire                         m_end_valid,
+    input  wire                         m_end_ready,
+    output wire [           SESS_W-1:0] m_end_index,
+    output wire [`BSR_TXS_REASON_W-1:0] m_end_reason,
 
     // WQE fetch
     output wire [            NUM_SESS-1:0] fetch_want,
@@ -88,14 +88,14 @@ module bsr_req_tx_sess #(
     input  wire [              SESS_W-1:0] fetch_start_index,
     input  wire                            fetch_done_valid,
     input  wire [              SESS_W-1:0] fetch_done_index,
-    input  wire [                     7:0] fetch_done_gen,
-    input  wire [                     2:0] fetch_done_count,
+    input  wire [      `BSR_TXS_GEN_W-1:0] fetch_done_gen,
+    input  wire [    `BSR_TXS_BURST_W-1:0] fetch_done_count,
     input  wire                            fetch_done_err,
     input  wire                            wqe_wr_even,
     input  wire                            wqe_wr_odd,
     input  wire [                SESS_W:0] wqe_wr_row,
-    input  wire [                   511:0] wqe_wr_data_even,
-    input  wire [                   511:0] wqe_wr_data_odd,
+    input  wire [      `BSR_TXS_WQE_W-1:0] wqe_wr_data_even,
+    input  wire [      `BSR_TXS_WQE_W-1:0] wqe_wr_data_odd,
 
     output wire                 m_ap_valid,
     input  wire                 m_ap_ready,
@@ -506,14 +506,12 @@ module bsr_req_tx_sess #(
       s2_valid_reg <= 1'b0;
       s3_valid_reg <= 1'b0;
       s4_valid_reg <= 1'b0;
-      s1_index_reg <= {SESS_W{1'b0}};
       credits_reg  <= CREDIT_INIT;
       ap_seq_reg   <= {AP_SEQ_W{1'b0}};
       for (i = 0; i < NUM_SESS; i = i + 1) begin
         valid_reg[i] <= 1'b0;
         ending_reg[i] <= 1'b0;
         end_sent_reg[i] <= 1'b0;
-        end_reason_reg[i] <= END_NORMAL;
         end_fence_reg[i] <= 1'b0;
         resend_reg[i] <= 1'b0;
         ord_started_reg[i] <= 5'd0;
@@ -523,18 +521,9 @@ module bsr_req_tx_sess #(
         fetch_pending_reg[i] <= 1'b0;
         fetch_fail_reg[i] <= 1'b0;
         buf_count_reg[i] <= 3'd0;
-        quantum_reg[i] <= 34'd0;
-        tx_reg[i] <= {IDX_W{1'b0}};
-        new_reg[i] <= {IDX_W{1'b0}};
-        offset_reg[i] <= {LEN_W{1'b0}};
-        psn_reg[i] <= {PSN_W{1'b0}};
-        ssn_reg[i] <= {`BSR_SSN_W{1'b0}};
-        gen_reg[i] <= 8'd0;
-        prod_reg[i] <= {IDX_W{1'b0}};
       end
     end else begin
       s1_valid_reg <= pick_valid;
-      s1_index_reg <= pick_index;
       s2_valid_reg <= s1_valid_reg;
       s3_valid_reg <= s2_valid_reg;
       s4_valid_reg <= s3_valid_reg;
@@ -570,7 +559,6 @@ module bsr_req_tx_sess #(
       if (commit) begin
         if (send_end) begin
           ending_reg[s4_index_reg] <= 1'b1;
-          end_reason_reg[s4_index_reg] <= end_reason;
           end_fence_reg[s4_index_reg] <= end_reason == END_ORD && s4_fence_reg;
         end
         if (send_packet) begin
@@ -579,24 +567,7 @@ module bsr_req_tx_sess #(
           if (s4_new_reg && s4_ord_op_reg) begin
             ord_started_reg[s4_index_reg] <= ord_started_reg[s4_index_reg] + 1'b1;
           end
-          psn_reg[s4_index_reg] <= s4_psn_next_reg;
-          quantum_reg[s4_index_reg] <= s4_quantum_reg;
-          if (s4_new_reg) begin
-            new_reg[s4_index_reg] <= s4_tx_next_reg;
-          end
-          if (s4_last_reg) begin
-            tx_reg[s4_index_reg] <= s4_tx_next_reg;
-            ssn_reg[s4_index_reg] <= s4_ssn_next_reg;
-            offset_reg[s4_index_reg] <= {LEN_W{1'b0}};
-          end else begin
-            offset_reg[s4_index_reg] <= s4_offset_next_reg;
-          end
         end
-      end
-
-      // forwards from the item pipeline
-      if (fwd_prod_valid) begin
-        prod_reg[fwd_index] <= fwd_prod;
       end
 
       if (fwd_credit_valid) begin
@@ -604,11 +575,6 @@ module bsr_req_tx_sess #(
       end
 
       if (fwd_pos_valid) begin
-        tx_reg[fwd_index] <= fwd_tx;
-        psn_reg[fwd_index] <= fwd_psn;
-        ssn_reg[fwd_index] <= fwd_ssn;
-        offset_reg[fwd_index] <= fwd_offset;
-        gen_reg[fwd_index] <= fwd_gen;
         fetch_fail_reg[fwd_index] <= 1'b0;
         resend_reg[fwd_index] <= fwd_resend;
       end
@@ -630,18 +596,57 @@ module bsr_req_tx_sess #(
         credit_seen_reg[create_index] <= 1'b0;
         fetch_pending_reg[create_index] <= 1'b0;
         fetch_fail_reg[create_index] <= 1'b0;
-        quantum_reg[create_index] <= create_quantum;
-        prod_reg[create_index] <= create_prod;
-        tx_reg[create_index] <= create_tx;
-        new_reg[create_index] <= create_new;
-        offset_reg[create_index] <= create_offset;
-        psn_reg[create_index] <= create_psn;
-        ssn_reg[create_index] <= create_ssn;
-        gen_reg[create_index] <= create_gen;
         resend_reg[create_index] <= create_resend;
         end_fence_reg[create_index] <= 1'b0;
         ord_started_reg[create_index] <= create_ord_started;
       end
+    end
+  end
+
+  // Session positions are data behind valid_reg and are written at create,
+  // so they take no reset. Later writes take priority, as above.
+  always @(posedge clk) begin
+    s1_index_reg <= pick_index;
+
+    if (commit && send_end) begin
+      end_reason_reg[s4_index_reg] <= end_reason;
+    end
+    if (commit && send_packet) begin
+      psn_reg[s4_index_reg] <= s4_psn_next_reg;
+      quantum_reg[s4_index_reg] <= s4_quantum_reg;
+      if (s4_new_reg) begin
+        new_reg[s4_index_reg] <= s4_tx_next_reg;
+      end
+      if (s4_last_reg) begin
+        tx_reg[s4_index_reg] <= s4_tx_next_reg;
+        ssn_reg[s4_index_reg] <= s4_ssn_next_reg;
+        offset_reg[s4_index_reg] <= {LEN_W{1'b0}};
+      end else begin
+        offset_reg[s4_index_reg] <= s4_offset_next_reg;
+      end
+    end
+
+    // forwards from the item pipeline
+    if (fwd_prod_valid) begin
+      prod_reg[fwd_index] <= fwd_prod;
+    end
+    if (fwd_pos_valid) begin
+      tx_reg[fwd_index] <= fwd_tx;
+      psn_reg[fwd_index] <= fwd_psn;
+      ssn_reg[fwd_index] <= fwd_ssn;
+      offset_reg[fwd_index] <= fwd_offset;
+      gen_reg[fwd_index] <= fwd_gen;
+    end
+
+    if (create_valid) begin
+      quantum_reg[create_index] <= create_quantum;
+      prod_reg[create_index] <= create_prod;
+      tx_reg[create_index] <= create_tx;
+      new_reg[create_index] <= create_new;
+      offset_reg[create_index] <= create_offset;
+      psn_reg[create_index] <= create_psn;
+      ssn_reg[create_index] <= create_ssn;
+      gen_reg[create_index] <= create_gen;
     end
   end
 

@@ -9,27 +9,27 @@ module bsr_resp_rd #(
 ) (
     input wire clk,
     input wire rst,
-    input wire [7:0] cfg_ack_coalesce,
+    input wire [`BSR_RRD_COALESCE_W-1:0] cfg_ack_coalesce,
     input wire [`BSR_ADDR_W-1:0] cfg_resp_base,
 
     // responses from the receive side
     input wire s_rsp_valid,
     output wire s_rsp_ready,
-    input wire [1:0] s_rsp_kind,
+    input wire [`BSR_RRD_KIND_W-1:0] s_rsp_kind,
     input wire [`BSR_SLOT_W-1:0] s_rsp_slot,
     input wire [`BSR_QPN_W-1:0] s_rsp_qpn,
     input wire s_rsp_pin,
     input wire [`BSR_PSN_W-1:0] s_rsp_psn,
     input wire [`BSR_MSN_W-1:0] s_rsp_msn,
-    input wire [7:0] s_rsp_syn,
+    input wire [`BSR_RRD_SYN_W-1:0] s_rsp_syn,
     input wire s_rsp_ack_now,
     input wire [`BSR_WSEQ_W-1:0] s_rsp_wait_seq,
-    input wire [7:0] s_rsp_opcode,
+    input wire [`BSR_RRD_OPCODE_W-1:0] s_rsp_opcode,
     input wire [`BSR_ADDR_W-1:0] s_rsp_va,
     input wire [`BSR_KEY_W-1:0] s_rsp_rkey,
     input wire [`BSR_LEN_W-1:0] s_rsp_len,
-    input wire [63:0] s_rsp_swap,
-    input wire [63:0] s_rsp_cmp,
+    input wire [`BSR_RRD_ATOMIC_W-1:0] s_rsp_swap,
+    input wire [`BSR_RRD_ATOMIC_W-1:0] s_rsp_cmp,
 
     // placement write numbers and errors
     input wire s_wnote_valid,
@@ -40,7 +40,7 @@ module bsr_resp_rd #(
     input wire s_wr_err_valid,
     output wire s_wr_err_ready,
     input wire [`BSR_WSEQ_W-1:0] s_wr_err_seq,
-    input wire [7:0] s_wr_err_tag,
+    input wire [`BSR_DMA_TAG_W-1:0] s_wr_err_tag,
     output wire m_perr_valid,
     output wire [`BSR_SLOT_W-1:0] m_perr_slot,
     output wire [`BSR_WSEQ_W-1:0] m_perr_seq,
@@ -64,29 +64,29 @@ module bsr_resp_rd #(
     output wire [`BSR_ADDR_W-1:0] m_mchk_va,
     output wire [`BSR_LEN_W-1:0] m_mchk_len,
     output wire [`BSR_QPN_W-1:0] m_mchk_qpn,
-    output wire [7:0] m_mchk_tag,
+    output wire [`BSR_RRD_TAG_W-1:0] m_mchk_tag,
     input wire s_mres_valid,
     output wire s_mres_ready,
     input wire [`BSR_MCHK_W-1:0] s_mres_status,
     input wire [`BSR_ADDR_W-1:0] s_mres_iova,
-    input wire [21:0] s_mres_page_left,
-    input wire [7:0] s_mres_tag,
+    input wire [`BSR_RRD_PAGE_W-1:0] s_mres_page_left,
+    input wire [`BSR_RRD_TAG_W-1:0] s_mres_tag,
 
     // host reads: payload, and ring and atomic
     output wire m_pay_rd_req_valid,
     input wire m_pay_rd_req_ready,
     output wire [`BSR_ADDR_W-1:0] m_pay_rd_req_addr,
     output wire [`BSR_PKTLEN_W-1:0] m_pay_rd_req_len,
-    output wire [7:0] m_pay_rd_req_tag,
+    output wire [`BSR_DMA_TAG_W-1:0] m_pay_rd_req_tag,
     output wire m_ring_rd_req_valid,
     input wire m_ring_rd_req_ready,
     output wire [`BSR_ADDR_W-1:0] m_ring_rd_req_addr,
     output wire [`BSR_PKTLEN_W-1:0] m_ring_rd_req_len,
-    output wire [7:0] m_ring_rd_req_tag,
+    output wire [`BSR_DMA_TAG_W-1:0] m_ring_rd_req_tag,
     input wire s_pay_rd_valid,
     input wire s_ring_rd_valid,
     input wire [`BSR_DATA_W-1:0] s_rd_data,
-    input wire [7:0] s_rd_tag,
+    input wire [`BSR_DMA_TAG_W-1:0] s_rd_tag,
     input wire s_rd_last,
     input wire s_rd_err,
 
@@ -96,11 +96,11 @@ module bsr_resp_rd #(
     output wire [`BSR_ADDR_W-1:0] m_wr_req_addr,
     output wire [`BSR_PKTLEN_W-1:0] m_wr_req_len,
     output wire [`BSR_DATA_W-1:0] m_wr_req_data,
-    output wire [7:0] m_wr_req_tag,
+    output wire [`BSR_DMA_TAG_W-1:0] m_wr_req_tag,
     input wire s_ring_wr_err_valid,
     output wire s_ring_wr_err_ready,
     input wire [`BSR_WSEQ_W-1:0] s_ring_wr_err_seq,
-    input wire [7:0] s_ring_wr_err_tag,
+    input wire [`BSR_DMA_TAG_W-1:0] s_ring_wr_err_tag,
 
     // transmit descriptors and payload buffer
     output wire m_td_valid,
@@ -526,63 +526,14 @@ module bsr_resp_rd #(
       .stat_nak_err(stat_nak_err)
   );
 
-  // job pool
-  wire pkt_valid;
-  wire pkt_room;
-  wire [6:0] pkt_index;
-  wire [JOB_W-1:0] pkt_job;
-  wire [SLOT_W-1:0] pkt_slot;
-  wire [`BSR_QPN_W-1:0] pkt_qpn;
-  wire [1:0] pkt_kind;
-  wire [7:0] pkt_opcode;
-  wire [PSN_W-1:0] pkt_psn;
-  wire [MSN_W-1:0] pkt_msn;
-  wire [`BSR_ADDR_W-1:0] pkt_va;
-  wire [`BSR_PKTLEN_W-1:0] pkt_len;
-  wire [`BSR_KEY_W-1:0] pkt_key;
-  wire [`BSR_PD_W-1:0] pkt_pd;
-  wire [`BSR_ACC_W-1:0] pkt_access;
-  wire pkt_last;
-  wire [63:0] pkt_orig;
-  wire [3:0] pkt_ring_index;
-  wire [7:0] pkt_req_opcode;
-  wire [63:0] pkt_swap;
-  wire [63:0] pkt_cmp;
-
-  wire rw_valid;
-  wire rw_ready;
-  wire [JOB_W-1:0] rw_job;
-  wire [`BSR_QPN_W-1:0] rw_qpn;
-  wire [3:0] rw_index;
-  wire [127:0] rw_entry;
-  wire rw_done_valid;
-  wire [JOB_W-1:0] rw_done_job;
-
-  wire dr_valid;
-  wire dr_ready;
-  wire [JOB_W-1:0] dr_job;
-  wire [`BSR_QPN_W-1:0] dr_qpn;
-  wire [PSN_W-1:0] dr_psn;
-  wire dr_atomic;
-  wire dr_res_valid;
-  wire [JOB_W-1:0] dr_res_job;
-  wire dr_res_match;
-  wire [63:0] dr_res_orig;
-
-  wire end_valid;
-  wire end_ready;
-  wire [JOB_W-1:0] end_job;
-  wire end_err;
-  wire fail_valid;
-  wire [JOB_W-1:0] fail_job;
-  wire [NUM_JOBS-1:0] kill_jobs;
-
-  bsr_resp_rd_jobs #(
+  // job pool, payload and atomic units
+  bsr_resp_rd_serve #(
       .NUM_JOBS(NUM_JOBS),
       .JOB_W(JOB_W)
-  ) u_jobs (
+  ) u_serve (
       .clk(clk),
       .rst(rst),
+      .cfg_resp_base(cfg_resp_base),
       .s_alloc_valid(alloc),
       .s_alloc_kind(alloc_kind),
       .s_alloc_slot(s2_slot_reg),
@@ -605,101 +556,15 @@ module bsr_resp_rd #(
       .m_free_index(free_index),
       .m_free_count(free_count),
       .s_leave_valid(leave_valid),
-      .s_leave_slot(s2_slot_reg),
       .s_msn_valid(msn_valid),
-      .s_msn_slot(s2_slot_reg),
-      .s_msn(s2_msn_reg),
-      .s_msn_seq(s2_seq_reg),
       .s_wr_next_seq(s_wr_next_seq),
       .s_wr_done_seq(s_wr_done_seq),
-      .m_pkt_valid(pkt_valid),
-      .s_pkt_room(pkt_room),
-      .m_pkt_job(pkt_job),
-      .m_pkt_slot(pkt_slot),
-      .m_pkt_qpn(pkt_qpn),
-      .m_pkt_kind(pkt_kind),
-      .m_pkt_opcode(pkt_opcode),
-      .m_pkt_psn(pkt_psn),
-      .m_pkt_msn(pkt_msn),
-      .m_pkt_va(pkt_va),
-      .m_pkt_len(pkt_len),
-      .m_pkt_key(pkt_key),
-      .m_pkt_pd(pkt_pd),
-      .m_pkt_access(pkt_access),
-      .m_pkt_last(pkt_last),
-      .m_pkt_orig(pkt_orig),
-      .m_pkt_ring_index(pkt_ring_index),
-      .m_pkt_req_opcode(pkt_req_opcode),
-      .m_pkt_swap(pkt_swap),
-      .m_pkt_cmp(pkt_cmp),
-      .m_rw_valid(rw_valid),
-      .m_rw_ready(rw_ready),
-      .m_rw_job(rw_job),
-      .m_rw_qpn(rw_qpn),
-      .m_rw_index(rw_index),
-      .m_rw_entry(rw_entry),
-      .s_rw_done_valid(rw_done_valid),
-      .s_rw_done_job(rw_done_job),
-      .m_dr_valid(dr_valid),
-      .m_dr_ready(dr_ready),
-      .m_dr_job(dr_job),
-      .m_dr_qpn(dr_qpn),
-      .m_dr_psn(dr_psn),
-      .m_dr_atomic(dr_atomic),
-      .s_dr_res_valid(dr_res_valid),
-      .s_dr_res_job(dr_res_job),
-      .s_dr_res_match(dr_res_match),
-      .s_dr_res_orig(dr_res_orig),
-      .s_end_valid(end_valid),
-      .s_end_ready(end_ready),
-      .s_end_job(end_job),
-      .s_end_err(end_err),
-      .s_fail_valid(fail_valid),
-      .s_fail_job(fail_job),
-      .kill_jobs(kill_jobs),
       .m_jend_valid(jend_valid),
       .m_jend_ready(jend_ready),
       .m_jend_slot(jend_slot),
       .m_jend_qpn(jend_qpn),
       .m_jend_new(jend_new),
-      .m_jend_err(jend_err)
-  );
-
-  // packet queue, payload reads and output
-  wire ax_valid;
-  wire ax_ready;
-  wire [6:0] ax_packet;
-  wire ax_ok;
-  wire [`BSR_ADDR_W-1:0] ax_iova;
-  wire ax_res_valid;
-  wire ax_res_ready;
-  wire [6:0] ax_res_packet;
-  wire [63:0] ax_res_orig;
-  wire ax_res_err;
-
-  bsr_resp_rd_pay #(
-      .NUM_JOBS(NUM_JOBS),
-      .JOB_W(JOB_W)
-  ) u_pay (
-      .clk(clk),
-      .rst(rst),
-      .s_pkt_valid(pkt_valid),
-      .s_pkt_room(pkt_room),
-      .m_pkt_index(pkt_index),
-      .s_pkt_job(pkt_job),
-      .s_pkt_slot(pkt_slot),
-      .s_pkt_qpn(pkt_qpn),
-      .s_pkt_kind(pkt_kind),
-      .s_pkt_opcode(pkt_opcode),
-      .s_pkt_psn(pkt_psn),
-      .s_pkt_msn(pkt_msn),
-      .s_pkt_va(pkt_va),
-      .s_pkt_len(pkt_len),
-      .s_pkt_key(pkt_key),
-      .s_pkt_pd(pkt_pd),
-      .s_pkt_access(pkt_access),
-      .s_pkt_last(pkt_last),
-      .s_pkt_orig(pkt_orig),
+      .m_jend_err(jend_err),
       .m_mchk_valid(m_mchk_valid),
       .m_mchk_ready(m_mchk_ready),
       .m_mchk_key(m_mchk_key),
@@ -715,97 +580,18 @@ module bsr_resp_rd #(
       .s_mres_iova(s_mres_iova),
       .s_mres_page_left(s_mres_page_left),
       .s_mres_tag(s_mres_tag),
-      .m_ax_valid(ax_valid),
-      .m_ax_ready(ax_ready),
-      .m_ax_packet(ax_packet),
-      .m_ax_ok(ax_ok),
-      .m_ax_iova(ax_iova),
-      .s_ax_res_valid(ax_res_valid),
-      .s_ax_res_ready(ax_res_ready),
-      .s_ax_res_packet(ax_res_packet),
-      .s_ax_res_orig(ax_res_orig),
-      .s_ax_res_err(ax_res_err),
-      .m_rd_req_valid(m_pay_rd_req_valid),
-      .m_rd_req_ready(m_pay_rd_req_ready),
-      .m_rd_req_addr(m_pay_rd_req_addr),
-      .m_rd_req_len(m_pay_rd_req_len),
-      .m_rd_req_tag(m_pay_rd_req_tag),
-      .s_rd_valid(s_pay_rd_valid),
-      .s_rd_data(s_rd_data),
-      .s_rd_tag(s_rd_tag),
-      .s_rd_last(s_rd_last),
-      .s_rd_err(s_rd_err),
-      .s_txbuf_rd_valid(s_txbuf_rd_valid),
-      .s_txbuf_rd_addr(s_txbuf_rd_addr),
-      .m_txbuf_rd_data(m_txbuf_rd_data),
-      .s_ack_valid(ack_valid),
-      .s_ack_ready(ack_ready),
-      .s_ack_data(ack_data),
-      .m_td_valid(m_td_valid),
-      .m_td_ready(m_td_ready),
-      .m_td_data(m_td_data),
-      .s_td_done(s_td_done),
-      .m_end_valid(end_valid),
-      .m_end_ready(end_ready),
-      .m_end_job(end_job),
-      .m_end_err(end_err),
-      .m_fail_valid(fail_valid),
-      .m_fail_job(fail_job),
-      .kill_jobs(kill_jobs),
-      .stat_nak_err(pay_nak_err)
-  );
-
-  // atomic unit and response ring
-  bsr_resp_rd_atomic #(
-      .NUM_JOBS(NUM_JOBS),
-      .JOB_W(JOB_W)
-  ) u_atomic (
-      .clk(clk),
-      .rst(rst),
-      .cfg_resp_base(cfg_resp_base),
-      .s_rw_valid(rw_valid),
-      .s_rw_ready(rw_ready),
-      .s_rw_job(rw_job),
-      .s_rw_qpn(rw_qpn),
-      .s_rw_index(rw_index),
-      .s_rw_entry(rw_entry),
-      .m_rw_done_valid(rw_done_valid),
-      .m_rw_done_job(rw_done_job),
-      .s_dr_valid(dr_valid),
-      .s_dr_ready(dr_ready),
-      .s_dr_job(dr_job),
-      .s_dr_qpn(dr_qpn),
-      .s_dr_psn(dr_psn),
-      .s_dr_atomic(dr_atomic),
-      .m_dr_res_valid(dr_res_valid),
-      .m_dr_res_job(dr_res_job),
-      .m_dr_res_match(dr_res_match),
-      .m_dr_res_orig(dr_res_orig),
-      .s_ai_valid(pkt_valid && pkt_kind == 2'd1),
-      .s_ai_packet(pkt_index),
-      .s_ai_job(pkt_job),
-      .s_ai_qpn(pkt_qpn),
-      .s_ai_index(pkt_ring_index),
-      .s_ai_psn(pkt_psn),
-      .s_ai_opcode(pkt_req_opcode),
-      .s_ai_swap(pkt_swap),
-      .s_ai_cmp(pkt_cmp),
-      .s_ax_valid(ax_valid),
-      .s_ax_ready(ax_ready),
-      .s_ax_packet(ax_packet),
-      .s_ax_ok(ax_ok),
-      .s_ax_iova(ax_iova),
-      .m_ax_res_valid(ax_res_valid),
-      .m_ax_res_ready(ax_res_ready),
-      .m_ax_res_packet(ax_res_packet),
-      .m_ax_res_orig(ax_res_orig),
-      .m_ax_res_err(ax_res_err),
-      .m_rd_req_valid(m_ring_rd_req_valid),
-      .m_rd_req_ready(m_ring_rd_req_ready),
-      .m_rd_req_addr(m_ring_rd_req_addr),
-      .m_rd_req_len(m_ring_rd_req_len),
-      .m_rd_req_tag(m_ring_rd_req_tag),
-      .s_rd_valid(s_ring_rd_valid),
+      .m_pay_rd_req_valid(m_pay_rd_req_valid),
+      .m_pay_rd_req_ready(m_pay_rd_req_ready),
+      .m_pay_rd_req_addr(m_pay_rd_req_addr),
+      .m_pay_rd_req_len(m_pay_rd_req_len),
+      .m_pay_rd_req_tag(m_pay_rd_req_tag),
+      .m_ring_rd_req_valid(m_ring_rd_req_valid),
+      .m_ring_rd_req_ready(m_ring_rd_req_ready),
+      .m_ring_rd_req_addr(m_ring_rd_req_addr),
+      .m_ring_rd_req_len(m_ring_rd_req_len),
+      .m_ring_rd_req_tag(m_ring_rd_req_tag),
+      .s_pay_rd_valid(s_pay_rd_valid),
+      .s_ring_rd_valid(s_ring_rd_valid),
       .s_rd_data(s_rd_data),
       .s_rd_tag(s_rd_tag),
       .s_rd_last(s_rd_last),
@@ -816,14 +602,23 @@ module bsr_resp_rd #(
       .m_wr_req_len(m_wr_req_len),
       .m_wr_req_data(m_wr_req_data),
       .m_wr_req_tag(m_wr_req_tag),
-      .s_wr_next_seq(s_wr_next_seq),
-      .s_wr_done_seq(s_wr_done_seq),
-      .s_wr_err_valid(s_ring_wr_err_valid),
-      .s_wr_err_ready(s_ring_wr_err_ready),
-      .s_wr_err_tag(s_ring_wr_err_tag),
+      .s_ring_wr_err_valid(s_ring_wr_err_valid),
+      .s_ring_wr_err_ready(s_ring_wr_err_ready),
+      .s_ring_wr_err_tag(s_ring_wr_err_tag),
+      .s_ack_valid(ack_valid),
+      .s_ack_ready(ack_ready),
+      .s_ack_data(ack_data),
+      .m_td_valid(m_td_valid),
+      .m_td_ready(m_td_ready),
+      .m_td_data(m_td_data),
+      .s_txbuf_rd_valid(s_txbuf_rd_valid),
+      .s_txbuf_rd_addr(s_txbuf_rd_addr),
+      .m_txbuf_rd_data(m_txbuf_rd_data),
+      .s_td_done(s_td_done),
       .m_qperr_valid(ring_qperr_valid),
       .m_qperr_ready(ring_qperr_ready),
-      .m_qperr_qpn(ring_qperr_qpn)
+      .m_qperr_qpn(ring_qperr_qpn),
+      .stat_nak_err(pay_nak_err)
   );
 
   wire unused_ok = &{1'b0, s_ring_wr_err_seq, 1'b0};

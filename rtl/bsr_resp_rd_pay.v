@@ -12,12 +12,12 @@ module bsr_resp_rd_pay #(
     // packets from the job engine
     input wire s_pkt_valid,
     output wire s_pkt_room,
-    output wire [6:0] m_pkt_index,
+    output wire [`BSR_RRD_PKT_W-1:0] m_pkt_index,
     input wire [JOB_W-1:0] s_pkt_job,
     input wire [`BSR_SLOT_W-1:0] s_pkt_slot,
     input wire [`BSR_QPN_W-1:0] s_pkt_qpn,
-    input wire [1:0] s_pkt_kind,
-    input wire [7:0] s_pkt_opcode,
+    input wire [`BSR_RRD_KIND_W-1:0] s_pkt_kind,
+    input wire [`BSR_RRD_OPCODE_W-1:0] s_pkt_opcode,
     input wire [`BSR_PSN_W-1:0] s_pkt_psn,
     input wire [`BSR_MSN_W-1:0] s_pkt_msn,
     input wire [`BSR_ADDR_W-1:0] s_pkt_va,
@@ -26,7 +26,7 @@ module bsr_resp_rd_pay #(
     input wire [`BSR_PD_W-1:0] s_pkt_pd,
     input wire [`BSR_ACC_W-1:0] s_pkt_access,
     input wire s_pkt_last,
-    input wire [63:0] s_pkt_orig,
+    input wire [`BSR_RRD_ATOMIC_W-1:0] s_pkt_orig,
 
     // translation
     output wire m_mchk_valid,
@@ -37,24 +37,24 @@ module bsr_resp_rd_pay #(
     output wire [`BSR_ADDR_W-1:0] m_mchk_va,
     output wire [`BSR_LEN_W-1:0] m_mchk_len,
     output wire [`BSR_QPN_W-1:0] m_mchk_qpn,
-    output wire [7:0] m_mchk_tag,
+    output wire [`BSR_RRD_TAG_W-1:0] m_mchk_tag,
     input wire s_mres_valid,
     output wire s_mres_ready,
     input wire [`BSR_MCHK_W-1:0] s_mres_status,
     input wire [`BSR_ADDR_W-1:0] s_mres_iova,
-    input wire [21:0] s_mres_page_left,
-    input wire [7:0] s_mres_tag,
+    input wire [`BSR_RRD_PAGE_W-1:0] s_mres_page_left,
+    input wire [`BSR_RRD_TAG_W-1:0] s_mres_tag,
 
     // atomics
     output wire m_ax_valid,
     input wire m_ax_ready,
-    output wire [6:0] m_ax_packet,
+    output wire [`BSR_RRD_PKT_W-1:0] m_ax_packet,
     output wire m_ax_ok,
     output wire [`BSR_ADDR_W-1:0] m_ax_iova,
     input wire s_ax_res_valid,
     output wire s_ax_res_ready,
-    input wire [6:0] s_ax_res_packet,
-    input wire [63:0] s_ax_res_orig,
+    input wire [`BSR_RRD_PKT_W-1:0] s_ax_res_packet,
+    input wire [`BSR_RRD_ATOMIC_W-1:0] s_ax_res_orig,
     input wire s_ax_res_err,
 
     // payload reads
@@ -62,10 +62,10 @@ module bsr_resp_rd_pay #(
     input wire m_rd_req_ready,
     output wire [`BSR_ADDR_W-1:0] m_rd_req_addr,
     output wire [`BSR_PKTLEN_W-1:0] m_rd_req_len,
-    output wire [7:0] m_rd_req_tag,
+    output wire [`BSR_DMA_TAG_W-1:0] m_rd_req_tag,
     input wire s_rd_valid,
     input wire [`BSR_DATA_W-1:0] s_rd_data,
-    input wire [7:0] s_rd_tag,
+    input wire [`BSR_DMA_TAG_W-1:0] s_rd_tag,
     input wire s_rd_last,
     input wire s_rd_err,
 
@@ -99,8 +99,6 @@ module bsr_resp_rd_pay #(
 
   localparam PKT_N = 128;
   localparam PKT_W = 7;
-  localparam TAG_N = 128;
-  localparam TAG_W = 7;
   localparam BEAT_LOG2 = `BSR_BEAT_LOG2;
   localparam BEAT_BYTES = `BSR_KEEP_W;
   localparam ROW_W = `BSR_BUF_AW - BEAT_LOG2;
@@ -354,26 +352,36 @@ module bsr_resp_rd_pay #(
       .rd_data(payoff_out)
   );
 
-  // pieces to read
-  localparam PQ_W = PKT_W + `BSR_ADDR_W + LEN_W + LEN_W + 2 + BUF_AW;
-  wire pq_valid;
-  wire pq_ready;
-  wire [PQ_W-1:0] pq_out;
+  // payload reads and buffer
   wire [$clog2(8+1)-1:0] pq_count;
+  wire data_done;
+  wire [PKT_W-1:0] data_pkt;
 
-  bsr_fifo #(
-      .WIDTH(PQ_W),
-      .DEPTH(8)
-  ) u_piece_queue (
+  bsr_resp_rd_read u_read (
       .clk(clk),
       .rst(rst),
-      .s_valid(r1_valid_reg && r1_pieces != 2'd0),
-      .s_ready(),
-      .s_data({r1_pkt_reg, r1_iova_reg, r1_piece0, r1_piece1, r1_pieces, r1_ring}),
-      .m_valid(pq_valid),
-      .m_ready(pq_ready),
-      .m_data(pq_out),
-      .count(pq_count)
+      .s_piece_valid(r1_valid_reg && r1_pieces != 2'd0),
+      .s_piece_pkt(r1_pkt_reg),
+      .s_piece_iova(r1_iova_reg),
+      .s_piece_len0(r1_piece0),
+      .s_piece_len1(r1_piece1),
+      .s_piece_count(r1_pieces),
+      .s_piece_ring(r1_ring),
+      .piece_queued(pq_count),
+      .m_rd_req_valid(m_rd_req_valid),
+      .m_rd_req_ready(m_rd_req_ready),
+      .m_rd_req_addr(m_rd_req_addr),
+      .m_rd_req_len(m_rd_req_len),
+      .m_rd_req_tag(m_rd_req_tag),
+      .s_rd_valid(s_rd_valid),
+      .s_rd_data(s_rd_data),
+      .s_rd_tag(s_rd_tag),
+      .s_rd_last(s_rd_last),
+      .data_done(data_done),
+      .data_pkt(data_pkt),
+      .s_txbuf_rd_valid(s_txbuf_rd_valid),
+      .s_txbuf_rd_addr(s_txbuf_rd_addr),
+      .m_txbuf_rd_data(m_txbuf_rd_data)
   );
 
   // atomics after translation
@@ -395,127 +403,6 @@ module bsr_resp_rd_pay #(
   );
 
   assign s_mres_ready = pq_count <= 8 - 2 && aq_count <= 4 - 2 && !rst;
-
-  // issue the piece reads
-  wire [PKT_W-1:0] pq_pkt;
-  wire [`BSR_ADDR_W-1:0] pq_iova;
-  wire [LEN_W-1:0] pq_piece0;
-  wire [LEN_W-1:0] pq_piece1;
-  wire [1:0] pq_pieces;
-  wire [BUF_AW-1:0] pq_ring;
-
-  assign {pq_pkt, pq_iova, pq_piece0, pq_piece1, pq_pieces, pq_ring} = pq_out;
-
-  reg pq_second_reg;
-  reg [TAG_N-1:0] tag_free_reg;
-  reg [TAG_W-1:0] free_tag;
-  reg tag_found;
-  integer t;
-
-  always @(*) begin
-    free_tag  = {TAG_W{1'b0}};
-    tag_found = 1'b0;
-    for (t = TAG_N - 1; t >= 0; t = t - 1) begin
-      if (tag_free_reg[t]) begin
-        free_tag  = t[TAG_W-1:0];
-        tag_found = 1'b1;
-      end
-    end
-  end
-
-  // Hold the offered tag while the request stalls, because a completion can
-  // free a lower tag in the meantime and the request must stay stable.
-  reg stall_reg;
-  reg [TAG_W-1:0] stall_tag_reg;
-  wire [TAG_W-1:0] issue_tag = stall_reg ? stall_tag_reg : free_tag;
-
-  wire [BUF_AW-1:0] piece_ring = pq_second_reg ?
-      pq_ring + {{(BUF_AW - LEN_W) {1'b0}}, pq_piece0} : pq_ring;
-  wire rd_fire = pq_valid && tag_found && m_rd_req_ready;
-
-  assign pq_ready = rd_fire && (pq_second_reg || pq_pieces == 2'd1);
-  assign m_rd_req_valid = pq_valid && tag_found;
-  assign m_rd_req_addr = pq_second_reg ? pq_iova + {{(`BSR_ADDR_W - LEN_W) {1'b0}}, pq_piece0} :
-      pq_iova;
-  assign m_rd_req_len = pq_second_reg ? pq_piece1 : pq_piece0;
-  assign m_rd_req_tag = {1'b0, issue_tag};
-
-  always @(posedge clk) begin
-    if (rst) begin
-      pq_second_reg <= 1'b0;
-    end else if (pq_ready) begin
-      pq_second_reg <= 1'b0;
-    end else if (rd_fire) begin
-      pq_second_reg <= 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      stall_reg <= 1'b0;
-    end else begin
-      stall_reg <= m_rd_req_valid && !m_rd_req_ready;
-    end
-  end
-
-  always @(posedge clk) begin
-    stall_tag_reg <= issue_tag;
-  end
-
-  // tag table
-  reg [ROW_W-1:0] tag_row_reg[0:TAG_N-1];
-  reg [PKT_W-1:0] tag_pkt_reg[0:TAG_N-1];
-  wire [TAG_W-1:0] data_tag = s_rd_tag[TAG_W-1:0];
-  wire [ROW_W-1:0] data_row = tag_row_reg[data_tag];
-  wire [PKT_W-1:0] data_pkt = tag_pkt_reg[data_tag];
-  wire data_done = s_rd_valid && s_rd_last;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      tag_free_reg <= {TAG_N{1'b1}};
-    end else begin
-      if (rd_fire) begin
-        tag_free_reg[issue_tag] <= 1'b0;
-      end
-      if (data_done) begin
-        tag_free_reg[data_tag] <= 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s_rd_valid) begin
-      tag_row_reg[data_tag] <= data_row + 1'b1;
-    end
-    if (rd_fire) begin
-      tag_row_reg[issue_tag] <= piece_ring[BUF_AW-1:BEAT_LOG2];
-      tag_pkt_reg[issue_tag] <= pq_pkt;
-    end
-  end
-
-  // payload buffer
-  wire [`BSR_DATA_W-1:0] buf_rd_data;
-  reg  [`BSR_DATA_W-1:0] buf_data_reg;
-
-  bsr_ram_1r1w #(
-      .DEPTH(ROWS),
-      .WIDTH(`BSR_DATA_W)
-  ) u_buffer (
-      .clk(clk),
-      .rst(rst),
-      .wr_en(s_rd_valid),
-      .wr_addr(data_row),
-      .wr_data(s_rd_data),
-      .rd_en(s_txbuf_rd_valid),
-      .rd_addr(s_txbuf_rd_addr),
-      .rd_data(buf_rd_data)
-  );
-
-  always @(posedge clk) begin
-    buf_data_reg <= buf_rd_data;
-  end
-
-  assign m_txbuf_rd_data = buf_data_reg;
 
   // per-packet work owed and errors
   wire ax_res_take = s_ax_res_valid && s_ax_res_ready;
@@ -760,7 +647,6 @@ module bsr_resp_rd_pay #(
   assign m_fail_job = out_job_reg;
   assign stat_nak_err = m_fail_valid;
 
-  wire unused_ok = &{1'b0, s_mres_tag[7], s_rd_tag[7], len_rows[LEN_W:BEATS_W],
-                     piece_ring[BEAT_LOG2-1:0], 1'b0};
+  wire unused_ok = &{1'b0, s_mres_tag[7], len_rows[LEN_W:BEATS_W], 1'b0};
 
 endmodule

@@ -8,26 +8,28 @@ packets, assigns PSNs and opcodes, and issues the payload reads. Descriptors
 leave in the order they were issued, each once all of its payload is in the
 transmit payload ring, and encapsulation reads the payload from that ring.
 
-The unit is split into eight modules.
+The unit is split into the nine modules below.
 
-=========================  ======================================================
-Module                     Contents
-=========================  ======================================================
-``bsr_req_tx``             Top level and pin release merge
-``bsr_req_tx_items``       Item pipeline, transmit slice and configuration RAMs,
-                           fill and writeback, session create and release
-``bsr_req_tx_items_out``   Output queues of the item pipeline (session status,
-                           pins, SQ flush ranges, QPs waiting on the record pool)
-``bsr_req_tx_sess``        Session table, WQE buffer, segmenter pick and commit,
-                           append and record credits
-``bsr_req_tx_seg``         Segmenter datapath from the WQE read to the packet
-                           and append records
-``bsr_req_tx_fetch``       WQE fetch on read client 1
-``bsr_req_tx_pay``         Key checks, payload reads on read client 2, payload
-                           ring, descriptor queue
-``bsr_req_tx_prefetch``    Resend prefetch entries and the pending flags of the
-                           descriptor queue
-=========================  ======================================================
+==========================  ======================================================
+Module                      Contents
+==========================  ======================================================
+``bsr_req_tx``              Top level and pin release merge
+``bsr_req_tx_items``        Item pipeline, session create and release, session
+                            table and record pool tokens
+``bsr_req_tx_items_slice``  Transmit slice and configuration RAMs, fill and
+                            writeback through ``bsr_slice_port``, same-slot merge
+``bsr_req_tx_items_out``    Output queues of the item pipeline (session status,
+                            pins, SQ flush ranges, QPs waiting on the record pool)
+``bsr_req_tx_sess``         Session table, WQE buffer, segmenter pick and commit,
+                            append and record credits
+``bsr_req_tx_seg``          Segmenter datapath from the WQE read to the packet
+                            and append records
+``bsr_req_tx_fetch``        WQE fetch on read client 1
+``bsr_req_tx_pay``          Key checks, payload reads on read client 2, payload
+                            ring, descriptor queue
+``bsr_req_tx_prefetch``     Resend prefetch entries and the pending flags of the
+                            descriptor queue
+==========================  ======================================================
 
 Ports
 -----
@@ -105,16 +107,22 @@ is taken from the same fill into its own slot-indexed RAM. The SQ base must be
 Item pipeline
 -------------
 
-Every operation on a slot passes one pipeline at one per cycle: cache items,
-fills, writebacks, session ends and pool wakes. The first stage reads the
-slice RAM and the configuration RAM (both ``bsr_ram_1r1w``, 1,024 rows). The
-second stage merges the word written in the previous cycle for the same slot,
-decides, and writes the slice back. Each item therefore costs one read and at
-most one write of each RAM. The second stage also compares the slot with the
-16 session slots, and an item for a QP that has a running session is
-forwarded to that session as well. A writeback captures the merged word in
-the second stage and forms the written-back SSN and unacknowledged count from
-it in the next cycle. ``s_wb_ready`` rises in the cycle after that.
+Cache items, session ends and pool wakes pass one pipeline at one per cycle.
+The first stage reads the slice RAM and the configuration RAM (both
+``bsr_ram_1r1w``, 1,024 rows). The second stage merges the word written in
+the previous cycle for the same slot, decides, and writes the slice back.
+Each item therefore costs one read and at most one write of each RAM. The
+second stage also compares the slot with the 16 session slots, and an item
+for a QP that has a running session is forwarded to that session as well.
+
+Fills and writebacks use the shared handshake of ``bsr_slice_port``, with the
+empty second stage as its idle condition. While a fill or writeback waits for
+its ready, the pipeline takes no new operation, so the second stage is empty
+in the next cycle. A fill then writes both RAMs directly and clears the slot's
+rewind generation in the same cycle, and ``s_fill_ready`` rises in the cycle
+after. A writeback reads the slice RAM, forms the written-back SSN and
+unacknowledged count from the RAM output, and ``s_wb_ready`` rises two cycles
+after the read. Both readies are held until valid falls or the slot changes.
 
 =============  ==================================================================
 Item           Effect
@@ -360,6 +368,19 @@ the QP may start the WQE, the CREDIT clears bit 187 and sends WAKE on
 retires only Sends and Writes leaves the QP blocked. A CREDIT that arrives
 while the block is being decided turns the end into MORE, as above.
 
+Reset
+-----
+
+Reset clears every valid bit, state machine, pointer and counter. Registers
+that hold data behind a valid bit are not reset: the session positions and
+configuration copies, the burst size and generation of each WQE fetch, the
+beat count of each descriptor queue entry, the slot and word of the
+same-slot merge, and the slots of the session table. Neither RAM of the item
+pipeline is cleared, because the cache fills every slot before it routes an
+item to it. The tests ``req_tx_mixed_rinit``, ``req_tx_mixed_rinit_400g`` and
+``req_tx_ring_rewind_prefetch_rinit`` start the item, session, fetch, payload
+and prefetch modules from random register values.
+
 Not built yet
 -------------
 
@@ -444,6 +465,10 @@ payload length and bytes, SSN and last PSN. Every packet that the model
 marks as failed must arrive on ``m_txerr`` with its slot, QPN and PSN, after
 its WQE's append, and never on ``m_td``. Pins are counted
 per slot and must all come back.
+
+In the random runs (no ``+test``) the cache model writes every slice back
+once after the fills and once at the end. The written-back PSN must equal the
+model's next PSN, and the written-back SSN the last SSN started.
 
 The encapsulation model also tracks every ring beat of an offered
 descriptor until it has read it, and fails if read data is written to such a

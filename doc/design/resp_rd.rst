@@ -17,10 +17,12 @@ module                   contents
                          the job pool requests of an event
 ``bsr_resp_rd_out``      ACK descriptor, pin and QP error queues, NAK statistics
 ``bsr_slice_port``       slice fill and writeback handshakes (shared)
+``bsr_resp_rd_serve``    wiring of the job pool, the packet queue and the atomic unit
 ``bsr_resp_rd_jobs``     job pool, per-QP job order, round-robin packet issue, response-ring
                          entries of Reads
-``bsr_resp_rd_pay``      packet queue, translation requests, payload reads, response payload
-                         buffer, output to ``bsr_tx_encap`` and its done pulses
+``bsr_resp_rd_pay``      packet queue, translation requests, output to ``bsr_tx_encap`` and
+                         its done pulses
+``bsr_resp_rd_read``     payload read requests, read tags and the response payload buffer
 ``bsr_resp_rd_atomic``   atomic address table and execution, response-ring writes and the
                          duplicate search (host clients 4 and 6)
 ======================== ===================================================================

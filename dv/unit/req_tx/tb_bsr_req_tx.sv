@@ -41,8 +41,10 @@ module tb_bsr_req_tx;
   logic s_fill_ready;
   logic [`BSR_SLOT_W-1:0] s_fill_slot = '0;
   logic [`BSR_CTX_W-1:0] s_fill_data = '0;
+  logic s_wb_valid = 1'b0;
   logic s_wb_ready;
-  logic [255:0] s_wb_data;
+  logic [`BSR_SLOT_W-1:0] s_wb_slot = '0;
+  logic [`BSR_TXS_W-1:0] s_wb_data;
   logic m_pin_valid;
   logic m_pin_ready = 1'b1;
   logic [`BSR_SLOT_W-1:0] m_pin_slot;
@@ -119,9 +121,9 @@ module tb_bsr_req_tx;
       .s_fill_ready(s_fill_ready),
       .s_fill_slot(s_fill_slot),
       .s_fill_data(s_fill_data),
-      .s_wb_valid(1'b0),
+      .s_wb_valid(s_wb_valid),
       .s_wb_ready(s_wb_ready),
-      .s_wb_slot(10'd0),
+      .s_wb_slot(s_wb_slot),
       .s_wb_data(s_wb_data),
       .m_pin_valid(m_pin_valid),
       .m_pin_ready(m_pin_ready),
@@ -1006,6 +1008,43 @@ module tb_bsr_req_tx;
     @(posedge clk);
   endtask
 
+  // read a slice back as the cache does on eviction
+  task automatic writeback(int q, output logic [`BSR_TXS_W-1:0] slice);
+    int waited = 0;
+    @(posedge clk);
+    s_wb_valid <= 1'b1;
+    s_wb_slot <= q[9:0];
+    forever begin
+      @(negedge clk);
+      if (s_wb_ready) break;
+      if (++waited == 1000) begin
+        fail($sformatf("QP %0d: no writeback ready in 1,000 cycles", qp_qpn[q]));
+        break;
+      end
+    end
+    slice = s_wb_data;
+    @(posedge clk);
+    s_wb_valid <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // check the written-back PSN and last SSN started of every QP
+  task automatic check_writebacks(string when);
+    logic [`BSR_TXS_W-1:0] slice;
+    int checked = 0;
+    for (int q = 0; q < num_qp; q++) begin
+      writeback(q, slice);
+      if (slice[`BSR_TXS_PSN+:24] != 24'(ref_psn[q]))
+        fail($sformatf("QP %0d %s: written-back PSN %06h, expected %06h", qp_qpn[q], when,
+                       slice[`BSR_TXS_PSN+:24], 24'(ref_psn[q])));
+      else if (slice[`BSR_TXS_SSN+:24] != 24'(ref_ssn[q] - 1))
+        fail($sformatf("QP %0d %s: written-back SSN %0d, expected %0d", qp_qpn[q], when,
+                       slice[`BSR_TXS_SSN+:24], ref_ssn[q] - 1));
+      else checked++;
+    end
+    $display("%0d slices written back %s", checked, when);
+  endtask
+
   function automatic bit all_done();
     for (int q = 0; q < num_qp; q++) begin
       if (expected[q].size() != 0 || expected_ap[q].size() != 0) return 1'b0;
@@ -1699,6 +1738,7 @@ module tb_bsr_req_tx;
     repeat (5) @(posedge clk);
     rst <= 1'b0;
     for (int q = 0; q < num_qp; q++) fill(q, 0);
+    check_writebacks("after fill");
     // the scheduler sweeps its state RAM before it takes doorbells
     repeat (4200) @(posedge clk);
 
@@ -1773,6 +1813,7 @@ module tb_bsr_req_tx;
     if (mode == "big" && pay_bytes_max < DATA_W * 48) begin
       fail($sformatf("only %0d payload bytes in flight", pay_bytes_max));
     end
+    check_writebacks("at the end");
 
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
