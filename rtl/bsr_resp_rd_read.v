@@ -81,26 +81,43 @@ module bsr_resp_rd_read #(
 
   reg pq_second_reg;
   reg [TAG_N-1:0] tag_free_reg;
-  reg [TAG_W-1:0] free_tag;
-  reg tag_found;
+  reg [TAG_W-1:0] free_tag_reg;
+  reg tag_found_reg;
+  reg [TAG_N-1:0] kept_free;
+  reg [TAG_W-1:0] pick_all;
+  reg pick_all_found;
+  reg [TAG_W-1:0] pick_kept;
+  reg pick_kept_found;
   integer t;
-
-  always @(*) begin
-    free_tag  = {TAG_W{1'b0}};
-    tag_found = 1'b0;
-    for (t = TAG_N - 1; t >= 0; t = t - 1) begin
-      if (tag_free_reg[t]) begin
-        free_tag  = t[TAG_W-1:0];
-        tag_found = 1'b1;
-      end
-    end
-  end
 
   // Hold the offered tag while the request stalls, because a completion can
   // free a lower tag in the meantime and the request must stay stable.
   reg stall_reg;
   reg [TAG_W-1:0] stall_tag_reg;
-  wire [TAG_W-1:0] issue_tag = stall_reg ? stall_tag_reg : free_tag;
+  wire [TAG_W-1:0] issue_tag = stall_reg ? stall_tag_reg : free_tag_reg;
+  wire tag_found = tag_found_reg;
+
+  // Pick the next tag a cycle ahead from the registered free mask, so that the
+  // request port starts at a register. A tag freed in this cycle is offered
+  // from the next pick on.
+  always @(*) begin
+    kept_free = tag_free_reg;
+    kept_free[issue_tag] = 1'b0;
+    pick_all = {TAG_W{1'b0}};
+    pick_all_found = 1'b0;
+    pick_kept = {TAG_W{1'b0}};
+    pick_kept_found = 1'b0;
+    for (t = TAG_N - 1; t >= 0; t = t - 1) begin
+      if (tag_free_reg[t]) begin
+        pick_all = t[TAG_W-1:0];
+        pick_all_found = 1'b1;
+      end
+      if (kept_free[t]) begin
+        pick_kept = t[TAG_W-1:0];
+        pick_kept_found = 1'b1;
+      end
+    end
+  end
 
   wire [BUF_AW-1:0] piece_ring = pq_second_reg ?
       pq_ring + {{(BUF_AW - LEN_W) {1'b0}}, pq_piece0} : pq_ring;
@@ -153,6 +170,20 @@ module bsr_resp_rd_read #(
       if (data_done) begin
         tag_free_reg[data_tag] <= 1'b1;
       end
+    end
+  end
+
+  // next offered tag
+  always @(posedge clk) begin
+    if (rst) begin
+      free_tag_reg  <= {TAG_W{1'b0}};
+      tag_found_reg <= 1'b0;
+    end else if (rd_fire) begin
+      free_tag_reg  <= pick_kept;
+      tag_found_reg <= pick_kept_found;
+    end else begin
+      free_tag_reg  <= pick_all;
+      tag_found_reg <= pick_all_found;
     end
   end
 
