@@ -223,6 +223,113 @@ and in the 400G build with 30% stalls (``_400g``).
        must complete with status 0 within ten rounds. This test sends no
        move to ERR and keeps its own reference (see :doc:`known_issues`).
 
+Receive queues under load
+-------------------------
+
+The ``top_rq_*`` and ``top_srq_many_*`` tests run two engines back to back,
+with side a sending and side b receiving on many QPs at once. Every receive
+completion is checked against the reference model in posting order per RQ,
+the final memory image is compared byte for byte, every slot of the receive
+CQ must be written exactly once, and the capture is decoded and matched with
+the model's packet log. A Send into a QP whose receives were all posted
+before the first Send doorbell must not draw an RNR NAK. Each test prints the
+receive completions per cycle from its polls of the CQ, which see a CQE up to
+64 cycles late, and does not check the figure. Each has a cycle limit of its
+own on top of the bench watchdog. The contexts of side a are loaded before
+the Sends start, so that only side b meets cold contexts, except in
+``top_rq_many_cold_200g`` and in ``top_rq_evict_*``, where side a has more
+QPs than its cache holds. The send doorbells are rung in waves of 16
+connections (``+wave=N``), each wave once the one two ahead of it has
+completed, except in ``top_rq_many_burst_200g`` and
+``top_rq_many_cold_200g``, which ring them all at once. Every receive WQE is posted, and so wanted by the
+responder, before the first wave, while at most 32 QPs send at a time.
+
+The QP counts are below those of the receive pool review (256 to 1,024), to
+keep the runs within a few minutes of simulation. You can raise them with
+``+qps=N`` and ``+msgs=N``. The defaults still post more receive WQEs at once
+than the proposed pool holds, 512 entries at 200G and 1,024 at 400G.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus
+   * - ``top_rq_many_200g``, ``_400g``
+     - 128 QPs with 6 (200G) or 12 (400G) receives each, all posted before
+       the Sends. Send and Send with Immediate of 0 to 1,200 bytes at PMTUs
+       of 256 to 1,024 bytes, so both one-packet and multi-packet messages.
+   * - ``top_rq_many_burst_200g``
+     - ``top_rq_many_200g`` with all 128 send doorbells rung at once
+       (``+wave=0``).
+   * - ``top_rq_many_cold_200g``
+     - The same without loading the contexts of side a first, so that its
+       send doorbells miss the cache at once.
+   * - ``top_rq_many_lossy_200g``
+     - The same over 64 QPs on a link that drops and duplicates 0.4% of the
+       frames each way and corrupts 0.2%.
+   * - ``top_rq_refill_200g``, ``_400g``
+     - 32 QPs stream 8 (200G) or 16 (400G) Sends each into posted receives,
+       while 8 QPs get four Sends each and no receive. After an RNR NAK per
+       late QP one receive each is posted, and after further RNR NAKs the
+       rest. RNR retry is unlimited, and no NAK-sequence is allowed.
+   * - ``top_rq_evict_200g``, ``_400g``
+     - 1,152 QPs, one Send each, more than the 1,024 context slots. The even
+       QPs post their receive before the Sends start, the odd QPs once the
+       first Send is on the wire, so that slots are evicted while receive
+       WQE reads are in flight. Side b must evict contexts.
+   * - ``top_srq_many_200g``, ``_400g``
+     - 64 QPs, the even ones on their own RQ and the odd ones spread over
+       SRQs 5, 6 and 7. The first SRQ has a limit above the count it ends
+       with, the second a limit equal to it and the third none. Each SRQ
+       must give out exactly its first WQEs, each once, every QP must take
+       SRQ WQEs of rising index with ``WQE_IDX`` naming the ring entry, and
+       EQ 0 of side b must hold one SRQ limit event for the first SRQ and
+       nothing else.
+   * - ``top_srq_many_nolimit_200g``
+     - The same with every limit zero, over the lossy link. No event is
+       allowed.
+   * - ``top_rq_flush_busy_200g``, ``_400g``
+     - While 32 QPs stream Sends, firmware moves two QPs of side b to ERR with
+       ``ERROR``: one with 12 receives and no Send, one that has completed 4
+       Sends into 12 receives. Two receives are then posted to the first.
+       Every receive not consumed must complete with status 5, ``OPCODE``
+       128, ``BYTE_LEN``, ``IMM`` and ``FLAGS`` zero and its own ``WR_ID``
+       and ``WQE_IDX``, in posting order, and ``QP_ERR`` must stay zero.
+
+The receive completion rates printed so far are listed below. They count the
+receive CQEs that the polls of side b found, over the cycles from the first
+send doorbell to the last of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Run
+     - Receive completions per cycle
+     - Measured by
+   * - 128 QPs, 768 Sends, 200G build, per-slot receive windows
+     - 0.045 (768 in 17,187 cycles), 0.051 from the first CQE to the last
+     - ``make test T=top_rq_many_200g``
+   * - 64 QPs, 384 Sends, half into three SRQs, 200G build
+     - 0.030 (384 in 12,950 cycles), 0.036 from the first CQE to the last
+     - ``make test T=top_srq_many_200g``
+   * - 40 QPs, 288 Sends, 8 QPs first refused with RNR NAKs (16 in all),
+       200G build
+     - 0.014 (288 in 20,308 cycles), 0.017 from the first CQE to the last
+     - ``make test T=top_rq_refill_200g``
+   * - 32 QPs, 260 Sends and 22 flushed receives, 200G build
+     - 0.035 (282 in 8,128 cycles), 0.047 from the first CQE to the last
+     - ``make test T=top_rq_flush_busy_200g``
+   * - 1,152 QPs, one Send each, 590 contexts evicted on side b, 200G build
+     - 0.0068 (1,152 in 170,600 cycles), 0.0078 from the first CQE to the
+       last
+     - ``make test T=top_rq_evict_200g``
+   * - The same, 400G build
+     - 0.0069 (1,152 in 168,123 cycles), 0.0080 from the first CQE to the
+       last
+     - ``make test T=top_rq_evict_400g``
+
 Cover points
 ------------
 

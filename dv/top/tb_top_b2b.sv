@@ -1504,6 +1504,7 @@ module tb_top_b2b;
 
   `include "tests_b2b_err.svh"
   `include "tests_b2b_mix.svh"
+  `include "tests_rq_load.svh"
 
   // Test sequence
   initial begin
@@ -1537,6 +1538,11 @@ module tb_top_b2b;
       "top_cc_pacing": test_cc_pacing();
       "top_stats_lossy": test_stats_lossy();
       "top_b2b_mix": test_b2b_mix();
+      "top_rq_many": test_rq_many();
+      "top_rq_refill": test_rq_refill();
+      "top_rq_evict": test_rq_evict();
+      "top_srq_many": test_srq_many();
+      "top_rq_flush_busy": test_rq_flush_busy();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (u_a.u_host.errors + u_b.u_host.errors != 0)
