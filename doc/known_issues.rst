@@ -303,9 +303,8 @@ Weaknesses
        shared piece. Some slice ports are declared with literal widths.
    * - Files past the 600-line guide
      - ``bsr_resp_rd.v``, ``bsr_resp_rd_pay.v``, ``bsr_req_comp.v``,
-       ``bsr_req_comp_exec.v``, ``bsr_req_tx_items.v``, ``bsr_resp_rx_exec.v``,
-       ``bsr_resp_rx_place.v``, ``bsr_qpc_wait.v``, ``bsr_qpc.v`` and
-       ``bsr_csr.v`` should be split.
+       ``bsr_req_comp_exec.v``, ``bsr_req_tx_items.v``, ``bsr_qpc_wait.v``,
+       ``bsr_qpc.v`` and ``bsr_csr.v`` should be split.
    * - Key invalidation drain
      - The drain covers host writes issued before the last old result was
        taken. Host reads through the key have no write number and are not

@@ -32,9 +32,11 @@ rtl/bsr_rx_parse_fw.v
 rtl/bsr_rx_parse.v
 rtl/bsr_resp_rx_pipe.v
 rtl/bsr_resp_rx_exec.v
+rtl/bsr_resp_rx_item.v
 rtl/bsr_resp_rx_park.v
 rtl/bsr_resp_rx_fetch.v
 rtl/bsr_resp_rx_pool.v
+rtl/bsr_resp_rx_jobs.v
 rtl/bsr_resp_rx_place.v
 rtl/bsr_resp_rx.v
 rtl/bsr_resp_rd_jobs.v

@@ -715,4 +715,67 @@
 `define BSR_RX_POOL_QPS 64
 `define BSR_RX_EPOCH_W 4
 
+// ---- bsr_resp_rx: field widths and the context and SRQ words ----
+`define BSR_RX_KIND_W 3
+`define BSR_RX_RESP_W 2
+`define BSR_RX_RSP_KIND_W 2
+`define BSR_RX_MSG_W 2
+`define BSR_RX_SYN_W 8
+`define BSR_RX_CQ_FIELD_W 8
+`define BSR_RX_OPCODE_W 8
+`define BSR_RX_WRID_W 64
+`define BSR_RX_IMM_W 32
+`define BSR_RX_ATOMIC_W 64
+`define BSR_RX_LOG_W 5
+`define BSR_RX_RNR_W 5
+`define BSR_RX_PMTU_W 3
+`define BSR_RX_PAGE_LEFT_W 22
+`define BSR_RX_TAG_W 8
+`define BSR_RX_WQE_W 192
+
+// Context word: the 48-byte slice, then the configuration copied at fill
+`define BSR_RXC_EPSN 0
+`define BSR_RXC_MSN (`BSR_RXC_EPSN + `BSR_PSN_W)
+`define BSR_RXC_NAKS (`BSR_RXC_MSN + `BSR_MSN_W)
+`define BSR_RXC_MSG (`BSR_RXC_NAKS + 1)
+`define BSR_RXC_CONS (`BSR_RXC_MSG + `BSR_RX_MSG_W)
+`define BSR_RXC_PROD (`BSR_RXC_CONS + `BSR_IDX_W)
+`define BSR_RXC_WIDX (`BSR_RXC_PROD + `BSR_IDX_W)
+`define BSR_RXC_WRID (`BSR_RXC_WIDX + `BSR_IDX_W)
+`define BSR_RXC_ADDR (`BSR_RXC_WRID + `BSR_RX_WRID_W)
+`define BSR_RXC_KEY (`BSR_RXC_ADDR + `BSR_ADDR_W)
+`define BSR_RXC_LEN (`BSR_RXC_KEY + `BSR_KEY_W)
+`define BSR_RXC_OFF (`BSR_RXC_LEN + `BSR_LEN_W)
+`define BSR_RXC_FLUSHED (`BSR_RXC_OFF + `BSR_LEN_W)
+`define BSR_RXC_SLICE_W 384
+`define BSR_RXC_RQBASE `BSR_RXC_SLICE_W
+`define BSR_RXC_RQLOG (`BSR_RXC_RQBASE + `BSR_ADDR_W)
+`define BSR_RXC_SRQN (`BSR_RXC_RQLOG + `BSR_RX_LOG_W)
+`define BSR_RXC_USESRQ (`BSR_RXC_SRQN + `BSR_SRQN_W)
+`define BSR_RXC_MINRNR (`BSR_RXC_USESRQ + 1)
+`define BSR_RXC_PD (`BSR_RXC_MINRNR + `BSR_RX_RNR_W)
+`define BSR_RXC_ACCESS (`BSR_RXC_PD + `BSR_PD_W)
+`define BSR_RXC_CQN (`BSR_RXC_ACCESS + `BSR_ACC_W)
+`define BSR_RXC_PMTU (`BSR_RXC_CQN + `BSR_CQN_W)
+`define BSR_RXC_CFG_END (`BSR_RXC_PMTU + `BSR_RX_PMTU_W)
+
+// SRQ word, followed by the SRQ window state
+`define BSR_RXQ_BASE 0
+`define BSR_RXQ_LOG (`BSR_RXQ_BASE + `BSR_ADDR_W)
+`define BSR_RXQ_PD (`BSR_RXQ_LOG + `BSR_RX_LOG_W)
+`define BSR_RXQ_LIMIT (`BSR_RXQ_PD + `BSR_PD_W)
+`define BSR_RXQ_VALID (`BSR_RXQ_LIMIT + `BSR_IDX_W)
+`define BSR_RXQ_PROD (`BSR_RXQ_VALID + 1)
+`define BSR_RXQ_CONS (`BSR_RXQ_PROD + `BSR_IDX_W)
+`define BSR_RXQ_WVALID (`BSR_RXQ_CONS + `BSR_IDX_W)
+// Job word from the execute stage to placement
+`define BSR_RX_JOB_W (`BSR_RX_KIND_W + `BSR_SLOT_W + `BSR_QPN_W + 3 + `BSR_HANDLE_W + `BSR_KEY_W + \
+    `BSR_PD_W + `BSR_ACC_W + `BSR_ADDR_W + 3 * `BSR_LEN_W + `BSR_PKTLEN_W + `BSR_BUF_AW + \
+    `BSR_RX_RESP_W + `BSR_PSN_W + 2 * `BSR_MSN_W + 2 * `BSR_RX_SYN_W + 4 + \
+    4 * `BSR_RX_CQ_FIELD_W + `BSR_RX_WRID_W + `BSR_IDX_W + `BSR_CQN_W + `BSR_RX_IMM_W + \
+    `BSR_RX_OPCODE_W + 2 * `BSR_RX_ATOMIC_W)
+// Post queue fields that follow the job word and the job index
+`define BSR_RX_POST_TAIL_W (3 + `BSR_MCHK_W + `BSR_ADDR_W + 2 + 2 * `BSR_PKTLEN_W + `BSR_BUF_AW)
+// ---- end of bsr_resp_rx ----
+
 `endif

@@ -40,10 +40,10 @@ module bsr_resp_rx #(
     input wire m_rd_req_ready,
     output wire [`BSR_ADDR_W-1:0] m_rd_req_addr,
     output wire [`BSR_PKTLEN_W-1:0] m_rd_req_len,
-    output wire [7:0] m_rd_req_tag,
+    output wire [`BSR_DMA_TAG_W-1:0] m_rd_req_tag,
     input wire s_rd_valid,
     input wire [`BSR_DATA_W-1:0] s_rd_data,
-    input wire [7:0] s_rd_tag,
+    input wire [`BSR_DMA_TAG_W-1:0] s_rd_tag,
     input wire s_rd_last,
     input wire s_rd_err,
 
@@ -57,7 +57,7 @@ module bsr_resp_rx #(
     output wire [`BSR_BUF_AW-1:0] m_wr_req_ring,
     output wire [`BSR_HANDLE_W-1:0] m_wr_req_handle,
     output wire m_wr_req_release,
-    output wire [7:0] m_wr_req_tag,
+    output wire [`BSR_DMA_TAG_W-1:0] m_wr_req_tag,
     input wire [`BSR_WSEQ_W-1:0] s_wr_next_seq,
 
     // memory checks on the receive port
@@ -69,14 +69,14 @@ module bsr_resp_rx #(
     output wire [`BSR_ADDR_W-1:0] m_mchk_va,
     output wire [`BSR_LEN_W-1:0] m_mchk_len,
     output wire [`BSR_QPN_W-1:0] m_mchk_qpn,
-    output wire [7:0] m_mchk_tag,
+    output wire [`BSR_RX_TAG_W-1:0] m_mchk_tag,
     input wire s_mres_valid,
     output wire s_mres_ready,
     input wire [`BSR_MCHK_W-1:0] s_mres_status,
     input wire [`BSR_ADDR_W-1:0] s_mres_iova,
-    input wire [21:0] s_mres_page_left,
+    input wire [`BSR_RX_PAGE_LEFT_W-1:0] s_mres_page_left,
     input wire [`BSR_QPN_W-1:0] s_mres_qpn,
-    input wire [7:0] s_mres_tag,
+    input wire [`BSR_RX_TAG_W-1:0] s_mres_tag,
 
     // receive completions
     output wire m_cr_valid,
@@ -102,21 +102,21 @@ module bsr_resp_rx #(
     // responses to the response side
     output wire m_rsp_valid,
     input wire m_rsp_ready,
-    output wire [1:0] m_rsp_kind,
+    output wire [`BSR_RX_RSP_KIND_W-1:0] m_rsp_kind,
     output wire [`BSR_SLOT_W-1:0] m_rsp_slot,
     output wire [`BSR_QPN_W-1:0] m_rsp_qpn,
     output wire m_rsp_pin,
     output wire [`BSR_PSN_W-1:0] m_rsp_psn,
     output wire [`BSR_MSN_W-1:0] m_rsp_msn,
-    output wire [7:0] m_rsp_syn,
+    output wire [`BSR_RX_SYN_W-1:0] m_rsp_syn,
     output wire m_rsp_ack_now,
     output wire [`BSR_WSEQ_W-1:0] m_rsp_wait_seq,
-    output wire [7:0] m_rsp_opcode,
+    output wire [`BSR_RX_OPCODE_W-1:0] m_rsp_opcode,
     output wire [`BSR_ADDR_W-1:0] m_rsp_va,
     output wire [`BSR_KEY_W-1:0] m_rsp_rkey,
     output wire [`BSR_LEN_W-1:0] m_rsp_len,
-    output wire [63:0] m_rsp_swap,
-    output wire [63:0] m_rsp_cmp,
+    output wire [`BSR_RX_ATOMIC_W-1:0] m_rsp_swap,
+    output wire [`BSR_RX_ATOMIC_W-1:0] m_rsp_cmp,
     output wire m_wnote_valid,
     output wire [`BSR_WSEQ_W-1:0] m_wnote_seq,
     output wire [`BSR_SLOT_W-1:0] m_wnote_slot,
@@ -128,11 +128,11 @@ module bsr_resp_rx #(
 
   // window sizes are powers of two, the SRQ one no larger than the RQ one
   localparam COUNT_W = $clog2(RQ_WINDOW) + 1;
-  localparam ENTRY_W = 193;
+  localparam ENTRY_W = `BSR_RX_WQE_W + 1;
   localparam POOL_W = $clog2(POOL_SIZE);
   localparam EPOCH_W = `BSR_RX_EPOCH_W;
-  localparam CTX_W = 512 + RQ_WINDOW + COUNT_W + `BSR_QPN_W + RQ_WINDOW * POOL_W;
-  localparam SRQ_W = 142 + SRQ_WINDOW + COUNT_W;
+  localparam CTX_W = `BSR_RXC_CFG_END + RQ_WINDOW + COUNT_W + `BSR_QPN_W + RQ_WINDOW * POOL_W;
+  localparam SRQ_W = `BSR_RXQ_WVALID + SRQ_WINDOW + COUNT_W;
   localparam EV_DATA_W = 256;
   localparam PARK_TAG_W = 6;
   localparam SLICE_W = 8 * `BSR_SLICE_RX_BYTES;

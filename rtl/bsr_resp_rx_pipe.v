@@ -72,7 +72,7 @@ module bsr_resp_rx_pipe #(
 
     // execute stage operands
     output wire ev_valid,
-    output wire [2:0] ev_kind,
+    output wire [`BSR_RX_KIND_W-1:0] ev_kind,
     output wire [`BSR_CI_W-1:0] ev_item,
     output wire ev_replay,
     output wire [PARK_TAG_W-1:0] ev_park_tag,

@@ -6,7 +6,7 @@ request PSN, binds receive WQEs, validates and places Send and RDMA Write payloa
 the MSN and writes receive completions. It hands every acknowledgement, NAK and validated Read
 or Atomic to ``bsr_resp_rd`` in PSN order per QP.
 
-The unit is split into seven modules.
+The unit is split into nine modules.
 
 =========================== ==============================================================
 module                      contents
@@ -14,13 +14,23 @@ module                      contents
 ``bsr_resp_rx``             top level and wiring
 ``bsr_resp_rx_pipe``        event arbitration, context, SRQ and pool RAMs, bypasses, fill
                             and writeback
-``bsr_resp_rx_exec``        execute stage: PSN check, WQE bind, opcode and length checks
+``bsr_resp_rx_exec``        execute stage: receive WQE window, top-up and pool grants,
+                            arrivals, refills, SRQ doorbells and table writes
+``bsr_resp_rx_item``        execute stage for items: PSN check, opcode and length checks,
+                            WQE bind, ACK and NAK decisions, job fields
 ``bsr_resp_rx_park``        receive WQE waits, parked items and their replay
 ``bsr_resp_rx_fetch``       receive WQE burst reads on host read client 3
 ``bsr_resp_rx_pool``        receive WQE pool credits, free list, starved list, release
                             queue and fill epochs
-``bsr_resp_rx_place``       memory checks, placement writes, completions, releases
+``bsr_resp_rx_jobs``        job queue, job index allocation, memory check requests, job
+                            table and the post queue
+``bsr_resp_rx_place``       placement writes, completions, responses, releases and the
+                            post stage error fence
 =========================== ==============================================================
+
+The context word and SRQ word layouts, and the width of the job word, are defined in
+``rtl/bsr_defs.vh`` (``BSR_RXC_*``, ``BSR_RXQ_*`` and ``BSR_RX_JOB_W``), so that every module
+reads the same field offsets.
 
 State pipeline
 --------------

@@ -74,7 +74,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_rx_parse_hdr.v" -match "*'p2_upper_r
 
 // The execute stage decodes only the item fields it decides on, the rest go to placement.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_resp_rx_exec.v" -match "*'ev_item'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_resp_rx_exec.v" -match "*'header'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_resp_rx_item.v" -match "*'ev_item'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_resp_rx_item.v" -match "*'header'*"
 
 // Only the SRQ number is taken from the context read one stage early.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_resp_rx_exec.v" -match "*'lookup_ctx'*"
@@ -84,10 +85,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_resp_rx_exec.v" -match "*'fill_data'
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_resp_rx_exec.v" -match "*'fill_qpflags'*"
 
 // The receive side checks only the remote access rights.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_resp_rx_exec.v" -match "*'qp_access'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_resp_rx_item.v" -match "*'qp_access'*"
 
 // PSN arithmetic is modulo 2^24, so the read packet count keeps only 24 bits.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_resp_rx_exec.v" -match "*'read_packets_wide'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_resp_rx_item.v" -match "*'read_packets_wide'*"
 
 // Admission keeps room in the request queue, so its s_ready is not looked at.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/bsr_resp_rx_fetch.v" -match "*'s_ready'*"
@@ -117,9 +118,9 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/bsr_resp_rx_pool.v" -match "*'count'*
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_resp_rx_pool.v" -match "*'free_valid'*"
 
 // Each stage unpacks the whole job word and reads only the fields it needs.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_resp_rx_place.v" -match "*'q_payoff'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_resp_rx_place.v" -match "*'t_va_base'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_resp_rx_place.v" -match "*'t_va_offset'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_resp_rx_jobs.v" -match "*'q_payoff'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_resp_rx_jobs.v" -match "*'t_va_base'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_resp_rx_jobs.v" -match "*'t_va_offset'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_resp_rx_place.v" -match "*'p_kind'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_resp_rx_place.v" -match "*'p_place'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_resp_rx_place.v" -match "*'p_pd'*"
@@ -132,7 +133,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_resp_rx_place.v" -match "*'p_payoff'
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_resp_rx_place.v" -match "*'s_mres_qpn'*"
 
 // Admission and the post room check keep the job and post queues from filling.
-lint_off -rule PINCONNECTEMPTY -file "*rtl/bsr_resp_rx_place.v" -match "*'s_ready'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/bsr_resp_rx_jobs.v" -match "*'s_ready'*"
 
 // Room in the output queues is taken from s_ready, so their counts are not needed.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/bsr_resp_rx_place.v" -match "*'count'*"
