@@ -20,6 +20,7 @@ rtl/bsr_csr_msix.v
 rtl/bsr_csr_stats.v
 rtl/bsr_csr_out.v
 rtl/bsr_csr_stored.v
+rtl/bsr_csr_rd.v
 rtl/bsr_csr.v
 rtl/bsr_crc32_rewind.v
 rtl/bsr_crc32_stream.v
@@ -75,6 +76,8 @@ rtl/bsr_cq_merge.v
 rtl/bsr_cq_ring.v
 rtl/bsr_cq_eq.v
 rtl/bsr_cq_flush.v
+rtl/bsr_cq_flushes.v
+rtl/bsr_cq_perr.v
 rtl/bsr_cq.v
 rtl/bsr_req_comp_resp.v
 rtl/bsr_req_comp_exec.v

@@ -16,15 +16,15 @@ module bsr_cq (
     input  wire [`BSR_DB_W-1:0] s_db_data,
 
     // completion requests: 0 requester, 1 responder, 2 flush
-    input  wire [            2:0] s_cr_valid,
-    output wire [            2:0] s_cr_ready,
-    input  wire [3*`BSR_CR_W-1:0] s_cr_data,
+    input wire [`BSR_CR_PORTS-1:0] s_cr_valid,
+    output wire [`BSR_CR_PORTS-1:0] s_cr_ready,
+    input wire [`BSR_CR_PORTS*`BSR_CR_W-1:0] s_cr_data,
 
     // asynchronous events from other units, reported on EQ 0
-    input  wire        s_event_valid,
-    output wire        s_event_ready,
-    input  wire [ 7:0] s_event_type,
-    input  wire [23:0] s_event_source,
+    input  wire                           s_event_valid,
+    output wire                           s_event_ready,
+    input  wire [  `BSR_EVENT_TYPE_W-1:0] s_event_type,
+    input  wire [`BSR_EVENT_SOURCE_W-1:0] s_event_source,
 
     // QP errors, reported on EQ 0 and passed to the cache as a state change
     input  wire                  s_qperr_valid,
@@ -67,41 +67,41 @@ module bsr_cq (
     output wire [`BSR_SLOT_W-1:0] m_pin_slot,
 
     // SQ and RQ flush WQE reads, host read client 7
-    output wire                     m_rd_req_valid,
-    input  wire                     m_rd_req_ready,
-    output wire [  `BSR_ADDR_W-1:0] m_rd_req_addr,
-    output wire [`BSR_PKTLEN_W-1:0] m_rd_req_len,
-    output wire [              7:0] m_rd_req_tag,
+    output wire                      m_rd_req_valid,
+    input  wire                      m_rd_req_ready,
+    output wire [   `BSR_ADDR_W-1:0] m_rd_req_addr,
+    output wire [ `BSR_PKTLEN_W-1:0] m_rd_req_len,
+    output wire [`BSR_DMA_TAG_W-1:0] m_rd_req_tag,
 
-    input wire                   s_rd_valid,
-    input wire [`BSR_DATA_W-1:0] s_rd_data,
-    input wire [            7:0] s_rd_tag,
-    input wire                   s_rd_last,
-    input wire                   s_rd_err,
+    input wire                      s_rd_valid,
+    input wire [   `BSR_DATA_W-1:0] s_rd_data,
+    input wire [`BSR_DMA_TAG_W-1:0] s_rd_tag,
+    input wire                      s_rd_last,
+    input wire                      s_rd_err,
 
     // CQE, EQE and MSI-X writes, host write client 3
-    output wire                     m_wr_req_valid,
-    input  wire                     m_wr_req_ready,
-    output wire [  `BSR_ADDR_W-1:0] m_wr_req_addr,
-    output wire [`BSR_PKTLEN_W-1:0] m_wr_req_len,
-    output wire                     m_wr_req_src,
-    output wire [  `BSR_DATA_W-1:0] m_wr_req_data,
-    output wire [  `BSR_BUF_AW-1:0] m_wr_req_ring,
-    output wire [`BSR_HANDLE_W-1:0] m_wr_req_handle,
-    output wire                     m_wr_req_release,
-    output wire [              7:0] m_wr_req_tag,
+    output wire                      m_wr_req_valid,
+    input  wire                      m_wr_req_ready,
+    output wire [   `BSR_ADDR_W-1:0] m_wr_req_addr,
+    output wire [ `BSR_PKTLEN_W-1:0] m_wr_req_len,
+    output wire                      m_wr_req_src,
+    output wire [   `BSR_DATA_W-1:0] m_wr_req_data,
+    output wire [   `BSR_BUF_AW-1:0] m_wr_req_ring,
+    output wire [ `BSR_HANDLE_W-1:0] m_wr_req_handle,
+    output wire                      m_wr_req_release,
+    output wire [`BSR_DMA_TAG_W-1:0] m_wr_req_tag,
 
     input wire [`BSR_WSEQ_W-1:0] s_wr_next_seq,
     input wire [`BSR_WSEQ_W-1:0] s_wr_done_seq,
 
-    input  wire                   s_wr_err_valid,
-    output wire                   s_wr_err_ready,
-    input  wire [`BSR_WSEQ_W-1:0] s_wr_err_seq,
-    input  wire [            7:0] s_wr_err_tag,
+    input  wire                      s_wr_err_valid,
+    output wire                      s_wr_err_ready,
+    input  wire [   `BSR_WSEQ_W-1:0] s_wr_err_seq,
+    input  wire [`BSR_DMA_TAG_W-1:0] s_wr_err_tag,
 
     // MSI-X table read port of the register block
     output wire [`BSR_VEC_W-1:0] m_msix_rd_index,
-    input  wire [         127:0] s_msix_rd_data,
+    input wire [`BSR_MSIX_ENTRY_W-1:0] s_msix_rd_data,
 
     // statistics
     output reg  stat_cqe,
@@ -198,66 +198,18 @@ module bsr_cq (
   assign flush_cr_ready = cr_ready_all[3];
   assign rflush_cr_ready = cr_ready_all[4];
 
-  // Placement errors wait here for the receive requests that cover them. One entry per slot
-  // holds the first and the last failed write number, and ready is low while no entry is free,
-  // so an error is held back rather than lost.
-  localparam PERR_N = 8;
-  localparam SEQ_W = `BSR_WSEQ_W;
-  localparam SLOT_W = `BSR_SLOT_W;
-
-  reg [PERR_N-1:0] perr_valid_reg;
-  reg [SLOT_W*PERR_N-1:0] perr_slot_reg;
-  reg [SEQ_W*PERR_N-1:0] perr_first_reg;
-  reg [SEQ_W*PERR_N-1:0] perr_last_reg;
-  reg [PERR_N-1:0] perr_hit;
-  reg [PERR_N-1:0] perr_done;
-  reg [PERR_N-1:0] perr_same;
-  reg [PERR_N-1:0] perr_free;
-  reg [PERR_N-1:0] perr_later;
-  reg [SEQ_W-1:0] perr_gap;
-  reg [SEQ_W-1:0] perr_tail_gap;
-  reg [SEQ_W-1:0] perr_new_gap;
-  integer e;
-
+  // head of the wait queues
   wire in_responder = in_source[1];
-  wire [SLOT_W-1:0] in_slot = in_data[`BSR_CR_SLOT];
+  wire [`BSR_SLOT_W-1:0] in_slot = in_data[`BSR_CR_SLOT];
   wire [`BSR_WIRE_QPN_W-1:0] in_wire_qpn = in_data[`BSR_CR_QPN];
   wire [7:0] in_flags = in_data[`BSR_CR_FLAGS];
-  wire [SEQ_W-1:0] in_seq = in_data[`BSR_CR_WAIT_SEQ];
   wire in_range = in_responder && in_flags[`BSR_CR_FLAG_RANGE];
-
-  // A request of the slot at or after the first failed write is marked. It frees the entry
-  // when it also covers the last one, or else moves the first past its own number.
-  always @(*) begin
-    perr_hit = {PERR_N{1'b0}};
-    perr_done = {PERR_N{1'b0}};
-    perr_free = {PERR_N{1'b0}};
-    perr_gap = {SEQ_W{1'b0}};
-    perr_tail_gap = {SEQ_W{1'b0}};
-    for (e = 0; e < PERR_N; e = e + 1) begin
-      perr_gap = in_seq - perr_first_reg[e*SEQ_W+:SEQ_W];
-      perr_tail_gap = in_seq - perr_last_reg[e*SEQ_W+:SEQ_W];
-      if (perr_valid_reg[e] && in_responder && in_data[`BSR_CR_WAIT_EN] &&
-          perr_slot_reg[e*SLOT_W+:SLOT_W] == in_slot && !perr_gap[SEQ_W-1]) begin
-        perr_hit[e]  = 1'b1;
-        perr_done[e] = !perr_tail_gap[SEQ_W-1];
-      end
-      perr_new_gap  = s_perr_seq - perr_last_reg[e*SEQ_W+:SEQ_W];
-      perr_later[e] = !perr_new_gap[SEQ_W-1];
-    end
-    for (e = PERR_N - 1; e >= 0; e = e - 1) begin
-      if (!perr_valid_reg[e]) begin
-        perr_free = {PERR_N{1'b0}};
-        perr_free[e] = 1'b1;
-      end
-    end
-  end
+  wire placement_failed;
 
   // Mark the receive completion failed and move the QP to ERR, for every
   // responder request whose status is not success. A request with the no-CQE
   // flag reports the error only.
   reg [`BSR_CR_W-1:0] cr_data;
-  wire placement_failed = |perr_hit;
   wire no_cqe = in_flags[`BSR_CR_FLAG_NO_CQE];
 
   always @(*) begin
@@ -279,50 +231,24 @@ module bsr_cq (
 
   assign in_ready = in_range ? range_room : in_go && (cr_ready || (in_responder && no_cqe));
 
-  // A fill of the slot or its flush ends an entry that no request took, so the next QP in the
-  // slot does not inherit it.
-  // An error of a slot whose entry ends in the same cycle takes a new entry.
-  reg [PERR_N-1:0] perr_end;
-  wire perr_take = s_perr_valid && s_perr_ready;
-  wire perr_merge = |perr_same;
-
-  always @(*) begin
-    for (e = 0; e < PERR_N; e = e + 1) begin
-      perr_end[e] = (s_fill_valid && perr_slot_reg[e*SLOT_W+:SLOT_W] == s_fill_slot) ||
-          (range_take && perr_slot_reg[e*SLOT_W+:SLOT_W] == in_slot) ||
-          (in_take && perr_done[e]);
-      perr_same[e] = perr_valid_reg[e] && !perr_end[e] &&
-          perr_slot_reg[e*SLOT_W+:SLOT_W] == s_perr_slot;
-    end
-  end
-
-  assign s_perr_ready = !rst && perr_free != {PERR_N{1'b0}};
-
-  always @(posedge clk) begin
-    if (rst) begin
-      perr_valid_reg <= {PERR_N{1'b0}};
-    end else begin
-      perr_valid_reg <= (perr_valid_reg & ~perr_end) |
-          ((perr_take && !perr_merge) ? perr_free : {PERR_N{1'b0}});
-    end
-  end
-
-  always @(posedge clk) begin
-    for (e = 0; e < PERR_N; e = e + 1) begin
-      if (perr_take && !perr_merge && perr_free[e]) begin
-        perr_slot_reg[e*SLOT_W+:SLOT_W] <= s_perr_slot;
-        perr_first_reg[e*SEQ_W+:SEQ_W]  <= s_perr_seq;
-        perr_last_reg[e*SEQ_W+:SEQ_W]   <= s_perr_seq;
-      end else begin
-        if (in_take && perr_hit[e]) begin
-          perr_first_reg[e*SEQ_W+:SEQ_W] <= in_seq + 1'b1;
-        end
-        if (perr_take && perr_same[e] && perr_later[e]) begin
-          perr_last_reg[e*SEQ_W+:SEQ_W] <= s_perr_seq;
-        end
-      end
-    end
-  end
+  // placement errors wait for the receive requests that cover them
+  bsr_cq_perr u_perr (
+      .clk(clk),
+      .rst(rst),
+      .s_perr_valid(s_perr_valid),
+      .s_perr_ready(s_perr_ready),
+      .s_perr_slot(s_perr_slot),
+      .s_perr_seq(s_perr_seq),
+      .s_fill_valid(s_fill_valid),
+      .s_fill_slot(s_fill_slot),
+      .in_responder(in_responder),
+      .in_wait(in_data[`BSR_CR_WAIT_EN]),
+      .in_slot(in_slot),
+      .in_seq(in_data[`BSR_CR_WAIT_SEQ]),
+      .in_take(in_take),
+      .range_take(range_take),
+      .placement_failed(placement_failed)
+  );
 
   // CQ table and CQEs
   wire cqerr_valid;
@@ -680,182 +606,45 @@ module bsr_cq (
       .drop_pulse(stat_eqe_drop)
   );
 
-  // Hand the flush index to requester transmit, which owns the SQ ring. The
-  // hand-off waits until the requester queue is empty, so the flush CQEs
-  // cannot pass the error CQEs sent ahead of it.
-  reg local_valid_reg;
-  reg [QPN_W-1:0] local_qpn_reg;
-  reg [`BSR_IDX_W-1:0] local_index_reg;
-
-  assign s_flush_ready = !rst && (!local_valid_reg || m_local_ready) && in_empty[0];
-
-  always @(posedge clk) begin
-    if (rst) begin
-      local_valid_reg <= 1'b0;
-    end else if (s_flush_valid && s_flush_ready) begin
-      local_valid_reg <= 1'b1;
-    end else if (m_local_ready) begin
-      local_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s_flush_valid && s_flush_ready) begin
-      local_qpn_reg   <= s_flush_qpn;
-      local_index_reg <= s_flush_sq_idx;
-    end
-  end
-
-  assign m_local_valid = local_valid_reg && !rst;
-  assign m_local_data[`BSR_LI_KIND] = `BSR_LK_FLUSH;
-  assign m_local_data[`BSR_LI_QPN] = local_qpn_reg;
-  assign m_local_data[`BSR_LI_BODY] = {{(`BSR_LI_BODY_W - `BSR_IDX_W) {1'b0}}, local_index_reg};
-
-  // The two flush engines share read client 7, and the tag routes the data back. A request
-  // that waits keeps the port until it is taken.
-  localparam [7:0] TAG_SQ = 8'd0;
-  localparam [7:0] TAG_RQ = 8'd1;
-
-  wire sq_rd_valid;
-  wire sq_rd_ready;
-  wire [ADDR_W-1:0] sq_rd_addr;
-  wire [`BSR_PKTLEN_W-1:0] sq_rd_len;
-  wire [7:0] sq_rd_tag;
-  wire rq_rd_valid;
-  wire rq_rd_ready;
-  wire [ADDR_W-1:0] rq_rd_addr;
-  wire [`BSR_PKTLEN_W-1:0] rq_rd_len;
-  wire [7:0] rq_rd_tag;
-  reg rd_hold_reg;
-  reg rd_hold_rq_reg;
-  wire rd_pick_rq = rd_hold_reg ? rd_hold_rq_reg : (!sq_rd_valid && rq_rd_valid);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      rd_hold_reg <= 1'b0;
-    end else begin
-      rd_hold_reg <= m_rd_req_valid && !m_rd_req_ready;
-    end
-  end
-
-  always @(posedge clk) begin
-    rd_hold_rq_reg <= rd_pick_rq;
-  end
-
-  assign m_rd_req_valid = rd_pick_rq ? rq_rd_valid : sq_rd_valid;
-  assign m_rd_req_addr = rd_pick_rq ? rq_rd_addr : sq_rd_addr;
-  assign m_rd_req_len = rd_pick_rq ? rq_rd_len : sq_rd_len;
-  assign m_rd_req_tag = rd_pick_rq ? TAG_RQ : TAG_SQ;
-  assign sq_rd_ready = m_rd_req_ready && !rd_pick_rq;
-  assign rq_rd_ready = m_rd_req_ready && rd_pick_rq;
-
-  // SQ flush WQE reads and their completions
-  wire sq_event_valid;
-  wire [QPN_W-1:0] sq_event_qpn;
-
-  bsr_cq_flush #(
-      .RECEIVE(0)
-  ) u_flush (
+  // flush hand-off, ranges and WQE reads
+  bsr_cq_flushes u_flushes (
       .clk(clk),
       .rst(rst),
+      .s_flush_valid(s_flush_valid),
+      .s_flush_ready(s_flush_ready),
+      .s_flush_qpn(s_flush_qpn),
+      .s_flush_sq_idx(s_flush_sq_idx),
+      .sq_requests_empty(in_empty[0]),
+      .m_local_valid(m_local_valid),
+      .m_local_ready(m_local_ready),
+      .m_local_data(m_local_data),
       .s_range_valid(s_range_valid),
       .s_range_ready(s_range_ready),
       .s_range_data(s_range_data),
-      .s_range_bound(1'b0),
-      .s_range_bound_wr_id(64'd0),
-      .s_range_bound_idx({`BSR_IDX_W{1'b0}}),
-      .s_range_srq(1'b0),
-      .m_rd_req_valid(sq_rd_valid),
-      .m_rd_req_ready(sq_rd_ready),
-      .m_rd_req_addr(sq_rd_addr),
-      .m_rd_req_len(sq_rd_len),
-      .m_rd_req_tag(sq_rd_tag),
-      .s_rd_valid(s_rd_valid && s_rd_tag == TAG_SQ),
+      .s_rq_range_valid(range_take),
+      .s_rq_range_ready(range_room),
+      .s_rq_range_data(in_data),
+      .m_rd_req_valid(m_rd_req_valid),
+      .m_rd_req_ready(m_rd_req_ready),
+      .m_rd_req_addr(m_rd_req_addr),
+      .m_rd_req_len(m_rd_req_len),
+      .m_rd_req_tag(m_rd_req_tag),
+      .s_rd_valid(s_rd_valid),
       .s_rd_data(s_rd_data),
+      .s_rd_tag(s_rd_tag),
       .s_rd_last(s_rd_last),
       .s_rd_err(s_rd_err),
-      .m_cr_valid(flush_cr_valid),
-      .m_cr_ready(flush_cr_ready),
-      .m_cr_data(flush_cr_data),
-      .cr_drained(in_empty[3]),
-      .m_event_valid(sq_event_valid),
-      .m_event_ready(1'b0),
-      .m_event_qpn(sq_event_qpn)
-  );
-
-  // Receive flush ranges leave the responder's request stream into a queue of their own, so
-  // the receive completions behind a range wait only while the queue is full.
-  localparam RANGE_W = `BSR_FR_W + 1 + 64 + `BSR_IDX_W + 1;
-
-  wire [`BSR_FR_W-1:0] range_in;
-  wire rq_range_valid;
-  wire rq_range_ready;
-  wire [RANGE_W-1:0] rq_range_word;
-  wire [`BSR_FR_W-1:0] rq_range;
-  wire rq_range_bound;
-  wire [63:0] rq_range_wr_id;
-  wire [`BSR_IDX_W-1:0] rq_range_idx;
-  wire rq_range_srq;
-  wire [2:0] range_count;
-
-  assign range_in[`BSR_FR_QPN]   = in_data[`BSR_RR_QPN];
-  assign range_in[`BSR_FR_CQN]   = in_data[`BSR_RR_CQN];
-  assign range_in[`BSR_FR_BASE]  = in_data[`BSR_RR_BASE];
-  assign range_in[`BSR_FR_LOG]   = in_data[`BSR_RR_LOG];
-  assign range_in[`BSR_FR_FIRST] = in_data[`BSR_RR_FIRST];
-  assign range_in[`BSR_FR_END]   = in_data[`BSR_RR_END];
-
-  bsr_fifo #(
-      .WIDTH(RANGE_W),
-      .DEPTH(4)
-  ) u_range_queue (
-      .clk(clk),
-      .rst(rst),
-      .s_valid(range_take),
-      .s_ready(range_room),
-      .s_data({
-        in_data[`BSR_RR_SRQ],
-        in_data[`BSR_RR_BOUND_IDX],
-        in_data[`BSR_RR_BOUND_WR_ID],
-        in_data[`BSR_RR_BOUND],
-        range_in
-      }),
-      .m_valid(rq_range_valid),
-      .m_ready(rq_range_ready),
-      .m_data(rq_range_word),
-      .count(range_count)
-  );
-
-  assign {rq_range_srq, rq_range_idx, rq_range_wr_id, rq_range_bound, rq_range} = rq_range_word;
-
-  bsr_cq_flush #(
-      .RECEIVE(1)
-  ) u_rflush (
-      .clk(clk),
-      .rst(rst),
-      .s_range_valid(rq_range_valid),
-      .s_range_ready(rq_range_ready),
-      .s_range_data(rq_range),
-      .s_range_bound(rq_range_bound),
-      .s_range_bound_wr_id(rq_range_wr_id),
-      .s_range_bound_idx(rq_range_idx),
-      .s_range_srq(rq_range_srq),
-      .m_rd_req_valid(rq_rd_valid),
-      .m_rd_req_ready(rq_rd_ready),
-      .m_rd_req_addr(rq_rd_addr),
-      .m_rd_req_len(rq_rd_len),
-      .m_rd_req_tag(rq_rd_tag),
-      .s_rd_valid(s_rd_valid && s_rd_tag == TAG_RQ),
-      .s_rd_data(s_rd_data),
-      .s_rd_last(s_rd_last),
-      .s_rd_err(s_rd_err),
-      .m_cr_valid(rflush_cr_valid),
-      .m_cr_ready(rflush_cr_ready),
-      .m_cr_data(rflush_cr_data),
-      .cr_drained(in_empty[4]),
-      .m_event_valid(srq_event_valid),
-      .m_event_ready(srq_event_ready),
-      .m_event_qpn(srq_event_qpn)
+      .m_sq_cr_valid(flush_cr_valid),
+      .m_sq_cr_ready(flush_cr_ready),
+      .m_sq_cr_data(flush_cr_data),
+      .sq_cr_drained(in_empty[3]),
+      .m_rq_cr_valid(rflush_cr_valid),
+      .m_rq_cr_ready(rflush_cr_ready),
+      .m_rq_cr_data(rflush_cr_data),
+      .rq_cr_drained(in_empty[4]),
+      .m_srq_event_valid(srq_event_valid),
+      .m_srq_event_ready(srq_event_ready),
+      .m_srq_event_qpn(srq_event_qpn)
   );
 
   assign s_cqreq_ready = 1'b0;
@@ -864,7 +653,6 @@ module bsr_cq (
 
   wire unused_ok = &{1'b0, tw_index[15:CQN_W], db_target[15:CQN_W], s_cqreq_valid, s_cqreq_data,
       m_pin_ready, s_wr_err_tag, s_wr_err_seq[15:8], in_source[4:2], in_source[0], in_empty[2:1],
-      qerr_count, perr_gap, perr_tail_gap, in_flags, in_wire_qpn[`BSR_WIRE_QPN_W-1:QPN_W],
-      sq_rd_tag, rq_rd_tag, sq_event_valid, sq_event_qpn, range_count, 1'b0};
+      qerr_count, in_flags, in_wire_qpn[`BSR_WIRE_QPN_W-1:QPN_W], 1'b0};
 
 endmodule

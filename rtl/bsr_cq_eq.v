@@ -7,10 +7,10 @@ module bsr_cq_eq (
     input wire rst,
 
     // EQ table writes and doorbells
-    input  wire                  s_tw_valid,
-    output wire                  s_tw_ready,
-    input  wire [`BSR_EQN_W-1:0] s_tw_eqn,
-    input  wire [         255:0] s_tw_entry,
+    input  wire                      s_tw_valid,
+    output wire                      s_tw_ready,
+    input  wire [    `BSR_EQN_W-1:0] s_tw_eqn,
+    input  wire [`BSR_TW_DATA_W-1:0] s_tw_entry,
 
     input  wire                  s_db_valid,
     output wire                  s_db_ready,
@@ -30,17 +30,17 @@ module bsr_cq_eq (
     input  wire [`BSR_WSEQ_W-1:0] s_fire_seq,
 
     // CQ errors
-    input  wire                  s_ring_valid,
-    output wire                  s_ring_ready,
-    input  wire [           7:0] s_ring_type,
-    input  wire [          23:0] s_ring_source,
-    input  wire [`BSR_EQN_W-1:0] s_ring_eqn,
+    input  wire                           s_ring_valid,
+    output wire                           s_ring_ready,
+    input  wire [  `BSR_EVENT_TYPE_W-1:0] s_ring_type,
+    input  wire [`BSR_EVENT_SOURCE_W-1:0] s_ring_source,
+    input  wire [         `BSR_EQN_W-1:0] s_ring_eqn,
 
     // asynchronous events for EQ 0
-    input  wire        s_misc_valid,
-    output wire        s_misc_ready,
-    input  wire [ 7:0] s_misc_type,
-    input  wire [23:0] s_misc_source,
+    input  wire                           s_misc_valid,
+    output wire                           s_misc_ready,
+    input  wire [  `BSR_EVENT_TYPE_W-1:0] s_misc_type,
+    input  wire [`BSR_EVENT_SOURCE_W-1:0] s_misc_source,
 
     input wire [`BSR_WSEQ_W-1:0] s_wr_done_seq,
 
@@ -60,7 +60,7 @@ module bsr_cq_eq (
     input  wire [`BSR_WSEQ_W-1:0] s_irq_seq,
 
     output wire [`BSR_VEC_W-1:0] m_msix_rd_index,
-    input  wire [         127:0] s_msix_rd_data,
+    input wire [`BSR_MSIX_ENTRY_W-1:0] s_msix_rd_data,
 
     output wire                   m_msix_valid,
     input  wire                   m_msix_ready,

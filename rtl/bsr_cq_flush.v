@@ -13,16 +13,16 @@ module bsr_cq_flush #(
     input  wire [`BSR_FR_W-1:0] s_range_data,
 
     // receive flush only: the WQE bound to a message in progress, and the SRQ event
-    input wire                  s_range_bound,
-    input wire [          63:0] s_range_bound_wr_id,
-    input wire [`BSR_IDX_W-1:0] s_range_bound_idx,
-    input wire                  s_range_srq,
+    input wire                    s_range_bound,
+    input wire [`BSR_WR_ID_W-1:0] s_range_bound_wr_id,
+    input wire [  `BSR_IDX_W-1:0] s_range_bound_idx,
+    input wire                    s_range_srq,
 
-    output wire                     m_rd_req_valid,
-    input  wire                     m_rd_req_ready,
-    output wire [  `BSR_ADDR_W-1:0] m_rd_req_addr,
-    output wire [`BSR_PKTLEN_W-1:0] m_rd_req_len,
-    output wire [              7:0] m_rd_req_tag,
+    output wire                      m_rd_req_valid,
+    input  wire                      m_rd_req_ready,
+    output wire [   `BSR_ADDR_W-1:0] m_rd_req_addr,
+    output wire [ `BSR_PKTLEN_W-1:0] m_rd_req_len,
+    output wire [`BSR_DMA_TAG_W-1:0] m_rd_req_tag,
 
     input wire                   s_rd_valid,
     input wire [`BSR_DATA_W-1:0] s_rd_data,

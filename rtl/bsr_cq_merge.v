@@ -7,13 +7,13 @@ module bsr_cq_merge (
     input wire rst,
 
     // CQEs in producer order
-    input  wire                   s_valid,
-    output wire                   s_ready,
-    input  wire [          255:0] s_entry,
-    input  wire [`BSR_ADDR_W-1:0] s_addr,
-    input  wire [ `BSR_CQN_W-1:0] s_cqn,
-    input  wire                   s_event,
-    input  wire [ `BSR_EQN_W-1:0] s_eqn,
+    input  wire                      s_valid,
+    output wire                      s_ready,
+    input  wire [`BSR_TW_DATA_W-1:0] s_entry,
+    input  wire [   `BSR_ADDR_W-1:0] s_addr,
+    input  wire [    `BSR_CQN_W-1:0] s_cqn,
+    input  wire                      s_event,
+    input  wire [    `BSR_EQN_W-1:0] s_eqn,
 
     // one host write of one or more CQEs
     output wire                     m_valid,

@@ -7,10 +7,10 @@ module bsr_cq_ring (
     input wire rst,
 
     // CQ table writes
-    input  wire                  s_tw_valid,
-    output wire                  s_tw_ready,
-    input  wire [`BSR_CQN_W-1:0] s_tw_cqn,
-    input  wire [         255:0] s_tw_entry,
+    input  wire                      s_tw_valid,
+    output wire                      s_tw_ready,
+    input  wire [    `BSR_CQN_W-1:0] s_tw_cqn,
+    input  wire [`BSR_TW_DATA_W-1:0] s_tw_entry,
 
     // CQE write errors
     input  wire                  s_err_valid,
@@ -18,11 +18,11 @@ module bsr_cq_ring (
     input  wire [`BSR_CQN_W-1:0] s_err_cqn,
 
     // CQ doorbells
-    input  wire                  s_db_valid,
-    output wire                  s_db_ready,
-    input  wire [`BSR_CQN_W-1:0] s_db_cqn,
-    input  wire [`BSR_IDX_W-1:0] s_db_consumer,
-    input  wire [           1:0] s_db_arm,
+    input  wire                     s_db_valid,
+    output wire                     s_db_ready,
+    input  wire [   `BSR_CQN_W-1:0] s_db_cqn,
+    input  wire [   `BSR_IDX_W-1:0] s_db_consumer,
+    input  wire [`BSR_DB_ARM_W-1:0] s_db_arm,
 
     // completion requests
     input  wire                 s_cr_valid,
@@ -40,11 +40,11 @@ module bsr_cq_ring (
     output wire [   `BSR_EQN_W-1:0] m_cqe_eqn,
 
     // CQ errors for the event queues
-    output wire                  m_event_valid,
-    input  wire                  m_event_ready,
-    output wire [           7:0] m_event_type,
-    output wire [          23:0] m_event_source,
-    output wire [`BSR_EQN_W-1:0] m_event_eqn,
+    output wire                           m_event_valid,
+    input  wire                           m_event_ready,
+    output wire [  `BSR_EVENT_TYPE_W-1:0] m_event_type,
+    output wire [`BSR_EVENT_SOURCE_W-1:0] m_event_source,
+    output wire [         `BSR_EQN_W-1:0] m_event_eqn,
 
     output reg  drop_pulse,
     output wire cqe_pulse

@@ -7,23 +7,23 @@ module bsr_csr (
     input wire rst,
 
     // register port
-    input wire [15:0] s_axil_awaddr,
-    input wire [2:0] s_axil_awprot,
+    input wire [`BSR_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input wire [`BSR_AXI_PROT_W-1:0] s_axil_awprot,
     input wire s_axil_awvalid,
     output wire s_axil_awready,
-    input wire [31:0] s_axil_wdata,
-    input wire [3:0] s_axil_wstrb,
+    input wire [`BSR_AXIL_DATA_W-1:0] s_axil_wdata,
+    input wire [`BSR_AXIL_STRB_W-1:0] s_axil_wstrb,
     input wire s_axil_wvalid,
     output wire s_axil_wready,
-    output wire [1:0] s_axil_bresp,
+    output wire [`BSR_AXI_RESP_W-1:0] s_axil_bresp,
     output wire s_axil_bvalid,
     input wire s_axil_bready,
-    input wire [15:0] s_axil_araddr,
-    input wire [2:0] s_axil_arprot,
+    input wire [`BSR_AXIL_ADDR_W-1:0] s_axil_araddr,
+    input wire [`BSR_AXI_PROT_W-1:0] s_axil_arprot,
     input wire s_axil_arvalid,
     output wire s_axil_arready,
-    output wire [31:0] s_axil_rdata,
-    output wire [1:0] s_axil_rresp,
+    output wire [`BSR_AXIL_DATA_W-1:0] s_axil_rdata,
+    output wire [`BSR_AXI_RESP_W-1:0] s_axil_rresp,
     output wire s_axil_rvalid,
     input wire s_axil_rready,
 
@@ -57,7 +57,7 @@ module bsr_csr (
     input wire m_cmd_ready,
     output wire [`BSR_CMD_W-1:0] m_cmd_op,
     output wire [`BSR_QPN_W-1:0] m_cmd_qpn,
-    output wire [31:0] m_cmd_arg,
+    output wire [`BSR_CMD_ARG_W-1:0] m_cmd_arg,
     input wire s_cmd_done_valid,
     input wire s_cmd_done_err,
     output wire m_keyinv_valid,
@@ -67,25 +67,25 @@ module bsr_csr (
 
     // configuration
     output wire cfg_enable,
-    output wire [63:0] cfg_ctx_base,
-    output wire [63:0] cfg_resp_base,
-    output wire [15:0] cfg_rec_cap,
-    output wire [23:0] cfg_quantum,
-    output wire [7:0] cfg_ack_coalesce,
-    output wire [15:0] cfg_entropy_seed,
-    output wire [16*32-1:0] cfg_cc_param,
-    output wire [63:0] cfg_fwrx_base,
-    output wire [4:0] cfg_fwrx_log,
+    output wire [`BSR_ADDR_W-1:0] cfg_ctx_base,
+    output wire [`BSR_ADDR_W-1:0] cfg_resp_base,
+    output wire [`BSR_REC_CAP_W-1:0] cfg_rec_cap,
+    output wire [`BSR_QUANTUM_W-1:0] cfg_quantum,
+    output wire [`BSR_ACK_COALESCE_W-1:0] cfg_ack_coalesce,
+    output wire [`BSR_ENTROPY_W-1:0] cfg_entropy_seed,
+    output wire [`BSR_CC_PARAMS*`BSR_AXIL_DATA_W-1:0] cfg_cc_param,
+    output wire [`BSR_ADDR_W-1:0] cfg_fwrx_base,
+    output wire [`BSR_FWLOG_W-1:0] cfg_fwrx_log,
     output wire [`BSR_IDX_W-1:0] cfg_fwrx_cons,
-    output wire [63:0] cfg_fwtx_base,
-    output wire [4:0] cfg_fwtx_log,
+    output wire [`BSR_ADDR_W-1:0] cfg_fwtx_base,
+    output wire [`BSR_FWLOG_W-1:0] cfg_fwtx_log,
     output wire [`BSR_IDX_W-1:0] cfg_fwtx_prod,
     input wire [`BSR_IDX_W-1:0] fwrx_prod,
     input wire [`BSR_IDX_W-1:0] fwtx_cons,
 
     // MSI-X table read for the completion engine
     input wire [`BSR_VEC_W-1:0] s_msix_rd_index,
-    output wire [127:0] m_msix_rd_data,
+    output wire [`BSR_MSIX_ENTRY_W-1:0] m_msix_rd_data,
 
     // statistics events
     input wire [`BSR_STAT_NUM-1:0] stat_inc
@@ -94,7 +94,6 @@ module bsr_csr (
   localparam STAT_IDX_W = $clog2(`BSR_STAT_NUM);
   localparam CC_WORDS = 16;
   localparam TBL_WORDS = 8;
-  localparam [31:0] BUILD_VALUE = (`BSR_DATA_W == 1024) ? 32'd400 : 32'd200;
   localparam [15:0] REC_CAP_RESET = 16'd64;
   localparam [23:0] QUANTUM_RESET = 24'd16384;
   localparam [7:0] ACK_COALESCE_RESET = 8'd4;
@@ -107,9 +106,6 @@ module bsr_csr (
   localparam [16:0] NUM_EQ = `BSR_NUM_EQ;
   localparam [16:0] NUM_SRQ = `BSR_NUM_SRQ;
   localparam [16:0] NUM_VEC = `BSR_NUM_VEC;
-  localparam [2:0] STATUS_ENABLE = 3'd1;
-  localparam [2:0] STATUS_CMD_BUSY = 3'd2;
-  localparam [2:0] STATUS_TBL_BUSY = 3'd4;
 
   integer i;
 
@@ -184,11 +180,18 @@ module bsr_csr (
     end
   end
 
+  // Decode the counter to clear as the address is taken, so that the clear
+  // is not behind the register decode of w1_addr_reg.
+  reg [`BSR_STAT_NUM-1:0] w1_stat_clear_reg;
+  wire aw_in_stat = aw_addr[13:5] == STAT_BASE[15:7];
+
   always @(posedge clk) begin
     if (w_join) begin
       w1_addr_reg <= {aw_addr, 2'b00};
       w1_data_reg <= w_word[31:0];
       w1_strb_reg <= w_word[35:32];
+      w1_stat_clear_reg <= aw_in_stat ?
+          ({{(`BSR_STAT_NUM - 1) {1'b0}}, 1'b1} << aw_addr[STAT_IDX_W-1:0]) : {`BSR_STAT_NUM{1'b0}};
     end
   end
 
@@ -556,15 +559,11 @@ module bsr_csr (
   assign s_axil_bvalid = b_valid && !rst;
 
   // MSI-X table and statistics
-
-  wire [31:0] msix_rd_data;
+  wire [`BSR_AXIL_DATA_W-1:0] msix_rd_data;
   wire [`BSR_STAT_W-1:0] stat_value;
-  wire ar_s_ready;
-  wire ar_valid;
-  wire [13:0] ar_addr;
   wire ar_pop;
-  reg r1_valid_reg;
-  reg [15:0] r1_addr_reg;
+  wire [`BSR_AXIL_ADDR_W-3:0] ar_addr;
+  wire [`BSR_AXIL_ADDR_W-1:0] r1_addr;
 
   bsr_csr_msix u_msix (
       .clk(clk),
@@ -590,58 +589,20 @@ module bsr_csr (
       .clk(clk),
       .rst(rst),
       .stat_inc(stat_inc),
-      .clear_en(w_apply && in_stat),
-      .clear_index(w1_addr_reg[2+:STAT_IDX_W]),
-      .rd_index(r1_addr_reg[2+:STAT_IDX_W]),
+      .clear_en(w1_valid_reg && b_s_ready),
+      .clear_select(w1_stat_clear_reg),
+      .rd_index(r1_addr[2+:STAT_IDX_W]),
       .rd_value(stat_value)
   );
 
-  // read path
-
-  wire r_s_ready;
-  wire r_valid;
-  wire r1_fire = r1_valid_reg && r_s_ready;
-  wire r1_free = !r1_valid_reg || r1_fire;
-
-  assign ar_pop = ar_valid && r1_free;
-
-  bsr_skid #(
-      .WIDTH(14)
-  ) u_ar_skid (
-      .clk(clk),
-      .rst(rst),
-      .s_valid(s_axil_arvalid && !rst),
-      .s_ready(ar_s_ready),
-      .s_data(s_axil_araddr[15:2]),
-      .m_valid(ar_valid),
-      .m_ready(ar_pop),
-      .m_data(ar_addr)
-  );
-
-  assign s_axil_arready = ar_s_ready && !rst;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      r1_valid_reg <= 1'b0;
-    end else if (r1_free) begin
-      r1_valid_reg <= ar_pop;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ar_pop) begin
-      r1_addr_reg <= {ar_addr, 2'b00};
-    end
-  end
-
   // stored value at the read address
-  wire [31:0] r_stored;
+  wire [`BSR_AXIL_DATA_W-1:0] r_stored;
 
   bsr_csr_stored #(
       .TBL_WORDS(TBL_WORDS),
       .CC_WORDS (CC_WORDS)
   ) u_r_stored (
-      .addr(r1_addr_reg),
+      .addr(r1_addr),
       .control_enable(control_enable_reg),
       .ctx_base(ctx_base_reg),
       .resp_base(resp_base_reg),
@@ -665,70 +626,32 @@ module bsr_csr (
       .value(r_stored)
   );
 
-  // read multiplexer
-  wire r_in_tbl_data = r1_addr_reg[15:5] == TBL_DATA_BASE[15:5];
-  wire r_in_cc = r1_addr_reg[15:6] == CC_BASE[15:6];
-  wire r_in_stat = r1_addr_reg[15:7] == STAT_BASE[15:7];
-  wire r_in_msix = r1_addr_reg[15:10] == MSIX_BASE[15:10];
-  wire [2:0] status_bits = (control_enable_reg ? STATUS_ENABLE : 3'd0) |
-      (cmd_busy_reg ? STATUS_CMD_BUSY : 3'd0) | (tbl_busy ? STATUS_TBL_BUSY : 3'd0);
-
-  reg [31:0] r_data;
-  reg r_mapped;
-
-  always @(*) begin
-    r_data   = 32'd0;
-    r_mapped = 1'b1;
-    case (r1_addr_reg)
-      `BSR_REG_ID: r_data = `BSR_ID_VALUE;
-      `BSR_REG_VERSION: r_data = `BSR_VERSION;
-      `BSR_REG_BUILD: r_data = BUILD_VALUE;
-      `BSR_REG_STATUS: r_data = {29'd0, status_bits};
-      `BSR_REG_CMD_STATUS: r_data = {29'd0, cmd_err_reg, cmd_done_reg, cmd_busy_reg};
-      `BSR_REG_TBL_STATUS: r_data = {31'd0, tbl_busy};
-      `BSR_REG_FWRX_PROD: r_data = {16'd0, fwrx_prod};
-      `BSR_REG_FWTX_CONS: r_data = {16'd0, fwtx_cons};
-      `BSR_REG_DB_SQ, `BSR_REG_DB_RQ, `BSR_REG_DB_SRQ, `BSR_REG_DB_CQ, `BSR_REG_DB_EQ,
-      `BSR_REG_TBL_COMMIT:
-      r_data = 32'd0;
-      `BSR_REG_CONTROL, `BSR_REG_CTX_BASE_LO, `BSR_REG_CTX_BASE_HI, `BSR_REG_RESP_BASE_LO,
-      `BSR_REG_RESP_BASE_HI, `BSR_REG_REC_CAP, `BSR_REG_QUANTUM, `BSR_REG_ACK_COALESCE,
-      `BSR_REG_ENTROPY_SEED, `BSR_REG_CMD_QPN, `BSR_REG_CMD_ARG, `BSR_REG_CMD_OP,
-      `BSR_REG_TBL_SELECT, `BSR_REG_TBL_INDEX, `BSR_REG_FWRX_BASE_LO, `BSR_REG_FWRX_BASE_HI,
-      `BSR_REG_FWRX_LOG, `BSR_REG_FWRX_CONS, `BSR_REG_FWTX_BASE_LO, `BSR_REG_FWTX_BASE_HI,
-      `BSR_REG_FWTX_LOG, `BSR_REG_FWTX_PROD:
-      r_data = r_stored;
-      default: begin
-        r_mapped = r_in_tbl_data || r_in_cc || r_in_stat || r_in_msix;
-        if (r_in_tbl_data || r_in_cc) begin
-          r_data = r_stored;
-        end
-        if (r_in_stat) begin
-          r_data = stat_value;
-        end
-        if (r_in_msix) begin
-          r_data = msix_rd_data;
-        end
-      end
-    endcase
-  end
-
-  wire [1:0] r_resp = r_mapped ? `BSR_RESP_OKAY : `BSR_RESP_SLVERR;
-
-  bsr_skid #(
-      .WIDTH(34)
-  ) u_r_skid (
+  // read path
+  bsr_csr_rd u_rd (
       .clk(clk),
       .rst(rst),
-      .s_valid(r1_fire),
-      .s_ready(r_s_ready),
-      .s_data({r_resp, r_data}),
-      .m_valid(r_valid),
-      .m_ready(s_axil_rready),
-      .m_data({s_axil_rresp, s_axil_rdata})
+      .s_axil_araddr(s_axil_araddr),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata(s_axil_rdata),
+      .s_axil_rresp(s_axil_rresp),
+      .s_axil_rvalid(s_axil_rvalid),
+      .s_axil_rready(s_axil_rready),
+      .rd_pop(ar_pop),
+      .rd_word(ar_addr),
+      .rd_addr(r1_addr),
+      .stored_value(r_stored),
+      .stat_value(stat_value),
+      .msix_value(msix_rd_data),
+      .enable(control_enable_reg),
+      .cmd_busy(cmd_busy_reg),
+      .cmd_done(cmd_done_reg),
+      .cmd_err(cmd_err_reg),
+      .tbl_busy(tbl_busy),
+      .fwrx_prod(fwrx_prod),
+      .fwtx_cons(fwtx_cons)
   );
 
-  assign s_axil_rvalid = r_valid && !rst;
 
   // configuration outputs
 
@@ -746,6 +669,6 @@ module bsr_csr (
   assign cfg_fwtx_log = fwtx_log_reg;
   assign cfg_fwtx_prod = fwtx_prod_reg;
 
-  wire unused_axil = &{1'b0, s_axil_awprot, s_axil_arprot, s_axil_awaddr[1:0], s_axil_araddr[1:0]};
+  wire unused_axil = &{1'b0, s_axil_awprot, s_axil_arprot, s_axil_awaddr[1:0], ar_addr};
 
 endmodule

@@ -8,22 +8,22 @@ module bsr_csr_msix (
 
     input wire wr_word_en,
     input wire [`BSR_VEC_W-1:0] wr_word_vector,
-    input wire [1:0] wr_word_sel,
-    input wire [31:0] wr_word_data,
+    input wire [`BSR_MSIX_WORD_SEL_W-1:0] wr_word_sel,
+    input wire [`BSR_AXIL_DATA_W-1:0] wr_word_data,
 
     input wire wr_entry_en,
     input wire [`BSR_VEC_W-1:0] wr_entry_vector,
-    input wire [63:0] wr_entry_addr,
-    input wire [31:0] wr_entry_data,
+    input wire [`BSR_ADDR_W-1:0] wr_entry_addr,
+    input wire [`BSR_AXIL_DATA_W-1:0] wr_entry_data,
     input wire wr_entry_mask,
 
     input wire rd_en,
     input wire [`BSR_VEC_W-1:0] rd_vector,
-    input wire [1:0] rd_sel,
-    output wire [31:0] rd_data,
+    input wire [`BSR_MSIX_WORD_SEL_W-1:0] rd_sel,
+    output wire [`BSR_AXIL_DATA_W-1:0] rd_data,
 
     input wire [`BSR_VEC_W-1:0] s_msix_rd_index,
-    output wire [127:0] m_msix_rd_data
+    output wire [`BSR_MSIX_ENTRY_W-1:0] m_msix_rd_data
 );
 
   localparam VEC_W = `BSR_VEC_W;

@@ -6,11 +6,11 @@ module bsr_csr_out (
     input wire clk,
     input wire rst,
 
-    input wire [31:0] wdata,
+    input wire [`BSR_AXIL_DATA_W-1:0] wdata,
     input wire eq_doorbell,
-    input wire [2:0] tbl_select_reg,
-    input wire [15:0] tbl_index_reg,
-    input wire [32*8-1:0] tbl_flat,
+    input wire [`BSR_TBL_SEL_W-1:0] tbl_select_reg,
+    input wire [`BSR_TBL_INDEX_W-1:0] tbl_index_reg,
+    input wire [`BSR_TW_DATA_W-1:0] tbl_flat,
 
     input  wire push_sq,
     output wire sq_s_ready,

@@ -7,7 +7,7 @@ module bsr_csr_stats (
     input wire rst,
     input wire [`BSR_STAT_NUM-1:0] stat_inc,
     input wire clear_en,
-    input wire [$clog2(`BSR_STAT_NUM)-1:0] clear_index,
+    input wire [`BSR_STAT_NUM-1:0] clear_select,
     input wire [$clog2(`BSR_STAT_NUM)-1:0] rd_index,
     output wire [`BSR_STAT_W-1:0] rd_value
 );
@@ -17,15 +17,24 @@ module bsr_csr_stats (
 
   reg [STAT_W-1:0] count_reg[0:NUM-1];
 
+  // Clear the counters from a registered copy of rst, so that the reset input
+  // and its buffer tree are not in series with the adders. The counters clear
+  // a cycle late and also in the first cycle after reset.
+  reg count_rst_reg;
+
+  always @(posedge clk) begin
+    count_rst_reg <= rst;
+  end
+
   // A clear drops the old count, and an event in the same cycle still counts.
   genvar k;
   generate
     for (k = 0; k < NUM; k = k + 1) begin : g_count
-      wire clear_here = clear_en && (clear_index == k);
+      wire clear_here = clear_en && clear_select[k];
       wire [STAT_W-1:0] base = clear_here ? {STAT_W{1'b0}} : count_reg[k];
 
       always @(posedge clk) begin
-        if (rst) begin
+        if (count_rst_reg) begin
           count_reg[k] <= {STAT_W{1'b0}};
         end else begin
           count_reg[k] <= base + {{(STAT_W - 1) {1'b0}}, stat_inc[k]};

@@ -711,4 +711,37 @@
 `define BSR_RESP_SLVERR 2'b10
 `define BSR_RESP_DECERR 2'b11
 
+// ---- bsr_cq, bsr_csr, bsr_dma and bsr_mpt port widths ----
+`define BSR_CR_PORTS 3
+`define BSR_EVENT_TYPE_W 8
+`define BSR_EVENT_SOURCE_W 24
+`define BSR_TW_DATA_W 256
+`define BSR_WR_ID_W 64
+`define BSR_DB_ARM_W 2
+`define BSR_MSIX_ENTRY_W 128
+`define BSR_MSIX_WORD_SEL_W 2
+`define BSR_AXIL_ADDR_W 16
+`define BSR_AXIL_DATA_W 32
+`define BSR_AXIL_STRB_W (`BSR_AXIL_DATA_W / 8)
+`define BSR_AXI_PROT_W 3
+`define BSR_AXI_RESP_W 2
+`define BSR_AXI_LEN_W 8
+`define BSR_AXI_SIZE_W 3
+`define BSR_AXI_BURST_W 2
+`define BSR_CMD_ARG_W 32
+`define BSR_REC_CAP_W 16
+`define BSR_QUANTUM_W 24
+`define BSR_ACK_COALESCE_W 8
+`define BSR_ENTROPY_W 16
+`define BSR_TBL_SEL_W 3
+`define BSR_TBL_INDEX_W 16
+`define BSR_MPT_PORTS 2
+`define BSR_MPT_TAG_W 8
+`define BSR_PAGE_LEFT_W 22
+`define BSR_PAGE_INDEX_W 52
+`define BSR_PAGE_OFF_W 21
+`define BSR_XLC_SET_W 6
+`define BSR_MPT_EPOCHS 2
+// ---- end of bsr_cq, bsr_csr, bsr_dma and bsr_mpt port widths ----
+
 `endif

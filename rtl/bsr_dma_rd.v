@@ -22,17 +22,17 @@ module bsr_dma_rd #(
     output wire m_rd_last,
     output wire m_rd_err,
 
-    output wire [7:0] m_axi_arid,
+    output wire [`BSR_AXI_ID_W-1:0] m_axi_arid,
     output wire [`BSR_ADDR_W-1:0] m_axi_araddr,
-    output wire [7:0] m_axi_arlen,
-    output wire [2:0] m_axi_arsize,
-    output wire [1:0] m_axi_arburst,
+    output wire [`BSR_AXI_LEN_W-1:0] m_axi_arlen,
+    output wire [`BSR_AXI_SIZE_W-1:0] m_axi_arsize,
+    output wire [`BSR_AXI_BURST_W-1:0] m_axi_arburst,
     output wire m_axi_arvalid,
     input wire m_axi_arready,
 
-    input wire [7:0] m_axi_rid,
+    input wire [`BSR_AXI_ID_W-1:0] m_axi_rid,
     input wire [DATA_W-1:0] m_axi_rdata,
-    input wire [1:0] m_axi_rresp,
+    input wire [`BSR_AXI_RESP_W-1:0] m_axi_rresp,
     input wire m_axi_rlast,
     input wire m_axi_rvalid,
     output wire m_axi_rready

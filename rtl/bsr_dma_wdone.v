@@ -10,13 +10,13 @@ module bsr_dma_wdone #(
     input wire rst,
 
     input wire s_issue_valid,
-    input wire [7:0] s_issue_id,
+    input wire [`BSR_AXI_ID_W-1:0] s_issue_id,
     input wire [((NWR > 1) ? $clog2(NWR) : 1)-1:0] s_issue_client,
     input wire [TAG_W-1:0] s_issue_tag,
     output wire win_full,
 
-    input wire [7:0] m_axi_bid,
-    input wire [1:0] m_axi_bresp,
+    input wire [`BSR_AXI_ID_W-1:0] m_axi_bid,
+    input wire [`BSR_AXI_RESP_W-1:0] m_axi_bresp,
     input wire m_axi_bvalid,
     output wire m_axi_bready,
 

@@ -24,7 +24,7 @@ module bsr_dma_wr #(
 
     input wire win_full,
     output wire m_issue_valid,
-    output wire [7:0] m_issue_id,
+    output wire [`BSR_AXI_ID_W-1:0] m_issue_id,
     output wire [((NWR > 1) ? $clog2(NWR) : 1)-1:0] m_issue_client,
     output wire [TAG_W-1:0] m_issue_tag,
 
@@ -35,19 +35,19 @@ module bsr_dma_wr #(
     output wire [`BSR_BUF_AW-`BSR_BEAT_LOG2-1:0] m_job_ring_beat,
     output wire [`BSR_BEAT_LOG2-1:0] m_job_first_lane,
     output wire [`BSR_BEAT_LOG2-1:0] m_job_last_lane,
-    output wire [7:0] m_job_host_beats,
-    output wire [7:0] m_job_ring_beats,
+    output wire [`BSR_AXI_LEN_W-1:0] m_job_host_beats,
+    output wire [`BSR_AXI_LEN_W-1:0] m_job_ring_beats,
     output wire m_job_skip,
     output wire m_job_flush,
     output wire [`BSR_BEAT_LOG2:0] m_job_shift,
     output wire [`BSR_HANDLE_W-1:0] m_job_handle,
     output wire m_job_release,
 
-    output wire [7:0] m_axi_awid,
+    output wire [`BSR_AXI_ID_W-1:0] m_axi_awid,
     output wire [`BSR_ADDR_W-1:0] m_axi_awaddr,
-    output wire [7:0] m_axi_awlen,
-    output wire [2:0] m_axi_awsize,
-    output wire [1:0] m_axi_awburst,
+    output wire [`BSR_AXI_LEN_W-1:0] m_axi_awlen,
+    output wire [`BSR_AXI_SIZE_W-1:0] m_axi_awsize,
+    output wire [`BSR_AXI_BURST_W-1:0] m_axi_awburst,
     output wire m_axi_awvalid,
     input wire m_axi_awready
 );

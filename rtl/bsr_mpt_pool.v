@@ -10,20 +10,20 @@ module bsr_mpt_pool #(
     input wire rst,
 
     // looked-up request
-    input wire                   in_valid,
-    input wire [`BSR_MCHK_W-1:0] in_status,
-    input wire                   in_miss,
-    input wire [`BSR_ADDR_W-1:0] in_iova,
-    input wire [           21:0] in_page_left,
-    input wire [`BSR_ADDR_W-1:0] in_fetch_addr,
-    input wire [           51:0] in_page_index,
-    input wire [           20:0] in_page_off,
-    input wire [           20:0] in_page_mask,
-    input wire [            5:0] in_set,
-    input wire [  `BSR_MR_W-1:0] in_region,
-    input wire [ `BSR_QPN_W-1:0] in_qpn,
-    input wire [            7:0] in_tag,
-    input wire                   in_epoch,
+    input wire                         in_valid,
+    input wire [      `BSR_MCHK_W-1:0] in_status,
+    input wire                         in_miss,
+    input wire [      `BSR_ADDR_W-1:0] in_iova,
+    input wire [ `BSR_PAGE_LEFT_W-1:0] in_page_left,
+    input wire [      `BSR_ADDR_W-1:0] in_fetch_addr,
+    input wire [`BSR_PAGE_INDEX_W-1:0] in_page_index,
+    input wire [  `BSR_PAGE_OFF_W-1:0] in_page_off,
+    input wire [  `BSR_PAGE_OFF_W-1:0] in_page_mask,
+    input wire [   `BSR_XLC_SET_W-1:0] in_set,
+    input wire [        `BSR_MR_W-1:0] in_region,
+    input wire [       `BSR_QPN_W-1:0] in_qpn,
+    input wire [   `BSR_MPT_TAG_W-1:0] in_tag,
+    input wire                         in_epoch,
 
     // page-list reads
     output wire                   m_fetch_valid,
@@ -37,21 +37,21 @@ module bsr_mpt_pool #(
     input wire                   s_data_err,
 
     // new translation
-    output reg                 fill_valid,
-    output reg [          5:0] fill_set,
-    output reg [`BSR_MR_W-1:0] fill_region,
-    output reg [         51:0] fill_page_index,
-    output reg [         51:0] fill_page,
+    output reg                         fill_valid,
+    output reg [   `BSR_XLC_SET_W-1:0] fill_set,
+    output reg [        `BSR_MR_W-1:0] fill_region,
+    output reg [`BSR_PAGE_INDEX_W-1:0] fill_page_index,
+    output reg [`BSR_PAGE_INDEX_W-1:0] fill_page,
 
     // results
-    output wire                   m_mres_valid,
-    input  wire                   m_mres_ready,
-    output wire [`BSR_MCHK_W-1:0] m_mres_status,
-    output wire [`BSR_ADDR_W-1:0] m_mres_iova,
-    output wire [           21:0] m_mres_page_left,
-    output wire [ `BSR_QPN_W-1:0] m_mres_qpn,
-    output wire [            7:0] m_mres_tag,
-    output wire                   m_mres_epoch
+    output wire                        m_mres_valid,
+    input  wire                        m_mres_ready,
+    output wire [     `BSR_MCHK_W-1:0] m_mres_status,
+    output wire [     `BSR_ADDR_W-1:0] m_mres_iova,
+    output wire [`BSR_PAGE_LEFT_W-1:0] m_mres_page_left,
+    output wire [      `BSR_QPN_W-1:0] m_mres_qpn,
+    output wire [  `BSR_MPT_TAG_W-1:0] m_mres_tag,
+    output wire                        m_mres_epoch
 );
 
   localparam ADDR_W = `BSR_ADDR_W;

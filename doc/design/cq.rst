@@ -7,12 +7,31 @@ EQs. It also reports asynchronous events and QP errors on EQ 0. Every write
 goes through host write client 3 as a single inline beat. It writes one CQE
 per cycle, also when consecutive CQEs go to the same CQ.
 
-The unit is split into ``bsr_cq_in`` (wait queues of the request sources),
-``bsr_cq_ring`` (CQ table and CQE builder, with ``bsr_cq_merge`` for
-merged CQE writes), ``bsr_cq_eq`` (EQ table, EQEs and
-MSI-X), ``bsr_cq_flush`` (flush reads and their completions, one instance for
-the SQ and one for the RQ) and ``bsr_cq`` (write issue, write errors, events,
-QP errors, placement errors and the flush hand-off).
+The unit is split into the modules below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``bsr_cq``
+     - write issue, write errors, events, QP errors and responder errors
+   * - ``bsr_cq_in``
+     - wait queues of the request sources
+   * - ``bsr_cq_perr``
+     - placement error entries and the marking of the requests they cover
+   * - ``bsr_cq_ring``
+     - CQ table and CQE builder
+   * - ``bsr_cq_merge``
+     - merged CQE writes
+   * - ``bsr_cq_eq``
+     - EQ table, EQEs and MSI-X
+   * - ``bsr_cq_flushes``
+     - SQ flush hand-off, receive range queue, read client 7 shared by the
+       two flush engines
+   * - ``bsr_cq_flush``
+     - flush reads and their completions, one instance for the SQ and one
+       for the RQ
 
 Ports
 -----
@@ -37,13 +56,13 @@ Ports
        solicited one; for an EQ, bit 0 arms it
    * - ``s_cr_valid``, ``s_cr_ready``, ``s_cr_data``
      - in, out, in
-     - 3, 3, 3 x ``BSR_CR_W``
+     - ``BSR_CR_PORTS`` each, ``BSR_CR_PORTS`` x ``BSR_CR_W``
      - completion requests: 0 ``bsr_req_comp``, 1 ``bsr_resp_rx``, 2 spare
        (tied off at the top)
    * - ``s_event_valid``, ``s_event_ready``, ``s_event_type``,
        ``s_event_source``
      - in, out, in, in
-     - 1, 1, 8, 24
+     - 1, 1, ``BSR_EVENT_TYPE_W``, ``BSR_EVENT_SOURCE_W``
      - asynchronous events of other units, written to EQ 0
    * - ``s_qperr_valid``, ``s_qperr_ready``, ``s_qperr_qpn``
      - in, out, in
@@ -93,11 +112,11 @@ Ports
    * - ``s_wr_err_valid``, ``s_wr_err_ready``, ``s_wr_err_seq``,
        ``s_wr_err_tag``
      - in, out, in, in
-     - 1, 1, 16, 8
+     - 1, 1, ``BSR_WSEQ_W``, ``BSR_DMA_TAG_W``
      - write errors of client 3
    * - ``m_msix_rd_index``, ``s_msix_rd_data``
      - out, in
-     - 6, 128
+     - ``BSR_VEC_W``, ``BSR_MSIX_ENTRY_W``
      - MSI-X table read port of ``bsr_csr``, data one cycle after the index
    * - ``stat_cqe``, ``stat_eqe``, ``stat_msix``
      - out

@@ -7,11 +7,26 @@ writes to the units that own the tables, starts QP commands, and holds the
 MSI-X table and the statistics counters. The address is 16 bits and every
 register is 32 bits wide.
 
-The unit is split into ``bsr_csr`` (register port, decode and registers),
-``bsr_csr_stored`` (value of a storage register at an address, used once for
-the write merge and once for the read data), ``bsr_csr_out`` (doorbell and
-table-write streams), ``bsr_csr_msix`` (MSI-X table) and ``bsr_csr_stats``
-(counters).
+The unit is split into the modules below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``bsr_csr``
+     - write channels, write decode, registers and commands
+   * - ``bsr_csr_rd``
+     - read channels and read multiplexer
+   * - ``bsr_csr_stored``
+     - value of a storage register at an address, used once for the write
+       merge and once for the read data
+   * - ``bsr_csr_out``
+     - doorbell and table-write streams
+   * - ``bsr_csr_msix``
+     - MSI-X table
+   * - ``bsr_csr_stats``
+     - statistics counters
 
 Register port
 -------------
@@ -372,6 +387,11 @@ Reset returns every register to its value in the table and empties the
 buffers, which drops any access in progress and any doorbell not yet taken.
 While ``rst`` is high every valid and ready output is low. An access
 presented when reset ends is accepted in the first cycle after it.
+
+The statistics counters are cleared from a registered copy of ``rst``, so
+that the reset tree is not in series with their adders. They clear from the
+second reset cycle on, and events in the first cycle after reset are not
+counted. Reset must therefore be held for at least two cycles.
 
 Ports
 -----
