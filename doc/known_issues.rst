@@ -178,12 +178,12 @@ Weaknesses
        sent, because the specification does not say which value the Read
        returns.
    * - ``LOAD`` behind a late packet's context read
-     - ``LOAD`` discards a copy cached in RESET, but a ``LOAD`` that parks
-       on the wait entry of a late packet whose context read is still
-       outstanding replays as a hit on whatever that read returned. If the
-       read was issued before firmware wrote the new context, the old copy
-       in RESET stays cached. ``qpc_load_reset`` covers only the case where
-       the late packet's fill has finished.
+     - A ``LOAD`` that meets a late packet's context read, or a copy in
+       RESET on a still open entry, is refused until that entry closes
+       (``qpc_load_read``). While packets of the QP keep arriving the entry
+       can stay open, so the ``LOAD`` is delayed for as long as they do. A
+       copy in a state other than RESET that a read issued before firmware's
+       write installed is still taken as current.
    * - Flush after a failed context read
      - A QP installed in ERR by a failed read is flushed with the context
        values that the read delivered, so its SQ range and receive flush
@@ -285,8 +285,7 @@ Weaknesses
    * - Files past the 600-line guide
      - ``bsr_resp_rd.v``, ``bsr_resp_rd_pay.v``, ``bsr_req_comp.v``,
        ``bsr_req_comp_exec.v``, ``bsr_req_tx_items.v``, ``bsr_resp_rx_exec.v``,
-       ``bsr_resp_rx_place.v``, ``bsr_qpc_wait.v``, ``bsr_qpc.v`` and
-       ``bsr_csr.v`` should be split.
+       ``bsr_resp_rx_place.v`` and ``bsr_csr.v`` should be split.
    * - Key invalidation drain
      - The drain covers host writes issued before the last old result was
        taken. Host reads through the key have no write number and are not

@@ -43,6 +43,7 @@ rtl/bsr_resp_rd_out.v
 rtl/bsr_resp_rd.v
 rtl/bsr_qpc_srcbuf.v
 rtl/bsr_qpc_lookup.v
+rtl/bsr_qpc_decide.v
 rtl/bsr_qpc_wait.v
 rtl/bsr_qpc_park.v
 rtl/bsr_qpc_tags.v
@@ -51,6 +52,7 @@ rtl/bsr_qpc_victim.v
 rtl/bsr_qpc_fill.v
 rtl/bsr_qpc_wb.v
 rtl/bsr_qpc_outq.v
+rtl/bsr_qpc_lanes.v
 rtl/bsr_qpc.v
 rtl/bsr_sched_fifo.v
 rtl/bsr_sched_cal.v

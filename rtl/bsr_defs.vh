@@ -711,4 +711,18 @@
 `define BSR_RESP_SLVERR 2'b10
 `define BSR_RESP_DECERR 2'b11
 
+// Context cache (bsr_qpc) widths
+`define BSR_CMD_ARG_W 32
+`define BSR_QPC_SRC_ID_W 3
+`define BSR_QPC_OWNERS 5
+`define BSR_QPC_OWNER_W 3
+`define BSR_QPC_PHASE_W 3
+`define BSR_QPC_ALLOCS 3
+`define BSR_QPC_SLICE_PORTS 6
+`define BSR_QPC_SLICE_TX_W (8 * `BSR_SLICE_TX_BYTES)
+`define BSR_QPC_SLICE_COMP_W (8 * `BSR_SLICE_COMP_BYTES)
+`define BSR_QPC_SLICE_RX_W (8 * `BSR_SLICE_RX_BYTES)
+`define BSR_QPC_SLICE_RSP_W (8 * `BSR_SLICE_RSP_BYTES)
+`define BSR_QPC_SLICE_CC_W (8 * `BSR_SLICE_CC_BYTES)
+
 `endif

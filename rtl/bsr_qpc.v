@@ -16,7 +16,7 @@ module bsr_qpc #(
     parameter PIN_W = 8,
     parameter LOCALS = 5,
     parameter RELEASERS = 6,
-    parameter OWNER_SLICES = 6
+    parameter OWNER_SLICES = `BSR_QPC_SLICE_PORTS
 ) (
     input wire clk,
     input wire rst,
@@ -35,7 +35,7 @@ module bsr_qpc #(
     output wire s_cmd_ready,
     input wire [`BSR_CMD_W-1:0] s_cmd_op,
     input wire [`BSR_QPN_W-1:0] s_cmd_qpn,
-    input wire [31:0] s_cmd_arg,
+    input wire [`BSR_CMD_ARG_W-1:0] s_cmd_arg,
     output wire m_cmd_done_valid,
     output wire m_cmd_done_err,
 
@@ -80,21 +80,21 @@ module bsr_qpc #(
     output wire m_wb_valid,
     output wire [`BSR_SLOT_W-1:0] m_wb_slot,
     input wire [OWNER_SLICES-1:0] s_wb_ready,
-    input wire [8*`BSR_SLICE_TX_BYTES-1:0] s_wb_data_tx,
-    input wire [8*`BSR_SLICE_COMP_BYTES-1:0] s_wb_data_comp,
-    input wire [8*`BSR_SLICE_RX_BYTES-1:0] s_wb_data_rx,
-    input wire [8*`BSR_SLICE_RSP_BYTES-1:0] s_wb_data_rsp,
-    input wire [8*`BSR_SLICE_CC_BYTES-1:0] s_wb_data_cc,
+    input wire [`BSR_QPC_SLICE_TX_W-1:0] s_wb_data_tx,
+    input wire [`BSR_QPC_SLICE_COMP_W-1:0] s_wb_data_comp,
+    input wire [`BSR_QPC_SLICE_RX_W-1:0] s_wb_data_rx,
+    input wire [`BSR_QPC_SLICE_RSP_W-1:0] s_wb_data_rsp,
+    input wire [`BSR_QPC_SLICE_CC_W-1:0] s_wb_data_cc,
 
     // host memory
     output wire m_rd_req_valid,
     input wire m_rd_req_ready,
     output wire [`BSR_ADDR_W-1:0] m_rd_req_addr,
     output wire [`BSR_PKTLEN_W-1:0] m_rd_req_len,
-    output wire [7:0] m_rd_req_tag,
+    output wire [`BSR_DMA_TAG_W-1:0] m_rd_req_tag,
     input wire s_rd_valid,
     input wire [`BSR_DATA_W-1:0] s_rd_data,
-    input wire [7:0] s_rd_tag,
+    input wire [`BSR_DMA_TAG_W-1:0] s_rd_tag,
     input wire s_rd_last,
     input wire s_rd_err,
     output wire m_wr_req_valid,
@@ -106,12 +106,12 @@ module bsr_qpc #(
     output wire [`BSR_BUF_AW-1:0] m_wr_req_ring,
     output wire [`BSR_HANDLE_W-1:0] m_wr_req_handle,
     output wire m_wr_req_release,
-    output wire [7:0] m_wr_req_tag,
+    output wire [`BSR_DMA_TAG_W-1:0] m_wr_req_tag,
     input wire [`BSR_WSEQ_W-1:0] s_wr_next_seq,
     input wire [`BSR_WSEQ_W-1:0] s_wr_done_seq,
     input wire s_wr_err_valid,
     input wire [`BSR_WSEQ_W-1:0] s_wr_err_seq,
-    input wire [7:0] s_wr_err_tag,
+    input wire [`BSR_DMA_TAG_W-1:0] s_wr_err_tag,
     output wire s_wr_err_ready,
 
     // context error events
@@ -126,7 +126,6 @@ module bsr_qpc #(
     output wire stat_drop
 );
 
-  localparam LOCAL_SRCS = LOCALS + 1;
   localparam SET_W = $clog2(SETS);
   localparam WAY_W = $clog2(WAYS);
   localparam WAIT_W = $clog2(WAITS);
@@ -134,76 +133,28 @@ module bsr_qpc #(
   localparam SLOTS = SETS * WAYS;
   localparam SLOT_BITS = SET_W + WAY_W;
   localparam QPS_W = `BSR_QPS_W;
-  localparam OWNERS = 5;
-  localparam OWNER_W = 3;
-  localparam PHASE_W = 3;
-  localparam [`BSR_LK_W-1:0] KIND_CMD = 4'hF;
+  localparam OWNERS = `BSR_QPC_OWNERS;
+  localparam OWNER_W = `BSR_QPC_OWNER_W;
+  localparam PHASE_W = `BSR_QPC_PHASE_W;
 
   // tag store
   wire [SLOTS-1:0] tag_valid;
   wire [SLOTS*TAG_W-1:0] tag_value;
   wire [SLOTS*QPS_W-1:0] tag_state;
   wire [SETS*(WAYS-1)-1:0] plru;
-  wire tw_valid;
-  wire [SET_W-1:0] tw_set;
-  wire [WAY_W-1:0] tw_way;
-  wire tw_tag_valid;
-  wire [TAG_W-1:0] tw_tag;
-  wire [QPS_W-1:0] tw_state;
-  wire sw_valid;
   wire [SLOT_BITS-1:0] sw_slot;
-  wire [QPS_W-1:0] sw_state;
-
-  // lanes
-  wire unused_net_replay_ready;
-  wire [2:0] unused_net_src;
-  wire unused_net_replay;
-  wire [WAIT_W-1:0] unused_net_entry;
-  wire [WAY_W-1:0] unused_net_way;
-  wire unused_local_qpn_high;
-  wire net_s3_valid;
-  wire [`BSR_CI_W-1:0] net_s3_item;
-  wire net_s3_current;
-  wire [OWNER_W-1:0] net_s3_owner;
-  wire net_s3_qpn_high;
-  wire [WAYS-1:0] net_s3_hit;
-  wire [WAYS*QPS_W-1:0] net_s3_state;
-  wire [WAITS-1:0] net_s3_match;
-  wire net_done;
-  wire net_commit;
-  wire net_refuse;
-  wire local_s3_valid;
-  wire [`BSR_CI_W-1:0] local_s3_item;
-  wire [2:0] local_s3_src;
-  wire local_s3_current;
-  wire local_s3_replay;
-  wire [WAIT_W-1:0] local_s3_entry;
-  wire [WAY_W-1:0] local_s3_way;
-  wire [OWNER_W-1:0] local_s3_owner;
-  wire [WAYS-1:0] local_s3_hit;
-  wire [WAYS*QPS_W-1:0] local_s3_state;
-  wire [WAITS-1:0] local_s3_match;
-  wire local_done;
-  wire [LOCAL_SRCS-1:0] local_commit;
-  wire [LOCAL_SRCS-1:0] local_refuse;
-  wire unblock;
 
   // entries
   wire [WAITS-1:0] entry_valid;
   wire [WAITS*`BSR_QPN_W-1:0] entry_qpn;
   wire [WAITS*PHASE_W-1:0] entry_phase;
   wire [WAITS*SLOT_BITS-1:0] entry_slot;
-  wire [WAITS*WAY_W-1:0] entry_way;
   wire [WAITS-1:0] entry_gather;
   wire [WAITS-1:0] entry_fill_err;
   wire [WAITS-1:0] entry_discard;
   wire [WAITS-1:0] entry_idle;
-  wire [WAITS-1:0] entry_replayable;
-  wire [WAITS-1:0] entry_close;
   wire [SLOT_BITS-1:0] open_slot;
-  wire [2:0] alloc_valid;
-  wire [3*WAIT_W-1:0] alloc_entry;
-  wire [3*`BSR_QPN_W-1:0] alloc_qpn;
+  wire [`BSR_QPC_ALLOCS-1:0] alloc_valid;
 
   // routing
   wire [OWNERS-1:0] room_one;
@@ -222,23 +173,8 @@ module bsr_qpc #(
   wire [SLOT_BITS-1:0] net_pin_slot;
   wire local_pin;
   wire [SLOT_BITS-1:0] local_pin_slot;
-
-  // park buffer
-  wire net_room;
-  wire local_room;
-  wire park_freed;
-  wire [WAITS-1:0] list_empty;
-  wire pop_valid;
-  wire [WAIT_W-1:0] pop_entry;
-  wire net_append;
-  wire [WAIT_W-1:0] net_append_entry;
-  wire local_append;
-  wire [WAIT_W-1:0] local_append_entry;
-  wire replay_valid;
-  wire replay_ready;
-  wire [`BSR_CI_W-1:0] replay_item;
-  wire [WAIT_W-1:0] replay_entry;
-  wire [WAY_W-1:0] replay_way;
+  wire [`BSR_HANDLE_W-1:0] net_rel_handle;
+  wire [`BSR_HANDLE_W-1:0] local_rel_handle;
 
   // engines
   wire [SLOTS-1:0] pinned;
@@ -272,8 +208,6 @@ module bsr_qpc #(
   wire mark_insert;
   wire [`BSR_QPN_W-1:0] mark_qpn;
   wire mark_ready;
-  wire wait_done_valid;
-  wire wait_done_err;
   wire wb_done_valid;
   wire wb_done_err;
 
@@ -288,213 +222,43 @@ module bsr_qpc #(
   wire wait_stat_refused;
   wire wait_stat_drop;
 
-  // one firmware command at a time
-  reg cmd_busy_reg;
-  wire [LOCAL_SRCS-1:0] lane_ready;
-  wire [`BSR_LI_W-1:0] cmd_item;
-  wire cmd_done = wait_done_valid || wb_done_valid;
 
-  assign cmd_item[`BSR_LI_KIND] = KIND_CMD;
-  assign cmd_item[`BSR_LI_QPN] = s_cmd_qpn;
-  assign cmd_item[`BSR_LI_BODY] = {
-    {(`BSR_LI_BODY_W - 32 - `BSR_CMD_W) {1'b0}}, s_cmd_arg, s_cmd_op
-  };
-  assign s_cmd_ready = lane_ready[LOCALS] && !cmd_busy_reg && !rst;
-  assign s_local_ready = lane_ready[LOCALS-1:0];
-  assign m_cmd_done_valid = cmd_done && !rst;
-  assign m_cmd_done_err = wait_done_valid ? wait_done_err : wb_done_err;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      cmd_busy_reg <= 1'b0;
-    end else if (s_cmd_valid && s_cmd_ready) begin
-      cmd_busy_reg <= 1'b1;
-    end else if (cmd_done) begin
-      cmd_busy_reg <= 1'b0;
-    end
-  end
-
-  bsr_qpc_tags #(
-      .SETS (SETS),
-      .WAYS (WAYS),
-      .QPN_W(QPN_W)
-  ) u_tags (
-      .clk(clk),
-      .rst(rst),
-      .tw_valid(tw_valid),
-      .tw_set(tw_set),
-      .tw_way(tw_way),
-      .tw_tag_valid(tw_tag_valid),
-      .tw_tag(tw_tag),
-      .tw_state(tw_state),
-      .sw_valid(sw_valid),
-      .sw_slot(sw_slot),
-      .sw_state(sw_state),
-      .touch_valid({victim_commit, local_pin, net_pin}),
-      .touch_set({victim_set, local_pin_slot[SLOT_BITS-1:WAY_W], net_pin_slot[SLOT_BITS-1:WAY_W]}),
-      .touch_way({victim_way, local_pin_slot[WAY_W-1:0], net_pin_slot[WAY_W-1:0]}),
-      .tag_valid(tag_valid),
-      .tag_value(tag_value),
-      .tag_state(tag_state),
-      .plru(plru)
-  );
-
-  // the fill install goes ahead of a victim invalidation, which waits for it
-  assign tw_valid = install_valid || (victim_commit && victim_gather);
-  assign tw_set = install_busy ? install_set : victim_set;
-  assign tw_way = install_busy ? install_way : victim_way;
-  assign tw_tag_valid = install_busy;
-  assign tw_tag = install_tag;
-  assign tw_state = install_state;
-
-  bsr_qpc_lookup #(
-      .NET(1),
-      .SRCS(1),
-      .SRC_W(`BSR_ND_W),
-      .SRC_DEPTH(SRC_DEPTH),
+  bsr_qpc_lanes #(
       .SETS(SETS),
       .WAYS(WAYS),
       .WAITS(WAITS),
-      .QPN_W(QPN_W)
-  ) u_net (
-      .clk(clk),
-      .rst(rst),
-      .s_valid(s_net_valid),
-      .s_ready(s_net_ready),
-      .s_data(s_net_data),
-      .replay_valid(1'b0),
-      .replay_ready(unused_net_replay_ready),
-      .replay_item({`BSR_CI_W{1'b0}}),
-      .replay_entry({WAIT_W{1'b0}}),
-      .replay_way({WAY_W{1'b0}}),
-      .src_commit(net_commit),
-      .src_refuse(net_refuse),
-      .src_unblock(unblock),
-      .tag_valid(tag_valid),
-      .tag_value(tag_value),
-      .tag_state(tag_state),
-      .tw_valid(tw_valid),
-      .tw_set(tw_set),
-      .tw_way(tw_way),
-      .tw_tag_valid(tw_tag_valid),
-      .tw_tag(tw_tag),
-      .tw_state(tw_state),
-      .sw_valid(sw_valid),
-      .sw_slot(sw_slot),
-      .sw_state(sw_state),
-      .entry_valid(entry_valid),
-      .entry_qpn(entry_qpn),
-      .entry_close(entry_close),
-      .alloc_valid(alloc_valid),
-      .alloc_entry(alloc_entry),
-      .alloc_qpn(alloc_qpn),
-      .s3_valid(net_s3_valid),
-      .s3_item(net_s3_item),
-      .s3_src(unused_net_src),
-      .s3_current(net_s3_current),
-      .s3_replay(unused_net_replay),
-      .s3_entry(unused_net_entry),
-      .s3_way(unused_net_way),
-      .s3_owner(net_s3_owner),
-      .s3_qpn_high(net_s3_qpn_high),
-      .s3_hit(net_s3_hit),
-      .s3_state(net_s3_state),
-      .s3_match(net_s3_match),
-      .s3_done(net_done)
-  );
-
-  bsr_qpc_lookup #(
-      .NET(0),
-      .SRCS(LOCAL_SRCS),
-      .SRC_W(`BSR_LI_W),
-      .SRC_DEPTH(SRC_DEPTH),
-      .SETS(SETS),
-      .WAYS(WAYS),
-      .WAITS(WAITS),
-      .QPN_W(QPN_W)
-  ) u_local (
-      .clk(clk),
-      .rst(rst),
-      .s_valid({s_cmd_valid && !cmd_busy_reg, s_local_valid}),
-      .s_ready(lane_ready),
-      .s_data({cmd_item, s_local_data}),
-      .replay_valid(replay_valid),
-      .replay_ready(replay_ready),
-      .replay_item(replay_item),
-      .replay_entry(replay_entry),
-      .replay_way(replay_way),
-      .src_commit(local_commit),
-      .src_refuse(local_refuse),
-      .src_unblock(unblock),
-      .tag_valid(tag_valid),
-      .tag_value(tag_value),
-      .tag_state(tag_state),
-      .tw_valid(tw_valid),
-      .tw_set(tw_set),
-      .tw_way(tw_way),
-      .tw_tag_valid(tw_tag_valid),
-      .tw_tag(tw_tag),
-      .tw_state(tw_state),
-      .sw_valid(sw_valid),
-      .sw_slot(sw_slot),
-      .sw_state(sw_state),
-      .entry_valid(entry_valid),
-      .entry_qpn(entry_qpn),
-      .entry_close(entry_close),
-      .alloc_valid(alloc_valid),
-      .alloc_entry(alloc_entry),
-      .alloc_qpn(alloc_qpn),
-      .s3_valid(local_s3_valid),
-      .s3_item(local_s3_item),
-      .s3_src(local_s3_src),
-      .s3_current(local_s3_current),
-      .s3_replay(local_s3_replay),
-      .s3_entry(local_s3_entry),
-      .s3_way(local_s3_way),
-      .s3_owner(local_s3_owner),
-      .s3_qpn_high(unused_local_qpn_high),
-      .s3_hit(local_s3_hit),
-      .s3_state(local_s3_state),
-      .s3_match(local_s3_match),
-      .s3_done(local_done)
-  );
-
-  bsr_qpc_wait #(
-      .SETS(SETS),
-      .WAYS(WAYS),
-      .WAITS(WAITS),
+      .QPN_W(QPN_W),
+      .PARK(PARK),
       .XRESERVE(XRESERVE),
-      .LOCAL_SRCS(LOCAL_SRCS)
-  ) u_wait (
+      .SRC_DEPTH(SRC_DEPTH),
+      .LOCALS(LOCALS),
+      .OWNERS(OWNERS),
+      .OWNER_W(OWNER_W),
+      .PHASE_W(PHASE_W)
+  ) u_lanes (
       .clk(clk),
       .rst(rst),
-      .net_valid(net_s3_valid),
-      .net_item(net_s3_item),
-      .net_current(net_s3_current),
-      .net_owner(net_s3_owner),
-      .net_qpn_high(net_s3_qpn_high),
-      .net_hit(net_s3_hit),
-      .net_state(net_s3_state),
-      .net_match(net_s3_match),
-      .net_done(net_done),
-      .net_commit(net_commit),
-      .net_refuse(net_refuse),
-      .local_valid(local_s3_valid),
-      .local_item(local_s3_item),
-      .local_src(local_s3_src),
-      .local_current(local_s3_current),
-      .local_replay(local_s3_replay),
-      .local_entry(local_s3_entry),
-      .local_way(local_s3_way),
-      .local_owner(local_s3_owner),
-      .local_hit(local_s3_hit),
-      .local_state(local_s3_state),
-      .local_match(local_s3_match),
-      .local_done(local_done),
-      .local_commit(local_commit),
-      .local_refuse(local_refuse),
-      .unblock(unblock),
-      .wait_free(m_wait_free),
+      .s_net_valid(s_net_valid),
+      .s_net_ready(s_net_ready),
+      .s_net_data(s_net_data),
+      .s_local_valid(s_local_valid),
+      .s_local_ready(s_local_ready),
+      .s_local_data(s_local_data),
+      .s_cmd_valid(s_cmd_valid),
+      .s_cmd_ready(s_cmd_ready),
+      .s_cmd_op(s_cmd_op),
+      .s_cmd_qpn(s_cmd_qpn),
+      .s_cmd_arg(s_cmd_arg),
+      .m_cmd_done_valid(m_cmd_done_valid),
+      .m_cmd_done_err(m_cmd_done_err),
+      .wb_done_valid(wb_done_valid),
+      .wb_done_err(wb_done_err),
+      .s_xwait_open_valid(s_xwait_open_valid),
+      .s_xwait_open_ready(s_xwait_open_ready),
+      .s_xwait_open_qpn(s_xwait_open_qpn),
+      .s_xwait_open_slot(s_xwait_open_slot),
+      .s_xwait_close_valid(s_xwait_close_valid),
+      .s_xwait_close_qpn(s_xwait_close_qpn),
       .room_one(room_one),
       .room_two(room_two),
       .rel_room_one(rel_room_one),
@@ -507,27 +271,23 @@ module bsr_qpc #(
       .local_push_owner(local_push_owner),
       .net_rel(net_rel),
       .local_rel(local_rel),
+      .net_rel_handle(net_rel_handle),
+      .local_rel_handle(local_rel_handle),
       .net_pin(net_pin),
       .net_pin_slot(net_pin_slot),
       .local_pin(local_pin),
       .local_pin_slot(local_pin_slot),
-      .sw_valid(sw_valid),
+      .tag_valid(tag_valid),
+      .tag_value(tag_value),
+      .tag_state(tag_state),
+      .plru(plru),
       .sw_slot(sw_slot),
-      .sw_state(sw_state),
-      .net_room(net_room),
-      .local_room(local_room),
-      .park_freed(park_freed),
-      .list_empty(list_empty),
-      .pop_valid(pop_valid),
-      .pop_entry(pop_entry),
-      .net_append(net_append),
-      .net_append_entry(net_append_entry),
-      .local_append(local_append),
-      .local_append_entry(local_append_entry),
-      .victim_valid(victim_commit),
+      .victim_commit(victim_commit),
       .victim_entry(victim_entry),
       .victim_slot(victim_slot),
       .victim_gather(victim_gather),
+      .victim_set(victim_set),
+      .victim_way(victim_way),
       .fetch_valid(fetch_valid),
       .fetch_entry(fetch_entry),
       .fetch_force_err(fetch_force_err),
@@ -536,62 +296,27 @@ module bsr_qpc #(
       .filled_err(filled_err),
       .gathered_valid(gathered_valid),
       .gathered_entry(gathered_entry),
+      .install_busy(install_busy),
       .install_valid(install_valid),
       .install_entry(install_entry),
-      .s_xwait_open_valid(s_xwait_open_valid),
-      .s_xwait_open_ready(s_xwait_open_ready),
-      .s_xwait_open_qpn(s_xwait_open_qpn),
-      .s_xwait_open_slot(s_xwait_open_slot[SLOT_BITS-1:0]),
-      .s_xwait_close_valid(s_xwait_close_valid),
-      .s_xwait_close_qpn(s_xwait_close_qpn),
+      .install_set(install_set),
+      .install_way(install_way),
+      .install_tag(install_tag),
+      .install_state(install_state),
       .entry_valid(entry_valid),
       .entry_qpn(entry_qpn),
       .entry_phase(entry_phase),
       .entry_slot(entry_slot),
-      .entry_way(entry_way),
       .entry_gather(entry_gather),
       .entry_fill_err(entry_fill_err),
       .entry_discard(entry_discard),
-      .open_slot(open_slot),
       .entry_idle(entry_idle),
-      .entry_replayable(entry_replayable),
-      .entry_close(entry_close),
+      .open_slot(open_slot),
       .alloc_valid(alloc_valid),
-      .alloc_entry(alloc_entry),
-      .alloc_qpn(alloc_qpn),
-      .cmd_done_valid(wait_done_valid),
-      .cmd_done_err(wait_done_err),
+      .wait_free(m_wait_free),
       .stat_miss(wait_stat_miss),
       .stat_refused(wait_stat_refused),
       .stat_drop(wait_stat_drop)
-  );
-
-  bsr_qpc_park #(
-      .WAITS(WAITS),
-      .WAYS (WAYS),
-      .PARK (PARK)
-  ) u_park (
-      .clk(clk),
-      .rst(rst),
-      .net_append(net_append),
-      .net_append_entry(net_append_entry),
-      .net_append_item(net_s3_item),
-      .local_append(local_append),
-      .local_append_entry(local_append_entry),
-      .local_append_item(local_s3_item),
-      .net_room(net_room),
-      .local_room(local_room),
-      .freed(park_freed),
-      .entry_replayable(entry_replayable),
-      .entry_way(entry_way),
-      .list_empty(list_empty),
-      .pop_valid(pop_valid),
-      .pop_entry(pop_entry),
-      .replay_valid(replay_valid),
-      .replay_ready(replay_ready),
-      .replay_item(replay_item),
-      .replay_entry(replay_entry),
-      .replay_way(replay_way)
   );
 
   bsr_qpc_pins #(
@@ -634,7 +359,8 @@ module bsr_qpc #(
       .net_pin_slot(net_pin_slot),
       .local_pin(local_pin),
       .local_pin_slot(local_pin_slot),
-      .alloc_valid(alloc_valid[2:1]),
+      .local_alloc_valid(alloc_valid[1]),
+      .open_alloc_valid(alloc_valid[2]),
       .local_alloc_slot(sw_slot),
       .open_alloc_slot(open_slot),
       .install_busy(install_busy),
@@ -763,6 +489,7 @@ module bsr_qpc #(
 
   // write errors are matched by tag
   wire unused_seq = &{1'b0, s_wr_err_seq};
+  wire unused_net_alloc = alloc_valid[0];
 
   assign m_wr_req_src = 1'b0;
   assign m_wr_req_ring = {`BSR_BUF_AW{1'b0}};
@@ -818,9 +545,9 @@ module bsr_qpc #(
       .clk(clk),
       .rst(rst),
       .push_a(net_rel),
-      .push_a_data(net_s3_item[`BSR_ND_HANDLE]),
+      .push_a_data(net_rel_handle),
       .push_b(local_rel),
-      .push_b_data(local_s3_item[`BSR_ND_HANDLE]),
+      .push_b_data(local_rel_handle),
       .room_one(rel_room_one),
       .room_two(rel_room_two),
       .m_valid(rel_valid),

@@ -14,7 +14,7 @@ module bsr_qpc_fill #(
     parameter WAIT_W = $clog2(WAITS),
     parameter TAG_W = QPN_W - SET_W,
     parameter SLOT_BITS = SET_W + WAY_W,
-    parameter PHASE_W = 3
+    parameter PHASE_W = `BSR_QPC_PHASE_W
 ) (
     input wire clk,
     input wire rst,
@@ -38,17 +38,17 @@ module bsr_qpc_fill #(
     input wire m_rd_req_ready,
     output wire [`BSR_ADDR_W-1:0] m_rd_req_addr,
     output wire [`BSR_PKTLEN_W-1:0] m_rd_req_len,
-    output wire [7:0] m_rd_req_tag,
+    output wire [`BSR_DMA_TAG_W-1:0] m_rd_req_tag,
     input wire s_rd_valid,
     input wire [`BSR_DATA_W-1:0] s_rd_data,
-    input wire [7:0] s_rd_tag,
+    input wire [`BSR_DMA_TAG_W-1:0] s_rd_tag,
     input wire s_rd_last,
     input wire s_rd_err,
 
     output wire m_fill_valid,
     output wire [`BSR_SLOT_W-1:0] m_fill_slot,
     output wire [`BSR_CTX_W-1:0] m_fill_data,
-    input wire [5:0] s_fill_ready,
+    input wire [`BSR_QPC_SLICE_PORTS-1:0] s_fill_ready,
 
     output wire m_event_valid,
     input wire m_event_ready,
@@ -232,9 +232,9 @@ module bsr_qpc_fill #(
   assign m_rd_req_addr = addr_reg;
 
   // tags above the entry number and the low base bits are always zero
-  wire unused_bits = &{1'b0, s_rd_tag[7:WAIT_W], cfg_ctx_base[7:0]};
+  wire unused_bits = &{1'b0, s_rd_tag[`BSR_DMA_TAG_W-1:WAIT_W], cfg_ctx_base[7:0]};
   assign m_rd_req_len = CTX_LEN;
-  assign m_rd_req_tag = {{(8 - WAIT_W) {1'b0}}, fetch_entry_reg};
+  assign m_rd_req_tag = {{(`BSR_DMA_TAG_W - WAIT_W) {1'b0}}, fetch_entry_reg};
   assign fetch_valid = fetch_fire;
   assign fetch_entry = fetch_entry_reg;
   assign fetch_force_err = marked_reg;
@@ -266,7 +266,6 @@ module bsr_qpc_fill #(
 
   always @(posedge clk) begin
     if (rst) begin
-      err_reg <= {WAITS{1'b0}};
       for (e = 0; e < WAITS; e = e + 1) begin
         beat_reg[e] <= {BEAT_W{1'b0}};
       end
@@ -275,15 +274,23 @@ module bsr_qpc_fill #(
       filled_valid <= 1'b0;
       if (fetch_fire) begin
         beat_reg[fetch_entry_reg] <= {BEAT_W{1'b0}};
-        err_reg[fetch_entry_reg]  <= 1'b0;
       end
       if (s_rd_valid) begin
         beat_reg[beat_entry] <= beat_reg[beat_entry] + 1'b1;
-        err_reg[beat_entry]  <= err_reg[beat_entry] || s_rd_err;
         if (s_rd_last) begin
           filled_valid <= 1'b1;
         end
       end
+    end
+  end
+
+  // clear the error flag of an entry when its read is issued
+  always @(posedge clk) begin
+    if (fetch_fire) begin
+      err_reg[fetch_entry_reg] <= 1'b0;
+    end
+    if (s_rd_valid) begin
+      err_reg[beat_entry] <= err_reg[beat_entry] || s_rd_err;
     end
   end
 

@@ -17,9 +17,9 @@ module bsr_qpc_lookup #(
     parameter TAG_W = QPN_W - SET_W,
     parameter SLOTS = SETS * WAYS,
     parameter SLOT_BITS = SET_W + WAY_W,
-    parameter SRC_ID_W = 3,
-    parameter OWNER_W = 3,
-    parameter ALLOCS = 3
+    parameter SRC_ID_W = `BSR_QPC_SRC_ID_W,
+    parameter OWNER_W = `BSR_QPC_OWNER_W,
+    parameter ALLOCS = `BSR_QPC_ALLOCS
 ) (
     input wire clk,
     input wire rst,

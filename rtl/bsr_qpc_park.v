@@ -261,9 +261,13 @@ module bsr_qpc_park #(
   always @(posedge clk) begin
     if (rst) begin
       current_valid_reg <= 1'b0;
-      current_reg <= {WAIT_W{1'b0}};
     end else if (!current_live) begin
       current_valid_reg <= |ready_lists;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!current_live) begin
       current_reg <= pick_index;
     end
   end

@@ -107,20 +107,20 @@ module bsr_qpc_tags #(
   always @(posedge clk) begin
     if (rst) begin
       valid_reg <= {SLOTS{1'b0}};
-      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        state_reg[slot] <= `BSR_QPS_RESET;
-      end
       for (set = 0; set < SETS; set = set + 1) begin
         plru_reg[set] <= {NODES{1'b0}};
       end
     end else begin
       valid_reg <= valid_next;
-      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        state_reg[slot] <= state_next[slot];
-      end
       for (set = 0; set < SETS; set = set + 1) begin
         plru_reg[set] <= plru_next[set];
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      state_reg[slot] <= state_next[slot];
     end
   end
 

@@ -13,7 +13,7 @@ module bsr_qpc_victim #(
     parameter TAG_W = QPN_W - SET_W,
     parameter SLOTS = SETS * WAYS,
     parameter SLOT_BITS = SET_W + WAY_W,
-    parameter PHASE_W = 3
+    parameter PHASE_W = `BSR_QPC_PHASE_W
 ) (
     input wire clk,
     input wire rst,
@@ -34,7 +34,8 @@ module bsr_qpc_victim #(
     input wire [SLOT_BITS-1:0] net_pin_slot,
     input wire local_pin,
     input wire [SLOT_BITS-1:0] local_pin_slot,
-    input wire [2:1] alloc_valid,
+    input wire local_alloc_valid,
+    input wire open_alloc_valid,
     input wire [SLOT_BITS-1:0] local_alloc_slot,
     input wire [SLOT_BITS-1:0] open_alloc_slot,
     input wire install_busy,
@@ -231,10 +232,10 @@ module bsr_qpc_victim #(
         held_elsewhere = 1'b1;
       end
     end
-    if (alloc_valid[1] && local_alloc_slot == final_slot) begin
+    if (local_alloc_valid && local_alloc_slot == final_slot) begin
       held_elsewhere = 1'b1;
     end
-    if (alloc_valid[2] && open_alloc_slot == final_slot) begin
+    if (open_alloc_valid && open_alloc_slot == final_slot) begin
       held_elsewhere = 1'b1;
     end
 

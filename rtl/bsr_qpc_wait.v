@@ -1,4 +1,4 @@
-// Context cache wait entries and lookup decisions
+// Context cache wait entries
 
 `include "bsr_defs.vh"
 
@@ -12,10 +12,11 @@ module bsr_qpc_wait #(
     parameter WAY_W = $clog2(WAYS),
     parameter WAIT_W = $clog2(WAITS),
     parameter SLOT_BITS = SET_W + WAY_W,
-    parameter SRC_ID_W = 3,
-    parameter OWNER_W = 3,
-    parameter OWNERS = 5,
-    parameter PHASE_W = 3
+    parameter SRC_ID_W = `BSR_QPC_SRC_ID_W,
+    parameter OWNER_W = `BSR_QPC_OWNER_W,
+    parameter OWNERS = `BSR_QPC_OWNERS,
+    parameter PHASE_W = `BSR_QPC_PHASE_W,
+    parameter ALLOCS = `BSR_QPC_ALLOCS
 ) (
     input wire clk,
     input wire rst,
@@ -30,9 +31,9 @@ module bsr_qpc_wait #(
     input wire [WAYS*`BSR_QPS_W-1:0] net_state,
     input wire [WAITS-1:0] net_match,
     output wire wait_free,
-    output reg net_done,
-    output reg net_commit,
-    output reg net_refuse,
+    output wire net_done,
+    output wire net_commit,
+    output wire net_refuse,
 
     // local lane, stage 3
     input wire local_valid,
@@ -46,9 +47,9 @@ module bsr_qpc_wait #(
     input wire [WAYS-1:0] local_hit,
     input wire [WAYS*`BSR_QPS_W-1:0] local_state,
     input wire [WAITS-1:0] local_match,
-    output reg local_done,
-    output reg [LOCAL_SRCS-1:0] local_commit,
-    output reg [LOCAL_SRCS-1:0] local_refuse,
+    output wire local_done,
+    output wire [LOCAL_SRCS-1:0] local_commit,
+    output wire [LOCAL_SRCS-1:0] local_refuse,
     output wire unblock,
 
     // owner queues and handle release
@@ -56,23 +57,23 @@ module bsr_qpc_wait #(
     input wire [OWNERS-1:0] room_two,
     input wire rel_room_one,
     input wire rel_room_two,
-    output reg net_push,
-    output reg local_push,
-    output reg [`BSR_CI_W-1:0] net_push_item,
-    output reg [`BSR_CI_W-1:0] local_push_item,
-    output reg [OWNER_W-1:0] net_push_owner,
-    output reg [OWNER_W-1:0] local_push_owner,
-    output reg net_rel,
-    output reg local_rel,
+    output wire net_push,
+    output wire local_push,
+    output wire [`BSR_CI_W-1:0] net_push_item,
+    output wire [`BSR_CI_W-1:0] local_push_item,
+    output wire [OWNER_W-1:0] net_push_owner,
+    output wire [OWNER_W-1:0] local_push_owner,
+    output wire net_rel,
+    output wire local_rel,
 
     // pins, pLRU and state
-    output reg net_pin,
-    output reg [SLOT_BITS-1:0] net_pin_slot,
-    output reg local_pin,
-    output reg [SLOT_BITS-1:0] local_pin_slot,
-    output reg sw_valid,
-    output reg [SLOT_BITS-1:0] sw_slot,
-    output reg [`BSR_QPS_W-1:0] sw_state,
+    output wire net_pin,
+    output wire [SLOT_BITS-1:0] net_pin_slot,
+    output wire local_pin,
+    output wire [SLOT_BITS-1:0] local_pin_slot,
+    output wire sw_valid,
+    output wire [SLOT_BITS-1:0] sw_slot,
+    output wire [`BSR_QPS_W-1:0] sw_state,
 
     // park buffer
     input wire net_room,
@@ -81,10 +82,10 @@ module bsr_qpc_wait #(
     input wire [WAITS-1:0] list_empty,
     input wire pop_valid,
     input wire [WAIT_W-1:0] pop_entry,
-    output reg net_append,
-    output reg [WAIT_W-1:0] net_append_entry,
-    output reg local_append,
-    output reg [WAIT_W-1:0] local_append_entry,
+    output wire net_append,
+    output wire [WAIT_W-1:0] net_append_entry,
+    output wire local_append,
+    output wire [WAIT_W-1:0] local_append_entry,
 
     // engines
     input wire victim_valid,
@@ -123,18 +124,17 @@ module bsr_qpc_wait #(
     output wire [WAITS-1:0] entry_idle,
     output wire [WAITS-1:0] entry_replayable,
     output wire [WAITS-1:0] entry_close,
-    output reg [2:0] alloc_valid,
-    output reg [3*WAIT_W-1:0] alloc_entry,
-    output reg [3*`BSR_QPN_W-1:0] alloc_qpn,
+    output reg [ALLOCS-1:0] alloc_valid,
+    output reg [ALLOCS*WAIT_W-1:0] alloc_entry,
+    output reg [ALLOCS*`BSR_QPN_W-1:0] alloc_qpn,
 
-    output reg  cmd_done_valid,
-    output reg  cmd_done_err,
+    output wire cmd_done_valid,
+    output wire cmd_done_err,
     output wire stat_miss,
     output wire stat_refused,
     output wire stat_drop
 );
 
-  localparam QPS_W = `BSR_QPS_W;
   localparam QPN_W = `BSR_QPN_W;
   localparam CNT_W = WAIT_W + 1;
   localparam INFLIGHT_W = 3;
@@ -147,10 +147,6 @@ module bsr_qpc_wait #(
   localparam [PHASE_W-1:0] PHASE_READY = 3'd5;
   localparam [PHASE_W-1:0] PHASE_GONE = 3'd6;
 
-  localparam [OWNER_W-1:0] OWNER_RX = 3'd1;
-  localparam [OWNER_W-1:0] OWNER_COMP = 3'd2;
-  localparam [OWNER_W-1:0] OWNER_NONE = 3'd7;
-  localparam [`BSR_LK_W-1:0] KIND_CMD = 4'hF;
   localparam [CNT_W-1:0] RESERVE = XRESERVE;
 
   integer e;
@@ -198,378 +194,103 @@ module bsr_qpc_wait #(
     end
   end
 
-  function [WAY_W-1:0] encode_way;
-    input [WAYS-1:0] onehot;
-    integer k;
-    begin
-      encode_way = {WAY_W{1'b0}};
-      for (k = 0; k < WAYS; k = k + 1) begin
-        if (onehot[k]) begin
-          encode_way = k[WAY_W-1:0];
-        end
-      end
-    end
-  endfunction
-
-  function [WAIT_W-1:0] encode_entry;
-    input [WAITS-1:0] onehot;
-    integer k;
-    begin
-      encode_entry = {WAIT_W{1'b0}};
-      for (k = 0; k < WAITS; k = k + 1) begin
-        if (onehot[k]) begin
-          encode_entry = k[WAIT_W-1:0];
-        end
-      end
-    end
-  endfunction
-
-  function drops_in_state;
-    input [QPS_W-1:0] state;
-    begin
-      drops_in_state = (state == `BSR_QPS_RESET) || (state == `BSR_QPS_INIT) ||
-          (state == `BSR_QPS_ERR);
-    end
-  endfunction
-
-  // network lane fields
-  wire [QPN_W-1:0] net_qpn = net_item[`BSR_CI_QPN];
-  wire [SET_W-1:0] net_set = net_qpn[SET_W-1:0];
-  wire net_hit_any = |net_hit;
-  wire [WAY_W-1:0] net_hit_way = encode_way(net_hit);
-  wire [QPS_W-1:0] net_way_state = net_state[net_hit_way*QPS_W+:QPS_W];
-  wire net_match_any = |net_match;
-  wire [WAIT_W-1:0] net_match_entry = encode_entry(net_match);
-
-  // local lane fields
-  wire [QPN_W-1:0] local_qpn = local_item[`BSR_CI_QPN];
-  wire [SET_W-1:0] local_set = local_qpn[SET_W-1:0];
-  wire local_hit_any = |local_hit;
-  wire [WAY_W-1:0] local_use_way = local_replay ? local_way : encode_way(local_hit);
-  wire [QPS_W-1:0] local_way_state = local_state[local_use_way*QPS_W+:QPS_W];
-  wire local_is_cmd = !local_item[`BSR_CI_NET] && (local_item[`BSR_CI_KIND] == KIND_CMD);
-  wire [`BSR_CMD_W-1:0] cmd_op = local_item[`BSR_CMD_W-1:0];
-  wire [QPS_W-1:0] cmd_arg_state = local_item[`BSR_CMD_W+:QPS_W];
-  wire cmd_known = (cmd_op == `BSR_CMD_LOAD) || (cmd_op == `BSR_CMD_INVALIDATE) ||
-      (cmd_op == `BSR_CMD_MODIFY && cmd_arg_state <= `BSR_QPS_ERR) || (cmd_op == `BSR_CMD_ERROR);
-  wire cmd_sets_state = (cmd_op == `BSR_CMD_MODIFY) || (cmd_op == `BSR_CMD_ERROR);
-  wire [QPS_W-1:0] cmd_state = (cmd_op == `BSR_CMD_ERROR) ? `BSR_QPS_ERR : cmd_arg_state;
-
-  // A command that moves the QP into ERR holds S3 for a second cycle. The
-  // first cycle writes the state and sends BSR_LK_QPERR to the requester, the
-  // second sends BSR_LK_RQ_FLUSH to the responder and completes the command.
-  // A move to RESET from a live state drains the QP the same way, so that no
-  // record or timer of the old QP outlives it.
-  reg err_step_reg;
-  reg err_step_next;
-  wire cmd_drains = (cmd_state == `BSR_QPS_ERR && local_way_state != `BSR_QPS_ERR) ||
-      (cmd_state == `BSR_QPS_RESET && local_way_state != `BSR_QPS_ERR &&
-       local_way_state != `BSR_QPS_RESET);
-  wire cmd_enters_err = local_is_cmd && cmd_sets_state && (err_step_reg || cmd_drains);
-
-  // The first replay after a failed fill sends the same two items, because the
-  // fill installed the QP in ERR without a command.
+  // lane decisions
+  wire [WAITS-1:0] entry_reading;
+  wire [WAITS-1:0] entry_ready;
   reg [WAITS-1:0] fill_flush_reg;
   reg [WAITS-1:0] fill_flush_next;
-  reg fill_flush_sent;
-  wire fill_flush = local_replay && fill_flush_reg[local_entry];
-  wire sends_err = cmd_enters_err || (local_valid && local_current && fill_flush);
-  wire err_room = err_step_reg ? room_two[OWNER_RX] : room_two[OWNER_COMP];
-  wire [`BSR_LK_W-1:0] err_kind = err_step_reg ? `BSR_LK_RQ_FLUSH : `BSR_LK_QPERR;
+  wire net_alloc;
+  wire local_alloc;
+  wire local_alloc_evict;
+  wire local_alloc_discard;
+  wire local_evict_entry;
+  wire local_retire;
+  wire fill_flush_sent;
+  wire [QPN_W-1:0] net_qpn = net_item[`BSR_CI_QPN];
+  wire [QPN_W-1:0] local_qpn = local_item[`BSR_CI_QPN];
 
-  always @(posedge clk) begin
-    if (rst) begin
-      err_step_reg <= 1'b0;
-    end else begin
-      err_step_reg <= err_step_next;
-    end
-  end
-
-  // Read the owner queues' room with an owner code past the last queue reading
-  // no room, which is what simulation does with the unknown bit.
-  reg net_owner_room;
-  reg local_owner_room;
-  integer q;
-  always @(*) begin
-    net_owner_room   = 1'b0;
-    local_owner_room = 1'b0;
-    for (q = 0; q < OWNERS; q = q + 1) begin
-      if (net_owner == q[OWNER_W-1:0]) begin
-        net_owner_room = room_one[q];
-      end
-      if (local_owner == q[OWNER_W-1:0]) begin
-        local_owner_room = room_two[q];
-      end
-    end
-  end
-
-  // network lane decision
-  reg net_alloc;
-  reg net_miss;
-  reg net_stat_drop;
-  always @(*) begin
-    net_done = 1'b0;
-    net_commit = 1'b0;
-    net_refuse = 1'b0;
-    net_push = 1'b0;
-    net_rel = 1'b0;
-    net_pin = 1'b0;
-    net_append = 1'b0;
-    net_append_entry = net_match_entry;
-    net_alloc = 1'b0;
-    net_miss = 1'b0;
-    net_stat_drop = 1'b0;
-    net_pin_slot = {net_set, net_hit_way};
-    net_push_owner = net_owner;
-    net_push_item = net_item;
-    net_push_item[`BSR_CI_SLOT] = {{(`BSR_SLOT_W - SLOT_BITS) {1'b0}}, net_set, net_hit_way};
-    net_push_item[`BSR_CI_STATE] = net_way_state;
-
-    if (net_valid && !net_current) begin
-      net_done = 1'b1;
-    end else if (net_valid && net_qpn_high) begin
-      if (rel_room_one) begin
-        net_done = 1'b1;
-        net_commit = 1'b1;
-        net_rel = 1'b1;
-        net_stat_drop = 1'b1;
-      end
-    end else if (net_valid && net_match_any) begin
-      net_done = 1'b1;
-      if (net_room) begin
-        net_commit = 1'b1;
-        net_append = 1'b1;
-      end else begin
-        net_refuse = 1'b1;
-      end
-    end else if (net_valid && net_hit_any) begin
-      if (drops_in_state(net_way_state)) begin
-        if (rel_room_one) begin
-          net_done = 1'b1;
-          net_commit = 1'b1;
-          net_rel = 1'b1;
-          net_stat_drop = 1'b1;
-        end
-      end else if (net_owner_room) begin
-        net_done = 1'b1;
-        net_commit = 1'b1;
-        net_push = 1'b1;
-        net_pin = 1'b1;
-      end
-    end else if (net_valid) begin
-      net_done = 1'b1;
-      if (net_room && free_count_reg > RESERVE) begin
-        net_commit = 1'b1;
-        net_alloc = 1'b1;
-        net_miss = 1'b1;
-        net_append = 1'b1;
-        net_append_entry = free_low;
-      end else begin
-        net_refuse = 1'b1;
-      end
-    end
-  end
-
-  // local lane decision, after the network lane so that a same-cycle miss merges
-  reg local_alloc;
-  reg local_alloc_evict;
-  reg local_alloc_discard;
-  reg local_miss;
-  reg local_stat_drop;
-  reg local_evict_entry;
-  reg local_retire;
-  reg local_joins_net;
-  reg [WAIT_W-1:0] local_target;
-  reg local_target_any;
-  reg [CNT_W-1:0] local_need;
-
-  always @(*) begin
-    local_done = 1'b0;
-    local_commit = {LOCAL_SRCS{1'b0}};
-    local_refuse = {LOCAL_SRCS{1'b0}};
-    local_push = 1'b0;
-    local_rel = 1'b0;
-    local_pin = 1'b0;
-    local_append = 1'b0;
-    local_alloc = 1'b0;
-    local_alloc_evict = 1'b0;
-    local_alloc_discard = 1'b0;
-    local_miss = 1'b0;
-    local_stat_drop = 1'b0;
-    local_evict_entry = 1'b0;
-    local_retire = 1'b0;
-    sw_valid = 1'b0;
-    sw_slot = {local_set, local_use_way};
-    sw_state = cmd_state;
-    cmd_done_valid = 1'b0;
-    cmd_done_err = 1'b0;
-    err_step_next = err_step_reg;
-    local_pin_slot = {local_set, local_use_way};
-    local_push_owner = local_owner;
-    local_push_item = local_item;
-    local_push_item[`BSR_CI_SLOT] = {{(`BSR_SLOT_W - SLOT_BITS) {1'b0}}, local_set, local_use_way};
-    local_push_item[`BSR_CI_STATE] = local_way_state;
-    fill_flush_sent = 1'b0;
-    if (sends_err) begin
-      local_push_owner = err_step_reg ? OWNER_RX : OWNER_COMP;
-      local_push_item = {`BSR_CI_W{1'b0}};
-      local_push_item[`BSR_CI_KIND] = err_kind;
-      local_push_item[`BSR_CI_QPN] = local_qpn;
-      local_push_item[`BSR_CI_SLOT] = {
-        {(`BSR_SLOT_W - SLOT_BITS) {1'b0}}, local_set, local_use_way
-      };
-      local_push_item[`BSR_CI_STATE] = `BSR_QPS_ERR;
-    end
-
-    local_joins_net = net_alloc && (net_qpn == local_qpn);
-    local_target_any = (|local_match) || local_joins_net;
-    local_target = local_joins_net ? free_low : encode_entry(local_match);
-    local_append_entry = local_target;
-    local_need = RESERVE + {{(CNT_W - 1) {1'b0}}, net_alloc};
-
-    if (local_valid && !local_current) begin
-      local_done = 1'b1;
-    end else if (local_valid && local_replay) begin
-      // replayed items never park and are never refused
-      if (fill_flush) begin
-        if (err_room) begin
-          local_push = 1'b1;
-          local_pin = 1'b1;
-          err_step_next = !err_step_reg;
-          fill_flush_sent = err_step_reg;
-        end
-      end else if (cmd_enters_err) begin
-        if (err_room) begin
-          local_push = 1'b1;
-          local_pin = 1'b1;
-          sw_valid = !err_step_reg;
-          err_step_next = !err_step_reg;
-          if (err_step_reg) begin
-            local_done = 1'b1;
-            local_retire = 1'b1;
-            cmd_done_valid = 1'b1;
-            cmd_done_err = fill_err_reg[local_entry];
-          end
-        end
-      end else if (local_is_cmd) begin
-        local_done   = 1'b1;
-        local_retire = 1'b1;
-        if (cmd_op == `BSR_CMD_INVALIDATE) begin
-          local_evict_entry = 1'b1;
-        end else begin
-          cmd_done_valid = 1'b1;
-          cmd_done_err = fill_err_reg[local_entry];
-          sw_valid = cmd_sets_state;
-        end
-      end else if (local_item[`BSR_CI_NET] && drops_in_state(local_way_state)) begin
-        if (rel_room_two) begin
-          local_done = 1'b1;
-          local_retire = 1'b1;
-          local_rel = 1'b1;
-          local_stat_drop = 1'b1;
-        end
-      end else if (local_owner == OWNER_NONE) begin
-        local_done   = 1'b1;
-        local_retire = 1'b1;
-      end else if (local_owner_room) begin
-        local_done = 1'b1;
-        local_retire = 1'b1;
-        local_push = 1'b1;
-        local_pin = 1'b1;
-      end
-    end else if (local_valid && local_is_cmd && !cmd_known) begin
-      local_done = 1'b1;
-      local_commit[local_src] = 1'b1;
-      cmd_done_valid = 1'b1;
-      cmd_done_err = 1'b1;
-    end else if (local_valid && err_step_reg) begin
-      // A wait entry opened since the first step must not park the second.
-      if (err_room) begin
-        local_done = 1'b1;
-        local_commit[local_src] = 1'b1;
-        local_push = 1'b1;
-        local_pin = 1'b1;
-        cmd_done_valid = 1'b1;
-        err_step_next = 1'b0;
-      end
-    end else if (local_valid && local_target_any) begin
-      local_done = 1'b1;
-      if (local_room) begin
-        local_commit[local_src] = 1'b1;
-        local_append = 1'b1;
-      end else begin
-        local_refuse[local_src] = 1'b1;
-      end
-    end else if (local_valid && local_hit_any) begin
-      if (local_is_cmd && cmd_op == `BSR_CMD_INVALIDATE) begin
-        local_done = 1'b1;
-        if (free_count_reg > local_need) begin
-          local_commit[local_src] = 1'b1;
-          local_alloc = 1'b1;
-          local_alloc_evict = 1'b1;
-        end else begin
-          local_refuse[local_src] = 1'b1;
-        end
-      end else if (local_is_cmd && cmd_op == `BSR_CMD_LOAD && local_way_state == `BSR_QPS_RESET) begin
-        // A copy in RESET may predate the context firmware has just written.
-        // Drop it without a writeback, which would overwrite that context, and
-        // park the LOAD on the entry so that it replays after the new fill.
-        local_done = 1'b1;
-        if (local_room && free_count_reg > local_need) begin
-          local_commit[local_src] = 1'b1;
-          local_alloc = 1'b1;
-          local_alloc_evict = 1'b1;
-          local_alloc_discard = 1'b1;
-          local_append = 1'b1;
-          local_append_entry = free_high;
-        end else begin
-          local_refuse[local_src] = 1'b1;
-        end
-      end else if (cmd_enters_err) begin
-        if (err_room) begin
-          local_push = 1'b1;
-          local_pin = 1'b1;
-          sw_valid = 1'b1;
-          err_step_next = 1'b1;
-        end
-      end else if (local_is_cmd) begin
-        local_done = 1'b1;
-        local_commit[local_src] = 1'b1;
-        cmd_done_valid = 1'b1;
-        sw_valid = cmd_sets_state;
-      end else if (local_item[`BSR_CI_NET] && drops_in_state(local_way_state)) begin
-        if (rel_room_two) begin
-          local_done = 1'b1;
-          local_commit[local_src] = 1'b1;
-          local_rel = 1'b1;
-          local_stat_drop = 1'b1;
-        end
-      end else if (local_owner == OWNER_NONE) begin
-        local_done = 1'b1;
-        local_commit[local_src] = 1'b1;
-      end else if (local_owner_room) begin
-        local_done = 1'b1;
-        local_commit[local_src] = 1'b1;
-        local_push = 1'b1;
-        local_pin = 1'b1;
-      end
-    end else if (local_valid && local_is_cmd && cmd_op == `BSR_CMD_INVALIDATE) begin
-      local_done = 1'b1;
-      local_commit[local_src] = 1'b1;
-      cmd_done_valid = 1'b1;
-    end else if (local_valid) begin
-      local_done = 1'b1;
-      if (local_room && free_count_reg > local_need) begin
-        local_commit[local_src] = 1'b1;
-        local_alloc = 1'b1;
-        local_miss = 1'b1;
-        local_append = 1'b1;
-        local_append_entry = free_high;
-      end else begin
-        local_refuse[local_src] = 1'b1;
-      end
-    end
-  end
+  bsr_qpc_decide #(
+      .SETS(SETS),
+      .WAYS(WAYS),
+      .WAITS(WAITS),
+      .XRESERVE(XRESERVE),
+      .LOCAL_SRCS(LOCAL_SRCS),
+      .SRC_ID_W(SRC_ID_W),
+      .OWNER_W(OWNER_W),
+      .OWNERS(OWNERS)
+  ) u_decide (
+      .clk(clk),
+      .rst(rst),
+      .net_valid(net_valid),
+      .net_item(net_item),
+      .net_current(net_current),
+      .net_owner(net_owner),
+      .net_qpn_high(net_qpn_high),
+      .net_hit(net_hit),
+      .net_state(net_state),
+      .net_match(net_match),
+      .net_done(net_done),
+      .net_commit(net_commit),
+      .net_refuse(net_refuse),
+      .local_valid(local_valid),
+      .local_item(local_item),
+      .local_src(local_src),
+      .local_current(local_current),
+      .local_replay(local_replay),
+      .local_entry(local_entry),
+      .local_way(local_way),
+      .local_owner(local_owner),
+      .local_hit(local_hit),
+      .local_state(local_state),
+      .local_match(local_match),
+      .local_done(local_done),
+      .local_commit(local_commit),
+      .local_refuse(local_refuse),
+      .room_one(room_one),
+      .room_two(room_two),
+      .rel_room_one(rel_room_one),
+      .rel_room_two(rel_room_two),
+      .net_push(net_push),
+      .local_push(local_push),
+      .net_push_item(net_push_item),
+      .local_push_item(local_push_item),
+      .net_push_owner(net_push_owner),
+      .local_push_owner(local_push_owner),
+      .net_rel(net_rel),
+      .local_rel(local_rel),
+      .net_pin(net_pin),
+      .net_pin_slot(net_pin_slot),
+      .local_pin(local_pin),
+      .local_pin_slot(local_pin_slot),
+      .sw_valid(sw_valid),
+      .sw_slot(sw_slot),
+      .sw_state(sw_state),
+      .net_room(net_room),
+      .local_room(local_room),
+      .net_append(net_append),
+      .net_append_entry(net_append_entry),
+      .local_append(local_append),
+      .local_append_entry(local_append_entry),
+      .free_count(free_count_reg),
+      .free_low(free_low),
+      .free_high(free_high),
+      .entry_fill_err(fill_err_reg),
+      .entry_fill_flush(fill_flush_reg),
+      .entry_reading(entry_reading),
+      .entry_ready(entry_ready),
+      .net_alloc(net_alloc),
+      .local_alloc(local_alloc),
+      .local_alloc_evict(local_alloc_evict),
+      .local_alloc_discard(local_alloc_discard),
+      .local_evict_entry(local_evict_entry),
+      .local_retire(local_retire),
+      .fill_flush_sent(fill_flush_sent),
+      .cmd_done_valid(cmd_done_valid),
+      .cmd_done_err(cmd_done_err),
+      .stat_miss(stat_miss),
+      .stat_refused(stat_refused),
+      .stat_drop(stat_drop)
+  );
 
   // receive-WQE wait requests
   reg open_valid_reg;
@@ -748,7 +469,7 @@ module bsr_qpc_wait #(
       valid_next[free_high] = 1'b1;
       qpn_next[free_high] = local_qpn;
       phase_next[free_high] = local_alloc_evict ? PHASE_EVICT : PHASE_VICTIM;
-      slot_next[free_high] = {local_set, local_use_way};
+      slot_next[free_high] = local_pin_slot;
       xwait_next[free_high] = 1'b0;
       gather_next[free_high] = 1'b0;
       fill_err_next[free_high] = 1'b0;
@@ -781,7 +502,6 @@ module bsr_qpc_wait #(
       gather_reg <= {WAITS{1'b0}};
       fill_err_reg <= {WAITS{1'b0}};
       fill_flush_reg <= {WAITS{1'b0}};
-      discard_reg <= {WAITS{1'b0}};
       free_count_reg <= ALL_FREE;
       for (e = 0; e < WAITS; e = e + 1) begin
         phase_reg[e] <= PHASE_VICTIM;
@@ -793,7 +513,6 @@ module bsr_qpc_wait #(
       gather_reg <= gather_next;
       fill_err_reg <= fill_err_next;
       fill_flush_reg <= fill_flush_next;
-      discard_reg <= discard_next;
       free_count_reg <= free_count_next;
       for (e = 0; e < WAITS; e = e + 1) begin
         phase_reg[e] <= phase_next[e];
@@ -803,6 +522,7 @@ module bsr_qpc_wait #(
   end
 
   always @(posedge clk) begin
+    discard_reg <= discard_next;
     for (e = 0; e < WAITS; e = e + 1) begin
       qpn_reg[e]  <= qpn_next[e];
       slot_reg[e] <= slot_next[e];
@@ -818,6 +538,9 @@ module bsr_qpc_wait #(
       assign entry_slot[g*SLOT_BITS+:SLOT_BITS] = slot_reg[g];
       assign entry_way[g*WAY_W+:WAY_W] = slot_reg[g][WAY_W-1:0];
       assign entry_idle[g] = inflight_reg[g] == {INFLIGHT_W{1'b0}};
+      assign entry_reading[g] = valid_reg[g] &&
+          (phase_reg[g] == PHASE_READ || phase_reg[g] == PHASE_FILLED);
+      assign entry_ready[g] = valid_reg[g] && (phase_reg[g] == PHASE_READY);
       assign entry_replayable[g] = valid_reg[g] && (phase_reg[g] == PHASE_READY) && !xwait_reg[g];
     end
   endgenerate
@@ -827,9 +550,5 @@ module bsr_qpc_wait #(
   assign entry_fill_err = fill_err_reg;
   assign entry_discard = discard_reg;
   assign open_slot = open_slot_reg;
-
-  assign stat_miss = net_miss || local_miss;
-  assign stat_refused = net_refuse || (|local_refuse);
-  assign stat_drop = net_stat_drop || local_stat_drop;
 
 endmodule

@@ -27,12 +27,12 @@ module bsr_qpc_wb #(
 
     output wire m_wb_valid,
     output wire [`BSR_SLOT_W-1:0] m_wb_slot,
-    input wire [5:0] s_wb_ready,
-    input wire [8*`BSR_SLICE_TX_BYTES-1:0] s_wb_data_tx,
-    input wire [8*`BSR_SLICE_COMP_BYTES-1:0] s_wb_data_comp,
-    input wire [8*`BSR_SLICE_RX_BYTES-1:0] s_wb_data_rx,
-    input wire [8*`BSR_SLICE_RSP_BYTES-1:0] s_wb_data_rsp,
-    input wire [8*`BSR_SLICE_CC_BYTES-1:0] s_wb_data_cc,
+    input wire [`BSR_QPC_SLICE_PORTS-1:0] s_wb_ready,
+    input wire [`BSR_QPC_SLICE_TX_W-1:0] s_wb_data_tx,
+    input wire [`BSR_QPC_SLICE_COMP_W-1:0] s_wb_data_comp,
+    input wire [`BSR_QPC_SLICE_RX_W-1:0] s_wb_data_rx,
+    input wire [`BSR_QPC_SLICE_RSP_W-1:0] s_wb_data_rsp,
+    input wire [`BSR_QPC_SLICE_CC_W-1:0] s_wb_data_cc,
     output wire gathered_valid,
     output wire [WAIT_W-1:0] gathered_entry,
 
@@ -41,11 +41,11 @@ module bsr_qpc_wb #(
     output wire [`BSR_ADDR_W-1:0] m_wr_req_addr,
     output wire [`BSR_PKTLEN_W-1:0] m_wr_req_len,
     output wire [`BSR_DATA_W-1:0] m_wr_req_data,
-    output wire [7:0] m_wr_req_tag,
+    output wire [`BSR_DMA_TAG_W-1:0] m_wr_req_tag,
     input wire [`BSR_WSEQ_W-1:0] s_wr_next_seq,
     input wire [`BSR_WSEQ_W-1:0] s_wr_done_seq,
     input wire s_wr_err_valid,
-    input wire [7:0] s_wr_err_tag,
+    input wire [`BSR_DMA_TAG_W-1:0] s_wr_err_tag,
     output wire s_wr_err_ready,
 
     output wire mark_insert,
@@ -239,11 +239,11 @@ module bsr_qpc_wb #(
   assign m_wr_req_addr = {base_reg, req_offset};
   assign m_wr_req_len = (req_reg == {REQ_W{1'b0}}) ? FIRST_LEN : BEAT_LEN;
   assign m_wr_req_data = req_data;
-  assign m_wr_req_tag = {{(8 - ROW_W) {1'b0}}, row_reg};
+  assign m_wr_req_tag = {{(`BSR_DMA_TAG_W - ROW_W) {1'b0}}, row_reg};
   assign s_wr_err_ready = !rst;
 
   // tags above the row number and the low base bits are always zero
-  wire unused_bits = &{1'b0, s_wb_ready[0], s_wr_err_tag[7:ROW_W], cfg_ctx_base[7:0]};
+  wire unused_bits = &{1'b0, s_wb_ready[0], s_wr_err_tag[`BSR_DMA_TAG_W-1:ROW_W], cfg_ctx_base[7:0]};
 
   // row bookkeeping
   always @(posedge clk) begin
@@ -252,8 +252,6 @@ module bsr_qpc_wb #(
       queued_reg <= {ROWS{1'b0}};
       issued_reg <= {ROWS{1'b0}};
       err_reg    <= {ROWS{1'b0}};
-      report_reg <= {ROWS{1'b0}};
-      discard_reg <= {ROWS{1'b0}};
     end else begin
       if (finish) begin
         busy_reg[finish_row]   <= 1'b0;
@@ -272,16 +270,16 @@ module bsr_qpc_wb #(
         busy_reg[free_row] <= 1'b1;
         queued_reg[free_row] <= 1'b1;
         err_reg[free_row] <= 1'b0;
-        report_reg[free_row] <= job_report;
-        discard_reg[free_row] <= job_discard;
       end
     end
   end
 
   always @(posedge clk) begin
     if (job_valid) begin
-      qpn_reg[free_row]   <= job_qpn;
-      slot_reg[free_row]  <= job_slot;
+      report_reg[free_row] <= job_report;
+      discard_reg[free_row] <= job_discard;
+      qpn_reg[free_row] <= job_qpn;
+      slot_reg[free_row] <= job_slot;
       entry_reg[free_row] <= job_entry;
     end
     if (last_write) begin

@@ -22,13 +22,17 @@ The unit is split into these modules:
    * - module
      - job
    * - ``bsr_qpc``
-     - wiring, command port, owner queues
+     - wiring of the lanes and the engines, owner queues
+   * - ``bsr_qpc_lanes``
+     - command port, tag store, both lookup lanes, wait entries and park
    * - ``bsr_qpc_srcbuf``
      - per-source input buffer that can rewind after a refusal
    * - ``bsr_qpc_lookup``
      - one lookup lane (source arbitration, set mux, tag compare)
    * - ``bsr_qpc_wait``
-     - wait entries and the decision stage of both lanes
+     - wait entries, receive-WQE waits, closes and allocation
+   * - ``bsr_qpc_decide``
+     - decision stage of both lanes, command error steps
    * - ``bsr_qpc_park``
      - park buffer, per-entry lists and the replay read
    * - ``bsr_qpc_tags``
@@ -243,6 +247,12 @@ ready fall once its buffer is full. Other sources of the local lane keep
 flowing. The network port stalls. A replayed item is never refused, so a
 full set of wait entries never blocks a replay.
 
+A LOAD is also refused when its entry has a context read out or filled but
+not installed, or when the entry is ready and the QP is cached in RESET. The
+LOAD is retried each time an entry closes or a park place is freed, and each
+retry pulses ``stat_refused``. Once the entry has closed, the LOAD is decided
+as a hit or a miss (see Commands).
+
 Receive-WQE waits may take the reserved entries. ``bsr_resp_rx`` must keep no
 more than ``XRESERVE`` waits open, because its open port stalls when no entry
 is free, and replays that ``bsr_resp_rx`` must accept could otherwise hold
@@ -326,7 +336,8 @@ like an item.
      - done on a hit in a state other than RESET. A hit in RESET opens an
        evict entry with a discard row and parks the LOAD on it, so the
        context is fetched again and the LOAD replays as a hit. On a miss the
-       context is fetched first
+       context is fetched first. A LOAD that matches an entry whose read
+       may predate it is refused until the entry closes (see Refusal)
    * - MODIFY
      - QP state = ``arg[2:0]``; a value above ERR completes with error
    * - ERROR
@@ -397,9 +408,10 @@ INVALIDATE finds the QP in RESET and is dropped. One that arrives after
 INVALIDATE but before firmware has written the new context fetches the
 written-back context, which is also in RESET, and is dropped. The LOAD that
 ends the sequence finds that copy in RESET and discards it, so the new
-context is fetched. A LOAD that parks on the entry of such a packet while its
-read is still outstanding is not covered, because the replayed LOAD takes
-whatever that read returned (see the known issues).
+context is fetched. If the packet's read is still out when the LOAD
+arrives, the read may return the old copy, so the LOAD is refused until the
+packet has been dropped and its entry has closed. It then finds the copy in
+RESET and discards it in the same way (``qpc_load_read``).
 
 Memory and flop budget
 ----------------------
@@ -439,7 +451,10 @@ Reset
 -----
 
 Reset clears every valid bit, pin counter, wait entry, list, writeback row,
-mark and pLRU bit. Cached contexts are dropped without writeback. While
+mark and pLRU bit. Cached contexts are dropped without writeback. The QP
+states, the fields captured with a wait entry or a writeback row (QPN, slot,
+discard and report flags) and the read error flags of the fill are not reset.
+Each is written before its valid bit or phase lets it be read. While
 ``rst`` is high every valid and ready output is low. An item offered in the
 first cycle after reset is accepted.
 

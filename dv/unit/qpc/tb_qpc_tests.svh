@@ -410,6 +410,66 @@
     drain("load_reset: traffic");
   endtask
 
+  // LOAD while a late packet's context read of the old copy is still out
+  task automatic test_load_read();
+    int qpn;
+    int guard;
+    int drops_before;
+    int delivered_before;
+    int fills_before;
+    bit read_out;
+    qpn = 50;
+
+    // Take the QP out of service as the recreate sequence does
+    for (int n = 0; n < 3; n++) send_local(3, qpn);
+    drain("load_read: QP cached");
+    command(`BSR_CMD_ERROR, qpn, 0, 0);
+    command(`BSR_CMD_MODIFY, qpn, `BSR_QPS_RESET, 0);
+    command(`BSR_CMD_INVALIDATE, qpn, 0, 0);
+    expect_err_total("load_read: QP invalidated in RESET", 2);
+
+    // Start a slow read of the written-back copy with a late packet
+    u_host.read_latency = 400;
+    drops_before = drops_seen;
+    fills_before = fills;
+    send_net(qpn, 2);
+    read_out = 0;
+    guard = 0;
+    while (!read_out) begin
+      @(posedge clk);
+      foreach (u_host.reads[i]) if (u_host.reads[i].qpn == qpn) read_out = 1;
+      guard++;
+      if (guard > 2000) fail("load_read: context read of the late packet not seen");
+    end
+    $display("load_read: late packet read out at cycle %0d", cycle);
+
+    // Write the new context while that read is out, then load it
+    u_host.set_state(qpn, `BSR_QPS_RTS);
+    fork
+      command(`BSR_CMD_LOAD, qpn, 0, 0);
+    join_none
+    while (fills == fills_before) @(posedge clk);
+    $display("load_read: old copy filled at cycle %0d", cycle);
+    ref_state[qpn] = `BSR_QPS_RTS;
+    mem_state[qpn] = `BSR_QPS_RTS;
+    expect_discard[qpn] = 1;
+    wait fork;
+    u_host.read_latency = 40;
+    if (expect_discard[qpn]) fail("load_read: LOAD kept the copy read before the new context");
+    if (drops_seen - drops_before != 1) fail("load_read: late packet not dropped");
+
+    // Deliver packets of the new QP
+    drops_before = drops_seen;
+    delivered_before = delivered;
+    for (int n = 0; n < 4; n++) send_net(qpn, n % 2 + 1);
+    drain("load_read: packets of the new QP");
+    if (drops_seen != drops_before || delivered - delivered_before != 4)
+      fail($sformatf("load_read: %0d of 4 packets delivered", delivered - delivered_before));
+
+    random_traffic(items, qps, 0);
+    drain("load_read: traffic");
+  endtask
+
   // items park behind an open receive-WQE wait and replay when it closes
   task automatic test_xwait();
     int slot;
@@ -749,6 +809,7 @@
       "reset_drain": test_reset_drain();
       "fill_err_flush": test_fill_err_flush();
       "load_reset": test_load_reset();
+      "load_read": test_load_read();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
