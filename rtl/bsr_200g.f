@@ -76,10 +76,13 @@ rtl/bsr_cq_eq.v
 rtl/bsr_cq_flush.v
 rtl/bsr_cq.v
 rtl/bsr_req_comp_resp.v
+rtl/bsr_req_comp_retire.v
 rtl/bsr_req_comp_exec.v
 rtl/bsr_req_comp_post.v
 rtl/bsr_req_comp_out.v
 rtl/bsr_req_comp_place.v
+rtl/bsr_req_comp_pipe.v
+rtl/bsr_req_comp_queues.v
 rtl/bsr_req_comp.v
 rtl/bsr_cc_recip.v
 rtl/bsr_cc_notify.v

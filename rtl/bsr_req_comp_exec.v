@@ -3,94 +3,85 @@
 `include "bsr_defs.vh"
 
 module bsr_req_comp_exec #(
-    parameter REC_AW  = 13,
-    parameter SLICE_W = 274
+    parameter REC_AW = 13
 ) (
-    input wire [1:0] op_kind,
+    input wire [`BSR_RC_OP_KIND_W-1:0] op_kind,
     input wire [`BSR_CI_W-1:0] op_payload,
     input wire [`BSR_PSN_W-1:0] op_psn_next,
     input wire [REC_AW-1:0] op_rec,
-    input wire [1:0] op_mode,
+    input wire [`BSR_RC_WALK_MODE_W-1:0] op_mode,
     input wire op_retired,
     input wire op_nopin,
     input wire [`BSR_SSN_W-1:0] op_ssn,
-    input wire [4:0] op_ord,
+    input wire [`BSR_RC_ORD_W-1:0] op_ord,
 
-    input wire [SLICE_W-1:0] slice_cur,
+    input wire [`BSR_RC_SLICE_W-1:0] slice_cur,
     input wire stale,
     input wire [`BSR_AP_W-1:0] rec_word,
     input wire [REC_AW-1:0] rec_next,
     input wire rec_sel_rd,
     input wire [REC_AW-1:0] rec_addr,
 
-    output reg [SLICE_W-1:0] slice_new,
+    output wire [`BSR_RC_SLICE_W-1:0] slice_new,
 
     output reg next_wr_en,
     output reg [REC_AW-1:0] next_wr_addr,
     output reg [REC_AW-1:0] next_wr_data,
 
-    output reg free_en,
-    output reg [REC_AW-1:0] free_rec,
+    output wire free_en,
+    output wire [REC_AW-1:0] free_rec,
 
-    output reg walk_push,
-    output reg [1:0] walk_mode,
-    output reg [REC_AW-1:0] walk_rec,
-    output reg walk_retired,
-    output reg walk_nopin,
-    output reg [`BSR_SSN_W-1:0] credit_ssn,
-    output reg [4:0] credit_ord,
+    output wire walk_push,
+    output wire [`BSR_RC_WALK_MODE_W-1:0] walk_mode,
+    output wire [REC_AW-1:0] walk_rec,
+    output wire walk_retired,
+    output wire walk_nopin,
+    output wire [`BSR_SSN_W-1:0] credit_ssn,
+    output wire [`BSR_RC_ORD_W-1:0] credit_ord,
 
     output reg place_push,
     output reg place_ring,
     output reg place_restart,
 
-    output reg pin_push,
-    output reg rel_push,
+    output wire pin_push,
+    output reg  rel_push,
 
-    output reg tmr_push,
-    output reg [1:0] tmr_action,
+    output wire tmr_push,
+    output wire [`BSR_RC_TMR_KIND_W-1:0] tmr_action,
 
-    output reg adv_valid,
-    output reg cqe_valid,
-    output reg [7:0] status,
-    output reg post_valid,
-    output reg rewind_post,
-    output reg credit_post,
-    output reg [REC_AW-1:0] rewind_rec,
-    output reg qperr_valid,
-    output reg flush_valid,
-    output reg flush_from_msn,
+    output wire adv_valid,
+    output wire cqe_valid,
+    output wire [`BSR_RC_STATUS_W-1:0] status,
+    output wire post_valid,
+    output wire rewind_post,
+    output wire credit_post,
+    output wire [REC_AW-1:0] rewind_rec,
+    output wire qperr_valid,
+    output wire flush_valid,
+    output wire flush_from_msn,
 
-    output reg stat_nak,
-    output reg stat_rnr,
-    output reg stat_retransmit,
-    output reg stat_timeout
+    output reg  stat_nak,
+    output reg  stat_rnr,
+    output wire stat_retransmit,
+    output reg  stat_timeout
 );
 
   // op kinds and walk modes
-  localparam [1:0] OP_ITEM = 2'd0;
-  localparam [1:0] OP_APPEND = 2'd1;
-  localparam [1:0] OP_WALK = 2'd2;
-  localparam [1:0] OP_TXERR = 2'd3;
-  localparam [1:0] WALK_RETIRE = 2'd0;
-  localparam [1:0] WALK_SEARCH = 2'd1;
-  localparam [1:0] WALK_FIND = 2'd2;
-  localparam [1:0] WALK_LOCAL = 2'd3;
+  localparam [`BSR_RC_OP_KIND_W-1:0] OP_ITEM = 2'd0;
+  localparam [`BSR_RC_OP_KIND_W-1:0] OP_APPEND = 2'd1;
+  localparam [`BSR_RC_OP_KIND_W-1:0] OP_TXERR = 2'd3;
 
   // timer kinds
-  localparam [1:0] TMR_IDLE = 2'd0;
-  localparam [1:0] TMR_ACK = 2'd1;
-  localparam [1:0] TMR_RNR = 2'd2;
+  localparam [`BSR_RC_TMR_KIND_W-1:0] TMR_IDLE = 2'd0;
+  localparam [`BSR_RC_TMR_KIND_W-1:0] TMR_ACK = 2'd1;
+  localparam [`BSR_RC_TMR_KIND_W-1:0] TMR_RNR = 2'd2;
 
   // error codes kept in the slice
-  localparam [2:0] ERR_RETRY = 3'd0;
-  localparam [2:0] ERR_RNR = 3'd1;
-  localparam [2:0] ERR_INV_REQ = 3'd2;
-  localparam [2:0] ERR_ACCESS = 3'd3;
-  localparam [2:0] ERR_REM_OP = 3'd4;
-  localparam [2:0] ERR_BAD_RESP = 3'd5;
-  localparam [2:0] ERR_LOCAL = 3'd6;
-  localparam [2:0] ERR_PROT = 3'd7;
+  localparam [`BSR_RC_ERR_W-1:0] ERR_RETRY = 3'd0;
+  localparam [`BSR_RC_ERR_W-1:0] ERR_RNR = 3'd1;
+  localparam [`BSR_RC_ERR_W-1:0] ERR_BAD_RESP = 3'd5;
+  localparam [`BSR_RC_ERR_W-1:0] ERR_LOCAL = 3'd6;
+  localparam [`BSR_RC_ERR_W-1:0] ERR_PROT = 3'd7;
 
   // placement events
   localparam [`BSR_LK_W-1:0] KIND_PLACED = 4'hE;
@@ -102,45 +93,9 @@ module bsr_req_comp_exec #(
   localparam EV_RELEASE = 27;
 
   localparam PSN_W = `BSR_PSN_W;
-  localparam [2:0] RNR_UNLIMITED = 3'd7;
-
-  // slice fields
-  localparam SL_ACK_PSN = 0;
-  localparam SL_MSN = 24;
-  localparam SL_RD_REC = 48;
-  localparam SL_PLACED = 61;
-  localparam SL_ERR_AT_PSN = 66;
-  localparam SL_RD_GUESS = 67;
-  localparam SL_END_PSN = 72;
-  localparam SL_RNR_PSN = 96;
-  localparam SL_RD_PSN = 120;
-  localparam SL_HEAD = 144;
-  localparam SL_TAIL = 157;
-  localparam SL_REW_REC = 170;
-  localparam SL_RETRY_USED = 183;
-  localparam SL_RNR_USED = 186;
-  localparam SL_TMR_GEN = 189;
-  localparam SL_RD_COUNT = 197;
-  localparam SL_ERR_CODE = 202;
-  localparam SL_NONEMPTY = 205;
-  localparam SL_RD_VALID = 206;
-  localparam SL_GAP = 207;
-  localparam SL_RNR_WAIT = 208;
-  localparam SL_TMR_ARMED = 209;
-  localparam SL_FENCE = 210;
-  localparam SL_ERR_DONE = 211;
-  localparam SL_FLUSHED = 212;
-  localparam SL_WALKING = 213;
-  localparam SL_REW_PEND = 214;
-  localparam SL_FIND_PEND = 215;
-  localparam SL_REW_ACTIVE = 216;
-  localparam SL_REW_HIT = 217;
-  localparam SL_QPERR = 218;
-  localparam REC_FIELD_W = 13;
-
-  // configuration copied at fill
-  localparam CF_RETRY = 224;
-  localparam CF_RNR_RETRY = 227;
+  localparam ORD_W = `BSR_RC_ORD_W;
+  localparam RETRY_W = `BSR_RC_RETRY_W;
+  localparam [RETRY_W-1:0] RNR_UNLIMITED = 3'd7;
 
   // a is after b in 24-bit sequence space
   function after;
@@ -161,23 +116,6 @@ module bsr_req_comp_exec #(
     end
   endfunction
 
-  // after(a, b + 1) from d = a - b
-  function seq_after_next;
-    input [PSN_W-1:0] d;
-    begin
-      seq_after_next = (seq_after(d) && (d != {{(PSN_W - 1) {1'b0}}, 1'b1})) ||
-          (d == {1'b1, {(PSN_W - 1) {1'b0}}});
-    end
-  endfunction
-
-  // after(a + 1, b) from d = a - b
-  function seq_next_after;
-    input [PSN_W-1:0] d;
-    begin
-      seq_next_after = !d[PSN_W-1] && (d != {1'b0, {(PSN_W - 1) {1'b1}}});
-    end
-  endfunction
-
   function is_rd_op;
     input [`BSR_WQE_OP_W-1:0] op;
     begin
@@ -185,38 +123,21 @@ module bsr_req_comp_exec #(
     end
   endfunction
 
-  function [7:0] err_status;
-    input [2:0] code;
-    begin
-      case (code)
-        ERR_RETRY: err_status = `BSR_ST_RETRY_EXC_ERR;
-        ERR_RNR: err_status = `BSR_ST_RNR_RETRY_EXC_ERR;
-        ERR_INV_REQ: err_status = `BSR_ST_REM_INV_REQ_ERR;
-        ERR_ACCESS: err_status = `BSR_ST_REM_ACCESS_ERR;
-        ERR_REM_OP: err_status = `BSR_ST_REM_OP_ERR;
-        ERR_LOCAL: err_status = `BSR_ST_LOC_QP_OP_ERR;
-        ERR_PROT: err_status = `BSR_ST_LOC_PROT_ERR;
-        default: err_status = `BSR_ST_BAD_RESP_ERR;
-      endcase
-    end
-  endfunction
-
   // op fields
   wire op_item = op_kind == OP_ITEM;
   wire op_append = op_kind == OP_APPEND;
-  wire op_walk = op_kind == OP_WALK;
   wire op_txerr = op_kind == OP_TXERR;
   wire [PSN_W-1:0] txerr_psn = op_payload[PSN_W-1:0];
   wire [`BSR_CI_BODY] body = op_payload[`BSR_CI_BODY];
   wire item_net = op_payload[`BSR_CI_NET];
   wire [`BSR_LK_W-1:0] item_kind = op_payload[`BSR_CI_KIND];
   wire [`BSR_QPS_W-1:0] item_state = op_payload[`BSR_CI_STATE];
-  wire [7:0] opcode = body[`BSR_PH_OPCODE];
+  wire [`BSR_RC_OPCODE_W-1:0] opcode = body[`BSR_PH_OPCODE];
   wire [PSN_W-1:0] psn = body[`BSR_PH_PSN];
-  wire [7:0] syndrome = body[`BSR_PH_SYN];
+  wire [`BSR_RC_SYN_W-1:0] syndrome = body[`BSR_PH_SYN];
   wire [PSN_W-1:0] aeth_msn = body[`BSR_PH_MSN];
-  wire [1:0] timer_kind = body[`BSR_LB_TIMER_KIND];
-  wire [7:0] timer_gen = body[`BSR_LB_TIMER_GEN];
+  wire [`BSR_RC_TMR_KIND_W-1:0] timer_kind = body[`BSR_LB_TIMER_KIND];
+  wire [`BSR_RC_TMR_GEN_W-1:0] timer_gen = body[`BSR_LB_TIMER_GEN];
   wire [2:0] syn_class = syndrome[7:5];
   wire [`BSR_AP_W-1:0] ap = op_payload[`BSR_AP_W-1:0];
   wire [1:0] place_status = body[EV_STATUS+:2];
@@ -225,44 +146,42 @@ module bsr_req_comp_exec #(
   wire [`BSR_PKTLEN_W-1:0] paylen = body[`BSR_PH_PAYLEN];
 
   // slice fields
-  wire [PSN_W-1:0] ack_psn = slice_cur[SL_ACK_PSN+:PSN_W];
-  wire [PSN_W-1:0] end_psn = slice_cur[SL_END_PSN+:PSN_W];
-  wire [PSN_W-1:0] rnr_psn = slice_cur[SL_RNR_PSN+:PSN_W];
-  wire [PSN_W-1:0] rd_psn = slice_cur[SL_RD_PSN+:PSN_W];
-  wire [REC_AW-1:0] head = slice_cur[SL_HEAD+:REC_AW];
-  wire [REC_AW-1:0] tail = slice_cur[SL_TAIL+:REC_AW];
-  wire [REC_AW-1:0] rew_rec = slice_cur[SL_REW_REC+:REC_AW];
-  wire [2:0] retry_used = slice_cur[SL_RETRY_USED+:3];
-  wire [2:0] rnr_used = slice_cur[SL_RNR_USED+:3];
-  wire [7:0] gen = slice_cur[SL_TMR_GEN+:8];
-  wire [4:0] rd_count = slice_cur[SL_RD_COUNT+:5];
-  wire [2:0] err_code = slice_cur[SL_ERR_CODE+:3];
-  wire nonempty = slice_cur[SL_NONEMPTY];
-  wire rd_valid = slice_cur[SL_RD_VALID];
-  wire gap = slice_cur[SL_GAP];
-  wire rnr_wait = slice_cur[SL_RNR_WAIT];
-  wire armed = slice_cur[SL_TMR_ARMED];
-  wire fence = slice_cur[SL_FENCE];
-  wire flushed = slice_cur[SL_FLUSHED];
-  wire walking = slice_cur[SL_WALKING];
-  wire rew_active = slice_cur[SL_REW_ACTIVE];
-  wire rew_hit = slice_cur[SL_REW_HIT];
-  wire [2:0] cfg_retry = slice_cur[CF_RETRY+:3];
-  wire [2:0] cfg_rnr_retry = slice_cur[CF_RNR_RETRY+:3];
-  wire [REC_AW-1:0] rd_rec = slice_cur[SL_RD_REC+:REC_AW];
-  wire [4:0] placed = slice_cur[SL_PLACED+:5];
-  wire rd_guess = slice_cur[SL_RD_GUESS];
+  wire [PSN_W-1:0] ack_psn = slice_cur[`BSR_RC_ACK_PSN_LSB+:PSN_W];
+  wire [PSN_W-1:0] end_psn = slice_cur[`BSR_RC_END_PSN_LSB+:PSN_W];
+  wire [PSN_W-1:0] rnr_psn = slice_cur[`BSR_RC_RNR_PSN_LSB+:PSN_W];
+  wire [PSN_W-1:0] rd_psn = slice_cur[`BSR_RC_RD_PSN_LSB+:PSN_W];
+  wire [REC_AW-1:0] head = slice_cur[`BSR_RC_HEAD_LSB+:REC_AW];
+  wire [REC_AW-1:0] tail = slice_cur[`BSR_RC_TAIL_LSB+:REC_AW];
+  wire [REC_AW-1:0] rew_rec = slice_cur[`BSR_RC_REW_REC_LSB+:REC_AW];
+  wire [RETRY_W-1:0] retry_used = slice_cur[`BSR_RC_RETRY_USED_LSB+:RETRY_W];
+  wire [RETRY_W-1:0] rnr_used = slice_cur[`BSR_RC_RNR_USED_LSB+:RETRY_W];
+  wire [`BSR_RC_TMR_GEN_W-1:0] gen = slice_cur[`BSR_RC_GEN_LSB+:`BSR_RC_TMR_GEN_W];
+  wire [ORD_W-1:0] rd_count = slice_cur[`BSR_RC_RD_COUNT_LSB+:ORD_W];
+  wire [`BSR_RC_ERR_W-1:0] err_code = slice_cur[`BSR_RC_ERR_CODE_LSB+:`BSR_RC_ERR_W];
+  wire nonempty = slice_cur[`BSR_RC_NONEMPTY_LSB];
+  wire rd_valid = slice_cur[`BSR_RC_RD_VALID_LSB];
+  wire gap = slice_cur[`BSR_RC_GAP_LSB];
+  wire rnr_wait = slice_cur[`BSR_RC_RNR_WAIT_LSB];
+  wire armed = slice_cur[`BSR_RC_TMR_ARMED_LSB];
+  wire fence = slice_cur[`BSR_RC_FENCE_LSB];
+  wire flushed = slice_cur[`BSR_RC_FLUSHED_LSB];
+  wire walking = slice_cur[`BSR_RC_WALKING_LSB];
+  wire rew_active = slice_cur[`BSR_RC_REW_ACTIVE_LSB];
+  wire rew_hit = slice_cur[`BSR_RC_REW_HIT_LSB];
+  wire [RETRY_W-1:0] cfg_retry = slice_cur[`BSR_RC_CF_RETRY_LSB+:RETRY_W];
+  wire [RETRY_W-1:0] cfg_rnr_retry = slice_cur[`BSR_RC_CF_RNR_RETRY_LSB+:RETRY_W];
+  wire [REC_AW-1:0] rd_rec = slice_cur[`BSR_RC_RD_REC_LSB+:REC_AW];
+  wire [ORD_W-1:0] placed = slice_cur[`BSR_RC_PLACED_LSB+:ORD_W];
+  wire rd_guess = slice_cur[`BSR_RC_RD_GUESS_LSB];
 
   // record fields
   wire [PSN_W-1:0] rec_ssn = rec_word[`BSR_AP_SSN];
-  wire [PSN_W-1:0] rec_first = rec_word[`BSR_AP_FIRST_PSN];
   wire [PSN_W-1:0] rec_last = rec_word[`BSR_AP_LAST_PSN];
   wire [`BSR_WQE_OP_W-1:0] rec_op = rec_word[`BSR_AP_OPCODE];
-  wire [7:0] rec_flags = rec_word[`BSR_AP_FLAGS];
 
   // Items, appends and records share wide words of which only a few fields
   // matter here. The PD rides along in the slice for the placement port.
-  wire unused_ok = &{1'b0, op_payload, rec_word, body, ap, rec_flags, slice_cur, 1'b0};
+  wire unused_ok = &{1'b0, op_payload, rec_word, body, ap, slice_cur, 1'b0};
 
   // PSNs relative to the oldest unacknowledged one
   wire [PSN_W-1:0] rel_psn = psn - ack_psn;
@@ -274,7 +193,7 @@ module bsr_req_comp_exec #(
   // awaited Read PSN, and the new MSN the old one or the AETH MSN. Compare
   // every candidate at once and select afterwards, so that no compare waits
   // for the classification.
-  wire [PSN_W-1:0] msn_cur = slice_cur[SL_MSN+:PSN_W];
+  wire [PSN_W-1:0] msn_cur = slice_cur[`BSR_RC_MSN_LSB+:PSN_W];
   wire [PSN_W-1:0] psn_next = op_psn_next;
   wire [PSN_W-1:0] rel_psn_next = psn_next - ack_psn;
   wire psn_next_ok = (rel_psn_next != {PSN_W{1'b0}}) && (rel_psn_next <= rel_end);
@@ -317,10 +236,9 @@ module bsr_req_comp_exec #(
   wire resp_rd_valid = rd_valid && !(item_net && rd_opcode && !rec_is_rd) &&
       !(rd_guess && !guess_confirm);
   wire refute_safe = guess_refute && is_ack_pkt && !after(psn, rec_last);
-  wire rd_unknown = ((rd_valid && rd_guess && !guess_confirm) || (!rd_valid && (rd_count != 5'd0))) &&
+  wire rd_unknown = ((rd_valid && rd_guess && !guess_confirm) || (!rd_valid && (rd_count != {ORD_W{1'b0}}))) &&
       !refute_safe;
   wire txerr_live = op_txerr && !fence;
-  wire walk_retire_mode = (op_mode == WALK_RETIRE) || (op_mode == WALK_LOCAL);
 
   wire implied;
   wire prog_try;
@@ -329,7 +247,7 @@ module bsr_req_comp_exec #(
   wire take_msn;
   wire resp_retry;
   wire resp_fail;
-  wire [2:0] resp_fail_code;
+  wire [`BSR_RC_ERR_W-1:0] resp_fail_code;
   wire rd_step;
   wire rd_end;
   wire resp_stat_nak;
@@ -372,7 +290,7 @@ module bsr_req_comp_exec #(
   reg [PSN_W-1:0] n_ack;
   reg [PSN_W-1:0] n_msn;
   reg [REC_AW-1:0] n_rd_rec;
-  reg [4:0] n_placed;
+  reg [ORD_W-1:0] n_placed;
   reg n_err_at_psn;
   reg n_rd_guess;
   reg [PSN_W-1:0] n_end;
@@ -381,11 +299,11 @@ module bsr_req_comp_exec #(
   reg [REC_AW-1:0] n_head;
   reg [REC_AW-1:0] n_tail;
   reg [REC_AW-1:0] n_rew_rec;
-  reg [2:0] n_retry_used;
-  reg [2:0] n_rnr_used;
-  reg [7:0] n_gen;
-  reg [4:0] n_rd_count;
-  reg [2:0] n_err_code;
+  reg [RETRY_W-1:0] n_retry_used;
+  reg [RETRY_W-1:0] n_rnr_used;
+  reg [`BSR_RC_TMR_GEN_W-1:0] n_gen;
+  reg [ORD_W-1:0] n_rd_count;
+  reg [`BSR_RC_ERR_W-1:0] n_err_code;
   reg n_nonempty;
   reg n_rd_valid;
   reg n_gap;
@@ -400,6 +318,7 @@ module bsr_req_comp_exec #(
   reg n_find_pend;
   reg n_rew_active;
   reg n_rew_hit;
+  reg [`BSR_RC_SLICE_W-1:0] slice_mid;
 
   // candidate compares after selection
   reg prog_next;
@@ -410,28 +329,28 @@ module bsr_req_comp_exec #(
   reg [PSN_W-1:0] ssn_msn_diff;
   reg n_rnr_after_last;
 
-  // decisions
+  // decisions and the outputs that retirement may change
   reg progressed;
   reg retry_req;
   reg fail_now;
-  reg [2:0] fail_code;
-  reg eval_head;
-  reg retirable;
-  reg retired;
-  reg more_retire;
-  reg need_walk;
-  reg walk_end;
-  reg found;
+  reg [`BSR_RC_ERR_W-1:0] fail_code;
+  reg early_tmr_push;
+  reg [`BSR_RC_TMR_KIND_W-1:0] early_tmr_action;
+  reg early_free_en;
+  reg [REC_AW-1:0] early_free_rec;
+  reg early_post_valid;
+  reg [`BSR_SSN_W-1:0] early_credit_ssn;
+  reg [ORD_W-1:0] early_credit_ord;
 
   always @(*) begin
     n_ack = ack_psn;
-    n_msn = slice_cur[SL_MSN+:PSN_W];
+    n_msn = slice_cur[`BSR_RC_MSN_LSB+:PSN_W];
     n_rd_rec = rd_rec;
     n_placed = placed;
-    n_err_at_psn = slice_cur[SL_ERR_AT_PSN];
+    n_err_at_psn = slice_cur[`BSR_RC_ERR_AT_PSN_LSB];
     n_rd_guess = rd_guess;
-    credit_ssn = op_ssn;
-    credit_ord = op_ord;
+    early_credit_ssn = op_ssn;
+    early_credit_ord = op_ord;
     n_end = end_psn;
     n_rnr_psn = rnr_psn;
     n_rnr_after_last = rnr_after_last;
@@ -450,12 +369,12 @@ module bsr_req_comp_exec #(
     n_rnr_wait = rnr_wait;
     n_armed = armed;
     n_fence = fence;
-    n_err_done = slice_cur[SL_ERR_DONE];
-    n_qperr = slice_cur[SL_QPERR];
+    n_err_done = slice_cur[`BSR_RC_ERR_DONE_LSB];
+    n_qperr = slice_cur[`BSR_RC_QPERR_LSB];
     n_flushed = flushed;
     n_walking = walking;
-    n_rew_pend = slice_cur[SL_REW_PEND];
-    n_find_pend = slice_cur[SL_FIND_PEND];
+    n_rew_pend = slice_cur[`BSR_RC_REW_PEND_LSB];
+    n_find_pend = slice_cur[`BSR_RC_FIND_PEND_LSB];
     n_rew_active = rew_active;
     n_rew_hit = rew_hit;
 
@@ -463,50 +382,34 @@ module bsr_req_comp_exec #(
     retry_req = resp_retry;
     fail_now = resp_fail;
     fail_code = resp_fail_code;
-    tmr_action = TMR_IDLE;
-    tmr_push = 1'b0;
-    found = 1'b0;
-    rewind_post = 1'b0;
-    rewind_rec = op_rec;
+    early_tmr_action = TMR_IDLE;
+    early_tmr_push = 1'b0;
 
     next_wr_en = 1'b0;
     next_wr_addr = tail;
     next_wr_data = op_rec;
-    free_en = 1'b0;
-    free_rec = head;
-    walk_push = 1'b0;
-    walk_mode = WALK_RETIRE;
-    walk_rec = op_rec;
-    walk_retired = op_retired;
-    walk_nopin = op_nopin;
-    pin_push = 1'b0;
+    early_free_en = 1'b0;
+    early_free_rec = head;
     rel_push = 1'b0;
     place_push = 1'b0;
     place_ring = 1'b0;
     place_restart = 1'b0;
 
-    adv_valid = 1'b0;
-    cqe_valid = 1'b0;
-    post_valid = 1'b0;
-    credit_post = 1'b0;
-    qperr_valid = 1'b0;
-    flush_valid = 1'b0;
-    flush_from_msn = 1'b0;
+    early_post_valid = 1'b0;
     stat_nak = resp_stat_nak;
     stat_rnr = resp_stat_rnr;
-    stat_retransmit = 1'b0;
     stat_timeout = 1'b0;
 
     // link an appended record
     if (op_append) begin
       if (flushed) begin
-        free_en  = 1'b1;
-        free_rec = op_rec;
+        early_free_en  = 1'b1;
+        early_free_rec = op_rec;
         // a Read appended after the flush still owes its ORD credit
         if (is_rd_op(ap[`BSR_AP_OPCODE])) begin
-          post_valid = 1'b1;
-          credit_ssn = ap[`BSR_AP_SSN];
-          credit_ord = 5'd1;
+          early_post_valid = 1'b1;
+          early_credit_ssn = ap[`BSR_AP_SSN];
+          early_credit_ord = {{(ORD_W - 1) {1'b0}}, 1'b1};
         end
       end else begin
         next_wr_en = nonempty;
@@ -517,7 +420,7 @@ module bsr_req_comp_exec #(
         n_nonempty = 1'b1;
         n_end = ap[`BSR_AP_LAST_PSN] + 1'b1;
         if (is_rd_op(ap[`BSR_AP_OPCODE])) begin
-          if (!rd_valid && (rd_count == 5'd0) && !n_find_pend) begin
+          if (!rd_valid && (rd_count == {ORD_W{1'b0}}) && !n_find_pend) begin
             n_rd_valid = 1'b1;
             n_rd_psn   = ap[`BSR_AP_FIRST_PSN];
             n_rd_rec   = op_rec;
@@ -526,8 +429,8 @@ module bsr_req_comp_exec #(
           end
         end
         if (!armed && !rnr_wait && !fence) begin
-          tmr_push   = 1'b1;
-          tmr_action = TMR_ACK;
+          early_tmr_push   = 1'b1;
+          early_tmr_action = TMR_ACK;
         end
       end
     end
@@ -561,12 +464,12 @@ module bsr_req_comp_exec #(
       if (rd_end) begin
         n_rd_valid = 1'b0;
         n_rd_guess = 1'b0;
-        if ((n_rd_count != 5'd0) && !stale) begin
+        if ((n_rd_count != {ORD_W{1'b0}}) && !stale) begin
           n_rd_valid = 1'b1;
           n_rd_guess = 1'b1;
           n_rd_rec   = rec_next;
           n_rd_psn   = rec_last + 1'b1;
-        end else if (n_rd_count != 5'd0) begin
+        end else if (n_rd_count != {ORD_W{1'b0}}) begin
           n_find_pend = 1'b1;
         end
       end
@@ -579,8 +482,8 @@ module bsr_req_comp_exec #(
     if (prog_try && prog_ok) begin
       n_ack = prog_psn;
       n_gap = 1'b0;
-      n_retry_used = 3'd0;
-      n_rnr_used = 3'd0;
+      n_retry_used = {RETRY_W{1'b0}};
+      n_rnr_used = {RETRY_W{1'b0}};
       progressed = 1'b1;
     end
     ack_last_diff = !progressed ? ack_to_last :
@@ -594,8 +497,8 @@ module bsr_req_comp_exec #(
     // restart the ACK timer on progress
     prog_end = prog_next ? psn_next_end : (prog_same ? psn_end : rd_end_eq);
     if (progressed && !n_rnr_wait) begin
-      tmr_push   = armed || !prog_end;
-      tmr_action = prog_end ? TMR_IDLE : TMR_ACK;
+      early_tmr_push   = armed || !prog_end;
+      early_tmr_action = prog_end ? TMR_IDLE : TMR_ACK;
     end
 
     // RNR NAK waits, or runs out of RNR retries
@@ -612,8 +515,8 @@ module bsr_req_comp_exec #(
         n_rnr_after_last = seq_after(psn_to_last);
         n_rew_pend = 1'b0;
         n_gap = 1'b0;
-        tmr_push = 1'b1;
-        tmr_action = TMR_RNR;
+        early_tmr_push = 1'b1;
+        early_tmr_action = TMR_RNR;
       end
     end
 
@@ -622,8 +525,8 @@ module bsr_req_comp_exec #(
       if ((timer_kind == TMR_ACK) && !rnr_wait) begin
         stat_timeout = 1'b1;
         if (!nonempty || (ack_psn == end_psn)) begin
-          tmr_push   = 1'b1;
-          tmr_action = TMR_IDLE;
+          early_tmr_push   = 1'b1;
+          early_tmr_action = TMR_IDLE;
         end else begin
           n_gap = 1'b0;
           retry_req = 1'b1;
@@ -632,8 +535,8 @@ module bsr_req_comp_exec #(
         n_rnr_wait = 1'b0;
         n_rew_pend = 1'b1;
         n_gap = 1'b1;
-        tmr_push = 1'b1;
-        tmr_action = TMR_ACK;
+        early_tmr_push = 1'b1;
+        early_tmr_action = TMR_ACK;
       end
     end
 
@@ -646,8 +549,8 @@ module bsr_req_comp_exec #(
         n_retry_used = n_retry_used + 1'b1;
         n_rew_pend = 1'b1;
         n_gap = 1'b1;
-        tmr_push = 1'b1;
-        tmr_action = TMR_ACK;
+        early_tmr_push = 1'b1;
+        early_tmr_action = TMR_ACK;
       end
     end
 
@@ -676,250 +579,98 @@ module bsr_req_comp_exec #(
       end
     end
 
-    // set the error fence
-    if (fail_now || qperr_live) begin
-      n_fence = 1'b1;
-      n_err_done = n_err_done || qperr_live;
-      n_qperr = qperr_live;
-      n_err_code = fail_code;
-      n_rew_pend = 1'b0;
-      n_find_pend = 1'b0;
-      n_gap = 1'b0;
-      n_rnr_wait = 1'b0;
-      qperr_valid = !qperr_live;
-      tmr_push = armed;
-      tmr_action = TMR_IDLE;
-    end
-
-    if (tmr_push) begin
-      n_gen   = gen + 1'b1;
-      n_armed = tmr_action != TMR_IDLE;
-    end
-
-    // An empty list hands off at once. Every SSN is one WQE, so the MSN is the next SQ index.
-    if (qperr_live && !nonempty) begin
-      flush_valid = 1'b1;
-      n_flushed = 1'b1;
-      flush_from_msn = 1'b1;
-    end
-
-    // retire or flush the head record
-    eval_head = n_nonempty && !stale && !rec_sel_rd && ((op_walk && walk_retire_mode) ||
-        (op_item && !drop && !walking) || (txerr_live && !walking));
-    retirable = !seq_after(ssn_msn_diff) && seq_after(ack_last_diff) &&
-        (!is_rd_op(rec_op) || (n_placed != 5'd0));
-    retired = eval_head && (n_fence || retirable);
-    status = `BSR_ST_SUCCESS;
-    if (retired) begin
-      // Flush every WQE behind the failed one, even one already acknowledged.
-      // Ahead of a failed payload read or placement, flush the WQEs that do
-      // not retire, so that the error status lands on the WQE that caused it.
-      // After a QP error item no WQE has failed, so records already
-      // acknowledged complete as they would have without the error.
-      if (n_fence && n_err_done) begin
-        status = (n_qperr && retirable) ? `BSR_ST_SUCCESS : `BSR_ST_WR_FLUSH_ERR;
-      end else if (!retirable && !n_err_done && n_err_at_psn && n_rnr_after_last) begin
-        status = `BSR_ST_WR_FLUSH_ERR;
-      end else if (!retirable) begin
-        status = n_err_done ? `BSR_ST_WR_FLUSH_ERR : err_status(n_err_code);
-        n_err_done = 1'b1;
-      end
-      free_en = 1'b1;
-      free_rec = head;
-      cqe_valid = (status != `BSR_ST_SUCCESS) || rec_flags[`BSR_WQE_FLAG_SIGNALED];
-      credit_ssn = rec_ssn;
-      if (is_rd_op(rec_op)) begin
-        credit_ord = op_ord + 1'b1;
-        if (n_placed != 5'd0) begin
-          n_placed = n_placed - 1'b1;
-        end
-      end
-      if (!n_fence && rew_active && (rew_hit || (head == rew_rec))) begin
-        adv_valid = 1'b1;
-        n_rew_hit = 1'b1;
-      end
-      if (head == n_tail) begin
-        n_nonempty   = 1'b0;
-        n_rew_active = 1'b0;
-        if (n_fence && !n_flushed) begin
-          flush_valid = 1'b1;
-          n_flushed   = 1'b1;
-        end
-      end else begin
-        n_head = rec_next;
-      end
-    end
-    more_retire = n_nonempty &&
-        (n_fence || (!seq_next_after(ssn_msn_diff) && seq_after_next(ack_last_diff)));
-
-    // walk steps and item hand-off
-    need_walk = 1'b0;
-    walk_end = 1'b0;
-    if (op_walk) begin
-      case (op_mode)
-        WALK_SEARCH, WALK_FIND: begin
-          if (n_fence) begin
-            need_walk = 1'b1;
-          end else if (stale) begin
-            need_walk = 1'b1;
-            walk_mode = op_mode;
-          end else begin
-            if (op_mode == WALK_SEARCH) begin
-              found = !seq_after(ack_last_diff);
-            end else begin
-              found = is_rd_op(rec_op) && !seq_after(ack_last_diff);
-            end
-            need_walk = 1'b1;
-            if (found && (op_mode == WALK_SEARCH)) begin
-              rewind_post = 1'b1;
-              rewind_rec  = op_rec;
-            end else if (found) begin
-              n_rd_valid = 1'b1;
-              n_rd_rec   = op_rec;
-              n_rd_psn   = after(rec_first, ack_psn) ? rec_first : ack_psn;
-              n_rd_count = n_rd_count - 1'b1;
-            end else if (op_rec == n_tail) begin
-              if (op_mode == WALK_FIND) begin
-                n_rd_count = 5'd0;
-              end
-            end else begin
-              walk_mode = op_mode;
-              walk_rec  = rec_next;
-            end
-          end
-        end
-        default: begin
-          walk_mode = op_mode;
-          walk_retired = op_retired || retired;
-          if (stale) begin
-            need_walk = 1'b1;
-          end else if (retired && more_retire) begin
-            need_walk = 1'b1;
-          end else if (n_fence) begin
-            need_walk = n_nonempty;
-          end else if (n_rew_pend && n_nonempty) begin
-            need_walk  = 1'b1;
-            walk_mode  = WALK_SEARCH;
-            walk_rec   = n_head;
-            n_rew_pend = 1'b0;
-          end else if (n_find_pend && n_nonempty) begin
-            need_walk   = 1'b1;
-            walk_mode   = WALK_FIND;
-            walk_rec    = n_head;
-            n_find_pend = 1'b0;
-          end else begin
-            if (n_find_pend) begin
-              n_rd_count = 5'd0;
-            end
-            n_rew_pend  = 1'b0;
-            n_find_pend = 1'b0;
-          end
-          walk_end = !need_walk;
-        end
-      endcase
-      walk_push = need_walk;
-      if (walk_end) begin
-        n_walking = 1'b0;
-        pin_push  = (op_mode != WALK_LOCAL) && !op_nopin;
-        if (walk_retired) begin
-          post_valid = 1'b1;
-        end
-      end
-    end else if (op_item) begin
-      // rewind at once when the head holds the restart PSN
-      if (!drop && !walking && !stale && !rec_sel_rd && !n_fence && n_nonempty && n_rew_pend &&
-          !retired && !seq_after(
-              ack_last_diff
-          )) begin
-        rewind_post = 1'b1;
-        rewind_rec  = head;
-        n_rew_pend  = 1'b0;
-      end
-      if (!drop && !walking) begin
-        need_walk = (retired && more_retire) || (n_fence && n_nonempty) ||
-            (!n_fence && n_nonempty && (n_rew_pend || n_find_pend)) ||
-            (stale && n_nonempty && (progressed || take_msn)) ||
-            (rec_sel_rd && n_nonempty && take_msn);
-      end
-      // A response handed to placement gives its pin to the placement job,
-      // so a walk that it starts returns none.
-      // Start the search at once when the head neither retired nor went
-      // stale, because a retire step would find nothing to retire.
-      if (need_walk && !retired && !stale && !rec_sel_rd && !n_fence && n_rew_pend &&
-          n_nonempty) begin
-        walk_mode  = WALK_SEARCH;
-        walk_rec   = n_head;
-        n_rew_pend = 1'b0;
-      end
-      walk_push = need_walk;
-      walk_retired = retired;
-      walk_nopin = place_push;
-      if (need_walk) begin
-        n_walking = 1'b1;
-      end else begin
-        pin_push   = !place_push;
-        post_valid = retired;
-      end
-    end else if (op_txerr) begin
-      // the error message holds no pin, so its walk returns none
-      if (txerr_live && !walking) begin
-        need_walk = n_nonempty;
-      end
-      walk_push = need_walk;
-      walk_mode = WALK_LOCAL;
-      walk_retired = retired;
-      if (need_walk) begin
-        n_walking = 1'b1;
-      end else begin
-        post_valid = retired;
-      end
-    end
-
-    // rewind from the record that holds the restart PSN
-    if (rewind_post) begin
-      post_valid = 1'b1;
-      n_rew_active = 1'b1;
-      n_rew_rec = rewind_rec;
-      n_rew_hit = 1'b0;
-      stat_retransmit = 1'b1;
-    end
-
-    // credit for retired records
-    credit_post = post_valid && !rewind_post && !(op_walk && !walk_retire_mode);
-
-    // pack the slice
-    slice_new = slice_cur;
-    slice_new[SL_ACK_PSN+:PSN_W] = n_ack;
-    slice_new[SL_MSN+:PSN_W] = n_msn;
-    slice_new[SL_RD_REC+:REC_FIELD_W] = {{(REC_FIELD_W - REC_AW) {1'b0}}, n_rd_rec};
-    slice_new[SL_PLACED+:5] = n_placed;
-    slice_new[SL_ERR_AT_PSN] = n_err_at_psn;
-    slice_new[SL_RD_GUESS] = n_rd_guess;
-    slice_new[SL_END_PSN+:PSN_W] = n_end;
-    slice_new[SL_RNR_PSN+:PSN_W] = n_rnr_psn;
-    slice_new[SL_RD_PSN+:PSN_W] = n_rd_psn;
-    slice_new[SL_HEAD+:REC_FIELD_W] = {{(REC_FIELD_W - REC_AW) {1'b0}}, n_head};
-    slice_new[SL_TAIL+:REC_FIELD_W] = {{(REC_FIELD_W - REC_AW) {1'b0}}, n_tail};
-    slice_new[SL_REW_REC+:REC_FIELD_W] = {{(REC_FIELD_W - REC_AW) {1'b0}}, n_rew_rec};
-    slice_new[SL_RETRY_USED+:3] = n_retry_used;
-    slice_new[SL_RNR_USED+:3] = n_rnr_used;
-    slice_new[SL_TMR_GEN+:8] = n_gen;
-    slice_new[SL_RD_COUNT+:5] = n_rd_count;
-    slice_new[SL_ERR_CODE+:3] = n_err_code;
-    slice_new[SL_NONEMPTY] = n_nonempty;
-    slice_new[SL_RD_VALID] = n_rd_valid;
-    slice_new[SL_GAP] = n_gap;
-    slice_new[SL_RNR_WAIT] = n_rnr_wait;
-    slice_new[SL_TMR_ARMED] = n_armed;
-    slice_new[SL_FENCE] = n_fence;
-    slice_new[SL_ERR_DONE] = n_err_done;
-    slice_new[SL_QPERR] = n_qperr;
-    slice_new[SL_FLUSHED] = n_flushed;
-    slice_new[SL_WALKING] = n_walking;
-    slice_new[SL_REW_PEND] = n_rew_pend;
-    slice_new[SL_FIND_PEND] = n_find_pend;
-    slice_new[SL_REW_ACTIVE] = n_rew_active;
-    slice_new[SL_REW_HIT] = n_rew_hit;
+    // pack the slice for retirement
+    slice_mid = slice_cur;
+    slice_mid[`BSR_RC_ACK_PSN_LSB+:PSN_W] = n_ack;
+    slice_mid[`BSR_RC_MSN_LSB+:PSN_W] = n_msn;
+    slice_mid[`BSR_RC_RD_REC_LSB+:`BSR_RC_RD_REC_W] = {{(`BSR_REC_W - REC_AW) {1'b0}}, n_rd_rec};
+    slice_mid[`BSR_RC_PLACED_LSB+:ORD_W] = n_placed;
+    slice_mid[`BSR_RC_ERR_AT_PSN_LSB] = n_err_at_psn;
+    slice_mid[`BSR_RC_RD_GUESS_LSB] = n_rd_guess;
+    slice_mid[`BSR_RC_END_PSN_LSB+:PSN_W] = n_end;
+    slice_mid[`BSR_RC_RNR_PSN_LSB+:PSN_W] = n_rnr_psn;
+    slice_mid[`BSR_RC_RD_PSN_LSB+:PSN_W] = n_rd_psn;
+    slice_mid[`BSR_RC_HEAD_LSB+:`BSR_RC_HEAD_W] = {{(`BSR_REC_W - REC_AW) {1'b0}}, n_head};
+    slice_mid[`BSR_RC_TAIL_LSB+:`BSR_RC_TAIL_W] = {{(`BSR_REC_W - REC_AW) {1'b0}}, n_tail};
+    slice_mid[`BSR_RC_REW_REC_LSB+:`BSR_RC_REW_REC_W] = {{(`BSR_REC_W - REC_AW) {1'b0}}, n_rew_rec};
+    slice_mid[`BSR_RC_RETRY_USED_LSB+:RETRY_W] = n_retry_used;
+    slice_mid[`BSR_RC_RNR_USED_LSB+:RETRY_W] = n_rnr_used;
+    slice_mid[`BSR_RC_GEN_LSB+:`BSR_RC_TMR_GEN_W] = n_gen;
+    slice_mid[`BSR_RC_RD_COUNT_LSB+:ORD_W] = n_rd_count;
+    slice_mid[`BSR_RC_ERR_CODE_LSB+:`BSR_RC_ERR_W] = n_err_code;
+    slice_mid[`BSR_RC_NONEMPTY_LSB] = n_nonempty;
+    slice_mid[`BSR_RC_RD_VALID_LSB] = n_rd_valid;
+    slice_mid[`BSR_RC_GAP_LSB] = n_gap;
+    slice_mid[`BSR_RC_RNR_WAIT_LSB] = n_rnr_wait;
+    slice_mid[`BSR_RC_TMR_ARMED_LSB] = n_armed;
+    slice_mid[`BSR_RC_FENCE_LSB] = n_fence;
+    slice_mid[`BSR_RC_ERR_DONE_LSB] = n_err_done;
+    slice_mid[`BSR_RC_QPERR_LSB] = n_qperr;
+    slice_mid[`BSR_RC_FLUSHED_LSB] = n_flushed;
+    slice_mid[`BSR_RC_WALKING_LSB] = n_walking;
+    slice_mid[`BSR_RC_REW_PEND_LSB] = n_rew_pend;
+    slice_mid[`BSR_RC_FIND_PEND_LSB] = n_find_pend;
+    slice_mid[`BSR_RC_REW_ACTIVE_LSB] = n_rew_active;
+    slice_mid[`BSR_RC_REW_HIT_LSB] = n_rew_hit;
   end
+
+  bsr_req_comp_retire #(
+      .REC_AW(REC_AW)
+  ) u_retire (
+      .op_kind(op_kind),
+      .op_mode(op_mode),
+      .op_rec(op_rec),
+      .op_retired(op_retired),
+      .op_nopin(op_nopin),
+      .op_ord(op_ord),
+      .slice_cur(slice_cur),
+      .slice_mid(slice_mid),
+      .rec_word(rec_word),
+      .rec_next(rec_next),
+      .stale(stale),
+      .rec_sel_rd(rec_sel_rd),
+      .drop(drop),
+      .qperr_live(qperr_live),
+      .txerr_live(txerr_live),
+      .fail_now(fail_now),
+      .fail_code(fail_code),
+      .progressed(progressed),
+      .take_msn(take_msn),
+      .place_push(place_push),
+      .rnr_after_last(n_rnr_after_last),
+      .ack_last_diff(ack_last_diff),
+      .ssn_msn_diff(ssn_msn_diff),
+      .early_tmr_push(early_tmr_push),
+      .early_tmr_action(early_tmr_action),
+      .early_free_en(early_free_en),
+      .early_free_rec(early_free_rec),
+      .early_post_valid(early_post_valid),
+      .early_credit_ssn(early_credit_ssn),
+      .early_credit_ord(early_credit_ord),
+      .slice_new(slice_new),
+      .tmr_push(tmr_push),
+      .tmr_action(tmr_action),
+      .free_en(free_en),
+      .free_rec(free_rec),
+      .walk_push(walk_push),
+      .walk_mode(walk_mode),
+      .walk_rec(walk_rec),
+      .walk_retired(walk_retired),
+      .walk_nopin(walk_nopin),
+      .credit_ssn(credit_ssn),
+      .credit_ord(credit_ord),
+      .pin_push(pin_push),
+      .adv_valid(adv_valid),
+      .cqe_valid(cqe_valid),
+      .status(status),
+      .post_valid(post_valid),
+      .rewind_post(rewind_post),
+      .credit_post(credit_post),
+      .rewind_rec(rewind_rec),
+      .qperr_valid(qperr_valid),
+      .flush_valid(flush_valid),
+      .flush_from_msn(flush_from_msn),
+      .stat_retransmit(stat_retransmit)
+  );
 
 endmodule

@@ -3,44 +3,35 @@
 `include "bsr_defs.vh"
 
 module bsr_req_comp_post #(
-    parameter REC_AW  = 13,
-    parameter SLICE_W = 274
+    parameter REC_AW = 13
 ) (
     input wire [`BSR_QPN_W-1:0] op_qpn,
-    input wire [7:0] syndrome,
+    input wire [`BSR_RC_SYN_W-1:0] syndrome,
     input wire [`BSR_AP_W-1:0] rec_word,
-    input wire [SLICE_W-1:0] slice_new,
+    input wire [`BSR_RC_SLICE_W-1:0] slice_new,
 
-    input wire [7:0] status,
+    input wire [`BSR_RC_STATUS_W-1:0] status,
     input wire rewind_post,
     input wire credit_post,
     input wire [REC_AW-1:0] rewind_rec,
     input wire [`BSR_SSN_W-1:0] credit_ssn,
-    input wire [4:0] credit_ord,
-    input wire [1:0] tmr_action,
+    input wire [`BSR_RC_ORD_W-1:0] credit_ord,
+    input wire [`BSR_RC_TMR_KIND_W-1:0] tmr_action,
     input wire flush_from_msn,
 
     output reg [`BSR_LI_W-1:0] adv_item,
     output reg [`BSR_LI_W-1:0] post_item,
     output reg [`BSR_CR_W-1:0] cqe_data,
-    output wire [1:0] tmr_kind,
-    output wire [4:0] tmr_code,
-    output wire [7:0] tmr_gen,
+    output wire [`BSR_RC_TMR_KIND_W-1:0] tmr_kind,
+    output wire [`BSR_RC_TMR_CODE_W-1:0] tmr_code,
+    output wire [`BSR_RC_TMR_GEN_W-1:0] tmr_gen,
     output wire [`BSR_IDX_W-1:0] flush_sq_idx
 );
 
   localparam PSN_W = `BSR_PSN_W;
-  localparam [1:0] TMR_RNR = 2'd2;
+  localparam [`BSR_RC_TMR_KIND_W-1:0] TMR_RNR = 2'd2;
 
-  // slice fields
-  localparam SL_ACK_PSN = 0;
-  localparam SL_MSN = 24;
-  localparam SL_TMR_GEN = 189;
-  localparam CF_PMTU = 230;
-  localparam CF_ACK_TIMEOUT = 233;
-  localparam CF_SEND_CQN = 238;
-
-  function [7:0] cqe_opcode;
+  function [`BSR_RC_OPCODE_W-1:0] cqe_opcode;
     input [`BSR_WQE_OP_W-1:0] op;
     begin
       case (op)
@@ -56,7 +47,7 @@ module bsr_req_comp_post #(
   // bytes before a PSN inside a message, by path MTU code
   function [31:0] pmtu_offset;
     input [PSN_W-1:0] packets;
-    input [2:0] pmtu;
+    input [`BSR_RC_PMTU_W-1:0] pmtu;
     begin
       case (pmtu)
         `BSR_PMTU_256: pmtu_offset = {packets, 8'd0};
@@ -68,10 +59,11 @@ module bsr_req_comp_post #(
     end
   endfunction
 
-  wire [PSN_W-1:0] n_ack = slice_new[SL_ACK_PSN+:PSN_W];
-  wire [2:0] cfg_pmtu = slice_new[CF_PMTU+:3];
-  wire [4:0] cfg_ack_timeout = slice_new[CF_ACK_TIMEOUT+:5];
-  wire [`BSR_CQN_W-1:0] cfg_send_cqn = slice_new[CF_SEND_CQN+:`BSR_CQN_W];
+  wire [PSN_W-1:0] n_ack = slice_new[`BSR_RC_ACK_PSN_LSB+:PSN_W];
+  wire [`BSR_RC_PMTU_W-1:0] cfg_pmtu = slice_new[`BSR_RC_CF_PMTU_LSB+:`BSR_RC_PMTU_W];
+  wire [`BSR_RC_TMR_CODE_W-1:0] cfg_ack_timeout =
+      slice_new[`BSR_RC_CF_ACK_TIMEOUT_LSB+:`BSR_RC_TMR_CODE_W];
+  wire [`BSR_CQN_W-1:0] cfg_send_cqn = slice_new[`BSR_RC_CF_SEND_CQN_LSB+:`BSR_CQN_W];
 
   wire [PSN_W-1:0] rec_ssn = rec_word[`BSR_AP_SSN];
   wire [PSN_W-1:0] rec_first = rec_word[`BSR_AP_FIRST_PSN];
@@ -83,9 +75,9 @@ module bsr_req_comp_post #(
   wire unused_ok = &{1'b0, syndrome, rec_word, slice_new, 1'b0};
 
   assign tmr_kind = tmr_action;
-  assign tmr_code = (tmr_action == TMR_RNR) ? syndrome[4:0] : cfg_ack_timeout;
-  assign tmr_gen = slice_new[SL_TMR_GEN+:8];
-  assign flush_sq_idx = flush_from_msn ? slice_new[SL_MSN+:`BSR_IDX_W] : rec_sq_idx + 1'b1;
+  assign tmr_code = (tmr_action == TMR_RNR) ? syndrome[`BSR_RC_TMR_CODE_W-1:0] : cfg_ack_timeout;
+  assign tmr_gen = slice_new[`BSR_RC_GEN_LSB+:`BSR_RC_TMR_GEN_W];
+  assign flush_sq_idx = flush_from_msn ? slice_new[`BSR_RC_MSN_LSB+:`BSR_IDX_W] : rec_sq_idx + 1'b1;
 
   always @(*) begin
     // rewind item, with the local fields for the first resent payload read

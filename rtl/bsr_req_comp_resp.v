@@ -4,9 +4,9 @@
 
 module bsr_req_comp_resp (
     input wire is_resp,
-    input wire [7:0] opcode,
+    input wire [`BSR_RC_OPCODE_W-1:0] opcode,
     input wire [`BSR_PSN_W-1:0] psn,
-    input wire [7:0] syndrome,
+    input wire [`BSR_RC_SYN_W-1:0] syndrome,
 
     input wire [`BSR_PSN_W-1:0] ack_psn,
     input wire [`BSR_PSN_W-1:0] rnr_psn,
@@ -26,7 +26,7 @@ module bsr_req_comp_resp (
     output reg take_msn,
     output reg retry_req,
     output reg fail_now,
-    output reg [2:0] fail_code,
+    output reg [`BSR_RC_ERR_W-1:0] fail_code,
     output reg rd_step,
     output reg rd_end,
     output reg stat_nak,

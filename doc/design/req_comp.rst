@@ -9,25 +9,38 @@ lost. It also writes read response data and atomic results to host memory.
 It is the only writer of the requester-completion slice and of the record
 pool.
 
-The unit is split into six modules.
+The unit is split into nine modules.
 
-=======================  ======================================================
-Module                   Contents
-=======================  ======================================================
-``bsr_req_comp``         Input selection, slice fill and writeback, slice,
-                         record and link RAMs, free list, side queues, stage
-                         registers and slice forwarding
-``bsr_req_comp_exec``    Execute stage: timer rules, counters, retirement,
-                         walk steps and the decisions for the post stage
-``bsr_req_comp_resp``    Response classes of the execute stage: progress,
-                         implied NAKs, rewind requests and fatal NAKs
-``bsr_req_comp_post``    Post stage: completion request, ADVANCE, CREDIT and
-                         REWIND words, timer request and flush index
-``bsr_req_comp_out``     Ordered event queue to the completion engine, the
-                         cache's local input and the QP error and flush ports
-``bsr_req_comp_place``   Read and atomic placement: opcode and length checks,
-                         memory checks, host writes and their B responses
-=======================  ======================================================
+=========================  ====================================================
+Module                     Contents
+=========================  ====================================================
+``bsr_req_comp``           Admission, input selection, record allocation, slice
+                           fill and writeback (through ``bsr_slice_port``) and
+                           placement
+``bsr_req_comp_pipe``      Operation entering the pipeline, slice, record and
+                           link RAMs, read and execute stage registers, slice
+                           forwarding and the post stage registers
+``bsr_req_comp_exec``      Execute stage: timer rules, counters, tracked Read,
+                           acknowledgement and the error causes
+``bsr_req_comp_retire``    Execute stage: error fence, retirement and flush of
+                           the head record, walk steps and rewinds
+``bsr_req_comp_resp``      Response classes of the execute stage: progress,
+                           implied NAKs, rewind requests and fatal NAKs
+``bsr_req_comp_queues``    Post stage words, the walk, pin, release and timer
+                           queues, the free list and the event queue
+``bsr_req_comp_post``      Post stage words: completion request, ADVANCE,
+                           CREDIT and REWIND words, timer request and flush
+                           index
+``bsr_req_comp_out``       Ordered event queue to the completion engine, the
+                           cache's local input and the QP error and flush ports
+``bsr_req_comp_place``     Read and atomic placement: opcode and length checks,
+                           memory checks, host writes and their B responses
+=========================  ====================================================
+
+The execute stage is one block of logic split in two. ``bsr_req_comp_exec``
+packs its working copy of the slice into ``slice_mid``, and
+``bsr_req_comp_retire`` takes the slice from there and returns the final one,
+together with the outputs that retirement can change.
 
 Ports
 -----
@@ -158,13 +171,24 @@ two cycles after its execute stage. The input readies are formed from
 registers and from the valid signals of the other inputs (and the opcode of
 ``s_comp_data``). The placement ports are driven by ``bsr_req_comp_place``.
 
-A fill or a writeback stops new operations, lets queued walk steps run out,
-waits until the read, execute and post stages are empty and then writes or
-reads the slice RAM.
-The slot concerned has no pins, so no item of it can be in flight. Walks
-must finish first, because a walk started by a read response carries no pin
-(the response's pin stays with its placement job). Ready is held until valid falls or the
-cache moves to another slot.
+A fill or a writeback stops new operations and lets queued walk steps run
+out. The shared ``bsr_slice_port`` then writes the fill in the first cycle in
+which the read, execute and post stages and the walk queue are empty, and
+raises ``s_fill_ready`` in the next cycle. A writeback reads the slice RAM in
+such a cycle, registers the slice in the cycle after, and raises
+``s_wb_ready`` one cycle later. A pending fill goes ahead of a writeback
+unless it has already been written. The slot concerned has no pins, so no
+item of it can be in flight. Walks must finish first, because a walk started
+by a read response carries no pin (the response's pin stays with its
+placement job). Ready is held until valid falls or the cache moves to another
+slot. The port would keep ``s_fill_ready`` for one cycle after valid falls,
+so the unit masks it with ``s_fill_valid``.
+
+Only control state is reset: the stage valid bits, the forwarding and bypass
+selects, the admission flags, the allocation counter and the output pulses.
+The operation fields of the read and execute stages and the post stage
+registers are loaded in every cycle and are used only under their stage's
+valid bit.
 
 Record pool
 -----------
@@ -431,34 +455,48 @@ Slice layout
 ------------
 
 Bit positions are within the 224-bit slice (context bytes 100 to 127). A slice
-of zeros with a start PSN in bits 23:0 is a QP with no history.
+of zeros with a start PSN in bits 23:0 is a QP with no history. The layout is
+defined in ``rtl/bsr_defs.vh`` as ``BSR_RC_<field>_W`` and
+``BSR_RC_<field>_LSB``, where each field starts where the one below it ends,
+so you change a width there and the offsets above it follow. The copy of the
+configuration (``BSR_RC_CF_*``) is placed above bit 223 in the slice RAM only.
 
-==========  ===============================================================
-Bits        Field
-==========  ===============================================================
-23:0        Oldest unacknowledged PSN
-47:24       Newest MSN
-60:48       Record of the tracked Read or Atomic
-65:61       Reads and Atomics placed and not yet retired
-66          Error status goes to the record holding the error PSN
-67          Tracked record taken on trust
-71:68       Zero
-95:72       PSN after the last appended WQE
-119:96      PSN of the RNR wait, or of the failed packet once fenced
-143:120     Next expected response PSN of the tracked Read or Atomic
-156:144     Head record
-169:157     Tail record
-182:170     Record of the last rewind
-185:183     Retries used
-188:186     RNR retries used
-196:189     Timer generation
-201:197     Reads and atomics appended behind the tracked one
-204:202     Error code
-217:205     Flags: non-empty, read tracked, gap, RNR wait, timer armed, fence,
-            error completed, flushed, walking, rewind pending, read search
-            pending, rewind active, rewound WQE retired
-218         Fence set by a QP error item
-==========  ===============================================================
+==========  ================  =========================================================
+Bits        Name              Field
+==========  ================  =========================================================
+23:0        ``ACK_PSN``       Oldest unacknowledged PSN
+47:24       ``MSN``           Newest MSN
+60:48       ``RD_REC``        Record of the tracked Read or Atomic
+65:61       ``PLACED``        Reads and Atomics placed and not yet retired
+66          ``ERR_AT_PSN``    Error status goes to the record holding the error PSN
+67          ``RD_GUESS``      Tracked record taken on trust
+71:68       ``RSVD``          Zero
+95:72       ``END_PSN``       PSN after the last appended WQE
+119:96      ``RNR_PSN``       PSN of the RNR wait, or of the failed packet once fenced
+143:120     ``RD_PSN``        Next expected response PSN of the tracked Read or Atomic
+156:144     ``HEAD``          Head record
+169:157     ``TAIL``          Tail record
+182:170     ``REW_REC``       Record of the last rewind
+185:183     ``RETRY_USED``    Retries used
+188:186     ``RNR_USED``      RNR retries used
+196:189     ``GEN``           Timer generation
+201:197     ``RD_COUNT``      Reads and atomics appended behind the tracked one
+204:202     ``ERR_CODE``      Error code
+205         ``NONEMPTY``      Records in the list
+206         ``RD_VALID``      Read or Atomic tracked
+207         ``GAP``           Gap open after a rewind
+208         ``RNR_WAIT``      RNR wait
+209         ``TMR_ARMED``     Timer armed
+210         ``FENCE``         Error fence
+211         ``ERR_DONE``      Error completion given
+212         ``FLUSHED``       Flush handed off
+213         ``WALKING``       Walk running
+214         ``REW_PEND``      Rewind pending
+215         ``FIND_PEND``     Read search pending
+216         ``REW_ACTIVE``    Rewind active
+217         ``REW_HIT``       Rewound WQE retired
+218         ``QPERR``         Fence set by a QP error item
+==========  ================  =========================================================
 
 Limitations
 -----------
