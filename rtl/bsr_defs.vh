@@ -887,7 +887,6 @@
 // ---- end of bsr_cq, bsr_csr, bsr_dma and bsr_mpt port widths ----
 
 // Context cache (bsr_qpc) widths
-`define BSR_CMD_ARG_W 32
 `define BSR_QPC_SRC_ID_W 3
 `define BSR_QPC_OWNERS 5
 `define BSR_QPC_OWNER_W 3

@@ -66,7 +66,7 @@ module bsr_slice_port #(
     end
   end
 
-  assign s_fill_ready = fill_taken;
+  assign s_fill_ready = fill_taken && s_fill_valid;
 
   // writeback read
   always @(posedge clk) begin
