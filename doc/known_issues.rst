@@ -117,16 +117,19 @@ Missed targets and failing tests
        writes per frame against one AW per cycle. The test offers frames
        above the rate of the requirement and is kept as it is.
    * - Timing at 480 MHz for the whole top
-     - Both builds now meet 2,083 ps at the slow corner with estimated wires:
-       200G with 56 ps of slack and 400G with 20 ps, both on the RTL of
-       commit ``703a238`` (``doc/synthesis.rst``). These are
-       estimates before layout, with little margin, and the worst paths sit
-       in ``bsr_req_comp``, ``bsr_req_tx``, ``bsr_timer``, ``bsr_resp_rd`` and
-       ``bsr_dma``.
-       Layout, hold timing and equivalence checks have not been run.
-       Synthesis warns that reads of two arrays can pass their ends (SV-276
-       in ``rtl/lib/bsr_fifo.v`` and ``rtl/bsr_timer_bank.v``); the warnings
-       were not analysed.
+     - Both builds meet 2,083 ps at the slow corner with estimated wires on
+       the RTL of commit ``038892f``, which has the receive WQE pool and the
+       reset registers: 200G with 31 ps of slack and 400G with 20 ps
+       (``doc/synthesis.rst``). These are estimates before layout, with
+       little margin. The file splits and reset changes merged after that
+       commit were synthesized unit by unit only, and two unit runs miss on
+       paths from an input port to an output port (``bsr_req_tx`` by
+       0.1 ps, ``bsr_resp_rd`` by 13.6 ps), which a unit run times against
+       600 ps of port delay at each end.
+       Layout, hold timing and equivalence checks of the netlist have not
+       been run. Synthesis warns that reads of two arrays can pass their
+       ends (SV-276 in ``rtl/lib/bsr_fifo.v`` and ``rtl/bsr_timer_bank.v``);
+       the warnings were not analysed.
    * - ``top_cc_rate_400g``: throughput of unmarked pairs while the marked
        pairs are paced
      - Four pairs send 16 KB Writes at a 4 KB PMTU, and each pair is limited
@@ -338,13 +341,45 @@ Weaknesses
        drop frames for lack of room. Dropped requests are recovered by NAKs
        or transport timeouts. A peer that keeps 16 Reads outstanding on each
        of 64 QPs loses requests this way.
-   * - Repeated logic
-     - Each slice owner repeats the fill and writeback handshake, and
-       ``bsr_csr`` decodes the stored register value twice, once for the
-       write address and once for the read address. Each belongs in one
-       shared piece. Some slice ports are declared with literal widths.
-   * - Files past the 600-line guide
-     - ``bsr_req_comp.v`` and ``bsr_req_comp_exec.v`` should be split.
+   * - Repeated logic and literal widths
+     - The slice fill and writeback handshake is one shared module
+       (``bsr_slice_port``) in ``bsr_resp_rd``, ``bsr_resp_rx``,
+       ``bsr_req_tx`` and ``bsr_req_comp``. ``bsr_cc`` keeps its own,
+       because its slice image is complete only two cycles after entry, from
+       two pipelines (``doc/design/cc.rst``). The ports of the split units
+       have named widths, but many buses inside the older files (the fill
+       address arithmetic of ``bsr_qpc``, the pipe and fetch of
+       ``bsr_resp_rx``, and ``bsr_cq``, ``bsr_dma`` and ``bsr_mpt``) still
+       use literal widths.
+   * - Slice port costs
+     - With the shared port, ``bsr_req_comp`` takes one more cycle and a
+       224-bit register for a writeback, and ``bsr_req_tx`` takes no new
+       item while a fill or writeback waits (about two cycles for a fill and
+       three for a writeback). Throughput under heavy eviction was not
+       measured after the change.
+   * - Structural files past the 600-line guide
+     - ``bsr_top.v`` (1,519 lines without comments and blank lines) and
+       ``bsr_resp_rx.v`` (668) are mostly instance wiring of their units and
+       are not split. ``bsr_resp_rx_item.v`` has 645 lines, 559 without
+       comments and blank lines.
+   * - File splits without a full equivalence proof
+     - Each split was checked against the file before it outside the
+       repository. The splits of ``bsr_req_comp_exec.v``,
+       ``bsr_req_tx_items.v``, ``bsr_qpc_wait.v``, ``bsr_csr.v`` and
+       ``bsr_resp_rx_exec.v`` were proved equal. These were not proved in
+       full: ``bsr_req_comp.v`` and ``bsr_qpc.v`` (every run ended without
+       an answer), ``bsr_resp_rd.v`` and ``bsr_resp_rd_pay.v`` (proved with
+       their submodules, RAMs and FIFOs as black boxes), ``bsr_cq.v``
+       (proved with black boxes, whose inputs given as unnamed expressions
+       were not compared) and ``bsr_resp_rx_place.v`` (proved between two
+       synthesized netlists, not against the old RTL). The removal of
+       resets from data registers is covered by simulation only, including
+       the rows that start units from random register values.
+   * - Statistics counters after reset
+     - ``bsr_top`` registers the statistics pulses before the counters of
+       ``bsr_csr``, which clear from a registered copy of their reset, so
+       events in the first cycles after reset are not counted and the reset
+       must be held for at least two cycles.
    * - Key invalidation drain
      - The drain covers host writes issued before the last old result was
        taken. Host reads through the key have no write number and are not
@@ -352,9 +387,6 @@ Weaknesses
    * - Receive and transmit payload rings use 1R1W macros
      - They are read and written in the same cycle at full rate, and a
        banked single-port arrangement is not done.
-   * - Receive WQE window memory
-     - The per-slot window of receive WQEs costs about 1.6 Mbit of RAM at
-       200G and 3.2 Mbit at 400G (see the shared pool above).
    * - IRD count in the reference model
      - The model frees a Read or Atomic against the IRD when the test takes
        its last response from the link, later than the engine frees it.
@@ -401,10 +433,9 @@ Weaknesses
      - No checker asserts that the AXI and AXI4-Lite handshakes stay low in
        the cycle after ``rst`` falls, while the units are still in reset. The
        top-level protocol checkers look only at the second and later cycles
-       of ``rst``. The whole top has not been synthesized since the reset
-       registers and the statistics register were added, and the keep
-       attribute that holds the 15 reset registers apart was tried only on a
-       small module.
+       of ``rst``. The whole top of commit ``038892f`` was synthesized with
+       the reset registers, and its path report names ``rst_unit_reg``, but
+       whether all 15 copies were kept apart was not checked.
    * - Cross-unit paths of the whole top
      - The outputs registered at unit boundaries were chosen from unit runs
        (``doc/synthesis.rst``). The depth of each path inside the receiving

@@ -279,9 +279,9 @@ macros), on the path from ``u_req_comp.s2_bypass_reg`` to
 timing and equivalence checks have not been run.
 
 The macro count of every RAM instance is printed by the
-script, and ``u_resp_rx.u_pipe.u_rq_window_ram`` (200 macros at 200G) and
-``u_resp_rx.u_pipe.u_srq_window_ram`` (104) remain the largest candidates for
-the shared receive WQE pool.
+script. ``u_resp_rx.u_pipe.u_rq_window_ram`` (200 macros at 200G) has since
+been replaced by the shared receive WQE pool (see the whole-top result with
+the pool below), and ``u_resp_rx.u_pipe.u_srq_window_ram`` (104) remains.
 
 The earlier runs below show the state before the fixes.
 
@@ -754,6 +754,88 @@ In both runs the worst path of ``bsr_resp_rx`` runs from
 ``u_place.u_post_queue.rd_ptr_reg`` to an output port (``m_wr_req_ring``
 before, ``m_wnote_valid`` after). Layout has not been run with the new
 macros, so the floor that the halo term saves is an estimate.
+
+Whole top with the receive WQE pool
+-----------------------------------
+
+The RTL of commit ``038892f`` adds the shared receive WQE pool of
+``bsr_resp_rx``, the reset registers of ``bsr_top`` and the halo term of the
+macro choice. Both builds were synthesized whole with the commands of the
+latest whole-top result above.
+
+.. list-table:: Whole top, RTL of commit ``038892f``
+   :header-rows: 1
+   :widths: 12 10 10 32 8 28
+
+   * - Build
+     - Cells
+     - Area
+     - RAM macros
+     - Slack (ps)
+     - Worst path (depth)
+   * - 200G
+     - 1,311,889
+     - 798,419
+     - 1,713: 64 fakeram7_256x256, 1,489 fakeregfile_128x64,
+       105 fakeregfile_32x46, 55 fakeregfile_64x64
+     - 31
+     - ``u_dma.u_rd.out_data_reg`` to ``u_resp_rd.u_atomic.dr_orig_reg`` (33)
+   * - 400G
+     - 1,404,126
+     - 885,502
+     - 2,012: 64 fakeram7_256x256, 1,731 fakeregfile_128x64,
+       154 fakeregfile_32x46, 63 fakeregfile_64x64
+     - 20
+     - ``u_dma.u_rd.out_data_reg`` to ``u_resp_rd.u_atomic.dr_orig_reg`` (32)
+
+The pool takes the place of ``u_rq_window_ram`` (200 macros at 200G, 392 at
+400G) with two pool copies of 16 macros each (32 at 400G), a free list of 4
+(8) and a refill list of 8, and the context RAM grows from 72 macros to 80
+(96). No array is built from flops above 4,096 bits in either build, so
+``make synth`` also runs with the shipped limit. The commits after
+``038892f`` split files, moved the reset off data registers and registered
+the payload read tag of ``bsr_resp_rd``. The changed units were synthesized
+alone with ``make synth-units`` at 200G, each on its own RTL before the
+merge (``bsr_resp_rd`` on commit ``00e46c4``), but the whole top was not
+synthesized again. A unit run puts 600 ps of delay on every port, so a path
+from an input to an output has 883 ps of logic time, which is why the two
+misses below are port to port paths.
+
+.. list-table:: Units synthesized alone after the file splits, 200G
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Unit
+     - Slack (ps)
+     - Worst path (depth)
+   * - ``bsr_req_comp``
+     - 65
+     - ``u_pipe.u_next_ram`` read row to ``u_pipe.s3_walk_rec_reg`` (38)
+   * - ``bsr_resp_rx``
+     - 53
+     - ``u_pipe.u_srq_ram`` read row to the ``u_pipe.u_ctx_ram`` write (33)
+   * - ``bsr_qpc``
+     - 34
+     - ``s_wr_done_seq`` to ``m_cmd_done_valid`` (16)
+   * - ``bsr_csr``
+     - 58
+     - ``u_rd.r1_addr_reg`` to ``u_rd.u_r_skid.m_data_reg`` (42)
+   * - ``bsr_cq``
+     - 32
+     - ``u_in.g_queue.u_queue.rd_ptr_reg`` to ``s_qperr_ready`` (24)
+   * - ``bsr_dma``
+     - 27
+     - ``s_rd_req_valid`` to ``s_rd_req_ready`` (12)
+   * - ``bsr_mpt``
+     - 7
+     - ``g_table.u_copy`` read row to ``u_check.s2_off3_reg`` (29)
+   * - ``bsr_req_tx``
+     - −0.1
+     - ``u_sess.u_seg.s3_offset_reg`` to ``s4_raddr_low_reg`` (34), a path
+       that the split did not change
+   * - ``bsr_resp_rd``
+     - −13.6
+     - ``s_wr_done_seq`` to ``s_rsp_ready`` (15)
 
 Not run
 -------
