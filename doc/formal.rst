@@ -56,23 +56,23 @@ Results
 All proofs were run with ``formal/run.sh`` on one core. Times include
 elaboration.
 
-==============  ===============================================  =================  ==========  ======
-Proof           Size                                             Kind               Time        Result
-==============  ===============================================  =================  ==========  ======
-``fifo``        ``bsr_fifo``, WIDTH 4, DEPTH 4                   unbounded (pdr)    4 s         pass
-``fifo_ram``    ``bsr_fifo_ram``, WIDTH 4, DEPTH 4               unbounded (pdr)    3 to 6 s    pass
-``arb_rr``      ``bsr_arb_rr``, N 6                              unbounded (pdr)    2 s         pass
-``cmd_merge``   ``bsr_cmd_merge``, shipped widths                unbounded (pdr)    1 s         pass
-``dma_wdone``   ``bsr_dma_wdone``, NWR 2, TAG_W 2                bounded, depth 20  60 to 95 s  pass
-``qpc_pins``    ``bsr_qpc_pins``, SLOTS 4, RELEASERS 6, PIN_W 3  unbounded (pdr)    5 to 6 s    pass
-``sched_fifo``  ``bsr_sched_fifo``, WIDTH 4, PACK 2, DEPTH 4     unbounded (pdr)    11 s        pass
-==============  ===============================================  =================  ==========  ======
+===============  ===============================================  =================  ==========  ======
+Proof            Size                                             Kind               Time        Result
+===============  ===============================================  =================  ==========  ======
+``fifo``         ``bsr_fifo``, WIDTH 4, DEPTH 4                   unbounded (pdr)    4 s         pass
+``fifo_ram``     ``bsr_fifo_ram``, WIDTH 4, DEPTH 4               unbounded (pdr)    3 to 6 s    pass
+``arb_rr``       ``bsr_arb_rr``, N 6                              unbounded (pdr)    2 s         pass
+``cmd_merge``    ``bsr_cmd_merge``, shipped widths                unbounded (pdr)    1 s         pass
+``dma_wdone``    ``bsr_dma_wdone``, NWR 2, TAG_W 2                bounded, depth 20  60 to 95 s  pass
+``qpc_pins``     ``bsr_qpc_pins``, SLOTS 4, RELEASERS 6, PIN_W 3  unbounded (pdr)    5 to 6 s    pass
+``fifo_packed``  ``bsr_fifo_packed``, WIDTH 4, PACK 2, DEPTH 4    unbounded (pdr)    12 s        pass
+===============  ===============================================  =================  ==========  ======
 
 FIFOs
 -----
 
 The three FIFOs (``bsr_fifo``, ``bsr_fifo_ram`` and the packed
-``bsr_sched_fifo``, which keeps several entries in one RAM word) share one
+``bsr_fifo_packed``, which keeps several entries in one RAM word) share one
 scoreboard, ``formal/common/bsr_fifo_tags.sv``. It
 uses the two-tag method. Two free inputs pick a word A and a later word B as
 they are pushed. For each tagged word the scoreboard records its data and the

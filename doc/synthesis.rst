@@ -636,7 +636,13 @@ can avoid that waste with ``bsr_fifo_packed``, which has the ports of
 ``bsr_fifo_ram`` and a ``PACK`` parameter. It gathers ``PACK`` pushed entries into one word before it
 writes the RAM and hands out the entries of a read word one per pop, so the
 RAM is ``DEPTH / PACK`` words of ``PACK x WIDTH`` bits. It takes one push and
-one pop per cycle, and ``m_data`` leaves from a register.
+one pop per cycle, and ``m_data`` leaves from a register. It holds the ready
+FIFO and the calendar's free list of ``bsr_sched`` (four entries a word), the
+free record list of ``bsr_req_comp`` (four a word, 16 macros where a plain
+FIFO took 64, from a synthesis of the 8,192 x 13 FIFO alone) and the fence
+queue of ``bsr_resp_rd`` (two a word, 4 macros where it took 8, counted by
+the wrapper's rule). These two changes came after the whole-top runs below
+and were not synthesized in the top.
 
 The macro counts below come from these commands, run once on the RTL of
 commit ``8d373df``, before the halo term, and once on the RTL with it. You

@@ -62,7 +62,6 @@ rtl/bsr_qpc_wb.v
 rtl/bsr_qpc_outq.v
 rtl/bsr_qpc_lanes.v
 rtl/bsr_qpc.v
-rtl/bsr_sched_fifo.v
 rtl/bsr_sched_cal.v
 rtl/bsr_sched.v
 rtl/bsr_cc_pace.v

@@ -194,10 +194,12 @@ module bsr_req_comp_queues #(
       .count(tmr_count)
   );
 
-  // free records, handed out again after the never-used ones run out
-  bsr_fifo_ram #(
+  // Free records are handed out again after the never-used ones run out,
+  // and four share a RAM word.
+  bsr_fifo_packed #(
       .WIDTH(REC_AW),
-      .DEPTH(NUM_REC)
+      .DEPTH(NUM_REC),
+      .PACK (4)
   ) u_free_fifo (
       .clk(clk),
       .rst(rst),

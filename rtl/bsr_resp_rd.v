@@ -185,9 +185,10 @@ module bsr_resp_rd #(
   wire [SEQ_W-1:0] fence_gap = s_wr_done_seq - fence_seq;
   wire fence_due = fence_valid && fence_gap != {SEQ_W{1'b0}} && !fence_gap[SEQ_W-1];
 
-  bsr_fifo_ram #(
+  bsr_fifo_packed #(
       .WIDTH(SLOT_W + SEQ_W),
-      .DEPTH(NUM_SLOTS)
+      .DEPTH(NUM_SLOTS),
+      .PACK (2)
   ) u_fence_queue (
       .clk(clk),
       .rst(rst),

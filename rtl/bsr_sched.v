@@ -310,7 +310,7 @@ module bsr_sched #(
   );
 
   // ready QPs in arrival order, four to a RAM word
-  bsr_sched_fifo #(
+  bsr_fifo_packed #(
       .WIDTH(QPN_W),
       .PACK (4),
       .DEPTH(NUM_QP)

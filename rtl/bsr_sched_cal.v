@@ -267,7 +267,7 @@ module bsr_sched_cal #(
   );
 
   // free entries, filled with every index after reset
-  bsr_sched_fifo #(
+  bsr_fifo_packed #(
       .WIDTH(INDEX_W),
       .PACK (4),
       .DEPTH(ENTRIES)

@@ -10,8 +10,8 @@ one transmit session runs per QP. A QP that congestion control holds back
 waits in a pacing calendar until its tick, and then joins the ready FIFO.
 
 The unit is split into ``bsr_sched`` (event pipeline, states, ready and
-output FIFOs), ``bsr_sched_cal`` (pacing calendar) and ``bsr_sched_fifo``
-(a RAM FIFO that packs four entries into each RAM word).
+output FIFOs) and ``bsr_sched_cal`` (pacing calendar). Both use the
+library FIFO ``bsr_fifo_packed``, which packs four entries into each RAM word.
 
 Ports
 -----
@@ -69,7 +69,7 @@ output FIFO, so ``bsr_req_tx`` always sees a producer index before the grant
 that it caused. When a doorbell and a grant are both ready, the doorbell goes
 first.
 
-The ready FIFO holds 65,536 QPNs in a ``bsr_sched_fifo``, four QPNs to a
+The ready FIFO holds 65,536 QPNs in a ``bsr_fifo_packed``, four QPNs to a
 64-bit word. Entries are gathered four at a time before a RAM write and
 taken apart again after a RAM read. While the RAM holds no word, the output
 is served straight from the gather buffer, so a QP that enters an empty FIFO
@@ -104,7 +104,7 @@ Store              Size                        Contents
 =================  ==========================  ===============================
 Entry pool         ``CAL_ENTRIES`` x 44 bits   QPN, resume tick, next entry
 Bucket heads       ``CAL_BUCKETS`` x 13 bits   Valid, first entry (flops)
-Free entries       ``CAL_ENTRIES`` x 12 bits   ``bsr_sched_fifo``, four a word
+Free entries       ``CAL_ENTRIES`` x 12 bits   ``bsr_fifo_packed``, four a word
 =================  ==========================  ===============================
 
 Inserting a QP pops a free entry, reads the head of its bucket, writes the
@@ -212,7 +212,7 @@ Full calendar              128 QPs paced at once, some find no entry
 Counter wrap               waits across tick 65,535 to 0
 =========================  ==================================================
 
-``make formal`` proves ``bsr_sched_fifo`` with the two-tag scoreboard of the
+``make formal`` proves ``bsr_fifo_packed`` with the two-tag scoreboard of the
 other FIFO proofs (order, data and occupancy) at 4-bit entries, two to a
 word and a depth of four. ``make test T=sched_cal`` runs the calendar test
 with three seeds. Every QP was released in

@@ -518,7 +518,7 @@ bind bsr_fifo_ram bsr_fifo_twin #(
     .count(count)
 );
 
-bind bsr_sched_fifo bsr_fifo_twin #(
+bind bsr_fifo_packed bsr_fifo_twin #(
     .WIDTH(WIDTH),
     .DEPTH(DEPTH)
 ) u_bsr_fifo_twin (

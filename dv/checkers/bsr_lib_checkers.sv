@@ -70,8 +70,10 @@ module bsr_fifo_checker #(
   a_count_range :
   assert property (@(posedge clk) disable iff (rst) count <= DEPTH);
 
+  // Start outside reset only, because a FIFO ignores pushes offered in its
+  // last reset cycle.
   a_count_step :
-  assert property (@(posedge clk) disable iff (rst) 1'b1 |=> int'(count) == $past(
+  assert property (@(posedge clk) disable iff (rst) !rst |=> int'(count) == $past(
       int'(count) + push - pop
   ));
 

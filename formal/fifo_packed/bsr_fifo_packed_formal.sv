@@ -1,6 +1,6 @@
 // Packed FIFO proof harness
 
-module bsr_sched_fifo_formal #(
+module bsr_fifo_packed_formal #(
     parameter WIDTH = 4,
     parameter PACK  = 2,
     parameter DEPTH = 4
@@ -21,7 +21,7 @@ module bsr_sched_fifo_formal #(
   wire [WIDTH-1:0] m_data;
   wire [COUNT_WIDTH-1:0] count;
 
-  bsr_sched_fifo #(
+  bsr_fifo_packed #(
       .WIDTH(WIDTH),
       .PACK (PACK),
       .DEPTH(DEPTH)
