@@ -70,48 +70,24 @@ Missed targets and failing tests
        drops 191 frames through its Send third. ``top_minrate_write`` passes
        with its 74-byte frames one every 2.0 cycles, because they take two bus
        beats.
-   * - ``top_rq_many_burst_200g``, ``top_rq_many_cold_200g``,
-       ``top_rq_many_400g``, ``top_rq_many_lossy_200g``,
-       ``top_rq_refill_400g``, ``top_rq_flush_busy_400g``,
-       ``top_srq_many_400g`` and ``top_srq_many_nolimit_200g``: the
-       requester stops
-     - Side a sends Sends of up to 1,500 bytes to many QPs of side b. In each
-       of these runs it stops sending part way, no ACK timeout fires, and the
-       run ends at the watchdog after 200,000 idle cycles (the 400G refill
-       run at its limit of 400,000 cycles). Every time side a
-       had dropped some received frames for lack of room, and about 40 of the
-       frames it received were neither handled as responses nor counted as
-       dropped.
-
-       ============================== ======== ======== ======= ======= =======
-       Run                            Requests Received Handled Dropped Missing
-       ============================== ======== ======== ======= ======= =======
-       burst, 128 QPs at once         178      63       18      6       39
-       cold, 128 QPs at once          198      67       20      7       40
-       400G, 128 QPs in waves of 16   205      64       12      12      40
-       lossy, 64 QPs in waves of 16   169      67       21      7       39
-       flush 400G, 34 QPs in waves    232      64       12      13      39
-       refill 400G, 40 QPs in waves   275      66       19      8       39
-       SRQ 400G, 64 QPs in waves      217      68       11      17      40
-       SRQ lossy, 64 QPs in waves     217      72       27      6       39
-       ============================== ======== ======== ======= ======= =======
-
-       Received, handled and dropped are side a's ``RX_FRAMES``, ``RX_RSP``
-       and ``RX_NO_ROOM``. The cold run also counted 109 refused cache misses,
-       and a first run of ``top_srq_many_200g`` with 64 cold QPs sending at
-       once stopped the same way (152 requests, 60 received, 15 handled, 6
-       dropped). The runs of ``top_rq_many_200g``, ``top_srq_many_200g``,
-       ``top_rq_refill_200g``, ``top_rq_flush_busy_200g`` and
-       ``top_rq_evict_200g`` that passed dropped no frame on side a. The
-       cause has not been traced.
    * - ``top_srq_many_200g`` and ``_400g``: no SRQ limit event
-     - SRQ 5 is written with a limit of 57 and 90 WQEs are posted to it.
-       After its 66 Sends the posted count is 24, below the limit, but EQ 0
-       of side b holds no event of type 4. The responder does not raise the
-       SRQ limit event yet. The rest of the test passes in the 200G build:
-       each SRQ gave out exactly its first WQEs, each once, and every
-       completion, the memory image, the CQ slots and the capture matched.
-       The 400G run stopped earlier, on the requester fault above.
+     - SRQ 5 is written with a limit of 57 and 90 WQEs are posted to it
+       (90 and 156 in the 400G build). After its Sends the posted count is
+       24, below the limit, but EQ 0 of side b holds no event of type 4. The
+       responder does not raise the SRQ limit event yet. The rest of the
+       test passes in both builds: each SRQ gave out exactly its first WQEs,
+       each once, and every completion, the memory image, the CQ slots and
+       the capture matched.
+   * - ``top_rq_many_200g`` and ``top_srq_many_200g``: requests dropped on
+       side b
+     - Side b drops requests for lack of room (44 and 5 frames), and side a
+       resends them after NAK-sequence errors or ACK timeouts. Nothing else
+       fails but the SRQ limit event above, yet the last receive completion
+       comes 52,692 and 44,877 cycles after the first send doorbell, against
+       17,187 and 12,950 in the test plan, which earlier runs printed. At the first four drops of
+       ``top_rq_many_200g`` the network lane of the cache was held by an
+       item for ``bsr_resp_rx``, whose ready was low. Why that ready stays
+       low has not been traced.
    * - ``top_min_frames``: 60-byte Send Only frames at one per cycle
      - Every Send Only needs a placement write and a CQE write, two host
        writes per frame against one AW per cycle. The test offers frames

@@ -4,7 +4,8 @@
 
 module bsr_sched #(
     parameter CAL_ENTRIES = 4096,
-    parameter CAL_BUCKETS = 256
+    parameter CAL_BUCKETS = 256,
+    parameter GRANTS = 16
 ) (
     input wire clk,
     input wire rst,
@@ -56,6 +57,8 @@ module bsr_sched #(
   localparam INS_DEPTH = 4;
   localparam INS_COUNT_W = $clog2(INS_DEPTH + 1);
   localparam [INS_COUNT_W-1:0] INS_DEPTH_COUNT = INS_DEPTH;
+  localparam GRANT_CW = $clog2(GRANTS + 1);
+  localparam [GRANT_CW-1:0] GRANT_LIMIT = GRANTS;
 
   // state RAM initialisation
   reg init_reg;
@@ -114,6 +117,10 @@ module bsr_sched #(
   wire out_push_grant;
   wire out_push;
   reg [`BSR_LI_W-1:0] out_item;
+
+  // grants not yet ended by the transmit unit
+  reg [GRANT_CW-1:0] grants_out_reg;
+  reg [GRANT_CW-1:0] grants_out_next;
 
   wire ins_valid;
   wire ins_ready;
@@ -328,8 +335,25 @@ module bsr_sched #(
 
   // one item a cycle toward the cache, doorbells first
   assign out_push_db = e1_valid_reg && e1_is_db_reg;
-  assign out_push_grant = ready_out_valid && !out_push_db && (out_count < OUT_DEPTH_COUNT - 1'b1);
+
+  // Hold grants once every transmit session is taken. A grant that reached
+  // bsr_req_tx without a free session would block the cache's local lane,
+  // and with it the items that let the sessions finish.
+  wire grant_room = grants_out_reg != GRANT_LIMIT;
+  assign out_push_grant = ready_out_valid && !out_push_db && (out_count < OUT_DEPTH_COUNT - 1'b1) &&
+      grant_room;
   assign out_push = out_push_db || out_push_grant;
+
+  // Count grants out, and return one at each session end
+  wire sess_end = take_sess && s_sess_status != SESS_WAKE;
+  always @(*) begin
+    grants_out_next = grants_out_reg;
+    if (out_push_grant && !sess_end) begin
+      grants_out_next = grants_out_reg + 1'b1;
+    end else if (sess_end && !out_push_grant) begin
+      grants_out_next = grants_out_reg - 1'b1;
+    end
+  end
 
   always @(*) begin
     out_item = {`BSR_LI_W{1'b0}};
@@ -366,12 +390,14 @@ module bsr_sched #(
       e1_valid_reg <= 1'b0;
       turn_reg <= 1'b0;
       last_valid_reg <= 1'b0;
+      grants_out_reg <= {GRANT_CW{1'b0}};
     end else begin
       init_reg <= init_next;
       init_addr_reg <= init_addr_next;
       e1_valid_reg <= e1_valid_next;
       turn_reg <= turn_next;
       last_valid_reg <= last_valid_next;
+      grants_out_reg <= grants_out_next;
     end
   end
 

@@ -109,6 +109,9 @@ module bsr_top (
   localparam LOC_CQ = 4;
   localparam LOC_CC = 5;
 
+  // Transmit sessions, also the scheduler's limit on grants out
+  localparam TX_SESSIONS = 16;
+
   // Pin releasers
   localparam NPIN = 7;
   localparam PIN_ENCAP = 0;
@@ -850,7 +853,9 @@ module bsr_top (
   );
 
   // Scheduler
-  bsr_sched u_sched (
+  bsr_sched #(
+      .GRANTS(TX_SESSIONS)
+  ) u_sched (
       .clk           (clk),
       .rst           (rst_unit_reg[RST_SCHED]),
       .tick_now      (tick_now),
@@ -870,7 +875,9 @@ module bsr_top (
   );
 
   // Requester transmit
-  bsr_req_tx u_req_tx (
+  bsr_req_tx #(
+      .NUM_SESS(TX_SESSIONS)
+  ) u_req_tx (
       .clk               (clk),
       .rst               (rst_unit_reg[RST_REQ_TX]),
       .s_txreq_valid     (txreq_valid),

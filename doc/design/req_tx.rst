@@ -149,7 +149,9 @@ Every item other than a GRANT, or a REWIND that starts a prefetch, returns its
 pin when it leaves the pipeline. A GRANT pin is carried by the session (see
 below), and the pin of a prefetching REWIND by the prefetched descriptor. A
 GRANT is taken only while a session is free, so session ends, which free
-sessions, never wait behind it.
+sessions, never wait behind it. The scheduler keeps no more grants out than
+there are sessions, so a GRANT never waits for a session either and cannot
+block the cache's local lane.
 
 Sessions
 --------

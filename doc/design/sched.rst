@@ -83,6 +83,35 @@ weight.
 ORD blocking is decided in ``bsr_req_tx`` at WQE starts and reaches the
 scheduler as an ordinary blocked end.
 
+Grant limit
+-----------
+
+The scheduler keeps at most ``GRANTS`` grants out (16 in ``bsr_top``, the
+number of transmit sessions of ``bsr_req_tx``). A grant is counted when it
+enters the output FIFO and returned when a session end with status idle, more
+or blocked is taken. A wake returns nothing. While the count is at the limit,
+the ready FIFO is not popped, and doorbells still pass.
+
+The limit keeps a grant from ever waiting at ``bsr_req_tx`` for a free
+session. Without it, a grant at the head of the cache's local lane can block
+every local item behind it. The following hang was seen in
+``top_rq_many_cold_200g`` before the limit was added:
+
+#. All 16 sessions are busy, and a GRANT reaches S3 of the local lane.
+   ``bsr_req_tx`` does not take it, so the local lane stalls.
+#. The sessions cannot finish, because their append FIFO toward
+   ``bsr_req_comp`` is full.
+#. ``bsr_req_comp`` takes no append and no response while its event queue is
+   full. That queue drains only into local input 2 of the cache, which is
+   stalled behind the GRANT.
+#. The network lane then stalls on the next response for ``bsr_req_comp``.
+   Received descriptors back up into ``bsr_rx_parse``, which holds their
+   frames in the receive ring and drops later frames for lack of room.
+
+An ACK timeout cannot break the loop, because its expiry reaches
+``bsr_req_comp`` through the same stalled local lane, and ``bsr_req_comp``
+takes no item while its event queue is full.
+
 Pacing calendar
 ---------------
 
@@ -185,6 +214,8 @@ Blocked and woken          30% of sessions end blocked, all work consumed
 All QPs                    One doorbell on each of the 65,536 QPs, granted in
                            QPN order
 Corner QPNs                QPs 0 and 65,535 interleaved
+Sessions held long         48 QPs whose sessions last up to 3,000 cycles: at
+                           most 16 grants out, and the limit reached
 =========================  ==================================================
 
 Each grant is also checked to come after the SQ_DB of the doorbell that made

@@ -24,7 +24,9 @@ module bsr_sched_checker (
     input logic out_in_ready,
     input logic e1_is_rel,
     input logic defer,
-    input logic ins_in_ready
+    input logic ins_in_ready,
+    input logic sess_end,
+    input logic [7:0] grants_out
 );
 
   localparam logic [1:0] ST_IDLE = 2'd0;
@@ -87,6 +89,10 @@ module bsr_sched_checker (
   a_calendar_room :
   assert property (@(posedge clk) disable iff (rst) e1_valid && defer |-> ins_in_ready);
 
+  // every session end returns a grant that was counted out
+  a_end_has_grant :
+  assert property (@(posedge clk) disable iff (rst) sess_end |-> grants_out != 8'd0);
+
 endmodule
 
 bind bsr_sched bsr_sched_checker u_bsr_sched_checker (
@@ -113,5 +119,7 @@ bind bsr_sched bsr_sched_checker u_bsr_sched_checker (
     .out_in_ready(out_in_ready),
     .e1_is_rel(e1_is_rel_reg),
     .defer(defer),
-    .ins_in_ready(ins_in_ready)
+    .ins_in_ready(ins_in_ready),
+    .sess_end(sess_end),
+    .grants_out(8'(grants_out_reg))
 );

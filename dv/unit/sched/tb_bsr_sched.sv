@@ -8,6 +8,7 @@ module tb_bsr_sched;
 
   localparam int NUM_QP = 65536;
   localparam int QUANTUM = 24'h00_2000;
+  localparam int SESSIONS = 16;
 
   localparam logic [1:0] SESS_IDLE = 2'd0;
   localparam logic [1:0] SESS_MORE = 2'd1;
@@ -91,6 +92,8 @@ module tb_bsr_sched;
   int hold_max = 4;
   int last_grant_cycle = 0;
   int grant_log[$];
+  int grants_held = 0;
+  int grants_held_max = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -160,6 +163,21 @@ module tb_bsr_sched;
     end
     if (!rst && s_sess_valid && s_sess_ready) begin
       model_end(int'(s_sess_qpn), s_sess_status);
+    end
+  end
+
+  // Count grants whose session has not ended
+  always @(posedge clk) begin
+    if (!rst) begin
+      int held;
+      held = grants_held;
+      if (m_local_valid && m_local_ready && m_local_data[`BSR_LI_KIND] == `BSR_LK_GRANT) held++;
+      if (s_sess_valid && s_sess_ready && s_sess_status != SESS_WAKE) held--;
+      if (held > SESSIONS) begin
+        fail($sformatf("%0d grants out, more than the %0d sessions", held, SESSIONS));
+      end
+      if (held > grants_held_max) grants_held_max = held;
+      grants_held = held;
     end
   end
 
@@ -387,6 +405,17 @@ module tb_bsr_sched;
     end
     drain(50000);
     check_done("corners");
+
+    $display("phase 6: sessions held long by 48 QPs");
+    hold_max = 3000;
+    grants_held_max = 0;
+    for (int q = 0; q < 48; q++) ring(300 + q, 2);
+    drain(200000);
+    check_done("held sessions");
+    if (grants_held_max != SESSIONS) begin
+      fail($sformatf("at most %0d grants out, expected %0d", grants_held_max, SESSIONS));
+    end
+    $display("  %0d grants, at most %0d out at once", grants, grants_held_max);
 
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
