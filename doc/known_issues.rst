@@ -351,6 +351,14 @@ Weaknesses
        synthesized netlists, not against the old RTL). The removal of
        resets from data registers is covered by simulation only, including
        the rows that start units from random register values.
+   * - Event queue of ``bsr_req_comp`` behind the cache's local lane
+     - ``bsr_req_comp`` takes no item while its event queue is full, and
+       that queue drains only into the cache. A timer expiry, QP error item
+       or replayed response for ``bsr_req_comp`` that waits at the head of
+       the cache's local lane while the cache's input buffer for
+       ``bsr_req_comp`` is full could stop both, as the scheduler's grants
+       did before their limit. This was found by reading the RTL, and no
+       test has shown it.
    * - Statistics counters after reset
      - ``bsr_top`` registers the statistics pulses before the counters of
        ``bsr_csr``, which clear from a registered copy of their reset, so

@@ -299,7 +299,10 @@ than the proposed pool holds, 512 entries at 200G and 1,024 at 400G.
 
 The receive completion rates printed so far are listed below. They count the
 receive CQEs that the polls of side b found, over the cycles from the first
-send doorbell to the last of them.
+send doorbell to the last of them. The rows marked as before the pool were measured on the
+RTL with per-slot receive windows. The two rows marked with the pool were
+measured on the RTL with the shared pool and the scheduler's grant limit,
+where side b drops requests for lack of room (see the known issues).
 
 .. list-table::
    :header-rows: 1
@@ -311,17 +314,23 @@ send doorbell to the last of them.
    * - 128 QPs, 768 Sends, 200G build, per-slot receive windows
      - 0.045 (768 in 17,187 cycles), 0.051 from the first CQE to the last
      - ``make test T=top_rq_many_200g``
-   * - 64 QPs, 384 Sends, half into three SRQs, 200G build
+   * - 64 QPs, 384 Sends, half into three SRQs, 200G build, before the pool
      - 0.030 (384 in 12,950 cycles), 0.036 from the first CQE to the last
      - ``make test T=top_srq_many_200g``
+   * - 128 QPs, 768 Sends, 200G build, with the pool
+     - 0.015 (768 in 52,692 cycles)
+     - ``make test T=top_rq_many_200g``
+   * - 64 QPs, 384 Sends, half into three SRQs, 200G build, with the pool
+     - 0.0086 (384 in 44,877 cycles)
+     - ``make test T=top_srq_many_200g``
    * - 40 QPs, 288 Sends, 8 QPs first refused with RNR NAKs (16 in all),
-       200G build
+       200G build, before the pool
      - 0.014 (288 in 20,308 cycles), 0.017 from the first CQE to the last
      - ``make test T=top_rq_refill_200g``
-   * - 32 QPs, 260 Sends and 22 flushed receives, 200G build
+   * - 32 QPs, 260 Sends and 22 flushed receives, 200G build, before the pool
      - 0.035 (282 in 8,128 cycles), 0.047 from the first CQE to the last
      - ``make test T=top_rq_flush_busy_200g``
-   * - 1,152 QPs, one Send each, 590 contexts evicted on side b, 200G build
+   * - 1,152 QPs, one Send each, 590 contexts evicted on side b, 200G build, before the pool
      - 0.0068 (1,152 in 170,600 cycles), 0.0078 from the first CQE to the
        last
      - ``make test T=top_rq_evict_200g``
