@@ -88,6 +88,18 @@ Missed targets and failing tests
        ``top_rq_many_200g`` the network lane of the cache was held by an
        item for ``bsr_resp_rx``, whose ready was low. Why that ready stays
        low has not been traced.
+   * - ``top_err_evict_timer_200g``: more ACK timeouts than expected
+     - The test evicts contexts on both sides while one Write's timer falls
+       due, and expects exactly one transport timeout on side a. It passed
+       before this round's merges. On the merged RTL side b drops 10
+       requests for lack of room (``RX_NO_ROOM``), their resends go through
+       ACK timeouts, and side a counts 9. Every completion and every byte of
+       memory still matches the model. The drops are the ones described for
+       ``top_rq_many_200g`` above, where a probe found ``bsr_resp_rx``
+       holding its ready low at the first drop. The change that caused them
+       was not isolated, and the shared receive WQE pool, whose writeback
+       now frees the slot's entries through a release queue, is the first
+       suspect.
    * - ``top_min_frames``: 60-byte Send Only frames at one per cycle
      - Every Send Only needs a placement write and a CQE write, two host
        writes per frame against one AW per cycle. The test offers frames
@@ -368,9 +380,16 @@ Weaknesses
      - The drain covers host writes issued before the last old result was
        taken. Host reads through the key have no write number and are not
        covered.
-   * - Receive and transmit payload rings use 1R1W macros
-     - They are read and written in the same cycle at full rate, and a
-       banked single-port arrangement is not done.
+   * - RAMs with two ports where one would do
+     - The payload rings of the parser, ``bsr_req_tx`` and ``bsr_resp_rd``
+       are read and written in the same cycle at full rate, and a banked
+       single-port arrangement is not done. The record bodies of
+       ``bsr_req_comp`` (``u_rec_ram``, 320 macros at 200G), its link RAM
+       (``u_next_ram``, 64) and the configuration copies taken at fills are
+       also still on register files with a read and a write port, because
+       no arrangement on single-port macros was designed for their write and
+       read rates. Register files are at most 128 words of 64 bits, so each
+       takes one macro for every 8 Kbit.
    * - IRD count in the reference model
      - The model frees a Read or Atomic against the IRD when the test takes
        its last response from the link, later than the engine frees it.

@@ -561,6 +561,8 @@ section of ``doc/interface.rst``), the same target gives these totals:
    200G   After         16,637      158,613         10     60,572  227,910      16
    400G   ``8d373df``   16,906      165,150    182,056     83,013  231,536       1
    400G   After         16,637      165,328         10     83,393  231,536      16
+   200G   ``a39a228``   17,046      162,259         10     61,526  232,742      17
+   400G   ``a39a228``   17,100      168,961         10     82,904  237,136      17
    =====  ===========  =======  ===========  =========  =========  =======  ======
 
 The ``rst`` pin now loads the 15 reset registers, the 10 bits of the input
@@ -569,9 +571,12 @@ reset, and the gates that hold the port handshakes low in the first cycle of
 reset. Each reset register drives one unit. The copy counted before the change
 is ``live_reg`` of ``bsr_tx_encap``, which loads ``rst`` alone. In
 ``bsr_sched`` and ``bsr_tx_encap`` the fields that a valid bit guards lost
-their reset (194 and 191 reset bits at 200G, down from 320 and 367). The other units
-are being changed in parallel, so the figures will change again when their
-work is merged, and ``make reset-report`` should then be run again.
+their reset (194 and 191 reset bits at 200G, down from 320 and 367). The
+rows of commit ``a39a228`` are the RTL after the other units dropped the
+reset of their guarded data as well and after the receive WQE pool was added. The
+reset and reset logic columns grew slightly, because the pool's epochs,
+credits and lists are control state with a reset, and they outweigh the data
+registers whose reset was removed.
 
 Unit boundaries
 ---------------
