@@ -88,18 +88,21 @@ Missed targets and failing tests
        ``top_rq_many_200g`` the network lane of the cache was held by an
        item for ``bsr_resp_rx``, whose ready was low. Why that ready stays
        low has not been traced.
-   * - ``top_err_evict_timer_200g``: more ACK timeouts than expected
+   * - ``top_err_evict_timer_200g`` and ``_400g``: extra timeouts and a hang
      - The test evicts contexts on both sides while one Write's timer falls
-       due, and expects exactly one transport timeout on side a. It passed
-       before this round's merges. On the merged RTL side b drops 10
-       requests for lack of room (``RX_NO_ROOM``), their resends go through
-       ACK timeouts, and side a counts 9. Every completion and every byte of
-       memory still matches the model. The drops are the ones described for
-       ``top_rq_many_200g`` above, where a probe found ``bsr_resp_rx``
-       holding its ready low at the first drop. The change that caused them
-       was not isolated, and the shared receive WQE pool, whose writeback
-       now frees the slot's entries through a release queue, is the first
-       suspect.
+       due, and expects exactly one transport timeout on side a. Both rows
+       passed before the merges that split the unit files, changed their
+       resets and added the scheduler's grant limit. On the merged RTL side b
+       drops requests for lack of room (``RX_NO_ROOM``). In the 200G row the
+       resends go through ACK timeouts and side a counts 9, while every
+       completion and every byte of memory still matches the model. The 400G
+       row stops with no progress on any port for 200,000 cycles, a hang.
+       The RTL with only the shared receive WQE pool added still passes the
+       200G row. With the grant limit raised to 4,096 on the merged RTL, the
+       400G row passed and the 200G row hung, so the limit is not the only
+       cause. The drops look like the ones of ``top_rq_many_200g`` above,
+       where a probe found ``bsr_resp_rx`` holding its ready low at the first
+       drop. The change that causes them was not isolated.
    * - ``top_min_frames``: 60-byte Send Only frames at one per cycle
      - Every Send Only needs a placement write and a CQE write, two host
        writes per frame against one AW per cycle. The test offers frames
