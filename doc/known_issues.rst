@@ -170,14 +170,12 @@ Missed targets and failing tests
        exclusion has been written, and the test plan's cover points are not
        collected.
    * - ``make ci`` run time
-     - ``.ci/run`` on a clean clone with an empty HOME took 1,757 s (29.3
-       minutes) on an 8-core machine that was also running a synthesis of
-       the top, with 395 test rows, 30 mutants and 7 proofs. That is within
-       the half hour that the requirements give once formal, mutants and
-       coverage join CI, but coverage is not in it yet (see above), and lint,
-       elaboration and the tests alone take well over ten minutes. Compiled
-       designs are now reused between tests of one bench, so most of the time
-       is simulation of the long top-level tests.
+     - ``.ci/run`` on a clean clone with an empty HOME took 2,411 s (40
+       minutes) on an 8-core machine, with 436 test rows, 30 mutants and 7
+       proofs, above the half hour that the requirements give once formal,
+       mutants and coverage join CI, and coverage is not in it yet (see
+       above). The 14 top-level rows that load many receiving QPs add most of
+       the increase over the earlier 29 minutes.
    * - Row
      - Reason
    * - m009
