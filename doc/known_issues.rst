@@ -174,8 +174,9 @@ Missed targets and failing tests
        minutes) on an 8-core machine, with 436 test rows, 30 mutants and 7
        proofs, above the half hour that the requirements give once formal,
        mutants and coverage join CI, and coverage is not in it yet (see
-       above). The 14 top-level rows that load many receiving QPs add most of
-       the increase over the earlier 29 minutes.
+       above). The run before had 395 rows and took 29 minutes. The share of
+       the 14 new rows that load many receiving QPs in the increase was not
+       measured.
    * - Row
      - Reason
    * - m009
