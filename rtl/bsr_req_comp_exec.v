@@ -97,31 +97,7 @@ module bsr_req_comp_exec #(
   localparam RETRY_W = `BSR_RC_RETRY_W;
   localparam [RETRY_W-1:0] RNR_UNLIMITED = 3'd7;
 
-  // a is after b in 24-bit sequence space
-  function after;
-    input [PSN_W-1:0] a;
-    input [PSN_W-1:0] b;
-    reg [PSN_W-1:0] diff;
-    begin
-      diff  = a - b;
-      after = (diff != {PSN_W{1'b0}}) && !diff[PSN_W-1];
-    end
-  endfunction
-
-  // after(a, b) from d = a - b
-  function seq_after;
-    input [PSN_W-1:0] d;
-    begin
-      seq_after = (d != {PSN_W{1'b0}}) && !d[PSN_W-1];
-    end
-  endfunction
-
-  function is_rd_op;
-    input [`BSR_WQE_OP_W-1:0] op;
-    begin
-      is_rd_op = (op == `BSR_WQE_READ) || (op == `BSR_WQE_CMP_SWAP) || (op == `BSR_WQE_FETCH_ADD);
-    end
-  endfunction
+  `include "bsr_req_comp_seq.vh"
 
   // op fields
   wire op_item = op_kind == OP_ITEM;

@@ -94,48 +94,7 @@ module bsr_req_comp_retire #(
   localparam PSN_W = `BSR_PSN_W;
   localparam ORD_W = `BSR_RC_ORD_W;
 
-  // a is after b in 24-bit sequence space
-  function after;
-    input [PSN_W-1:0] a;
-    input [PSN_W-1:0] b;
-    reg [PSN_W-1:0] diff;
-    begin
-      diff  = a - b;
-      after = (diff != {PSN_W{1'b0}}) && !diff[PSN_W-1];
-    end
-  endfunction
-
-  // after(a, b) from d = a - b
-  function seq_after;
-    input [PSN_W-1:0] d;
-    begin
-      seq_after = (d != {PSN_W{1'b0}}) && !d[PSN_W-1];
-    end
-  endfunction
-
-  // after(a, b + 1) from d = a - b
-  function seq_after_next;
-    input [PSN_W-1:0] d;
-    begin
-      seq_after_next = (seq_after(d) && (d != {{(PSN_W - 1) {1'b0}}, 1'b1})) ||
-          (d == {1'b1, {(PSN_W - 1) {1'b0}}});
-    end
-  endfunction
-
-  // after(a + 1, b) from d = a - b
-  function seq_next_after;
-    input [PSN_W-1:0] d;
-    begin
-      seq_next_after = !d[PSN_W-1] && (d != {1'b0, {(PSN_W - 1) {1'b1}}});
-    end
-  endfunction
-
-  function is_rd_op;
-    input [`BSR_WQE_OP_W-1:0] op;
-    begin
-      is_rd_op = (op == `BSR_WQE_READ) || (op == `BSR_WQE_CMP_SWAP) || (op == `BSR_WQE_FETCH_ADD);
-    end
-  endfunction
+  `include "bsr_req_comp_seq.vh"
 
   function [`BSR_RC_STATUS_W-1:0] err_status;
     input [`BSR_RC_ERR_W-1:0] code;
