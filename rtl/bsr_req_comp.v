@@ -293,7 +293,6 @@ module bsr_req_comp #(
   wire drained = !s1_valid_reg && !s2_valid_reg && !s3_valid_reg && !walk_valid &&
       (walk_count == {SIDE_CW{1'b0}});
   wire fill_write;
-  wire fill_taken;
   wire wb_read;
 
   bsr_slice_port #(
@@ -303,7 +302,7 @@ module bsr_req_comp #(
       .rst(rst),
       .pipe_empty(drained),
       .s_fill_valid(s_fill_valid),
-      .s_fill_ready(fill_taken),
+      .s_fill_ready(s_fill_ready),
       .s_fill_slot(s_fill_slot),
       .fill_do(fill_write),
       .s_wb_valid(s_wb_valid),
@@ -313,9 +312,6 @@ module bsr_req_comp #(
       .wb_read(wb_read),
       .ram_rdata(slice_rd_data[COMP_W-1:0])
   );
-
-  // The port keeps ready for a cycle after valid falls, so mask it here.
-  assign s_fill_ready = fill_taken && s_fill_valid;
 
   // read, execute and post stages
   bsr_req_comp_pipe #(
