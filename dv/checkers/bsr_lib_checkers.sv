@@ -85,6 +85,25 @@ module bsr_fifo_checker #(
 
 endmodule
 
+module bsr_fifo_ptr_checker #(
+    parameter int DEPTH = 4,
+    parameter int ADDR_WIDTH = 2
+) (
+    input logic clk,
+    input logic rst,
+    input logic [ADDR_WIDTH-1:0] wr_ptr,
+    input logic [ADDR_WIDTH-1:0] rd_ptr
+);
+
+  // pointers stay inside a depth that is not a power of two
+  a_wr_ptr_range :
+  assert property (@(posedge clk) disable iff (rst) int'(wr_ptr) < DEPTH);
+
+  a_rd_ptr_range :
+  assert property (@(posedge clk) disable iff (rst) int'(rd_ptr) < DEPTH);
+
+endmodule
+
 module bsr_fifo_ram_checker (
     input logic clk,
     input logic rst,
@@ -226,6 +245,16 @@ bind bsr_fifo bsr_fifo_checker #(
     .m_ready(m_ready),
     .m_data(m_data),
     .count(count)
+);
+
+bind bsr_fifo bsr_fifo_ptr_checker #(
+    .DEPTH(DEPTH),
+    .ADDR_WIDTH(ADDR_WIDTH)
+) u_bsr_fifo_ptr_checker (
+    .clk(clk),
+    .rst(rst),
+    .wr_ptr(wr_ptr_reg),
+    .rd_ptr(rd_ptr_reg)
 );
 
 bind bsr_fifo_ram bsr_fifo_checker #(
