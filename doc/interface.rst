@@ -564,8 +564,27 @@ Shared receive queue (table 3, 1,024 entries)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Bits 63:0 ring base (32-byte entries), 68:64 log2 of the number of entries,
-103:80 PD, 127:112 limit (an SRQ-limit event is raised when the posted count
-falls below it; zero disables), 128 valid.
+103:80 PD, 127:112 limit (zero disables the limit event), 128 valid. Writing
+the entry sets the SRQ's producer and consumer indices to zero, so you post
+its WQEs after the write.
+
+A nonzero limit arms the SRQ limit event. The WQEs left in the SRQ are the
+producer index of the latest ``DB_SRQ`` less the WQEs that the responder has
+bound. Each time the responder binds a WQE of the SRQ to a message, it
+compares the WQEs left after that bind with the limit. When fewer are left
+than the limit, an EQE of type 4 (source SRQN) is written to EQ 0 and the
+limit is cleared, which disarms the SRQ. For example, with a limit of 8 and
+12 WQEs posted, the fifth bind leaves 7 and raises the event. A doorbell or
+a table write never raises the event, and a doorbell does not rearm it. You
+rearm the SRQ by writing its entry again with a nonzero limit. If that limit
+is above the number of WQEs you then post, the first bind raises the event.
+
+The event follows the rules of the other EQ 0 events. If EQ 0 is not valid
+or is in error, the event is dropped. If EQ 0 is full, the event is dropped
+and EQ 0 enters error. In both cases the SRQ stays disarmed until you write
+its entry again. The engine holds at most two limit events on their way to
+EQ 0. A bind that finds both places taken leaves the SRQ armed, and the next
+bind of the SRQ raises the event instead.
 
 Host memory structures
 ----------------------
@@ -1622,6 +1641,10 @@ Requests that meet on one resource
      - The SRQ's WQEs are bound in the order the requests reach the responder
        pipeline; each WQE is bound exactly once. Which QP gets which WQE is
        free.
+   * - A bind takes an SRQ below its limit while a QP on the SRQ is
+       flushed.
+     - EQ 0 receives both the SRQ limit EQE (type 4) and the last-WQE EQE
+       (type 3), in either order.
    * - Several QPs complete to one CQ.
      - CQEs are written in the order the completion engine accepts them, each
        to its own entry. Between QPs the order is free; within one QP's SQ, or

@@ -70,20 +70,12 @@ Missed targets and failing tests
        drops 191 frames through its Send third. ``top_minrate_write`` passes
        with its 74-byte frames one every 2.0 cycles, because they take two bus
        beats.
-   * - ``top_srq_many_200g`` and ``_400g``: no SRQ limit event
-     - SRQ 5 is written with a limit of 57 and 90 WQEs are posted to it
-       (90 and 156 in the 400G build). After its Sends the posted count is
-       24, below the limit, but EQ 0 of side b holds no event of type 4. The
-       responder does not raise the SRQ limit event yet. The rest of the
-       test passes in both builds: each SRQ gave out exactly its first WQEs,
-       each once, and every completion, the memory image, the CQ slots and
-       the capture matched.
    * - ``top_rq_many_200g`` and ``top_srq_many_200g``: requests dropped on
        side b
      - Side b drops requests for lack of room (44 and 5 frames), and side a
        resends them after NAK-sequence errors or ACK timeouts. Nothing else
-       fails but the SRQ limit event above, yet the last receive completion
-       comes 52,692 and 44,877 cycles after the first send doorbell, against
+       fails, yet the last receive completion comes 52,692 and 44,877 cycles
+       after the first send doorbell, against
        17,187 and 12,950 in the test plan, which earlier runs printed. At the first four drops of
        ``top_rq_many_200g`` the network lane of the cache was held by an
        item for ``bsr_resp_rx``, whose ready was low. Why that ready stays
@@ -284,6 +276,12 @@ Weaknesses
      - Each such Write with data ends with a completion request of its own,
        so a stream of small Writes takes the completion queue as a stream of
        Sends does. Not measured.
+   * - SRQ limit event waits for a later bind when its queue is full
+     - The responder holds two SRQ limit events for ``bsr_cq``. A bind that
+       crosses the limit of a third SRQ while both are taken leaves that SRQ
+       armed, and its event is raised at its next bind
+       (``resp_srq_limit_busy``). If no further Send reaches the SRQ, no
+       event is raised although fewer WQEs are left than the limit.
    * - SRQ last-WQE event ahead of the last flush CQE
      - The event waits until the flush request of the bound WQE has left the
        wait queue, not until its CQE is written. EQEs take the write register

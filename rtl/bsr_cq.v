@@ -26,6 +26,11 @@ module bsr_cq (
     input  wire [  `BSR_EVENT_TYPE_W-1:0] s_event_type,
     input  wire [`BSR_EVENT_SOURCE_W-1:0] s_event_source,
 
+    // SRQ limit events of the responder, reported on EQ 0
+    input  wire                   s_srq_limit_valid,
+    output wire                   s_srq_limit_ready,
+    input  wire [`BSR_SRQN_W-1:0] s_srq_limit_srqn,
+
     // QP errors, reported on EQ 0 and passed to the cache as a state change
     input  wire                  s_qperr_valid,
     output wire                  s_qperr_ready,
@@ -507,12 +512,15 @@ module bsr_cq (
   wire misc_qperr = !misc_eq_err && qperr_event_reg;
   wire misc_ext = !misc_eq_err && !qperr_event_reg && s_event_valid;
   wire misc_srq = !misc_eq_err && !qperr_event_reg && !s_event_valid && srq_event_valid;
+  wire misc_limit = !misc_eq_err && !qperr_event_reg && !s_event_valid && !srq_event_valid &&
+      s_srq_limit_valid;
   wire srq_event_ready = misc_srq && misc_ready;
 
   assign qerr_take = !rst && !qperr_event_reg && !qperr_cmd_reg && qerr_valid;
   assign m_qperr_valid = qperr_cmd_reg && !rst;
   assign m_qperr_qpn = qperr_qpn_reg;
   assign s_event_ready = misc_ext && misc_ready;
+  assign s_srq_limit_ready = misc_limit && misc_ready;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -550,6 +558,9 @@ module bsr_cq (
     end else if (!s_event_valid && srq_event_valid) begin
       misc_type   = `BSR_EQE_SRQ_LAST_WQE;
       misc_source = {{(24 - QPN_W) {1'b0}}, srq_event_qpn};
+    end else if (!s_event_valid) begin
+      misc_type   = `BSR_EQE_SRQ_LIMIT;
+      misc_source = {{(24 - `BSR_SRQN_W) {1'b0}}, s_srq_limit_srqn};
     end else begin
       misc_type   = s_event_type;
       misc_source = s_event_source;
@@ -581,7 +592,8 @@ module bsr_cq (
       .s_ring_type(ring_ev_type),
       .s_ring_source(ring_ev_source),
       .s_ring_eqn(ring_ev_eqn),
-      .s_misc_valid(misc_eq_err || qperr_event_reg || s_event_valid || srq_event_valid),
+      .s_misc_valid(misc_eq_err || qperr_event_reg || s_event_valid || srq_event_valid ||
+                    s_srq_limit_valid),
       .s_misc_ready(misc_ready),
       .s_misc_type(misc_type),
       .s_misc_source(misc_source),

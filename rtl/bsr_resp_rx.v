@@ -121,6 +121,11 @@ module bsr_resp_rx #(
     output wire [`BSR_WSEQ_W-1:0] m_wnote_seq,
     output wire [`BSR_SLOT_W-1:0] m_wnote_slot,
 
+    // SRQ limit events
+    output wire m_srq_limit_valid,
+    input wire m_srq_limit_ready,
+    output wire [`BSR_SRQN_W-1:0] m_srq_limit_srqn,
+
     // statistics
     output wire stat_dup,
     output wire stat_oos
@@ -152,6 +157,8 @@ module bsr_resp_rx #(
   wire [SRQ_W-1:0] ev_srq;
   wire [SRQ_WINDOW*ENTRY_W-1:0] ev_srq_window;
   wire ev_fence;
+  wire limit_room;
+  wire limit_fire;
   wire [CTX_W-1:0] lookup_ctx;
   wire [`BSR_SRQN_W-1:0] lookup_srqn;
   wire [CTX_W-1:0] fill_word;
@@ -276,6 +283,7 @@ module bsr_resp_rx #(
   wire unused_stat_rnr;
   wire unused_stat_nak_err;
   wire unused_post_nak_err;
+  wire [1:0] unused_limit_count;
 
   wire [16:0] payoff = ev_item[`BSR_PH_PAYOFF];
 
@@ -400,6 +408,7 @@ module bsr_resp_rx #(
       .srq(ev_srq),
       .srq_window(ev_srq_window),
       .fence(ev_fence),
+      .limit_room(limit_room),
       .pool_a(ev_pool_a),
       .pool_b(ev_pool_b),
       .pool_use_b(ev_pool_use_b),
@@ -433,6 +442,7 @@ module bsr_resp_rx #(
       .pool_wqe_index(pool_wqe_index),
       .srq_window_we(srq_window_we),
       .srq_window_next(srq_window_next),
+      .limit_fire(limit_fire),
       .job_valid(job_valid),
       .job_kind(job_kind),
       .job_pin(job_pin),
@@ -493,6 +503,22 @@ module bsr_resp_rx #(
       .stat_nak_seq(unused_stat_nak_seq),
       .stat_rnr(unused_stat_rnr),
       .stat_nak_err(unused_stat_nak_err)
+  );
+
+  // queue SRQ limit events for the completion engine
+  bsr_fifo #(
+      .WIDTH(`BSR_SRQN_W),
+      .DEPTH(2)
+  ) u_limit_queue (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(limit_fire),
+      .s_ready(limit_room),
+      .s_data(ev_srqn),
+      .m_valid(m_srq_limit_valid),
+      .m_ready(m_srq_limit_ready),
+      .m_data(m_srq_limit_srqn),
+      .count(unused_limit_count)
   );
 
   bsr_resp_rx_park #(

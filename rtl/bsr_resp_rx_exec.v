@@ -28,6 +28,7 @@ module bsr_resp_rx_exec #(
     input wire [SRQ_W-1:0] srq,
     input wire [SRQ_WINDOW*ENTRY_W-1:0] srq_window,
     input wire fence,
+    input wire limit_room,
 
     // pool words read at the previous stage and the last pool write
     input wire [ENTRY_W-1:0] pool_a,
@@ -73,6 +74,7 @@ module bsr_resp_rx_exec #(
     output wire [`BSR_IDX_W-1:0] pool_wqe_index,
     output reg srq_window_we,
     output reg [SRQ_WINDOW*ENTRY_W-1:0] srq_window_next,
+    output wire limit_fire,
 
     // job to placement
     output wire job_valid,
@@ -247,6 +249,7 @@ module bsr_resp_rx_exec #(
   wire [IDX_W-1:0] srq_cons = srq[SQ_CONS+:IDX_W];
   wire [SRQ_WINDOW-1:0] srq_wvalid = srq[SQ_WVALID+:SRQ_WINDOW];
   wire [COUNT_W-1:0] srq_rcount = srq[SQ_RCOUNT+:COUNT_W];
+  wire [IDX_W-1:0] srq_limit = srq[SQ_LIMIT+:IDX_W];
 
   // arrival fields
   wire [WQE_W-1:0] arrive_wqe = ev_data[AR_WQE+:WQE_W];
@@ -340,6 +343,7 @@ module bsr_resp_rx_exec #(
   wire [CTX_W-1:0] item_ctx_next;
   wire item_srq_we;
   wire [SRQ_W-1:0] item_srq_next;
+  wire item_srq_bind;
   wire item_fetch_valid;
   wire [COUNT_W-1:0] item_fetch_count;
   wire item_starved_push;
@@ -386,6 +390,7 @@ module bsr_resp_rx_exec #(
       .ctx_next(item_ctx_next),
       .srq_we(item_srq_we),
       .srq_next(item_srq_next),
+      .srq_bind(item_srq_bind),
       .job_valid(job_valid),
       .job_kind(job_kind),
       .job_pin(job_pin),
@@ -433,6 +438,13 @@ module bsr_resp_rx_exec #(
       .stat_nak_err(stat_nak_err)
   );
 
+  // Compare the count before the bind, which is at least one, so that a zero limit never
+  // fires. A bind that finds the event queue full leaves the limit set for a later bind.
+  wire [IDX_W-1:0] srq_posted = srq_prod - srq_cons;
+  wire srq_low = srq_posted <= srq_limit;
+
+  assign limit_fire = ev_valid && ev_kind == EV_ITEM && item_srq_bind && srq_low && limit_room;
+
   always @(*) begin
     ctx_we = item_ctx_we;
     ctx_next = item_ctx_next;
@@ -464,6 +476,10 @@ module bsr_resp_rx_exec #(
       case (ev_kind)
         // decided by the item stage
         EV_ITEM: begin
+          // disarm the SRQ
+          if (limit_fire) begin
+            srq_next[SQ_LIMIT+:IDX_W] = {IDX_W{1'b0}};
+          end
         end
 
         EV_ARRIVE: begin

@@ -51,6 +51,7 @@ module bsr_resp_rx_item #(
     output reg [CTX_W-1:0] ctx_next,
     output reg srq_we,
     output reg [SRQ_W-1:0] srq_next,
+    output reg srq_bind,
 
     // job to placement
     output reg job_valid,
@@ -290,6 +291,7 @@ module bsr_resp_rx_item #(
     ctx_next = ctx;
     srq_we = 1'b0;
     srq_next = srq;
+    srq_bind = 1'b0;
     bind_free = 1'b0;
     rel_valid = 1'b0;
     rel_mask = {RQ_WINDOW{1'b0}};
@@ -492,6 +494,7 @@ module bsr_resp_rx_item #(
             fetch_count = bind_target - bind_rcount;
             if (use_srq) begin
               srq_we = 1'b1;
+              srq_bind = 1'b1;
               srq_next[SQ_CONS+:IDX_W] = src_cons_inc;
               srq_next[SQ_WVALID+:SRQ_WINDOW] = srq_wvalid & ~srq_head_bit;
               srq_next[SQ_RCOUNT+:COUNT_W] = bind_fetch ? bind_target : bind_rcount;

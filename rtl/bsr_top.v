@@ -345,6 +345,9 @@ module bsr_top (
   wire                         event_valid;
   wire                         event_ready;
   wire [      `BSR_QPN_W-1:0] event_qpn;
+  wire                         srq_limit_valid;
+  wire                         srq_limit_ready;
+  wire [     `BSR_SRQN_W-1:0] srq_limit_srqn;
 
   // Transmit path
   wire                         sess_valid;
@@ -1153,6 +1156,9 @@ module bsr_top (
       .m_wnote_valid      (wnote_valid),
       .m_wnote_seq        (wnote_seq),
       .m_wnote_slot       (wnote_slot),
+      .m_srq_limit_valid  (srq_limit_valid),
+      .m_srq_limit_ready  (srq_limit_ready),
+      .m_srq_limit_srqn   (srq_limit_srqn),
       .stat_dup           (stat_dup),
       .stat_oos           (stat_oos)
   );
@@ -1392,6 +1398,9 @@ module bsr_top (
       .s_event_ready  (event_ready),
       .s_event_type   (`BSR_EQE_CTX_ERROR),
       .s_event_source ({8'd0, event_qpn}),
+      .s_srq_limit_valid(srq_limit_valid),
+      .s_srq_limit_ready(srq_limit_ready),
+      .s_srq_limit_srqn (srq_limit_srqn),
       .s_qperr_valid  (any_qperr_valid),
       .s_qperr_ready  (any_qperr_ready),
       .s_qperr_qpn    (any_qperr_qpn),

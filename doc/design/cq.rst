@@ -64,6 +64,10 @@ Ports
      - in, out, in, in
      - 1, 1, ``BSR_EVENT_TYPE_W``, ``BSR_EVENT_SOURCE_W``
      - asynchronous events of other units, written to EQ 0
+   * - ``s_srq_limit_valid``, ``s_srq_limit_ready``, ``s_srq_limit_srqn``
+     - in, out, in
+     - 1, 1, ``BSR_SRQN_W``
+     - SRQ limit events of ``bsr_resp_rx``, written to EQ 0 as type 4
    * - ``s_qperr_valid``, ``s_qperr_ready``, ``s_qperr_qpn``
      - in, out, in
      - 1, 1, 16
@@ -258,10 +262,20 @@ cycle, so an EQ needs no bypass. Events come from three places:
    * - ``s_event_*`` of other units, such as context write-back errors
      - EQ 0
      - at once
+   * - SRQ limit (type 4, source SRQN) from ``s_srq_limit``
+     - EQ 0
+     - at once
 
 A completion event waits for its CQE's write number in a queue of its own,
 and a round-robin pick chooses among that queue's head, CQ errors and the
-EQ 0 events. An event for an EQ that is not valid or is in error is dropped.
+EQ 0 events. The EQ 0 events are offered one at a time in a fixed order: EQ
+error, QP fatal, ``s_event``, SRQ last WQE, SRQ limit. While a limit event
+waits, the responder holds up to two of them and leaves the SRQ of any
+further one armed (see ``doc/design/resp_rx.rst``). The two SRQ events come
+from different units, so a last-WQE event and a limit event of one SRQ can
+reach EQ 0 in either order.
+
+An event for an EQ that is not valid or is in error is dropped.
 An event that finds its EQ full puts the EQ in error and is dropped, with no
 further event. Otherwise the EQE is written at ``BASE + (p mod 2^LOG)*16``
 with the owner bit rule of CQEs.
@@ -271,6 +285,12 @@ message follows the EQE once the EQE's write number is done. The engine
 reads the vector from the register block and writes its 32-bit data to its
 address. A masked vector drops the message, and no pending bit is kept.
 Messages are sent one at a time.
+
+``make synth-units UNITS=bsr_cq`` (200G) gave a worst slack of 6 ps with the SRQ limit input
+against 54 ps without it, with 96 RAM macros in both runs. The worst path is the same in both
+runs, from a wait queue read pointer of ``u_in`` to the ``s_qperr_ready`` output, timed
+against 600 ps of port delay, and it does not pass through the EQ 0 event choice. The new
+``s_srq_limit_ready`` output has 232 ps.
 
 Writes and write errors
 -----------------------
@@ -412,7 +432,11 @@ completion of its own slot that covers its write number, the flush ranges
 (ring wrap, 16-bit index wrap, a 4 KB crossing, an empty range, a range
 longer than one burst) against a host read model, a failed flush read, the
 flush hand-off held behind waiting requester completions, and a full EQ
-that drops its events and enters error. For the RQ engine it checks ranges
+that drops its events and enters error. For SRQ limit events it checks the
+type and SRQN on EQ 0, that they wait behind ``s_event``, that a limit
+event and a last-WQE event of one SRQ offered close together both arrive
+(each kind in its own order, the two kinds in either order), and that a
+limit event for EQ 0 in error is dropped and counted. For the RQ engine it checks ranges
 with and without a bound WQE, a wrap, a 4 KB crossing, an empty range, SRQ
 ranges with their events, a failed read, and that a range leaves after a
 responder completion of its QP that waits ahead of it. For placement errors

@@ -11,11 +11,12 @@ The unit is split into nine modules.
 =========================== ==============================================================
 module                      contents
 =========================== ==============================================================
-``bsr_resp_rx``             top level and wiring
+``bsr_resp_rx``             top level, wiring and the SRQ limit event queue
 ``bsr_resp_rx_pipe``        event arbitration, context, SRQ and pool RAMs, bypasses, fill
                             and writeback
 ``bsr_resp_rx_exec``        execute stage: receive WQE window, top-up and pool grants,
-                            arrivals, refills, SRQ doorbells and table writes
+                            arrivals, refills, SRQ doorbells, table writes and the SRQ
+                            limit
 ``bsr_resp_rx_item``        execute stage for items: PSN check, opcode and length checks,
                             WQE bind, ACK and NAK decisions, job fields
 ``bsr_resp_rx_park``        receive WQE waits, parked items and their replay
@@ -165,6 +166,55 @@ When the queue is empty the packet draws an RNR NAK with the QP's minimum RNR ti
 not move and NAKS is set. The pool never causes an RNR NAK. When a WQE is posted but not yet
 on chip, the item is parked, a burst is requested if nothing is being read for the head, and a
 wait is opened in the cache (``m_xwait_open_*``).
+
+SRQ limit
+---------
+
+The SRQ word keeps the limit of the table entry (``BSR_RXQ_LIMIT``), and a table write loads
+it. The execute stage takes ``PROD - CONS`` of the SRQ word as read, before the bind, and
+compares it with the limit. The item stage marks an SRQ bind (``srq_bind``), and a bind with
+``PROD - CONS <= LIMIT`` leaves fewer WQEs than the limit. That bind writes the SRQ word with
+LIMIT cleared and pushes the SRQN onto a two-entry queue (``u_limit_queue``), whose head is
+the ``m_srq_limit_*`` port to ``bsr_cq``. The count before a bind is at least one, so a zero
+limit never fires and needs no compare of its own. Because LIMIT is cleared in the same write
+as CONS, the SRQ bypass shows the disarmed word to a bind of the same SRQ in the next cycle.
+
+The subtraction and compare run from the SRQ word in parallel with the item checks, and only
+the final AND with the bind and the LIMIT select follow the bind decision, which already
+selects CONS in the same word. When the queue is full the bind writes LIMIT unchanged and
+pushes nothing, so the SRQ stays armed and its next bind tries again. The pipeline is never
+held for the queue.
+
+``make synth-units UNITS=bsr_resp_rx`` (200G) gave a worst slack of 46 ps with the limit
+against 48 ps without it, with 296 RAM macros in both runs. Neither worst path passes through
+the limit logic (``u_place.u_jobs.u_post_queue.rd_ptr_reg`` to ``m_wr_req_ring`` with it,
+``u_pipe.s2_slot_reg`` to ``stat_oos`` without), and no path through it is among the ten worst
+of the run. The 400G build was not synthesized, because the change does not depend on the
+build.
+
+=========================== ====== ==============================================================
+port                        dir    meaning
+=========================== ====== ==============================================================
+``m_srq_limit_valid``       out    an SRQ limit event is waiting
+``m_srq_limit_ready``       in     ``bsr_cq`` takes it
+``m_srq_limit_srqn``        out    SRQN of the event (``BSR_SRQN_W`` bits)
+=========================== ====== ==============================================================
+
+The unit bench checks the limit with the rows below. Each checks the bind number at which the
+event is raised, counted from the SRQ's table write.
+
+=============================== ================================================================
+test                            case
+=============================== ================================================================
+``resp_srq_limit``              limit 8 over 12 WQEs: none at 8 left, one at the fifth bind,
+                                none after further binds and a doorbell (also ``_400g``)
+``resp_srq_limit_zero``         limit 0, the SRQ drained to empty, no event
+``resp_srq_limit_rearm``        rearm by table writes, a limit above the WQEs posted fires at
+                                the first bind, no event from the table write (also ``_400g``)
+``resp_srq_limit_flush``        the crossing bind is a Send First of a QP flushed right after,
+                                and the event leaves 14 cycles ahead of the SRQ flush range
+``resp_srq_limit_busy``         queue held full, the third SRQ raises its event one bind later
+=============================== ================================================================
 
 Receive WQE pool
 ----------------

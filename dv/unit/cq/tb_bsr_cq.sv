@@ -59,6 +59,9 @@ module tb_bsr_cq;
   logic s_event_ready;
   logic [7:0] s_event_type;
   logic [23:0] s_event_source;
+  logic s_srq_limit_valid;
+  logic s_srq_limit_ready;
+  logic [`BSR_SRQN_W-1:0] s_srq_limit_srqn;
   logic s_qperr_valid;
   logic s_qperr_ready;
   logic [15:0] s_qperr_qpn;
@@ -133,6 +136,9 @@ module tb_bsr_cq;
       .s_event_ready(s_event_ready),
       .s_event_type(s_event_type),
       .s_event_source(s_event_source),
+      .s_srq_limit_valid(s_srq_limit_valid),
+      .s_srq_limit_ready(s_srq_limit_ready),
+      .s_srq_limit_srqn(s_srq_limit_srqn),
       .s_qperr_valid(s_qperr_valid),
       .s_qperr_ready(s_qperr_ready),
       .s_qperr_qpn(s_qperr_qpn),
@@ -487,6 +493,7 @@ module tb_bsr_cq;
 
     s_tw_valid = 1'b0;
     s_event_valid = 1'b0;
+    s_srq_limit_valid = 1'b0;
     s_qperr_valid = 1'b0;
     for (int v = 0; v < 64; v++) begin
       msix_table[v] = '0;
@@ -497,7 +504,8 @@ module tb_bsr_cq;
 
     repeat (10) @(posedge clk);
     if (s_tw_ready || s_db_ready || s_cr_ready != 3'b000 || m_wr_req_valid || s_event_ready ||
-        s_qperr_ready || s_wr_err_ready || s_flush_ready || m_local_valid || m_rd_req_valid) begin
+        s_srq_limit_ready || s_qperr_ready || s_wr_err_ready || s_flush_ready || m_local_valid ||
+        m_rd_req_valid) begin
       $display("ERROR: a port is active during reset");
       errors++;
     end
@@ -891,6 +899,36 @@ module tb_bsr_cq;
       wait_quiet(20000);
     end
 
+    $display("cq: SRQ limit events on EQ 0, behind the other event sources");
+    expected_events[0].push_back({8'd5, 24'h00_0C0C});
+    expected_events[0].push_back({8'd4, 24'h00_0005});
+    expected_events[0].push_back({8'd4, 24'h00_03FF});
+    fork
+      begin
+        s_event_valid  <= 1'b1;
+        s_event_type   <= 8'd5;
+        s_event_source <= 24'h00_0C0C;
+        @(posedge clk);
+        while (!s_event_ready) @(posedge clk);
+        s_event_valid <= 1'b0;
+      end
+      begin
+        send_srq_limit(10'h005);
+        send_srq_limit(10'h3FF);
+      end
+    join
+    wait_quiet(20000);
+
+    $display("cq: limit and last-WQE events of one SRQ close together");
+    rq_flush_range(7, 16'h7A, 64'd0, 0, 16'd0, 16'd0, 1'b1, 16'd9, 1'b1, 1'b0);
+    repeat (2) @(posedge clk);
+    expected_events[0].push_back({8'd4, 24'h00_0009});
+    send_srq_limit(10'h009);
+    rq_flush_range(7, 16'h7B, 64'd0, 0, 16'd0, 16'd0, 1'b0, 16'd0, 1'b1, 1'b0);
+    expected_events[0].push_back({8'd4, 24'h00_000A});
+    send_srq_limit(10'h00A);
+    wait_quiet(20000);
+
     // EQ 0 is left in error, so this goes last
     $display("cq: a full EQ drops the event, enters error and reports nothing more");
     begin
@@ -913,6 +951,21 @@ module tb_bsr_cq;
       if (eqe_total - eqe_before != (1 << eq_log[0]) || eqe_drops - drops_before != 3) begin
         $display("ERROR: full EQ wrote %0d and dropped %0d", eqe_total - eqe_before,
                  eqe_drops - drops_before);
+        errors++;
+      end
+    end
+
+    $display("cq: an SRQ limit event for EQ 0 in error is dropped");
+    begin
+      int eqe_before;
+      int drops_before;
+      eqe_before = eqe_total;
+      drops_before = eqe_drops;
+      send_srq_limit(10'h011);
+      repeat (50) @(posedge clk);
+      if (eqe_total != eqe_before || eqe_drops - drops_before != 1) begin
+        $display("ERROR: SRQ limit event on EQ 0 in error wrote %0d and dropped %0d",
+                 eqe_total - eqe_before, eqe_drops - drops_before);
         errors++;
       end
     end

@@ -90,6 +90,10 @@
     end
   endtask
 
+  function automatic bit srq_kind(logic [31:0] ev);
+    return ev[31:24] == `BSR_EQE_SRQ_LAST_WQE || ev[31:24] == `BSR_EQE_SRQ_LIMIT;
+  endfunction
+
   // EQE and MSI-X writes
   task automatic check_other_write(logic [63:0] addr, int len, logic [DATA_W-1:0] beat,
                                    logic [15:0] seq);
@@ -110,7 +114,20 @@
         errors++;
       end else begin
         logic [31:0] ev;
-        ev = expected_events[e].pop_front();
+        int take;
+        // Last-WQE and limit events come from two units, so either kind may pass the other on
+        // EQ 0. Each kind keeps its own order.
+        take = 0;
+        for (int k = 0; k < expected_events[e].size() && srq_kind(expected_events[e][k]); k++) begin
+          if ({got[7:0], got[32+:24]} == expected_events[e][k]) begin
+            take = k;
+            break;
+          end
+          if (got[7:0] == expected_events[e][k][31:24]) break;
+        end
+        if (take != 0) $display("cq: EQ %0d event %h passed %0d SRQ events of the other kind", e, got[63:0], take);
+        ev = expected_events[e][take];
+        expected_events[e].delete(take);
         want = '0;
         want[7:0] = ev[31:24];
         want[32+:24] = ev[23:0];

@@ -65,6 +65,14 @@
     return cr;
   endfunction
 
+  task automatic send_srq_limit(int srqn);
+    s_srq_limit_valid <= 1'b1;
+    s_srq_limit_srqn  <= 10'(srqn);
+    @(posedge clk);
+    while (!s_srq_limit_ready) @(posedge clk);
+    s_srq_limit_valid <= 1'b0;
+  endtask
+
   task automatic wait_quiet(int limit);
     longint start;
     bit busy;

@@ -385,12 +385,13 @@ endtask
 
 // write count SRQ WQEs from index first, in ring slots of a 2^log_size ring
 task automatic post_srq(int srqn, longint unsigned base, int log_size, int first, int count,
-                        ref longint unsigned buffer[longint unsigned], input int len = 512);
+                        ref longint unsigned buffer[longint unsigned], input int len = 512,
+                        input int wr_base = 0);
   action_t a;
   for (int i = first; i < first + count; i++) begin
     rwqe_t w;
-    w.wr_id = 64'h5B00_0000 + (longint'(srqn) << 16) + i;
-    w.addr = 64'h1300_0000 + (longint'(srqn) << 20) + (longint'(i) << 12);
+    w.wr_id = 64'h5B00_0000 + (longint'(srqn) << 16) + wr_base + i;
+    w.addr = 64'h1300_0000 + (longint'(srqn) << 20) + (longint'(wr_base + i) << 12);
     w.lkey = recv_key;
     w.len = len;
     buffer[w.wr_id] = w.addr;
@@ -1133,6 +1134,173 @@ task automatic test_pool_random();
   check_pool_empty(all);
 endtask
 
+// SRQ limit: one event at the bind that leaves fewer WQEs than the limit, none at it
+task automatic test_srq_limit();
+  int srqn = 7;
+  longint unsigned base = SRQ_BASE + 'h8000;
+  int psn_a = 120;
+  int psn_b = 3300;
+  longint unsigned buffer[longint unsigned];
+  srq_send_t sends[$];
+  $display("SRQ limit of 8 with 12 WQEs posted");
+  fill_qp(45, psn_a, ACC_ALL, 3, 1, srqn);
+  fill_qp(46, psn_b, ACC_ALL, 3, 1, srqn);
+  srq_table_write(srqn, base, 5, 8);
+  post_srq(srqn, base, 5, 0, 12, buffer, 1024);
+  add_delay(200);
+  drain();
+  if (limit_count(srqn) != 0) fail("limit event before any bind");
+
+  // bring the count down to the limit
+  for (int i = 0; i < 2; i++) begin
+    srq_send(45, psn_a, 64 + $urandom % 512, sends);
+    srq_send(46, psn_b, 64 + $urandom % 512, sends);
+  end
+  drain();
+  $display("  4 binds, 8 WQEs left: %0d limit events", limit_count(srqn));
+  if (limit_count(srqn) != 0) fail("limit event with the count at the limit");
+
+  // one below the limit, then further down
+  srq_send(45, psn_a, 200, sends);
+  drain();
+  $display("  5 binds, 7 WQEs left: %0d limit events", limit_count(srqn));
+  check_limit(srqn, '{5});
+  for (int i = 0; i < 3; i++) srq_send(46, psn_b, 64 + $urandom % 512, sends);
+  drain();
+
+  // a doorbell does not rearm
+  post_srq(srqn, base, 5, 12, 4, buffer, 1024);
+  add_delay(100);
+  srq_send(45, psn_a, 100, sends);
+  srq_send(46, psn_b, 100, sends);
+  drain();
+  final_checks(0);
+  check_srq_sends(sends, buffer, 10);
+  check_limit(srqn, '{5});
+endtask
+
+// a zero limit never raises the event, down to an empty SRQ
+task automatic test_srq_limit_zero();
+  int srqn = 8;
+  longint unsigned base = SRQ_BASE + 'h9000;
+  int psn = 640;
+  longint unsigned buffer[longint unsigned];
+  srq_send_t sends[$];
+  $display("SRQ with a zero limit drained to empty");
+  fill_qp(47, psn, ACC_ALL, 3, 1, srqn);
+  srq_table_write(srqn, base, 4, 0);
+  post_srq(srqn, base, 4, 0, 6, buffer);
+  add_delay(200);
+  for (int i = 0; i < 6; i++) srq_send(47, psn, 32 + $urandom % 256, sends);
+  drain();
+  $display("  6 binds, 0 WQEs left: %0d limit events", limit_count(srqn));
+  final_checks(0);
+  check_srq_sends(sends, buffer, 6);
+  check_limit(srqn, '{});
+endtask
+
+// a table write rearms the SRQ, also with a limit above the WQEs posted after it
+task automatic test_srq_limit_rearm();
+  int srqn = 9;
+  longint unsigned base = SRQ_BASE + 'hA000;
+  int psn = 2000;
+  longint unsigned buffer[longint unsigned];
+  srq_send_t sends[$];
+  $display("SRQ limit rearmed by table writes");
+  fill_qp(48, psn, ACC_ALL, 3, 1, srqn);
+  srq_table_write(srqn, base, 4, 4);
+  post_srq(srqn, base, 4, 0, 6, buffer);
+  add_delay(200);
+  for (int i = 0; i < 3; i++) srq_send(48, psn, 64 + $urandom % 256, sends);
+  drain();
+  check_limit(srqn, '{3});
+
+  // rewrite with a limit of 5, which the table write itself does not raise
+  srq_table_write(srqn, base, 4, 5);
+  post_srq(srqn, base, 4, 0, 6, buffer, 512, 'h100);
+  add_delay(200);
+  drain();
+  $display("  rewritten with limit 5 and 6 WQEs: %0d limit events", limit_count(srqn));
+  if (limit_count(srqn) != 1) fail("limit event from a table write or a doorbell");
+  for (int i = 0; i < 3; i++) srq_send(48, psn, 64 + $urandom % 256, sends);
+  drain();
+  check_limit(srqn, '{3, 2});
+
+  // a limit of 10 over 3 WQEs raises the event at the first bind
+  srq_table_write(srqn, base, 4, 10);
+  post_srq(srqn, base, 4, 0, 3, buffer, 512, 'h200);
+  add_delay(200);
+  srq_send(48, psn, 100, sends);
+  drain();
+  final_checks(0);
+  check_srq_sends(sends, buffer, 7);
+  check_limit(srqn, '{3, 2, 1});
+endtask
+
+// the bind that crosses the limit is the one a receive flush then reports for the QP
+task automatic test_srq_limit_flush();
+  int srqn = 10;
+  longint unsigned base = SRQ_BASE + 'hB000;
+  int psn_a = 70;
+  int psn_b = 5000;
+  longint unsigned buffer[longint unsigned];
+  srq_send_t sends[$];
+  $display("SRQ limit event and receive flush of a QP on the SRQ close together");
+  fill_qp(49, psn_a, ACC_ALL, 1, 1, srqn);
+  fill_qp(50, psn_b, ACC_ALL, 1, 1, srqn);
+  srq_table_write(srqn, base, 4, 3);
+  post_srq(srqn, base, 4, 0, 4, buffer);
+  add_delay(200);
+  srq_send(50, psn_b, 64, sends);
+  drain();
+
+  // AckReq on the Send First, so that no coalesced ACK keeps its pin once the QP is in ERR
+  add_packet(49, OP_SEND_FIRST, psn_a, 256, 1, 0, 0, 0, 0, 0);
+  add_rq_flush(49, 1, 1, 64'h5B00_0000 + (longint'(srqn) << 16) + 1, 1);
+  drain();
+  final_checks(0);
+  check_srq_sends(sends, buffer, 1);
+  check_limit(srqn, '{2});
+  if (got_cqes.exists(49)) fail("QP 49 completed a receive that was still in progress");
+endtask
+
+// With the event queue full, a crossing bind leaves the SRQ armed and a later bind raises it.
+task automatic test_srq_limit_busy();
+  int srqns[3] = '{11, 12, 13};
+  int qpns[3] = '{51, 52, 53};
+  int psns[3] = '{100, 200, 300};
+  longint unsigned buffer[longint unsigned];
+  srq_send_t sends[$];
+  $display("SRQ limit events held back while the completion engine takes none");
+  limit_ready_percent = 0;
+  for (int s = 0; s < 3; s++) begin
+    fill_qp(qpns[s], psns[s], ACC_ALL, 1, 1, srqns[s]);
+    srq_table_write(srqns[s], SRQ_BASE + 'hC000 + s * 'h400, 4, 2);
+    post_srq(srqns[s], SRQ_BASE + 'hC000 + s * 'h400, 4, 0, 3, buffer);
+  end
+  add_delay(200);
+  for (int s = 0; s < 3; s++) begin
+    srq_send(qpns[s], psns[s], 64, sends);
+    srq_send(qpns[s], psns[s], 64, sends);
+    settle(300);
+  end
+  $display("  SRQs 11, 12, 13 raised %0d, %0d, %0d events with none taken",
+           limit_binds.exists(11) ? limit_binds[11].size() : 0,
+           limit_binds.exists(12) ? limit_binds[12].size() : 0,
+           limit_binds.exists(13) ? limit_binds[13].size() : 0);
+  if (!limit_binds.exists(11) || !limit_binds.exists(12) || limit_binds.exists(13))
+    fail("the first two SRQs did not fill the event queue ahead of the third");
+  limit_ready_percent = 100;
+  settle(50);
+  srq_send(qpns[2], psns[2], 64, sends);
+  drain();
+  final_checks(0);
+  check_srq_sends(sends, buffer, 7);
+  check_limit(11, '{2});
+  check_limit(12, '{2});
+  check_limit(13, '{3});
+endtask
+
 task automatic run_test();
   case (test_name)
     "basic": test_basic();
@@ -1164,6 +1332,11 @@ task automatic run_test();
     "pool_p7": test_pool_p7();
     "pool_p8": test_pool_p8();
     "pool_random": test_pool_random();
+    "srq_limit": test_srq_limit();
+    "srq_limit_zero": test_srq_limit_zero();
+    "srq_limit_rearm": test_srq_limit_rearm();
+    "srq_limit_flush": test_srq_limit_flush();
+    "srq_limit_busy": test_srq_limit_busy();
     default: fail($sformatf("unknown test %s", test_name));
   endcase
 endtask

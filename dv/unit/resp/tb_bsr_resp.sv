@@ -139,6 +139,9 @@ module tb_bsr_resp;
   logic wnote_valid;
   logic [15:0] wnote_seq;
   logic [9:0] wnote_slot;
+  logic limit_valid;
+  logic limit_ready;
+  logic [`BSR_SRQN_W-1:0] limit_srqn;
   logic td_valid;
   logic td_ready;
   logic [`BSR_TD_W-1:0] td_data;
@@ -246,6 +249,9 @@ module tb_bsr_resp;
       .m_wnote_valid(wnote_valid),
       .m_wnote_seq(wnote_seq),
       .m_wnote_slot(wnote_slot),
+      .m_srq_limit_valid(limit_valid),
+      .m_srq_limit_ready(limit_ready),
+      .m_srq_limit_srqn(limit_srqn),
       .stat_dup(stat_dup),
       .stat_oos(stat_oos)
   );
@@ -1013,7 +1019,47 @@ module tb_bsr_resp;
     @(posedge clk);
   endtask
 
-  task automatic srq_table_write(int srqn, longint unsigned base, int log_size);
+  //--------------------------------------------------------------------------
+  // SRQ limit events
+
+  int limit_ready_percent = 100;
+  int srq_binds[int];
+  int limit_binds[int][$];
+  int limit_events[int];
+
+  // count the binds of each SRQ since its table write, and note the bind that raised the event
+  always @(posedge clk) begin
+    if (rst) begin
+      limit_ready <= 1'b0;
+    end else begin
+      if (u_rx.ev_valid && u_rx.ev_kind == 3'd0 && u_rx.u_exec.item_srq_bind) begin
+        srq_binds[u_rx.ev_srqn] = srq_binds.exists(u_rx.ev_srqn) ? srq_binds[u_rx.ev_srqn] + 1 : 1;
+        if (u_rx.limit_fire) limit_binds[u_rx.ev_srqn].push_back(srq_binds[u_rx.ev_srqn]);
+      end
+      if (limit_valid && limit_ready) begin
+        limit_events[limit_srqn] = limit_events.exists(limit_srqn) ? limit_events[limit_srqn] + 1 : 1;
+        $display("  cycle %0d: SRQ %0d limit event", cycle, limit_srqn);
+      end
+      limit_ready <= chance(limit_ready_percent);
+    end
+  end
+
+  function automatic int limit_count(int srqn);
+    return limit_events.exists(srqn) ? limit_events[srqn] : 0;
+  endfunction
+
+  // the SRQ raised exactly the given events, each at the bind named
+  task automatic check_limit(int srqn, int want_binds[$]);
+    int got[$];
+    if (limit_binds.exists(srqn)) got = limit_binds[srqn];
+    if (limit_count(srqn) != want_binds.size())
+      fail($sformatf("SRQ %0d: %0d limit events, expected %0d", srqn, limit_count(srqn),
+                     want_binds.size()));
+    if (got != want_binds)
+      fail($sformatf("SRQ %0d: limit raised at binds %p, expected %p", srqn, got, want_binds));
+  endtask
+
+  task automatic srq_table_write(int srqn, longint unsigned base, int log_size, int limit = 0);
     logic [255:0] d = '0;
     ring_t r;
     r.base = base;
@@ -1022,6 +1068,7 @@ module tb_bsr_resp;
     d[`BSR_SRQE_T_BASE] = base;
     d[`BSR_SRQE_T_LOG] = log_size;
     d[`BSR_SRQE_T_PD] = PD;
+    d[`BSR_SRQE_T_LIMIT] = limit;
     d[`BSR_SRQE_T_VALID] = 1'b1;
     tw_srq_data <= '0;
     tw_srq_data[`BSR_TW_TABLE] <= `BSR_TBL_SRQ;
@@ -1030,6 +1077,7 @@ module tb_bsr_resp;
     tw_srq_valid <= 1;
     do @(posedge clk); while (!tw_srq_ready);
     tw_srq_valid <= 0;
+    srq_binds[srqn] = 0;
   endtask
 
   //--------------------------------------------------------------------------
@@ -1138,7 +1186,7 @@ module tb_bsr_resp;
     while (quiet < quiet_cycles && cycle < limit) begin
       @(posedge clk);
       if (script.size() != 0 || rxreq_valid || wr_req_valid || td_valid || cr_valid ||
-          mchk_valid || reads.size() != 0 || writes.size() != 0)
+          mchk_valid || limit_valid || reads.size() != 0 || writes.size() != 0)
         quiet = 0;
       else quiet++;
     end
