@@ -101,18 +101,10 @@ Missed targets and failing tests
        above the rate of the requirement and is kept as it is.
    * - Timing at 480 MHz for the whole top
      - Both builds meet 2,083 ps at the slow corner with estimated wires on
-       the RTL of commit ``038892f``, which has the receive WQE pool and the
-       reset registers: 200G with 31 ps of slack and 400G with 20 ps
-       (``doc/synthesis.rst``). These are estimates before layout, with
-       little margin. The file splits and reset changes merged after that
-       commit were synthesized unit by unit only, and two unit runs miss on
-       paths from an input port to an output port (``bsr_req_tx`` by
-       0.1 ps, ``bsr_resp_rd`` by 13.6 ps), which a unit run times against
-       600 ps of port delay at each end.
-       Layout, hold timing and equivalence checks of the netlist have not
-       been run. Synthesis warns that reads of two arrays can pass their
-       ends (SV-276 in ``rtl/lib/bsr_fifo.v`` and ``rtl/bsr_timer_bank.v``);
-       the warnings were not analysed.
+       the RTL of commit ``82c76dc``: 200G with 18 ps of slack and 400G with
+       39 ps (``doc/synthesis.rst``, section Current result). These are
+       estimates before layout, with little margin. Layout, hold timing and
+       equivalence checks of the netlist have not been run.
    * - ``top_cc_rate_400g``: throughput of unmarked pairs while the marked
        pairs are paced
      - Four pairs send 16 KB Writes at a 4 KB PMTU, and each pair is limited

@@ -65,8 +65,66 @@ is not in the libraries.
    * - ``reports/paths.rpt``, ``reports/endpoints.rpt``
      - Paths of the netlist as written, with ideal clocks
 
-Results
--------
+Current result
+--------------
+
+Both builds of ``bsr_top`` meet 2,083 ps at the slow corner with estimated
+wires on the RTL of commit ``82c76dc``, which has every file split, the reset
+changes, the packed FIFOs and the scheduler's grant limit. They were measured
+with these commands, one build at a time, from a checkout of that commit:
+
+.. code-block:: sh
+
+   export SYNTH_MEMORY_MAX_BITS=65536
+   tools/synth_units.py --jobs 1 rtl/bsr_200g.f build/synth/200g bsr_top
+   tools/synth_units.py --jobs 1 rtl/bsr_400g.f build/synth/400g bsr_top
+
+No array is built from flops above 4,096 bits, so ``make synth`` gives the
+same netlists with the shipped limit. Each build took about 20 minutes on a
+loaded 8-core machine.
+
+.. list-table:: Whole top, RTL of commit ``82c76dc``
+   :header-rows: 1
+   :widths: 10 11 10 33 8 28
+
+   * - Build
+     - Cells
+     - Area
+     - RAM macros
+     - Slack (ps)
+     - Worst path (depth)
+   * - 200G
+     - 1,316,201
+     - 784,485
+     - 1,661: 64 fakeram7_256x256, 1,437 fakeregfile_128x64,
+       105 fakeregfile_32x46, 55 fakeregfile_64x64
+     - 18
+     - ``u_resp_rx.u_pipe.s2_srqn_reg`` to the ``u_ctx_ram`` write (44)
+   * - 400G
+     - 1,411,150
+     - 871,670
+     - 1,960: 64 fakeram7_256x256, 1,679 fakeregfile_128x64,
+       154 fakeregfile_32x46, 63 fakeregfile_64x64
+     - 39
+     - ``u_req_comp.u_pipe.s2_bypass_reg`` to ``s3_slice_reg`` (50)
+
+The next paths of the 200G run end in the scheduler's calendar head RAM
+(20 ps, from the pool RAM's read row), the context register of the
+responder's pipe (22 ps) and the count of its refill list (26 ps), all
+inside one unit. The 400G run's next paths are also inside
+``bsr_req_comp`` (39 ps and 46 ps). The worst path that crosses the top is
+the reset register to the AXI valid outputs (about 100 ps of slack). The
+port-to-port misses of the unit runs below (``bsr_req_tx`` and
+``bsr_resp_rd``) do not appear in the whole top. Area is in
+um\ :sup:`2` and includes the macros.
+
+Synthesis warns (SV-276) that the read of ``mem_reg`` in
+``rtl/lib/bsr_fifo.v`` can pass the end of a 7-entry array. Both pointers
+wrap at the last entry, so they never pass it, and ``bsr_fifo_ptr_checker``
+asserts that in every simulation.
+
+Earlier results
+---------------
 
 The figures below are for the RTL of commit ``8d09541``. They were measured
 with these commands, run from the repository root at that commit:
@@ -199,8 +257,8 @@ such note, so their worst paths are close to the clock. The tool relaxes the
 whole clock when one path misses it by more than 15 %. That did not happen in
 any run: the largest miss was 7.0 % (``bsr_top`` 200G).
 
-Latest whole-top result
------------------------
+Whole top after the execute split
+---------------------------------
 
 After the execute stage of ``bsr_req_comp`` was split into execute and post
 stages, both builds of the top were synthesized again at full size with the
@@ -772,7 +830,7 @@ Whole top with the receive WQE pool
 The RTL of commit ``038892f`` adds the shared receive WQE pool of
 ``bsr_resp_rx``, the reset registers of ``bsr_top`` and the halo term of the
 macro choice. Both builds were synthesized whole with the commands of the
-latest whole-top result above.
+whole-top result after the execute split above.
 
 .. list-table:: Whole top, RTL of commit ``038892f``
    :header-rows: 1
