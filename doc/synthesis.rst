@@ -766,6 +766,79 @@ In both runs the worst path of ``bsr_resp_rx`` runs from
 before, ``m_wnote_valid`` after). Layout has not been run with the new
 macros, so the floor that the halo term saves is an estimate.
 
+The record and link RAMs of ``bsr_req_comp`` are single-port RAMs, because
+an append writes both in its own read stage cycle, in which no record is
+read (see ``doc/design/req_comp.rst``, section Record pool). You can measure
+the unit with these commands:
+
+.. code-block:: sh
+
+   make synth-units UNITS=bsr_req_comp
+   make synth-units UNITS=bsr_req_comp BUILD=400g
+
+The before columns are the RTL of commit ``82c76dc``, where both RAMs had a
+read and a write port. The macros are the same in both builds.
+
+.. list-table:: RAM macros of ``bsr_req_comp``
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Instance
+     - Before
+     - After
+   * - ``u_pipe.u_rec_ram``, 8,192 x 292
+     - 320 fakeregfile_128x64
+     - 32 fakeram7_2048x39
+   * - ``u_pipe.u_next_ram``, 8,192 x 13
+     - 64 fakeregfile_128x64
+     - 4 fakeram7_2048x39
+   * - ``u_pipe.u_slice_ram`` and ``u_queues.u_free_fifo.u_ram``
+     - 56 fakeregfile_128x64
+     - 56 fakeregfile_128x64
+   * - ``bsr_req_comp``
+     - 440
+     - 92
+
+.. list-table:: ``bsr_req_comp`` alone, area in um\ :sup:`2` including the macros
+   :header-rows: 1
+   :widths: 10 15 15 15 15 15 15
+
+   * - Build
+     - Cells before
+     - Cells after
+     - Area before
+     - Area after
+     - Slack before (ps)
+     - Slack after (ps)
+   * - 200G
+     - 53,852
+     - 42,665
+     - 129,042
+     - 142,900
+     - 25
+     - 38
+   * - 400G
+     - 55,149
+     - 44,405
+     - 129,129
+     - 142,973
+     - 78
+     - 19
+
+The macros of the two RAMs grow from 105,600 um\ :sup:`2` to 120,744,
+because a fakeram7 macro has about a quarter more area per bit than a
+fakeregfile macro (3,354 um\ :sup:`2` for 79,872 bits against 275 for 8,192).
+The standard cells shrink by about 1,300 um\ :sup:`2`, so the unit grows by
+about 13,900. Counted with the halo ring, the two RAMs take 148,238
+um\ :sup:`2` of floor instead of 176,195. The link RAM uses 13 of the 39 bits
+of each word. After the change the worst path runs through the execute
+stage, from ``u_pipe.s2_bypass_reg`` to ``u_pipe.s3_credit_post_reg`` (200G,
+35 cells) and to ``u_pipe.s3_cqe_valid_reg`` (400G, 39 cells). Neither RAM
+appears among the 200 worst endpoints of either run, nor as the start of
+their paths. Before, the 400G worst path ran from the read row of
+``u_pipe.u_next_ram`` to ``u_pipe.s3_walk_rec_reg`` (41 cells). The whole top
+was not synthesized with this change.
+
 Whole top with the receive WQE pool
 -----------------------------------
 

@@ -24,10 +24,6 @@ module bsr_req_comp_exec #(
 
     output wire [`BSR_RC_SLICE_W-1:0] slice_new,
 
-    output reg next_wr_en,
-    output reg [REC_AW-1:0] next_wr_addr,
-    output reg [REC_AW-1:0] next_wr_data,
-
     output wire free_en,
     output wire [REC_AW-1:0] free_rec,
 
@@ -361,9 +357,6 @@ module bsr_req_comp_exec #(
     early_tmr_action = TMR_IDLE;
     early_tmr_push = 1'b0;
 
-    next_wr_en = 1'b0;
-    next_wr_addr = tail;
-    next_wr_data = op_rec;
     early_free_en = 1'b0;
     early_free_rec = head;
     rel_push = 1'b0;
@@ -376,7 +369,7 @@ module bsr_req_comp_exec #(
     stat_rnr = resp_stat_rnr;
     stat_timeout = 1'b0;
 
-    // link an appended record
+    // add an appended record to the list
     if (op_append) begin
       if (flushed) begin
         early_free_en  = 1'b1;
@@ -388,7 +381,6 @@ module bsr_req_comp_exec #(
           early_credit_ord = {{(ORD_W - 1) {1'b0}}, 1'b1};
         end
       end else begin
-        next_wr_en = nonempty;
         if (!nonempty) begin
           n_head = op_rec;
         end

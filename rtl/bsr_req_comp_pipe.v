@@ -189,15 +189,13 @@ module bsr_req_comp_pipe #(
   reg s1_fwd1_reg;
   reg s1_fwd2_reg;
   reg s1_rd_next_reg;
+  reg s1_after_ap_reg;
 
   wire [REC_W-1:0] rec_rd_data;
   wire [REC_AW-1:0] next_rd_data;
 
   // execute outputs
   wire [SLICE_W-1:0] slice_new;
-  wire next_wr_en;
-  wire [REC_AW-1:0] next_wr_addr;
-  wire [REC_AW-1:0] next_wr_data;
   wire exec_free_en;
   wire [REC_AW-1:0] exec_free_rec;
   wire exec_walk_push;
@@ -275,34 +273,41 @@ module bsr_req_comp_pipe #(
        s1_rd_next_reg);
   wire [REC_AW-1:0] s1_rd_rec = s1_rd_next_reg ? next_rd_data :
       s1_slice[`BSR_RC_RD_REC_LSB+:REC_AW];
-  wire [REC_AW-1:0] rec_rd_addr = s1_own_rec ? s1_rec_reg :
+  // Write an append's body and link in its own read stage, where it reads
+  // neither RAM. The link goes into the tail left by the op just ahead. If
+  // that op frees the last record, the link lands in the freed record, which
+  // is harmless because a link is used only after a later append rewrites it.
+  wire s1_append = s1_kind_reg == OP_APPEND;
+  wire s1_link_en = s1_append && !s1_slice[`BSR_RC_FLUSHED_LSB] &&
+      (s1_after_ap_reg || s1_slice[`BSR_RC_NONEMPTY_LSB]);
+  wire [REC_AW-1:0] s1_link_addr = s1_after_ap_reg ? s2_rec_reg :
+      s1_slice[`BSR_RC_TAIL_LSB+:REC_AW];
+  wire [REC_AW-1:0] rec_addr = (s1_own_rec || s1_append) ? s1_rec_reg :
       (s1_rd_sel ? s1_rd_rec : s1_slice[`BSR_RC_HEAD_LSB+:REC_AW]);
 
-  bsr_ram_1r1w #(
+  bsr_ram_sp #(
       .DEPTH(NUM_REC),
       .WIDTH(REC_W)
   ) u_rec_ram (
       .clk(clk),
       .rst(rst),
-      .wr_en(take_ap),
-      .wr_addr(alloc_rec),
-      .wr_data(ap_data[`BSR_AP_W-1:REC_LSB]),
-      .rd_en(s1_valid_reg),
-      .rd_addr(rec_rd_addr),
+      .en(s1_valid_reg),
+      .wr_en(s1_append),
+      .addr(rec_addr),
+      .wr_data(s1_payload_reg[`BSR_AP_W-1:REC_LSB]),
       .rd_data(rec_rd_data)
   );
 
-  bsr_ram_1r1w #(
+  bsr_ram_sp #(
       .DEPTH(NUM_REC),
       .WIDTH(REC_AW)
   ) u_next_ram (
       .clk(clk),
       .rst(rst),
-      .wr_en(s2_valid_reg && next_wr_en),
-      .wr_addr(next_wr_addr),
-      .wr_data(next_wr_data),
-      .rd_en(s1_valid_reg),
-      .rd_addr(rec_rd_addr),
+      .en(s1_valid_reg && (!s1_append || s1_link_en)),
+      .wr_en(s1_append),
+      .addr(s1_append ? s1_link_addr : rec_addr),
+      .wr_data(s1_rec_reg),
       .rd_data(next_rd_data)
   );
 
@@ -335,9 +340,6 @@ module bsr_req_comp_pipe #(
       .rec_sel_rd(s2_rd_sel_reg),
       .rec_addr(s2_rec_addr_reg),
       .slice_new(slice_new),
-      .next_wr_en(next_wr_en),
-      .next_wr_addr(next_wr_addr),
-      .next_wr_data(next_wr_data),
       .free_en(exec_free_en),
       .free_rec(exec_free_rec),
       .walk_push(exec_walk_push),
@@ -385,6 +387,7 @@ module bsr_req_comp_pipe #(
       s1_fwd1_reg <= 1'b0;
       s1_fwd2_reg <= 1'b0;
       s1_rd_next_reg <= 1'b0;
+      s1_after_ap_reg <= 1'b0;
       s2_bypass_reg <= 1'b0;
     end else begin
       s1_valid_reg <= take_any;
@@ -393,6 +396,7 @@ module bsr_req_comp_pipe #(
       s1_fwd1_reg <= s2_valid_reg && (s2_slot_reg == s0_slot);
       s1_fwd2_reg <= s3_valid_reg && (s3_slot_reg == s0_slot);
       s1_rd_next_reg <= s1_moves_rd && (s1_slot_reg == s0_slot);
+      s1_after_ap_reg <= s1_valid_reg && (s1_kind_reg == OP_APPEND) && (s1_slot_reg == s0_slot);
       s2_bypass_reg <= s2_bypass_next;
     end
   end
@@ -421,7 +425,7 @@ module bsr_req_comp_pipe #(
     s1_ord_reg <= s0_ord;
     s2_ssn_reg <= s1_ssn_reg;
     s2_ord_reg <= s1_ord_reg;
-    s2_rec_addr_reg <= rec_rd_addr;
+    s2_rec_addr_reg <= rec_addr;
     s2_slice_reg <= s1_slice;
     s2_psn_next_reg <= s1_payload_reg[`BSR_PH_PSN] + 1'b1;
   end

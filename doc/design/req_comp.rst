@@ -108,9 +108,9 @@ Stage      Work
 Select     Chooses the operation, allocates a record for an append and reads
            the slice RAM
 Read       Merges slice writes that are not yet in the RAM, and reads the head
-           record (or the tracked Read's record) and its link
-Execute    Computes the new slice and every decision of the operation, and
-           writes the link of an appended record
+           record (or the tracked Read's record) and its link, or writes the
+           body and link of an appended record
+Execute    Computes the new slice and every decision of the operation
 Post       Writes the slice RAM, forms the completion request, the local items
            and the timer request, and pushes every queue and the placement job
 =========  ===================================================================
@@ -144,11 +144,11 @@ so that no compare is in series with the execute logic. The read stage reads
 the head record with the head pointer it has. If the operation just ahead in
 the same slot changed the head, the tail or the empty flag, that record read
 is stale. The execute stage then skips the head, and a walk step repeats the
-work. The link of an appended record is written in the execute stage, so it
-is in the RAM when the operation two behind reads it. A read response or
-Atomic Acknowledge reads the tracked Read's record instead of the head, so
-its pass never retires the head and starts a walk when the MSN it carries may
-retire more. When the operation just ahead is the last response of the
+work. The body and link of an appended record are written in the read stage
+of the append, so they are in the RAMs when the operation behind reads them.
+A read response or Atomic Acknowledge reads the tracked Read's record instead
+of the head, so its pass never retires the head and starts a walk when the
+MSN it carries may retire more. When the operation just ahead is the last response of the
 tracked Read at its expected PSN, it moves the tracking to the record linked
 behind, and the read stage reads that record, whose index the link RAM
 returns for the operation ahead in the same cycle. The execute stage compares
@@ -193,23 +193,79 @@ valid bit.
 Record pool
 -----------
 
-A record is allocated when an append is taken, and its body (everything in
-the append except slot and QPN) is written in the same cycle. Records that
-were never used are handed out first, from a counter, and freed records are
-handed out through a free-list FIFO that holds every record, so no reset sweep
-is needed. Records of one QP are linked through a separate link RAM, and the
-slice keeps the head, the tail and an empty flag. Records, links and the free
-list are indexed by record and survive an eviction of the slot.
+A record is allocated when an append is taken. Records that were never used
+are handed out first, from a counter, and freed records are handed out
+through a free-list FIFO that holds every record, so no reset sweep is
+needed. The record RAM holds the body of every record (everything in the
+append except slot and QPN, 292 bits), and the link RAM holds the index of
+the record behind it in the QP's list. The slice keeps the head, the tail and
+an empty flag. Records, links and the free list are indexed by record and
+survive an eviction of the slot.
 
-The RAM accesses per operation are given below. Each RAM is a 1R1W RAM
-behind ``bsr_ram_1r1w``.
+The record and link RAMs are single-port RAMs behind ``bsr_ram_sp``, and
+both are used only in the read stage, once per operation. Every operation
+except an append reads one record and its link there. An append needs
+neither, so it writes its own body into the record RAM and its record index
+into the link of the old tail in its read stage cycle. Neither RAM is ever
+asked for two accesses in one cycle, so the unit keeps one operation per
+cycle and no stall is added.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Operation
+     - Record RAM
+     - Link RAM
+     - Address
+   * - Append
+     - Write
+     - Write, when the list is not empty and not flushed
+     - New record (record RAM), old tail (link RAM)
+   * - ACK, NAK, RNR NAK
+     - Read
+     - Read
+     - Head, or the tracked Read's record while it is a guess
+   * - Read response, Atomic Acknowledge
+     - Read
+     - Read
+     - Tracked Read's record
+   * - TIMER item, QP error item, placement event, payload failure
+     - Read
+     - Read
+     - Head
+   * - Walk step that retires or flushes
+     - Read
+     - Read
+     - Head
+   * - Walk step that searches for the rewind record or the next Read
+     - Read
+     - Read
+     - Record of the step
+   * - Fill, writeback
+     - None
+     - None
+     -
+
+The old tail is the tail left by the operation just ahead. When that
+operation is an append to the same slot, the old tail is its record (the
+execute stage's ``s2_rec_reg``), and otherwise it is the tail of the read
+stage's merged slice. The read stage cannot yet see an operation just ahead
+that retires the last record of the list, so in that case the link is
+written into the record being freed. A link is used only while a record
+follows it, and the append that places a record behind it writes the link
+again, so that stale value is never read as a link.
+``bsr_req_comp_link_checker`` compares every link write with the list that
+the execute stage of the append sees, and ``req_comp_ap_burst`` runs appends
+in consecutive cycles, between another QP's appends and right behind the ACK
+that empties the list, over more appends than the pool has records.
+
+The other RAMs have a read and a write port:
 
 =============  ===============  ===========================================
 RAM            Read             Write
 =============  ===============  ===========================================
 Slice          every operation  every operation, and the fill
-Record body    every operation  append
-Link           every operation  append to a non-empty list
 Free list      append (FIFO)    retirement and late appends (FIFO)
 =============  ===============  ===========================================
 

@@ -330,3 +330,62 @@ bind bsr_req_comp_place bsr_req_comp_place_checker u_bsr_req_comp_place_checker 
     .s_wr_err_ready(s_wr_err_ready),
     .err_hold(err_hold_reg)
 );
+
+// Record link writes
+
+module bsr_req_comp_link_checker #(
+    parameter int REC_AW = 13
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic link_write,
+    input logic [REC_AW-1:0] link_addr,
+    input logic s2_append,
+    input logic [`BSR_RC_SLICE_W-1:0] s2_slice,
+    input logic s3_valid,
+    input logic s3_free_en,
+    input logic [REC_AW-1:0] s3_free_rec
+);
+
+  logic link_write_reg;
+  logic [REC_AW-1:0] link_addr_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      link_write_reg <= 1'b0;
+    end else begin
+      link_write_reg <= link_write;
+    end
+    link_addr_reg <= link_addr;
+  end
+
+  // Compare the read stage link write of an append with the list that its
+  // execute stage sees, after the op just ahead of it.
+  wire list_open = s2_slice[`BSR_RC_NONEMPTY_LSB] && !s2_slice[`BSR_RC_FLUSHED_LSB];
+  wire [REC_AW-1:0] tail = s2_slice[`BSR_RC_TAIL_LSB+:REC_AW];
+
+  a_link_to_tail :
+  assert property (@(posedge clk) disable iff (rst)
+      s2_append && list_open |-> link_write_reg && (link_addr_reg == tail));
+
+  a_link_only_to_freed :
+  assert property (@(posedge clk) disable iff (rst)
+      s2_append && link_write_reg && !list_open |->
+      !s2_slice[`BSR_RC_NONEMPTY_LSB] && s3_valid && s3_free_en && (s3_free_rec == link_addr_reg));
+
+endmodule
+
+bind bsr_req_comp_pipe bsr_req_comp_link_checker #(
+    .REC_AW(REC_AW)
+) u_bsr_req_comp_link_checker (
+    .clk(clk),
+    .rst(rst),
+    .link_write(s1_valid_reg && s1_link_en),
+    .link_addr(s1_link_addr),
+    .s2_append(s2_valid_reg && (s2_kind_reg == OP_APPEND)),
+    .s2_slice(s2_slice),
+    .s3_valid(s3_valid_reg),
+    .s3_free_en(s3_free_en_reg),
+    .s3_free_rec(s3_free_rec_reg)
+);

@@ -797,6 +797,59 @@ task automatic case_same_qp();
   expect_model(qps[0].retired_ssn == qps[0].next_ssn - 1, "WQEs left at the end");
 endtask
 
+// appends of one QP in consecutive cycles, alone, between another QP's and
+// right behind the ACK that empties the list
+task automatic case_ap_burst();
+  bit [23:0] psn;
+  bit [23:0] msn;
+  open_qp(0, 24'd100);
+  open_qp(1, 24'd700);
+
+  // chain eight records and retire them in one walk
+  $display("  eight appends of QP 0 back to back, then one ACK");
+  for (int i = 0; i < 8; i++) post(0, OP_SEND, 1 + i % 3, 1, i != 7);
+  settle();
+  ack(0, qps[0].next_psn - 1, qps[0].next_ssn - 1);
+  settle(100);
+  expect_model(qps[0].retired_ssn == qps[0].next_ssn - 1, "burst of QP 0 not retired");
+
+  // interleave two QPs so that each append's tail comes from two ahead
+  $display("  appends of QPs 0 and 1 in turn, back to back");
+  for (int i = 0; i < 12; i++) post(i % 2, OP_SEND, 1, 1, i != 11);
+  settle();
+  for (int qp = 0; qp < 2; qp++) ack(qp, qps[qp].next_psn - 1, qps[qp].next_ssn - 1);
+  settle(100);
+  for (int qp = 0; qp < 2; qp++)
+    expect_model(qps[qp].retired_ssn == qps[qp].next_ssn - 1,
+                 $sformatf("interleaved burst of QP %0d not retired", qp));
+
+  // Offer an ACK that retires the whole list and one or two appends, the
+  // appends up to one cycle and the ACK up to two cycles late. When the ACK
+  // empties the list right ahead of an append, the append links into the
+  // record being freed. Enough rounds run to hand out freed records again.
+  $display("  appends beside the ACK that empties the list, 240 rounds");
+  post(0, OP_SEND, 1);
+  for (int round = 0; round < 240; round++) begin
+    psn = qps[0].next_psn - 1;
+    msn = qps[0].next_ssn - 1;
+    fork
+      begin
+        repeat (round % 2) @(negedge clk);
+        if (round % 8 == 7) post(0, OP_SEND, 1, 1, 1);
+        post(0, OP_SEND, 1);
+      end
+      begin
+        repeat ((round / 2) % 3) @(negedge clk);
+        ack(0, psn, msn);
+      end
+    join
+    settle(8);
+  end
+  ack(0, qps[0].next_psn - 1, qps[0].next_ssn - 1);
+  settle(100);
+  expect_model(qps[0].retired_ssn == qps[0].next_ssn - 1, "WQEs left after the rounds");
+endtask
+
 // payload writes of read responses, in the order they are taken
 longint unsigned ring_write_addr[$];
 always @(posedge clk) begin
@@ -949,6 +1002,7 @@ task automatic run_case(string name);
     "advance_order": case_advance_order();
     "coalesced_after_rewind": case_coalesced_after_rewind();
     "same_qp": case_same_qp();
+    "ap_burst": case_ap_burst();
     "read_pair": case_read_pair();
     "nak_cap": case_nak_cap();
     "qperr_flush": case_qperr_flush();

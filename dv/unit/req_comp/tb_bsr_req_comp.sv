@@ -487,7 +487,9 @@ module tb_bsr_req_comp;
   endtask
 
   // append one WQE, as the transmit unit does at its start
-  task automatic post(int qp, int op, int packets, bit signaled = 1);
+  // With hold set, s_ap_valid stays high so that the next post follows in the
+  // next cycle.
+  task automatic post(int qp, int op, int packets, bit signaled = 1, bit hold = 0);
     logic [`BSR_AP_W-1:0] ap = '0;
     wqe_t w;
     int unsigned len = packets * (128 << qps[qp].pmtu_code);
@@ -511,8 +513,10 @@ module tb_bsr_req_comp;
     @(posedge clk);
     while (!s_ap_ready) @(posedge clk);
     appends++;
-    @(negedge clk);
-    s_ap_valid = 1'b0;
+    if (!hold) begin
+      @(negedge clk);
+      s_ap_valid = 1'b0;
+    end
   endtask
 
   function automatic logic [`BSR_CI_W-1:0] net_item(int qp, int opcode, bit [23:0] psn,
