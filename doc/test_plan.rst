@@ -339,6 +339,109 @@ where side b drops requests for lack of room (see the known issues).
        last
      - ``make test T=top_rq_evict_400g``
 
+Reset at the ports
+------------------
+
+The ``top_reset_port_*`` tests run one engine against the scripted peer and
+reset it twice. The first reset comes while the engine is idle. The second
+comes while six Sends of 3,000 to 3,500 bytes are on the wire, a 1,500-byte
+frame is half way through the receive port and an ACK with two duplicates
+waits behind it. Each time the accesses of the test are queued while ``rst``
+is held, so that they are on their ports in the first cycle after ``rst``
+falls and no other port is used in that cycle. The engine is then
+configured, and three Sends of 100, 2,500 and 0 bytes are sent, acknowledged
+and completed as the reference model predicts. The reset checker of
+:doc:`testbench` is bound throughout. Each test runs in both builds
+(``_200g`` and ``_400g``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 37 37
+
+   * - Test
+     - Access in the first cycle
+     - Checks
+   * - ``top_reset_port_write``
+     - Write of ``CTX_BASE_LO`` with the address of the context area
+     - AW and W taken in the second cycle with OKAY, the value reads back,
+       and the configuration after it leaves ``CTX_BASE_LO`` alone, so the
+       Sends depend on the write
+   * - ``top_reset_port_read``
+     - Read of ``ID``
+     - Taken in the second cycle with OKAY and ``0x42535201``
+   * - ``top_reset_port_frame``
+     - A Send Only frame for a QP whose context reads as RESET
+     - Beat taken in the first cycle, ``RX_FRAMES`` and ``RX_DROP_QP`` equal
+       to 1 after 3,000 cycles
+   * - ``top_reset_port_doorbell``
+     - SQ doorbell of a QP whose context was written at ``QPN*256``, where
+       the reset value of ``CTX_BASE`` points, with one zero-length
+       unsignaled Send in its ring
+     - OKAY, taken no earlier than the second cycle. Once the tables are
+       loaded and the scheduler is enabled the Send leaves as the model's
+       packet, and the Sends after it complete. ``CTX_BASE`` stays 0.
+   * - ``top_reset_port_all``
+     - The read, the frame and the doorbell above, together
+     - As for each of them
+
+``top_reset`` already presents register reads and a frame together in the
+first cycle after a quiet reset and after a reset in traffic, in both builds.
+The tests above add a register write and a doorbell, present each access
+alone, and present every kind of port together. The register port is idle
+when the reset is asserted, because the register bus model waits for the
+response of every request it has issued.
+
+Back-to-back responses at the requester
+---------------------------------------
+
+The ``top_req_b2b_*`` tests drive one QP with a 256-byte PMTU against the
+scripted peer. The peer hands each group of response frames below to the
+MAC model at once with ``back_to_back`` set, and the test checks on the
+receive port that every frame of the group starts in the cycle after the one
+before it ends. Requests, resent requests, completions and Read data are
+checked against the reference model. Each test ends with no frame for 3,000
+cycles, and ``TIMEOUT``, ``QP_ERR`` and ``RX_NO_ROOM`` must be zero. Each runs
+in both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Test
+     - Work requests and frames back to back
+     - Checks
+   * - ``top_req_b2b_ack_nak``
+     - A Send of one packet, a Send of three and a Write of two. The ACK of
+       the first Send, then a NAK-sequence at the second packet of the
+       second Send.
+     - SSN 1 completes, the resend starts at the NAK's PSN, the rest complete
+       on a final ACK, ``NAK_RX`` and ``RETRANSMIT`` 1
+   * - ``top_req_b2b_two_acks``
+     - A Send, a Send of two packets, a Send with Immediate and a Write. ACKs
+       with MSN 1 and 2, and later ACKs with MSN 3 and 4.
+     - The WQEs of each pair complete, ``RETRANSMIT`` 0
+   * - ``top_req_b2b_read_last_ack``
+     - A Read of three responses and a Send. Read Response Last, then the
+       ACK of the Send. Then a one-packet Read and a Send: Read Response
+       Only, then the ACK of the Send.
+     - Read data placed, both WQEs of each pair complete, ``RETRANSMIT`` 0
+   * - ``top_req_b2b_ack_skip_read``
+     - Two Sends, a Read of three responses, a Send and a Write of two. The
+       ACK of the first Send, then an ACK with MSN 5 at the Write's last
+       PSN, which is an implied NAK. Later the three Read responses and a
+       final ACK, all four back to back.
+     - SSN 1 and 2 complete, the Read and every request after it are resent
+       from the Read's PSN, everything completes after the responses,
+       ``RETRANSMIT`` 1
+   * - ``top_req_b2b_rnr_ack``
+     - Three Sends. An RNR NAK with timer code 1 (10 us) at the second, then
+       an ACK of the first, which is below the oldest unacknowledged PSN and
+       must be dropped. After the resend, the ACK of the second and an RNR
+       NAK at the third.
+     - SSN 1 and then SSN 2 complete. Each resend comes no earlier than
+       10 us after its group and no later than 10 us rounded up to whole
+       ticks, plus two ticks and 2,000 cycles. ``RNR_RX`` 2, ``NAK_RX`` 0.
+
 Cover points
 ------------
 

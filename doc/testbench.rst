@@ -331,6 +331,40 @@ The reset rules are checked from the second cycle of reset on, because
 registers still hold their power-up values in the first. The assertions
 avoid ``or``, ``within`` and ``[->N]`` so that both simulators check them.
 
+Reset checker
+~~~~~~~~~~~~~
+
+``bsr_reset_port_checker`` checks the reset rules of :doc:`interface` on
+every port of ``bsr_top``. It is bound in ``dv/top/bsr_top_bind.sv``, so
+every top-level test runs it. Unlike the protocol checkers above, it also
+covers the first cycle after ``rst`` falls, in which the units are still in
+reset behind their registered copy of ``rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - When
+     - Rule
+   * - From the second cycle of ``rst``
+     - Every valid and ready output is low, ``s_axis_rx_tready`` included.
+   * - First cycle after ``rst`` falls
+     - Every valid and ready output is low except ``s_axis_rx_tready``.
+   * - Whenever ``rst`` is low after a reset
+     - ``s_axis_rx_tready`` is high.
+   * - From the second cycle after ``rst`` falls
+     - ``m_axi_bready`` and ``m_axi_rready`` are high.
+   * - From the second cycle of the first reset
+     - Every valid and ready output is known. While a valid is high, the
+       control fields it qualifies are known: ID, address, length, size and
+       burst of AW and AR, ``wstrb`` and ``wlast``, the register ``bresp`` and
+       ``rresp``, and the transmit ``tkeep`` and ``tlast``.
+
+Data buses are not checked for unknown bits, because a register read can
+legitimately return the MSI-X address and data words, which reset leaves
+alone. The checker counts the first cycles after reset that it has seen in
+``resets_seen``, which the ``top_reset_port_*`` tests print.
+
 Self-tests
 ----------
 

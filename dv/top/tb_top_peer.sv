@@ -773,6 +773,8 @@ module tb_top_peer;
   `include "tests_peer_req.svh"
   `include "tests_peer_rqflush.svh"
   `include "tests_peer_errfix.svh"
+  `include "tests_reset_ports.svh"
+  `include "tests_peer_b2b.svh"
 
   initial begin
     #0;
@@ -833,6 +835,16 @@ module tb_top_peer;
       "top_req_rd_local_error": test_rd_local_error();
       "top_fence_after_read": test_fence();
       "top_ord": test_ord();
+      "top_reset_port_write": test_reset_port("write");
+      "top_reset_port_read": test_reset_port("read");
+      "top_reset_port_frame": test_reset_port("frame");
+      "top_reset_port_doorbell": test_reset_port("doorbell");
+      "top_reset_port_all": test_reset_port("all");
+      "top_req_b2b_ack_nak": test_req_b2b_ack_nak();
+      "top_req_b2b_two_acks": test_req_b2b_two_acks();
+      "top_req_b2b_read_last_ack": test_req_b2b_read_last_ack();
+      "top_req_b2b_ack_skip_read": test_req_b2b_ack_skip_read();
+      "top_req_b2b_rnr_ack": test_req_b2b_rnr_ack();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (u_dut.u_host.errors != 0) fail($sformatf("%0d register access errors", u_dut.u_host.errors));
