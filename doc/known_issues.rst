@@ -424,13 +424,16 @@ Weaknesses
        rewind to a later PSN than the NAK named. The resend then starts
        later, which is safe, but the reference model of the unit tests does
        not expect it, so ``req_comp_same_qp`` leaves a cycle between the two.
-   * - Reset registers of ``bsr_top``
-     - No checker asserts that the AXI and AXI4-Lite handshakes stay low in
-       the cycle after ``rst`` falls, while the units are still in reset. The
-       top-level protocol checkers look only at the second and later cycles
-       of ``rst``. The whole top of commit ``038892f`` was synthesized with
-       the reset registers, and its path report names ``rst_unit_reg``, but
-       whether all 15 copies were kept apart was not checked.
+   * - Reset checks at the ports of ``bsr_top``
+     - ``bsr_reset_port_checker`` checks every port from the second cycle of
+       ``rst`` on, not its first cycle. It checks valid, ready and the
+       control fields of a valid transfer for unknown bits, not data buses,
+       because register reads can return MSI-X words that reset leaves
+       alone. No test resets the engine with a register access in flight,
+       because the register bus model cannot drop a request that waits for
+       its response. A frame in the first cycle after reset targets a QP in
+       RESET only. Whether synthesis kept the 15 reset copies of ``bsr_top``
+       apart was not checked.
    * - Cross-unit paths of the whole top
      - The outputs registered at unit boundaries were chosen from unit runs
        (``doc/synthesis.rst``). The depth of each path inside the receiving
