@@ -446,3 +446,23 @@ Weaknesses
        (``doc/synthesis.rst``). The depth of each path inside the receiving
        unit was not measured, and the grant of ``bsr_tx_encap`` still runs
        from ``s_rsp_td_data`` to ``s_rsp_td_ready`` through 8 cells.
+   * - Single-port configuration copies
+     - The configuration copies of ``bsr_req_tx`` and ``bsr_resp_rd`` and the
+       address vector of ``bsr_tx_encap`` are on single-port macros, whose
+       area per bit is larger than that of the register files. The
+       encapsulation unit grows by about 6,500 um\ :sup:`2` for 48 fewer
+       macros, and the floor saved is an estimate, because layout was not
+       run. The whole top was not synthesized with the change. The run of
+       ``bsr_resp_rd`` alone (``make synth-units UNITS=bsr_resp_rd``, 200G)
+       misses by 47 ps on the register to output path from
+       ``u_serve.u_jobs.valid_reg`` to ``s_rsp_ready``, against 11 ps before
+       the change on the same path. The run of ``bsr_tx_encap`` warns that
+       the writeback registers of its slice port are never loaded,
+       which is expected, because the address vector is never written back.
+       Bound assertions (``dv/checkers/bsr_cfg_ram_checker.sv``) check that
+       no read meets a fill write. In ``bsr_resp_rd`` with admission left
+       open during a fill, ``resp_rd_spec_fill`` and ``resp_rd_spec_evict``
+       still passed, because they never brought an event and a fill write
+       into one cycle. ``tb_encap`` fills only before its traffic. With the
+       grant hold of ``bsr_tx_encap`` removed, ``top_evict_200g`` failed on
+       the assertion, so that test does grant and fill in one cycle.

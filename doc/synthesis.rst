@@ -629,6 +629,8 @@ wrapper picks the kind at elaboration as the one with the least total cost,
 where every macro costs its Liberty area plus the ring of the 2 um halo that
 the floorplan keeps free around it (``MACRO_PLACE_HALO`` in
 ``syn/config.mk``). For a macro of W x H um the ring is 4(W + H) + 16 um\ :sup:`2`.
+Both wrappers take this cost and the search from ``rtl/lib/bsr_ram_macro_cost.vh``
+and keep only their own table of kinds.
 Without the halo term a narrow array is cut into many small macros. For
 example, a ``fakeram7_64x28`` has 75 um\ :sup:`2` of area and 98 of halo,
 so a timer bank of 256 x 216 bits took 32 of them (2,400 um\ :sup:`2`) where
@@ -765,6 +767,82 @@ In both runs the worst path of ``bsr_resp_rx`` runs from
 ``u_place.u_post_queue.rd_ptr_reg`` to an output port (``m_wr_req_ring``
 before, ``m_wnote_valid`` after). Layout has not been run with the new
 macros, so the floor that the halo term saves is an estimate.
+
+Configuration copies on single-port macros
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three RAMs that only fills write were moved from register files to
+single-port macros. The address vector of ``bsr_tx_encap`` and the
+configuration copy of ``bsr_resp_rd`` keep their shape. The configuration
+copy of ``bsr_req_tx`` holds two slots in each word (512 x 242 bits), because
+1,024 words of 121 bits would take 16 ``fakeram7_128x64``, as many macros as
+before and more area. The figures come from ``make synth-units BUILD=200g
+UNITS=<unit>`` on the RTL before and after the change. None of the three RAMs
+depends on the build, so the 400G build was not run.
+
+.. list-table:: RAM macros of the changed instances, 200G
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Instance
+     - Before
+     - After
+   * - ``bsr_req_tx``: ``u_items.u_slice.u_cfg_ram``
+     - 16 fakeregfile_128x64
+     - 2 fakeram7_256x256
+   * - ``bsr_resp_rd``: ``u_cfg_ram``
+     - 8 fakeregfile_128x64
+     - 4 fakeram7_256x32
+   * - ``bsr_tx_encap``: ``u_av``
+     - 56 fakeregfile_128x64
+     - 8 fakeram7_256x256
+
+Every other RAM instance of the three units kept its kind and count. Area is
+in um\ :sup:`2` and includes the macros.
+
+.. list-table:: Units with single-port configuration copies, 200G
+   :header-rows: 1
+   :widths: 16 10 10 12 12 40
+
+   * - Unit
+     - Macros before
+     - Macros after
+     - Area before
+     - Area after
+     - Slack before and after (ps)
+   * - ``bsr_req_tx``
+     - 174
+     - 160
+     - 61,702
+     - 62,867
+     - 25, then 39 on ``u_sess.u_seg.s2_tx_reg`` to ``s3_rem_reg`` (34)
+   * - ``bsr_resp_rd``
+     - 120
+     - 116
+     - 50,058
+     - 49,208
+     - −11, then −47 on ``u_serve.u_jobs.valid_reg`` to ``s_rsp_ready`` (27)
+   * - ``bsr_tx_encap``
+     - 102
+     - 54
+     - 29,718
+     - 36,202
+     - 4, then 31 on ``cfg_fwtx_log`` to ``u_fw.entry_addr_reg`` (34)
+
+The worst path of ``bsr_resp_rd`` is the same register to output path in
+both runs, and it does not reach the configuration RAM. The input to output
+path from ``cfg_resp_base`` to ``m_ring_rd_req_addr``, which the change does
+not touch, moved from 6.7 ps to −26.2 ps between the two runs, so the
+difference is within the spread of the estimate. The single-port macros have
+more area per bit than the register files, so the address vector grows the
+encapsulation unit by about 6,500 um\ :sup:`2` while it drops 48 macros and
+their halo rings. The run of ``bsr_tx_encap`` now warns that the writeback
+half of its ``bsr_slice_port`` is never loaded, because the address vector is
+never written back.
+
+The whole top was not synthesized again. Counted from the instances above,
+the 200G top of commit ``038892f`` would have 1,647 macros instead of 1,713,
+and the 400G top 1,946 instead of 2,012.
 
 Whole top with the receive WQE pool
 -----------------------------------

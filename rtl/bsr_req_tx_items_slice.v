@@ -41,20 +41,36 @@ module bsr_req_tx_items_slice (
   localparam SSN_W = `BSR_SSN_W;
   localparam FILL_LSB = 8 * `BSR_CTX_TX_SLICE;
 
+  localparam PAIR_W = 2 * CFG_W;
+  localparam PAIR_DEPTH = NUM_SLOTS / 2;
+  localparam PAIR_AW = SLOT_W - 1;
+
   reg last_valid_reg;
   reg [SLOT_W-1:0] last_slot_reg;
   reg [WORD_W-1:0] last_word_reg;
 
+  reg pair_valid_reg;
+  reg fill_done_reg;
+  reg cfg_high_reg;
+
   wire [WORD_W-1:0] rd_data;
   wire wb_read;
   reg [SLICE_W-1:0] wb_image;
+
+  // Hold a fill until the other slot of its configuration word has been read,
+  // but never hold a writeback, which may follow a fill that is already done.
+  // fill_done_reg follows the port's own fill state, so that these terms need
+  // no slot compare.
+  wire fill_open = s_fill_valid && !fill_done_reg;
+  wire pair_read = fill_open && !pair_valid_reg;
+  wire port_idle = !x_valid && (pair_valid_reg || !s_fill_valid || fill_done_reg);
 
   bsr_slice_port #(
       .SLICE_W(SLICE_W)
   ) u_port (
       .clk(clk),
       .rst(rst),
-      .pipe_empty(!x_valid),
+      .pipe_empty(port_idle),
       .s_fill_valid(s_fill_valid),
       .s_fill_ready(s_fill_ready),
       .s_fill_slot(s_fill_slot),
@@ -115,19 +131,50 @@ module bsr_req_tx_items_slice (
       .rd_data(rd_data)
   );
 
-  bsr_ram_1r1w #(
-      .DEPTH(NUM_SLOTS),
-      .WIDTH(CFG_W)
+  // Two slots share a configuration word, so that the copy fits the large
+  // single-port macros. The port has no write mask, so a fill first reads the
+  // word and then writes it back with its own half replaced. Item reads stop
+  // while a fill waits, so neither access meets a read.
+  wire [PAIR_AW-1:0] pair_addr = fill_open ? s_fill_slot[SLOT_W-1:1] : rd_slot[SLOT_W-1:1];
+  wire [PAIR_W-1:0] pair_rd_data;
+  wire [PAIR_W-1:0] pair_wr_data = s_fill_slot[0] ? {fill_cfg, pair_rd_data[CFG_W-1:0]} :
+      {pair_rd_data[PAIR_W-1:CFG_W], fill_cfg};
+
+  bsr_ram_sp #(
+      .DEPTH(PAIR_DEPTH),
+      .WIDTH(PAIR_W)
   ) u_cfg_ram (
       .clk(clk),
       .rst(rst),
+      .en(fill_do || pair_read || rd_en),
       .wr_en(fill_do),
-      .wr_addr(s_fill_slot),
-      .wr_data(fill_cfg),
-      .rd_en(rd_en),
-      .rd_addr(rd_slot),
-      .rd_data(cfg)
+      .addr(pair_addr),
+      .wr_data(pair_wr_data),
+      .rd_data(pair_rd_data)
   );
+
+  assign cfg = cfg_high_reg ? pair_rd_data[PAIR_W-1:CFG_W] : pair_rd_data[CFG_W-1:0];
+
+  always @(posedge clk) begin
+    if (rd_en) begin
+      cfg_high_reg <= rd_slot[0];
+    end
+  end
+
+  // track the partner read and the port's own fill state
+  always @(posedge clk) begin
+    if (rst) begin
+      pair_valid_reg <= 1'b0;
+      fill_done_reg  <= 1'b0;
+    end else begin
+      pair_valid_reg <= fill_open && !fill_do && (pair_valid_reg || pair_read);
+      if (fill_do) begin
+        fill_done_reg <= 1'b1;
+      end else if (!s_fill_ready) begin
+        fill_done_reg <= 1'b0;
+      end
+    end
+  end
 
   // merge the write of the item just ahead, which the read missed
   assign word = (last_valid_reg && last_slot_reg == x_slot) ? last_word_reg : rd_data;

@@ -332,20 +332,21 @@ module bsr_resp_rd #(
       .rd_data(ram_rdata)
   );
 
-  // configuration copied at fill
+  // Copy the configuration at fill into a single-port RAM. A fill never meets
+  // an admit, because admission stops while s_fill_valid is high, and it waits
+  // for an empty pipeline, so S1 has taken its read word before the write.
   wire [CFG_W-1:0] cfg_rdata;
 
-  bsr_ram_1r1w #(
+  bsr_ram_sp #(
       .DEPTH(NUM_SLOTS),
       .WIDTH(CFG_W)
   ) u_cfg_ram (
       .clk(clk),
       .rst(rst),
+      .en(fill_do || admit),
       .wr_en(fill_do),
-      .wr_addr(s_fill_slot),
+      .addr(fill_do ? s_fill_slot : s0_slot),
       .wr_data({s_fill_data[`BSR_CB_PD], s_fill_data[`BSR_CB_PMTU], s_fill_data[`BSR_CB_MAX_IRD]}),
-      .rd_en(admit),
-      .rd_addr(s0_slot),
       .rd_data(cfg_rdata)
   );
 

@@ -106,9 +106,33 @@ module bsr_tx_encap #(
     s_fill_data[`BSR_CB_DMAC]
   };
   wire [AV_W-1:0] av_rd_data;
-  wire fill_write = s_fill_valid && live;
+  wire fill_write;
+  wire fill_wb_ready;
+  wire fill_wb_data;
+  wire fill_wb_read;
 
-  assign s_fill_ready = live;
+  // The address vector RAM has one port, so a fill takes the cycle of a
+  // grant. The port writes each fill once and raises ready in the next cycle.
+  bsr_slice_port #(
+      .SLICE_W(1)
+  ) u_fill_port (
+      .clk(clk),
+      .rst(rst),
+      .pipe_empty(live),
+      .s_fill_valid(s_fill_valid),
+      .s_fill_ready(s_fill_ready),
+      .s_fill_slot(s_fill_slot),
+      .fill_do(fill_write),
+      .s_wb_valid(1'b0),
+      .s_wb_ready(fill_wb_ready),
+      .s_wb_slot({`BSR_SLOT_W{1'b0}}),
+      .s_wb_data(fill_wb_data),
+      .wb_read(fill_wb_read),
+      .ram_rdata(1'b0)
+  );
+
+  // the address vector is never written back
+  wire unused_fill_port = &{1'b0, fill_wb_ready, fill_wb_data, fill_wb_read, 1'b0};
 
   // Arbitrate at packet boundaries
   wire fw_frame_valid;
@@ -127,7 +151,8 @@ module bsr_tx_encap #(
   reg grant_fw;
 
   wire rsp_urgent = s_rsp_td_valid && (s_rsp_td_data[`BSR_PH_OPCODE] == `BSR_OP_ACK);
-  wire room = live && (job_credit_reg != {JOB_CREDIT_W{1'b0}}) && (pin_count <= PIN_DEPTH - 2);
+  wire room = live && !fill_write && (job_credit_reg != {JOB_CREDIT_W{1'b0}}) &&
+      (pin_count <= PIN_DEPTH - 2);
 
   always @(*) begin
     grant_req = 1'b0;
@@ -202,17 +227,16 @@ module bsr_tx_encap #(
   assign s_rsp_td_ready = grant_rsp;
   assign s_cnp_td_ready = grant_cnp;
 
-  bsr_ram_1r1w #(
+  bsr_ram_sp #(
       .DEPTH(NUM_SLOTS),
       .WIDTH(AV_W)
   ) u_av (
       .clk(clk),
       .rst(rst),
+      .en(fill_write || grant),
       .wr_en(fill_write),
-      .wr_addr(s_fill_slot),
+      .addr(fill_write ? s_fill_slot : grant_td[`BSR_TD_SLOT]),
       .wr_data(fill_av),
-      .rd_en(grant),
-      .rd_addr(grant_td[`BSR_TD_SLOT]),
       .rd_data(av_rd_data)
   );
 

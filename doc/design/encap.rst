@@ -114,6 +114,34 @@ a length above 2,048 or a read error is skipped. Firmware frames are sent as
 they are, padded to 60 bytes, without an ICRC, and they have the lowest
 priority.
 
+Address vectors
+---------------
+
+Every fill writes the slot's address vector (MACs, VLAN, IP addresses, traffic
+class, hop limit, flow label, UDP source port and remote QPN, 446 bits) into a
+single-port RAM of 1,024 rows, and every grant reads it. The fill takes the
+port for one cycle, in which no descriptor is granted, so the RAM never has to
+serve a read and a write together. A grant in the previous cycle is not
+disturbed, because the header stage takes the vector in the cycle after the
+grant. The fill uses the shared handshake of ``bsr_slice_port``. The vector is
+written in the first cycle of ``s_fill_valid`` outside reset, and
+``s_fill_ready`` rises in the next cycle and is held until valid falls or the
+slot changes. The other RAMs of the unit have one read and one write port.
+
+================  ==========  =================  =================  =================
+RAM               Kind        Words              Read               Write
+================  ==========  =================  =================  =================
+address vector    single      1,024 x 446 bits   every grant        fill
+                  port
+job queue         one read,   16 jobs            every job taken    every grant,
+                  one write                                         after the header
+                                                                    stages
+output queue      one read,   32 beats           every output       every output
+                  one write                      beat               beat
+firmware staging  one read,   two frames of      every firmware     every firmware
+                  one write   beats              payload step       read beat
+================  ==========  =================  =================  =================
+
 Arbitration and release
 -----------------------
 

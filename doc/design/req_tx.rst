@@ -101,28 +101,45 @@ the started count and the item pipeline the retired count, as with the SSN
 and the retired SSN, so neither side ever writes the other's field.
 
 The configuration copy (PMTU, PD, SQ base, SQ log size, weight, ``MAX_ORD``, send CQN)
-is taken from the same fill into its own slot-indexed RAM. The SQ base must be
+is taken from the same fill into its own RAM, two slots to a word. The SQ base must be
 4,096-byte aligned. A ``MAX_ORD`` of 0 is used as 1.
 
 Item pipeline
 -------------
 
 Cache items, session ends and pool wakes pass one pipeline at one per cycle.
-The first stage reads the slice RAM and the configuration RAM (both
-``bsr_ram_1r1w``, 1,024 rows). The second stage merges the word written in
-the previous cycle for the same slot, decides, and writes the slice back.
-Each item therefore costs one read and at most one write of each RAM. The
-second stage also compares the slot with the 16 session slots, and an item
-for a QP that has a running session is forwarded to that session as well.
+The first stage reads the slice RAM and the configuration RAM. The second
+stage merges the word written in the previous cycle for the same slot,
+decides, and writes the slice back. The second stage also compares the slot
+with the 16 session slots, and an item for a QP that has a running session is
+forwarded to that session as well.
 
-Fills and writebacks use the shared handshake of ``bsr_slice_port``, with the
-empty second stage as its idle condition. While a fill or writeback waits for
-its ready, the pipeline takes no new operation, so the second stage is empty
-in the next cycle. A fill then writes both RAMs directly and clears the slot's
-rewind generation in the same cycle, and ``s_fill_ready`` rises in the cycle
-after. A writeback reads the slice RAM, forms the written-back SSN and
-unacknowledged count from the RAM output, and ``s_wb_ready`` rises two cycles
-after the read. Both readies are held until valid falls or the slot changes.
+=============  ==========  ==============  =====================  ==================
+RAM            Kind        Words x bits    Read                   Write
+=============  ==========  ==============  =====================  ==================
+slice          one read,   1,024 x 264     every item, writeback  item, fill
+               one write
+configuration  single      512 x 242       every item, fill       fill
+               port
+=============  ==========  ==============  =====================  ==================
+
+The configuration word holds the copies of slots 2n (bits 120:0) and 2n + 1
+(bits 241:121), so that it fits the large single-port macros. Each item reads
+one word and the second stage takes the half that its slot selects.
+
+Fills and writebacks use the shared handshake of ``bsr_slice_port``. While a
+fill or writeback waits for its ready, the pipeline takes no new operation,
+so the second stage is empty in the next cycle. Because the configuration RAM
+has no write mask, a fill first reads the word that it shares with the
+neighbouring slot and then writes the whole word with its own half replaced.
+The fill is therefore held until the second stage is empty and that read is
+done. It then writes both RAMs and clears the slot's rewind generation in the
+same cycle, and ``s_fill_ready`` rises in the cycle after. The read overlaps
+the last item in the second stage, so it adds a cycle only to a fill that
+finds the pipeline already empty. A writeback reads the slice
+RAM, forms the written-back SSN and unacknowledged count from the RAM output,
+and ``s_wb_ready`` rises two cycles after the read. Both readies are held
+until valid falls or the slot changes.
 
 =============  ==================================================================
 Item           Effect

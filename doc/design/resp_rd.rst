@@ -363,6 +363,11 @@ payload buffer      1,024 x      every encap read      every read beat of client
                     ``DATA_W``
 =================== ============ ===================== ==========================================
 
+The configuration copy is a single-port RAM (``bsr_ram_sp``), because only fills write it.
+Its S0 read and its fill write share the one port and never meet, because no event is admitted
+while ``s_fill_valid`` is high and the fill waits for an empty pipeline, so S1 has already taken
+the word it read. Every other RAM in the table has one read and one write port (``bsr_ram_1r1w``).
+
 The job state that every cycle looks at (waits, counters, current PSN, VA and remaining length)
 and the atomic table are flops.
 

@@ -71,39 +71,7 @@ module bsr_ram_1r1w_macro #(
     end
   endfunction
 
-  // Charge every macro the 2 um halo ring that the floorplan keeps free
-  // around it (MACRO_PLACE_HALO in syn/config.mk), so that a wide shallow
-  // array prefers fewer 64-bit macros to many 32x46 ones.
-  localparam HALO = 200;  // 2 um in outline units
-
-  function integer kind_cost;
-    input integer kind;
-    begin
-      kind_cost = kind_area(kind) +
-          (2 * HALO * (kind_size_x(kind) + kind_size_y(kind)) + 4 * HALO * HALO) / 10000;
-    end
-  endfunction
-
-  // pick the macro with the least total area and halo
-  function integer best_kind;
-    input integer depth;
-    input integer width;
-    integer kind;
-    integer cost;
-    integer best_cost;
-    begin
-      best_kind = 0;
-      best_cost = 0;
-      for (kind = 0; kind < KIND_COUNT; kind = kind + 1) begin
-        cost = ((width + kind_width(kind) - 1) / kind_width(kind)) *
-            ((depth + kind_depth(kind) - 1) / kind_depth(kind)) * kind_cost(kind);
-        if (kind == 0 || cost < best_cost) begin
-          best_kind = kind;
-          best_cost = cost;
-        end
-      end
-    end
-  endfunction
+  `include "lib/bsr_ram_macro_cost.vh"
 
   localparam KIND = best_kind(DEPTH, WIDTH);
   localparam TILE_DEPTH = kind_depth(KIND);
