@@ -324,7 +324,7 @@ Weaknesses
    * - Repeated logic and literal widths
      - The slice fill and writeback handshake is one shared module
        (``bsr_slice_port``) in ``bsr_resp_rd``, ``bsr_resp_rx``,
-       ``bsr_req_tx`` and ``bsr_req_comp``. ``bsr_cc`` keeps its own,
+       ``bsr_req_tx``, ``bsr_req_comp`` and ``bsr_tx_encap``. ``bsr_cc`` keeps its own,
        because its slice image is complete only two cycles after entry, from
        two pipelines (``doc/design/cc.rst``). The ports of the split units
        have named widths, but many buses inside the older files (the fill
@@ -372,16 +372,21 @@ Weaknesses
      - The drain covers host writes issued before the last old result was
        taken. Host reads through the key have no write number and are not
        covered.
-   * - RAMs with two ports where one would do
+   * - Payload rings on register files
      - The payload rings of the parser, ``bsr_req_tx`` and ``bsr_resp_rd``
-       are read and written in the same cycle at full rate, and a banked
-       single-port arrangement is not done. The record bodies of
-       ``bsr_req_comp`` (``u_rec_ram``, 320 macros at 200G), its link RAM
-       (``u_next_ram``, 64) and the configuration copies taken at fills are
-       also still on register files with a read and a write port, because
-       no arrangement on single-port macros was designed for their write and
-       read rates. Register files are at most 128 words of 64 bits, so each
-       takes one macro for every 8 Kbit.
+       (64 register-file macros each at 200G, 128 for the 400G response
+       buffer) are still read and written in the same cycle on two-port
+       register files. Their readers give an address every cycle with no
+       ready and take the data two cycles later, while the receive ring is
+       written at line rate from a MAC port that cannot be held. A banked
+       arrangement with a shared write queue (four single-port banks, a read
+       always served, a write waiting for a cycle in which its bank is not
+       read) was built and passed the unit and top-level tests, but it loses
+       a write when a reader stays on one bank while writes to that bank
+       queue up, and no bound on such runs of the three readers has been
+       shown, so it was not taken. The record bodies and link RAM of
+       ``bsr_req_comp`` and the configuration copies of ``bsr_req_tx``,
+       ``bsr_resp_rd`` and ``bsr_tx_encap`` are on single-port macros.
    * - IRD count in the reference model
      - The model frees a Read or Atomic against the IRD when the test takes
        its last response from the link, later than the engine frees it.
@@ -439,3 +444,23 @@ Weaknesses
        (``doc/synthesis.rst``). The depth of each path inside the receiving
        unit was not measured, and the grant of ``bsr_tx_encap`` still runs
        from ``s_rsp_td_data`` to ``s_rsp_td_ready`` through 8 cells.
+   * - Single-port configuration copies
+     - The configuration copies of ``bsr_req_tx`` and ``bsr_resp_rd`` and the
+       address vector of ``bsr_tx_encap`` are on single-port macros, whose
+       area per bit is larger than that of the register files. The
+       encapsulation unit grows by about 6,500 um\ :sup:`2` for 48 fewer
+       macros, and the floor saved is an estimate, because layout was not
+       run. The whole top was not synthesized with the change. The run of
+       ``bsr_resp_rd`` alone (``make synth-units UNITS=bsr_resp_rd``, 200G)
+       misses by 47 ps on the register to output path from
+       ``u_serve.u_jobs.valid_reg`` to ``s_rsp_ready``, against 11 ps before
+       the change on the same path. The run of ``bsr_tx_encap`` warns that
+       the writeback registers of its slice port are never loaded,
+       which is expected, because the address vector is never written back.
+       Bound assertions (``dv/checkers/bsr_cfg_ram_checker.sv``) check that
+       no read meets a fill write. In ``bsr_resp_rd`` with admission left
+       open during a fill, ``resp_rd_spec_fill`` and ``resp_rd_spec_evict``
+       still passed, because they never brought an event and a fill write
+       into one cycle. ``tb_encap`` fills only before its traffic. With the
+       grant hold of ``bsr_tx_encap`` removed, ``top_evict_200g`` failed on
+       the assertion, so that test does grant and fill in one cycle.
