@@ -897,6 +897,66 @@ their paths. Before, the 400G worst path ran from the read row of
 ``u_pipe.u_next_ram`` to ``u_pipe.s3_walk_rec_reg`` (41 cells). The whole top
 was not synthesized with this change.
 
+The CQ configuration RAM of ``bsr_cq`` (``u_ring.u_cfg``) is a single-port
+RAM, because only a CQ table write changes it and the write uses the port in
+the cycle in which the pipeline takes it (see ``doc/design/cq.rst``, section
+CQ table). The MSI-X arrays of ``bsr_csr`` are built from flops, and the
+slice RAMs of ``bsr_cc`` are written by every item, so neither was changed.
+The CQ table depends on no build option, so only the 200G build was
+measured, with this command on the RTL of commit ``68dff8f`` (before) and
+with the change (after):
+
+.. code-block:: sh
+
+   make synth-units UNITS=bsr_cq
+
+.. list-table:: RAM macros of ``bsr_cq``
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Instance
+     - Before
+     - After
+   * - ``u_ring.u_cfg``, 4,096 x 77
+     - 64 fakeregfile_128x64
+     - 4 fakeram7_2048x39
+   * - ``u_ring.u_state``, 4,096 x 35
+     - 32 fakeregfile_128x64
+     - 32 fakeregfile_128x64
+   * - ``bsr_cq``
+     - 96
+     - 36
+
+.. list-table:: ``bsr_cq`` alone, 200G, area in um\ :sup:`2` including the macros
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - Cells before
+     - Cells after
+     - Area before
+     - Area after
+     - Slack before (ps)
+     - Slack after (ps)
+     - Depth before, after
+   * - 104,451
+     - 102,947
+     - 41,946
+     - 37,507
+     - 6
+     - −89
+     - 26, 28
+
+In both runs the worst path runs from the read pointer of a wait queue of
+``u_in`` (``u_in.g_queue[1].u_queue.rd_ptr_reg``) to the ``s_qperr_ready``
+output, timed against 600 ps of output delay, and it does not pass the CQ
+table. After the change it misses the clock by 89 ps. The worst path between
+registers has 20 ps of slack after the change, from ``u_ring.p1_cqn_reg`` to
+``u_ring.u_event_fifo.count_reg`` (34 cells), and 98 ps before, from the same
+read pointer to the known-bit read register of ``u_ring`` (29 cells). The
+tool trades spare time for area, so neither figure is a real margin. The
+whole top was not synthesized with this change. By the per-instance count
+above, its 200G total would fall from 1,661 macros to 1,601.
+
 Whole top with the receive WQE pool
 -----------------------------------
 

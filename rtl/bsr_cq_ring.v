@@ -122,7 +122,6 @@ module bsr_cq_ring (
   reg [1:0] p1_kind_reg;
   reg [CQN_W-1:0] p1_cqn_reg;
   reg [CR_W-1:0] p1_cr_reg;
-  reg [CFG_W-1:0] p1_tw_cfg_reg;
   reg [IDX_W-1:0] p1_consumer_reg;
   reg [1:0] p1_arm_reg;
 
@@ -147,7 +146,6 @@ module bsr_cq_ring (
       p1_kind_reg <= p0_kind;
       p1_cqn_reg <= p0_cqn;
       p1_cr_reg <= s_cr_data;
-      p1_tw_cfg_reg <= tw_cfg;
       p1_consumer_reg <= s_db_consumer;
       p1_arm_reg <= s_db_arm;
     end
@@ -155,22 +153,23 @@ module bsr_cq_ring (
 
   wire [CFG_W-1:0] cfg_rd;
   wire [STATE_W-1:0] state_rd;
-  reg cfg_wr;
+  reg known_wr;
   reg state_wr;
-  reg [CFG_W-1:0] cfg_new;
   reg [STATE_W-1:0] state_new;
 
-  bsr_ram_1r1w #(
+  // A table write uses its own take cycle to write the configuration, so the
+  // single port is never wanted by a read in the same cycle. Every later item
+  // reads the new word, and the configuration needs no bypass.
+  bsr_ram_sp #(
       .DEPTH(`BSR_NUM_CQ),
       .WIDTH(CFG_W)
   ) u_cfg (
       .clk(clk),
       .rst(rst),
-      .wr_en(cfg_wr),
-      .wr_addr(p1_cqn_reg),
-      .wr_data(cfg_new),
-      .rd_en(take),
-      .rd_addr(p0_cqn),
+      .en(take),
+      .wr_en(take_tw),
+      .addr(p0_cqn),
+      .wr_data(tw_cfg),
       .rd_data(cfg_rd)
   );
 
@@ -188,15 +187,13 @@ module bsr_cq_ring (
       .rd_data(state_rd)
   );
 
-  // The RAM returns the old word when the item ahead writes it in the read
-  // cycle, so the last write is kept and replaces the read on a CQN match.
+  // The state RAM returns the old word when the item ahead writes it in the
+  // read cycle, so the last write is kept and replaces the read on a CQN match.
   reg last_valid_reg;
   reg [CQN_W-1:0] last_cqn_reg;
-  reg [CFG_W-1:0] last_cfg_reg;
   reg [STATE_W-1:0] last_state_reg;
 
   wire bypass = last_valid_reg && (last_cqn_reg == p1_cqn_reg);
-  wire [CFG_W-1:0] cfg_cur = bypass ? last_cfg_reg : cfg_rd;
   wire [STATE_W-1:0] state_cur = bypass ? last_state_reg : state_rd;
 
   // Known bits mark the CQs written since reset, 64 to a RAM word. A word
@@ -232,7 +229,7 @@ module bsr_cq_ring (
   ) u_known (
       .clk(clk),
       .rst(rst),
-      .wr_en(cfg_wr),
+      .wr_en(known_wr),
       .wr_addr(known_addr),
       .wr_data(known_word_new),
       .rd_en(take),
@@ -244,24 +241,24 @@ module bsr_cq_ring (
     if (rst) begin
       known_word_valid_reg <= {KNOWN_WORDS{1'b0}};
       known_last_valid_reg <= 1'b0;
-    end else if (cfg_wr) begin
+    end else if (known_wr) begin
       known_word_valid_reg[known_addr] <= 1'b1;
       known_last_valid_reg <= 1'b1;
     end
   end
 
   always @(posedge clk) begin
-    if (cfg_wr) begin
+    if (known_wr) begin
       known_last_addr_reg <= known_addr;
       known_last_word_reg <= known_word_new;
     end
   end
 
-  wire [63:0] c_base = cfg_cur[63:0];
-  wire [4:0] c_log = cfg_cur[68:64];
-  wire [EQN_W-1:0] c_eqn = cfg_cur[69+:EQN_W];
-  wire c_valid = known && cfg_cur[69+EQN_W];
-  wire c_eq_en = cfg_cur[70+EQN_W];
+  wire [63:0] c_base = cfg_rd[63:0];
+  wire [4:0] c_log = cfg_rd[68:64];
+  wire [EQN_W-1:0] c_eqn = cfg_rd[69+:EQN_W];
+  wire c_valid = known && cfg_rd[69+EQN_W];
+  wire c_eq_en = cfg_rd[70+EQN_W];
   wire [IDX_W-1:0] s_producer = state_cur[3+IDX_W+:IDX_W];
   wire [IDX_W-1:0] s_consumer = state_cur[3+:IDX_W];
   wire s_err = state_cur[ST_ERR];
@@ -284,9 +281,8 @@ module bsr_cq_ring (
   reg [EQN_W-1:0] event_eqn_1;
 
   always @(*) begin
-    cfg_wr = 1'b0;
+    known_wr = 1'b0;
     state_wr = 1'b0;
-    cfg_new = cfg_cur;
     state_new = state_cur;
     write_1 = 1'b0;
     event_1 = 1'b0;
@@ -295,9 +291,8 @@ module bsr_cq_ring (
     if (p1_valid_reg) begin
       case (p1_kind_reg)
         ITEM_TW: begin
-          cfg_wr = 1'b1;
-          state_wr = 1'b1;
-          cfg_new = p1_tw_cfg_reg;
+          known_wr  = 1'b1;
+          state_wr  = 1'b1;
           state_new = {STATE_W{1'b0}};
         end
         ITEM_ERR: begin
@@ -346,7 +341,6 @@ module bsr_cq_ring (
   always @(posedge clk) begin
     if (state_wr) begin
       last_cqn_reg   <= p1_cqn_reg;
-      last_cfg_reg   <= cfg_new;
       last_state_reg <= state_new;
     end
   end

@@ -155,23 +155,33 @@ CQ table
 --------
 
 Each CQ has a configuration word (ring base, log2 size, EQN, valid, EQ
-reporting enabled) and a state word (producer index, consumer index, armed
-for any completion, armed for a solicited completion, error), each in a
-1R1W RAM of 4,096 words. A known bit per CQ records that the CQ was written
-since reset, so reset needs no sweep of the RAMs. The known bits are held 64
-to a word in a 1R1W RAM of 64 words, which is read with the CQ's words. A
-table write sets its bit by a read-modify-write of the word, and the last
-word written replaces the read when the item ahead wrote the same word. A
-flop per word marks the words written since reset, and a word without it
-reads as zero.
+reporting enabled) and a state word (producer index, consumer index, armed for
+any completion, armed for a solicited completion, error). Only table writes
+change the configuration words, so they are held in a single-port RAM of 4,096
+words. Every item reads and may write its CQ's state, so the state words are
+held in a 1R1W RAM of 4,096 words. A known bit per CQ records that the CQ was
+written since reset, so reset needs no sweep of the RAMs. The known bits are
+held 64 to a word in a 1R1W RAM of 64 words, which is read with the CQ's
+words. A table write sets its bit by a read-modify-write of the word, and the
+last word written replaces the read when the item ahead wrote the same word. A
+flop per word marks the words written since reset, and a word without it reads
+as zero.
 
 Completion requests, CQ doorbells, CQ table writes and CQ write errors all
-pass one pipeline, which is the only writer of the state RAM. The stage after
-the read decides and writes the state back in the same cycle. The RAM returns
-the old word when the item ahead writes the same CQ in the read cycle, so the
-last written CQ, configuration and state are kept in registers and replace
+pass one pipeline, which is the only writer of both RAMs. The stage after
+the read decides and writes the state back in the same cycle. The state RAM
+returns the old word when the item ahead writes the same CQ in the read
+cycle, so the last written CQ and state are kept in registers and replace
 the read on a match. Several QPs that complete to one CQ in consecutive
 cycles therefore each get their own entry.
+
+A table write writes its configuration word in the cycle in which the
+pipeline takes it, in place of a read. No other item is taken in that cycle,
+so the single port never has to choose between a read and a write, and no
+item waits. The write is complete before the next item reads, so the
+configuration needs no bypass. Items taken before the table write see the
+old configuration and items taken after it see the new one, as they did
+when the configuration had its own write port.
 
 For a completion request the pipeline does this:
 
@@ -401,8 +411,9 @@ RAM accesses per item
 
    * - RAM
      - accesses
-   * - CQ configuration (1R1W)
-     - one read per item; one write per CQ table write
+   * - CQ configuration (single port)
+     - one read per completion request, doorbell and write error; one write,
+       in place of the read, per CQ table write
    * - CQ state (1R1W)
      - one read and at most one write per item
    * - CQ known bits (1R1W, flops)
@@ -432,7 +443,12 @@ completion of its own slot that covers its write number, the flush ranges
 (ring wrap, 16-bit index wrap, a 4 KB crossing, an empty range, a range
 longer than one burst) against a host read model, a failed flush read, the
 flush hand-off held behind waiting requester completions, and a full EQ
-that drops its events and enters error. For SRQ limit events it checks the
+that drops its events and enters error. A table write moves a CQ to a new
+ring while 48 completion requests to that CQ stream through the pipeline,
+and a table write of another CQ follows it. The test checks that every CQE
+taken before the move goes to the old ring, that the rest start at entry 0
+of the new ring, and that at least one request was taken in the cycle right
+after the write of its own CQ. For SRQ limit events it checks the
 type and SRQN on EQ 0, that they wait behind ``s_event``, that a limit
 event and a last-WQE event of one SRQ offered close together both arrive
 (each kind in its own order, the two kinds in either order), and that a

@@ -325,6 +325,28 @@ one cycle later (bits 63:0 address, 95:64 data, 96 mask). Every mask bit is
 set by reset. The address and data words are not reset, so you write every
 vector before you unmask it.
 
+The address and data words are held in two copies, one read by the register
+port and one by the completion engine, so that neither reader waits for the
+other. Each copy is three arrays of 64 words of 32 bits, which are below the
+4,096-bit limit of a RAM macro and are built from flops. The table therefore
+takes no macro, and a single-port RAM would save none.
+
+.. list-table:: RAM accesses per operation
+   :header-rows: 1
+
+   * - Array
+     - Accesses
+   * - Address and data, register copy (3 x 64 x 32 bits, flops)
+     - one word written per MSIX_ADDR_LO, MSIX_ADDR_HI or MSIX_DATA write;
+       three words written per TBL_COMMIT with TBL_SELECT 4; one read per
+       register read
+   * - Address and data, engine copy (3 x 64 x 32 bits, flops)
+     - the same writes as the register copy; one read in every cycle at
+       ``s_msix_rd_index``
+   * - Mask bits (64 flops)
+     - one bit written per MSIX_CTRL write and per TBL_COMMIT with
+       TBL_SELECT 4; read with either copy
+
 Statistics
 ----------
 

@@ -224,6 +224,10 @@ module tb_bsr_cq;
   logic [15:0] event_cqe_seq[NUM_CQ_USED];
   bit cq_arm_any[NUM_CQ_USED];
   bit cq_arm_sol[NUM_CQ_USED];
+  bit cq_move_pending[NUM_CQ_USED];
+  logic [63:0] cq_move_base[NUM_CQ_USED];
+  int cq_move_log[NUM_CQ_USED];
+  int moved_at[NUM_CQ_USED];
   logic [15:0] last_eqe_seq[NUM_EQ_USED];
   int msix_expected[$];
   int msix_seen = 0;
@@ -483,6 +487,16 @@ module tb_bsr_cq;
     else m_qperr_ready <= $urandom_range(1);
   end
 
+  // count items taken right behind a table write of their own CQ
+  int tw_then_same_cq = 0;
+
+  always @(posedge clk) begin
+    if (!rst && u_dut.u_ring.p1_valid_reg && u_dut.u_ring.p1_kind_reg == 2'd2 &&
+        u_dut.u_ring.take_cr && u_dut.u_ring.p0_cqn == u_dut.u_ring.p1_cqn_reg) begin
+      tw_then_same_cq++;
+    end
+  end
+
   `include "tb_bsr_cq_flush.svh"
   `include "tb_bsr_cq_setup.svh"
   `include "tb_bsr_cq_merge.svh"
@@ -495,6 +509,7 @@ module tb_bsr_cq;
     s_event_valid = 1'b0;
     s_srq_limit_valid = 1'b0;
     s_qperr_valid = 1'b0;
+    foreach (cq_move_pending[c]) cq_move_pending[c] = 1'b0;
     for (int v = 0; v < 64; v++) begin
       msix_table[v] = '0;
       msix_table[v][63:0] = MSIX_AREA + 64'(v) * 64'h100 + 64'(4 * $urandom_range(7));
@@ -572,6 +587,31 @@ module tb_bsr_cq;
     end
     wait_quiet(100000);
     merge_checks();
+
+    $display("cq: table writes inside a stream of completions");
+    wr_ready_pct = 100;
+    cr_valid_pct = 100;
+    cq_auto_consume[7] = 1'b0;
+    move_cq(7, 6, 0);
+    wait_quiet(5000);
+    start_count = cq_written[7];
+    tw_then_same_cq = 0;
+    for (int i = 0; i < 48; i++) cr_q[i % 2].push_back(make_cr(7, 50 + i % 2, i % 2));
+    while (cq_written[7] - start_count < 8) @(posedge clk);
+    move_cq_live(7, 6, CQ_AREA + 64'(7) * 64'h1_0000 + 64'h4000);
+    repeat (4) @(posedge clk);
+    setup_cq(6, 2, 3, 1'b1);
+    wait_quiet(20000);
+    $display("cq: %0d CQEs before the move, %0d after, %0d items right behind the write",
+             moved_at[7], cq_written[7] - start_count - moved_at[7], tw_then_same_cq);
+    if (cq_move_pending[7] || moved_at[7] == 0 || cq_written[7] - start_count != 48 ||
+        tw_then_same_cq == 0) begin
+      $display("ERROR: moved CQ 7 wrote %0d CQEs, %0d before the move, %0d right behind",
+               cq_written[7] - start_count, moved_at[7], tw_then_same_cq);
+      errors++;
+    end
+    cq_auto_consume[7] = 1'b1;
+    move_cq(7, 5, 0);
 
     $display("cq: full CQ drops, errs and raises an event");
     wr_ready_pct = 100;

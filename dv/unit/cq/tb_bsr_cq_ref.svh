@@ -35,6 +35,18 @@
     bit found;
     got = take_bytes(beat, addr, 32);
     found = 1'b0;
+
+    // switch to the new ring at its first entry
+    if (cq_move_pending[c] && addr == cq_move_base[c]) begin
+      moved_at[c] = cq_prod[c];
+      cq_base[c] = cq_move_base[c];
+      cq_log[c] = cq_move_log[c];
+      cq_prod[c] = 0;
+      cq_arm_any[c] = 1'b0;
+      cq_arm_sol[c] = 1'b0;
+      cq_move_pending[c] = 1'b0;
+    end
+
     p = cq_prod[c];
     if (addr != cq_base[c] + 64'((p % (1 << cq_log[c])) * 32)) begin
       $display("ERROR: CQ %0d entry %0d written at %h", c, p, addr);

@@ -30,6 +30,22 @@
     table_write(`BSR_TBL_CQ, c, entry);
   endtask
 
+  // Move a CQ while its completions flow. The reference keeps the old ring
+  // until the first entry of the new one appears.
+  task automatic move_cq_live(int c, int log_size, logic [63:0] base);
+    logic [255:0] entry;
+    cq_move_base[c] = base;
+    cq_move_log[c] = log_size;
+    cq_move_pending[c] = 1'b1;
+    entry = '0;
+    entry[63:0] = base;
+    entry[68:64] = 5'(log_size);
+    entry[77:72] = 6'(cq_eqn[c]);
+    entry[80] = 1'b1;
+    entry[81] = cq_eq_en[c];
+    table_write(`BSR_TBL_CQ, c, entry);
+  endtask
+
   task automatic setup_eq(int e, int log_size, int vec, bit msix_en);
     logic [255:0] entry;
     entry = '0;
