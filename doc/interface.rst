@@ -1530,6 +1530,13 @@ once, at the first move to ERR after the context was written. Firmware may
 rely on the CQE order only within one queue. SQ and RQ flush CQEs of one QP
 may interleave when both go to the same CQ.
 
+When the move to ERR comes from firmware or from a responder fault, a Read or
+Atomic counts as acknowledged once all of its responses have arrived. Its
+CQE, status 0, is written after its data is in host memory, and the CQEs of
+the SQ WQEs behind it follow. If the placement of such a response fails after
+the move, that Read or Atomic and every later SQ WQE complete with status 5,
+and no EQE is written for the failure.
+
 Responder faults
 ~~~~~~~~~~~~~~~~
 

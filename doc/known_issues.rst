@@ -130,16 +130,16 @@ Missed targets and failing tests
        sessions keep at most 64 WQEs in flight, and on the 512-bit bus a small
        Send needs one beat for its WQE and one for its payload. Measured by
        ``req_tx_small_rate`` and ``req_tx_zero_rate``.
-   * - ``req_comp_qperr_placing``, ``_stall`` and ``_400g``: Read flushed
-       while its response is placed
-     - A one-packet Read, its Read Response Only (PSN 100, MSN 1), an ACK of
-       the Send behind it (PSN 101, MSN 2) and ``BSR_LK_QPERR``, each in the
-       cycle after the one before. The Read and the Send complete with status
-       5 instead of 0, although the response data is still written to host
-       memory. A QP error item now completes acknowledged WQEs with status 0
-       (``req_comp_qperr_behind_ack`` and ``req_comp_qperr_acked`` pass), but
-       not a Read whose last response arrived and is still being placed, nor
-       the WQEs behind it.
+   * - ``req_comp_fatal_placing``: Read given the error of a fatal NAK
+       behind it
+     - A one-packet Read, its Read Response Only (PSN 100, MSN 1) and a
+       remote access NAK of the Send behind it (PSN 101) in the next cycle.
+       The Read completes with status 10 and the Send with status 5, although
+       the Read's data is still written to host memory. The Read should
+       complete with status 0 once placed and the Send with status 10. The
+       fence of the unit's own errors drops placement events, so its walk
+       cannot wait for a placement in flight as the walk of a QP error item
+       does.
    * - Line and branch coverage
      - ``make coverage`` runs the unit tests under Verilator with line and
        branch coverage and reports the RTL's figures with

@@ -192,10 +192,16 @@ module bsr_req_comp_exec #(
   // response classes
   wire is_ack_pkt = opcode == `BSR_OP_ACK;
   wire qperr_live = op_item && !item_net && (item_kind == `BSR_LK_QPERR) && !fence;
-  wire drop = op_item && (((item_state == `BSR_QPS_ERR) && !qperr_live) || fence);
+  wire qperr_fenced = fence && slice_cur[`BSR_RC_QPERR_LSB];
+  wire place_event = op_item && !item_net && (item_kind == KIND_PLACED);
+
+  // A fence set by a QP error item still takes placement events, because
+  // the walk waits for the placement of responses taken before the error.
+  wire drop = op_item && (((item_state == `BSR_QPS_ERR) && !qperr_live) ||
+      (fence && !(place_event && qperr_fenced)));
   wire is_resp = op_item && item_net && !drop;
   wire is_timer = op_item && !item_net && (item_kind == `BSR_LK_TIMER) && !drop;
-  wire is_placed = op_item && !item_net && (item_kind == KIND_PLACED) && !drop;
+  wire is_placed = place_event && !drop;
   wire rd_opcode = ((opcode >= `BSR_OP_READ_RESP_FIRST) && (opcode <= `BSR_OP_READ_RESP_ONLY)) ||
       (opcode == `BSR_OP_ATOMIC_ACK);
 
@@ -215,6 +221,15 @@ module bsr_req_comp_exec #(
   wire rd_unknown = ((rd_valid && rd_guess && !guess_confirm) || (!rd_valid && (rd_count != {ORD_W{1'b0}}))) &&
       !refute_safe;
   wire txerr_live = op_txerr && !fence;
+
+  // Hold a Read or Atomic whose responses have all arrived until it is
+  // placed. No response is taken under the fence, so the bounds of the
+  // slice as read are the ones that count.
+  wire place_ok_last = is_placed && (place_status == PS_OK) && place_last;
+  wire place_failed = is_placed && (place_status != PS_OK);
+  wire rec_acked = !seq_after(ssn_to_msn) && seq_after(ack_to_last);
+  wire rd_unplaced = is_rd_op(rec_op) && rec_acked && (placed == {ORD_W{1'b0}}) && !place_ok_last;
+  wire place_hold = rd_unplaced && (qperr_live || (qperr_fenced && !place_failed));
 
   wire implied;
   wire prog_try;
@@ -545,6 +560,9 @@ module bsr_req_comp_exec #(
         if (place_last) begin
           n_placed = placed + 1'b1;
         end
+      end else if (fence) begin
+        // the error walk then flushes the held record and all behind it
+        n_qperr = 1'b0;
       end else begin
         fail_now = 1'b1;
         fail_code = (place_status == PS_PROT) ? ERR_PROT :
@@ -607,6 +625,7 @@ module bsr_req_comp_exec #(
       .rec_sel_rd(rec_sel_rd),
       .drop(drop),
       .qperr_live(qperr_live),
+      .place_hold(place_hold),
       .txerr_live(txerr_live),
       .fail_now(fail_now),
       .fail_code(fail_code),

@@ -21,6 +21,7 @@ module bsr_req_comp_retire #(
 
     input wire drop,
     input wire qperr_live,
+    input wire place_hold,
     input wire txerr_live,
     input wire fail_now,
     input wire [`BSR_RC_ERR_W-1:0] fail_code,
@@ -116,6 +117,7 @@ module bsr_req_comp_retire #(
   wire op_walk = op_kind == OP_WALK;
   wire op_txerr = op_kind == OP_TXERR;
   wire walk_retire_mode = (op_mode == WALK_RETIRE) || (op_mode == WALK_LOCAL);
+  wire fence_early = slice_cur[`BSR_RC_FENCE_LSB] || qperr_live;
 
   // fields as the op found them
   wire [PSN_W-1:0] ack_psn = slice_cur[`BSR_RC_ACK_PSN_LSB+:PSN_W];
@@ -168,6 +170,7 @@ module bsr_req_comp_retire #(
   reg eval_head;
   reg retirable;
   reg retired;
+  reg held;
   reg more_retire;
   reg need_walk;
   reg walk_end;
@@ -257,7 +260,10 @@ module bsr_req_comp_retire #(
         (op_item && !drop && !walking) || (txerr_live && !walking));
     retirable = !seq_after(ssn_msn_diff) && seq_after(ack_last_diff) &&
         (!is_rd_op(rec_op) || (n_placed != {ORD_W{1'b0}}));
-    retired = eval_head && (n_fence || retirable);
+    // A failure taken in this pass never meets a hold. Keep it outside the
+    // hold term, which would otherwise wait for the response classification.
+    retired = eval_head && (fail_now || (fence_early && !place_hold) || retirable);
+    held = eval_head && place_hold;
     status = `BSR_ST_SUCCESS;
     if (retired) begin
       // Flush every WQE behind the failed one, even one already acknowledged.
@@ -345,7 +351,7 @@ module bsr_req_comp_retire #(
           end else if (retired && more_retire) begin
             need_walk = 1'b1;
           end else if (n_fence) begin
-            need_walk = n_nonempty;
+            need_walk = n_nonempty && !held;
           end else if (n_rew_pend && n_nonempty) begin
             need_walk  = 1'b1;
             walk_mode  = WALK_SEARCH;
@@ -385,7 +391,7 @@ module bsr_req_comp_retire #(
         n_rew_pend  = 1'b0;
       end
       if (!drop && !walking) begin
-        need_walk = (retired && more_retire) || (n_fence && n_nonempty) ||
+        need_walk = (retired && more_retire) || (n_fence && n_nonempty && !held) ||
             (!n_fence && n_nonempty && (n_rew_pend || n_find_pend)) ||
             (stale && n_nonempty && (progressed || take_msn)) ||
             (rec_sel_rd && n_nonempty && take_msn);

@@ -446,10 +446,33 @@ A ``BSR_LK_QPERR`` item from the context cache fences the QP in the same way,
 but sends no ``m_qperr`` and names no failed WQE. It also sets the QP error
 flag (bit 218). Under that flag the walk completes every record that
 satisfies the retirement rules as usual, with status 0 and a CQE only when
-signaled, and every other record with the flush status. A Send acknowledged
-behind a Read whose responses are still being placed therefore completes
-successfully, while the Read is flushed (``req_comp_qperr_acked``). Firmware
-writes the bit as zero with the rest of a new context.
+signaled, and every other record with the flush status. Firmware writes the
+bit as zero with the rest of a new context.
+
+A Read or Atomic whose responses have all arrived when the QP error item is
+taken (its SSN is at most the MSN and its last PSN is below the oldest
+unacknowledged PSN) may still be in placement, with the placed count at
+zero. The walk holds such a record at the head instead of flushing it. The
+walk ends there and returns the pin it carries, and the records behind the
+held one wait. Under the QP error flag the fence still takes placement
+events. The event of the last response raises the placed count, retires the
+held record with status 0 and starts a walk that completes the records
+behind it. The CQE of the Read therefore follows the B response of its last
+write, and a Send acknowledged behind it completes with status 0 after it.
+The flush hand-off waits as long as the placement does. No response is taken
+under the fence, so the hold uses the bounds of the slice as read and adds
+no compare behind the response classification. ``req_comp_qperr_placing``
+and ``req_comp_qperr_acked`` run a single Read, and
+``req_comp_qperr_place_race`` sends the QP error item 0 to 39 cycles after
+the responses of two Reads.
+
+A placement that fails after the QP error item (a failed check, a refused
+opcode or length, or a write error) clears the QP error flag and sends no
+``m_qperr``. The held record and every record behind it then complete with
+the flush status, because the data of that Read is incomplete
+(``req_comp_qperr_place_fault``). Placement events of a QP fenced by the
+unit's own error are dropped, so that walk does not wait for a placement in
+flight (see the known issues).
 
 Slice layout
 ------------

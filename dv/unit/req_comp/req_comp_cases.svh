@@ -310,6 +310,26 @@ task automatic case_fatal();
   expect_model(qps[0].list.size() == 0 && qps[1].list.size() == 0, "records left after flush");
 endtask
 
+// A remote access NAK of the Send behind a Read whose response is still being
+// placed. The Read must complete with status 0 once placed, and the Send
+// takes the error.
+task automatic case_fatal_placing();
+  logic [`BSR_CI_W-1:0] item;
+  open_qp(0, 24'd100, 3, 7, 1);
+  post(0, OP_READ, 1);
+  post(0, OP_SEND, 1);
+  post(0, OP_SEND, 1);
+  settle();
+  $display("  Read response, remote access NAK of the Send on the next cycle");
+  item = net_item(0, `BSR_OP_READ_RESP_ONLY, 24'd100, 8'h1F, 24'd1);
+  item[`BSR_PH_PAYLEN] = 128 << qps[0].pmtu_code;
+  send_item(item, 0);
+  send_item(net_item(0, `BSR_OP_ACK, 24'd101, {3'b011, 5'd2}, 24'd1));
+  settle(200);
+  expect_model(qps[0].exp_qperr && qps[0].flushed, "QP 0 did not fail on the NAK");
+  expect_flushed(0, "the NAK behind the Read");
+endtask
+
 // payload read errors reported by the transmitter
 task automatic case_local_err();
   open_qp(0, 24'd300);
@@ -881,14 +901,39 @@ task automatic case_read_pair();
 endtask
 
 // A QP error item reaches a Send that an ACK covered while the Read ahead of
-// it still waits for its placement check. The Read and the unsent Send are
-// flushed, and the acknowledged Send completes with status 0.
+// it still waits for its placement check. The Read completes with status 0
+// once its write is done, then the acknowledged Send, and the unsent Send is
+// flushed.
+bit acked_case_on = 1'b0;
+longint unsigned acked_read_wr_id;
+bit acked_read_written = 1'b0;
+bit [15:0] acked_write_seq;
+bit acked_read_done = 1'b0;
+
+// Catch the Read's payload write, then its CQE
+always @(posedge clk) begin
+  if (!rst && acked_case_on && m_wr_req_valid && m_wr_req_ready && m_wr_req_src &&
+      m_wr_req_addr == 64'h8000_0000 + acked_read_wr_id * 4096) begin
+    acked_read_written = 1'b1;
+    acked_write_seq = s_wr_next_seq;
+  end
+  if (!rst && acked_case_on && m_cr_valid && m_cr_ready &&
+      m_cr_data[`BSR_CR_WR_ID] == acked_read_wr_id) begin
+    acked_read_done = 1'b1;
+    if (!acked_read_written)
+      fail_check("Read completed before its payload write was issued");
+    else if (s_wr_done_seq - acked_write_seq == 0 || s_wr_done_seq - acked_write_seq > 16'h8000)
+      fail_check("Read completed before its payload write finished");
+  end
+end
+
 task automatic case_qperr_acked();
-  logic [`BSR_CI_W-1:0] item = '0;
   open_qp(0, 24'd200);
   post(0, OP_READ, 1);
   post(0, OP_SEND, 1);
   post(0, OP_SEND, 1);
+  acked_read_wr_id = qps[0].list[0].wr_id;
+  acked_case_on = 1'b1;
   settle();
 
   // Hold the placement check so that the Read cannot retire
@@ -898,30 +943,21 @@ task automatic case_qperr_acked();
   settle(60);
   expect_cqes(0, 2, "ACK behind the held Read");
 
-  // Flush the Read, keep the acknowledged Send, flush the unsent Send
-  qps[0].exp_cqe[0].status = ST_FLUSH;
-  qps[0].fence = 1;
-  qps[0].err_done = 1;
-  qps[0].retire();
-
+  // Expect nothing until the Read is placed
   $display("  QP error item with the Read unplaced");
-  item[`BSR_CI_SLOT] = 0;
-  item[`BSR_CI_STATE] = `BSR_QPS_ERR;
-  item[`BSR_CI_QPN] = QPN_BASE;
-  item[`BSR_CI_KIND] = `BSR_LK_QPERR;
-  @(negedge clk);
-  s_comp_valid = 1'b1;
-  s_comp_data  = item;
-  pins_out[0]++;
-  @(posedge clk);
-  while (!s_comp_ready) @(posedge clk);
-  items_sent++;
-  @(negedge clk);
-  s_comp_valid = 1'b0;
+  send_qperr(0);
   settle(80);
+  expect_cqes(0, 3, "QP error item with the placement check held");
+  if (flush_seen[0] != 0) fail_check("flush hand-off before the Read was placed");
+
+  // Place the Read, then complete it and the WQEs behind it
+  $display("  placement check released");
   release m_mchk_ready;
   settle(200);
-  expect_cqes(0, 0, "QP error item");
+  if (!acked_read_done) fail_check("no CQE for the Read after its placement");
+  expect_write(64'h8000_0000 + acked_read_wr_id * 4096, "Read held by the QP error item");
+  expect_flushed(0, "placement after the QP error item");
+  expect_disarmed(0);
   expect_model(qps[0].list.size() == 0, "records left after the QP error item");
 endtask
 
@@ -938,6 +974,7 @@ task automatic run_case(string name);
     "bad_resp": case_bad_resp();
     "nak_latency": case_nak_latency();
     "fatal": case_fatal();
+    "fatal_placing": case_fatal_placing();
     "local_err": case_local_err();
     "retry": case_retry();
     "wrap": case_wrap();
@@ -957,6 +994,8 @@ task automatic run_case(string name);
     "qperr_after_err": case_qperr_after_err();
     "qperr_behind_ack": case_qperr_behind_ack();
     "qperr_placing": case_qperr_placing();
+    "qperr_place_fault": case_qperr_place_fault();
+    "qperr_place_race": case_qperr_place_race();
     "qperr_atomic_guess": case_qperr_atomic_guess();
     "qperr_acked": case_qperr_acked();
     default: fail_check({"unknown case ", name});

@@ -288,6 +288,95 @@ task automatic case_qperr_placing();
   expect_disarmed(0);
 endtask
 
+// A placement that fails after the move to ERR flushes the Read it belongs
+// to and every WQE behind it, and reports no QP error. An Atomic
+// acknowledged just before the move completes once its original value is
+// written.
+task automatic case_qperr_place_fault();
+  logic [`BSR_CI_W-1:0] item;
+  int kind;
+  if (!$value$plusargs("fault=%d", kind)) kind = 1;
+  open_qp(0, 24'd100, 3, 7, 1);
+  post(0, OP_READ, 3);
+  post(0, OP_SEND, 1);
+  post(0, OP_SEND, 1);
+  open_qp(1, 24'd400, 3, 7, 1);
+  post(1, OP_FETCH_ADD, 1);
+  post(1, OP_SEND, 1);
+  settle();
+
+  // Hold the checks while every response of the Read and the ACK arrive
+  $display("  QP 0: three read responses and an ACK with the checks held");
+  force m_mchk_ready = 1'b0;
+  read_resp(0, `BSR_OP_READ_RESP_FIRST, 24'd100, 24'd0);
+  read_resp(0, `BSR_OP_READ_RESP_MIDDLE, 24'd101, 24'd0);
+  read_resp(0, `BSR_OP_READ_RESP_LAST, 24'd102, 24'd1);
+  ack(0, 24'd103, 24'd2);
+  settle();
+  expect_cqes(0, 2, "responses with the checks held");
+
+  // Expect the failed Read and both Sends flushed
+  foreach (qps[0].exp_cqe[i]) qps[0].exp_cqe[i].status = ST_FLUSH;
+  send_qperr(0);
+  settle();
+  expect_cqes(0, 3, "the move to ERR with the checks held");
+  $display("  QP 0: %s after the move to ERR",
+           kind == 1 ? "key failure on every check" : "SLVERR on the first write");
+  place_fault_qp = 0;
+  place_fault = kind;
+  release m_mchk_ready;
+  settle(300);
+  place_fault = 0;
+  expect_flushed(0, "a placement failure after the move to ERR");
+  expect_disarmed(0);
+
+  // Follow the Atomic Acknowledge with the move to ERR on the next cycle
+  $display("  QP 1: Atomic Acknowledge, the move to ERR on the next cycle");
+  item = net_item(1, `BSR_OP_ATOMIC_ACK, 24'd400, 8'h1F, 24'd1);
+  item[`BSR_PH_ORIG] = 64'h0000_7777_0000_0001;
+  send_item(item, 0);
+  send_qperr(1);
+  settle(200);
+  expect_flushed(1, "the move to ERR during the Atomic placement");
+  expect_disarmed(1);
+  if (inline_data != 64'h0000_7777_0000_0001)
+    fail_check($sformatf("QP 1: original value %h written, expected 0000777700000001",
+                         inline_data));
+endtask
+
+// Two Reads answered and the Send behind them acknowledged, with the move to
+// ERR 0 to 39 idle cycles later, one QP per delay, so that it meets every
+// step of the placement
+task automatic case_qperr_place_race();
+  logic [`BSR_CI_W-1:0] item;
+  bit [23:0] psn;
+  for (int delay = 0; delay < 40; delay++) begin
+    psn = 24'd1000 + delay * 16;
+    open_qp(delay, psn, 3, 7, 1);
+    post(delay, OP_READ, 1);
+    post(delay, OP_READ, 1);
+    post(delay, OP_SEND, 1);
+    post(delay, OP_SEND, 1);
+  end
+  settle();
+  $display("  two Read responses and an ACK, then the move to ERR 0 to 39 cycles later");
+  for (int delay = 0; delay < 40; delay++) begin
+    psn = 24'd1000 + delay * 16;
+    item = net_item(delay, `BSR_OP_READ_RESP_ONLY, psn, 8'h1F, 24'd1);
+    item[`BSR_PH_PAYLEN] = 128 << qps[delay].pmtu_code;
+    send_item(item, 0);
+    item = net_item(delay, `BSR_OP_READ_RESP_ONLY, psn + 1, 8'h1F, 24'd2);
+    item[`BSR_PH_PAYLEN] = 128 << qps[delay].pmtu_code;
+    send_item(item, 0);
+    send_item(net_item(delay, `BSR_OP_ACK, psn + 2, 8'h1F, 24'd3), delay != 0);
+    if (delay > 1) repeat (delay - 1) @(negedge clk);
+    send_qperr(delay);
+    settle(150);
+    expect_flushed(delay, $sformatf("the move to ERR %0d cycles after the ACK", delay));
+    expect_disarmed(delay);
+  end
+endtask
+
 // Atomic behind a Write behind a Read, answered while the next Read or
 // Atomic is still a guess
 
