@@ -212,7 +212,21 @@ and in the 400G build with 30% stalls (``_400g``).
      - An ACK that retires two WQEs, with the move to ERR in the next cycle.
    * - ``req_comp_qperr_placing``
      - A Read response and an ACK of the Send behind it, with the move to ERR
-       while the Read is being placed.
+       while the Read is being placed. The Read waits for its placement and
+       completes with status 0, and so does the Send.
+   * - ``req_comp_qperr_acked``
+     - A Read acknowledged by its response, with the move to ERR while its
+       write is outstanding. No CQE or hand-off may leave before the write
+       ends, and the Read then completes with status 0.
+   * - ``req_comp_qperr_place_race``
+     - The move to ERR 0 to 39 cycles after two Read responses.
+   * - ``req_comp_qperr_place_fault``
+     - A key failure (``_slverr``: a write error) of a placement after the
+       move to ERR, and an Atomic Acknowledge followed by the move to ERR.
+       The failing Read and every WQE behind it complete with status 5.
+   * - ``req_comp_fatal_placing``
+     - A fatal NAK of the Send behind a Read that is still being placed. The
+       Read must complete with status 0 once placed (known failure).
    * - ``req_comp_qperr_atomic_guess``
      - A Read, one or two Writes, a Fetch-and-Add and a Send, on 24 QPs. The
        Read response is followed by zero, one or two Atomic Acknowledges and

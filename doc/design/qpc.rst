@@ -376,8 +376,10 @@ The items sent on a move to ERR start the flushes in the owners:
      - On ``BSR_LK_QPERR``, unless its own error fence is already set, it
        sets the fence without reporting an error, disarms the QP's timer,
        and walks its records in posting order. A record that could retire
-       (acknowledged, and placed for a Read or Atomic) completes as usual,
-       every other record with status 5. After the last
+       (acknowledged, and placed for a Read or Atomic) completes as usual.
+       A Read or Atomic whose responses have all arrived but are still being
+       placed holds the walk until its placement ends, and then completes
+       as usual. Every other record completes with status 5. After the last
        record it hands the SQ index after it to ``bsr_cq``, which sends
        ``BSR_LK_FLUSH`` to ``bsr_req_tx``. With no record the hand-off goes
        at once with the MSN as the index, because every WQE takes one SSN
