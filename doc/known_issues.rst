@@ -444,3 +444,15 @@ Weaknesses
        (``doc/synthesis.rst``). The depth of each path inside the receiving
        unit was not measured, and the grant of ``bsr_tx_encap`` still runs
        from ``s_rsp_td_data`` to ``s_rsp_td_ready`` through 8 cells.
+   * - Receive order check across an SRQ entry write
+     - Writing an SRQ entry restarts its indices at 0, so a QP on that SRQ
+       can complete a lower ``WQE_IDX`` than before. ``bsr_cqe_order_chk``
+       does not know which QPs use which SRQ, so an SRQ entry write restarts
+       the receive index order of every QP. A receive WQE of an RQ consumed
+       twice across such a write is not caught by the checker.
+   * - SRQ limit event timing at the top level
+     - The ``top_srq_limit_*`` tests check which events reach EQ 0 after each
+       step of Sends, not the cycle of each event against its bind. A
+       deferred event, which the specification allows when both places for
+       limit events are taken, is not told apart from one raised at its
+       bind.

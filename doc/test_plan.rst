@@ -339,6 +339,81 @@ where side b drops requests for lack of room (see the known issues).
        last
      - ``make test T=top_rq_evict_400g``
 
+SRQ limit event
+---------------
+
+The ``top_srq_limit_*`` tests check the SRQ limit event of side b from the
+SRQ rules of the interface specification, with side a sending Sends and Sends
+with Immediate of up to 1,500 bytes into SRQ WQEs of 1,500 bytes. The test
+counts the WQEs left in each SRQ from its doorbells and from the receive
+completions, so it knows which bind must raise the event. It sends in steps,
+drains every completion after each step and waits 3,000 cycles more, and
+then compares the new entries of EQ 0 with the events that the rules allow.
+Within a step the events may come in any order. Every step also checks the
+``EQE`` and ``MSIX`` counters, and every receive CQE of an SRQ must carry the
+``WQE_IDX`` at which its WQE was posted, counted from the last write of the
+SRQ entry. The reference model checks every completion and the final memory
+image as in the other top-level tests.
+
+A bind that finds both places for limit events taken may leave its event to
+the next bind of the SRQ. In ``top_srq_limit_burst_*`` every crossing is
+followed by later binds of the same SRQ. In the other tests a step crosses
+the limit of at most one SRQ, so both places are free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and expected result
+   * - ``top_srq_limit_200g``, ``_400g``
+     - SRQ 9 with limit 8 and 12 WQEs, beside SRQ 10 with limit 0 and 4
+       WQEs, four QPs on each. EQ 0 has MSI-X enabled on vector 3 and is
+       armed before the steps that expect an event. Four binds raise nothing
+       and the fifth raises one EQE of type 4, source 9, in the producer
+       slot with the owner bit set, followed by one write of the vector's data
+       to its address. Six WQEs posted by a doorbell and six binds raise
+       nothing, and emptying SRQ 10 raises nothing. The SRQ 9 entry is then
+       written with limit 4 and six WQEs posted, whose completions must
+       carry ``WQE_IDX`` 0 upwards. Two binds raise nothing and the third
+       raises the event. Last, limit 10 with four WQEs posted raises nothing
+       until the first bind. Each EQ 0 slot up to the last event is written
+       once, and no other slot is written.
+   * - ``top_srq_limit_burst_200g``, ``_400g``
+     - SRQs 9 to 12 with 24 WQEs each and limits 16 to 19, four QPs on each,
+       and 64 Sends rung at once, 16 per SRQ. EQ 0 must hold exactly one
+       event for each SRQ.
+   * - ``top_srq_limit_eq_200g``
+     - EQ 0 of two entries without MSI-X. An event raised while EQ 0 is not
+       valid is dropped, and the SRQ stays disarmed once EQ 0 is valid. Two
+       SRQs fill EQ 0, and the event of a third SRQ is dropped and puts EQ 0
+       in error. A consumer doorbell and a rearmed SRQ do not bring it out,
+       so the next event is dropped too. After EQ 0 is written again, the
+       SRQ that met it full raises nothing until its entry is written again,
+       and then raises its event in slot 0 of the new ring.
+   * - ``top_srq_limit_flush_200g``, ``_400g``
+     - SRQ 9 with nine QPs. In each of eight rounds the SRQ is written with
+       limit 4 and six WQEs, and one QP binds two. Its third Send crosses the
+       limit while firmware moves an idle QP of the SRQ to ERR with
+       ``ERROR``, started 0 to 2,000 cycles after the doorbell of that Send,
+       so that the command lands before the bind in some rounds and after it
+       in others. EQ 0 must receive the limit event (type 4, source 9) and
+       the last-WQE event (type 3, source QPN of the idle QP) in either
+       order, and nothing else. The test prints the cycles of the two EQE
+       writes.
+   * - ``top_srq_limit_lossy_200g``
+     - SRQ 9 with limit 16 and 40 WQEs, four QPs, over a link that drops 1%
+       of the frames each way, duplicates 15% and corrupts 0.5%. Twenty-four
+       Sends leave exactly 16 WQEs and must raise nothing, because a
+       duplicate must not bind again. Eight more raise one event. The SRQ
+       must have given out exactly 32 WQEs, and side b must have seen
+       duplicates.
+   * - ``top_srq_limit_rnr_200g``
+     - SRQ 9 written with limit 4 and no WQE, and two Sends that draw RNR
+       NAKs. Nothing may be raised before the WQEs are posted. Three WQEs
+       are then posted, the retried Sends bind two, and the first of these
+       binds raises the event. A third bind raises nothing.
+
 Cover points
 ------------
 

@@ -103,6 +103,10 @@ module bsr_cqe_order_chk #(
       end else begin
         cq_rings.delete(table_index);
       end
+    end else if (addr == `BSR_REG_TBL_COMMIT && table_select[2:0] == `BSR_TBL_SRQ) begin
+      // An SRQ entry write restarts its indices at 0. Which QPs use the SRQ is
+      // not known here, so every QP may start its receive indices again.
+      foreach (rq_state[qpn]) rq_state[qpn].seen = 0;
     end else if (addr == `BSR_REG_CMD_QPN) begin
       cmd_qpn = data;
     end else if (addr == `BSR_REG_CMD_ARG) begin

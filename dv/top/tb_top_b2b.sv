@@ -1505,6 +1505,7 @@ module tb_top_b2b;
   `include "tests_b2b_err.svh"
   `include "tests_b2b_mix.svh"
   `include "tests_rq_load.svh"
+  `include "tests_srq_limit.svh"
 
   // Test sequence
   initial begin
@@ -1543,6 +1544,12 @@ module tb_top_b2b;
       "top_rq_evict": test_rq_evict();
       "top_srq_many": test_srq_many();
       "top_rq_flush_busy": test_rq_flush_busy();
+      "top_srq_limit": test_srq_limit();
+      "top_srq_limit_burst": test_srq_limit_burst();
+      "top_srq_limit_eq": test_srq_limit_eq();
+      "top_srq_limit_flush": test_srq_limit_flush();
+      "top_srq_limit_lossy": test_srq_limit_lossy();
+      "top_srq_limit_rnr": test_srq_limit_rnr();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (u_a.u_host.errors + u_b.u_host.errors != 0)
