@@ -464,3 +464,15 @@ Weaknesses
        into one cycle. ``tb_encap`` fills only before its traffic. With the
        grant hold of ``bsr_tx_encap`` removed, ``top_evict_200g`` failed on
        the assertion, so that test does grant and fill in one cycle.
+   * - Receive order check across an SRQ entry write
+     - Writing an SRQ entry restarts its indices at 0, so a QP on that SRQ
+       can complete a lower ``WQE_IDX`` than before. ``bsr_cqe_order_chk``
+       does not know which QPs use which SRQ, so an SRQ entry write restarts
+       the receive index order of every QP. A receive WQE of an RQ consumed
+       twice across such a write is not caught by the checker.
+   * - SRQ limit event timing at the top level
+     - The ``top_srq_limit_*`` tests check which events reach EQ 0 after each
+       step of Sends, not the cycle of each event against its bind. A
+       deferred event, which the specification allows when both places for
+       limit events are taken, is not told apart from one raised at its
+       bind.
