@@ -1302,6 +1302,15 @@ the failing WQE is the Read or Atomic of that response, and WQEs ahead of it
 that do not meet the retirement rules are flushed. The WQEs not yet sent are flushed from the SQ
 ring after them.
 
+A Read or Atomic ahead of the failing WQE that meets the first two retirement
+rules when the error is found, with every response received, does not fail for
+want of its data. Its CQE, status 0, is written once its data is in host
+memory, and the CQEs of the failing WQE and of the later WQEs follow it. A NAK
+whose PSN lies past a Read or Atomic does not count as its response. If the
+placement of such a Read or Atomic fails after the error, it completes as a
+WQE that does not meet the retirement rules, with the error status, or with
+status 5 when it lies ahead of a failed payload read.
+
 Retransmission
 ~~~~~~~~~~~~~~
 
@@ -1320,9 +1329,10 @@ are dropped without counting until a response at ``p`` arrives or the timer
 fires, and a NAK-sequence at ``p`` does not restart again. A timeout, a
 NAK-sequence that restarts and an implied NAK each use one retry, and forward
 progress of the oldest unacknowledged PSN restores the QP's retry count. When
-none is left, the oldest WQE completes with status 12 (retry count exceeded).
-An RNR NAK waits for the RNR timer and uses one RNR retry (7 means unlimited),
-and when none is left the oldest WQE completes with status 13.
+none is left, the oldest WQE that does not meet the retirement rules completes
+with status 12 (retry count exceeded). An RNR NAK waits for the RNR timer and
+uses one RNR retry (7 means unlimited), and when none is left that WQE
+completes with status 13.
 
 A QP has at most ``MAX_ORD`` RDMA Reads and Atomics outstanding. One is
 outstanding from its request's first transmission until its WQE completes,

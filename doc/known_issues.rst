@@ -130,16 +130,6 @@ Missed targets and failing tests
        sessions keep at most 64 WQEs in flight, and on the 512-bit bus a small
        Send needs one beat for its WQE and one for its payload. Measured by
        ``req_tx_small_rate`` and ``req_tx_zero_rate``.
-   * - ``req_comp_fatal_placing``: Read given the error of a fatal NAK
-       behind it
-     - A one-packet Read, its Read Response Only (PSN 100, MSN 1) and a
-       remote access NAK of the Send behind it (PSN 101) in the next cycle.
-       The Read completes with status 10 and the Send with status 5, although
-       the Read's data is still written to host memory. The Read should
-       complete with status 0 once placed and the Send with status 10. The
-       fence of the unit's own errors drops placement events, so its walk
-       cannot wait for a placement in flight as the walk of a QP error item
-       does.
    * - Line and branch coverage
      - ``make coverage`` runs the unit tests under Verilator with line and
        branch coverage and reports the RTL's figures with
@@ -243,6 +233,12 @@ Weaknesses
        QP waits for its ACK timeout.
        The first response after a gap is accepted as a First or Only
        whether or not it answers a restarted request.
+   * - Error completions wait for the placement of a Read
+     - When a QP fails while a Read or Atomic whose responses have all
+       arrived is still being placed, its completion and those behind it,
+       and the flush hand-off, wait for the B response of its last write. A
+       write that never gets one keeps the QP from flushing, as it does after
+       a QP error item.
    * - Resend prefetch holds the descriptor queue head
      - A prefetched resend descriptor keeps its queue place until the resent
        WQE has been fetched again, so descriptors of other QPs behind it wait

@@ -226,7 +226,24 @@ and in the 400G build with 30% stalls (``_400g``).
        The failing Read and every WQE behind it complete with status 5.
    * - ``req_comp_fatal_placing``
      - A fatal NAK of the Send behind a Read that is still being placed. The
-       Read must complete with status 0 once placed (known failure).
+       Read must complete with status 0 once placed, and the Send with the
+       NAK's status.
+   * - ``req_comp_fatal_hold``
+     - A fatal NAK, retry exhaustion, RNR retry exhaustion and a payload
+       failure, each while a Read is placed with its check held. No CQE or
+       hand-off may leave before the write ends. A fatal NAK past a Read that
+       got no response must still complete that Read with the error status.
+       An Atomic is held by a fatal NAK in the same way.
+   * - ``req_comp_fatal_hold_fault``
+     - A key failure (``_slverr``: a write error) of the held Read's
+       placement after a fatal NAK. The Read takes the
+       NAK's status and the WQEs behind it complete with status 5. Then a
+       write error of the first of three responses while a walk retires
+       twenty Sends ahead of the Read, after a fatal NAK and as the only
+       error. The later responses place without error and must not let the
+       Read complete with status 0.
+   * - ``req_comp_fatal_place_race``
+     - A fatal NAK 0 to 39 cycles after the responses of two Reads.
    * - ``req_comp_qperr_atomic_guess``
      - A Read, one or two Writes, a Fetch-and-Add and a Send, on 24 QPs. The
        Read response is followed by zero, one or two Atomic Acknowledges and

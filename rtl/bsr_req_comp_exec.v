@@ -189,12 +189,14 @@ module bsr_req_comp_exec #(
   wire is_ack_pkt = opcode == `BSR_OP_ACK;
   wire qperr_live = op_item && !item_net && (item_kind == `BSR_LK_QPERR) && !fence;
   wire qperr_fenced = fence && slice_cur[`BSR_RC_QPERR_LSB];
+  wire err_done = slice_cur[`BSR_RC_ERR_DONE_LSB];
   wire place_event = op_item && !item_net && (item_kind == KIND_PLACED);
 
-  // A fence set by a QP error item still takes placement events, because
-  // the walk waits for the placement of responses taken before the error.
+  // A fence still takes placement events until the error status has been
+  // given or a placement has failed, because the walk waits for the
+  // placement of responses taken before the error.
   wire drop = op_item && (((item_state == `BSR_QPS_ERR) && !qperr_live) ||
-      (fence && !(place_event && qperr_fenced)));
+      (fence && !(place_event && (qperr_fenced || (!err_done && !rnr_wait)))));
   wire is_resp = op_item && item_net && !drop;
   wire is_timer = op_item && !item_net && (item_kind == `BSR_LK_TIMER) && !drop;
   wire is_placed = place_event && !drop;
@@ -220,12 +222,17 @@ module bsr_req_comp_exec #(
 
   // Hold a Read or Atomic whose responses have all arrived until it is
   // placed. No response is taken under the fence, so the bounds of the
-  // slice as read are the ones that count.
+  // slice as read are the ones that count. A fatal NAK may move the oldest
+  // unacknowledged PSN past a Read that never got its responses, so under
+  // the unit's own fence the record must also end below the PSN kept in the
+  // RNR field, which is the failed packet or the oldest unacknowledged PSN
+  // from before the failure.
   wire place_ok_last = is_placed && (place_status == PS_OK) && place_last;
   wire place_failed = is_placed && (place_status != PS_OK);
   wire rec_acked = !seq_after(ssn_to_msn) && seq_after(ack_to_last);
   wire rd_unplaced = is_rd_op(rec_op) && rec_acked && (placed == {ORD_W{1'b0}}) && !place_ok_last;
-  wire place_hold = rd_unplaced && (qperr_live || (qperr_fenced && !place_failed));
+  wire place_hold = rd_unplaced && !place_failed &&
+      (qperr_fenced || (!err_done && (!fence || (rnr_after_last && !rnr_wait))));
 
   wire implied;
   wire prog_try;
@@ -541,6 +548,7 @@ module bsr_req_comp_exec #(
     if (txerr_live) begin
       fail_now = 1'b1;
       fail_code = ERR_LOCAL;
+      n_rnr_wait = 1'b0;
       n_rnr_psn = txerr_psn;
       n_rnr_after_last = seq_after(txerr_to_last);
       n_err_at_psn = 1'b1;
@@ -553,16 +561,25 @@ module bsr_req_comp_exec #(
           n_placed = placed + 1'b1;
         end
       end else if (fence) begin
-        // the error walk then flushes the held record and all behind it
+        // End every hold and drop the later placement events, because the
+        // Read whose placement failed may not have reached the head yet.
+        // The RNR wait bit is free once fenced and marks this.
         n_qperr = 1'b0;
+        n_rnr_wait = 1'b1;
       end else begin
         fail_now = 1'b1;
+        n_rnr_wait = 1'b1;
         fail_code = (place_status == PS_PROT) ? ERR_PROT :
             (place_status == PS_HOST) ? ERR_LOCAL : ERR_BAD_RESP;
         n_rnr_psn = body[PSN_W-1:0];
         n_rnr_after_last = seq_after(event_to_last);
         n_err_at_psn = 1'b1;
       end
+    end
+
+    // keep the PSN that bounds the held Reads
+    if (fail_now && !n_err_at_psn) begin
+      n_rnr_psn = ack_psn;
     end
 
     // pack the slice for retirement

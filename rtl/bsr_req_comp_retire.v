@@ -237,7 +237,10 @@ module bsr_req_comp_retire #(
       n_rew_pend = 1'b0;
       n_find_pend = 1'b0;
       n_gap = 1'b0;
-      n_rnr_wait = 1'b0;
+      // keep the bit that a failed placement sets
+      if (!n_err_at_psn) begin
+        n_rnr_wait = 1'b0;
+      end
       qperr_valid = !qperr_live;
       tmr_push = armed;
       tmr_action = TMR_IDLE;
@@ -260,9 +263,7 @@ module bsr_req_comp_retire #(
         (op_item && !drop && !walking) || (txerr_live && !walking));
     retirable = !seq_after(ssn_msn_diff) && seq_after(ack_last_diff) &&
         (!is_rd_op(rec_op) || (n_placed != {ORD_W{1'b0}}));
-    // A failure taken in this pass never meets a hold. Keep it outside the
-    // hold term, which would otherwise wait for the response classification.
-    retired = eval_head && (fail_now || (fence_early && !place_hold) || retirable);
+    retired = eval_head && (((fail_now || fence_early) && !place_hold) || retirable);
     held = eval_head && place_hold;
     status = `BSR_ST_SUCCESS;
     if (retired) begin
@@ -418,7 +419,7 @@ module bsr_req_comp_retire #(
     end else if (op_txerr) begin
       // the error message holds no pin, so its walk returns none
       if (txerr_live && !walking) begin
-        need_walk = n_nonempty;
+        need_walk = n_nonempty && !held;
       end
       walk_push = need_walk;
       walk_mode = WALK_LOCAL;

@@ -498,6 +498,55 @@ A payload failure for a QP that is already fenced is dropped.
    * - Read response of the wrong opcode or length
      - ``BSR_ST_BAD_RESP_ERR``
 
+A Read or Atomic whose responses have all arrived when the error is taken
+(its SSN is at most the MSN and its last PSN is below the oldest
+unacknowledged PSN) may still be in placement, with the placed count at
+zero. The walk holds such a record at the head instead of completing it. The
+walk ends there and returns the pin it carries, and the records behind the
+held one wait. Until the error status has been given or a placement has
+failed, the fence still takes placement events. The event of the last
+response raises the placed count, retires the held record with status 0 and
+starts a walk that completes the records behind it. The failed WQE therefore
+gets its error status after the CQE of the Read, and the flush hand-off
+waits as long as the placement does.
+
+The pass that sets the fence decides the hold with the bounds of the slice
+as read, before its own progress. A fatal NAK moves the oldest
+unacknowledged PSN to its own PSN even past a Read that never got its
+responses, so a fatal NAK, an RNR or retry exhaustion and a reserved
+syndrome keep the oldest unacknowledged PSN from before the failure in
+``RNR_PSN``. A later walk step holds a record only when its last PSN is
+below ``RNR_PSN``, which for a payload failure or a placement error is the
+failed PSN. A placement event that fails, whether it sets the fence or
+comes under it, sets ``RNR_WAIT``, which a fenced QP no longer uses. That
+ends every hold, also one at a record that the walk has not reached yet, and
+drops the later placement events, so that a later response of the failed
+Read cannot raise the placed count. The Read then completes as it would have
+without the hold: with the error status, or with the flush status when it
+ends below the PSN of a payload failure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Case
+   * - ``req_comp_fatal_placing``
+     - A Read Response Only and a remote access NAK of the Send behind it in
+       the next cycle
+   * - ``req_comp_fatal_hold``
+     - A fatal NAK, retry exhaustion by the timer, RNR retry exhaustion and a
+       payload failure, each with the placement check held, a fatal NAK
+       past a Read that got no response, which must not be held, and a fatal
+       NAK behind an Atomic
+   * - ``req_comp_fatal_hold_fault``
+     - A key failure (``_slverr``: a write error) of the held Read's
+       placement after a fatal NAK, and a write error of the first of three
+       responses while a walk retires twenty Sends ahead of the Read, once
+       after a fatal NAK and once as the only error
+   * - ``req_comp_fatal_place_race``
+     - A fatal NAK 0 to 39 cycles after the responses of two Reads
+
 A ``BSR_LK_QPERR`` item from the context cache fences the QP in the same way,
 but sends no ``m_qperr`` and names no failed WQE. It also sets the QP error
 flag (bit 218). Under that flag the walk completes every record that
@@ -505,30 +554,21 @@ satisfies the retirement rules as usual, with status 0 and a CQE only when
 signaled, and every other record with the flush status. Firmware writes the
 bit as zero with the rest of a new context.
 
-A Read or Atomic whose responses have all arrived when the QP error item is
-taken (its SSN is at most the MSN and its last PSN is below the oldest
-unacknowledged PSN) may still be in placement, with the placed count at
-zero. The walk holds such a record at the head instead of flushing it. The
-walk ends there and returns the pin it carries, and the records behind the
-held one wait. Under the QP error flag the fence still takes placement
-events. The event of the last response raises the placed count, retires the
-held record with status 0 and starts a walk that completes the records
-behind it. The CQE of the Read therefore follows the B response of its last
-write, and a Send acknowledged behind it completes with status 0 after it.
-The flush hand-off waits as long as the placement does. No response is taken
-under the fence, so the hold uses the bounds of the slice as read and adds
-no compare behind the response classification. ``req_comp_qperr_placing``
-and ``req_comp_qperr_acked`` run a single Read, and
-``req_comp_qperr_place_race`` sends the QP error item 0 to 39 cycles after
-the responses of two Reads.
+A QP error item holds a Read or Atomic in placement in the same way. No WQE
+has failed, so under the QP error flag a hold can be made at any record that
+the walk reaches, and the fence takes every placement event. A Send
+acknowledged behind the held Read completes with status 0 after it. The item
+makes no progress of its own, so the hold uses the bounds of the slice as
+read and adds no compare behind the response classification.
+``req_comp_qperr_placing`` and ``req_comp_qperr_acked`` run a single Read,
+and ``req_comp_qperr_place_race`` sends the QP error item 0 to 39 cycles
+after the responses of two Reads.
 
 A placement that fails after the QP error item (a failed check, a refused
 opcode or length, or a write error) clears the QP error flag and sends no
 ``m_qperr``. The held record and every record behind it then complete with
 the flush status, because the data of that Read is incomplete
-(``req_comp_qperr_place_fault``). Placement events of a QP fenced by the
-unit's own error are dropped, so that walk does not wait for a placement in
-flight (see the known issues).
+(``req_comp_qperr_place_fault``).
 
 Slice layout
 ------------
@@ -551,7 +591,7 @@ Bits        Name              Field
 67          ``RD_GUESS``      Tracked record taken on trust
 71:68       ``RSVD``          Zero
 95:72       ``END_PSN``       PSN after the last appended WQE
-119:96      ``RNR_PSN``       PSN of the RNR wait, or of the failed packet once fenced
+119:96      ``RNR_PSN``       PSN of the RNR wait, or, once fenced, the bound of a hold
 143:120     ``RD_PSN``        Next expected response PSN of the tracked Read or Atomic
 156:144     ``HEAD``          Head record
 169:157     ``TAIL``          Tail record
@@ -564,7 +604,7 @@ Bits        Name              Field
 205         ``NONEMPTY``      Records in the list
 206         ``RD_VALID``      Read or Atomic tracked
 207         ``GAP``           Gap open after a rewind
-208         ``RNR_WAIT``      RNR wait
+208         ``RNR_WAIT``      RNR wait, or, once fenced, a placement failed
 209         ``TMR_ARMED``     Timer armed
 210         ``FENCE``         Error fence
 211         ``ERR_DONE``      Error completion given

@@ -705,6 +705,7 @@ module tb_bsr_req_comp;
   endfunction
 
   `include "req_comp_qperr_cases.svh"
+  `include "req_comp_fatal_cases.svh"
   `include "req_comp_cases.svh"
 
   initial begin
