@@ -342,15 +342,26 @@ Weaknesses
      - Each split was checked against the file before it outside the
        repository. The splits of ``bsr_req_comp_exec.v``,
        ``bsr_req_tx_items.v``, ``bsr_qpc_wait.v``, ``bsr_csr.v`` and
-       ``bsr_resp_rx_exec.v`` were proved equal. These were not proved in
-       full: ``bsr_req_comp.v`` and ``bsr_qpc.v`` (every run ended without
-       an answer), ``bsr_resp_rd.v`` and ``bsr_resp_rd_pay.v`` (proved with
-       their submodules, RAMs and FIFOs as black boxes), ``bsr_cq.v``
-       (proved with black boxes, whose inputs given as unnamed expressions
-       were not compared) and ``bsr_resp_rx_place.v`` (proved between two
-       synthesized netlists, not against the old RTL). The removal of
-       resets from data registers is covered by simulation only, including
-       the rows that start units from random register values.
+       ``bsr_resp_rx_exec.v`` were proved equal. Six splits have no full
+       proof: ``bsr_req_comp.v``, ``bsr_qpc.v``, ``bsr_resp_rd.v`` (split
+       twice), ``bsr_resp_rd_pay.v``, ``bsr_cq.v`` and
+       ``bsr_resp_rx_place.v``. Earlier runs proved ``bsr_resp_rd.v`` and
+       ``bsr_resp_rd_pay.v`` with their submodules, RAMs and FIFOs as black
+       boxes, ``bsr_cq.v`` with black boxes whose unnamed input expressions
+       were not compared, and ``bsr_resp_rx_place.v`` between two
+       synthesized netlists only. A later attempt compared the synthesized
+       200G netlist after each split with the RTL before it, with the RAM
+       wrappers as black boxes and ``rst`` held low. Every run (4 to 10
+       minutes each) ended without an answer. Registers that synthesis
+       removed or made constant (372 bits in ``bsr_resp_rx_place``, 256 of
+       ``u_read.tag_free_reg`` in ``bsr_resp_rd_pay``, 885 in
+       ``bsr_req_comp``) found no partner, and the slice port of
+       ``bsr_req_comp`` holds state that the old file kept in other
+       registers. ``bsr_qpc.v`` changed behaviour in the same commit (the
+       ``LOAD`` hold), so it cannot be proved against its parent as it is.
+       The removal of resets from data registers is covered by simulation
+       only, including the rows that start units from random register
+       values.
    * - Event queue of ``bsr_req_comp`` behind the cache's local lane
      - ``bsr_req_comp`` takes no item while its event queue is full, and
        that queue drains only into the cache. A timer expiry, QP error item
