@@ -84,25 +84,42 @@ Missed targets and failing tests
        resends them after NAK-sequence errors or ACK timeouts. Nothing else
        fails but the SRQ limit event above, yet the last receive completion
        comes 52,692 and 44,877 cycles after the first send doorbell, against
-       17,187 and 12,950 in the test plan, which earlier runs printed. At the first four drops of
-       ``top_rq_many_200g`` the network lane of the cache was held by an
-       item for ``bsr_resp_rx``, whose ready was low. Why that ready stays
-       low has not been traced.
-   * - ``top_err_evict_timer_200g`` and ``_400g``: extra timeouts and a hang
-     - The test evicts contexts on both sides while one Write's timer falls
-       due, and expects exactly one transport timeout on side a. Both rows
-       passed before the merges that split the unit files, changed their
-       resets and added the scheduler's grant limit. On the merged RTL side b
-       drops requests for lack of room (``RX_NO_ROOM``). In the 200G row the
-       resends go through ACK timeouts and side a counts 9, while every
-       completion and every byte of memory still matches the model. The 400G
-       row stops with no progress on any port for 200,000 cycles, a hang.
-       The RTL with only the shared receive WQE pool added still passes the
-       200G row. With the grant limit raised to 4,096 on the merged RTL, the
-       400G row passed and the 200G row hung, so the limit is not the only
-       cause. The drops look like the ones of ``top_rq_many_200g`` above,
-       where a probe found ``bsr_resp_rx`` holding its ready low at the first
-       drop. The change that causes them was not isolated.
+       17,187 and 12,950 in the test plan, which earlier runs printed. In a
+       run of ``top_rq_many_200g`` with handshake counters bound into the
+       top (not kept in the repository), 766 of the 768 receive completions
+       had arrived 22,156 cycles after the first send doorbell, and the last
+       two waited for ACK timeouts (side a ``TIMEOUT`` 2), so the drops set
+       the figure. All 44 drops fell between cycles 86,243 and 89,713, after
+       the last send doorbells, while the parser's descriptor FIFO was full
+       (31 of 32) because the cache's network lane held an item for
+       ``bsr_resp_rx``. Over the load the ready of ``bsr_resp_rx`` was low
+       for these reasons: fewer than three of the eight park contexts free
+       (3,549 cycles), no job queue room (2,507 cycles) and, while the
+       receive doorbells were taken, no fetch queue room (1,149 cycles). The
+       park contexts are held by QPs whose Sends wait for receive WQEs,
+       because 128 QPs share a pool of 512 entries (64 full windows) and a
+       starved QP waits on the starved list and then one host read latency
+       per burst. This is the pool's limit for many receiving QPs, and no
+       change was made for it. With the transmit fix for the prefetch at the
+       head of the payload queue (``doc/design/req_tx.rst``),
+       ``top_rq_many_200g`` gave the same figures (44 drops, last receive
+       completion at 52,692 cycles, side a ``TIMEOUT`` 2).
+   * - Receive drops behind a long cache miss under eviction
+     - ``top_err_evict_timer_200g`` passes with one transport timeout on side
+       a, but side b still drops 10 requests for lack of room
+       (``RX_NO_ROOM``), which NAK-sequence errors recover. The 400G row
+       drops none. The drops are older than the receive WQE pool. The same
+       row dropped 14 frames on the commit before the pool (``8d373df``) and
+       on the pool commit (``c5e5516``), and 7 on ``d924475``, and passed on
+       each. 33 QPs share one set of 8 ways, victims are chosen round robin
+       among the waiting entries, and with 4 writeback rows at most about 4
+       ways are freed per host write latency. In a run of the row with
+       probes bound into the top (not kept in the repository), made before
+       the transmit fix described in ``doc/design/req_tx.rst`` (section
+       Resend prefetch), the oldest receive handle waited 8,811 cycles for a
+       victim, and the receive ring, which is reclaimed in handle order,
+       filled behind it. Choosing victims in the order the entries opened
+       was not tried.
    * - ``top_min_frames``: 60-byte Send Only frames at one per cycle
      - Every Send Only needs a placement write and a CQE write, two host
        writes per frame against one AW per cycle. The test offers frames
@@ -378,6 +395,13 @@ Weaknesses
        ``bsr_csr``, which clear from a registered copy of their reset, so
        events in the first cycles after reset are not counted and the reset
        must be held for at least two cycles.
+   * - Idle drop of a pending resend prefetch
+     - ``bsr_req_tx`` drops a prefetched descriptor that has waited 1,024
+       cycles at the head of its payload queue with no packet offered, and
+       the resend then reads its payload again, one more host read latency.
+       The drop ended the hang of ``top_err_evict_timer_400g``, but no unit
+       test holds a resend back long enough to reach it, and how often it
+       fires in the other top-level tests was not counted.
    * - Key invalidation drain
      - The drain covers host writes issued before the last old result was
        taken. Host reads through the key have no write number and are not

@@ -319,6 +319,15 @@ packet, in these cases:
 * The pending descriptor is at the queue head, the input waits for ring or
   queue room, and nothing after the head is left to free space. Dropping it
   breaks the wait, and the resend reads its payload again.
+* The pending descriptor has been at the queue head for 1,024 cycles in a
+  row with no packet offered to the payload stage. The resend may need a
+  GRANT that waits in the cache for a victim way, while the descriptors
+  behind the head hold pins on every way of that set until they leave. This
+  wait never ends by itself. ``top_err_evict_timer_400g`` stopped in it
+  with 25 descriptors behind a pending prefetch on side a, every way of the
+  set pinned and 16 GRANTs parked in the cache. The count restarts whenever
+  a packet is offered, so a prefetch whose resend is still coming behind
+  other packets is not dropped this way.
 
 The unit's own cycles from a REWIND's handshake on ``s_txreq`` to the payload
 read request on ``m_pay_rd_req`` are 7 plus the key check's latency: 6 to the
