@@ -68,10 +68,11 @@ is not in the libraries.
 Current result
 --------------
 
-Both builds of ``bsr_top`` meet 2,083 ps at the slow corner with estimated
-wires on the RTL of commit ``82c76dc``, which has every file split, the reset
-changes, the packed FIFOs and the scheduler's grant limit. They were measured
-with these commands, one build at a time, from a checkout of that commit:
+The RTL of commit ``ff2dc30`` puts the record bodies and links of
+``bsr_req_comp`` and the configuration copies of ``bsr_req_tx``,
+``bsr_resp_rd`` and ``bsr_tx_encap`` on single-port macros. It was
+synthesized whole with these commands, one build at a time, from a checkout
+of that commit:
 
 .. code-block:: sh
 
@@ -81,19 +82,37 @@ with these commands, one build at a time, from a checkout of that commit:
 
 No array is built from flops above 4,096 bits, so ``make synth`` gives the
 same netlists with the shipped limit. Each build took about 20 minutes on a
-loaded 8-core machine.
+loaded 8-core machine. Area is in um\ :sup:`2` and includes the macros.
 
-.. list-table:: Whole top, RTL of commit ``82c76dc``
+.. list-table:: Whole top
    :header-rows: 1
-   :widths: 10 11 10 33 8 28
+   :widths: 10 9 11 10 34 8 28
 
    * - Build
+     - Commit
      - Cells
      - Area
      - RAM macros
      - Slack (ps)
      - Worst path (depth)
    * - 200G
+     - ``ff2dc30``
+     - 1,303,088
+     - 805,027
+     - 1,247: 36 fakeram7_2048x39, 74 fakeram7_256x256, 4 fakeram7_256x32,
+       973 fakeregfile_128x64, 105 fakeregfile_32x46, 55 fakeregfile_64x64
+     - 28
+     - ``u_req_comp.u_pipe.s2_bypass_reg`` to ``s3_credit_post_reg`` (48)
+   * - 400G
+     - ``ff2dc30``
+     - 1,405,181
+     - 892,565
+     - 1,546: 36 fakeram7_2048x39, 74 fakeram7_256x256, 4 fakeram7_256x32,
+       1,215 fakeregfile_128x64, 154 fakeregfile_32x46, 63 fakeregfile_64x64
+     - −5.6
+     - ``u_resp_rx.u_pipe.s2_item_reg`` to the ``u_ctx_ram`` write data (37)
+   * - 200G
+     - ``82c76dc``
      - 1,316,201
      - 784,485
      - 1,661: 64 fakeram7_256x256, 1,437 fakeregfile_128x64,
@@ -101,6 +120,7 @@ loaded 8-core machine.
      - 18
      - ``u_resp_rx.u_pipe.s2_srqn_reg`` to the ``u_ctx_ram`` write (44)
    * - 400G
+     - ``82c76dc``
      - 1,411,150
      - 871,670
      - 1,960: 64 fakeram7_256x256, 1,679 fakeregfile_128x64,
@@ -108,20 +128,22 @@ loaded 8-core machine.
      - 39
      - ``u_req_comp.u_pipe.s2_bypass_reg`` to ``s3_slice_reg`` (50)
 
-The next paths of the 200G run end in the scheduler's calendar head RAM
-(20 ps, from the pool RAM's read row), the context register of the
-responder's pipe (22 ps) and the count of its refill list (26 ps), all
-inside one unit. The 400G run's next paths are also inside
-``bsr_req_comp`` (39 ps and 46 ps). The worst path that crosses the top is
-the reset register to the AXI valid outputs (about 100 ps of slack). The
-port-to-port misses of the unit runs below (``bsr_req_tx`` and
-``bsr_resp_rd``) do not appear in the whole top. Area is in
-um\ :sup:`2` and includes the macros.
+The 400G build of ``ff2dc30`` misses on two paths, each a chain of ripple
+adders: the context word of the responder's pipe (−5.6 ps) and the path from
+the read data of ``u_dma.u_rd.out_data_reg`` to
+``u_resp_rd.u_serve.u_atomic.dr_orig_reg`` (−4.1 ps, depth 36). All other
+paths of both builds have at least 28 ps, and the worst path that crosses
+the top is the reset register to the AXI valid outputs (over 100 ps). The
+port-to-port misses of the unit runs below (``bsr_req_tx``, ``bsr_resp_rd``,
+``bsr_cq``) do not appear in the whole top.
 
 Synthesis warns (SV-276) that the read of ``mem_reg`` in
 ``rtl/lib/bsr_fifo.v`` can pass the end of a 7-entry array. Both pointers
 wrap at the last entry, so they never pass it, and ``bsr_fifo_ptr_checker``
-asserts that in every simulation.
+asserts that in every simulation. It also warns (SV-295) that an unknown
+``wb_slot_reg`` of ``bsr_slice_port`` can reach a compare in
+``bsr_tx_encap``, whose slice port never takes a writeback. Its writeback
+state stays idle after reset, so that compare is never used.
 
 Earlier results
 ---------------
