@@ -116,11 +116,13 @@ Missed targets and failing tests
        writes per frame against one AW per cycle. The test offers frames
        above the rate of the requirement and is kept as it is.
    * - Timing at 480 MHz for the whole top
-     - Both builds meet 2,083 ps at the slow corner with estimated wires on
-       the RTL of commit ``82c76dc``: 200G with 18 ps of slack and 400G with
-       39 ps (``doc/synthesis.rst``, section Current result). These are
-       estimates before layout, with little margin. Layout, hold timing and
-       equivalence checks of the netlist have not been run.
+     - On the RTL of commit ``ff2dc30`` the 200G build meets 2,083 ps at the
+       slow corner with estimated wires (28 ps of slack), and the 400G build
+       misses by 5.6 ps on the context word of the responder's pipe and by
+       4.1 ps on the add of the atomic unit (``doc/synthesis.rst``, section
+       Current result). These are estimates before layout, with little
+       margin. Layout, hold timing and equivalence checks of the netlist
+       have not been run.
    * - ``top_cc_rate_400g``: throughput of unmarked pairs while the marked
        pairs are paced
      - Four pairs send 16 KB Writes at a 4 KB PMTU, and each pair is limited
