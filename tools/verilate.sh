@@ -39,8 +39,10 @@ log=$build_dir/verilator.log
 obj_dir=${VERILATE_OBJ_DIR:-$build_dir/obj}
 mkdir -p "$obj_dir"
 
+# Build coverage models without C++ optimization. Their runs are short, and
+# -O0 cut the build of tb_qpc from 317 s to 125 s.
 if [ "${COVERAGE:-0}" = 1 ]; then
-  build_args+=(--coverage-line --coverage-user)
+  build_args+=(--coverage-line --coverage-user -CFLAGS -O0)
   rm -f "$build_dir/coverage.dat"
   run_args+=("+verilator+coverage+file+$build_dir/coverage.dat")
 fi
@@ -56,8 +58,11 @@ if [ "${VERILATE_REUSE:-0}" = 1 ]; then
   echo "verilate: reusing $obj_dir/V$top" > "$log"
 else
   echo "verilate: building $top" > "$log"
+  # Give files without a timescale 1ns/1ps. Verilator takes 1ps for them, so
+  # a bench with an #1 clock ran delays written in nanoseconds elsewhere a
+  # thousand times too long against its clock.
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --x-initial unique --x-assign unique -j "${VERILATE_JOBS:-0}" \
+    --timescale 1ns/1ps --x-initial unique --x-assign unique -j "${VERILATE_JOBS:-0}" \
     -f "$filelist" --top-module "$top" -Mdir "$obj_dir" -o "V$top" \
     "${build_args[@]}" >> "$log" 2>&1 < /dev/null; then
     echo "verilate: FAIL $top: build failed (log $log)" >&2
@@ -72,8 +77,13 @@ set +e
 status=$?
 set -e
 
-error_line=$(grep -m1 -E '^%(Error|Fatal)|^\[[0-9]+\] %Error' "$log" || true)
-last_line=$(grep -v '^[[:space:]]*$' "$log" | grep -v '^- ' | tail -n 1 || true)
+error_line=$(grep -m1 -E '^%(Error|Fatal)|^\[[0-9]+\] %Error|^(ERROR|FATAL)\b' "$log" || true)
+
+# Take the verdict from the last line before the $finish notice. Verilator
+# runs the rest of the calling process after $finish until it waits, so a
+# bench that calls $finish in the middle of an initial block prints more.
+last_line=$(awk '/^- .*: Verilog \$finish/ { exit } { print }' "$log" \
+  | grep -v '^[[:space:]]*$' | grep -v '^- ' | tail -n 1 || true)
 
 if [ "$status" -ne 0 ] || [ -n "$error_line" ] || [ "$last_line" != "TEST PASSED" ]; then
   reason=${error_line:-$last_line}
