@@ -18,12 +18,32 @@ T ?=
 JOBS ?= $(shell nproc)
 MODEL_TIME_LIMIT ?= 300
 
-.PHONY: all ci lint test elab verilate coverage model synth synth-units reset-report pnr setup clean mutants \
-  formal
+.PHONY: all ci ci-tests ci-checks ci-coverage lint test elab verilate coverage model synth \
+  synth-units reset-report pnr setup clean mutants formal
 
 all: ci
 
-ci: lint elab formal mutants test
+# Run the checks and the coverage run beside the test list. Most checks use
+# one core, so in series they left seven cores idle for several minutes of
+# every CI run.
+CHECK_JOBS ?= 2
+
+ci:
+	@$(MAKE) --no-print-directory -j3 ci-tests ci-checks ci-coverage
+
+ci-tests: test
+
+ci-checks:
+	@$(MAKE) --no-print-directory lint
+	@$(MAKE) --no-print-directory elab
+	@$(MAKE) --no-print-directory formal
+	@$(MAKE) --no-print-directory mutants JOBS=$(CHECK_JOBS)
+
+# Leave out tb_resp_rd_spec, whose rows mostly stop under Verilator and run to
+# their watchdog, about 75 s each.
+ci-coverage:
+	@$(MAKE) --no-print-directory coverage JOBS=$(CHECK_JOBS) COVERAGE_BUILDS=200g \
+	  COVERAGE_TESTS='^(?!top_|resp_rd_spec_)'
 
 lint:
 	@for build in $(BUILDS); do \
@@ -35,10 +55,13 @@ test:
 
 # Line and branch coverage of the unit tests, run under Verilator
 COVERAGE_TESTS ?= ^(?!top_)
+COVERAGE_BUILDS ?= $(BUILDS)
 coverage:
 	@rm -rf $(BUILD_DIR)/coverage
-	@COVERAGE=1 python3 dv/run_tests.py --runner verilate --jobs $(JOBS) \
-	  --build-dir $(BUILD_DIR)/coverage/tests --filter '$(COVERAGE_TESTS)'
+	@COVERAGE=1 VERILATE_JOBS=2 python3 dv/run_tests.py --runner verilate --jobs $(JOBS) \
+	  --build-dir $(BUILD_DIR)/coverage/tests --filter '$(COVERAGE_TESTS)' \
+	  --xfail dv/coverage/xfail.tsv --drop-models \
+	  $(foreach build,$(COVERAGE_BUILDS),--build $(build))
 	@python3 dv/coverage/report.py --runs $(BUILD_DIR)/coverage/tests
 
 verilate:

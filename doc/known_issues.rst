@@ -157,26 +157,40 @@ Missed targets and failing tests
        not a Read whose last response arrived and is still being placed, nor
        the WQEs behind it.
    * - Line and branch coverage
-     - ``make coverage`` runs the unit tests under Verilator with line and
-       branch coverage and reports the RTL's figures with
-       ``dv/coverage/report.py`` against the 90% target, but it is not part of
-       ``make ci`` and no figure is quoted. In its first run many unit tests
-       failed or timed out under Verilator that pass in the simulator (the
-       ``resp_rd_smoke``, ``req_tx`` and 400G ``resp`` rows among them), and
-       those differences have not been analysed. The two-engine top-level
-       bench was killed at 12.5 GB while Verilator built it, so the top-level
-       tests are not in the coverage run, and ``bsr_top.v``,
-       ``bsr_cmd_merge.v`` and the other top-only files are never reached. No
-       exclusion has been written, and the test plan's cover points are not
-       collected.
+     - ``make ci`` runs the 200G unit tests under Verilator with line and
+       branch coverage (``make ci-coverage``). The last run of these rows
+       (``make coverage JOBS=2 COVERAGE_BUILDS=200g``) gave 95.8% of lines
+       and 93.7% of branches, but nine RTL files record no coverage point and
+       are not in those totals, so the 90% target is missed. The figure
+       alone does not fail CI (``doc/verification.rst``). The 400G unit rows
+       are left out of CI for time. The two-engine top-level bench was killed
+       at 12.5 GB while Verilator built it, so the top-level tests are not in
+       the coverage run, and ``bsr_top.v``, ``bsr_cmd_merge.v`` and the other
+       top-only files are never reached. No exclusion has been written, and
+       the test plan's cover points are not collected.
+   * - Rows that fail under Verilator only
+     - ``qpc_commands`` and ``qpc_qperr_s2`` write back a QP state other
+       than the expected one, ``resp_rewait``, ``resp_pool_p3``,
+       ``resp_pool_p4`` and ``resp_pool_p7`` lose or never finish a receive,
+       ``resp_rd_smoke`` rows other than ``resp_rd_smoke_basic`` stop or
+       read wrong lengths, and 14 of the 17 200G ``resp_rd_spec`` rows stop
+       making progress after their first requests. All pass in the
+       simulator. The coverage step runs them as ``XFAIL`` with the failure
+       each printed (``dv/coverage/xfail.tsv``), except the ``resp_rd_spec``
+       rows, which it leaves out because each runs about 75 s to its
+       watchdog. The causes were not analysed, so a race in the bench and a
+       difference in the RTL are both open. The 400G rows were not run
+       under Verilator.
    * - ``make ci`` run time
      - ``.ci/run`` on a clean clone with an empty HOME took 2,411 s (40
        minutes) on an 8-core machine, with 436 test rows, 30 mutants and 7
-       proofs, above the half hour that the requirements give once formal,
-       mutants and coverage join CI, and coverage is not in it yet (see
-       above). The run before had 395 rows and took 29 minutes. The share of
-       the 14 new rows that load many receiving QPs in the increase was not
-       measured.
+       proofs, of which the test list took about 2,070 s and the 134
+       top-level rows 13,485 s of its 14,768 s of row time. ``make ci`` now
+       runs the checks and the coverage run beside the test list, and the
+       expected total is about 2,480 s (``doc/verification.rst``), still above
+       the half hour that the requirements give. The test list alone takes
+       longer than that, so the time has to come from the top-level rows or
+       the simulator. The whole CI was not run after the change.
    * - Row
      - Reason
    * - m009

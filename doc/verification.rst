@@ -391,3 +391,153 @@ first and the others when it has ended, so that they reuse its compiled design.
 checks the model without an engine, against expectations written by hand for
 the worked example, a coalesced ACK past a Read and a connection with two
 modelled ends.
+
+Continuous integration
+----------------------
+
+``.ci/run`` checks the packages and then runs ``make ci``, which runs three
+lanes at once. CI fails when a step in any lane fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Lane
+     - Steps
+     - Jobs
+   * - ``ci-tests``
+     - Every row of ``dv/tests.list``, as ``make test`` runs them
+     - One per core
+   * - ``ci-checks``
+     - Lint, elaboration, the formal proofs and the mutation tests, one
+       after another
+     - One, and ``CHECK_JOBS`` (2) for the mutation tests
+   * - ``ci-coverage``
+     - Line and branch coverage of the 200G unit tests
+     - ``CHECK_JOBS`` (2)
+
+The lanes print as they run, so their lines are interleaved. The lines of a
+check start with its name (``lint:``, ``elab:``, ``formal:``, ``mutants:``,
+``coverage:``), and each test row prints one ``PASS``, ``FAIL``, ``XFAIL`` or
+``XPASS`` line. The test list and the mutation tests each close with an
+``N passed, N failed`` line, and the coverage run with its figures.
+
+Run time
+~~~~~~~~
+
+The table gives where the time of the last serial run went (``.ci/run``
+on a clean clone, 2,411 s on 8 cores, 436 rows) and how each step runs now.
+Single steps were timed alone on the shared 8-core machine, whose load
+average was between 10 and 55 while they ran.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 42 24
+
+   * - Step
+     - Serial run
+     - Measured by
+     - Now
+   * - Lint, both builds
+     - 103 s
+     - ``make lint`` alone (67 s of CPU time)
+     - ``ci-checks`` lane
+   * - Elaboration, both builds
+     - 12 s
+     - ``make elab`` alone
+     - ``ci-checks`` lane
+   * - Formal proofs (7)
+     - 137 s
+     - The proof times that the log prints
+     - ``ci-checks`` lane
+   * - Mutation tests (30 rows)
+     - 86 s
+     - The log: 55 s of rows after a baseline stage whose longest test took
+       31 s
+     - ``ci-checks`` lane, 2 jobs
+   * - Test list
+     - 2,070 s
+     - The rest of the log's 2,411 s. The rows print 14,768 s of run time,
+       1,846 s on 8 jobs, and the 13 failing or ``xfail`` rows print none.
+       The 134 top-level rows take 13,485 s of it.
+     - ``ci-tests`` lane, unchanged
+   * - Coverage, 200G unit rows
+     - not run
+     - 2,351 s on 2 jobs for the 195 rows of ``make coverage JOBS=2
+       COVERAGE_BUILDS=200g``, of which 2,690 s of CPU time by the 171st row.
+       CI leaves out the 17 ``resp_rd_spec`` rows of that run.
+     - ``ci-coverage`` lane, 2 jobs
+
+The test list sets the length of a CI run. Its rows start with the
+top-level ones, longest time limit first, and share one compiled design per
+bench and build. A replay of the log's row times through the runner's order
+ends within 3 s of the row time divided by 8 jobs, so a better order gains
+nothing. The checks no longer add their serial time, only their CPU time
+spread over the cores: about 545 s for lint, elaboration, the proofs and the
+mutation tests (70 s on 8 cores) and about 2,700 s for the coverage run (340
+s). The expected total is therefore about 2,480 s, or 2,140 s without
+coverage. Both are above the half hour that the requirements give, because
+the test list alone takes longer (``doc/known_issues.rst``). The coverage
+lane took 2,351 s on the loaded machine, so where other work shares the
+machine it can set the length of the run. The whole CI was not run after the
+change.
+
+The mutation tests still run each of their 17 tests once on an unchanged copy
+of the RTL (106 s of row time in the log), although the test list runs the
+same rows. The copy checks that the tree copies cleanly, and its run time sets
+the time limit of each mutant.
+
+Two settings of the simulator were measured on single top-level rows and not
+adopted. Limiting it to one thread left the CPU time of ``top_gbn_rnr`` as it
+was (43 s and 41 s by default, 38 s and 40 s with one thread). Dropping cover
+statements, which the sources do not contain, halved the CPU time of
+``top_gbn_rnr`` in two paired runs (45 s to 23 s), but later runs with it
+rebuilt the compiled design each time and took up to 140 s, so the gain was
+not shown.
+
+Coverage
+~~~~~~~~
+
+``make coverage`` runs the unit tests under Verilator with line and branch
+coverage, merges the data and prints the figures of every RTL file and the
+totals against the 90% target. CI runs the 200G rows only (``make
+ci-coverage``) to save time. The two builds differ only in the widths of
+``rtl/bsr_defs.vh``, so they run the same source lines, but a branch that
+depends on the data width is taken in one build only.
+
+The step fails when a model does not build, a test fails or times out, or the
+run leaves no coverage data. A total below the target is printed as
+``coverage: MISS`` with the figures, and it does not fail CI on its own. The
+figures of the last run are listed in ``doc/known_issues.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Run
+     - Lines
+     - Branches
+     - Files without a point
+   * - ``make coverage JOBS=2 COVERAGE_BUILDS=200g``
+     - 95.8% (8,523 of 8,898)
+     - 93.7% (5,830 of 6,224)
+     - 9
+
+The run above had 169 rows passing and 24 failing under Verilator, whose
+coverage was counted too. Nine RTL files record no coverage point, among them
+``bsr_top.v`` and ``bsr_cmd_merge.v``, which only the top-level bench
+builds. Their lines are not in the totals, so the target counts as missed.
+
+A row that fails only under Verilator is listed in ``dv/coverage/xfail.tsv``
+with its reason and in ``doc/known_issues.rst``. It still runs, and its
+coverage counts, but its failure is reported as ``XFAIL``. The runner sets
+three things that the simulator and Verilator do differently:
+
+- Files without a timescale get 1ns/1ps. Verilator gives them 1ps, so a
+  bench with an ``#1`` clock ran delays written in nanoseconds a thousand
+  times too long.
+- The verdict is the last line before Verilator's ``$finish`` notice, because
+  Verilator goes on running the calling process after ``$finish`` until it
+  waits.
+- Output files that a row names under ``build/tests`` are written to the
+  row's own folder under ``build/coverage``.

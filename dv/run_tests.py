@@ -6,6 +6,7 @@ import concurrent.futures
 import os
 import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -70,6 +71,21 @@ def read_list(path):
     return tests, errors
 
 
+def read_xfail(path):
+    """Rows of NAME and a reason, tab separated, that this run expects to fail."""
+    reasons = {}
+    errors = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split("\t")
+        if len(fields) != 2 or not fields[1].strip():
+            errors.append(f"{path}:{number}: expected a test name and a reason")
+            continue
+        reasons[fields[0].strip()] = fields[1].strip()
+    return reasons, errors
+
+
 def last_error(log_text):
     lines = [line for line in log_text.splitlines() if line.strip()]
     for line in lines:
@@ -90,6 +106,11 @@ def group_of(test):
 def slug(*parts):
     """A file name made of the parts."""
     return re.sub(r"[^A-Za-z0-9]+", "_", "_".join(parts)).strip("_")
+
+
+def model_dir(build_root, test):
+    """The folder of the Verilator model that a group shares."""
+    return build_root / "obj" / slug(*group_of(test)[:3], *group_of(test)[3])
 
 
 def priority(test):
@@ -121,9 +142,7 @@ def run_test(test, runner, build_root, file_list, leader):
     environment = dict(os.environ)
     if runner == "verilate":
         # followers run the model that their group's leader built
-        build, file_list_name, top, defines = group_of(test)
-        environment["VERILATE_OBJ_DIR"] = str(build_root / "obj" / slug(build, file_list_name, top,
-                                                                          *defines))
+        environment["VERILATE_OBJ_DIR"] = str(model_dir(build_root, test))
         environment["VERILATE_REUSE"] = "0" if leader else "1"
 
     if not (ROOT / test.file_list).is_file():
@@ -132,7 +151,12 @@ def run_test(test, runner, build_root, file_list, leader):
     command = [str(ROOT / RUNNERS[runner]), str(file_list.relative_to(ROOT)), test.top, test.seed,
                str(work.relative_to(ROOT))]
     command += [f"--random-init={module}" for module in test.random_modules]
-    command += test.plusargs
+
+    # Move output files that a row names under build/tests into this run's
+    # folder, so that a run in another build folder finds its folder and keeps
+    # its own files.
+    own = f"build/tests/{test.name}/"
+    command += [arg.replace(own, f"{work.relative_to(ROOT)}/") for arg in test.plusargs]
 
     start = time.monotonic()
     output_path = work / "run.log"
@@ -161,16 +185,31 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--list", default=str(ROOT / "dv" / "tests.list"))
     parser.add_argument("--filter", default="", help="regular expression on test names")
+    parser.add_argument("--build", choices=BUILDS, action="append",
+                        help="run only the rows of this build (repeat for more)")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--runner", choices=sorted(RUNNERS), default="sim")
     parser.add_argument("--build-dir", default=str(ROOT / "build" / "tests"))
+    parser.add_argument("--xfail", help="file of rows that fail only under this runner, with reasons")
+    parser.add_argument("--drop-models", action="store_true",
+                        help="delete each group's Verilator model once its rows have run")
     args = parser.parse_args()
 
     tests, errors = read_list(Path(args.list))
+    if args.xfail:
+        reasons, xfail_errors = read_xfail(Path(args.xfail))
+        errors += xfail_errors
+        names = {test.name for test in tests}
+        errors += [f"{args.xfail}: {name} is not in {args.list}" for name in reasons if name not in names]
+        for test in tests:
+            if test.name in reasons:
+                test.xfail = reasons[test.name]
     for error in errors:
         print(error)
     if args.filter:
         tests = [test for test in tests if re.search(args.filter, test.name)]
+    if args.build:
+        tests = [test for test in tests if test.build in args.build]
     if not tests and not errors:
         print(f"no test matches '{args.filter}'")
         print("0 passed, 1 failed")
@@ -190,6 +229,7 @@ def main():
     waiting = {}
     for test in tests:
         waiting.setdefault(group_of(test), []).append(test)
+    unfinished = {group: len(members) for group, members in waiting.items()}
     first = []
     for group, members in waiting.items():
         leader = min(members, key=lambda test: test.timeout)
@@ -235,6 +275,12 @@ def main():
                 ready.extend(waiting.pop(group_of(test), []))
                 ready.sort(key=priority)
                 report(test, future)
+
+                # Free the disk as each group ends, because a model with
+                # coverage takes up to 200 MB
+                unfinished[group_of(test)] -= 1
+                if args.drop_models and args.runner == "verilate" and not unfinished[group_of(test)]:
+                    shutil.rmtree(model_dir(build_root, test), ignore_errors=True)
 
     passed, failed = counts["passed"], counts["failed"]
     summary = f"{passed} passed, {failed} failed"

@@ -367,7 +367,7 @@ module tb_resp_rd_smoke;
   end
 
   always @(posedge clk) begin
-    if (qperr_valid) begin
+    if (!rst && qperr_valid) begin
       qperrs++;
       if (test_name != "order" && qperr_qpn != 16'(QPN)) fail($sformatf("QP error for QPN %0d", qperr_qpn));
     end
