@@ -23,13 +23,12 @@ MODEL_TIME_LIMIT ?= 300
 
 all: ci
 
-# Run the checks and the coverage run beside the test list. Most checks use
-# one core, so in series they left seven cores idle for several minutes of
-# every CI run.
+# Run the checks beside the test list. Most checks use one core, so in
+# series they left seven cores idle for several minutes of every CI run.
 CHECK_JOBS ?= 2
 
 ci:
-	@$(MAKE) --no-print-directory -j3 ci-tests ci-checks ci-coverage
+	@$(MAKE) --no-print-directory -j2 ci-tests ci-checks
 
 ci-tests: test
 

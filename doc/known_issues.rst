@@ -149,13 +149,14 @@ Missed targets and failing tests
        Send needs one beat for its WQE and one for its payload. Measured by
        ``req_tx_small_rate`` and ``req_tx_zero_rate``.
    * - Line and branch coverage
-     - ``make ci`` runs the 200G unit tests under Verilator with line and
-       branch coverage (``make ci-coverage``). The last run of these rows
+     - Coverage is not part of ``make ci``, for its run time.
+       ``make ci-coverage`` runs the 200G unit tests under Verilator with line
+       and branch coverage. The last run of these rows
        (``make coverage JOBS=2 COVERAGE_BUILDS=200g``) gave 95.8% of lines
        and 93.7% of branches, but nine RTL files record no coverage point and
        are not in those totals, so the 90% target is missed. The figure
-       alone does not fail CI (``doc/verification.rst``). The 400G unit rows
-       are left out of CI for time. The two-engine top-level bench was killed
+       alone does not fail the step (``doc/verification.rst``). The 400G unit
+       rows are left out of that lane for time. The two-engine top-level bench was killed
        at 12.5 GB while Verilator built it, so the top-level tests are not in
        the coverage run, and ``bsr_top.v``, ``bsr_cmd_merge.v`` and the other
        top-only files are never reached. No exclusion has been written, and
@@ -178,8 +179,8 @@ Missed targets and failing tests
        minutes) on an 8-core machine, with 436 test rows, 30 mutants and 7
        proofs, of which the test list took about 2,070 s and the 134
        top-level rows 13,485 s of its 14,768 s of row time. ``make ci`` now
-       runs the checks and the coverage run beside the test list, and the
-       expected total is about 2,480 s (``doc/verification.rst``), still above
+       runs the checks beside the test list, and the expected total is about
+       2,140 s before this round's new test rows (``doc/verification.rst``), still above
        the half hour that the requirements give. The test list alone takes
        longer than that, so the time has to come from the top-level rows or
        the simulator. The whole CI was not run after the change.

@@ -395,8 +395,9 @@ modelled ends.
 Continuous integration
 ----------------------
 
-``.ci/run`` checks the packages and then runs ``make ci``, which runs three
-lanes at once. CI fails when a step in any lane fails.
+``.ci/run`` checks the packages and then runs ``make ci``, which runs two
+lanes at once. CI fails when a step in either lane fails. A third lane,
+``make ci-coverage``, is ready but left out of ``make ci`` (see below).
 
 .. list-table::
    :header-rows: 1
@@ -412,7 +413,7 @@ lanes at once. CI fails when a step in any lane fails.
      - Lint, elaboration, the formal proofs and the mutation tests, one
        after another
      - One, and ``CHECK_JOBS`` (2) for the mutation tests
-   * - ``ci-coverage``
+   * - ``ci-coverage``, outside ``make ci``
      - Line and branch coverage of the 200G unit tests
      - ``CHECK_JOBS`` (2)
 
@@ -466,7 +467,7 @@ average was between 10 and 55 while they ran.
      - 2,351 s on 2 jobs for the 195 rows of ``make coverage JOBS=2
        COVERAGE_BUILDS=200g``, of which 2,690 s of CPU time by the 171st row.
        CI leaves out the 17 ``resp_rd_spec`` rows of that run.
-     - ``ci-coverage`` lane, 2 jobs
+     - ``make ci-coverage``, outside CI
 
 The test list sets the length of a CI run. Its rows start with the
 top-level ones, longest time limit first, and share one compiled design per
@@ -500,8 +501,10 @@ Coverage
 
 ``make coverage`` runs the unit tests under Verilator with line and branch
 coverage, merges the data and prints the figures of every RTL file and the
-totals against the 90% target. CI runs the 200G rows only (``make
-ci-coverage``) to save time. The two builds differ only in the widths of
+totals against the 90% target. ``make ci-coverage`` runs the 200G rows only.
+It is not part of ``make ci``, because beside the test list it would take the
+run to about 2,950 s on the 8-core machine with this round's new test rows,
+and its run of 2,351 s on 2 jobs could set the length of the run. The two builds differ only in the widths of
 ``rtl/bsr_defs.vh``, so they run the same source lines, but a branch that
 depends on the data width is taken in one build only.
 
