@@ -95,6 +95,20 @@ Missed targets and failing tests
        cause. The drops look like the ones of ``top_rq_many_200g`` above,
        where a probe found ``bsr_resp_rx`` holding its ready low at the first
        drop. The change that causes them was not isolated.
+   * - ``top_rec_fill_200g`` and ``_400g``: request packets skipped on two
+       interleaved QPs
+     - After the pool has been filled and drained, the test posts 128 WQEs
+       each to two QPs in turn, one doorbell pair per WQE pair, while the
+       responses of side b are held. Every WQE is below ``REC_CAP`` and
+       must be sent, but in the 200G run side a sends 125 request packets on
+       each QP and leaves gaps in the PSN sequence. On QP ``0x100`` the
+       packets of WQEs 12, 18 and 61 of the batch are missing (the first gap
+       falls between cycles 116,348 and 116,415), and on QP ``0x101`` those
+       of WQEs 1, 26 and 38. ``TX_REQ`` equals the frames on the link, so
+       the packets were never transmitted. The 400G run misses 6 and 4
+       packets in the same step. After the release, side b's NAK-sequence
+       rewinds both QPs and every WQE completes with the right data. The
+       first phase of the test, with one doorbell per QP, sends every WQE.
    * - ``top_min_frames``: 60-byte Send Only frames at one per cycle
      - Every Send Only needs a placement write and a CQE write, two host
        writes per frame against one AW per cycle. The test offers frames
@@ -180,6 +194,41 @@ Weaknesses
 
    * - Item
      - Reason
+   * - No rule for a WQE that finds every shared record in use
+     - The interface specification limits each QP to ``REC_CAP`` WQEs in
+       flight (1 to 8,192) and the requirements give 8,192 shared records,
+       but neither says what happens to a WQE whose QP is below its
+       ``REC_CAP`` when all 8,192 records are taken. Whether it waits, in
+       what order waiting QPs get freed records, and whether one QP can
+       keep another from sending are not stated. Nor is it stated when the
+       records of a QP moved to ERR become free. ``top_rec_cap_max_200g``
+       therefore prints the WQEs sent while the pool is full and checks only
+       that every WQE completes, and ``top_rec_flush_200g`` expects the
+       records back once the flush completions are written.
+   * - Record tests with one QP at ``REC_CAP`` 8,192
+     - No test fills the pool from one QP. The session of a QP holds four
+       WQEs with one fetch outstanding (see the row on one-packet messages
+       above), so at the default read latency of 480 cycles 8,192 WQEs of
+       one QP would take about a million cycles. The ``top_rec_*`` tests fill
+       the pool from 16 QPs and lower the read latency of side a to 64
+       cycles, so the records are not stressed at the default latency.
+   * - Run time of the ``top_rec_*`` tests
+     - While side a fills the records, side b drops Writes for lack of room
+       (179 frames in a run of ``top_rec_fill_200g`` and 358 in
+       ``top_rec_flush_200g``), although side a sends only 8,192 frames in
+       35,520 cycles. Each drop makes side a resend the rest of that QP's
+       512 WQEs after the release, and a drop of the last request of a QP
+       waits for the ACK timeout. On a loaded machine
+       ``top_rec_flush_200g`` took 255 s and ``top_rec_gbn_lossy_200g`` 503 s,
+       above the time meant for CI, and with less load
+       ``top_rec_cap_max_200g`` took 64 s. Why side b has no room at that
+       rate has not been traced.
+   * - ``top_rec_gbn_lossy_200g`` does not rewind inside a message
+     - The drops for lack of room above also hit the QP whose Write Middle
+       the test removes. In the run with seed 5 the capture shows that QP's
+       resend starting at the Write Only two PSNs ahead of that Write, so
+       the run checks go-back-N with every record in use but not from a PSN
+       inside a message. The test does not check where the rewind starts.
    * - Responder job pool limits
      - The pool holds 32 jobs. A response entry of any kind waits while fewer
        than three are free, so ACKs of other QPs can wait behind a full pool.

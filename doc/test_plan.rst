@@ -339,6 +339,75 @@ where side b drops requests for lack of room (see the known issues).
        last
      - ``make test T=top_rq_evict_400g``
 
+Requester records under load
+----------------------------
+
+The ``top_rec_*`` tests fill the 8,192 shared in-flight WQE records of side
+a. Side a sends on 16 QPs and side b answers, and the link holds every frame
+from side b, so no WQE of side a is acknowledged until the test releases
+them. A record is taken at a WQE's first packet and freed when the WQE
+completes, so the request frames that reach the link while responses are
+held give the records in use. Side a reads host memory with a latency of 64
+cycles (``+read_latency=N``), because a QP starts at most four WQEs per host
+read latency and at the default 480 cycles the fill would take several times
+as long. Messages are RDMA Writes of 0 to 200 bytes at a 256-byte PMTU, so
+each is one packet, and a quarter of them are signaled. Sends are left out
+because side b binds receive WQEs far more slowly than side a can send them
+(see :doc:`known_issues`), so they would throttle the release instead of the
+records. The ACK timeout exponent is 5 (131 us), longer than any hold, and the
+bench watchdog is 80,000 cycles, so that a request that side b drops as the
+last of its QP is resent after a timeout.
+
+Each test checks every completion of both sides against the reference model
+in posting order per queue, compares the memory of side b with the model
+byte for byte, and checks ``CQE`` of each side against the completions
+matched. On a clean link, side a's ``TX_REQ`` must equal the request
+packets of the model, and ``RETRANSMIT``, ``TIMEOUT``, ``NAK_RX`` and
+``QP_ERR`` must be zero. If side b drops a frame for lack of room, the
+resends it causes are allowed and the count is printed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and checks
+   * - ``top_rec_fill_200g``, ``_400g``
+     - ``REC_CAP`` 512 and 520 WQEs on each QP. While responses are held,
+       each QP must send exactly its first 512 WQEs, so all 8,192 records
+       are in use. After the release the last 8 WQEs of each QP go out as
+       records free. Then 128 WQEs each are posted to two QPs in turn, one
+       doorbell pair per WQE pair, while responses are held again. Both QPs
+       must send all of them before the release.
+   * - ``top_rec_cap_max_200g``
+     - ``REC_CAP`` 8,192 and 520 WQEs on each QP, 128 more than the pool
+       holds. The test prints how many WQEs were sent while responses were
+       held and checks that every WQE completes once they are released.
+   * - ``top_rec_gbn_lossy_200g``
+     - ``REC_CAP`` 512 and 520 WQEs on each QP, where every 32nd WQE of the
+       first QP is a Write of three packets. The link holds the frames of
+       both directions, and the test passes every request on to side b
+       except the Write Middle of the first such Write from SSN 400 on. Once
+       all 8,192 records are in use, both directions are released, and the
+       link drops and duplicates 0.2% and corrupts 0.1% of the frames each
+       way, with seed 5 (``+link_seed=N``). The NAK-sequence for the lost
+       packet rewinds side a inside the Write, unless side b dropped an
+       earlier request of that QP for lack of room, and the test does not
+       see which PSN the rewind starts at (see :doc:`known_issues`). Side b
+       must send a NAK-sequence, side a must resend, and the recovery rules
+       of ``top_lossy`` apply (``QP_ERR`` and ``NAK_ERR_TX`` zero,
+       ``RX_BAD_ICRC`` equal to the corrupted frames).
+   * - ``top_rec_flush_200g``
+     - ``REC_CAP`` 512 and 520 WQEs on each QP, half of them signaled. With
+       every record in use, firmware issues ``ERROR`` to the first QP, whose
+       512 WQEs in flight and 8 unsent WQEs must all complete with status 5
+       in posting order. The memory that its Writes target is not checked,
+       because side b may have dropped any of them before the flush. A
+       seventeenth QP then posts 256 WQEs and must send all of them while
+       the other responses are still held, on the records the flush freed. Last, the held responses are released, including
+       those for the QP in ERR, which must change nothing. ``QP_ERR`` stays
+       zero.
+
 Reset at the ports
 ------------------
 

@@ -1505,6 +1505,7 @@ module tb_top_b2b;
   `include "tests_b2b_err.svh"
   `include "tests_b2b_mix.svh"
   `include "tests_rq_load.svh"
+  `include "tests_records.svh"
 
   // Test sequence
   initial begin
@@ -1543,6 +1544,10 @@ module tb_top_b2b;
       "top_rq_evict": test_rq_evict();
       "top_srq_many": test_srq_many();
       "top_rq_flush_busy": test_rq_flush_busy();
+      "top_rec_fill": test_rec_fill();
+      "top_rec_cap_max": test_rec_cap_max();
+      "top_rec_gbn_lossy": test_rec_gbn_lossy();
+      "top_rec_flush": test_rec_flush();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (u_a.u_host.errors + u_b.u_host.errors != 0)
