@@ -1506,6 +1506,7 @@ module tb_top_b2b;
   `include "tests_b2b_mix.svh"
   `include "tests_rq_load.svh"
   `include "tests_srq_limit.svh"
+  `include "tests_records.svh"
 
   // Test sequence
   initial begin
@@ -1550,6 +1551,10 @@ module tb_top_b2b;
       "top_srq_limit_flush": test_srq_limit_flush();
       "top_srq_limit_lossy": test_srq_limit_lossy();
       "top_srq_limit_rnr": test_srq_limit_rnr();
+      "top_rec_fill": test_rec_fill();
+      "top_rec_cap_max": test_rec_cap_max();
+      "top_rec_gbn_lossy": test_rec_gbn_lossy();
+      "top_rec_flush": test_rec_flush();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (u_a.u_host.errors + u_b.u_host.errors != 0)
