@@ -153,6 +153,8 @@ module bsr_resp_rx #(
   wire [`BSR_SRQN_W-1:0] ev_srqn;
   wire ev_is_srq;
   wire [EV_DATA_W-1:0] ev_data;
+  wire [`BSR_LEN_W-1:0] ev_read_span;
+  wire ev_read_empty;
   wire [CTX_W-1:0] ev_ctx;
   wire [SRQ_W-1:0] ev_srq;
   wire [SRQ_WINDOW*ENTRY_W-1:0] ev_srq_window;
@@ -349,6 +351,8 @@ module bsr_resp_rx #(
       .ev_srqn(ev_srqn),
       .ev_is_srq(ev_is_srq),
       .ev_data(ev_data),
+      .ev_read_span(ev_read_span),
+      .ev_read_empty(ev_read_empty),
       .ev_ctx(ev_ctx),
       .ev_srq(ev_srq),
       .ev_srq_window(ev_srq_window),
@@ -404,6 +408,8 @@ module bsr_resp_rx #(
       .ev_srqn(ev_srqn),
       .ev_is_srq(ev_is_srq),
       .ev_data(ev_data),
+      .ev_read_span(ev_read_span),
+      .ev_read_empty(ev_read_empty),
       .ctx(ev_ctx),
       .srq(ev_srq),
       .srq_window(ev_srq_window),

@@ -18,6 +18,8 @@ module bsr_resp_rx_exec #(
     input wire ev_valid,
     input wire [`BSR_RX_KIND_W-1:0] ev_kind,
     input wire [`BSR_CI_W-1:0] ev_item,
+    input wire [`BSR_LEN_W-1:0] ev_read_span,
+    input wire ev_read_empty,
     input wire ev_replay,
     input wire [PARK_TAG_W-1:0] ev_park_tag,
     input wire [`BSR_SLOT_W-1:0] ev_slot,
@@ -358,6 +360,8 @@ module bsr_resp_rx_exec #(
   ) u_item (
       .item_valid(ev_valid && ev_kind == EV_ITEM),
       .ev_item(ev_item),
+      .read_span(ev_read_span),
+      .read_empty(ev_read_empty),
       .ev_replay(ev_replay),
       .ev_park_tag(ev_park_tag),
       .ctx(ctx),

@@ -13,6 +13,8 @@ module bsr_resp_rx_item #(
     // item at the execute stage
     input wire item_valid,
     input wire [`BSR_CI_W-1:0] ev_item,
+    input wire [`BSR_LEN_W-1:0] read_span,
+    input wire read_empty,
     input wire ev_replay,
     input wire [PARK_TAG_W-1:0] ev_park_tag,
     input wire [CTX_W-1:0] ctx,
@@ -145,6 +147,7 @@ module bsr_resp_rx_item #(
   localparam SQ_RCOUNT = SQ_WVALID + SRQ_WINDOW;
 
   localparam PSN_W = `BSR_PSN_W;
+  localparam PMTU_BASE_LOG2 = 7;
   localparam IDX_W = `BSR_IDX_W;
   localparam LEN_W = `BSR_LEN_W;
   localparam MSG_W = `BSR_RX_MSG_W;
@@ -261,13 +264,13 @@ module bsr_resp_rx_item #(
   wire write_len_bad = (msg_end > write_total) || ((op_write_last || op_write_only) &&
       (msg_end != write_total));
 
-  // read response packet count
-  wire [LEN_W:0] read_span = {1'b0, dmalen} + {{(LEN_W + 1 - `BSR_PKTLEN_W) {1'b0}}, pmtu_bytes} -
-      1'b1;
-  wire [LEN_W:0] read_packets_wide = read_span >> ({1'b0, pmtu} + 4'd7);
-  wire [PSN_W-1:0] read_packets = (dmalen == {LEN_W{1'b0}}) ? {{(PSN_W - 1) {1'b0}}, 1'b1} :
-      read_packets_wide[PSN_W-1:0];
-  wire [PSN_W-1:0] epsn_read = epsn + read_packets;
+  // Count the Read's response packets as floor((length - 1) / PMTU) plus a carry-in. The
+  // carry-in is clear only for a PMTU code too large for the packet length field, where the
+  // PMTU counts as zero bytes and the count is one less.
+  wire [LEN_W-1:0] read_whole = (read_span >> PMTU_BASE_LOG2) >> pmtu;
+  wire read_carry = read_empty || pmtu_bytes != {`BSR_PKTLEN_W{1'b0}};
+  wire [PSN_W-1:0] epsn_read = epsn + read_whole[PSN_W-1:0] + {{(PSN_W - 1) {1'b0}}, read_carry};
+  wire unused_read = &{1'b0, read_whole[LEN_W-1:PSN_W], 1'b0};
   wire atomic_misaligned = reth_va[2:0] != 3'b000;
 
   assign job_msn_prev = msn;

@@ -80,6 +80,8 @@ module bsr_resp_rx_pipe #(
     output wire [`BSR_SRQN_W-1:0] ev_srqn,
     output wire ev_is_srq,
     output wire [EV_DATA_W-1:0] ev_data,
+    output wire [`BSR_LEN_W-1:0] ev_read_span,
+    output wire ev_read_empty,
     output wire [CTX_W-1:0] ev_ctx,
     output wire [SRQ_W-1:0] ev_srq,
     output wire [SRQ_WINDOW*ENTRY_W-1:0] ev_srq_window,
@@ -149,6 +151,8 @@ module bsr_resp_rx_pipe #(
   reg [SRQN_W-1:0] s2_srqn_reg;
   reg s2_is_srq_reg;
   reg [EV_DATA_W-1:0] s2_data_reg;
+  reg [`BSR_LEN_W-1:0] s2_read_span_reg;
+  reg s2_read_empty_reg;
   reg [CTX_W-1:0] s2_ctx_reg;
   reg s2_pool_use_b_reg;
 
@@ -378,9 +382,18 @@ module bsr_resp_rx_pipe #(
   assign ev_fwd_slot = pool_wr_slot_reg;
   assign ev_fwd_index = pool_wr_index_reg;
   assign ev_fwd_data = pool_wr_data_reg;
+  assign ev_read_span = s2_read_span_reg;
+  assign ev_read_empty = s2_read_empty_reg;
   assign s1_slot = s1_slot_reg;
   assign s1_refill = s1_valid_reg && s1_kind_reg == EV_REFILL;
   assign s2_refill = s2_valid_reg && s2_kind_reg == EV_REFILL;
+
+  // Take one less than the Read's DMA length here, a stage ahead of its use. The packet count
+  // then needs only a shift and a carry-in at the execute stage, which keeps a second adder
+  // off the path into the context RAM write data.
+  wire [`BSR_LEN_W-1:0] s1_dmalen = s1_item_reg[`BSR_PH_DMALEN];
+  wire s1_read_empty = s1_dmalen == {`BSR_LEN_W{1'b0}};
+  wire [`BSR_LEN_W-1:0] s1_read_span = s1_read_empty ? {`BSR_LEN_W{1'b0}} : s1_dmalen - 1'b1;
 
   // advance the stages
   always @(posedge clk) begin
@@ -413,6 +426,8 @@ module bsr_resp_rx_pipe #(
       s2_srqn_reg <= s1_srqn;
       s2_is_srq_reg <= s1_is_srq_reg;
       s2_data_reg <= s1_data_reg;
+      s2_read_span_reg <= s1_read_span;
+      s2_read_empty_reg <= s1_read_empty;
       s2_ctx_reg <= s1_ctx_next;
       s2_pool_use_b_reg <= s2_same_slot && bind_step;
     end

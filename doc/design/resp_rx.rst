@@ -50,7 +50,8 @@ stage   work
 ======= ==============================================================================
 S0      choose the event, read the context RAM by slot
 S1      bypass the last write, read the SRQ RAM by the context's SRQ number, read both
-        pool copies through the slot's map and the SRQ window RAM by SRQ number
+        pool copies through the slot's map and the SRQ window RAM by SRQ number, take the
+        item's DMA length less one
 S2      bypass the pool, window and SRQ writes of the previous cycle, execute, write
         the RAMs
 ======= ==============================================================================
@@ -126,6 +127,25 @@ bit 23 set is a duplicate. Anything else is out of sequence. A duplicate Send or
 an ACK at ``EPSN - 1`` and is not placed. An out-of-sequence packet is dropped and draws a
 NAK-sequence at EPSN only when NAKS is clear. A duplicate Read or Atomic is queued to the
 response side with its RETH.
+
+A new Read advances EPSN by its response count, ``max(1, ceil(L/PMTU))`` for a DMA length
+``L``. S1 registers ``L - 1`` (zero when ``L`` is zero) and a flag for a zero length. The
+execute stage shifts that value right by ``7 + PMTU code`` and adds it to EPSN with a carry-in,
+so only one adder lies between the item and the context RAM write. The carry-in is set for a
+zero length and for every PMTU code whose size fits the 13-bit packet length. The codes 6 and 7
+are outside the specification. Their size does not fit and counts as zero bytes, which makes
+the count ``floor((L - 1) / 2^(7 + code))`` for a nonzero length.
+
+The split was measured with ``make synth-units UNITS=bsr_resp_rx BUILD=400g``. Neither run
+lists a path from the item to the EPSN field of the context RAM among its latest paths.
+
+=========================== ============ ===========
+400G unit run               before split after split
+=========================== ============ ===========
+worst slack (ps)            50           65
+registers                   23,185       23,211
+RAM macros                  354          354
+=========================== ============ ===========
 
 Receive WQEs
 ------------
