@@ -130,13 +130,16 @@ Missed targets and failing tests
        writes per frame against one AW per cycle. The test offers frames
        above the rate of the requirement and is kept as it is.
    * - Timing at 480 MHz for the whole top
-     - On the RTL of commit ``ff2dc30`` the 200G build meets 2,083 ps at the
-       slow corner with estimated wires (28 ps of slack), and the 400G build
-       misses by 5.6 ps on the context word of the responder's pipe and by
-       4.1 ps on the add of the atomic unit (``doc/synthesis.rst``, section
-       Current result). These are estimates before layout, with little
-       margin. Layout, hold timing and equivalence checks of the netlist
-       have not been run.
+     - The 400G build of commit ``48703e7`` meets 2,083 ps at the slow
+       corner with estimated wires (36 ps of slack). The 200G build of
+       commit ``71c6d5e``, which has the same logic outside the responder,
+       misses by 34.4 ps in the execute stage of ``bsr_req_comp``, from the
+       bypass select to the rewind-pending bit of the new slice, after the
+       placement hold of the requester was added. Its best figure, on
+       ``ff2dc30`` before that hold, was 28 ps of slack
+       (``doc/synthesis.rst``, section Current result). These are estimates
+       before layout, with little margin. Layout, hold timing and
+       equivalence checks of the netlist have not been run.
    * - ``top_cc_rate_400g``: throughput of unmarked pairs while the marked
        pairs are paced
      - Four pairs send 16 KB Writes at a 4 KB PMTU, and each pair is limited

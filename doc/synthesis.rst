@@ -68,11 +68,11 @@ is not in the libraries.
 Current result
 --------------
 
-The RTL of commit ``ff2dc30`` puts the record bodies and links of
-``bsr_req_comp`` and the configuration copies of ``bsr_req_tx``,
-``bsr_resp_rd`` and ``bsr_tx_encap`` on single-port macros. It was
-synthesized whole with these commands, one build at a time, from a checkout
-of that commit:
+The latest runs cover the single-port RAMs of ``bsr_req_comp``, ``bsr_cq``
+and the configuration copies, the SRQ limit event, the placement hold of the
+requester and, in the 400G run, the timing fixes of the responder's context
+update and atomic unit. Each build was synthesized whole with one of these
+commands from a checkout of the commit in the table:
 
 .. code-block:: sh
 
@@ -95,6 +95,23 @@ loaded 8-core machine. Area is in um\ :sup:`2` and includes the macros.
      - RAM macros
      - Slack (ps)
      - Worst path (depth)
+   * - 200G
+     - ``71c6d5e``
+     - 1,300,182
+     - 800,256
+     - 1,187: 40 fakeram7_2048x39, 74 fakeram7_256x256, 4 fakeram7_256x32,
+       909 fakeregfile_128x64, 105 fakeregfile_32x46, 55 fakeregfile_64x64
+     - −34.4
+     - ``u_req_comp.u_pipe.s2_bypass_reg`` to ``s3_slice_reg[214]`` (46)
+   * - 400G
+     - ``48703e7``
+     - 1,397,135
+     - 887,725
+     - 1,486: 40 fakeram7_2048x39, 74 fakeram7_256x256, 4 fakeram7_256x32,
+       1,151 fakeregfile_128x64, 154 fakeregfile_32x46, 63 fakeregfile_64x64
+     - 36
+     - ``u_req_tx.u_items.x_slot_reg`` to ``u_pay.u_prefetch.desc_pending_reg``
+       (47)
    * - 200G
      - ``ff2dc30``
      - 1,303,088
@@ -128,14 +145,18 @@ loaded 8-core machine. Area is in um\ :sup:`2` and includes the macros.
      - 39
      - ``u_req_comp.u_pipe.s2_bypass_reg`` to ``s3_slice_reg`` (50)
 
-The 400G build of ``ff2dc30`` misses on two paths, each a chain of ripple
-adders: the context word of the responder's pipe (−5.6 ps) and the path from
-the read data of ``u_dma.u_rd.out_data_reg`` to
-``u_resp_rd.u_serve.u_atomic.dr_orig_reg`` (−4.1 ps, depth 36). All other
-paths of both builds have at least 28 ps, and the worst path that crosses
-the top is the reset register to the AXI valid outputs (over 100 ps). The
-port-to-port misses of the unit runs below (``bsr_req_tx``, ``bsr_resp_rd``,
-``bsr_cq``) do not appear in the whole top.
+The 200G build of ``71c6d5e`` misses by 34.4 ps on the execute stage of
+``bsr_req_comp``, from the bypass select to the rewind-pending bit of the new
+slice, which the placement hold of the requester lengthened (the same path
+had 28 ps on ``ff2dc30``). Its next path, to ``s3_walk_rec_reg``, has
+3.1 ps. The 400G build of ``ff2dc30`` missed on two chains of ripple adders,
+the context word of the responder's pipe (−5.6 ps) and the read data of
+``u_dma.u_rd.out_data_reg`` into ``u_resp_rd.u_serve.u_atomic.dr_orig_reg``
+(−4.1 ps). Both now have one adder less in the cycle, and the 400G build of
+``48703e7`` meets with 36 ps. The worst path that crosses the top is the
+reset register to the AXI4-Lite handshakes (over 190 ps). The port-to-port
+misses of the unit runs below (``bsr_req_tx``, ``bsr_resp_rd``, ``bsr_cq``)
+do not appear in the whole top.
 
 Synthesis warns (SV-276) that the read of ``mem_reg`` in
 ``rtl/lib/bsr_fifo.v`` can pass the end of a 7-entry array. Both pointers
