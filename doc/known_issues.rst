@@ -111,20 +111,6 @@ Missed targets and failing tests
        victim, and the receive ring, which is reclaimed in handle order,
        filled behind it. Choosing victims in the order the entries opened
        was not tried.
-   * - ``top_rec_fill_200g`` and ``_400g``: request packets skipped on two
-       interleaved QPs
-     - After the pool has been filled and drained, the test posts 128 WQEs
-       each to two QPs in turn, one doorbell pair per WQE pair, while the
-       responses of side b are held. Every WQE is below ``REC_CAP`` and
-       must be sent, but in the 200G run side a sends 125 request packets on
-       each QP and leaves gaps in the PSN sequence. On QP ``0x100`` the
-       packets of WQEs 12, 18 and 61 of the batch are missing (the first gap
-       falls between cycles 116,348 and 116,415), and on QP ``0x101`` those
-       of WQEs 1, 26 and 38. ``TX_REQ`` equals the frames on the link, so
-       the packets were never transmitted. The 400G run misses 6 and 4
-       packets in the same step. After the release, side b's NAK-sequence
-       rewinds both QPs and every WQE completes with the right data. The
-       first phase of the test, with one doorbell per QP, sends every WQE.
    * - ``top_min_frames``: 60-byte Send Only frames at one per cycle
      - Every Send Only needs a placement write and a CQE write, two host
        writes per frame against one AW per cycle. The test offers frames
@@ -237,11 +223,14 @@ Weaknesses
        cycles, so the records are not stressed at the default latency.
    * - Run time of the ``top_rec_*`` tests
      - While side a fills the records, side b drops Writes for lack of room
-       (179 frames in a run of ``top_rec_fill_200g`` and 358 in
-       ``top_rec_flush_200g``), although side a sends only 8,192 frames in
-       35,520 cycles. Each drop makes side a resend the rest of that QP's
-       512 WQEs after the release, and a drop of the last request of a QP
-       waits for the ACK timeout. On a loaded machine
+       (1,076 frames in a run of ``top_rec_fill_200g``, 4,606 in
+       ``top_rec_fill_400g`` and 918 in ``top_rec_flush_200g``), although
+       side a sends only 8,192 frames in 35,520 cycles. While a stale kill
+       flag of the transmit prefetch still voided some packets, the two 200G
+       tests dropped 179 and 358 frames. Why the count rose once every
+       packet was sent has not been traced. Each drop makes side a resend
+       the rest of that QP's 512 WQEs after the release, and a drop of the
+       last request of a QP waits for the ACK timeout. On a loaded machine
        ``top_rec_flush_200g`` took 255 s and ``top_rec_gbn_lossy_200g`` 503 s,
        above the time meant for CI, and with less load
        ``top_rec_cap_max_200g`` took 64 s. Why side b has no room at that

@@ -129,6 +129,7 @@ module bsr_req_tx_pay #(
   wire [DQ_W-1:0] patch_desc;
   wire [16:0] patch_payoff;
   wire issue_valid;
+  wire plain_valid;
   wire [1:0] issue_index;
   wire [DQ_W-1:0] dq_wr;
   wire [16:0] issue_payoff;
@@ -170,6 +171,7 @@ module bsr_req_tx_pay #(
       .issue_index(issue_index),
       .issue_desc(dq_wr),
       .issue_payoff(issue_payoff),
+      .plain_valid(plain_valid),
       .head_desc(dq_rd),
       .head_pending(head_pending),
       .head_kill(head_kill),
@@ -281,6 +283,7 @@ module bsr_req_tx_pay #(
       (!has_pay || (tag_avail && mchk_in_ready));
 
   assign issue_valid = first_go && i0_pf;
+  assign plain_valid = first_go && !i0_pf;
   assign issue_index = pkt[PK_PF_INDEX+:2];
   assign dq_wr = dq_wr_reg;
   assign dq_rd = dq_rd_reg;

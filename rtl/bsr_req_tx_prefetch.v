@@ -42,6 +42,9 @@ module bsr_req_tx_prefetch #(
     input wire [               DQ_W-1:0] issue_desc,
     input wire [  `BSR_TXS_PAYOFF_W-1:0] issue_payoff,
 
+    // descriptor taken by any other packet or marker
+    input wire plain_valid,
+
     // queue head
     input  wire [DQ_W-1:0] head_desc,
     output wire            head_pending,
@@ -280,6 +283,14 @@ module bsr_req_tx_prefetch #(
       if (issue_valid) begin
         desc_pending_reg[issue_desc] <= !kill_reg[issue_index] && !kill_now[issue_index];
         desc_kill_reg[issue_desc] <= kill_reg[issue_index] || kill_now[issue_index];
+      end
+
+      // Clear the flags of a place that a plain descriptor takes. A killed
+      // prefetch leaves its kill flag set after the head voids it, and the
+      // next packet queued in that place would otherwise be voided too.
+      if (plain_valid) begin
+        desc_pending_reg[issue_desc] <= 1'b0;
+        desc_kill_reg[issue_desc] <= 1'b0;
       end
       for (i = 0; i < NUM_PF; i = i + 1) begin
         if (state_reg[i] == PS_ISSUED && (patch_now[i] || kill_now[i])) begin

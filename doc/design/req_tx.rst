@@ -346,6 +346,12 @@ packet, in these cases:
   a packet is offered, so a prefetch whose resend is still coming behind
   other packets is not dropped this way.
 
+The pending and kill flags are kept per descriptor queue place. A packet
+queued without a prefetch clears the flags of the place it takes, because a
+dropped prefetch leaves its kill flag set after the head has voided it, and
+that flag would otherwise void the next packet queued in the same place 256
+descriptors later.
+
 The unit's own cycles from a REWIND's handshake on ``s_txreq`` to the payload
 read request on ``m_pay_rd_req`` are 7 plus the key check's latency: 6 to the
 key check request on ``m_mchk`` and 1 from the result to the read request
@@ -467,10 +473,14 @@ ACK timeout after its deadline      1,032 cycles     1,038 cycles     ``top_rese
 ==================================  ===============  ===============  ===================================
 
 Synthesized on its own (``make synth-units UNITS=bsr_req_tx``, with
-``BUILD=400g`` for the 1,024-bit build), the unit meets 2,083 ps with 53 ps of
-slack in the 512-bit build and 44 ps in the 1,024-bit build. The worst paths
-are the prefetch entry's 32-bit address add and the segmenter's remaining
-length subtraction.
+``BUILD=400g`` for the 1,024-bit build), the unit meets 2,083 ps with 14 ps of
+slack in the 512-bit build and 11 ps in the 1,024-bit build. In the 512-bit
+build the worst path runs from ``s_fill_data`` into the slice RAM, timed
+against the unit run's 600 ps of port delay, and in the 1,024-bit build it is
+the segmenter's address add (``s3_offset_reg`` to ``s4_raddr_low_reg``). The
+worst slack of this unit moves by tens of picoseconds with any small change
+to its logic. An equivalent coding of the descriptor flag write gave 13 ps
+and 5 ps, again on paths outside the changed logic.
 
 One descriptor per cycle is not reached for one-packet messages. Each session
 buffers four WQEs and has one fetch outstanding, so 16 sessions keep at most
@@ -504,29 +514,31 @@ beat.
 
 Directed cases are selected with ``+test=NAME``.
 
-=====================  ==============================================================
-Case                   Scenario
-=====================  ==============================================================
-``advance_resend``     REWIND followed by ADVANCE, resend into reused SQ slots
-``half_window``        A Read whose last response PSN is 2^23 above the oldest PSN
-``pool_mid_message``   A Write keeps sending while the record pool is empty
-``ring_rewind``        REWIND of a QP while the ring is full, its packets are
-                       partly read by a slow encapsulation (held across the rewind
-                       for three read latencies) and its payload reads are in flight
-``ord_limit``          ``MAX_ORD`` of 2 with a Read, an atomic, a Read and a Send.
-                       The second Read waits, a CREDIT that retires no Read leaves
-                       it waiting without a wake, and the first Read's CREDIT
-                       releases it
-``fence``              A fenced Write with nothing ahead is sent at once, and a
-                       fenced Send waits until the CREDIT of the Read before it
-``read_restart``       REWIND into a 5,000-byte Read at its eighth response PSN,
-                       across the PSN wrap, then the Send after it
-``rewind_prefetch``    REWINDs into a Write at a 480-cycle read latency: a plain
-                       one (at most 8 cycles of the unit's own to the payload
-                       read, first resent descriptor within the latency plus
-                       100), one whose length disagrees with the WQE, and two in
-                       a row (the dropped prefetch must be voided)
-=====================  ==============================================================
+========================  ==============================================================
+Case                      Scenario
+========================  ==============================================================
+``advance_resend``        REWIND followed by ADVANCE, resend into reused SQ slots
+``half_window``           A Read whose last response PSN is 2^23 above the oldest PSN
+``pool_mid_message``      A Write keeps sending while the record pool is empty
+``ring_rewind``           REWIND of a QP while the ring is full, its packets are
+                          partly read by a slow encapsulation (held across the rewind
+                          for three read latencies) and its payload reads are in flight
+``ord_limit``             ``MAX_ORD`` of 2 with a Read, an atomic, a Read and a Send.
+                          The second Read waits, a CREDIT that retires no Read leaves
+                          it waiting without a wake, and the first Read's CREDIT
+                          releases it
+``fence``                 A fenced Write with nothing ahead is sent at once, and a
+                          fenced Send waits until the CREDIT of the Read before it
+``read_restart``          REWIND into a 5,000-byte Read at its eighth response PSN,
+                          across the PSN wrap, then the Send after it
+``rewind_prefetch``       REWINDs into a Write at a 480-cycle read latency: a plain
+                          one (at most 8 cycles of the unit's own to the payload
+                          read, first resent descriptor within the latency plus
+                          100), one whose length disagrees with the WQE, and two in
+                          a row (the dropped prefetch must be voided)
+``prefetch_place_reuse``  Two REWINDs in a row drop a prefetch, then 336 more packets
+                          wrap the descriptor queue over its place. None may be voided
+========================  ==============================================================
 
 In ``ring_rewind`` the QP's descriptors must continue in PSN order up to one
 jump back to the rewind PSN, after which the whole resend must follow. With

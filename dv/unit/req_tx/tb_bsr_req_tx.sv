@@ -1671,6 +1671,47 @@ module tb_bsr_req_tx;
     directed_finish();
   endtask
 
+  // A dropped prefetch leaves its queue place marked killed. Packets that
+  // wrap the queue onto that place later must still be sent.
+  task automatic case_prefetch_place_reuse();
+    packet_t saved[$];
+    int first;
+    int voided_before;
+    qp_pmtu_code[0] = 1;
+    qp_pmtu[0] = 256;
+    qp_sq_log[0] = 3;
+    ref_psn[0] = 24'h00_5000;
+    model_completion = 1'b0;
+    directed_start(1);
+
+    first = ref_psn[0];
+    post_one(0, `BSR_WQE_WRITE, 2000, 64'h0000_0091_0000_0040);
+    saved = expected[0];
+    ring(0);
+    wait_left(0, 0, 20000, "first pass");
+    repeat (500) @(posedge clk);
+
+    // drop the first prefetch with a second rewind
+    rewind_once(first + 1, 256, 2000, saved, 1);
+    voided_before = voided;
+
+    // wrap the descriptor queue past the dropped place
+    for (int batch = 0; batch < 6; batch++) begin
+      for (int i = 0; i < 7; i++)
+        post_one(0, `BSR_WQE_WRITE, 2000, 64'h0000_00A0_0000_0000 + 64'(batch * 7 + i) * 64'h1000);
+      ring(0);
+      wait_left(0, 0, 20000, $sformatf("batch %0d", batch));
+      $display("  batch %0d sent, %0d descriptors, %0d voided", batch, packets_seen, voided);
+    end
+    if (voided != voided_before)
+      fail($sformatf("%0d descriptors voided after the rewinds", voided - voided_before));
+
+    send_credit(0, posted[0], ref_psn[0], 0);
+    retired[0] = posted[0];
+    free_pending += posted[0];
+    directed_finish();
+  endtask
+
   task automatic run_directed(string name);
     $display("case %s", name);
     case (name)
@@ -1682,6 +1723,7 @@ module tb_bsr_req_tx;
       "fence": case_fence();
       "read_restart": case_read_restart();
       "rewind_prefetch": case_rewind_prefetch();
+      "prefetch_place_reuse": case_prefetch_place_reuse();
       default: fail({"unknown case ", name});
     endcase
     if (errors != 0) $display("TEST FAILED: %0d errors", errors);
