@@ -116,15 +116,19 @@ Missed targets and failing tests
        writes per frame against one AW per cycle. The test offers frames
        above the rate of the requirement and is kept as it is.
    * - Timing at 480 MHz for the whole top
-     - The 400G build of commit ``48703e7`` meets 2,083 ps at the slow
-       corner with estimated wires (36 ps of slack). The 200G build of
-       commit ``71c6d5e``, which has the same logic outside the responder,
-       misses by 34.4 ps in the execute stage of ``bsr_req_comp``, from the
-       bypass select to the rewind-pending bit of the new slice, after the
-       placement hold of the requester was added. Its best figure, on
-       ``ff2dc30`` before that hold, was 28 ps of slack
-       (``doc/synthesis.rst``, section Current result). These are estimates
-       before layout, with little margin. Layout, hold timing and
+     - Neither build of the final RTL was synthesized whole. The 400G build
+       of commit ``48703e7`` met 2,083 ps at the slow corner with estimated
+       wires (36 ps of slack), but that commit registers the Atomic data and
+       the duplicate ring compare of ``bsr_resp_rd_atomic``, which was taken
+       out again (see the row on its write request below). Without it the
+       path from ``u_dma.u_rd.out_data_reg`` to
+       ``u_resp_rd.u_serve.u_atomic.dr_orig_reg`` had −4.1 ps on commit
+       ``ff2dc30``. The 200G build of commit ``71c6d5e`` misses by 34.4 ps
+       in the execute stage of ``bsr_req_comp``, from the bypass select to
+       the rewind-pending bit of the new slice, after the placement hold of
+       the requester was added. Its best figure, on ``ff2dc30`` before that
+       hold, was 28 ps (``doc/synthesis.rst``, section Current result).
+       These are estimates before layout. Layout, hold timing and
        equivalence checks of the netlist have not been run.
    * - ``top_cc_rate_400g``: throughput of unmarked pairs while the marked
        pairs are paced
@@ -456,6 +460,18 @@ Weaknesses
        The drop ended the hang of ``top_err_evict_timer_400g``, but no unit
        test holds a resend back long enough to reach it, and how often it
        fires in the other top-level tests was not counted.
+   * - Write request of the atomic unit can change while it waits
+     - ``bsr_resp_rd_atomic`` offers host write client 4 to the ring write
+       of an entry from the job pipe (``s_rw``) unless an Atomic has a
+       write of its own, which it puts first. An Atomic whose write becomes
+       ready while a ring write waits for the port replaces that request
+       before it is taken, which breaks the rule that a request is held
+       until it is accepted. ``top_b2b_mix_s3_400g`` showed it
+       (``a_wr_req_held`` of ``bsr_dma_checker``) on an RTL in which the
+       Atomic data and the duplicate ring compare were registered a cycle
+       earlier to close the 400G path from ``u_dma.u_rd.out_data_reg`` to
+       ``dr_orig_reg``. That change was taken out again, and the test passes
+       without it, but the choice is still made by the cycle and not held.
    * - Key invalidation drain
      - The drain covers host writes issued before the last old result was
        taken. Host reads through the key have no write number and are not

@@ -294,36 +294,10 @@ module bsr_resp_rd_atomic #(
   wire [BEAT_LOG2-4:0] data_word = addr_reg[data_entry][BEAT_LOG2-1:3];
   wire [63:0] data_value = s_rd_data[data_word*64+:64];
 
-  // Register the read data and the entry's swap data before the compare and the add, so that
-  // neither the lane select nor the entry select shares a cycle with an adder.
-  reg c0_valid_reg;
-  reg [AT_W-1:0] c0_entry_reg;
-  reg [63:0] c0_value_reg;
-  reg [63:0] c0_swap_reg;
-  reg c0_err_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      c0_valid_reg <= 1'b0;
-    end else begin
-      c0_valid_reg <= data_atomic;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (data_atomic) begin
-      c0_entry_reg <= data_entry;
-      c0_value_reg <= data_value;
-      c0_swap_reg  <= swap_reg[data_entry];
-      c0_err_reg   <= s_rd_err;
-    end
-  end
-
   // compute stage 1: compare and low half of the sum
   reg c1_valid_reg;
   reg [AT_W-1:0] c1_entry_reg;
   reg [63:0] c1_orig_reg;
-  reg [63:0] c1_swap_reg;
   reg c1_err_reg;
   reg c1_equal_reg;
   reg [32:0] c1_low_reg;
@@ -332,25 +306,24 @@ module bsr_resp_rd_atomic #(
     if (rst) begin
       c1_valid_reg <= 1'b0;
     end else begin
-      c1_valid_reg <= c0_valid_reg;
+      c1_valid_reg <= data_atomic;
     end
   end
 
   always @(posedge clk) begin
-    if (c0_valid_reg) begin
-      c1_entry_reg <= c0_entry_reg;
-      c1_orig_reg  <= c0_value_reg;
-      c1_swap_reg  <= c0_swap_reg;
-      c1_err_reg   <= c0_err_reg;
-      c1_equal_reg <= c0_value_reg == cmp_reg[c0_entry_reg];
-      c1_low_reg   <= {1'b0, c0_value_reg[31:0]} + {1'b0, c0_swap_reg[31:0]};
+    if (data_atomic) begin
+      c1_entry_reg <= data_entry;
+      c1_orig_reg  <= data_value;
+      c1_err_reg   <= s_rd_err;
+      c1_equal_reg <= data_value == cmp_reg[data_entry];
+      c1_low_reg   <= {1'b0, data_value[31:0]} + {1'b0, swap_reg[data_entry][31:0]};
     end
   end
 
   // compute stage 2: high half and the choice
   wire c1_add = opcode_reg[c1_entry_reg] == `BSR_OP_FETCH_ADD;
-  wire [31:0] c1_high = c1_orig_reg[63:32] + c1_swap_reg[63:32] + {31'd0, c1_low_reg[32]};
-  wire [63:0] c1_value = c1_add ? {c1_high, c1_low_reg[31:0]} : c1_swap_reg;
+  wire [31:0] c1_high = c1_orig_reg[63:32] + swap_reg[c1_entry_reg][63:32] + {31'd0, c1_low_reg[32]};
+  wire [63:0] c1_value = c1_add ? {c1_high, c1_low_reg[31:0]} : swap_reg[c1_entry_reg];
   wire c1_write = c1_add || c1_equal_reg;
 
   // write port, atomics first
@@ -514,72 +487,28 @@ module bsr_resp_rd_atomic #(
       .count(res_count)
   );
 
-  // Register the PSN differences of every ring entry in the beat before they are compared,
-  // so that a subtract and a compare never share a cycle after the host read data.
-  reg scan_valid_reg;
-  reg scan_last_reg;
-  reg scan_err_reg;
-  wire [ENTRIES-1:0] scan_match;
-  wire [ENTRIES-1:0] scan_orig_match;
-  wire [ENTRIES*64-1:0] scan_orig;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      scan_valid_reg <= 1'b0;
-    end else begin
-      scan_valid_reg <= data_ring;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (data_ring) begin
-      scan_last_reg <= s_rd_last;
-      scan_err_reg  <= s_rd_err;
-    end
-  end
-
-  generate
-    for (g = 0; g < ENTRIES; g = g + 1) begin : g_scan
-      wire [127:0] entry_bits = s_rd_data[g*256+:128];
-      wire [`BSR_PSN_W-1:0] first_psn = entry_bits[`BSR_RE_FIRST_PSN];
-      reg live_reg;
-      reg atomic_reg;
-      reg orig_valid_reg;
-      reg [`BSR_PSN_W-1:0] off_reg;
-      reg [`BSR_PSN_W-1:0] span_reg;
-      reg [63:0] entry_orig_reg;
-
-      always @(posedge clk) begin
-        if (data_ring) begin
-          live_reg <= entry_bits[`BSR_RE_VALID];
-          atomic_reg <= entry_bits[`BSR_RE_ATOMIC];
-          orig_valid_reg <= entry_bits[`BSR_RE_ORIG_VALID];
-          off_reg <= dr_psn_reg - first_psn;
-          span_reg <= entry_bits[`BSR_RE_LAST_PSN] - first_psn;
-          entry_orig_reg <= entry_bits[`BSR_RE_ORIG];
-        end
-      end
-
-      // compare the registered entry
-      assign scan_orig_match[g] = live_reg && dr_atomic_reg && atomic_reg && orig_valid_reg &&
-          off_reg == {`BSR_PSN_W{1'b0}};
-      assign scan_match[g] = scan_orig_match[g] ||
-          live_reg && !dr_atomic_reg && !atomic_reg && off_reg <= span_reg;
-      assign scan_orig[g*64+:64] = entry_orig_reg;
-
-      wire unused_entry = &{1'b0, entry_bits[`BSR_RE_OPCODE], entry_bits[31:27], 1'b0};
-    end
-  endgenerate
-
-  // take the original value of the last matching entry
-  wire beat_match = |scan_match;
+  // scan the ring beats for the duplicate's entry
+  reg beat_match;
   reg [63:0] beat_orig;
+  reg [127:0] entry_bits;
+  reg [`BSR_PSN_W-1:0] psn_off;
+  reg [`BSR_PSN_W-1:0] psn_span;
 
   always @(*) begin
-    beat_orig = 64'd0;
+    beat_match = 1'b0;
+    beat_orig  = 64'd0;
     for (r = 0; r < ENTRIES; r = r + 1) begin
-      if (scan_orig_match[r]) begin
-        beat_orig = scan_orig[r*64+:64];
+      entry_bits = s_rd_data[r*256+:128];
+      psn_off = dr_psn_reg - entry_bits[`BSR_RE_FIRST_PSN];
+      psn_span = entry_bits[`BSR_RE_LAST_PSN] - entry_bits[`BSR_RE_FIRST_PSN];
+      if (entry_bits[`BSR_RE_VALID]) begin
+        if (dr_atomic_reg && entry_bits[`BSR_RE_ATOMIC] && entry_bits[`BSR_RE_ORIG_VALID] &&
+            psn_off == {`BSR_PSN_W{1'b0}}) begin
+          beat_match = 1'b1;
+          beat_orig  = entry_bits[`BSR_RE_ORIG];
+        end else if (!dr_atomic_reg && !entry_bits[`BSR_RE_ATOMIC] && psn_off <= psn_span) begin
+          beat_match = 1'b1;
+        end
       end
     end
   end
@@ -593,7 +522,7 @@ module bsr_resp_rd_atomic #(
       dr_issued_reg <= 1'b0;
       dr_done_reg   <= 1'b0;
     end else begin
-      dr_done_reg <= scan_valid_reg && scan_last_reg;
+      dr_done_reg <= data_ring && s_rd_last;
       if (s_dr_valid && s_dr_ready) begin
         dr_busy_reg   <= 1'b1;
         dr_issued_reg <= 1'b0;
@@ -614,12 +543,12 @@ module bsr_resp_rd_atomic #(
       dr_atomic_reg <= s_dr_atomic;
       dr_match_reg <= 1'b0;
       dr_err_reg <= 1'b0;
-    end else if (scan_valid_reg) begin
+    end else if (data_ring) begin
       if (beat_match) begin
         dr_match_reg <= 1'b1;
         dr_orig_reg  <= beat_orig;
       end
-      if (scan_err_reg) begin
+      if (s_rd_err) begin
         dr_err_reg <= 1'b1;
       end
     end
@@ -630,6 +559,7 @@ module bsr_resp_rd_atomic #(
   assign m_dr_res_match = dr_match_reg && !dr_err_reg;
   assign m_dr_res_orig  = dr_orig_reg;
 
-  wire unused_ok = &{1'b0, s_rd_tag[6:AT_W], ax_iova_reg[2:0], 1'b0};
+  wire unused_ok = &{1'b0, s_rd_tag[6:AT_W], ax_iova_reg[2:0], entry_bits[`BSR_RE_OPCODE],
+                     entry_bits[31:27], 1'b0};
 
 endmodule

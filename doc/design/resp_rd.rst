@@ -268,8 +268,6 @@ flight in a table of IOVAs.
 2. It takes an entry and reads the 8 bytes on host read client 6.
 3. It computes the new value. Compare-and-Swap writes the swap data when the original equals the
    compare data, and Fetch-and-Add writes the sum, added in two 32-bit halves over two stages.
-   The 8 bytes and the entry's swap data are registered as the data arrives, one cycle ahead of
-   the compare and the first half of the sum.
 4. It writes the new value (client 4), skipped for a Compare-and-Swap that does not match, and
    then the response-ring entry with the original value.
 5. The Atomic Acknowledge (``BSR_PH_ORIG``) is released to the packet queue once the ring entry
@@ -309,10 +307,8 @@ Duplicates
 
 A duplicate is queued behind the QP's earlier jobs like any job. When it may issue, it records
 ``s_wr_next_seq``, waits for the done number to pass it, and reads the QP's whole ring (512 bytes,
-one read on client 6). One ring read is in flight at a time for the whole unit, because
-duplicates are rare. The PSN differences of every entry in a beat are registered as the beat
-arrives and compared in the next cycle, so that a subtract and a compare never share a cycle
-behind the host read data. The search result is therefore given two cycles after the last beat.
+one read on client 6). The entries are compared as their beats arrive. One ring read is in
+flight at a time for the whole unit, because duplicates are rare.
 
 - A duplicate Read matches a valid Read entry whose PSN range (modulo 2^24) holds its PSN. It is
   then executed as a new Read from its own PSN with its own RETH, so a partial range after a
@@ -320,21 +316,6 @@ behind the host read data. The search result is therefore given two cycles after
 - A duplicate Atomic matches a valid Atomic entry with the same first PSN and the original value
   present, and is answered with an Atomic Acknowledge with that value. It is not executed again.
 - A duplicate that matches nothing, or whose ring read fails, is dropped without a response.
-
-The registered compare and the registered Atomic data were measured with ``make synth-units
-UNITS=bsr_resp_rd BUILD=400g``. The worst path before them runs from ``u_serve.u_pay.u_xinfo_ram``
-to the piece queue, and after them from ``u_serve.u_jobs.valid_reg`` to the ``s_rsp_ready``
-port. Neither passes through the atomic unit, and no path of the atomic unit is among the ten
-latest of the later run.
-
-=================================================== ============= ============
-400G unit run                                       before        after
-=================================================== ============= ============
-worst slack (ps)                                    -7            -6
-``s_rd_data`` to ``u_serve.u_atomic.dr_orig_reg``   -1            not listed
-registers                                           27,289        27,949
-RAM macros                                          180           180
-=================================================== ============= ============
 
 Errors
 ------
