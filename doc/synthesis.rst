@@ -152,8 +152,11 @@ had 28 ps on ``ff2dc30``). Its next path, to ``s3_walk_rec_reg``, has
 3.1 ps. The 400G build of ``ff2dc30`` missed on two chains of ripple adders,
 the context word of the responder's pipe (−5.6 ps) and the read data of
 ``u_dma.u_rd.out_data_reg`` into ``u_resp_rd.u_serve.u_atomic.dr_orig_reg``
-(−4.1 ps). Both now have one adder less in the cycle, and the 400G build of
-``48703e7`` meets with 36 ps. The worst path that crosses the top is the
+(−4.1 ps). Both had one adder less in the cycle in ``48703e7``, whose
+400G build meets with 36 ps. The change to the atomic unit was then taken
+out again, because its write request could change while it waited
+(``doc/known_issues.rst``), so the final RTL has only the fix of the
+responder's context word, and it was not synthesized whole. The worst path that crosses the top is the
 reset register to the AXI4-Lite handshakes (over 190 ps). The port-to-port
 misses of the unit runs below (``bsr_req_tx``, ``bsr_resp_rd``, ``bsr_cq``)
 do not appear in the whole top.
