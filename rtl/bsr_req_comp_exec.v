@@ -16,6 +16,9 @@ module bsr_req_comp_exec #(
     input wire [`BSR_RC_ORD_W-1:0] op_ord,
 
     input wire [`BSR_RC_SLICE_W-1:0] slice_cur,
+    input wire [`BSR_RC_SLICE_W-1:0] slice_read,
+    input wire [`BSR_RC_SLICE_W-1:0] slice_fwd,
+    input wire bypass,
     input wire stale,
     input wire [`BSR_AP_W-1:0] rec_word,
     input wire [REC_AW-1:0] rec_next,
@@ -153,7 +156,7 @@ module bsr_req_comp_exec #(
 
   // Items, appends and records share wide words of which only a few fields
   // matter here. The PD rides along in the slice for the placement port.
-  wire unused_ok = &{1'b0, op_payload, rec_word, body, ap, slice_cur, 1'b0};
+  wire unused_ok = &{1'b0, op_payload, rec_word, body, ap, slice_cur, slice_read, slice_fwd, 1'b0};
 
   // PSNs relative to the oldest unacknowledged one
   wire [PSN_W-1:0] rel_psn = psn - ack_psn;
@@ -227,12 +230,50 @@ module bsr_req_comp_exec #(
   // the unit's own fence the record must also end below the PSN kept in the
   // RNR field, which is the failed packet or the oldest unacknowledged PSN
   // from before the failure.
+  function slice_hold;
+    input [PSN_W-1:0] msn;
+    input [PSN_W-1:0] ack;
+    input [PSN_W-1:0] rnr;
+    input [ORD_W-1:0] placed_count;
+    input fenced;
+    input qperr;
+    input done;
+    input waiting;
+    reg [PSN_W-1:0] ssn_diff;
+    begin
+      ssn_diff = rec_ssn - msn;
+      slice_hold = !seq_after(ssn_diff) && after(ack, rec_last) && (placed_count == {ORD_W{1'b0}})
+          && ((fenced && qperr) || (!done && (!fenced || (after(rnr, rec_last) && !waiting))));
+    end
+  endfunction
+
+  // Decide the hold on the slice as read and on the forwarded one, and pick
+  // late. The compares would otherwise wait for the bypass select, which
+  // left the path to the retire decision short of the clock.
+  wire hold_read = slice_hold(
+      slice_read[`BSR_RC_MSN_LSB+:PSN_W],
+      slice_read[`BSR_RC_ACK_PSN_LSB+:PSN_W],
+      slice_read[`BSR_RC_RNR_PSN_LSB+:PSN_W],
+      slice_read[`BSR_RC_PLACED_LSB+:ORD_W],
+      slice_read[`BSR_RC_FENCE_LSB],
+      slice_read[`BSR_RC_QPERR_LSB],
+      slice_read[`BSR_RC_ERR_DONE_LSB],
+      slice_read[`BSR_RC_RNR_WAIT_LSB]
+  );
+  wire hold_fwd = slice_hold(
+      slice_fwd[`BSR_RC_MSN_LSB+:PSN_W],
+      slice_fwd[`BSR_RC_ACK_PSN_LSB+:PSN_W],
+      slice_fwd[`BSR_RC_RNR_PSN_LSB+:PSN_W],
+      slice_fwd[`BSR_RC_PLACED_LSB+:ORD_W],
+      slice_fwd[`BSR_RC_FENCE_LSB],
+      slice_fwd[`BSR_RC_QPERR_LSB],
+      slice_fwd[`BSR_RC_ERR_DONE_LSB],
+      slice_fwd[`BSR_RC_RNR_WAIT_LSB]
+  );
   wire place_ok_last = is_placed && (place_status == PS_OK) && place_last;
   wire place_failed = is_placed && (place_status != PS_OK);
-  wire rec_acked = !seq_after(ssn_to_msn) && seq_after(ack_to_last);
-  wire rd_unplaced = is_rd_op(rec_op) && rec_acked && (placed == {ORD_W{1'b0}}) && !place_ok_last;
-  wire place_hold = rd_unplaced && !place_failed &&
-      (qperr_fenced || (!err_done && (!fence || (rnr_after_last && !rnr_wait))));
+  wire hold_slice = bypass ? hold_fwd : hold_read;
+  wire place_hold = is_rd_op(rec_op) && hold_slice && !place_ok_last && !place_failed;
 
   wire implied;
   wire prog_try;

@@ -525,6 +525,12 @@ Read cannot raise the placed count. The Read then completes as it would have
 without the hold: with the error status, or with the flush status when it
 ends below the PSN of a payload failure.
 
+The execute stage decides the hold twice, on the slice as read and on the
+slice forwarded from the post stage, and the bypass select picks one of the
+two results. The hold compares then run beside the forwarding select rather
+than after it, because behind the hold come the retire decision and the
+walk that it starts, the longest path of the stage.
+
 .. list-table::
    :header-rows: 1
    :widths: 34 66
