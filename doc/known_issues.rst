@@ -127,7 +127,13 @@ Missed targets and failing tests
        in the execute stage of ``bsr_req_comp``, from the bypass select to
        the rewind-pending bit of the new slice, after the placement hold of
        the requester was added. Its best figure, on ``ff2dc30`` before that
-       hold, was 28 ps (``doc/synthesis.rst``, section Current result).
+       hold, was 28 ps (``doc/synthesis.rst``, section Current result). The
+       hold is now decided on the slice as read and on the forwarded slice
+       in parallel and picked by the bypass select last. A run of
+       ``bsr_req_comp`` alone with that endpoint reported moved it from
+       −77 ps to +16 ps before repair, and the equivalence checker found the
+       unit's netlists before and after the change equal, but the whole top
+       was not synthesized with it.
        These are estimates before layout. Layout, hold timing and
        equivalence checks of the netlist have not been run.
    * - ``top_cc_rate_400g``: throughput of unmarked pairs while the marked

@@ -149,7 +149,11 @@ The 200G build of ``71c6d5e`` misses by 34.4 ps on the execute stage of
 ``bsr_req_comp``, from the bypass select to the rewind-pending bit of the new
 slice, which the placement hold of the requester lengthened (the same path
 had 28 ps on ``ff2dc30``). Its next path, to ``s3_walk_rec_reg``, has
-3.1 ps. The 400G build of ``ff2dc30`` missed on two chains of ripple adders,
+3.1 ps. The hold is now decided on both candidate slices ahead of the bypass
+select. A run of ``bsr_req_comp`` alone, with a report to that endpoint
+added outside the repository, moved it from −77.1 ps to +15.8 ps and
+``s3_walk_rec_reg`` from −104.6 ps to +2.3 ps (slack before repair, so only
+the difference counts), but the whole top was not synthesized again. The 400G build of ``ff2dc30`` missed on two chains of ripple adders,
 the context word of the responder's pipe (−5.6 ps) and the read data of
 ``u_dma.u_rd.out_data_reg`` into ``u_resp_rd.u_serve.u_atomic.dr_orig_reg``
 (−4.1 ps). Both had one adder less in the cycle in ``48703e7``, whose
