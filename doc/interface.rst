@@ -130,7 +130,9 @@ log2 of ``KEEP_W``), unused lanes of a write have their strobes low, and no
 burst crosses a 4 KB boundary. Every outstanding read has its own ARID, so the
 interconnect may return read data out of order and interleaved across IDs.
 Writes may share IDs. The engine accepts every R and B beat it has asked for
-(``rready`` and ``bready`` stay high from the second cycle after reset).
+(``rready`` stays high from the second cycle after reset, and so does
+``bready`` until a write error is returned: while that error waits to be
+recorded, ``bready`` is low and further B beats wait).
 SLVERR and DECERR are both treated as errors of the access that got them.
 
 Register port

@@ -188,15 +188,14 @@ Missed targets and failing tests
        difference in the RTL are both open. The 400G rows were not run
        under Verilator.
    * - ``make ci`` run time
-     - ``.ci/run`` on a clean clone with an empty HOME took 2,411 s (40
-       minutes) on an 8-core machine, with 436 test rows, 30 mutants and 7
-       proofs, of which the test list took about 2,070 s and the 134
-       top-level rows 13,485 s of its 14,768 s of row time. ``make ci`` now
-       runs the checks beside the test list, and the expected total is about
-       2,140 s before this round's new test rows (``doc/verification.rst``), still above
-       the half hour that the requirements give. The test list alone takes
-       longer than that, so the time has to come from the top-level rows or
-       the simulator. The whole CI was not run after the change.
+     - ``.ci/run`` on a clean clone with an empty HOME took 1,856 s (31
+       minutes) on the 8-core machine with the checks beside the test list,
+       528 test rows, 30 mutants and 7 proofs, while other work used two of
+       the cores. That is just above the half hour that the requirements
+       give, and coverage is not in it (see above). The serial run before
+       took 2,411 s with 436 rows. The top-level rows take most of the time
+       (13,485 s of 14,768 s of row time in the serial run), so further time
+       has to come from them or from the simulator.
    * - Row
      - Reason
    * - m009

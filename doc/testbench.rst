@@ -353,7 +353,9 @@ reset behind their registered copy of ``rst``.
    * - Whenever ``rst`` is low after a reset
      - ``s_axis_rx_tready`` is high.
    * - From the second cycle after ``rst`` falls
-     - ``m_axi_bready`` and ``m_axi_rready`` are high.
+     - ``m_axi_rready`` is high, and ``m_axi_bready`` is high in that cycle.
+       Later ``m_axi_bready`` may fall while a write error waits to be
+       recorded, as ``doc/interface.rst`` allows.
    * - From the second cycle of the first reset
      - Every valid and ready output is known. While a valid is high, the
        control fields it qualifies are known: ID, address, length, size and

@@ -38,9 +38,11 @@ module bsr_reset_port_checker #(
 );
   // Track the reset edges
   reg rst_q = 1'b0;
+  reg rst_qq = 1'b0;
   reg reset_done = 1'b0;
   always @(posedge clk) begin
-    rst_q <= rst;
+    rst_q  <= rst;
+    rst_qq <= rst_q;
     if (rst && rst_q) reset_done <= 1'b1;
   end
 
@@ -61,13 +63,15 @@ module bsr_reset_port_checker #(
   a_quiet_first_cycle: assert property (@(posedge clk) !rst && rst_q |-> handshakes == '0)
     else $error("%m: valid or ready output %b in the first cycle after reset", $sampled(handshakes));
 
-  // Receive ready from the first cycle, response readies from the second
+  // Receive ready from the first cycle, response readies from the second.
+  // BREADY may fall later, while a write error waits to be reported.
   a_rx_ready: assert property (@(posedge clk) !rst && reset_done |-> s_axis_rx_tready)
     else $error("%m: receive ready low out of reset");
-  a_response_ready: assert property (@(posedge clk) !rst && !rst_q && reset_done |->
-      m_axi_bready && m_axi_rready)
-    else $error("%m: BREADY %b or RREADY %b low from the second cycle after reset", $sampled(m_axi_bready),
-                $sampled(m_axi_rready));
+  a_read_ready: assert property (@(posedge clk) !rst && !rst_q && reset_done |-> m_axi_rready)
+    else $error("%m: RREADY low from the second cycle after reset");
+  a_write_ready: assert property (@(posedge clk) !rst && !rst_q && rst_qq && reset_done |->
+      m_axi_bready)
+    else $error("%m: BREADY low in the second cycle after reset");
 
   // Known controls
   a_handshakes_known: assert property (@(posedge clk) checked |->
