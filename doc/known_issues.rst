@@ -190,7 +190,7 @@ Missed targets and failing tests
    * - ``make ci`` run time
      - ``.ci/run`` on a clean clone with an empty HOME took 1,856 s (31
        minutes) on the 8-core machine with the checks beside the test list,
-       528 test rows, 30 mutants and 7 proofs, while other work used two of
+       498 test rows, 30 mutants and 7 proofs, while other work used two of
        the cores. That is just above the half hour that the requirements
        give, and coverage is not in it (see above). The serial run before
        took 2,411 s with 436 rows. The top-level rows take most of the time

@@ -481,7 +481,7 @@ coverage. Both are above the half hour that the requirements give, because
 the test list alone takes longer (``doc/known_issues.rst``). The coverage
 lane took 2,351 s on the loaded machine, so where other work shares the
 machine it can set the length of the run. With the two lanes of ``make ci``,
-``.ci/run`` on a clean clone took 1,856 s for 528 rows, while other work
+``.ci/run`` on a clean clone took 1,856 s for 498 rows, while other work
 used two of the 8 cores.
 
 The mutation tests still run each of their 17 tests once on an unchanged copy
