@@ -1636,13 +1636,13 @@ module tb_bsr_req_tx;
     end
   endtask
 
-  task automatic case_rewind_prefetch();
-    packet_t saved[$];
-    int first;
+  // Send one 2,000-byte Write on QP 0 and keep its packets for the rewinds
+  task automatic start_rewind_write(input logic [23:0] psn, ref packet_t saved[$],
+                                    output int first);
     qp_pmtu_code[0] = 1;
     qp_pmtu[0] = 256;
     qp_sq_log[0] = 3;
-    ref_psn[0] = 24'h00_3000;
+    ref_psn[0] = psn;
     model_completion = 1'b0;
     directed_start(1);
 
@@ -1652,6 +1652,12 @@ module tb_bsr_req_tx;
     ring(0);
     wait_left(0, 0, 20000, "first pass");
     repeat (500) @(posedge clk);
+  endtask
+
+  task automatic case_rewind_prefetch();
+    packet_t saved[$];
+    int first;
+    start_rewind_write(24'h00_3000, saved, first);
 
     // resend from the fourth packet; its payload is read before the WQE returns
     rewind_once(first + 3, 768, 2000, saved, 0);
@@ -1677,19 +1683,7 @@ module tb_bsr_req_tx;
     packet_t saved[$];
     int first;
     int voided_before;
-    qp_pmtu_code[0] = 1;
-    qp_pmtu[0] = 256;
-    qp_sq_log[0] = 3;
-    ref_psn[0] = 24'h00_5000;
-    model_completion = 1'b0;
-    directed_start(1);
-
-    first = ref_psn[0];
-    post_one(0, `BSR_WQE_WRITE, 2000, 64'h0000_0091_0000_0040);
-    saved = expected[0];
-    ring(0);
-    wait_left(0, 0, 20000, "first pass");
-    repeat (500) @(posedge clk);
+    start_rewind_write(24'h00_5000, saved, first);
 
     // drop the first prefetch with a second rewind
     rewind_once(first + 1, 256, 2000, saved, 1);
