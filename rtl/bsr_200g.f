@@ -10,6 +10,7 @@ rtl/lib/bsr_ram_sp.v
 rtl/lib/bsr_ram_sp_macro.v
 rtl/lib/bsr_ram_sp_tile.v
 rtl/lib/bsr_skid.v
+rtl/lib/bsr_slice_fill.v
 rtl/lib/bsr_slice_port.v
 rtl/bsr_dma_rd.v
 rtl/bsr_dma_wr.v

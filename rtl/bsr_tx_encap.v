@@ -107,15 +107,11 @@ module bsr_tx_encap #(
   };
   wire [AV_W-1:0] av_rd_data;
   wire fill_write;
-  wire fill_wb_ready;
-  wire fill_wb_data;
-  wire fill_wb_read;
+  wire fill_pending;
 
   // The address vector RAM has one port, so a fill takes the cycle of a
   // grant. The port writes each fill once and raises ready in the next cycle.
-  bsr_slice_port #(
-      .SLICE_W(1)
-  ) u_fill_port (
+  bsr_slice_fill u_fill_port (
       .clk(clk),
       .rst(rst),
       .pipe_empty(live),
@@ -123,16 +119,11 @@ module bsr_tx_encap #(
       .s_fill_ready(s_fill_ready),
       .s_fill_slot(s_fill_slot),
       .fill_do(fill_write),
-      .s_wb_valid(1'b0),
-      .s_wb_ready(fill_wb_ready),
-      .s_wb_slot({`BSR_SLOT_W{1'b0}}),
-      .s_wb_data(fill_wb_data),
-      .wb_read(fill_wb_read),
-      .ram_rdata(1'b0)
+      .fill_pending(fill_pending)
   );
 
-  // the address vector is never written back
-  wire unused_fill_port = &{1'b0, fill_wb_ready, fill_wb_data, fill_wb_read, 1'b0};
+  // the address vector is never written back, so a pending fill holds nothing
+  wire unused_fill_port = &{1'b0, fill_pending, 1'b0};
 
   // Arbitrate at packet boundaries
   wire fw_frame_valid;

@@ -123,8 +123,9 @@ single-port RAM of 1,024 rows, and every grant reads it. The fill takes the
 port for one cycle, in which no descriptor is granted, so the RAM never has to
 serve a read and a write together. A grant in the previous cycle is not
 disturbed, because the header stage takes the vector in the cycle after the
-grant. The fill uses the shared handshake of ``bsr_slice_port``. The vector is
-written in the first cycle of ``s_fill_valid`` outside reset, and
+grant. The fill uses ``bsr_slice_fill``, the fill half of the shared
+handshake of ``bsr_slice_port``, because the vector is never written back. The
+vector is written in the first cycle of ``s_fill_valid`` outside reset, and
 ``s_fill_ready`` rises in the next cycle and is held until valid falls or the
 slot changes. The other RAMs of the unit have one read and one write port.
 

@@ -30,43 +30,29 @@ module bsr_slice_port #(
   localparam [1:0] MT_READ = 2'd1;
   localparam [1:0] MT_DONE = 2'd2;
 
-  reg [1:0] fill_state_reg;
   reg [1:0] wb_state_reg;
-  reg [SLOT_W-1:0] fill_slot_reg;
   reg [SLOT_W-1:0] wb_slot_reg;
   reg [SLICE_W-1:0] wb_data_reg;
+  wire fill_pending;
 
-  assign fill_do = s_fill_valid && fill_state_reg == MT_IDLE && pipe_empty;
-
-  // A fill already written no longer holds off a writeback of another slot;
-  // other owners may take the two in the opposite order.
-  wire fill_taken = fill_state_reg == MT_DONE && fill_slot_reg == s_fill_slot;
-  wire fill_pending = s_fill_valid && !fill_taken;
+  bsr_slice_fill u_fill (
+      .clk(clk),
+      .rst(rst),
+      .pipe_empty(pipe_empty),
+      .s_fill_valid(s_fill_valid),
+      .s_fill_ready(s_fill_ready),
+      .s_fill_slot(s_fill_slot),
+      .fill_do(fill_do),
+      .fill_pending(fill_pending)
+  );
 
   assign wb_read = s_wb_valid && !fill_pending && wb_state_reg == MT_IDLE && pipe_empty;
 
-  // Hold ready until valid falls or the slot changes, because the cache waits
-  // for the ready of every owner at once. A new slot is a new fill.
   always @(posedge clk) begin
-    if (rst) begin
-      fill_state_reg <= MT_IDLE;
-    end else if (!s_fill_valid || (fill_state_reg == MT_DONE && !fill_taken)) begin
-      fill_state_reg <= MT_IDLE;
-    end else if (fill_do) begin
-      fill_state_reg <= MT_DONE;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (fill_do) begin
-      fill_slot_reg <= s_fill_slot;
-    end
     if (wb_read) begin
       wb_slot_reg <= s_wb_slot;
     end
   end
-
-  assign s_fill_ready = fill_taken && s_fill_valid;
 
   // writeback read
   always @(posedge clk) begin
