@@ -30,6 +30,7 @@ rtl/bsr_tx_encap_hdr.v
 rtl/bsr_tx_encap_beat.v
 rtl/bsr_tx_encap_fw.v
 rtl/bsr_tx_encap.v
+rtl/bsr_entropy.v
 rtl/bsr_rx_parse_hdr.v
 rtl/bsr_rx_parse_fw.v
 rtl/bsr_rx_parse.v

@@ -75,6 +75,7 @@ module bsr_qpc #(
     // fill and writeback of owner slices
     output wire m_fill_valid,
     output wire [`BSR_SLOT_W-1:0] m_fill_slot,
+    output wire [`BSR_QPN_W-1:0] m_fill_qpn,
     output wire [`BSR_CTX_W-1:0] m_fill_data,
     input wire [OWNER_SLICES-1:0] s_fill_ready,
     output wire m_wb_valid,
@@ -410,6 +411,7 @@ module bsr_qpc #(
       .s_rd_err(s_rd_err),
       .m_fill_valid(fill_valid),
       .m_fill_slot(m_fill_slot),
+      .m_fill_qpn(m_fill_qpn),
       .m_fill_data(m_fill_data),
       .s_fill_ready(s_fill_ready),
       .m_event_valid(event_valid),

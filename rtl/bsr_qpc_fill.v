@@ -47,6 +47,7 @@ module bsr_qpc_fill #(
 
     output wire m_fill_valid,
     output wire [`BSR_SLOT_W-1:0] m_fill_slot,
+    output wire [`BSR_QPN_W-1:0] m_fill_qpn,
     output wire [`BSR_CTX_W-1:0] m_fill_data,
     input wire [`BSR_QPC_SLICE_PORTS-1:0] s_fill_ready,
 
@@ -414,6 +415,7 @@ module bsr_qpc_fill #(
   assign m_fill_valid = (out_step_reg == OUT_OFFER) && !landing_reg;
   assign m_fill_slot = {{(`BSR_SLOT_W - SLOT_BITS) {1'b0}}, out_slot_reg};
   assign m_fill_data = context_reg;
+  assign m_fill_qpn = out_qpn_reg;
 
   assign install_busy = out_step_reg == OUT_INSTALL;
   assign install_valid = install_fire;

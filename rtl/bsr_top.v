@@ -326,6 +326,7 @@ module bsr_top (
   wire [NPIN*`BSR_SLOT_W-1:0] pin_slot;
   wire                         fill_valid;
   wire [     `BSR_SLOT_W-1:0] fill_slot;
+  wire [      `BSR_QPN_W-1:0] fill_qpn;
   wire [      `BSR_CTX_W-1:0] fill_data;
   wire [             NOWN-1:0] fill_ready;
   wire                         wb_valid;
@@ -809,6 +810,7 @@ module bsr_top (
       .s_pin_slot        (pin_slot),
       .m_fill_valid      (fill_valid),
       .m_fill_slot       (fill_slot),
+      .m_fill_qpn        (fill_qpn),
       .m_fill_data       (fill_data),
       .s_fill_ready      (fill_ready),
       .m_wb_valid        (wb_valid),
@@ -1017,6 +1019,8 @@ module bsr_top (
       .s_fill_ready        (fill_ready[OWN_AV]),
       .s_fill_slot         (fill_slot),
       .s_fill_data         (fill_data),
+      .s_fill_qpn          (fill_qpn),
+      .cfg_entropy_seed    (cfg_entropy_seed),
       .s_req_td_valid      (req_td_valid),
       .s_req_td_ready      (req_td_ready),
       .s_req_td_data       (req_td_data),

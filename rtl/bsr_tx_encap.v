@@ -13,6 +13,8 @@ module bsr_tx_encap #(
     output wire s_fill_ready,
     input wire [`BSR_SLOT_W-1:0] s_fill_slot,
     input wire [`BSR_CTX_W-1:0] s_fill_data,
+    input wire [`BSR_QPN_W-1:0] s_fill_qpn,
+    input wire [`BSR_ENTROPY_W-1:0] cfg_entropy_seed,
 
     input wire s_req_td_valid,
     output wire s_req_td_ready,
@@ -90,12 +92,23 @@ module bsr_tx_encap #(
     end
   end
 
+  // Derive the source port where the context leaves it zero
+  wire [15:0] fill_sport;
+
+  bsr_entropy u_entropy (
+      .seed(cfg_entropy_seed),
+      .local_qpn(s_fill_qpn),
+      .remote_qpn(s_fill_data[`BSR_CB_REMOTE_QPN]),
+      .context_port(s_fill_data[`BSR_CB_UDP_SPORT]),
+      .port(fill_sport)
+  );
+
   // Address vector, written whole at every fill
   wire [AV_W-1:0] fill_av = {
     s_fill_data[`BSR_CB_REMOTE_QPN],
     s_fill_data[`BSR_CB_DIP],
     s_fill_data[`BSR_CB_SIP],
-    s_fill_data[`BSR_CB_UDP_SPORT],
+    fill_sport,
     s_fill_data[`BSR_CB_FLOWLABEL],
     s_fill_data[`BSR_CB_HOPLIMIT],
     s_fill_data[`BSR_CB_TCLASS],

@@ -129,6 +129,13 @@ vector is written in the first cycle of ``s_fill_valid`` outside reset, and
 ``s_fill_ready`` rises in the next cycle and is held until valid falls or the
 slot changes. The other RAMs of the unit have one read and one write port.
 
+Where the context's ``UDP_SPORT`` is zero, ``bsr_entropy`` puts the derived
+port into the vector as it is written, from ``ENTROPY_SEED``, the fill's QPN
+(``s_fill_qpn``) and the context's remote QPN. The CRC over those 64 bits is a
+tree of XOR gates of depth six, in the cycle of the fill. Because the port is
+stored in the vector, requests, retransmissions, responses, ACKs and CNPs of
+the QP all carry it, and a fill after an eviction derives it again.
+
 ================  ==========  =================  =================  =================
 RAM               Kind        Words              Read               Write
 ================  ==========  =================  =================  =================

@@ -126,8 +126,8 @@ Ports
    * - ``s_pin_valid``, ``s_pin_ready``, ``s_pin_slot``
      - 6, 6, 6 x ``BSR_SLOT_W``
      - pin releases (tx_encap, req_tx, req_comp, resp_rx, resp_rd, cq)
-   * - ``m_fill_valid``, ``m_fill_slot``, ``m_fill_data``, ``s_fill_ready``
-     - 1, ``BSR_SLOT_W``, ``BSR_CTX_W``, 6
+   * - ``m_fill_valid``, ``m_fill_slot``, ``m_fill_qpn``, ``m_fill_data``, ``s_fill_ready``
+     - 1, ``BSR_SLOT_W``, ``BSR_QPN_W``, ``BSR_CTX_W``, 6
      - context fan-out
    * - ``m_wb_valid``, ``m_wb_slot``, ``s_wb_ready``, ``s_wb_data_*``
      - 1, ``BSR_SLOT_W``, 6, slice widths

@@ -190,10 +190,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_top.v" -match "*'stat_req_tx_offered
 // The response ring base serves Read responses, which are not built yet.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_top.v" -match "*'cfg_resp_base'*"
 
-// The CNP source port takes the address vector's entropy field; the seed
-// register has no consumer yet.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_top.v" -match "*'cfg_entropy_seed'*"
-
 // Firmware rings hold at most 2^15 entries, so the top bit of the log is unused.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_top.v" -match "*'cfg_fwrx_log'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_top.v" -match "*'cfg_fwtx_log'*"

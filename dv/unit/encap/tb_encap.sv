@@ -73,6 +73,10 @@ module tb_encap;
   wire stat_fw;
   wire stat_cnp;
 
+  // Contexts of the cases give their own source port
+  wire [`BSR_QPN_W-1:0] fill_qpn = {`BSR_QPN_W{1'b0}};
+  wire [`BSR_ENTROPY_W-1:0] entropy_seed = {`BSR_ENTROPY_W{1'b0}};
+
   bsr_tx_encap u_dut (
       .clk(clk),
       .rst(rst),
@@ -80,6 +84,8 @@ module tb_encap;
       .s_fill_ready(fill_ready),
       .s_fill_slot(fill_slot),
       .s_fill_data(fill_data),
+      .s_fill_qpn(fill_qpn),
+      .cfg_entropy_seed(entropy_seed),
       .s_req_td_valid(td_valid[SRC_REQ]),
       .s_req_td_ready(td_ready[SRC_REQ]),
       .s_req_td_data(td_data[SRC_REQ]),
