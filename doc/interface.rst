@@ -257,8 +257,9 @@ Register map
      - ``ENTROPY_SEED``
      - RW
      - 0
-     - Reserved for the UDP source port of CNPs. Stored but not applied,
-       so CNPs carry the QP's ``UDP_SPORT``.
+     - Seed of the UDP source port of QPs whose context leaves
+       ``UDP_SPORT`` zero (section Frames on the wire). It is read when a
+       context is filled, so write it before you create such QPs.
    * - 0x0080
      - ``CMD_QPN``
      - RW
@@ -340,8 +341,8 @@ Register map
      - RW
      - 0
      - Congestion parameters (see Congestion control).
-   * - 0x0400 to 0x047C
-     - ``STAT0`` to ``31``
+   * - 0x0400 to 0x0484
+     - ``STAT0`` to ``33``
      - RC
      - 0
      - Statistics counters (table below). 32-bit, wrapping; any write clears
@@ -489,6 +490,14 @@ Statistics counters
    * - 31
      - ``WAIT_REFUSED``
      - Cache misses refused for lack of a wait entry.
+   * - 32
+     - ``RX_CE``
+     - RC packets received with the ECN field CE, whether or not ``NP_EN``
+       is set.
+   * - 33
+     - ``CE_DROP``
+     - CE marks dropped because the eight places that wait for their QP's
+       context were taken.
 
 Indirect tables
 ---------------
@@ -642,7 +651,8 @@ of its field.
    * - 20
      - 2
      - ``UDP_SPORT``
-     - UDP source port (the flow's entropy).
+     - UDP source port (the flow's entropy). Zero asks the engine to derive
+       the port (section Frames on the wire).
    * - 24
      - 16
      - ``SIP``
@@ -964,7 +974,7 @@ The engine sends:
 - IPv4 (DF set, TTL from the hop limit, correct header checksum) or IPv6 (flow
   label and hop limit from the context). The DSCP comes from the traffic class
   and the ECN field is ECT(0) (10b) in every RoCE frame, CNPs included.
-- UDP to port 4791 from the context's source port, checksum zero over IPv4
+- UDP to port 4791 from the QP's source port, checksum zero over IPv4
   and IPv6 alike, as the RoCEv2 annex allows because the ICRC covers the
   packet.
 - BTH with P_Key 0xFFFF, TVer 0, the pad count that makes the payload a
@@ -972,6 +982,24 @@ The engine sends:
   and SE on the last packet of a solicited Send.
 - The extension headers that the opcode carries, payload, pad and the ICRC.
 - Padding to the 60-byte minimum frame after the ICRC.
+
+The QP's source port is the context's ``UDP_SPORT`` when that field is not
+zero. Otherwise the engine derives it when the context is filled, from
+``ENTROPY_SEED``, the local QPN and the context's ``REMOTE_QPN``:
+
+1. Form eight bytes, first byte first: ``ENTROPY_SEED`` in two bytes, the
+   local QPN in three bytes and ``REMOTE_QPN`` in three bytes, each most
+   significant byte first.
+2. Compute CRC-16 over them with polynomial 0x1021, initial value 0xFFFF,
+   bits taken most significant first, no reflection and no final XOR
+   (CRC-16/CCITT-FALSE).
+3. The port is 0xC000 OR the low 14 bits of the CRC, a value from 49152 to
+   65535.
+
+Every packet of the QP carries that port: requests, retransmissions,
+responses, ACKs, NAKs and CNPs. The port stays fixed while the connection
+lives, as long as ``ENTROPY_SEED`` does not change, because a fill of an
+evicted context derives the same value again.
 
 A received RoCE frame is accepted only when its FCS and ICRC are good and its
 IP and UDP headers are consistent with its length. Frames that are not RoCEv2,
@@ -1092,8 +1120,8 @@ has been sent for the QP since its context was created, or
 the previous CNP. Marks of one QP are decided in the order they arrived.
 
 The CNP is addressed from the QP's context exactly as the QP's own requests
-are (MAC and IP addresses, VLAN, traffic class, hop limit, flow label, UDP
-source port ``UDP_SPORT``). Its BTH has opcode 0x81, SE, M and PadCnt zero,
+are (MAC and IP addresses, VLAN, traffic class, hop limit, flow label and
+the QP's UDP source port). Its BTH has opcode 0x81, SE, M and PadCnt zero,
 TVer 0, P_Key 0xFFFF, FECN 0, BECN 1, the destination QP from the context's
 remote QPN, AckReq 0 and PSN 0. Sixteen zero bytes follow the BTH, then the
 ICRC. scapy decodes the frame as ``BTH / CNPPadding``. tshark 4.4 decodes
@@ -1192,8 +1220,9 @@ Congestion statistics
 ``CNP_TX`` counts CNP frames when their last beat leaves on
 ``m_axis_tx``. ``CNP_RX`` counts received CNPs (opcode 0x81 that passed the
 frame checks and addressed a QP below 65,536) when their context lookup
-completes, whether or not they cut the rate. CE marks that find no room are
-not counted.
+completes, whether or not they cut the rate. ``RX_CE`` counts every CE mark
+that the congestion unit sees, and ``CE_DROP`` the marks that found its eight
+places taken and sent no CNP.
 
 Completion and ordering rules
 -----------------------------

@@ -32,9 +32,6 @@ Features not built
        idle slot gives its entries back only at its writeback, its flush or an
        error fence, so QPs that prefetched full windows and then went quiet
        can keep a starved QP waiting until the cache evicts them.
-   * - ``ENTROPY_SEED``
-     - The register is stored but not applied. CNPs carry the QP's own
-       ``UDP_SPORT``.
 
 Missed targets and failing tests
 --------------------------------

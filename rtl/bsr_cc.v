@@ -60,6 +60,7 @@ module bsr_cc #(
 
     output wire stat_cnp_tx_req,
     output wire stat_cnp_rx,
+    output wire stat_ce_rx,
     output wire stat_ce_drop
 );
 
@@ -185,6 +186,7 @@ module bsr_cc #(
       .m_local_valid(m_local_valid),
       .m_local_ready(m_local_ready),
       .m_local_data(m_local_data),
+      .stat_ce_rx(stat_ce_rx),
       .stat_ce_drop(stat_ce_drop)
   );
 

@@ -18,6 +18,7 @@ module bsr_cc_notify #(
     input wire m_local_ready,
     output wire [`BSR_LI_W-1:0] m_local_data,
 
+    output wire stat_ce_rx,
     output wire stat_ce_drop
 );
 
@@ -29,6 +30,7 @@ module bsr_cc_notify #(
   reg mark_valid_reg;
   reg [CE_W-1:0] mark_data_reg;
   reg drop_reg;
+  reg ce_rx_reg;
 
   wire fifo_in_ready;
   wire fifo_valid;
@@ -42,8 +44,8 @@ module bsr_cc_notify #(
   wire mon_rc_opcode = (mon_opcode <= OP_LAST_RC) ||
       (mon_opcode == `BSR_OP_SEND_LAST_INV) || (mon_opcode == `BSR_OP_SEND_ONLY_INV);
   wire mon_qpn_ok = mon_qpn[`BSR_WIRE_QPN_W-1:`BSR_QPN_W] == {WIRE_HIGH_W{1'b0}};
-  wire mon_mark = s_rxmon_valid && cfg_np_enable && s_rxmon_data[`BSR_ND_CE] &&
-      mon_rc_opcode && mon_qpn_ok;
+  wire mon_ce = s_rxmon_valid && s_rxmon_data[`BSR_ND_CE] && mon_rc_opcode && mon_qpn_ok;
+  wire mon_mark = mon_ce && cfg_np_enable;
 
   assign mon_entry = {tick_count, mon_qpn[`BSR_QPN_W-1:0]};
 
@@ -77,9 +79,11 @@ module bsr_cc_notify #(
     if (rst) begin
       mark_valid_reg <= 1'b0;
       drop_reg <= 1'b0;
+      ce_rx_reg <= 1'b0;
     end else begin
       mark_valid_reg <= mon_mark;
       drop_reg <= mark_valid_reg && !fifo_in_ready;
+      ce_rx_reg <= mon_ce;
     end
   end
 
@@ -88,6 +92,7 @@ module bsr_cc_notify #(
   end
 
   assign stat_ce_drop = drop_reg;
+  assign stat_ce_rx = ce_rx_reg;
 
   // The FIFO count is read only by the bound checker, and the monitor needs
   // only the opcode, QPN and CE mark of the descriptor.

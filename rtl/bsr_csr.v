@@ -183,7 +183,7 @@ module bsr_csr (
   // Decode the counter to clear as the address is taken, so that the clear
   // is not behind the register decode of w1_addr_reg.
   reg [`BSR_STAT_NUM-1:0] w1_stat_clear_reg;
-  wire aw_in_stat = aw_addr[13:5] == STAT_BASE[15:7];
+  wire aw_in_stat = aw_addr[13:STAT_IDX_W] == STAT_BASE[15:STAT_IDX_W+2];
 
   always @(posedge clk) begin
     if (w_join) begin
@@ -276,7 +276,8 @@ module bsr_csr (
   wire [2:0] new_op = wdata[2:0];
   wire in_tbl_data = w1_addr_reg[15:5] == TBL_DATA_BASE[15:5];
   wire in_cc = w1_addr_reg[15:6] == CC_BASE[15:6];
-  wire in_stat = w1_addr_reg[15:7] == STAT_BASE[15:7];
+  wire in_stat = w1_addr_reg[15:STAT_IDX_W+2] == STAT_BASE[15:STAT_IDX_W+2] &&
+      w1_addr_reg[STAT_IDX_W+1:2] < `BSR_STAT_NUM;
   wire in_msix = w1_addr_reg[15:10] == MSIX_BASE[15:10];
   wire [16:0] tbl_index_ext = {1'b0, tbl_index_reg};
 

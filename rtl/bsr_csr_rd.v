@@ -41,6 +41,7 @@ module bsr_csr_rd (
   localparam [ADDR_W-1:0] TBL_DATA_BASE = `BSR_REG_TBL_DATA0;
   localparam [ADDR_W-1:0] CC_BASE = `BSR_REG_CC_BASE;
   localparam [ADDR_W-1:0] STAT_BASE = `BSR_REG_STAT_BASE;
+  localparam STAT_IDX_W = $clog2(`BSR_STAT_NUM);
   localparam [ADDR_W-1:0] MSIX_BASE = `BSR_REG_MSIX_BASE;
   localparam [2:0] STATUS_ENABLE = 3'd1;
   localparam [2:0] STATUS_CMD_BUSY = 3'd2;
@@ -94,7 +95,8 @@ module bsr_csr_rd (
   // read multiplexer
   wire r_in_tbl_data = r1_addr_reg[ADDR_W-1:5] == TBL_DATA_BASE[ADDR_W-1:5];
   wire r_in_cc = r1_addr_reg[ADDR_W-1:6] == CC_BASE[ADDR_W-1:6];
-  wire r_in_stat = r1_addr_reg[ADDR_W-1:7] == STAT_BASE[ADDR_W-1:7];
+  wire r_in_stat = r1_addr_reg[ADDR_W-1:STAT_IDX_W+2] == STAT_BASE[ADDR_W-1:STAT_IDX_W+2] &&
+      r1_addr_reg[STAT_IDX_W+1:2] < `BSR_STAT_NUM;
   wire r_in_msix = r1_addr_reg[ADDR_W-1:10] == MSIX_BASE[ADDR_W-1:10];
   wire [2:0] status_bits = (enable ? STATUS_ENABLE : 3'd0) |
       (cmd_busy ? STATUS_CMD_BUSY : 3'd0) | (tbl_busy ? STATUS_TBL_BUSY : 3'd0);

@@ -19,7 +19,8 @@ module bsr_csr_stats (
 
   // Clear the counters from a registered copy of rst, so that the reset input
   // and its buffer tree are not in series with the adders. The counters clear
-  // a cycle late and also in the first cycle after reset.
+  // a cycle late, and in the first cycle after reset they load that cycle's
+  // event, so no event after reset is lost.
   reg count_rst_reg;
 
   always @(posedge clk) begin
@@ -35,7 +36,7 @@ module bsr_csr_stats (
 
       always @(posedge clk) begin
         if (count_rst_reg) begin
-          count_reg[k] <= {STAT_W{1'b0}};
+          count_reg[k] <= {{(STAT_W - 1) {1'b0}}, stat_inc[k] && !rst};
         end else begin
           count_reg[k] <= base + {{(STAT_W - 1) {1'b0}}, stat_inc[k]};
         end
@@ -43,6 +44,7 @@ module bsr_csr_stats (
     end
   endgenerate
 
-  assign rd_value = count_reg[rd_index];
+  // Read zero past the last counter
+  assign rd_value = (rd_index < NUM) ? count_reg[rd_index] : {STAT_W{1'b0}};
 
 endmodule

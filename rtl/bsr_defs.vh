@@ -637,7 +637,7 @@
 `define BSR_DMA_NWR 6
 
 // Statistics counters, index times four above the statistics base
-`define BSR_STAT_NUM 32
+`define BSR_STAT_NUM 34
 `define BSR_STAT_RX_FRAMES 0
 `define BSR_STAT_RX_BAD_FCS 1
 `define BSR_STAT_RX_BAD_ICRC 2
@@ -670,6 +670,8 @@
 `define BSR_STAT_QP_ERR 29
 `define BSR_STAT_RX_DROP_QP 30
 `define BSR_STAT_WAIT_REFUSED 31
+`define BSR_STAT_RX_CE 32
+`define BSR_STAT_CE_DROP 33
 
 // Firmware frame rings
 `define BSR_FWTX_ENTRY_BYTES 16

@@ -519,6 +519,8 @@ module bsr_top (
   wire stat_tx_fw;
   wire stat_cnp_tx;
   wire stat_cnp_rx;
+  wire stat_ce_rx;
+  wire stat_ce_drop;
   wire stat_req_tx_offered;
   wire stat_dup;
   wire stat_oos;
@@ -1512,7 +1514,8 @@ module bsr_top (
       .m_rel_handle    (rel_handle[REL_CC*`BSR_HANDLE_W+:`BSR_HANDLE_W]),
       .stat_cnp_tx_req (),
       .stat_cnp_rx     (stat_cnp_rx),
-      .stat_ce_drop    ()
+      .stat_ce_rx      (stat_ce_rx),
+      .stat_ce_drop    (stat_ce_drop)
   );
 
   // Timer duration
@@ -1655,6 +1658,8 @@ module bsr_top (
   assign stat_pulse[`BSR_STAT_QP_ERR] = qperr_valid & qperr_ready;
   assign stat_pulse[`BSR_STAT_RX_DROP_QP] = stat_drop;
   assign stat_pulse[`BSR_STAT_WAIT_REFUSED] = stat_refused;
+  assign stat_pulse[`BSR_STAT_RX_CE] = stat_ce_rx;
+  assign stat_pulse[`BSR_STAT_CE_DROP] = stat_ce_drop;
 
   // Register the statistics pulses before the counters of the register
   // block, so that no unit's handshake or verdict logic runs on into them

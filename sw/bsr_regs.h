@@ -384,7 +384,7 @@ struct bsr_eqe {
 #define BSR_RESP_ENTRY_BYTES 32u
 
 /* Statistics counter indices */
-#define BSR_STAT_NUM 32u
+#define BSR_STAT_NUM 34u
 #define BSR_STAT_RX_FRAMES 0u
 #define BSR_STAT_RX_BAD_FCS 1u
 #define BSR_STAT_RX_BAD_ICRC 2u
@@ -417,6 +417,8 @@ struct bsr_eqe {
 #define BSR_STAT_QP_ERR 29u
 #define BSR_STAT_RX_DROP_QP 30u
 #define BSR_STAT_WAIT_REFUSED 31u
+#define BSR_STAT_RX_CE 32u
+#define BSR_STAT_CE_DROP 33u
 
 /* Congestion parameter words (CC_PARAM n) and control bits */
 #define BSR_CC_CTRL 0u

@@ -91,7 +91,8 @@
                                     "RX_RSP", "RX_DUP", "RX_OOS", "NAK_SEQ_TX", "RNR_TX",
                                     "NAK_ERR_TX", "NAK_RX", "RNR_RX", "RETRANSMIT", "TIMEOUT", "CQE",
                                     "EQE", "MSIX", "CTX_MISS", "CTX_EVICT", "CNP_TX", "CNP_RX",
-                                    "DMA_ERR", "QP_ERR", "RX_DROP_QP", "WAIT_REFUSED"};
+                                    "DMA_ERR", "QP_ERR", "RX_DROP_QP", "WAIT_REFUSED", "RX_CE",
+                                    "CE_DROP"};
     string line = "";
     for (int k = 0; k < `BSR_STAT_NUM; k++)
       if (stat[k] != 0) line = {line, $sformatf(" %s=%0d", names[k], stat[k])};

@@ -566,7 +566,8 @@ module tb_bsr_csr;
         16'h02FC,
         16'h0340,
         16'h03FC,
-        16'h0480,
+        16'h0488,
+        16'h04FC,
         16'h05FC,
         16'h0614,
         16'h0634,
@@ -953,6 +954,16 @@ module tb_bsr_csr;
     model[`BSR_REG_CTX_BASE_LO] = 32'hCAFE_F00D;
     settle();
     read(`BSR_REG_CTX_BASE_LO, 32'hCAFE_F00D);
+    settle();
+
+    // Count events from the first cycle after reset
+    $display("events in the first cycle after reset");
+    reset_all(3);
+    stat_run = 1'b1;
+    repeat (4) @(posedge clk);
+    stat_run = 1'b0;
+    repeat (2) @(posedge clk);
+    for (int i = 0; i < `BSR_STAT_NUM; i++) read(`BSR_REG_STAT_BASE + 4 * i, stat_model[i]);
     settle();
 
     if (errors == 0) $display("TEST PASSED");
