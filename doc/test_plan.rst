@@ -42,7 +42,8 @@ Features and tests
    * - RAMs, FIFOs, arbiter
      - ``lib_*`` unit tests
    * - Register port, doorbells, tables, commands
-     - ``csr_*`` unit tests; reset and first-cycle access at the top level
+     - ``csr_*`` unit tests, including statistics events in the first cycle
+       after reset; reset and first-cycle access at the top level
    * - Host AXI master
      - ``dma_*`` unit tests: every client, out-of-order data, write numbering,
        error recording, full-rate beats, both builds
@@ -53,7 +54,13 @@ Features and tests
    * - Encapsulation and parsing
      - ``encap_*`` and ``parse_*`` unit tests: headers and ICRC against scapy
        for every opcode, IPv4 and IPv6, VLAN, bad FCS, bad ICRC, runts,
-       firmware frames, back-to-back minimum frames
+       firmware frames, back-to-back minimum frames. ``top_entropy_200g`` and
+       ``_400g``: a QP with ``UDP_SPORT`` zero sends requests, a resend after
+       a NAK-sequence, an ACK and a CNP, each from the port that the test
+       computes from the specification's hash, and tshark confirms the port
+       of every captured frame. A second QP keeps its context's port. The
+       congestion counters ``RX_CE`` and ``CNP_TX`` are checked against the
+       marks sent
    * - Scheduler and requester transmit
      - ``sched_*`` and ``req_tx_*`` unit tests: segmentation for every PMTU and
        length class, PSN wrap, payload reads, blocking and wake-up

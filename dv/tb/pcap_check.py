@@ -27,6 +27,7 @@ FIELDS = [
     ("reth_dmalen", "infiniband.reth.dmalen"),
     ("ipv6", "ipv6.version"),
     ("udp_checksum", "udp.checksum"),
+    ("udp_sport", "udp.srcport"),
     ("malformed", "_ws.malformed"),
     ("severity", "_ws.expert.severity"),
     ("expert", "_ws.expert.message"),
@@ -126,7 +127,14 @@ def main():
     parser.add_argument("--expect-frames", type=int, help="fail unless exactly this many frames")
     parser.add_argument("--check-icrc", action="store_true",
                         help="fail on an ICRC mismatch, except frames the log marks corrupt")
+    parser.add_argument("--sport", action="append", default=[], metavar="QPN:PORT",
+                        help="fail unless every RoCEv2 frame to this destination QP has this UDP source port")
     args = parser.parse_args()
+    sports = {}
+    for item in args.sport:
+        qpn, port = item.split(":")
+        sports[int(qpn, 0)] = int(port, 0)
+    sport_frames = dict((qpn, 0) for qpn in sports)
 
     tshark = shutil.which("tshark")
     if tshark is None:
@@ -184,6 +192,12 @@ def main():
             errors.append("frame %d malformed: %s" % (i + 1, rec["expert"]))
         elif serious:
             errors.append("frame %d expert error: %s" % (i + 1, "|".join(serious)))
+        if rec["opcode"] != "" and rec["dqpn"] != "" and int(rec["dqpn"], 0) in sports:
+            qpn = int(rec["dqpn"], 0)
+            sport_frames[qpn] += 1
+            if int(rec["udp_sport"], 0) != sports[qpn]:
+                errors.append("frame %d to QP %#x from UDP port %s, expected %d" % (
+                    i + 1, qpn, rec["udp_sport"], sports[qpn]))
         icrc = roce_icrc(frames[i][1])
         icrc_ok = ""
         if icrc is not None:
@@ -210,6 +224,10 @@ def main():
 
     print("pcap_check: %d RoCEv2 frames with a bad ICRC, %d over IPv6 with a zero UDP checksum" % (
         icrc_bad, zero_v6_count))
+    for qpn, count in sorted(sport_frames.items()):
+        print("pcap_check: %d frames to QP %#x, each from UDP port %d" % (count, qpn, sports[qpn]))
+        if count == 0:
+            errors.append("no frame to QP %#x to check its UDP source port" % qpn)
     if args.expect_frames is not None and args.expect_frames != len(frames):
         errors.append("%d frames, %d expected" % (len(frames), args.expect_frames))
     for e in errors[:20]:

@@ -775,6 +775,7 @@ module tb_top_peer;
   `include "tests_peer_errfix.svh"
   `include "tests_reset_ports.svh"
   `include "tests_peer_b2b.svh"
+  `include "tests_peer_entropy.svh"
 
   initial begin
     #0;
@@ -786,6 +787,7 @@ module tb_top_peer;
     repeat (5) @(posedge clk);
     case (test_name)
       "top_worked_example": test_worked_example();
+      "top_entropy": test_entropy();
       "top_min_frames": test_min_frames();
       "top_gbn_nak_mid": test_gbn_nak_mid();
       "top_gbn_coalesced": test_gbn_coalesced();

@@ -936,6 +936,8 @@
                    tick_count, INTERVAL, cnps, want, acks));
     if (cnps != want) fail($sformatf("%0d CNPs, expected %0d", cnps, want));
     check_stat("CNP_TX", `BSR_STAT_CNP_TX, want);
+    check_stat("RX_CE", `BSR_STAT_RX_CE, MARKS);
+    check_stat("CE_DROP", `BSR_STAT_CE_DROP, 0);
 
     // Decode the capture with tshark, which must find no malformed frame and the same CNPs
     note($sformatf("checking %0d captured frames with tshark", pcap_sink.count));
