@@ -11,6 +11,7 @@ rtl/lib/bsr_ram_sp.v
 rtl/lib/bsr_ram_sp_macro.v
 rtl/lib/bsr_ram_sp_tile.v
 rtl/lib/bsr_skid.v
+rtl/lib/bsr_slice_fill.v
 rtl/lib/bsr_slice_port.v
 rtl/bsr_dma_rd.v
 rtl/bsr_dma_wr.v
@@ -29,6 +30,7 @@ rtl/bsr_tx_encap_hdr.v
 rtl/bsr_tx_encap_beat.v
 rtl/bsr_tx_encap_fw.v
 rtl/bsr_tx_encap.v
+rtl/bsr_entropy.v
 rtl/bsr_rx_parse_hdr.v
 rtl/bsr_rx_parse_fw.v
 rtl/bsr_rx_parse.v

@@ -326,6 +326,7 @@ module bsr_top (
   wire [NPIN*`BSR_SLOT_W-1:0] pin_slot;
   wire                         fill_valid;
   wire [     `BSR_SLOT_W-1:0] fill_slot;
+  wire [      `BSR_QPN_W-1:0] fill_qpn;
   wire [      `BSR_CTX_W-1:0] fill_data;
   wire [             NOWN-1:0] fill_ready;
   wire                         wb_valid;
@@ -518,6 +519,8 @@ module bsr_top (
   wire stat_tx_fw;
   wire stat_cnp_tx;
   wire stat_cnp_rx;
+  wire stat_ce_rx;
+  wire stat_ce_drop;
   wire stat_req_tx_offered;
   wire stat_dup;
   wire stat_oos;
@@ -809,6 +812,7 @@ module bsr_top (
       .s_pin_slot        (pin_slot),
       .m_fill_valid      (fill_valid),
       .m_fill_slot       (fill_slot),
+      .m_fill_qpn        (fill_qpn),
       .m_fill_data       (fill_data),
       .s_fill_ready      (fill_ready),
       .m_wb_valid        (wb_valid),
@@ -1017,6 +1021,8 @@ module bsr_top (
       .s_fill_ready        (fill_ready[OWN_AV]),
       .s_fill_slot         (fill_slot),
       .s_fill_data         (fill_data),
+      .s_fill_qpn          (fill_qpn),
+      .cfg_entropy_seed    (cfg_entropy_seed),
       .s_req_td_valid      (req_td_valid),
       .s_req_td_ready      (req_td_ready),
       .s_req_td_data       (req_td_data),
@@ -1508,7 +1514,8 @@ module bsr_top (
       .m_rel_handle    (rel_handle[REL_CC*`BSR_HANDLE_W+:`BSR_HANDLE_W]),
       .stat_cnp_tx_req (),
       .stat_cnp_rx     (stat_cnp_rx),
-      .stat_ce_drop    ()
+      .stat_ce_rx      (stat_ce_rx),
+      .stat_ce_drop    (stat_ce_drop)
   );
 
   // Timer duration
@@ -1651,6 +1658,8 @@ module bsr_top (
   assign stat_pulse[`BSR_STAT_QP_ERR] = qperr_valid & qperr_ready;
   assign stat_pulse[`BSR_STAT_RX_DROP_QP] = stat_drop;
   assign stat_pulse[`BSR_STAT_WAIT_REFUSED] = stat_refused;
+  assign stat_pulse[`BSR_STAT_RX_CE] = stat_ce_rx;
+  assign stat_pulse[`BSR_STAT_CE_DROP] = stat_ce_drop;
 
   // Register the statistics pulses before the counters of the register
   // block, so that no unit's handshake or verdict logic runs on into them

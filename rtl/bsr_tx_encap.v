@@ -13,6 +13,8 @@ module bsr_tx_encap #(
     output wire s_fill_ready,
     input wire [`BSR_SLOT_W-1:0] s_fill_slot,
     input wire [`BSR_CTX_W-1:0] s_fill_data,
+    input wire [`BSR_QPN_W-1:0] s_fill_qpn,
+    input wire [`BSR_ENTROPY_W-1:0] cfg_entropy_seed,
 
     input wire s_req_td_valid,
     output wire s_req_td_ready,
@@ -90,12 +92,23 @@ module bsr_tx_encap #(
     end
   end
 
+  // Derive the source port where the context leaves it zero
+  wire [15:0] fill_sport;
+
+  bsr_entropy u_entropy (
+      .seed(cfg_entropy_seed),
+      .local_qpn(s_fill_qpn),
+      .remote_qpn(s_fill_data[`BSR_CB_REMOTE_QPN]),
+      .context_port(s_fill_data[`BSR_CB_UDP_SPORT]),
+      .port(fill_sport)
+  );
+
   // Address vector, written whole at every fill
   wire [AV_W-1:0] fill_av = {
     s_fill_data[`BSR_CB_REMOTE_QPN],
     s_fill_data[`BSR_CB_DIP],
     s_fill_data[`BSR_CB_SIP],
-    s_fill_data[`BSR_CB_UDP_SPORT],
+    fill_sport,
     s_fill_data[`BSR_CB_FLOWLABEL],
     s_fill_data[`BSR_CB_HOPLIMIT],
     s_fill_data[`BSR_CB_TCLASS],
@@ -107,15 +120,11 @@ module bsr_tx_encap #(
   };
   wire [AV_W-1:0] av_rd_data;
   wire fill_write;
-  wire fill_wb_ready;
-  wire fill_wb_data;
-  wire fill_wb_read;
+  wire fill_pending;
 
   // The address vector RAM has one port, so a fill takes the cycle of a
   // grant. The port writes each fill once and raises ready in the next cycle.
-  bsr_slice_port #(
-      .SLICE_W(1)
-  ) u_fill_port (
+  bsr_slice_fill u_fill_port (
       .clk(clk),
       .rst(rst),
       .pipe_empty(live),
@@ -123,16 +132,11 @@ module bsr_tx_encap #(
       .s_fill_ready(s_fill_ready),
       .s_fill_slot(s_fill_slot),
       .fill_do(fill_write),
-      .s_wb_valid(1'b0),
-      .s_wb_ready(fill_wb_ready),
-      .s_wb_slot({`BSR_SLOT_W{1'b0}}),
-      .s_wb_data(fill_wb_data),
-      .wb_read(fill_wb_read),
-      .ram_rdata(1'b0)
+      .fill_pending(fill_pending)
   );
 
-  // the address vector is never written back
-  wire unused_fill_port = &{1'b0, fill_wb_ready, fill_wb_data, fill_wb_read, 1'b0};
+  // the address vector is never written back, so a pending fill holds nothing
+  wire unused_fill_port = &{1'b0, fill_pending, 1'b0};
 
   // Arbitrate at packet boundaries
   wire fw_frame_valid;
