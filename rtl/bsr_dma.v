@@ -4,7 +4,9 @@
 
 module bsr_dma #(
     parameter NRD = 9,
-    parameter NWR = 6
+    parameter NWR = 6,
+    parameter WR_WIN_LOG2 = 10,
+    parameter RD_ID_DEPTH = 4
 ) (
     input wire clk,
     input wire rst,
@@ -87,7 +89,8 @@ module bsr_dma #(
   bsr_dma_rd #(
       .DATA_W(`BSR_DATA_W),
       .NRD(NRD),
-      .TAG_W(TAG_W)
+      .TAG_W(TAG_W),
+      .ID_DEPTH(RD_ID_DEPTH)
   ) u_rd (
       .clk(clk),
       .rst(rst),
@@ -119,7 +122,7 @@ module bsr_dma #(
   // write issue to data path and completion tracker
   wire win_full;
   wire issue_valid;
-  wire [7:0] issue_id;
+  wire [WR_WIN_LOG2-1:0] issue_slot;
   wire [WR_CLIENT_W-1:0] issue_client;
   wire [TAG_W-1:0] issue_tag;
   wire job_valid;
@@ -138,8 +141,9 @@ module bsr_dma #(
   wire job_release;
 
   bsr_dma_wr #(
-      .NWR  (NWR),
-      .TAG_W(TAG_W)
+      .NWR(NWR),
+      .TAG_W(TAG_W),
+      .WIN_LOG2(WR_WIN_LOG2)
   ) u_wr (
       .clk(clk),
       .rst(rst),
@@ -156,7 +160,7 @@ module bsr_dma #(
       .m_wr_next_seq(m_wr_next_seq),
       .win_full(win_full),
       .m_issue_valid(issue_valid),
-      .m_issue_id(issue_id),
+      .m_issue_slot(issue_slot),
       .m_issue_client(issue_client),
       .m_issue_tag(issue_tag),
       .m_job_valid(job_valid),
@@ -213,13 +217,14 @@ module bsr_dma #(
   );
 
   bsr_dma_wdone #(
-      .NWR  (NWR),
-      .TAG_W(TAG_W)
+      .NWR(NWR),
+      .TAG_W(TAG_W),
+      .WIN_LOG2(WR_WIN_LOG2)
   ) u_wdone (
       .clk(clk),
       .rst(rst),
       .s_issue_valid(issue_valid),
-      .s_issue_id(issue_id),
+      .s_issue_slot(issue_slot),
       .s_issue_client(issue_client),
       .s_issue_tag(issue_tag),
       .win_full(win_full),

@@ -3,8 +3,9 @@
 `include "bsr_defs.vh"
 
 module bsr_dma_wr #(
-    parameter NWR   = 6,
-    parameter TAG_W = 8
+    parameter NWR = 6,
+    parameter TAG_W = 8,
+    parameter WIN_LOG2 = 10
 ) (
     input wire clk,
     input wire rst,
@@ -24,7 +25,7 @@ module bsr_dma_wr #(
 
     input wire win_full,
     output wire m_issue_valid,
-    output wire [`BSR_AXI_ID_W-1:0] m_issue_id,
+    output wire [WIN_LOG2-1:0] m_issue_slot,
     output wire [((NWR > 1) ? $clog2(NWR) : 1)-1:0] m_issue_client,
     output wire [TAG_W-1:0] m_issue_tag,
 
@@ -204,7 +205,7 @@ module bsr_dma_wr #(
 
   assign m_wr_next_seq = next_seq_reg;
   assign m_issue_valid = issue;
-  assign m_issue_id = next_seq_reg[ID_W-1:0];
+  assign m_issue_slot = next_seq_reg[WIN_LOG2-1:0];
   assign m_issue_client = sel_client;
   assign m_issue_tag = sel_tag;
 

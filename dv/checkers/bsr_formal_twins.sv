@@ -229,15 +229,17 @@ endmodule
 
 module bsr_dma_wdone_twin #(
     parameter int NWR = 6,
-    parameter int TAG_W = 8
+    parameter int TAG_W = 8,
+    parameter int ID_W = 8,
+    parameter int WIN_LOG2 = 10
 ) (
     input logic clk,
     input logic rst,
     input logic s_issue_valid,
-    input logic [7:0] s_issue_id,
+    input logic [WIN_LOG2-1:0] s_issue_slot,
     input logic [((NWR > 1) ? $clog2(NWR) : 1)-1:0] s_issue_client,
     input logic [TAG_W-1:0] s_issue_tag,
-    input logic [7:0] m_axi_bid,
+    input logic [ID_W-1:0] m_axi_bid,
     input logic [1:0] m_axi_bresp,
     input logic m_axi_bvalid,
     input logic m_axi_bready,
@@ -250,41 +252,46 @@ module bsr_dma_wdone_twin #(
 
   localparam int SEQ_W = `BSR_WSEQ_W;
   localparam int CLIENT_W = (NWR > 1) ? $clog2(NWR) : 1;
+  localparam int LAPS = 1 << (WIN_LOG2 - ID_W);
+  localparam int NUM_ID = 1 << ID_W;
 
   logic b_fire;
   logic [SEQ_W-1:0] next_seq_reg;
-  logic [255:0] open_reg;
+  logic [ID_W-1:0] issue_id;
+  int open_count[NUM_ID];
   logic [SEQ_W-1:0] done_seq_reg;
 
   assign b_fire = m_axi_bvalid && m_axi_bready;
+  assign issue_id = next_seq_reg[ID_W-1:0];
 
-  // number writes in issue order and follow open AWIDs
+  // number writes in issue order and count open writes per AWID
   always_ff @(posedge clk) begin
     if (rst) begin
       next_seq_reg <= '0;
-      open_reg <= '0;
       done_seq_reg <= '0;
+      for (int id = 0; id < NUM_ID; id++) open_count[id] <= 0;
     end else begin
       if (s_issue_valid) begin
         next_seq_reg <= next_seq_reg + 1'b1;
-        open_reg[s_issue_id] <= 1'b1;
       end
-      if (b_fire) begin
-        open_reg[m_axi_bid] <= 1'b0;
+      for (int id = 0; id < NUM_ID; id++) begin
+        open_count[id] <= open_count[id] + int'(s_issue_valid && issue_id == id) -
+            int'(b_fire && m_axi_bid == id);
       end
       done_seq_reg <= m_wr_done_seq;
     end
   end
 
-  // The writer numbers writes by AWID, and B answers open writes only.
+  // The writer numbers writes in window slots, and B answers open writes only.
   t_issue_numbered :
-  assert property (@(posedge clk) disable iff (rst) s_issue_valid |-> s_issue_id == next_seq_reg[7:0]);
+  assert property (@(posedge clk) disable iff (rst)
+                   s_issue_valid |-> s_issue_slot == next_seq_reg[WIN_LOG2-1:0]);
 
   t_b_open :
-  assert property (@(posedge clk) disable iff (rst) b_fire |-> open_reg[m_axi_bid]);
+  assert property (@(posedge clk) disable iff (rst) b_fire |-> open_count[m_axi_bid] != 0);
 
-  t_id_unique :
-  assert property (@(posedge clk) disable iff (rst) s_issue_valid |-> !open_reg[s_issue_id]);
+  t_id_laps :
+  assert property (@(posedge clk) disable iff (rst) s_issue_valid |-> open_count[issue_id] < LAPS);
 
   // follow one write at a time, the next issued once the last is passed
   logic picked_reg;
@@ -294,13 +301,16 @@ module bsr_dma_wdone_twin #(
   logic [SEQ_W-1:0] seq_reg;
   logic [CLIENT_W-1:0] client_reg;
   logic [TAG_W-1:0] tag_reg;
+  int ahead_reg;
   logic [2:0] ready_age_reg;
+  logic id_b;
   logic picked_b;
   logic picked_error;
   logic passed;
   logic complete;
 
-  assign picked_b = picked_reg && !answered_reg && b_fire && m_axi_bid == seq_reg[7:0];
+  assign id_b = b_fire && m_axi_bid == seq_reg[ID_W-1:0];
+  assign picked_b = picked_reg && !answered_reg && id_b && ahead_reg == 0;
   assign picked_error = picked_reg && failed_reg && !error_taken_reg && |m_wr_err_valid &&
       m_wr_err_seq == seq_reg;
   assign passed = picked_reg && done_seq_reg == seq_reg && m_wr_done_seq != seq_reg;
@@ -313,6 +323,7 @@ module bsr_dma_wdone_twin #(
       failed_reg <= 1'b0;
       error_taken_reg <= 1'b0;
       ready_age_reg <= '0;
+      ahead_reg <= 0;
     end else if (!picked_reg || passed) begin
       picked_reg <= s_issue_valid;
       answered_reg <= 1'b0;
@@ -322,7 +333,11 @@ module bsr_dma_wdone_twin #(
       seq_reg <= next_seq_reg;
       client_reg <= s_issue_client;
       tag_reg <= s_issue_tag;
+      ahead_reg <= open_count[issue_id] - int'(b_fire && m_axi_bid == issue_id);
     end else begin
+      if (id_b && ahead_reg != 0) begin
+        ahead_reg <= ahead_reg - 1;
+      end
       if (picked_b) begin
         answered_reg <= 1'b1;
         failed_reg <= m_axi_bresp[1];
@@ -566,13 +581,15 @@ bind bsr_cmd_merge bsr_cmd_merge_twin u_bsr_cmd_merge_twin (
 );
 
 bind bsr_dma_wdone bsr_dma_wdone_twin #(
-    .NWR  (NWR),
-    .TAG_W(TAG_W)
+    .NWR(NWR),
+    .TAG_W(TAG_W),
+    .ID_W(ID_W),
+    .WIN_LOG2(WIN_LOG2)
 ) u_bsr_dma_wdone_twin (
     .clk(clk),
     .rst(rst),
     .s_issue_valid(s_issue_valid),
-    .s_issue_id(s_issue_id),
+    .s_issue_slot(s_issue_slot),
     .s_issue_client(s_issue_client),
     .s_issue_tag(s_issue_tag),
     .m_axi_bid(m_axi_bid),

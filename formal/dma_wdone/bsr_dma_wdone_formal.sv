@@ -4,7 +4,9 @@
 
 module bsr_dma_wdone_formal #(
     parameter NWR = 2,
-    parameter TAG_W = 2
+    parameter TAG_W = 2,
+    parameter ID_W = 2,
+    parameter WIN_LOG2 = 4
 ) (
     input wire clk,
     input wire rst,
@@ -12,13 +14,16 @@ module bsr_dma_wdone_formal #(
     input wire issue_try,
     input wire [0:0] issue_client,
     input wire [TAG_W-1:0] issue_tag,
-    input wire [7:0] m_axi_bid,
+    input wire [ID_W-1:0] m_axi_bid,
     input wire [1:0] m_axi_bresp,
     input wire m_axi_bvalid,
     input wire [NWR-1:0] s_wr_err_ready
 );
 
   localparam SEQ_W = `BSR_WSEQ_W;
+  localparam NUM_ID = 1 << ID_W;
+  localparam LAPS = 1 << (WIN_LOG2 - ID_W);
+  localparam COUNT_W = WIN_LOG2 - ID_W + 1;
 
   wire win_full;
   wire m_axi_bready;
@@ -31,13 +36,15 @@ module bsr_dma_wdone_formal #(
   wire issue = issue_try && !win_full;
 
   bsr_dma_wdone #(
-      .NWR  (NWR),
-      .TAG_W(TAG_W)
+      .NWR(NWR),
+      .TAG_W(TAG_W),
+      .ID_W(ID_W),
+      .WIN_LOG2(WIN_LOG2)
   ) dut (
       .clk(clk),
       .rst(rst),
       .s_issue_valid(issue),
-      .s_issue_id(next_seq_reg[7:0]),
+      .s_issue_slot(next_seq_reg[WIN_LOG2-1:0]),
       .s_issue_client(issue_client),
       .s_issue_tag(issue_tag),
       .win_full(win_full),
@@ -67,15 +74,18 @@ module bsr_dma_wdone_formal #(
     end
   end
 
-  // B channel answers each issued write once and holds until taken
-  reg [255:0] open_reg;
+  // B channel answers each issued write once, in issue order within an ID
+  // and in any order across IDs, and holds until taken
+  wire [ID_W-1:0] issue_id = next_seq_reg[ID_W-1:0];
+  reg [COUNT_W-1:0] open_reg[0:NUM_ID-1];
   reg b_wait_reg;
-  reg [7:0] b_id_reg;
+  reg [ID_W-1:0] b_id_reg;
   reg [1:0] b_resp_reg;
   wire b_fire = m_axi_bvalid && m_axi_bready;
+  integer id;
 
   always @(*) begin
-    if (m_axi_bvalid) assume (open_reg[m_axi_bid]);
+    if (m_axi_bvalid) assume (open_reg[m_axi_bid] != 0);
     if (b_wait_reg) begin
       assume (m_axi_bvalid);
       assume (m_axi_bid == b_id_reg);
@@ -85,11 +95,12 @@ module bsr_dma_wdone_formal #(
 
   always @(posedge clk) begin
     if (rst) begin
-      open_reg <= 256'd0;
+      for (id = 0; id < NUM_ID; id = id + 1) open_reg[id] <= 0;
       b_wait_reg <= 1'b0;
     end else begin
-      if (issue) open_reg[next_seq_reg[7:0]] <= 1'b1;
-      if (b_fire) open_reg[m_axi_bid] <= 1'b0;
+      for (id = 0; id < NUM_ID; id = id + 1) begin
+        open_reg[id] <= open_reg[id] + (issue && issue_id == id) - (b_fire && m_axi_bid == id);
+      end
       b_wait_reg <= m_axi_bvalid && !m_axi_bready;
       b_id_reg <= m_axi_bid;
       b_resp_reg <= m_axi_bresp;
@@ -106,9 +117,12 @@ module bsr_dma_wdone_formal #(
   reg [TAG_W-1:0] tag_reg;
   reg [SEQ_W-1:0] done_seq_reg;
   reg [2:0] ready_age_reg;
+  reg [COUNT_W-1:0] ahead_reg;
 
+  // writes of the same ID still open ahead of the picked one
   wire picked_issue = issue && next_seq_reg == seq_reg;
-  wire picked_b = b_fire && issued_reg && !answered_reg && m_axi_bid == seq_reg[7:0];
+  wire id_b = b_fire && m_axi_bid == seq_reg[ID_W-1:0];
+  wire picked_b = id_b && issued_reg && !answered_reg && ahead_reg == 0;
   wire picked_error = |m_wr_err_valid && m_wr_err_seq == seq_reg && failed_reg && !error_taken_reg;
   wire error_taken = |(m_wr_err_valid & s_wr_err_ready);
   wire complete = answered_reg && (!failed_reg || error_taken_reg);
@@ -121,6 +135,7 @@ module bsr_dma_wdone_formal #(
       failed_reg <= 1'b0;
       error_taken_reg <= 1'b0;
       ready_age_reg <= 3'd0;
+      ahead_reg <= 0;
       done_seq_reg <= {SEQ_W{1'b0}};
     end else begin
       done_seq_reg <= m_wr_done_seq;
@@ -128,6 +143,9 @@ module bsr_dma_wdone_formal #(
         issued_reg <= 1'b1;
         client_reg <= issue_client;
         tag_reg <= issue_tag;
+        ahead_reg <= open_reg[issue_id] - (b_fire && m_axi_bid == issue_id);
+      end else if (issued_reg && id_b && ahead_reg != 0) begin
+        ahead_reg <= ahead_reg - 1'b1;
       end
       if (picked_b) begin
         answered_reg <= 1'b1;
@@ -140,9 +158,9 @@ module bsr_dma_wdone_formal #(
     end
   end
 
-  // AWIDs stay unique while open
+  // an AWID is open at most once per lap of the window
   always @(*) begin
-    if (!rst && issue) assert (!open_reg[next_seq_reg[7:0]]);
+    if (!rst && issue) assert (open_reg[issue_id] < LAPS);
   end
 
   // the done number passes the picked write only once it is complete
