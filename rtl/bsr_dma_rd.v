@@ -5,7 +5,8 @@
 module bsr_dma_rd #(
     parameter DATA_W = `BSR_DATA_W,
     parameter NRD = 9,
-    parameter TAG_W = 8
+    parameter TAG_W = 8,
+    parameter ID_DEPTH = 4
 ) (
     input wire clk,
     input wire rst,
@@ -43,8 +44,11 @@ module bsr_dma_rd #(
   localparam ADDR_W = `BSR_ADDR_W;
   localparam LEN_W = `BSR_PKTLEN_W;
   localparam SPAN_W = 16;
-  localparam ID_W = 8;
+  localparam ID_W = `BSR_AXI_ID_W;
   localparam NUM_ID = 1 << ID_W;
+  localparam LAP_W = (ID_DEPTH > 1) ? $clog2(ID_DEPTH) : 1;
+  localparam COUNT_W = LAP_W + 1;
+  localparam SLOTS = NUM_ID * ID_DEPTH;
   localparam CLIENT_W = (NRD > 1) ? $clog2(NRD) : 1;
   localparam ENTRY_W = CLIENT_W + TAG_W;
   localparam AR_W = ID_W + ADDR_W + 8;
@@ -53,79 +57,120 @@ module bsr_dma_rd #(
 
   integer i;
 
-  // ID pool: fresh IDs first after reset, then recycled ones
-  reg [ID_W:0] fresh_reg;
-  reg [ID_W:0] fresh_next;
-  wire fresh_left = !fresh_reg[ID_W];
-  wire free_valid;
-  wire [ID_W-1:0] free_id;
-  wire free_pop;
-  wire free_push;
-  wire free_s_ready;
-  wire [ID_W:0] free_count;
-  wire id_avail = fresh_left || free_valid;
-  wire [ID_W-1:0] alloc_id = fresh_left ? fresh_reg[ID_W-1:0] : free_id;
+  // Spread the clients over the ID space. Most clients number their tags
+  // from zero, so without an offset their low tags would queue on the same
+  // IDs.
+  function [ID_W-1:0] id_offset;
+    input integer client;
+    begin
+      case (client)
+        0: id_offset = 8'd192;
+        1: id_offset = 8'd224;
+        2: id_offset = 8'd0;
+        3: id_offset = 8'd128;
+        4: id_offset = 8'd160;
+        5: id_offset = 8'd128;
+        6: id_offset = 8'd64;
+        7: id_offset = 8'd96;
+        default: id_offset = client[ID_W-1:0] * 8'd29;
+      endcase
+    end
+  endfunction
 
-  // arbitration
+  // Each client has a request register. A request waits there while its ID
+  // has ID_DEPTH reads open, so a full ID holds up only its own client.
+  reg [NRD-1:0] rq_valid_reg;
+  reg [ID_W-1:0] rq_id_reg[0:NRD-1];
+  reg [ADDR_W-BEAT_LOG2-1:0] rq_base_reg[0:NRD-1];
+  reg [7:0] rq_arlen_reg[0:NRD-1];
+  reg [TAG_W-1:0] rq_tag_reg[0:NRD-1];
+  reg [NUM_ID-1:0] full_reg;
+  reg [NRD-1:0] rq_room;
   wire [NRD-1:0] grant;
   wire ar_s_ready;
-  wire can_issue = !rst && id_avail && ar_s_ready;
-  wire issue = can_issue && (|s_rd_req_valid);
+  wire issue = ar_s_ready && (|(rq_valid_reg & rq_room));
+  wire [NRD-1:0] taken = issue ? grant : {NRD{1'b0}};
 
-  assign s_rd_req_ready = can_issue ? grant : {NRD{1'b0}};
-  assign free_pop = issue && !fresh_left;
+  assign s_rd_req_ready = rst ? {NRD{1'b0}} : (~rq_valid_reg | taken);
+
+  always @(*) begin
+    for (i = 0; i < NRD; i = i + 1) begin
+      rq_room[i] = !full_reg[rq_id_reg[i]];
+    end
+  end
+
+  // Reads of one client and tag always take the same ARID, so their data
+  // returns in issue order.
+  wire [NRD*ID_W-1:0] req_id;
+  wire [NRD*8-1:0] req_arlen;
+  wire [NRD-1:0] load = s_rd_req_valid & s_rd_req_ready;
+
+  genvar c;
+  generate
+    for (c = 0; c < NRD; c = c + 1) begin : g_client
+      wire [BEAT_LOG2-1:0] lane = s_rd_req_addr[c*ADDR_W+:BEAT_LOG2];
+      wire [LEN_W-1:0] len = s_rd_req_len[c*LEN_W+:LEN_W];
+
+      // burst length from start lane and byte count
+      wire [SPAN_W-1:0] span = {{(SPAN_W - BEAT_LOG2) {1'b0}}, lane} +
+          {{(SPAN_W - LEN_W) {1'b0}}, len} - 1'b1;
+      wire unused_span = &{1'b0, span[BEAT_LOG2-1:0], span[SPAN_W-1:BEAT_LOG2+8]};
+
+      assign req_arlen[c*8+:8] = span[BEAT_LOG2+:8];
+      assign req_id[c*ID_W+:ID_W] = s_rd_req_tag[c*TAG_W+:ID_W] + id_offset(c);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rq_valid_reg <= {NRD{1'b0}};
+    end else begin
+      rq_valid_reg <= load | (rq_valid_reg & ~taken);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < NRD; i = i + 1) begin
+      if (load[i]) begin
+        rq_id_reg[i] <= req_id[i*ID_W+:ID_W];
+        rq_base_reg[i] <= s_rd_req_addr[i*ADDR_W+BEAT_LOG2+:ADDR_W-BEAT_LOG2];
+        rq_arlen_reg[i] <= req_arlen[i*8+:8];
+        rq_tag_reg[i] <= s_rd_req_tag[i*TAG_W+:TAG_W];
+      end
+    end
+  end
 
   bsr_arb_rr #(
       .N(NRD)
   ) u_arb (
       .clk(clk),
       .rst(rst),
-      .req(s_rd_req_valid),
+      .req(rq_valid_reg & rq_room),
       .accept(issue),
       .grant(grant)
   );
 
   // select granted request
-  reg [ADDR_W-1:0] sel_addr;
-  reg [LEN_W-1:0] sel_len;
+  reg [ID_W-1:0] sel_id;
+  reg [ADDR_W-BEAT_LOG2-1:0] sel_base;
+  reg [7:0] sel_arlen;
   reg [TAG_W-1:0] sel_tag;
   reg [CLIENT_W-1:0] sel_client;
 
   always @(*) begin
-    sel_addr = {ADDR_W{1'b0}};
-    sel_len = {LEN_W{1'b0}};
+    sel_id = {ID_W{1'b0}};
+    sel_base = {(ADDR_W - BEAT_LOG2) {1'b0}};
+    sel_arlen = 8'd0;
     sel_tag = {TAG_W{1'b0}};
     sel_client = {CLIENT_W{1'b0}};
     for (i = 0; i < NRD; i = i + 1) begin
       if (grant[i]) begin
-        sel_addr = sel_addr | s_rd_req_addr[i*ADDR_W+:ADDR_W];
-        sel_len = sel_len | s_rd_req_len[i*LEN_W+:LEN_W];
-        sel_tag = sel_tag | s_rd_req_tag[i*TAG_W+:TAG_W];
+        sel_id = sel_id | rq_id_reg[i];
+        sel_base = sel_base | rq_base_reg[i];
+        sel_arlen = sel_arlen | rq_arlen_reg[i];
+        sel_tag = sel_tag | rq_tag_reg[i];
         sel_client = sel_client | i[CLIENT_W-1:0];
       end
-    end
-  end
-
-  // burst length from start lane and byte count
-  wire [SPAN_W-1:0] sel_span = {{(SPAN_W - BEAT_LOG2) {1'b0}}, sel_addr[BEAT_LOG2-1:0]} +
-      {{(SPAN_W - LEN_W) {1'b0}}, sel_len} - 1'b1;
-  wire [7:0] sel_arlen = sel_span[BEAT_LOG2+:8];
-  wire [ADDR_W-1:0] sel_base = {sel_addr[ADDR_W-1:BEAT_LOG2], {BEAT_LOG2{1'b0}}};
-  wire unused_span = &{1'b0, sel_span[BEAT_LOG2-1:0], sel_span[SPAN_W-1:BEAT_LOG2+8]};
-
-  // advance the fresh counter
-  always @(*) begin
-    fresh_next = fresh_reg;
-    if (issue && fresh_left) begin
-      fresh_next = fresh_reg + 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      fresh_reg <= {(ID_W + 1) {1'b0}};
-    end else begin
-      fresh_reg <= fresh_next;
     end
   end
 
@@ -140,7 +185,7 @@ module bsr_dma_rd #(
       .rst(rst),
       .s_valid(issue),
       .s_ready(ar_s_ready),
-      .s_data({alloc_id, sel_base, sel_arlen}),
+      .s_data({sel_id, sel_base, {BEAT_LOG2{1'b0}}, sel_arlen}),
       .m_valid(ar_valid),
       .m_ready(m_axi_arready),
       .m_data(ar_data)
@@ -154,32 +199,15 @@ module bsr_dma_rd #(
   assign m_axi_arsize = BEAT_SIZE;
   assign m_axi_arburst = BURST_INCR;
 
-  // ID table: owner client and client tag
+  // capture beat
   wire r_fire = m_axi_rvalid && m_axi_rready;
-  wire [ENTRY_W-1:0] entry_rd;
-
-  bsr_ram_1r1w #(
-      .DEPTH(NUM_ID),
-      .WIDTH(ENTRY_W)
-  ) u_id_table (
-      .clk(clk),
-      .rst(rst),
-      .wr_en(issue),
-      .wr_addr(alloc_id),
-      .wr_data({sel_client, sel_tag}),
-      .rd_en(r_fire),
-      .rd_addr(m_axi_rid),
-      .rd_data(entry_rd)
-  );
-
-  assign m_axi_rready = !rst;
-
-  // capture beat while the table is read
   reg beat_valid_reg;
   reg [ID_W-1:0] beat_id_reg;
   reg [DATA_W-1:0] beat_data_reg;
   reg beat_err_reg;
   reg beat_last_reg;
+
+  assign m_axi_rready = !rst;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -198,23 +226,52 @@ module bsr_dma_rd #(
     end
   end
 
-  assign free_push = beat_valid_reg && beat_last_reg;
-  wire unused_free = &{1'b0, free_s_ready, free_count};
+  // per-ID issue and return laps, and IDs with no room
+  reg [COUNT_W-1:0] issue_lap_reg[0:NUM_ID-1];
+  reg [COUNT_W-1:0] return_lap_reg[0:NUM_ID-1];
+  wire [COUNT_W-1:0] sel_lap = issue_lap_reg[sel_id];
+  wire [COUNT_W-1:0] beat_lap = return_lap_reg[beat_id_reg];
+  wire beat_done = beat_valid_reg && beat_last_reg;
+  wire same_id = sel_id == beat_id_reg;
+  wire [COUNT_W-1:0] sel_open = sel_lap + 1'b1 - return_lap_reg[sel_id] -
+      {{(COUNT_W - 1) {1'b0}}, beat_done && same_id};
+  wire [COUNT_W-1:0] beat_open = issue_lap_reg[beat_id_reg] - beat_lap - 1'b1 +
+      {{(COUNT_W - 1) {1'b0}}, issue && same_id};
 
-  // recycle IDs on the last beat
-  bsr_fifo_ram #(
-      .WIDTH(ID_W),
-      .DEPTH(NUM_ID)
-  ) u_free_ids (
+  always @(posedge clk) begin
+    if (rst) begin
+      for (i = 0; i < NUM_ID; i = i + 1) begin
+        issue_lap_reg[i]  <= {COUNT_W{1'b0}};
+        return_lap_reg[i] <= {COUNT_W{1'b0}};
+      end
+      full_reg <= {NUM_ID{1'b0}};
+    end else begin
+      if (issue) begin
+        issue_lap_reg[sel_id] <= sel_lap + 1'b1;
+        full_reg[sel_id] <= sel_open >= ID_DEPTH;
+      end
+      if (beat_done) begin
+        return_lap_reg[beat_id_reg] <= beat_lap + 1'b1;
+        full_reg[beat_id_reg] <= beat_open >= ID_DEPTH;
+      end
+    end
+  end
+
+  // slot table: owner client and client tag of each open read
+  wire [ENTRY_W-1:0] entry_rd;
+
+  bsr_ram_1r1w #(
+      .DEPTH(SLOTS),
+      .WIDTH(ENTRY_W)
+  ) u_slot_table (
       .clk(clk),
       .rst(rst),
-      .s_valid(free_push),
-      .s_ready(free_s_ready),
-      .s_data(beat_id_reg),
-      .m_valid(free_valid),
-      .m_ready(free_pop),
-      .m_data(free_id),
-      .count(free_count)
+      .wr_en(issue),
+      .wr_addr({sel_lap[LAP_W-1:0], sel_id}),
+      .wr_data({sel_client, sel_tag}),
+      .rd_en(beat_valid_reg),
+      .rd_addr({beat_lap[LAP_W-1:0], beat_id_reg}),
+      .rd_data(entry_rd)
   );
 
   // An error on any beat marks every later beat of the request, so the last
@@ -238,8 +295,30 @@ module bsr_dma_rd #(
     end
   end
 
+  // wait for the slot table
+  reg look_valid_reg;
+  reg [DATA_W-1:0] look_data_reg;
+  reg look_last_reg;
+  reg look_err_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      look_valid_reg <= 1'b0;
+    end else begin
+      look_valid_reg <= beat_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (beat_valid_reg) begin
+      look_data_reg <= beat_data_reg;
+      look_last_reg <= beat_last_reg;
+      look_err_reg  <= beat_err;
+    end
+  end
+
   // route beat to its client
-  wire [CLIENT_W-1:0] beat_client = entry_rd[ENTRY_W-1-:CLIENT_W];
+  wire [CLIENT_W-1:0] look_client = entry_rd[ENTRY_W-1-:CLIENT_W];
   reg [NRD-1:0] out_valid_reg;
   reg [NRD-1:0] out_valid_next;
   reg [DATA_W-1:0] out_data_reg;
@@ -250,7 +329,7 @@ module bsr_dma_rd #(
   always @(*) begin
     out_valid_next = {NRD{1'b0}};
     for (i = 0; i < NRD; i = i + 1) begin
-      out_valid_next[i] = beat_valid_reg && (beat_client == i[CLIENT_W-1:0]);
+      out_valid_next[i] = look_valid_reg && (look_client == i[CLIENT_W-1:0]);
     end
   end
 
@@ -263,11 +342,11 @@ module bsr_dma_rd #(
   end
 
   always @(posedge clk) begin
-    if (beat_valid_reg) begin
-      out_data_reg <= beat_data_reg;
+    if (look_valid_reg) begin
+      out_data_reg <= look_data_reg;
       out_tag_reg  <= entry_rd[TAG_W-1:0];
-      out_last_reg <= beat_last_reg;
-      out_err_reg  <= beat_err;
+      out_last_reg <= look_last_reg;
+      out_err_reg  <= look_err_reg;
     end
   end
 

@@ -55,15 +55,13 @@ module bsr_axi_checker #(
   int unsigned w_burst_q[$];
   int unsigned w_count;
   int unsigned writes_open;
-  bit          read_busy[int unsigned];
+  int unsigned reads_open[int unsigned];
   reg          wlast_error = 1'b0;
-  reg          arid_error = 1'b0;
   reg          rid_error = 1'b0;
   reg          bid_error = 1'b0;
 
   always @(posedge clk) begin
     wlast_error <= 1'b0;
-    arid_error <= 1'b0;
     rid_error <= 1'b0;
     bid_error <= 1'b0;
     if (rst) begin
@@ -71,7 +69,7 @@ module bsr_axi_checker #(
       w_burst_q.delete();
       w_count = 0;
       writes_open = 0;
-      read_busy.delete();
+      reads_open.delete();
     end else begin
       if (m_axi_awvalid && m_axi_awready) aw_len_q.push_back(m_axi_awlen);
       if (m_axi_wvalid && m_axi_wready) begin
@@ -99,12 +97,15 @@ module bsr_axi_checker #(
       end
 
       if (m_axi_rvalid && m_axi_rready) begin
-        if (!read_busy.exists(m_axi_rid)) rid_error <= 1'b1;
-        else if (m_axi_rlast) read_busy.delete(m_axi_rid);
+        if (!reads_open.exists(m_axi_rid)) rid_error <= 1'b1;
+        else if (m_axi_rlast) begin
+          reads_open[m_axi_rid]--;
+          if (reads_open[m_axi_rid] == 0) reads_open.delete(m_axi_rid);
+        end
       end
       if (m_axi_arvalid && m_axi_arready) begin
-        if (read_busy.exists(m_axi_arid)) arid_error <= 1'b1;
-        read_busy[m_axi_arid] = 1'b1;
+        if (!reads_open.exists(m_axi_arid)) reads_open[m_axi_arid] = 0;
+        reads_open[m_axi_arid]++;
       end
     end
   end
@@ -162,8 +163,6 @@ module bsr_axi_checker #(
   // Bookkeeping results
   a_wlast: assert property (@(posedge clk) !wlast_error)
     else $error("%m: WLAST does not match AWLEN");
-  a_arid_unique: assert property (@(posedge clk) !arid_error)
-    else $error("%m: ARID reused while outstanding");
   a_rid_known: assert property (@(posedge clk) !rid_error)
     else $error("%m: R beat for an ID with no outstanding read");
   a_b_known: assert property (@(posedge clk) !bid_error)

@@ -4,7 +4,9 @@
 
 module bsr_dma_checker #(
     parameter int NRD = 9,
-    parameter int NWR = 6
+    parameter int NWR = 6,
+    parameter int WINDOW = 1024,
+    parameter int ID_DEPTH = 4
 ) (
     input logic clk,
     input logic rst,
@@ -38,6 +40,7 @@ module bsr_dma_checker #(
     input logic m_axi_wlast,
     input logic m_axi_wvalid,
     input logic m_axi_wready,
+    input logic [7:0] m_axi_bid,
     input logic m_axi_bvalid,
     input logic m_axi_bready,
     input logic [7:0] m_axi_arid,
@@ -129,30 +132,63 @@ module bsr_dma_checker #(
   a_one_write_accepted :
   assert property (@(posedge clk) disable iff (rst) $onehot0(s_wr_req_valid & s_wr_req_ready));
 
-  a_one_read_accepted :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(s_rd_req_valid & s_rd_req_ready));
-
   a_rd_beat_one_client :
   assert property (@(posedge clk) disable iff (rst) $onehot0(m_rd_valid));
 
-  // every outstanding read has its own ID
-  logic [255:0] rd_busy;
+  // reads of one ID return whole and in issue order
+  int ar_lens[256][$];
+  int r_beat[256];
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      rd_busy <= '0;
+      for (int id = 0; id < 256; id++) begin
+        ar_lens[id].delete();
+        r_beat[id] = 0;
+      end
     end else begin
-      if (m_axi_rvalid && m_axi_rready && m_axi_rlast) rd_busy[m_axi_rid] <= 1'b0;
-      if (m_axi_arvalid && m_axi_arready) rd_busy[m_axi_arid] <= 1'b1;
+      if (m_axi_rvalid && m_axi_rready && ar_lens[m_axi_rid].size() != 0) begin
+        if (m_axi_rlast) begin
+          void'(ar_lens[m_axi_rid].pop_front());
+          r_beat[m_axi_rid] = 0;
+        end else begin
+          r_beat[m_axi_rid]++;
+        end
+      end
+      if (m_axi_arvalid && m_axi_arready) ar_lens[m_axi_arid].push_back(int'(m_axi_arlen) + 1);
     end
   end
 
-  a_arid_unique :
+  a_arid_room :
   assert property (@(posedge clk) disable iff (rst) m_axi_arvalid && m_axi_arready |->
-      !rd_busy[m_axi_arid]);
+      ar_lens[m_axi_arid].size() < ID_DEPTH);
 
   a_rid_known :
-  assert property (@(posedge clk) disable iff (rst) m_axi_rvalid |-> rd_busy[m_axi_rid]);
+  assert property (@(posedge clk) disable iff (rst) m_axi_rvalid |->
+      ar_lens[m_axi_rid].size() != 0);
+
+  a_rlast_in_id_order :
+  assert property (@(posedge clk) disable iff (rst)
+      m_axi_rvalid && ar_lens[m_axi_rid].size() != 0 |->
+      m_axi_rlast == (r_beat[m_axi_rid] + 1 == ar_lens[m_axi_rid][0]));
+
+  // every B answers an open write of its ID, at most one window of laps deep
+  int aw_open[256];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int id = 0; id < 256; id++) aw_open[id] = 0;
+    end else begin
+      if (m_axi_bvalid && m_axi_bready && aw_open[m_axi_bid] != 0) aw_open[m_axi_bid]--;
+      if (m_axi_awvalid && m_axi_awready) aw_open[m_axi_awid]++;
+    end
+  end
+
+  a_awid_laps :
+  assert property (@(posedge clk) disable iff (rst) m_axi_awvalid && m_axi_awready |->
+      aw_open[m_axi_awid] < WINDOW / 256);
+
+  a_bid_known :
+  assert property (@(posedge clk) disable iff (rst) m_axi_bvalid |-> aw_open[m_axi_bid] != 0);
 
   // WLAST closes each burst, in issue order
   int w_lens [$];
@@ -183,7 +219,7 @@ module bsr_dma_checker #(
   assert property (@(posedge clk) disable iff (rst) !after16(m_wr_done_seq, m_wr_next_seq));
 
   a_window_bound :
-  assert property (@(posedge clk) disable iff (rst) 16'(m_wr_next_seq - m_wr_done_seq) <= 16'd256);
+  assert property (@(posedge clk) disable iff (rst) 16'(m_wr_next_seq - m_wr_done_seq) <= 16'(WINDOW));
 
   a_done_steps :
   assert property (@(posedge clk) disable iff (rst) 1'b1 |=> m_wr_done_seq == $past(
@@ -238,19 +274,21 @@ endmodule
 module bsr_dma_rd_checker (
     input logic clk,
     input logic rst,
-    input logic free_push,
-    input logic free_s_ready
+    input logic beat_valid,
+    input logic beat_open
 );
 
-  // the free list holds every ID at most once
-  a_free_room :
-  assert property (@(posedge clk) disable iff (rst) free_push |-> free_s_ready);
+  // a beat arrives only for an ID with an open read
+  a_beat_open :
+  assert property (@(posedge clk) disable iff (rst) beat_valid |-> beat_open);
 
 endmodule
 
 bind bsr_dma bsr_dma_checker #(
     .NRD(NRD),
-    .NWR(NWR)
+    .NWR(NWR),
+    .WINDOW(1 << WR_WIN_LOG2),
+    .ID_DEPTH(RD_ID_DEPTH)
 ) u_bsr_dma_checker (
     .clk(clk),
     .rst(rst),
@@ -284,6 +322,7 @@ bind bsr_dma bsr_dma_checker #(
     .m_axi_wlast(m_axi_wlast),
     .m_axi_wvalid(m_axi_wvalid),
     .m_axi_wready(m_axi_wready),
+    .m_axi_bid(m_axi_bid),
     .m_axi_bvalid(m_axi_bvalid),
     .m_axi_bready(m_axi_bready),
     .m_axi_arid(m_axi_arid),
@@ -311,6 +350,6 @@ bind bsr_dma_wdata bsr_dma_wdata_checker u_bsr_dma_wdata_checker (
 bind bsr_dma_rd bsr_dma_rd_checker u_bsr_dma_rd_checker (
     .clk(clk),
     .rst(rst),
-    .free_push(free_push),
-    .free_s_ready(free_s_ready)
+    .beat_valid(beat_valid_reg),
+    .beat_open(beat_lap != issue_lap_reg[beat_id_reg])
 );
