@@ -65,6 +65,11 @@ module dma_axi_mem #(
   beat_t w_q[$];
   longint now = 0;
 
+  // latency and order knobs set by the test
+  int fixed_latency = 0;
+  int jitter = 0;
+  bit shuffle = 1'b0;
+
   // Bytes never written read as a fixed function of their address.
   function automatic byte unsigned pattern(longint a);
     longint h;
@@ -87,12 +92,24 @@ module dma_axi_mem #(
   endfunction
 
   function automatic longint latency();
+    if (fixed_latency != 0) return fixed_latency + $urandom_range(0, jitter);
     if (fast) return FAST_LATENCY;
     return $urandom_range(2, 60);
   endfunction
 
   function automatic bit chance(int percent);
     return $urandom_range(0, 99) < percent;
+  endfunction
+
+  // Indexes of due bursts that are the oldest of their ID. AXI returns
+  // responses of one ID in request order, so only these may answer next.
+  function automatic void heads_due(ref burst_t q[$], ref int due[$]);
+    bit [255:0] seen;
+    seen = '0;
+    for (int i = 0; i < q.size(); i++) begin
+      if (!seen[q[i].id] && q[i].due <= now) due.push_back(i);
+      seen[q[i].id] = 1'b1;
+    end
   endfunction
 
   always @(posedge clk) begin
@@ -153,15 +170,15 @@ module dma_axi_mem #(
         end
       end
 
-      // send one write response, any due one
+      // send one write response, any ID, oldest first within an ID
       if (!bvalid || bready) begin
         int pick;
         pick = -1;
         bvalid <= 1'b0;
         if (fast || chance(70)) begin
           automatic int due[$];
-          for (int i = 0; i < b_q.size(); i++) if (b_q[i].due <= now) due.push_back(i);
-          if (due.size() != 0) pick = fast ? due[0] : due[$urandom_range(0, due.size()-1)];
+          heads_due(b_q, due);
+          if (due.size() != 0) pick = (fast && !shuffle) ? due[0] : due[$urandom_range(0, due.size()-1)];
         end
         if (pick >= 0) begin
           bvalid <= 1'b1;
@@ -171,15 +188,15 @@ module dma_axi_mem #(
         end
       end
 
-      // send one read beat, from any due burst
+      // send one read beat, interleaved across IDs, in order within an ID
       if (!rvalid || rready) begin
         int pick;
         pick = -1;
         rvalid <= 1'b0;
         if (fast || chance(80)) begin
           automatic int due[$];
-          for (int i = 0; i < rd_q.size(); i++) if (rd_q[i].due <= now) due.push_back(i);
-          if (due.size() != 0) pick = fast ? due[0] : due[$urandom_range(0, due.size()-1)];
+          heads_due(rd_q, due);
+          if (due.size() != 0) pick = (fast && !shuffle) ? due[0] : due[$urandom_range(0, due.size()-1)];
         end
         if (pick >= 0) begin
           logic [DATA_W-1:0] data;

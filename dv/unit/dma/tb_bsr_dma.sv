@@ -23,6 +23,7 @@ module tb_bsr_dma;
   localparam int MODE_RING_STREAM = 2;
   localparam int MODE_INLINE_STREAM = 3;
   localparam int MODE_RELEASE_BURST = 4;
+  localparam int MODE_SHORT_READ = 5;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -207,6 +208,10 @@ module tb_bsr_dma;
   int wr_mode[NWR];
   int rd_limit[NRD];
   int rd_outstanding[NRD];
+  int rd_tag_span[NRD];
+  int wr_stream_count[NWR];
+  int wr_err_at;
+  bit err_hold;
   bit preload;
   longint wr_region;
 
@@ -261,7 +266,7 @@ module tb_bsr_dma;
   wr_info_t wr_info[int];
   bit complete[int];
   bit err_reported[int];
-  int aw_seq[256];
+  int aw_seqs[256][$];
   int wr_accepted;
   int aw_count;
   int done_seen;
@@ -287,7 +292,9 @@ module tb_bsr_dma;
     logic [63:0] addr_r;
     logic [12:0] len_r;
     logic [7:0] tag_r;
-    rd_exp_t pending[int];
+    rd_exp_t pending[int][$];
+    int open_reads;
+    int tag_turn;
     longint stream_addr;
 
     assign s_rd_req_valid[c] = valid_r;
@@ -307,11 +314,17 @@ module tb_bsr_dma;
         page = stream_addr;
         stream_addr = (stream_addr + 4096) % RD_SPAN;
       end else begin
-        len = chance(30) ? $urandom_range(1, 128) : $urandom_range(1, 4096);
+        if (rd_mode[c] == MODE_SHORT_READ) len = $urandom_range(1, 2 * KEEP_W);
+        else len = chance(30) ? $urandom_range(1, 128) : $urandom_range(1, 4096);
         page_off = $urandom_range(0, 4096 - len);
         page = longint'($urandom_range(0, RD_SPAN / 4096 - 1)) * 4096;
       end
-      do tag = 8'($urandom); while (pending.exists(int'(tag)));
+      // a shared tag may have several reads open, whose data returns in order
+      if (rd_tag_span[c] != 0) begin
+        tag = 8'(tag_turn % rd_tag_span[c]);
+        tag_turn++;
+      end
+      else do tag = 8'($urandom); while (pending.exists(int'(tag)));
       addr_r  <= RD_BASE + page + page_off;
       len_r   <= 13'(len);
       tag_r   <= tag;
@@ -322,6 +335,8 @@ module tb_bsr_dma;
     always @(posedge clk) begin
       if (rst) begin
         pending.delete();
+        open_reads = 0;
+        tag_turn = 0;
         rd_outstanding[c] = 0;
         stream_addr = 0;
         if (!preload) valid_r <= 1'b0;
@@ -335,7 +350,8 @@ module tb_bsr_dma;
           e.beats = ((int'(addr_r[BEAT_LOG2-1:0]) + e.len - 1) >> BEAT_LOG2) + 1;
           e.seen = 0;
           e.bad = bad_page(addr_r);
-          pending[int'(tag_r)] = e;
+          pending[int'(tag_r)].push_back(e);
+          open_reads++;
           valid_r <= 1'b0;
           rd_accepted++;
         end
@@ -348,7 +364,7 @@ module tb_bsr_dma;
           end else begin
             rd_exp_t e;
             longint  base;
-            e = pending[int'(m_rd_tag)];
+            e = pending[int'(m_rd_tag)][0];
             base = (e.addr & ~longint'(KEEP_W - 1)) + longint'(e.seen) * KEEP_W;
             if (m_rd_err != e.bad) begin
               $display("ERROR: read client %0d tag %0d: err %0b, expected %0b", c, m_rd_tag,
@@ -376,18 +392,20 @@ module tb_bsr_dma;
               errors++;
             end
             if (e.seen == e.beats) begin
-              pending.delete(int'(m_rd_tag));
+              void'(pending[int'(m_rd_tag)].pop_front());
+              if (pending[int'(m_rd_tag)].size() == 0) pending.delete(int'(m_rd_tag));
+              open_reads--;
               rd_finished++;
             end else begin
-              pending[int'(m_rd_tag)] = e;
+              pending[int'(m_rd_tag)][0] = e;
             end
           end
         end
 
-        rd_outstanding[c] = pending.size();
+        rd_outstanding[c] = open_reads;
 
         // offer the next request
-        if ((!valid_r || s_rd_req_ready[c]) && rd_left[c] > 0 && pending.size() < rd_limit[c] &&
+        if ((!valid_r || s_rd_req_ready[c]) && rd_left[c] > 0 && open_reads < rd_limit[c] &&
             (rd_mode[c] != MODE_RANDOM || chance(
                 40
             ))) begin
@@ -446,6 +464,9 @@ module tb_bsr_dma;
           while (bad_page(wr_region + stream_addr)) stream_addr = (stream_addr + 4096) % WR_SPAN;
           addr = wr_region + stream_addr;
           stream_addr = (stream_addr + KEEP_W) % WR_SPAN;
+          // page 15 of the region answers SLVERR
+          if (wr_stream_count[c] == wr_err_at) addr = wr_region + 64'hF000;
+          wr_stream_count[c]++;
         end
         MODE_RELEASE_BURST: begin
           ring_src = 1'b1;
@@ -542,7 +563,7 @@ module tb_bsr_dma;
           complete[seq] = 1'b1;
           wr_errors_seen++;
         end
-        err_ready_r <= chance(30);
+        err_ready_r <= !err_hold && chance(30);
 
         // offer the next write
         if ((!valid_r || s_wr_req_ready[c]) && wr_left[c] > 0 &&
@@ -567,6 +588,7 @@ module tb_bsr_dma;
       rel_exp.delete();
       wr_accepted = 0;
       aw_count = 0;
+      foreach (aw_seqs[id]) aw_seqs[id].delete();
       done_seen = 0;
       wr_errors_expected = 0;
       wr_errors_seen = 0;
@@ -586,13 +608,14 @@ module tb_bsr_dma;
           $display("ERROR: AWID %0d for write %0d", awid, aw_count);
           errors++;
         end
-        aw_seq[awid] = aw_count;
+        aw_seqs[awid].push_back(aw_count);
         aw_count++;
       end
 
+      // B responses of one ID answer its writes in AW order
       if (bvalid && bready) begin
         int seq;
-        seq = aw_seq[bid];
+        seq = aw_seqs[bid].size() != 0 ? aw_seqs[bid].pop_front() : -1;
         if (!wr_info.exists(seq) || (bresp != 2'b00) != wr_info[seq].bad) begin
           $display("ERROR: B for write %0d resp %0d unexpected", seq, bresp);
           errors++;
@@ -674,6 +697,25 @@ module tb_bsr_dma;
     if (wvalid && wready) w_beats <= w_beats + 1;
   end
 
+  // peak of writes in flight and reads in flight per client
+  int wr_in_flight_peak = 0;
+  int both_read_cycles = 0;
+  int rd_peak[NRD];
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (int'(16'(m_wr_next_seq - m_wr_done_seq)) > wr_in_flight_peak) begin
+        wr_in_flight_peak <= int'(16'(m_wr_next_seq - m_wr_done_seq));
+      end
+      if (rd_outstanding[3] >= 320 && rd_outstanding[2] >= 128) begin
+        both_read_cycles <= both_read_cycles + 1;
+      end
+      for (int c = 0; c < NRD; c++) begin
+        if (rd_outstanding[c] > rd_peak[c]) rd_peak[c] <= rd_outstanding[c];
+      end
+    end
+  end
+
   // compare host memory with the reference image
   task automatic check_memory(string name);
     int compared;
@@ -704,14 +746,17 @@ module tb_bsr_dma;
 
   task automatic set_all(int rd_count, int wr_count);
     for (int c = 0; c < NRD; c++) begin
-      rd_left[c]  = rd_count;
-      rd_mode[c]  = MODE_RANDOM;
+      rd_left[c] = rd_count;
+      rd_mode[c] = MODE_RANDOM;
       rd_limit[c] = (c == 2) ? 128 : 16;
+      rd_tag_span[c] = 0;
     end
     for (int c = 0; c < NWR; c++) begin
       wr_left[c] = wr_count;
       wr_mode[c] = MODE_RANDOM;
+      wr_stream_count[c] = 0;
     end
+    wr_err_at = -1;
   endtask
 
   function automatic bit idle();
@@ -759,16 +804,7 @@ module tb_bsr_dma;
     end
   endtask
 
-  initial begin
-    int count;
-    errors = 0;
-    fast = 1'b0;
-    preload = 1'b0;
-    wr_region = WR_BASE;
-    if (!$value$plusargs("count=%d", count)) count = 60;
-    set_all(0, 0);
-    $display("build %0d bits, %0d requests a client", DATA_W, count);
-
+  task automatic run_random(int count);
     // random traffic with backpressure, reordering and errors
     apply_reset(8);
     set_all(count, count);
@@ -835,6 +871,150 @@ module tb_bsr_dma;
     wr_left[3] = 0;
     drain("inline write stream", 20000);
     check_memory("streams");
+  endtask
+
+  // An SLVERR write sits between good writes of its AWID. Write 261 takes
+  // AWID 5 on its second lap, while writes 5 and 517 of the same ID are open.
+  task automatic run_write_error_run();
+    int err_seq;
+    err_seq = 256 + 5;
+    fast = 1'b1;
+    u_mem.fixed_latency = 480;
+    u_mem.jitter = 60;
+    u_mem.shuffle = 1'b1;
+    apply_reset(8);
+    set_all(0, 0);
+    err_hold = 1'b1;
+    wr_err_at = err_seq;
+    wr_mode[3] = MODE_INLINE_STREAM;
+    wr_left[3] = 1500;
+    $display("write error run: SLVERR on write %0d (AWID %0d), 1,500 writes at 480 to 540 cycles",
+             err_seq, err_seq % 256);
+    while (m_wr_err_valid == '0) @(posedge clk);
+    if (m_wr_err_seq != 16'(err_seq) || m_wr_err_valid != 6'b001000) begin
+      $display("ERROR: write error run: error on write %0d to clients %b", m_wr_err_seq,
+               m_wr_err_valid);
+      errors++;
+    end
+    // responses of earlier writes may still be out, so done stays at or below it
+    repeat (200) begin
+      @(posedge clk);
+      if (int'(m_wr_done_seq) > err_seq || bready) begin
+        $display("ERROR: write error run: done %0d, bready %0b while the error waits",
+                 m_wr_done_seq, bready);
+        errors++;
+        break;
+      end
+    end
+    $display("write error run: done number at %0d after 200 cycles, %0d writes accepted",
+             m_wr_done_seq, wr_accepted);
+    err_hold = 1'b0;
+    drain("write error run", 100000);
+    check_memory("write error run");
+    if (wr_errors_seen != 1 || wr_errors_expected != 1) begin
+      $display("ERROR: write error run: %0d errors reported, %0d expected", wr_errors_seen,
+               wr_errors_expected);
+      errors++;
+    end
+  endtask
+
+  // Client 3 keeps 400 reads on 256 tags taken in turn beside 128 reads of
+  // client 2, and client 0 keeps 16 reads on 4 tags, which fills its IDs.
+  task automatic run_shared_read_ids();
+    fast = 1'b1;
+    u_mem.fixed_latency = 480;
+    u_mem.jitter = 40;
+    u_mem.shuffle = 1'b1;
+    apply_reset(8);
+    set_all(0, 0);
+    for (int c = 0; c < NRD; c++) rd_peak[c] = 0;
+    both_read_cycles = 0;
+    rd_mode[3] = MODE_SHORT_READ;
+    rd_limit[3] = 400;
+    rd_tag_span[3] = 256;
+    rd_left[3] = 4000;
+    rd_mode[2] = MODE_SHORT_READ;
+    rd_limit[2] = 128;
+    rd_left[2] = 2000;
+    rd_mode[0] = MODE_SHORT_READ;
+    rd_limit[0] = 16;
+    rd_tag_span[0] = 4;
+    rd_left[0] = 400;
+    $display("shared read IDs: 480 to 520 cycles, data of one ID in order");
+    drain("shared read IDs", 200000);
+    $display("shared read IDs: %0d reads, peak in flight %0d (client 3), %0d (client 2), %0d (client 0)",
+             rd_finished, rd_peak[3], rd_peak[2], rd_peak[0]);
+    $display("shared read IDs: %0d cycles with at least 320 and 128 reads in flight", both_read_cycles);
+    if (both_read_cycles == 0 || rd_finished != 6400) begin
+      $display("ERROR: shared read IDs: never 320 and 128 reads in flight together");
+      errors++;
+    end
+  endtask
+
+  // one-beat writes at 480 cycles, then at 1,200 cycles to fill the window
+  task automatic run_write_window();
+    fast = 1'b1;
+    u_mem.shuffle = 1'b0;
+    u_mem.jitter = 0;
+    u_mem.fixed_latency = 480;
+    apply_reset(8);
+    set_all(0, 0);
+    wr_in_flight_peak = 0;
+    wr_mode[3] = MODE_INLINE_STREAM;
+    wr_left[3] = 1000000;
+    measure("writes at 480 cycles", 1000, 8000, 1'b0, 0.99);
+    wr_left[3] = 0;
+    drain("writes at 480 cycles", 20000);
+    $display("writes at 480 cycles: %0d writes, at most %0d in flight", wr_accepted,
+             wr_in_flight_peak);
+    if (wr_in_flight_peak <= 256) begin
+      $display("ERROR: at most %0d writes in flight", wr_in_flight_peak);
+      errors++;
+    end
+    check_memory("writes at 480 cycles");
+
+    u_mem.fixed_latency = 1200;
+    apply_reset(8);
+    set_all(0, 0);
+    wr_in_flight_peak = 0;
+    wr_mode[3] = MODE_INLINE_STREAM;
+    wr_left[3] = 1000000;
+    // the window limits this phase, so only its rate is printed
+    measure("writes at 1,200 cycles", 2000, 8000, 1'b0, 0.0);
+    wr_left[3] = 0;
+    drain("writes at 1,200 cycles", 20000);
+    $display("writes at 1,200 cycles: %0d writes, at most %0d in flight", wr_accepted,
+             wr_in_flight_peak);
+    if (wr_in_flight_peak != 1024) begin
+      $display("ERROR: at most %0d writes in flight, window is 1,024", wr_in_flight_peak);
+      errors++;
+    end
+    check_memory("writes at 1,200 cycles");
+  endtask
+
+  initial begin
+    int count;
+    string scenario;
+    errors = 0;
+    fast = 1'b0;
+    preload = 1'b0;
+    err_hold = 1'b0;
+    wr_region = WR_BASE;
+    if (!$value$plusargs("count=%d", count)) count = 60;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
+    set_all(0, 0);
+    $display("build %0d bits, scenario %s, %0d requests a client", DATA_W, scenario, count);
+
+    case (scenario)
+      "random": run_random(count);
+      "write_error_run": run_write_error_run();
+      "shared_read_ids": run_shared_read_ids();
+      "write_window": run_write_window();
+      default: begin
+        $display("ERROR: unknown scenario %s", scenario);
+        errors++;
+      end
+    endcase
 
     errors += mem_errors;
     if (errors == 0) $display("TEST PASSED");
