@@ -39,6 +39,7 @@
 `define BSR_SRQN_W 10
 `define BSR_VEC_W 6
 `define BSR_WSEQ_W 16
+`define BSR_WR_WIN_LOG2 10
 `define BSR_ADDR_W 64
 `define BSR_LEN_W 32
 `define BSR_PKTLEN_W 13

@@ -5,7 +5,7 @@
 module bsr_dma #(
     parameter NRD = 9,
     parameter NWR = 6,
-    parameter WR_WIN_LOG2 = 10,
+    parameter WR_WIN_LOG2 = `BSR_WR_WIN_LOG2,
     parameter RD_ID_DEPTH = 4
 ) (
     input wire clk,

@@ -4,7 +4,7 @@
 
 module bsr_resp_rd #(
     parameter NUM_SLOTS = `BSR_NUM_SLOTS,
-    parameter SEQ_TABLE_LOG2 = 8,
+    parameter SEQ_TABLE_LOG2 = `BSR_WR_WIN_LOG2,
     parameter NUM_JOBS = 32
 ) (
     input wire clk,
