@@ -63,7 +63,8 @@ Proof            Size                                             Kind          
 ``fifo_ram``     ``bsr_fifo_ram``, WIDTH 4, DEPTH 4               unbounded (pdr)    3 to 6 s    pass
 ``arb_rr``       ``bsr_arb_rr``, N 6                              unbounded (pdr)    2 s         pass
 ``cmd_merge``    ``bsr_cmd_merge``, shipped widths                unbounded (pdr)    1 s         pass
-``dma_wdone``    ``bsr_dma_wdone``, NWR 2, TAG_W 2                bounded, depth 20  60 to 95 s  pass
+``dma_wdone``    ``bsr_dma_wdone``, NWR 2, TAG_W 2, ID_W 1,       bounded, depth 16  56 s        pass
+                WIN_LOG2 3
 ``qpc_pins``     ``bsr_qpc_pins``, SLOTS 4, RELEASERS 6, PIN_W 3  unbounded (pdr)    5 to 6 s    pass
 ``fifo_packed``  ``bsr_fifo_packed``, WIDTH 4, PACK 2, DEPTH 4    unbounded (pdr)    12 s        pass
 ===============  ===============================================  =================  ==========  ======
@@ -146,17 +147,20 @@ Write completion
 
 The harness numbers writes in issue order, as ``bsr_dma_wr`` does, and issues
 only while ``win_full`` is low. The B channel answers each open write once,
-in any order, with any response, and holds ``bvalid``, ``bid`` and ``bresp``
-until the handshake. The error ready inputs are free.
+with any response, in issue order within an ID and in any order across IDs,
+and holds ``bvalid``, ``bid`` and ``bresp`` until the handshake. The error
+ready inputs are free.
 
 =============================  ================================================
 Property                       Check
 =============================  ================================================
-AWIDs unique                   An issued AWID is not open
+AWID laps bounded              An issued AWID has fewer writes open than the
+                               window has laps (``2**(WIN_LOG2 - ID_W)``)
 Done only after completion     ``m_wr_done_seq`` passes the picked write only
-                               after its B response has arrived and, for
-                               SLVERR or DECERR, after its client has taken the
-                               error
+                               after its B response (the one that follows the
+                               responses of every earlier write of its ID) has
+                               arrived and, for SLVERR or DECERR, after its
+                               client has taken the error
 Error to its owner             The picked write's error is presented only to
                                its issuing client, with its tag, and only
                                after its errored B response
@@ -165,10 +169,16 @@ Done advances                  While ``m_wr_done_seq`` equals the picked write
                                2 cycles
 =============================  ================================================
 
-The 256-entry window is fixed in the RTL, and the unbounded engine did not
-close within 7 minutes, so this proof is bounded at 20 cycles. The bound
-reaches fewer than 20 writes, so it never wraps the window or raises
-``win_full``. Those cases are left to simulation, where the twins run.
+The proof shrinks the tracker to two IDs and a window of 8 writes, which
+keeps four laps per ID as in the shipped 1,024-write window on 256 IDs. At
+16 cycles the bound reaches a full window and the reuse of an ID after its
+fourth lap. The proof is bounded because neither the unbounded engine nor a
+deeper bound finished here. At four IDs and 16 writes the PDR engine had not
+converged when it was stopped after about a minute, and at the size above a
+run to depth 24 was stopped in step 17, because each step took two to three
+times as long as the one before. Longer runs are left to simulation, where
+the twins run. With the lap counter of a copy of the RTL held instead of
+incremented, the proof fails at step 7.
 
 Pin counters
 ------------

@@ -5,8 +5,8 @@
 module bsr_dma_wdone_formal #(
     parameter NWR = 2,
     parameter TAG_W = 2,
-    parameter ID_W = 2,
-    parameter WIN_LOG2 = 4
+    parameter ID_W = 1,
+    parameter WIN_LOG2 = 3
 ) (
     input wire clk,
     input wire rst,

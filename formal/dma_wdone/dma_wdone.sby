@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 30
+depth 16
 
 [engines]
 smtbmc yices
@@ -8,6 +8,8 @@ smtbmc yices
 [script]
 read_slang --top bsr_dma_wdone_formal -I . bsr_ram_1r1w.v bsr_dma_wdone.v bsr_dma_wdone_formal.sv
 prep -top bsr_dma_wdone_formal
+memory_map
+opt -fast
 
 [files]
 rtl/bsr_defs.vh
