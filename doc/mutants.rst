@@ -8,7 +8,7 @@ switch in the product sources. Each mutant is run against one test, which
 should fail. A mutant that the test does not notice is a survivor, and points
 at a gap in the tests.
 
-The mutants are kept in ``dv/mutants/mutants.tsv``. The table holds 30 rows
+The mutants are kept in ``dv/mutants/mutants.tsv``. The table holds 29 rows
 across the units, half of them in control logic and half in the datapath.
 ``dv/mutants/draw.py`` writes the rows and ``dv/mutants/run.py`` runs them.
 

@@ -136,8 +136,8 @@ module bsr_dma_checker #(
   assert property (@(posedge clk) disable iff (rst) $onehot0(m_rd_valid));
 
   // reads of one ID return whole and in issue order
-  int ar_lens[256][$];
-  int r_beat[256];
+  int ar_lens[256] [$];
+  int r_beat [256];
 
   always_ff @(posedge clk) begin
     if (rst) begin

@@ -178,7 +178,8 @@ module dma_axi_mem #(
         if (fast || chance(70)) begin
           automatic int due[$];
           heads_due(b_q, due);
-          if (due.size() != 0) pick = (fast && !shuffle) ? due[0] : due[$urandom_range(0, due.size()-1)];
+          if (due.size() != 0)
+            pick = (fast && !shuffle) ? due[0] : due[$urandom_range(0, due.size()-1)];
         end
         if (pick >= 0) begin
           bvalid <= 1'b1;
@@ -196,7 +197,8 @@ module dma_axi_mem #(
         if (fast || chance(80)) begin
           automatic int due[$];
           heads_due(rd_q, due);
-          if (due.size() != 0) pick = (fast && !shuffle) ? due[0] : due[$urandom_range(0, due.size()-1)];
+          if (due.size() != 0)
+            pick = (fast && !shuffle) ? due[0] : due[$urandom_range(0, due.size()-1)];
         end
         if (pick >= 0) begin
           logic [DATA_W-1:0] data;

@@ -323,8 +323,7 @@ module tb_bsr_dma;
       if (rd_tag_span[c] != 0) begin
         tag = 8'(tag_turn % rd_tag_span[c]);
         tag_turn++;
-      end
-      else do tag = 8'($urandom); while (pending.exists(int'(tag)));
+      end else do tag = 8'($urandom); while (pending.exists(int'(tag)));
       addr_r  <= RD_BASE + page + page_off;
       len_r   <= 13'(len);
       tag_r   <= tag;
@@ -345,11 +344,11 @@ module tb_bsr_dma;
         // record an accepted request
         if (valid_r && s_rd_req_ready[c]) begin
           rd_exp_t e;
-          e.addr = addr_r;
-          e.len = len_r;
+          e.addr  = addr_r;
+          e.len   = len_r;
           e.beats = ((int'(addr_r[BEAT_LOG2-1:0]) + e.len - 1) >> BEAT_LOG2) + 1;
-          e.seen = 0;
-          e.bad = bad_page(addr_r);
+          e.seen  = 0;
+          e.bad   = bad_page(addr_r);
           pending[int'(tag_r)].push_back(e);
           open_reads++;
           valid_r <= 1'b0;
@@ -884,13 +883,21 @@ module tb_bsr_dma;
     u_mem.shuffle = 1'b1;
     apply_reset(8);
     set_all(0, 0);
-    err_hold = 1'b1;
-    wr_err_at = err_seq;
+    err_hold   = 1'b1;
+    wr_err_at  = err_seq;
     wr_mode[3] = MODE_INLINE_STREAM;
     wr_left[3] = 1500;
     $display("write error run: SLVERR on write %0d (AWID %0d), 1,500 writes at 480 to 540 cycles",
              err_seq, err_seq % 256);
     while (m_wr_err_valid == '0) @(posedge clk);
+    // the write ahead on its ID has its response, the one behind is open
+    if (!complete.exists(
+            err_seq - 256
+        ) || aw_seqs[err_seq%256].size() == 0 || aw_seqs[err_seq%256][0] != err_seq + 256) begin
+      $display("ERROR: write error run: write %0d not answered or write %0d not open",
+               err_seq - 256, err_seq + 256);
+      errors++;
+    end
     if (m_wr_err_seq != 16'(err_seq) || m_wr_err_valid != 6'b001000) begin
       $display("ERROR: write error run: error on write %0d to clients %b", m_wr_err_seq,
                m_wr_err_valid);
@@ -942,9 +949,11 @@ module tb_bsr_dma;
     rd_left[0] = 400;
     $display("shared read IDs: 480 to 520 cycles, data of one ID in order");
     drain("shared read IDs", 200000);
-    $display("shared read IDs: %0d reads, peak in flight %0d (client 3), %0d (client 2), %0d (client 0)",
-             rd_finished, rd_peak[3], rd_peak[2], rd_peak[0]);
-    $display("shared read IDs: %0d cycles with at least 320 and 128 reads in flight", both_read_cycles);
+    $display(
+        "shared read IDs: %0d reads, peak in flight %0d (client 3), %0d (client 2), %0d (client 0)",
+        rd_finished, rd_peak[3], rd_peak[2], rd_peak[0]);
+    $display("shared read IDs: %0d cycles with at least 320 and 128 reads in flight",
+             both_read_cycles);
     if (both_read_cycles == 0 || rd_finished != 6400) begin
       $display("ERROR: shared read IDs: never 320 and 128 reads in flight together");
       errors++;
