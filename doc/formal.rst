@@ -175,8 +175,8 @@ keeps four laps per ID as in the shipped 1,024-write window on 256 IDs. At
 fourth lap. The proof is bounded because neither the unbounded engine nor a
 deeper bound finished here. At four IDs and 16 writes the PDR engine had not
 converged when it was stopped after about a minute, and at the size above a
-run to depth 24 was stopped in step 17, because each step took two to three
-times as long as the one before. Longer runs are left to simulation, where
+run to depth 24 was stopped while it checked step 16, because each step
+took two to three times as long as the one before. Longer runs are left to simulation, where
 the twins run. With the lap counter of a copy of the RTL held instead of
 incremented, the proof fails at step 7.
 
