@@ -127,13 +127,33 @@ The AXI4 master addresses host memory with 64-bit byte addresses. The byte at
 address ``A`` travels in lane ``A mod KEEP_W`` of the data bus, and host memory
 is little-endian. Every beat is a full bus width (``awsize`` and ``arsize`` are
 log2 of ``KEEP_W``), unused lanes of a write have their strobes low, and no
-burst crosses a 4 KB boundary. Every outstanding read has its own ARID, so the
-interconnect may return read data out of order and interleaved across IDs.
-Writes may share IDs. The engine accepts every R and B beat it has asked for
-(``rready`` stays high from the second cycle after reset, and so does
-``bready`` until a write error is returned: while that error waits to be
+burst crosses a 4 KB boundary. The engine accepts every R and B beat it has
+asked for (``rready`` stays high from the second cycle after reset, and so
+does ``bready`` until a write error is returned: while that error waits to be
 recorded, ``bready`` is low and further B beats wait).
 SLVERR and DECERR are both treated as errors of the access that got them.
+
+Reads and writes both share IDs, and the engine relies on the AXI ordering
+rule: the interconnect may return read data and write responses of
+different IDs in any order, and read data of different IDs interleaved, but
+must return the read data of one ID in AR order and the B responses of one
+ID in AW order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - ID use
+     - outstanding
+   * - write
+     - AWID is the write number modulo 256
+     - up to 1,024 writes, so up to 4 per ID
+   * - read
+     - ARID is the read's tag plus an offset fixed per read client, modulo 256
+     - up to 4 reads per ID and 1,024 in all
+
+An interconnect that keeps fewer IDs apart may return responses in a stricter
+order than this, which the engine accepts.
 
 Register port
 ~~~~~~~~~~~~~

@@ -1168,12 +1168,52 @@ misses below are port to port paths.
      - −13.6
      - ``s_wr_done_seq`` to ``s_rsp_ready`` (15)
 
+Host master with shared IDs
+---------------------------
+
+The 1,024-write window and the shared ARIDs changed only ``bsr_dma``, which
+was synthesized alone in both builds with
+``make synth-units UNITS=bsr_dma BUILD=200g`` and ``BUILD=400g``. Both builds
+meet the clock. The owner RAM of the write window and the read slot table
+(1,024 x 11 and 1,024 x 12 bits) take 8 macros each, beside the W queue of
+``u_wdata``. The tables of ``bsr_cq`` and ``bsr_resp_rd`` that map a write
+number to its owner grew from 256 to 1,024 entries with the window, but those
+units were not synthesized again.
+
+.. list-table:: ``bsr_dma`` alone
+   :header-rows: 1
+   :widths: 10 10 10 24 8 38
+
+   * - Build
+     - Cells
+     - Area
+     - RAM macros
+     - Slack (ps)
+     - Worst path (depth)
+   * - 200G
+     - 53,036
+     - 13,056
+     - 16 fakeregfile_128x64, 13 fakeregfile_32x46
+     - 6
+     - ``u_rd.rq_id_reg`` to ``s_rd_req_ready`` (17)
+   * - 400G
+     - 79,210
+     - 18,066
+     - 16 fakeregfile_128x64, 26 fakeregfile_32x46
+     - 8
+     - ``s_wr_req_valid`` to ``u_wr.st_host_beats_reg`` (20)
+
+The 200G worst path runs from a client's request register through the
+lookup of its ID, the arbiter and the grant back to the ready outputs, timed
+against 600 ps of port delay. The path into ``u_rd.full_reg`` has 10 ps at
+200G and 59 ps at 400G.
+
 Not run
 -------
 
 * Layout, equivalence checks and hold timing. Synthesis times setup only.
 * The fast corner.
-* The units of the 400G build as their own tops.
+* The units of the 400G build as their own tops, except ``bsr_dma``.
 * ``bsr_cc`` and ``bsr_timer``, which are in neither file list.
 * Builds at higher effort or for speed, which would give the real margin of
   the units that meet the clock.

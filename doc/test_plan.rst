@@ -44,8 +44,13 @@ Features and tests
    * - Register port, doorbells, tables, commands
      - ``csr_*`` unit tests; reset and first-cycle access at the top level
    * - Host AXI master
-     - ``dma_*`` unit tests: every client, out-of-order data, write numbering,
-       error recording, full-rate beats, both builds
+     - ``dma_*`` unit tests: every client, data and B responses reordered
+       across IDs and in order within one, write numbering, error recording,
+       an SLVERR inside a run of writes of one AWID
+       (``dma_write_error_run_*``), reads sharing ARIDs with 320 and 128
+       reads open together (``dma_shared_read_ids_*``), the write window at
+       480 and 1,200 cycles of latency (``dma_write_window_*``), full-rate
+       beats, both builds
    * - Context cache
      - ``qpc_*`` unit tests: random items over more QPs than entries, wait
        entry exhaustion on both ports, writeback error, replay order, pinned
@@ -666,6 +671,10 @@ Cover points
    * - C12
      - Back-to-back minimum frames at one per cycle
      - ``parse``, top
+   * - C13
+     - Several writes open on one AWID and several reads open on one ARID,
+       with an error response among them
+     - ``dma``
 
 Targets
 -------

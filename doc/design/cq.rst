@@ -307,8 +307,9 @@ Writes and write errors
 
 CQEs, EQEs and MSI-X messages share one write register, and MSI-X goes
 first, then EQEs, then CQEs. At each write's handshake the engine records
-its kind and CQN or EQN under the write number's low eight bits, which is
-enough because ``bsr_dma`` keeps at most 256 writes outstanding. A write
+its kind and CQN or EQN under the write number's low ten bits
+(``BSR_WR_WIN_LOG2``), which is enough because ``bsr_dma`` keeps at most
+1,024 writes outstanding. A write
 error looks the record up. A failed CQE write puts the CQ in error, a failed
 EQE write puts the EQ in error, and each raises its event on EQ 0. A failed
 MSI-X write is taken and ignored.

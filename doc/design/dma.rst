@@ -78,7 +78,8 @@ Per-client vectors are flattened, client ``i`` at ``[i*W +: W]``.
    * - ``s_rd_req_tag``
      - in
      - 9 x 8
-     - the client's own tag, returned with the data
+     - the client's own tag, returned with the data; reads with one tag
+       return in order
    * - ``m_rd_valid``
      - out
      - 9
@@ -148,23 +149,84 @@ Per-client vectors are flattened, client ``i`` at ``[i*W +: W]``.
      - 
      - AXI4 master as in the top-level port table
 
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - meaning
+   * - ``WR_WIN_LOG2``
+     - ``BSR_WR_WIN_LOG2`` (10)
+     - log2 of the writes that may be outstanding, above 8
+   * - ``RD_ID_DEPTH``
+     - 4
+     - reads that may be open on one ARID, a power of two
+
+The tables of ``bsr_cq`` and ``bsr_resp_rd`` that map a failed write's
+number to its owner are indexed by the low ``BSR_WR_WIN_LOG2`` bits of the
+number, so the define sets all three.
+
 Reads
 -----
 
-A round-robin arbiter grants one read request per cycle. The granted
-request is given an ARID from a pool of 256, and its burst length is
-``(addr mod KEEP_W + len - 1) / KEEP_W``. After reset the pool hands out IDs
-0 to 255 in turn and then recycles IDs freed by the last beat of their
-burst, so every outstanding read has its own ID. A request waits only when
-all 256 IDs are outstanding.
+Each client has a request register, and ``s_rd_req_ready`` is high while
+that register is empty or leaves in the same cycle. A request takes the
+ARID ``tag + offset`` of its client (modulo 256), with the offsets below, so
+reads of one client and one tag always share an ID. Several reads may be
+open on one ID, and AXI returns the data of one ID in request order, so the
+reads of one client and tag complete in the order they were accepted. A
+round-robin arbiter issues one registered request per cycle to AR, and its
+burst length is ``(addr mod KEEP_W + len - 1) / KEEP_W``.
 
-An ID table holds the client and tag of each outstanding ID. The slave may
-return bursts of different IDs out of order and interleaved. Each R beat is
-looked up by RID and leaves on ``m_rd_*`` two cycles after it was taken,
-with the bit of its client set in ``m_rd_valid``. ``m_axi_rready`` is high
-whenever ``rst`` is low, and the data bus has no ready, so a client must
-have room for the data of every request it has issued. Beats of one request
-arrive in address order. Requests of one client can complete in any order.
+.. list-table::
+   :header-rows: 1
+
+   * - client
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+   * - ARID offset
+     - 192
+     - 224
+     - 0
+     - 128
+     - 160
+     - 128
+     - 64
+     - 96
+     - 232
+
+Most clients number their tags from zero, so the offsets keep their low tags
+on different IDs. The transmit payload reads (client 2) and the response
+payload reads (client 5), each with tags 0 to 127, take the lower and the
+upper half of the IDs.
+
+At most ``RD_ID_DEPTH`` reads (4) are open on one ID, and 1,024 in all. Per
+ID, an issue lap and a return lap count the reads issued and the bursts
+finished, and a slot table of 1,024 entries, indexed by ID and lap, holds
+the client and tag of each open read. A request whose ID is full waits in
+its client's register and holds up only that client, so a client that needs
+many reads in flight should spread them over its tags. The unit sets no
+other limit per client. Taking tags in turn, the receive WQE fetch can keep
+up to 1,024 reads open with 256 tags, and 320 reads need at most two per
+tag.
+
+The slave may return bursts of different IDs out of order and interleaved.
+Each R beat is looked up by RID and its return lap, and leaves on
+``m_rd_*`` three cycles after it was taken, with the bit of its client set
+in ``m_rd_valid``. ``m_axi_rready`` is high whenever ``rst`` is low, and the
+data bus has no ready, so a client must have room for the data of every
+request it has issued. Beats of one request arrive in address order.
+Requests of one client with different tags can complete in any order.
 
 The first beat holds the bytes below the start address, and the last beat
 the bytes past the end. The client ignores them.
@@ -174,7 +236,9 @@ Writes
 
 A round-robin arbiter grants one write request per cycle. The accepted write
 gets the number on ``m_wr_next_seq``, which then increments (16 bits,
-wrapping). Its AWID is the low byte of that number. The accepted write waits
+wrapping). Its AWID is the low byte of that number, so write ``n`` shares
+its ID with writes ``n + 256``, ``n + 512`` and ``n + 768`` when they are
+in flight together. The accepted write waits
 one cycle in a register stage, so that the request valids reach neither
 queue, and its AW and data job are then queued in the same cycle. Write data
 therefore always follows AW order. Note
@@ -207,23 +271,32 @@ beats keep W at one beat per cycle.
 Write completion
 ----------------
 
-A B response marks its write complete in a 256-entry bitmap indexed by the
-AWID. ``m_wr_done_seq`` advances by one per cycle over complete writes, so
-it passes a write only after every earlier write has its B response. B
-responses may come back in any order. At most 256 writes are outstanding
-between ``m_wr_done_seq`` and ``m_wr_next_seq``, which keeps the AWIDs unique
-and the window from wrapping. A client that must not act before a write is
-visible records ``m_wr_next_seq`` at its handshake and waits until
-``m_wr_done_seq`` is after it (modular compare).
+At most 1,024 writes (``WR_WIN_LOG2`` = 10) are outstanding between
+``m_wr_done_seq`` and ``m_wr_next_seq``. AXI returns the B responses of one
+ID in AW order, so the k-th response of an ID answers the k-th write issued
+on it. A lap counter per ID counts its responses, and the response answers
+the write whose number modulo 1,024 is ``{lap, BID}``. That slot is marked
+complete in a 1,024-entry bitmap one cycle after the handshake.
+``m_wr_done_seq`` advances by one per cycle over complete writes, so it
+passes a write only after every earlier write has its B response. B
+responses of different IDs may come back in any order.
+
+A client that must not act before a write is visible records
+``m_wr_next_seq`` at its handshake and waits until ``m_wr_done_seq`` is
+after it (modular compare). With one write per cycle and a 480-cycle write
+latency about 490 writes are in flight, so the window only fills at a
+latency above about 1,000 cycles.
 
 Errors
 ------
 
 A B response of SLVERR or DECERR is presented to the issuing client on
-``m_wr_err_*`` with the write's number and tag. The write is marked complete
-only when the client takes the error, so ``m_wr_done_seq`` never passes an
-error that has not been recorded. While an error waits, ``m_axi_bready`` is
-low, so other B responses wait behind it.
+``m_wr_err_*`` with the write's number and tag, two cycles after the
+handshake, once the owner RAM has been read at its slot. The write is marked
+complete only when the client takes the error, so ``m_wr_done_seq`` never
+passes an error that has not been recorded. From the cycle after the errored
+handshake until the client takes the error, ``m_axi_bready`` is low, so other
+B responses wait behind it.
 
 A read burst that returns SLVERR or DECERR sets ``m_rd_err`` on that beat and
 on every later beat of the request. The last beat therefore carries the
@@ -249,8 +322,11 @@ Ordering
    * - writes of any clients
      - numbered in acceptance order, data in AW order
    * - B responses
-     - free; the done number follows number order
-   * - reads of one or several clients
+     - in order within an AWID, free across IDs; the done number follows
+       number order
+   * - reads of one client and tag
+     - in acceptance order
+   * - other reads
      - free between requests, in order within a request
    * - a read and a write to one address
      - free; a client that needs the write first waits for the done number
@@ -261,15 +337,44 @@ Verification
 ------------
 
 The unit test (``dv/unit/dma``) runs the unit against a memory model with
-random latency, ready patterns, out-of-order and interleaved read data,
-out-of-order B responses, and SLVERR and DECERR on fixed pages. All read
-and write clients run at once with random requests. The test checks every
+random latency, ready patterns, read data interleaved and reordered across
+IDs, B responses reordered across IDs, and SLVERR and DECERR on fixed pages.
+Like an AXI slave, the model answers only the oldest request of each ID.
+All read and write clients run at once with random requests. The test checks every
 byte of every read beat, the routing of every beat, every byte written to
 host memory (including bytes that must not be written), every ring read
 address, every handle release, the write numbers, and that the done number
 passes only complete writes. It resets the unit in mid traffic and checks
 that requests waiting at the end of reset are accepted in the first cycle.
-It then measures the sustained rate without backpressure.
+It then measures the sustained rate without backpressure. Three further
+scenarios, chosen with ``+scenario``, run at a fixed latency:
+
+.. list-table::
+   :header-rows: 1
+
+   * - scenario
+     - stimulus and check
+   * - ``write_error_run``
+     - 1,500 one-beat writes at 480 to 540 cycles with B responses
+       reordered across IDs, write 261 (AWID 5, second lap) on an SLVERR
+       page. The error reaches client 3 with number 261 after write 5 of
+       the same ID has its response and while write 517 is open. The done
+       number stays at or below 261 and ``m_axi_bready`` low for 200 cycles
+       while the error waits, and every other write lands.
+   * - ``shared_read_ids``
+     - client 3 keeps up to 400 short reads open on 256 tags taken in turn,
+       client 2 up to 128 with a tag each and client 0 up to 16 on 4 tags,
+       at 480 to 520 cycles with data reordered across IDs. Every beat is
+       checked against the oldest open read of its tag, and 320 and 128
+       reads must be open together.
+   * - ``write_window``
+     - one-beat writes at 480 cycles, then at 1,200 cycles. The rate and the
+       peak of writes in flight are printed. The first phase must reach
+       0.99 writes per cycle with more than 256 in flight, and the second
+       must fill the window to exactly 1,024.
+
+The rates below were measured by ``make test T=dma_`` (the ``dma_random``
+rows for the streams, the ``dma_write_window`` rows for the window).
 
 .. list-table::
    :header-rows: 1
@@ -286,3 +391,9 @@ It then measures the sustained rate without backpressure.
    * - one-beat inline writes
      - 1.000 beats per cycle
      - 1.000 beats per cycle
+   * - one-beat writes, 480-cycle write latency
+     - 1.000 writes per cycle, at most 492 in flight
+     - 1.000 writes per cycle, at most 492 in flight
+   * - one-beat writes, 1,200-cycle write latency
+     - 0.835 writes per cycle, 1,024 in flight
+     - 0.835 writes per cycle, 1,024 in flight

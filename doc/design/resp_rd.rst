@@ -351,7 +351,7 @@ RAM                 words x bits read                  write
 =================== ============ ===================== ==========================================
 slice and queue     1,024 x 208  every event at S0     every event at S2, fill
 configuration       1,024 x 32   every event at S0     fill (PD, PMTU, MAX_IRD)
-write number table  256 x 10     write error           every placement write
+write number table  1,024 x 10   write error           every placement write
 job fields          32 x 215     every pick, every     job queued
                                  duplicate search
 packet descriptors  128 x 95     head packet           packet issued
@@ -375,10 +375,10 @@ Write errors
 ------------
 
 Every placement write that ``bsr_resp_rx`` issues is noted with its number and slot in a table
-of 256 entries indexed by the low byte of the number. A write error looks up the slot and is
-accepted in the cycle it enters the pipeline, so the done number cannot pass the failed write
-before the slice records it. The table assumes that fewer than 256 placement writes are
-outstanding.
+of 1,024 entries indexed by the low ten bits of the number (``BSR_WR_WIN_LOG2``). A write error
+looks up the slot and is accepted in the cycle it enters the pipeline, so the done number cannot
+pass the failed write before the slice records it. The table needs no more entries, because
+``bsr_dma`` keeps at most 1,024 writes outstanding.
 
 Fill and writeback
 ------------------
