@@ -63,6 +63,7 @@ module bsr_tb_axi_mem #(
   int unsigned b_valid_pct   = 100;
   bit          read_reorder    = 0;
   bit          read_interleave = 0;
+  bit          write_reorder   = 1;
   byte unsigned fill_byte    = 8'h00;
 
   // Statistics
@@ -140,7 +141,7 @@ module bsr_tb_axi_mem #(
   wbeat_t      w_q[$];
   bresp_t      b_q[$];
   error_rule_t error_rules[$];
-  bit          read_id_busy[int unsigned];
+  int unsigned b_current_tag;
   int unsigned next_tag;
   int unsigned read_current_tag;
   bit          read_current_valid;
@@ -357,15 +358,36 @@ module bsr_tb_axi_mem #(
     return d;
   endfunction
 
-  // Pick the read that sends the next beat, or -1
+  // Pick the read that sends the next beat, or -1. Only the oldest read of
+  // each ID may answer, because AXI keeps the data of one ID in order.
   function automatic int pick_read();
     int due[$];
+    bit [(1 << ID_W)-1:0] id_seen;
     if (read_current_valid) begin
       foreach (reads[i]) if (reads[i].tag == read_current_tag) return i;
     end
-    foreach (reads[i]) if (reads[i].due <= cycle) due.push_back(i);
+    if (!read_reorder) return (reads.size() != 0 && reads[0].due <= cycle) ? 0 : -1;
+    id_seen = '0;
+    foreach (reads[i]) begin
+      if (!id_seen[reads[i].id] && reads[i].due <= cycle) due.push_back(i);
+      id_seen[reads[i].id] = 1'b1;
+    end
     if (due.size() == 0) return -1;
-    if (!read_reorder) return (reads[0].due <= cycle) ? 0 : -1;
+    return due[$urandom_range(due.size() - 1)];
+  endfunction
+
+  // Pick the write response to send, or -1. Responses of different IDs may
+  // pass each other, never two of one ID.
+  function automatic int pick_b();
+    int due[$];
+    bit [(1 << ID_W)-1:0] id_seen;
+    if (!write_reorder) return (b_q.size() != 0 && b_q[0].committed) ? 0 : -1;
+    id_seen = '0;
+    foreach (b_q[i]) begin
+      if (!id_seen[b_q[i].id] && b_q[i].committed) due.push_back(i);
+      id_seen[b_q[i].id] = 1'b1;
+    end
+    if (due.size() == 0) return -1;
     return due[$urandom_range(due.size() - 1)];
   endfunction
 
@@ -382,7 +404,6 @@ module bsr_tb_axi_mem #(
       aw_q.delete();
       w_q.delete();
       b_q.delete();
-      read_id_busy.delete();
       pend_addr.delete();
       pend_data.delete();
       pend_tag.delete();
@@ -402,11 +423,6 @@ module bsr_tb_axi_mem #(
         r.due = cycle + read_latency;
         r.resp = pick_resp(0, r.addr, beat_addr(r.addr, r.len + 1));
         check_request("AR", r.addr, r.len, s_axi_arsize, s_axi_arburst);
-        if (read_id_busy.exists(r.id)) begin
-          protocol_errors++;
-          $error("%m: AR ID %h is already outstanding", r.id);
-        end
-        read_id_busy[r.id] = 1;
         reads.push_back(r);
       end
 
@@ -464,14 +480,22 @@ module bsr_tb_axi_mem #(
 
       // Write response
       if (s_axi_bvalid && s_axi_bready) begin
-        void'(b_q.pop_front());
+        foreach (b_q[j]) begin
+          if (b_q[j].tag == b_current_tag) begin
+            b_q.delete(j);
+            break;
+          end
+        end
         s_axi_bvalid <= 1'b0;
       end
       if (!(s_axi_bvalid && !s_axi_bready)) begin
-        if (b_q.size() != 0 && b_q[0].committed && chance(b_valid_pct)) begin
+        int i;
+        i = chance(b_valid_pct) ? pick_b() : -1;
+        if (i >= 0) begin
+          b_current_tag = b_q[i].tag;
           s_axi_bvalid <= 1'b1;
-          s_axi_bid <= b_q[0].id;
-          s_axi_bresp <= b_q[0].resp;
+          s_axi_bid <= b_q[i].id;
+          s_axi_bresp <= b_q[i].resp;
         end else begin
           s_axi_bvalid <= 1'b0;
         end
@@ -485,7 +509,6 @@ module bsr_tb_axi_mem #(
         bytes_read += KEEP_W;
         reads[i].beat++;
         if (reads[i].beat > reads[i].len) begin
-          read_id_busy.delete(reads[i].id);
           reads.delete(i);
           reads_done++;
           read_current_valid = 0;
