@@ -14,16 +14,6 @@ Features not built
 
    * - Feature
      - State
-   * - Host write window above 256 writes
-     - ``bsr_dma`` keeps at most 256 writes outstanding, one per AWID, which
-       at the host's 480-cycle write latency allows 0.533 host writes a cycle.
-       ACKs at the minimum-frame rate need 0.606 when their CQEs cannot share
-       writes (``top_minrate_ack_cqs``, one send CQ per QP), and payload Sends
-       at that rate need a placement write as well as their CQE. Two write
-       numbers per AWID would allow 512 writes, because B responses of one ID
-       return in order. The completion tracker of ``bsr_dma``, its formal
-       proof, the DMA unit model (which returns B responses of one ID out of
-       order) and the write owner records of ``bsr_cq`` would change with it.
    * - Receive WQE pool, rows P5 and P9 of the pool review
      - Arrival events still carry one WQE each, a burst may be a single WQE
        and the fetch unit keeps 16 read tags, so the pool does not raise the
@@ -46,19 +36,15 @@ Missed targets and failing tests
    * - Item
      - Reason
    * - Minimum-size frames at 297.6 Mpps into 64 resident QPs, 200G build
-     - The target is missed after two attempts (a larger receive buffer
-       first, then merged CQE writes). ``top_minrate_ack`` offers 2,048 ACKs
-       one every 1.651 cycles, and all 64 QPs complete to one send CQ. On the
-       merged tree it drops 1 ACK for lack of room (none in the tree where
-       the CQE merge was built, before the requester completion pipeline and
-       the Read tracking fix joined it), with AW 52.4% and W 52.3% busy while
-       the frames arrive and 2,048 CQEs in 1,793 host writes. With
-       one send CQ per QP no CQE writes pair, and ``top_minrate_ack_cqs``
-       drops 833 ACKs for lack of room, because the host write window is full
-       (see above). ``top_minrate_send`` still drops 831 of 2,048 Send Only
-       frames, one every 1.612 cycles. Its first limit is the receive WQE
-       fetch of ``bsr_resp_rx``, which has 16 read tags and reads one WQE per
-       bind, so it serves 16 binds per host read latency. A profile of the
+     - The target is missed for Sends. ``top_minrate_ack`` offers 2,048 ACKs
+       one every 1.651 cycles, and all 64 QPs complete to one send CQ, and
+       ``top_minrate_ack_cqs`` does the same with one send CQ per QP. Since
+       ``bsr_dma`` keeps 1,024 writes outstanding, both drop no ACK, with AW
+       and W 60.0% busy while the frames arrive. ``top_minrate_send`` still
+       drops 834 of 2,048 Send Only frames, one every 1.612 cycles. Its first
+       limit is the receive WQE fetch of ``bsr_resp_rx``, which has 16 read
+       tags and reads one WQE per bind, so it serves 16 binds per host read
+       latency. A profile of the
        run with handshake counters bound into ``bsr_top`` (not kept in the
        repository) showed the responder's fetch queue without room in 97 to
        100% of cycles from the first frame on, and 16 receive WQE reads per
@@ -67,7 +53,7 @@ Missed targets and failing tests
        CQE writes just ahead of it. At most 68 completions can wait (64 in the
        responder, 4 in the completion engine), which allows about 0.14
        receive completions a cycle. ``top_minrate_mix``
-       drops 191 frames through its Send third. ``top_minrate_write`` passes
+       drops 192 frames through its Send third. ``top_minrate_write`` passes
        with its 74-byte frames one every 2.0 cycles, because they take two bus
        beats.
    * - ``top_rq_many_200g`` and ``top_srq_many_200g``: requests dropped on
