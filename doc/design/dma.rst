@@ -355,9 +355,10 @@ scenarios, chosen with ``+scenario``, run at a fixed latency:
    * - scenario
      - stimulus and check
    * - ``write_error_run``
-     - 1,500 one-beat writes at 480 to 540 cycles with B responses
+     - 1,500 one-beat writes at 480 to 780 cycles with B responses
        reordered across IDs, write 261 (AWID 5, second lap) on an SLVERR
-       page. The error reaches client 3 with number 261 after write 5 of
+       page. The spread is wider than the 256 writes between two laps of an
+       ID, so a response is often held behind an older one of its ID. The error reaches client 3 with number 261 after write 5 of
        the same ID has its response and while write 517 is open. The done
        number stays at or below 261 and ``m_axi_bready`` low for 200 cycles
        while the error waits, and every other write lands.

@@ -879,7 +879,9 @@ module tb_bsr_dma;
     err_seq = 256 + 5;
     fast = 1'b1;
     u_mem.fixed_latency = 480;
-    u_mem.jitter = 60;
+    // more jitter than the 256 writes between two laps of an ID, so that a
+    // later write of the ID is often due first and must wait
+    u_mem.jitter = 300;
     u_mem.shuffle = 1'b1;
     apply_reset(8);
     set_all(0, 0);
@@ -887,7 +889,7 @@ module tb_bsr_dma;
     wr_err_at  = err_seq;
     wr_mode[3] = MODE_INLINE_STREAM;
     wr_left[3] = 1500;
-    $display("write error run: SLVERR on write %0d (AWID %0d), 1,500 writes at 480 to 540 cycles",
+    $display("write error run: SLVERR on write %0d (AWID %0d), 1,500 writes at 480 to 780 cycles",
              err_seq, err_seq % 256);
     while (m_wr_err_valid == '0) @(posedge clk);
     // the write ahead on its ID has its response, the one behind is open
