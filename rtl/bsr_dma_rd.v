@@ -226,7 +226,7 @@ module bsr_dma_rd #(
     end
   end
 
-  // per-ID issue and return laps, and IDs with no room
+  // count issue and return laps per ID and mark the full IDs
   reg [COUNT_W-1:0] issue_lap_reg[0:NUM_ID-1];
   reg [COUNT_W-1:0] return_lap_reg[0:NUM_ID-1];
   wire [COUNT_W-1:0] sel_lap = issue_lap_reg[sel_id];
@@ -257,7 +257,7 @@ module bsr_dma_rd #(
     end
   end
 
-  // slot table: owner client and client tag of each open read
+  // keep the client and tag of each open read
   wire [ENTRY_W-1:0] entry_rd;
 
   bsr_ram_1r1w #(

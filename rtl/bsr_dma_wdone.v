@@ -39,7 +39,7 @@ module bsr_dma_wdone #(
 
   integer i;
 
-  // B capture
+  // capture the B response
   wire b_fire = m_axi_bvalid && m_axi_bready;
   reg b_valid_reg;
   reg [ID_W-1:0] b_id_reg;
@@ -76,7 +76,7 @@ module bsr_dma_wdone #(
     end
   end
 
-  // issuing client and tag by window slot
+  // keep the issuing client and tag by window slot
   wire [ENTRY_W-1:0] entry_rd;
   wire owner_rd = b_valid_reg && b_err_reg;
 
@@ -94,7 +94,7 @@ module bsr_dma_wdone #(
       .rd_data(entry_rd)
   );
 
-  // error stage while the owner is read
+  // hold an error while its owner is read
   reg e_valid_reg;
   reg [WIN_LOG2-1:0] e_slot_reg;
   reg err_hold_reg;

@@ -135,7 +135,7 @@ module bsr_dma_checker #(
   a_rd_beat_one_client :
   assert property (@(posedge clk) disable iff (rst) $onehot0(m_rd_valid));
 
-  // reads of one ID return whole and in issue order
+  // check that reads of one ID return whole and in issue order
   int ar_lens[256] [$];
   int r_beat [256];
 
@@ -171,7 +171,7 @@ module bsr_dma_checker #(
       m_axi_rvalid && ar_lens[m_axi_rid].size() != 0 |->
       m_axi_rlast == (r_beat[m_axi_rid] + 1 == ar_lens[m_axi_rid][0]));
 
-  // every B answers an open write of its ID, at most one window of laps deep
+  // check that every B answers an open write of its ID
   int aw_open[256];
 
   always_ff @(posedge clk) begin
