@@ -122,7 +122,8 @@ module bsr_cq (
   localparam EQN_W = `BSR_EQN_W;
   localparam VEC_W = `BSR_VEC_W;
   localparam QPN_W = `BSR_QPN_W;
-  localparam MAP_DEPTH = 256;
+  localparam MAP_DEPTH = 1024;
+  localparam MAP_AW = $clog2(MAP_DEPTH);
   localparam MAP_W = 2 + CQN_W;
 
   // Event type for a failed EQE write. It is not yet in the shared header.
@@ -183,7 +184,9 @@ module bsr_cq (
 
   bsr_cq_in #(
       .SOURCES(5),
-      .DEPTH  (4)
+      .DEPTH(4),
+      .WAIT_DEPTH(512),
+      .WAIT_SOURCES(5'b00011)
   ) u_in (
       .clk(clk),
       .rst(rst),
@@ -418,10 +421,10 @@ module bsr_cq (
       .clk(clk),
       .rst(rst),
       .wr_en(wr_fire),
-      .wr_addr(s_wr_next_seq[7:0]),
+      .wr_addr(s_wr_next_seq[MAP_AW-1:0]),
       .wr_data({wr_kind_reg, wr_number_reg}),
       .rd_en(err_take),
-      .rd_addr(s_wr_err_seq[7:0]),
+      .rd_addr(s_wr_err_seq[MAP_AW-1:0]),
       .rd_data(map_rd_data)
   );
 
@@ -664,7 +667,7 @@ module bsr_cq (
   assign m_pin_slot = {`BSR_SLOT_W{1'b0}};
 
   wire unused_ok = &{1'b0, tw_index[15:CQN_W], db_target[15:CQN_W], s_cqreq_valid, s_cqreq_data,
-      m_pin_ready, s_wr_err_tag, s_wr_err_seq[15:8], in_source[4:2], in_source[0], in_empty[2:1],
-      qerr_count, in_flags, in_wire_qpn[`BSR_WIRE_QPN_W-1:QPN_W], 1'b0};
+      m_pin_ready, s_wr_err_tag, s_wr_err_seq[`BSR_WSEQ_W-1:MAP_AW], in_source[4:2], in_source[0],
+      in_empty[2:1], qerr_count, in_flags, in_wire_qpn[`BSR_WIRE_QPN_W-1:QPN_W], 1'b0};
 
 endmodule

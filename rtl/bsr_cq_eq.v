@@ -83,6 +83,8 @@ module bsr_cq_eq (
   localparam WORD_LANE_W = $clog2(WORD_LANES);
   localparam FIRE_W = EQN_W + `BSR_CQN_W + SEQ_W;
   localparam IRQ_W = VEC_W + SEQ_W;
+  localparam WAIT_DEPTH = 512;
+  localparam WAIT_COUNT_W = $clog2(WAIT_DEPTH + 1);
 
   integer i;
 
@@ -101,11 +103,11 @@ module bsr_cq_eq (
   wire fire_valid;
   wire fire_ready;
   wire [FIRE_W-1:0] fire_word;
-  wire [2:0] fire_count;
+  wire [WAIT_COUNT_W-1:0] fire_count;
 
-  bsr_fifo #(
+  bsr_fifo_ram #(
       .WIDTH(FIRE_W),
-      .DEPTH(4)
+      .DEPTH(WAIT_DEPTH)
   ) u_fire_fifo (
       .clk(clk),
       .rst(rst),
@@ -312,11 +314,11 @@ module bsr_cq_eq (
   wire irq_valid;
   wire irq_ready;
   wire [IRQ_W-1:0] irq_word;
-  wire [2:0] irq_count;
+  wire [WAIT_COUNT_W-1:0] irq_count;
 
-  bsr_fifo #(
+  bsr_fifo_ram #(
       .WIDTH(IRQ_W),
-      .DEPTH(4)
+      .DEPTH(WAIT_DEPTH)
   ) u_irq_fifo (
       .clk(clk),
       .rst(rst),

@@ -3,9 +3,11 @@
 `include "bsr_defs.vh"
 
 module bsr_cq_in #(
-    parameter SOURCES      = 3,
-    parameter DEPTH        = 4,
-    parameter RANGE_SOURCE = 1
+    parameter               SOURCES      = 3,
+    parameter               DEPTH        = 4,
+    parameter               WAIT_DEPTH   = 512,
+    parameter [SOURCES-1:0] WAIT_SOURCES = {SOURCES{1'b0}},
+    parameter               RANGE_SOURCE = 1
 ) (
     input wire clk,
     input wire rst,
@@ -33,6 +35,7 @@ module bsr_cq_in #(
   localparam CR_W = `BSR_CR_W;
   localparam SEQ_W = `BSR_WSEQ_W;
   localparam COUNT_W = $clog2(DEPTH + 1);
+  localparam WAIT_COUNT_W = $clog2(WAIT_DEPTH + 1);
 
   integer i;
 
@@ -42,26 +45,53 @@ module bsr_cq_in #(
   wire [SOURCES-1:0] head_ready;
   reg [SOURCES-1:0] head_eligible;
   wire [SOURCES-1:0] grant;
-  wire [SOURCES*COUNT_W-1:0] queue_count;
+  wire [SOURCES-1:0] queue_empty;
 
-  // one queue per source keeps each source in arrival order
+  // One queue per source keeps each source in arrival order. Sources whose
+  // requests wait for write numbers queue in RAM, so a full host write window
+  // does not push back on the unit that sends them.
   genvar source;
   generate
     for (source = 0; source < SOURCES; source = source + 1) begin : g_queue
-      bsr_fifo #(
-          .WIDTH(CR_W),
-          .DEPTH(DEPTH)
-      ) u_queue (
-          .clk(clk),
-          .rst(rst),
-          .s_valid(s_cr_valid[source]),
-          .s_ready(queue_ready[source]),
-          .s_data(s_cr_data[source*CR_W+:CR_W]),
-          .m_valid(head_valid[source]),
-          .m_ready(head_ready[source]),
-          .m_data(head_data[source*CR_W+:CR_W]),
-          .count(queue_count[source*COUNT_W+:COUNT_W])
-      );
+      if (WAIT_SOURCES[source]) begin : g_wait
+        wire [WAIT_COUNT_W-1:0] count;
+
+        bsr_fifo_ram #(
+            .WIDTH(CR_W),
+            .DEPTH(WAIT_DEPTH)
+        ) u_queue (
+            .clk(clk),
+            .rst(rst),
+            .s_valid(s_cr_valid[source]),
+            .s_ready(queue_ready[source]),
+            .s_data(s_cr_data[source*CR_W+:CR_W]),
+            .m_valid(head_valid[source]),
+            .m_ready(head_ready[source]),
+            .m_data(head_data[source*CR_W+:CR_W]),
+            .count(count)
+        );
+
+        assign queue_empty[source] = count == {WAIT_COUNT_W{1'b0}};
+      end else begin : g_flop
+        wire [COUNT_W-1:0] count;
+
+        bsr_fifo #(
+            .WIDTH(CR_W),
+            .DEPTH(DEPTH)
+        ) u_queue (
+            .clk(clk),
+            .rst(rst),
+            .s_valid(s_cr_valid[source]),
+            .s_ready(queue_ready[source]),
+            .s_data(s_cr_data[source*CR_W+:CR_W]),
+            .m_valid(head_valid[source]),
+            .m_ready(head_ready[source]),
+            .m_data(head_data[source*CR_W+:CR_W]),
+            .count(count)
+        );
+
+        assign queue_empty[source] = count == {COUNT_W{1'b0}};
+      end
     end
   endgenerate
 
@@ -103,12 +133,13 @@ module bsr_cq_in #(
     m_cr_source = grant;
   end
 
-  assign m_empty = ~head_valid;
+  // a RAM queue can hold entries before its head is valid
+  assign m_empty = queue_empty;
 
   assign s_cr_ready = rst ? {SOURCES{1'b0}} : queue_ready;
   assign m_cr_valid = |head_eligible;
   assign head_ready = m_cr_ready ? grant : {SOURCES{1'b0}};
 
-  wire unused_ok = &{1'b0, queue_count, head_word[`BSR_CR_SLOT], head_word[203:0], head_flags, 1'b0};
+  wire unused_ok = &{1'b0, head_word[`BSR_CR_SLOT], head_word[203:0], head_flags, 1'b0};
 
 endmodule
