@@ -2,7 +2,9 @@
 
 `include "bsr_defs.vh"
 
-module bsr_cq (
+module bsr_cq #(
+    parameter PAIR_LEVEL = 128
+) (
     input wire clk,
     input wire rst,
 
@@ -124,6 +126,7 @@ module bsr_cq (
   localparam QPN_W = `BSR_QPN_W;
   localparam MAP_DEPTH = 1024;
   localparam MAP_AW = $clog2(MAP_DEPTH);
+  localparam [`BSR_WSEQ_W-1:0] PAIR_THRESHOLD = PAIR_LEVEL;
   localparam MAP_W = 2 + CQN_W;
 
   // Event type for a failed EQE write. It is not yet in the shared header.
@@ -164,6 +167,21 @@ module bsr_cq (
       done_seq_reg <= {`BSR_WSEQ_W{1'b0}};
     end else begin
       done_seq_reg <= s_wr_done_seq;
+    end
+  end
+
+  // Writes issued and not yet done, from the two write numbers. The compare
+  // is a cycle behind the difference, and pairing only needs the trend.
+  reg [`BSR_WSEQ_W-1:0] level_reg;
+  reg pair_on_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      level_reg   <= {`BSR_WSEQ_W{1'b0}};
+      pair_on_reg <= 1'b0;
+    end else begin
+      level_reg   <= s_wr_next_seq - s_wr_done_seq;
+      pair_on_reg <= level_reg >= PAIR_THRESHOLD;
     end
   end
 
@@ -280,6 +298,7 @@ module bsr_cq (
   bsr_cq_ring u_ring (
       .clk(clk),
       .rst(rst),
+      .pair_on(pair_on_reg),
       .s_tw_valid(s_tw_valid && tw_cq),
       .s_tw_ready(ring_tw_ready),
       .s_tw_cqn(tw_index[CQN_W-1:0]),

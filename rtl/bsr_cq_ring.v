@@ -6,6 +6,9 @@ module bsr_cq_ring (
     input wire clk,
     input wire rst,
 
+    // host write queue above the pairing threshold
+    input wire pair_on,
+
     // CQ table writes
     input  wire                      s_tw_valid,
     output wire                      s_tw_ready,
@@ -58,7 +61,7 @@ module bsr_cq_ring (
   localparam CFG_W = 64 + 5 + EQN_W + 2;
   localparam STATE_W = 2 * IDX_W + 3;
   localparam CQE_FIFO_DEPTH = 8;
-  localparam CQE_FIFO_W = 256 + ADDR_W + CQN_W + 1 + EQN_W;
+  localparam CQE_FIFO_W = 256 + ADDR_W + CQN_W + 1 + EQN_W + 2;
   localparam EVENT_FIFO_DEPTH = 4;
   localparam EVENT_FIFO_W = 8 + 24 + EQN_W;
   localparam KNOWN_WORD_W = 64;
@@ -269,7 +272,9 @@ module bsr_cq_ring (
   wire [IDX_W-1:0] used = s_producer - s_consumer;
   wire [IDX_W:0] size = {{IDX_W{1'b0}}, 1'b1} << c_log;
   wire full = {1'b0, used} >= size;
-  wire [IDX_W-1:0] slot = s_producer & (size[IDX_W-1:0] - 1'b1);
+  wire [IDX_W-1:0] slot_mask = size[IDX_W-1:0] - 1'b1;
+  wire [IDX_W-1:0] slot = s_producer & slot_mask;
+  wire pairable = slot != slot_mask;
   wire owner = !s_producer[c_log[3:0]] && (c_log < 5'd16);
   wire [7:0] cr_flags = p1_cr_reg[`BSR_CR_FLAGS];
   wire solicited = cr_flags[`BSR_CQE_FLAG_SOLICITED];
@@ -363,7 +368,13 @@ module bsr_cq_ring (
       .count(event_count)
   );
 
+  // Every item that writes no CQE releases a CQE its CQ holds for pairing,
+  // behind the CQEs built before it.
+  wire release_1 = p1_valid_reg && !write_1;
+
   // stage 2: low half of the entry address
+  reg p2_release_reg;
+  reg p2_pairable_reg;
   reg [CR_W-1:0] p2_cr_reg;
   reg [CQN_W-1:0] p2_cqn_reg;
   reg [EQN_W-1:0] p2_eqn_reg;
@@ -376,14 +387,18 @@ module bsr_cq_ring (
     if (rst) begin
       p2_valid_reg <= 1'b0;
     end else begin
-      p2_valid_reg <= write_1;
+      p2_valid_reg <= write_1 || release_1;
     end
   end
 
   always @(posedge clk) begin
-    if (write_1) begin
-      p2_cr_reg <= p1_cr_reg;
+    if (p1_valid_reg) begin
+      p2_release_reg <= !write_1;
       p2_cqn_reg <= p1_cqn_reg;
+    end
+    if (write_1) begin
+      p2_pairable_reg <= pairable;
+      p2_cr_reg <= p1_cr_reg;
       p2_eqn_reg <= c_eqn;
       p2_fire_reg <= fire;
       p2_owner_reg <= owner;
@@ -395,6 +410,8 @@ module bsr_cq_ring (
   wire [32:0] addr_lo_2 = {1'b0, p2_base_reg[31:0]} + {12'd0, p2_slot_reg, 5'd0};
 
   // stage 3: high half and the entry itself
+  reg p3_release_reg;
+  reg p3_pairable_reg;
   reg [CR_W-1:0] p3_cr_reg;
   reg [CQN_W-1:0] p3_cqn_reg;
   reg [EQN_W-1:0] p3_eqn_reg;
@@ -414,8 +431,12 @@ module bsr_cq_ring (
 
   always @(posedge clk) begin
     if (p2_valid_reg) begin
-      p3_cr_reg <= p2_cr_reg;
+      p3_release_reg <= p2_release_reg;
       p3_cqn_reg <= p2_cqn_reg;
+    end
+    if (p2_valid_reg && !p2_release_reg) begin
+      p3_pairable_reg <= p2_pairable_reg;
+      p3_cr_reg <= p2_cr_reg;
       p3_eqn_reg <= p2_eqn_reg;
       p3_fire_reg <= p2_fire_reg;
       p3_owner_reg <= p2_owner_reg;
@@ -441,6 +462,11 @@ module bsr_cq_ring (
     cqe_3[`BSR_CQE_OWNER] = p3_owner_reg;
   end
 
+  // A release mark carries its CQN only, so no stale entry follows it.
+  wire [CQE_FIFO_W-1:0] cqe_word = p3_release_reg ?
+      {{(256 + ADDR_W) {1'b0}}, p3_cqn_reg, 1'b0, {EQN_W{1'b0}}, 2'b10} :
+      {cqe_3, addr_hi_3, p3_addr_lo_reg, p3_cqn_reg, p3_fire_reg, p3_eqn_reg, 1'b0, p3_pairable_reg};
+
   // CQE queue
   wire cqe_push_ready;
   wire cqe_pop_valid;
@@ -455,26 +481,60 @@ module bsr_cq_ring (
       .rst(rst),
       .s_valid(p3_valid_reg),
       .s_ready(cqe_push_ready),
-      .s_data({cqe_3, addr_hi_3, p3_addr_lo_reg, p3_cqn_reg, p3_fire_reg, p3_eqn_reg}),
+      .s_data(cqe_word),
       .m_valid(cqe_pop_valid),
       .m_ready(cqe_pop_ready),
       .m_data(cqe_out),
       .count(cqe_count)
   );
 
-  assign cqe_pulse = p3_valid_reg;
+  assign cqe_pulse = p3_valid_reg && !p3_release_reg;
+
+  // pair CQEs of one CQ over time while the host write queue is deep
+  wire pair_valid;
+  wire pair_ready;
+  wire [511:0] pair_entries;
+  wire pair_two;
+  wire [ADDR_W-1:0] pair_addr;
+  wire [CQN_W-1:0] pair_cqn;
+  wire pair_event;
+  wire [EQN_W-1:0] pair_eqn;
+
+  bsr_cq_pair u_pair (
+      .clk(clk),
+      .rst(rst),
+      .pair_on(pair_on),
+      .s_valid(cqe_pop_valid),
+      .s_ready(cqe_pop_ready),
+      .s_release(cqe_out[1]),
+      .s_entry(cqe_out[CQE_FIFO_W-1-:256]),
+      .s_addr(cqe_out[CQN_W+3+EQN_W+:ADDR_W]),
+      .s_cqn(cqe_out[3+EQN_W+:CQN_W]),
+      .s_event(cqe_out[2+EQN_W]),
+      .s_eqn(cqe_out[2+:EQN_W]),
+      .s_pairable(cqe_out[0]),
+      .m_valid(pair_valid),
+      .m_ready(pair_ready),
+      .m_entries(pair_entries),
+      .m_pair(pair_two),
+      .m_addr(pair_addr),
+      .m_cqn(pair_cqn),
+      .m_event(pair_event),
+      .m_eqn(pair_eqn)
+  );
 
   // merge consecutive entries of one CQ into one write
   bsr_cq_merge u_merge (
       .clk(clk),
       .rst(rst),
-      .s_valid(cqe_pop_valid),
-      .s_ready(cqe_pop_ready),
-      .s_entry(cqe_out[CQE_FIFO_W-1-:256]),
-      .s_addr(cqe_out[CQN_W+1+EQN_W+:ADDR_W]),
-      .s_cqn(cqe_out[1+EQN_W+:CQN_W]),
-      .s_event(cqe_out[EQN_W]),
-      .s_eqn(cqe_out[EQN_W-1:0]),
+      .s_valid(pair_valid),
+      .s_ready(pair_ready),
+      .s_entries(pair_entries),
+      .s_pair(pair_two),
+      .s_addr(pair_addr),
+      .s_cqn(pair_cqn),
+      .s_event(pair_event),
+      .s_eqn(pair_eqn),
       .m_valid(m_cqe_valid),
       .m_ready(m_cqe_ready),
       .m_addr(m_cqe_addr),
