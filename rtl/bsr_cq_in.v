@@ -42,56 +42,72 @@ module bsr_cq_in #(
   wire [SOURCES-1:0] queue_ready;
   wire [SOURCES-1:0] head_valid;
   wire [SOURCES*CR_W-1:0] head_data;
-  wire [SOURCES-1:0] head_ready;
+  wire [SOURCES-1:0] head_pop;
   reg [SOURCES-1:0] head_eligible;
   wire [SOURCES-1:0] grant;
   wire [SOURCES-1:0] queue_empty;
 
   // One queue per source keeps each source in arrival order. Sources whose
-  // requests wait for write numbers queue in RAM, so a full host write window
-  // does not push back on the unit that sends them.
+  // requests wait for write numbers spill into a RAM queue behind the four
+  // flop entries, so a full host write window does not push back on the unit
+  // that sends them. A request goes straight to the flops only while the RAM
+  // queue is empty, which keeps the order and the latency of a light load.
   genvar source;
   generate
     for (source = 0; source < SOURCES; source = source + 1) begin : g_queue
+      wire head_ready;
+      wire head_in_valid;
+      wire [CR_W-1:0] head_in_data;
+      wire [COUNT_W-1:0] head_count;
+
       if (WAIT_SOURCES[source]) begin : g_wait
+        wire spill_ready;
+        wire spill_out_valid;
+        wire [CR_W-1:0] spill_out_data;
         wire [WAIT_COUNT_W-1:0] count;
+        wire spill_empty = count == {WAIT_COUNT_W{1'b0}};
+        wire direct = spill_empty && head_ready;
 
         bsr_fifo_ram #(
             .WIDTH(CR_W),
             .DEPTH(WAIT_DEPTH)
-        ) u_queue (
+        ) u_spill (
             .clk(clk),
             .rst(rst),
-            .s_valid(s_cr_valid[source]),
-            .s_ready(queue_ready[source]),
+            .s_valid(s_cr_valid[source] && !direct),
+            .s_ready(spill_ready),
             .s_data(s_cr_data[source*CR_W+:CR_W]),
-            .m_valid(head_valid[source]),
-            .m_ready(head_ready[source]),
-            .m_data(head_data[source*CR_W+:CR_W]),
+            .m_valid(spill_out_valid),
+            .m_ready(!spill_empty && head_ready),
+            .m_data(spill_out_data),
             .count(count)
         );
 
-        assign queue_empty[source] = count == {WAIT_COUNT_W{1'b0}};
+        assign head_in_valid = spill_empty ? direct && s_cr_valid[source] : spill_out_valid;
+        assign head_in_data = spill_empty ? s_cr_data[source*CR_W+:CR_W] : spill_out_data;
+        assign queue_ready[source] = direct || spill_ready;
+        assign queue_empty[source] = spill_empty && (head_count == {COUNT_W{1'b0}});
       end else begin : g_flop
-        wire [COUNT_W-1:0] count;
-
-        bsr_fifo #(
-            .WIDTH(CR_W),
-            .DEPTH(DEPTH)
-        ) u_queue (
-            .clk(clk),
-            .rst(rst),
-            .s_valid(s_cr_valid[source]),
-            .s_ready(queue_ready[source]),
-            .s_data(s_cr_data[source*CR_W+:CR_W]),
-            .m_valid(head_valid[source]),
-            .m_ready(head_ready[source]),
-            .m_data(head_data[source*CR_W+:CR_W]),
-            .count(count)
-        );
-
-        assign queue_empty[source] = count == {COUNT_W{1'b0}};
+        assign head_in_valid = s_cr_valid[source];
+        assign head_in_data = s_cr_data[source*CR_W+:CR_W];
+        assign queue_ready[source] = head_ready;
+        assign queue_empty[source] = head_count == {COUNT_W{1'b0}};
       end
+
+      bsr_fifo #(
+          .WIDTH(CR_W),
+          .DEPTH(DEPTH)
+      ) u_queue (
+          .clk(clk),
+          .rst(rst),
+          .s_valid(head_in_valid),
+          .s_ready(head_ready),
+          .s_data(head_in_data),
+          .m_valid(head_valid[source]),
+          .m_ready(head_pop[source]),
+          .m_data(head_data[source*CR_W+:CR_W]),
+          .count(head_count)
+      );
     end
   endgenerate
 
@@ -138,7 +154,7 @@ module bsr_cq_in #(
 
   assign s_cr_ready = rst ? {SOURCES{1'b0}} : queue_ready;
   assign m_cr_valid = |head_eligible;
-  assign head_ready = m_cr_ready ? grant : {SOURCES{1'b0}};
+  assign head_pop = m_cr_ready ? grant : {SOURCES{1'b0}};
 
   wire unused_ok = &{1'b0, head_word[`BSR_CR_SLOT], head_word[203:0], head_flags, 1'b0};
 

@@ -120,12 +120,28 @@ module bsr_cq_pair #(
   reg q2_valid_reg;
   wire [2:0] in_flight = out_count + {2'd0, q1_valid_reg} + {2'd0, q2_valid_reg};
   wire room = in_flight < OUT_DEPTH;
+
+  // With pairing off and nothing held or in flight, the input passes straight
+  // to the output, so a light load sees no added cycles. A CQE offered that
+  // way stays offered until taken, even if pairing turns on meanwhile.
+  reg direct_wait_reg;
+  wire direct = direct_wait_reg || (!pair_on && (hold_count == {HOLD_COUNT_W{1'b0}}) &&
+      !q1_valid_reg && !q2_valid_reg && (out_count == 3'd0));
+
+  always @(posedge clk) begin
+    if (rst) begin
+      direct_wait_reg <= 1'b0;
+    end else begin
+      direct_wait_reg <= direct && s_valid && !s_release && !m_ready;
+    end
+  end
+
   wire take_hold = room && release_due;
-  wire take_in = room && !release_due && s_valid;
+  wire take_in = room && !release_due && s_valid && !direct;
   wire take = take_hold || take_in;
   wire [CQN_W-1:0] p0_cqn = take_hold ? head_cqn : s_cqn;
 
-  assign s_ready  = !rst && room && !release_due;
+  assign s_ready  = !rst && (direct ? (m_ready || s_release) : (room && !release_due));
   assign hold_pop = take_hold;
 
   // stage 1 registers
@@ -296,6 +312,9 @@ module bsr_cq_pair #(
     endcase
   end
 
+  wire queued_valid;
+  wire [OUT_W-1:0] queued_word;
+
   bsr_fifo #(
       .WIDTH(OUT_W),
       .DEPTH(OUT_DEPTH)
@@ -305,11 +324,16 @@ module bsr_cq_pair #(
       .s_valid(q2_valid_reg),
       .s_ready(out_room),
       .s_data({out_entries, out_pair, out_addr, q2_cqn_reg, q2_event_reg, q2_eqn_reg}),
-      .m_valid(m_valid),
-      .m_ready(m_ready),
-      .m_data({m_entries, m_pair, m_addr, m_cqn, m_event, m_eqn}),
+      .m_valid(queued_valid),
+      .m_ready(m_ready && !direct),
+      .m_data(queued_word),
       .count(out_count)
   );
+
+  wire [OUT_W-1:0] direct_word = {{ENTRY_W{1'b0}}, s_entry, 1'b0, s_addr, s_cqn, s_event, s_eqn};
+
+  assign m_valid = !rst && (direct ? (s_valid && !s_release) : queued_valid);
+  assign {m_entries, m_pair, m_addr, m_cqn, m_event, m_eqn} = direct ? direct_word : queued_word;
 
   wire unused_ok = &{1'b0, hold_count, out_room, 1'b0};
 
