@@ -500,10 +500,29 @@ module tb_bsr_cq;
   `include "tb_bsr_cq_flush.svh"
   `include "tb_bsr_cq_setup.svh"
   `include "tb_bsr_cq_merge.svh"
+  `include "tb_bsr_cq_pair.svh"
+
+  task automatic finish_test();
+    if (stat_cqe_count != cqe_total || stat_eqe_count != eqe_total ||
+        stat_msix_count != msix_seen) begin
+      $display("ERROR: statistics %0d %0d %0d, writes %0d %0d %0d", stat_cqe_count, stat_eqe_count,
+               stat_msix_count, cqe_total, eqe_total, msix_seen);
+      errors++;
+    end
+    $display("cq: %0d CQEs, %0d EQEs, %0d MSI-X writes, %0d drops", cqe_total, eqe_total,
+             msix_seen, drops);
+    if (errors != 0) begin
+      $display("TEST FAILED: %0d errors", errors);
+    end else begin
+      $display("TEST PASSED");
+    end
+    $finish;
+  endtask
 
   initial begin
     longint start;
     int start_count;
+    string check_name;
 
     s_tw_valid = 1'b0;
     s_event_valid = 1'b0;
@@ -540,6 +559,17 @@ module tb_bsr_cq;
     setup_cq(5, 6, 0, 1'b0);
     setup_cq(6, 2, 3, 1'b1);
     setup_cq(7, 5, 0, 1'b0);
+
+    // rows that run one check alone
+    if ($value$plusargs("check=%s", check_name)) begin
+      if (check_name == "pair") pair_checks();
+      else if (check_name == "wait_fill") wait_fill_checks();
+      else begin
+        $display("ERROR: unknown check %s", check_name);
+        errors++;
+      end
+      finish_test();
+    end
 
     $display("cq: entry layout and owner bit over several ring passes");
     cr_valid_pct = 8;
@@ -1010,20 +1040,7 @@ module tb_bsr_cq;
       end
     end
 
-    if (stat_cqe_count != cqe_total || stat_eqe_count != eqe_total ||
-        stat_msix_count != msix_seen) begin
-      $display("ERROR: statistics %0d %0d %0d, writes %0d %0d %0d", stat_cqe_count, stat_eqe_count,
-               stat_msix_count, cqe_total, eqe_total, msix_seen);
-      errors++;
-    end
-    $display("cq: %0d CQEs, %0d EQEs, %0d MSI-X writes, %0d drops", cqe_total, eqe_total,
-             msix_seen, drops);
-    if (errors != 0) begin
-      $display("TEST FAILED: %0d errors", errors);
-    end else begin
-      $display("TEST PASSED");
-    end
-    $finish;
+    finish_test();
   end
 
   initial begin

@@ -1,14 +1,33 @@
 // Completion engine reference
 
-  // CQ arming as the doorbells are taken
+  // CQ arming in the order the CQ pipeline decides its items. A CQE held for
+  // pairing is written after a doorbell that the pipeline took behind it, and
+  // the arm belongs to the next CQE built, not to the held one.
+  bit fire_expected[logic [63:0]];
+
   always @(posedge clk) begin
-    if (!rst && s_db_valid && s_db_ready && s_db_data[`BSR_DB_KIND] == `BSR_DB_CQ) begin
+    if (!rst && u_dut.u_ring.p1_valid_reg && u_dut.u_ring.p1_cqn_reg < NUM_CQ_USED) begin
       int c;
-      logic [1:0] arm;
-      c = int'(s_db_data[`BSR_DB_TARGET]);
-      arm = s_db_data[`BSR_DB_ARM];
-      if (c < NUM_CQ_USED && arm[0]) cq_arm_any[c] = 1'b1;
-      if (c < NUM_CQ_USED && arm[1]) cq_arm_sol[c] = 1'b1;
+      c = int'(u_dut.u_ring.p1_cqn_reg);
+      if (u_dut.u_ring.p1_kind_reg == 2'd1) begin
+        if (u_dut.u_ring.p1_arm_reg[0]) cq_arm_any[c] = 1'b1;
+        if (u_dut.u_ring.p1_arm_reg[1]) cq_arm_sol[c] = 1'b1;
+      end else if (u_dut.u_ring.p1_kind_reg == 2'd2) begin
+        cq_arm_any[c] = 1'b0;
+        cq_arm_sol[c] = 1'b0;
+      end else if (u_dut.u_ring.write_1) begin
+        logic [CR_W-1:0] w;
+        logic [7:0] flags;
+        bit fire;
+        w = u_dut.u_ring.p1_cr_reg;
+        flags = w[`BSR_CR_FLAGS];
+        fire = cq_eq_en[c] && (cq_arm_any[c] || (cq_arm_sol[c] && flags[`BSR_CQE_FLAG_SOLICITED]));
+        fire_expected[w[`BSR_CR_WR_ID]] = fire;
+        if (fire) begin
+          cq_arm_any[c] = 1'b0;
+          cq_arm_sol[c] = 1'b0;
+        end
+      end
     end
   end
 
@@ -42,8 +61,6 @@
       cq_base[c] = cq_move_base[c];
       cq_log[c] = cq_move_log[c];
       cq_prod[c] = 0;
-      cq_arm_any[c] = 1'b0;
-      cq_arm_sol[c] = 1'b0;
       cq_move_pending[c] = 1'b0;
     end
 
@@ -87,11 +104,10 @@
     end
     // the CQE that fires the event is the one its EQE must follow
     flags = got[`BSR_CQE_FLAGS];
-    if (found && cq_eq_en[c] && (cq_arm_any[c] || (cq_arm_sol[c] && flags[`BSR_CQE_FLAG_SOLICITED]))) begin
+    if (found && fire_expected.exists(got[63:0]) && fire_expected[got[63:0]]) begin
       event_cqe_seq[c] = seq;
-      cq_arm_any[c] = 1'b0;
-      cq_arm_sol[c] = 1'b0;
     end
+    if (fire_expected.exists(got[63:0])) fire_expected.delete(got[63:0]);
     cq_prod[c]++;
     cq_written[c]++;
     cqe_total++;
