@@ -885,12 +885,13 @@ owner bit and returns entries with the CQ doorbell.
 The engine may write several CQEs of one CQ in one host write. Such a write
 covers consecutive entries that lie in one host data beat, which is 64 bytes
 (two entries) in the 200G build and 128 bytes (up to four entries) in the 400G
-build. The engine merges only CQEs that are ready to be written at the same
-time, and it never holds a CQE back to wait for another. Each CQE is still
-written only after the data it reports. A CQE that raises a completion event is
-the last entry of its write, and its EQE is written after that write. CQEs
-written together can become visible in any order, so you must poll entries in
-producer order.
+build. CQEs that are ready at the same time are merged at once. While the host
+write queue is deep, the engine also holds a CQE back for the next entry of its
+CQ, as described in Completion writes under load. Each CQE is still written
+only after the data it reports. A CQE that raises a completion event is the
+last entry of its write, and its EQE is written after that write. CQEs written
+together can become visible in any order, so you must poll entries in producer
+order.
 
 .. list-table::
    :header-rows: 1
@@ -1603,6 +1604,84 @@ not moved to ERR. An EQ is full by the
 same rule. The event that finds it full is dropped, the EQ enters error, and
 no event reports it, because it could only be reported on an EQ. A CQ or EQ
 leaves error only when you write its table entry again.
+
+Completion writes under load
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A CQE waits for the writes of the data it reports, an EQE waits for the write
+of its CQE, and an MSI-X message waits for the write of its EQE. Each of these
+waits in a queue of the engine, so a full host write window does not hold back
+the units that report completions:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Waiting item
+     - Entries
+     - Order
+   * - completion requests of the requester
+     - 516
+     - arrival
+   * - completion requests of the responder, with receive flush ranges
+     - 516
+     - arrival
+   * - completion events behind their CQE writes
+     - 512
+     - arrival
+   * - MSI-X messages behind their EQE writes
+     - 512
+     - arrival
+
+A request waits only behind earlier requests of its own source. The SQ and RQ
+flush engines report WQEs that wait for no write, and they keep queues of four.
+
+The engine pairs CQEs of one CQ over time while the host write queue is deep.
+It takes the queue level as the number of host writes issued and not yet
+completed, which is the next write number less the completed write number of
+the host port, counted over all the engine's writes. Pairing is on while the
+level is at least 128 writes. The threshold is fixed, and the engine compares
+the level two cycles after the write numbers change.
+
+While pairing is on, a CQE whose address has bit 5 clear, so it is the first
+entry of a 64-byte block, is held in a table that keeps one CQE per CQ. A CQE
+is not held when it raises a completion event, when it is the last entry of
+its ring, or when the engine's list of 1,024 holds in the order they began is
+full (an entry leaves that list only when it reaches the head). The next CQE
+of the CQ is the next entry of the ring, at the held address plus 32, and both
+are written in one 64-byte write. A held CQE is written alone as soon as one
+of these happens:
+
+* the level falls below 128,
+* a CQ doorbell of its CQ is taken, with or without arm bits,
+* its CQ's table entry is written,
+* a later CQE of its CQ is dropped, or a CQE write of its CQ fails,
+* it has been held for 2,048 cycles.
+
+The CQ table cannot be read through the register port, so the doorbell, which
+reports the entries that software has read, takes the place of a table read.
+The longest hold is therefore 2,048 cycles, and the write follows within a few
+cycles of the release unless it waits for the host write port.
+``cq_pair_200g`` measured 2,053 cycles from the hold to the write with the
+port free.
+
+A held CQE was built when it entered the CQ pipeline, so an arm taken after it
+applies to the next CQE and not to the held one, which is written without an
+event. Pairing never writes a CQE before an earlier CQE of the same CQ, and it
+never writes a CQE before the data it reports, because a CQE is built only
+after its writes are done. Which CQEs share a write is not part of this
+specification. A model of the engine predicts the CQE images, their slots and
+their order in each CQ, and a checker must split each host write into its
+32-byte entries.
+
+With pairs, a Send Only with a 2-byte payload that completes to a CQ of its own
+costs a placement write and half a CQE write. At the 200G build's minimum
+frame rate (297.6 Mpps, one frame every 1.613 cycles) that is 0.93 of the host
+write address and data channels. A 2-byte payload that straddles a 64-byte line
+takes a second write beat, so a stream of such Sends needs 1.55 beats per
+cycle, which the 512-bit host port cannot carry. That stream fills the receive
+ring, frames are dropped for lack of room, and the requester's go-back-N
+retransmission recovers them.
 
 Destroying and recreating a QP
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

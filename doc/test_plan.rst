@@ -667,6 +667,39 @@ Cover points
      - Back-to-back minimum frames at one per cycle
      - ``parse``, top
 
+Completion waits and CQE pairing
+--------------------------------
+
+These unit tests run the completion engine testbench with one check selected
+by a plusarg. The testbench's host model issues writes of other clients at
+one a cycle with a latency of 300 to 340 cycles, which keeps the host write
+queue above the pairing threshold of 128 writes. The reference splits every
+CQ write into its entries and checks each one for its slot, content and order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and expected result
+   * - ``cq_pair_200g``, ``cq_pair_400g``
+     - A CQE in the first half of a 64-byte block is held and leaves in one
+       64-byte write with the next CQE of its CQ. A held CQE leaves alone
+       within 24 cycles once the queue falls below the threshold, after a
+       consumer doorbell, after an arming doorbell (the next CQE raises the
+       event, the released one does not) and after a table write that moves
+       the ring (the held CQE goes to the old ring). A CQE without a partner
+       is held between 2,048 and 2,072 cycles with the queue above the
+       threshold throughout, and the test prints that longest hold. 400
+       CQEs on three CQs under load keep their order and content. The 200G
+       row starts ``bsr_cq_pair`` from random register values.
+   * - ``cq_wait_fill_200g``
+     - One write completes after 4,000 cycles, and 450 receive completions
+       wait for it. The responder queue takes all of them in at most 600
+       cycles with at least 440 in its RAM queue, none is written early, 40
+       requester completions pass meanwhile, and all 450 are written in
+       order once the write completes.
+
 Targets
 -------
 

@@ -22,6 +22,8 @@ The unit is split into the modules below.
      - placement error entries and the marking of the requests they cover
    * - ``bsr_cq_ring``
      - CQ table and CQE builder
+   * - ``bsr_cq_pair``
+     - CQEs held for a partner while the host write queue is deep
    * - ``bsr_cq_merge``
      - merged CQE writes
    * - ``bsr_cq_eq``
@@ -112,7 +114,8 @@ Ports
    * - ``s_wr_next_seq``, ``s_wr_done_seq``
      - in
      - 16, 16
-     - write numbers of ``bsr_dma``
+     - write numbers of ``bsr_dma``, whose difference is the host write
+       queue level
    * - ``s_wr_err_valid``, ``s_wr_err_ready``, ``s_wr_err_seq``,
        ``s_wr_err_tag``
      - in, out, in, in
@@ -131,12 +134,33 @@ Ports
      - 1 each
      - one pulse per CQE or event dropped
 
+The parameter below is the only one of the unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - meaning
+   * - ``PAIR_LEVEL``
+     - 128
+     - host write queue level at and above which CQEs are held for a partner
+
 Completion requests
 -------------------
 
-Each source has a queue of four requests kept in arrival order. Besides the
-three ports there are two sources inside the unit, the SQ flush engine
-(source 3) and the RQ flush engine (source 4). A queue's head may go once it
+Each source has a queue of four flop entries kept in arrival order. The
+requester (source 0) and the responder (source 1) send requests that wait for
+write numbers, so their queues spill into a ``bsr_fifo_ram`` queue of 512
+entries behind the four flops. A full host write window then fills these
+queues instead of stalling the two units. A request goes straight to the
+flops while the RAM queue is empty, which keeps the latency of a light load,
+and into the RAM queue otherwise, which drains into the flops in order.
+Besides the three ports there are two sources inside the unit, the SQ flush
+engine (source 3) and the RQ flush engine (source 4). Their requests never
+wait, and they and the spare port keep only the four flops. The flush hand-off
+and the drain tests below look at the queue counts, because the RAM queue
+holds entries before the flops see them. A queue's head may go once it
 needs no wait, or once ``s_wr_done_seq`` is after
 its ``BSR_CR_WAIT_SEQ`` in 16-bit modular order, so the data it reports is in
 host memory. A round-robin pick then chooses among the heads that may go, so a
@@ -234,10 +258,60 @@ register and records the CQN for the error lookup, and a failed merged write
 puts its CQ in error once. ``stat_cqe`` pulses once per CQE as it enters the
 queue, and ``CQE`` still counts entries.
 
-Pairs form only while the write register is held and consecutive queue entries
-belong to one CQ. CQEs of many CQs in turn, such as one send CQ per QP, are
-written one per write, and the merge then does not relieve the host write
-window (see the known issues).
+Without pairing, pairs form only while the write register is held and
+consecutive queue entries belong to one CQ. CQEs of many CQs in turn, such as
+one send CQ per QP, are then written one per write. The pairing stage below
+covers that case.
+
+CQE pairing
+~~~~~~~~~~~
+
+``bsr_cq_pair`` sits between the CQE queue and the merge. It holds a CQE that
+starts a 64-byte block until the next CQE of its CQ arrives, while the host
+write queue is deep, and the merge takes single CQEs and pairs alike. The unit
+registers ``s_wr_next_seq - s_wr_done_seq`` as the queue level and compares it
+with ``PAIR_LEVEL`` a cycle later, so ``bsr_dma`` needs no new port. The level
+counts every client's writes, because the write numbers are shared.
+
+Every CQ pipeline item that writes no CQE (a doorbell, a table write, a write
+error, a dropped CQE) sends a release mark with its CQN down the pipeline
+stages and through the CQE queue. The mark therefore reaches the pairing stage
+behind every CQE built before the item, and any CQE its CQ holds leaves alone.
+The ring stage also marks a CQE in the last slot of its ring as not pairable,
+since the next entry wraps to the ring base. A CQE that reaches a held CQE of
+its CQ is therefore always its partner, at the held address plus 32, and the
+checker bound to ``bsr_cq_pair`` asserts it.
+
+While pairing is off and nothing is held or in flight, the CQE queue head
+goes straight to the merge, and a CQE offered that way stays offered until it
+is taken, even if pairing turns on meanwhile. Otherwise the stage has three
+steps:
+
+1. The take step chooses the oldest hold when it is due, and otherwise the
+   CQE queue head. It reads the held bits, 64 CQs to a word in a 1R1W RAM of
+   64 words with a valid flop per word, as the CQ known bits are read.
+2. The decide step pairs a CQE with its held partner, holds a CQE, passes a
+   CQE alone, or lets a release take the held CQE. A hold writes the CQE and
+   its half-beat address into the hold table, a pair or release reads it, and
+   the held bit is flipped in the word. The last written word replaces the
+   read on a word match.
+3. The output step builds the write from the hold table word and the item,
+   into a four-entry queue towards the merge.
+
+The hold table is a single-port RAM of 4,096 words of 314 bits (the CQE and
+address bits 63:6). Every item makes at most one access to it, because the
+held bit, not the table, decides what the item does. The take step admits an
+item only while the output queue has room for it and the two items in flight,
+so the stage never stalls inside.
+
+Holds are also queued in the order they began, CQN and a 16-bit cycle stamp
+in a ``bsr_fifo_ram`` of 1,024 entries. The head is due once it is 2,048
+cycles old, or at once while the level is below ``PAIR_LEVEL``. A due head
+takes a slot of the take step and releases whatever its CQ holds. An entry
+whose CQE already left with its partner stays in the queue, and at the head
+it releases the CQ's newer hold early, never late, so the table needs no hold
+tags. No step searches the table. While the order queue is full, CQEs are not
+held.
 
 Events and EQs
 --------------
@@ -276,7 +350,8 @@ cycle, so an EQ needs no bypass. Events come from three places:
      - EQ 0
      - at once
 
-A completion event waits for its CQE's write number in a queue of its own,
+A completion event waits for its CQE's write number in a ``bsr_fifo_ram``
+queue of 512 entries,
 and a round-robin pick chooses among that queue's head, CQ errors and the
 EQ 0 events. The EQ 0 events are offered one at a time in a fixed order: EQ
 error, QP fatal, ``s_event``, SRQ last WQE, SRQ limit. While a limit event
@@ -294,7 +369,8 @@ When the EQ is armed and MSI-X is enabled, the EQ is disarmed and an MSI-X
 message follows the EQE once the EQE's write number is done. The engine
 reads the vector from the register block and writes its 32-bit data to its
 address. A masked vector drops the message, and no pending bit is kept.
-Messages are sent one at a time.
+Messages are sent one at a time, and each waits for its EQE write in a
+``bsr_fifo_ram`` queue of 512 entries.
 
 ``make synth-units UNITS=bsr_cq`` (200G) gave a worst slack of 6 ps with the SRQ limit input
 against 54 ps without it, with 96 RAM macros in both runs. The worst path is the same in both
@@ -307,8 +383,9 @@ Writes and write errors
 
 CQEs, EQEs and MSI-X messages share one write register, and MSI-X goes
 first, then EQEs, then CQEs. At each write's handshake the engine records
-its kind and CQN or EQN under the write number's low eight bits, which is
-enough because ``bsr_dma`` keeps at most 256 writes outstanding. A write
+its kind and CQN or EQN under the write number's low ten bits, in a 1R1W
+RAM of 1,024 records, so a window of up to 1,024 outstanding writes in
+``bsr_dma`` is covered. A write
 error looks the record up. A failed CQE write puts the CQ in error, a failed
 EQE write puts the EQ in error, and each raises its event on EQ 0. A failed
 MSI-X write is taken and ignored.
@@ -418,7 +495,18 @@ RAM accesses per item
      - one read and at most one write per item
    * - CQ known bits (1R1W, flops)
      - one read per item; one write per CQ table write
-   * - write owner record (1R1W, flops)
+   * - completion request queues of sources 0 and 1 (``bsr_fifo_ram``,
+       512 x 231 bits each)
+     - one write and one read per request that finds the flop entries full
+   * - completion event and MSI-X queues (``bsr_fifo_ram``, 512 words each)
+     - one write per event or message; one read each
+   * - held bits (1R1W, flops, 64 x 64 bits)
+     - one read per pairing item; one write per hold, pair or release
+   * - hold table (single port, 4,096 x 314 bits)
+     - one write per hold or one read per pair or release, never both
+   * - hold order (``bsr_fifo_ram``, 1,024 x 28 bits)
+     - one write per hold; one read per due head
+   * - write owner record (1R1W, 1,024 words)
      - one write per host write; one read per write error
    * - flush records (FIFO, flops, one per engine)
      - one write per flush read beat; one read per beat's last CQE
@@ -466,7 +554,7 @@ sends only receive completions with a ``BYTE_LEN`` of zero.
 
 The merge checks of the same testbench run on both builds. At light load
 every CQE is written alone, 6 cycles after its request is taken, as without
-the merge. With the write port held, a write starts at every beat position and
+the merge, the RAM wait queues and the pairing stage. With the write port held, a write starts at every beat position and
 ends at the beat end (groups of 1 to 4 at 400G), alternating CQs never share a
 write, an event CQE ends its write, ring wrap and an odd first position stay
 inside the ring and the beat, and a failed merged write of two entries puts its
@@ -477,3 +565,29 @@ register values in ``bsr_cq_merge`` and ``bsr_cq_ring``. The checker bound to
 ``bsr_cq_merge`` asserts that every write is whole entries inside one beat,
 that no entry joins a write that raised an event or is leaving, and that a
 held write keeps its address.
+
+The testbench runs the pairing checks alone with ``+check=pair``
+(``cq_pair_200g`` from random register values in ``bsr_cq_pair``, and
+``cq_pair_400g``). Writes of other clients with a latency of 300 to 340
+cycles keep the host write queue above ``PAIR_LEVEL``. The checks are that a
+CQE in the first half of a block waits and leaves with its partner in one
+64-byte write, and that a held CQE leaves alone within 24 cycles of the level
+falling below the threshold, of a consumer doorbell, of an arming doorbell and
+of a table write that moves the ring (to the old ring, with the next CQE held
+again in the new ring). After the arm, the next CQE raises the event and the
+released one does not. A CQE without a partner leaves after the longest hold,
+which the test prints and checks between 2,048 and 2,072 cycles with the level
+above the threshold throughout. Random traffic on three CQs under load then
+checks order and content with the reference. The reference applies arms in
+the order the CQ pipeline decides its items, because a held CQE is written
+after doorbells that were taken behind it.
+
+``cq_wait_fill_200g`` (``+check=wait_fill``) holds one write for 4,000 cycles
+and sends 450 receive completions that wait for it. It checks that the
+responder queue takes all of them in at most 600 cycles with at least 440 in
+its RAM queue and writes none early, that 40 requester completions pass
+meanwhile, and that all 450 are written once the write completes. The checker
+bound to ``bsr_cq_pair`` asserts that a hold starts only under load, in a first
+half and without an event, that a pair's second CQE is at the held address
+plus 32, that the output queue is never overrun, and that its writes hold
+until taken.
