@@ -1168,6 +1168,79 @@ misses below are port to port paths.
      - −13.6
      - ``s_wr_done_seq`` to ``s_rsp_ready`` (15)
 
+Completion waits and CQE pairing
+--------------------------------
+
+The RAM wait queues and the CQE pairing stage of ``bsr_cq`` (see
+``doc/design/cq.rst``) were synthesized for the 200G build only, with this
+command on the RTL of commit ``5805ced``:
+
+.. code-block:: sh
+
+   make synth-units UNITS=bsr_cq BUILD=200g
+
+The before column is the last recorded run of the unit, the CQ configuration
+table on a single-port macro above. The unit was not synthesized again on the
+commit just before the change.
+
+.. list-table:: RAM macros of ``bsr_cq``
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Instance
+     - Before
+     - After
+   * - ``u_ring.u_cfg``, 4,096 x 77
+     - 4 fakeram7_2048x39
+     - 4 fakeram7_2048x39
+   * - ``u_ring.u_state``, 4,096 x 35
+     - 32 fakeregfile_128x64
+     - 32 fakeregfile_128x64
+   * - ``u_ring.u_pair.u_table``, hold table, 4,096 x 314
+     -
+     - 18 fakeram7_2048x39
+   * - ``u_ring.u_pair.u_holds``, hold order, 1,024 x 28
+     -
+     - 8 fakeregfile_128x64
+   * - ``u_in`` spill queues of sources 0 and 1, 512 x 231 each
+     -
+     - 32 fakeregfile_128x64
+   * - ``u_eq.u_fire_fifo`` and ``u_eq.u_irq_fifo``, 512 x 34 and 512 x 22
+     -
+     - 8 fakeregfile_128x64
+   * - ``u_owner_map``, 1,024 x 14 (256 x 14 in flops before)
+     -
+     - 8 fakeregfile_128x64
+   * - ``bsr_cq``
+     - 36
+     - 110: 22 fakeram7_2048x39, 88 fakeregfile_128x64
+
+The change adds 74 macros. The held bits of the pairing stage (64 x 64) stay
+in flops.
+
+.. list-table:: ``bsr_cq`` alone, 200G, area in um\ :sup:`2` including the macros
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Cells
+     - Registers
+     - Area
+     - Slack (ps)
+     - Depth
+   * - 122,403
+     - 32,386
+     - 116,042
+     - −40
+     - 26
+
+The worst path is the one of the earlier runs, from the read pointer of the
+requester's flop wait queue (``u_in.g_queue[0].u_queue.rd_ptr_reg``) to the
+``s_qperr_ready`` output, timed against 600 ps of output delay. It misses by
+40 ps against 89 ps before. The worst path between registers has 84 ps of
+slack, from ``u_ring.p1_cqn_reg`` to the write data of ``u_ring.u_state``
+(32 cells). The paths of the pairing stage are not among the ten worst. The
+whole top was not synthesized with this change.
+
 Not run
 -------
 

@@ -372,11 +372,12 @@ address. A masked vector drops the message, and no pending bit is kept.
 Messages are sent one at a time, and each waits for its EQE write in a
 ``bsr_fifo_ram`` queue of 512 entries.
 
-``make synth-units UNITS=bsr_cq`` (200G) gave a worst slack of 6 ps with the SRQ limit input
-against 54 ps without it, with 96 RAM macros in both runs. The worst path is the same in both
-runs, from a wait queue read pointer of ``u_in`` to the ``s_qperr_ready`` output, timed
-against 600 ps of port delay, and it does not pass through the EQ 0 event choice. The new
-``s_srq_limit_ready`` output has 232 ps.
+``make synth-units UNITS=bsr_cq BUILD=200g`` gave a worst slack of −40 ps
+with 110 RAM macros on the RTL with the wait queues and the pairing stage
+(``doc/synthesis.rst``, section Completion waits and CQE pairing). The worst
+path runs from a wait queue read pointer of ``u_in`` to the ``s_qperr_ready``
+output, timed against 600 ps of port delay, and the worst path between
+registers has 84 ps.
 
 Writes and write errors
 -----------------------
