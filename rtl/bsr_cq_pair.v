@@ -141,7 +141,7 @@ module bsr_cq_pair #(
   wire take = take_hold || take_in;
   wire [CQN_W-1:0] p0_cqn = take_hold ? head_cqn : s_cqn;
 
-  assign s_ready  = !rst && (direct ? (m_ready || s_release) : (room && !release_due));
+  assign s_ready  = !rst && (direct ? (m_ready || (s_valid && s_release)) : (room && !release_due));
   assign hold_pop = take_hold;
 
   // stage 1 registers
