@@ -46,30 +46,29 @@ Missed targets and failing tests
    * - Item
      - Reason
    * - Minimum-size frames at 297.6 Mpps into 64 resident QPs, 200G build
-     - The target is missed after two attempts (a larger receive buffer
-       first, then merged CQE writes). ``top_minrate_ack`` offers 2,048 ACKs
-       one every 1.651 cycles, and all 64 QPs complete to one send CQ. On the
-       merged tree it drops 1 ACK for lack of room (none in the tree where
-       the CQE merge was built, before the requester completion pipeline and
-       the Read tracking fix joined it), with AW 52.4% and W 52.3% busy while
-       the frames arrive and 2,048 CQEs in 1,793 host writes. With
-       one send CQ per QP no CQE writes pair, and ``top_minrate_ack_cqs``
-       drops 833 ACKs for lack of room, because the host write window is full
-       (see above). ``top_minrate_send`` still drops 831 of 2,048 Send Only
-       frames, one every 1.612 cycles. Its first limit is the receive WQE
-       fetch of ``bsr_resp_rx``, which has 16 read tags and reads one WQE per
-       bind, so it serves 16 binds per host read latency. A profile of the
-       run with handshake counters bound into ``bsr_top`` (not kept in the
-       repository) showed the responder's fetch queue without room in 97 to
-       100% of cycles from the first frame on, and 16 receive WQE reads per
-       512 cycles. Behind that limit, the RTL shows that every receive
-       completion waits for all host writes issued before it, including the
-       CQE writes just ahead of it. At most 68 completions can wait (64 in the
-       responder, 4 in the completion engine), which allows about 0.14
-       receive completions a cycle. ``top_minrate_mix``
-       drops 191 frames through its Send third. ``top_minrate_write`` passes
-       with its 74-byte frames one every 2.0 cycles, because they take two bus
-       beats.
+     - The target is met for ACKs and missed for Sends. ``top_minrate_ack``
+       offers 2,048 ACKs one every 1.651 cycles with all 64 QPs on one send
+       CQ, and ``top_minrate_ack_cqs`` gives each QP its own send CQ. With the
+       RAM wait queues and CQE pairing of ``bsr_cq`` both rows drop no ACK.
+       Their 2,048 CQEs take 1,137 and 1,089 host writes, and AW is 33.2% and
+       31.4% busy while the frames arrive. On the commit before that change
+       (``310fd1f``) the same rows dropped 1 and 827 ACKs for lack of room,
+       ``top_minrate_ack`` wrote its CQEs in 1,793 host writes with AW 52.4%
+       busy, and with one send CQ per QP no CQE writes paired.
+       ``top_minrate_send`` still drops 831 of 2,048 Send Only frames, one
+       every 1.612 cycles. Its first limit is the receive WQE fetch of
+       ``bsr_resp_rx``, which has 16 read tags and reads one WQE per bind, so
+       it serves 16 binds per host read latency. A profile of the run with
+       handshake counters bound into ``bsr_top`` (not kept in the repository)
+       showed the responder's fetch queue without room in 97 to 100% of
+       cycles from the first frame on, and 16 receive WQE reads per 512
+       cycles. The completion engine now queues up to 516 receive completions
+       that wait for their writes, but the responder's own waits still hold
+       at most 64. ``top_minrate_mix`` drops 191 frames through its Send
+       third. Both figures equal those recorded before the change to
+       ``bsr_cq``, and a run of ``top_minrate_send`` on ``310fd1f`` gave the
+       same drops and counters as after it. ``top_minrate_write`` passes with its 74-byte frames one
+       every 2.0 cycles, because they take two bus beats.
    * - ``top_rq_many_200g`` and ``top_srq_many_200g``: requests dropped on
        side b
      - Side b drops requests for lack of room (44 and 5 frames), and side a
@@ -111,6 +110,16 @@ Missed targets and failing tests
        victim, and the receive ring, which is reclaimed in handle order,
        filled behind it. Choosing victims in the order the entries opened
        was not tried.
+   * - ``bsr_cq`` alone at 480 MHz
+     - ``make synth-units UNITS=bsr_cq BUILD=200g`` misses 2,083 ps by 40 ps
+       on the path from the read pointer of the requester's wait queue
+       (``u_in.g_queue[0].u_queue.rd_ptr_reg``) through the head's write
+       number check and the QP error queue to the ``s_qperr_ready`` output,
+       timed against 600 ps of output delay. The same path missed by 89 ps in
+       the run before the wait queues and pairing were added. Registering the
+       QP error input, so that ``s_qperr_ready`` depends only on flops, would
+       take it off the path, but it was not done. The worst path between
+       registers has 84 ps (``doc/synthesis.rst``).
    * - ``top_min_frames``: 60-byte Send Only frames at one per cycle
      - Every Send Only needs a placement write and a CQE write, two host
        writes per frame against one AW per cycle. The test offers frames
