@@ -2,7 +2,9 @@
 
 `include "bsr_defs.vh"
 
-module bsr_cq (
+module bsr_cq #(
+    parameter PAIR_LEVEL = 128
+) (
     input wire clk,
     input wire rst,
 
@@ -123,6 +125,8 @@ module bsr_cq (
   localparam VEC_W = `BSR_VEC_W;
   localparam QPN_W = `BSR_QPN_W;
   localparam MAP_DEPTH = 1 << `BSR_WR_WIN_LOG2;
+  localparam MAP_AW = $clog2(MAP_DEPTH);
+  localparam [`BSR_WSEQ_W-1:0] PAIR_THRESHOLD = PAIR_LEVEL;
   localparam MAP_W = 2 + CQN_W;
 
   // Event type for a failed EQE write. It is not yet in the shared header.
@@ -166,6 +170,21 @@ module bsr_cq (
     end
   end
 
+  // Writes issued and not yet done, from the two write numbers. The compare
+  // is a cycle behind the difference, and pairing only needs the trend.
+  reg [`BSR_WSEQ_W-1:0] level_reg;
+  reg pair_on_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      level_reg   <= {`BSR_WSEQ_W{1'b0}};
+      pair_on_reg <= 1'b0;
+    end else begin
+      level_reg   <= s_wr_next_seq - s_wr_done_seq;
+      pair_on_reg <= level_reg >= PAIR_THRESHOLD;
+    end
+  end
+
   // completion requests wait for their data
   wire in_valid;
   wire in_ready;
@@ -183,7 +202,9 @@ module bsr_cq (
 
   bsr_cq_in #(
       .SOURCES(5),
-      .DEPTH  (4)
+      .DEPTH(4),
+      .WAIT_DEPTH(512),
+      .WAIT_SOURCES(5'b00011)
   ) u_in (
       .clk(clk),
       .rst(rst),
@@ -277,6 +298,7 @@ module bsr_cq (
   bsr_cq_ring u_ring (
       .clk(clk),
       .rst(rst),
+      .pair_on(pair_on_reg),
       .s_tw_valid(s_tw_valid && tw_cq),
       .s_tw_ready(ring_tw_ready),
       .s_tw_cqn(tw_index[CQN_W-1:0]),
@@ -418,10 +440,10 @@ module bsr_cq (
       .clk(clk),
       .rst(rst),
       .wr_en(wr_fire),
-      .wr_addr(s_wr_next_seq[`BSR_WR_WIN_LOG2-1:0]),
+      .wr_addr(s_wr_next_seq[MAP_AW-1:0]),
       .wr_data({wr_kind_reg, wr_number_reg}),
       .rd_en(err_take),
-      .rd_addr(s_wr_err_seq[`BSR_WR_WIN_LOG2-1:0]),
+      .rd_addr(s_wr_err_seq[MAP_AW-1:0]),
       .rd_data(map_rd_data)
   );
 
@@ -664,7 +686,7 @@ module bsr_cq (
   assign m_pin_slot = {`BSR_SLOT_W{1'b0}};
 
   wire unused_ok = &{1'b0, tw_index[15:CQN_W], db_target[15:CQN_W], s_cqreq_valid, s_cqreq_data,
-      m_pin_ready, s_wr_err_tag, s_wr_err_seq[`BSR_WSEQ_W-1:`BSR_WR_WIN_LOG2], in_source[4:2],
-      in_source[0], in_empty[2:1], qerr_count, in_flags, in_wire_qpn[`BSR_WIRE_QPN_W-1:QPN_W], 1'b0};
+      m_pin_ready, s_wr_err_tag, s_wr_err_seq[`BSR_WSEQ_W-1:MAP_AW], in_source[4:2], in_source[0],
+      in_empty[2:1], qerr_count, in_flags, in_wire_qpn[`BSR_WIRE_QPN_W-1:QPN_W], 1'b0};
 
 endmodule
