@@ -141,3 +141,157 @@ bind bsr_mpt_check bsr_mpt_check_twin u_bsr_mpt_check_twin (
     .out_page_off(out_page_off),
     .out_page_mask(out_page_mask)
 );
+
+module bsr_resp_rx_exec_twin #(
+    parameter int CTX_W = 612,
+    parameter int SRQ_W = 150,
+    parameter int PARK_TAG_W = 6
+) (
+    input logic clk,
+    input logic rst,
+    input logic ev_valid,
+    input logic [`BSR_RX_KIND_W-1:0] ev_kind,
+    input logic [`BSR_CI_W-1:0] ev_item,
+    input logic ev_replay,
+    input logic [PARK_TAG_W-1:0] ev_park_tag,
+    input logic fence,
+    input logic park_hit,
+    input logic [PARK_TAG_W-1:0] park_hit_tag,
+    input logic park_hit_waiting,
+    input logic [CTX_W-1:0] ctx,
+    input logic [SRQ_W-1:0] srq,
+    input logic ctx_we,
+    input logic [CTX_W-1:0] ctx_next,
+    input logic srq_we,
+    input logic [SRQ_W-1:0] srq_next,
+    input logic bind_free,
+    input logic srq_bind,
+    input logic [`BSR_RX_KIND_W-1:0] job_kind,
+    input logic [`BSR_IDX_W-1:0] job_cq_wqe_idx,
+    input logic stat_dup,
+    input logic stat_oos
+);
+
+  localparam int PSN_W = `BSR_PSN_W;
+  localparam int IDX_W = `BSR_IDX_W;
+  localparam logic [2:0] EV_ITEM = 3'd0;
+  localparam logic [2:0] EV_ARRIVE = 3'd1;
+  localparam logic [2:0] EV_SRQ_DB = 3'd2;
+  localparam logic [2:0] EV_REFILL = 3'd4;
+  localparam logic [2:0] JOB_NULL = 3'd0;
+  localparam logic [2:0] JOB_RANGE = 3'd6;
+  localparam logic [PSN_W:0] HALF = 1 << (PSN_W - 1);
+  localparam logic [PSN_W:0] WRAP = 1 << PSN_W;
+
+  logic [PSN_W-1:0] psn;
+  logic [PSN_W-1:0] epsn;
+  logic [PSN_W-1:0] epsn_next;
+  logic [PSN_W:0] back;
+  logic [PSN_W:0] ahead;
+  logic checked;
+  logic is_new;
+  logic is_dup;
+  logic is_oos;
+  logic [IDX_W-1:0] rq_cons;
+  logic [IDX_W-1:0] rq_cons_next;
+  logic [IDX_W-1:0] srq_cons;
+  logic [IDX_W-1:0] srq_cons_next;
+  logic table_write;
+
+  // reference PSN rule and queue indexes
+  always_comb begin
+    psn = ev_item[`BSR_PH_PSN];
+    epsn = ctx[`BSR_RXC_EPSN+:PSN_W];
+    epsn_next = ctx_next[`BSR_RXC_EPSN+:PSN_W];
+    checked = ev_valid && ev_kind == EV_ITEM && ev_item[`BSR_CI_NET] &&
+        !(ev_replay && !(park_hit && ev_park_tag == park_hit_tag && !park_hit_waiting)) &&
+        !(park_hit && !ev_replay) && ev_item[`BSR_CI_STATE] != `BSR_QPS_ERR && !fence;
+    back = ({1'b0, epsn} + WRAP - {1'b0, psn}) & (WRAP - 1);
+    ahead = ({1'b0, psn} + WRAP - {1'b0, epsn}) & (WRAP - 1);
+    is_new = psn == epsn;
+    is_dup = back != 0 && back <= HALF;
+    is_oos = ahead != 0 && ahead < HALF;
+    rq_cons = ctx[`BSR_RXC_CONS+:IDX_W];
+    rq_cons_next = ctx_next[`BSR_RXC_CONS+:IDX_W];
+    srq_cons = srq[`BSR_RXQ_CONS+:IDX_W];
+    srq_cons_next = srq_next[`BSR_RXQ_CONS+:IDX_W];
+    table_write = ev_kind != EV_ITEM && ev_kind != EV_ARRIVE && ev_kind != EV_SRQ_DB &&
+        ev_kind != EV_REFILL;
+  end
+
+  a_psn_class :
+  assert property (@(posedge clk) disable iff (rst)
+    checked |-> stat_dup == is_dup && stat_oos == is_oos)
+  else $error("resp_rx: PSN %0h against expected %0h classified wrongly", psn, epsn);
+
+  a_psn_unchecked :
+  assert property (@(posedge clk) disable iff (rst)
+    ev_valid && !checked |-> !stat_dup && !stat_oos)
+  else $error("resp_rx: PSN counted for an item that skips the check");
+
+  a_psn_old_holds :
+  assert property (@(posedge clk) disable iff (rst)
+    checked && !is_new |-> (!ctx_we || epsn_next == epsn) && !bind_free && !srq_bind &&
+      (!is_oos || job_kind == JOB_NULL))
+  else $error("resp_rx: duplicate or out-of-sequence PSN %0h acted on", psn);
+
+  a_epsn_moves_on_new :
+  assert property (@(posedge clk) disable iff (rst)
+    ev_valid && ctx_we && epsn_next != epsn |-> checked && is_new)
+  else $error("resp_rx: expected PSN moved by PSN %0h", psn);
+
+  a_rq_bind :
+  assert property (@(posedge clk) disable iff (rst)
+    ev_valid && bind_free |-> checked && is_new && !ctx[`BSR_RXC_USESRQ] &&
+      rq_cons != ctx[`BSR_RXC_PROD+:IDX_W] && ctx_we && rq_cons_next == rq_cons + 1'b1 &&
+      job_cq_wqe_idx == rq_cons && !srq_bind)
+  else $error("resp_rx: receive queue bind of index %0h wrong", rq_cons);
+
+  a_srq_bind :
+  assert property (@(posedge clk) disable iff (rst)
+    ev_valid && srq_bind |-> checked && is_new && ctx[`BSR_RXC_USESRQ] && srq[`BSR_RXQ_VALID] &&
+      srq_cons != srq[`BSR_RXQ_PROD+:IDX_W] && srq_we && srq_cons_next == srq_cons + 1'b1 &&
+      job_cq_wqe_idx == srq_cons)
+  else $error("resp_rx: SRQ bind of index %0h wrong", srq_cons);
+
+  a_rq_cons_moves :
+  assert property (@(posedge clk) disable iff (rst)
+    ev_valid && ctx_we && rq_cons_next != rq_cons |-> bind_free || job_kind == JOB_RANGE)
+  else $error("resp_rx: receive queue consumer moved without a bind or flush");
+
+  a_srq_cons_moves :
+  assert property (@(posedge clk) disable iff (rst)
+    ev_valid && srq_we && srq_cons_next != srq_cons |-> srq_bind || table_write)
+  else $error("resp_rx: SRQ consumer moved without a bind or table write");
+
+endmodule
+
+bind bsr_resp_rx bsr_resp_rx_exec_twin #(
+    .CTX_W(CTX_W),
+    .SRQ_W(SRQ_W),
+    .PARK_TAG_W(PARK_TAG_W)
+) u_bsr_resp_rx_exec_twin (
+    .clk(clk),
+    .rst(rst),
+    .ev_valid(u_exec.ev_valid),
+    .ev_kind(u_exec.ev_kind),
+    .ev_item(u_exec.ev_item),
+    .ev_replay(u_exec.ev_replay),
+    .ev_park_tag(u_exec.ev_park_tag),
+    .fence(u_exec.fence),
+    .park_hit(u_exec.park_hit),
+    .park_hit_tag(u_exec.park_hit_tag),
+    .park_hit_waiting(u_exec.park_hit_waiting),
+    .ctx(u_exec.ctx),
+    .srq(u_exec.srq),
+    .ctx_we(u_exec.ctx_we),
+    .ctx_next(u_exec.ctx_next),
+    .srq_we(u_exec.srq_we),
+    .srq_next(u_exec.srq_next),
+    .bind_free(u_exec.bind_free),
+    .srq_bind(u_exec.item_srq_bind),
+    .job_kind(u_exec.job_kind),
+    .job_cq_wqe_idx(u_exec.job_cq_wqe_idx),
+    .stat_dup(u_exec.stat_dup),
+    .stat_oos(u_exec.stat_oos)
+);
