@@ -295,3 +295,109 @@ bind bsr_resp_rx bsr_resp_rx_exec_twin #(
     .stat_dup(u_exec.stat_dup),
     .stat_oos(u_exec.stat_oos)
 );
+
+module bsr_qpc_victim_twin #(
+    parameter int WAITS = 32,
+    parameter int WAIT_W = 5,
+    parameter int SLOTS = 1024,
+    parameter int SLOT_BITS = 10,
+    parameter int SET_W = 7,
+    parameter int WAY_W = 3,
+    parameter int PHASE_W = `BSR_QPC_PHASE_W
+) (
+    input logic clk,
+    input logic rst,
+    input logic [WAITS-1:0] entry_valid,
+    input logic [WAITS*PHASE_W-1:0] entry_phase,
+    input logic [WAITS*SLOT_BITS-1:0] entry_slot,
+    input logic [WAITS-1:0] entry_idle,
+    input logic [SLOTS-1:0] pinned,
+    input logic net_pin,
+    input logic [SLOT_BITS-1:0] net_pin_slot,
+    input logic local_pin,
+    input logic [SLOT_BITS-1:0] local_pin_slot,
+    input logic local_alloc_valid,
+    input logic open_alloc_valid,
+    input logic [SLOT_BITS-1:0] local_alloc_slot,
+    input logic [SLOT_BITS-1:0] open_alloc_slot,
+    input logic install_busy,
+    input logic row_free,
+    input logic commit,
+    input logic [WAIT_W-1:0] commit_entry,
+    input logic [SLOT_BITS-1:0] commit_slot,
+    input logic commit_gather,
+    input logic [SET_W-1:0] commit_set,
+    input logic [WAY_W-1:0] commit_way
+);
+
+  localparam logic [PHASE_W-1:0] PHASE_VICTIM = 3'd0;
+  localparam logic [PHASE_W-1:0] PHASE_EVICT = 3'd1;
+
+  logic held_elsewhere;
+  logic pin_now;
+  logic [PHASE_W-1:0] phase;
+
+  always_comb begin
+    held_elsewhere = (local_alloc_valid && local_alloc_slot == commit_slot) ||
+        (open_alloc_valid && open_alloc_slot == commit_slot);
+    for (int e = 0; e < WAITS; e++) begin
+      if (entry_valid[e] && entry_phase[e*PHASE_W+:PHASE_W] != PHASE_VICTIM &&
+          entry_slot[e*SLOT_BITS+:SLOT_BITS] == commit_slot && e != commit_entry) begin
+        held_elsewhere = 1'b1;
+      end
+    end
+    pin_now = pinned[commit_slot] || (net_pin && net_pin_slot == commit_slot) ||
+        (local_pin && local_pin_slot == commit_slot);
+    phase = entry_phase[commit_entry*PHASE_W+:PHASE_W];
+  end
+
+  a_victim_unpinned :
+  assert property (@(posedge clk) disable iff (rst) commit |-> !pin_now)
+  else $error("qpc_victim: pinned slot %0d chosen as a victim", commit_slot);
+
+  a_victim_unowned :
+  assert property (@(posedge clk) disable iff (rst)
+    commit |-> !held_elsewhere && !install_busy && (!commit_gather || row_free))
+  else $error("qpc_victim: slot %0d committed while another owner holds it", commit_slot);
+
+  a_victim_wanted :
+  assert property (@(posedge clk) disable iff (rst)
+    commit |-> entry_valid[commit_entry] && commit_slot == {commit_set, commit_way} &&
+      (phase == PHASE_VICTIM || (phase == PHASE_EVICT && entry_idle[commit_entry])))
+  else $error("qpc_victim: entry %0d committed a slot it no longer wants", commit_entry);
+
+endmodule
+
+bind bsr_qpc_victim bsr_qpc_victim_twin #(
+    .WAITS(WAITS),
+    .WAIT_W(WAIT_W),
+    .SLOTS(SLOTS),
+    .SLOT_BITS(SLOT_BITS),
+    .SET_W(SET_W),
+    .WAY_W(WAY_W),
+    .PHASE_W(PHASE_W)
+) u_bsr_qpc_victim_twin (
+    .clk(clk),
+    .rst(rst),
+    .entry_valid(entry_valid),
+    .entry_phase(entry_phase),
+    .entry_slot(entry_slot),
+    .entry_idle(entry_idle),
+    .pinned(pinned),
+    .net_pin(net_pin),
+    .net_pin_slot(net_pin_slot),
+    .local_pin(local_pin),
+    .local_pin_slot(local_pin_slot),
+    .local_alloc_valid(local_alloc_valid),
+    .open_alloc_valid(open_alloc_valid),
+    .local_alloc_slot(local_alloc_slot),
+    .open_alloc_slot(open_alloc_slot),
+    .install_busy(install_busy),
+    .row_free(row_free),
+    .commit(commit),
+    .commit_entry(commit_entry),
+    .commit_slot(commit_slot),
+    .commit_gather(commit_gather),
+    .commit_set(commit_set),
+    .commit_way(commit_way)
+);
