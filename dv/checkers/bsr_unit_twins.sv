@@ -296,6 +296,84 @@ bind bsr_resp_rx bsr_resp_rx_exec_twin #(
     .stat_oos(u_exec.stat_oos)
 );
 
+module bsr_qpc_park_twin #(
+    parameter int WAITS = 32,
+    parameter int WAIT_W = 5
+) (
+    input logic clk,
+    input logic rst,
+    input logic net_append,
+    input logic [WAIT_W-1:0] net_append_entry,
+    input logic [`BSR_CI_W-1:0] net_append_item,
+    input logic local_append,
+    input logic [WAIT_W-1:0] local_append_entry,
+    input logic [`BSR_CI_W-1:0] local_append_item,
+    input logic net_room,
+    input logic local_room,
+    input logic replay_valid,
+    input logic replay_ready,
+    input logic [`BSR_CI_W-1:0] replay_item,
+    input logic [WAIT_W-1:0] replay_entry
+);
+
+  // items of each entry in arrival order, net ahead of local in one cycle
+  logic [`BSR_CI_W-1:0] held_q[WAITS][$];
+  logic take;
+  logic take_held;
+  logic take_first;
+
+  assign take = replay_valid && replay_ready;
+
+  always_comb begin
+    take_held = held_q[replay_entry].size() != 0;
+    take_first = take_held && held_q[replay_entry][0] == replay_item;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int e = 0; e < WAITS; e++) held_q[e].delete();
+    end else begin
+      if (take && take_held) void'(held_q[replay_entry].pop_front());
+      if (net_append) held_q[net_append_entry].push_back(net_append_item);
+      if (local_append) held_q[local_append_entry].push_back(local_append_item);
+    end
+  end
+
+  a_append_room :
+  assert property (@(posedge clk) disable iff (rst)
+    (!net_append || net_room) && (!local_append || local_room))
+  else $error("qpc_park: append without room");
+
+  a_replay_once :
+  assert property (@(posedge clk) disable iff (rst) take |-> take_held)
+  else $error("qpc_park: entry %0d replayed an item it does not hold", replay_entry);
+
+  a_replay_order :
+  assert property (@(posedge clk) disable iff (rst) take |-> take_first)
+  else $error("qpc_park: entry %0d replayed out of arrival order", replay_entry);
+
+endmodule
+
+bind bsr_qpc_park bsr_qpc_park_twin #(
+    .WAITS(WAITS),
+    .WAIT_W(WAIT_W)
+) u_bsr_qpc_park_twin (
+    .clk(clk),
+    .rst(rst),
+    .net_append(net_append),
+    .net_append_entry(net_append_entry),
+    .net_append_item(net_append_item),
+    .local_append(local_append),
+    .local_append_entry(local_append_entry),
+    .local_append_item(local_append_item),
+    .net_room(net_room),
+    .local_room(local_room),
+    .replay_valid(replay_valid),
+    .replay_ready(replay_ready),
+    .replay_item(replay_item),
+    .replay_entry(replay_entry)
+);
+
 module bsr_qpc_victim_twin #(
     parameter int WAITS = 32,
     parameter int WAIT_W = 5,
