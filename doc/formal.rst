@@ -10,7 +10,8 @@ within stated assumptions, and checks the properties with immediate
 assertions, because the Yosys front end takes no implications or sequences.
 
 Every property is also written as concurrent SVA in
-``dv/checkers/bsr_formal_twins.sv``. The twins are bound to the same modules,
+``dv/checkers/bsr_formal_twins.sv`` for the library blocks and the pin
+counter, and in ``dv/checkers/bsr_unit_twins.sv`` for the units. The twins are bound to the same modules,
 so they run in every simulation at the shipped sizes.
 
 Running the proofs
@@ -33,8 +34,10 @@ lists in the ``.sby`` files are relative to it::
 
     sby -f -d build/formal/fifo formal/fifo/fifo.sby
 
-An unbounded proof uses the ``abc pdr`` engine. A bounded proof uses
-``smtbmc`` with yices and states its depth in cycles from reset. After a
+An unbounded proof uses the ``abc pdr`` engine, or k-induction with
+``smtbmc`` and yices, where the table gives k as the induction depth. A
+bounded proof uses ``smtbmc`` with yices and states its depth in cycles from
+reset. After a
 failure, the counterexample is in ``build/formal/NAME/engine_0/trace.vcd``.
 
 Common harness rules
@@ -56,17 +59,21 @@ Results
 All proofs were run with ``formal/run.sh`` on one core. Times include
 elaboration.
 
-===============  ===============================================  =================  ==========  ======
-Proof            Size                                             Kind               Time        Result
-===============  ===============================================  =================  ==========  ======
-``fifo``         ``bsr_fifo``, WIDTH 4, DEPTH 4                   unbounded (pdr)    4 s         pass
-``fifo_ram``     ``bsr_fifo_ram``, WIDTH 4, DEPTH 4               unbounded (pdr)    3 to 6 s    pass
-``arb_rr``       ``bsr_arb_rr``, N 6                              unbounded (pdr)    2 s         pass
-``cmd_merge``    ``bsr_cmd_merge``, shipped widths                unbounded (pdr)    1 s         pass
-``dma_wdone``    ``bsr_dma_wdone``, NWR 2, TAG_W 2                bounded, depth 20  60 to 95 s  pass
-``qpc_pins``     ``bsr_qpc_pins``, SLOTS 4, RELEASERS 6, PIN_W 3  unbounded (pdr)    5 to 6 s    pass
-``fifo_packed``  ``bsr_fifo_packed``, WIDTH 4, PACK 2, DEPTH 4    unbounded (pdr)    12 s        pass
-===============  ===============================================  =================  ==========  ======
+================  ====================================================  =================  ==========  ======
+Proof             Size                                                  Kind               Time        Result
+================  ====================================================  =================  ==========  ======
+``fifo``          ``bsr_fifo``, WIDTH 4, DEPTH 4                        unbounded (pdr)    4 s         pass
+``fifo_ram``      ``bsr_fifo_ram``, WIDTH 4, DEPTH 4                    unbounded (pdr)    3 to 6 s    pass
+``arb_rr``        ``bsr_arb_rr``, N 6                                   unbounded (pdr)    2 s         pass
+``cmd_merge``     ``bsr_cmd_merge``, shipped widths                     unbounded (pdr)    1 s         pass
+``dma_wdone``     ``bsr_dma_wdone``, NWR 2, TAG_W 2                     bounded, depth 20  60 to 95 s  pass
+``qpc_pins``      ``bsr_qpc_pins``, SLOTS 4, RELEASERS 6, PIN_W 3       unbounded (pdr)    5 to 6 s    pass
+``fifo_packed``   ``bsr_fifo_packed``, WIDTH 4, PACK 2, DEPTH 4         unbounded (pdr)    12 s        pass
+``mpt_check``     ``bsr_mpt_check``, shipped widths                     unbounded (k 6)    7 s         pass
+``resp_rx_exec``  ``bsr_resp_rx_exec``, shipped widths                  unbounded (k 1)    12 s        pass
+``qpc_park``      ``bsr_qpc_park``, WAITS 2, WAYS 2, PARK 4             unbounded (k 2)    31 s        pass
+``qpc_victim``    ``bsr_qpc_victim``, SETS 4, WAYS 4, WAITS 2, QPN_W 4  unbounded (pdr)    7 s         pass
+================  ====================================================  =================  ==========  ======
 
 FIFOs
 -----
@@ -193,6 +200,148 @@ No underflow                   A counter is never below the releases landing
 The simulation twin has no access to the counters, so it checks ``pinned``
 for every slot touched in the previous cycle, together with the release and
 underflow rules.
+
+Memory key check
+----------------
+
+The protection rule of the memory table is held by ``bsr_mpt_check``, the
+four-stage pipeline between the table read and the translation cache. The
+harness drives every input freely, including the 256-bit table entry, so
+the proof covers every key, PD, access mask, address, length, region bound
+and page size at the shipped widths. It recomputes the rule at full width
+(a 65-bit offset from the region start and a 66-bit end) and delays the
+result by the pipeline latency of four cycles.
+
+==============================  ===============================================
+Property                        Check
+==============================  ===============================================
+Grant within the rules          A granted check of non-zero length has a valid
+                                entry with its key tag, the entry's PD, every
+                                right asked for, and ``va`` to ``va + len``
+                                inside ``[region start, region start +
+                                region length]``
+Grant exactly when allowed      A check of non-zero length is granted exactly
+                                when the rules above hold and, for a paged
+                                region, the page shift lies in 12 to 21
+Zero length                     A zero-length check is granted and, like every
+                                refused check, gives no address and no room
+Flat address                    A granted flat check gives the region base
+                                plus the offset, with the room left in its
+                                4 KB page
+Page-list position              A granted paged check gives the page index,
+                                the offset in the page, the page mask and the
+                                room left in the page, all from the offset
+                                plus the region start's own page offset
+==============================  ===============================================
+
+The pipeline has no feedback, so induction at depth 6 closes the proof. The
+page-list read and the translation cache (``bsr_mpt_xlc``, 512 lines in
+RAMs) are not covered. They turn the page index into a host page, which the
+MPT unit tests check in simulation.
+
+Responder PSN classes and WQE binds
+-----------------------------------
+
+The PSN rule and the receive WQE bind are both decided by
+``bsr_resp_rx_exec`` and the item logic inside it (``bsr_resp_rx_item``).
+Both are combinational, so the proof is a single step at the shipped
+widths over every input, including the full 24-bit PSN and expected PSN.
+The checker is bound into ``bsr_resp_rx_exec``, which is the top of the
+proof. The receive WQE pool and fetch around it are not part of the proof.
+
+A PSN is new when it equals the expected PSN, a duplicate when the distance
+back from the expected PSN, modulo 2^24, lies in 1 to 2^23, and out of
+sequence when the distance forward lies in 1 to 2^23 - 1. The reference
+computes both distances apart from the RTL's single subtraction.
+
+=============================  ================================================
+Property                       Check
+=============================  ================================================
+One class                      Every PSN pair is in exactly one class
+Classes counted                For a network item of a live QP that reaches
+                               the check, ``stat_dup`` and ``stat_oos`` follow
+                               the rule, and they stay low for every other
+                               event
+Old PSNs change nothing        A duplicate or out-of-sequence PSN leaves the
+                               expected PSN alone and binds no WQE, and an
+                               out-of-sequence PSN issues no job
+Expected PSN moves on new      The expected PSN changes only for a new PSN
+RQ bind                        A bind on a QP without an SRQ happens only for
+                               a new PSN with a WQE posted, reports the
+                               consumer index as the WQE index and moves the
+                               consumer index on by exactly one
+SRQ bind                       The same for a valid SRQ, on the SRQ's own
+                               consumer index, and never together with an RQ
+                               bind
+Consumer moves only by a bind  The RQ consumer index changes only at a bind or
+                               a flush range, and the SRQ consumer index only
+                               at a bind or an SRQ table write
+=============================  ================================================
+
+Together these give that each RQ or SRQ index is bound once per pass of its
+ring, given that the pipeline hands the execute stage the current context
+and SRQ words. That hand-over (the context and SRQ RAMs with their bypasses
+in ``bsr_resp_rx_pipe``) is outside the proof.
+
+Park buffer
+-----------
+
+``bsr_qpc_park`` keeps the items that wait for a context fill as one linked
+list for each wait entry, in two banks with a free-index FIFO each. The
+harness numbers the items of each entry in arrival order (the net item of a
+cycle ahead of the local item of the same entry) and writes the number into
+the low bits of the item. It appends only while the unit shows room.
+
+=============================  ================================================
+Property                       Check
+=============================  ================================================
+Replayed once                  A replay handshake takes an item that its entry
+                               still holds
+Arrival order                  The replayed item carries the next number of
+                               its entry
+Nothing lost                   Each entry's list count plus its staged item
+                               equals the items appended less the items
+                               replayed, and ``list_empty`` is set exactly
+                               when the list count is zero
+=============================  ================================================
+
+The proof uses k-induction at depth 2 with helper invariants, which are
+asserted and proved as well: every park index is in exactly one place
+(unused, in its bank's free FIFO, in one list or staged), each list reaches
+its tail after count - 1 links, the numbers along a list are consecutive,
+and the free FIFOs' own counters agree.
+
+Victim choice
+-------------
+
+``bsr_qpc_victim`` checks the chosen slot again in its commit cycle. The
+harness drives the table state, pins and wait entries freely.
+
+=============================  ================================================
+Property                       Check
+=============================  ================================================
+Never pinned                   A committed slot is not pinned and gets no pin
+                               in the commit cycle
+Never owned                    A committed slot is held by no other wait entry
+                               that owns a slot, by neither allocation of the
+                               cycle, and is not committed while an install
+                               is busy or, when it holds a QP, while the
+                               gather row is taken
+Still wanted                   The committing entry is still valid and waits
+                               for a victim, or for an eviction while idle,
+                               and the committed slot is its set and way
+=============================  ================================================
+
+Out-of-range selects in the unit's tree walk are left free in the proof
+(``setundef -anyseq``), which can only make the proof harder.
+
+Units not proved
+----------------
+
+The completion order of ``bsr_req_comp`` and the Atomic rules of
+``bsr_resp_rd_atomic`` have no proof yet. Both are being changed, and the
+record list of the completer spans its RAMs, its queues and the retire
+logic, so no single submodule holds the property.
 
 Timer deadline rule
 -------------------
