@@ -59,21 +59,22 @@ Results
 All proofs were run with ``formal/run.sh`` on one core. Times include
 elaboration.
 
-================  ====================================================  =================  ==========  ======
-Proof             Size                                                  Kind               Time        Result
-================  ====================================================  =================  ==========  ======
-``fifo``          ``bsr_fifo``, WIDTH 4, DEPTH 4                        unbounded (pdr)    4 s         pass
-``fifo_ram``      ``bsr_fifo_ram``, WIDTH 4, DEPTH 4                    unbounded (pdr)    3 to 6 s    pass
-``arb_rr``        ``bsr_arb_rr``, N 6                                   unbounded (pdr)    2 s         pass
-``cmd_merge``     ``bsr_cmd_merge``, shipped widths                     unbounded (pdr)    1 s         pass
-``dma_wdone``     ``bsr_dma_wdone``, NWR 2, TAG_W 2                     bounded, depth 20  60 to 95 s  pass
-``qpc_pins``      ``bsr_qpc_pins``, SLOTS 4, RELEASERS 6, PIN_W 3       unbounded (pdr)    5 to 6 s    pass
-``fifo_packed``   ``bsr_fifo_packed``, WIDTH 4, PACK 2, DEPTH 4         unbounded (pdr)    12 s        pass
-``mpt_check``     ``bsr_mpt_check``, shipped widths                     unbounded (k 6)    7 s         pass
-``resp_rx_exec``  ``bsr_resp_rx_exec``, shipped widths                  unbounded (k 1)    12 s        pass
-``qpc_park``      ``bsr_qpc_park``, WAITS 2, WAYS 2, PARK 4             unbounded (k 2)    31 s        pass
-``qpc_victim``    ``bsr_qpc_victim``, SETS 4, WAYS 4, WAITS 2, QPN_W 4  unbounded (pdr)    7 s         pass
-================  ====================================================  =================  ==========  ======
+==================  ====================================================  =================  ==========  ======
+Proof               Size                                                  Kind               Time        Result
+==================  ====================================================  =================  ==========  ======
+``fifo``            ``bsr_fifo``, WIDTH 4, DEPTH 4                        unbounded (pdr)    4 s         pass
+``fifo_ram``        ``bsr_fifo_ram``, WIDTH 4, DEPTH 4                    unbounded (pdr)    3 to 6 s    pass
+``arb_rr``          ``bsr_arb_rr``, N 6                                   unbounded (pdr)    2 s         pass
+``cmd_merge``       ``bsr_cmd_merge``, shipped widths                     unbounded (pdr)    1 s         pass
+``dma_wdone``       ``bsr_dma_wdone``, NWR 2, TAG_W 2                     bounded, depth 20  60 to 95 s  pass
+``qpc_pins``        ``bsr_qpc_pins``, SLOTS 4, RELEASERS 6, PIN_W 3       unbounded (pdr)    5 to 6 s    pass
+``fifo_packed``     ``bsr_fifo_packed``, WIDTH 4, PACK 2, DEPTH 4         unbounded (pdr)    12 s        pass
+``mpt_check``       ``bsr_mpt_check``, shipped widths                     unbounded (k 6)    7 s         pass
+``resp_rx_exec``    ``bsr_resp_rx_exec``, shipped widths                  unbounded (k 1)    12 s        pass
+``qpc_park``        ``bsr_qpc_park``, WAITS 2, WAYS 2, PARK 4             unbounded (k 2)    31 s        pass
+``qpc_victim``      ``bsr_qpc_victim``, SETS 4, WAYS 4, WAITS 2, QPN_W 4  unbounded (pdr)    7 s         pass
+``resp_rd_atomic``  ``bsr_resp_rd_atomic``, NUM_ATOMIC 2, NUM_JOBS 4      unbounded (k 3)    5 s         pass
+==================  ====================================================  =================  ==========  ======
 
 FIFOs
 -----
@@ -278,6 +279,10 @@ Consumer moves only by a bind  The RQ consumer index changes only at a bind or
                                at a bind or an SRQ table write
 =============================  ================================================
 
+The execute stage has no clock, so its simulation twin is bound to
+``bsr_resp_rx`` and reads the stage's signals through the instance
+``u_exec``.
+
 Together these give that each RQ or SRQ index is bound once per pass of its
 ring, given that the pipeline hands the execute stage the current context
 and SRQ words. That hand-over (the context and SRQ RAMs with their bypasses
@@ -335,13 +340,39 @@ Still wanted                   The committing entry is still valid and waits
 Out-of-range selects in the unit's tree walk are left free in the proof
 (``setundef -anyseq``), which can only make the proof harder.
 
+Atomic unit
+-----------
+
+``bsr_resp_rd_atomic`` holds every Atomic in flight in a small table, from
+its read of the host word to its result. The proof was run against the
+file as it stood while the unit was being changed, with two table entries
+and the 200G data width. The harness lets the host answer each atomic read
+once, in one beat, and only after the read was issued. Every other input is
+free.
+
+=============================  ================================================
+Property                       Check
+=============================  ================================================
+No overlap                     Two entries in flight never hold the same
+                               8-byte word
+Entry free when taken          A new Atomic takes only a free entry
+Read once                      An entry reads the host word once for each
+                               Atomic it holds
+Write once, after the data     An entry writes the new value at most once for
+                               each Atomic it holds, and only after its read
+                               data has arrived
+=============================  ================================================
+
+Helper invariants tie each entry's state to the reads, writes and read data
+counted by the harness. The 128-entry RAM of atomic facts keeps its macro
+form and is not mapped to flops.
+
 Units not proved
 ----------------
 
-The completion order of ``bsr_req_comp`` and the Atomic rules of
-``bsr_resp_rd_atomic`` have no proof yet. Both are being changed, and the
-record list of the completer spans its RAMs, its queues and the retire
-logic, so no single submodule holds the property.
+The completion order of ``bsr_req_comp`` has no proof yet. Its record list
+spans the record RAMs, the walk queues and the retire logic, so no single
+submodule holds the property, and the unit is being changed.
 
 Timer deadline rule
 -------------------
