@@ -479,3 +479,119 @@ bind bsr_qpc_victim bsr_qpc_victim_twin #(
     .commit_set(commit_set),
     .commit_way(commit_way)
 );
+
+module bsr_resp_rd_atomic_twin #(
+    parameter int NUM_ATOMIC = 8,
+    parameter int AT_W = 3
+) (
+    input logic clk,
+    input logic rst,
+    input logic [2:0] state[NUM_ATOMIC],
+    input logic [`BSR_ADDR_W-1:3] addr[NUM_ATOMIC],
+    input logic alloc,
+    input logic [AT_W-1:0] alloc_entry,
+    input logic m_rd_req_valid,
+    input logic m_rd_req_ready,
+    input logic [7:0] m_rd_req_tag,
+    input logic s_rd_valid,
+    input logic [7:0] s_rd_tag,
+    input logic m_wr_req_valid,
+    input logic m_wr_req_ready,
+    input logic [`BSR_PKTLEN_W-1:0] m_wr_req_len,
+    input logic [7:0] m_wr_req_tag
+);
+
+  localparam logic [2:0] A_FREE = 3'd0;
+  localparam logic [2:0] A_READ = 3'd1;
+  localparam logic [2:0] A_VALUE = 3'd3;
+
+  logic atomic_read;
+  logic atomic_data;
+  logic value_write;
+  logic [AT_W-1:0] read_entry;
+  logic [AT_W-1:0] write_entry;
+  logic [AT_W-1:0] data_entry;
+  logic overlap;
+  int reads_reg[NUM_ATOMIC];
+  int writes_reg[NUM_ATOMIC];
+  logic [NUM_ATOMIC-1:0] answered_reg;
+
+  always_comb begin
+    atomic_read = m_rd_req_valid && m_rd_req_ready && m_rd_req_tag[`BSR_RRD_TAG_ATOMIC];
+    atomic_data = s_rd_valid && s_rd_tag[`BSR_RRD_TAG_ATOMIC];
+    value_write = m_wr_req_valid && m_wr_req_ready && m_wr_req_tag[7] && m_wr_req_len == 8;
+    read_entry = m_rd_req_tag[AT_W-1:0];
+    write_entry = m_wr_req_tag[AT_W-1:0];
+    data_entry = s_rd_tag[AT_W-1:0];
+    overlap = 1'b0;
+    for (int i = 0; i < NUM_ATOMIC; i++) begin
+      for (int j = i + 1; j < NUM_ATOMIC; j++) begin
+        if (state[i] != A_FREE && state[j] != A_FREE && addr[i] == addr[j]) overlap = 1'b1;
+      end
+    end
+  end
+
+  // reads, value writes and read data of each entry since it was taken
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int e = 0; e < NUM_ATOMIC; e++) begin
+        reads_reg[e] <= 0;
+        writes_reg[e] <= 0;
+      end
+      answered_reg <= '0;
+    end else begin
+      for (int e = 0; e < NUM_ATOMIC; e++) begin
+        if (alloc && alloc_entry == e) begin
+          reads_reg[e] <= 0;
+          writes_reg[e] <= 0;
+          answered_reg[e] <= 1'b0;
+        end else begin
+          if (atomic_read && read_entry == e) reads_reg[e] <= reads_reg[e] + 1;
+          if (value_write && write_entry == e) writes_reg[e] <= writes_reg[e] + 1;
+          if (atomic_data && data_entry == e) answered_reg[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_no_overlap :
+  assert property (@(posedge clk) disable iff (rst) !overlap)
+  else $error("resp_rd_atomic: two atomics in flight on one address");
+
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (rst) alloc |-> state[alloc_entry] == A_FREE)
+  else $error("resp_rd_atomic: atomic entry %0d taken while in use", alloc_entry);
+
+  a_read_once :
+  assert property (@(posedge clk) disable iff (rst)
+    atomic_read |-> state[read_entry] == A_READ && reads_reg[read_entry] == 0)
+  else $error("resp_rd_atomic: atomic entry %0d read twice", read_entry);
+
+  a_write_once :
+  assert property (@(posedge clk) disable iff (rst)
+    value_write |-> state[write_entry] == A_VALUE && writes_reg[write_entry] == 0 &&
+      answered_reg[write_entry])
+  else $error("resp_rd_atomic: atomic entry %0d written twice or before its data", write_entry);
+
+endmodule
+
+bind bsr_resp_rd_atomic bsr_resp_rd_atomic_twin #(
+    .NUM_ATOMIC(NUM_ATOMIC),
+    .AT_W(AT_W)
+) u_bsr_resp_rd_atomic_twin (
+    .clk(clk),
+    .rst(rst),
+    .state(state_reg),
+    .addr(addr_reg),
+    .alloc(ax_alloc),
+    .alloc_entry(free_entry),
+    .m_rd_req_valid(m_rd_req_valid),
+    .m_rd_req_ready(m_rd_req_ready),
+    .m_rd_req_tag(m_rd_req_tag),
+    .s_rd_valid(s_rd_valid),
+    .s_rd_tag(s_rd_tag),
+    .m_wr_req_valid(m_wr_req_valid),
+    .m_wr_req_ready(m_wr_req_ready),
+    .m_wr_req_len(m_wr_req_len),
+    .m_wr_req_tag(m_wr_req_tag)
+);
