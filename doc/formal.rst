@@ -57,24 +57,25 @@ Results
 -------
 
 All proofs were run with ``formal/run.sh`` on one core. Times include
-elaboration.
+elaboration. The larger figure of a range is from a run of ``make formal``
+while other jobs loaded the machine.
 
-==================  ====================================================  =================  ==========  ======
-Proof               Size                                                  Kind               Time        Result
-==================  ====================================================  =================  ==========  ======
-``fifo``            ``bsr_fifo``, WIDTH 4, DEPTH 4                        unbounded (pdr)    4 s         pass
-``fifo_ram``        ``bsr_fifo_ram``, WIDTH 4, DEPTH 4                    unbounded (pdr)    3 to 6 s    pass
-``arb_rr``          ``bsr_arb_rr``, N 6                                   unbounded (pdr)    2 s         pass
-``cmd_merge``       ``bsr_cmd_merge``, shipped widths                     unbounded (pdr)    1 s         pass
-``dma_wdone``       ``bsr_dma_wdone``, NWR 2, TAG_W 2                     bounded, depth 20  60 to 95 s  pass
-``qpc_pins``        ``bsr_qpc_pins``, SLOTS 4, RELEASERS 6, PIN_W 3       unbounded (pdr)    5 to 6 s    pass
-``fifo_packed``     ``bsr_fifo_packed``, WIDTH 4, PACK 2, DEPTH 4         unbounded (pdr)    12 s        pass
-``mpt_check``       ``bsr_mpt_check``, shipped widths                     unbounded (k 6)    7 s         pass
-``resp_rx_exec``    ``bsr_resp_rx_exec``, shipped widths                  unbounded (k 1)    12 s        pass
-``qpc_park``        ``bsr_qpc_park``, WAITS 2, WAYS 2, PARK 4             unbounded (k 2)    31 s        pass
-``qpc_victim``      ``bsr_qpc_victim``, SETS 4, WAYS 4, WAITS 2, QPN_W 4  unbounded (pdr)    7 s         pass
-``resp_rd_atomic``  ``bsr_resp_rd_atomic``, NUM_ATOMIC 2, NUM_JOBS 4      unbounded (k 3)    5 s         pass
-==================  ====================================================  =================  ==========  ======
+==================  ====================================================  =================  ===========  ======
+Proof               Size                                                  Kind               Time         Result
+==================  ====================================================  =================  ===========  ======
+``fifo``            ``bsr_fifo``, WIDTH 4, DEPTH 4                        unbounded (pdr)    4 to 7 s     pass
+``fifo_ram``        ``bsr_fifo_ram``, WIDTH 4, DEPTH 4                    unbounded (pdr)    3 to 27 s    pass
+``arb_rr``          ``bsr_arb_rr``, N 6                                   unbounded (pdr)    2 to 3 s     pass
+``cmd_merge``       ``bsr_cmd_merge``, shipped widths                     unbounded (pdr)    1 to 2 s     pass
+``dma_wdone``       ``bsr_dma_wdone``, NWR 2, TAG_W 2                     bounded, depth 20  60 to 234 s  pass
+``qpc_pins``        ``bsr_qpc_pins``, SLOTS 4, RELEASERS 6, PIN_W 3       unbounded (pdr)    5 to 33 s    pass
+``fifo_packed``     ``bsr_fifo_packed``, WIDTH 4, PACK 2, DEPTH 4         unbounded (pdr)    11 to 12 s   pass
+``mpt_check``       ``bsr_mpt_check``, shipped widths                     unbounded (k 6)    7 to 25 s    pass
+``resp_rx_exec``    ``bsr_resp_rx_exec``, shipped widths                  unbounded (k 1)    12 to 28 s   pass
+``qpc_park``        ``bsr_qpc_park``, WAITS 2, WAYS 2, PARK 4             unbounded (k 2)    31 s         pass
+``qpc_victim``      ``bsr_qpc_victim``, SETS 4, WAYS 4, WAITS 2, QPN_W 4  unbounded (pdr)    7 to 8 s     pass
+``resp_rd_atomic``  ``bsr_resp_rd_atomic``, NUM_ATOMIC 2, NUM_JOBS 4      unbounded (k 3)    5 s          pass
+==================  ====================================================  =================  ===========  ======
 
 FIFOs
 -----

@@ -196,6 +196,14 @@ Missed targets and failing tests
        took 2,411 s with 436 rows. The top-level rows take most of the time
        (13,485 s of 14,768 s of row time in the serial run), so further time
        has to come from them or from the simulator.
+   * - No proof of the requester's completion order
+     - The requirements ask for a proof that WQEs of one QP complete in
+       posting order and that every record is completed and freed exactly
+       once. ``bsr_req_comp`` keeps its records in a linked list that spans
+       the record RAMs, the walk queues and the retire logic, so no
+       submodule holds the property alone, and the unit was being changed
+       at the same time. In simulation only the top-level tests check the
+       order, of the completions written to the host (``bsr_cqe_order_chk``).
    * - Row
      - Reason
    * - m009
