@@ -51,7 +51,17 @@ set_memory_limit $memory_bits
 read_rtl -top $top {*}$includes {*}$defines {*}$sources
 read_sdc $sdc
 
-synthesize
+# Keep a reference and the inner stages when an equivalence check follows
+if {[info exists ::env(EQUIV_REFERENCE)]} {
+  file mkdir [file dirname $::env(EQUIV_REFERENCE)]
+  write_reference $::env(EQUIV_REFERENCE)
+}
+if {[info exists ::env(EQUIV_STAGES)]} {
+  file mkdir $::env(EQUIV_STAGES)
+  synthesize -stages $::env(EQUIV_STAGES)
+} else {
+  synthesize
+}
 
 # Write the netlist and the reports
 write_netlist $build_dir/$top.v

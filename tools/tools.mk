@@ -11,3 +11,4 @@ ELABORATE := tools/elab.sh
 SYNTHESIZE := tools/synth.sh
 PLACE_AND_ROUTE := tools/pnr.sh
 SYNTHESIZE_UNITS := tools/synth_units.py
+EQUIVALENCE_UNIT := tools/equiv_unit.sh
