@@ -19,7 +19,7 @@ JOBS ?= $(shell nproc)
 MODEL_TIME_LIMIT ?= 300
 
 .PHONY: all ci ci-tests ci-checks ci-coverage lint test elab verilate coverage model synth \
-  synth-units reset-report pnr setup clean mutants formal
+  synth-units equiv-unit reset-report pnr setup clean mutants formal
 
 all: ci
 
@@ -111,6 +111,11 @@ BUILD ?= 200g
 UNITS ?= bsr_top
 synth-units:
 	@$(SYNTHESIZE_UNITS) rtl/bsr_$(BUILD).f $(BUILD_DIR)/synth_units/$(BUILD) $(UNITS)
+
+# Prove the netlist of one unit equal to its RTL, for example UNIT=bsr_mpt
+UNIT ?= bsr_mpt
+equiv-unit:
+	@$(EQUIVALENCE_UNIT) rtl/bsr_$(BUILD).f $(UNIT) $(BUILD_DIR)/equiv_unit/$(BUILD)/$(UNIT)
 
 # Register bits that the reset drives, per unit instance, from an elaboration
 # of each build by Yosys
