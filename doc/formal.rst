@@ -375,6 +375,16 @@ The completion order of ``bsr_req_comp`` has no proof yet. Its record list
 spans the record RAMs, the walk queues and the retire logic, so no single
 submodule holds the property, and the unit is being changed.
 
+Netlist check
+-------------
+
+``make equiv-unit UNIT=bsr_mpt`` synthesizes one unit of the 200G build and
+proves its netlist equal to the RTL with the equivalence checker. The
+script and its settings are described in ``tools/README.rst``. The check of
+``bsr_mpt`` passed, with its 64 RAM macros compared at their pins. It is not
+part of ``make formal`` or CI, because synthesis and the check together take
+about 10 minutes.
+
 Timer deadline rule
 -------------------
 
