@@ -206,13 +206,31 @@ Missed targets and failing tests
        order, of the completions written to the host (``bsr_cqe_order_chk``).
    * - Row
      - Reason
+   * - m020
+     - The requester completer's ready for its completion records is taken
+       from the responder's port (``cr_ready[1]`` for ``cr_ready[0]`` in
+       ``bsr_top.v``). It was killed by ``top_random_backpressure_200g`` on
+       the tree at 310fd1f. Run against the main line at 1fa22e4, after the
+       completion queue changes, the same test passes with the mutant, so
+       the test no longer holds the two completion ports apart. The row is
+       marked survived until a test kills it again.
    * - m009
      - SRQ table write enable forced in one execute branch of the responder.
        The forced write stores the word just read, which the read stage and
        its one-entry bypass keep equal to the stored word, so no port of
-       ``bsr_resp_rx`` shows it. The runner proves equivalent rows with the
-       mutated file's own module as top, where the write enable is an
-       output, so the proof at the unit's top is not wired in yet.
+       ``bsr_resp_rx`` shows it. The runner proves
+       equivalent rows with the mutated file's own module as top, where the
+       write enable is an output. A proof with ``bsr_resp_rx`` as top was
+       tried with Yosys: both designs with 2 slots, 2 SRQs, 16 pool entries
+       and the park, fetch and job tables cut down so that every RAM is built
+       from flops, then ``equiv_make`` and ``equiv_induct -seq 2``. The SRQ
+       number fields of the fill, doorbell and table-write inputs had to be
+       held below 2, because at 2 SRQs a 10-bit number aliases SRQs that are
+       distinct at 1,024, and the bypass then misses. The induction had not
+       ended after 24 minutes, and a second run that first merged the equal
+       logic (``equiv_struct -icells``) was still merging after 16 minutes,
+       both on a machine with a load near 80. That is past the runner's
+       30-minute limit, so the row stays a survivor.
 
 Weaknesses
 ----------

@@ -8,8 +8,10 @@ switch in the product sources. Each mutant is run against one test, which
 should fail. A mutant that the test does not notice is a survivor, and points
 at a gap in the tests.
 
-The mutants are kept in ``dv/mutants/mutants.tsv``. The table holds 30 rows
-across the units, half of them in control logic and half in the datapath.
+The mutants are kept in ``dv/mutants/mutants.tsv``. The table is drawn with
+30 rows across the units, half of them in control logic and half in the
+datapath. It holds 29 (14 control, 15 data), because the line of m011 in
+``bsr_dma_rd.v`` is gone, and the next draw adds the missing control row.
 ``dv/mutants/draw.py`` writes the rows and ``dv/mutants/run.py`` runs them.
 
 Drawing the table
