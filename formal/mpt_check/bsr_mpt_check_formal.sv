@@ -139,7 +139,7 @@ module bsr_mpt_check_formal (
   wire checked = out_valid && !rst;
   wire grant_out = checked && out_status == `BSR_MCHK_OK && !was_zero;
 
-  // grants: key, PD, rights and bounds all hold
+  // a grant meets the key, PD, rights and bounds
   always @(*) begin
     if (grant_out) begin
       assert (key_ok_reg[LATENCY-1]);

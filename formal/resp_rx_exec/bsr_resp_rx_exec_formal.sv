@@ -63,7 +63,7 @@ module bsr_resp_rx_exec_formal #(
   wire parked = park_hit && !ev_replay;
   wire checked = item && net && !stale && !parked && !in_error && !fence;
 
-  // Reference rule: the distance back from the expected PSN decides a
+  // In the reference rule the distance back from the expected PSN decides a
   // duplicate, the distance forward an out-of-sequence packet.
   wire [PSN_W:0] back = ({1'b0, epsn} + WRAP - {1'b0, psn}) & (WRAP - 1);
   wire [PSN_W:0] ahead = ({1'b0, psn} + WRAP - {1'b0, epsn}) & (WRAP - 1);
