@@ -45,7 +45,11 @@ Common harness rules
 
 Every harness assumes reset in the first cycle. The FIFO, arbiter, command
 merge and pin counter harnesses also allow reset at any later cycle, and
-their own tracking state is reset with the unit. The write completion harness
+their own tracking state is reset with the unit. The responder's execute
+stage is combinational, so its checker has no clock or reset and each
+proof step stands alone. The unit harnesses added with it (memory check,
+park buffer, victim choice and atomic unit) also allow reset at any later
+cycle. The write completion harness
 holds reset low after the first cycle, because reset abandons writes that the
 host interconnect would still answer.
 
