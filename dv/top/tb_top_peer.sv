@@ -775,6 +775,7 @@ module tb_top_peer;
   `include "tests_peer_errfix.svh"
   `include "tests_reset_ports.svh"
   `include "tests_peer_b2b.svh"
+  `include "tests_minrate.svh"
 
   initial begin
     #0;

@@ -683,21 +683,31 @@
     err_completions("after the last ACK", 20000, 500);
   endtask
 
-  // Minimum-size frames at the 200G packet rate into 64 resident QPs
+  // Minimum-size frames at the 200G packet rate into resident QPs
   task automatic test_minrate();
-    localparam int unsigned NQP = 64;
     localparam int unsigned QPN_BASE = 16'h0400;
     localparam int unsigned PEER_QPN_BASE = 16'h0800;
     localparam int unsigned CQN_BASE = 16;
+    int unsigned nqp = 64;
     int unsigned per_qp = 32;
+    int unsigned send_len = 0;
     bit cq_per_qp = $test$plusargs("cq_per_qp");
+    bit recv_cq_per_qp = $test$plusargs("recv_cq_per_qp");
+    bit straddle = $test$plusargs("straddle");
     string kind = "send";
-    string kinds[NQP];
-    bit [23:0] epsn[NQP];
-    bit [23:0] sq_first[NQP];
+    string kinds[];
+    int unsigned lengths[];
+    bit [23:0] epsn[];
+    bit [23:0] first_psn[];
+    bit [23:0] sq_first[];
+    bytes_t payloads[][$];
+    int unsigned cqns[$];
+    int unsigned ack_cqes;
+    int unsigned recv_cqes;
     bit [31:0] stat[`BSR_STAT_NUM];
     bit error;
     int unsigned frames;
+    longint unsigned wire_bytes;
     int unsigned warm = 0;
     longint unsigned first_cycle;
     longint unsigned last_cycle;
@@ -705,27 +715,53 @@
     longint unsigned w_at_start;
     bytes_t none;
 
+    void'($value$plusargs("nqp=%d", nqp));
     void'($value$plusargs("per_qp=%d", per_qp));
+    void'($value$plusargs("send_len=%d", send_len));
     void'($value$plusargs("frame_kind=%s", kind));
-    setup(13);
-    // The send CQ takes one CQE per ACK and is polled only after the burst
-    u_dut.u_host.add_cq(SEND_CQN, 12);
-    u_dut.u_host.reg_write(`BSR_REG_REC_CAP, 128);
-    for (int q = 0; q < NQP; q++) begin
-      qp_cfg_t cfg;
-      if (kind == "mix") kinds[q] = q % 3 == 0 ? "send" : q % 3 == 1 ? "write" : "ack";
+    kinds = new[nqp];
+    lengths = new[nqp];
+    epsn = new[nqp];
+    first_psn = new[nqp];
+    sq_first = new[nqp];
+    payloads = new[nqp];
+
+    // Each QP gets one kind of frame: the mix takes ACKs, Sends of send_len bytes and empty Sends in turn
+    ack_cqes = 0;
+    recv_cqes = 0;
+    for (int q = 0; q < nqp; q++) begin
+      if (kind == "mix") kinds[q] = q % 3 == 0 ? "send" : q % 3 == 1 ? "send0" : "ack";
       else kinds[q] = kind;
+      lengths[q] = kinds[q] == "send" ? send_len : 0;
+      if (kinds[q] == "send0") kinds[q] = "send";
+      if (kinds[q] == "ack") ack_cqes += per_qp;
+      if (kinds[q] == "send") recv_cqes += per_qp + 1;
+    end
+
+    // The CQs are polled only after the burst, so each holds every CQE of it
+    setup(recv_cq_per_qp ? 4 : minrate_log(recv_cqes));
+    u_dut.u_host.add_cq(SEND_CQN, cq_per_qp ? 4 : minrate_log(ack_cqes));
+    cqns = '{SEND_CQN, RECV_CQN};
+    u_dut.u_host.reg_write(`BSR_REG_REC_CAP, per_qp < 128 ? 128 : per_qp);
+    for (int q = 0; q < nqp; q++) begin
+      qp_cfg_t cfg;
       cfg = peer_cfg(QPN_BASE + q, PEER_QPN_BASE + q);
       cfg.pmtu_code = `BSR_PMTU_1024;
-      cfg.sq_log = 7;
-      cfg.rq_log = 7;
+      cfg.sq_log = minrate_log(per_qp);
+      cfg.rq_log = minrate_log(per_qp + 1);
       cfg.ack_timeout = 24;
       cfg.sq_psn = $urandom;
       cfg.rq_psn = $urandom;
-      // Each QP may complete its sends to a CQ of its own
-      if (cq_per_qp) begin
-        u_dut.u_host.add_cq(CQN_BASE + q, 6);
+      // Each QP may complete to CQs of its own
+      if (cq_per_qp && kinds[q] == "ack") begin
+        u_dut.u_host.add_cq(CQN_BASE + q, minrate_log(per_qp));
         cfg.send_cqn = CQN_BASE + q;
+        cqns.push_back(cfg.send_cqn);
+      end
+      if (recv_cq_per_qp && kinds[q] == "send") begin
+        u_dut.u_host.add_cq(CQN_BASE + nqp + q, minrate_log(per_qp + 1));
+        cfg.recv_cqn = CQN_BASE + nqp + q;
+        cqns.push_back(cfg.recv_cqn);
       end
       epsn[q] = cfg.rq_psn;
       sq_first[q] = cfg.sq_psn;
@@ -734,8 +770,8 @@
     end
 
     // Receive WQEs for the Sends, zero-length Sends for the ACKs to retire
-    for (int q = 0; q < NQP; q++) begin
-      if (kinds[q] == "send") err_post_recvs(QPN_BASE + q, per_qp + 1, 64'hA000_0000 + q * 65536);
+    for (int q = 0; q < nqp; q++) begin
+      if (kinds[q] == "send") minrate_post_recvs(QPN_BASE + q, per_qp + 1, 64'hA000_0000 + q * 65536, straddle);
       if (kinds[q] == "ack") begin
         for (int k = 0; k < per_qp; k++) begin
           sq_wqe_t w;
@@ -749,64 +785,81 @@
         u_dut.u_host.ring_sq(QPN_BASE + q);
       end
     end
-    for (int q = 0; q < NQP; q++) u_dut.u_host.command(QPN_BASE + q, `BSR_CMD_LOAD, 0, error);
+    for (int q = 0; q < nqp; q++) u_dut.u_host.command(QPN_BASE + q, `BSR_CMD_LOAD, 0, error);
 
     // One Send per receiving QP first, so that its receive WQEs are on chip as well as its context
-    for (int q = 0; q < NQP; q++) begin
+    for (int q = 0; q < nqp; q++) begin
       if (kinds[q] != "send") continue;
       peer_send(QPN_BASE + q, epsn[q], 0);
       epsn[q]++;
       warm++;
       repeat (50) @(posedge clk);
     end
-    expect_completions("warm-up Sends", 1000);
+    minrate_completions("warm-up Sends", cqns, 1000);
 
     // Requests the ACKs will answer leave first, and the link holds them
-    if (kind == "ack" || kind == "mix") begin
-      int unsigned want = 0;
+    if (ack_cqes != 0) begin
       int unsigned got = 0;
       bsr_tb_frame f;
-      foreach (kinds[q]) if (kinds[q] == "ack") want += per_qp;
-      while (got < want) begin
+      while (got < ack_cqes) begin
+        roce_hdr_t h;
+        bytes_t payload;
+        string reason;
         u_link.a2b.take(f, 20000);
         if (f == null) break;
-        got++;
+        if (parse_roce(f.data, h, payload, reason) && h.opcode != OP_ACKNOWLEDGE) got++;
       end
-      if (got != want) fail($sformatf("%0d of %0d requests sent before the ACKs", got, want));
+      if (got != ack_cqes) fail($sformatf("%0d of %0d requests sent before the ACKs", got, ack_cqes));
       note($sformatf("%0d zero-length Sends sent and held", got));
     end
     repeat (3000) @(posedge clk);
+    u_link.a2b.held.delete();
 
-    // Frames round-robin over the QPs at the MAC's 200G spacing
-    u_dut.u_mac.rate_gbps = 200;
+    // Frames round-robin over the QPs, one per 1.613 cycles (the 200GbE rate of 60-byte frames)
     u_dut.u_mac.back_to_back = 0;
     frames = 0;
+    wire_bytes = 0;
+    foreach (first_psn[q]) first_psn[q] = epsn[q];
     for (int k = 0; k < per_qp; k++) begin
-      for (int q = 0; q < NQP; q++) begin
+      for (int q = 0; q < nqp; q++) begin
         roce_hdr_t h;
         pkt_t p;
+        bytes_t data;
         if (kinds[q] == "ack") begin
           h = peer_header(QPN_BASE + q, OP_ACKNOWLEDGE, sq_first[q] + k);
           h.msn = k + 1;
-          u_dut.u_mac.send_frame(build_roce(h, none));
+          data = build_roce(h, none);
+          u_dut.u_mac.send_frame(data);
+          wire_bytes += (data.size() < `BSR_MIN_FRAME_BYTES ? `BSR_MIN_FRAME_BYTES : data.size()) + 24;
           void'(model.acknowledge(0, QPN_BASE + q, sq_first[q] + k, k + 1));
         end else begin
           h = peer_header(QPN_BASE + q, kinds[q] == "send" ? OP_SEND_ONLY : OP_WRITE_ONLY, epsn[q]);
           h.ackreq = k == per_qp - 1;
-          u_dut.u_mac.send_frame(build_roce(h, none));
+          data = random_bytes(lengths[q]);
+          payloads[q].push_back(data);
+          data = build_roce(h, data);
+          u_dut.u_mac.send_frame(data);
+          wire_bytes += (data.size() < `BSR_MIN_FRAME_BYTES ? `BSR_MIN_FRAME_BYTES : data.size()) + 24;
           // The model ends a message at AckReq, and every frame here is a whole message
           p = '{default: '0};
           p.opcode = h.opcode;
           p.psn = h.psn;
           p.ackreq = 1;
           p.dqpn = h.dqpn;
-          model.peer_request(0, QPN_BASE + q, p, none);
+          p.payload_len = data.size();
+          model.peer_request(0, QPN_BASE + q, p, payloads[q][k]);
           epsn[q]++;
         end
         frames++;
       end
     end
-    note($sformatf("%0d %s frames queued for %0d QPs", frames, kind, NQP));
+    // A 2-byte payload is padded to 4, so its 62-byte frame needs a faster MAC to keep the 60-byte rate.
+    // Write Only frames take two beats and keep the 200G setting.
+    u_dut.u_mac.rate_gbps = kind == "write" ? 200 : (wire_bytes * 200 + frames * 84 - 1) / (frames * 84);
+    note($sformatf("%0d %s frames queued for %0d QPs%s", frames, kind, nqp,
+                   send_len != 0 ? $sformatf(", Sends of %0d bytes%s", send_len,
+                                             straddle ? " across a 64-byte line" : "") : ""));
+    minrate_open(frames);
     aw_at_start = aw_beats;
     w_at_start = w_beats;
     window_open = 1;
@@ -819,33 +872,30 @@
                    100.0 * (aw_beats - aw_at_start) / (last_cycle - first_cycle),
                    100.0 * (w_beats - w_at_start) / (last_cycle - first_cycle)));
 
+    // Go-back-N from the peer's side, when the row expects drops
+    if (straddle) minrate_recover(QPN_BASE, PEER_QPN_BASE, kinds, first_psn, epsn, payloads);
+
     // Completions, then the host write channels over the whole burst
-    if (cq_per_qp) begin
-      int unsigned waited = 0;
-      while (model.pending_cqes() != 0 && waited < 40000 && errors == 0) begin
-        repeat (32) @(posedge clk);
-        waited += 32;
-        for (int q = 0; q < NQP; q++) poll(CQN_BASE + q);
-      end
-      if (model.pending_cqes() != 0) fail($sformatf("%0d completions missing", model.pending_cqes()));
-      repeat (3000) @(posedge clk);
-      for (int q = 0; q < NQP; q++) poll(CQN_BASE + q);
-      note($sformatf("completions on %0d CQs: %0d", NQP, completions));
-    end else begin
-      expect_completions("completions", 3000);
-    end
+    minrate_completions("completions", cqns, 3000);
     window_open = 0;
+    minrate_close();
     note($sformatf("AW handshakes %0d, W beats %0d over %0d cycles: AW %0.1f%%, W %0.1f%% busy",
                    aw_beats - aw_at_start, w_beats - w_at_start, window_cycles,
                    100.0 * (aw_beats - aw_at_start) / window_cycles, 100.0 * (w_beats - w_at_start) / window_cycles));
 
     for (int k = 0; k < `BSR_STAT_NUM; k++) u_dut.u_host.read_stat(k, stat[k]);
     note($sformatf("counters:%s", stat_line(stat)));
-    if (stat[`BSR_STAT_RX_NO_ROOM] != 0) fail($sformatf("%0d frames dropped for lack of room", stat[`BSR_STAT_RX_NO_ROOM]));
+    minrate_check_memory();
+    if (straddle) begin
+      note($sformatf("%0d frames dropped for lack of room, recovered by go-back-N", stat[`BSR_STAT_RX_NO_ROOM]));
+    end else begin
+      if (stat[`BSR_STAT_RX_NO_ROOM] != 0)
+        fail($sformatf("%0d frames dropped for lack of room", stat[`BSR_STAT_RX_NO_ROOM]));
+      if (stat[`BSR_STAT_RX_OOS] != 0 || stat[`BSR_STAT_RX_DUP] != 0) fail("frames out of sequence or duplicate");
+      if (stat[`BSR_STAT_RX_FRAMES] != frames + warm)
+        fail($sformatf("RX_FRAMES %0d, sent %0d", stat[`BSR_STAT_RX_FRAMES], frames + warm));
+    end
     if (stat[`BSR_STAT_RX_DROP_QP] != 0) fail("frames dropped at the QP");
-    if (stat[`BSR_STAT_RX_OOS] != 0 || stat[`BSR_STAT_RX_DUP] != 0) fail("frames out of sequence or duplicate");
-    if (stat[`BSR_STAT_RX_FRAMES] != frames + warm)
-      fail($sformatf("RX_FRAMES %0d, sent %0d", stat[`BSR_STAT_RX_FRAMES], frames + warm));
     note(u_dut.u_dut.u_cqe_order.summary());
   endtask
 
