@@ -596,6 +596,7 @@ package bsr_rc_model_pkg;
         end
       end
       q.msn_at_psn[p.psn] = q.msn;
+      if (p.opcode == `BSR_OP_READ_REQ) q.msn_at_psn[r.last_psn] = q.msn;
       if (p.opcode == `BSR_OP_READ_REQ) q.epsn = r.last_psn + 1;
       else q.epsn = p.psn + 1;
       q.last_req_psn = q.epsn - 1;
@@ -626,6 +627,7 @@ package bsr_rc_model_pkg;
         resp.opcode = npkts == 1 ? `BSR_OP_READ_RESP_ONLY : i == 0 ? `BSR_OP_READ_RESP_FIRST :
                       i == npkts - 1 ? `BSR_OP_READ_RESP_LAST : `BSR_OP_READ_RESP_MIDDLE;
         resp.msn = q.msn + (i == npkts - 1 ? 1 : 0);
+        resp.syndrome = resp.opcode == `BSR_OP_READ_RESP_MIDDLE ? 8'h00 : 8'h1F;
         resp.payload_len = len;
         pkts.push_back(resp);
         read_response(1 - q.side, q.cfg.remote_qpn, resp.opcode, resp.psn, resp.msn, data);
@@ -649,6 +651,17 @@ package bsr_rc_model_pkg;
       place(q.side, addr, data);
       data = {};
       for (int i = 0; i < 8; i++) data.push_back(original[8 * i +: 8]);
+      begin
+        pkt_t ack;
+        ack = '{default: '0};
+        ack.side = q.side;
+        ack.dqpn = q.cfg.remote_qpn;
+        ack.opcode = `BSR_OP_ATOMIC_ACK;
+        ack.psn = p.psn;
+        ack.msn = q.msn + 1;
+        ack.syndrome = 8'h1F;
+        pkts.push_back(ack);
+      end
       atomic_response(1 - q.side, q.cfg.remote_qpn, p.psn, q.msn + 1, data);
     endfunction
 
@@ -786,18 +799,28 @@ package bsr_rc_model_pkg;
       return !mem_dont_care[side].exists(addr);
     endfunction
 
-    // Packet log for the capture check: one line per packet the model sent
+    // Packet log for the capture check: one line per packet the model sent, requests and
+    // the responses that are not plain ACKs (read responses, Atomic Acknowledges and NAKs)
     function bit write_log(string file, string labels[2]);
       int fd;
+      int unsigned pmtu_of[2][int unsigned];
+      pkt_t all[$];
       fd = $fopen(file, "w");
       if (fd == 0) return 0;
-      $fdisplay(fd, "direction,dqpn,opcode,psn,ackreq,se,reth_va,reth_rkey,reth_dmalen,ssn");
-      foreach (pkts[i]) begin
+      for (int side = 0; side < 2; side++) begin
+        qp_state side_qps[int unsigned];
+        side_qps = qps[side];
+        foreach (side_qps[qpn]) pmtu_of[side][side_qps[qpn].cfg.remote_qpn] = pmtu_bytes(side_qps[qpn].cfg.pmtu_code);
+      end
+      all = pkts;
+      foreach (resp_pkts[i]) all.push_back(resp_pkts[i]);
+      $fdisplay(fd, "direction,dqpn,opcode,psn,ackreq,se,reth_va,reth_rkey,reth_dmalen,ssn,syndrome,msn,pmtu");
+      foreach (all[i]) begin
         pkt_t p;
-        p = pkts[i];
-        if (p.opcode >= `BSR_OP_READ_RESP_FIRST && p.opcode <= `BSR_OP_ATOMIC_ACK) continue;
-        $fdisplay(fd, "%s,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d", labels[p.side], p.dqpn, p.opcode,
-                  p.psn, p.ackreq, p.se, p.va, p.rkey, p.dmalen, p.ssn);
+        p = all[i];
+        $fdisplay(fd, "%s,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d", labels[p.side], p.dqpn, p.opcode,
+                  p.psn, p.ackreq, p.se, p.va, p.rkey, p.dmalen, p.ssn, p.syndrome, p.msn,
+                  pmtu_of[p.side].exists(p.dqpn) ? pmtu_of[p.side][p.dqpn] : 0);
       end
       $fclose(fd);
       return 1;
@@ -839,6 +862,7 @@ package bsr_rc_model_pkg;
     } resp_entry_t;
 
     resp_entry_t  resp_ring[2][int unsigned][$];
+    pkt_t         resp_pkts[$];
     int unsigned  resp_order[2][int unsigned][bit [23:0]];
     int unsigned  resp_injected;
 
@@ -973,11 +997,13 @@ package bsr_rc_model_pkg;
       if (syndrome != 8'h00) begin
         resp.push_back(resp_nak(q, psn, syndrome));
         data.push_back(no_bytes);
+        resp_pkts.push_back(resp[0]);
         return;
       end
       void'(translate(side, rkey, q.cfg.pd, `BSR_ACC_REMOTE_READ, va, len, addr));
       q.msn++;
       resp_read_packets(q, psn, addr, len, q.msn, resp, data);
+      foreach (resp[i]) resp_pkts.push_back(resp[i]);
       e = '{default: '0};
       e.first_psn = psn;
       e.last_psn = psn + resp.size() - 1;
@@ -1026,6 +1052,7 @@ package bsr_rc_model_pkg;
       if (syndrome != 8'h00) begin
         resp.push_back(resp_nak(q, psn, syndrome));
         data.push_back(no_bytes);
+        resp_pkts.push_back(resp[0]);
         return;
       end
       void'(translate(side, rkey, q.cfg.pd, `BSR_ACC_REMOTE_ATOMIC, va, 8, addr));
@@ -1043,6 +1070,7 @@ package bsr_rc_model_pkg;
       a.syndrome = RESP_AETH_ACK;
       resp.push_back(a);
       data.push_back(bytes_of(original));
+      resp_pkts.push_back(a);
       e = '{default: '0};
       e.first_psn = psn;
       e.last_psn = psn;
@@ -1077,6 +1105,7 @@ package bsr_rc_model_pkg;
           return 0;
         end
         resp_read_packets(q, psn, addr, len, e.msn, resp, data);
+        foreach (resp[k]) resp_pkts.push_back(resp[k]);
         return 1;
       end
       return 0;
@@ -1103,6 +1132,7 @@ package bsr_rc_model_pkg;
         a.syndrome = RESP_AETH_ACK;
         resp.push_back(a);
         data.push_back(bytes_of(resp_ring[side][qpn][i].original));
+        resp_pkts.push_back(a);
         return 1;
       end
       return 0;

@@ -146,14 +146,9 @@
     end
   endtask
 
-  // Decode the capture with tshark; the model's packet-log match knows no read responses yet
+  // Decode the capture with tshark and match it with the model's packet log, read responses included
   task automatic mix_capture();
-    int rc;
-    note($sformatf("checking %0d captured frames with tshark", pcap_sink.count));
-    pcap_sink.close();
-    rc = $system($sformatf("python3 dv/tb/pcap_check.py %s --check-icrc --expect-frames %0d --csv %s.csv",
-                           pcap_file, pcap_sink.count, pcap_file));
-    if (rc != 0) fail($sformatf("pcap_check.py exited %0d", rc));
+    check_capture(1);
   endtask
 
   task automatic test_b2b_mix();
