@@ -776,6 +776,7 @@ module tb_top_peer;
   `include "tests_reset_ports.svh"
   `include "tests_peer_b2b.svh"
   `include "tests_minrate.svh"
+  `include "tests_ird.svh"
 
   initial begin
     #0;
@@ -846,6 +847,10 @@ module tb_top_peer;
       "top_req_b2b_read_last_ack": test_req_b2b_read_last_ack();
       "top_req_b2b_ack_skip_read": test_req_b2b_ack_skip_read();
       "top_req_b2b_rnr_ack": test_req_b2b_rnr_ack();
+      "top_rd_ird_many": test_rd_ird_many();
+      "top_rd_long_short": test_rd_long_short();
+      "top_rd_dup_gbn": test_rd_dup_gbn();
+      "top_loop_atomic": test_loop_atomic();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (u_dut.u_host.errors != 0) fail($sformatf("%0d register access errors", u_dut.u_host.errors));
