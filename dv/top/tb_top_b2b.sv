@@ -1507,6 +1507,7 @@ module tb_top_b2b;
   `include "tests_rq_load.svh"
   `include "tests_srq_limit.svh"
   `include "tests_records.svh"
+  `include "tests_loops.svh"
 
   // Test sequence
   initial begin
@@ -1555,6 +1556,8 @@ module tb_top_b2b;
       "top_rec_cap_max": test_rec_cap_max();
       "top_rec_gbn_lossy": test_rec_gbn_lossy();
       "top_rec_flush": test_rec_flush();
+      "top_loop_tx": test_loop_tx();
+      "top_loop_evict": test_loop_evict();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (u_a.u_host.errors + u_b.u_host.errors != 0)
