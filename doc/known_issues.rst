@@ -70,6 +70,38 @@ Missed targets and failing tests
        drops 191 frames through its Send third. ``top_minrate_write`` passes
        with its 74-byte frames one every 2.0 cycles, because they take two bus
        beats.
+   * - ``top_rd_ird_many_200g`` and ``_400g``: Read requests dropped
+     - 64 QPs hold 16 Reads and Atomics each against the responder while 64
+       other QPs take Writes and Sends. The engine drops 1,288 of 1,612
+       request frames (200G) and 1,401 of 1,617 (400G) for lack of room and
+       answers the next request of each QP with a NAK-sequence, where the
+       peer expects the responses. The largest gap from a Write or Send to
+       its ACK was 5,697 and 7,080 cycles against the limit of two host write
+       latencies (960 cycles). A Read request holds its receive-ring room
+       until it is answered in this tree.
+   * - ``top_loop_atomic_200g`` and ``_400g``: lost updates on one address
+     - 16 QPs send four Fetch-and-Adds each to one address while every host
+       write takes 200 to 1,000 cycles to its B response. The first Atomic
+       read the initial value, and the next 21 Atomic Acknowledges, from QPs
+       0x781 to 0x78A and from 0x780 again, all carried the value that the
+       first one left (0x10000010001). The address was written 23 times, so
+       each of these Atomics executed, but on a stale value. This fits
+       Atomics that waited behind the first one and were released together
+       when its write completed. The 400G build gives the same
+       values. The engine also dropped 219 (200G) and 216 (400G) of the 320
+       request frames for lack of room, and the 16 QPs with addresses of
+       their own got no answer.
+   * - ``top_loop_evict_200g`` and ``_400g``: record RAM read address out
+       of range
+     - 20 connections share one cache set on each side, over a link that
+       drops 3% and duplicates 1% of the frames, with ACK timeout code 1.
+       Every completion and byte is as the model predicts and the capture
+       matches, but the RAM checkers of ``u_req_comp.u_pipe.u_rec_ram`` and
+       ``u_next_ram`` report a read address outside the RAM
+       (``a_rd_addr_range``) in the same cycle, twice on side a (cycles
+       18,834 and 20,925) and once on side b (cycle 26,853), while QPs time
+       out and rewind. The 400G row reports it four times on side a (cycles
+       21,142, 28,708, 29,135 and 39,669).
    * - ``top_rq_many_200g`` and ``top_srq_many_200g``: requests dropped on
        side b
      - Side b drops requests for lack of room (44 and 5 frames), and side a
@@ -215,6 +247,18 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Capture check of the scripted-peer tests
+     - The model now logs Read responses, Atomic Acknowledges and predicted
+       NAKs, and the ``top_b2b_*`` tests, the forward-progress tests and the
+       ``top_rd_ird_many``, ``top_rd_long_short``, ``top_rd_dup_gbn`` and
+       ``top_loop_atomic`` rows match them. The other tests against the
+       scripted peer do not run the capture check, because their peers
+       inject responses and errors that the model does not log.
+   * - Frames offered above 297.6 Mpps
+     - A 2-byte payload is padded to 4, so the ``top_minrate_*`` rows run
+       the MAC model at 205 Gb/s (204 for the mix) to offer 62-byte frames
+       one every 1.611 cycles (1.606 for the mix), slightly above the rate
+       of 60-byte frames at 200 Gb/s.
    * - No rule for a WQE that finds every shared record in use
      - The interface specification limits each QP to ``REC_CAP`` WQEs in
        flight (1 to 8,192) and the requirements give 8,192 shared records,

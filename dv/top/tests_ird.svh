@@ -501,10 +501,14 @@
     end
 
     rd_stats(stat);
-    note($sformatf("own addresses: %0d Atomics answered after %0d cycles, %0.2f per 1,000 cycles", seen_own,
-                   own_done - started, own_done > started ? 1000.0 * seen_own / (own_done - started) : 0.0));
-    note($sformatf("shared address: %0d Atomics answered after %0d cycles, %0.2f per 1,000 cycles", seen_shared,
-                   shared_done - started, shared_done > started ? 1000.0 * seen_shared / (shared_done - started) : 0.0));
+    if (own_done > started)
+      note($sformatf("own addresses: %0d Atomics answered after %0d cycles, %0.2f per 1,000 cycles", seen_own,
+                     own_done - started, 1000.0 * seen_own / (own_done - started)));
+    else note($sformatf("own addresses: %0d of %0d Atomics answered", seen_own, total_own));
+    if (shared_done > started)
+      note($sformatf("shared address: %0d Atomics answered after %0d cycles, %0.2f per 1,000 cycles", seen_shared,
+                     shared_done - started, 1000.0 * seen_shared / (shared_done - started)));
+    else note($sformatf("shared address: %0d of %0d Atomics answered", seen_shared, total_shared));
     if (seen_own != total_own || seen_shared != total_shared) fail("Atomics unanswered");
     else if (own_done > shared_done) fail("the Atomics on their own addresses finished after the racing ones");
     rd_check_memory();
