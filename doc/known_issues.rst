@@ -45,31 +45,40 @@ Missed targets and failing tests
 
    * - Item
      - Reason
-   * - Minimum-size frames at 297.6 Mpps into 64 resident QPs, 200G build
-     - The target is missed after two attempts (a larger receive buffer
-       first, then merged CQE writes). ``top_minrate_ack`` offers 2,048 ACKs
-       one every 1.651 cycles, and all 64 QPs complete to one send CQ. On the
-       merged tree it drops 1 ACK for lack of room (none in the tree where
-       the CQE merge was built, before the requester completion pipeline and
-       the Read tracking fix joined it), with AW 52.4% and W 52.3% busy while
-       the frames arrive and 2,048 CQEs in 1,793 host writes. With
-       one send CQ per QP no CQE writes pair, and ``top_minrate_ack_cqs``
-       drops 833 ACKs for lack of room, because the host write window is full
-       (see above). ``top_minrate_send`` still drops 831 of 2,048 Send Only
-       frames, one every 1.612 cycles. Its first limit is the receive WQE
-       fetch of ``bsr_resp_rx``, which has 16 read tags and reads one WQE per
-       bind, so it serves 16 binds per host read latency. A profile of the
-       run with handshake counters bound into ``bsr_top`` (not kept in the
-       repository) showed the responder's fetch queue without room in 97 to
-       100% of cycles from the first frame on, and 16 receive WQE reads per
-       512 cycles. Behind that limit, the RTL shows that every receive
-       completion waits for all host writes issued before it, including the
-       CQE writes just ahead of it. At most 68 completions can wait (64 in the
-       responder, 4 in the completion engine), which allows about 0.14
-       receive completions a cycle. ``top_minrate_mix``
-       drops 191 frames through its Send third. ``top_minrate_write`` passes
-       with its 74-byte frames one every 2.0 cycles, because they take two bus
-       beats.
+   * - Minimum-size frames at 297.6 Mpps into resident QPs, 200G build
+     - The target is missed. Each ``top_minrate_*`` row offers 8,192 frames
+       one every 1.611 cycles (1.613 for zero-length Sends, 1.606 for the
+       mix), and the engine drops frames for lack of room in every row but
+       ``top_minrate_write``. After the first drop of a QP the scripted peer
+       resends nothing, so its later Sends are out of sequence. With 64 QPs:
+
+       - ``top_minrate_ack``, one send CQ: 200 ACKs dropped. AW and W are
+         busy 52.1% of the cycles while the frames arrive, and 256 host
+         writes are in flight at most, the window of ``bsr_dma`` (see
+         above).
+       - ``top_minrate_ack_cqs``, a send CQ per QP: 6,325 dropped, AW and W
+         52.1% busy, 256 writes in flight at most.
+       - ``top_minrate_send``, 2-byte Sends, one receive CQ: 832 dropped,
+         AW 0.9% busy while the frames arrive, 36 writes and 16 reads in
+         flight at most. The receive WQE fetch keeps 16 reads in flight.
+       - ``top_minrate_send_cqs`` and ``top_minrate_send0_cqs``, a receive
+         CQ per QP: 832 and 831 dropped, 16 reads in flight at most.
+       - ``top_minrate_mix``: 596 dropped, 256 writes and 16 reads in
+         flight at most.
+
+       ``top_minrate_send_1k`` does not reach its burst. Its warm-up sends
+       one Send to each of 1,024 resident QPs, one every 50 cycles in waves
+       of 64. In the second wave the engine drops 13 Sends for lack of room
+       and takes 6 more that do not complete within 20,000 cycles, so the
+       row stops there. A run that went on after such failures lost 13 of
+       each later wave as well (195 of 1,024). ``WAIT_REFUSED`` is 1,144. The
+       receive WQE pool has 512 entries, fewer than one WQE ahead for each of
+       1,024 QPs (see the pool row above), but the drops were not traced. ``top_minrate_straddle`` is a measured row. Its 2-byte
+       payloads cross a 64-byte line, 80,263 frames were dropped and the
+       peer's go-back-N resent 95,200 before all 8,192 Sends completed,
+       each exactly once, after 470,518 cycles.
+       ``top_minrate_write`` passes with its 2,048 Write Only frames one
+       every 2.0 cycles, because they take two bus beats.
    * - ``top_rd_ird_many_200g`` and ``_400g``: Read requests dropped
      - 64 QPs hold 16 Reads and Atomics each against the responder while 64
        other QPs take Writes and Sends. The engine drops 1,288 of 1,612

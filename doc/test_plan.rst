@@ -616,6 +616,179 @@ the limit of at most one SRQ, so both places are free.
        are then posted, the retried Sends bind two, and the first of these
        binds raises the event. A third bind raises nothing.
 
+Minimum-frame rate
+------------------
+
+The ``top_minrate_*`` tests offer 8,192 frames from the scripted peer to
+resident QPs of the 200G build, round robin over the QPs, one every 1.613
+cycles. The contexts are loaded with ``LOAD`` and every receiving QP takes one
+Send before the burst, so that its receive WQEs are on chip as well. The
+host read and write latencies are 480 cycles (1 us). A frame with a 2-byte
+payload is 62 bytes long after its pad, so the MAC model is run slightly
+above 200 Gb/s (205) to keep the rate of 60-byte frames. Every completion
+and receive buffer is checked against the reference model. Each row prints:
+
+- the frames offered, the cycles they took and the rate;
+- the fraction of cycles in which AW and W handshake, while the frames
+  arrive and over the burst and its completions;
+- the most host writes (AW to B) and reads (AR to the last R) in flight;
+- the deepest wait it sees at the ports, as the most frames taken at the
+  receive port and not yet matched by a CQE write, and the longest time one
+  waited. Frames are matched with CQE writes in arrival order, so the
+  figure means something only in a row that drops nothing and writes one
+  CQE a frame. A dropped, resent or out-of-sequence frame, and a Write Only
+  frame, stays unmatched;
+- every statistics counter that is not zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Test
+     - Frames and completions
+     - Pass rule
+   * - ``top_minrate_ack``
+     - ACKs of zero-length Sends, 64 QPs, one send CQ. The Sends leave
+       first and the link holds them.
+     - No frame dropped, every CQE
+   * - ``top_minrate_ack_cqs``
+     - As ``top_minrate_ack`` with a send CQ per QP
+     - As above
+   * - ``top_minrate_send``
+     - Send Only with a 2-byte payload, 64 QPs, one receive CQ
+     - No frame dropped, out of sequence or duplicate, every CQE and byte
+   * - ``top_minrate_send_cqs``
+     - As ``top_minrate_send`` with a receive CQ per QP
+     - As above
+   * - ``top_minrate_send0_cqs``
+     - Zero-length Send Only, a receive CQ per QP
+     - As above
+   * - ``top_minrate_send_1k``
+     - 2-byte Sends over 1,024 resident QPs, eight each, every QP with its
+       own RQ and one receive CQ. The warm-up Sends go in waves of 64 QPs.
+     - As above
+   * - ``top_minrate_mix``
+     - ACKs, 2-byte Sends and zero-length Sends, a third of the 64 QPs each
+     - As above
+   * - ``top_minrate_straddle``
+     - 2-byte Sends whose receive buffers start on the last byte of a
+       64-byte line, so every payload takes two write beats. The peer runs
+       go-back-N: it resends from each NAK-sequence PSN, and from the oldest
+       unacknowledged PSN of every QP when no frame comes for 6,000 cycles.
+     - Measured. Every Send completes exactly once and every byte is as the
+       model predicts. The row prints the drops and the resends.
+
+``top_minrate_write`` keeps its 2,048 zero-length Write Only frames, which
+take two beats each, at the 200G setting of the MAC model.
+
+Reads and Atomics of many QPs
+-----------------------------
+
+These tests drive the responder from the scripted peer. A port monitor
+assembles every frame at the engine's MAC ports. When a Read Response Last or
+Only, or an Atomic Acknowledge, leaves the engine, it frees the request's
+place against ``MAX_IRD`` in the reference model, as the specification frees
+it when the request is answered in full. The tests keep 16 requests of a QP
+in flight by sending the next one only once the model has freed a place, so
+the model and the engine agree on every request. Every response frame is
+checked against the model in opcode, PSN, MSN bounds, syndrome and payload,
+the response rings and the memory image are compared at the end, the atomic
+write checker counts the writes to every Atomic target, and the capture is
+matched with the model's packet log (see below).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Test
+     - Stimulus
+     - Pass rule
+   * - ``top_rd_ird_many_200g``, ``_400g``
+     - 64 QPs with 32 requests each, 16 in flight: three Reads of 8 to
+       4,096 bytes for every Fetch-and-Add. Beside them 64 other QPs take 16
+       Writes of 1 KB and Sends of 200 bytes, one message every 16 cycles.
+     - ``RX_NO_ROOM`` zero, every response and receive completion as the
+       model predicts, and every Write or Send acknowledged within two host
+       write latencies of its arrival at the receive port. The row prints
+       the largest gap.
+   * - ``top_rd_long_short_200g``
+     - Four QPs with one Read of 1 MB each at a 4 KB PMTU, and eight QPs
+       with 24 Reads of 8 bytes each, one at a time, started while the long
+       Reads run. The transmit port is held to line rate.
+     - Every short Read answered within the wire time of one long Read
+       (20,132 cycles at 200G). The row prints the mean and largest
+       latency from the request to its response at the port.
+   * - ``top_rd_dup_gbn_200g``
+     - 16 QPs with a 256-byte PMTU, each taking a Read of four packets, a
+       Fetch-and-Add, a Read of three packets and a Send. Each QP then goes
+       back to the third packet of its first Read and sends everything
+       again: a partial re-read with its own RETH, the duplicate Atomic, the
+       whole second Read and the Send.
+     - The re-read answers exactly the last two packets, the duplicate
+       Atomic returns the original value without a second write, the Send
+       is acknowledged again and completes once
+   * - ``top_loop_atomic_200g``, ``_400g``
+     - 32 QPs. 16 of them send 4 Fetch-and-Adds each to one shared address,
+       and the other 16 send 16 each to an address of their own, up to 16 in
+       flight per QP. Every host write takes 200 to 1,000 cycles to its B
+       response. The watchdog is 40,000 cycles.
+     - Every Atomic answered. The originals of the shared address chain
+       from its initial value, one step per Atomic, so each executed once
+       and in some serial order. The QPs on their own addresses finish
+       before the shared ones. The row prints both rates.
+
+Forward progress
+----------------
+
+These tests run two engines back to back in both builds under a cycle
+watchdog of 40,000 cycles without a handshake on any port, so a hang fails
+the row. Every completion and watched byte is checked against the model, and
+the capture is matched with ``--allow-recovery``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Test
+     - Stimulus
+     - Pass rule
+   * - ``top_loop_tx_200g``, ``_400g``
+     - 24 connections. Side a posts on each a Write of 16 KB, a Read, a
+       Write of 12 KB, a second Read, a Write of 16 KB and a Send, with
+       ``MAX_ORD`` 1 so the second Read waits for the credit of the first.
+       Side b posts a Write and a Send on each. The link drops 0.5% of the
+       frames each way, which draws NAK-sequence errors and rewinds while
+       credits are due. ACK timeout code 2.
+     - As above, ``RETRANSMIT`` not zero on side a, no Read beyond ORD
+   * - ``top_loop_evict_200g``, ``_400g``
+     - 20 connections with a QPN stride of 128, so that the QPs of each side
+       share one cache set of eight ways. Each side posts two Reads, a Write
+       and a Send on each. The link drops 3% and duplicates 1% each way, and
+       the ACK timeout code is 1, so timeouts, rewinds and duplicate Reads
+       come while contexts are evicted.
+     - As above, ``CTX_EVICT`` not zero on either side, ``TIMEOUT`` not
+       zero on at least one side
+
+Capture check
+-------------
+
+The reference model logs every packet it predicts, requests and the
+responses that are not plain ACKs: Read responses and Atomic Acknowledges in
+both benches, and the NAKs it predicts for a scripted peer.
+``dv/top/check_capture.py`` matches tshark's decode of the capture with that
+log. On a clean link the Read responses and Atomic Acknowledges of each flow
+must be the model's, in order. With ``--allow-recovery`` each must be one the
+model sent, or a response of a Read restarted inside its range (First or
+Middle for a Middle, Last or Only for a Last), every one of the model's must
+appear, and a Read request inside a model Read's range must carry the RETH of
+a restart at that PSN. The AETH MSN of a response must be at least the MSN
+after its request and at most the flow's last. A predicted NAK must appear
+with its PSN and syndrome. Against the scripted peer only the engine's
+direction is judged (``--direction``). The ``top_b2b_mix_*`` rows, the rows
+above and the ``top_rd_ird_many``, ``top_rd_long_short``, ``top_rd_dup_gbn``
+and ``top_loop_atomic`` rows run it. The other tests of the scripted peer do
+not run it yet.
+
 Cover points
 ------------
 
@@ -682,7 +855,8 @@ Targets
      - ``top_write_rate_200g``, ``top_write_rate_400g``
    * - Back-to-back minimum RoCE frames, 512-bit build
      - full 200GbE packet rate with contexts resident
-     - ``parse_min_frames`` (unit), ``top_min_frames`` (top)
+     - ``parse_min_frames`` (unit), ``top_min_frames`` and ``top_minrate_*``
+       (top)
    * - PSN sequence NAK to first retransmitted packet
      - 150 cycles plus one host read latency
      - ``top_gbn_resend_budget``

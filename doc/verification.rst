@@ -40,7 +40,8 @@ requests to it in the same order as to the engines.
    * - ``expected_byte(side, addr, value)``
      - The predicted byte, or 0 where the outcome is left open
    * - ``write_log(file, labels)``, ``write_ack_table(file, labels)``
-     - The request packets, and the MSN after every request PSN
+     - The packets the model predicts (requests, Read responses, Atomic
+       Acknowledges and NAKs), and the MSN after every request PSN
 
 The requester assigns SSNs from 1 and PSNs from the context's start PSN,
 modulo 2^24. A message takes one PSN per PMTU of payload (at least one), a
@@ -207,15 +208,19 @@ In the tests with a capture check, ``dv/tb/pcap_check.py`` decodes the file
 with tshark and ``dv/top/check_capture.py`` compares the result with the
 model. Every request of each flow must match the model's packet, in order, in
 opcode, PSN, AckReq, SE and RETH. Every ACK must carry the MSN that the model
-recorded at its PSN, ACK PSNs must not go back, and each flow's last ACK must
-acknowledge its last request.
+recorded at its PSN, ACK PSNs must not go back, and each flow's last ACK, Read
+Response Last or Only, or Atomic Acknowledge must acknowledge its last
+request. The Read responses, Atomic Acknowledges and NAKs of each flow are
+matched with the ones the model logged, as :doc:`test_plan` describes in its
+section Capture check.
 
 The engine may drop a frame that finds no room in its receive buffer, and then
 recovers with NAKs, timeouts and resent requests. When ``RX_NO_ROOM`` is not
 zero on either side after the traffic, the harness passes
 ``--allow-recovery``, and ``top_rnr`` always passes it. In that mode every
 request must match the model's packet at its PSN and every model packet must
-be sent at least once, a NAK-sequence or RNR NAK must name a requested PSN
+be sent at least once (a Read restarted inside its range with the RETH of
+the restart), a NAK-sequence or RNR NAK must name a requested PSN
 and carry the MSN recorded at the PSN before it, ACKs keep their MSN check,
 ACK PSNs may go back, and the last ACK must still acknowledge the last
 request.

@@ -787,15 +787,31 @@
     end
     for (int q = 0; q < nqp; q++) u_dut.u_host.command(QPN_BASE + q, `BSR_CMD_LOAD, 0, error);
 
-    // One Send per receiving QP first, so that its receive WQEs are on chip as well as its context
+    // One Send per receiving QP first, so that its receive WQEs are on chip as well as its context.
+    // Waves of 64 QPs each complete before the next starts.
     for (int q = 0; q < nqp; q++) begin
-      if (kinds[q] != "send") continue;
-      peer_send(QPN_BASE + q, epsn[q], 0);
-      epsn[q]++;
-      warm++;
-      repeat (50) @(posedge clk);
+      if (kinds[q] == "send") begin
+        peer_send(QPN_BASE + q, epsn[q], 0);
+        epsn[q]++;
+        warm++;
+        repeat (50) @(posedge clk);
+      end
+      if (q % 64 == 63 || q == nqp - 1) begin
+        minrate_completions($sformatf("warm-up Sends to QP %0d", q + 1), cqns, q == nqp - 1 ? 1000 : 0, 20000);
+        if (model.pending_cqes() != 0) break;
+      end
     end
-    minrate_completions("warm-up Sends", cqns, 1000);
+    u_dut.u_host.read_stat(`BSR_STAT_RX_NO_ROOM, stat[`BSR_STAT_RX_NO_ROOM]);
+    if (stat[`BSR_STAT_RX_NO_ROOM] != 0)
+      note($sformatf("%0d warm-up Sends dropped for lack of room", stat[`BSR_STAT_RX_NO_ROOM]));
+
+    // A burst behind missing warm-up completions would measure nothing
+    if (model.pending_cqes() != 0) begin
+      for (int k = 0; k < `BSR_STAT_NUM; k++) u_dut.u_host.read_stat(k, stat[k]);
+      note($sformatf("counters:%s", stat_line(stat)));
+      fail("the warm-up did not complete, so the burst is not sent");
+      return;
+    end
 
     // Requests the ACKs will answer leave first, and the link holds them
     if (ack_cqes != 0) begin
