@@ -32,32 +32,72 @@ Missed targets and failing tests
 
    * - Item
      - Reason
-   * - Minimum-size frames at 297.6 Mpps into 64 resident QPs, 200G build
-     - The target is met for ACKs and missed for Sends. ``top_minrate_ack``
-       offers 2,048 ACKs one every 1.651 cycles with all 64 QPs on one send
-       CQ, and ``top_minrate_ack_cqs`` gives each QP its own send CQ. With the
-       1,024-write window of ``bsr_dma`` and the RAM wait queues and CQE
-       pairing of ``bsr_cq`` both rows drop no ACK (each change alone also
-       gave no drop).
-       Their 2,048 CQEs take 1,137 and 1,089 host writes, and AW is 33.2% and
-       31.4% busy while the frames arrive. On the commit before that change
-       (``310fd1f``) the same rows dropped 1 and 827 ACKs for lack of room,
-       ``top_minrate_ack`` wrote its CQEs in 1,793 host writes with AW 52.4%
-       busy, and with one send CQ per QP no CQE writes paired.
-       ``top_minrate_send`` still drops 831 of 2,048 Send Only frames, one
-       every 1.612 cycles. Its first limit is the receive WQE fetch of
-       ``bsr_resp_rx``, which has 16 read tags and reads one WQE per bind, so
-       it serves 16 binds per host read latency. A profile of the run with
-       handshake counters bound into ``bsr_top`` (not kept in the repository)
-       showed the responder's fetch queue without room in 97 to 100% of
-       cycles from the first frame on, and 16 receive WQE reads per 512
-       cycles. The completion engine now queues up to 516 receive completions
-       that wait for their writes, but the responder's own waits still hold
-       at most 64. ``top_minrate_mix`` drops 191 frames through its Send
-       third. Both figures equal those recorded before the change to
-       ``bsr_cq``, and a run of ``top_minrate_send`` on ``310fd1f`` gave the
-       same drops and counters as after it. ``top_minrate_write`` passes with its 74-byte frames one
+   * - Minimum-size frames at 297.6 Mpps into resident QPs, 200G build
+     - The target is missed. Each ``top_minrate_*`` row offers 8,192 frames
+       one every 1.611 cycles (1.613 for zero-length Sends, 1.606 for the
+       mix), and the engine drops frames for lack of room in every row but
+       ``top_minrate_write``. After the first drop of a QP the scripted peer
+       resends nothing, so its later Sends are out of sequence. With 64 QPs:
+
+       - ``top_minrate_ack``, one send CQ: 200 ACKs dropped. AW and W are
+         busy 52.1% of the cycles while the frames arrive, and 256 host
+         writes are in flight at most, the window of ``bsr_dma`` (see
+         above).
+       - ``top_minrate_ack_cqs``, a send CQ per QP: 6,325 dropped, AW and W
+         52.1% busy, 256 writes in flight at most.
+       - ``top_minrate_send``, 2-byte Sends, one receive CQ: 832 dropped,
+         AW 0.9% busy while the frames arrive, 36 writes and 16 reads in
+         flight at most. The receive WQE fetch keeps 16 reads in flight.
+       - ``top_minrate_send_cqs`` and ``top_minrate_send0_cqs``, a receive
+         CQ per QP: 832 and 831 dropped, 16 reads in flight at most.
+       - ``top_minrate_mix``: 596 dropped, 256 writes and 16 reads in
+         flight at most.
+
+       ``top_minrate_send_1k`` does not reach its burst. Its warm-up sends
+       one Send to each of 1,024 resident QPs, one every 50 cycles in waves
+       of 64. In the second wave the engine drops 13 Sends for lack of room
+       and takes 6 more that do not complete within 20,000 cycles, so the
+       row stops there. A run that went on after such failures lost 13 of
+       each later wave as well (195 of 1,024). ``WAIT_REFUSED`` is 1,144. The
+       receive WQE pool has 512 entries, fewer than one WQE ahead for each of
+       1,024 QPs (see the pool row above), but the drops were not traced. ``top_minrate_straddle`` is a measured row. Its 2-byte
+       payloads cross a 64-byte line, 80,263 frames were dropped and the
+       peer's go-back-N resent 95,200 before all 8,192 Sends completed,
+       each exactly once, after 470,518 cycles.
+       ``top_minrate_write`` passes with its 2,048 Write Only frames one
        every 2.0 cycles, because they take two bus beats.
+   * - ``top_rd_ird_many_200g`` and ``_400g``: Read requests dropped
+     - 64 QPs hold 16 Reads and Atomics each against the responder while 64
+       other QPs take Writes and Sends. The engine drops 1,288 of 1,612
+       request frames (200G) and 1,401 of 1,617 (400G) for lack of room and
+       answers the next request of each QP with a NAK-sequence, where the
+       peer expects the responses. The largest gap from a Write or Send to
+       its ACK was 5,697 and 7,080 cycles against the limit of two host write
+       latencies (960 cycles). A Read request holds its receive-ring room
+       until it is answered in this tree.
+   * - ``top_loop_atomic_200g`` and ``_400g``: lost updates on one address
+     - 16 QPs send four Fetch-and-Adds each to one address while every host
+       write takes 200 to 1,000 cycles to its B response. The first Atomic
+       read the initial value, and the next 21 Atomic Acknowledges, from QPs
+       0x781 to 0x78A and from 0x780 again, all carried the value that the
+       first one left (0x10000010001). The address was written 23 times, so
+       each of these Atomics executed, but on a stale value. This fits
+       Atomics that waited behind the first one and were released together
+       when its write completed. The 400G build gives the same
+       values. The engine also dropped 219 (200G) and 216 (400G) of the 320
+       request frames for lack of room, and the 16 QPs with addresses of
+       their own got no answer.
+   * - ``top_loop_evict_200g`` and ``_400g``: record RAM read address out
+       of range
+     - 20 connections share one cache set on each side, over a link that
+       drops 3% and duplicates 1% of the frames, with ACK timeout code 1.
+       Every completion and byte is as the model predicts and the capture
+       matches, but the RAM checkers of ``u_req_comp.u_pipe.u_rec_ram`` and
+       ``u_next_ram`` report a read address outside the RAM
+       (``a_rd_addr_range``) in the same cycle, twice on side a (cycles
+       18,834 and 20,925) and once on side b (cycle 26,853), while QPs time
+       out and rewind. The 400G row reports it four times on side a (cycles
+       21,142, 28,708, 29,135 and 39,669).
    * - ``top_rq_many_200g`` and ``top_srq_many_200g``: requests dropped on
        side b
      - Side b drops requests for lack of room (44 and 5 frames), and side a
@@ -239,6 +279,18 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Capture check of the scripted-peer tests
+     - The model now logs Read responses, Atomic Acknowledges and predicted
+       NAKs, and the ``top_b2b_*`` tests, the forward-progress tests and the
+       ``top_rd_ird_many``, ``top_rd_long_short``, ``top_rd_dup_gbn`` and
+       ``top_loop_atomic`` rows match them. The other tests against the
+       scripted peer do not run the capture check, because their peers
+       inject responses and errors that the model does not log.
+   * - Frames offered above 297.6 Mpps
+     - A 2-byte payload is padded to 4, so the ``top_minrate_*`` rows run
+       the MAC model at 205 Gb/s (204 for the mix) to offer 62-byte frames
+       one every 1.611 cycles (1.606 for the mix), slightly above the rate
+       of 60-byte frames at 200 Gb/s.
    * - No rule for a WQE that finds every shared record in use
      - The interface specification limits each QP to ``REC_CAP`` WQEs in
        flight (1 to 8,192) and the requirements give 8,192 shared records,
