@@ -29,6 +29,7 @@ class Test:
         self.random_modules = []
         self.timeout = DEFAULT_TIMEOUT
         self.xfail = None
+        self.regress = False
 
         if self.build not in BUILDS:
             raise ValueError(f"build {self.build} is not one of {', '.join(BUILDS)}")
@@ -46,6 +47,8 @@ class Test:
                 self.timeout = float(field[len("timeout="):])
             elif field.startswith("xfail="):
                 self.xfail = field[len("xfail="):] or "no reason given"
+            elif field == "regress":
+                self.regress = True
             else:
                 raise ValueError(f"unknown field {field}")
 
@@ -163,22 +166,39 @@ def run_test(test, runner, build_root, file_list, leader):
     with open(output_path, "w") as output:
         process = subprocess.Popen(command, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT,
                                    stdin=subprocess.DEVNULL, start_new_session=True, env=environment)
-        try:
-            status = process.wait(timeout=test.timeout)
-        except subprocess.TimeoutExpired:
+        status, cpu = wait_with_usage(process, start + test.timeout)
+        if status is None:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
-            return "FAIL", f"time-out after {test.timeout:.0f} s", time.monotonic() - start
+            return "FAIL", f"time-out after {test.timeout:.0f} s", time.monotonic() - start, cpu
     elapsed = time.monotonic() - start
 
     if status == 0:
-        return "PASS", "", elapsed
+        return "PASS", "", elapsed, cpu
     log_name = "sim.log" if runner == "sim" else "verilator.log"
     log_path = work / log_name
     log_text = log_path.read_text(errors="replace") if log_path.exists() else ""
     if not log_text:
         log_text = output_path.read_text(errors="replace")
-    return "FAIL", last_error(log_text), elapsed
+    return "FAIL", last_error(log_text), elapsed, cpu
+
+
+def wait_with_usage(process, deadline):
+    """Wait for the process until the deadline. Returns (exit status or None, CPU seconds).
+
+    The CPU time covers the process and every child it waited for, so it does
+    not depend on the load of a shared machine the way the wall time does.
+    """
+    delay = 0.05
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return process.returncode, usage.ru_utime + usage.ru_stime
+        if time.monotonic() >= deadline:
+            return None, 0.0
+        time.sleep(delay)
+        delay = min(1.0, delay * 2)
 
 
 def main():
@@ -187,6 +207,8 @@ def main():
     parser.add_argument("--filter", default="", help="regular expression on test names")
     parser.add_argument("--build", choices=BUILDS, action="append",
                         help="run only the rows of this build (repeat for more)")
+    parser.add_argument("--ci", action="store_true",
+                        help="leave out the rows marked regress, which only make regress runs")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--runner", choices=sorted(RUNNERS), default="sim")
     parser.add_argument("--build-dir", default=str(ROOT / "build" / "tests"))
@@ -210,6 +232,10 @@ def main():
         tests = [test for test in tests if re.search(args.filter, test.name)]
     if args.build:
         tests = [test for test in tests if test.build in args.build]
+    if args.ci:
+        left_out = sum(1 for test in tests if test.regress)
+        tests = [test for test in tests if not test.regress]
+        print(f"leaving out {left_out} rows marked regress", flush=True)
     if not tests and not errors:
         print(f"no test matches '{args.filter}'")
         print("0 passed, 1 failed")
@@ -242,20 +268,20 @@ def main():
 
     def report(test, future):
         try:
-            verdict, reason, elapsed = future.result()
+            verdict, reason, elapsed, cpu = future.result()
         except Exception as error:
-            verdict, reason, elapsed = "FAIL", f"runner error: {error}", 0.0
+            verdict, reason, elapsed, cpu = "FAIL", f"runner error: {error}", 0.0, 0.0
         if verdict == "PASS" and test.xfail:
-            print(f"XPASS {test.name}", flush=True)
+            print(f"XPASS {test.name} ({elapsed:.1f} s, {cpu:.1f} s CPU)", flush=True)
             counts["passed"] += 1
         elif verdict == "PASS":
-            print(f"PASS {test.name} ({elapsed:.1f} s)", flush=True)
+            print(f"PASS {test.name} ({elapsed:.1f} s, {cpu:.1f} s CPU)", flush=True)
             counts["passed"] += 1
         elif test.xfail:
-            print(f"XFAIL {test.name}: {test.xfail}", flush=True)
+            print(f"XFAIL {test.name} ({elapsed:.1f} s, {cpu:.1f} s CPU): {test.xfail}", flush=True)
             known.append(test.name)
         else:
-            print(f"FAIL {test.name}: {reason}", flush=True)
+            print(f"FAIL {test.name} ({elapsed:.1f} s, {cpu:.1f} s CPU): {reason}", flush=True)
             counts["failed"] += 1
 
     # Keep the jobs busy with the most urgent ready test
