@@ -38,9 +38,11 @@
         expect_err_items(qpn);
       old_state[qpn] = state_of(qpn);
       in_transition[qpn] = 1;
+      cmd_pending[qpn] = 1;
       ref_state[qpn] = (op == `BSR_CMD_ERROR) ? `BSR_QPS_ERR : arg[2:0];
     end
     while (cmd_done_seen == done_before) @(posedge clk);
+    cmd_pending[qpn] = 0;
     if (cmd_done_err_seen != expect_err) fail($sformatf("command %0d on QP %0d done with error %0d", op, qpn, cmd_done_err_seen));
   endtask
 
