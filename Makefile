@@ -18,19 +18,33 @@ T ?=
 JOBS ?= $(shell nproc)
 MODEL_TIME_LIMIT ?= 300
 
-.PHONY: all ci ci-tests ci-checks ci-coverage lint test elab verilate coverage model synth \
+.PHONY: all ci ci-tests ci-side ci-checks ci-coverage regress regress-tests regress-coverage lint test elab verilate coverage model synth \
   synth-units reset-report pnr setup clean mutants formal
 
 all: ci
 
-# Run the checks beside the test list. Most checks use one core, so in
-# series they left seven cores idle for several minutes of every CI run.
-CHECK_JOBS ?= 2
+# make ci runs two lanes. The test lane takes CI_TEST_JOBS jobs, and the other
+# lane runs the checks and then the coverage run on the rest of the cores, so
+# that a 2-core machine runs exactly two jobs at a time.
+CI_JOBS ?= $(shell nproc)
+CI_SIDE_JOBS ?= $(shell n=$(CI_JOBS); echo $$(( n / 2 > 0 ? n / 2 : 1 )))
+CI_TEST_JOBS ?= $(shell n=$(CI_JOBS); s=$(CI_SIDE_JOBS); echo $$(( n - s > 0 ? n - s : 1 )))
+CHECK_JOBS ?= $(CI_SIDE_JOBS)
 
 ci:
-	@$(MAKE) --no-print-directory -j2 ci-tests ci-checks
+	@echo "ci: tests on $(CI_TEST_JOBS) jobs, checks and coverage on $(CI_SIDE_JOBS)"
+	@$(MAKE) --no-print-directory -j2 ci-tests ci-side
 
-ci-tests: test
+# Rows marked regress run in make regress only.
+ci-tests:
+	@python3 dv/run_tests.py --ci --jobs $(CI_TEST_JOBS)
+
+# Run the coverage also after a failed check, so that one run shows both.
+ci-side:
+	@status=0; \
+	$(MAKE) --no-print-directory ci-checks || status=1; \
+	$(MAKE) --no-print-directory ci-coverage || status=1; \
+	exit $$status
 
 ci-checks:
 	@$(MAKE) --no-print-directory lint
@@ -38,11 +52,24 @@ ci-checks:
 	@$(MAKE) --no-print-directory formal
 	@$(MAKE) --no-print-directory mutants JOBS=$(CHECK_JOBS)
 
-# Leave out tb_resp_rd_spec, whose rows mostly stop under Verilator and run to
-# their watchdog, about 75 s each.
+# A release runs every row and the coverage of both builds, in the same lanes.
+regress:
+	@echo "regress: tests on $(CI_TEST_JOBS) jobs, coverage on $(CI_SIDE_JOBS)"
+	@$(MAKE) --no-print-directory -j2 regress-tests regress-coverage
+
+regress-tests:
+	@python3 dv/run_tests.py --jobs $(CI_TEST_JOBS)
+
+regress-coverage:
+	@$(MAKE) --no-print-directory coverage JOBS=$(CI_SIDE_JOBS)
+
+# CI measures the 200G unit rows that are not marked regress. It leaves out
+# the rows that stop under Verilator and run to their watchdog or time limit
+# (dv/coverage/xfail.tsv), which make coverage still runs.
+CI_COVERAGE_TESTS := ^(?!top_|resp_rd_spec_|resp_pool_p[37](?!\w)|resp_rd_smoke_(ird|order|random)(?!\w))
 ci-coverage:
-	@$(MAKE) --no-print-directory coverage JOBS=$(CHECK_JOBS) COVERAGE_BUILDS=200g \
-	  COVERAGE_TESTS='^(?!top_|resp_rd_spec_)'
+	@$(MAKE) --no-print-directory coverage JOBS=$(CI_SIDE_JOBS) COVERAGE_BUILDS=200g \
+	  COVERAGE_SET=--ci COVERAGE_TESTS='$(CI_COVERAGE_TESTS)'
 
 lint:
 	@for build in $(BUILDS); do \
@@ -52,16 +79,24 @@ lint:
 test:
 	@python3 dv/run_tests.py --jobs $(JOBS) $(if $(T),--filter '$(T)')
 
-# Line and branch coverage of the unit tests, run under Verilator
+# Line and branch coverage of the unit tests, run under Verilator. Each model
+# is built with one make job, so the run takes exactly JOBS cores.
 COVERAGE_TESTS ?= ^(?!top_)
 COVERAGE_BUILDS ?= $(BUILDS)
+COVERAGE_SET ?=
 coverage:
 	@rm -rf $(BUILD_DIR)/coverage
-	@COVERAGE=1 VERILATE_JOBS=2 python3 dv/run_tests.py --runner verilate --jobs $(JOBS) \
-	  --build-dir $(BUILD_DIR)/coverage/tests --filter '$(COVERAGE_TESTS)' \
+	@mkdir -p $(BUILD_DIR)/coverage
+	@for build in $(COVERAGE_BUILDS); do \
+	  python3 dv/coverage/points.py --build $$build --out $(BUILD_DIR)/coverage/points_$$build.dat; \
+	done
+	@COVERAGE=1 VERILATE_JOBS=1 python3 dv/run_tests.py --runner verilate --jobs $(JOBS) \
+	  --build-dir $(BUILD_DIR)/coverage/tests --filter '$(COVERAGE_TESTS)' $(COVERAGE_SET) \
 	  --xfail dv/coverage/xfail.tsv --drop-models \
 	  $(foreach build,$(COVERAGE_BUILDS),--build $(build))
-	@python3 dv/coverage/report.py --runs $(BUILD_DIR)/coverage/tests
+	@python3 dv/coverage/report.py --runs $(BUILD_DIR)/coverage/tests \
+	  --points '$(BUILD_DIR)/coverage/points_BUILD.dat' \
+	  $(foreach build,$(COVERAGE_BUILDS),--build $(build))
 
 verilate:
 	@python3 dv/run_tests.py --runner verilate --jobs $(JOBS) --build-dir $(BUILD_DIR)/verilate \

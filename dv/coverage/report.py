@@ -1,13 +1,19 @@
 #!/usr/bin/env python3
-"""Merge the coverage of a test run and report the RTL's line and branch figures."""
+"""Merge the coverage of a test run per build and check the RTL's line and branch figures."""
 
 import argparse
 import re
+import shlex
 import subprocess
 import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
+
+
+def fail(text):
+    print(f"coverage: FAIL {text}", flush=True)
+    return 1
 
 
 def read_exclusions(path):
@@ -40,56 +46,111 @@ def parse_info(path):
     """Per source file: {line: hits} and {(line, block, branch): hits}."""
     files = {}
     current = None
-    for line in path.read_text().splitlines():
+    for number, line in enumerate(path.read_text().splitlines(), 1):
         if line.startswith("SF:"):
             current = files.setdefault(line[3:], ({}, {}))
         elif line.startswith("DA:") and current is not None:
-            number, hits = line[3:].split(",")[:2]
-            current[0][int(number)] = max(current[0].get(int(number), 0), int(hits))
+            fields = line[3:].split(",")
+            line_number, hits = int(fields[0]), int(fields[1])
+            current[0][line_number] = max(current[0].get(line_number, 0), hits)
         elif line.startswith("BRDA:") and current is not None:
-            number, block, branch, hits = line[5:].split(",")
-            key = (int(number), block, branch)
+            line_number, block, branch, hits = line[5:].split(",")
+            key = (int(line_number), block, branch)
             count = 0 if hits == "-" else int(hits)
             current[1][key] = max(current[1].get(key, 0), count)
         elif line.startswith("end_of_record"):
             current = None
+        elif re.match(r"^(TN|FN|FNDA|FNF|FNH|LF|LH|BRF|BRH):", line) or not line.strip():
+            continue
+        else:
+            raise ValueError(f"{path}:{number}: unexpected line {line[:60]!r}")
     return files
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--runs", default="build/coverage/tests", help="folder of the test run")
-    parser.add_argument("--exclusions", default="dv/coverage/exclusions.tsv")
-    parser.add_argument("--target", type=float, default=90.0, help="percent, lines and branches")
-    args = parser.parse_args()
+def rows_by_build(list_path):
+    """The build of every row of the test list."""
+    builds = {}
+    for line in list_path.read_text().splitlines():
+        text = line.strip()
+        if text and not text.startswith("#"):
+            fields = shlex.split(text)
+            builds[fields[0]] = fields[1]
+    return builds
 
-    runs = ROOT / args.runs
-    data = sorted(runs.glob("*/coverage.dat"))
-    if not data:
-        print(f"coverage: FAIL no coverage.dat under {args.runs}")
-        return 1
-    print(f"coverage: merging {len(data)} runs", flush=True)
-    info = runs / "merged.info"
+
+def rtl_files(build):
+    """The RTL files of a build, from its file list."""
+    names = []
+    for line in (ROOT / "rtl" / f"bsr_{build}.f").read_text().splitlines():
+        text = line.strip()
+        if text.endswith(".v") and not text.startswith(("+", "-", "#", "//")):
+            names.append(text)
+    return names
+
+
+def merge(data, info):
     command = ["verilator_coverage", "--write-info", str(info)] + [str(path) for path in data]
-    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True,
+                            stdin=subprocess.DEVNULL)
     if result.returncode != 0 or not info.exists():
-        print(f"coverage: FAIL verilator_coverage: {result.stderr.strip() or result.stdout.strip()}")
-        return 1
+        return result.stderr.strip() or result.stdout.strip() or "no output"
+    return ""
 
-    exclusions = read_exclusions(ROOT / args.exclusions)
+
+def report_build(build, runs, names, known, points, exclusions, target):
+    """Print one build's figures. Returns True when the target is met."""
+    data = [runs / name / "coverage.dat" for name in names
+            if (runs / name / "coverage.dat").is_file()]
+    absent = [name for name in names if not (runs / name / "coverage.dat").is_file()]
+    for name in absent:
+        if name in known:
+            print(f"coverage: {build}: {name} left no data (known failure under Verilator)")
+    absent = [name for name in absent if name not in known]
+    if absent:
+        fail(f"{build}: {len(absent)} rows left no coverage data: {', '.join(sorted(absent)[:10])}")
+        return None
+    if not data:
+        fail(f"{build}: no coverage data under {runs.relative_to(ROOT)}")
+        return None
+    print(f"coverage: {build}: merging {len(data)} runs", flush=True)
+    info = runs / f"merged_{build}.info"
+    error = merge(data, info)
+    if error:
+        fail(f"{build}: verilator_coverage: {error}")
+        return None
     files = parse_info(info)
-    rtl = {name: counts for name, counts in files.items() if name.startswith("rtl/")}
-    if not rtl:
-        print("coverage: FAIL the merged data holds no RTL file")
-        return 1
-    missing = sorted(str(path.relative_to(ROOT)) for path in (ROOT / "rtl").glob("bsr_*.v")
-                     if str(path.relative_to(ROOT)) not in rtl)
+    sources = rtl_files(build)
+
+    # A file that no run reached takes its points, all unhit, from bsr_top.
+    unreached = [name for name in sources if name not in files]
+    if unreached:
+        if points is None or not points.is_file():
+            fail(f"{build}: {len(unreached)} RTL files have no coverage point and no point list "
+                 f"was given: {', '.join(unreached)}")
+            return None
+        zero_info = runs / f"points_{build}.info"
+        error = merge([points], zero_info)
+        if error:
+            fail(f"{build}: verilator_coverage on the point list: {error}")
+            return None
+        zero = parse_info(zero_info)
+        for name in unreached:
+            if name in zero:
+                files[name] = zero[name]
 
     # Sum lines and branches per file, leaving out the excluded ones
-    print(f"{'file':36} {'lines':>15} {'branches':>15}")
+    print(f"{'file (' + build + ')':40} {'lines':>13} {'branches':>13}")
     totals = [0, 0, 0, 0]
-    for name in sorted(rtl):
-        lines, branches = rtl[name]
+    empty = []
+    for name in sources:
+        if name not in files:
+            if any(row_name == name and row_span == (1, 1 << 30) for row_name, row_span, _ in exclusions):
+                print(f"{name:40} {'excluded':>13} {'excluded':>13}")
+            else:
+                empty.append(name)
+                print(f"{name:40} {'0% (none)':>13} {'0% (none)':>13}")
+            continue
+        lines, branches = files[name]
         line_points = [hits for number, hits in lines.items() if not excluded(exclusions, name, number)]
         branch_points = [hits for (number, _, _), hits in branches.items()
                          if not excluded(exclusions, name, number)]
@@ -99,32 +160,70 @@ def main():
         totals[1] += len(line_points)
         totals[2] += hit_branches
         totals[3] += len(branch_points)
-        line_text = f"{hit_lines}/{len(line_points)}"
-        branch_text = f"{hit_branches}/{len(branch_points)}"
-        print(f"{name:36} {line_text:>15} {branch_text:>15}")
-    for name in missing:
-        print(f"{name:36} {'no points':>15} {'no points':>15}")
+        note = "  (not reached)" if name in unreached else ""
+        print(f"{name:40} {f'{hit_lines}/{len(line_points)}':>13} "
+              f"{f'{hit_branches}/{len(branch_points)}':>13}{note}")
 
     line_percent = 100.0 * totals[0] / max(1, totals[1])
     branch_percent = 100.0 * totals[2] / max(1, totals[3])
-    print(f"coverage: lines {line_percent:.1f}% ({totals[0]}/{totals[1]}), "
-          f"branches {branch_percent:.1f}% ({totals[2]}/{totals[3]}), "
-          f"{len(exclusions)} exclusions, {len(missing)} RTL files without a coverage point")
-    if line_percent >= args.target and branch_percent >= args.target and not missing:
-        print(f"coverage: PASS target {args.target:.0f}%")
-        return 0
+    line_text = f"{line_percent:.1f}% ({totals[0]:,} of {totals[1]:,})"
+    branch_text = f"{branch_percent:.1f}% ({totals[2]:,} of {totals[3]:,})"
+    reached = len(sources) - len(unreached)
+    print(f"coverage: {build}: lines {line_text}, branches {branch_text}, "
+          f"{reached} of {len(sources)} RTL files reached", flush=True)
 
-    # A missed target is reported and listed in the known issues, but only a
-    # run that could not build, failed a test or gave no data fails the step.
     shortfalls = []
-    if line_percent < args.target:
+    if line_percent < target:
         shortfalls.append(f"lines {line_percent:.1f}%")
-    if branch_percent < args.target:
+    if branch_percent < target:
         shortfalls.append(f"branches {branch_percent:.1f}%")
-    if missing:
-        shortfalls.append(f"{len(missing)} RTL files without a coverage point")
-    print(f"coverage: MISS target {args.target:.0f}% not met: {', '.join(shortfalls)}")
-    return 0
+    if empty:
+        shortfalls.append(f"{len(empty)} RTL files without any point and without an exclusion "
+                          f"({', '.join(empty)})")
+    if shortfalls:
+        print(f"coverage: MISS {build}: target {target:.0f}% not met: {', '.join(shortfalls)}")
+        return False
+    print(f"coverage: PASS {build}: target {target:.0f}% met")
+    return True
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--runs", default="build/coverage/tests", help="folder of the test run")
+    parser.add_argument("--list", default="dv/tests.list")
+    parser.add_argument("--xfail", default="dv/coverage/xfail.tsv",
+                        help="rows that fail under Verilator only, which may leave no data")
+    parser.add_argument("--build", action="append", choices=("200g", "400g"),
+                        help="build to report (repeat for more)")
+    parser.add_argument("--points", default="build/coverage/points_BUILD.dat",
+                        help="zero-hit points of bsr_top, with BUILD in the name")
+    parser.add_argument("--exclusions", default="dv/coverage/exclusions.tsv")
+    parser.add_argument("--target", type=float, default=90.0, help="percent, lines and branches")
+    args = parser.parse_args()
+
+    runs = ROOT / args.runs
+    builds = rows_by_build(ROOT / args.list)
+    ran = sorted(path.parent.name for path in runs.glob("*/run.log"))
+    known = set()
+    for line in (ROOT / args.xfail).read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            known.add(line.split("\t")[0].strip())
+    unknown = [name for name in ran if name not in builds]
+    if unknown:
+        return fail(f"rows not in {args.list}: {', '.join(unknown)}")
+    exclusions = read_exclusions(ROOT / args.exclusions)
+    print(f"coverage: {len(exclusions)} exclusions in {args.exclusions}")
+
+    verdicts = []
+    for build in args.build or ["200g", "400g"]:
+        names = [name for name in ran if builds[name] == build]
+        if not names:
+            verdicts.append(fail(f"{build}: no row of this build ran") == 0)
+            continue
+        points = ROOT / args.points.replace("BUILD", build)
+        verdict = report_build(build, runs, names, known, points, exclusions, args.target)
+        verdicts.append(bool(verdict))
+    return 0 if all(verdicts) else 1
 
 
 if __name__ == "__main__":
