@@ -1,0 +1,1 @@
+dv/unit/tb_selftest/tb_nba_order_selftest.sv
