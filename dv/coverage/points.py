@@ -1,10 +1,5 @@
 #!/usr/bin/env python3
-"""Write every line and branch point of a build's bsr_top, each with no hit.
-
-The unit benches never instantiate some files (bsr_top.v among them), so their
-runs record no point for them. Merging this file with the runs gives such a
-file its real points at 0%, rather than leaving it out of the totals.
-"""
+"""List the line and branch points of a build's bsr_top, each with no hit."""
 
 import argparse
 import re
@@ -32,7 +27,9 @@ def main():
     work = out.parent / f"points_{args.build}"
     work.mkdir(parents=True, exist_ok=True)
 
-    # Translate only. The C++ is never compiled, because the points are named in it.
+    # Translate only. The points are named in the C++, so it is never
+    # compiled. The report gives these points to files that no unit bench
+    # reaches, such as bsr_top.v, so that they count at 0%.
     print(f"coverage: listing the points of {args.top} ({args.build})", flush=True)
     command = ["verilator", "--cc", "--coverage-line", "--coverage-user", "-Wno-fatal", "-Wno-lint",
                "-Wno-style", "--timescale", "1ns/1ps", "-f", f"rtl/bsr_{args.build}.f",
