@@ -66,7 +66,7 @@ regress-coverage:
 # CI measures the 200G unit rows that are not marked regress. It leaves out
 # the rows that stop under Verilator and run to their watchdog or time limit
 # (dv/coverage/xfail.tsv), which make coverage still runs.
-CI_COVERAGE_TESTS := ^(?!top_|resp_rd_spec_|resp_pool_p[37](?!\w)|resp_rd_smoke_(ird|order|random)(?!\w))
+CI_COVERAGE_TESTS := ^(?!top_|resp_rd_spec_|resp_rd_smoke_(order|random)(?!\w))
 ci-coverage:
 	@$(MAKE) --no-print-directory coverage JOBS=$(CI_SIDE_JOBS) COVERAGE_BUILDS=200g \
 	  COVERAGE_SET=--ci COVERAGE_TESTS='$(CI_COVERAGE_TESTS)'

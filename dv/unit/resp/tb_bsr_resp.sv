@@ -602,6 +602,7 @@ module tb_bsr_resp;
     int index;
     action_t a;
     bit held_over = 0;
+    bit taken;
     rxreq_valid <= 0;
     db_srq_valid <= 0;
     forever begin
@@ -647,10 +648,23 @@ module tb_bsr_resp;
         rxreq_data <= build_db(a.qpn, a.value, a.kind == A_RQ_FLUSH, a.in_error);
       end
       script.delete(index);
-      rxreq_valid <= 1;
-      do @(posedge clk); while (!rxreq_ready);
-      items_sent++;
-      rxreq_valid <= 0;
+
+      // Drop valid from a statement placed above the one that raises it.
+      // When one process assigns a signal twice in one time step, the
+      // compiled model of Verilator keeps the assignments in source order,
+      // so a drop written below the raise undid the raise of a back-to-back item
+      // (tb_nba_order_selftest).
+      taken = 0;
+      forever begin
+        if (taken) begin
+          rxreq_valid <= 0;
+          break;
+        end
+        rxreq_valid <= 1;
+        do @(posedge clk); while (!rxreq_ready);
+        items_sent++;
+        taken = 1;
+      end
       held_over = back_to_back;
     end
   endtask
@@ -1062,6 +1076,7 @@ module tb_bsr_resp;
   task automatic srq_table_write(int srqn, longint unsigned base, int log_size, int limit = 0);
     logic [255:0] d = '0;
     ring_t r;
+    bit taken = 0;
     r.base = base;
     r.bytes = 32 << log_size;
     rings.push_back(r);
@@ -1074,9 +1089,17 @@ module tb_bsr_resp;
     tw_srq_data[`BSR_TW_TABLE] <= `BSR_TBL_SRQ;
     tw_srq_data[`BSR_TW_INDEX] <= srqn;
     tw_srq_data[`BSR_TW_DATA] <= d;
-    tw_srq_valid <= 1;
-    do @(posedge clk); while (!tw_srq_ready);
-    tw_srq_valid <= 0;
+
+    // drop valid above the raise, as in drive_items
+    forever begin
+      if (taken) begin
+        tw_srq_valid <= 0;
+        break;
+      end
+      tw_srq_valid <= 1;
+      do @(posedge clk); while (!tw_srq_ready);
+      taken = 1;
+    end
     srq_binds[srqn] = 0;
   endtask
 

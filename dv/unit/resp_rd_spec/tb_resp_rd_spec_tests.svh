@@ -30,17 +30,26 @@
 
   task automatic fill_qp(qp_c qp, bit restore = 0, logic [191:0] slice = '0);
     logic [`BSR_CTX_W-1:0] context_word = '0;
+    bit taken = 1'b0;
     context_word[`BSR_CB_PMTU] = 3'(qp.pmtu_code);
     context_word[`BSR_CB_PD] = 24'(qp.pd);
     context_word[`BSR_CB_MAX_IRD] = 5'(qp.max_ird);
     // RING_IDX sits at bits 178:175 of the response slice
     if (restore) context_word[`BSR_CB_RSP_SLICE] = slice;
     else context_word[1664+175+:4] = 4'(qp.ring_index);
-    fill_valid <= 1'b1;
-    fill_slot <= 10'(qp.slot);
-    fill_data <= context_word;
-    do @(posedge clk); while (!fill_ready);
-    fill_valid <= 1'b0;
+
+    // drop valid above the raise, as in send_entry
+    forever begin
+      if (taken) begin
+        fill_valid <= 1'b0;
+        break;
+      end
+      fill_valid <= 1'b1;
+      fill_slot <= 10'(qp.slot);
+      fill_data <= context_word;
+      do @(posedge clk); while (!fill_ready);
+      taken = 1'b1;
+    end
     wait_cycles(fill_gap);
   endtask
 
@@ -74,26 +83,39 @@
   semaphore entry_port = new(1);
 
   task automatic send_entry(qp_c qp, entry_c e);
+    bit taken = 1'b0;
     entry_port.get(1);
     e.seq = (write_next - 1) & 16'hFFFF;
-    rsp_valid <= 1'b1;
-    rsp_kind <= 2'(e.kind);
-    rsp_slot <= 10'(qp.slot);
-    rsp_qpn <= 16'(qp.qpn);
-    rsp_pin <= 1'b1;
-    rsp_psn <= 24'(e.psn);
-    rsp_msn <= 24'(e.msn);
-    rsp_syn <= e.syn;
-    rsp_ack_now <= e.ack_now;
-    rsp_wait_seq <= 16'(e.seq);
-    rsp_opcode <= e.opcode;
-    rsp_va <= e.va;
-    rsp_rkey <= 32'(e.rkey);
-    rsp_len <= 32'(e.len);
-    rsp_swap <= e.swap;
-    rsp_cmp <= e.cmp;
-    do @(posedge clk); while (!rsp_ready);
-    rsp_valid <= 1'b0;
+
+    // Drop valid from a statement placed above the one that raises it.
+    // When one process assigns a signal twice in one time step, the
+    // compiled model of Verilator keeps the assignments in source order,
+    // so a drop written below the raise undid the raise of the next entry
+    // (tb_nba_order_selftest).
+    forever begin
+      if (taken) begin
+        rsp_valid <= 1'b0;
+        break;
+      end
+      rsp_valid <= 1'b1;
+      rsp_kind <= 2'(e.kind);
+      rsp_slot <= 10'(qp.slot);
+      rsp_qpn <= 16'(qp.qpn);
+      rsp_pin <= 1'b1;
+      rsp_psn <= 24'(e.psn);
+      rsp_msn <= 24'(e.msn);
+      rsp_syn <= e.syn;
+      rsp_ack_now <= e.ack_now;
+      rsp_wait_seq <= 16'(e.seq);
+      rsp_opcode <= e.opcode;
+      rsp_va <= e.va;
+      rsp_rkey <= 32'(e.rkey);
+      rsp_len <= 32'(e.len);
+      rsp_swap <= e.swap;
+      rsp_cmp <= e.cmp;
+      do @(posedge clk); while (!rsp_ready);
+      taken = 1'b1;
+    end
     pins_given++;
     if (!slot_pins.exists(qp.slot)) slot_pins[qp.slot] = 0;
     slot_pins[qp.slot] = slot_pins[qp.slot] + 1;
