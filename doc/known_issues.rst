@@ -162,40 +162,37 @@ Missed targets and failing tests
        Send needs one beat for its WQE and one for its payload. Measured by
        ``req_tx_small_rate`` and ``req_tx_zero_rate``.
    * - Line and branch coverage
-     - Coverage is not part of ``make ci``, for its run time.
-       ``make ci-coverage`` runs the 200G unit tests under Verilator with line
-       and branch coverage. The last run of these rows
-       (``make coverage JOBS=2 COVERAGE_BUILDS=200g``) gave 95.8% of lines
-       and 93.7% of branches, but nine RTL files record no coverage point and
-       are not in those totals, so the 90% target is missed. The figure
-       alone does not fail the step (``doc/verification.rst``). The 400G unit
-       rows are left out of that lane for time. The two-engine top-level bench was killed
-       at 12.5 GB while Verilator built it, so the top-level tests are not in
-       the coverage run, and ``bsr_top.v``, ``bsr_cmd_merge.v`` and the other
-       top-only files are never reached. No exclusion has been written, and
-       the test plan's cover points are not collected.
+     - ``make ci`` measures the 200G unit rows (``make ci-coverage``) and
+       ``make regress`` both builds (``make coverage``), and each build must
+       reach 90% of lines and branches. The last runs met it, with 95.4% of
+       lines and 93.7% of branches at 200G and 94.8% and 92.4% at 400G, but
+       they left out the rows that run to their watchdog under Verilator, and a
+       whole ``make coverage`` run was not made (``doc/verification.rst``,
+       section Coverage). The top-level benches are not built under Verilator,
+       which stopped at 12.5 GB on an earlier attempt, so ``bsr_top.v``,
+       ``bsr_cmd_merge.v`` and ``bsr_timer_code.v`` count at 0%. The test
+       plan's cover points C1 to C12 are not collected, because no bench holds
+       a cover property or covergroup for them.
    * - Rows that fail under Verilator only
-     - ``qpc_commands`` and ``qpc_qperr_s2`` write back a QP state other
-       than the expected one, ``resp_rewait``, ``resp_pool_p3``,
-       ``resp_pool_p4`` and ``resp_pool_p7`` lose or never finish a receive,
-       ``resp_rd_smoke`` rows other than ``resp_rd_smoke_basic`` stop or
-       read wrong lengths, and 14 of the 17 200G ``resp_rd_spec`` rows stop
-       making progress after their first requests. All pass in the
-       simulator. The coverage step runs them as ``XFAIL`` with the failure
-       each printed (``dv/coverage/xfail.tsv``), except the ``resp_rd_spec``
-       rows, which it leaves out because each runs about 75 s to its
-       watchdog. The causes were not analysed, so a race in the bench and a
-       difference in the RTL are both open. The 400G rows were not run
-       under Verilator.
+     - The 17 200G ``resp_rd_spec`` rows, ``resp_rd_smoke_order`` and
+       ``resp_rd_smoke_random`` run to their watchdog under Verilator and pass
+       in the simulator. The first cause found, a raised valid that the
+       Verilator model loses when a task drops and raises it in one time step
+       (``tb_nba_order_selftest``), is worked around in the benches, but
+       ``resp_rd_spec_read`` and ``resp_rd_smoke_order_400g`` still stop, and
+       the second cause was not traced. ``tb_nba_order_selftest`` keeps the old
+       drive on purpose and fails under Verilator. The 400G ``resp_rd_spec``
+       rows, ``resp_pool_p7_400g`` and the 400G smoke ``_ird`` and ``_random``
+       rows were not run under Verilator.
    * - ``make ci`` run time
-     - ``.ci/run`` on a clean clone with an empty HOME took 1,856 s (31
-       minutes) on the 8-core machine with the checks beside the test list,
-       498 test rows, 30 mutants and 7 proofs, while other work used two of
-       the cores. That is just above the half hour that the requirements
-       give, and coverage is not in it (see above). The serial run before
-       took 2,411 s with 436 rows. The top-level rows take most of the time
-       (13,485 s of 14,768 s of row time in the serial run), so further time
-       has to come from them or from the simulator.
+     - ``make ci`` now runs 441 of the 499 test rows beside the checks and the
+       200G coverage. Estimated from the rows' CPU time, it takes 1,032 s on an
+       idle 8-core machine and 3,493 s on 2 cores, and the lane of the checks
+       and coverage sets the length (``doc/verification.rst``, section Run
+       time). Of the 110 top-level rows in CI, 18 were not timed and are
+       counted at the mean of their bench. The shared machine ran rows 2.1 to
+       2.6 times slower than their CPU time, and ``.ci/run`` was not run whole
+       on a clean clone after the change.
    * - Row
      - Reason
    * - m009

@@ -395,147 +395,333 @@ modelled ends.
 Continuous integration
 ----------------------
 
-``.ci/run`` checks the packages and then runs ``make ci``, which runs two
-lanes at once. CI fails when a step in either lane fails. A third lane,
-``make ci-coverage``, is ready but left out of ``make ci`` (see below).
+``.ci/run`` checks the packages and then runs ``make ci``. A release also
+runs ``make regress``, which runs every row of ``dv/tests.list`` and the
+coverage of both builds. Both targets run two lanes at once and fail when a
+step in either lane fails.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 52 30
+   :widths: 20 50 30
 
    * - Lane
      - Steps
      - Jobs
    * - ``ci-tests``
-     - Every row of ``dv/tests.list``, as ``make test`` runs them
-     - One per core
-   * - ``ci-checks``
-     - Lint, elaboration, the formal proofs and the mutation tests, one
-       after another
-     - One, and ``CHECK_JOBS`` (2) for the mutation tests
-   * - ``ci-coverage``, outside ``make ci``
-     - Line and branch coverage of the 200G unit tests
-     - ``CHECK_JOBS`` (2)
+     - Every row of ``dv/tests.list`` that is not marked ``regress``
+     - ``CI_TEST_JOBS``, half the cores rounded up
+   * - ``ci-side``
+     - Lint, elaboration, the formal proofs and the mutation tests, then
+       ``ci-coverage``. The coverage step also runs when a check before it
+       failed.
+     - ``CI_SIDE_JOBS``, half the cores rounded down and at least one
+   * - ``regress-tests``
+     - Every row of ``dv/tests.list``
+     - ``CI_TEST_JOBS``
+   * - ``regress-coverage``
+     - ``make coverage``, both builds, every unit row
+     - ``CI_SIDE_JOBS``
+
+The two lane widths add up to the number of cores, so a 2-core machine runs
+one test and one check at a time. Set ``CI_JOBS`` to use fewer cores than
+``nproc`` reports. Each coverage model is built with one make job, so the
+coverage step keeps to its share as well.
 
 The lanes print as they run, so their lines are interleaved. The lines of a
 check start with its name (``lint:``, ``elab:``, ``formal:``, ``mutants:``,
-``coverage:``), and each test row prints one ``PASS``, ``FAIL``, ``XFAIL`` or
-``XPASS`` line. The test list and the mutation tests each close with an
-``N passed, N failed`` line, and the coverage run with its figures.
+``coverage:``). Each test row prints one ``PASS``, ``FAIL``, ``XFAIL`` or
+``XPASS`` line with its wall time and its CPU time. The test list and the
+mutation tests each close with an ``N passed, N failed`` line, and the
+coverage run with its figures per build.
+
+Rows in CI and in regress
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A row with the field ``regress`` runs in ``make regress`` only. Every other
+row runs in both, so a new row joins CI unless you mark it. CI keeps every
+unit row and at least one row of each top-level test group, where the group
+is the name up to its second underscore (``top_rd_*``, ``top_rec_*``,
+``top_resend_*``, ``top_minrate_*`` and so on), every row of the scripted
+peer bench (``tb_top_peer``) with the default time limit, and every row that
+measures a target of the test plan. Within the groups of the two-engine bench
+the short rows were chosen. The target rows are:
+
+- ``top_write_rate_200g`` and ``top_write_rate_400g`` for the write rate
+- ``top_min_frames``, ``top_min_frames_write`` and the five
+  ``top_minrate_*`` rows for minimum frames
+- ``top_gbn_resend_budget`` and ``top_gbn_resend_budget_400g`` for the
+  NAK-sequence to resend time
+- ``timer_full`` and ``timer_full_400g`` for the timer accuracy, which are
+  unit rows
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 18 36
+
+   * - Rows
+     - Count
+     - Serial CPU time
+     - Measured
+   * - Unit rows, in CI and regress
+     - 331
+     - 491 s
+     - all 331 rows, one job
+   * - Top-level rows in CI
+     - 110
+     - 2,301 s
+     - 92 rows; the other 18 counted at the mean of their bench
+   * - Top-level rows in regress only
+     - 58
+     - 5,630 s
+     - 42 of 58 rows; the other 16 were not reached by the timing run
 
 Run time
 ~~~~~~~~
 
-The table gives where the time of the last serial run went (``.ci/run``
-on a clean clone, 2,411 s on 8 cores, 436 rows) and how each step runs now.
-Single steps were timed alone on the shared 8-core machine, whose load
-average was between 10 and 55 while they ran.
+The row times are the CPU times that the runner prints for each row. They
+come from ``make test JOBS=3`` (the top-level rows first, longest limit
+first), from runs of the CI top-level rows on one job and from a run of the
+unit rows on one job. These ran at once on the shared 8-core machine, whose
+load average stayed between 80 and 100, and there the wall time of a row was
+2.1 to 2.6 times its CPU time. The simulator runs a row on one thread, so on
+an idle core the CPU time is the row's run time. The first row of each bench
+and build also pays for the compiled design (about 50 s of CPU time for a
+top-level bench), as it does in CI on a clean clone.
+
+The checks were timed before: lint 103 s, elaboration 12 s, the proofs
+137 s and the mutation tests 86 s of row time, about 545 s of CPU time in
+all. The coverage runner took 2,860 s of CPU time for the 200G rows of
+``make ci-coverage`` (193 rows, in two parts, the first of which also ran 22
+400G rows). The three rows that joined CI coverage since then
+(``resp_pool_p7``, ``resp_rd_smoke_ird`` and ``tb_nba_order_selftest``)
+took under 60 s together. Listing the points of ``bsr_top`` took 28 s of CPU time for one
+build. The estimate uses 2,920 s for the coverage run.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 12 42 24
+   :widths: 22 39 39
 
-   * - Step
-     - Serial run
-     - Measured by
-     - Now
-   * - Lint, both builds
-     - 103 s
-     - ``make lint`` alone (67 s of CPU time)
-     - ``ci-checks`` lane
-   * - Elaboration, both builds
-     - 12 s
-     - ``make elab`` alone
-     - ``ci-checks`` lane
-   * - Formal proofs (7)
-     - 137 s
-     - The proof times that the log prints
-     - ``ci-checks`` lane
-   * - Mutation tests (30 rows)
-     - 86 s
-     - The log: 55 s of rows after a baseline stage whose longest test took
-       31 s
-     - ``ci-checks`` lane, 2 jobs
-   * - Test list
-     - 2,070 s
-     - The rest of the log's 2,411 s. The rows print 14,768 s of run time,
-       1,846 s on 8 jobs, and the 13 failing or ``xfail`` rows print none.
-       The 134 top-level rows take 13,485 s of it.
-     - ``ci-tests`` lane, unchanged
-   * - Coverage, 200G unit rows
-     - not run
-     - 2,351 s on 2 jobs for the 195 rows of ``make coverage JOBS=2
-       COVERAGE_BUILDS=200g``, of which 2,690 s of CPU time by the 171st row.
-       CI leaves out the 17 ``resp_rd_spec`` rows of that run.
-     - ``make ci-coverage``, outside CI
+   * - Lane
+     - 8 cores (4 and 4 jobs)
+     - 2 cores (1 and 1 job)
+   * - ``ci-tests``
+     - (491 + 2,301) / 4 = 698 s
+     - 491 + 2,301 = 2,792 s
+   * - ``ci-side``
+     - 103 + 12 + 137 + 86 / 4 + 28 + 2,920 / 4 = 1,032 s
+     - 545 + 28 + 2,920 = 3,493 s
+   * - ``make ci``
+     - about 1,032 s (17 minutes)
+     - about 3,493 s (58 minutes)
 
-The test list sets the length of a CI run. Its rows start with the
-top-level ones, longest time limit first, and share one compiled design per
-bench and build. A replay of the log's row times through the runner's order
-ends within 3 s of the row time divided by 8 jobs, so a better order gains
-nothing. The checks no longer add their serial time, only their CPU time
-spread over the cores: about 545 s for lint, elaboration, the proofs and the
-mutation tests (70 s on 8 cores) and about 2,700 s for the coverage run (340
-s). The expected total is therefore about 2,480 s, or 2,140 s without
-coverage. Both are above the half hour that the requirements give, because
-the test list alone takes longer (``doc/known_issues.rst``). The coverage
-lane took 2,351 s on the loaded machine, so where other work shares the
-machine it can set the length of the run. With the two lanes of ``make ci``,
-``.ci/run`` on a clean clone took 1,856 s for 498 rows, while other work
-used two of the 8 cores.
-
-The mutation tests still run each of their 17 tests once on an unchanged copy
-of the RTL (106 s of row time in the log), although the test list runs the
-same rows. The copy checks that the tree copies cleanly, and its run time sets
-the time limit of each mutant.
-
-Two settings of the simulator were measured on single top-level rows and not
-adopted. Limiting it to one thread left the CPU time of ``top_gbn_rnr`` as it
-was (43 s and 41 s by default, 38 s and 40 s with one thread). Dropping cover
-statements, which the sources do not contain, halved the CPU time of
-``top_gbn_rnr`` in two paired runs (45 s to 23 s), but later runs with it
-rebuilt the compiled design each time and took up to 140 s, so the gain was
-not shown.
+Lint, elaboration and the proofs run one after another on one core, so the
+8-core figure takes their times as they are. The estimate leaves out the
+package check of ``.ci/run`` and the wait for the last rows of a lane, and
+it holds for an idle machine. Where other work shares the cores, scale it
+by the slowdown of the rows (2.1 to 2.6 on the machine above). On both
+machines the lane of the checks and coverage sets the length. ``make
+regress`` adds the regress-only rows to the test lane and the 400G coverage
+to the other lane. ``.ci/run`` was not run whole after these changes.
 
 Coverage
 ~~~~~~~~
 
 ``make coverage`` runs the unit tests under Verilator with line and branch
-coverage, merges the data and prints the figures of every RTL file and the
-totals against the 90% target. ``make ci-coverage`` runs the 200G rows only.
-It is not part of ``make ci``, because beside the test list it would take the
-run to about 2,950 s on the 8-core machine with this round's new test rows,
-and its run of 2,351 s on 2 jobs could set the length of the run. The two builds differ only in the widths of
-``rtl/bsr_defs.vh``, so they run the same source lines, but a branch that
-depends on the data width is taken in one build only.
-
-The step fails when a model does not build, a test fails or times out, or the
-run leaves no coverage data. A total below the target is printed as
-``coverage: MISS`` with the figures, and it does not fail CI on its own. The
-figures of the last run are listed in ``doc/known_issues.rst``.
+coverage, merges the data of each build on its own and prints the figures of
+every RTL file of the build's file list. The step fails when lines or
+branches are below 90% in a build, when a model does not build, when a row
+fails or times out, or when a row leaves no data. A row listed in
+``dv/coverage/xfail.tsv`` is reported as ``XFAIL`` instead, and its coverage
+counts when it leaves data.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 26 26 26
+   :widths: 22 38 40
+
+   * - Target
+     - Rows
+     - Use
+   * - ``make ci-coverage``
+     - The 200G unit rows that CI runs, without the rows that run to their
+       watchdog under Verilator (every ``resp_rd_spec`` row, and
+       ``resp_rd_smoke_order`` and ``resp_rd_smoke_random``)
+     - Part of ``make ci``
+   * - ``make coverage``
+     - Every unit row of both builds
+     - Part of ``make regress``
+
+CI therefore measures the 200G build only. The 400G figure comes from
+``make regress``. The two builds differ only in the widths of
+``rtl/bsr_defs.vh``, so they run the same source lines, but a branch that
+depends on the data width is taken in one build only.
+
+A file that no row reached still counts, with every point unhit. Before the
+rows run, ``dv/coverage/points.py`` translates ``bsr_top`` of each build with
+Verilator, without compiling it, and lists every point that the translation
+holds. ``bsr_top.v`` and ``bsr_cmd_merge.v``, which only the top-level benches
+reach, count this way. A file that holds only instances and continuous
+assignments has no point at all, so it fails the target unless
+``dv/coverage/exclusions.tsv`` names it with a reason. Each row of that file
+gives a file, a line range (or ``all``) and the reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 22 22 20
 
    * - Run
      - Lines
      - Branches
-     - Files without a point
-   * - ``make coverage JOBS=2 COVERAGE_BUILDS=200g``
-     - 95.8% (8,523 of 8,898)
-     - 93.7% (5,830 of 6,224)
-     - 9
+     - Files
+   * - 200G, 193 unit rows
+     - 95.4% (8,533 of 8,946)
+     - 93.7% (5,815 of 6,205)
+     - 97 of 108 reached, 8 excluded
+   * - 400G, 99 unit rows
+     - 94.8% (8,484 of 8,946)
+     - 92.4% (4,460 of 4,827)
+     - 97 of 108 reached, 8 excluded
 
-The run above had 169 rows passing and 24 failing under Verilator, whose
-coverage was counted too. Nine RTL files record no coverage point, among them
-``bsr_top.v`` and ``bsr_cmd_merge.v``, which only the top-level bench
-builds. Their lines are not in the totals, so the target counts as missed.
+The figures come from the coverage runner with the options of ``make
+coverage`` and then from ``dv/coverage/report.py``, before the bench changes
+for back-to-back requests below. The 200G run took the rows of ``make
+ci-coverage`` as they were then (without ``resp_pool_p7`` and the smoke
+rows ``_ird``, ``_order`` and ``_random``, with ``resp_pool_p3``), in two
+parts on the same folder, the second after the first was stopped. The 400G
+run took the 99 400G unit rows that do not drive the responder back to back
+(all but the 12 ``resp_rd_spec`` rows, ``resp_pool_p3_400g``,
+``resp_pool_p7_400g`` and three smoke rows). Both builds meet the target. A
+whole ``make coverage`` run was not made.
 
-A row that fails only under Verilator is listed in ``dv/coverage/xfail.tsv``
-with its reason and in ``doc/known_issues.rst``. It still runs, and its
-coverage counts, but its failure is reported as ``XFAIL``. The runner sets
-three things that the simulator and Verilator do differently:
+The files below 90% are listed next. The RAM wrappers branch on depth and
+width, so each unit bench reaches only its own shapes.
+``bsr_top.v``, ``bsr_cmd_merge.v`` and ``bsr_timer_code.v`` are reached by
+no unit bench and count at 0%. No line range is excluded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - File below 90% in the 200G run
+     - Lines
+     - Branches
+   * - ``bsr_ram_1r1w_macro.v``
+     - 28%
+     - 32%
+   * - ``bsr_ram_sp_macro.v``
+     - 15%
+     - 18%
+   * - ``bsr_crc32_rewind.v``
+     - 39%
+     - 41%
+   * - ``bsr_crc32_stream.v``
+     - 41%
+     - 42%
+   * - ``bsr_resp_rx_item.v``
+     - 86%
+     - 85%
+   * - ``bsr_resp_rd_exec.v``
+     - 90%
+     - 89%
+   * - ``bsr_req_tx_items.v``
+     - 96%
+     - 88%
+   * - ``bsr_req_tx_fetch.v``
+     - 88%
+     - 78%
+   * - ``bsr_req_comp_resp.v``
+     - 90%
+     - 86%
+   * - ``bsr_req_comp_retire.v``
+     - 92%
+     - 83%
+   * - ``bsr_req_comp_place.v``
+     - 87%
+     - 79%
+   * - ``bsr_timer_code.v``
+     - 0%
+     - 0%
+   * - ``bsr_cmd_merge.v``
+     - 0%
+     - 0%
+   * - ``bsr_top.v``
+     - 0%
+     - 0%
+
+The test plan's cover points (C1 to C12) are not collected. No bench holds a
+cover property or covergroup for them yet.
+
+Rows that fail under Verilator only
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/coverage/xfail.tsv`` lists each row that fails under Verilator only,
+with its cause. Such a row still runs in ``make coverage`` and is reported as
+``XFAIL``, and its coverage counts when it leaves data. The causes found are
+in the benches and in Verilator. No difference in the RTL was found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Rows
+     - Cause and state
+   * - ``qpc_commands``, ``qpc_qperr_s2``
+     - A race in the bench's reference. The bench took the new QP state as
+       the expected one from the moment the cache took a MODIFY or ERROR. A
+       victim chosen before the command is decided in S3 is written back
+       with the old state, and the command then misses and applies to the
+       refilled copy, as :doc:`design/qpc` orders it. The simulator showed
+       the same failure with ``qpc_qperr`` at seed 4, so Verilator only drew
+       another order. The bench now accepts the old state in that window.
+       Both rows pass under Verilator, and seeds 1 to 20 of
+       ``qpc_commands`` and ``qpc_qperr`` pass in the simulator.
+   * - ``resp_rd_smoke_error``
+     - The bench took handshakes in the first clock edge of reset, where
+       the unit's outputs still hold their start values, which are unknown
+       in the simulator and random under Verilator. It answered a
+       translation that was never asked for and logged a payload read of a
+       random length. The bench now takes requests outside reset only, and
+       the row passes.
+   * - ``resp_pool_p3``, ``resp_pool_p7``, ``resp_rd_smoke_ird`` and the
+       same pattern elsewhere in these benches
+     - When one process assigns a signal twice in one time step, the
+       Verilator 5.052 model keeps the assignments in source order, not in
+       the order they ran. A task that drops valid after the accepting edge,
+       below the statement that raises it, therefore undid the raise of the
+       next back-to-back request, and the bench waited for a ready that
+       never came. ``tb_nba_order_selftest`` shows it: the simulator takes
+       four requests, Verilator one. The traces of ``resp_rd_spec_read`` and
+       ``resp_rd_smoke_order`` showed the next request's data on the port
+       with valid low. The request tasks of ``tb_bsr_resp``,
+       ``tb_resp_rd_smoke`` and ``tb_resp_rd_spec`` now drop valid from a
+       statement above the raise, which the simulator runs the same way (all
+       103 ``resp_*`` rows pass there). ``resp_pool_p3``,
+       ``resp_pool_p3_400g``, ``resp_pool_p7`` and ``resp_rd_smoke_ird`` pass
+       under Verilator since. ``tb_nba_order_selftest`` keeps the old style
+       and stays listed.
+   * - The 17 200G ``resp_rd_spec`` rows, ``resp_rd_smoke_order`` and
+       ``resp_rd_smoke_random``
+     - Still open. ``resp_rd_spec_read`` and ``resp_rd_smoke_order_400g``
+       run to their watchdog after the change above, so a second cause
+       remains. It was not traced.
+
+``resp_rewait`` and ``resp_pool_p4``, listed before, pass under Verilator
+with and without coverage at the seeds of the test list. Random register
+starts in the simulator (``random=`` on every module of ``bsr_resp_rx`` and
+``bsr_resp_rd``, the library modules and the macro models, four seeds each)
+passed every one of these rows, and so did seeds 5 to 64 of
+``resp_rd_smoke_order``, ``resp_rd_smoke_ird``, ``resp_pool_p3`` and
+``resp_pool_p7``.
+
+Under Verilator with coverage, 99 of the 116 400G unit rows ran and passed
+(see the table above), and so did ``resp_pool_p3_400g``. The 12
+``resp_rd_spec`` 400G rows, ``resp_pool_p7_400g`` and the smoke rows
+``_ird``, ``_order`` and ``_random`` of the 400G build are not in
+``dv/coverage/xfail.tsv``. ``resp_rd_smoke_order_400g`` failed under
+Verilator, and the others were not run there, so ``make regress`` reports
+any of them that fails as a failure.
+
+The runner sets three things that the simulator and Verilator do
+differently:
 
 - Files without a timescale get 1ns/1ps. Verilator gives them 1ps, so a
   bench with an ``#1`` clock ran delays written in nanoseconds a thousand
