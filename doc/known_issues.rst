@@ -189,10 +189,9 @@ Missed targets and failing tests
        200G coverage. Estimated from the rows' CPU time, it takes 1,032 s on an
        idle 8-core machine and 3,493 s on 2 cores, and the lane of the checks
        and coverage sets the length (``doc/verification.rst``, section Run
-       time). Of the 110 top-level rows in CI, 18 were not timed and are
-       counted at the mean of their bench. The shared machine ran rows 2.1 to
-       2.6 times slower than their CPU time, and ``.ci/run`` was not run whole
-       on a clean clone after the change.
+       time). The shared machine ran rows 2.1 to 2.6 times slower than their
+       CPU time, and ``.ci/run`` was not run whole on a clean clone after the
+       change.
    * - Row
      - Reason
    * - m009

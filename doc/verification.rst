@@ -468,12 +468,12 @@ the short rows were chosen. The target rows are:
      - all 331 rows, one job
    * - Top-level rows in CI
      - 110
-     - 2,301 s
-     - 92 rows; the other 18 counted at the mean of their bench
+     - 2,354 s
+     - all 110 rows
    * - Top-level rows in regress only
      - 58
-     - 5,630 s
-     - 42 of 58 rows; the other 16 were not reached by the timing run
+     - 6,086 s
+     - 46 of 58 rows; the other 12 were not reached by the timing run
 
 Run time
 ~~~~~~~~
@@ -505,8 +505,8 @@ build. The estimate uses 2,920 s for the coverage run.
      - 8 cores (4 and 4 jobs)
      - 2 cores (1 and 1 job)
    * - ``ci-tests``
-     - (491 + 2,301) / 4 = 698 s
-     - 491 + 2,301 = 2,792 s
+     - (491 + 2,354) / 4 = 711 s
+     - 491 + 2,354 = 2,845 s
    * - ``ci-side``
      - 103 + 12 + 137 + 86 / 4 + 28 + 2,920 / 4 = 1,032 s
      - 545 + 28 + 2,920 = 3,493 s
