@@ -176,14 +176,15 @@ Missed targets and failing tests
    * - Rows that fail under Verilator only
      - The 17 200G ``resp_rd_spec`` rows, ``resp_rd_smoke_order`` and
        ``resp_rd_smoke_random`` run to their watchdog under Verilator and pass
-       in the simulator. The first cause found, a raised valid that the
-       Verilator model loses when a task drops and raises it in one time step
-       (``tb_nba_order_selftest``), is worked around in the benches, but
-       ``resp_rd_spec_read`` and ``resp_rd_smoke_order_400g`` still stop, and
-       the second cause was not traced. ``tb_nba_order_selftest`` keeps the old
-       drive on purpose and fails under Verilator. The 400G ``resp_rd_spec``
-       rows, ``resp_pool_p7_400g`` and the 400G smoke ``_ird`` and ``_random``
-       rows were not run under Verilator.
+       in the simulator. The Verilator model loses a raised valid when a task
+       drops and raises it in one time step (``tb_nba_order_selftest``). The
+       benches now drop valid above the raise, which cured ``resp_pool_p3``,
+       ``resp_pool_p7`` and ``resp_rd_smoke_ird``, but a trace of
+       ``resp_rd_spec_read`` still shows a raise lost after a Send's entry, so
+       these rows stay listed. ``tb_nba_order_selftest`` keeps the old drive on
+       purpose and fails under Verilator. The 400G ``resp_rd_spec`` rows,
+       ``resp_pool_p7_400g`` and the 400G smoke ``_ird`` and ``_random`` rows
+       were not run under Verilator.
    * - ``make ci`` run time
      - ``make ci`` now runs 441 of the 499 test rows beside the checks and the
        200G coverage. Estimated from the rows' CPU time, it takes 1,032 s on an

@@ -472,8 +472,8 @@ the short rows were chosen. The target rows are:
      - all 110 rows
    * - Top-level rows in regress only
      - 58
-     - 6,086 s
-     - 46 of 58 rows; the other 12 were not reached by the timing run
+     - 6,702 s
+     - all 58 rows
 
 Run time
 ~~~~~~~~
@@ -681,28 +681,34 @@ in the benches and in Verilator. No difference in the RTL was found.
        translation that was never asked for and logged a payload read of a
        random length. The bench now takes requests outside reset only, and
        the row passes.
-   * - ``resp_pool_p3``, ``resp_pool_p7``, ``resp_rd_smoke_ird`` and the
-       same pattern elsewhere in these benches
-     - When one process assigns a signal twice in one time step, the
-       Verilator 5.052 model keeps the assignments in source order, not in
-       the order they ran. A task that drops valid after the accepting edge,
-       below the statement that raises it, therefore undid the raise of the
-       next back-to-back request, and the bench waited for a ready that
-       never came. ``tb_nba_order_selftest`` shows it: the simulator takes
-       four requests, Verilator one. The traces of ``resp_rd_spec_read`` and
-       ``resp_rd_smoke_order`` showed the next request's data on the port
-       with valid low. The request tasks of ``tb_bsr_resp``,
-       ``tb_resp_rd_smoke`` and ``tb_resp_rd_spec`` now drop valid from a
-       statement above the raise, which the simulator runs the same way (all
-       103 ``resp_*`` rows pass there). ``resp_pool_p3``,
-       ``resp_pool_p3_400g``, ``resp_pool_p7`` and ``resp_rd_smoke_ird`` pass
-       under Verilator since. ``tb_nba_order_selftest`` keeps the old style
-       and stays listed.
+   * - ``resp_pool_p3``, ``resp_pool_p7``, ``resp_rd_smoke_ird``
+     - The Verilator 5.052 model loses the raise of a valid when a bench task
+       drops valid after the accepting edge and the next call raises it again
+       in the same time step, and the bench then waits for a ready that never
+       comes. ``tb_nba_order_selftest`` shows it: the simulator takes four
+       back-to-back requests, Verilator one. The traces of
+       ``resp_rd_spec_read`` and ``resp_rd_smoke_order`` showed the next
+       request's data on the port with valid low. Small cases suggested that
+       the model applies the two assignments in source order, so the request
+       tasks of ``tb_bsr_resp``, ``tb_resp_rd_smoke`` and ``tb_resp_rd_spec``
+       now drop valid from a statement above the raise, which the simulator
+       runs the same way (all 103 ``resp_*`` rows pass there).
+       ``resp_pool_p3``, ``resp_pool_p3_400g``, ``resp_pool_p7`` and
+       ``resp_rd_smoke_ird`` pass under Verilator since.
+       ``tb_nba_order_selftest`` keeps the old drive on purpose and stays
+       listed.
    * - The 17 200G ``resp_rd_spec`` rows, ``resp_rd_smoke_order`` and
        ``resp_rd_smoke_random``
-     - Still open. ``resp_rd_spec_read`` and ``resp_rd_smoke_order_400g``
-       run to their watchdog after the change above, so a second cause
-       remains. It was not traced.
+     - Still open. These rows run to their watchdog after the change above.
+       A trace of ``resp_rd_spec_read`` after it shows the first back-to-back
+       entries taken, and then, at cycle 30, the fifth entry's data on the
+       port with valid low, after a Send's entry that followed placement
+       writes. So the loss is not only a matter of source order, and the
+       workaround does not cover it. A bench drive that makes one assignment
+       to valid per clock edge, from a driver process fed by a queue, took
+       all four requests of the self-test's pattern under Verilator in a
+       separate sketch. It would move each request by up to one cycle, and
+       it was not tried in the benches.
 
 ``resp_rewait`` and ``resp_pool_p4``, listed before, pass under Verilator
 with and without coverage at the seeds of the test list. Random register
