@@ -488,6 +488,10 @@ an idle core the CPU time is the row's run time. The first row of each bench
 and build also pays for the compiled design (about 50 s of CPU time for a
 top-level bench), as it does in CI on a clean clone.
 
+``make test JOBS=3`` ran the 498 rows that the list then held in 102 minutes
+on that machine, with 492 passed, 6 known failures and none failed, and its
+rows print 9,956 s of CPU time.
+
 The checks were timed before: lint 103 s, elaboration 12 s, the proofs
 137 s and the mutation tests 86 s of row time, about 545 s of CPU time in
 all. The coverage runner took 2,860 s of CPU time for the 200G rows of
