@@ -224,7 +224,7 @@ module tb_resp_rd_smoke;
   check_t checks[$];
 
   always @(posedge clk) begin
-    if (mchk_valid && mchk_ready) begin
+    if (!rst && mchk_valid && mchk_ready) begin
       check_t c;
       c.due = cycle + 9;
       c.iova = mchk_va + IOVA_OFFSET;
@@ -255,7 +255,7 @@ module tb_resp_rd_smoke;
   int pay_reads = 0;
 
   always @(posedge clk) begin
-    if (pay_req_valid && pay_req_ready) begin
+    if (!rst && pay_req_valid && pay_req_ready) begin
       read_t r;
       r = '{cycle + RD_LATENCY, pay_req_addr, int'(pay_req_len), pay_req_tag, 0};
       if (pay_req_len == 0 || pay_req_len > 4096) fail($sformatf("payload read of %0d bytes", pay_req_len));
@@ -263,7 +263,7 @@ module tb_resp_rd_smoke;
       pay_reads++;
       reads.push_back(r);
     end
-    if (ring_req_valid && ring_req_ready) begin
+    if (!rst && ring_req_valid && ring_req_ready) begin
       read_t r;
       r = '{cycle + RD_LATENCY, ring_req_addr, int'(ring_req_len), ring_req_tag, 1};
       reads.push_back(r);
@@ -301,7 +301,7 @@ module tb_resp_rd_smoke;
   int value_writes = 0;
 
   always @(posedge clk) begin
-    if (wr_req_valid && wr_req_ready) begin
+    if (!rst && wr_req_valid && wr_req_ready) begin
       for (int i = 0; i < wr_req_len; i++) begin
         automatic longint unsigned a = wr_req_addr + i;
         host_mem[a] = wr_req_data[(a % KEEP_W)*8+:8];
@@ -378,18 +378,31 @@ module tb_resp_rd_smoke;
 
   task automatic send_rsp(logic [1:0] kind, logic [7:0] opcode, int psn, int msn, logic [63:0] va,
                           int len, logic [63:0] swap = 0, logic [63:0] cmp = 0);
-    rsp_valid <= 1;
-    rsp_kind <= kind;
-    rsp_opcode <= opcode;
-    rsp_psn <= 24'(psn);
-    rsp_msn <= 24'(msn);
-    rsp_ack_now <= 1;
-    rsp_va <= va;
-    rsp_len <= 32'(len);
-    rsp_swap <= swap;
-    rsp_cmp <= cmp;
-    do @(posedge clk); while (!rsp_ready);
-    rsp_valid <= 0;
+    bit taken = 0;
+
+    // Drop valid from a statement placed above the one that raises it.
+    // When one process assigns a signal twice in one time step, the
+    // compiled model of Verilator keeps the assignments in source order,
+    // so a drop written below the raise undid the raise of the next request
+    // (tb_nba_order_selftest).
+    forever begin
+      if (taken) begin
+        rsp_valid <= 0;
+        break;
+      end
+      rsp_valid <= 1;
+      rsp_kind <= kind;
+      rsp_opcode <= opcode;
+      rsp_psn <= 24'(psn);
+      rsp_msn <= 24'(msn);
+      rsp_ack_now <= 1;
+      rsp_va <= va;
+      rsp_len <= 32'(len);
+      rsp_swap <= swap;
+      rsp_cmp <= cmp;
+      do @(posedge clk); while (!rsp_ready);
+      taken = 1;
+    end
   endtask
 
   task automatic wait_sent(int count, int limit = 20000);
