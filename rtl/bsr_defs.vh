@@ -711,9 +711,13 @@
 `define BSR_RESP_SLVERR 2'b10
 `define BSR_RESP_DECERR 2'b11
 
-// bsr_resp_rx: receive WQE pool, sized for this many QPs with full windows
-`define BSR_RX_POOL_QPS 64
-`define BSR_RX_EPOCH_W 4
+// bsr_resp_rx: receive WQE pool, one WQE for every slot and one read latency of binds
+`define BSR_RX_POOL_SIZE 1536
+`define BSR_RX_EPOCH_W 8
+
+// bsr_resp_rx: receive WQE reads in flight and read beats buffered
+`define BSR_RX_FETCH_READS 320
+`define BSR_RX_FETCH_BEATS 512
 
 // ---- bsr_req_tx items: transmit slice and configuration copy ----
 

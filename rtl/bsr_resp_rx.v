@@ -7,7 +7,8 @@ module bsr_resp_rx #(
     parameter NUM_SRQ    = `BSR_NUM_SRQ,
     parameter RQ_WINDOW  = (`BSR_DATA_W > 512) ? 16 : 8,
     parameter SRQ_WINDOW = 4,
-    parameter POOL_SIZE  = `BSR_RX_POOL_QPS * RQ_WINDOW
+    parameter POOL_SIZE  = `BSR_RX_POOL_SIZE,
+    parameter FETCH_READS = `BSR_RX_FETCH_READS
 ) (
     input wire clk,
     input wire rst,
@@ -143,6 +144,10 @@ module bsr_resp_rx #(
   localparam SLICE_W = 8 * `BSR_SLICE_RX_BYTES;
   localparam [2:0] EV_ITEM = 3'd0;
 
+  // Read tags are limited by the host read client's tag width.
+  localparam TAG_LIMIT = 1 << `BSR_DMA_TAG_W;
+  localparam NUM_FETCH = (FETCH_READS > TAG_LIMIT) ? TAG_LIMIT : FETCH_READS;
+
   // execute stage operands
   wire ev_valid;
   wire [2:0] ev_kind;
@@ -204,6 +209,11 @@ module bsr_resp_rx #(
   wire refill_valid;
   wire refill_ready;
   wire [`BSR_SLOT_W-1:0] refill_slot;
+  wire reclaim_open;
+  wire epoch_step;
+  wire release_valid;
+  wire release_ready;
+  wire [`BSR_SLOT_W-1:0] release_slot;
 
   // execute stage results
   wire ctx_we;
@@ -320,6 +330,9 @@ module bsr_resp_rx #(
       .s_refill_valid(refill_valid),
       .s_refill_ready(refill_ready),
       .s_refill_slot(refill_slot),
+      .s_release_valid(release_valid),
+      .s_release_ready(release_ready),
+      .s_release_slot(release_slot),
       .s_db_srq_valid(s_db_srq_valid),
       .s_db_srq_ready(s_db_srq_ready),
       .s_db_srq_data(s_db_srq_data),
@@ -494,6 +507,8 @@ module bsr_resp_rx #(
       .rel_mask(rel_mask),
       .rel_map(rel_map),
       .starved_push(starved_push),
+      .reclaim_open(reclaim_open),
+      .epoch_step(epoch_step),
       .park_push(park_push),
       .park_open(park_open),
       .park_rewait(park_rewait),
@@ -562,9 +577,11 @@ module bsr_resp_rx #(
   );
 
   bsr_resp_rx_fetch #(
-      .COUNT_W  (COUNT_W),
-      .EPOCH_W  (EPOCH_W),
-      .EV_DATA_W(EV_DATA_W)
+      .NUM_FETCH (NUM_FETCH),
+      .BEAT_DEPTH(`BSR_RX_FETCH_BEATS),
+      .COUNT_W   (COUNT_W),
+      .EPOCH_W   (EPOCH_W),
+      .EV_DATA_W (EV_DATA_W)
   ) u_fetch (
       .clk(clk),
       .rst(rst),
@@ -613,6 +630,8 @@ module bsr_resp_rx #(
       .wb_read(wb_read),
       .wb_slot(s_wb_slot),
       .s1_slot(s1_slot),
+      .s2_slot(ev_slot),
+      .epoch_step(epoch_step),
       .ev_epoch(ev_epoch),
       .s1_refill(s1_refill),
       .s2_refill(s2_refill),
@@ -633,7 +652,14 @@ module bsr_resp_rx #(
       .starved_slot(ev_slot),
       .refill_valid(refill_valid),
       .refill_ready(refill_ready),
-      .refill_slot(refill_slot)
+      .refill_slot(refill_slot),
+      .item_seen(ev_valid && ev_kind == EV_ITEM),
+      .post_fence_set(post_fence_set),
+      .post_fence_slot(post_fence_slot),
+      .reclaim_open(reclaim_open),
+      .release_valid(release_valid),
+      .release_ready(release_ready),
+      .release_slot(release_slot)
   );
 
   bsr_resp_rx_place #(

@@ -124,10 +124,12 @@ module bsr_resp_rx_exec #(
     output wire bind_free,
     output reg [POOL_W-1:0] bind_index,
     output reg stale_return,
-    output wire rel_valid,
-    output wire [RQ_WINDOW-1:0] rel_mask,
+    output reg rel_valid,
+    output reg [RQ_WINDOW-1:0] rel_mask,
     output wire [RQ_WINDOW*POOL_W-1:0] rel_map,
     output reg starved_push,
+    input wire reclaim_open,
+    output reg epoch_step,
 
     // park actions
     output wire park_push,
@@ -154,6 +156,7 @@ module bsr_resp_rx_exec #(
   localparam [2:0] EV_ARRIVE = 3'd1;
   localparam [2:0] EV_SRQ_DB = 3'd2;
   localparam [2:0] EV_REFILL = 3'd4;
+  localparam [2:0] EV_RELEASE = 3'd5;
 
   // context word: window state after the configuration copy, cleared at fill
   localparam SL_CONS = `BSR_RXC_CONS;
@@ -349,6 +352,8 @@ module bsr_resp_rx_exec #(
   wire item_fetch_valid;
   wire [COUNT_W-1:0] item_fetch_count;
   wire item_starved_push;
+  wire item_rel_valid;
+  wire [RQ_WINDOW-1:0] item_rel_mask;
 
   bsr_resp_rx_item #(
       .RQ_WINDOW(RQ_WINDOW),
@@ -427,8 +432,8 @@ module bsr_resp_rx_exec #(
       .fetch_valid(item_fetch_valid),
       .fetch_count(item_fetch_count),
       .bind_free(bind_free),
-      .rel_valid(rel_valid),
-      .rel_mask(rel_mask),
+      .rel_valid(item_rel_valid),
+      .rel_mask(item_rel_mask),
       .starved_push(item_starved_push),
       .park_push(park_push),
       .park_open(park_open),
@@ -460,6 +465,9 @@ module bsr_resp_rx_exec #(
     bind_index = qp_head_entry;
     stale_return = 1'b0;
     starved_push = item_starved_push;
+    rel_valid = item_rel_valid;
+    rel_mask = item_rel_mask;
+    epoch_step = 1'b0;
     srq_window_we = 1'b0;
     srq_window_next = srq_window;
 
@@ -517,6 +525,21 @@ module bsr_resp_rx_exec #(
             end else if (qp_rcount == {COUNT_W{1'b0}}) begin
               starved_push = 1'b1;
             end
+          end
+        end
+
+        EV_RELEASE: begin
+          // A fenced slot gives its window back for good. An idle slot gives it back only
+          // while the starved list waits, and steps its epoch so that its reads in flight
+          // can never land in the window requested after this one.
+          if (slot_filled && !use_srq && (qp_wvalid != {RQ_WINDOW{1'b0}} || qp_rcount != {COUNT_W{1'b0}}) &&
+              (fence || (reclaim_open && !park_hit))) begin
+            ctx_we = 1'b1;
+            ctx_next[DY_WVALID+:RQ_WINDOW] = {RQ_WINDOW{1'b0}};
+            ctx_next[DY_RCOUNT+:COUNT_W] = {COUNT_W{1'b0}};
+            rel_valid = 1'b1;
+            rel_mask = qp_wvalid;
+            epoch_step = !fence;
           end
         end
 

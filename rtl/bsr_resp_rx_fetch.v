@@ -3,7 +3,8 @@
 `include "bsr_defs.vh"
 
 module bsr_resp_rx_fetch #(
-    parameter NUM_FETCH   = 16,
+    parameter NUM_FETCH   = 256,
+    parameter BEAT_DEPTH  = 512,
     parameter QUEUE_DEPTH = 8,
     parameter IN_FLIGHT   = 3,
     parameter COUNT_W     = 4,
@@ -47,23 +48,28 @@ module bsr_resp_rx_fetch #(
     output wire [EV_DATA_W-1:0] m_arrive_data
 );
 
-  localparam ENTRY_W = $clog2(NUM_FETCH);
+  localparam TAG_W = (NUM_FETCH > 1) ? $clog2(NUM_FETCH) : 1;
   localparam IDX_W = `BSR_IDX_W;
   localparam ADDR_W = `BSR_ADDR_W;
+  localparam SLOT_W = `BSR_SLOT_W;
+  localparam SRQN_W = `BSR_SRQN_W;
+  localparam QPN_W = `BSR_QPN_W;
   localparam WQE_W = 192;
   localparam WQE_BITS = 8 * `BSR_RQ_WQE_BYTES;
   localparam LANE_W = `BSR_BEAT_LOG2 - 5;
   localparam LANES = 1 << LANE_W;
   localparam BEAT_W = COUNT_W - LANE_W;
   localparam BUF_W = LANES * WQE_W;
-  localparam REQ_W = 1 + `BSR_SLOT_W + `BSR_SRQN_W + `BSR_QPN_W + EPOCH_W + ADDR_W + 5 + IDX_W +
-      COUNT_W;
+  localparam REQ_W = 1 + SLOT_W + SRQN_W + QPN_W + EPOCH_W + ADDR_W + 5 + IDX_W + COUNT_W;
+  localparam META_W = 1 + SLOT_W + SRQN_W + QPN_W + EPOCH_W + IDX_W + 2 * LANE_W;
+  localparam BEATQ_W = TAG_W + BEAT_W + 2 + BUF_W;
+  localparam CREDIT_W = $clog2(BEAT_DEPTH + 1);
   localparam PAGE_ENTRIES_W = 7;
+  localparam [TAG_W:0] TAG_COUNT = NUM_FETCH[TAG_W:0];
+  localparam [CREDIT_W-1:0] BEAT_COUNT = BEAT_DEPTH[CREDIT_W-1:0];
+  localparam [LANE_W-1:0] LAST_LANE = LANES - 1;
 
-  localparam [1:0] EN_FREE = 2'd0;
-  localparam [1:0] EN_BUSY = 2'd1;
-  localparam [1:0] EN_DONE = 2'd2;
-  localparam [1:0] EN_EMIT = 2'd3;
+  integer i;
 
   // request queue
   wire queue_valid;
@@ -99,9 +105,9 @@ module bsr_resp_rx_fetch #(
   assign room = queue_count <= QUEUE_DEPTH - IN_FLIGHT;
 
   wire q_is_srq;
-  wire [`BSR_SLOT_W-1:0] q_slot;
-  wire [`BSR_SRQN_W-1:0] q_srqn;
-  wire [`BSR_QPN_W-1:0] q_qpn;
+  wire [SLOT_W-1:0] q_slot;
+  wire [SRQN_W-1:0] q_srqn;
+  wire [QPN_W-1:0] q_qpn;
   wire [EPOCH_W-1:0] q_epoch;
   wire [ADDR_W-1:0] q_base;
   wire [4:0] q_log;
@@ -110,25 +116,12 @@ module bsr_resp_rx_fetch #(
 
   assign {q_is_srq, q_slot, q_srqn, q_qpn, q_epoch, q_base, q_log, q_index, q_count} = queue_data;
 
-  // per-read state
-  reg [1:0] state_reg[0:NUM_FETCH-1];
-  reg is_srq_reg[0:NUM_FETCH-1];
-  reg [`BSR_SLOT_W-1:0] slot_reg[0:NUM_FETCH-1];
-  reg [`BSR_SRQN_W-1:0] srqn_reg[0:NUM_FETCH-1];
-  reg [`BSR_QPN_W-1:0] qpn_reg[0:NUM_FETCH-1];
-  reg [EPOCH_W-1:0] epoch_reg[0:NUM_FETCH-1];
-  reg [IDX_W-1:0] index_reg[0:NUM_FETCH-1];
-  reg [COUNT_W-1:0] count_reg[0:NUM_FETCH-1];
-  reg [LANE_W-1:0] lane_reg[0:NUM_FETCH-1];
-  reg [BEAT_W-1:0] beat_reg[0:NUM_FETCH-1];
-  reg err_reg[0:NUM_FETCH-1];
-
   // cursor over the head request, which may be split into several reads
   reg cur_valid_reg;
   reg cur_is_srq_reg;
-  reg [`BSR_SLOT_W-1:0] cur_slot_reg;
-  reg [`BSR_SRQN_W-1:0] cur_srqn_reg;
-  reg [`BSR_QPN_W-1:0] cur_qpn_reg;
+  reg [SLOT_W-1:0] cur_slot_reg;
+  reg [SRQN_W-1:0] cur_srqn_reg;
+  reg [QPN_W-1:0] cur_qpn_reg;
   reg [EPOCH_W-1:0] cur_epoch_reg;
   reg [ADDR_W-1:0] cur_base_reg;
   reg [IDX_W-1:0] cur_mask_reg;
@@ -142,35 +135,12 @@ module bsr_resp_rx_fetch #(
   reg [32:0] piece_addr_low_reg;
   reg [ADDR_W-33:0] piece_addr_high_reg;
   reg [COUNT_W-1:0] piece_count_reg;
-  reg [ENTRY_W-1:0] piece_entry_reg;
+  reg [LANE_W-1:0] piece_lane_reg;
+  reg [META_W-1:0] piece_meta_reg;
   reg req_valid_reg;
   reg [ADDR_W-1:0] req_addr_reg;
   reg [COUNT_W-1:0] req_count_reg;
-  reg [ENTRY_W-1:0] req_entry_reg;
-
-  reg [ENTRY_W-1:0] free_index;
-  reg free_found;
-  reg [ENTRY_W-1:0] done_index;
-  reg done_found;
-  integer i;
-
-  // find a free entry and a finished one
-  always @(*) begin
-    free_index = {ENTRY_W{1'b0}};
-    free_found = 1'b0;
-    done_index = {ENTRY_W{1'b0}};
-    done_found = 1'b0;
-    for (i = NUM_FETCH - 1; i >= 0; i = i - 1) begin
-      if (state_reg[i] == EN_FREE) begin
-        free_index = i[ENTRY_W-1:0];
-        free_found = 1'b1;
-      end
-      if (state_reg[i] == EN_DONE) begin
-        done_index = i[ENTRY_W-1:0];
-        done_found = 1'b1;
-      end
-    end
-  end
+  reg [TAG_W-1:0] req_tag_reg;
 
   // size the next read: stop at the ring's end and at the next 4 KB boundary
   wire [IDX_W:0] ring_left = cur_size_reg - {1'b0, cur_pos_reg};
@@ -185,12 +155,35 @@ module bsr_resp_rx_fetch #(
       cut_page ? page_count : cur_count_reg;
   wire piece_last = piece_count == cur_count_reg;
   wire [32:0] piece_addr_low = {1'b0, cur_base_reg[31:0]} + {12'd0, cur_pos_reg, 5'd0};
+  wire [LANE_W-1:0] piece_lane = cur_base_reg[`BSR_BEAT_LOG2-1:5] + cur_pos_reg[LANE_W-1:0];
+  wire [LANE_W-1:0] piece_end_lane = piece_lane + piece_count[LANE_W-1:0] - 1'b1;
+
+  // beats the read returns, from its first lane and its WQE count
+  wire [COUNT_W:0] piece_span = {{(COUNT_W + 1 - LANE_W) {1'b0}}, piece_lane_reg} +
+      {1'b0, piece_count_reg} - 1'b1;
+  wire [CREDIT_W-1:0] piece_beats = {{(CREDIT_W - COUNT_W - 1 + LANE_W) {1'b0}},
+      piece_span[COUNT_W:LANE_W]} + 1'b1;
+  wire unused_span = &{1'b0, piece_span[LANE_W-1:0]};
+
+  // read tags: fresh ones from a counter after reset, then recycled ones
+  reg [TAG_W:0] tag_fresh_reg;
+  wire tag_fresh_left = tag_fresh_reg < TAG_COUNT;
+  wire tag_free_valid;
+  wire [TAG_W-1:0] tag_free_head;
+  wire tag_avail = tag_fresh_left || tag_free_valid;
+  wire [TAG_W-1:0] alloc_tag = tag_fresh_left ? tag_fresh_reg[TAG_W-1:0] : tag_free_head;
+  wire tag_release;
+  wire [TAG_W-1:0] tag_release_tag;
+
+  // beat buffer places not promised to a read in flight
+  reg [CREDIT_W-1:0] beat_credit_reg;
+  wire beat_pop;
 
   // move the pipeline
   wire req_free = !req_valid_reg || m_rd_req_ready;
-  wire piece_move = piece_valid_reg && req_free;
+  wire piece_move = piece_valid_reg && req_free && tag_avail && beat_credit_reg >= piece_beats;
   wire piece_free = !piece_valid_reg || piece_move;
-  wire issue = cur_valid_reg && free_found && piece_free;
+  wire issue = cur_valid_reg && piece_free;
   wire cur_load = !cur_valid_reg || (issue && piece_last);
 
   assign queue_ready = queue_valid && cur_load;
@@ -239,7 +232,17 @@ module bsr_resp_rx_fetch #(
       piece_addr_low_reg <= piece_addr_low;
       piece_addr_high_reg <= cur_base_reg[ADDR_W-1:32];
       piece_count_reg <= piece_count;
-      piece_entry_reg <= free_index;
+      piece_lane_reg <= piece_lane;
+      piece_meta_reg <= {
+        cur_is_srq_reg,
+        cur_slot_reg,
+        cur_srqn_reg,
+        cur_qpn_reg,
+        cur_epoch_reg,
+        cur_index_reg,
+        piece_end_lane,
+        piece_lane
+      };
     end
     if (piece_move) begin
       req_addr_reg <= {
@@ -247,18 +250,84 @@ module bsr_resp_rx_fetch #(
         piece_addr_low_reg[31:0]
       };
       req_count_reg <= piece_count_reg;
-      req_entry_reg <= piece_entry_reg;
+      req_tag_reg <= alloc_tag;
     end
   end
 
   assign m_rd_req_valid = req_valid_reg;
   assign m_rd_req_addr  = req_addr_reg;
   assign m_rd_req_len   = {{(`BSR_PKTLEN_W - COUNT_W - 5) {1'b0}}, req_count_reg, 5'd0};
-  assign m_rd_req_tag   = {{(8 - ENTRY_W) {1'b0}}, req_entry_reg};
+  assign m_rd_req_tag   = {{(`BSR_DMA_TAG_W - TAG_W) {1'b0}}, req_tag_reg};
+
+  // hand out tags
+  always @(posedge clk) begin
+    if (rst) begin
+      tag_fresh_reg <= {(TAG_W + 1) {1'b0}};
+    end else if (piece_move && tag_fresh_left) begin
+      tag_fresh_reg <= tag_fresh_reg + 1'b1;
+    end
+  end
+
+  bsr_fifo_ram #(
+      .WIDTH(TAG_W),
+      .DEPTH(NUM_FETCH)
+  ) u_tag_free (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(tag_release),
+      .s_ready(),
+      .s_data(tag_release_tag),
+      .m_valid(tag_free_valid),
+      .m_ready(piece_move && !tag_fresh_left),
+      .m_data(tag_free_head),
+      .count()
+  );
+
+  // promise buffer places at the request, take them back as beats leave the buffer
+  wire [CREDIT_W-1:0] credit_back = {{(CREDIT_W - 1) {1'b0}}, beat_pop};
+  wire [CREDIT_W-1:0] credit_taken = piece_move ? piece_beats : {CREDIT_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      beat_credit_reg <= BEAT_COUNT;
+    end else begin
+      beat_credit_reg <= beat_credit_reg + credit_back - credit_taken;
+    end
+  end
+
+  // read fields by tag
+  wire [ TAG_W-1:0] beat_head_tag;
+  wire [META_W-1:0] meta_rdata;
+
+  bsr_ram_1r1w #(
+      .DEPTH(NUM_FETCH),
+      .WIDTH(META_W)
+  ) u_meta_ram (
+      .clk(clk),
+      .rst(rst),
+      .wr_en(piece_move),
+      .wr_addr(alloc_tag),
+      .wr_data(piece_meta_reg),
+      .rd_en(beat_pop),
+      .rd_addr(beat_head_tag),
+      .rd_data(meta_rdata)
+  );
+
+  // count the beats of each read as they return
+  wire [TAG_W-1:0] rd_tag = s_rd_tag[TAG_W-1:0];
+  reg [BEAT_W-1:0] beat_count_reg[0:NUM_FETCH-1];
+
+  always @(posedge clk) begin
+    if (piece_move) begin
+      beat_count_reg[alloc_tag] <= {BEAT_W{1'b0}};
+    end
+    if (s_rd_valid) begin
+      beat_count_reg[rd_tag] <= beat_count_reg[rd_tag] + 1'b1;
+    end
+  end
 
   // keep each returned beat, WQE lanes only
-  wire [ENTRY_W-1:0] rd_entry = s_rd_tag[ENTRY_W-1:0];
-  reg  [  BUF_W-1:0] rd_lanes;
+  reg [BUF_W-1:0] rd_lanes;
 
   always @(*) begin
     for (i = 0; i < LANES; i = i + 1) begin
@@ -266,63 +335,102 @@ module bsr_resp_rx_fetch #(
     end
   end
 
-  // emit the WQEs of a finished read one per cycle
-  reg emit_active_reg;
-  reg [ENTRY_W-1:0] emit_entry_reg;
-  reg [COUNT_W-1:0] emit_step_reg;
+  // Beats are kept in arrival order. Every read has its places promised before it issues,
+  // so the buffer never holds back read data.
+  wire beat_head_valid;
+  wire [BEATQ_W-1:0] beat_head;
+
+  bsr_fifo_ram #(
+      .WIDTH(BEATQ_W),
+      .DEPTH(BEAT_DEPTH)
+  ) u_beats (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(s_rd_valid),
+      .s_ready(),
+      .s_data({rd_tag, beat_count_reg[rd_tag], s_rd_err, s_rd_last, rd_lanes}),
+      .m_valid(beat_head_valid),
+      .m_ready(beat_pop),
+      .m_data(beat_head),
+      .count()
+  );
+
+  assign beat_head_tag = beat_head[BEATQ_W-1-:TAG_W];
+
+  // beat waiting for its read fields
+  reg a_valid_reg;
+  reg [TAG_W-1:0] a_tag_reg;
+  reg [BEAT_W-1:0] a_beat_reg;
+  reg a_err_reg;
+  reg a_last_reg;
+  reg [BUF_W-1:0] a_lanes_reg;
+
+  // beat whose WQEs leave one per cycle
+  reg b_valid_reg;
+  reg [TAG_W-1:0] b_tag_reg;
+  reg b_err_reg;
+  reg b_last_reg;
+  reg [BUF_W-1:0] b_lanes_reg;
+  reg b_is_srq_reg;
+  reg [SLOT_W-1:0] b_slot_reg;
+  reg [SRQN_W-1:0] b_srqn_reg;
+  reg [QPN_W-1:0] b_qpn_reg;
+  reg [EPOCH_W-1:0] b_epoch_reg;
+  reg [IDX_W-1:0] b_index_reg;
+  reg [LANE_W-1:0] b_lane_reg;
+  reg [LANE_W-1:0] b_end_lane_reg;
+
   reg out_valid_reg;
   reg out_is_srq_reg;
-  reg [`BSR_SLOT_W-1:0] out_slot_reg;
-  reg [`BSR_SRQN_W-1:0] out_srqn_reg;
-  reg [`BSR_QPN_W-1:0] out_qpn_reg;
+  reg [SLOT_W-1:0] out_slot_reg;
+  reg [SRQN_W-1:0] out_srqn_reg;
+  reg [QPN_W-1:0] out_qpn_reg;
   reg [EPOCH_W-1:0] out_epoch_reg;
   reg [IDX_W-1:0] out_index_reg;
   reg out_err_reg;
-  reg [LANE_W-1:0] out_lane_reg;
+  reg [WQE_W-1:0] out_wqe_reg;
 
-  wire emit_start = !emit_active_reg && done_found;
-  wire emit_go = emit_active_reg && (!out_valid_reg || m_arrive_ready);
-  wire emit_last = emit_step_reg == count_reg[emit_entry_reg] - 1'b1;
-  wire [COUNT_W-1:0] emit_slot = {{BEAT_W{1'b0}}, lane_reg[emit_entry_reg]} + emit_step_reg;
-  wire [BEAT_W-1:0] emit_beat = emit_slot[COUNT_W-1:LANE_W];
-  wire [BUF_W-1:0] buf_rdata;
+  wire meta_is_srq;
+  wire [SLOT_W-1:0] meta_slot;
+  wire [SRQN_W-1:0] meta_srqn;
+  wire [QPN_W-1:0] meta_qpn;
+  wire [EPOCH_W-1:0] meta_epoch;
+  wire [IDX_W-1:0] meta_index;
+  wire [LANE_W-1:0] meta_end_lane;
+  wire [LANE_W-1:0] meta_lane;
 
-  bsr_ram_1r1w #(
-      .DEPTH(NUM_FETCH << BEAT_W),
-      .WIDTH(BUF_W)
-  ) u_buf_ram (
-      .clk(clk),
-      .rst(rst),
-      .wr_en(s_rd_valid),
-      .wr_addr({rd_entry, beat_reg[rd_entry]}),
-      .wr_data(rd_lanes),
-      .rd_en(emit_go),
-      .rd_addr({emit_entry_reg, emit_beat}),
-      .rd_data(buf_rdata)
-  );
+  assign {meta_is_srq, meta_slot, meta_srqn, meta_qpn, meta_epoch, meta_index, meta_end_lane, meta_lane} = meta_rdata;
 
-  // entry states
+  wire emit_go = b_valid_reg && (!out_valid_reg || m_arrive_ready);
+  wire b_done = emit_go && b_lane_reg == b_end_lane_reg;
+  wire a_move = a_valid_reg && (!b_valid_reg || b_done);
+
+  assign beat_pop = beat_head_valid && (!a_valid_reg || a_move);
+  assign tag_release = b_done && b_last_reg;
+  assign tag_release_tag = b_tag_reg;
+
+  // lanes of the beat that hold WQEs of the read, and the index of lane zero
+  wire [LANE_W-1:0] a_first_lane = (a_beat_reg == {BEAT_W{1'b0}}) ? meta_lane : {LANE_W{1'b0}};
+  wire [LANE_W-1:0] a_end_lane = a_last_reg ? meta_end_lane : LAST_LANE;
+  wire [IDX_W-1:0] a_beat_first = {{(IDX_W - COUNT_W) {1'b0}}, a_beat_reg, {LANE_W{1'b0}}} -
+      {{(IDX_W - LANE_W) {1'b0}}, meta_lane};
+  wire [IDX_W-1:0] a_index = meta_index + a_beat_first;
+
   always @(posedge clk) begin
     if (rst) begin
-      for (i = 0; i < NUM_FETCH; i = i + 1) begin
-        state_reg[i] <= EN_FREE;
-      end
-      emit_active_reg <= 1'b0;
-      out_valid_reg   <= 1'b0;
+      a_valid_reg   <= 1'b0;
+      b_valid_reg   <= 1'b0;
+      out_valid_reg <= 1'b0;
     end else begin
-      if (issue) begin
-        state_reg[free_index] <= EN_BUSY;
+      if (beat_pop) begin
+        a_valid_reg <= 1'b1;
+      end else if (a_move) begin
+        a_valid_reg <= 1'b0;
       end
-      if (s_rd_valid && s_rd_last) begin
-        state_reg[rd_entry] <= EN_DONE;
-      end
-      if (emit_start) begin
-        state_reg[done_index] <= EN_EMIT;
-        emit_active_reg <= 1'b1;
-      end
-      if (emit_go && emit_last) begin
-        state_reg[emit_entry_reg] <= EN_FREE;
-        emit_active_reg <= 1'b0;
+      if (a_move) begin
+        b_valid_reg <= 1'b1;
+      end else if (b_done) begin
+        b_valid_reg <= 1'b0;
       end
       if (emit_go) begin
         out_valid_reg <= 1'b1;
@@ -333,54 +441,49 @@ module bsr_resp_rx_fetch #(
   end
 
   always @(posedge clk) begin
-    if (issue) begin
-      is_srq_reg[free_index] <= cur_is_srq_reg;
-      slot_reg[free_index] <= cur_slot_reg;
-      srqn_reg[free_index] <= cur_srqn_reg;
-      qpn_reg[free_index] <= cur_qpn_reg;
-      epoch_reg[free_index] <= cur_epoch_reg;
-      index_reg[free_index] <= cur_index_reg;
-      count_reg[free_index] <= piece_count;
-      lane_reg[free_index] <= piece_addr_low[`BSR_BEAT_LOG2-1:5];
-      beat_reg[free_index] <= {BEAT_W{1'b0}};
-      err_reg[free_index] <= 1'b0;
+    if (beat_pop) begin
+      {a_tag_reg, a_beat_reg, a_err_reg, a_last_reg, a_lanes_reg} <= beat_head;
     end
-    if (s_rd_valid) begin
-      beat_reg[rd_entry] <= beat_reg[rd_entry] + 1'b1;
-      if (s_rd_err) begin
-        err_reg[rd_entry] <= 1'b1;
+    if (a_move) begin
+      b_tag_reg <= a_tag_reg;
+      b_err_reg <= a_err_reg;
+      b_last_reg <= a_last_reg;
+      b_lanes_reg <= a_lanes_reg;
+      b_is_srq_reg <= meta_is_srq;
+      b_slot_reg <= meta_slot;
+      b_srqn_reg <= meta_srqn;
+      b_qpn_reg <= meta_qpn;
+      b_epoch_reg <= meta_epoch;
+      b_index_reg <= a_index;
+      b_lane_reg <= a_first_lane;
+      b_end_lane_reg <= a_end_lane;
+    end else if (emit_go) begin
+      b_lane_reg <= b_lane_reg + 1'b1;
+    end
+  end
+
+  // pick the WQE out of its beat
+  reg [WQE_W-1:0] b_wqe;
+
+  always @(*) begin
+    b_wqe = b_lanes_reg[WQE_W-1:0];
+    for (i = 0; i < LANES; i = i + 1) begin
+      if (b_lane_reg == i[LANE_W-1:0]) begin
+        b_wqe = b_lanes_reg[i*WQE_W+:WQE_W];
       end
     end
   end
 
   always @(posedge clk) begin
-    if (emit_start) begin
-      emit_entry_reg <= done_index;
-      emit_step_reg  <= {COUNT_W{1'b0}};
-    end else if (emit_go) begin
-      emit_step_reg <= emit_step_reg + 1'b1;
-    end
     if (emit_go) begin
-      out_is_srq_reg <= is_srq_reg[emit_entry_reg];
-      out_slot_reg <= slot_reg[emit_entry_reg];
-      out_srqn_reg <= srqn_reg[emit_entry_reg];
-      out_qpn_reg <= qpn_reg[emit_entry_reg];
-      out_epoch_reg <= epoch_reg[emit_entry_reg];
-      out_index_reg <= index_reg[emit_entry_reg] + {{(IDX_W - COUNT_W) {1'b0}}, emit_step_reg};
-      out_err_reg <= err_reg[emit_entry_reg];
-      out_lane_reg <= emit_slot[LANE_W-1:0];
-    end
-  end
-
-  // pick the WQE out of its beat
-  reg [WQE_W-1:0] out_wqe;
-
-  always @(*) begin
-    out_wqe = buf_rdata[WQE_W-1:0];
-    for (i = 0; i < LANES; i = i + 1) begin
-      if (out_lane_reg == i[LANE_W-1:0]) begin
-        out_wqe = buf_rdata[i*WQE_W+:WQE_W];
-      end
+      out_is_srq_reg <= b_is_srq_reg;
+      out_slot_reg <= b_slot_reg;
+      out_srqn_reg <= b_srqn_reg;
+      out_qpn_reg <= b_qpn_reg;
+      out_epoch_reg <= b_epoch_reg;
+      out_index_reg <= b_index_reg + {{(IDX_W - LANE_W) {1'b0}}, b_lane_reg};
+      out_err_reg <= b_err_reg;
+      out_wqe_reg <= b_wqe;
     end
   end
 
@@ -389,12 +492,12 @@ module bsr_resp_rx_fetch #(
   assign m_arrive_slot = out_slot_reg;
   assign m_arrive_srqn = out_srqn_reg;
   assign m_arrive_data = {
-    {(EV_DATA_W - WQE_W - IDX_W - 1 - `BSR_QPN_W - EPOCH_W) {1'b0}},
+    {(EV_DATA_W - WQE_W - IDX_W - 1 - QPN_W - EPOCH_W) {1'b0}},
     out_epoch_reg,
     out_qpn_reg,
     out_err_reg,
     out_index_reg,
-    out_wqe
+    out_wqe_reg
   };
 
 endmodule

@@ -42,6 +42,11 @@ module bsr_resp_rx_pipe #(
     output wire s_refill_ready,
     input wire [`BSR_SLOT_W-1:0] s_refill_slot,
 
+    // windows given back by fenced and idle slots
+    input wire s_release_valid,
+    output wire s_release_ready,
+    input wire [`BSR_SLOT_W-1:0] s_release_slot,
+
     // SRQ doorbells and table writes
     input wire s_db_srq_valid,
     output wire s_db_srq_ready,
@@ -125,6 +130,7 @@ module bsr_resp_rx_pipe #(
   localparam [2:0] EV_SRQ_DB = 3'd2;
   localparam [2:0] EV_SRQ_TW = 3'd3;
   localparam [2:0] EV_REFILL = 3'd4;
+  localparam [2:0] EV_RELEASE = 3'd5;
 
   localparam SLOT_W = `BSR_SLOT_W;
   localparam SRQN_W = `BSR_SRQN_W;
@@ -186,28 +192,35 @@ module bsr_resp_rx_pipe #(
   // queue room would deadlock once every tag holds a finished read.
   wire take_arrive = arrive_open && !take_replay && s_arrive_valid;
   wire take_refill = admit_open && !s_replay_valid && !s_arrive_valid && s_refill_valid;
-  wire other_open = admit_open && !s_replay_valid && !s_arrive_valid && !s_refill_valid;
+  wire take_release = admit_open && !s_replay_valid && !s_arrive_valid && !s_refill_valid &&
+      s_release_valid;
+  wire other_open = admit_open && !s_replay_valid && !s_arrive_valid && !s_refill_valid &&
+      !s_release_valid;
   wire take_tw = other_open && s_tw_srq_valid;
   wire take_db = other_open && !s_tw_srq_valid && s_db_srq_valid;
   wire take_item = other_open && item_room && !s_tw_srq_valid && !s_db_srq_valid && s_rxreq_valid;
-  wire admit = take_replay || take_arrive || take_refill || take_tw || take_db || take_item;
+  wire admit = take_replay || take_arrive || take_refill || take_release || take_tw || take_db ||
+      take_item;
 
-  assign s_replay_ready = take_replay;
-  assign s_arrive_ready = take_arrive;
-  assign s_refill_ready = take_refill;
-  assign s_tw_srq_ready = take_tw;
-  assign s_db_srq_ready = take_db;
-  assign s_rxreq_ready  = take_item;
+  assign s_replay_ready  = take_replay;
+  assign s_arrive_ready  = take_arrive;
+  assign s_refill_ready  = take_refill;
+  assign s_release_ready = take_release;
+  assign s_tw_srq_ready  = take_tw;
+  assign s_db_srq_ready  = take_db;
+  assign s_rxreq_ready   = take_item;
 
   wire [`BSR_CI_W-1:0] s0_item = take_replay ? s_replay_data : take_item ? s_rxreq_data :
       {`BSR_CI_W{1'b0}};
   wire [SLOT_W-1:0] s0_slot = take_arrive ? s_arrive_slot : take_refill ? s_refill_slot :
+      take_release ? s_release_slot :
       (take_item || take_replay) ? s0_item[`BSR_CI_SLOT] : {SLOT_W{1'b0}};
   wire [15:0] tw_index = s_tw_srq_data[`BSR_TW_INDEX];
   wire [15:0] db_target = s_db_srq_data[`BSR_DB_TARGET];
   wire [SRQN_W-1:0] s0_srqn = take_arrive ? s_arrive_srqn : take_tw ? tw_index[SRQN_W-1:0] :
       db_target[SRQN_W-1:0];
-  wire [2:0] s0_kind = take_arrive ? EV_ARRIVE : take_refill ? EV_REFILL : take_tw ? EV_SRQ_TW :
+  wire [2:0] s0_kind = take_arrive ? EV_ARRIVE : take_refill ? EV_REFILL :
+      take_release ? EV_RELEASE : take_tw ? EV_SRQ_TW :
       take_db ? EV_SRQ_DB : EV_ITEM;
   wire [EV_DATA_W-1:0] tw_data = s_tw_srq_data[`BSR_TW_DATA];
   wire [EV_DATA_W-1:0] db_data = {{(EV_DATA_W - 16) {1'b0}}, s_db_srq_data[`BSR_DB_VALUE]};
@@ -288,7 +301,7 @@ module bsr_resp_rx_pipe #(
   assign lookup_ctx = s1_ctx;
 
   // SRQ RAM, read with the context's SRQ number
-  wire s1_by_slot = s1_kind_reg == EV_ITEM || s1_kind_reg == EV_REFILL;
+  wire s1_by_slot = s1_kind_reg == EV_ITEM || s1_kind_reg == EV_REFILL || s1_kind_reg == EV_RELEASE;
   wire [SRQN_W-1:0] s1_srqn = s1_by_slot ? lookup_srqn : s1_srqn_reg;
   wire [SRQ_W-1:0] srq_ram_rdata;
 
@@ -414,7 +427,8 @@ module bsr_resp_rx_pipe #(
       s1_tag_reg <= s_replay_tag;
       s1_slot_reg <= s0_slot;
       s1_srqn_reg <= s0_srqn;
-      s1_is_srq_reg <= take_arrive ? s_arrive_is_srq : !take_item && !take_replay && !take_refill;
+      s1_is_srq_reg <= take_arrive ? s_arrive_is_srq : !take_item && !take_replay && !take_refill &&
+          !take_release;
       s1_data_reg <= s0_data;
     end
     if (s1_valid_reg) begin

@@ -5,7 +5,7 @@
 module bsr_resp_rx_place #(
     parameter JOB_DEPTH  = 8,
     parameter POST_DEPTH = 4,
-    parameter CR_DEPTH   = 64,
+    parameter CR_DEPTH   = 512,
     parameter NUM_JOBS   = 64,
     parameter IN_FLIGHT  = 3,
     parameter NUM_SLOTS  = `BSR_NUM_SLOTS

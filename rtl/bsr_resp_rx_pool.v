@@ -21,6 +21,8 @@ module bsr_resp_rx_pool #(
     input wire wb_read,
     input wire [`BSR_SLOT_W-1:0] wb_slot,
     input wire [`BSR_SLOT_W-1:0] s1_slot,
+    input wire [`BSR_SLOT_W-1:0] s2_slot,
+    input wire epoch_step,
     output wire [EPOCH_W-1:0] ev_epoch,
 
     // credits for the event at the execute stage
@@ -49,7 +51,16 @@ module bsr_resp_rx_pool #(
     input wire [`BSR_SLOT_W-1:0] starved_slot,
     output wire refill_valid,
     input wire refill_ready,
-    output wire [`BSR_SLOT_W-1:0] refill_slot
+    output wire [`BSR_SLOT_W-1:0] refill_slot,
+
+    // windows to give back from fenced and idle slots
+    input wire item_seen,
+    input wire post_fence_set,
+    input wire [`BSR_SLOT_W-1:0] post_fence_slot,
+    output wire reclaim_open,
+    output wire release_valid,
+    input wire release_ready,
+    output wire [`BSR_SLOT_W-1:0] release_slot
 );
 
   localparam SLOT_W = `BSR_SLOT_W;
@@ -65,6 +76,8 @@ module bsr_resp_rx_pool #(
 
   // fill epochs, odd while the slot holds a QP
   reg [EPOCH_W-1:0] epoch_reg[0:NUM_SLOTS-1];
+  reg [EPOCH_W-1:0] ev_epoch_reg;
+  wire [EPOCH_W-1:0] epoch_stepped = ev_epoch_reg + {{(EPOCH_W - 2) {1'b0}}, 2'd2};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -78,15 +91,16 @@ module bsr_resp_rx_pool #(
       if (wb_read) begin
         epoch_reg[wb_slot] <= epoch_reg[wb_slot] + 1'b1;
       end
+      if (epoch_step) begin
+        epoch_reg[s2_slot] <= epoch_stepped;
+      end
     end
   end
 
-  // Read the epoch a stage early. It only steps at a fill or writeback, which wait for an
-  // empty pipeline.
-  reg [EPOCH_W-1:0] ev_epoch_reg;
-
+  // Read the epoch a stage early. A fill or writeback steps it only in an empty pipeline, and
+  // a reclaim at the execute stage passes its new epoch to the event behind it.
   always @(posedge clk) begin
-    ev_epoch_reg <= epoch_reg[s1_slot];
+    ev_epoch_reg <= (epoch_step && s2_slot == s1_slot) ? epoch_stepped : epoch_reg[s1_slot];
   end
 
   assign ev_epoch = ev_epoch_reg;
@@ -131,6 +145,8 @@ module bsr_resp_rx_pool #(
   // credits
   reg [CREDIT_W-1:0] credit_reg;
   wire starved_wait = starved_count != 0;
+
+  assign reclaim_open = starved_wait;
   wire [1:0] refills_held = {1'b0, s1_refill} + {1'b0, s2_refill};
   wire [CREDIT_W-1:0] credit_avail = (s2_refill || !(starved_wait || s1_refill)) ? credit_reg :
       {CREDIT_W{1'b0}};
@@ -243,6 +259,64 @@ module bsr_resp_rx_pool #(
       credit_reg <= POOL_COUNT;
     end else begin
       credit_reg <= credit_reg + credit_back - credit_taken;
+    end
+  end
+
+  // Walk the slots while the starved list waits. A slot that holds arrived entries and has
+  // seen no item since the last pass is queued for reclaim. A fence set by the post stage
+  // queues its slot at once and holds the walk for that cycle.
+  reg [NUM_SLOTS-1:0] held_reg;
+  reg [NUM_SLOTS-1:0] seen_reg;
+  reg [NUM_SLOTS-1:0] queued_reg;
+  reg [SLOT_W-1:0] walk_reg;
+  wire walk_go = starved_wait && !post_fence_set;
+  wire walk_push = walk_go && held_reg[walk_reg] && !seen_reg[walk_reg] && !queued_reg[walk_reg];
+  wire fence_push = post_fence_set && !queued_reg[post_fence_slot];
+  wire release_push = fence_push || walk_push;
+  wire [SLOT_W-1:0] release_push_slot = post_fence_set ? post_fence_slot : walk_reg;
+  wire release_pop = release_valid && release_ready;
+
+  bsr_fifo_ram #(
+      .WIDTH(SLOT_W),
+      .DEPTH(NUM_SLOTS)
+  ) u_release_list (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(release_push),
+      .s_ready(),
+      .s_data(release_push_slot),
+      .m_valid(release_valid),
+      .m_ready(release_pop),
+      .m_data(release_slot),
+      .count()
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      held_reg   <= {NUM_SLOTS{1'b0}};
+      seen_reg   <= {NUM_SLOTS{1'b0}};
+      queued_reg <= {NUM_SLOTS{1'b0}};
+      walk_reg   <= {SLOT_W{1'b0}};
+    end else begin
+      if (walk_go) begin
+        walk_reg <= walk_reg + 1'b1;
+        seen_reg[walk_reg] <= 1'b0;
+      end
+      if (walk_push) begin
+        held_reg[walk_reg] <= 1'b0;
+      end
+      if (item_seen) begin
+        seen_reg[s2_slot] <= 1'b1;
+      end
+      if (alloc) begin
+        held_reg[s2_slot] <= 1'b1;
+      end
+      if (release_pop) begin
+        queued_reg[release_slot] <= 1'b0;
+      end
+      if (release_push) begin
+        queued_reg[release_push_slot] <= 1'b1;
+      end
     end
   end
 

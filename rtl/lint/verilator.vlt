@@ -93,6 +93,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_resp_rx_item.v" -match "*'read_packe
 // Admission keeps room in the request queue, so its s_ready is not looked at.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/bsr_resp_rx_fetch.v" -match "*'s_ready'*"
 
+// The tag and beat buffers are sized for every read in flight, so their counts are not read.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/bsr_resp_rx_fetch.v" -match "*'count'*"
+
 // Fetch tags are issued with their upper bits clear.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_resp_rx_fetch.v" -match "*'s_rd_tag'*"
 
