@@ -1301,6 +1301,155 @@ task automatic test_srq_limit_busy();
   check_limit(13, '{3});
 endtask
 
+// pool probes of the reclaim, the fence return and single-WQE reads
+int pool_reclaims = 0;
+int pool_fence_returns = 0;
+int single_reads = 0;
+
+always @(posedge clk) begin
+  if (!rst) begin
+    if (u_rx.u_exec.ev_valid && u_rx.u_exec.rel_valid && u_rx.ev_kind == 3'd5) begin
+      if (u_rx.u_exec.epoch_step) pool_reclaims <= pool_reclaims + 1;
+      else pool_fence_returns <= pool_fence_returns + 1;
+    end
+    if (rd_req_valid && rd_req_ready && rd_req_len == 32) single_reads <= single_reads + 1;
+  end
+end
+
+// entries and credits of the pool, without writing any slot back
+task automatic check_pool_free(string when);
+  int held;
+  held = int'(u_rx.u_pool.fresh_reg) - int'(u_rx.u_pool.u_free.count);
+  $display("  %s: %0d entries held, %0d of %0d credits free", when, held,
+           u_rx.u_pool.credit_reg, u_rx.POOL_SIZE);
+  if (held != 0 || int'(u_rx.u_pool.credit_reg) != u_rx.POOL_SIZE)
+    fail($sformatf("%s: pool not free, %0d entries held, %0d credits", when, held,
+                   u_rx.u_pool.credit_reg));
+endtask
+
+// A read held across writebacks and fills of its slot, one pair short of the epoch's wrap,
+// lands inside the run that the same QP requested again.
+task automatic test_pool_epoch_wrap();
+  int qpn = 50;
+  int psn = 7000;
+  int pairs = (1 << (u_rx.EPOCH_W - 1)) - 1;
+  int old_reads;
+  logic [383:0] rx_slice;
+  logic [191:0] rsp_slice;
+  $display("read held over %0d writebacks and fills of its slot, epoch of %0d bits", pairs,
+           u_rx.EPOCH_W);
+  hold_base = RQ_BASE + (longint'(qpn) << 12);
+  hold_bytes = 4096;
+  fill_qp(qpn, psn, ACC_ALL, 1);
+  add_rq_db(qpn, 4, 512);
+  settle(50);
+  old_reads = reads.size();
+  $display("  %0d reads held", old_reads);
+  if (old_reads == 0) fail("no read was held");
+  for (int i = 0; i < pairs; i++) begin
+    evict_slot(qpn, -1, rx_slice, rsp_slice);
+    refill_slot(qpn, rx_slice, rsp_slice);
+  end
+  $display("  epoch of the slot stepped from 1 to %0d", u_rx.u_pool.epoch_reg[qpn]);
+
+  // the same WQEs are requested again, then the old reads land first
+  add_rq_db(qpn, 1, 512);
+  settle(50);
+  $display("  %0d reads held after the new request", reads.size());
+  if (reads.size() <= old_reads) fail("the refilled slot requested nothing");
+  release_held(old_reads);
+  repeat (200) @(posedge clk);
+  $display("  %0d arrivals dropped by their epoch", pool_epoch_drops);
+  if (pool_epoch_drops == 0) fail("no old arrival met the new run of its slot");
+  hold_bytes = 0;
+  release_held();
+  for (int i = 0; i < 5; i++) send_message(qpn, psn, 48 + i, i == 2, i);
+  drain();
+  final_checks();
+  check_pool_empty('{qpn});
+endtask
+
+// P5: idle QPs with full windows hold the whole pool, and a starved QP is served from them
+task automatic test_pool_reclaim();
+  int psn[int];
+  int all[$];
+  $display("idle QPs hold the pool while another QP starves, pool of %0d", u_rx.POOL_SIZE);
+  rd_latency = 100;
+  for (int q = 1; q <= 5; q++) begin
+    psn[q] = 100 * q;
+    fill_qp(q, psn[q], ACC_ALL, 1);
+    all.push_back(q);
+  end
+  for (int q = 1; q <= 4; q++) add_rq_db(q, 16, 512);
+  settle(400);
+  $display("  %0d credits left after four doorbells", u_rx.u_pool.credit_reg);
+  if (u_rx.u_pool.credit_reg != 0) fail("four full windows did not take the whole pool");
+
+  // nothing else frees an entry, so only a reclaim can serve QP 5
+  add_rq_db(5, 6, 512);
+  for (int i = 0; i < 6; i++) send_message(5, psn[5], 40 + i, i == 3, i);
+  drain();
+  $display("  %0d starved pushes, %0d reclaims, %0d completions on QP 5", pool_starved,
+           pool_reclaims, got_cqes.exists(5) ? got_cqes[5].size() : 0);
+  if (pool_starved == 0) fail("no Send was put on the starved list");
+  if (pool_reclaims == 0) fail("no idle slot gave its window back");
+
+  // the idle QPs fetch their WQEs again when they receive
+  for (int q = 1; q <= 4; q++)
+    for (int i = 0; i < 3; i++) send_message(q, psn[q], 24 + i, 0, i);
+  drain();
+  final_checks();
+  check_pool_empty(all);
+endtask
+
+// single-WQE reads at every lane of a beat, and a full window that starts at an odd lane
+task automatic test_pool_single();
+  int qpn = 52;
+  int psn = 8000;
+  $display("one WQE posted per Send, then a window that starts inside a beat");
+  rd_latency = 60;
+  fill_qp(qpn, psn, ACC_ALL, 1);
+  for (int i = 0; i < 12; i++) begin
+    add_rq_db(qpn, 1, 256);
+    add_delay(150);
+    send_message(qpn, psn, 16 + i, i % 4 == 1, i);
+    add_delay(150);
+  end
+  settle(200);
+  $display("  %0d reads of one WQE", single_reads);
+  if (single_reads < 12) fail("fewer single-WQE reads than doorbells");
+  add_rq_db(qpn, 1, 256);
+  add_delay(150);
+  add_rq_db(qpn, 20, 256);
+  for (int i = 0; i < 21; i++) send_message(qpn, psn, 32 + i, i % 5 == 0, i);
+  drain();
+  final_checks();
+  check_pool_empty('{qpn});
+endtask
+
+// a fault found by the post stage gives the window back at once, before any flush
+task automatic test_pool_fence_return();
+  int qpn = 13;
+  int psn = 650;
+  rwqe_t w;
+  $display("Send into a WQE with a bad key, window returned at the post stage fence");
+  fill_qp(qpn, psn, ACC_ALL, 1);
+  add_rq_db(qpn, 12, 4096);
+  qps[qpn].ring[qps[qpn].cons + 1].lkey = 32'h0000_0912;
+  w = qps[qpn].ring[qps[qpn].cons + 1];
+  write_rwqe(RQ_BASE + (longint'(qpn) << 12) + 32 * (qps[qpn].cons + 1), w);
+  settle(300);
+  send_message(qpn, psn, 64);
+  send_message(qpn, psn, 64);
+  send_message(qpn, psn, 64);
+  drain();
+  final_checks();
+  $display("  %0d windows returned at a post stage fence", pool_fence_returns);
+  if (pool_fence_returns == 0) fail("the post stage fence returned no window");
+  check_pool_free("after the fence");
+  check_pool_empty('{qpn});
+endtask
+
 task automatic run_test();
   case (test_name)
     "basic": test_basic();
@@ -1332,6 +1481,10 @@ task automatic run_test();
     "pool_p7": test_pool_p7();
     "pool_p8": test_pool_p8();
     "pool_random": test_pool_random();
+    "pool_epoch_wrap": test_pool_epoch_wrap();
+    "pool_reclaim": test_pool_reclaim();
+    "pool_single": test_pool_single();
+    "pool_fence_return": test_pool_fence_return();
     "srq_limit": test_srq_limit();
     "srq_limit_zero": test_srq_limit_zero();
     "srq_limit_rearm": test_srq_limit_rearm();

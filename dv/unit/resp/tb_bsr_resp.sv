@@ -152,13 +152,17 @@ module tb_bsr_resp;
   logic stat_rnr;
   logic stat_nak_err;
 
-`ifdef BSR_TB_POOL_SIZE
-  bsr_resp_rx #(
-      .POOL_SIZE(`BSR_TB_POOL_SIZE)
-  ) u_rx (
-`else
-  bsr_resp_rx u_rx (
+`ifndef BSR_TB_POOL_SIZE
+`define BSR_TB_POOL_SIZE `BSR_RX_POOL_SIZE
 `endif
+`ifndef BSR_TB_FETCH_READS
+`define BSR_TB_FETCH_READS `BSR_RX_FETCH_READS
+`endif
+
+  bsr_resp_rx #(
+      .POOL_SIZE  (`BSR_TB_POOL_SIZE),
+      .FETCH_READS(`BSR_TB_FETCH_READS)
+  ) u_rx (
       .clk(clk),
       .rst(rst),
       .s_rxreq_valid(rxreq_valid),
@@ -696,6 +700,19 @@ module tb_bsr_resp;
   int wqe_reads = 0;
   int wqes_read = 0;
   int read_interleave = 1;
+  longint unsigned hold_base = 0;
+  longint unsigned hold_bytes = 0;
+  localparam longint HELD = 64'h7FFF_FFFF_FFFF_FFFF;
+
+  // let the reads held so far go, from the first one issued
+  task automatic release_held(int count = -1);
+    foreach (reads[i]) begin
+      if (reads[i].due == HELD && count != 0) begin
+        reads[i].due = cycle;
+        count--;
+      end
+    end
+  endtask
 
   // every receive WQE read covers whole WQEs inside one ring and one 4 KB page
   task automatic check_read(longint unsigned addr, int len);
@@ -718,6 +735,7 @@ module tb_bsr_resp;
         read_t r;
         check_read(rd_req_addr, rd_req_len);
         r.due = cycle + rd_latency + ($urandom % 4);
+        if (rd_req_addr >= hold_base && rd_req_addr < hold_base + hold_bytes) r.due = HELD;
         r.addr = rd_req_addr;
         r.len = rd_req_len;
         r.tag = rd_req_tag;
