@@ -61,17 +61,58 @@ module bsr_resp_rx_checker (
 endmodule
 
 module bsr_resp_rx_fetch_checker #(
-    parameter int QUEUE_DEPTH = 8
+    parameter int QUEUE_DEPTH = 8,
+    parameter int NUM_FETCH = 256,
+    parameter int BEAT_DEPTH = 512,
+    parameter int TAG_W = 8
 ) (
     input logic clk,
     input logic rst,
     input logic s_fetch_valid,
-    input logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count
+    input logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count,
+    input logic piece_move,
+    input logic [TAG_W-1:0] alloc_tag,
+    input logic tag_release,
+    input logic [TAG_W-1:0] tag_release_tag,
+    input logic s_rd_valid,
+    input logic [TAG_W-1:0] rd_tag,
+    input logic beat_s_ready,
+    input logic [$clog2(BEAT_DEPTH+1)-1:0] beat_credit
 );
+
+  logic [NUM_FETCH-1:0] busy;
+
+  // track the tags handed out
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      busy <= '0;
+    end else begin
+      if (tag_release) begin
+        busy[tag_release_tag] <= 1'b0;
+      end
+      if (piece_move) begin
+        busy[alloc_tag] <= 1'b1;
+      end
+    end
+  end
 
   // the request queue has no backpressure, so admission must leave it room
   a_queue_room :
   assert property (@(posedge clk) disable iff (rst) s_fetch_valid |-> queue_count < QUEUE_DEPTH);
+
+  // a tag is handed out only while free, and read data names a tag in use
+  a_tag_free :
+  assert property (@(posedge clk) disable iff (rst) piece_move |-> !busy[alloc_tag]);
+  a_tag_release_busy :
+  assert property (@(posedge clk) disable iff (rst) tag_release |-> busy[tag_release_tag]);
+  a_rd_tag_busy :
+  assert property (@(posedge clk) disable iff (rst) s_rd_valid |-> busy[rd_tag]);
+
+  // places are promised before a read issues, so a returned beat always finds one
+  a_beat_room :
+  assert property (@(posedge clk) disable iff (rst) s_rd_valid |-> beat_s_ready);
+  a_beat_credit_max :
+  assert property (@(posedge clk) disable iff (rst) int'(beat_credit) <= BEAT_DEPTH);
 
 endmodule
 
@@ -159,12 +200,23 @@ bind bsr_resp_rd bsr_resp_rd_checker u_bsr_resp_rd_checker (
 );
 
 bind bsr_resp_rx_fetch bsr_resp_rx_fetch_checker #(
-    .QUEUE_DEPTH(QUEUE_DEPTH)
+    .QUEUE_DEPTH(QUEUE_DEPTH),
+    .NUM_FETCH(NUM_FETCH),
+    .BEAT_DEPTH(BEAT_DEPTH),
+    .TAG_W(TAG_W)
 ) u_bsr_resp_rx_fetch_checker (
     .clk(clk),
     .rst(rst),
     .s_fetch_valid(s_fetch_valid),
-    .queue_count(queue_count)
+    .queue_count(queue_count),
+    .piece_move(piece_move),
+    .alloc_tag(alloc_tag),
+    .tag_release(tag_release),
+    .tag_release_tag(tag_release_tag),
+    .s_rd_valid(s_rd_valid),
+    .rd_tag(rd_tag),
+    .beat_s_ready(u_beats.s_ready),
+    .beat_credit(beat_credit_reg)
 );
 
 bind bsr_resp_rx bsr_resp_rx_maint_checker u_bsr_resp_rx_maint_checker (

@@ -865,6 +865,21 @@ always @(posedge clk) begin
   end
 end
 
+// pool probes of the reclaim, the fence return and single-WQE reads
+int pool_reclaims = 0;
+int pool_fence_returns = 0;
+int single_reads = 0;
+
+always @(posedge clk) begin
+  if (!rst) begin
+    if (u_rx.u_exec.ev_valid && u_rx.u_exec.rel_valid && u_rx.ev_kind == 3'd5) begin
+      if (u_rx.u_exec.epoch_step) pool_reclaims <= pool_reclaims + 1;
+      else pool_fence_returns <= pool_fence_returns + 1;
+    end
+    if (rd_req_valid && rd_req_ready && rd_req_len == 32) single_reads <= single_reads + 1;
+  end
+end
+
 function automatic int reads_of(int qpn);
   return qp_reads.exists(qpn) ? qp_reads[qpn] : 0;
 endfunction
@@ -1128,8 +1143,8 @@ task automatic test_pool_random();
   end
   drain(5000);
   final_checks();
-  $display("  %0d starved pushes, %0d refill events, %0d stale arrivals", pool_starved,
-           pool_refills, pool_stale);
+  $display("  %0d starved pushes, %0d refill events, %0d stale arrivals, %0d reclaims",
+           pool_starved, pool_refills, pool_stale, pool_reclaims);
   if (pool_starved == 0) fail("the pool never ran short");
   check_pool_empty(all);
 endtask
@@ -1300,21 +1315,6 @@ task automatic test_srq_limit_busy();
   check_limit(12, '{2});
   check_limit(13, '{3});
 endtask
-
-// pool probes of the reclaim, the fence return and single-WQE reads
-int pool_reclaims = 0;
-int pool_fence_returns = 0;
-int single_reads = 0;
-
-always @(posedge clk) begin
-  if (!rst) begin
-    if (u_rx.u_exec.ev_valid && u_rx.u_exec.rel_valid && u_rx.ev_kind == 3'd5) begin
-      if (u_rx.u_exec.epoch_step) pool_reclaims <= pool_reclaims + 1;
-      else pool_fence_returns <= pool_fence_returns + 1;
-    end
-    if (rd_req_valid && rd_req_ready && rd_req_len == 32) single_reads <= single_reads + 1;
-  end
-end
 
 // entries and credits of the pool, without writing any slot back
 task automatic check_pool_free(string when);
