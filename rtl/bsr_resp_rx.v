@@ -6,7 +6,7 @@ module bsr_resp_rx #(
     parameter NUM_SLOTS  = `BSR_NUM_SLOTS,
     parameter NUM_SRQ    = `BSR_NUM_SRQ,
     parameter RQ_WINDOW  = (`BSR_DATA_W > 512) ? 16 : 8,
-    parameter SRQ_WINDOW = 4,
+    parameter SRQ_WINDOW = 8,
     parameter POOL_SIZE  = `BSR_RX_POOL_SIZE,
     parameter FETCH_READS = `BSR_RX_FETCH_READS
 ) (
