@@ -178,6 +178,7 @@ module bsr_resp_rx #(
   wire [RQ_WINDOW*POOL_W-1:0] wb_rel_map;
 
   // receive WQE pool
+  wire s1_valid;
   wire [`BSR_SLOT_W-1:0] s1_slot;
   wire s1_refill;
   wire s2_refill;
@@ -191,6 +192,7 @@ module bsr_resp_rx #(
   wire [`BSR_IDX_W-1:0] ev_fwd_index;
   wire [ENTRY_W-1:0] ev_fwd_data;
   wire [EPOCH_W-1:0] ev_epoch;
+  wire ev_filled;
   wire [COUNT_W-1:0] grant_limit;
   wire pool_short;
   wire [POOL_W-1:0] alloc_index;
@@ -370,6 +372,7 @@ module bsr_resp_rx #(
       .ev_srq(ev_srq),
       .ev_srq_window(ev_srq_window),
       .ev_fence(ev_fence),
+      .s1_valid(s1_valid),
       .s1_slot(s1_slot),
       .s1_refill(s1_refill),
       .s2_refill(s2_refill),
@@ -436,6 +439,7 @@ module bsr_resp_rx #(
       .fwd_index(ev_fwd_index),
       .fwd_data(ev_fwd_data),
       .ev_epoch(ev_epoch),
+      .ev_filled(ev_filled),
       .grant_limit(grant_limit),
       .pool_short(pool_short),
       .alloc_index(alloc_index),
@@ -629,10 +633,12 @@ module bsr_resp_rx #(
       .fill_slot(s_fill_slot),
       .wb_read(wb_read),
       .wb_slot(s_wb_slot),
+      .s1_valid(s1_valid),
       .s1_slot(s1_slot),
       .s2_slot(ev_slot),
       .epoch_step(epoch_step),
       .ev_epoch(ev_epoch),
+      .ev_filled(ev_filled),
       .s1_refill(s1_refill),
       .s2_refill(s2_refill),
       .grant_limit(grant_limit),

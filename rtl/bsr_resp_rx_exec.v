@@ -43,6 +43,7 @@ module bsr_resp_rx_exec #(
 
     // pool credits and entries
     input wire [EPOCH_W-1:0] ev_epoch,
+    input wire ev_filled,
     input wire [COUNT_W-1:0] grant_limit,
     input wire pool_short,
     input wire [POOL_W-1:0] alloc_index,
@@ -322,7 +323,7 @@ module bsr_resp_rx_exec #(
   wire [COUNT_W-1:0] bind_grant = (bind_need < grant_limit) ? bind_need : grant_limit;
   wire top_granted = top_grant != {COUNT_W{1'b0}};
   wire bind_granted = bind_grant != {COUNT_W{1'b0}};
-  wire slot_filled = ev_epoch[0];
+  wire slot_filled = ev_filled;
   wire [IDX_W-1:0] run_end = src_cons + {{(IDX_W - COUNT_W) {1'b0}}, src_rcount};
 
   // arrival inside the requested run

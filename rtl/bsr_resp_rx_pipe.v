@@ -91,6 +91,7 @@ module bsr_resp_rx_pipe #(
     output wire [SRQ_W-1:0] ev_srq,
     output wire [SRQ_WINDOW*ENTRY_W-1:0] ev_srq_window,
     output wire ev_fence,
+    output wire s1_valid,
     output wire [`BSR_SLOT_W-1:0] s1_slot,
     output wire s1_refill,
     output wire s2_refill,
@@ -397,6 +398,7 @@ module bsr_resp_rx_pipe #(
   assign ev_fwd_data = pool_wr_data_reg;
   assign ev_read_span = s2_read_span_reg;
   assign ev_read_empty = s2_read_empty_reg;
+  assign s1_valid = s1_valid_reg;
   assign s1_slot = s1_slot_reg;
   assign s1_refill = s1_valid_reg && s1_kind_reg == EV_REFILL;
   assign s2_refill = s2_valid_reg && s2_kind_reg == EV_REFILL;

@@ -20,10 +20,12 @@ module bsr_resp_rx_pool #(
     input wire [`BSR_SLOT_W-1:0] fill_slot,
     input wire wb_read,
     input wire [`BSR_SLOT_W-1:0] wb_slot,
+    input wire s1_valid,
     input wire [`BSR_SLOT_W-1:0] s1_slot,
     input wire [`BSR_SLOT_W-1:0] s2_slot,
     input wire epoch_step,
     output wire [EPOCH_W-1:0] ev_epoch,
+    output wire ev_filled,
 
     // credits for the event at the execute stage
     input wire s1_refill,
@@ -74,36 +76,72 @@ module bsr_resp_rx_pool #(
 
   integer i;
 
-  // fill epochs, odd while the slot holds a QP
-  reg [EPOCH_W-1:0] epoch_reg[0:NUM_SLOTS-1];
-  reg [EPOCH_W-1:0] ev_epoch_reg;
-  wire [EPOCH_W-1:0] epoch_stepped = ev_epoch_reg + {{(EPOCH_W - 2) {1'b0}}, 2'd2};
+  // Fill epochs sit in a RAM, read at S1 for the event and at a writeback for its step. A
+  // slot whose epoch was never written reads as zero, so the RAM needs no reset.
+  reg [NUM_SLOTS-1:0] written_reg;
+  reg [NUM_SLOTS-1:0] filled_reg;
+  reg ev_written_reg;
+  reg ev_filled_reg;
+  reg step_hit_reg;
+  reg [EPOCH_W-1:0] step_epoch_reg;
+  reg wb_step_reg;
+  reg [SLOT_W-1:0] wb_step_slot_reg;
+  wire [EPOCH_W-1:0] epoch_rdata;
+  wire [EPOCH_W-1:0] epoch_read = ev_written_reg ? epoch_rdata : {EPOCH_W{1'b0}};
+  wire [EPOCH_W-1:0] epoch_stepped = ev_epoch + 1'b1;
+  wire [EPOCH_W-1:0] wb_epoch_stepped = epoch_read + 1'b1;
+  wire epoch_we = wb_step_reg || epoch_step;
+  wire [SLOT_W-1:0] epoch_wslot = wb_step_reg ? wb_step_slot_reg : s2_slot;
+  wire [EPOCH_W-1:0] epoch_wdata = wb_step_reg ? wb_epoch_stepped : epoch_stepped;
+  wire [SLOT_W-1:0] epoch_rslot = wb_read ? wb_slot : s1_slot;
+
+  bsr_ram_1r1w #(
+      .DEPTH(NUM_SLOTS),
+      .WIDTH(EPOCH_W)
+  ) u_epoch_ram (
+      .clk(clk),
+      .rst(rst),
+      .wr_en(epoch_we),
+      .wr_addr(epoch_wslot),
+      .wr_data(epoch_wdata),
+      .rd_en(wb_read || s1_valid),
+      .rd_addr(epoch_rslot),
+      .rd_data(epoch_rdata)
+  );
 
   always @(posedge clk) begin
     if (rst) begin
-      for (i = 0; i < NUM_SLOTS; i = i + 1) begin
-        epoch_reg[i] <= {EPOCH_W{1'b0}};
-      end
+      written_reg <= {NUM_SLOTS{1'b0}};
+      filled_reg  <= {NUM_SLOTS{1'b0}};
+      wb_step_reg <= 1'b0;
     end else begin
+      wb_step_reg <= wb_read;
+      if (epoch_we) begin
+        written_reg[epoch_wslot] <= 1'b1;
+      end
       if (fill_do) begin
-        epoch_reg[fill_slot] <= epoch_reg[fill_slot] + 1'b1;
+        filled_reg[fill_slot] <= 1'b1;
       end
       if (wb_read) begin
-        epoch_reg[wb_slot] <= epoch_reg[wb_slot] + 1'b1;
-      end
-      if (epoch_step) begin
-        epoch_reg[s2_slot] <= epoch_stepped;
+        filled_reg[wb_slot] <= 1'b0;
       end
     end
   end
 
-  // Read the epoch a stage early. A fill or writeback steps it only in an empty pipeline, and
-  // a reclaim at the execute stage passes its new epoch to the event behind it.
+  // A reclaim at S2 steps the epoch that the event behind it has just read, so pass it on.
+  // A fill or writeback changes the slot's state only in an empty pipeline.
   always @(posedge clk) begin
-    ev_epoch_reg <= (epoch_step && s2_slot == s1_slot) ? epoch_stepped : epoch_reg[s1_slot];
+    ev_written_reg <= written_reg[epoch_rslot];
+    ev_filled_reg  <= filled_reg[s1_slot];
+    step_hit_reg   <= epoch_step && s2_slot == s1_slot;
+    step_epoch_reg <= epoch_stepped;
+    if (wb_read) begin
+      wb_step_slot_reg <= wb_slot;
+    end
   end
 
-  assign ev_epoch = ev_epoch_reg;
+  assign ev_epoch  = step_hit_reg ? step_epoch_reg : epoch_read;
+  assign ev_filled = ev_filled_reg;
 
   // starved list, one entry per slot at most
   reg [NUM_SLOTS-1:0] starved_reg;

@@ -1332,7 +1332,7 @@ endtask
 task automatic test_pool_epoch_wrap();
   int qpn = 50;
   int psn = 7000;
-  int pairs = (1 << (u_rx.EPOCH_W - 1)) - 1;
+  int pairs = (1 << u_rx.EPOCH_W) - 1;
   int old_reads;
   logic [383:0] rx_slice;
   logic [191:0] rsp_slice;
@@ -1350,7 +1350,6 @@ task automatic test_pool_epoch_wrap();
     evict_slot(qpn, -1, rx_slice, rsp_slice);
     refill_slot(qpn, rx_slice, rsp_slice);
   end
-  $display("  epoch of the slot stepped from 1 to %0d", u_rx.u_pool.epoch_reg[qpn]);
 
   // the same WQEs are requested again, then the old reads land first
   add_rq_db(qpn, 1, 512);
