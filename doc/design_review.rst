@@ -236,8 +236,11 @@ assertions are in ``dv/checkers/bsr_resp_pool_checker.sv``.
      - Free a slot's entries when its error fence is set, cap the prefetch of
        a doorbell while the pool is short, and reclaim arrived entries of an
        idle slot while the starved list waits.
-     - ``resp_pool_p5`` (fence, flush and capped prefetch). Reclaim from idle
-       slots is not built
+     - ``resp_pool_p5`` (fence, flush and capped prefetch). Reclaim of idle
+       slots while the starved list waits is built, with a walk over the
+       slots and a release event that steps the slot's epoch:
+       ``resp_pool_reclaim``. A fence set by the post stage now gives the
+       window back at once: ``resp_pool_fence_return``
    * - P6
      - A refill event for a starved QP loses its credit to ordinary top-ups
        and leaves the starved list with nothing requested, so the QP waits
@@ -272,9 +275,12 @@ assertions are in ``dv/checkers/bsr_resp_pool_checker.sv``.
      - An arrival event carries a whole read beat of WQEs, bursts are at least
        two WQEs, more fetch tags, and P is sized from the occupancy of the
        QPs that receive.
-     - P is 64 times the window. Beat-wide arrivals, bursts of at least two
-       WQEs and more fetch tags are not built, and ``top_minrate_send`` stays
-       xfail
+     - P is 1,536, one WQE per slot and one read latency of binds. The
+       fetch unit keeps up to 320 reads in flight, limited to the 256 tags of
+       the host read client, with a beat queue instead of rows per read
+       (``resp_fetch_full``, ``resp_pool_single``). Beat-wide arrivals and
+       bursts of at least two WQEs are not built, so an arrival event per WQE
+       remains, and ``top_minrate_send`` stays xfail
    * - P10
      - The RAM saving was overstated.
      - low

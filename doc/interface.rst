@@ -1372,6 +1372,14 @@ placement writes of every request it acknowledges are in host memory. NAKs
 wait for the same writes. A duplicate request is acknowledged again and never
 placed again.
 
+The responder reads posted receive WQEs ahead of the Sends that use them. A
+posted WQE can be read from host memory more than once before it is consumed,
+for example after the QP's context was written back or after an idle QP gave
+its prefetched WQEs back while other QPs waited for room. You must therefore
+leave a posted receive WQE unchanged until its completion. A Send whose WQE is
+posted is never refused for lack of room on chip: it waits for the read, and
+an RNR NAK is sent only when the RQ or SRQ is empty.
+
 Responses of one QP leave in PSN order. A Read or Atomic is answered after
 every earlier request of the QP has been answered, and the ACK or NAK of any
 later request leaves after the Read's last response or the Atomic

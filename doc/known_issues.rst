@@ -24,14 +24,14 @@ Features not built
        return in order. The completion tracker of ``bsr_dma``, its formal
        proof, the DMA unit model (which returns B responses of one ID out of
        order) and the write owner records of ``bsr_cq`` would change with it.
-   * - Receive WQE pool, rows P5 and P9 of the pool review
-     - Arrival events still carry one WQE each, a burst may be a single WQE
-       and the fetch unit keeps 16 read tags, so the pool does not raise the
-       rate of small Sends that one host read latency allows. Arrived entries
-       of an idle slot are not reclaimed while the starved list waits. An
-       idle slot gives its entries back only at its writeback, its flush or an
-       error fence, so QPs that prefetched full windows and then went quiet
-       can keep a starved QP waiting until the cache evicts them.
+   * - Receive WQE pool, row P9 of the pool review
+     - Arrival events still carry one WQE each and a burst may be a single
+       WQE, so a stream of one-packet Sends that each bind a WQE read on its
+       own costs two pipeline events per Send, 1.24 events a cycle at the
+       minimum-frame rate against one. The fetch unit is built for 320 reads
+       in flight but keeps 256, because the host read client carries 8-bit
+       tags and ``bsr_dma`` gives every read its own ID from one pool of 256
+       shared by all read clients.
    * - ``ENTROPY_SEED``
      - The register is stored but not applied. CNPs carry the QP's own
        ``UDP_SPORT``.
@@ -55,46 +55,37 @@ Missed targets and failing tests
        the frames arrive and 2,048 CQEs in 1,793 host writes. With
        one send CQ per QP no CQE writes pair, and ``top_minrate_ack_cqs``
        drops 833 ACKs for lack of room, because the host write window is full
-       (see above). ``top_minrate_send`` still drops 831 of 2,048 Send Only
-       frames, one every 1.612 cycles. Its first limit is the receive WQE
-       fetch of ``bsr_resp_rx``, which has 16 read tags and reads one WQE per
-       bind, so it serves 16 binds per host read latency. A profile of the
-       run with handshake counters bound into ``bsr_top`` (not kept in the
-       repository) showed the responder's fetch queue without room in 97 to
-       100% of cycles from the first frame on, and 16 receive WQE reads per
-       512 cycles. Behind that limit, the RTL shows that every receive
-       completion waits for all host writes issued before it, including the
-       CQE writes just ahead of it. At most 68 completions can wait (64 in the
-       responder, 4 in the completion engine), which allows about 0.14
-       receive completions a cycle. ``top_minrate_mix``
-       drops 191 frames through its Send third. ``top_minrate_write`` passes
+       (see above). ``top_minrate_send`` still drops 120 of 2,048 Send Only
+       frames, one every 1.612 cycles (831 with the fetch unit of 16 read
+       tags). The receive WQE fetch now keeps up to 256 reads in flight, but
+       every Send binds a WQE whose refill is a read of its own, and each
+       WQE that lands is an arrival event of its own, so a Send costs two
+       events in a pipeline that admits one a cycle. In a run with counters
+       bound into ``bsr_top`` (not kept in the repository), the cache held
+       an item for ``bsr_resp_rx`` that was not taken in 970 cycles, and in
+       844 of them another event, mostly an arrival, took the cycle. The
+       fetch queue lacked room in 73 and the job queue in 19. After the
+       drops the scripted peer does not resend, so only 438 receive
+       completions come. Receive completions that wait for their writes now
+       queue in 512 places in the responder, ahead of the four of the
+       completion engine. ``top_minrate_mix``, which dropped 191 frames
+       through its Send third, now passes. ``top_minrate_write`` passes
        with its 74-byte frames one every 2.0 cycles, because they take two bus
        beats.
-   * - ``top_rq_many_200g`` and ``top_srq_many_200g``: requests dropped on
-       side b
-     - Side b drops requests for lack of room (44 and 5 frames), and side a
-       resends them after NAK-sequence errors or ACK timeouts. Nothing else
-       fails, yet the last receive completion comes 52,692 and 44,877 cycles after the first send doorbell, against
-       17,187 and 12,950 in the test plan, which earlier runs printed. In a
-       run of ``top_rq_many_200g`` with handshake counters bound into the
-       top (not kept in the repository), 766 of the 768 receive completions
-       had arrived 22,156 cycles after the first send doorbell, and the last
-       two waited for ACK timeouts (side a ``TIMEOUT`` 2), so the drops set
-       the figure. All 44 drops fell between cycles 86,243 and 89,713, after
-       the last send doorbells, while the parser's descriptor FIFO was full
-       (31 of 32) because the cache's network lane held an item for
-       ``bsr_resp_rx``. Over the load the ready of ``bsr_resp_rx`` was low
-       for these reasons: fewer than three of the eight park contexts free
-       (3,549 cycles), no job queue room (2,507 cycles) and, while the
-       receive doorbells were taken, no fetch queue room (1,149 cycles). The
-       park contexts are held by QPs whose Sends wait for receive WQEs,
-       because 128 QPs share a pool of 512 entries (64 full windows) and a
-       starved QP waits on the starved list and then one host read latency
-       per burst. This is the pool's limit for many receiving QPs, and no
-       change was made for it. With the transmit fix for the prefetch at the
-       head of the payload queue (``doc/design/req_tx.rst``),
-       ``top_rq_many_200g`` gave the same figures (44 drops, last receive
-       completion at 52,692 cycles, side a ``TIMEOUT`` 2).
+   * - ``top_rq_many_200g``: last receive completion
+     - Neither ``top_rq_many_200g`` nor ``top_srq_many_200g`` drops a frame
+       for lack of room any more (44 and 5 with the pool of 512 entries).
+       The last receive completion of ``top_srq_many_200g`` comes 9,744
+       cycles after the first send doorbell, within the 12,950 of the test
+       plan. That of ``top_rq_many_200g`` comes after 17,265 cycles, 78
+       cycles later than the 17,187 that the per-slot windows gave, so this
+       figure is missed. The same RTL before the changes to the fetch unit,
+       with only the pool raised to 1,536 entries, gave the same 17,265
+       cycles. In a run with counters bound into ``bsr_top`` (not kept in
+       the repository), the cache held an item for ``bsr_resp_rx`` in 776
+       cycles of the run, in 647 of them behind another event, and no
+       receive WQE wait was opened and no slot starved. The rest of the gap
+       lies outside the responder's admission, on a path that was not found.
    * - Receive drops behind a long cache miss under eviction
      - ``top_err_evict_timer_200g`` passes with one transport timeout on side
        a, but side b still drops 10 requests for lack of room
@@ -261,20 +252,20 @@ Weaknesses
        at a time. Duplicates do not count toward ``MAX_IRD``, and a QP with 31
        jobs queued drops further duplicates.
    * - Receive WQE pool limits
-     - An error fence set by the post stage of ``bsr_resp_rx`` does not give
-       the slot's window back to the pool, which happens at the QP's flush.
-       The fill epoch has 4 bits, so a WQE read that lands after eight
-       writebacks and fills of its slot, for the same QPN and index range,
-       would be taken as current. The pool tests with a pool of 32 entries
+     - The fill epoch has 8 bits, so a WQE read that lands after 256
+       writeback and fill pairs (or 256 reclaims) of its slot, for the same
+       QPN and index range, would be taken as current.
+       ``resp_pool_epoch_wrap`` checks the bound one pair short of it. An idle
+       slot is reclaimed only after a full walk of 1,024 slots without an
+       item, so a starved QP can wait up to two walks for it. The pool tests with a pool of 32 entries
        (``resp_pool_p5``, ``resp_pool_p6``, ``resp_pool_random``) run in the
        200G build only. Synthesis of the unit can warn (FLOW-064) that the
        pool read addresses are unknown after power-up, where the context
        bypass chooses between equal words by an unreset slot number. The read
        enable is low until the first item, but no gate-level run has checked
        it. The last 200G run of ``make synth-units UNITS=bsr_resp_rx`` met
-       2,083 ps with 3 ps of slack, and the context RAM write path through
-       the burst grant with 14 ps, against 47 ps for the unit before the
-       pool.
+       2,083 ps with 66 ps of slack, with 516 macros. The 400G build of the
+       unit has not been synthesized since the pool grew to 1,536 entries.
    * - Limits of the ``bsr_resp_rd`` unit testbench
      - ``tb_resp_rd_spec`` translates through contiguous regions only, so a
        packet chunk never spans two pages of a paged region. It injects no

@@ -59,7 +59,10 @@ Features and tests
        length class, PSN wrap, payload reads, blocking and wake-up
    * - Responder
      - ``resp_*`` unit tests: PSN classes, one NAK per gap, SRQ sharing,
-       receive-WQE waits, RNR, ACK snapshots, write errors
+       receive-WQE waits, RNR, ACK snapshots, write errors, and the receive
+       WQE pool (``resp_pool_*``): every row of the pool review, the fill
+       epoch one step short of its wrap, reclaim of idle slots, single-WQE
+       reads and the window returned at a post stage fence
    * - Responder Read and Atomic engine
      - ``resp_rd_spec_*`` unit tests against a model written from the
        specification (below), and the designer's ``resp_rd_smoke_*``
@@ -277,8 +280,9 @@ responder, before the first wave, while at most 32 QPs send at a time.
 
 The QP counts are below those of the receive pool review (256 to 1,024), to
 keep the runs within a few minutes of simulation. You can raise them with
-``+qps=N`` and ``+msgs=N``. The defaults still post more receive WQEs at once
-than the proposed pool holds, 512 entries at 200G and 1,024 at 400G.
+``+qps=N`` and ``+msgs=N``. The defaults post 768 receive WQEs at once at 200G
+and 1,536 at 400G, against a pool of 1,536 entries in both builds, so they
+reach the pool's doorbell cut (384 credits free) only at 400G.
 
 .. list-table::
    :header-rows: 1
@@ -331,9 +335,10 @@ than the proposed pool holds, 512 entries at 200G and 1,024 at 400G.
 The receive completion rates printed so far are listed below. They count the
 receive CQEs that the polls of side b found, over the cycles from the first
 send doorbell to the last of them. The rows marked as before the pool were measured on the
-RTL with per-slot receive windows. The two rows marked with the pool were
-measured on the RTL with the shared pool and the scheduler's grant limit,
-where side b drops requests for lack of room (see the known issues).
+RTL with per-slot receive windows. The two rows marked with the pool of 512
+entries were measured on the RTL with the shared pool and the scheduler's
+grant limit, where side b dropped requests for lack of room. In the rows with
+the pool of 1,536 entries side b drops none (see the known issues).
 
 .. list-table::
    :header-rows: 1
@@ -348,11 +353,19 @@ where side b drops requests for lack of room (see the known issues).
    * - 64 QPs, 384 Sends, half into three SRQs, 200G build, before the pool
      - 0.030 (384 in 12,950 cycles), 0.036 from the first CQE to the last
      - ``make test T=top_srq_many_200g``
-   * - 128 QPs, 768 Sends, 200G build, with the pool
+   * - 128 QPs, 768 Sends, 200G build, with the pool of 512 entries
      - 0.015 (768 in 52,692 cycles)
      - ``make test T=top_rq_many_200g``
-   * - 64 QPs, 384 Sends, half into three SRQs, 200G build, with the pool
+   * - 64 QPs, 384 Sends, half into three SRQs, 200G build, with the pool of
+       512 entries
      - 0.0086 (384 in 44,877 cycles)
+     - ``make test T=top_srq_many_200g``
+   * - 128 QPs, 768 Sends, 200G build, with the pool of 1,536 entries
+     - 0.0445 (768 in 17,265 cycles), 0.0508 from the first CQE to the last
+     - ``make test T=top_rq_many_200g``
+   * - 64 QPs, 384 Sends, half into three SRQs, 200G build, with the pool of
+       1,536 entries and SRQ windows of 8
+     - 0.0394 (384 in 9,744 cycles), 0.0506 from the first CQE to the last
      - ``make test T=top_srq_many_200g``
    * - 40 QPs, 288 Sends, 8 QPs first refused with RNR NAKs (16 in all),
        200G build, before the pool

@@ -20,9 +20,10 @@ module                      contents
 ``bsr_resp_rx_item``        execute stage for items: PSN check, opcode and length checks,
                             WQE bind, ACK and NAK decisions, job fields
 ``bsr_resp_rx_park``        receive WQE waits, parked items and their replay
-``bsr_resp_rx_fetch``       receive WQE burst reads on host read client 3
+``bsr_resp_rx_fetch``       receive WQE burst reads on host read client 3, read tags and
+                            the beat queue
 ``bsr_resp_rx_pool``        receive WQE pool credits, free list, starved list, release
-                            queue and fill epochs
+                            queue, release list, idle slot walk and fill epochs
 ``bsr_resp_rx_jobs``        job queue, job index allocation, memory check requests, job
                             table and the post queue
 ``bsr_resp_rx_place``       placement writes, completions, responses, releases and the
@@ -37,8 +38,8 @@ State pipeline
 --------------
 
 One event enters per cycle. Events are, in priority order: a replayed parked item, a receive
-WQE arrival, a refill of a starved slot, an SRQ table write, an SRQ doorbell and a new item
-from the cache. A new item is admitted only while the park buffer has room for every event in
+WQE arrival, a refill of a starved slot, a window release, an SRQ table write, an SRQ doorbell
+and a new item from the cache. A new item is admitted only while the park buffer has room for every event in
 flight. No stage after the first ever stalls, because every event other than an arrival is
 admitted only when the job, fetch and release queues have room for the three events that can
 be in flight. An arrival makes no job, no fetch request and no release, so it is admitted
@@ -66,17 +67,22 @@ the small context or SRQ word. Every event reads each RAM once and writes each a
 =================== =========== ==================== ==================== =====================
 RAM                 key         200G words x bits    400G words x bits    written by
 =================== =========== ==================== ==================== =====================
-context             slot        1,024 x 612          1,024 x 709          items, arrivals, fill,
+context             slot        1,024 x 628          1,024 x 725          items, arrivals, fill,
                                                                           writeback
-SRQ                 SRQ number  1,024 x 150          1,024 x 151          binds, arrivals,
+SRQ                 SRQ number  1,024 x 154          1,024 x 155          binds, arrivals,
                                                                           doorbells, table
                                                                           writes
-pool, two copies    pool entry  512 x 193            1,024 x 193          RQ arrivals
-free list           FIFO        512 x 9              1,024 x 10           binds, releases
+pool, two copies    pool entry  1,536 x 193          1,536 x 193          RQ arrivals
+free list           FIFO        1,536 x 11           1,536 x 11           binds, releases
 starved list        FIFO        1,024 x 10           1,024 x 10           parked binds
-SRQ window          SRQ number  1,024 x 772          1,024 x 772          arrivals
-fetch buffer        read, beat  128 x 384            128 x 768            read data
-completion queue    FIFO        64 x 221             64 x 221             post stage
+release list        FIFO        1,024 x 10           1,024 x 10           post stage fence,
+                                                                          idle slot walk
+fill epoch          slot        1,024 x 8            1,024 x 8            writebacks, reclaims
+SRQ window          SRQ number  1,024 x 1,544        1,024 x 1,544        arrivals
+read table          read tag    256 x 63             256 x 65             read requests
+free read tags      FIFO        256 x 8              256 x 8              last beat of a read
+beat queue          FIFO        512 x 397            512 x 781            read data
+completion queue    FIFO        512 x 231            512 x 231            post stage
 =================== =========== ==================== ==================== =====================
 
 Two items of one slot in consecutive cycles see each other's result through the context
@@ -156,7 +162,7 @@ the consumer index and advances the consumer index. A retransmitted packet is a 
 binds nothing, so each WQE is consumed exactly once and in order.
 
 Each slot keeps a window of up to ``RQ_WINDOW`` WQEs (8 in the 200G build, 16 in the 400G
-build) and each SRQ one of ``SRQ_WINDOW`` WQEs (4). WQE ``i`` has position ``i mod W`` in the
+build) and each SRQ one of ``SRQ_WINDOW`` WQEs (8). WQE ``i`` has position ``i mod W`` in the
 window. An SRQ window entry holds its 193 bits (the 192-bit WQE and a read-error flag) in the
 SRQ window RAM. An RQ window entry holds only the number of a pool entry, and the 193 bits sit
 in the shared pool described below. The context or SRQ word holds the window state.
@@ -258,18 +264,30 @@ the slot's whole window. They push the valid mask and the map onto the release q
 entries) and clear WVALID and RCOUNT in the same write. The queue frees one entry per cycle
 without a bind. Reads still in flight for the slot become stale, because the epoch or the
 cleared RCOUNT rejects them. A new item is admitted only while the queue has room for every
-event in flight, and a fill or writeback waits for the same room. A fence set by the post
-stage releases nothing, and the window goes back at the QP's flush.
+event in flight, and a fill or writeback waits for the same room.
 
-Fill epoch. Each slot has a 4-bit epoch that steps at every fill and every writeback, so it is
-odd while the slot holds a QP. Every burst carries the epoch of its slot and every arrival
-brings it back. An arrival from before a writeback therefore never takes an entry, even if
-the same QP is filled into the same slot again.
+Fill epoch. Each slot has an 8-bit epoch (``BSR_RX_EPOCH_W``) that steps by one at every
+writeback and every reclaim. Every burst carries the epoch of its slot and every arrival brings
+it back. An arrival from before a writeback or a reclaim therefore never takes an entry, even if
+the same QP is filled into the same slot again. A separate bit per slot, set by the fill and
+cleared by the writeback, tells whether the slot holds a QP.
+
+The epochs sit in a RAM of 1,024 x 8, which is read at S1 for every event and gives its word
+at S2. A writeback reads the old epoch in its read cycle and writes the next one in the cycle
+after, while the pipeline is still empty. A reclaim writes at S2, and the pool passes the new
+epoch to an event of the same slot right behind it. A slot whose epoch was never written reads
+as zero, so the RAM needs no reset.
+
+The epoch can wrap. A read is taken as current only if its slot's epoch has stepped 256 times
+while it was in flight, which needs 256 writeback and fill pairs of the slot (each fill waits
+for a context read from host memory) or 256 reclaims (each at least one walk of 1,024 cycles
+apart). ``resp_pool_epoch_wrap`` holds a read over 255 pairs, one short of the wrap, and
+checks that it lands as stale inside the run that the refilled QP requested again.
 
 Starved list. A bind that finds its WQE posted but not on chip, with nothing requested and no
 credit granted, puts its slot on the starved list (1,024 entries, at most one per slot) and
-parks as usual. While the list is not empty, ordinary top-ups are granted nothing. The pool is
-short while the list is not empty or fewer than ``POOL_SIZE / 4`` credits are free, and a
+parks as usual. While the list is not empty, ordinary top-ups are granted nothing. The pool
+is short while the list is not empty or fewer than ``POOL_SIZE / 4`` credits are free, and a
 doorbell requests nothing while the pool is short. Whenever a credit is free that no refill in
 flight holds, the head slot enters the pipeline as a refill event, behind
 replays and arrivals and ahead of new items. The refill event re-runs the top-up check of the
@@ -277,16 +295,45 @@ slot and takes every credit it can. If it is granted none while nothing is being
 head, the slot goes back on the list. A refill event for a slot that holds no QP, is fenced,
 flushed or on an SRQ does nothing.
 
+Release events. A fence set by the post stage, and the reclaim of an idle slot, give the
+window back through a release event, which enters the pipeline behind refills and ahead of
+SRQ events and new items. Its slot waits on the release list (1,024 entries, at most one per
+slot). At the execute stage the event clears WVALID and RCOUNT and pushes the valid mask and
+the map onto the release queue, exactly like a fence set there. It does this for a fenced
+slot, and for a slot that is not fenced only while the starved list waits and no item of the
+slot is parked. It does nothing for a slot that holds no QP, is on an SRQ or holds nothing.
+
+Idle slot walk. While the starved list waits, a pointer walks the slots, one per cycle. Two
+bits per slot drive it: held, set by every accepted RQ arrival, and seen, set by every item
+of the slot at the execute stage. The walk queues a slot that is held and not seen, clears
+held when it does, and clears seen on every slot it passes. A slot is therefore reclaimed only
+when it has received no item for one full pass of the walk (1,024 cycles or more). A post
+stage fence takes the release list in its cycle and holds the walk for that cycle. Because a
+reclaimed QP stays in its slot and requests the same WQEs again at its next bind, the reclaim
+steps the slot's epoch, so that its reads still in flight come back stale. A starved QP
+therefore never waits for the cache to evict the QPs that hold the pool.
+
 ============================== =============== =============== ===================================
 item                           200G            400G            rule
 ============================== =============== =============== ===================================
-``POOL_SIZE`` (P)              512             1,024           64 receiving QPs x ``RQ_WINDOW``
-pool copies                    2 x 512 x 193   2 x 1,024 x 193 both written by every arrival
-free list                      512 x 9         1,024 x 10      one pop, one push per cycle
+``POOL_SIZE`` (P)              1,536           1,536           one WQE per slot and one read
+                                                               latency of binds
+pool copies                    2 x 1,536 x 193 2 x 1,536 x 193 both written by every arrival
+free list                      1,536 x 11      1,536 x 11      one pop, one push per cycle
 starved list                   1,024 x 10      1,024 x 10      one entry per slot at most
+release list                   1,024 x 10      1,024 x 10      one entry per slot at most
 release queue                  8 entries       8 entries       one entry per cycle out
-doorbell prefetch cut below    128 credits     256 credits     ``POOL_SIZE / 4``
+doorbell prefetch cut below    384 credits     384 credits     ``POOL_SIZE / 4``
 ============================== =============== =============== ===================================
+
+Pool size. The pool holds one WQE ahead for every resident QP plus the WQEs bound during one
+host read latency, which arrive again while their reads are in flight. At 480 MHz the 200G
+build takes minimum frames at 297.6 Mpps, 0.62 frames per cycle, so a stream of Send Only
+frames binds 0.62 x 480 = 298 WQEs in a read latency of 1 us. With 1,024 slots that makes
+1,322 entries, rounded up to 1,536 (``BSR_RX_POOL_SIZE``). The 400G build takes at most one
+event per cycle, so at most 480 binds in a read latency and 1,504 entries, and it uses the
+same 1,536. The same figure of about 300 single-WQE reads per read latency sets the 320 reads
+in flight of the fetch unit below.
 
 Bind and forwarding. At S1 the pool is read through MAP of the context word at ``CONS`` in
 copy A and at ``CONS + 1`` in copy B. The word at S1 lacks only the write of the event at S2,
@@ -304,9 +351,11 @@ pool serves (P / W of them with full windows), QPs are served from the starved l
 order they ran short, so a QP that binds many WQEs runs at about one burst per read latency,
 and a flood of Sends over many QPs opens more receive WQE waits in the cache. A doorbell that
 comes while the pool is short prefetches nothing, so the first Send after it parks for one
-host read latency. An RNR NAK is still sent only for an empty RQ or SRQ. A QP that moves to
-ERR gives its entries back at its error fence or at its flush, and the flush completes every
-posted WQE with a flush error as before.
+host read latency. A QP whose window was reclaimed while it was idle parks its next Send for
+one host read latency in the same way, and its WQEs are read from host memory again. An RNR
+NAK is still sent only for an empty RQ or SRQ. A QP that moves to ERR gives its entries back
+at its error fence, wherever the fault is found, and the flush completes every posted WQE with
+a flush error as before.
 
 Pool tests
 ----------
@@ -334,6 +383,16 @@ test                        pool   case
                                    the cache holds off the first open
 ``resp_pool_random_rinit``  32     the same with the pool, pipeline, park and fetch
                                    modules started from random register values
+``resp_pool_epoch_wrap``    full   a read held over 255 writeback and fill pairs of its slot
+                                   lands stale inside the run requested again (also
+                                   ``_400g``)
+``resp_pool_reclaim``       32     four idle QPs hold the whole pool, a starved QP is served
+                                   from their reclaimed windows, then they receive again
+``resp_pool_single``        full   twelve single-WQE reads, then a window that starts inside
+                                   a beat (also ``_400g``)
+``resp_pool_fence_return``  full   a Send into a WQE with a bad key fences the slot at the
+                                   post stage, and the pool is free again before any flush or
+                                   writeback (also ``_400g``)
 =========================== ====== ==========================================================
 
 ======================= =====================================================================
@@ -379,6 +438,33 @@ context RAM write, has 14 ps and does pass through the burst grant and the map w
 slack moves by tens of picoseconds between runs of almost the same RTL, and a run before the
 last change to the park module gave 38 ps at 200G and 27 ps at 400G.
 
+The store of 1,536 entries, the fetch unit with read tags and the beat queue, the release list,
+the epoch RAM, the SRQ windows of eight and the completion queue of 512 were measured with
+``make synth-units UNITS=bsr_resp_rx BUILD=200g`` at the default memory limit. The unit met
+2,083 ps with 66 ps of slack, on a path from the SRQ RAM read to the context RAM write. It has
+130,993 cells, 27,981 registers and 516 macros. The netlist as written, with ideal clocks and
+without the buffers that layout adds, has -942 ps. The 400G build was not synthesized.
+
+=============================== ================================
+RAM instance                    200G macros
+=============================== ================================
+``u_pipe.u_srq_window_ram``     200 of 128 x 64
+``u_pipe.u_ctx_ram``            80 of 128 x 64
+``u_pipe.u_pool_ram_a``         48 of 128 x 64
+``u_pipe.u_pool_ram_b``         48 of 128 x 64
+``u_fetch.u_beats``             28 of 128 x 64
+``u_pipe.u_srq_ram``            24 of 128 x 64
+``u_place.u_cr_queue``          16 of 128 x 64
+``u_pool.u_free``               12 of 128 x 64
+``u_park.u_park_ram``           8 of 128 x 64
+``u_pool.u_epoch_ram``          8 of 128 x 64
+``u_pool.u_release_list``       8 of 128 x 64
+``u_pool.u_starved``            8 of 128 x 64
+``u_fetch.u_meta_ram``          2 of 128 x 64
+``u_place.u_jobs.u_job_queue``  15 of 32 x 46
+``u_place.u_jobs.u_job_table``  11 of 64 x 64
+=============================== ================================
+
 Design notes
 ------------
 
@@ -389,28 +475,53 @@ with these departures.
   because a new stage would move every bypass of the pipeline. The second copy costs 99 kbit
   at 200G and 198 kbit at 400G. The choice of copy B is registered at the S1 to S2 transfer
   from the bind of the event ahead, so no index compare sits in the execute stage.
-* The epoch is kept in flops by slot and steps at the fill as well as the writeback, so that
-  its parity tells whether the slot holds a QP. The starved list is cleared of a slot only by
-  its refill event, which checks that parity instead of a QPN.
-* The SRQ windows stay in their own RAM. An SRQ window is shared by all its QPs, has four
+* The epoch is kept in a RAM by slot, beside a flop per slot that tells whether the slot holds
+  a QP. The starved list is cleared of a slot only by its refill event, which checks that bit
+  instead of a QPN.
+* The SRQ windows stay in their own RAM. An SRQ window is shared by all its QPs, has eight
   entries and is bound across slots through the SRQ bypass. Moving it into the pool would need
-  a second map and a second forward keyed by SRQ number for 104 macros of saving.
-* Reclaiming the arrived entries of an idle slot while the starved list waits is not built. An
-  idle slot gives its entries back when it is written back, flushed or fenced.
-* Arrival events carry one WQE each and the fetch unit keeps 16 read tags. Row P9 asks for
-  arrivals of a whole beat and more tags, which are not built (see the known issues).
+  a second map and a second forward keyed by SRQ number. An SRQ serves at most
+  ``SRQ_WINDOW`` binds per host read latency, however many QPs share it. With four entries,
+  ``top_srq_many_200g`` (about ten QPs per SRQ) parked Sends on every SRQ and filled the park
+  contexts, and the cache's network lane then held the parser until it dropped frames. Eight
+  entries double the SRQ window RAM to 1.58 Mbit.
+* Arrival events carry one WQE each, and a burst may be a single WQE. Row P9 asks for
+  arrivals of a whole beat and bursts of at least two WQEs, which are not built (see the known
+  issues). A beat-wide arrival would take two pool entries and two pool writes in one event.
 
 Receive WQE fetch
 -----------------
 
 A burst request names the ring base, its size, the first index and a count of 1 to ``W``. The
 fetch unit splits it at the ring's end and at every 4 KB boundary of host memory, one read per
-cycle, so a burst becomes one to three reads of whole 32-byte WQEs. Each read takes one of 16
-tags and owns eight beat rows of the fetch buffer. The buffer keeps the WQE lanes of each beat
-(two lanes in the 200G build, four in the 400G build), so it has room for every read in flight
-and never backpressures the read data. Reads may complete in any order, and beats of
-different reads may interleave. When the last beat of a read arrives, its WQEs leave one per
-cycle as arrival events, each carrying its index, read-error flag, QPN and fill epoch.
+cycle, so a burst becomes one to three reads of whole 32-byte WQEs.
+
+Each read takes a tag before it issues, fresh from a counter after reset and then from a free
+list, and writes its slot, SRQ number, QPN, epoch, first index and first and last lane into the
+read table at that tag. It also takes one place in the beat queue for every beat it will
+return. The fetch unit keeps up to ``BSR_RX_FETCH_READS`` (320) reads in flight, limited to
+the tags that the host read client carries (256 with the 8-bit ``BSR_DMA_TAG_W``). Returned
+beats enter the beat queue in arrival order with their tag and their beat number, which a
+counter per tag supplies. Only the WQE lanes of a beat are kept (two lanes in the 200G build,
+four in the 400G build). Because places are promised before the read issues, the queue never
+backpressures the read data.
+
+Reads may complete in any order, and beats of different reads may interleave. The head beat
+reads its read table entry in one cycle, and its WQEs then leave one per cycle as arrival
+events, each carrying its index, read-error flag, QPN and fill epoch. A beat leaves the queue
+as soon as it arrives, not at the end of its read, and the last beat of a read frees its tag
+when its last WQE leaves. A read error marks the WQEs of the beat that carries it and of every
+later beat of the read.
+
+============================== =============== =============== ===================================
+item                           200G            400G            rule
+============================== =============== =============== ===================================
+reads in flight                256             256             ``BSR_RX_FETCH_READS`` (320), cut
+                                                               to the host read tags
+beat queue                     512 x 397       512 x 781       one place per beat in flight
+read table                     256 x 63        256 x 65        one entry per read tag
+request queue                  8 entries       8 entries       room for the events in flight
+============================== =============== =============== ===================================
 
 Each arrival takes one pipeline slot, behind replays and ahead of refill events and new items,
 so a stream of Sends costs at most one extra event per bound WQE.
@@ -426,7 +537,8 @@ context        every event at S0          item or arrival that changes it, fill,
 SRQ            every event at S1          SRQ bind, arrival, doorbell, table write
 pool copies    every event at S1          accepted RQ arrival
 SRQ window     every event at S1          accepted SRQ arrival
-fetch buffer   one row per arrival        one row per read beat
+beat queue     one row per returned beat  one row per returned beat
+read table     one row per returned beat  one row per read
 ============== ========================== ==========================================
 
 Park and replay
@@ -478,13 +590,13 @@ A receive completion is sent to completion input 1 after the last piece of its m
 response handed to ``bsr_resp_rd`` carries the same number and the item's pin.
 
 The completion engine holds each of these requests until its write number is done, which is
-one host write latency after the last piece, and it has room for only four. Completions
-therefore leave through a RAM queue of ``CR_DEPTH`` (64) entries, and the post stage stalls
-only when that queue is full. Together with the engine's four entries it sustains one
-completion per seven cycles at a write latency of 1 us (480 cycles), which at 400G line rate
-is a stream of one-packet messages of about 650 bytes. A shallower queue stalls placement
-behind waiting completions, and the receive parser then drops frames for lack of descriptor
-room.
+one host write latency after the last piece. Completions wait for it in a RAM queue of
+``CR_DEPTH`` (512) entries, and the post stage stalls only when that queue is full. At the
+minimum-frame rate of the 200G build, 0.62 completions per cycle over a write latency of 480
+cycles is 298 waiting completions, so the queue holds one write latency of them with room to
+spare. How many completions leave it per write latency is set by the completion engine, which
+holds four today. A shallower queue stalls placement behind waiting completions, and the
+receive parser then drops frames for lack of descriptor room.
 
 Errors
 ------
