@@ -86,6 +86,13 @@ Missed targets and failing tests
        cycles of the run, in 647 of them behind another event, and no
        receive WQE wait was opened and no slot starved. The rest of the gap
        lies outside the responder's admission, on a path that was not found.
+   * - ``top_rq_many_400g``: requests dropped on side b
+     - Side b drops 37 requests for lack of room (333 with the pool of 1,024
+       entries), which NAK-sequence errors recover, and the test passes. Its
+       128 QPs post 1,536 receive WQEs before the first Send, as many as the
+       pool holds, so the later doorbells meet the pool's doorbell cut and
+       their first Sends park until refills or reclaims give them entries.
+       The run was not profiled further.
    * - Receive drops behind a long cache miss under eviction
      - ``top_err_evict_timer_200g`` passes with one transport timeout on side
        a, but side b still drops 10 requests for lack of room

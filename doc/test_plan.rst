@@ -367,6 +367,14 @@ the pool of 1,536 entries side b drops none (see the known issues).
        1,536 entries and SRQ windows of 8
      - 0.0394 (384 in 9,744 cycles), 0.0506 from the first CQE to the last
      - ``make test T=top_srq_many_200g``
+   * - 128 QPs, 1,536 Sends, 400G build, with the pool of 1,024 entries
+     - 0.0455 (1,536 in 33,763 cycles), 0.0485 from the first CQE to the
+       last, 333 requests dropped for lack of room
+     - ``make test T=top_rq_many_400g``
+   * - 128 QPs, 1,536 Sends, 400G build, with the pool of 1,536 entries
+     - 0.0619 (1,536 in 24,804 cycles), 0.0676 from the first CQE to the
+       last, 37 requests dropped for lack of room
+     - ``make test T=top_rq_many_400g``
    * - 40 QPs, 288 Sends, 8 QPs first refused with RNR NAKs (16 in all),
        200G build, before the pool
      - 0.014 (288 in 20,308 cycles), 0.017 from the first CQE to the last
