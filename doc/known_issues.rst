@@ -88,11 +88,14 @@ Missed targets and failing tests
        lies outside the responder's admission, on a path that was not found.
    * - ``top_rq_many_400g``: requests dropped on side b
      - Side b drops 37 requests for lack of room (333 with the pool of 1,024
-       entries), which NAK-sequence errors recover, and the test passes. Its
-       128 QPs post 1,536 receive WQEs before the first Send, as many as the
-       pool holds, so the later doorbells meet the pool's doorbell cut and
-       their first Sends park until refills or reclaims give them entries.
-       The run was not profiled further.
+       entries, ``make test T=top_rq_many_400g``), which NAK-sequence errors
+       recover, and the test passes. In a run with counters bound into
+       ``bsr_top`` (not kept in the repository), the cache held an item for
+       ``bsr_resp_rx`` that was not taken in 3,017 cycles: in 1,773 another
+       event, mostly one of the 1,536 arrivals, took the cycle, in 1,005 the
+       park contexts were short and in 339 the job queue was full. 31 receive
+       WQE waits were opened, no slot starved, and each QP's window came in
+       one read. One arrival event per WQE (row P9) is the larger part.
    * - Receive drops behind a long cache miss under eviction
      - ``top_err_evict_timer_200g`` passes with one transport timeout on side
        a, but side b still drops 10 requests for lack of room
