@@ -14,14 +14,13 @@ Features not built
 
    * - Feature
      - State
-   * - Receive WQE pool, rows P5 and P9 of the pool review
-     - Arrival events still carry one WQE each, a burst may be a single WQE
-       and the fetch unit keeps 16 read tags, so the pool does not raise the
-       rate of small Sends that one host read latency allows. Arrived entries
-       of an idle slot are not reclaimed while the starved list waits. An
-       idle slot gives its entries back only at its writeback, its flush or an
-       error fence, so QPs that prefetched full windows and then went quiet
-       can keep a starved QP waiting until the cache evicts them.
+   * - Receive WQE pool, row P9 of the pool review
+     - Arrival events still carry one WQE each and a burst may be a single
+       WQE, so a stream of one-packet Sends that each bind a WQE read on its
+       own costs two pipeline events per Send, 1.24 events a cycle at the
+       minimum-frame rate against one. The fetch unit is built for 320 reads
+       in flight but keeps 256, because the host read client carries 8-bit
+       tags.
 
 Missed targets and failing tests
 --------------------------------
@@ -98,31 +97,30 @@ Missed targets and failing tests
        18,834 and 20,925) and once on side b (cycle 26,853), while QPs time
        out and rewind. The 400G row reports it four times on side a (cycles
        21,142, 28,708, 29,135 and 39,669).
-   * - ``top_rq_many_200g`` and ``top_srq_many_200g``: requests dropped on
-       side b
-     - Side b drops requests for lack of room (44 and 5 frames), and side a
-       resends them after NAK-sequence errors or ACK timeouts. Nothing else
-       fails, yet the last receive completion comes 52,692 and 44,877 cycles after the first send doorbell, against
-       17,187 and 12,950 in the test plan, which earlier runs printed. In a
-       run of ``top_rq_many_200g`` with handshake counters bound into the
-       top (not kept in the repository), 766 of the 768 receive completions
-       had arrived 22,156 cycles after the first send doorbell, and the last
-       two waited for ACK timeouts (side a ``TIMEOUT`` 2), so the drops set
-       the figure. All 44 drops fell between cycles 86,243 and 89,713, after
-       the last send doorbells, while the parser's descriptor FIFO was full
-       (31 of 32) because the cache's network lane held an item for
-       ``bsr_resp_rx``. Over the load the ready of ``bsr_resp_rx`` was low
-       for these reasons: fewer than three of the eight park contexts free
-       (3,549 cycles), no job queue room (2,507 cycles) and, while the
-       receive doorbells were taken, no fetch queue room (1,149 cycles). The
-       park contexts are held by QPs whose Sends wait for receive WQEs,
-       because 128 QPs share a pool of 512 entries (64 full windows) and a
-       starved QP waits on the starved list and then one host read latency
-       per burst. This is the pool's limit for many receiving QPs, and no
-       change was made for it. With the transmit fix for the prefetch at the
-       head of the payload queue (``doc/design/req_tx.rst``),
-       ``top_rq_many_200g`` gave the same figures (44 drops, last receive
-       completion at 52,692 cycles, side a ``TIMEOUT`` 2).
+   * - ``top_rq_many_200g``: last receive completion
+     - Neither ``top_rq_many_200g`` nor ``top_srq_many_200g`` drops a frame
+       for lack of room any more (44 and 5 with the pool of 512 entries).
+       The last receive completion of ``top_srq_many_200g`` comes 9,744
+       cycles after the first send doorbell, within the 12,950 of the test
+       plan. That of ``top_rq_many_200g`` comes after 17,265 cycles, 78
+       cycles later than the 17,187 that the per-slot windows gave, so this
+       figure is missed. The same RTL before the changes to the fetch unit,
+       with only the pool raised to 1,536 entries, gave the same 17,265
+       cycles. In a run with counters bound into ``bsr_top`` (not kept in
+       the repository), the cache held an item for ``bsr_resp_rx`` in 776
+       cycles of the run, in 647 of them behind another event, and no
+       receive WQE wait was opened and no slot starved. The rest of the gap
+       lies outside the responder's admission, on a path that was not found.
+   * - ``top_rq_many_400g``: requests dropped on side b
+     - Side b drops 37 requests for lack of room (333 with the pool of 1,024
+       entries, ``make test T=top_rq_many_400g``), which NAK-sequence errors
+       recover, and the test passes. In a run with counters bound into
+       ``bsr_top`` (not kept in the repository), the cache held an item for
+       ``bsr_resp_rx`` that was not taken in 3,017 cycles: in 1,773 another
+       event, mostly one of the 1,536 arrivals, took the cycle, in 1,005 the
+       park contexts were short and in 339 the job queue was full. 31 receive
+       WQE waits were opened, no slot starved, and each QP's window came in
+       one read. One arrival event per WQE (row P9) is the larger part.
    * - Receive drops behind a long cache miss under eviction
      - ``top_err_evict_timer_200g`` passes with one transport timeout on side
        a, but side b still drops 10 requests for lack of room
@@ -334,20 +332,20 @@ Weaknesses
        at a time. Duplicates do not count toward ``MAX_IRD``, and a QP with 31
        jobs queued drops further duplicates.
    * - Receive WQE pool limits
-     - An error fence set by the post stage of ``bsr_resp_rx`` does not give
-       the slot's window back to the pool, which happens at the QP's flush.
-       The fill epoch has 4 bits, so a WQE read that lands after eight
-       writebacks and fills of its slot, for the same QPN and index range,
-       would be taken as current. The pool tests with a pool of 32 entries
+     - The fill epoch has 8 bits, so a WQE read that lands after 256
+       writeback and fill pairs (or 256 reclaims) of its slot, for the same
+       QPN and index range, would be taken as current.
+       ``resp_pool_epoch_wrap`` checks the bound one pair short of it. An idle
+       slot is reclaimed only after a full walk of 1,024 slots without an
+       item, so a starved QP can wait up to two walks for it. The pool tests with a pool of 32 entries
        (``resp_pool_p5``, ``resp_pool_p6``, ``resp_pool_random``) run in the
        200G build only. Synthesis of the unit can warn (FLOW-064) that the
        pool read addresses are unknown after power-up, where the context
        bypass chooses between equal words by an unreset slot number. The read
        enable is low until the first item, but no gate-level run has checked
        it. The last 200G run of ``make synth-units UNITS=bsr_resp_rx`` met
-       2,083 ps with 3 ps of slack, and the context RAM write path through
-       the burst grant with 14 ps, against 47 ps for the unit before the
-       pool.
+       2,083 ps with 66 ps of slack, with 516 macros. The 400G build of the
+       unit has not been synthesized since the pool grew to 1,536 entries.
    * - Limits of the ``bsr_resp_rd`` unit testbench
      - ``tb_resp_rd_spec`` translates through contiguous regions only, so a
        packet chunk never spans two pages of a paged region. It injects no
