@@ -103,6 +103,7 @@ module bsr_resp_rd_atomic #(
   localparam [2:0] A_RING = 3'd4;
   localparam [2:0] A_WAIT = 3'd5;
   localparam [2:0] A_RESULT = 3'd6;
+  localparam [2:0] A_LOAD = 3'd7;
 
   // write tags
   localparam TAG_ATOMIC = 7;
@@ -111,6 +112,9 @@ module bsr_resp_rd_atomic #(
   localparam AI_W = JOB_W + `BSR_QPN_W + 4 + `BSR_PSN_W + 8 + 64 + 64;
   wire [AI_W-1:0] ai_out;
   wire ax_take = s_ax_valid && s_ax_ready;
+  wire load_want;
+  wire load_pick;
+  wire [6:0] load_packet;
 
   bsr_ram_1r1w #(
       .DEPTH(128),
@@ -121,8 +125,8 @@ module bsr_resp_rd_atomic #(
       .wr_en(s_ai_valid),
       .wr_addr(s_ai_packet),
       .wr_data({s_ai_job, s_ai_qpn, s_ai_index, s_ai_psn, s_ai_opcode, s_ai_swap, s_ai_cmp}),
-      .rd_en(ax_take),
-      .rd_addr(s_ax_packet),
+      .rd_en(ax_take || load_pick),
+      .rd_addr(load_pick ? load_packet : s_ax_packet),
       .rd_data(ai_out)
   );
 
@@ -142,6 +146,13 @@ module bsr_resp_rd_atomic #(
   reg [SEQ_W-1:0] seq_reg[0:NUM_ATOMIC-1];
   reg err_reg[0:NUM_ATOMIC-1];
 
+  // Atomics that wait for the address of an entry, linked by job
+  reg hold_any_reg[0:NUM_ATOMIC-1];
+  reg [JOB_W-1:0] hold_head_reg[0:NUM_ATOMIC-1];
+  reg [JOB_W-1:0] hold_tail_reg[0:NUM_ATOMIC-1];
+  reg [6:0] hold_packet_reg[0:NUM_JOBS-1];
+  reg [JOB_W-1:0] hold_next_reg[0:NUM_JOBS-1];
+
   // hold the incoming atomic while its facts are read
   reg ax_pend_reg;
   reg ax_have_reg;
@@ -150,7 +161,7 @@ module bsr_resp_rd_atomic #(
   reg [`BSR_ADDR_W-1:0] ax_iova_reg;
   reg [AI_W-1:0] ax_info_reg;
 
-  assign s_ax_ready = !ax_pend_reg && !ax_have_reg && !rst;
+  assign s_ax_ready = !ax_pend_reg && !ax_have_reg && !load_want && !rst;
 
   always @(posedge clk) begin
     if (ax_take) begin
@@ -173,10 +184,11 @@ module bsr_resp_rd_atomic #(
 
   assign {ax_job, ax_qpn, ax_index, ax_psn, ax_opcode, ax_swap, ax_cmp} = ax_info_reg;
 
-  // find a free entry and any entry on the same address
+  // find a free entry and the entry on the same address
   reg [AT_W-1:0] free_entry;
   reg free_found;
   reg addr_busy;
+  reg [AT_W-1:0] busy_entry;
   integer e;
   integer f;
   integer r;
@@ -185,15 +197,39 @@ module bsr_resp_rd_atomic #(
     free_entry = {AT_W{1'b0}};
     free_found = 1'b0;
     addr_busy  = 1'b0;
+    busy_entry = {AT_W{1'b0}};
     for (e = NUM_ATOMIC - 1; e >= 0; e = e - 1) begin
       if (state_reg[e] == A_FREE) begin
         free_entry = e[AT_W-1:0];
         free_found = 1'b1;
       end else if (addr_reg[e] == ax_iova_reg[`BSR_ADDR_W-1:3]) begin
-        addr_busy = 1'b1;
+        addr_busy  = 1'b1;
+        busy_entry = e[AT_W-1:0];
       end
     end
   end
+
+  // pick an entry whose address passes to its first waiting Atomic
+  reg [AT_W-1:0] load_entry;
+  reg load_found;
+  reg load_pend_reg;
+  reg [AT_W-1:0] load_entry_reg;
+
+  always @(*) begin
+    load_entry = {AT_W{1'b0}};
+    load_found = 1'b0;
+    for (e = NUM_ATOMIC - 1; e >= 0; e = e - 1) begin
+      if (state_reg[e] == A_LOAD) begin
+        load_entry = e[AT_W-1:0];
+        load_found = 1'b1;
+      end
+    end
+  end
+
+  // Let a load read the facts RAM ahead of a new Atomic, because both share its read port.
+  assign load_want   = load_found && !load_pend_reg;
+  assign load_pick   = load_want;
+  assign load_packet = hold_packet_reg[hold_head_reg[load_entry]];
 
   // results in packet order of their completion
   wire res_push;
@@ -206,6 +242,13 @@ module bsr_resp_rd_atomic #(
   // a refused translation answers at once, without an entry
   wire ax_refused = ax_have_reg && !ax_ok_reg;
   wire ax_alloc = ax_have_reg && ax_ok_reg && free_found && !addr_busy;
+  wire res_take;
+  wire [AT_W-1:0] res_entry_taken;
+
+  // Queue an Atomic behind the entry of its address. Skip the cycle in which that entry is
+  // freed or a load takes a waiting Atomic, so that neither update of the list is lost.
+  wire ax_append = ax_have_reg && ax_ok_reg && addr_busy && !load_pend_reg &&
+      !(res_take && res_entry_taken == busy_entry);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -215,7 +258,7 @@ module bsr_resp_rd_atomic #(
       ax_pend_reg <= ax_take;
       if (ax_pend_reg) begin
         ax_have_reg <= 1'b1;
-      end else if (ax_alloc || ax_refused && res_room) begin
+      end else if (ax_alloc || ax_append || ax_refused && res_room) begin
         ax_have_reg <= 1'b0;
       end
     end
@@ -277,15 +320,33 @@ module bsr_resp_rd_atomic #(
       {{(`BSR_ADDR_W - `BSR_QPN_W - `BSR_RESP_RING_LOG2) {1'b0}}, dr_qpn_reg,
        {`BSR_RESP_RING_LOG2{1'b0}}};
 
-  // read port, atomics first
-  wire dr_issue = dr_busy_reg && !dr_issued_reg && !read_found;
-  wire [`BSR_ADDR_W-1:0] atomic_addr = {addr_reg[read_entry], 3'b000};
+  // Choose the read once, atomics first, and keep that choice until the port takes it.
+  reg rd_hold_reg;
+  reg rd_hold_atomic_reg;
+  reg [AT_W-1:0] rd_hold_entry_reg;
+  wire dr_want = dr_busy_reg && !dr_issued_reg;
+  wire rd_atomic = rd_hold_reg ? rd_hold_atomic_reg : read_found;
+  wire [AT_W-1:0] rd_entry = rd_hold_reg ? rd_hold_entry_reg : read_entry;
+  wire [`BSR_ADDR_W-1:0] atomic_addr = {addr_reg[rd_entry], 3'b000};
 
-  assign m_rd_req_valid = read_found || dr_issue;
-  assign m_rd_req_addr  = read_found ? atomic_addr : dr_addr;
-  assign m_rd_req_len   = read_found ? 13'd8 : RING_LEN;
-  assign m_rd_req_tag   = read_found ? {1'b1, {(7 - AT_W) {1'b0}}, read_entry} : 8'd0;
+  assign m_rd_req_valid = rd_hold_reg || read_found || dr_want;
+  assign m_rd_req_addr  = rd_atomic ? atomic_addr : dr_addr;
+  assign m_rd_req_len   = rd_atomic ? 13'd8 : RING_LEN;
+  assign m_rd_req_tag   = rd_atomic ? {1'b1, {(7 - AT_W) {1'b0}}, rd_entry} : 8'd0;
   wire rd_fire = m_rd_req_valid && m_rd_req_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rd_hold_reg <= 1'b0;
+    end else begin
+      rd_hold_reg <= m_rd_req_valid && !m_rd_req_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    rd_hold_atomic_reg <= rd_atomic;
+    rd_hold_entry_reg  <= rd_entry;
+  end
 
   // read data
   wire data_atomic = s_rd_valid && s_rd_tag[`BSR_RRD_TAG_ATOMIC];
@@ -294,10 +355,36 @@ module bsr_resp_rd_atomic #(
   wire [BEAT_LOG2-4:0] data_word = addr_reg[data_entry][BEAT_LOG2-1:3];
   wire [63:0] data_value = s_rd_data[data_word*64+:64];
 
+  // Register the read data and the entry's swap data before the compare and the add, so that
+  // neither the lane select nor the entry select shares a cycle with an adder.
+  reg c0_valid_reg;
+  reg [AT_W-1:0] c0_entry_reg;
+  reg [63:0] c0_value_reg;
+  reg [63:0] c0_swap_reg;
+  reg c0_err_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      c0_valid_reg <= 1'b0;
+    end else begin
+      c0_valid_reg <= data_atomic;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (data_atomic) begin
+      c0_entry_reg <= data_entry;
+      c0_value_reg <= data_value;
+      c0_swap_reg  <= swap_reg[data_entry];
+      c0_err_reg   <= s_rd_err;
+    end
+  end
+
   // compute stage 1: compare and low half of the sum
   reg c1_valid_reg;
   reg [AT_W-1:0] c1_entry_reg;
   reg [63:0] c1_orig_reg;
+  reg [63:0] c1_swap_reg;
   reg c1_err_reg;
   reg c1_equal_reg;
   reg [32:0] c1_low_reg;
@@ -306,49 +393,55 @@ module bsr_resp_rd_atomic #(
     if (rst) begin
       c1_valid_reg <= 1'b0;
     end else begin
-      c1_valid_reg <= data_atomic;
+      c1_valid_reg <= c0_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (data_atomic) begin
-      c1_entry_reg <= data_entry;
-      c1_orig_reg  <= data_value;
-      c1_err_reg   <= s_rd_err;
-      c1_equal_reg <= data_value == cmp_reg[data_entry];
-      c1_low_reg   <= {1'b0, data_value[31:0]} + {1'b0, swap_reg[data_entry][31:0]};
+    if (c0_valid_reg) begin
+      c1_entry_reg <= c0_entry_reg;
+      c1_orig_reg  <= c0_value_reg;
+      c1_swap_reg  <= c0_swap_reg;
+      c1_err_reg   <= c0_err_reg;
+      c1_equal_reg <= c0_value_reg == cmp_reg[c0_entry_reg];
+      c1_low_reg   <= {1'b0, c0_value_reg[31:0]} + {1'b0, c0_swap_reg[31:0]};
     end
   end
 
   // compute stage 2: high half and the choice
   wire c1_add = opcode_reg[c1_entry_reg] == `BSR_OP_FETCH_ADD;
-  wire [31:0] c1_high = c1_orig_reg[63:32] + swap_reg[c1_entry_reg][63:32] + {31'd0, c1_low_reg[32]};
-  wire [63:0] c1_value = c1_add ? {c1_high, c1_low_reg[31:0]} : swap_reg[c1_entry_reg];
+  wire [31:0] c1_high = c1_orig_reg[63:32] + c1_swap_reg[63:32] + {31'd0, c1_low_reg[32]};
+  wire [63:0] c1_value = c1_add ? {c1_high, c1_low_reg[31:0]} : c1_swap_reg;
   wire c1_write = c1_add || c1_equal_reg;
 
-  // write port, atomics first
-  wire rw_pick = s_rw_valid && !write_found;
-  wire [`BSR_ADDR_W-1:0] value_addr = {addr_reg[write_entry], 3'b000};
-  wire write_ring = !write_found || state_reg[write_entry] == A_RING;
-  wire [`BSR_QPN_W-1:0] ring_qpn = write_found ? qpn_reg[write_entry] : s_rw_qpn;
-  wire [3:0] ring_index = write_found ? index_reg[write_entry] : s_rw_index;
+  // Choose the write once, atomics first, and keep that choice until the port takes it.
+  reg wr_hold_reg;
+  reg wr_hold_atomic_reg;
+  reg [AT_W-1:0] wr_hold_entry_reg;
+  wire wr_atomic = wr_hold_reg ? wr_hold_atomic_reg : write_found;
+  wire [AT_W-1:0] wr_entry = wr_hold_reg ? wr_hold_entry_reg : write_entry;
+  wire rw_pick = s_rw_valid && !wr_atomic;
+  wire [`BSR_ADDR_W-1:0] value_addr = {addr_reg[wr_entry], 3'b000};
+  wire write_ring = !wr_atomic || state_reg[wr_entry] == A_RING;
+  wire [`BSR_QPN_W-1:0] ring_qpn = wr_atomic ? qpn_reg[wr_entry] : s_rw_qpn;
+  wire [3:0] ring_index = wr_atomic ? index_reg[wr_entry] : s_rw_index;
   wire [`BSR_ADDR_W-1:0] ring_addr = cfg_resp_base +
       {{(`BSR_ADDR_W - `BSR_QPN_W - `BSR_RESP_RING_LOG2) {1'b0}}, ring_qpn, ring_index, 5'd0};
   reg [127:0] atomic_entry;
 
   always @(*) begin
     atomic_entry = 128'd0;
-    atomic_entry[`BSR_RE_FIRST_PSN] = psn_reg[write_entry];
+    atomic_entry[`BSR_RE_FIRST_PSN] = psn_reg[wr_entry];
     atomic_entry[`BSR_RE_VALID] = 1'b1;
     atomic_entry[`BSR_RE_ATOMIC] = 1'b1;
     atomic_entry[`BSR_RE_ORIG_VALID] = 1'b1;
-    atomic_entry[`BSR_RE_LAST_PSN] = psn_reg[write_entry];
-    atomic_entry[`BSR_RE_OPCODE] = opcode_reg[write_entry];
-    atomic_entry[`BSR_RE_ORIG] = orig_reg[write_entry];
+    atomic_entry[`BSR_RE_LAST_PSN] = psn_reg[wr_entry];
+    atomic_entry[`BSR_RE_OPCODE] = opcode_reg[wr_entry];
+    atomic_entry[`BSR_RE_ORIG] = orig_reg[wr_entry];
   end
 
   // place the inline data in its host lanes
-  wire [127:0] ring_entry = write_found ? atomic_entry : s_rw_entry;
+  wire [127:0] ring_entry = wr_atomic ? atomic_entry : s_rw_entry;
   reg [DATA_W-1:0] wr_data;
   integer w;
 
@@ -363,23 +456,36 @@ module bsr_resp_rd_atomic #(
     end else begin
       for (w = 0; w < WORDS; w = w + 1) begin
         if (value_addr[BEAT_LOG2-1:3] == w[BEAT_LOG2-4:0]) begin
-          wr_data[w*64+:64] = value_reg[write_entry];
+          wr_data[w*64+:64] = value_reg[wr_entry];
         end
       end
     end
   end
 
-  assign m_wr_req_valid = write_found || s_rw_valid;
+  assign m_wr_req_valid = wr_atomic || s_rw_valid;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wr_hold_reg <= 1'b0;
+    end else begin
+      wr_hold_reg <= m_wr_req_valid && !m_wr_req_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    wr_hold_atomic_reg <= wr_atomic;
+    wr_hold_entry_reg  <= wr_entry;
+  end
   assign m_wr_req_addr = write_ring ? ring_addr : value_addr;
   assign m_wr_req_len = write_ring ? 13'd32 : 13'd8;
   assign m_wr_req_data = wr_data;
-  assign m_wr_req_tag = write_found ? {1'b1, {(7 - AT_W) {1'b0}}, write_entry} :
+  assign m_wr_req_tag = wr_atomic ? {1'b1, {(7 - AT_W) {1'b0}}, wr_entry} :
       {{(8 - JOB_W) {1'b0}}, s_rw_job};
   wire wr_fire = m_wr_req_valid && m_wr_req_ready;
 
   assign s_rw_ready = rw_pick && m_wr_req_ready;
   assign m_rw_done_valid = wr_fire && write_ring;
-  assign m_rw_done_job = write_found ? job_reg[write_entry] : s_rw_job;
+  assign m_rw_done_job = wr_atomic ? job_reg[wr_entry] : s_rw_job;
 
   // QPN of each Read's ring write, for its error
   reg [`BSR_QPN_W-1:0] ring_qpn_reg[0:NUM_JOBS-1];
@@ -414,6 +520,66 @@ module bsr_resp_rd_atomic #(
   // entry updates
   wire res_from_entry = res_entry_found && res_room;
   wire [AT_W-1:0] err_entry = s_wr_err_tag[AT_W-1:0];
+  wire [JOB_W-1:0] load_job;
+  wire [`BSR_QPN_W-1:0] load_qpn;
+  wire [3:0] load_index;
+  wire [`BSR_PSN_W-1:0] load_psn;
+  wire [7:0] load_opcode;
+  wire [63:0] load_swap;
+  wire [63:0] load_cmp;
+  wire [JOB_W-1:0] load_head = hold_head_reg[load_entry_reg];
+
+  assign {load_job, load_qpn, load_index, load_psn, load_opcode, load_swap, load_cmp} = ai_out;
+  assign res_take = res_from_entry && !ax_refused;
+  assign res_entry_taken = res_entry;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      load_pend_reg <= 1'b0;
+    end else begin
+      load_pend_reg <= load_pick;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load_pick) begin
+      load_entry_reg <= load_entry;
+    end
+  end
+
+  // waiting lists
+  always @(posedge clk) begin
+    if (ax_append) begin
+      hold_packet_reg[ax_job] <= ax_packet_reg;
+      if (hold_any_reg[busy_entry]) begin
+        hold_next_reg[hold_tail_reg[busy_entry]] <= ax_job;
+      end else begin
+        hold_head_reg[busy_entry] <= ax_job;
+      end
+      hold_tail_reg[busy_entry] <= ax_job;
+    end
+    if (load_pend_reg) begin
+      hold_head_reg[load_entry_reg] <= hold_next_reg[load_head];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (r = 0; r < NUM_ATOMIC; r = r + 1) begin
+        hold_any_reg[r] <= 1'b0;
+      end
+    end else begin
+      if (ax_alloc) begin
+        hold_any_reg[free_entry] <= 1'b0;
+      end
+      if (ax_append) begin
+        hold_any_reg[busy_entry] <= 1'b1;
+      end
+      if (load_pend_reg) begin
+        hold_any_reg[load_entry_reg] <= load_head != hold_tail_reg[load_entry_reg];
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (ax_alloc) begin
@@ -428,6 +594,17 @@ module bsr_resp_rd_atomic #(
       cmp_reg[free_entry] <= ax_cmp;
       err_reg[free_entry] <= 1'b0;
     end
+    if (load_pend_reg) begin
+      packet_reg[load_entry_reg] <= hold_packet_reg[load_head];
+      job_reg[load_entry_reg] <= load_job;
+      qpn_reg[load_entry_reg] <= load_qpn;
+      index_reg[load_entry_reg] <= load_index;
+      psn_reg[load_entry_reg] <= load_psn;
+      opcode_reg[load_entry_reg] <= load_opcode;
+      swap_reg[load_entry_reg] <= load_swap;
+      cmp_reg[load_entry_reg] <= load_cmp;
+      err_reg[load_entry_reg] <= 1'b0;
+    end
     if (c1_valid_reg) begin
       orig_reg[c1_entry_reg]  <= c1_orig_reg;
       value_reg[c1_entry_reg] <= c1_value;
@@ -435,8 +612,8 @@ module bsr_resp_rd_atomic #(
         err_reg[c1_entry_reg] <= 1'b1;
       end
     end
-    if (wr_fire && write_found) begin
-      seq_reg[write_entry] <= s_wr_next_seq;
+    if (wr_fire && wr_atomic) begin
+      seq_reg[wr_entry] <= s_wr_next_seq;
     end
     if (s_wr_err_valid && s_wr_err_ready && err_atomic) begin
       err_reg[err_entry] <= 1'b1;
@@ -452,17 +629,20 @@ module bsr_resp_rd_atomic #(
       if (ax_alloc) begin
         state_reg[free_entry] <= A_READ;
       end
-      if (rd_fire && read_found) begin
-        state_reg[read_entry] <= A_DATA;
+      if (load_pend_reg) begin
+        state_reg[load_entry_reg] <= A_READ;
+      end
+      if (rd_fire && rd_atomic) begin
+        state_reg[rd_entry] <= A_DATA;
       end
       if (c1_valid_reg) begin
         state_reg[c1_entry_reg] <= c1_err_reg ? A_RESULT : c1_write ? A_VALUE : A_RING;
       end
-      if (wr_fire && write_found) begin
-        state_reg[write_entry] <= (state_reg[write_entry] == A_VALUE) ? A_RING : A_WAIT;
+      if (wr_fire && wr_atomic) begin
+        state_reg[wr_entry] <= (state_reg[wr_entry] == A_VALUE) ? A_RING : A_WAIT;
       end
-      if (res_from_entry && !ax_refused) begin
-        state_reg[res_entry] <= A_FREE;
+      if (res_take) begin
+        state_reg[res_entry] <= hold_any_reg[res_entry] ? A_LOAD : A_FREE;
       end
     end
   end
@@ -487,28 +667,72 @@ module bsr_resp_rd_atomic #(
       .count(res_count)
   );
 
-  // scan the ring beats for the duplicate's entry
-  reg beat_match;
+  // Register the PSN differences of every ring entry in the beat before they are compared,
+  // so that a subtract and a compare never share a cycle after the host read data.
+  reg scan_valid_reg;
+  reg scan_last_reg;
+  reg scan_err_reg;
+  wire [ENTRIES-1:0] scan_match;
+  wire [ENTRIES-1:0] scan_orig_match;
+  wire [ENTRIES*64-1:0] scan_orig;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      scan_valid_reg <= 1'b0;
+    end else begin
+      scan_valid_reg <= data_ring;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (data_ring) begin
+      scan_last_reg <= s_rd_last;
+      scan_err_reg  <= s_rd_err;
+    end
+  end
+
+  generate
+    for (g = 0; g < ENTRIES; g = g + 1) begin : g_scan
+      wire [127:0] entry_bits = s_rd_data[g*256+:128];
+      wire [`BSR_PSN_W-1:0] first_psn = entry_bits[`BSR_RE_FIRST_PSN];
+      reg live_reg;
+      reg atomic_reg;
+      reg orig_valid_reg;
+      reg [`BSR_PSN_W-1:0] off_reg;
+      reg [`BSR_PSN_W-1:0] span_reg;
+      reg [63:0] entry_orig_reg;
+
+      always @(posedge clk) begin
+        if (data_ring) begin
+          live_reg <= entry_bits[`BSR_RE_VALID];
+          atomic_reg <= entry_bits[`BSR_RE_ATOMIC];
+          orig_valid_reg <= entry_bits[`BSR_RE_ORIG_VALID];
+          off_reg <= dr_psn_reg - first_psn;
+          span_reg <= entry_bits[`BSR_RE_LAST_PSN] - first_psn;
+          entry_orig_reg <= entry_bits[`BSR_RE_ORIG];
+        end
+      end
+
+      // compare the registered entry
+      assign scan_orig_match[g] = live_reg && dr_atomic_reg && atomic_reg && orig_valid_reg &&
+          off_reg == {`BSR_PSN_W{1'b0}};
+      assign scan_match[g] = scan_orig_match[g] ||
+          live_reg && !dr_atomic_reg && !atomic_reg && off_reg <= span_reg;
+      assign scan_orig[g*64+:64] = entry_orig_reg;
+
+      wire unused_entry = &{1'b0, entry_bits[`BSR_RE_OPCODE], entry_bits[31:27], 1'b0};
+    end
+  endgenerate
+
+  // take the original value of the last matching entry
+  wire beat_match = |scan_match;
   reg [63:0] beat_orig;
-  reg [127:0] entry_bits;
-  reg [`BSR_PSN_W-1:0] psn_off;
-  reg [`BSR_PSN_W-1:0] psn_span;
 
   always @(*) begin
-    beat_match = 1'b0;
-    beat_orig  = 64'd0;
+    beat_orig = 64'd0;
     for (r = 0; r < ENTRIES; r = r + 1) begin
-      entry_bits = s_rd_data[r*256+:128];
-      psn_off = dr_psn_reg - entry_bits[`BSR_RE_FIRST_PSN];
-      psn_span = entry_bits[`BSR_RE_LAST_PSN] - entry_bits[`BSR_RE_FIRST_PSN];
-      if (entry_bits[`BSR_RE_VALID]) begin
-        if (dr_atomic_reg && entry_bits[`BSR_RE_ATOMIC] && entry_bits[`BSR_RE_ORIG_VALID] &&
-            psn_off == {`BSR_PSN_W{1'b0}}) begin
-          beat_match = 1'b1;
-          beat_orig  = entry_bits[`BSR_RE_ORIG];
-        end else if (!dr_atomic_reg && !entry_bits[`BSR_RE_ATOMIC] && psn_off <= psn_span) begin
-          beat_match = 1'b1;
-        end
+      if (scan_orig_match[r]) begin
+        beat_orig = scan_orig[r*64+:64];
       end
     end
   end
@@ -522,14 +746,14 @@ module bsr_resp_rd_atomic #(
       dr_issued_reg <= 1'b0;
       dr_done_reg   <= 1'b0;
     end else begin
-      dr_done_reg <= data_ring && s_rd_last;
+      dr_done_reg <= scan_valid_reg && scan_last_reg;
       if (s_dr_valid && s_dr_ready) begin
         dr_busy_reg   <= 1'b1;
         dr_issued_reg <= 1'b0;
       end else if (dr_done_reg) begin
         dr_busy_reg <= 1'b0;
       end
-      if (rd_fire && !read_found) begin
+      if (rd_fire && !rd_atomic) begin
         dr_issued_reg <= 1'b1;
       end
     end
@@ -543,12 +767,12 @@ module bsr_resp_rd_atomic #(
       dr_atomic_reg <= s_dr_atomic;
       dr_match_reg <= 1'b0;
       dr_err_reg <= 1'b0;
-    end else if (data_ring) begin
+    end else if (scan_valid_reg) begin
       if (beat_match) begin
         dr_match_reg <= 1'b1;
         dr_orig_reg  <= beat_orig;
       end
-      if (s_rd_err) begin
+      if (scan_err_reg) begin
         dr_err_reg <= 1'b1;
       end
     end
@@ -559,7 +783,6 @@ module bsr_resp_rd_atomic #(
   assign m_dr_res_match = dr_match_reg && !dr_err_reg;
   assign m_dr_res_orig  = dr_orig_reg;
 
-  wire unused_ok = &{1'b0, s_rd_tag[6:AT_W], ax_iova_reg[2:0], entry_bits[`BSR_RE_OPCODE],
-                     entry_bits[31:27], 1'b0};
+  wire unused_ok = &{1'b0, s_rd_tag[6:AT_W], ax_iova_reg[2:0], 1'b0};
 
 endmodule

@@ -205,6 +205,15 @@ module tb_resp_rd_smoke;
       .stat_nak_err()
   );
 
+  // host requests stay unchanged until they are taken
+  a_ring_req_held :
+  assert property (@(posedge clk) disable iff (rst) ring_req_valid && !ring_req_ready |=>
+      ring_req_valid && $stable({ring_req_addr, ring_req_len, ring_req_tag}));
+
+  a_wr_req_held :
+  assert property (@(posedge clk) disable iff (rst) wr_req_valid && !wr_req_ready |=>
+      wr_req_valid && $stable({wr_req_addr, wr_req_len, wr_req_tag, wr_req_data}));
+
   //--------------------------------------------------------------------------
   // host memory
 
@@ -252,6 +261,7 @@ module tb_resp_rd_smoke;
     bit ring;
   } read_t;
   read_t reads[$];
+  longint unsigned atomic_reads[$];
   int pay_reads = 0;
 
   always @(posedge clk) begin
@@ -265,6 +275,7 @@ module tb_resp_rd_smoke;
     end
     if (ring_req_valid && ring_req_ready) begin
       read_t r;
+      if (ring_req_tag[`BSR_RRD_TAG_ATOMIC]) atomic_reads.push_back(ring_req_addr);
       r = '{cycle + RD_LATENCY, ring_req_addr, int'(ring_req_len), ring_req_tag, 1};
       reads.push_back(r);
     end
@@ -605,6 +616,58 @@ module tb_resp_rd_smoke;
       fail($sformatf("%0d and %0d responses", reads_seen[SLOT], reads_seen[SLOT+1]));
   endtask
 
+  // Atomics of four QPs, three on one address and one on another
+  task automatic run_atomic_wait();
+    localparam logic [63:0] OTHER_VA = ATOMIC_VA + 64'h100;
+    logic [63:0] origs[int];
+    int shared_reads = 0;
+    $display("three Atomics on one address and one on another, from four QPs");
+    for (int q = 1; q < 4; q++) fill_slot_now(SLOT + q);
+    set_word(ATOMIC_VA + IOVA_OFFSET, 64'h100);
+    set_word(OTHER_VA + IOVA_OFFSET, 64'h700);
+    fork
+      forever begin
+        @(posedge clk);
+        wr_req_ready <= $urandom % 100 < 60;
+        ring_req_ready <= $urandom % 100 < 60;
+      end
+    join_none
+    rsp_slot <= 10'(SLOT);
+    rsp_qpn <= 16'(QPN);
+    send_rsp(`BSR_RK_JOB, `BSR_OP_FETCH_ADD, 10, 1, ATOMIC_VA, 8, 64'h1);
+    rsp_slot <= 10'(SLOT + 1);
+    rsp_qpn <= 16'(QPN + 1);
+    send_rsp(`BSR_RK_JOB, `BSR_OP_FETCH_ADD, 20, 1, ATOMIC_VA, 8, 64'h2);
+    rsp_slot <= 10'(SLOT + 2);
+    rsp_qpn <= 16'(QPN + 2);
+    send_rsp(`BSR_RK_JOB, `BSR_OP_FETCH_ADD, 30, 1, OTHER_VA, 8, 64'h3);
+    rsp_slot <= 10'(SLOT + 3);
+    rsp_qpn <= 16'(QPN + 3);
+    send_rsp(`BSR_RK_JOB, `BSR_OP_CMP_SWAP, 40, 1, ATOMIC_VA, 8, 64'h55, 64'h103);
+    rsp_slot <= 10'(SLOT);
+    rsp_qpn <= 16'(QPN);
+    wait_sent(4);
+    while (sent.size() != 0) begin
+      sent_t s = sent.pop_front();
+      $display("  sent opcode %02x PSN %0d original %016x", s.opcode, s.psn, s.orig);
+      if (s.opcode != `BSR_OP_ATOMIC_ACK) fail($sformatf("PSN %0d opcode %02x", s.psn, s.opcode));
+      origs[s.psn] = s.orig;
+    end
+    if (origs[10] != 64'h100 || origs[20] != 64'h101 || origs[30] != 64'h700 ||
+        origs[40] != 64'h103)
+      fail("original values do not follow arrival order on the shared address");
+    if (host_word(ATOMIC_VA + IOVA_OFFSET) != 64'h55 || host_word(OTHER_VA + IOVA_OFFSET) != 64'h703)
+      fail($sformatf("atomic words %016x %016x", host_word(ATOMIC_VA + IOVA_OFFSET),
+                     host_word(OTHER_VA + IOVA_OFFSET)));
+    // the Atomic on the other address must not wait behind the second one on the shared address
+    foreach (atomic_reads[i]) begin
+      $display("  atomic read %0d at %h", i, atomic_reads[i]);
+      if (atomic_reads[i] == ATOMIC_VA + IOVA_OFFSET) shared_reads++;
+      if (atomic_reads[i] == OTHER_VA + IOVA_OFFSET) break;
+    end
+    if (shared_reads != 1) fail("the other address was read after the second Atomic of the shared one");
+  endtask
+
   // random Reads, Atomics and ACKs on four QPs with backpressure everywhere
   task automatic run_random();
     localparam int QPS = 4;
@@ -829,6 +892,7 @@ module tb_resp_rd_smoke;
       "error": run_error();
       "order": run_order();
       "random": run_random();
+      "atomic_wait": run_atomic_wait();
       default: run_basic();
     endcase
     $display("checking");
