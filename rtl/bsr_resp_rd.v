@@ -204,7 +204,10 @@ module bsr_resp_rd #(
   // room in the output queues and the job pool
   wire room;
   wire [JOB_W:0] free_count;
-  wire pool_room = free_count >= IN_FLIGHT;
+  wire rsp_job = s_rsp_kind == `BSR_RK_JOB || s_rsp_kind == `BSR_RK_DUP;
+
+  // Only a job needs a pool entry, so an ACK or NAK never waits for entries of other QPs.
+  wire pool_room = free_count >= IN_FLIGHT || !rsp_job;
 
   // job ends from the job pool
   wire jend_valid;

@@ -45,6 +45,7 @@ module tb_resp_rd_smoke;
   logic [31:0] rsp_len;
   logic [63:0] rsp_swap;
   logic [63:0] rsp_cmp;
+  logic [7:0] rsp_syn = 8'd0;
   logic fill_valid = 0;
   logic fill_ready;
   logic [`BSR_CTX_W-1:0] fill_data = '0;
@@ -120,7 +121,7 @@ module tb_resp_rd_smoke;
       .s_rsp_pin(1'b1),
       .s_rsp_psn(rsp_psn),
       .s_rsp_msn(rsp_msn),
-      .s_rsp_syn(8'd0),
+      .s_rsp_syn(rsp_syn),
       .s_rsp_ack_now(rsp_ack_now),
       .s_rsp_wait_seq(wr_next_seq - 16'd1),
       .s_rsp_opcode(rsp_opcode),
@@ -668,6 +669,48 @@ module tb_resp_rd_smoke;
     if (shared_reads != 1) fail("the other address was read after the second Atomic of the shared one");
   endtask
 
+  // an ACK and a NAK of a third QP while the pool holds 32 Reads of two others
+  task automatic run_pool_full();
+    int reads_seen = 0;
+    int acks_seen = 0;
+    $display("32 Reads of two QPs held at the check port");
+    for (int q = 1; q < 3; q++) fill_slot_now(SLOT + q);
+    mchk_ready <= 0;
+    for (int q = 0; q < 2; q++) begin
+      rsp_slot <= 10'(SLOT + q);
+      rsp_qpn <= 16'(QPN + q);
+      for (int k = 0; k < 16; k++)
+        send_rsp(`BSR_RK_JOB, `BSR_OP_READ_REQ, 100 * (q + 1) + k, k + 1, READ_VA, 64);
+    end
+    $display("an ACK and a NAK of the third QP leave while the pool is full");
+    rsp_slot <= 10'(SLOT + 2);
+    rsp_qpn <= 16'(QPN + 2);
+    send_rsp(`BSR_RK_ACK, `BSR_OP_SEND_ONLY, 500, 1, 0, 0);
+    wait_sent(1, 2000);
+    if (sent.size() != 0) expect_read(500, 1, `BSR_OP_ACK, 0, 0);
+    rsp_syn <= {`BSR_SYN_NAK, `BSR_NAK_INV_REQ};
+    send_rsp(`BSR_RK_NAK, `BSR_OP_SEND_ONLY, 501, 1, 0, 0);
+    rsp_syn <= 8'd0;
+    wait_sent(1, 2000);
+    if (sent.size() != 0) begin
+      sent_t s = sent.pop_front();
+      $display("  sent opcode %02x PSN %0d syndrome %02x", s.opcode, s.psn, s.syn);
+      if (s.opcode != `BSR_OP_ACK || s.psn != 501 || s.syn != {`BSR_SYN_NAK, `BSR_NAK_INV_REQ})
+        fail("expected NAK invalid request at PSN 501");
+    end
+    if (u_dut.free_count != 0) fail($sformatf("%0d pool entries free", u_dut.free_count));
+    rsp_slot <= 10'(SLOT);
+    rsp_qpn <= 16'(QPN);
+    mchk_ready <= 1;
+    wait_sent(32);
+    while (sent.size() != 0) begin
+      sent_t s = sent.pop_front();
+      if (s.opcode == `BSR_OP_READ_RESP_ONLY) reads_seen++;
+    end
+    $display("  %0d Read responses after the check port opened", reads_seen);
+    if (reads_seen != 32) fail($sformatf("%0d Read responses, expected 32", reads_seen));
+  endtask
+
   // random Reads, Atomics and ACKs on four QPs with backpressure everywhere
   task automatic run_random();
     localparam int QPS = 4;
@@ -878,7 +921,8 @@ module tb_resp_rd_smoke;
     $display("responder read smoke test %s", test_name);
     fill_data[`BSR_CB_PMTU] = `BSR_PMTU_256;
     fill_data[`BSR_CB_MAX_IRD] = 5'd4;
-    if ($test$plusargs("test=random")) fill_data[`BSR_CB_MAX_IRD] = 5'd16;
+    if ($test$plusargs("test=random") || $test$plusargs("test=pool_full"))
+      fill_data[`BSR_CB_MAX_IRD] = 5'd16;
     fill_data[`BSR_CB_PD] = 24'h42;
     repeat (10) @(posedge clk);
     rst <= 0;
@@ -893,6 +937,7 @@ module tb_resp_rd_smoke;
       "order": run_order();
       "random": run_random();
       "atomic_wait": run_atomic_wait();
+      "pool_full": run_pool_full();
       default: run_basic();
     endcase
     $display("checking");
