@@ -145,6 +145,7 @@ module bsr_resp_rd_atomic #(
   reg [63:0] value_reg[0:NUM_ATOMIC-1];
   reg [SEQ_W-1:0] seq_reg[0:NUM_ATOMIC-1];
   reg err_reg[0:NUM_ATOMIC-1];
+  reg [`BSR_ADDR_W-1:0] ring_addr_reg[0:NUM_ATOMIC-1];
 
   // Atomics that wait for the address of an entry, linked by job
   reg hold_any_reg[0:NUM_ATOMIC-1];
@@ -308,7 +309,6 @@ module bsr_resp_rd_atomic #(
   reg dr_busy_reg;
   reg dr_issued_reg;
   reg [JOB_W-1:0] dr_job_reg;
-  reg [`BSR_QPN_W-1:0] dr_qpn_reg;
   reg [`BSR_PSN_W-1:0] dr_psn_reg;
   reg dr_atomic_reg;
   reg dr_match_reg;
@@ -316,9 +316,7 @@ module bsr_resp_rd_atomic #(
 
   assign s_dr_ready = !dr_busy_reg && !rst;
 
-  wire [`BSR_ADDR_W-1:0] dr_addr = cfg_resp_base +
-      {{(`BSR_ADDR_W - `BSR_QPN_W - `BSR_RESP_RING_LOG2) {1'b0}}, dr_qpn_reg,
-       {`BSR_RESP_RING_LOG2{1'b0}}};
+  reg [`BSR_ADDR_W-1:0] dr_addr_reg;
 
   // Choose the read once, atomics first, and keep that choice until the port takes it.
   reg rd_hold_reg;
@@ -330,7 +328,7 @@ module bsr_resp_rd_atomic #(
   wire [`BSR_ADDR_W-1:0] atomic_addr = {addr_reg[rd_entry], 3'b000};
 
   assign m_rd_req_valid = rd_hold_reg || read_found || dr_want;
-  assign m_rd_req_addr  = rd_atomic ? atomic_addr : dr_addr;
+  assign m_rd_req_addr  = rd_atomic ? atomic_addr : dr_addr_reg;
   assign m_rd_req_len   = rd_atomic ? 13'd8 : RING_LEN;
   assign m_rd_req_tag   = rd_atomic ? {1'b1, {(7 - AT_W) {1'b0}}, rd_entry} : 8'd0;
   wire rd_fire = m_rd_req_valid && m_rd_req_ready;
@@ -423,10 +421,9 @@ module bsr_resp_rd_atomic #(
   wire rw_pick = s_rw_valid && !wr_atomic;
   wire [`BSR_ADDR_W-1:0] value_addr = {addr_reg[wr_entry], 3'b000};
   wire write_ring = !wr_atomic || state_reg[wr_entry] == A_RING;
-  wire [`BSR_QPN_W-1:0] ring_qpn = wr_atomic ? qpn_reg[wr_entry] : s_rw_qpn;
-  wire [3:0] ring_index = wr_atomic ? index_reg[wr_entry] : s_rw_index;
-  wire [`BSR_ADDR_W-1:0] ring_addr = cfg_resp_base +
-      {{(`BSR_ADDR_W - `BSR_QPN_W - `BSR_RESP_RING_LOG2) {1'b0}}, ring_qpn, ring_index, 5'd0};
+  wire [`BSR_ADDR_W-1:0] rw_addr = cfg_resp_base +
+      {{(`BSR_ADDR_W - `BSR_QPN_W - `BSR_RESP_RING_LOG2) {1'b0}}, s_rw_qpn, s_rw_index, 5'd0};
+  wire [`BSR_ADDR_W-1:0] ring_addr = wr_atomic ? ring_addr_reg[wr_entry] : rw_addr;
   reg [127:0] atomic_entry;
 
   always @(*) begin
@@ -606,7 +603,10 @@ module bsr_resp_rd_atomic #(
       err_reg[load_entry_reg] <= 1'b0;
     end
     if (c1_valid_reg) begin
-      orig_reg[c1_entry_reg]  <= c1_orig_reg;
+      ring_addr_reg[c1_entry_reg] <= cfg_resp_base +
+          {{(`BSR_ADDR_W - `BSR_QPN_W - `BSR_RESP_RING_LOG2) {1'b0}}, qpn_reg[c1_entry_reg],
+           index_reg[c1_entry_reg], 5'd0};
+      orig_reg[c1_entry_reg] <= c1_orig_reg;
       value_reg[c1_entry_reg] <= c1_value;
       if (c1_err_reg) begin
         err_reg[c1_entry_reg] <= 1'b1;
@@ -762,7 +762,8 @@ module bsr_resp_rd_atomic #(
   always @(posedge clk) begin
     if (s_dr_valid && s_dr_ready) begin
       dr_job_reg <= s_dr_job;
-      dr_qpn_reg <= s_dr_qpn;
+      dr_addr_reg <= cfg_resp_base + {{(`BSR_ADDR_W - `BSR_QPN_W - `BSR_RESP_RING_LOG2) {1'b0}},
+                                      s_dr_qpn, {`BSR_RESP_RING_LOG2{1'b0}}};
       dr_psn_reg <= s_dr_psn;
       dr_atomic_reg <= s_dr_atomic;
       dr_match_reg <= 1'b0;

@@ -160,22 +160,33 @@ module bsr_resp_rd_jobs #(
 
   // free entries
   reg [JOB_W-1:0] free_index;
-  reg [JOB_W:0] free_count;
   integer i;
 
   always @(*) begin
     free_index = {JOB_W{1'b0}};
-    free_count = {(JOB_W + 1) {1'b0}};
     for (i = NUM_JOBS - 1; i >= 0; i = i - 1) begin
       if (!valid_reg[i]) begin
         free_index = i[JOB_W-1:0];
-        free_count = free_count + 1'b1;
       end
     end
   end
 
+  // Count the free entries in a register, because a count of the valid bits ran too long
+  // ahead of the admission of a response entry.
+  localparam [JOB_W:0] ALL_FREE = NUM_JOBS;
+  reg [JOB_W:0] free_count_reg;
+  wire end_take;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      free_count_reg <= ALL_FREE;
+    end else begin
+      free_count_reg <= free_count_reg + {{JOB_W{1'b0}}, end_take} - {{JOB_W{1'b0}}, s_alloc_valid};
+    end
+  end
+
   assign m_free_index = free_index;
-  assign m_free_count = free_count;
+  assign m_free_count = free_count_reg;
 
   // job fields that do not change
   localparam STATIC_W = `BSR_QPN_W + `BSR_PD_W + 3 + 8 + `BSR_KEY_W + 64 + 64 + 4;
@@ -477,7 +488,7 @@ module bsr_resp_rd_jobs #(
   );
 
   // state updates
-  wire end_take = s_end_valid && s_end_ready;
+  assign end_take = s_end_valid && s_end_ready;
   wire [`BSR_SLOT_W-1:0] fail_slot = slot_reg[s_fail_job];
   wire alloc_pred_wait = s_alloc_pred_valid && s_alloc_pred != free_index &&
       valid_reg[s_alloc_pred] && slot_reg[s_alloc_pred] == s_alloc_slot &&

@@ -1,4 +1,4 @@
-// Responder atomic unit checkers
+// Responder atomic unit and job pool checkers
 
 `include "bsr_defs.vh"
 
@@ -69,4 +69,32 @@ bind bsr_resp_rd_atomic bsr_resp_rd_atomic_checker #(
     .load_pend(load_pend_reg),
     .load_state(state_reg[load_entry_reg]),
     .load_any(hold_any_reg[load_entry_reg])
+);
+
+module bsr_resp_rd_jobs_checker #(
+    parameter int NUM_JOBS = 32,
+    parameter int JOB_W = 5
+) (
+    input logic clk,
+    input logic rst,
+    input logic [NUM_JOBS-1:0] valid,
+    input logic [JOB_W:0] free_count
+);
+
+  // the free counter matches the entries not in use
+  a_free_count :
+  assert property (@(posedge clk) disable iff (rst) int'(free_count) == NUM_JOBS - $countones(
+      valid
+  ));
+
+endmodule
+
+bind bsr_resp_rd_jobs bsr_resp_rd_jobs_checker #(
+    .NUM_JOBS(NUM_JOBS),
+    .JOB_W(JOB_W)
+) u_bsr_resp_rd_jobs_checker (
+    .clk(clk),
+    .rst(rst),
+    .valid(valid_reg),
+    .free_count(free_count_reg)
 );
