@@ -118,12 +118,13 @@ Missed targets and failing tests
    * - Timing at 480 MHz for the whole top
      - Neither build of the final RTL was synthesized whole. The 400G build
        of commit ``48703e7`` met 2,083 ps at the slow corner with estimated
-       wires (36 ps of slack), but that commit registers the Atomic data and
-       the duplicate ring compare of ``bsr_resp_rd_atomic``, which was taken
-       out again (see the row on its write request below). Without it the
-       path from ``u_dma.u_rd.out_data_reg`` to
-       ``u_resp_rd.u_serve.u_atomic.dr_orig_reg`` had −4.1 ps on commit
-       ``ff2dc30``. The 200G build of commit ``71c6d5e`` misses by 34.4 ps
+       wires (36 ps of slack). That commit registers the Atomic data and the
+       duplicate ring compare of ``bsr_resp_rd_atomic``, which were taken out
+       and are now registered again, with the unit's host requests held
+       until taken. Without them the path from ``u_dma.u_rd.out_data_reg``
+       to ``u_resp_rd.u_serve.u_atomic.dr_orig_reg`` had −4.1 ps on commit
+       ``ff2dc30``. The whole top has not been synthesized with them again.
+       The 200G build of commit ``71c6d5e`` misses by 34.4 ps
        in the execute stage of ``bsr_req_comp``, from the bypass select to
        the rewind-pending bit of the new slice, after the placement hold of
        the requester was added. Its best figure, on ``ff2dc30`` before that
@@ -254,12 +255,17 @@ Weaknesses
        the run checks go-back-N with every record in use but not from a PSN
        inside a message. The test does not check where the rewind starts.
    * - Responder job pool limits
-     - The pool holds 32 jobs. A response entry of any kind waits while fewer
-       than three are free, so ACKs of other QPs can wait behind a full pool.
-       An Atomic that waits for its address holds the Atomics behind it in
-       the atomic unit, whatever their address. One duplicate ring search runs
-       at a time. Duplicates do not count toward ``MAX_IRD``, and a QP with 31
-       jobs queued drops further duplicates.
+     - The pool holds 32 jobs for all QPs, and every admitted Read, Atomic
+       and duplicate takes one until its last response is sent. A Read,
+       Atomic or duplicate entry waits while fewer than three are free, and
+       the entries behind it, ACKs and NAKs of other QPs included, wait with
+       it. An ACK or NAK entry at the head does not wait for the pool. Jobs
+       are not written to the response ring at admission, so there is no
+       waiting list of QPs and no quantum. One duplicate ring search runs at
+       a time. Duplicates do not count toward ``MAX_IRD``, and a QP with 31
+       jobs queued drops further duplicates. In the atomic unit, an Atomic of
+       a new address waits for a free table entry while all eight are in use,
+       and the Atomics behind it wait too.
    * - Receive WQE pool limits
      - An error fence set by the post stage of ``bsr_resp_rx`` does not give
        the slot's window back to the pool, which happens at the QP's flush.
@@ -465,18 +471,6 @@ Weaknesses
        The drop ended the hang of ``top_err_evict_timer_400g``, but no unit
        test holds a resend back long enough to reach it, and how often it
        fires in the other top-level tests was not counted.
-   * - Write request of the atomic unit can change while it waits
-     - ``bsr_resp_rd_atomic`` offers host write client 4 to the ring write
-       of an entry from the job pipe (``s_rw``) unless an Atomic has a
-       write of its own, which it puts first. An Atomic whose write becomes
-       ready while a ring write waits for the port replaces that request
-       before it is taken, which breaks the rule that a request is held
-       until it is accepted. ``top_b2b_mix_s3_400g`` showed it
-       (``a_wr_req_held`` of ``bsr_dma_checker``) on an RTL in which the
-       Atomic data and the duplicate ring compare were registered a cycle
-       earlier to close the 400G path from ``u_dma.u_rd.out_data_reg`` to
-       ``dr_orig_reg``. That change was taken out again, and the test passes
-       without it, but the choice is still made by the cycle and not held.
    * - Key invalidation drain
      - The drain covers host writes issued before the last old result was
        taken. Host reads through the key have no write number and are not

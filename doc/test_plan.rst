@@ -173,6 +173,13 @@ The mutant ``m034`` (the MSN-wait flag of a job set at allocation) is killed
 by ``resp_rd_spec_msn`` and ``_msn_400g``, where a Read with no later request
 carries a stale MSN, and by every ``resp_rd_spec_random_*`` test.
 
+The smoke rows (``resp_rd_smoke_*``, listed in :doc:`design/resp_rd`) cover two
+cases that the specification tests do not reach. ``resp_rd_smoke_atomic_wait``
+sends Atomics of four QPs, three on one address and one on another, and fails
+unless the other address is read before the second Atomic of the shared one.
+``resp_rd_smoke_pool_full`` fills the job pool with the Reads of two QPs and
+fails unless an ACK and a NAK of a third QP leave while the pool is full.
+
 Requester completion at a move to ERR
 -------------------------------------
 

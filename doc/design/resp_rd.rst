@@ -95,7 +95,8 @@ slot's word at S0, takes the bypass of the last write at S1, and executes and wr
 The word is 208 bits. The low 192 bits are the slice that is filled and written back, and the
 top 16 bits hold queue state that is zero whenever the slot can be evicted. An event is admitted
 only while the descriptor, pin, job and QP error queues have room for every event in flight, and
-a job or duplicate only while the job pool has a free entry for every event in flight.
+a job or duplicate only while the job pool has a free entry for every event in flight. An ACK or
+NAK entry needs no pool entry, so it is admitted while the pool is full.
 
 ACK snapshots
 -------------
@@ -261,20 +262,39 @@ Atomic unit
 
 An Atomic issues like a one-packet Read without payload. Its 8-byte range is translated with the
 remote atomic right, and the result enters the atomic unit, which holds up to eight Atomics in
-flight in a table of IOVAs.
+flight in a table of IOVAs. A table entry holds one address at a time.
 
-1. An Atomic whose IOVA matches a table entry waits until that entry is freed. Later Atomics wait
-   behind it in arrival order, Atomics to different addresses overlap.
-2. It takes an entry and reads the 8 bytes on host read client 6.
+1. An Atomic whose IOVA matches a table entry joins that entry's waiting list and takes no entry
+   of its own. When the entry is freed, it passes with its address to the head of the list, whose
+   facts are read again from the facts RAM by packet number. Atomics of one address therefore
+   run in arrival order, and an Atomic that waits for its address never holds an Atomic of
+   another address or another QP.
+2. An Atomic of a new address takes a free entry and reads the 8 bytes on host read client 6.
+   When all eight entries are in use it waits for one to be freed, and later Atomics wait behind
+   it. The entries in use are all executing or passing to a waiting Atomic, so the wait is
+   bounded by the lists present at that time.
 3. It computes the new value. Compare-and-Swap writes the swap data when the original equals the
    compare data, and Fetch-and-Add writes the sum, added in two 32-bit halves over two stages.
+   The 8 bytes and the entry's swap data are registered as the data arrives, one cycle ahead of
+   the compare and the first half of the sum.
 4. It writes the new value (client 4), skipped for a Compare-and-Swap that does not match, and
    then the response-ring entry with the original value.
 5. The Atomic Acknowledge (``BSR_PH_ORIG``) is released to the packet queue once the ring entry
    write has its B response. The table entry is freed when the value write has its B response.
 
 An Atomic of a QP ends its issue when its ring entry has been written, so a later job of the same
-QP, such as a Read of the same address or a duplicate of the Atomic, sees both writes.
+QP, such as a Read of the same address or a duplicate of the Atomic, sees both writes. Two Atomics
+of one QP therefore never meet in the unit before the first has written its entry, and their
+order is the order of their PSNs.
+
+The waiting lists are linked by job index, which is unique among the Atomics in the unit because
+a job stays in the pool until its Atomic Acknowledge is sent. Each table entry keeps the head and
+tail of its list, and each job keeps its packet number and the next job of the list.
+
+Host read client 6 and host write client 4 are each offered one request at a time. The request
+is chosen once (Atomic reads ahead of ring reads, Atomic writes ahead of Read ring entries), and
+the choice is kept until the port takes it, because an Atomic that becomes ready while another
+request waits must not replace that request.
 
 The other way round, the order is free. An Atomic behind a Read of the same QP starts once the
 Read has issued its packets, which can be before the Read's payload reads reach host memory, so
@@ -307,8 +327,10 @@ Duplicates
 
 A duplicate is queued behind the QP's earlier jobs like any job. When it may issue, it records
 ``s_wr_next_seq``, waits for the done number to pass it, and reads the QP's whole ring (512 bytes,
-one read on client 6). The entries are compared as their beats arrive. One ring read is in
-flight at a time for the whole unit, because duplicates are rare.
+one read on client 6). One ring read is in flight at a time for the whole unit, because
+duplicates are rare. The PSN differences of every entry in a beat are registered as the beat
+arrives and compared in the next cycle, so that a subtract and a compare never share a cycle
+behind the host read data. The search result is therefore given two cycles after the last beat.
 
 - A duplicate Read matches a valid Read entry whose PSN range (modulo 2^24) holds its PSN. It is
   then executed as a new Read from its own PSN with its own RETH, so a partial range after a
@@ -358,7 +380,9 @@ packet descriptors  128 x 95     head packet           packet issued
 translation facts   128 x 37     translation result    packet issued
 payload offsets     128 x 16/17  head packet           first translation result
 original values     128 x 64     head packet           Atomic result, replay issued
-atomic facts        128 x 185    Atomic translation    Atomic issued
+atomic facts        128 x 185    Atomic translation,   Atomic issued
+                                 load of a waiting
+                                 Atomic
 payload buffer      1,024 x      every encap read      every read beat of client 5
                     ``DATA_W``
 =================== ============ ===================== ==========================================
@@ -368,8 +392,8 @@ Its S0 read and its fill write share the one port and never meet, because no eve
 while ``s_fill_valid`` is high and the fill waits for an empty pipeline, so S1 has already taken
 the word it read. Every other RAM in the table has one read and one write port (``bsr_ram_1r1w``).
 
-The job state that every cycle looks at (waits, counters, current PSN, VA and remaining length)
-and the atomic table are flops.
+The job state that every cycle looks at (waits, counters, current PSN, VA and remaining length),
+the atomic table and its waiting lists are flops.
 
 Write errors
 ------------
@@ -402,6 +426,138 @@ of one QP issues a packet every other cycle at most. A 4,096-byte response takes
 256-byte responses is held to one packet per three cycles. The rate and the data in flight at a
 1 us read latency have not been measured.
 
+Timing
+------
+
+The unit alone was synthesized with ``make synth-units UNITS=bsr_resp_rd`` at the slow corner
+and 2,083 ps. The estimated slack includes the buffering of synthesis and estimated wires, and
+the slack before buffering is the worst of the unbuffered netlist. Layout was not run. The first
+400G run, before the free count of the pool was registered and before the ring addresses of the
+atomic unit were computed ahead of the request choice, missed by 33 ps from
+``u_serve.u_jobs.valid_reg`` to ``s_rsp_ready``. Among the ten latest paths of the final 400G
+run, the path from ``s_rd_data`` into the registered ring compare (``u_atomic.g_scan``) has 70 ps
+of slack and the write request of the atomic unit 64 ps, and no path ends at ``dr_orig_reg``.
+
+=============================== ===================== ===================== =====================
+figure                          400G, first run       400G                  200G
+=============================== ===================== ===================== =====================
+estimated slack (ps)            -33                   46                    65
+slack before buffering (ps)     -688                  -648                  -689
+worst path                      ``u_jobs.valid_reg``  ``u_jobs.p1_job_reg`` ``s_wr_done_seq`` to
+                                to ``s_rsp_ready``    to ``u_jobs.p2_``     ``u_jobs.u_static_``
+                                                      ``packets_reg``       ``ram``
+cells                           134,604               138,160               132,272
+registers                       28,435                29,001                28,129
+RAM macros                      180                   180                   116
+=============================== ===================== ===================== =====================
+
+Plan: jobs in the response ring
+-------------------------------
+
+This section describes a design that is not built. Today every admitted Read, Atomic and
+duplicate holds a pool entry until its last response is sent, so a Read entry at the head of
+``s_rsp_*`` waits while the pool is full of other QPs' jobs and holds every entry behind it. In
+the planned design the pool holds only the jobs being executed, and the rest wait in host memory.
+
+Every new Read or Atomic is written to its QP's response ring at admission, with every field its
+job needs. The ring becomes 16 entries of 64 bytes at ``RESP_BASE + QPN * 2048``, followed by one
+duplicate entry at offset 1,024. The rest of the 2 KB is not written.
+
+============ ============= ==================================================================
+bytes        field         meaning
+============ ============= ==================================================================
+0 to 2       FIRST         first PSN of the request
+3            FLAGS         bit 0 valid, bit 1 Atomic, bit 2 original value present, bit 3
+                           position saved, bit 4 lap of the ring index at the write
+4 to 6       LAST          last PSN
+7            OPCODE        request opcode
+8 to 15      ORIG          original value of an Atomic
+16 to 23     VA            VA of the request
+24 to 27     RKEY          R_Key
+28 to 31     LENGTH        DMA length
+32 to 39     SWAP          swap or add data
+40 to 47     COMPARE       compare data
+48 to 50     MSN           MSN that came with the request
+51           reserved      zero
+52 to 54     SAVED_PSN     PSN of the next packet after a yield
+55           reserved      zero
+56 to 63     SAVED_VA      VA of the next packet after a yield
+============ ============= ==================================================================
+
+The slice keeps the ring state, so an eviction writes it back and a QP with jobs only in the ring
+holds no pin. ``RING_IDX`` grows to ``RING_TAIL`` with a lap bit, and the spare slice bits take
+the rest. The slice grows by four bytes for ``HEAD_PSN``, which is a change of the context layout
+of ``bsr_qpc``.
+
+=============== =========================================================================
+field           meaning
+=============== =========================================================================
+RING_TAIL (5)   next entry to write, with the lap bit
+RING_HEAD (5)   next entry to load into the pool, with the lap bit
+DUP_WAIT (1)    the duplicate entry holds a duplicate that waits
+DUP_AT (5)      value of RING_HEAD at which the waiting duplicate runs
+HEAD_PSN (24)   first PSN of the oldest job of the QP not yet ended
+=============== =========================================================================
+
+A new job enters the pool directly only when the waiting list is empty, its QP has no job in the
+ring (RING_HEAD equals RING_TAIL) and the pool has an unreserved free entry for every event in
+flight. Otherwise RING_TAIL advances past its entry and, unless the QP is already listed, the
+QPN is added to the tail of the waiting list. An entry is never admitted into the pool by a later
+job of the same QP ahead of an earlier job in the ring. Admission waits only for room in the
+unit's own output and ring-write queues, never for a pool entry.
+
+The waiting list is a FIFO of QPNs (65,536 x 16 in a ``bsr_ram_1r1w``) with a listed bit per
+QPN, so a QP is on it at most once and it never overflows. It holds no pin. A pool entry that is
+freed while the list is not empty is reserved for the head of the list before anything else can
+take it, and the head QPN and the entry index are sent as a turn item into a feedback input of
+the cache's local lane. The turn comes back as an event of the slice pipeline with a pin, after
+a fill when the QP was evicted. The event gives the reserved entry to the job at RING_HEAD,
+links it behind the QP's jobs in the pool, advances RING_HEAD and lists the QP again when its
+ring still holds jobs. The job then waits for ``s_wr_done_seq`` to pass the write number taken
+at the event, which covers the entry's own write, and loads its 64 bytes on host read client 6.
+A turn that finds no job in the ring (the QP was moved to ERR or loaded again) frees its entry,
+which is then reserved for the next head.
+
+A Read that has sent 4,096 bytes since it entered the pool while the list is not empty yields at
+its next packet boundary. It writes SAVED_PSN, SAVED_VA and the saved flag into its entry, frees
+its pool entry, sets RING_HEAD back to its own entry and lists its QP at the tail. Later jobs of
+the QP in the pool are freed with it. A new Read or Atomic among them is loaded again in a later
+turn, and a duplicate among them is dropped. A QP that is listed behind W others is therefore
+given an entry after the pool has sent at most (W + 33) x (4,096 + PMTU) bytes of responses, plus
+one turn latency (a cache lookup, a context fill, and one host read of 64 bytes) and the host
+latency of its first data. With 1,000 waiting QPs and a 4 KB PMTU that is about 8.5 MB, or
+340 us at 200 Gb/s.
+
+Duplicates count toward ``MAX_IRD`` while they are queued. A duplicate with a PSN at or above
+HEAD_PSN duplicates a job that has not ended, so it is dropped without a response and the
+original's responses answer it. This also covers a duplicate Atomic of an Atomic that has not
+executed, whether that Atomic is in the ring or the pool. Any other duplicate is dropped when
+the QP's count has reached ``MAX_IRD`` or DUP_WAIT is set. Otherwise it enters the pool under
+the rule for new jobs, or is written to the duplicate entry with DUP_WAIT set and DUP_AT equal to
+RING_TAIL. A turn that finds RING_HEAD equal to DUP_AT with DUP_WAIT set loads the duplicate
+entry instead, and clears DUP_WAIT. The duplicate search reads the 16 entries (1 KB) and matches
+as today.
+
+The outcomes of faults and state changes are these:
+
+- A QP moved to ERR discards its ring jobs (RING_HEAD is set to RING_TAIL and DUP_WAIT is
+  cleared). Its listed turn later finds nothing and passes its entry on.
+- An evicted QP with jobs in the ring keeps its place on the list, and its turn brings it back
+  through the fill path of the feedback input.
+- A write error on the ring entry at admission moves the QP to ERR on ``m_qperr_*`` and sends an
+  error item for the QP through the same feedback input, which discards its ring jobs at the
+  slice. The load of that entry, if it comes first, checks the valid flag and the lap bit, and a
+  mismatch is treated as a failed read. A stale entry from an earlier lap is therefore never run
+  again, and an entry that the failed write did store is run as written.
+- A read error on the load of a waiting entry moves the QP to ERR without a response, frees the
+  reserved entry and discards the QP's other ring jobs.
+
+The planned tests are a directed Read that arrives between its QP's spill and the reload of the
+spilled job, a write error on the ring entry and a read error on a load, long Reads on many QPs
+with short Reads on others checked against the bound above, and more waiting QPs than ways in a
+cache set with misses to other QPs meanwhile. ``make model`` must also carry the turn items as a
+feedback class of the local lane.
+
 Verification
 ------------
 
@@ -426,9 +582,19 @@ builds)                              operational error at its PSN, nothing after
 builds)                              Read, a Read that waits for its writes carries the MSN of a later
                                      Send, and Reads of two QPs keep PSN order per QP with the later
                                      ACK after the last response
+``resp_rd_smoke_atomic_wait``        Atomics of four QPs, three on one address and one on another,
+(both builds)                        with host write and ring read stalls: the other address is read
+                                     before the second Atomic of the shared one, the original values
+                                     follow arrival order, and both final words are checked
+``resp_rd_smoke_pool_full`` (both    32 Reads of two QPs fill the pool while the check port is held,
+builds)                              and an ACK and a NAK of a third QP must leave before it opens
 ``resp_rd_smoke_random`` (both       160 random Reads of 0 to 1,500 bytes, Atomics, duplicates of
 builds)                              recent Reads and Atomics and ACKs on four QPs, with random stalls
                                      on every host, check and transmit port. Every response is
                                      compared in PSN order per QP, with its payload, original value
                                      and the final atomic words
 ==================================== ==================================================================
+
+Every smoke test also asserts that the host read and write requests of the unit stay unchanged
+until they are taken. ``bsr_resp_rd_atomic_checker`` asserts the same inside every bench, and that
+a waiting Atomic joins only the list of an entry in use.
