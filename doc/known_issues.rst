@@ -557,7 +557,9 @@ Weaknesses
        ``bsr_resp_rd`` alone (``make synth-units UNITS=bsr_resp_rd``, 200G)
        misses by 47 ps on the register to output path from
        ``u_serve.u_jobs.valid_reg`` to ``s_rsp_ready``, against 11 ps before
-       the change on the same path. The run of ``bsr_tx_encap`` warns that
+       the change on the same path. With the pool's free count in a register,
+       the same run meets 2,083 ps with 65 ps of estimated slack
+       (``doc/design/resp_rd.rst``, section Timing). The run of ``bsr_tx_encap`` warns that
        the writeback registers of its slice port are never loaded,
        which is expected, because the address vector is never written back.
        Bound assertions (``dv/checkers/bsr_cfg_ram_checker.sv``) check that
