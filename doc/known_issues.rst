@@ -186,8 +186,11 @@ Missed targets and failing tests
        each printed (``dv/coverage/xfail.tsv``), except the ``resp_rd_spec``
        rows, which it leaves out because each runs about 75 s to its
        watchdog. The causes were not analysed, so a race in the bench and a
-       difference in the RTL are both open. The 400G rows were not run
-       under Verilator.
+       difference in the RTL are both open. In ``resp_rd_smoke_atomic_wait``
+       a trace of the atomic unit showed all four Atomics executed in the
+       expected order while only two Acknowledges were sent, so that row
+       stops after the atomic unit. The 400G rows were not run under
+       Verilator.
    * - ``make ci`` run time
      - ``.ci/run`` on a clean clone with an empty HOME took 1,856 s (31
        minutes) on the 8-core machine with the checks beside the test list,
