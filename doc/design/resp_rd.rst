@@ -597,4 +597,6 @@ builds)                              recent Reads and Atomics and ACKs on four Q
 
 Every smoke test also asserts that the host read and write requests of the unit stay unchanged
 until they are taken. ``bsr_resp_rd_atomic_checker`` asserts the same inside every bench, and that
-a waiting Atomic joins only the list of an entry in use.
+a waiting Atomic joins only the list of an entry in use. ``resp_rd_smoke_atomic_wait`` starts
+``bsr_resp_rd_atomic`` and ``resp_rd_smoke_pool_full`` starts ``bsr_resp_rd_jobs`` from random
+register values, so the waiting lists and the free count must be set by reset alone.
