@@ -177,6 +177,8 @@ The smoke rows (``resp_rd_smoke_*``, listed in :doc:`design/resp_rd`) cover two
 cases that the specification tests do not reach. ``resp_rd_smoke_atomic_wait``
 sends Atomics of four QPs, three on one address and one on another, and fails
 unless the other address is read before the second Atomic of the shared one.
+``resp_rd_smoke_atomic_shared`` drives 160 Fetch-and-Adds of four QPs onto two
+shared addresses, so most of them wait for their address.
 ``resp_rd_smoke_pool_full`` fills the job pool with the Reads of two QPs and
 fails unless an ACK and a NAK of a third QP leave while the pool is full.
 

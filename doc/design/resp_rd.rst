@@ -586,6 +586,10 @@ builds)                              Read, a Read that waits for its writes carr
 (both builds)                        with host write and ring read stalls: the other address is read
                                      before the second Atomic of the shared one, the original values
                                      follow arrival order, and both final words are checked
+``resp_rd_smoke_atomic_shared``      160 random Fetch-and-Adds of four QPs on two shared addresses,
+(both builds)                        with check, ring read and write stalls. The original values of
+                                     each address must chain from its first value by the adds, and
+                                     each QP's Acknowledges must keep PSN order
 ``resp_rd_smoke_pool_full`` (both    32 Reads of two QPs fill the pool while the check port is held,
 builds)                              and an ACK and a NAK of a third QP must leave before it opens
 ``resp_rd_smoke_random`` (both       160 random Reads of 0 to 1,500 bytes, Atomics, duplicates of

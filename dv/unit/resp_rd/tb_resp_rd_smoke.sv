@@ -669,6 +669,115 @@ module tb_resp_rd_smoke;
     if (shared_reads != 1) fail("the other address was read after the second Atomic of the shared one");
   endtask
 
+  // random Fetch-and-Adds of four QPs on two shared addresses with stalls on every port
+  task automatic run_atomic_shared();
+    localparam int QPS = 4;
+    localparam int TOTAL = 160;
+    localparam logic [63:0] INIT[2] = '{64'h1000, 64'h9000};
+    logic [63:0] va[2];
+    int next_psn[QPS];
+    int expect_psn[QPS][$];
+    int add_of[int];
+    int addr_of[int];
+    logic [63:0] orig_of[int];
+    int outstanding[QPS];
+    int received = 0;
+    logic [63:0] value;
+    va[0] = ATOMIC_VA;
+    va[1] = ATOMIC_VA + 64'h208;
+    $display("%0d Fetch-and-Adds of four QPs on two shared addresses", TOTAL);
+    for (int q = 1; q < QPS; q++) fill_slot_now(SLOT + q);
+    for (int a = 0; a < 2; a++) set_word(va[a] + IOVA_OFFSET, INIT[a]);
+    for (int q = 0; q < QPS; q++) begin
+      next_psn[q] = 100 * q;
+      outstanding[q] = 0;
+    end
+    fork
+      forever begin
+        @(posedge clk);
+        mchk_ready <= $urandom % 100 < 80;
+        ring_req_ready <= $urandom % 100 < 60;
+        wr_req_ready <= $urandom % 100 < 60;
+      end
+    join_none
+    for (int k = 0; k < TOTAL || received < TOTAL; k++) begin
+      while (sent.size() != 0) begin
+        sent_t s = sent.pop_front();
+        int sq = s.slot - SLOT;
+        if (s.opcode != `BSR_OP_ATOMIC_ACK) begin
+          fail($sformatf("QP %0d opcode %02x PSN %0d", sq, s.opcode, s.psn));
+          continue;
+        end
+        if (expect_psn[sq].size() == 0 || s.psn != expect_psn[sq][0]) begin
+          fail($sformatf("QP %0d Atomic Acknowledge PSN %0d out of order", sq, s.psn));
+          continue;
+        end
+        void'(expect_psn[sq].pop_front());
+        orig_of[sq * 65536 + s.psn] = s.orig;
+        outstanding[sq]--;
+        received++;
+      end
+      if (k >= TOTAL) begin
+        if (k > TOTAL + 40000) begin
+          fail($sformatf("%0d of %0d Atomic Acknowledges received", received, TOTAL));
+          break;
+        end
+        @(posedge clk);
+        continue;
+      end
+      begin
+        int q = $urandom % QPS;
+        int a = $urandom % 2;
+        int add = 1 + $urandom % 1000;
+        int key = q * 65536 + next_psn[q];
+        while (outstanding[q] >= 12) begin
+          @(posedge clk);
+          while (sent.size() != 0) begin
+            sent_t s = sent.pop_front();
+            int sq = s.slot - SLOT;
+            if (expect_psn[sq].size() != 0 && s.psn == expect_psn[sq][0]) begin
+              void'(expect_psn[sq].pop_front());
+              orig_of[sq * 65536 + s.psn] = s.orig;
+              outstanding[sq]--;
+              received++;
+            end else begin
+              fail($sformatf("QP %0d Atomic Acknowledge PSN %0d out of order", sq, s.psn));
+            end
+          end
+        end
+        rsp_slot <= 10'(SLOT + q);
+        rsp_qpn <= 16'(QPN + q);
+        add_of[key] = add;
+        addr_of[key] = a;
+        expect_psn[q].push_back(next_psn[q]);
+        outstanding[q]++;
+        send_rsp(`BSR_RK_JOB, `BSR_OP_FETCH_ADD, next_psn[q], next_psn[q], va[a], 8, 64'(add));
+        next_psn[q]++;
+      end
+    end
+    // the original values of each address must chain from its first value by the adds
+    for (int a = 0; a < 2; a++) begin
+      int keys[$];
+      value = INIT[a];
+      foreach (addr_of[key]) if (addr_of[key] == a) keys.push_back(key);
+      while (keys.size() != 0) begin
+        int found = -1;
+        foreach (keys[i]) if (orig_of.exists(keys[i]) && orig_of[keys[i]] == value) found = i;
+        if (found < 0) begin
+          fail($sformatf("address %0d: no Atomic returned %016x", a, value));
+          break;
+        end
+        value += 64'(add_of[keys[found]]);
+        keys.delete(found);
+      end
+      if (host_word(va[a] + IOVA_OFFSET) != value)
+        fail($sformatf("address %0d word %016x, expected %016x", a, host_word(va[a] + IOVA_OFFSET),
+                       value));
+    end
+    $display("  %0d Atomic Acknowledges checked, final words %016x %016x", received,
+             host_word(va[0] + IOVA_OFFSET), host_word(va[1] + IOVA_OFFSET));
+  endtask
+
   // an ACK and a NAK of a third QP while the pool holds 32 Reads of two others
   task automatic run_pool_full();
     int reads_seen = 0;
@@ -921,7 +1030,8 @@ module tb_resp_rd_smoke;
     $display("responder read smoke test %s", test_name);
     fill_data[`BSR_CB_PMTU] = `BSR_PMTU_256;
     fill_data[`BSR_CB_MAX_IRD] = 5'd4;
-    if ($test$plusargs("test=random") || $test$plusargs("test=pool_full"))
+    if ($test$plusargs("test=random") || $test$plusargs("test=pool_full") ||
+        $test$plusargs("test=atomic_shared"))
       fill_data[`BSR_CB_MAX_IRD] = 5'd16;
     fill_data[`BSR_CB_PD] = 24'h42;
     repeat (10) @(posedge clk);
@@ -938,6 +1048,7 @@ module tb_resp_rd_smoke;
       "random": run_random();
       "atomic_wait": run_atomic_wait();
       "pool_full": run_pool_full();
+      "atomic_shared": run_atomic_shared();
       default: run_basic();
     endcase
     $display("checking");
