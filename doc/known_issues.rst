@@ -179,17 +179,23 @@ Missed targets and failing tests
      - ``qpc_commands`` and ``qpc_qperr_s2`` write back a QP state other
        than the expected one, ``resp_rewait``, ``resp_pool_p3``,
        ``resp_pool_p4`` and ``resp_pool_p7`` lose or never finish a receive,
-       ``resp_rd_smoke`` rows other than ``resp_rd_smoke_basic`` stop or
-       read wrong lengths, and 14 of the 17 200G ``resp_rd_spec`` rows stop
+       ``resp_rd_smoke_ird``, ``_order``, ``_random``, ``_pool_full`` and
+       ``_atomic_shared`` stop, and 14 of the 17 200G ``resp_rd_spec`` rows stop
        making progress after their first requests. All pass in the
        simulator. The coverage step runs them as ``XFAIL`` with the failure
        each printed (``dv/coverage/xfail.tsv``), except the ``resp_rd_spec``
        rows, which it leaves out because each runs about 75 s to its
        watchdog. The causes were not analysed, so a race in the bench and a
-       difference in the RTL are both open. In ``resp_rd_smoke_atomic_wait``
-       a trace of the atomic unit showed all four Atomics executed in the
-       expected order while only two Acknowledges were sent, so that row
-       stops after the atomic unit. The 400G rows were not run under
+       difference in the RTL are both open. The ``resp_rd_smoke`` bench
+       took host requests and descriptors during reset, which the random
+       start values of Verilator made visible as reads of wrong lengths.
+       It now ignores them until reset ends, and ``resp_rd_smoke_error``
+       and ``resp_rd_smoke_atomic_wait`` pass under Verilator. The rows
+       that still stop were not analysed further. In the simulator,
+       ``resp_rd_smoke_order``, ``_atomic_wait``, ``_pool_full`` and
+       ``_random`` pass with any one of ``bsr_resp_rd`` and its ``_serve``,
+       ``_jobs``, ``_pay``, ``_read``, ``_atomic`` and ``_out`` modules
+       started from random values. The 400G rows were not run under
        Verilator.
    * - ``make ci`` run time
      - ``.ci/run`` on a clean clone with an empty HOME took 1,856 s (31

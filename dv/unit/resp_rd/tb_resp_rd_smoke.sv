@@ -234,7 +234,7 @@ module tb_resp_rd_smoke;
   check_t checks[$];
 
   always @(posedge clk) begin
-    if (mchk_valid && mchk_ready) begin
+    if (!rst && mchk_valid && mchk_ready) begin
       check_t c;
       c.due = cycle + 9;
       c.iova = mchk_va + IOVA_OFFSET;
@@ -266,7 +266,7 @@ module tb_resp_rd_smoke;
   int pay_reads = 0;
 
   always @(posedge clk) begin
-    if (pay_req_valid && pay_req_ready) begin
+    if (!rst && pay_req_valid && pay_req_ready) begin
       read_t r;
       r = '{cycle + RD_LATENCY, pay_req_addr, int'(pay_req_len), pay_req_tag, 0};
       if (pay_req_len == 0 || pay_req_len > 4096) fail($sformatf("payload read of %0d bytes", pay_req_len));
@@ -274,7 +274,7 @@ module tb_resp_rd_smoke;
       pay_reads++;
       reads.push_back(r);
     end
-    if (ring_req_valid && ring_req_ready) begin
+    if (!rst && ring_req_valid && ring_req_ready) begin
       read_t r;
       if (ring_req_tag[`BSR_RRD_TAG_ATOMIC]) atomic_reads.push_back(ring_req_addr);
       r = '{cycle + RD_LATENCY, ring_req_addr, int'(ring_req_len), ring_req_tag, 1};
@@ -313,7 +313,7 @@ module tb_resp_rd_smoke;
   int value_writes = 0;
 
   always @(posedge clk) begin
-    if (wr_req_valid && wr_req_ready) begin
+    if (!rst && wr_req_valid && wr_req_ready) begin
       for (int i = 0; i < wr_req_len; i++) begin
         automatic longint unsigned a = wr_req_addr + i;
         host_mem[a] = wr_req_data[(a % KEEP_W)*8+:8];
@@ -347,7 +347,7 @@ module tb_resp_rd_smoke;
     forever begin
       @(posedge clk);
       td_ready <= $urandom % 100 < 70;
-      if (td_valid && td_ready) begin
+      if (!rst && td_valid && td_ready) begin
         automatic sent_t s;
         automatic int off = int'(td_data[`BSR_PH_PAYOFF]);
         s.opcode = td_data[`BSR_PH_OPCODE];
