@@ -279,8 +279,9 @@ flight in a table of IOVAs. A table entry holds one address at a time.
    the compare and the first half of the sum.
 4. It writes the new value (client 4), skipped for a Compare-and-Swap that does not match, and
    then the response-ring entry with the original value.
-5. The Atomic Acknowledge (``BSR_PH_ORIG``) is released to the packet queue once the ring entry
-   write has its B response. The table entry is freed when the value write has its B response.
+5. The Atomic Acknowledge (``BSR_PH_ORIG``) is released to the packet queue once the done number
+   has passed the ring entry write, which also covers the value write. The table entry is then
+   freed, or passed to the first Atomic of its list.
 
 An Atomic of a QP ends its issue when its ring entry has been written, so a later job of the same
 QP, such as a Read of the same address or a duplicate of the Atomic, sees both writes. Two Atomics
