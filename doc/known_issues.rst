@@ -154,12 +154,13 @@ Missed targets and failing tests
    * - Timing at 480 MHz for the whole top
      - Neither build of the final RTL was synthesized whole. The 400G build
        of commit ``48703e7`` met 2,083 ps at the slow corner with estimated
-       wires (36 ps of slack), but that commit registers the Atomic data and
-       the duplicate ring compare of ``bsr_resp_rd_atomic``, which was taken
-       out again (see the row on its write request below). Without it the
-       path from ``u_dma.u_rd.out_data_reg`` to
-       ``u_resp_rd.u_serve.u_atomic.dr_orig_reg`` had −4.1 ps on commit
-       ``ff2dc30``. The 200G build of commit ``71c6d5e`` misses by 34.4 ps
+       wires (36 ps of slack). That commit registers the Atomic data and the
+       duplicate ring compare of ``bsr_resp_rd_atomic``, which were taken out
+       and are now registered again, with the unit's host requests held
+       until taken. Without them the path from ``u_dma.u_rd.out_data_reg``
+       to ``u_resp_rd.u_serve.u_atomic.dr_orig_reg`` had −4.1 ps on commit
+       ``ff2dc30``. The whole top has not been synthesized with them again.
+       The 200G build of commit ``71c6d5e`` misses by 34.4 ps
        in the execute stage of ``bsr_req_comp``, from the bypass select to
        the rewind-pending bit of the new slice, after the placement hold of
        the requester was added. Its best figure, on ``ff2dc30`` before that
@@ -220,7 +221,11 @@ Missed targets and failing tests
        these rows stay listed. ``tb_nba_order_selftest`` keeps the old drive on
        purpose and fails under Verilator. The 400G ``resp_rd_spec`` rows,
        ``resp_pool_p7_400g`` and the 400G smoke ``_ird`` and ``_random`` rows
-       were not run under Verilator.
+       were not run under Verilator. The smoke rows ``_pool_full`` and
+       ``_atomic_shared``, added with the atomic unit's waiting lists, also
+       stop under Verilator and pass in the simulator, with any one of
+       ``bsr_resp_rd`` and its submodules started from random values. Their
+       cause was not analysed.
    * - ``make ci`` run time
      - ``make ci`` now runs 441 of the 499 test rows beside the checks and the
        200G coverage. Estimated from the rows' CPU time, it takes 1,032 s on an
@@ -325,12 +330,17 @@ Weaknesses
        the run checks go-back-N with every record in use but not from a PSN
        inside a message. The test does not check where the rewind starts.
    * - Responder job pool limits
-     - The pool holds 32 jobs. A response entry of any kind waits while fewer
-       than three are free, so ACKs of other QPs can wait behind a full pool.
-       An Atomic that waits for its address holds the Atomics behind it in
-       the atomic unit, whatever their address. One duplicate ring search runs
-       at a time. Duplicates do not count toward ``MAX_IRD``, and a QP with 31
-       jobs queued drops further duplicates.
+     - The pool holds 32 jobs for all QPs, and every admitted Read, Atomic
+       and duplicate takes one until its last response is sent. A Read,
+       Atomic or duplicate entry waits while fewer than three are free, and
+       the entries behind it, ACKs and NAKs of other QPs included, wait with
+       it. An ACK or NAK entry at the head does not wait for the pool. Jobs
+       are not written to the response ring at admission, so there is no
+       waiting list of QPs and no quantum. One duplicate ring search runs at
+       a time. Duplicates do not count toward ``MAX_IRD``, and a QP with 31
+       jobs queued drops further duplicates. In the atomic unit, an Atomic of
+       a new address waits for a free table entry while all eight are in use,
+       and the Atomics behind it wait too.
    * - Receive WQE pool limits
      - The fill epoch has 8 bits, so a WQE read that lands after 256
        writeback and fill pairs (or 256 reclaims) of its slot, for the same
@@ -536,18 +546,6 @@ Weaknesses
        The drop ended the hang of ``top_err_evict_timer_400g``, but no unit
        test holds a resend back long enough to reach it, and how often it
        fires in the other top-level tests was not counted.
-   * - Write request of the atomic unit can change while it waits
-     - ``bsr_resp_rd_atomic`` offers host write client 4 to the ring write
-       of an entry from the job pipe (``s_rw``) unless an Atomic has a
-       write of its own, which it puts first. An Atomic whose write becomes
-       ready while a ring write waits for the port replaces that request
-       before it is taken, which breaks the rule that a request is held
-       until it is accepted. ``top_b2b_mix_s3_400g`` showed it
-       (``a_wr_req_held`` of ``bsr_dma_checker``) on an RTL in which the
-       Atomic data and the duplicate ring compare were registered a cycle
-       earlier to close the 400G path from ``u_dma.u_rd.out_data_reg`` to
-       ``dr_orig_reg``. That change was taken out again, and the test passes
-       without it, but the choice is still made by the cycle and not held.
    * - Key invalidation drain
      - The drain covers host writes issued before the last old result was
        taken. Host reads through the key have no write number and are not
@@ -634,7 +632,9 @@ Weaknesses
        ``bsr_resp_rd`` alone (``make synth-units UNITS=bsr_resp_rd``, 200G)
        misses by 47 ps on the register to output path from
        ``u_serve.u_jobs.valid_reg`` to ``s_rsp_ready``, against 11 ps before
-       the change on the same path. The run of ``bsr_tx_encap`` warns that
+       the change on the same path. With the pool's free count in a register,
+       the same run meets 2,083 ps with 65 ps of estimated slack
+       (``doc/design/resp_rd.rst``, section Timing). The run of ``bsr_tx_encap`` warns that
        the writeback registers of its slice port are never loaded,
        which is expected, because the address vector is never written back.
        Bound assertions (``dv/checkers/bsr_cfg_ram_checker.sv``) check that

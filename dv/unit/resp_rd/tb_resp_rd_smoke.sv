@@ -45,6 +45,7 @@ module tb_resp_rd_smoke;
   logic [31:0] rsp_len;
   logic [63:0] rsp_swap;
   logic [63:0] rsp_cmp;
+  logic [7:0] rsp_syn = 8'd0;
   logic fill_valid = 0;
   logic fill_ready;
   logic [`BSR_CTX_W-1:0] fill_data = '0;
@@ -120,7 +121,7 @@ module tb_resp_rd_smoke;
       .s_rsp_pin(1'b1),
       .s_rsp_psn(rsp_psn),
       .s_rsp_msn(rsp_msn),
-      .s_rsp_syn(8'd0),
+      .s_rsp_syn(rsp_syn),
       .s_rsp_ack_now(rsp_ack_now),
       .s_rsp_wait_seq(wr_next_seq - 16'd1),
       .s_rsp_opcode(rsp_opcode),
@@ -205,6 +206,15 @@ module tb_resp_rd_smoke;
       .stat_nak_err()
   );
 
+  // host requests stay unchanged until they are taken
+  a_ring_req_held :
+  assert property (@(posedge clk) disable iff (rst) ring_req_valid && !ring_req_ready |=>
+      ring_req_valid && $stable({ring_req_addr, ring_req_len, ring_req_tag}));
+
+  a_wr_req_held :
+  assert property (@(posedge clk) disable iff (rst) wr_req_valid && !wr_req_ready |=>
+      wr_req_valid && $stable({wr_req_addr, wr_req_len, wr_req_tag, wr_req_data}));
+
   //--------------------------------------------------------------------------
   // host memory
 
@@ -252,6 +262,7 @@ module tb_resp_rd_smoke;
     bit ring;
   } read_t;
   read_t reads[$];
+  longint unsigned atomic_reads[$];
   int pay_reads = 0;
 
   always @(posedge clk) begin
@@ -265,6 +276,7 @@ module tb_resp_rd_smoke;
     end
     if (!rst && ring_req_valid && ring_req_ready) begin
       read_t r;
+      if (ring_req_tag[`BSR_RRD_TAG_ATOMIC]) atomic_reads.push_back(ring_req_addr);
       r = '{cycle + RD_LATENCY, ring_req_addr, int'(ring_req_len), ring_req_tag, 1};
       reads.push_back(r);
     end
@@ -335,7 +347,7 @@ module tb_resp_rd_smoke;
     forever begin
       @(posedge clk);
       td_ready <= $urandom % 100 < 70;
-      if (td_valid && td_ready) begin
+      if (!rst && td_valid && td_ready) begin
         automatic sent_t s;
         automatic int off = int'(td_data[`BSR_PH_PAYOFF]);
         s.opcode = td_data[`BSR_PH_OPCODE];
@@ -618,6 +630,209 @@ module tb_resp_rd_smoke;
       fail($sformatf("%0d and %0d responses", reads_seen[SLOT], reads_seen[SLOT+1]));
   endtask
 
+  // Atomics of four QPs, three on one address and one on another
+  task automatic run_atomic_wait();
+    localparam logic [63:0] OTHER_VA = ATOMIC_VA + 64'h100;
+    logic [63:0] origs[int];
+    int shared_reads = 0;
+    $display("three Atomics on one address and one on another, from four QPs");
+    for (int q = 1; q < 4; q++) fill_slot_now(SLOT + q);
+    set_word(ATOMIC_VA + IOVA_OFFSET, 64'h100);
+    set_word(OTHER_VA + IOVA_OFFSET, 64'h700);
+    fork
+      forever begin
+        @(posedge clk);
+        wr_req_ready <= $urandom % 100 < 60;
+        ring_req_ready <= $urandom % 100 < 60;
+      end
+    join_none
+    rsp_slot <= 10'(SLOT);
+    rsp_qpn <= 16'(QPN);
+    send_rsp(`BSR_RK_JOB, `BSR_OP_FETCH_ADD, 10, 1, ATOMIC_VA, 8, 64'h1);
+    rsp_slot <= 10'(SLOT + 1);
+    rsp_qpn <= 16'(QPN + 1);
+    send_rsp(`BSR_RK_JOB, `BSR_OP_FETCH_ADD, 20, 1, ATOMIC_VA, 8, 64'h2);
+    rsp_slot <= 10'(SLOT + 2);
+    rsp_qpn <= 16'(QPN + 2);
+    send_rsp(`BSR_RK_JOB, `BSR_OP_FETCH_ADD, 30, 1, OTHER_VA, 8, 64'h3);
+    rsp_slot <= 10'(SLOT + 3);
+    rsp_qpn <= 16'(QPN + 3);
+    send_rsp(`BSR_RK_JOB, `BSR_OP_CMP_SWAP, 40, 1, ATOMIC_VA, 8, 64'h55, 64'h103);
+    rsp_slot <= 10'(SLOT);
+    rsp_qpn <= 16'(QPN);
+    wait_sent(4);
+    while (sent.size() != 0) begin
+      sent_t s = sent.pop_front();
+      $display("  sent opcode %02x PSN %0d original %016x", s.opcode, s.psn, s.orig);
+      if (s.opcode != `BSR_OP_ATOMIC_ACK) fail($sformatf("PSN %0d opcode %02x", s.psn, s.opcode));
+      origs[s.psn] = s.orig;
+    end
+    if (origs[10] != 64'h100 || origs[20] != 64'h101 || origs[30] != 64'h700 ||
+        origs[40] != 64'h103)
+      fail("original values do not follow arrival order on the shared address");
+    if (host_word(ATOMIC_VA + IOVA_OFFSET) != 64'h55 || host_word(OTHER_VA + IOVA_OFFSET) != 64'h703)
+      fail($sformatf("atomic words %016x %016x", host_word(ATOMIC_VA + IOVA_OFFSET),
+                     host_word(OTHER_VA + IOVA_OFFSET)));
+    // the Atomic on the other address must not wait behind the second one on the shared address
+    foreach (atomic_reads[i]) begin
+      $display("  atomic read %0d at %h", i, atomic_reads[i]);
+      if (atomic_reads[i] == ATOMIC_VA + IOVA_OFFSET) shared_reads++;
+      if (atomic_reads[i] == OTHER_VA + IOVA_OFFSET) break;
+    end
+    if (shared_reads != 1) fail("the other address was read after the second Atomic of the shared one");
+  endtask
+
+  // random Fetch-and-Adds of four QPs on two shared addresses with stalls on every port
+  task automatic run_atomic_shared();
+    localparam int QPS = 4;
+    localparam int TOTAL = 160;
+    localparam logic [63:0] INIT[2] = '{64'h1000, 64'h9000};
+    logic [63:0] va[2];
+    int next_psn[QPS];
+    int expect_psn[QPS][$];
+    int add_of[int];
+    int addr_of[int];
+    logic [63:0] orig_of[int];
+    int outstanding[QPS];
+    int received = 0;
+    logic [63:0] value;
+    va[0] = ATOMIC_VA;
+    va[1] = ATOMIC_VA + 64'h208;
+    $display("%0d Fetch-and-Adds of four QPs on two shared addresses", TOTAL);
+    for (int q = 1; q < QPS; q++) fill_slot_now(SLOT + q);
+    for (int a = 0; a < 2; a++) set_word(va[a] + IOVA_OFFSET, INIT[a]);
+    for (int q = 0; q < QPS; q++) begin
+      next_psn[q] = 100 * q;
+      outstanding[q] = 0;
+    end
+    fork
+      forever begin
+        @(posedge clk);
+        mchk_ready <= $urandom % 100 < 80;
+        ring_req_ready <= $urandom % 100 < 60;
+        wr_req_ready <= $urandom % 100 < 60;
+      end
+    join_none
+    for (int k = 0; k < TOTAL || received < TOTAL; k++) begin
+      while (sent.size() != 0) begin
+        sent_t s = sent.pop_front();
+        int sq = s.slot - SLOT;
+        if (s.opcode != `BSR_OP_ATOMIC_ACK) begin
+          fail($sformatf("QP %0d opcode %02x PSN %0d", sq, s.opcode, s.psn));
+          continue;
+        end
+        if (expect_psn[sq].size() == 0 || s.psn != expect_psn[sq][0]) begin
+          fail($sformatf("QP %0d Atomic Acknowledge PSN %0d out of order", sq, s.psn));
+          continue;
+        end
+        void'(expect_psn[sq].pop_front());
+        orig_of[sq * 65536 + s.psn] = s.orig;
+        outstanding[sq]--;
+        received++;
+      end
+      if (k >= TOTAL) begin
+        if (k > TOTAL + 40000) begin
+          fail($sformatf("%0d of %0d Atomic Acknowledges received", received, TOTAL));
+          break;
+        end
+        @(posedge clk);
+        continue;
+      end
+      begin
+        int q = $urandom % QPS;
+        int a = $urandom % 2;
+        int add = 1 + $urandom % 1000;
+        int key = q * 65536 + next_psn[q];
+        while (outstanding[q] >= 12) begin
+          @(posedge clk);
+          while (sent.size() != 0) begin
+            sent_t s = sent.pop_front();
+            int sq = s.slot - SLOT;
+            if (expect_psn[sq].size() != 0 && s.psn == expect_psn[sq][0]) begin
+              void'(expect_psn[sq].pop_front());
+              orig_of[sq * 65536 + s.psn] = s.orig;
+              outstanding[sq]--;
+              received++;
+            end else begin
+              fail($sformatf("QP %0d Atomic Acknowledge PSN %0d out of order", sq, s.psn));
+            end
+          end
+        end
+        rsp_slot <= 10'(SLOT + q);
+        rsp_qpn <= 16'(QPN + q);
+        add_of[key] = add;
+        addr_of[key] = a;
+        expect_psn[q].push_back(next_psn[q]);
+        outstanding[q]++;
+        send_rsp(`BSR_RK_JOB, `BSR_OP_FETCH_ADD, next_psn[q], next_psn[q], va[a], 8, 64'(add));
+        next_psn[q]++;
+      end
+    end
+    // the original values of each address must chain from its first value by the adds
+    for (int a = 0; a < 2; a++) begin
+      int keys[$];
+      value = INIT[a];
+      foreach (addr_of[key]) if (addr_of[key] == a) keys.push_back(key);
+      while (keys.size() != 0) begin
+        int found = -1;
+        foreach (keys[i]) if (orig_of.exists(keys[i]) && orig_of[keys[i]] == value) found = i;
+        if (found < 0) begin
+          fail($sformatf("address %0d: no Atomic returned %016x", a, value));
+          break;
+        end
+        value += 64'(add_of[keys[found]]);
+        keys.delete(found);
+      end
+      if (host_word(va[a] + IOVA_OFFSET) != value)
+        fail($sformatf("address %0d word %016x, expected %016x", a, host_word(va[a] + IOVA_OFFSET),
+                       value));
+    end
+    $display("  %0d Atomic Acknowledges checked, final words %016x %016x", received,
+             host_word(va[0] + IOVA_OFFSET), host_word(va[1] + IOVA_OFFSET));
+  endtask
+
+  // an ACK and a NAK of a third QP while the pool holds 32 Reads of two others
+  task automatic run_pool_full();
+    int reads_seen = 0;
+    int acks_seen = 0;
+    $display("32 Reads of two QPs held at the check port");
+    for (int q = 1; q < 3; q++) fill_slot_now(SLOT + q);
+    mchk_ready <= 0;
+    for (int q = 0; q < 2; q++) begin
+      rsp_slot <= 10'(SLOT + q);
+      rsp_qpn <= 16'(QPN + q);
+      for (int k = 0; k < 16; k++)
+        send_rsp(`BSR_RK_JOB, `BSR_OP_READ_REQ, 100 * (q + 1) + k, k + 1, READ_VA, 64);
+    end
+    $display("an ACK and a NAK of the third QP leave while the pool is full");
+    rsp_slot <= 10'(SLOT + 2);
+    rsp_qpn <= 16'(QPN + 2);
+    send_rsp(`BSR_RK_ACK, `BSR_OP_SEND_ONLY, 500, 1, 0, 0);
+    wait_sent(1, 2000);
+    if (sent.size() != 0) expect_read(500, 1, `BSR_OP_ACK, 0, 0);
+    rsp_syn <= {`BSR_SYN_NAK, `BSR_NAK_INV_REQ};
+    send_rsp(`BSR_RK_NAK, `BSR_OP_SEND_ONLY, 501, 1, 0, 0);
+    rsp_syn <= 8'd0;
+    wait_sent(1, 2000);
+    if (sent.size() != 0) begin
+      sent_t s = sent.pop_front();
+      $display("  sent opcode %02x PSN %0d syndrome %02x", s.opcode, s.psn, s.syn);
+      if (s.opcode != `BSR_OP_ACK || s.psn != 501 || s.syn != {`BSR_SYN_NAK, `BSR_NAK_INV_REQ})
+        fail("expected NAK invalid request at PSN 501");
+    end
+    if (u_dut.free_count != 0) fail($sformatf("%0d pool entries free", u_dut.free_count));
+    rsp_slot <= 10'(SLOT);
+    rsp_qpn <= 16'(QPN);
+    mchk_ready <= 1;
+    wait_sent(32);
+    while (sent.size() != 0) begin
+      sent_t s = sent.pop_front();
+      if (s.opcode == `BSR_OP_READ_RESP_ONLY) reads_seen++;
+    end
+    $display("  %0d Read responses after the check port opened", reads_seen);
+    if (reads_seen != 32) fail($sformatf("%0d Read responses, expected 32", reads_seen));
+  endtask
+
   // random Reads, Atomics and ACKs on four QPs with backpressure everywhere
   task automatic run_random();
     localparam int QPS = 4;
@@ -828,7 +1043,9 @@ module tb_resp_rd_smoke;
     $display("responder read smoke test %s", test_name);
     fill_data[`BSR_CB_PMTU] = `BSR_PMTU_256;
     fill_data[`BSR_CB_MAX_IRD] = 5'd4;
-    if ($test$plusargs("test=random")) fill_data[`BSR_CB_MAX_IRD] = 5'd16;
+    if ($test$plusargs("test=random") || $test$plusargs("test=pool_full") ||
+        $test$plusargs("test=atomic_shared"))
+      fill_data[`BSR_CB_MAX_IRD] = 5'd16;
     fill_data[`BSR_CB_PD] = 24'h42;
     repeat (10) @(posedge clk);
     rst <= 0;
@@ -842,6 +1059,9 @@ module tb_resp_rd_smoke;
       "error": run_error();
       "order": run_order();
       "random": run_random();
+      "atomic_wait": run_atomic_wait();
+      "pool_full": run_pool_full();
+      "atomic_shared": run_atomic_shared();
       default: run_basic();
     endcase
     $display("checking");
