@@ -231,6 +231,15 @@ module bsr_req_tx #(
   wire item_sess_ready;
   wire [`BSR_QPN_W-1:0] item_sess_qpn;
   wire [1:0] item_sess_status;
+  wire item_sess_decline;
+  wire item_end_valid;
+  wire item_end_ready;
+  wire pace_sess_valid;
+  wire pace_sess_ready;
+  wire [`BSR_QPN_W-1:0] pace_sess_qpn;
+  wire [1:0] pace_sess_status;
+  wire [`BSR_TICK_W-1:0] pace_sess_resume;
+  wire pace_sess_paced;
   wire pay_pin_held_valid;
   wire pay_pin_held_ready;
 
@@ -253,16 +262,16 @@ module bsr_req_tx #(
       .s_pin_slot(pay_pin_slot),
       .m_pin_valid(pay_pin_held_valid),
       .m_pin_ready(pay_pin_held_ready),
-      .s_sess_valid(item_sess_valid),
-      .s_sess_ready(item_sess_ready),
+      .s_sess_valid(item_end_valid),
+      .s_sess_ready(item_end_ready),
       .s_sess_qpn(item_sess_qpn),
       .s_sess_status(item_sess_status),
-      .m_sess_valid(m_sess_valid),
-      .m_sess_ready(m_sess_ready),
-      .m_sess_qpn(m_sess_qpn),
-      .m_sess_status(m_sess_status),
-      .m_sess_resume(m_sess_resume),
-      .m_sess_paced(m_sess_paced),
+      .m_sess_valid(pace_sess_valid),
+      .m_sess_ready(pace_sess_ready),
+      .m_sess_qpn(pace_sess_qpn),
+      .m_sess_status(pace_sess_status),
+      .m_sess_resume(pace_sess_resume),
+      .m_sess_paced(pace_sess_paced),
       .m_rate_valid(m_rate_valid),
       .m_rate_ready(m_rate_ready),
       .m_rate_slot(m_rate_slot),
@@ -273,6 +282,31 @@ module bsr_req_tx #(
       .s_rate_wait(s_rate_wait),
       .s_rate_resume(s_rate_resume)
   );
+
+  // A declined GRANT had no session, so its end passes the pacing hook and
+  // joins the hook's ends at the scheduler port. An offered decline is held
+  // until it is taken.
+  reg  decline_shown_reg;
+  wire decline_valid = item_sess_valid && item_sess_decline;
+  wire show_decline = decline_shown_reg || (decline_valid && !pace_sess_valid);
+
+  assign item_end_valid = item_sess_valid && !item_sess_decline;
+  assign item_sess_ready = decline_valid ? (show_decline && m_sess_ready) : item_end_ready;
+  assign pace_sess_ready = !show_decline && m_sess_ready;
+
+  assign m_sess_valid = show_decline || pace_sess_valid;
+  assign m_sess_qpn = show_decline ? item_sess_qpn : pace_sess_qpn;
+  assign m_sess_status = show_decline ? item_sess_status : pace_sess_status;
+  assign m_sess_resume = show_decline ? {`BSR_TICK_W{1'b0}} : pace_sess_resume;
+  assign m_sess_paced = !show_decline && pace_sess_paced;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      decline_shown_reg <= 1'b0;
+    end else begin
+      decline_shown_reg <= show_decline && !m_sess_ready;
+    end
+  end
 
   bsr_req_tx_items #(
       .NUM_SESS(NUM_SESS),
@@ -359,6 +393,7 @@ module bsr_req_tx #(
       .m_sess_ready(item_sess_ready),
       .m_sess_qpn(item_sess_qpn),
       .m_sess_status(item_sess_status),
+      .m_sess_decline(item_sess_decline),
       .m_pin_valid(item_pin_valid),
       .m_pin_ready(item_pin_ready),
       .m_pin_slot(item_pin_slot),

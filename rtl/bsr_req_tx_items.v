@@ -105,6 +105,7 @@ module bsr_req_tx_items #(
     input  wire                         m_sess_ready,
     output wire [       `BSR_QPN_W-1:0] m_sess_qpn,
     output wire [`BSR_TXS_STATUS_W-1:0] m_sess_status,
+    output wire                         m_sess_decline,
 
     output wire                   m_pin_valid,
     input  wire                   m_pin_ready,
@@ -171,14 +172,11 @@ module bsr_req_tx_items #(
   localparam SLOT_W = `BSR_SLOT_W;
   localparam TOKEN_W = `BSR_REC_W + 1;
   localparam [TOKEN_W-1:0] TOKEN_MAX = `BSR_NUM_REC;
-  localparam [SESS_W:0] SESS_LIMIT = NUM_SESS;
 
   integer i;
 
   // input item fields
-  wire [`BSR_LK_W-1:0] in_kind = s_txreq_data[`BSR_CI_KIND];
   wire [SLOT_W-1:0] in_slot = s_txreq_data[`BSR_CI_SLOT];
-  wire in_is_grant = in_kind == `BSR_LK_GRANT;
 
   // pipeline registers
   reg x_valid_reg;
@@ -191,7 +189,6 @@ module bsr_req_tx_items #(
 
   reg [NUM_SESS-1:0] sess_valid_reg;
   reg [SLOT_W*NUM_SESS-1:0] sess_slot_reg;
-  reg [SESS_W:0] sess_count_reg;
   reg [TOKEN_W-1:0] tokens_reg;
 
   // input selection
@@ -201,8 +198,6 @@ module bsr_req_tx_items #(
   wire sess_in_ready;
   wire pin_in_ready;
   wire room_out;
-  wire grant_room = sess_count_reg + {{SESS_W{1'b0}},
-      x_valid_reg && x_op_reg == OP_ITEM && x_item_reg[`BSR_CI_KIND] == `BSR_LK_GRANT} < SESS_LIMIT;
 
   // Hold new operations while a fill or writeback waits, so that the
   // single execute stage drains and the slice RAM is current for it.
@@ -212,8 +207,7 @@ module bsr_req_tx_items #(
   wire take_end = take_open && s_end_valid && room_out;
   wire take_pool = take_open && !take_end && pool_out_valid && tokens_reg != {TOKEN_W{1'b0}} &&
       room_out;
-  wire take_item = take_open && !take_end && !take_pool && s_txreq_valid && room_out &&
-      (!in_is_grant || grant_room);
+  wire take_item = take_open && !take_end && !take_pool && s_txreq_valid && room_out;
   wire take_any = take_end || take_pool || take_item;
 
   assign s_txreq_ready = take_item;
@@ -327,6 +321,10 @@ module bsr_req_tx_items #(
 
   assign snap_index = (x_op_reg == OP_END) ? x_end_index_reg : hit_index;
 
+  // Decline a GRANT that finds every session taken, so that the items
+  // queued behind it (REWIND and CREDIT among them) never wait for a session.
+  wire sess_all = &sess_valid_reg;
+
   // first free session
   reg [SESS_W-1:0] free_index;
   always @(*) begin
@@ -349,6 +347,7 @@ module bsr_req_tx_items #(
   reg sess_push;
   reg [`BSR_QPN_W-1:0] sess_qpn;
   reg [`BSR_TXS_STATUS_W-1:0] sess_status;
+  reg sess_decline;
   reg pin_push;
   reg range_push;
   reg [`BSR_IDX_W-1:0] range_first;
@@ -404,6 +403,7 @@ module bsr_req_tx_items #(
     sess_push = 1'b0;
     sess_qpn = x_qpn;
     sess_status = SESS_IDLE;
+    sess_decline = 1'b0;
     pin_push = 1'b0;
     range_push = 1'b0;
     range_first = word[SL_PROD+:`BSR_IDX_W];
@@ -532,12 +532,17 @@ module bsr_req_tx_items #(
             end
 
             `BSR_LK_GRANT: begin
-              if (x_state == `BSR_QPS_RTS) begin
+              if (x_state == `BSR_QPS_RTS && !sess_all) begin
                 slice_wr_en = 1'b1;
                 slice_wr_data[SL_BLOCKED] = 1'b0;
                 slice_wr_data[SL_ORD_WAIT] = 1'b0;
                 slice_wr_data[SL_RESEND] = 1'b0;
                 create_valid = 1'b1;
+              end else if (x_state == `BSR_QPS_RTS) begin
+                sess_push = 1'b1;
+                sess_status = SESS_MORE;
+                sess_decline = 1'b1;
+                pin_push = 1'b1;
               end else begin
                 sess_push = 1'b1;
                 sess_status = SESS_IDLE;
@@ -570,24 +575,17 @@ module bsr_req_tx_items #(
   // session table
   reg [NUM_SESS-1:0] sess_valid_next;
   reg [SLOT_W*NUM_SESS-1:0] sess_slot_next;
-  reg [SESS_W:0] sess_count_next;
   reg [TOKEN_W-1:0] tokens_next;
 
   always @(*) begin
     sess_valid_next = sess_valid_reg;
     sess_slot_next  = sess_slot_reg;
-    sess_count_next = sess_count_reg;
     if (create_valid) begin
       sess_valid_next[create_index] = 1'b1;
       sess_slot_next[create_index*SLOT_W+:SLOT_W] = x_slot_reg;
     end
     if (release_valid) begin
       sess_valid_next[release_index] = 1'b0;
-    end
-    if (create_valid && !release_valid) begin
-      sess_count_next = sess_count_reg + 1'b1;
-    end else if (release_valid && !create_valid) begin
-      sess_count_next = sess_count_reg - 1'b1;
     end
 
     // one wake per freed record while QPs wait on the pool
@@ -615,10 +613,12 @@ module bsr_req_tx_items #(
       .sess_in_ready(sess_in_ready),
       .sess_qpn(sess_qpn),
       .sess_status(sess_status),
+      .sess_decline(sess_decline),
       .m_sess_valid(m_sess_valid),
       .m_sess_ready(m_sess_ready),
       .m_sess_qpn(m_sess_qpn),
       .m_sess_status(m_sess_status),
+      .m_sess_decline(m_sess_decline),
       .pin_push(pin_push),
       .pin_in_ready(pin_in_ready),
       .pin_slot(x_slot_reg),
@@ -657,7 +657,6 @@ module bsr_req_tx_items #(
       x_valid_reg <= 1'b0;
       x_op_reg <= OP_ITEM;
       sess_valid_reg <= {NUM_SESS{1'b0}};
-      sess_count_reg <= {(SESS_W + 1) {1'b0}};
       tokens_reg <= {TOKEN_W{1'b0}};
     end else begin
       x_valid_reg <= take_any;
@@ -670,7 +669,6 @@ module bsr_req_tx_items #(
       end
       sess_valid_reg <= sess_valid_next;
       sess_slot_reg <= sess_slot_next;
-      sess_count_reg <= sess_count_next;
       tokens_reg <= tokens_next;
     end
   end

@@ -23,10 +23,12 @@ module bsr_req_tx_items_out (
     output wire                  sess_in_ready,
     input  wire [`BSR_QPN_W-1:0] sess_qpn,
     input  wire [           1:0] sess_status,
+    input  wire                  sess_decline,
     output wire                  m_sess_valid,
     input  wire                  m_sess_ready,
     output wire [`BSR_QPN_W-1:0] m_sess_qpn,
     output wire [           1:0] m_sess_status,
+    output wire                  m_sess_decline,
 
     // pin release
     input  wire                   pin_push,
@@ -83,17 +85,17 @@ module bsr_req_tx_items_out (
   );
 
   bsr_fifo #(
-      .WIDTH(`BSR_QPN_W + 2),
+      .WIDTH(`BSR_QPN_W + 3),
       .DEPTH(SESS_DEPTH)
   ) u_sess_fifo (
       .clk(clk),
       .rst(rst),
       .s_valid(sess_push),
       .s_ready(sess_in_ready),
-      .s_data({sess_qpn, sess_status}),
+      .s_data({sess_decline, sess_qpn, sess_status}),
       .m_valid(m_sess_valid),
       .m_ready(m_sess_ready),
-      .m_data({m_sess_qpn, m_sess_status}),
+      .m_data({m_sess_decline, m_sess_qpn, m_sess_status}),
       .count(sess_fifo_count)
   );
 

@@ -145,8 +145,8 @@ until valid falls or the slot changes.
 Item           Effect
 =============  ==================================================================
 SQ_DB          Stores the producer index, forwards it to the session
-GRANT          Creates a session with quantum times weight, unless the QP is not
-               in RTS, in which case it ends idle at once
+GRANT          Creates a session with quantum times weight. It ends idle at once
+               when the QP is not in RTS, and with MORE when no session is free
 CREDIT         Stores retired SSN and oldest PSN, adds the item's Read and Atomic
                count to the retired count, forwards them, and wakes the QP if it
                has no session and was blocked (see Blocking)
@@ -164,11 +164,16 @@ FLUSH          Sets the flushed bit and sends the completion engine the range
 
 Every item other than a GRANT, or a REWIND that starts a prefetch, returns its
 pin when it leaves the pipeline. A GRANT pin is carried by the session (see
-below), and the pin of a prefetching REWIND by the prefetched descriptor. A
-GRANT is taken only while a session is free, so session ends, which free
-sessions, never wait behind it. The scheduler keeps no more grants out than
-there are sessions, so a GRANT never waits for a session either and cannot
-block the cache's local lane.
+below), and the pin of a prefetching REWIND by the prefetched descriptor.
+
+The pipeline takes every item without regard to free sessions. A GRANT that
+finds all sixteen sessions taken is declined: it ends at once with status
+MORE, returns its pin and leaves the slice as it was, and the scheduler puts
+the QP back in its ready FIFO. A REWIND, CREDIT or ADVANCE is written into the
+slice (and forwarded to a running session of its QP) whether or not a session
+is free. No item therefore waits in the cache's queue for ``bsr_req_tx``
+behind a GRANT, which breaks the transmit loop of ``doc/interface.rst``
+(section Forward progress).
 
 Sessions
 --------
@@ -234,7 +239,9 @@ It returns the pin on ``m_pin`` once every earlier descriptor has its
 pipeline.
 
 The session end itself goes through the item pipeline, which writes the
-session's position back to the slice and sends the end message. An ending
+session's position back to the slice and sends the end message. Ends pass the
+pacing hook, except the end of a declined GRANT, which belongs to no session.
+It is merged with the hook's output at ``m_sess`` and held there until taken. An ending
 session is passed on only after its WQE fetch has returned, so the next
 session on that index never receives stale beats.
 
@@ -538,6 +545,12 @@ Case                      Scenario
                           a row (the dropped prefetch must be voided)
 ``prefetch_place_reuse``  Two REWINDs in a row drop a prefetch, then 336 more packets
                           wrap the descriptor queue over its place. None may be voided
+``grant_decline``         24 QPs with one Write each and appends held, with the
+                          scheduler's grant limit raised to 64. All 16 sessions wait
+                          on their first append, later GRANTs must be declined, and a
+                          CREDIT for each of the 24 QPs must be taken within 2,000
+                          cycles. The appends are then released and every WQE must
+                          complete
 ========================  ==============================================================
 
 In ``ring_rewind`` the QP's descriptors must continue in PSN order up to one

@@ -4,7 +4,14 @@
 
 `include "bsr_defs.vh"
 
-module tb_bsr_req_tx;
+// grants that the scheduler may keep out
+`ifndef REQ_TX_TB_GRANTS
+`define REQ_TX_TB_GRANTS 16
+`endif
+
+module tb_bsr_req_tx #(
+    parameter int SCHED_GRANTS = `REQ_TX_TB_GRANTS
+);
 
   localparam int DATA_W = `BSR_DATA_W;
   localparam int KEEP = DATA_W / 8;
@@ -200,7 +207,9 @@ module tb_bsr_req_tx;
   );
 
   // the scheduler turns doorbells into grants
-  bsr_sched u_sched (
+  bsr_sched #(
+      .GRANTS(SCHED_GRANTS)
+  ) u_sched (
       .clk(clk),
       .rst(rst),
       .tick_now(16'd0),
@@ -1706,6 +1715,60 @@ module tb_bsr_req_tx;
     directed_finish();
   endtask
 
+  // GRANTs beyond the sessions while every session waits on its append
+  int credits_taken = 0;
+  int declines = 0;
+
+  always @(posedge clk) begin : decline_monitor
+    if (!rst && s_txreq_valid && s_txreq_ready && s_txreq_data[`BSR_CI_KIND] == `BSR_LK_CREDIT)
+      credits_taken++;
+    if (!rst && u_dut.u_items.x_valid_reg && u_dut.u_items.x_op_reg == 3'd0 &&
+        u_dut.u_items.x_kind == `BSR_LK_GRANT && (&u_dut.u_items.sess_valid_reg))
+      declines++;
+  end
+
+  task automatic case_grant_decline();
+    int start;
+    int taken_before;
+    int qps;
+    int una[24];
+    qps = 24;
+    for (int q = 0; q < qps; q++) begin
+      qp_pmtu_code[q] = 1;
+      qp_pmtu[q] = 256;
+      qp_sq_log[q] = 3;
+    end
+    ap_ready_percent = 0;
+    directed_start(qps);
+
+    // one 2 KB Write per QP, so every session stops at its first append
+    for (int q = 0; q < qps; q++) begin
+      una[q] = ref_psn[q];
+      post_one(q, `BSR_WQE_WRITE, 2048, 64'h0000_0070_0000_0000 + 64'(q) * 64'h1_0000);
+      ring(q);
+    end
+    start = cycle;
+    while (!(&u_dut.u_items.sess_valid_reg) && cycle - start < 20000) @(negedge clk);
+    if (!(&u_dut.u_items.sess_valid_reg)) fail("the sessions never all started");
+    repeat (2000) @(posedge clk);
+    if (!(&u_dut.u_items.sess_valid_reg)) fail("a session ended while its append was held");
+    if (declines == 0) fail("no GRANT found every session taken");
+    $display("  all 16 sessions wait on appends, %0d GRANTs declined", declines);
+
+    // credits of QPs with and without a session pass the waiting GRANTs
+    taken_before = credits_taken;
+    for (int q = 0; q < qps; q++) send_credit(q, 0, una[q], 0);
+    start = cycle;
+    while (credits_taken - taken_before < qps && cycle - start < 2000) @(negedge clk);
+    if (credits_taken - taken_before != qps)
+      fail($sformatf("%0d of %0d CREDIT items taken while the appends were held",
+                     credits_taken - taken_before, qps));
+    $display("  %0d CREDIT items taken in %0d cycles", qps, cycle - start);
+
+    ap_ready_percent = 100;
+    directed_finish();
+  endtask
+
   task automatic run_directed(string name);
     $display("case %s", name);
     case (name)
@@ -1718,6 +1781,7 @@ module tb_bsr_req_tx;
       "read_restart": case_read_restart();
       "rewind_prefetch": case_rewind_prefetch();
       "prefetch_place_reuse": case_prefetch_place_reuse();
+      "grant_decline": case_grant_decline();
       default: fail({"unknown case ", name});
     endcase
     if (errors != 0) $display("TEST FAILED: %0d errors", errors);
