@@ -111,7 +111,7 @@ module bsr_req_comp #(
 
   localparam SIDE_DEPTH = 8;
   localparam SIDE_CW = $clog2(SIDE_DEPTH + 1);
-  localparam EV_DEPTH = 8;
+  localparam EV_DEPTH = 11;
   localparam EV_CW = $clog2(EV_DEPTH + 1);
   localparam WALK_W = `BSR_SLOT_W + `BSR_QPN_W + REC_AW + `BSR_RC_WALK_MODE_W + 1 + 1 + `BSR_SSN_W +
       ORD_W;
@@ -119,6 +119,7 @@ module bsr_req_comp #(
   localparam JOB_CW = $clog2(JOB_DEPTH + 1);
   localparam [SIDE_CW:0] SIDE_MARGIN = 2;
   localparam [EV_CW:0] EV_MARGIN = 2;
+  localparam [EV_CW:0] AP_RESERVE = 3;
   localparam [JOB_CW:0] JOB_MARGIN = 2;
 
   reg turn_reg;
@@ -168,6 +169,7 @@ module bsr_req_comp #(
 
   // admission room, registered a cycle early with one op of margin
   reg room_out_reg;
+  reg room_ap_reg;
   reg room_walk_reg;
   reg room_job_reg;
   reg s1_may_place_reg;
@@ -232,9 +234,15 @@ module bsr_req_comp #(
   wire [SIDE_CW:0] side_need = {{(SIDE_CW - 1) {1'b0}}, in_flight} + SIDE_MARGIN;
   wire [EV_CW:0] ev_need = {{(EV_CW - 1) {1'b0}}, in_flight} + EV_MARGIN;
   wire [JOB_CW:0] job_need = {{(JOB_CW - 1) {1'b0}}, place_in_flight} + JOB_MARGIN;
-  wire room_out_next = ({1'b0, pin_count} + side_need <= SIDE_DEPTH) &&
+  wire room_side_next = ({1'b0, pin_count} + side_need <= SIDE_DEPTH) &&
       ({1'b0, rel_count} + side_need <= SIDE_DEPTH) &&
-      ({1'b0, tmr_count} + side_need <= SIDE_DEPTH) && ({1'b0, ev_count} + ev_need <= EV_DEPTH);
+      ({1'b0, tmr_count} + side_need <= SIDE_DEPTH);
+
+  // Keep the last AP_RESERVE event places for appends. Only an append to a
+  // flushed QP makes an event (its late ORD credit), so a queue filled by
+  // items never holds the transmit sessions back from their appends.
+  wire room_out_next = room_side_next && ({1'b0, ev_count} + ev_need + AP_RESERVE <= EV_DEPTH);
+  wire room_ap_next = room_side_next && ({1'b0, ev_count} + ev_need <= EV_DEPTH);
   wire room_walk_next = {1'b0, walk_count} + side_need <= SIDE_DEPTH;
   wire room_job_next = {1'b0, job_count} + job_need <= JOB_DEPTH;
 
@@ -278,9 +286,14 @@ module bsr_req_comp #(
   wire take_txerr = new_open && s_txerr_valid;
   wire take_place = new_open && !s_txerr_valid && place_ev_valid;
   wire new_item_open = new_open && !s_txerr_valid && !place_ev_valid;
+
+  // Appends also go while a walk or an item waits for event room.
+  wire ap_open = !slice_busy && room_ap_reg && room_walk_reg && !take_walk && !take_txerr &&
+      !take_place;
+  wire ap_can = ap_open && s_ap_valid && can_alloc;
   wire take_item = new_item_open && (room_job_reg || !comp_may_place) && s_comp_valid &&
-      (!s_ap_valid || !can_alloc || turn_reg);
-  wire take_ap = new_item_open && s_ap_valid && can_alloc && !take_item;
+      (!ap_can || turn_reg);
+  wire take_ap = ap_can && !take_item;
   wire take_any = take_walk || take_item || take_ap || take_txerr || take_place;
   wire [REC_AW-1:0] alloc_rec = fresh_left ? fresh_reg[REC_AW-1:0] : free_data;
   wire free_pop = take_ap && !fresh_left;
@@ -572,6 +585,7 @@ module bsr_req_comp #(
       turn_reg <= 1'b0;
       fresh_reg <= {FRESH_W{1'b0}};
       room_out_reg <= 1'b0;
+      room_ap_reg <= 1'b0;
       room_walk_reg <= 1'b0;
       room_job_reg <= 1'b0;
       s1_may_place_reg <= 1'b0;
@@ -583,6 +597,7 @@ module bsr_req_comp #(
       turn_reg <= turn_next;
       fresh_reg <= fresh_next;
       room_out_reg <= room_out_next;
+      room_ap_reg <= room_ap_next;
       room_walk_reg <= room_walk_next;
       room_job_reg <= room_job_next;
       s1_may_place_reg <= take_item && comp_may_place;

@@ -126,6 +126,18 @@ Acknowledge can hand a job to placement, so only such an item waits for job
 room, counted over the operations in flight that can do the same. Placement
 events pass a skid register before selection.
 
+The event queue holds eleven events, and the last three places are kept for
+appends. A walk step, an item, a payload failure or a placement event is taken
+only while the queue keeps those three places free for everything in flight.
+An append needs only the places that remain. An append makes an event only
+when its QP is already flushed (the ORD credit of a late Read), so the queue
+that items fill never holds the transmit sessions back from their appends. An
+append is taken ahead of a walk step, payload failure or placement event that
+waits for event room, which the alternation above otherwise puts first. This
+is one half of the rule that breaks the transmit loop (``doc/interface.rst``,
+section Forward progress). The other half is that ``bsr_req_tx`` takes every
+item, so the credits and rewinds at the head of the queue always leave.
+
 The slice RAM holds the 224-bit slice and a copy of the configuration that
 the unit needs (retry count, RNR retry count, PMTU, ACK timeout, send CQN and
 PD). It is read in the select stage and written in the post stage, three

@@ -162,7 +162,7 @@ module bsr_req_comp_checker #(
   assert property (@(posedge clk) disable iff (rst) s2_go && free_en |-> free_in_ready);
 
   a_event_room :
-  assert property (@(posedge clk) disable iff (rst) ev_push |-> ev_count < 8);
+  assert property (@(posedge clk) disable iff (rst) ev_push |-> ev_count < 11);
 
   // record pool
   a_append_has_record :
