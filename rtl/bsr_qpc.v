@@ -12,7 +12,7 @@ module bsr_qpc #(
     parameter WB_ROWS = 4,
     parameter MARKS = 4,
     parameter SRC_DEPTH = 5,
-    parameter OUT_DEPTH = 3,
+    parameter OUT_DEPTH = 4,
     parameter PIN_W = 8,
     parameter LOCALS = 5,
     parameter RELEASERS = 6,
@@ -159,8 +159,14 @@ module bsr_qpc #(
   // routing
   wire [OWNERS-1:0] room_one;
   wire [OWNERS-1:0] room_two;
+  wire [OWNERS-1:0] room_three;
+  wire [OWNERS-1:0] room_raw;
+  wire [3*OWNERS-1:0] replay_reserved;
   wire rel_room_one;
   wire rel_room_two;
+  wire rel_room_three;
+  wire rel_room_raw;
+  wire unused_rel_room = &{1'b0, rel_room_three, rel_room_raw, 1'b0};
   wire net_push;
   wire local_push;
   wire [`BSR_CI_W-1:0] net_push_item;
@@ -261,6 +267,9 @@ module bsr_qpc #(
       .s_xwait_close_qpn(s_xwait_close_qpn),
       .room_one(room_one),
       .room_two(room_two),
+      .room_three(room_three),
+      .room_raw(room_raw),
+      .replay_reserved(replay_reserved),
       .rel_room_one(rel_room_one),
       .rel_room_two(rel_room_two),
       .net_push(net_push),
@@ -517,8 +526,11 @@ module bsr_qpc #(
           .push_a_data(net_push_item),
           .push_b(local_push && local_push_owner == g),
           .push_b_data(local_push_item),
+          .reserved(replay_reserved[g*3+:3]),
           .room_one(room_one[g]),
           .room_two(room_two[g]),
+          .room_three(room_three[g]),
+          .room_raw(room_raw[g]),
           .m_valid(queue_valid[g]),
           .m_ready(queue_ready[g]),
           .m_data(queue_data[g*`BSR_CI_W+:`BSR_CI_W])
@@ -548,8 +560,11 @@ module bsr_qpc #(
       .push_a_data(net_rel_handle),
       .push_b(local_rel),
       .push_b_data(local_rel_handle),
+      .reserved(3'd0),
       .room_one(rel_room_one),
       .room_two(rel_room_two),
+      .room_three(rel_room_three),
+      .room_raw(rel_room_raw),
       .m_valid(rel_valid),
       .m_ready(m_rel_ready),
       .m_data(m_rel_handle)

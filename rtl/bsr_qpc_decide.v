@@ -48,10 +48,12 @@ module bsr_qpc_decide #(
     output reg local_done,
     output reg [LOCAL_SRCS-1:0] local_commit,
     output reg [LOCAL_SRCS-1:0] local_refuse,
+    output reg [LOCAL_SRCS-1:0] local_owner_wait,
 
     // owner queues and handle release
     input wire [OWNERS-1:0] room_one,
     input wire [OWNERS-1:0] room_two,
+    input wire [OWNERS-1:0] room_raw,
     input wire rel_room_one,
     input wire rel_room_two,
     output reg net_push,
@@ -192,6 +194,10 @@ module bsr_qpc_decide #(
   wire load_behind_read = local_is_load && ((|(local_match & entry_reading)) ||
       ((|(local_match & entry_ready)) && local_hit_any && local_way_state == `BSR_QPS_RESET));
   wire err_room = err_step_reg ? room_two[OWNER_RX] : room_two[OWNER_COMP];
+
+  // A replay's error items are not in the reserved room, so they take any
+  // free place, as the replay itself does.
+  wire err_room_replay = err_step_reg ? room_raw[OWNER_RX] : room_raw[OWNER_COMP];
   wire [`BSR_LK_W-1:0] err_kind = err_step_reg ? `BSR_LK_RQ_FLUSH : `BSR_LK_QPERR;
 
   always @(posedge clk) begin
@@ -206,16 +212,19 @@ module bsr_qpc_decide #(
   // no room, which is what simulation does with the unknown bit.
   reg net_owner_room;
   reg local_owner_room;
+  reg replay_owner_room;
   integer q;
   always @(*) begin
-    net_owner_room   = 1'b0;
+    net_owner_room = 1'b0;
     local_owner_room = 1'b0;
+    replay_owner_room = 1'b0;
     for (q = 0; q < OWNERS; q = q + 1) begin
       if (net_owner == q[OWNER_W-1:0]) begin
         net_owner_room = room_one[q];
       end
       if (local_owner == q[OWNER_W-1:0]) begin
-        local_owner_room = room_two[q];
+        local_owner_room  = room_two[q];
+        replay_owner_room = room_raw[q];
       end
     end
   end
@@ -298,6 +307,7 @@ module bsr_qpc_decide #(
     local_done = 1'b0;
     local_commit = {LOCAL_SRCS{1'b0}};
     local_refuse = {LOCAL_SRCS{1'b0}};
+    local_owner_wait = {LOCAL_SRCS{1'b0}};
     local_push = 1'b0;
     local_rel = 1'b0;
     local_pin = 1'b0;
@@ -343,14 +353,14 @@ module bsr_qpc_decide #(
     end else if (local_valid && local_replay) begin
       // replayed items never park and are never refused
       if (fill_flush) begin
-        if (err_room) begin
+        if (err_room_replay) begin
           local_push = 1'b1;
           local_pin = 1'b1;
           err_step_next = !err_step_reg;
           fill_flush_sent = err_step_reg;
         end
       end else if (cmd_enters_err) begin
-        if (err_room) begin
+        if (err_room_replay) begin
           local_push = 1'b1;
           local_pin = 1'b1;
           sw_valid = !err_step_reg;
@@ -382,7 +392,7 @@ module bsr_qpc_decide #(
       end else if (local_owner == OWNER_NONE) begin
         local_done   = 1'b1;
         local_retire = 1'b1;
-      end else if (local_owner_room) begin
+      end else if (replay_owner_room) begin
         local_done = 1'b1;
         local_retire = 1'b1;
         local_push = 1'b1;
@@ -463,6 +473,11 @@ module bsr_qpc_decide #(
         local_commit[local_src] = 1'b1;
         local_push = 1'b1;
         local_pin = 1'b1;
+      end else begin
+        // Send the item back to its source buffer instead of stalling the
+        // lane, so that a full owner queue holds only its own source.
+        local_done = 1'b1;
+        local_owner_wait[local_src] = 1'b1;
       end
     end else if (local_valid && local_is_cmd && cmd_op == `BSR_CMD_INVALIDATE) begin
       local_done = 1'b1;

@@ -55,6 +55,9 @@ module bsr_qpc_lanes #(
     // owner queues and handle release
     input wire [OWNERS-1:0] room_one,
     input wire [OWNERS-1:0] room_two,
+    input wire [OWNERS-1:0] room_three,
+    input wire [OWNERS-1:0] room_raw,
+    output wire [3*OWNERS-1:0] replay_reserved,
     input wire rel_room_one,
     input wire rel_room_two,
     output wire net_push,
@@ -169,6 +172,14 @@ module bsr_qpc_lanes #(
   wire local_done;
   wire [LOCAL_SRCS-1:0] local_commit;
   wire [LOCAL_SRCS-1:0] local_refuse;
+  wire [LOCAL_SRCS-1:0] local_owner_wait;
+  wire [(1<<OWNER_W)-1:0] owner_room = {{((1 << OWNER_W) - OWNERS) {1'b0}}, room_two};
+  wire [(1<<OWNER_W)-1:0] owner_room_three = {{((1 << OWNER_W) - OWNERS) {1'b0}}, room_three};
+  wire [3*(1<<OWNER_W)-1:0] local_reserved;
+  wire [3*(1<<OWNER_W)-1:0] unused_net_reserved;
+  wire unused_reserved = &{1'b0, local_reserved[3*(1<<OWNER_W)-1:3*OWNERS], 1'b0};
+
+  assign replay_reserved = local_reserved[3*OWNERS-1:0];
   wire unblock;
 
   // entries
@@ -280,7 +291,12 @@ module bsr_qpc_lanes #(
       .replay_way({WAY_W{1'b0}}),
       .src_commit(net_commit),
       .src_refuse(net_refuse),
+      .src_owner_wait(1'b0),
+      .owner_room({(1 << OWNER_W) {1'b0}}),
       .src_unblock(unblock),
+      .replay_room_two({(1 << OWNER_W) {1'b0}}),
+      .replay_room_three({(1 << OWNER_W) {1'b0}}),
+      .replay_reserved(unused_net_reserved),
       .tag_valid(tag_valid),
       .tag_value(tag_value),
       .tag_state(tag_state),
@@ -336,7 +352,12 @@ module bsr_qpc_lanes #(
       .replay_way(replay_way),
       .src_commit(local_commit),
       .src_refuse(local_refuse),
+      .src_owner_wait(local_owner_wait),
+      .owner_room(owner_room),
       .src_unblock(unblock),
+      .replay_room_two(owner_room),
+      .replay_room_three(owner_room_three),
+      .replay_reserved(local_reserved),
       .tag_valid(tag_valid),
       .tag_value(tag_value),
       .tag_state(tag_state),
@@ -404,10 +425,12 @@ module bsr_qpc_lanes #(
       .local_done(local_done),
       .local_commit(local_commit),
       .local_refuse(local_refuse),
+      .local_owner_wait(local_owner_wait),
       .unblock(unblock),
       .wait_free(wait_free),
       .room_one(room_one),
       .room_two(room_two),
+      .room_raw(room_raw),
       .rel_room_one(rel_room_one),
       .rel_room_two(rel_room_two),
       .net_push(net_push),

@@ -36,7 +36,14 @@ module bsr_qpc_lookup #(
 
     input wire [SRCS-1:0] src_commit,
     input wire [SRCS-1:0] src_refuse,
+    input wire [SRCS-1:0] src_owner_wait,
+    input wire [(1<<OWNER_W)-1:0] owner_room,
     input wire src_unblock,
+
+    // replay room per owner code, and the replays that the lane holds
+    input  wire [  (1<<OWNER_W)-1:0] replay_room_two,
+    input  wire [  (1<<OWNER_W)-1:0] replay_room_three,
+    output reg  [3*(1<<OWNER_W)-1:0] replay_reserved,
 
     input wire [SLOTS-1:0] tag_valid,
     input wire [SLOTS*TAG_W-1:0] tag_value,
@@ -130,9 +137,35 @@ module bsr_qpc_lookup #(
   wire advance;
   wire [SRCS-1:0] unused_blocked;
 
+  // owner queue that each source waits for after an owner refusal
+  reg [SRCS-1:0] owner_wait_reg;
+  reg [OWNER_W*SRCS-1:0] wait_owner_reg;
+  wire [OWNER_W-1:0] s3_owner_code;
+  wire [SRCS-1:0] src_unblock_any;
+  wire [SRCS-1:0] src_refuse_any = src_refuse | src_owner_wait;
+
   genvar g;
   generate
     for (g = 0; g < SRCS; g = g + 1) begin : g_src
+      assign src_unblock_any[g] = src_unblock ||
+          (owner_wait_reg[g] && owner_room[wait_owner_reg[g*OWNER_W+:OWNER_W]]);
+
+      always @(posedge clk) begin
+        if (rst) begin
+          owner_wait_reg[g] <= 1'b0;
+        end else if (src_refuse_any[g]) begin
+          owner_wait_reg[g] <= src_owner_wait[g];
+        end else if (src_unblock_any[g]) begin
+          owner_wait_reg[g] <= 1'b0;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (src_owner_wait[g]) begin
+          wait_owner_reg[g*OWNER_W+:OWNER_W] <= s3_owner_code;
+        end
+      end
+
       bsr_qpc_srcbuf #(
           .WIDTH(SRC_W),
           .DEPTH(SRC_DEPTH)
@@ -147,12 +180,50 @@ module bsr_qpc_lookup #(
           .issue_epoch(issue_epoch[g]),
           .issue_take(issue_take[g]),
           .commit(src_commit[g]),
-          .refuse(src_refuse[g]),
-          .unblock(src_unblock),
+          .refuse(src_refuse_any[g]),
+          .unblock(src_unblock_any[g]),
           .blocked(unused_blocked[g])
       );
     end
   endgenerate
+
+  // stage registers
+  reg [3:0] valid_reg;
+  reg [`BSR_CI_W-1:0] item_reg[0:3];
+  reg [SRC_ID_W-1:0] src_reg[0:3];
+  reg [3:0] epoch_reg;
+  reg [3:0] replay_reg;
+  reg [WAIT_W-1:0] entry_reg[0:3];
+  reg [WAY_W-1:0] way_reg[0:3];
+  reg [OWNER_W-1:0] owner_reg[0:3];
+  reg [3:0] qpn_high_reg;
+
+  // Admit a replay only into room that nothing else can take, so that a
+  // replayed item never waits at S3. The room needed is one more when S3
+  // holds a new item for the same owner, which may push in this cycle.
+  wire [OWNER_W-1:0] replay_owner = owner_of(
+      replay_item[`BSR_CI_NET], replay_item[`BSR_CI_KIND], replay_item[`BSR_PH_OPCODE]
+  );
+  wire s3_new_same = valid_reg[3] && !replay_reg[3] && owner_reg[3] == replay_owner;
+  wire replay_room = replay_owner == OWNER_NONE ||
+      (s3_new_same ? replay_room_three[replay_owner] : replay_room_two[replay_owner]);
+  wire replay_go = replay_valid && replay_room;
+
+  assign issue_take   = (advance && !replay_go) ? grant : {SRCS{1'b0}};
+  assign replay_ready = advance && replay_go && !rst;
+
+  // count the replays in the lane per owner
+  integer o;
+  always @(*) begin
+    replay_reserved = {3 * (1 << OWNER_W) {1'b0}};
+    for (o = 0; o < (1 << OWNER_W); o = o + 1) begin
+      for (i = 0; i < 4; i = i + 1) begin
+        if (valid_reg[i] && replay_reg[i] && owner_reg[i] == o[OWNER_W-1:0]) begin
+          replay_reserved[o*3+:3] = replay_reserved[o*3+:3] + 3'd1;
+        end
+      end
+    end
+  end
 
   bsr_arb_rr #(
       .N(SRCS)
@@ -160,12 +231,9 @@ module bsr_qpc_lookup #(
       .clk(clk),
       .rst(rst),
       .req(issue_valid),
-      .accept(advance && !replay_valid),
+      .accept(advance && !replay_go),
       .grant(grant)
   );
-
-  assign issue_take   = (advance && !replay_valid) ? grant : {SRCS{1'b0}};
-  assign replay_ready = advance && replay_valid && !rst;
 
   // pick the new item
   reg new_valid;
@@ -194,7 +262,7 @@ module bsr_qpc_lookup #(
     granted_wide = {`BSR_ND_W{1'b0}};
     granted_wide[SRC_W-1:0] = granted_data;
     wire_qpn = granted_wide[`BSR_PH_QPN];
-    if (replay_valid) begin
+    if (replay_go) begin
       new_item = replay_item;
     end else if (NET != 0) begin
       new_item[`BSR_CI_NET] = 1'b1;
@@ -206,19 +274,8 @@ module bsr_qpc_lookup #(
       new_item[`BSR_CI_QPN] = granted_wide[`BSR_LI_QPN];
       new_item[`BSR_LI_BODY_W-1:0] = granted_wide[`BSR_LI_BODY];
     end
-    new_valid = replay_valid || (|grant);
+    new_valid = replay_go || (|grant);
   end
-
-  // stage registers
-  reg [3:0] valid_reg;
-  reg [`BSR_CI_W-1:0] item_reg[0:3];
-  reg [SRC_ID_W-1:0] src_reg[0:3];
-  reg [3:0] epoch_reg;
-  reg [3:0] replay_reg;
-  reg [WAIT_W-1:0] entry_reg[0:3];
-  reg [WAY_W-1:0] way_reg[0:3];
-  reg [OWNER_W-1:0] owner_reg[0:3];
-  reg [3:0] qpn_high_reg;
 
   reg [ROW_W-1:0] cand_reg[0:ROWS-1];
   reg [ROW_W-1:0] cand_next[0:ROWS-1];
@@ -364,7 +421,7 @@ module bsr_qpc_lookup #(
       item_reg[0] <= new_item;
       src_reg[0] <= new_src;
       epoch_reg[0] <= new_epoch;
-      replay_reg[0] <= replay_valid;
+      replay_reg[0] <= replay_go;
       entry_reg[0] <= replay_entry;
       way_reg[0] <= replay_way;
       owner_reg[0] <= owner_of(
@@ -411,6 +468,7 @@ module bsr_qpc_lookup #(
   assign s3_entry = entry_reg[3];
   assign s3_way = way_reg[3];
   assign s3_owner = owner_reg[3];
+  assign s3_owner_code = owner_reg[3];
   assign s3_qpn_high = qpn_high_reg[3];
   assign s3_hit = hit_reg[3];
   assign s3_state = state_reg[3];

@@ -11,8 +11,11 @@ module bsr_qpc_outq #(
     input wire [WIDTH-1:0] push_a_data,
     input wire push_b,
     input wire [WIDTH-1:0] push_b_data,
+    input wire [2:0] reserved,
     output wire room_one,
     output wire room_two,
+    output wire room_three,
+    output wire room_raw,
 
     output wire m_valid,
     input wire m_ready,
@@ -21,9 +24,12 @@ module bsr_qpc_outq #(
 
   localparam PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam CNT_W = $clog2(DEPTH + 1);
-  localparam [PTR_W-1:0] LAST_PTR = DEPTH - 1;
-  localparam [CNT_W-1:0] ONE_LEFT = DEPTH - 1;
-  localparam [CNT_W-1:0] TWO_LEFT = DEPTH - 2;
+  localparam integer LAST_INDEX = DEPTH - 1;
+  localparam [PTR_W-1:0] LAST_PTR = LAST_INDEX[PTR_W-1:0];
+  localparam HELD_W = ((CNT_W > 3) ? CNT_W : 3) + 1;
+  localparam [HELD_W-1:0] ONE_LEFT = DEPTH - 1;
+  localparam [HELD_W-1:0] TWO_LEFT = DEPTH - 2;
+  localparam [HELD_W-1:0] THREE_LEFT = DEPTH - 3;
 
   reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
   reg [PTR_W-1:0] wr_ptr_reg;
@@ -47,10 +53,16 @@ module bsr_qpc_outq #(
   wire [PTR_W-1:0] wr_ptr_plus_two = (wr_ptr_plus == LAST_PTR) ? {PTR_W{1'b0}} : wr_ptr_plus + 1'b1;
   wire [1:0] pushes = {1'b0, push_a} + {1'b0, push_b};
 
-  assign room_one = !rst && (count_reg <= ONE_LEFT);
-  assign room_two = !rst && (count_reg <= TWO_LEFT);
-  assign m_valid  = count_reg != {CNT_W{1'b0}};
-  assign m_data   = head_word;
+  // places held for replays in the lane count as taken
+  wire [HELD_W-1:0] count_wide = {{(HELD_W - CNT_W) {1'b0}}, count_reg};
+  wire [HELD_W-1:0] held = count_wide + {{(HELD_W - 3) {1'b0}}, reserved};
+
+  assign room_one = !rst && (held <= ONE_LEFT);
+  assign room_two = !rst && (held <= TWO_LEFT);
+  assign room_three = !rst && (held <= THREE_LEFT);
+  assign room_raw = !rst && (count_wide <= ONE_LEFT);
+  assign m_valid = count_reg != {CNT_W{1'b0}};
+  assign m_data = head_word;
 
   // port a goes ahead of port b
   always @(posedge clk) begin

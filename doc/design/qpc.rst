@@ -82,8 +82,8 @@ Parameters
      - 5
      - items held per source until their decision
    * - ``OUT_DEPTH``
-     - 3
-     - owner queue depth
+     - 4
+     - owner queue depth, at least 4 (see Owner queues)
    * - ``PIN_W``
      - 8
      - pin counter width
@@ -239,7 +239,8 @@ Refusal
 -------
 
 A lookup miss may open an entry only while more than ``XRESERVE`` entries are
-free, and any park needs room in its bank. Otherwise the item is refused. Its
+free, and any park needs room in its bank. Otherwise the item is refused
+(a wait-entry refusal, as opposed to the owner wait of Owner queues). Its
 source buffer rewinds to the refused item, flips its epoch so that younger
 items of that source still in the lane are ignored at S3, and stops issuing
 until an entry closes or a park place is freed. The source sees only its
@@ -258,21 +259,54 @@ more than ``XRESERVE`` waits open, because its open port stalls when no entry
 is free, and replays that ``bsr_resp_rx`` must accept could otherwise hold
 those entries.
 
-Stalls
-------
+Owner queues
+------------
 
-An S3 item that routes to an owner, or drops a handle, needs room in that
-queue. If the queue is full, its lane stalls at S3 and everything behind it in
-that lane waits. The network lane needs one free place and the local lane two,
-so both lanes can push to one queue in the same cycle with the network item
-first. An owner whose ready stays low therefore stalls each lane only while
-that lane's S3 item is for it. Parking, refusal and commands do not need a
-queue and never stall.
+Each owner has its own queue, so an item bound for one owner never waits
+behind an item bound for another. Both lanes push into the queues at S3, the
+network item first when both push to one queue in the same cycle. A queue's
+places are counted as taken when they hold an item or are reserved for a
+replay that is in the local lane.
 
-Replays cannot deadlock on the cache. They never wait for a wait entry or a
-park place, and they wait for an owner queue only. An owner must not make its
-ready depend on a cache output other than its own fill and writeback
-handshakes.
+.. list-table::
+   :header-rows: 1
+
+   * - item at S3
+     - needs
+     - when the room is missing
+   * - network item
+     - one place not taken or reserved
+     - the network lane stalls
+   * - new local item
+     - two places not taken or reserved
+     - the item goes back to its source buffer (owner wait)
+   * - replayed item
+     - one place not taken
+     - cannot happen, the place was reserved at S0
+   * - command step (QPERR, RQ_FLUSH)
+     - two places not taken or reserved
+     - the local lane stalls
+
+A replay enters S0 only while its owner queue has two places that are neither
+taken nor reserved, or three when S3 holds a new local item for the same
+owner, and it then reserves one place until it is decided. The owner is
+decoded from the parked item as it leaves the park bank. While the replay
+waits for room, new items of other QPs enter the lane. New items of the
+replaying QP still match its wait entry and park behind it, so the order of
+the QP's items is kept. A replay after a failed fill also sends QPERR and
+RQ_FLUSH, which are outside the reservation and take any free place.
+
+An owner-wait refusal rewinds the source buffer as a wait-entry refusal does
+(see Refusal), but the source starts issuing again as soon as the owner queue
+it waits for has two free places, and the refusal does not pulse
+``stat_refused``. Other sources keep issuing, so a full queue of one owner
+holds only the sources whose head item is bound for that owner, and never a
+feedback item bound for another unit.
+
+An owner must still not make its ready depend on a cache output other than
+its own fill and writeback handshakes. The loops through the owners and the
+rules that break them are listed in ``doc/interface.rst`` (section Forward
+progress).
 
 Ordering
 --------
@@ -448,6 +482,9 @@ Memory and flop budget
    * - source buffers
      - 5 x 422 and 30 x 148 bit flops
      - one write and one read per item
+   * - owner queues
+     - 5 x 4 x 456 bit flops
+     - one write and one read per routed item
 
 Reset
 -----
