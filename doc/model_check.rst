@@ -10,6 +10,9 @@ rumur before the matching RTL is written. There are two models in ``model/``:
 * ``qpc_pipe.m`` is a cycle-level model of the context cache's two lookup
   ports, its wait entries and the owning unit's read, execute and write
   stages.
+* ``progress.m`` is a model of the cache's lanes and owner queues together
+  with the units around the transmit loop, which checks that every item is
+  eventually taken.
 
 Every rule in both models comes from the InfiniBand chapter "SQ Logic Can Use
 MSN to Complete WQEs" and the engine's architecture. Where those left a choice
@@ -48,9 +51,10 @@ Model          States       Rules fired    Time
 ============== ============ ============== ============
 ``gbn.m``      3,939,156    17,844,734     34 s
 ``qpc_pipe.m`` 113,351      852,546        12 s
+``progress.m`` 108,674      370,376        6 s
 ============== ============ ============== ============
 
-Both runs report no error. The time includes the liveness pass.
+All three runs report no error. The time includes the liveness pass.
 
 Protocol model (gbn.m)
 ----------------------
@@ -170,189 +174,33 @@ stated.
 Counterexamples
 ~~~~~~~~~~~~~~~
 
-The first two were found while the model was written. The others were found
-by taking one rule out of the final model at a time. Each fix is part of the
-final model.
+These runs were made by hand on copies of the model with the constants
+changed as listed, with ``rumur --threads 2``. The first two found the open
+loop through the event queue of ``bsr_req_comp``, which stays a known issue,
+and the directed test ``top_progress_comp_events`` drives that loop in the
+RTL.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 35 20 20
+   :widths: 30 45 25
 
-   * - Failure
-     - Trace
-     - Fix
-     - Directed test
-   * - RNR wait restarts inside a retired WQE
-     - A Send First is duplicated on the link. The first copy finds the
-       receive queue empty and draws an RNR NAK. A receive WQE is posted, the
-       duplicate copy is accepted, and the message completes. The ACK retires
-       the WQE while the requester is still waiting, and the RNR timer then
-       restarts at the PSN of the retired WQE.
-     - Decision 11.
-     - Duplicate a Send First that finds an empty receive queue, post a
-       receive WQE before the copy arrives, and check that the requester
-       resumes at the cursor (``req_comp_rnr_retired``).
-   * - RNR NAK acknowledges a lost atomic result
-     - The atomic response is dropped. The next Send finds the receive queue
-       empty and draws an RNR NAK at the next PSN. The requester takes it as
-       acknowledging the Atomic, moves the cursor past it, and the Atomic never
-       gets its result, so the retry counter runs out.
-     - Decision 6 (RNR NAK case).
-     - Drop an atomic response ahead of an RNR NAK and check that the Atomic
-       is resent and answered from the replay entry. Not yet written, because
-       atomics are not built.
-   * - Transmitter fetches a reused slot
-     - The requester rewinds. ACKs then retire the WQEs that the resend has
-       not reached, new WQEs are posted into the freed slots, and the resend
-       fetches one of them.
-     - Advance the resend position to the first unretired WQE on every
-       retirement.
-     - Rewind, let a coalesced ACK retire the WQEs ahead of the resend, post
-       into the freed slots, and check the first resent WQE
-       (``req_comp_advance_order``, ``req_tx_advance_resend``).
-   * - One lost Send packet exhausts the retry counter
-     - The second packet of a two-packet Send is lost and the timer rewinds
-       to the first packet. The coalesced ACK of the resent packets is above
-       the gap PSN and is discarded, so the timer fires again and again until
-       the counter runs out.
-     - A response at or above a Send gap PSN acknowledges it.
-     - Drop the second packet of a two-packet Send and check that one timeout
-       and one coalesced ACK complete the WQE
-       (``req_comp_coalesced_after_rewind``).
-   * - One lost read response exhausts the retry counter
-     - The first response of the Read is dropped. Every later response of the
-       same Read is an implied NAK and counts again.
-     - After a rewind to an awaited response PSN, discard responses above it
-       without counting until that PSN arrives or the timer fires.
-     - Drop the first response of a three-packet Read and check that there is
-       exactly one rewind and one retry count (``req_comp_read_gap``).
-
-Taking out decisions 3, 7 and 12, or the rule that ignores a NAK-sequence at
-the PSN of an RNR wait, breaks no property at this size. They are kept
-because they cost nothing, but the model does not prove that they are needed.
-
-Context cache model (qpc_pipe.m)
---------------------------------
-
-Contents and size
-~~~~~~~~~~~~~~~~~
-
-The cache has one set of two ways and serves three QPs. One start state has
-one wait entry, and the other has two. The network port and the local port each
-offer at most one item per cycle, and every QP gets three items in a run,
-spread over both ports in any order. Each item carries a per-QP sequence
-number, given when the item is taken. The owning unit's state for a QP is a
-counter. An item increments it only if the sequence number matches, and any
-mismatch is an error.
-
-A clock rule advances the whole pipeline by one cycle. Within the cycle it
-performs these steps in order:
-
-#. The write stage stores its result and releases its pin.
-#. The execute stage computes. The read stage takes its operand from the
-   execute stage when both hold the same slot, or else from the slot.
-#. The issue queue head (depth 2) enters the read stage.
-#. At most one writeback response and one fill response arrive. These are
-   nondeterministic, which models the host latency.
-#. The replay lane issues one parked item. In a cycle where it does, both
-   ports stall.
-#. The ports look up their items, network first.
-#. Wait entries choose victims and issue fills.
-
-Properties
-~~~~~~~~~~
-
-=============================================== ==============================
-Property                                        Checked as
-=============================================== ==============================
-Per-QP item order at the owning unit            assertion in execute
-No item lost or duplicated                      invariant (items taken equal
-                                                items finished plus items in
-                                                flight)
-No slot evicted while pinned or with an open    assertion at victim choice,
-wait entry                                      invariants on tags
-At most one wait entry per QP (misses merge)    invariant
-A fill after a writeback sees the written-back  assertion at fill
-state
-Every item finishes                             liveness
-No deadlock                                     rumur deadlock check
-=============================================== ==============================
-
-What it leaves out
-~~~~~~~~~~~~~~~~~~
-
-* More than one set, and context fields other than the counter.
-* Host read errors, and more than one writeback of one QP in flight. An
-  assertion shows the second case cannot occur.
-* Owning units other than one.
-* Where a refused item goes at its source. The port simply holds it and
-  retries it every cycle.
-
-Decisions
-~~~~~~~~~
-
-#. Arrival order is the order in which items are taken. In one cycle the
-   network port goes ahead of the local port, so a same-cycle miss on the
-   local port finds the entry that the network port has just opened.
-#. Hits and replayed items share the issue queue. If a hit finds the queue
-   full, the port holds the item. That is a stall, not a refusal.
-#. A wait entry reserves its victim slot from the time it chooses the victim
-   until its last parked item has replayed. An empty slot is preferred.
-   Otherwise the first slot with no pins and no reservation is chosen.
-#. Victims are chosen after the cycle's lookups, so a slot hit in the same
-   cycle already counts as pinned. In the RTL, a slot that is hit in the
-   victim-choice cycle must not be chosen.
-#. The tag is cleared when the victim is chosen. The writeback value is taken
-   at that time, which is safe because a slot with no pins has no write
-   pending.
-#. A fill reads host memory when it is issued. It is issued only when no
-   writeback of its QP is in flight.
-#. At most one fill completes per cycle, and the lowest-numbered entry goes
-   first.
-#. A pin is released in the write stage.
-
-Counterexamples
-~~~~~~~~~~~~~~~
-
-The final model has no counterexample. Taking one rule out at a time gives
-the failures below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 35 20 20
-
-   * - Failure
-     - Trace
-     - Fix
-     - Directed test
-   * - Fill returns stale context
-     - A QP is evicted and its writeback is still in flight when an item for
-       that QP misses again. The fill reads the host copy from before the
-       writeback.
-     - Issue a fill only after the writeback response for its QP.
-     - Evict a QP and send one of its items at once while the writeback
-       response is held back. Check that the fill waits
-       (``qpc_fill_after_wb``).
-   * - Replaying entry finds its slot taken
-     - With two wait entries, the second entry chooses the slot that the first
-       one reserved. The first entry's fill then lands in a slot that now
-       holds another QP.
-     - Decision 3.
-     - Open two wait entries while one slot is pinned, and check that the
-       second entry waits for a victim (``qpc_reserve``).
-   * - Items executed out of order (no bypass)
-     - Two items of one QP issue in back-to-back cycles. The second reads the
-       counter before the first one's result is written.
-     - Same-slot bypass from execute to read.
-     - Issue back-to-back items of one QP and check the counter
-       (``qpc_order``, ``qpc_random``).
-   * - Items executed out of order (hit overtakes parked items)
-     - An item that arrives after the fill hits the valid tag and issues ahead
-       of the items parked on the entry.
-     - Park on an open entry even on a valid tag, and let the replay lane go
-       ahead of the ports.
-     - Complete a fill while more items for that QP arrive on both ports, and
-       check the order at the owning unit (``qpc_fill_arrival``).
-
-Either rule of the last fix is enough on its own in this model, because the
-replay lane and the ports share the issue queue. Both are kept.
+   * - Change
+     - Result
+     - Loop
+   * - Two WQEs per QP, two park places, one place in the owner queue of
+       ``bsr_req_comp``
+     - Deadlock after 84 s (2,514,826 states). A CREDIT refused for want of
+       a park place holds the cache source of ``bsr_req_comp``, whose event
+       queue holds the next CREDIT. The wait entry it needs waits for the
+       way, which a timer expiry in the full owner queue of
+       ``bsr_req_comp`` pins, and ``bsr_req_comp`` waits for event room.
+     - Event queue of ``bsr_req_comp`` through a refusal
+   * - Two WQEs per QP, ``OWNER_WAIT`` off
+     - Deadlock after 26 s (836,801 states). A timer expiry for
+       ``bsr_req_comp`` stalls the local lane in front of the full owner
+       queue, and the event queue drains only through that lane.
+     - Event queue of ``bsr_req_comp`` through a lane stall
+   * - ``DECLINE`` and ``KEEP_AP`` off, one WQE per QP
+     - No error (113,454 states). The transmit loop needs two WQEs per QP at
+       these sizes.
+     - Transmit loop
