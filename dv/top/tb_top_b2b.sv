@@ -1507,6 +1507,7 @@ module tb_top_b2b;
   `include "tests_rq_load.svh"
   `include "tests_srq_limit.svh"
   `include "tests_records.svh"
+  `include "tests_progress.svh"
 
   // Test sequence
   initial begin
@@ -1555,6 +1556,8 @@ module tb_top_b2b;
       "top_rec_cap_max": test_rec_cap_max();
       "top_rec_gbn_lossy": test_rec_gbn_lossy();
       "top_rec_flush": test_rec_flush();
+      "top_progress_tx_loop": test_progress_tx_loop();
+      "top_progress_comp_events": test_progress_comp_events();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (u_a.u_host.errors + u_b.u_host.errors != 0)

@@ -1,0 +1,146 @@
+// Forward progress of the cache lanes and the transmit loop
+
+  // Hold inputs of side a's requester completion unit from the bench. A held
+  // valid is a stall that the unit sees as no offer, so no handshake is lost.
+  task automatic progress_hold_appends(input bit hold);
+    if (hold) force u_a.u_dut.u_req_comp.s_ap_valid = 1'b0;
+    else release u_a.u_dut.u_req_comp.s_ap_valid;
+  endtask
+
+  task automatic progress_hold_items(input bit hold);
+    if (hold) force u_a.u_dut.u_req_comp.s_comp_valid = 1'b0;
+    else release u_a.u_dut.u_req_comp.s_comp_valid;
+  endtask
+
+  // Items that side a's requester transmit unit takes, by kind
+  int unsigned progress_credits;
+  int unsigned progress_rewinds;
+  int unsigned progress_grants;
+  int unsigned progress_full_cycles;
+
+  always @(posedge clk) begin : progress_monitor
+    if (u_a.u_dut.u_req_tx.s_txreq_valid && u_a.u_dut.u_req_tx.s_txreq_ready) begin
+      case (u_a.u_dut.u_req_tx.s_txreq_data[`BSR_CI_KIND])
+        `BSR_LK_CREDIT: progress_credits++;
+        `BSR_LK_REWIND: progress_rewinds++;
+        `BSR_LK_GRANT: progress_grants++;
+        default: ;
+      endcase
+    end
+    if (&u_a.u_dut.u_req_tx.u_items.sess_valid_reg) progress_full_cycles++;
+  end
+
+  // Every transmit session waits to append while credits and rewinds queue
+  task automatic test_progress_tx_loop();
+    traffic_t t;
+    bit [31:0] stat[2][`BSR_STAT_NUM];
+    int unsigned base;
+    int unsigned credits_before;
+    int unsigned rewinds_before;
+    int unsigned full_before;
+    int unsigned hold_cycles = 6000;
+
+    void'($value$plusargs("hold_cycles=%d", hold_cycles));
+    t = traffic_default();
+    t.nqp = 24;
+    t.msgs = 1;
+    t.min_len = 1500;
+    t.max_len = 2000;
+    t.ops = 4'b0100;
+    t.both_dirs = 0;
+    ack_timeout_code = 2;
+    setup_side(0);
+    setup_side(1);
+    for (int unsigned i = 0; i < t.nqp; i++) connect(i, t, `BSR_PMTU_1024, $urandom, $urandom);
+    note($sformatf("%0d QPs on side a, one two-packet Write each", t.nqp));
+
+    // First round, with four first packets lost so that NAKs and rewinds follow
+    for (int unsigned i = 0; i < t.nqp; i++) make_messages(0, i, t);
+    base = u_link.a2b.frames_in;
+    for (int k = 0; k < 4; k++) u_link.a2b.drop_frame(base + 6 * k);
+    post_all(0);
+    while (u_link.a2b.frames_in < base + 12) @(posedge clk);
+    note("first round on the wire");
+
+    // Second round while the appends are held: the sessions fill and wait
+    progress_hold_appends(1);
+    credits_before = progress_credits;
+    rewinds_before = progress_rewinds;
+    full_before = progress_full_cycles;
+    send_list[0].delete();
+    recv_list[1].delete();
+    t.msgs = 2;
+    for (int unsigned i = 0; i < t.nqp; i++) make_messages(0, i, t);
+    post_all(0);
+    note($sformatf("appends held for %0d cycles, second round posted", hold_cycles));
+    repeat (hold_cycles) @(posedge clk);
+    note($sformatf("while held: all sessions taken for %0d cycles, %0d CREDIT and %0d REWIND items taken",
+                   progress_full_cycles - full_before, progress_credits - credits_before,
+                   progress_rewinds - rewinds_before));
+    if (progress_full_cycles == full_before) fail("the transmit sessions were never all taken");
+    if (progress_credits == credits_before) fail("no CREDIT taken while the appends were held");
+    progress_hold_appends(0);
+
+    drain(4000);
+    check_memory();
+    read_stats(0, stat[0]);
+    read_stats(1, stat[1]);
+    note($sformatf("side a:%s", stat_line(stat[0])));
+    note($sformatf("side b:%s", stat_line(stat[1])));
+    note($sformatf("REWIND items taken in the run: %0d", progress_rewinds));
+    if (stat[0][`BSR_STAT_QP_ERR] + stat[1][`BSR_STAT_QP_ERR] != 0) fail("a QP went to ERR");
+  endtask
+
+  // Timer expiries, rewinds and replayed responses of many QPs in one cache
+  // set while the completion unit takes no item
+  task automatic test_progress_comp_events();
+    traffic_t t;
+    bit [31:0] stat[2][`BSR_STAT_NUM];
+    int unsigned base;
+    int unsigned hold_cycles = 3000;
+    int unsigned cold = 32;
+
+    void'($value$plusargs("hold_cycles=%d", hold_cycles));
+    void'($value$plusargs("cold_qps=%d", cold));
+    t = traffic_default();
+    t.nqp = cold + 1;
+    t.msgs = 1;
+    t.min_len = 200;
+    t.max_len = 2000;
+    t.ops = 4'b0101;
+    t.both_dirs = 0;
+    qpn_stride = 128;
+    ack_timeout_code = 1;
+    setup_side(0);
+    setup_side(1);
+    for (int unsigned i = 0; i < t.nqp; i++) connect(i, t, `BSR_PMTU_1024, $urandom, $urandom);
+    note($sformatf("%0d QPs per side at a stride of 128, so that they share one cache set", t.nqp));
+
+    // Lose one frame in four, so that many ACK timers fall due together
+    for (int unsigned i = 0; i < t.nqp; i++) make_messages(0, i, t);
+    base = u_link.a2b.frames_in;
+    for (int k = 0; k < 16; k++) u_link.a2b.drop_frame(base + 4 * k + 1);
+    post_all(0);
+    while (u_link.a2b.frames_in < base + 40) @(posedge clk);
+
+    // Fill the completion unit's queue in the cache while the timers fire
+    for (int round = 0; round < 3; round++) begin
+      progress_hold_items(1);
+      repeat (hold_cycles) @(posedge clk);
+      progress_hold_items(0);
+      note($sformatf("round %0d: completion items held for %0d cycles", round, hold_cycles));
+      repeat (hold_cycles) @(posedge clk);
+      poll_side(0);
+      poll_side(1);
+    end
+
+    drain(4000);
+    check_memory();
+    read_stats(0, stat[0]);
+    read_stats(1, stat[1]);
+    note($sformatf("side a:%s", stat_line(stat[0])));
+    note($sformatf("side b:%s", stat_line(stat[1])));
+    if (stat[0][`BSR_STAT_TIMEOUT] == 0) fail("side a timed out no request");
+    if (stat[0][`BSR_STAT_CTX_EVICT] == 0) fail("side a evicted no context");
+    if (stat[0][`BSR_STAT_QP_ERR] + stat[1][`BSR_STAT_QP_ERR] != 0) fail("a QP went to ERR");
+  endtask
