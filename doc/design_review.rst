@@ -170,6 +170,20 @@ exist yet says so.
      - A new WQE is held until its last PSN is less than 2^23 above the
        oldest unacknowledged PSN.
      - ``req_tx_half_window``
+   * - R21
+     - The requester transmit unit's queue in the cache is full with a GRANT
+       at its head waiting for a session, every session waits to append to
+       the completion unit, and the head of the completion unit's event
+       queue is a credit for the transmit unit with no room.
+     - high
+     - The transmit unit takes every item and declines a GRANT that finds no
+       free session. The completion unit keeps three event places for
+       appends. A local item whose owner queue is full goes back to its
+       source, and a replay enters the lane only with a reserved place.
+     - ``top_progress_tx_loop_200g``, ``_400g``, ``req_tx_grant_decline``,
+       ``_400g``, ``model/progress.m``. The loop through the completion
+       unit's event queue and a refused miss is still open
+       (``top_progress_comp_events_200g``)
 
 Shared receive WQE pool
 -----------------------

@@ -1684,3 +1684,70 @@ Requests that meet on one resource
      - Packets processed after the invalidation takes effect are refused with
        a remote access error. The command completes only after every access
        already translated has completed.
+
+Forward progress
+----------------
+
+Items flow from the cache's two lanes to the owning units, and several
+owners send items back into the local lane (rewinds, credits and advances
+from ``bsr_req_comp``, expiries from ``bsr_timer``, completion-engine items
+from ``bsr_cq``). Units also pass items to each other directly, such as the
+appends from ``bsr_req_tx`` to ``bsr_req_comp`` and the completion requests
+from ``bsr_req_comp`` to ``bsr_cq``. Every closed path of full queues through
+these is listed below with the rule that breaks it. No loop is broken by a
+time-out.
+
+The cache keeps one owner queue per unit. A network item that finds its
+owner queue full stalls the network lane, which carries no feedback. A new
+local item that finds its owner queue full goes back to its source buffer,
+which waits for room in that queue while the other sources go on. A replay
+enters the local lane only with a place reserved in its owner queue (see
+``doc/design/qpc.rst``, section Owner queues).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 26 24
+
+   * - Loop
+     - Queues and direct edges on it
+     - Rule that breaks it
+     - Test that fills it
+   * - Transmit loop
+     - Owner queue of ``bsr_req_tx`` (a GRANT at its head), the 16
+       sessions, the append edge to ``bsr_req_comp``, the event queue of
+       ``bsr_req_comp``, its local source buffer, the local lane
+     - ``bsr_req_tx`` takes every item and declines a GRANT that finds no
+       free session. ``bsr_req_comp`` keeps three event places that only
+       appends use, and takes an append while other operations wait for
+       event room
+     - ``top_progress_tx_loop_200g``, ``_400g`` (appends held while
+       credits and rewinds queue), ``req_tx_grant_decline``, ``_400g``
+   * - Local lane behind an owner queue
+     - Any owner queue, the local lane's S3, and a feedback source whose
+       items the owner needs (the event queue of ``bsr_req_comp`` behind
+       its own full queue)
+     - Owner wait for new local items, reserved places for replays
+     - ``top_progress_comp_events_200g``, the ``qpc_*`` rows
+   * - Event queue through a refusal
+     - The event queue of ``bsr_req_comp``, its local source buffer refused
+       for want of a wait entry or a park place, the wait entries, whose
+       replays need room in the owner queue of ``bsr_req_comp`` and whose
+       fills need a way without pins, and the owner queue of
+       ``bsr_req_comp``
+     - None. The loop is open (``doc/known_issues.rst``)
+     - ``top_progress_comp_events_200g``; ``model/progress.m`` with two
+       park places (``doc/model_check.rst``)
+   * - Resend prefetch and pins
+     - The descriptor queue of ``bsr_req_tx`` with a pending prefetch at its
+       head, the pins of the descriptors behind it, the victim search, the
+       GRANTs parked on wait entries, and the scheduler's grant limit
+     - None by design. A pending prefetch is dropped after 1,024 idle cycles
+       at the head (``doc/known_issues.rst``)
+     - ``top_err_evict_timer_200g``, ``_400g``
+
+The scheduler's grant limit (16 grants out) was the rule for the transmit
+loop before the decline, and it is no longer needed for that loop. It is kept
+for now and bounds the grants that can wait in the cache. With the limit
+reached by GRANTs parked on wait entries, a rewound QP is not granted, which
+is part of the resend prefetch loop above.
+

@@ -35,6 +35,11 @@ Features not built
    * - ``ENTROPY_SEED``
      - The register is stored but not applied. CNPs carry the QP's own
        ``UDP_SPORT``.
+   * - Job turns of ``bsr_resp_rd`` through the cache
+     - The input, item kind and owner queue are specified in
+       ``doc/design/qpc.rst`` (section Job turns of the responder), but
+       ``bsr_qpc`` does not have them yet, and ``bsr_top`` has no sixth
+       owner queue.
 
 Missed targets and failing tests
 --------------------------------
@@ -445,14 +450,21 @@ Weaknesses
        The removal of resets from data registers is covered by simulation
        only, including the rows that start units from random register
        values.
-   * - Event queue of ``bsr_req_comp`` behind the cache's local lane
-     - ``bsr_req_comp`` takes no item while its event queue is full, and
-       that queue drains only into the cache. A timer expiry, QP error item
-       or replayed response for ``bsr_req_comp`` that waits at the head of
-       the cache's local lane while the cache's input buffer for
-       ``bsr_req_comp`` is full could stop both, as the scheduler's grants
-       did before their limit. This was found by reading the RTL, and no
-       test has shown it.
+   * - Event queue of ``bsr_req_comp`` through a refused miss
+     - ``bsr_req_comp`` takes no item while its event queue lacks room, and
+       that queue drains only into the cache. An item for ``bsr_req_comp``
+       no longer stalls the local lane (it waits in its source buffer, and
+       replays reserve their place). But a rewind or credit that misses and
+       is refused for want of a wait entry or a park place blocks the
+       cache's source buffer of ``bsr_req_comp`` until an entry closes, and
+       the entries can wait for room in the full owner queue of
+       ``bsr_req_comp`` or for a way that its items pin. The model
+       ``model/progress.m`` finds this deadlock with two park places
+       (``doc/model_check.rst``). ``top_progress_comp_events_200g`` fills
+       these queues in the RTL. A fix needs either an event queue of
+       ``bsr_req_comp`` that merges the feedback of each slot, so that it is
+       sized for everything the unit can produce, or wait entries and park
+       places that only feedback can take.
    * - Statistics counters after reset
      - ``bsr_top`` registers the statistics pulses before the counters of
        ``bsr_csr``, which clear from a registered copy of their reset, so
@@ -464,7 +476,14 @@ Weaknesses
        the resend then reads its payload again, one more host read latency.
        The drop ended the hang of ``top_err_evict_timer_400g``, but no unit
        test holds a resend back long enough to reach it, and how often it
-       fires in the other top-level tests was not counted.
+       fires in the other top-level tests was not counted. The drop is still
+       the only thing that ends that hang. Its cause is a loop of the
+       pending prefetch at the head, the pins of the descriptors behind it,
+       the GRANTs parked on wait entries for a victim way, and the
+       scheduler's grant limit, which those GRANTs hold at 16, so the
+       rewound QP is never granted. Since the GRANT decline of
+       ``bsr_req_tx`` the limit is no longer needed for the transmit loop,
+       but it was not taken out, and the idle drop was not removed.
    * - Write request of the atomic unit can change while it waits
      - ``bsr_resp_rd_atomic`` offers host write client 4 to the ring write
        of an entry from the job pipe (``s_rw``) unless an Atomic has a

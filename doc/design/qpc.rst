@@ -308,6 +308,41 @@ its own fill and writeback handshakes. The loops through the owners and the
 rules that break them are listed in ``doc/interface.rst`` (section Forward
 progress).
 
+Job turns of the responder
+--------------------------
+
+``bsr_resp_rd`` gives a QP that waits for a read job its turn through the
+cache, so that an evicted QP is filled again before its ring read. The turn
+is a local item of its own source class. It is specified here and not built
+yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - value
+   * - port
+     - ``s_local_valid[6]``, ``s_local_ready[6]`` and ``s_local_data``
+       bits ``7 * BSR_LI_W - 1`` to ``6 * BSR_LI_W`` (``LOCALS`` = 7 in
+       ``bsr_top``, local source ``LOC_RSP``)
+   * - kind
+     - ``BSR_LK_RSP_TURN`` (4'd12)
+   * - QPN
+     - the waiting QP
+   * - body bits 15:0
+     - ring index of the QP's next job, as kept in its response slice
+   * - body bits 23:16
+     - pool entry reserved for the job
+   * - owner
+     - a new owner queue ``m_rspreq_valid``, ``m_rspreq_ready``,
+       ``m_rspreq_data`` (owner code 5, ``BSR_CI_W`` bits), with the slot,
+       the QP state and a pin like every routed item
+
+``bsr_resp_rd`` must take every turn item whatever the state of its job
+pool, because the entry was reserved before the turn was sent. The source
+then never waits for its own unit, and the owner-wait rule keeps a full
+``m_rspreq`` queue from holding any other source.
+
 Ordering
 --------
 

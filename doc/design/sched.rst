@@ -92,9 +92,11 @@ enters the output FIFO and returned when a session end with status idle, more
 or blocked is taken. A wake returns nothing. While the count is at the limit,
 the ready FIFO is not popped, and doorbells still pass.
 
-The limit keeps a grant from ever waiting at ``bsr_req_tx`` for a free
-session. Without it, a grant at the head of the cache's local lane can block
-every local item behind it. The following hang was seen in
+The limit was added to keep a grant from waiting at ``bsr_req_tx`` for a
+free session. Since ``bsr_req_tx`` declines a GRANT that finds every session
+taken, and the cache sends a local item whose owner queue is full back to its
+source, the limit is no longer what breaks this loop, and it stays only as a
+bound on the grants out. The following hang was seen in
 ``top_rq_many_cold_200g`` before the limit was added:
 
 #. All 16 sessions are busy, and a GRANT reaches S3 of the local lane.
