@@ -439,6 +439,54 @@ resends it causes are allowed and the count is printed.
        those for the QP in ERR, which must change nothing. ``QP_ERR`` stays
        zero.
 
+Forward progress
+----------------
+
+The ``top_progress_*`` tests drive the loops of the forward-progress table in
+``doc/interface.rst`` to their full queues in the back-to-back bench. Each
+holds an input of side a's ``bsr_req_comp`` from the bench for a while by
+forcing its valid low, which the unit sees as no offer, so no handshake is
+lost. The bench watchdog (200,000 idle cycles) and the cycle limit stay on,
+and every completion and the final memory are checked against the reference
+model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and checks
+   * - ``top_progress_tx_loop_200g``, ``_400g``
+     - 24 QPs each send one two-packet Write, and four request frames are
+       lost, so NAK-sequences and rewinds follow. Once twelve frames are on
+       the link the appends are held for 6,000 cycles (``+hold_cycles=N``)
+       and two more Writes per QP are posted, so all 16 sessions wait on
+       their appends while the ACKs and NAKs of the first round come back.
+       The test checks that all sessions were taken at once and that
+       ``bsr_req_tx`` took CREDIT items while the appends were held, and
+       prints the REWIND items taken. ``QP_ERR`` must stay zero.
+   * - ``top_progress_comp_events_200g``
+     - 33 QPs per side at a QPN stride of 128 share one cache set, and each
+       sends one Send or Write of 200 to 2,000 bytes. Sixteen request frames
+       are lost, and the ACK timeout exponent is 1, so many timers fall due
+       together while evictions make responses replay. The items of
+       ``bsr_req_comp`` are held three times for 3,000 cycles each, which
+       fills its owner queue in the cache. At least one timeout and one
+       eviction must occur, and ``QP_ERR`` must stay zero.
+
+The unit case ``req_tx_grant_decline`` (both builds) raises the scheduler's
+grant limit to 64 in the unit bench, holds every append, and checks that
+GRANTs are declined and that a CREDIT of each of 24 QPs is taken within
+2,000 cycles. Run against the three transmit files before the decline, the
+case fails, because no CREDIT is taken while the appends are held.
+
+The unit case ``qpc_owner_wait`` (both builds) holds the owner queue of
+``bsr_req_comp`` while 28 timer items for it (four of them for a QP that
+misses) wait ahead of 20 credits for ``bsr_req_tx`` (four of them replayed
+after a miss). Every credit must reach its owner while the queue is held,
+at least one item must go back to its source, and after the release every
+timer item must arrive in order.
+
 Reset at the ports
 ------------------
 

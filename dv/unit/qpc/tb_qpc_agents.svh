@@ -38,6 +38,7 @@
   longint last_progress = 0;
   int watchdog = 20000;
   int owner_ready_percent = 85;
+  bit [OWNERS-1:0] owner_hold = '0;
   int pin_delay_max = 30;
   bit hold_set_valid = 0;
   int hold_set = 0;
@@ -267,7 +268,7 @@
     cycle <= cycle + 1;
     for (int o = 0; o < OWNERS; o++) begin
       if (!rst && owner_valid[o] && owner_ready[o]) take_item(o, owner_data[o]);
-      owner_ready[o] <= ($urandom_range(99) < owner_ready_percent);
+      owner_ready[o] <= !owner_hold[o] && ($urandom_range(99) < owner_ready_percent);
     end
     if (!rst && m_rel_valid && m_rel_ready) begin
       drops_seen++;

@@ -762,6 +762,54 @@
     drain("stall_match: traffic");
   endtask
 
+  // A full owner queue holds only the sources whose items are bound for it
+  int owner_waits = 0;
+  always @(posedge clk) if (!rst && (|dut.u_lanes.local_owner_wait)) owner_waits++;
+
+  function automatic int owned_by(int owner, int qpn);
+    return delivered_total.exists(owner * 65536 + qpn) ? delivered_total[owner*65536+qpn] : 0;
+  endfunction
+
+  task automatic test_owner_wait();
+    int comp_qpn;
+    int tx_qpn;
+    int cold_tx_qpn;
+    int cold_comp_qpn;
+    comp_qpn = 13;
+    tx_qpn = 14;
+    cold_tx_qpn = 21;
+    cold_comp_qpn = 22;
+    send_local(3, comp_qpn);
+    send_local(2, tx_qpn);
+    drain("owner_wait: QPs cached");
+
+    // hold bsr_req_comp's queue, then offer its items ahead of credits
+    owner_ready_percent = 100;
+    owner_hold[2] = 1'b1;
+    for (int n = 0; n < 24; n++) send_local(3, comp_qpn);
+    for (int n = 0; n < 4; n++) send_local(3, cold_comp_qpn);
+    wait_cycles(50);
+    for (int n = 0; n < 16; n++) begin
+      send_local(2, tx_qpn);
+      if (n < 4) send_local(2, cold_tx_qpn);
+    end
+    wait_cycles(2000);
+    $display("owner_wait: %0d owner waits, %0d and %0d credits out, %0d timer items out while held",
+             owner_waits, owned_by(0, tx_qpn) - 1, owned_by(0, cold_tx_qpn), owned_by(2, comp_qpn) - 1);
+    if (owned_by(0, tx_qpn) != 17) fail("owner_wait: credits of a cached QP held behind a full queue");
+    if (owned_by(0, cold_tx_qpn) != 4) fail("owner_wait: replayed credits held behind a full queue");
+    if (owner_waits == 0) fail("owner_wait: no item went back to its source");
+
+    owner_hold[2] = 1'b0;
+    owner_ready_percent = 85;
+    drain("owner_wait: released");
+    if (owned_by(2, comp_qpn) != 25) fail($sformatf("owner_wait: QP %0d has %0d timer items, expected 25",
+                                                    comp_qpn, owned_by(2, comp_qpn)));
+    if (owned_by(2, cold_comp_qpn) != 4) fail("owner_wait: replayed timer items missing");
+    random_traffic(items, qps, 0);
+    drain("owner_wait: traffic");
+  endtask
+
   initial begin
     s_cmd_valid = 0;
     s_cmd_op = 0;
@@ -805,6 +853,7 @@
       "reserve": test_reserve();
       "fill_arrival": test_fill_arrival();
       "stall_match": test_stall_match();
+      "owner_wait": test_owner_wait();
       "qperr": test_qperr();
       "reset_drain": test_reset_drain();
       "fill_err_flush": test_fill_err_flush();
