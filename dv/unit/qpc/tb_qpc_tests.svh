@@ -764,7 +764,6 @@
 
   // A full owner queue holds only the sources whose items are bound for it
   int owner_waits = 0;
-  always @(posedge clk) if (!rst && (|dut.u_lanes.local_owner_wait)) owner_waits++;
 
   function automatic int owned_by(int owner, int qpn);
     return delivered_total.exists(owner * 65536 + qpn) ? delivered_total[owner*65536+qpn] : 0;
@@ -875,3 +874,7 @@
     $display("TEST PASSED");
     $finish;
   end
+
+  // Count owner waits. This block comes last, so that the processes above
+  // keep the random streams they had before it was added.
+  always @(posedge clk) if (!rst && (|dut.u_lanes.local_owner_wait)) owner_waits++;
