@@ -53,6 +53,7 @@ module bsr_qpc_decide #(
     // owner queues and handle release
     input wire [OWNERS-1:0] room_one,
     input wire [OWNERS-1:0] room_two,
+    input wire [OWNERS-1:0] room_three,
     input wire [OWNERS-1:0] room_raw,
     input wire rel_room_one,
     input wire rel_room_two,
@@ -193,7 +194,9 @@ module bsr_qpc_decide #(
   wire local_is_load = local_is_cmd && (cmd_op == `BSR_CMD_LOAD);
   wire load_behind_read = local_is_load && ((|(local_match & entry_reading)) ||
       ((|(local_match & entry_ready)) && local_hit_any && local_way_state == `BSR_QPS_RESET));
-  wire err_room = err_step_reg ? room_two[OWNER_RX] : room_two[OWNER_COMP];
+  // A command's error items keep one more place free than a new item,
+  // because a replay admitted in the same cycle does not count them.
+  wire err_room = err_step_reg ? room_three[OWNER_RX] : room_three[OWNER_COMP];
 
   // A replay's error items are not in the reserved room, so they take any
   // free place, as the replay itself does.

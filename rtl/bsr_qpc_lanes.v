@@ -430,6 +430,7 @@ module bsr_qpc_lanes #(
       .wait_free(wait_free),
       .room_one(room_one),
       .room_two(room_two),
+      .room_three(room_three),
       .room_raw(room_raw),
       .rel_room_one(rel_room_one),
       .rel_room_two(rel_room_two),

@@ -56,6 +56,7 @@ module bsr_qpc_wait #(
     // owner queues and handle release
     input wire [OWNERS-1:0] room_one,
     input wire [OWNERS-1:0] room_two,
+    input wire [OWNERS-1:0] room_three,
     input wire [OWNERS-1:0] room_raw,
     input wire rel_room_one,
     input wire rel_room_two,
@@ -251,6 +252,7 @@ module bsr_qpc_wait #(
       .local_owner_wait(local_owner_wait),
       .room_one(room_one),
       .room_two(room_two),
+      .room_three(room_three),
       .room_raw(room_raw),
       .rel_room_one(rel_room_one),
       .rel_room_two(rel_room_two),

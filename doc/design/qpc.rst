@@ -284,12 +284,13 @@ replay that is in the local lane.
      - one place not taken
      - cannot happen, the place was reserved at S0
    * - command step (QPERR, RQ_FLUSH)
-     - two places not taken or reserved
+     - three places not taken or reserved
      - the local lane stalls
 
 A replay enters S0 only while its owner queue has two places that are neither
 taken nor reserved, or three when S3 holds a new local item for the same
-owner, and it then reserves one place until it is decided. The owner is
+owner, and it then reserves one place until it is decided. A command step at
+S3 is not counted there, so it waits for three places itself. The owner is
 decoded from the parked item as it leaves the park bank. While the replay
 waits for room, new items of other QPs enter the lane. New items of the
 replaying QP still match its wait entry and park behind it, so the order of
