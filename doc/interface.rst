@@ -1727,7 +1727,7 @@ enters the local lane only with a place reserved in its owner queue (see
        items the owner needs (the event queue of ``bsr_req_comp`` behind
        its own full queue)
      - Owner wait for new local items, reserved places for replays
-     - ``top_progress_comp_events_200g``, the ``qpc_*`` rows
+     - ``qpc_owner_wait``, ``_400g``, ``top_progress_comp_events_200g``
    * - Event queue through a refusal
      - The event queue of ``bsr_req_comp``, its local source buffer refused
        for want of a wait entry or a park place, the wait entries, whose
