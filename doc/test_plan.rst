@@ -445,8 +445,9 @@ Forward progress
 The ``top_progress_*`` tests drive the loops of the forward-progress table in
 ``doc/interface.rst`` to their full queues in the back-to-back bench. Each
 holds an input of side a's ``bsr_req_comp`` from the bench for a while by
-forcing its valid low, which the unit sees as no offer, so no handshake is
-lost. The bench watchdog (200,000 idle cycles) and the cycle limit stay on,
+forcing the unit's admission term for that input low (``room_ap_reg`` for
+appends, ``new_item_open`` for items). The port nets are left alone, because
+the sending unit shares them and its checkers would see its own valid fall. The bench watchdog (200,000 idle cycles) and the cycle limit stay on,
 and every completion and the final memory are checked against the reference
 model.
 

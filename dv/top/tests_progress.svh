@@ -1,15 +1,20 @@
 // Forward progress of the cache lanes and the transmit loop
 
-  // Hold inputs of side a's requester completion unit from the bench. A held
-  // valid is a stall that the unit sees as no offer, so no handshake is lost.
+  // Hold inputs of side a's requester completion unit from the bench. The
+  // force acts on the unit's own admission terms, not on the port nets,
+  // which the sending unit shares, so both sides see a plain stall. It
+  // changes at the falling edge, so that no flop samples it in the middle
+  // of an update.
   task automatic progress_hold_appends(input bit hold);
-    if (hold) force u_a.u_dut.u_req_comp.s_ap_valid = 1'b0;
-    else release u_a.u_dut.u_req_comp.s_ap_valid;
+    @(negedge clk);
+    if (hold) force u_a.u_dut.u_req_comp.room_ap_reg = 1'b0;
+    else release u_a.u_dut.u_req_comp.room_ap_reg;
   endtask
 
   task automatic progress_hold_items(input bit hold);
-    if (hold) force u_a.u_dut.u_req_comp.s_comp_valid = 1'b0;
-    else release u_a.u_dut.u_req_comp.s_comp_valid;
+    @(negedge clk);
+    if (hold) force u_a.u_dut.u_req_comp.new_item_open = 1'b0;
+    else release u_a.u_dut.u_req_comp.new_item_open;
   endtask
 
   // Items that side a's requester transmit unit takes, by kind
