@@ -461,7 +461,8 @@ Weaknesses
        ``bsr_req_comp`` or for a way that its items pin. The model
        ``model/progress.m`` finds this deadlock with two park places
        (``doc/model_check.rst``). ``top_progress_comp_events_200g`` fills
-       these queues in the RTL. A fix needs either an event queue of
+       these queues in the RTL (81 evictions, 10 timeouts and 13 refused
+       misses on side a) and passes, so it has not reached the deadlock. A fix needs either an event queue of
        ``bsr_req_comp`` that merges the feedback of each slot, so that it is
        sized for everything the unit can produce, or wait entries and park
        places that only feedback can take.

@@ -527,17 +527,14 @@ Synthesis
 
 Synthesized on its own in the 200G build (``make synth-units UNITS=bsr_qpc
 BUILD=200g``), with the owner wait and the replay reservation, the unit has
-259,873 cells, 57,290 registers, an area of 43,564 um\ :sup:`2` and 22
+259,332 cells, 57,290 registers, an area of 43,536 um\ :sup:`2` and 22
 fakeregfile_128x64 macros (8 for the fill RAM and 7 for each park bank). It
-meets 2,083 ps with 38 ps of slack with wires, clock tree and port buffers
+meets 2,083 ps with 27 ps of slack with wires, clock tree and port buffers
 estimated for layout. The worst path runs from ``u_victim.set_reg`` to
 ``stat_evict`` (depth 12). With ideal clocks and no buffering the worst path
-is −379.5 ps, from ``u_lanes.u_park.current_reg`` to
-``u_lanes.u_park.head_reg`` (``reports/paths.rpt``). The replay admission
-now decodes the owner from the park bank's read data and feeds the replay
-ready, which gates the next pop, but the unit was not synthesized before the
-change with the same command, so how much this path grew is not known. The
-400G build was not synthesized.
+is −361.7 ps (``reports/results.rpt``). The unit was not synthesized before
+the change with the same command, so the change in these figures is not
+known. The 400G build was not synthesized.
 
 Reset
 -----
