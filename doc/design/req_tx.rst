@@ -459,7 +459,10 @@ The REWIND figures include the test's key check model, which answers in 2 to
 12 cycles, and its random backpressure.
 
 At the top level you can measure the time from the NAK, or from the ACK
-timer's deadline, to the first resent packet on the wire. The host read
+timer's deadline, to the first resent packet on the wire (``make test
+T=NAME``). The figures below were taken with the GRANT decline and the cache's
+owner queue rules. The NAK figures are one to two cycles above those before
+them, and the cycles were not traced to a cause. The host read
 latency is 480 cycles. The NAK budget is 662 cycles (150 plus the read
 latency plus 32 of frame transit), and the timeout budget adds one tick of
 timer granularity (1,154 cycles).
@@ -467,13 +470,13 @@ timer granularity (1,154 cycles).
 ==================================  ===============  ===============  ===================================
 Case                                512-bit          1,024-bit        Test
 ==================================  ===============  ===============  ===================================
-NAK-sequence inside a Write         575 cycles       569 cycles       ``top_resend_nak_write_200g``,
+NAK-sequence inside a Write         576 cycles       570 cycles       ``top_resend_nak_write_200g``,
                                                                       ``top_resend_nak_write_400g``
-NAK-sequence at a Send First        578 cycles       574 cycles       ``top_resend_nak_send_200g``,
+NAK-sequence at a Send First        579 cycles       575 cycles       ``top_resend_nak_send_200g``,
                                                                       ``top_resend_nak_send_400g``
-Implied NAK of a Read               581 cycles       576 cycles       ``top_resend_implied_nak_200g``,
+Implied NAK of a Read               583 cycles       578 cycles       ``top_resend_implied_nak_200g``,
                                                                       ``top_resend_implied_nak_400g``
-NAK-sequence, PMTU 256              573 cycles       568 cycles       ``top_gbn_resend_budget``,
+NAK-sequence, PMTU 256              574 cycles       569 cycles       ``top_gbn_resend_budget``,
                                                                       ``top_gbn_resend_budget_400g``
 ACK timeout after its deadline      1,032 cycles     1,038 cycles     ``top_resend_timeout_200g``,
                                                                       ``top_resend_timeout_400g``
