@@ -109,8 +109,12 @@ module bsr_top (
   localparam LOC_CQ = 4;
   localparam LOC_CC = 5;
 
-  // Transmit sessions, also the scheduler's limit on grants out
+  // Transmit sessions
   localparam TX_SESSIONS = 16;
+
+  // Grants out, above all that the cache can hold, so the limit never holds
+  // back the grant of a QP whose resend waits for a session
+  localparam SCHED_GRANTS = 255;
 
   // Pin releasers
   localparam NPIN = 7;
@@ -857,7 +861,7 @@ module bsr_top (
 
   // Scheduler
   bsr_sched #(
-      .GRANTS(TX_SESSIONS)
+      .GRANTS(SCHED_GRANTS)
   ) u_sched (
       .clk           (clk),
       .rst           (rst_unit_reg[RST_SCHED]),

@@ -86,8 +86,8 @@ scheduler as an ordinary blocked end.
 Grant limit
 -----------
 
-The scheduler keeps at most ``GRANTS`` grants out (16 in ``bsr_top``, the
-number of transmit sessions of ``bsr_req_tx``). A grant is counted when it
+The scheduler keeps at most ``GRANTS`` grants out (255 in ``bsr_top``, 16 by
+default and in the unit tests). A grant is counted when it
 enters the output FIFO and returned when a session end with status idle, more
 or blocked is taken. A wake returns nothing. While the count is at the limit,
 the ready FIFO is not popped, and doorbells still pass.
@@ -95,9 +95,13 @@ the ready FIFO is not popped, and doorbells still pass.
 The limit was added to keep a grant from waiting at ``bsr_req_tx`` for a
 free session. Since ``bsr_req_tx`` declines a GRANT that finds every session
 taken, and the cache sends a local item whose owner queue is full back to its
-source, the limit is no longer what breaks this loop, and it stays only as a
-bound on the grants out. The following hang was seen in
-``top_rq_many_cold_200g`` before the limit was added:
+source, the limit is no longer what breaks this loop. ``bsr_top`` sets it to
+255, above the GRANTs that its cache can hold (source buffer, lane, owner
+queue and 128 local park places), because GRANTs parked for a victim way
+must not hold back the GRANT of a QP whose resend waits at the head of the
+transmit descriptor queue (``doc/design/req_tx.rst``, section Resend
+prefetch). The following hang was seen in ``top_rq_many_cold_200g`` before
+the limit was added:
 
 #. All 16 sessions are busy, and a GRANT reaches S3 of the local lane.
    ``bsr_req_tx`` does not take it, so the local lane stalls.
