@@ -1741,13 +1741,15 @@ enters the local lane only with a place reserved in its owner queue (see
      - The descriptor queue of ``bsr_req_tx`` with a pending prefetch at its
        head, the pins of the descriptors behind it, the victim search, the
        GRANTs parked on wait entries, and the scheduler's grant limit
-     - None by design. A pending prefetch is dropped after 1,024 idle cycles
-       at the head (``doc/known_issues.rst``)
+     - The scheduler's grant limit (255) is above every GRANT the cache can
+       hold, so the rewound QP is granted, and its GRANT hits the slot that
+       the prefetch pins. A GRANT refused for want of a wait entry still
+       blocks the scheduler's source buffer, which leaves one path open
+       (``doc/known_issues.rst``)
      - ``top_err_evict_timer_200g``, ``_400g``
 
-The scheduler's grant limit (16 grants out) was the rule for the transmit
-loop before the decline, and it is no longer needed for that loop. It is kept
-for now and bounds the grants that can wait in the cache. With the limit
-reached by GRANTs parked on wait entries, a rewound QP is not granted, which
-is part of the resend prefetch loop above.
+The scheduler's grant limit was 16, the number of sessions, and was the rule
+for the transmit loop before the decline. It is no longer needed for that
+loop, and a limit of 16 closed the resend prefetch loop above, because GRANTs
+parked on wait entries held it.
 

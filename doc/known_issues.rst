@@ -471,20 +471,17 @@ Weaknesses
        ``bsr_csr``, which clear from a registered copy of their reset, so
        events in the first cycles after reset are not counted and the reset
        must be held for at least two cycles.
-   * - Idle drop of a pending resend prefetch
-     - ``bsr_req_tx`` drops a prefetched descriptor that has waited 1,024
-       cycles at the head of its payload queue with no packet offered, and
-       the resend then reads its payload again, one more host read latency.
-       The drop ended the hang of ``top_err_evict_timer_400g``, but no unit
-       test holds a resend back long enough to reach it, and how often it
-       fires in the other top-level tests was not counted. The drop is still
-       the only thing that ends that hang. Its cause is a loop of the
-       pending prefetch at the head, the pins of the descriptors behind it,
-       the GRANTs parked on wait entries for a victim way, and the
-       scheduler's grant limit, which those GRANTs hold at 16, so the
-       rewound QP is never granted. Since the GRANT decline of
-       ``bsr_req_tx`` the limit is no longer needed for the transmit loop,
-       but it was not taken out, and the idle drop was not removed.
+   * - Resend prefetch behind a refused GRANT
+     - The idle drop of a pending resend prefetch is gone, and the
+       scheduler's grant limit (255 in ``bsr_top``) no longer stops the
+       GRANT of a rewound QP. One path of the loop is still open. When the
+       GRANT at the head of the scheduler's source buffer in the cache is
+       refused for want of a wait entry, the rewound QP's GRANT waits
+       behind it until an entry closes, and the entries can wait for
+       victim ways that the descriptors behind the pending prefetch pin.
+       No test has shown it, and the model does not hold the descriptor
+       queue. ``top_err_evict_timer_200g`` and ``_400g``, which stopped in
+       this loop under the limit of 16, pass without the drop.
    * - Write request of the atomic unit can change while it waits
      - ``bsr_resp_rd_atomic`` offers host write client 4 to the ring write
        of an entry from the job pipe (``s_rw``) unless an Atomic has a

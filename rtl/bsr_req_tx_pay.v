@@ -565,27 +565,11 @@ module bsr_req_tx_pay #(
   assign m_pin_slot  = pinq_data[CNT_W+:`BSR_SLOT_W];
 
   // A prefetched descriptor that waits at the head for its header is dropped
-  // to avoid a deadlock, and the resend then reads its payload again. It is
-  // dropped when the input waits for ring or queue room with nothing after
-  // the head left to free space, or after HEAD_IDLE_MAX cycles with no packet
-  // offered, because its resend may need a grant that waits in the cache for
-  // a victim while the descriptors behind the head pin every way of the set.
-  localparam HEAD_IDLE_W = 10;
-  localparam [HEAD_IDLE_W-1:0] HEAD_IDLE_MAX = {HEAD_IDLE_W{1'b1}};
-  reg [HEAD_IDLE_W-1:0] head_idle_reg;
-  wire head_idle = head_any && head_pending && !i0_valid;
+  // when the input waits for ring or queue room with nothing after the head
+  // left to free space, and the resend then reads its payload again.
   wire head_full_drop = i0_valid && !second_reg && !patch_go && !(dq_room && ring_room) &&
       !h1_valid_reg && !h2_valid_reg && !out_valid && !done_valid;
-  assign head_drop = head_any && head_pending &&
-      (head_full_drop || (head_idle && head_idle_reg == HEAD_IDLE_MAX));
-
-  always @(posedge clk) begin
-    if (rst || !head_idle || head_drop) begin
-      head_idle_reg <= {HEAD_IDLE_W{1'b0}};
-    end else begin
-      head_idle_reg <= head_idle_reg + 1'b1;
-    end
-  end
+  assign head_drop = head_any && head_pending && head_full_drop;
 
   // ring space
   wire [BEATS_W-1:0] alloc_beats = first_go ? beats : {BEATS_W{1'b0}};

@@ -343,15 +343,15 @@ packet, in these cases:
 * The pending descriptor is at the queue head, the input waits for ring or
   queue room, and nothing after the head is left to free space. Dropping it
   breaks the wait, and the resend reads its payload again.
-* The pending descriptor has been at the queue head for 1,024 cycles in a
-  row with no packet offered to the payload stage. The resend may need a
-  GRANT that waits in the cache for a victim way, while the descriptors
-  behind the head hold pins on every way of that set until they leave. This
-  wait never ends by itself. ``top_err_evict_timer_400g`` stopped in it
-  with 25 descriptors behind a pending prefetch on side a, every way of the
-  set pinned and 16 GRANTs parked in the cache. The count restarts whenever
-  a packet is offered, so a prefetch whose resend is still coming behind
-  other packets is not dropped this way.
+
+A pending prefetch at the head is never dropped for waiting. Its resend
+needs a GRANT of its QP, and the prefetch holds the REWIND's pin, so that
+GRANT hits. ``top_err_evict_timer_400g`` once stopped here with 25
+descriptors behind a pending prefetch on side a, every way of the set pinned
+by them and 16 GRANTs of other QPs parked in the cache for a victim. Those
+16 GRANTs held the scheduler at its limit of 16 grants out, so the rewound QP
+was never granted. ``bsr_top`` now sets the limit to 255, more than the cache
+can hold, so the rewound QP is granted while other GRANTs wait for victims.
 
 The pending and kill flags are kept per descriptor queue place. A packet
 queued without a prefetch clears the flags of the place it takes, because a
