@@ -21,6 +21,11 @@ Features not built
        minimum-frame rate against one. The fetch unit is built for 320 reads
        in flight but keeps 256, because the host read client carries 8-bit
        tags.
+   * - Job turns of ``bsr_resp_rd`` through the cache
+     - The input, item kind and owner queue are specified in
+       ``doc/design/qpc.rst`` (section Job turns of the responder), but
+       ``bsr_qpc`` does not have them yet, and ``bsr_top`` has no sixth
+       owner queue.
 
 Missed targets and failing tests
 --------------------------------
@@ -526,26 +531,38 @@ Weaknesses
        The removal of resets from data registers is covered by simulation
        only, including the rows that start units from random register
        values.
-   * - Event queue of ``bsr_req_comp`` behind the cache's local lane
-     - ``bsr_req_comp`` takes no item while its event queue is full, and
-       that queue drains only into the cache. A timer expiry, QP error item
-       or replayed response for ``bsr_req_comp`` that waits at the head of
-       the cache's local lane while the cache's input buffer for
-       ``bsr_req_comp`` is full could stop both, as the scheduler's grants
-       did before their limit. This was found by reading the RTL, and no
-       test has shown it.
+   * - Event queue of ``bsr_req_comp`` through a refused miss
+     - ``bsr_req_comp`` takes no item while its event queue lacks room, and
+       that queue drains only into the cache. An item for ``bsr_req_comp``
+       no longer stalls the local lane (it waits in its source buffer, and
+       replays reserve their place). But a rewind or credit that misses and
+       is refused for want of a wait entry or a park place blocks the
+       cache's source buffer of ``bsr_req_comp`` until an entry closes, and
+       the entries can wait for room in the full owner queue of
+       ``bsr_req_comp`` or for a way that its items pin. The model
+       ``model/progress.m`` finds this deadlock with two park places
+       (``doc/model_check.rst``). ``top_progress_comp_events_200g`` fills
+       these queues in the RTL (81 evictions, 10 timeouts and 13 refused
+       misses on side a) and passes, so it has not reached the deadlock. A fix needs either an event queue of
+       ``bsr_req_comp`` that merges the feedback of each slot, so that it is
+       sized for everything the unit can produce, or wait entries and park
+       places that only feedback can take.
    * - Statistics counters after reset
      - ``bsr_top`` registers the statistics pulses before the counters of
        ``bsr_csr``, which clear from a registered copy of their reset, so
        events in the first cycles after reset are not counted and the reset
        must be held for at least two cycles.
-   * - Idle drop of a pending resend prefetch
-     - ``bsr_req_tx`` drops a prefetched descriptor that has waited 1,024
-       cycles at the head of its payload queue with no packet offered, and
-       the resend then reads its payload again, one more host read latency.
-       The drop ended the hang of ``top_err_evict_timer_400g``, but no unit
-       test holds a resend back long enough to reach it, and how often it
-       fires in the other top-level tests was not counted.
+   * - Resend prefetch behind a refused GRANT
+     - The idle drop of a pending resend prefetch is gone, and the
+       scheduler's grant limit (255 in ``bsr_top``) no longer stops the
+       GRANT of a rewound QP. One path of the loop is still open. When the
+       GRANT at the head of the scheduler's source buffer in the cache is
+       refused for want of a wait entry, the rewound QP's GRANT waits
+       behind it until an entry closes, and the entries can wait for
+       victim ways that the descriptors behind the pending prefetch pin.
+       No test has shown it, and the model does not hold the descriptor
+       queue. ``top_err_evict_timer_200g`` and ``_400g``, which stopped in
+       this loop under the limit of 16, pass without the drop.
    * - Key invalidation drain
      - The drain covers host writes issued before the last old result was
        taken. Host reads through the key have no write number and are not

@@ -145,8 +145,8 @@ until valid falls or the slot changes.
 Item           Effect
 =============  ==================================================================
 SQ_DB          Stores the producer index, forwards it to the session
-GRANT          Creates a session with quantum times weight, unless the QP is not
-               in RTS, in which case it ends idle at once
+GRANT          Creates a session with quantum times weight. It ends idle at once
+               when the QP is not in RTS, and with MORE when no session is free
 CREDIT         Stores retired SSN and oldest PSN, adds the item's Read and Atomic
                count to the retired count, forwards them, and wakes the QP if it
                has no session and was blocked (see Blocking)
@@ -164,11 +164,16 @@ FLUSH          Sets the flushed bit and sends the completion engine the range
 
 Every item other than a GRANT, or a REWIND that starts a prefetch, returns its
 pin when it leaves the pipeline. A GRANT pin is carried by the session (see
-below), and the pin of a prefetching REWIND by the prefetched descriptor. A
-GRANT is taken only while a session is free, so session ends, which free
-sessions, never wait behind it. The scheduler keeps no more grants out than
-there are sessions, so a GRANT never waits for a session either and cannot
-block the cache's local lane.
+below), and the pin of a prefetching REWIND by the prefetched descriptor.
+
+The pipeline takes every item without regard to free sessions. A GRANT that
+finds all sixteen sessions taken is declined: it ends at once with status
+MORE, returns its pin and leaves the slice as it was, and the scheduler puts
+the QP back in its ready FIFO. A REWIND, CREDIT or ADVANCE is written into the
+slice (and forwarded to a running session of its QP) whether or not a session
+is free. No item therefore waits in the cache's queue for ``bsr_req_tx``
+behind a GRANT, which breaks the transmit loop of ``doc/interface.rst``
+(section Forward progress).
 
 Sessions
 --------
@@ -234,7 +239,9 @@ It returns the pin on ``m_pin`` once every earlier descriptor has its
 pipeline.
 
 The session end itself goes through the item pipeline, which writes the
-session's position back to the slice and sends the end message. An ending
+session's position back to the slice and sends the end message. Ends pass the
+pacing hook, except the end of a declined GRANT, which belongs to no session.
+It is merged with the hook's output at ``m_sess`` and held there until taken. An ending
 session is passed on only after its WQE fetch has returned, so the next
 session on that index never receives stale beats.
 
@@ -336,15 +343,15 @@ packet, in these cases:
 * The pending descriptor is at the queue head, the input waits for ring or
   queue room, and nothing after the head is left to free space. Dropping it
   breaks the wait, and the resend reads its payload again.
-* The pending descriptor has been at the queue head for 1,024 cycles in a
-  row with no packet offered to the payload stage. The resend may need a
-  GRANT that waits in the cache for a victim way, while the descriptors
-  behind the head hold pins on every way of that set until they leave. This
-  wait never ends by itself. ``top_err_evict_timer_400g`` stopped in it
-  with 25 descriptors behind a pending prefetch on side a, every way of the
-  set pinned and 16 GRANTs parked in the cache. The count restarts whenever
-  a packet is offered, so a prefetch whose resend is still coming behind
-  other packets is not dropped this way.
+
+A pending prefetch at the head is never dropped for waiting. Its resend
+needs a GRANT of its QP, and the prefetch holds the REWIND's pin, so that
+GRANT hits. ``top_err_evict_timer_400g`` once stopped here with 25
+descriptors behind a pending prefetch on side a, every way of the set pinned
+by them and 16 GRANTs of other QPs parked in the cache for a victim. Those
+16 GRANTs held the scheduler at its limit of 16 grants out, so the rewound QP
+was never granted. ``bsr_top`` now sets the limit to 255, more than the cache
+can hold, so the rewound QP is granted while other GRANTs wait for victims.
 
 The pending and kill flags are kept per descriptor queue place. A packet
 queued without a prefetch clears the flags of the place it takes, because a
@@ -452,7 +459,10 @@ The REWIND figures include the test's key check model, which answers in 2 to
 12 cycles, and its random backpressure.
 
 At the top level you can measure the time from the NAK, or from the ACK
-timer's deadline, to the first resent packet on the wire. The host read
+timer's deadline, to the first resent packet on the wire (``make test
+T=NAME``). The figures below were taken with the GRANT decline and the cache's
+owner queue rules. The NAK figures are one to two cycles above those before
+them, and the cycles were not traced to a cause. The host read
 latency is 480 cycles. The NAK budget is 662 cycles (150 plus the read
 latency plus 32 of frame transit), and the timeout budget adds one tick of
 timer granularity (1,154 cycles).
@@ -460,13 +470,13 @@ timer granularity (1,154 cycles).
 ==================================  ===============  ===============  ===================================
 Case                                512-bit          1,024-bit        Test
 ==================================  ===============  ===============  ===================================
-NAK-sequence inside a Write         575 cycles       569 cycles       ``top_resend_nak_write_200g``,
+NAK-sequence inside a Write         576 cycles       570 cycles       ``top_resend_nak_write_200g``,
                                                                       ``top_resend_nak_write_400g``
-NAK-sequence at a Send First        578 cycles       574 cycles       ``top_resend_nak_send_200g``,
+NAK-sequence at a Send First        579 cycles       575 cycles       ``top_resend_nak_send_200g``,
                                                                       ``top_resend_nak_send_400g``
-Implied NAK of a Read               581 cycles       576 cycles       ``top_resend_implied_nak_200g``,
+Implied NAK of a Read               583 cycles       578 cycles       ``top_resend_implied_nak_200g``,
                                                                       ``top_resend_implied_nak_400g``
-NAK-sequence, PMTU 256              573 cycles       568 cycles       ``top_gbn_resend_budget``,
+NAK-sequence, PMTU 256              574 cycles       569 cycles       ``top_gbn_resend_budget``,
                                                                       ``top_gbn_resend_budget_400g``
 ACK timeout after its deadline      1,032 cycles     1,038 cycles     ``top_resend_timeout_200g``,
                                                                       ``top_resend_timeout_400g``
@@ -538,6 +548,12 @@ Case                      Scenario
                           a row (the dropped prefetch must be voided)
 ``prefetch_place_reuse``  Two REWINDs in a row drop a prefetch, then 336 more packets
                           wrap the descriptor queue over its place. None may be voided
+``grant_decline``         24 QPs with one Write each and appends held, with the
+                          scheduler's grant limit raised to 64. All 16 sessions wait
+                          on their first append, later GRANTs must be declined, and a
+                          CREDIT for each of the 24 QPs must be taken within 2,000
+                          cycles. The appends are then released and every WQE must
+                          complete
 ========================  ==============================================================
 
 In ``ring_rewind`` the QP's descriptors must continue in PSN order up to one

@@ -1508,6 +1508,7 @@ module tb_top_b2b;
   `include "tests_srq_limit.svh"
   `include "tests_records.svh"
   `include "tests_loops.svh"
+  `include "tests_progress.svh"
 
   // Test sequence
   initial begin
@@ -1558,6 +1559,8 @@ module tb_top_b2b;
       "top_rec_flush": test_rec_flush();
       "top_loop_tx": test_loop_tx();
       "top_loop_evict": test_loop_evict();
+      "top_progress_tx_loop": test_progress_tx_loop();
+      "top_progress_comp_events": test_progress_comp_events();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (u_a.u_host.errors + u_b.u_host.errors != 0)
