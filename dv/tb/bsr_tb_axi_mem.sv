@@ -147,9 +147,10 @@ module bsr_tb_axi_mem #(
   bit          read_current_valid;
   int unsigned last_read_tag_started;
 
-  longint unsigned pend_addr[$];
-  byte unsigned    pend_data[$];
-  int unsigned     pend_tag[$];
+  // Write data waiting to land, kept per burst tag. A burst can fall due ahead of an older one
+  // when the write latency changes between them, so its bytes are never looked up by position.
+  longint unsigned pend_addr[int unsigned][$];
+  byte unsigned    pend_data[int unsigned][$];
 
   // Backdoor access
   function automatic void write_byte(longint unsigned addr, byte unsigned value);
@@ -308,9 +309,8 @@ module bsr_tb_axi_mem #(
     base = beat_addr(aw_q[0].addr, aw_q[0].beat);
     for (int i = 0; i < KEEP_W; i++) begin
       if (b.strb[i]) begin
-        pend_addr.push_back(base + longint'(i));
-        pend_data.push_back(b.data[8 * i +: 8]);
-        pend_tag.push_back(aw_q[0].tag);
+        pend_addr[aw_q[0].tag].push_back(base + longint'(i));
+        pend_data[aw_q[0].tag].push_back(b.data[8 * i +: 8]);
       end
     end
   endfunction
@@ -335,15 +335,16 @@ module bsr_tb_axi_mem #(
     bresp_t b;
     b = b_q[index];
     count = 0;
-    while (pend_tag.size() != 0 && pend_tag[0] == b.tag) begin
-      if (b.resp == RESP_OKAY) begin
-        mem[pend_addr[0]] = pend_data[0];
-        if (count_lo.size() != 0) count_byte(pend_addr[0]);
+    if (pend_addr.exists(b.tag)) begin
+      foreach (pend_addr[b.tag][k]) begin
+        if (b.resp == RESP_OKAY) begin
+          mem[pend_addr[b.tag][k]] = pend_data[b.tag][k];
+          if (count_lo.size() != 0) count_byte(pend_addr[b.tag][k]);
+        end
+        count++;
       end
-      void'(pend_addr.pop_front());
-      void'(pend_data.pop_front());
-      void'(pend_tag.pop_front());
-      count++;
+      pend_addr.delete(b.tag);
+      pend_data.delete(b.tag);
     end
     bytes_written += count;
     writes_done++;
@@ -406,7 +407,6 @@ module bsr_tb_axi_mem #(
       b_q.delete();
       pend_addr.delete();
       pend_data.delete();
-      pend_tag.delete();
       read_current_valid = 0;
       cycle <= cycle + 1;
     end else begin
@@ -467,6 +467,8 @@ module bsr_tb_axi_mem #(
           r.addr = aw_q[0].addr;
           r.len = (aw_q[0].len + 1) * KEEP_W - (aw_q[0].addr % KEEP_W);
           r.due = cycle + write_latency;
+          // keep the writes of one ID landing in their order
+          foreach (b_q[j]) if (b_q[j].id == r.id && b_q[j].due > r.due) r.due = b_q[j].due;
           r.committed = 0;
           b_q.push_back(r);
           void'(aw_q.pop_front());

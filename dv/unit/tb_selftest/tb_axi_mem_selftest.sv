@@ -372,6 +372,30 @@ module tb_axi_mem_selftest;
     if (bw < 0.95 * KEEP_W) fail($sformatf("read bandwidth %0.2f below one beat per cycle", bw));
     wait_idle(20000, "bandwidth reads");
 
+    // Writes whose latency changes from one to the next, so that younger ones can fall due first
+    $display("tb_axi_mem_selftest: writes with a changing latency");
+    fork
+      begin : vary_latency
+        forever begin
+          @(posedge clk);
+          u_mem.write_latency = $urandom_range(200, 1000);
+        end
+      end
+    join_none
+    for (int n = 0; n < 64; n++) queue_write(n % 8, 64'h7_0000 + n * 2 * KEEP_W, 1, 2'b00);
+
+    // rewrite each beat four times from one ID, so the last write must land last
+    for (int n = 0; n < 32; n++) queue_write(n % 4, 64'h7_0000 + 128 * KEEP_W + (n % 8) * KEEP_W, 0, 2'b00);
+    wait_idle(20000, "writes with a changing latency");
+    disable vary_latency;
+    u_mem.set_latency(480, 480);
+    for (longint unsigned a = 64'h7_0000; a < 64'h7_0000 + 136 * KEEP_W; a++) begin
+      if (u_mem.read_byte(a) !== expect_byte(a)) begin
+        fail($sformatf("write to %h lost: byte is %h, expected %h", a, u_mem.read_byte(a), expect_byte(a)));
+        break;
+      end
+    end
+
     // Write hook
     $display("tb_axi_mem_selftest: write hook");
     t0 = cycle;
