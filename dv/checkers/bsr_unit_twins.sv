@@ -490,6 +490,8 @@ module bsr_resp_rd_atomic_twin #(
     input logic [`BSR_ADDR_W-1:3] addr[NUM_ATOMIC],
     input logic alloc,
     input logic [AT_W-1:0] alloc_entry,
+    input logic load,
+    input logic [AT_W-1:0] load_entry,
     input logic m_rd_req_valid,
     input logic m_rd_req_ready,
     input logic [7:0] m_rd_req_tag,
@@ -504,6 +506,7 @@ module bsr_resp_rd_atomic_twin #(
   localparam logic [2:0] A_FREE = 3'd0;
   localparam logic [2:0] A_READ = 3'd1;
   localparam logic [2:0] A_VALUE = 3'd3;
+  localparam logic [2:0] A_LOAD = 3'd7;
 
   logic atomic_read;
   logic atomic_data;
@@ -541,7 +544,8 @@ module bsr_resp_rd_atomic_twin #(
       answered_reg <= '0;
     end else begin
       for (int e = 0; e < NUM_ATOMIC; e++) begin
-        if (alloc && alloc_entry == e) begin
+        // An entry that passes its address to a waiting Atomic starts a new execution.
+        if (alloc && alloc_entry == e || load && load_entry == e) begin
           reads_reg[e] <= 0;
           writes_reg[e] <= 0;
           answered_reg[e] <= 1'b0;
@@ -561,6 +565,10 @@ module bsr_resp_rd_atomic_twin #(
   a_alloc_free :
   assert property (@(posedge clk) disable iff (rst) alloc |-> state[alloc_entry] == A_FREE)
   else $error("resp_rd_atomic: atomic entry %0d taken while in use", alloc_entry);
+
+  a_load_waiting :
+  assert property (@(posedge clk) disable iff (rst) load |-> state[load_entry] == A_LOAD)
+  else $error("resp_rd_atomic: atomic entry %0d loaded while not waiting", load_entry);
 
   a_read_once :
   assert property (@(posedge clk) disable iff (rst)
@@ -585,6 +593,8 @@ bind bsr_resp_rd_atomic bsr_resp_rd_atomic_twin #(
     .addr(addr_reg),
     .alloc(ax_alloc),
     .alloc_entry(free_entry),
+    .load(load_pend_reg),
+    .load_entry(load_entry_reg),
     .m_rd_req_valid(m_rd_req_valid),
     .m_rd_req_ready(m_rd_req_ready),
     .m_rd_req_tag(m_rd_req_tag),
