@@ -79,7 +79,7 @@ Proof               Size                                                  Kind  
 ``resp_rx_exec``    ``bsr_resp_rx_exec``, shipped widths                  unbounded (k 1)    12 to 28 s   pass
 ``qpc_park``        ``bsr_qpc_park``, WAITS 2, WAYS 2, PARK 4             unbounded (k 2)    31 s         pass
 ``qpc_victim``      ``bsr_qpc_victim``, SETS 4, WAYS 4, WAITS 2, QPN_W 4  unbounded (pdr)    7 to 8 s     pass
-``resp_rd_atomic``  ``bsr_resp_rd_atomic``, NUM_ATOMIC 2, NUM_JOBS 4      unbounded (k 3)    5 s          pass
+``resp_rd_atomic``  ``bsr_resp_rd_atomic``, NUM_ATOMIC 2, NUM_JOBS 4      unbounded (k 3)    1 s          pass
 ==================  ====================================================  =================  ===========  ======
 
 FIFOs
@@ -359,11 +359,14 @@ Atomic unit
 -----------
 
 ``bsr_resp_rd_atomic`` holds every Atomic in flight in a small table, from
-its read of the host word to its result. The proof was run against the
-file as it stood while the unit was being changed, with two table entries
-and the 200G data width. The harness lets the host answer each atomic read
-once, in one beat, and only after the read was issued. Every other input is
-free.
+its read of the host word to its result. An Atomic that finds its word in
+use waits in the list of that entry and is loaded into it when the entry's
+writes are done. The proof runs with two table entries and the 200G data
+width. The harness lets the host answer each atomic read once, in one beat,
+and only after the read was issued. Every other input is free, including the
+write sequence numbers, so the proof does not show that a waiting Atomic
+reads the word only after the previous write's B response. That rule is
+checked in simulation by the top-level Atomic rows.
 
 =============================  ================================================
 Property                       Check
@@ -371,8 +374,11 @@ Property                       Check
 No overlap                     Two entries in flight never hold the same
                                8-byte word
 Entry free when taken          A new Atomic takes only a free entry
+Load only a waiting entry      A waiting Atomic is loaded only into an entry
+                               in the load state
 Read once                      An entry reads the host word once for each
-                               Atomic it holds
+                               Atomic it holds, counted again from each
+                               allocation and each load
 Write once, after the data     An entry writes the new value at most once for
                                each Atomic it holds, and only after its read
                                data has arrived

@@ -115,7 +115,11 @@ direction, so many requests in flight reach the full bus rate.
      - Read bytes per cycle over a window
 
 A write lands in memory when its latency has passed, before its response is
-offered, and a write with an error response is not stored. Read data is taken
+offered, and a write with an error response is not stored. The latency is
+taken when the last data beat arrives, so a test can change
+``write_latency`` from one write to the next. A younger write can then land
+ahead of an older one of another ID, as AXI allows, while the writes of one
+ID always land in their order. Read data is taken
 from memory at the time of each beat. The ``write_log`` queue holds the
 address, length, cycle and response of every write, and ``bytes_read``,
 ``bytes_written``, ``reads_done`` and ``writes_done`` count the traffic.

@@ -500,7 +500,9 @@ module bsr_resp_rd_atomic_twin #(
     input logic m_wr_req_valid,
     input logic m_wr_req_ready,
     input logic [`BSR_PKTLEN_W-1:0] m_wr_req_len,
-    input logic [7:0] m_wr_req_tag
+    input logic [7:0] m_wr_req_tag,
+    input logic [`BSR_WSEQ_W-1:0] s_wr_next_seq,
+    input logic [`BSR_WSEQ_W-1:0] s_wr_done_seq
 );
 
   localparam logic [2:0] A_FREE = 3'd0;
@@ -518,14 +520,20 @@ module bsr_resp_rd_atomic_twin #(
   int reads_reg[NUM_ATOMIC];
   int writes_reg[NUM_ATOMIC];
   logic [NUM_ATOMIC-1:0] answered_reg;
+  logic [NUM_ATOMIC-1:0] loaded_reg;
+  logic [`BSR_WSEQ_W-1:0] last_seq_reg[NUM_ATOMIC];
+  logic [`BSR_WSEQ_W-1:0] read_gap;
+  logic atomic_write;
 
   always_comb begin
     atomic_read = m_rd_req_valid && m_rd_req_ready && m_rd_req_tag[`BSR_RRD_TAG_ATOMIC];
     atomic_data = s_rd_valid && s_rd_tag[`BSR_RRD_TAG_ATOMIC];
     value_write = m_wr_req_valid && m_wr_req_ready && m_wr_req_tag[7] && m_wr_req_len == 8;
+    atomic_write = m_wr_req_valid && m_wr_req_ready && m_wr_req_tag[7];
     read_entry = m_rd_req_tag[AT_W-1:0];
     write_entry = m_wr_req_tag[AT_W-1:0];
     data_entry = s_rd_tag[AT_W-1:0];
+    read_gap = s_wr_done_seq - last_seq_reg[read_entry];
     overlap = 1'b0;
     for (int i = 0; i < NUM_ATOMIC; i++) begin
       for (int j = i + 1; j < NUM_ATOMIC; j++) begin
@@ -558,6 +566,19 @@ module bsr_resp_rd_atomic_twin #(
     end
   end
 
+  // last write of each entry and whether its Atomic came from a waiting list
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      loaded_reg <= '0;
+    end else begin
+      for (int e = 0; e < NUM_ATOMIC; e++) begin
+        if (alloc && alloc_entry == e) loaded_reg[e] <= 1'b0;
+        if (load && load_entry == e) loaded_reg[e] <= 1'b1;
+        if (atomic_write && write_entry == e) last_seq_reg[e] <= s_wr_next_seq;
+      end
+    end
+  end
+
   a_no_overlap :
   assert property (@(posedge clk) disable iff (rst) !overlap)
   else $error("resp_rd_atomic: two atomics in flight on one address");
@@ -574,6 +595,12 @@ module bsr_resp_rd_atomic_twin #(
   assert property (@(posedge clk) disable iff (rst)
     atomic_read |-> state[read_entry] == A_READ && reads_reg[read_entry] == 0)
   else $error("resp_rd_atomic: atomic entry %0d read twice", read_entry);
+
+  a_read_after_write :
+  assert property (@(posedge clk) disable iff (rst)
+    atomic_read && loaded_reg[read_entry] |-> read_gap != 0 && !read_gap[`BSR_WSEQ_W-1])
+  else $error("resp_rd_atomic: waiting Atomic of entry %0d read before the last write's response",
+              read_entry);
 
   a_write_once :
   assert property (@(posedge clk) disable iff (rst)
@@ -603,5 +630,7 @@ bind bsr_resp_rd_atomic bsr_resp_rd_atomic_twin #(
     .m_wr_req_valid(m_wr_req_valid),
     .m_wr_req_ready(m_wr_req_ready),
     .m_wr_req_len(m_wr_req_len),
-    .m_wr_req_tag(m_wr_req_tag)
+    .m_wr_req_tag(m_wr_req_tag),
+    .s_wr_next_seq(s_wr_next_seq),
+    .s_wr_done_seq(s_wr_done_seq)
 );

@@ -336,8 +336,16 @@
       got = model.bytes_of(h.orig_data);
       if (payload.size() != 0) fail($sformatf("QP %0h atomic ACK carries %0d payload bytes", qpn, payload.size()));
       if (got == w.data) rd_model_seen++;
-      else if (w.has_alt && got == w.alt) rd_alt_seen++;
-      else fail($sformatf("QP %0h PSN %h: atomic original %h differs from the model", qpn, h.psn, h.orig_data));
+      else if (w.has_alt && got == w.alt) begin
+        // the ring entry keeps the original of the order the engine took
+        rd_alt_seen++;
+        for (int k = rd_ring_log[qpn].size() - 1; k >= 0; k--) begin
+          if (rd_ring_log[qpn][k].atomic && rd_ring_log[qpn][k].first_psn == h.psn) begin
+            rd_ring_log[qpn][k].original = h.orig_data;
+            break;
+          end
+        end
+      end else fail($sformatf("QP %0h PSN %h: atomic original %h differs from the model", qpn, h.psn, h.orig_data));
     end else if (payload != w.data) begin
       int at;
       at = -1;
