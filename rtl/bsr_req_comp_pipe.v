@@ -190,6 +190,7 @@ module bsr_req_comp_pipe #(
   reg s1_fwd2_reg;
   reg s1_rd_next_reg;
   reg s1_after_ap_reg;
+  reg s1_after_link_reg;
 
   wire [REC_W-1:0] rec_rd_data;
   wire [REC_AW-1:0] next_rd_data;
@@ -273,6 +274,15 @@ module bsr_req_comp_pipe #(
        s1_rd_next_reg);
   wire [REC_AW-1:0] s1_rd_rec = s1_rd_next_reg ? next_rd_data :
       s1_slice[`BSR_RC_RD_REC_LSB+:REC_AW];
+
+  // Follow the link only when a record is linked behind. The link of the
+  // tail is not written until an append places a record behind it, and a
+  // fresh record's link is unknown, so the op behind then reads the tracked
+  // record of its own slice. An append just ahead may already have linked a
+  // record behind the tail that the slice still shows.
+  wire s1_rd_linked = s1_after_link_reg ||
+      (s1_rd_rec != s1_slice[`BSR_RC_TAIL_LSB+:REC_AW]);
+
   // Write an append's body and link in its own read stage, where it reads
   // neither RAM. The link goes into the tail left by the op just ahead. If
   // that op frees the last record, the link lands in the freed record, which
@@ -391,6 +401,7 @@ module bsr_req_comp_pipe #(
       s1_fwd2_reg <= 1'b0;
       s1_rd_next_reg <= 1'b0;
       s1_after_ap_reg <= 1'b0;
+      s1_after_link_reg <= 1'b0;
       s2_bypass_reg <= 1'b0;
     end else begin
       s1_valid_reg <= take_any;
@@ -398,8 +409,9 @@ module bsr_req_comp_pipe #(
       s3_valid_reg <= s2_valid_reg;
       s1_fwd1_reg <= s2_valid_reg && (s2_slot_reg == s0_slot);
       s1_fwd2_reg <= s3_valid_reg && (s3_slot_reg == s0_slot);
-      s1_rd_next_reg <= s1_moves_rd && (s1_slot_reg == s0_slot);
+      s1_rd_next_reg <= s1_moves_rd && s1_rd_linked && (s1_slot_reg == s0_slot);
       s1_after_ap_reg <= s1_valid_reg && (s1_kind_reg == OP_APPEND) && (s1_slot_reg == s0_slot);
+      s1_after_link_reg <= s1_valid_reg && s1_link_en && (s1_slot_reg == s0_slot);
       s2_bypass_reg <= s2_bypass_next;
     end
   end

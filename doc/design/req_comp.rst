@@ -167,6 +167,19 @@ returns for the operation ahead in the same cycle. The execute stage compares
 the record index that was read with the tracked record, and a response whose
 record differs is dropped and never placed.
 
+The read stage follows that link only when a record is linked behind the
+tracked one, which holds when the tracked record is not the tail of the
+slice as read or when the operation just ahead of the response was an
+append that wrote a link. The link of the tail is written only when an
+append places a record behind it, so it holds a stale index or, for a record
+never linked before, an unknown one. Without a record behind, the last
+response ends the tracking, and the operation behind reads the tracked
+record that its own slice names. Its execute stage finds no tracked Read in the forwarded slice
+and uses neither the record nor the link. ``req_comp_read_tail`` sends
+the last response of a Read tracked on trust at the tail with an ACK in the
+next cycle. Its 200G row runs without random start values, so that the
+unwritten link reads as unknown and the RAM checker would see the address.
+
 To keep the execute stage short, the PSN of the response plus one is formed
 in the read stage, and each PSN that the oldest unacknowledged PSN can move
 to (the old one, the response PSN plus one, the response PSN and the

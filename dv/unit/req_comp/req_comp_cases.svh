@@ -953,6 +953,33 @@ task automatic case_read_pair();
   expect_model(qps[0].retired_ssn == 8, "WQEs left at the end");
 endtask
 
+// last response of a Read tracked on trust at the tail, with an ACK of the
+// QP right behind it, so that the ACK reaches the read stage before the
+// tracking has ended and must not follow the tail's link, which no append
+// has written
+task automatic case_read_tail();
+  logic [`BSR_CI_W-1:0] item;
+  open_qp(0, 24'd100, 3, 7, 1);
+  post(0, OP_READ, 1);
+  post(0, OP_READ, 1);
+  settle();
+
+  $display("  first Read answered, the second tracked on trust");
+  read_resp(0, `BSR_OP_READ_RESP_ONLY, 24'd100, 24'd1);
+  settle(200);
+  expect_model(qps[0].retired_ssn == 1, "the first Read did not retire");
+
+  $display("  last response of the second Read and an ACK back to back");
+  item = net_item(0, `BSR_OP_READ_RESP_ONLY, 24'd101, 8'h1F, 24'd2);
+  item[`BSR_PH_PAYLEN] = 128 << qps[0].pmtu_code;
+  send_spaced(item, 0);
+  send_spaced(net_item(0, `BSR_OP_ACK, 24'd101, 8'h1F, 24'd2), 0);
+  @(negedge clk);
+  s_comp_valid = 1'b0;
+  settle(200);
+  expect_model(qps[0].retired_ssn == 2, "the second Read did not retire");
+endtask
+
 // A QP error item reaches a Send that an ACK covered while the Read ahead of
 // it still waits for its placement check. The Read completes with status 0
 // once its write is done, then the acknowledged Send, and the unsent Send is
@@ -1044,6 +1071,7 @@ task automatic run_case(string name);
     "same_qp": case_same_qp();
     "ap_burst": case_ap_burst();
     "read_pair": case_read_pair();
+    "read_tail": case_read_tail();
     "nak_cap": case_nak_cap();
     "qperr_flush": case_qperr_flush();
     "qperr_long": case_qperr_long();
