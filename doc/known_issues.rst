@@ -91,17 +91,6 @@ Missed targets and failing tests
        values. The engine also dropped 219 (200G) and 216 (400G) of the 320
        request frames for lack of room, and the 16 QPs with addresses of
        their own got no answer.
-   * - ``top_loop_evict_200g`` and ``_400g``: record RAM read address out
-       of range
-     - 20 connections share one cache set on each side, over a link that
-       drops 3% and duplicates 1% of the frames, with ACK timeout code 1.
-       Every completion and byte is as the model predicts and the capture
-       matches, but the RAM checkers of ``u_req_comp.u_pipe.u_rec_ram`` and
-       ``u_next_ram`` report a read address outside the RAM
-       (``a_rd_addr_range``) in the same cycle, twice on side a (cycles
-       18,834 and 20,925) and once on side b (cycle 26,853), while QPs time
-       out and rewind. The 400G row reports it four times on side a (cycles
-       21,142, 28,708, 29,135 and 39,669).
    * - ``top_rq_many_200g``: last receive completion
      - Neither ``top_rq_many_200g`` nor ``top_srq_many_200g`` drops a frame
        for lack of room any more (44 and 5 with the pool of 512 entries).
