@@ -79,18 +79,19 @@ Missed targets and failing tests
        its ACK was 5,697 and 7,080 cycles against the limit of two host write
        latencies (960 cycles). A Read request holds its receive-ring room
        until it is answered in this tree.
-   * - ``top_loop_atomic_200g`` and ``_400g``: lost updates on one address
-     - 16 QPs send four Fetch-and-Adds each to one address while every host
-       write takes 200 to 1,000 cycles to its B response. The first Atomic
-       read the initial value, and the next 21 Atomic Acknowledges, from QPs
-       0x781 to 0x78A and from 0x780 again, all carried the value that the
-       first one left (0x10000010001). The address was written 23 times, so
-       each of these Atomics executed, but on a stale value. This fits
-       Atomics that waited behind the first one and were released together
-       when its write completed. The 400G build gives the same
-       values. The engine also dropped 219 (200G) and 216 (400G) of the 320
-       request frames for lack of room, and the 16 QPs with addresses of
-       their own got no answer.
+   * - ``top_loop_atomic_200g`` and ``_400g``: requests dropped for lack
+       of room
+     - 16 QPs send four Fetch-and-Adds each to one address and 16 other QPs
+       sixteen each to addresses of their own, while every host write takes
+       200 to 1,000 cycles to its B response. The engine drops 218 (200G)
+       and 215 (400G) of the 320 request frames for lack of room in the
+       responder's job pool, and the scripted peer resends nothing, so the
+       row stops at its cycle watchdog. The lost updates once reported here
+       were a fault of the testbench's memory model, which landed no write
+       after a younger write fell due first. With the model fixed, the rows
+       with only the shared address (``top_loop_atomic_shared_*``) pass and
+       every Atomic Acknowledge carries a value that an order of the
+       Atomics gives.
    * - ``top_rq_many_200g``: last receive completion
      - Neither ``top_rq_many_200g`` nor ``top_srq_many_200g`` drops a frame
        for lack of room any more (44 and 5 with the pool of 512 entries).
