@@ -464,12 +464,6 @@ Weaknesses
        QP beside three unpaced ones. There is no 400G pacing test, and many
        paced QPs at once are run only by the calendar's unit test
        (``tb_bsr_sched_cal``).
-   * - CE marks are not counted
-     - The register map has no counter of received CE marks, and none for
-       the marks that ``bsr_cc`` drops when its eight-entry CE queue is full
-       (``stat_ce_drop``). The congestion tests therefore compare ``CNP_TX``
-       and ``CNP_RX`` with the link and with the CNPs that tshark decoded,
-       and only bound the CNPs of a marked pair by its CE marks.
    * - Receive ring reclaimed in handle order
      - A request held by the responder keeps its receive-ring space, and the
        ring is reclaimed in arrival order, so a long hold makes the parser
@@ -537,11 +531,6 @@ Weaknesses
        ``bsr_req_comp`` that merges the feedback of each slot, so that it is
        sized for everything the unit can produce, or wait entries and park
        places that only feedback can take.
-   * - Statistics counters after reset
-     - ``bsr_top`` registers the statistics pulses before the counters of
-       ``bsr_csr``, which clear from a registered copy of their reset, so
-       events in the first cycles after reset are not counted and the reset
-       must be held for at least two cycles.
    * - Resend prefetch behind a refused GRANT
      - The idle drop of a pending resend prefetch is gone, and the
        scheduler's grant limit (255 in ``bsr_top``) no longer stops the
