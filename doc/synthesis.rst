@@ -1290,3 +1290,23 @@ Not run
 * ``bsr_cc`` and ``bsr_timer``, which are in neither file list.
 * Builds at higher effort or for speed, which would give the real margin of
   the units that meet the clock.
+
+Structural changes proved equal
+-------------------------------
+
+A change that only restructures a unit is proved equal to the RTL before it
+with the equivalence checker. The netlist of the changed unit, from
+``make equiv-unit``, is checked against the word-level reference of the unit
+as it was, with registers free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Unit
+     - Change
+     - Result
+   * - ``bsr_req_tx_items_slice``, 200G
+     - The fill state comes from the slice port instead of a register of its
+       own that followed it
+     - equal

@@ -318,6 +318,7 @@ module bsr_req_comp #(
       .s_fill_ready(s_fill_ready),
       .s_fill_slot(s_fill_slot),
       .fill_do(fill_write),
+      .fill_done(),
       .s_wb_valid(s_wb_valid),
       .s_wb_ready(s_wb_ready),
       .s_wb_slot(s_wb_slot),

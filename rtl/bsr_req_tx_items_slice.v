@@ -50,7 +50,7 @@ module bsr_req_tx_items_slice (
   reg [WORD_W-1:0] last_word_reg;
 
   reg pair_valid_reg;
-  reg fill_done_reg;
+  wire fill_done;
   reg cfg_high_reg;
 
   wire [WORD_W-1:0] rd_data;
@@ -59,11 +59,10 @@ module bsr_req_tx_items_slice (
 
   // Hold a fill until the other slot of its configuration word has been read,
   // but never hold a writeback, which may follow a fill that is already done.
-  // fill_done_reg follows the port's own fill state, so that these terms need
-  // no slot compare.
-  wire fill_open = s_fill_valid && !fill_done_reg;
+  // The port's fill state needs no slot compare, which keeps these terms short.
+  wire fill_open = s_fill_valid && !fill_done;
   wire pair_read = fill_open && !pair_valid_reg;
-  wire port_idle = !x_valid && (pair_valid_reg || !s_fill_valid || fill_done_reg);
+  wire port_idle = !x_valid && (pair_valid_reg || !s_fill_valid || fill_done);
 
   bsr_slice_port #(
       .SLICE_W(SLICE_W)
@@ -75,6 +74,7 @@ module bsr_req_tx_items_slice (
       .s_fill_ready(s_fill_ready),
       .s_fill_slot(s_fill_slot),
       .fill_do(fill_do),
+      .fill_done(fill_done),
       .s_wb_valid(s_wb_valid),
       .s_wb_ready(s_wb_ready),
       .s_wb_slot(s_wb_slot),
@@ -161,18 +161,12 @@ module bsr_req_tx_items_slice (
     end
   end
 
-  // track the partner read and the port's own fill state
+  // track the partner read
   always @(posedge clk) begin
     if (rst) begin
       pair_valid_reg <= 1'b0;
-      fill_done_reg  <= 1'b0;
     end else begin
       pair_valid_reg <= fill_open && !fill_do && (pair_valid_reg || pair_read);
-      if (fill_do) begin
-        fill_done_reg <= 1'b1;
-      end else if (!s_fill_ready) begin
-        fill_done_reg <= 1'b0;
-      end
     end
   end
 

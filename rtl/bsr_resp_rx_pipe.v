@@ -242,6 +242,7 @@ module bsr_resp_rx_pipe #(
       .s_fill_ready(s_fill_ready),
       .s_fill_slot(s_fill_slot),
       .fill_do(fill_do),
+      .fill_done(),
       .s_wb_valid(s_wb_valid),
       .s_wb_ready(s_wb_ready),
       .s_wb_slot(s_wb_slot),

@@ -132,7 +132,8 @@ module bsr_tx_encap #(
       .s_fill_ready(s_fill_ready),
       .s_fill_slot(s_fill_slot),
       .fill_do(fill_write),
-      .fill_pending(fill_pending)
+      .fill_pending(fill_pending),
+      .fill_done()
   );
 
   // the address vector is never written back, so a pending fill holds nothing

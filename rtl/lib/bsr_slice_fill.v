@@ -11,7 +11,8 @@ module bsr_slice_fill (
     output wire s_fill_ready,
     input wire [`BSR_SLOT_W-1:0] s_fill_slot,
     output wire fill_do,
-    output wire fill_pending
+    output wire fill_pending,
+    output wire fill_done
 );
 
   localparam SLOT_W = `BSR_SLOT_W;
@@ -48,5 +49,6 @@ module bsr_slice_fill (
   end
 
   assign s_fill_ready = fill_taken && s_fill_valid;
+  assign fill_done = fill_state_reg == MT_DONE;
 
 endmodule

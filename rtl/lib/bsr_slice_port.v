@@ -14,6 +14,7 @@ module bsr_slice_port #(
     output wire s_fill_ready,
     input wire [`BSR_SLOT_W-1:0] s_fill_slot,
     output wire fill_do,
+    output wire fill_done,
 
     // slice writeback
     input wire s_wb_valid,
@@ -43,7 +44,8 @@ module bsr_slice_port #(
       .s_fill_ready(s_fill_ready),
       .s_fill_slot(s_fill_slot),
       .fill_do(fill_do),
-      .fill_pending(fill_pending)
+      .fill_pending(fill_pending),
+      .fill_done(fill_done)
   );
 
   assign wb_read = s_wb_valid && !fill_pending && wb_state_reg == MT_IDLE && pipe_empty;

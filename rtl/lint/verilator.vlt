@@ -202,3 +202,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_top.v" -match "*'cr_ready'*"
 
 // Payload read errors are not yet passed to requester completion.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bsr_top.v" -match "*'req_td_err'*"
+
+// Only the transmit items read the fill state of the slice port.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/bsr_resp_rd.v" -match "*'fill_done'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/bsr_req_comp.v" -match "*'fill_done'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/bsr_resp_rx_pipe.v" -match "*'fill_done'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/bsr_tx_encap.v" -match "*'fill_done'*"
