@@ -1281,16 +1281,6 @@ slack, from ``u_ring.p1_cqn_reg`` to the write data of ``u_ring.u_state``
 (32 cells). The paths of the pairing stage are not among the ten worst. The
 whole top was not synthesized with this change.
 
-Not run
--------
-
-* Layout, equivalence checks and hold timing. Synthesis times setup only.
-* The fast corner.
-* The units of the 400G build as their own tops, except ``bsr_dma``.
-* ``bsr_cc`` and ``bsr_timer``, which are in neither file list.
-* Builds at higher effort or for speed, which would give the real margin of
-  the units that meet the clock.
-
 Structural changes proved equal
 -------------------------------
 
@@ -1310,3 +1300,13 @@ as it was, with registers free.
      - The fill state comes from the slice port instead of a register of its
        own that followed it
      - equal
+
+Not run
+-------
+
+* Layout, equivalence checks and hold timing. Synthesis times setup only.
+* The fast corner.
+* The units of the 400G build as their own tops, except ``bsr_dma``.
+* ``bsr_cc`` and ``bsr_timer``, which are in neither file list.
+* Builds at higher effort or for speed, which would give the real margin of
+  the units that meet the clock.
