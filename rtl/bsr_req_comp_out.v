@@ -58,6 +58,8 @@ module bsr_req_comp_out #(
 
   localparam QUEUE_DEPTH = DEPTH - 1;
   localparam QUEUE_CW = $clog2(QUEUE_DEPTH + 1);
+  localparam LOW_W = EV_W / 2;
+  localparam HIGH_W = EV_W - LOW_W;
 
   wire [EV_W-1:0] in_word;
   wire [EV_W-1:0] queue_word;
@@ -65,6 +67,9 @@ module bsr_req_comp_out #(
   wire [QUEUE_CW-1:0] queue_count;
   wire head_pop;
   wire unused_ready;
+  wire unused_high_ready;
+  wire unused_high_valid;
+  wire [QUEUE_CW-1:0] unused_high_count;
 
   reg head_valid_reg;
   reg head_valid_next;
@@ -103,20 +108,37 @@ module bsr_req_comp_out #(
   wire load_queue = queue_valid && head_free;
 
   // Room is checked before an op enters the pipeline, so a push never meets a
-  // full queue. The queue and the head hold DEPTH events together.
+  // full queue. The queue and the head hold DEPTH events together. The queue
+  // is two FIFOs of half the word, moved in step, to keep each array under
+  // the synthesis limit of 4,096 flop bits.
   bsr_fifo #(
-      .WIDTH(EV_W),
+      .WIDTH(LOW_W),
       .DEPTH(QUEUE_DEPTH)
   ) u_queue (
       .clk(clk),
       .rst(rst),
       .s_valid(s_ev_valid && !load_input),
       .s_ready(unused_ready),
-      .s_data(in_word),
+      .s_data(in_word[LOW_W-1:0]),
       .m_valid(queue_valid),
       .m_ready(load_queue),
-      .m_data(queue_word),
+      .m_data(queue_word[LOW_W-1:0]),
       .count(queue_count)
+  );
+
+  bsr_fifo #(
+      .WIDTH(HIGH_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue_high (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(s_ev_valid && !load_input),
+      .s_ready(unused_high_ready),
+      .s_data(in_word[EV_W-1:LOW_W]),
+      .m_valid(unused_high_valid),
+      .m_ready(load_queue),
+      .m_data(queue_word[EV_W-1:LOW_W]),
+      .count(unused_high_count)
   );
 
   assign ev_count = {{($clog2(DEPTH + 1) - QUEUE_CW) {1'b0}}, queue_count} + head_valid_reg;
