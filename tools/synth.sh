@@ -3,9 +3,10 @@
 #
 # Usage: tools/synth.sh FILELIST TOP BUILD_DIR
 #
-# SYNTH_THREADS sets the thread count (2 by default), SDC the constraints and
+# SYNTH_THREADS sets the thread count (2 by default), SDC the constraints,
 # SYNTH_MEMORY_MAX_BITS the largest array built from flops (4096 by default,
-# as in the OpenROAD flow).
+# as in the OpenROAD flow) and SYNTH_PARAMETERS the parameters of the top
+# (NAME=VALUE words).
 set -euo pipefail
 
 if [ $# -lt 3 ]; then
@@ -52,6 +53,9 @@ mkdir -p "$build_dir"
 printf '%s\n' "${libs[@]}" > "$build_dir/libs.txt"
 
 echo "synth: $top from $filelist into $build_dir ($threads threads, flop arrays up to $memory_bits bits)"
+if [ -n "${SYNTH_PARAMETERS:-}" ]; then
+  echo "synth: parameters $SYNTH_PARAMETERS"
+fi
 start=$(date +%s)
 status=0
 gatesyn "$tools_dir/synth.tcl" "$filelist" "$top" "$build_dir" "$sdc" "$threads" "$memory_bits" "${libs[@]}" \

@@ -44,11 +44,19 @@ foreach line [split [read $channel] \n] {
 }
 close $channel
 
+# Take parameters of the top from SYNTH_PARAMETERS (NAME=VALUE words)
+set parameters {}
+if {[info exists ::env(SYNTH_PARAMETERS)]} {
+  foreach word $::env(SYNTH_PARAMETERS) {
+    lappend parameters -parameter $word
+  }
+}
+
 # Keep register polarity so that equivalence checks can pair registers
 set_design_rules -same_polarity
 set_thread_count $threads
 set_memory_limit $memory_bits
-read_rtl -top $top {*}$includes {*}$defines {*}$sources
+read_rtl -top $top {*}$includes {*}$defines {*}$parameters {*}$sources
 read_sdc $sdc
 
 # Keep a reference and the inner stages when an equivalence check follows

@@ -11,4 +11,5 @@ ELABORATE := tools/elab.sh
 SYNTHESIZE := tools/synth.sh
 PLACE_AND_ROUTE := tools/pnr.sh
 SYNTHESIZE_UNITS := tools/synth_units.py
-EQUIVALENCE_UNIT := tools/equiv_unit.sh
+EQUIVALENCE_UNITS := tools/equiv_units.py
+NETLIST_SIMULATE := tools/netlist_sim.py
