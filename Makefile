@@ -19,7 +19,7 @@ JOBS ?= $(shell nproc)
 MODEL_TIME_LIMIT ?= 300
 
 .PHONY: all ci ci-tests ci-side ci-checks ci-coverage regress regress-tests regress-coverage lint test elab \
-  verilate coverage model synth synth-units equiv-unit reset-report pnr setup clean mutants formal
+  verilate coverage model synth synth-units equiv-unit netlist-sim reset-report pnr setup clean mutants formal
 
 all: ci
 
@@ -147,10 +147,15 @@ UNITS ?= bsr_top
 synth-units:
 	@$(SYNTHESIZE_UNITS) rtl/bsr_$(BUILD).f $(BUILD_DIR)/synth_units/$(BUILD) $(UNITS)
 
-# Prove the netlist of one unit equal to its RTL, for example UNIT=bsr_mpt
-UNIT ?= bsr_mpt
+# Prove the netlist of every unit of bsr_top equal to its RTL, one unit at a
+# time, or only the units named, for example UNIT="bsr_mpt bsr_cq". Each unit
+# gets the parameters of its instance in bsr_top.
+UNIT ?=
+EQUIV_CHECKS ?= 2
+EQUIV_WALL ?= 1800
 equiv-unit:
-	@$(EQUIVALENCE_UNIT) rtl/bsr_$(BUILD).f $(UNIT) $(BUILD_DIR)/equiv_unit/$(BUILD)/$(UNIT)
+	@$(EQUIVALENCE_UNITS) rtl/bsr_$(BUILD).f rtl/$(TOP).v $(BUILD_DIR)/equiv_unit/$(BUILD) \
+	  --checks $(EQUIV_CHECKS) --wall $(EQUIV_WALL) $(if $(UNIT),--units $(UNIT))
 
 # Register bits that the reset drives, per unit instance, from an elaboration
 # of each build by Yosys
@@ -164,6 +169,18 @@ pnr:
 	  BSR_BUILD=$$build $(PLACE_AND_ROUTE) $(BUILD_DIR)/synth/$$build/$(TOP)/$(TOP).v \
 	    $(BUILD_DIR)/pnr/$$build; \
 	done
+
+# Run the netlists of make synth in one top-level row and from an unknown
+# start through reset. This is outside CI.
+NETLIST_ROW ?= top_req_b2b_two_acks
+netlist-sim:
+	@failed=""; \
+	for build in $(BUILDS); do \
+	  $(NETLIST_SIMULATE) --build $$build --netlist $(BUILD_DIR)/synth/$$build/$(TOP)/$(TOP).v \
+	    --row $(NETLIST_ROW)_$$build --build-dir $(BUILD_DIR)/netlist_sim/$$build || failed="$$failed $$build"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "netlist-sim: FAIL in$$failed"; exit 1; fi; \
+	echo "netlist-sim: PASS"
 
 setup:
 	@missing=""; \
