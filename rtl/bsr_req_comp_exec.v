@@ -231,6 +231,8 @@ module bsr_req_comp_exec #(
   // RNR field, which is the failed packet or the oldest unacknowledged PSN
   // from before the failure.
   function slice_hold;
+    input [PSN_W-1:0] ssn;
+    input [PSN_W-1:0] last;
     input [PSN_W-1:0] msn;
     input [PSN_W-1:0] ack;
     input [PSN_W-1:0] rnr;
@@ -241,9 +243,9 @@ module bsr_req_comp_exec #(
     input waiting;
     reg [PSN_W-1:0] ssn_diff;
     begin
-      ssn_diff = rec_ssn - msn;
-      slice_hold = !seq_after(ssn_diff) && after(ack, rec_last) && (placed_count == {ORD_W{1'b0}})
-          && ((fenced && qperr) || (!done && (!fenced || (after(rnr, rec_last) && !waiting))));
+      ssn_diff = ssn - msn;
+      slice_hold = !seq_after(ssn_diff) && after(ack, last) && (placed_count == {ORD_W{1'b0}}) &&
+          ((fenced && qperr) || (!done && (!fenced || (after(rnr, last) && !waiting))));
     end
   endfunction
 
@@ -251,6 +253,8 @@ module bsr_req_comp_exec #(
   // late. The compares would otherwise wait for the bypass select, which
   // left the path to the retire decision short of the clock.
   wire hold_read = slice_hold(
+      rec_ssn,
+      rec_last,
       slice_read[`BSR_RC_MSN_LSB+:PSN_W],
       slice_read[`BSR_RC_ACK_PSN_LSB+:PSN_W],
       slice_read[`BSR_RC_RNR_PSN_LSB+:PSN_W],
@@ -261,6 +265,8 @@ module bsr_req_comp_exec #(
       slice_read[`BSR_RC_RNR_WAIT_LSB]
   );
   wire hold_fwd = slice_hold(
+      rec_ssn,
+      rec_last,
       slice_fwd[`BSR_RC_MSN_LSB+:PSN_W],
       slice_fwd[`BSR_RC_ACK_PSN_LSB+:PSN_W],
       slice_fwd[`BSR_RC_RNR_PSN_LSB+:PSN_W],
