@@ -92,6 +92,9 @@ fi
   exit 1
 }
 
+# Take the budget of this call, which may differ from the synth step's
+sed -i "s/^budget_wall_s: .*/budget_wall_s: $wall/" "$check_dir/job.yaml"
+
 echo "equiv: checking $top"
 start=$(date +%s)
 status=0
