@@ -173,11 +173,13 @@ pnr:
 # Run the netlists of make synth in one top-level row and from an unknown
 # start through reset. This is outside CI.
 NETLIST_ROW ?= top_req_b2b_two_acks
+NETLIST_RESET_CYCLES ?= 2000
 netlist-sim:
 	@failed=""; \
 	for build in $(BUILDS); do \
 	  $(NETLIST_SIMULATE) --build $$build --netlist $(BUILD_DIR)/synth/$$build/$(TOP)/$(TOP).v \
-	    --row $(NETLIST_ROW)_$$build --build-dir $(BUILD_DIR)/netlist_sim/$$build || failed="$$failed $$build"; \
+	    --row $(NETLIST_ROW)_$$build --reset-cycles $(NETLIST_RESET_CYCLES) \
+	    --build-dir $(BUILD_DIR)/netlist_sim/$$build || failed="$$failed $$build"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "netlist-sim: FAIL in$$failed"; exit 1; fi; \
 	echo "netlist-sim: PASS"

@@ -392,12 +392,13 @@ submodule holds the property, and the unit is being changed.
 Netlist check
 -------------
 
-``make equiv-unit UNIT=bsr_mpt`` synthesizes one unit of the 200G build and
-proves its netlist equal to the RTL with the equivalence checker. The
-script and its settings are described in ``tools/README.rst``. The check of
-``bsr_mpt`` passed, with its 64 RAM macros compared at their pins. It is not
-part of ``make formal`` or CI, because synthesis and the check together take
-about 10 minutes.
+``make equiv-unit`` synthesizes every unit of ``bsr_top`` with the
+parameters of its instance and proves each netlist equal to its RTL with the
+equivalence checker (``make equiv-unit UNIT=bsr_mpt`` checks one unit). The
+script and its settings are described in ``tools/README.rst``, and the
+results are in ``doc/synthesis.rst`` (section Equivalence of the units). It
+is not part of ``make formal`` or CI, because synthesis and the checks of
+all units take more than an hour.
 
 Timer deadline rule
 -------------------

@@ -157,27 +157,19 @@ Missed targets and failing tests
        writes per frame against one AW per cycle. The test offers frames
        above the rate of the requirement and is kept as it is.
    * - Timing at 480 MHz for the whole top
-     - Neither build of the final RTL was synthesized whole. The 400G build
-       of commit ``48703e7`` met 2,083 ps at the slow corner with estimated
-       wires (36 ps of slack). That commit registers the Atomic data and the
-       duplicate ring compare of ``bsr_resp_rd_atomic``, which were taken out
-       and are now registered again, with the unit's host requests held
-       until taken. Without them the path from ``u_dma.u_rd.out_data_reg``
-       to ``u_resp_rd.u_serve.u_atomic.dr_orig_reg`` had −4.1 ps on commit
-       ``ff2dc30``. The whole top has not been synthesized with them again.
-       The 200G build of commit ``71c6d5e`` misses by 34.4 ps
-       in the execute stage of ``bsr_req_comp``, from the bypass select to
-       the rewind-pending bit of the new slice, after the placement hold of
-       the requester was added. Its best figure, on ``ff2dc30`` before that
-       hold, was 28 ps (``doc/synthesis.rst``, section Current result). The
-       hold is now decided on the slice as read and on the forwarded slice
-       in parallel and picked by the bypass select last. A run of
-       ``bsr_req_comp`` alone with that endpoint reported moved it from
-       −77 ps to +16 ps before repair, and the equivalence checker found the
-       unit's netlists before and after the change equal, but the whole top
-       was not synthesized with it.
-       These are estimates before layout. Layout, hold timing and
-       equivalence checks of the netlist have not been run.
+     - Both builds of commit ``fe13cd2`` meet 2,083 ps at the slow corner in
+       ``make synth``, with 6.0 ps of slack at 200G and 19.0 ps at 400G, both
+       on the execute stage of ``bsr_req_comp`` from the bypass select to
+       ``s3_walk_rec_reg`` (``doc/synthesis.rst``, section Current result).
+       These are estimates before layout, and 6 ps is within the error of
+       such an estimate. Layout and hold timing have not been run on these
+       netlists, and the whole-top netlists have not been checked for
+       equivalence in one piece.
+   * - Netlist simulation covers one row
+     - ``make netlist-sim`` runs one short top-level row and the reset bench
+       on each netlist. The netlist is flat, so the bound checkers of the
+       units do not run on it, and the row exercises the requester and the
+       completion path of one QP only.
    * - ``top_cc_rate_400g``: throughput of unmarked pairs while the marked
        pairs are paced
      - Four pairs send 16 KB Writes at a 4 KB PMTU, and each pair is limited

@@ -68,7 +68,142 @@ is not in the libraries.
 Current result
 --------------
 
-The latest runs cover the single-port RAMs of ``bsr_req_comp``, ``bsr_cq``
+Both builds of commit ``fe13cd2`` were synthesized whole with ``make synth``,
+one build at a time, with the shipped limit of 4,096 flop bits per array and
+two threads:
+
+.. code-block:: sh
+
+   make synth BUILDS=200g
+   make synth BUILDS=400g
+
+Both builds meet 2,083 ps at the slow corner with estimated wires, clock
+tree and port buffers. Area is in um\ :sup:`2` and includes the macros. Run
+time is the wall time of the make call on an 8-core machine shared with other
+jobs (load average 25 to 60).
+
+.. list-table:: Whole top, RTL of commit ``fe13cd2``
+   :header-rows: 1
+   :widths: 8 11 10 11 28 8 16 8
+
+   * - Build
+     - Cells
+     - Registers
+     - Area
+     - RAM macros
+     - Slack (ps)
+     - Worst path (depth)
+     - Run time (s)
+   * - 200G
+     - 1,356,757
+     - 317,440
+     - 950,756
+     - 1,505: 58 fakeram7_2048x39, 74 fakeram7_256x256, 4 fakeram7_256x32,
+       1,213 fakeregfile_128x64, 105 fakeregfile_32x46, 51 fakeregfile_64x64
+     - 6.0
+     - ``u_req_comp.u_pipe.s2_bypass_reg`` to ``s3_walk_rec_reg`` (50)
+     - 465
+   * - 400G
+     - 1,455,159
+     - 345,701
+     - 1,034,489
+     - 1,788: 58 fakeram7_2048x39, 74 fakeram7_256x256, 4 fakeram7_256x32,
+       1,439 fakeregfile_128x64, 154 fakeregfile_32x46, 59 fakeregfile_64x64
+     - 19.0
+     - ``u_req_comp.u_pipe.s2_bypass_reg`` to ``s3_walk_rec_reg`` (53)
+     - 1,017
+
+In both builds the worst path is the execute stage of ``bsr_req_comp``, from
+the bypass select through the hold decision of the new slice. At 200G the
+same start has 6.9 ps to ``s3_slice_reg`` (51 cells). Every other path
+reported has at least 120 ps: the reset copies of ``bsr_top``
+(``rst_unit_reg``) to the AXI4-Lite handshakes (198 ps at 200G) and to the
+AXI4 valid outputs (120.7 ps at 400G), and ``m_axis_tx_tready`` to the output
+skid of ``bsr_tx_encap`` (267.6 ps at 200G). No clock was relaxed, and no
+netlist holds a latch or a cell that the libraries lack
+(``tools/synth_units.py --summary-only``).
+
+Before ``fe13cd2`` the run stopped on the flop array of the output queue of
+``bsr_req_comp`` (``u_req_comp.u_queues.u_out.u_queue.mem_reg``), which held
+10 events of 580 bits (5,800 bits) after the event depth was raised to 11.
+The queue is now two FIFOs of half the word that move in step, 2,900 bits
+each.
+
+Synthesis warns (SV-276) that the read of ``mem_reg`` in
+``rtl/lib/bsr_fifo.v`` can pass the end of a 10-entry array. Both pointers
+wrap at the last entry, so they never pass it, and ``bsr_fifo_ptr_checker``
+asserts that in every simulation. It also warned (SV-222) that the function
+``slice_hold`` of ``bsr_req_comp_exec`` read ``rec_ssn`` and ``rec_last``
+outside its arguments, which a simulator does not follow in a continuous
+assignment. They are passed as arguments since the runs above, which
+leaves the netlist unchanged, because synthesis already followed them.
+
+Netlist simulation
+------------------
+
+``make netlist-sim`` runs each netlist of ``make synth`` in place of the RTL,
+with the ASAP7 RVT cell models of the platform (``verilog/stdcell``) without
+their timing and the RAM macro models of ``dv/models``. Every flop of the
+netlist starts unknown. Two benches run on each netlist:
+
+* The top-level row named by ``NETLIST_ROW`` (``top_req_b2b_two_acks`` by
+  default, with the build appended). The engine sends four WQEs in five
+  packets across the PSN wrap, and the scripted peer answers with two pairs
+  of ACKs, each pair back to back. The completions, the pcap and the port
+  checks are checked as in the RTL row.
+* ``tb_top_xreset``, which holds ``rst`` for 20 cycles with idle inputs and
+  every ready input asserted, then checks that none of the 12 valid and ready
+  outputs of ``bsr_top`` is X or Z in the last reset cycle and in each of the
+  2,000 cycles after it (``NETLIST_RESET_CYCLES``).
+
+The netlist is flat, so the checkers that bind to units are left out. The
+checkers that the top-level benches bind to the ports of ``bsr_top`` (AXI4,
+AXI4-Lite, CQE order, reset ports, atomic writes and ORD) run.
+
+.. list-table:: Netlists of commit ``fe13cd2``, ``make netlist-sim``
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Build
+     - ``top_req_b2b_two_acks``
+     - Reset from X
+   * - 200G
+     - pass, 912 s
+     - pass, 349 s
+   * - 400G
+     - pass, 648 s
+     - pass, 120 s
+
+The row takes 12,979 cycles on the 200G RTL and 12,968 on the 400G netlist.
+The times are wall times on the shared machine, where the 200G netlist ran at
+about 25 % of one core. A first run of the 400G row was killed at
+cycle 9,789 while the shared machine had no free memory, and the run in
+the table was started again from the beginning. ``tb_top_xreset`` also
+passes on the 200G RTL, and it fails when ``rst`` is never asserted, because
+every control output is then X.
+
+Equivalence of the units
+------------------------
+
+``make equiv-unit`` synthesizes every unit that ``bsr_top`` instantiates as
+its own top, with the parameters of its instance, and proves its netlist
+equal to its RTL with the equivalence checker. Each module is checked once
+per parameter set, so the two arbiters (``u_mchk_arb`` and ``u_chk_arb``) share
+one check. A unit passes only on a proof. A check that fails or ends without
+an answer within ``EQUIV_WALL`` seconds fails the run. The runs below used
+these commands on commit ``COMMIT_EQUIV``:
+
+.. code-block:: sh
+
+   SYNTH_THREADS=2 make equiv-unit BUILD=200g EQUIV_CHECKS=2 EQUIV_WALL=1200
+   SYNTH_THREADS=2 make equiv-unit BUILD=400g EQUIV_CHECKS=2 EQUIV_WALL=1200
+
+EQUIV_TABLE
+
+Whole top on commits ``82c76dc`` to ``71c6d5e``
+-----------------------------------------------
+
+These runs cover the single-port RAMs of ``bsr_req_comp``, ``bsr_cq``
 and the configuration copies, the SRQ limit event, the placement hold of the
 requester and, in the 400G run, the timing fixes of the responder's context
 update and atomic unit. Each build was synthesized whole with one of these
@@ -165,10 +300,8 @@ reset register to the AXI4-Lite handshakes (over 190 ps). The port-to-port
 misses of the unit runs below (``bsr_req_tx``, ``bsr_resp_rd``, ``bsr_cq``)
 do not appear in the whole top.
 
-Synthesis warns (SV-276) that the read of ``mem_reg`` in
-``rtl/lib/bsr_fifo.v`` can pass the end of a 7-entry array. Both pointers
-wrap at the last entry, so they never pass it, and ``bsr_fifo_ptr_checker``
-asserts that in every simulation. It also warns (SV-295) that an unknown
+In these runs synthesis warned (SV-276) that the read of ``mem_reg`` in
+``rtl/lib/bsr_fifo.v`` can pass the end of a 7-entry array. It also warned (SV-295) that an unknown
 ``wb_slot_reg`` of ``bsr_slice_port`` can reach a compare in
 ``bsr_tx_encap``, whose slice port never takes a writeback. Its writeback
 state stays idle after reset, so that compare is never used.
@@ -1284,7 +1417,9 @@ whole top was not synthesized with this change.
 Not run
 -------
 
-* Layout, equivalence checks and hold timing. Synthesis times setup only.
+* Layout and hold timing. Synthesis times setup only.
+* An equivalence check of the whole-top netlists, which are too large for
+  the checker in one piece. The units are checked one by one instead.
 * The fast corner.
 * The units of the 400G build as their own tops, except ``bsr_dma``.
 * ``bsr_cc`` and ``bsr_timer``, which are in neither file list.
