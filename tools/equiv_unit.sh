@@ -19,12 +19,6 @@ tools_dir=$(cd "$(dirname "$0")" && pwd)
 filelist=$1
 top=$2
 build_dir=$3
-wall=${EQUIV_WALL:-1800}
-
-command -v eqcheck > /dev/null || {
-  echo "equiv: eqcheck is not on PATH" >&2
-  exit 1
-}
 
 # eqcheck refuses linked paths and inputs in its own folder
 mkdir -p "$build_dir"
@@ -36,45 +30,4 @@ synth_dir=$build_dir/synth
 echo "equiv: synthesizing $top"
 SYNTH_THREADS=${SYNTH_THREADS:-1} EQUIV_STAGES=$check_dir/in/stages EQUIV_REFERENCE=$check_dir/in/ref.v \
   "$tools_dir/synth.sh" "$filelist" "$top" "$synth_dir"
-rm -rf "$check_dir/in/net"
-mkdir -p "$check_dir/in/net"
-cp "$synth_dir/$top.v" "$check_dir/in/net/$top.v"
-for file in "$check_dir/in/ref.v" "$check_dir/in/ref.v.boxes"; do
-  [ -s "$file" ] || {
-    echo "equiv: FAIL $top: $file was not written" >&2
-    exit 1
-  }
-done
-
-# job file, with the libraries of the synthesis run
-libs=""
-while read -r lib; do
-  [ -n "$lib" ] && libs="$libs'$lib', "
-done < "$synth_dir/libs.txt"
-cat > "$check_dir/job.yaml" << JOB
-input_paths:
-  - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/net/$top.v', 'in/ref.v.boxes']
-verilog_design1_top: '$top'
-verilog_design2_top: '$top'
-liberty_files: [${libs%, }]
-mode: replace
-golden_x: free
-coarse_cells: true
-clock: ['clk']
-hints: ['in/stages']
-report_json: 'report.json'
-log_file: 'check.log'
-budget_wall_s: $wall
-threads: 1
-JOB
-
-echo "equiv: checking $top"
-status=0
-(cd "$check_dir" && eqcheck --config job.yaml < /dev/null > run.log 2>&1) || status=$?
-tail -n 5 "$check_dir/run.log"
-if [ "$status" -ne 0 ]; then
-  echo "equiv: FAIL $top (eqcheck exit $status, log $check_dir/run.log)" >&2
-  exit 1
-fi
-echo "equiv: PASS $top"
+"$tools_dir/equiv_netlist.sh" "$check_dir" "$top" "$synth_dir/$top.v" "$synth_dir/libs.txt"

@@ -52,6 +52,7 @@ mkdir -p "$build_dir"
 printf '%s\n' "${libs[@]}" > "$build_dir/libs.txt"
 
 echo "synth: $top from $filelist into $build_dir ($threads threads, flop arrays up to $memory_bits bits)"
+[ -z "${SYNTH_PARAMETERS:-}" ] || echo "synth: parameters $SYNTH_PARAMETERS"
 start=$(date +%s)
 status=0
 gatesyn "$tools_dir/synth.tcl" "$filelist" "$top" "$build_dir" "$sdc" "$threads" "$memory_bits" "${libs[@]}" \

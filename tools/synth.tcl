@@ -48,7 +48,14 @@ close $channel
 set_design_rules -same_polarity
 set_thread_count $threads
 set_memory_limit $memory_bits
-read_rtl -top $top {*}$includes {*}$defines {*}$sources
+# Override top parameters for reduced sizes
+set parameters {}
+if {[info exists ::env(SYNTH_PARAMETERS)]} {
+  foreach setting $::env(SYNTH_PARAMETERS) {
+    lappend parameters -parameter $setting
+  }
+}
+read_rtl -top $top {*}$includes {*}$defines {*}$parameters {*}$sources
 read_sdc $sdc
 
 # Keep a reference and the inner stages when an equivalence check follows
