@@ -19,7 +19,7 @@ JOBS ?= $(shell nproc)
 MODEL_TIME_LIMIT ?= 300
 
 .PHONY: all ci ci-tests ci-side ci-checks ci-coverage regress regress-tests regress-coverage lint test elab \
-  verilate coverage model synth synth-units equiv-unit reset-report pnr setup clean mutants formal
+  verilate coverage model synth synth-units equiv-unit reset-report pnr pnr-report setup clean mutants formal
 
 all: ci
 
@@ -158,12 +158,25 @@ reset-report:
 	@python3 syn/reset_report.py $(foreach build,$(BUILDS),--build $(build)=rtl/bsr_$(build).f) \
 	  --top $(TOP) --models $(MODELS) --build-dir $(BUILD_DIR)/reset_report
 
-# Layout is outside CI. It needs bsr_top and a netlist from make synth.
+# Layout is outside CI. Each unit of syn/pnr_units.txt is synthesized as its
+# own top and laid out alone, for example PNR_UNITS="bsr_cc bsr_sched".
+PNR_UNITS ?= $(shell awk '!/^#/ && NF { print $$1 }' syn/pnr_units.txt)
+PNR_CORES ?= 2
 pnr:
-	@for build in $(BUILDS); do \
-	  BSR_BUILD=$$build $(PLACE_AND_ROUTE) $(BUILD_DIR)/synth/$$build/$(TOP)/$(TOP).v \
-	    $(BUILD_DIR)/pnr/$$build; \
-	done
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  line=$$(awk -v unit=$$unit '$$1 == unit' syn/pnr_units.txt); \
+	  if [ -z "$$line" ]; then echo "pnr: $$unit is not in syn/pnr_units.txt"; exit 1; fi; \
+	  set -- $$line; \
+	  NUM_CORES=$(PNR_CORES) $(PLACE_AND_ROUTE) rtl/bsr_$(BUILD).f $(BUILD) $$1 $$2 \
+	    $(BUILD_DIR)/pnr/$(BUILD)/$$1 "$${@:3}" || status=1; \
+	done; \
+	python3 syn/pnr_report.py $(BUILD_DIR)/pnr/$(BUILD) $(PNR_UNITS) || status=1; \
+	exit $$status
+
+# Print the layout figures of an earlier make pnr
+pnr-report:
+	@python3 syn/pnr_report.py $(BUILD_DIR)/pnr/$(BUILD) $(PNR_UNITS)
 
 setup:
 	@missing=""; \

@@ -6,16 +6,26 @@ set input_delay_min 50
 set output_delay_max 600
 set output_delay_min 0
 
-create_clock -name clk -period $clock_period [get_ports clk]
+# Time a unit without a clock input against a virtual clock
+set clock_ports [get_ports -quiet clk]
+if {[llength $clock_ports] > 0} {
+  create_clock -name clk -period $clock_period $clock_ports
+} else {
+  create_clock -name clk -period $clock_period
+}
 set_clock_uncertainty 50 [get_clocks clk]
 
-set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
+set data_inputs [all_inputs]
+if {[llength $clock_ports] > 0} {
+  set data_inputs [delete_from_list $data_inputs $clock_ports]
+}
 set_input_delay -clock clk -max $input_delay_max $data_inputs
 set_input_delay -clock clk -min $input_delay_min $data_inputs
 set_output_delay -clock clk -max $output_delay_max [all_outputs]
 set_output_delay -clock clk -min $output_delay_min [all_outputs]
 
 # Reset is unbuffered before layout, and the layout flow buffers and times it.
-if {![info exists ::env(BSR_LAYOUT)] || $::env(BSR_LAYOUT) != 1} {
-  set_false_path -from [get_ports rst]
+set reset_ports [get_ports -quiet rst]
+if {[llength $reset_ports] > 0 && (![info exists ::env(BSR_LAYOUT)] || $::env(BSR_LAYOUT) != 1)} {
+  set_false_path -from $reset_ports
 }

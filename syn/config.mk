@@ -2,9 +2,11 @@
 
 BSR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 BSR_BUILD ?= 200g
+BSR_UNIT ?= bsr_top
+BSR_SIZE ?=
 
-export DESIGN_NAME = bsr_top
-export DESIGN_NICKNAME = bsr_$(BSR_BUILD)
+export DESIGN_NAME = $(BSR_UNIT)
+export DESIGN_NICKNAME = bsr_$(BSR_BUILD)_$(patsubst bsr_%,%,$(BSR_UNIT))$(if $(BSR_SIZE),_$(BSR_SIZE))
 export PLATFORM = asap7
 
 export VERILOG_FILES = $(addprefix $(BSR_ROOT)/,$(shell grep -E '\.s?v$$' $(BSR_ROOT)/rtl/bsr_$(BSR_BUILD).f))
@@ -14,19 +16,33 @@ export VERILOG_DEFINES = -D BSR_BUILD_400G
 endif
 export SDC_FILE = $(BSR_ROOT)/syn/bsr.sdc
 
+# Corners
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# RAM macros
 BSR_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 \
              fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 \
              fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(BSR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(BSR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# Floorplan and placement
+BSR_SMALL_UNITS = bsr_cmd_merge bsr_timer_code
+ifneq ($(filter $(BSR_UNIT),$(BSR_SMALL_UNITS)),)
+# Give the smallest units a fixed die, because their port buffers and pins
+# need more room than a die sized by their logic.
+export DIE_AREA = 0 0 30 30
+export CORE_AREA = 2 2 28 28
+else
+export CORE_UTILIZATION = 40
+endif
+export PLACE_DENSITY = 0.60
+
+# Reports
+export POST_FINAL_REPORT_TCL = $(BSR_ROOT)/syn/pnr_figures.tcl
 export BSR_LAYOUT = 1
