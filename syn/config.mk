@@ -38,10 +38,19 @@ ifneq ($(filter $(BSR_UNIT),$(BSR_SMALL_UNITS)),)
 # need more room than a die sized by their logic.
 export DIE_AREA = 0 0 30 30
 export CORE_AREA = 2 2 28 28
+else ifeq ($(BSR_UNIT),bsr_timer_deliver)
+# The row bitmap ports need a longer die edge than the logic does.
+export CORE_UTILIZATION = 25
 else
 export CORE_UTILIZATION = 40
 endif
 export PLACE_DENSITY = 0.60
+
+# Routing
+# Stop the router after 10 passes. The violations beside the edge pins of the
+# fakeregfile macros do not clear in later passes, and each pass of a unit
+# with macros takes minutes.
+export DETAILED_ROUTE_END_ITERATION = 10
 
 # Reports
 export POST_FINAL_REPORT_TCL = $(BSR_ROOT)/syn/pnr_figures.tcl

@@ -103,13 +103,19 @@ def summarize(unit_dir):
     if record["size"] != "full":
         nickname += f"_{record['size']}"
     reports = os.path.join(unit_dir, "flow", "reports", "asap7", nickname, "base")
+    logs = os.path.join(unit_dir, "flow", "logs", "asap7", nickname, "base")
     if steps["layout"][0] != 0:
-        summary["state"] = "layout failed"
+        stages = sorted(name[:-4] for name in os.listdir(logs) if name.endswith(".log")) \
+            if os.path.isdir(logs) else []
+        summary["state"] = f"layout failed in {stages[-1] if stages else 'setup'}"
+        drc_report = os.path.join(reports, "5_route_drc.rpt")
+        if os.path.isfile(os.path.join(logs, "5_2_route.json")):
+            summary["drc"] = count_drc(drc_report)
+            summary["state"] += f" after routing with {summary['drc']} DRC violations"
         return summary
     summary["figures"] = read_figures(os.path.join(reports, "6_figures.rpt"))
     summary["drc"] = count_drc(os.path.join(reports, "5_route_drc.rpt"))
-    logged = router_drc_count(os.path.join(unit_dir, "flow", "logs", "asap7", nickname, "base",
-                                           "5_2_route.json"))
+    logged = router_drc_count(os.path.join(logs, "5_2_route.json"))
     if logged != summary["drc"]:
         raise ReportError(f"{unit_dir}: the router logged {logged} violations and its report "
                           f"lists {summary['drc']}")
@@ -172,7 +178,7 @@ def main():
             row += [f"{figures['area']:.0f}", f"{figures['wire_length']:.0f}",
                     f"{int(figures['cells'])}", f"{int(figures['macros'])}", summary["equiv"]]
         else:
-            row += ["no", "-"] + ["-"] * 4 + ["-"] * 4 + ["-"]
+            row += ["no", str(summary.get("drc", "-"))] + ["-"] * 4 + ["-"] * 4 + ["-"]
         row += [format_minutes(steps, step) for step in STEPS]
         row.append(summary["state"])
         print(" | ".join(row))
