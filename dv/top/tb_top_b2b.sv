@@ -993,12 +993,13 @@ module tb_top_b2b;
     for (int unsigned i = 0; i < nqp; i++) `ON_HOST(side, command(qpn_of(side, i), `BSR_CMD_LOAD, 0, error));
   endtask
 
-  // Every slot below count written exactly once, and none above it
+  // Every slot written once per pass of the ring over count entries
   function automatic void check_cqe_slots(int side, int unsigned cqn, int unsigned count);
     longint unsigned base;
     int unsigned log_entries;
     int unsigned bad = 0;
     int unsigned seen;
+    int unsigned want;
     if (side == 0) begin
       base = u_a.u_host.cq_rings[cqn].base;
       log_entries = u_a.u_host.cq_rings[cqn].log;
@@ -1012,15 +1013,16 @@ module tb_top_b2b;
         addr = base + slot * `BSR_CQE_BYTES + k;
         if (side == 0) seen = u_a.u_host.u_mem.write_count.exists(addr) ? u_a.u_host.u_mem.write_count[addr] : 0;
         else seen = u_b.u_host.u_mem.write_count.exists(addr) ? u_b.u_host.u_mem.write_count[addr] : 0;
-        if (seen != (slot < count ? 1 : 0)) begin
+        want = (count >> log_entries) + (slot < count % (1 << log_entries) ? 1 : 0);
+        if (seen != want) begin
           if (bad < 4) fail($sformatf("side %0d CQ %0d slot %0d byte %0d written %0d times, expected %0d", side,
-                                      cqn, slot, k, seen, slot < count ? 1 : 0));
+                                      cqn, slot, k, seen, want));
           bad++;
           break;
         end
       end
     end
-    note($sformatf("side %0d CQ %0d: %0d slots each written once, %0d slots wrong", side, cqn, count, bad));
+    note($sformatf("side %0d CQ %0d: %0d entries written, %0d slots wrong", side, cqn, count, bad));
   endfunction
 
   function automatic void count_cq_writes(int side, int unsigned cqn);
@@ -1509,6 +1511,7 @@ module tb_top_b2b;
   `include "tests_records.svh"
   `include "tests_loops.svh"
   `include "tests_progress.svh"
+  `include "tests_rates.svh"
 
   // Test sequence
   initial begin
@@ -1542,6 +1545,9 @@ module tb_top_b2b;
       "top_cc_pacing": test_cc_pacing();
       "top_stats_lossy": test_stats_lossy();
       "top_b2b_mix": test_b2b_mix();
+      "top_soak_b2b": test_soak_b2b();
+      "top_qp_rate": test_qp_rate();
+      "top_cc_pacing_many": test_cc_pacing_many();
       "top_rq_many": test_rq_many();
       "top_rq_refill": test_rq_refill();
       "top_rq_evict": test_rq_evict();

@@ -4,6 +4,7 @@
 
   longint unsigned atomic_word[2][int unsigned];
   bit [63:0]       atomic_shadow[2][int unsigned];
+  bit              short_lengths;
 
   function automatic bytes_t word_bytes(bit [63:0] value);
     bytes_t b;
@@ -16,6 +17,19 @@
     r = '{side: side, lo: lo, hi: hi};
     watched.push_back(r);
     if (cqe_key != "") cqe_regions[cqe_key].push_back(r);
+  endfunction
+
+  // Mostly short messages, with one message in twenty at a PMTU corner or of two to three packets.
+  // The soak keeps the payload small because the host memory and the model hold every byte.
+  function automatic int unsigned short_len(int unsigned pmtu);
+    case ($urandom % 100)
+      0, 1: return 0;
+      2: return pmtu - 1;
+      3: return pmtu;
+      4: return pmtu + 1;
+      5: return 2 * pmtu + $urandom % pmtu;
+      default: return rand_range(1, 200);
+    endcase
   endfunction
 
   // One Atomic target per connection and direction, so that only one QP orders its updates
@@ -59,7 +73,7 @@
       if (w.opcode == `BSR_WQE_SEND || w.opcode == `BSR_WQE_SEND_IMM)
         w.flags[`BSR_WQE_FLAG_SOLICITED] = $urandom % 4 == 0;
       key = $sformatf("%0d/%0h", side, w.wr_id);
-      len = pick_len(pmtu, t);
+      len = short_lengths ? short_len(pmtu) : pick_len(pmtu, t);
 
       case (w.opcode)
 
@@ -153,6 +167,37 @@
 
   task automatic test_b2b_mix();
     traffic_t t;
+    t = traffic_default();
+    t.nqp = 8;
+    t.msgs = 12;
+    t.min_len = 0;
+    t.max_len = 5000;
+    t.pmtu_lo = `BSR_PMTU_256;
+    t.pmtu_hi = `BSR_PMTU_1024;
+    t.psn_near_wrap = 1;
+    t.ipv6_mix = 1;
+    t.signal_pct = 60;
+    run_mix(t);
+  endtask
+
+  // Many connections and messages, every PMTU, on the seed of the row
+  task automatic test_soak_b2b();
+    traffic_t t;
+    t = traffic_default();
+    t.nqp = 64;
+    t.msgs = 200;
+    t.pmtu_lo = `BSR_PMTU_256;
+    t.pmtu_hi = `BSR_PMTU_4096;
+    t.psn_near_wrap = 1;
+    t.ipv6_mix = 1;
+    t.signal_pct = 60;
+    void'($value$plusargs("qps=%d", t.nqp));
+    void'($value$plusargs("msgs=%d", t.msgs));
+    short_lengths = 1;
+    run_mix(t);
+  endtask
+
+  task automatic run_mix(input traffic_t t);
     bit [31:0] stat[2][`BSR_STAT_NUM];
     int unsigned seed = 1;
     int unsigned sends[2];
@@ -164,16 +209,7 @@
     u_link.b2a.reseed(seed * 7 + 3);
     u_link.a2b.set_rates(10000, 10000, 5000, 0);
     u_link.b2a.set_rates(10000, 10000, 5000, 0);
-    t = traffic_default();
-    t.nqp = 8;
-    t.msgs = 12;
-    t.min_len = 0;
-    t.max_len = 5000;
-    t.pmtu_lo = `BSR_PMTU_256;
-    t.pmtu_hi = `BSR_PMTU_1024;
-    t.psn_near_wrap = 1;
-    t.ipv6_mix = 1;
-    t.signal_pct = 60;
+    note($sformatf("%0d connections, %0d messages each way on each, link seed %0d", t.nqp, t.msgs, seed));
 
     // Connections near the PSN wrap, each with its own ORD
     setup_side(0);
