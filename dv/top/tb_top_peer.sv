@@ -32,6 +32,7 @@ module tb_top_peer;
   bit [31:0]   mr_key;
   int unsigned completions;
   string       pcap_file;
+  bit          capture_checked;
 
   // Hold the engine's frames for the peer and capture both directions
   initial begin
@@ -778,6 +779,7 @@ module tb_top_peer;
   `include "tests_peer_entropy.svh"
   `include "tests_minrate.svh"
   `include "tests_ird.svh"
+  `include "tests_soak_peer.svh"
 
   initial begin
     #0;
@@ -853,10 +855,12 @@ module tb_top_peer;
       "top_rd_long_short": test_rd_long_short();
       "top_rd_dup_gbn": test_rd_dup_gbn();
       "top_loop_atomic": test_loop_atomic();
+      "top_soak_peer": test_soak_peer();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (u_dut.u_host.errors != 0) fail($sformatf("%0d register access errors", u_dut.u_host.errors));
     if (model.errors != 0) fail($sformatf("%0d model errors", model.errors));
+    if (!capture_checked && $test$plusargs("capture_check")) ird_capture(1);
     pcap_sink.close();
     finish_test();
   end

@@ -79,6 +79,7 @@
   task automatic ird_capture(input bit recovery = 0);
     string labels[2] = '{"dut>peer", "peer>dut"};
     int rc;
+    capture_checked = 1;
     if (!model.write_log({pcap_file, ".model.csv"}, labels)) fail("cannot write the model log");
     if (!model.write_ack_table({pcap_file, ".acks.csv"}, labels)) fail("cannot write the ACK table");
     note($sformatf("checking %0d captured frames with tshark", pcap_sink.count));
