@@ -91,22 +91,48 @@
     check_capture();
   endtask
 
-  // Many QPs paced at once, each at its own fixed rate, which add up to about 0.8 of the line. Each QP
-  // sends full 4 KB packets, so its payload rate is its rate times 4,096/4,160.
+  // Frame starts of the paced pairs: the first and last frame seen in the window, with the payload
+  // the pair had sent before each
+  bit              pace_watch;
+  int unsigned     pace_frames[int unsigned];
+  longint unsigned pace_first_cycle[int unsigned];
+  longint unsigned pace_last_cycle[int unsigned];
+  longint unsigned pace_first_bytes[int unsigned];
+  longint unsigned pace_last_bytes[int unsigned];
+
+  always @(posedge clk) begin
+    if (pace_watch) begin
+      foreach (pace_frames[i]) begin
+        int unsigned frames;
+        frames = u_link.a2b.qp_frames.exists(qpn_of(1, i)) ? u_link.a2b.qp_frames[qpn_of(1, i)] : 0;
+        if (frames != pace_frames[i]) begin
+          if (!pace_first_cycle.exists(i)) begin
+            pace_first_cycle[i] = cycle;
+            pace_first_bytes[i] = qp_bytes(i) - 4096;
+          end
+          pace_last_cycle[i] = cycle;
+          pace_last_bytes[i] = qp_bytes(i) - 4096;
+          pace_frames[i] = frames;
+        end
+      end
+    end
+  end
+
+  // Many QPs paced at once, each at its own fixed rate, which add up to 0.37 of the line. Each QP sends
+  // one 4 KB packet a session, so its payload rate is its rate times 4,096/4,160, and it is measured
+  // from the start of its first packet in the window to the start of its last. A QP starts with a full
+  // bucket, so the window opens only after the QPs have spent it.
   task automatic test_cc_pacing_many();
     int unsigned nqp = 32;
-    int unsigned settle = 16;
-    int unsigned window = 32;
-    int unsigned divisors[4] = '{64, 48, 40, 32};
+    int unsigned settle = 32;
+    int unsigned window = 64;
+    int unsigned divisors[4] = '{128, 96, 80, 64};
     traffic_t t;
     cc_param_t p;
     bit error;
     longint rate[$];
     real want[$];
     real got[$];
-    longint unsigned start_bytes[$];
-    longint unsigned start_cycle;
-    real ticks;
     real low;
     real high;
     real sum_want;
@@ -127,17 +153,18 @@
     setup_side(0);
     setup_side(1);
 
-    // Fixed rates, no increase and the steps far apart, as in the single-QP pacing test
+    // Fixed rates, no increase and the steps far apart
     p = cc_defaults();
     p.np_en = 0;
     p.period_log = 15;
     p.byte_log = 31;
     p.ai = 0;
     p.hai = 0;
-    p.bucket = 262144;
+    p.bucket = 16384;
+    u_a.shape_gbps = LINE_GBPS;
     set_cc(0, p);
     set_cc(1, p);
-    u_a.u_host.reg_write(`BSR_REG_QUANTUM, 16384);
+    u_a.u_host.reg_write(`BSR_REG_QUANTUM, 4096);
     for (int unsigned i = 0; i < nqp; i++) connect(i, t, `BSR_PMTU_4096, $urandom, $urandom);
 
     // Set each QP's rate in its context and reload it
@@ -152,32 +179,41 @@
     end
     post_all(0);
 
-    // Payload of each QP over the window, as the link counts it
+    // Watch the frame starts of every pair over the window
     repeat (settle) @(posedge clk iff tick);
-    start_cycle = cycle;
-    for (int unsigned i = 0; i < nqp; i++) start_bytes.push_back(qp_bytes(i));
+    for (int unsigned i = 0; i < nqp; i++)
+      pace_frames[i] = u_link.a2b.qp_frames.exists(qpn_of(1, i)) ? u_link.a2b.qp_frames[qpn_of(1, i)] : 0;
+    pace_watch = 1;
     repeat (window) @(posedge clk iff tick);
-    ticks = real'(cycle - start_cycle) / 491.52;
+    pace_watch = 0;
+
     low = 1.0e9;
     high = 0.0;
     sum_want = 0.0;
     sum_got = 0.0;
     over = 0;
     for (int unsigned i = 0; i < nqp; i++) begin
+      real ticks;
       real ratio;
-      got.push_back(real'(qp_bytes(i) - start_bytes[i]) / ticks);
+      ticks = pace_first_cycle.exists(i) ? real'(pace_last_cycle[i] - pace_first_cycle[i]) / 491.52 : 0.0;
+      if (ticks < 4.0) begin
+        fail($sformatf("pair %0d sent fewer than two packets four ticks apart in the window", i));
+        got.push_back(0.0);
+        continue;
+      end
+      got.push_back(real'(pace_last_bytes[i] - pace_first_bytes[i]) / ticks);
       ratio = got[i] / want[i];
       if (ratio < low) low = ratio;
       if (ratio > high) high = ratio;
       sum_want += want[i];
       sum_got += got[i];
       if (got[i] > want[i] * (1.01 + 2.0 / ticks)) over++;
-      note($sformatf("pair %0d at 1/%0d of the line: %0.1f bytes a tick, set %0.1f (%0.2f%%)", i, divisors[i % 4],
-                     got[i], want[i], 100.0 * ratio));
+      note($sformatf("pair %0d at 1/%0d of the line: %0.1f bytes a tick over %0.1f ticks, set %0.1f (%0.2f%%)", i,
+                     divisors[i % 4], got[i], ticks, want[i], 100.0 * ratio));
     end
-    note($sformatf("%0d paced QPs over %0.1f ticks: %0.2f%% to %0.2f%% of the set rate, together %0.1f of %0.1f bytes a tick (%0.2f%%)",
-                   nqp, ticks, 100.0 * low, 100.0 * high, sum_got, sum_want, 100.0 * sum_got / sum_want));
-    if (over != 0) fail($sformatf("%0d QPs above their set rate by more than two ticks of it", over));
+    note($sformatf("%0d paced QPs: %0.2f%% to %0.2f%% of the set rate, together %0.1f of %0.1f bytes a tick (%0.2f%%)",
+                   nqp, 100.0 * low, 100.0 * high, sum_got, sum_want, 100.0 * sum_got / sum_want));
+    if (over != 0) fail($sformatf("%0d QPs above their set rate by more than 1%% and two ticks of it", over));
     drain(4000);
     check_memory();
     check_cc_capture();
