@@ -11,6 +11,7 @@ RETH = {0x06, 0x0A, 0x0B, 0x0C}
 READ_REQUEST = 0x0C
 ACKNOWLEDGE = 0x11
 ATOMIC_ACK = 0x12
+CNP = 0x81
 READ_FIRST, READ_MIDDLE, READ_LAST, READ_ONLY = 0x0D, 0x0E, 0x0F, 0x10
 WITH_AETH = {READ_FIRST, READ_LAST, READ_ONLY, ATOMIC_ACK}
 
@@ -237,9 +238,15 @@ def main():
     responses = defaultdict(list)
     data_responses = defaultdict(list)
     errors = []
+    cnps = 0
     for row in captured:
         if row["opcode"] == "":
             errors.append("frame %s is not RoCEv2" % row["number"])
+            continue
+
+        # Leave CNPs to the congestion tests, which count them against the marks sent
+        if number(row["opcode"]) == CNP:
+            cnps += 1
             continue
         if row["fate"] not in ("pass", "", "held") and not args.allow_recovery:
             errors.append("frame %s has fate %s on a clean link" % (row["number"], row["fate"]))
@@ -315,8 +322,8 @@ def main():
 
     model_requests = [r for rows in expected.values() for r in rows]
     ackreq = sum(number(r["ackreq"]) for r in model_requests)
-    print("check_capture: %d flows, %d ACKs for %d requests with AckReq and %d without" % (
-        len(requests), ack_count, ackreq, len(model_requests) - ackreq))
+    print("check_capture: %d flows, %d ACKs for %d requests with AckReq and %d without, %d CNPs left out" % (
+        len(requests), ack_count, ackreq, len(model_requests) - ackreq, cnps))
     for error in errors[:20]:
         print("check_capture: %s" % error)
     if errors:
