@@ -115,3 +115,16 @@
     for (int unsigned i = 0; i < length; i++) data.push_back($urandom);
     return data;
   endfunction
+
+  // Soak message length: mostly short, with one message in twenty at a PMTU corner or of two to three
+  // packets. The soaks keep the payload small because the host memory and the model hold every byte.
+  function automatic int unsigned short_len(int unsigned pmtu);
+    case ($urandom % 100)
+      0, 1: return 0;
+      2: return pmtu - 1;
+      3: return pmtu;
+      4: return pmtu + 1;
+      5: return 2 * pmtu + $urandom % pmtu;
+      default: return rand_range(1, 200);
+    endcase
+  endfunction

@@ -19,19 +19,6 @@
     if (cqe_key != "") cqe_regions[cqe_key].push_back(r);
   endfunction
 
-  // Mostly short messages, with one message in twenty at a PMTU corner or of two to three packets.
-  // The soak keeps the payload small because the host memory and the model hold every byte.
-  function automatic int unsigned short_len(int unsigned pmtu);
-    case ($urandom % 100)
-      0, 1: return 0;
-      2: return pmtu - 1;
-      3: return pmtu;
-      4: return pmtu + 1;
-      5: return 2 * pmtu + $urandom % pmtu;
-      default: return rand_range(1, 200);
-    endcase
-  endfunction
-
   // One Atomic target per connection and direction, so that only one QP orders its updates
   function automatic longint unsigned atomic_target(int side, int unsigned i);
     bit [63:0] value;

@@ -26,17 +26,6 @@
   int unsigned soak_counts[string];
   bit          soak_done;
 
-  function automatic int unsigned soak_len(int unsigned pmtu);
-    case ($urandom % 100)
-      0, 1: return 0;
-      2: return pmtu - 1;
-      3: return pmtu;
-      4: return pmtu + 1;
-      5: return 2 * pmtu + $urandom % pmtu;
-      default: return rand_range(1, 200);
-    endcase
-  endfunction
-
   // Post one WQE and keep the payload of each of its packets
   function automatic void soak_post(int unsigned qpn, int unsigned index, int unsigned count, int unsigned signal_pct);
     sq_wqe_t w;
@@ -46,7 +35,7 @@
     int unsigned pmtu;
     int unsigned len;
     pmtu = pmtu_bytes(soak_qps[qpn].cfg.pmtu_code);
-    len = soak_len(pmtu);
+    len = short_len(pmtu);
     w = '{default: '0};
     w.opcode = $urandom % 7;
     w.len = is_read_or_atomic(w.opcode) && w.opcode != `BSR_WQE_READ ? 8 : len;
