@@ -102,6 +102,28 @@ Missed targets and failing tests
        18,834 and 20,925) and once on side b (cycle 26,853), while QPs time
        out and rewind. The 400G row reports it four times on side a (cycles
        21,142, 28,708, 29,135 and 39,669).
+   * - Soak seeds: record RAM read address out of range
+     - REC_ROWS report the failure of ``top_loop_evict``: the RAM checkers of
+       ``u_req_comp.u_pipe.u_rec_ram`` and ``u_next_ram`` see a read address
+       outside the RAM in the same cycle. These rows do not evict contexts
+       on purpose (64 QPs in a cache of 1,024), and the scripted-peer rows
+       lose no frame. Each row's first failure is in its ``xfail`` reason.
+   * - Soak seeds: request data of the translation port not held
+     - MPT_ROWS report ``a_data_held`` on the request stream of ``u_mpt``
+       port 1: the data changed while valid waited for ready. It fires in
+       both builds and on both sides, between cycles 27,000 and 30,000 in
+       the rows that reached it.
+   * - Scripted-peer soak: a Read response taken at once is lost
+     - ``top_soak_peer_small_200g`` (seed 5, 8 QPs, 40 WQEs each) passes every
+       completion, byte and capture check but ends with one ``TIMEOUT`` and
+       no frame dropped for lack of room. On QP 0x403 the engine sends a Send
+       Only with Immediate at PSN 0x20 and a Read of 108 bytes at 0x21. The
+       peer holds the ACK of 0x20 and answers the Read with a Read Response
+       Only at 0x21, whose MSN covers both, two nanoseconds after the request
+       leaves the engine. The specification expects both WQEs to complete
+       and the 108 bytes to be placed. The engine places nothing and sends
+       both requests again after the ACK timeout (65.5 us), and the answers
+       to those complete them.
    * - ``top_rq_many_200g``: last receive completion
      - Neither ``top_rq_many_200g`` nor ``top_srq_many_200g`` drops a frame
        for lack of room any more (44 and 5 with the pool of 512 entries).
@@ -284,13 +306,35 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Soak message lengths and peer timing
+     - The soak rows keep most messages at 1 to 200 bytes and only one in
+       twenty at a PMTU corner or two to three packets, because the host
+       memory model and the reference model hold every byte, and a run of
+       64 QPs with 200 messages each way then needs about 2 GB. The
+       scripted responder of ``top_soak_peer_*`` answers as soon as a
+       request arrives, loses no frame and never sends a NAK-sequence.
    * - Capture check of the scripted-peer tests
-     - The model now logs Read responses, Atomic Acknowledges and predicted
-       NAKs, and the ``top_b2b_*`` tests, the forward-progress tests and the
-       ``top_rd_ird_many``, ``top_rd_long_short``, ``top_rd_dup_gbn`` and
-       ``top_loop_atomic`` rows match them. The other tests against the
-       scripted peer do not run the capture check, because their peers
-       inject responses and errors that the model does not log.
+     - A scripted-peer row runs the capture check when its test calls it or
+       when the row gives ``+capture_check``. That plusarg was tried on 28
+       rows, one or two of each group, and is kept on the 22 that passed.
+       Five failed because the model does not log what their peers inject
+       or what the engine then does: ``top_flush_retry_exc`` (WQEs flushed
+       before they are sent stay in the log), ``top_rqflush_mid_send`` (the
+       engine sends nothing), ``top_resp_write_slverr`` (the NAK for the
+       failed write), ``top_err_cq_full`` (ACKs of requests sent outside the
+       model) and ``top_reset_port_write_200g`` (requests after the reset).
+       ``top_atomic_order_200g`` passed the capture check but fails on the
+       atomic write checker with or without it, so it was left without the
+       plusarg. The other rows of the scripted peer were not tried and do
+       not run the check.
+   * - Back-to-back rows without the packet-log match
+     - ``top_slverr``, ``top_write_rate``, ``top_err_fw_recreate``,
+       ``top_err_evict_timer``, ``top_stats_lossy``, the ``top_rec_*`` rows
+       and the ``top_progress_*`` rows do not match their capture with the
+       model's packet log. ``top_cc_rate`` and ``top_cc_pacing`` decode it
+       with tshark and count its CNPs only, as does
+       ``top_cc_pacing_many_400g``. CNPs are left out of the packet-log match
+       everywhere, because the model does not log them.
    * - Frames offered above 297.6 Mpps
      - A 2-byte payload is padded to 4, so the ``top_minrate_*`` rows run
        the MAC model at 205 Gb/s (204 for the mix) to offer 62-byte frames
@@ -469,11 +513,13 @@ Weaknesses
      - The pacing hook holds a session end that sent packets until the
        session's last packet record has reached the payload stage, also with
        ``RP_EN`` clear, so that each end is matched with its burst.
-   * - Pacing measured in the 200G build only
+   * - Pacing of many QPs at fixed rates only
      - ``top_cc_pacing_200g`` measures one paced QP at a time, and one paced
-       QP beside three unpaced ones. There is no 400G pacing test, and many
-       paced QPs at once are run only by the calendar's unit test
-       (``tb_bsr_sched_cal``).
+       QP beside three unpaced ones. ``top_cc_pacing_many_400g`` paces 32 QPs
+       at once in the 400G build, at fixed rates that together take 0.37 of
+       the line and with one packet a session. Many paced QPs that share a
+       full line, or change rate while they wait, are run only by the
+       calendar's unit test (``tb_bsr_sched_cal``).
    * - CE marks are not counted
      - The register map has no counter of received CE marks, and none for
        the marks that ``bsr_cc`` drops when its eight-entry CE queue is full
@@ -591,10 +637,6 @@ Weaknesses
      - The checker ends a Read at the first frame with its last response PSN
        that the MAC passes, without checking the ICRC, so on a lossy link it
        can miss an excess but never reports a false one.
-   * - Mixed back-to-back test capture check
-     - ``top_b2b_mix_*`` check the capture with tshark and the ICRC only,
-       because the model's packet-log match does not know read responses or
-       partial re-reads yet.
    * - RNR timer codes above 61.44 ms
      - The timer wheel counts at most 65,535 ticks, so longer RNR waits are
        cut to 67 ms, and ACK timeout exponents above 13 to 33.6 ms.

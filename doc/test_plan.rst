@@ -84,7 +84,8 @@ Features and tests
    * - Whole engine
      - ``top_*`` tests: two engines back to back, lossy link with drops,
        duplicates and corrupted ICRCs, scripted peer for go-back-N, RNR and
-       retry exhaustion, reset in traffic, throughput targets
+       retry exhaustion, reset in traffic, throughput targets, random soak
+       on 20 seeds per bench and build, single-QP rates and pacing
    * - Formal proofs
      - ``make formal``: FIFOs, arbiter, command merge, write-completion
        tracker and pin counters (:doc:`formal`)
@@ -860,6 +861,99 @@ the capture is matched with ``--allow-recovery``.
      - As above, ``CTX_EVICT`` not zero on either side, ``TIMEOUT`` not
        zero on at least one side
 
+Soak
+----
+
+The soak rows run every operation type at random over many connections, with
+start PSNs within 16 of 2^24, on fixed seeds. Each bench has 20 seeds in each
+build. A row's seed drives the traffic, and in the two-engine bench also the
+link faults (``+link_seed``). The rows are marked ``regress``, so only ``make
+regress`` runs them. You run the seeds of one bench and build with, for
+example:
+
+.. code-block:: shell
+
+   make test T='^top_soak_b2b_s[0-9]+_200g$' JOBS=2
+
+In both benches most messages carry 1 to 200 bytes. One in twenty is empty,
+one byte short of the PMTU, exactly one PMTU, one byte over it, or two to
+three PMTUs long, so every PMTU sees single and multi-packet messages while
+the memory models stay small. 60% of the WQEs are signaled, and each QP has a
+``MAX_ORD`` of 1, 2, 4 or 16.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Test
+     - Stimulus
+     - Pass rule
+   * - ``top_soak_b2b_sN_200g``, ``_400g`` (N = 1 to 20)
+     - Two engines over the lossy link, which drops 1% of the frames,
+       duplicates 1% and corrupts the ICRC of 0.5% in each direction. 64
+       connections, IPv4 and IPv6, PMTU 256 to 4,096, and 200 messages each
+       way on each connection, drawn from the seven operations.
+     - As ``top_b2b_mix``: every completion and watched byte as the model
+       predicts, each receive CQE slot written once per pass of the ring,
+       ``RX_BAD_ICRC`` equal to the corrupted frames delivered, no QP in
+       ERR, no Read or Atomic beyond ORD, capture check with
+       ``--allow-recovery``
+   * - ``top_soak_peer_sN_200g``, ``_400g`` (N = 1 to 20)
+     - One engine as requester against the scripted responder. 64 QPs, PMTU
+       256 to 4,096, ACK timeout code 4, 200 WQEs each drawn from the seven
+       operations. The responder answers in PSN order with ACKs (30% of them
+       held and merged into the next), Read responses from its memory pattern
+       and Atomic Acknowledges executed once per PSN. At the first packet of
+       3% of the Sends it sends an RNR NAK with timer code 1 (once per
+       message) and drops the requests that follow until the resend. It
+       sends 2% of its ACKs and responses twice. A resent request is
+       answered again: an ACK, a Read from its own RETH, an Atomic from the
+       replay table.
+     - Every request equal to the model's packet at its PSN, payload
+       included, every completion and watched byte as predicted,
+       ``RNR_RX`` equal to the RNR NAKs sent less at most ``RX_NO_ROOM``, no
+       ``TIMEOUT`` unless ``RX_NO_ROOM`` is not zero, no QP in ERR, no ORD
+       violation, no frame after the last completion, capture check of the
+       engine's direction with ``--allow-recovery``
+
+Throughput and pacing measurements
+----------------------------------
+
+These rows measure figures that have no target. Each prints its figure and
+passes when every completion and byte is as the model predicts. The
+single-QP rows hold the host latency at 480 cycles (1 us) each way and the
+node that sends the payload to line rate, and they measure at that node from
+15% to 75% of the payload. The wire rate counts each frame as its length,
+at least 60 bytes, plus 24 bytes, as the MAC model does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Test
+     - Stimulus
+     - Printed
+   * - ``top_qp_rate_write_200g``, ``_400g``
+     - One connection, 16 RDMA Writes of 64 KB at a 4 KB PMTU from side a
+     - Wire rate in percent of the line, payload rate in Gb/s and in
+       percent of the line
+   * - ``top_qp_rate_read_200g``, ``_400g``
+     - One connection, 16 RDMA Reads of 64 KB at a 4 KB PMTU from side a.
+       Side b sends the responses and is measured.
+     - As above
+   * - ``top_cc_pacing_many_400g``
+     - 32 QPs of side a, each paced at a fixed rate of 1/128, 1/96, 1/80 or
+       1/64 of the line in turn (0.37 of the line together), with 16 KB
+       Writes at a 4 KB PMTU, a quantum of 4 KB (one packet a session), a
+       bucket of 16 KB, no rate increase, and side a held to line rate.
+       Every QP starts with a full bucket, so the window opens 32 ticks of
+       1.024 us after the doorbells and lasts 64 ticks. Each QP's rate is
+       its payload from the start of its first packet in the window to the
+       start of its last, over that time.
+     - Each QP's payload rate against its set rate times 4,096/4,160, and
+       their range. The row fails when a QP exceeds its set rate by more
+       than 1% plus two ticks of the rate over its span.
+
 Capture check
 -------------
 
@@ -875,10 +969,12 @@ appear, and a Read request inside a model Read's range must carry the RETH of
 a restart at that PSN. The AETH MSN of a response must be at least the MSN
 after its request and at most the flow's last. A predicted NAK must appear
 with its PSN and syndrome. Against the scripted peer only the engine's
-direction is judged (``--direction``). The ``top_b2b_mix_*`` rows, the rows
-above and the ``top_rd_ird_many``, ``top_rd_long_short``, ``top_rd_dup_gbn``
-and ``top_loop_atomic`` rows run it. The other tests of the scripted peer do
-not run it yet.
+direction is judged (``--direction``). The ``top_b2b_mix_*`` and
+``top_soak_*`` rows, the rows above and the ``top_rd_ird_many``,
+``top_rd_long_short``, ``top_rd_dup_gbn`` and ``top_loop_atomic`` rows run
+it. Any other row of the scripted peer runs it after its test, with
+``--allow-recovery``, when the row gives ``+capture_check``.
+:doc:`known_issues` lists the rows of both benches that do not run it.
 
 Cover points
 ------------

@@ -212,7 +212,8 @@ recorded at its PSN, ACK PSNs must not go back, and each flow's last ACK, Read
 Response Last or Only, or Atomic Acknowledge must acknowledge its last
 request. The Read responses, Atomic Acknowledges and NAKs of each flow are
 matched with the ones the model logged, as :doc:`test_plan` describes in its
-section Capture check.
+section Capture check. CNPs are left out of this match, because the model
+does not log them, and the congestion tests count them instead.
 
 The engine may drop a frame that finds no room in its receive buffer, and then
 recovers with NAKs, timeouts and resent requests. When ``RX_NO_ROOM`` is not
@@ -378,6 +379,72 @@ engine.
 
 ``top_worked_example`` is a known failure until RDMA Read is built.
 
+Soak and measured rates
+-----------------------
+
+The soak rows and the rate rows are described in :doc:`test_plan`, sections
+Soak and Throughput and pacing measurements. The soak rows run in ``make
+regress`` only. The rate rows of the 200G build run in CI. Those of the 400G
+build and the pacing row took over two minutes of CPU time each and run in
+``make regress``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Row
+     - Printed figure
+     - Command
+   * - ``top_qp_rate_write_200g``
+     - Wire 42.22% of 200 Gb/s, payload 82.8 Gb/s (41.39%), over 29,074
+       cycles
+     - ``make test T=top_qp_rate_write_200g``
+   * - ``top_qp_rate_write_400g``
+     - Wire 25.45% of 400 Gb/s, payload 99.8 Gb/s (24.95%), over 24,114
+       cycles
+     - ``make test T=top_qp_rate_write_400g``
+   * - ``top_qp_rate_read_200g``
+     - Wire 100.01% of 200 Gb/s, payload 196.1 Gb/s (98.03%), over 12,274
+       cycles
+     - ``make test T=top_qp_rate_read_200g``
+   * - ``top_qp_rate_read_400g``
+     - Wire 100.01% of 400 Gb/s, payload 392.1 Gb/s (98.03%), over 6,137
+       cycles
+     - ``make test T=top_qp_rate_read_400g``
+   * - ``top_cc_pacing_many_400g``
+     - 32 QPs at 98.61% to 101.00% of their set rates, together 99.89%
+     - ``make test T=top_cc_pacing_many_400g``
+
+A single QP moves its 64 KB Reads at the line rate in both builds. Its
+Writes reach 82.8 Gb/s in the 200G build and 99.8 Gb/s in the 400G build, so
+the Write rate of one QP does not scale with the build. The cause was not
+looked into. The 64-QP Write target is measured by ``top_write_rate_200g``
+and ``_400g``. The Read rows print a wire rate of 100.01%, slightly above the
+line, and the difference was not looked into either. The rows took 95 s
+(Write, 200G), 88 s (Read, 200G), 143 s (Write, 400G), 161 s (Read, 400G)
+and 277 s (pacing) of CPU time.
+
+Soak results
+~~~~~~~~~~~~
+
+Every soak row that was run fails on a design assertion, and always on one
+of two faults. The record RAMs of the requester completion unit are read at
+an address outside the RAM, as ``top_loop_evict`` also reports, and the
+request data of port 1 of the translation unit (``u_mpt``) changes while
+valid waits for ready. Each run was stopped about 20 s after its first
+failed assertion, so its completions, memory image and capture were not
+compared to the end. Every failing row is marked ``xfail`` with its first
+failure, and :doc:`known_issues` lists both faults. The seeds that are not in
+the table were not run. A run took 100 to 250 s of CPU time up to its stop,
+with two jobs on a loaded machine (``make test T=NAME``).
+
+``top_soak_peer_small_200g`` runs the scripted-peer soak with 8 QPs and 40
+WQEs each. It passes every completion, byte and capture check, and it fails
+on a transport timeout that no lost frame explains, which
+:doc:`known_issues` describes.
+
+SOAK_TABLE
+
 Running a test
 --------------
 
@@ -479,6 +546,12 @@ the short rows were chosen. The target rows are:
      - 58
      - 6,702 s
      - all 58 rows
+
+The counts above were taken before the soak, rate and pacing rows were
+added. These add two rows to CI (``top_qp_rate_write_200g`` and
+``top_qp_rate_read_200g``, about 180 s of CPU time together) and 84 rows to
+regress. The capture check that 22 scripted-peer rows of CI now run adds a
+few seconds to each.
 
 Run time
 ~~~~~~~~
