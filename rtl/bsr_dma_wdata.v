@@ -62,9 +62,13 @@ module bsr_dma_wdata (
 
   wire ring_phase = s_job_ring && !ring_done_reg;
   wire ring_last = ring_count_reg == s_job_ring_beats;
+
+  // A skipped write that lies within one ring beat takes that beat as the low half and goes out
+  // in one slot, so that minimum-size payloads do not cost two slots each.
+  wire slot_direct = s_job_skip && s_job_ring_beats == 8'd0;
   wire slot_ring = ring_phase;
-  wire slot_emit = !(ring_phase && s_job_skip && (ring_count_reg == 8'd0));
-  wire slot_end = !s_job_ring || ring_done_reg || (ring_last && !s_job_flush);
+  wire slot_emit = !(ring_phase && s_job_skip && !slot_direct && (ring_count_reg == 8'd0));
+  wire slot_end = !s_job_ring || ring_done_reg || (ring_last && (!s_job_flush || slot_direct));
   wire slot_rel = ring_phase && ring_last && s_job_release;
   wire slot_first = emit_count_reg == 8'd0;
   wire slot_final = emit_count_reg == s_job_host_beats;
@@ -73,14 +77,17 @@ module bsr_dma_wdata (
   // Slots never stall once issued, so room in the W and release queues is
   // reserved at issue for every slot still in the pipeline.
   reg p1_valid_reg;
+  reg p1_direct_reg;
   reg p1_ring_reg;
   reg p1_emit_reg;
   reg p1_rel_reg;
   reg p2_valid_reg;
+  reg p2_direct_reg;
   reg p2_ring_reg;
   reg p2_emit_reg;
   reg p2_rel_reg;
   reg p3_valid_reg;
+  reg p3_direct_reg;
   reg p3_ring_reg;
   reg p3_emit_reg;
   reg p3_rel_reg;
@@ -176,6 +183,7 @@ module bsr_dma_wdata (
   end
 
   always @(posedge clk) begin
+    p1_direct_reg <= slot_direct;
     p1_ring_reg <= slot_ring;
     p1_emit_reg <= slot_emit;
     p1_rel_reg <= slot_rel;
@@ -189,6 +197,7 @@ module bsr_dma_wdata (
     p1_handle_reg <= s_job_handle;
     p1_data_reg <= s_job_data;
 
+    p2_direct_reg <= p1_direct_reg;
     p2_ring_reg <= p1_ring_reg;
     p2_emit_reg <= p1_emit_reg;
     p2_rel_reg <= p1_rel_reg;
@@ -201,6 +210,7 @@ module bsr_dma_wdata (
     p2_handle_reg <= p1_handle_reg;
     p2_data_reg <= p1_data_reg;
 
+    p3_direct_reg <= p2_direct_reg;
     p3_ring_reg <= p2_ring_reg;
     p3_emit_reg <= p2_emit_reg;
     p3_rel_reg <= p2_rel_reg;
@@ -228,7 +238,8 @@ module bsr_dma_wdata (
   end
 
   // rotate, coarse step
-  wire [DATA_W-1:0] cat_low = p3_inline_reg ? p3_data_reg : prev_reg;
+  wire [DATA_W-1:0] cat_low = p3_inline_reg ? p3_data_reg : p3_direct_reg ? s_ring_rd_data :
+      prev_reg;
   wire [DATA_W-1:0] cat_high = p3_ring_reg ? s_ring_rd_data : {DATA_W{1'b0}};
   wire [2*DATA_W-1:0] cat = {cat_high, cat_low};
   wire [COARSE_W-1:0] coarse_amount = p3_shift_reg[SHIFT_W-1-:COARSE_W];

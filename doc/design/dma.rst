@@ -260,7 +260,9 @@ ring beat of a write marked release has been read, its handle is queued for
 A ring write costs as many cycles as it has host beats, with one exception.
 When the start lane in the ring is above the start lane in host memory and
 the ring span has as many beats as the host span, the write takes one extra
-cycle.
+cycle. A write that lies within one ring beat is excepted from this rule: its
+one ring beat is rotated on its own and the write takes one cycle, so that the
+payload writes of minimum-size Sends can issue in every cycle.
 
 Room in the W queue and the release queue is reserved when a slot is
 issued, so the data pipeline never stalls and the fixed ring latency always
