@@ -187,22 +187,18 @@ module bsr_resp_rx #(
   wire [ENTRY_W-1:0] ev_pool_a;
   wire [ENTRY_W-1:0] ev_pool_b;
   wire ev_pool_use_b;
-  wire ev_fwd_valid;
-  wire [`BSR_SLOT_W-1:0] ev_fwd_slot;
-  wire [`BSR_IDX_W-1:0] ev_fwd_index;
-  wire [ENTRY_W-1:0] ev_fwd_data;
   wire [EPOCH_W-1:0] ev_epoch;
   wire ev_filled;
   wire [COUNT_W-1:0] grant_limit;
   wire pool_short;
   wire [POOL_W-1:0] alloc_index;
   wire pool_we;
+  wire [POOL_W-1:0] pool_windex;
   wire [ENTRY_W-1:0] pool_wdata;
-  wire [`BSR_IDX_W-1:0] pool_wqe_index;
   wire alloc;
+  wire arrive_held;
   wire bind_free;
   wire [POOL_W-1:0] bind_index;
-  wire stale_return;
   wire rel_valid;
   wire [RQ_WINDOW-1:0] rel_mask;
   wire [RQ_WINDOW*POOL_W-1:0] rel_map;
@@ -383,19 +379,14 @@ module bsr_resp_rx #(
       .ev_pool_a(ev_pool_a),
       .ev_pool_b(ev_pool_b),
       .ev_pool_use_b(ev_pool_use_b),
-      .ev_fwd_valid(ev_fwd_valid),
-      .ev_fwd_slot(ev_fwd_slot),
-      .ev_fwd_index(ev_fwd_index),
-      .ev_fwd_data(ev_fwd_data),
+      .pool_we(pool_we),
+      .pool_windex(pool_windex),
+      .pool_wdata(pool_wdata),
       .ctx_we(ctx_we),
       .ctx_next(ctx_next),
       .srq_we(srq_we),
       .srq_next(srq_next),
       .bind_step(bind_free),
-      .pool_we(pool_we),
-      .pool_windex(alloc_index),
-      .pool_wdata(pool_wdata),
-      .pool_wqe_index(pool_wqe_index),
       .srq_window_we(srq_window_we),
       .srq_window_next(srq_window_next),
       .fence_set(fence_set),
@@ -434,15 +425,10 @@ module bsr_resp_rx #(
       .pool_a(ev_pool_a),
       .pool_b(ev_pool_b),
       .pool_use_b(ev_pool_use_b),
-      .fwd_valid(ev_fwd_valid),
-      .fwd_slot(ev_fwd_slot),
-      .fwd_index(ev_fwd_index),
-      .fwd_data(ev_fwd_data),
       .ev_epoch(ev_epoch),
       .ev_filled(ev_filled),
       .grant_limit(grant_limit),
       .pool_short(pool_short),
-      .alloc_index(alloc_index),
       .park_hit(park_hit),
       .park_hit_tag(park_hit_tag),
       .park_hit_waiting(park_hit_waiting),
@@ -460,9 +446,6 @@ module bsr_resp_rx #(
       .ctx_next(ctx_next),
       .srq_we(srq_we),
       .srq_next(srq_next),
-      .pool_we(pool_we),
-      .pool_wdata(pool_wdata),
-      .pool_wqe_index(pool_wqe_index),
       .srq_window_we(srq_window_we),
       .srq_window_next(srq_window_next),
       .limit_fire(limit_fire),
@@ -503,10 +486,9 @@ module bsr_resp_rx #(
       .fetch_count(fetch_count),
       .fetch_epoch(fetch_epoch),
       .fetch_qpn(fetch_qpn),
-      .alloc(alloc),
+      .arrive_held(arrive_held),
       .bind_free(bind_free),
       .bind_index(bind_index),
-      .stale_return(stale_return),
       .rel_valid(rel_valid),
       .rel_mask(rel_mask),
       .rel_map(rel_map),
@@ -585,6 +567,9 @@ module bsr_resp_rx #(
       .BEAT_DEPTH(`BSR_RX_FETCH_BEATS),
       .COUNT_W   (COUNT_W),
       .EPOCH_W   (EPOCH_W),
+      .RQ_WINDOW (RQ_WINDOW),
+      .POOL_W    (POOL_W),
+      .ENTRY_W   (ENTRY_W),
       .EV_DATA_W (EV_DATA_W)
   ) u_fetch (
       .clk(clk),
@@ -610,6 +595,11 @@ module bsr_resp_rx #(
       .s_rd_tag(s_rd_tag),
       .s_rd_last(s_rd_last),
       .s_rd_err(s_rd_err),
+      .alloc(alloc),
+      .alloc_index(alloc_index),
+      .pool_we(pool_we),
+      .pool_windex(pool_windex),
+      .pool_wdata(pool_wdata),
       .m_arrive_valid(arrive_valid),
       .m_arrive_ready(arrive_ready),
       .m_arrive_is_srq(arrive_is_srq),
@@ -645,8 +635,8 @@ module bsr_resp_rx #(
       .pool_short(pool_short),
       .take_valid(fetch_valid && !fetch_is_srq),
       .take_count(fetch_count),
-      .stale_return(stale_return),
       .alloc(alloc),
+      .arrive_held(arrive_held),
       .alloc_index(alloc_index),
       .bind_free(bind_free),
       .bind_index(bind_index),

@@ -32,21 +32,16 @@ module bsr_resp_rx_exec #(
     input wire fence,
     input wire limit_room,
 
-    // pool words read at the previous stage and the last pool write
+    // pool words read at the previous stage
     input wire [ENTRY_W-1:0] pool_a,
     input wire [ENTRY_W-1:0] pool_b,
     input wire pool_use_b,
-    input wire fwd_valid,
-    input wire [`BSR_SLOT_W-1:0] fwd_slot,
-    input wire [`BSR_IDX_W-1:0] fwd_index,
-    input wire [ENTRY_W-1:0] fwd_data,
 
     // pool credits and entries
     input wire [EPOCH_W-1:0] ev_epoch,
     input wire ev_filled,
     input wire [COUNT_W-1:0] grant_limit,
     input wire pool_short,
-    input wire [POOL_W-1:0] alloc_index,
 
     // park lookup for ev_slot
     input wire park_hit,
@@ -72,9 +67,6 @@ module bsr_resp_rx_exec #(
     output reg [CTX_W-1:0] ctx_next,
     output reg srq_we,
     output reg [SRQ_W-1:0] srq_next,
-    output reg pool_we,
-    output reg [ENTRY_W-1:0] pool_wdata,
-    output wire [`BSR_IDX_W-1:0] pool_wqe_index,
     output reg srq_window_we,
     output reg [SRQ_WINDOW*ENTRY_W-1:0] srq_window_next,
     output wire limit_fire,
@@ -121,13 +113,12 @@ module bsr_resp_rx_exec #(
     output wire [`BSR_QPN_W-1:0] fetch_qpn,
 
     // pool bookkeeping
-    output reg alloc,
+    output reg arrive_held,
     output wire bind_free,
     output reg [POOL_W-1:0] bind_index,
-    output reg stale_return,
     output reg rel_valid,
     output reg [RQ_WINDOW-1:0] rel_mask,
-    output wire [RQ_WINDOW*POOL_W-1:0] rel_map,
+    output reg [RQ_WINDOW*POOL_W-1:0] rel_map,
     output reg starved_push,
     input wire reclaim_open,
     output reg epoch_step,
@@ -191,6 +182,7 @@ module bsr_resp_rx_exec #(
   localparam SRQ_POS_W = $clog2(SRQ_WINDOW);
   localparam [COUNT_W-1:0] RQ_LIMIT = RQ_WINDOW;
   localparam [COUNT_W-1:0] SRQ_LIMIT = SRQ_WINDOW;
+  localparam [COUNT_W-1:0] RQ_BURST = RQ_WINDOW / 4;
   localparam IDX_W = `BSR_IDX_W;
   localparam LOG_W = `BSR_RX_LOG_W;
 
@@ -271,9 +263,8 @@ module bsr_resp_rx_exec #(
   integer i;
 
   // The read at S1 missed the write of the event ahead. Take copy B when that event bound a
-  // WQE of this slot, and the forwarded write when it was the arrival of this very WQE.
-  wire fwd_hit = fwd_valid && fwd_slot == ev_slot && fwd_index == rq_cons;
-  wire [ENTRY_W-1:0] qp_head = fwd_hit ? fwd_data : pool_use_b ? pool_b : pool_a;
+  // WQE of this slot.
+  wire [ENTRY_W-1:0] qp_head = pool_use_b ? pool_b : pool_a;
   wire [POOL_W-1:0] qp_head_entry = qp_map[qp_head_pos*POOL_W+:POOL_W];
 
   always @(*) begin
@@ -314,11 +305,16 @@ module bsr_resp_rx_exec #(
   wire [COUNT_W-1:0] bind_target = posted_after_full ? limit : posted_after_bind[COUNT_W-1:0];
   wire [COUNT_W-1:0] bind_rcount = src_rcount - 1'b1;
   wire top_fetch = top_target > src_rcount;
-  wire bind_fetch = bind_target > bind_rcount;
-
-  // cut RQ bursts to the pool credits granted
   wire [COUNT_W-1:0] top_need = top_target - src_rcount;
   wire [COUNT_W-1:0] bind_need = bind_target - bind_rcount;
+
+  // Every RQ read costs one arrival event, so a bind of a QP with a full window posted waits
+  // until a quarter of the window can be read in one burst. Do not raise this to half a window:
+  // a QP that binds every 100 cycles then runs dry before its burst returns.
+  wire bind_defer = !on_srq && posted_after_full && bind_need < RQ_BURST;
+  wire bind_fetch = bind_target > bind_rcount && !bind_defer;
+
+  // cut RQ bursts to the pool credits granted
   wire [COUNT_W-1:0] top_grant = (top_need < grant_limit) ? top_need : grant_limit;
   wire [COUNT_W-1:0] bind_grant = (bind_need < grant_limit) ? bind_need : grant_limit;
   wire top_granted = top_grant != {COUNT_W{1'b0}};
@@ -326,23 +322,45 @@ module bsr_resp_rx_exec #(
   wire slot_filled = ev_filled;
   wire [IDX_W-1:0] run_end = src_cons + {{(IDX_W - COUNT_W) {1'b0}}, src_rcount};
 
-  // arrival inside the requested run
+  // arrival inside the requested run, by its first WQE for an RQ read
   wire [IDX_W-1:0] arrive_offset = arrive_index - src_cons;
   wire arrive_in_run = arrive_offset[IDX_W-1:COUNT_W] == 0 &&
       arrive_offset[COUNT_W-1:0] < src_rcount;
-  wire [RQ_POS_W-1:0] arrive_rq_pos = arrive_index[RQ_POS_W-1:0];
   wire arrive_rq_match = arrive_in_run && arrive_qpn == ctx_qpn && arrive_epoch == ev_epoch;
-  wire arrive_take = ev_is_srq ? arrive_in_run && srq_valid :
-      arrive_rq_match && !qp_wvalid[arrive_rq_pos];
   wire arrive_at_head = arrive_offset == {IDX_W{1'b0}};
   wire [SRQ_POS_W-1:0] arrive_srq_pos = arrive_index[SRQ_POS_W-1:0];
-  wire [RQ_WINDOW-1:0] arrive_rq_bit = {{(RQ_WINDOW - 1) {1'b0}}, 1'b1} << arrive_rq_pos;
   wire [SRQ_WINDOW-1:0] arrive_srq_bit = {{(SRQ_WINDOW - 1) {1'b0}}, 1'b1} << arrive_srq_pos;
+  wire arrive_srq_take = arrive_in_run && srq_valid;
 
-  assign pool_wqe_index = arrive_index;
+  // positions of the run from the head, for the WQEs of an RQ read
+  wire [MAP_W-1:0] arrive_map = ev_data[AR_WQE+:MAP_W];
+  wire [RQ_WINDOW-1:0] arrive_mask = ev_data[AR_WQE+MAP_W+:RQ_WINDOW];
+  reg [RQ_WINDOW-1:0] run_mask;
+  reg [RQ_POS_W-1:0] run_offset;
+
+  always @(*) begin
+    for (i = 0; i < RQ_WINDOW; i = i + 1) begin
+      run_offset  = i[RQ_POS_W-1:0] - qp_head_pos;
+      run_mask[i] = {1'b0, run_offset} < qp_rcount;
+    end
+  end
+
+  wire [RQ_WINDOW-1:0] arrive_rq_take = arrive_rq_match ? arrive_mask & run_mask & ~qp_wvalid :
+      {RQ_WINDOW{1'b0}};
+  wire [RQ_WINDOW-1:0] arrive_rq_drop = arrive_mask & ~arrive_rq_take;
+  reg [MAP_W-1:0] arrive_rq_map;
+
+  always @(*) begin
+    arrive_rq_map = qp_map;
+    for (i = 0; i < RQ_WINDOW; i = i + 1) begin
+      if (arrive_rq_take[i]) begin
+        arrive_rq_map[i*POOL_W+:POOL_W] = arrive_map[i*POOL_W+:POOL_W];
+      end
+    end
+  end
+
   assign fetch_epoch = ev_epoch;
-  assign fetch_qpn = (ev_kind == EV_REFILL) ? ctx_qpn : item_qpn;
-  assign rel_map = qp_map;
+  assign fetch_qpn   = (ev_kind == EV_REFILL) ? ctx_qpn : item_qpn;
 
   // item stage
   wire item_ctx_we;
@@ -460,14 +478,12 @@ module bsr_resp_rx_exec #(
     ctx_next = item_ctx_next;
     srq_we = item_srq_we;
     srq_next = item_srq_next;
-    pool_we = 1'b0;
-    pool_wdata = {arrive_err, arrive_wqe};
-    alloc = 1'b0;
+    arrive_held = 1'b0;
     bind_index = qp_head_entry;
-    stale_return = 1'b0;
     starved_push = item_starved_push;
     rel_valid = item_rel_valid;
     rel_mask = item_rel_mask;
+    rel_map = qp_map;
     epoch_step = 1'b0;
     srq_window_we = 1'b0;
     srq_window_next = srq_window;
@@ -498,20 +514,26 @@ module bsr_resp_rx_exec #(
         EV_ARRIVE: begin
           // Only the head can release a wait. An arrival that is not taken
           // still wakes the key, so a wait never outlives its fetch.
-          wake_valid = !arrive_take || arrive_at_head;
-          if (arrive_take && ev_is_srq) begin
-            srq_we = 1'b1;
-            srq_next[SQ_WVALID+:SRQ_WINDOW] = srq_wvalid | arrive_srq_bit;
-            srq_window_we = 1'b1;
-            srq_window_next[arrive_srq_pos*ENTRY_W+:ENTRY_W] = {arrive_err, arrive_wqe};
-          end else if (arrive_take) begin
-            ctx_we = 1'b1;
-            ctx_next[DY_WVALID+:RQ_WINDOW] = qp_wvalid | arrive_rq_bit;
-            ctx_next[DY_MAP+arrive_rq_pos*POOL_W+:POOL_W] = alloc_index;
-            alloc = 1'b1;
-            pool_we = 1'b1;
-          end else if (!ev_is_srq) begin
-            stale_return = 1'b1;
+          if (ev_is_srq) begin
+            wake_valid = !arrive_srq_take || arrive_at_head;
+            if (arrive_srq_take) begin
+              srq_we = 1'b1;
+              srq_next[SQ_WVALID+:SRQ_WINDOW] = srq_wvalid | arrive_srq_bit;
+              srq_window_we = 1'b1;
+              srq_window_next[arrive_srq_pos*ENTRY_W+:ENTRY_W] = {arrive_err, arrive_wqe};
+            end
+          end else begin
+            // hand the entries of dropped WQEs back through the release queue
+            wake_valid = arrive_rq_drop != {RQ_WINDOW{1'b0}} || arrive_rq_take[qp_head_pos];
+            if (arrive_rq_take != {RQ_WINDOW{1'b0}}) begin
+              ctx_we = 1'b1;
+              ctx_next[DY_WVALID+:RQ_WINDOW] = qp_wvalid | arrive_rq_take;
+              ctx_next[DY_MAP+:MAP_W] = arrive_rq_map;
+              arrive_held = 1'b1;
+            end
+            rel_valid = arrive_rq_drop != {RQ_WINDOW{1'b0}};
+            rel_mask  = arrive_rq_drop;
+            rel_map   = arrive_map;
           end
         end
 

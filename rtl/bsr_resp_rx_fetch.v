@@ -9,6 +9,9 @@ module bsr_resp_rx_fetch #(
     parameter IN_FLIGHT   = 3,
     parameter COUNT_W     = 4,
     parameter EPOCH_W     = 4,
+    parameter RQ_WINDOW   = 8,
+    parameter POOL_W      = 9,
+    parameter ENTRY_W     = 193,
     parameter EV_DATA_W   = 256
 ) (
     input wire clk,
@@ -39,7 +42,14 @@ module bsr_resp_rx_fetch #(
     input wire s_rd_last,
     input wire s_rd_err,
 
-    // arrivals, one WQE each
+    // pool entries for RQ WQEs
+    output wire alloc,
+    input wire [POOL_W-1:0] alloc_index,
+    output wire pool_we,
+    output wire [POOL_W-1:0] pool_windex,
+    output wire [ENTRY_W-1:0] pool_wdata,
+
+    // arrivals, one WQE of an SRQ or one RQ read each
     output wire m_arrive_valid,
     input wire m_arrive_ready,
     output wire m_arrive_is_srq,
@@ -68,6 +78,9 @@ module bsr_resp_rx_fetch #(
   localparam [TAG_W:0] TAG_COUNT = NUM_FETCH[TAG_W:0];
   localparam [CREDIT_W-1:0] BEAT_COUNT = BEAT_DEPTH[CREDIT_W-1:0];
   localparam [LANE_W-1:0] LAST_LANE = LANES - 1;
+  localparam POS_W = $clog2(RQ_WINDOW);
+  localparam MAP_W = RQ_WINDOW * POOL_W;
+  localparam RUN_W = RQ_WINDOW + MAP_W;
 
   integer i;
 
@@ -364,6 +377,8 @@ module bsr_resp_rx_fetch #(
   reg a_err_reg;
   reg a_last_reg;
   reg [BUF_W-1:0] a_lanes_reg;
+  reg a_run_hit_reg;
+  reg [RUN_W-1:0] a_run_hit_data_reg;
 
   // beat whose WQEs leave one per cycle
   reg b_valid_reg;
@@ -376,9 +391,12 @@ module bsr_resp_rx_fetch #(
   reg [SRQN_W-1:0] b_srqn_reg;
   reg [QPN_W-1:0] b_qpn_reg;
   reg [EPOCH_W-1:0] b_epoch_reg;
+  reg [IDX_W-1:0] b_first_reg;
   reg [IDX_W-1:0] b_index_reg;
   reg [LANE_W-1:0] b_lane_reg;
   reg [LANE_W-1:0] b_end_lane_reg;
+  reg [RQ_WINDOW-1:0] b_mask_reg;
+  reg [MAP_W-1:0] b_map_reg;
 
   reg out_valid_reg;
   reg out_is_srq_reg;
@@ -401,8 +419,15 @@ module bsr_resp_rx_fetch #(
 
   assign {meta_is_srq, meta_slot, meta_srqn, meta_qpn, meta_epoch, meta_index, meta_end_lane, meta_lane} = meta_rdata;
 
-  wire emit_go = b_valid_reg && (!out_valid_reg || m_arrive_ready);
-  wire b_done = emit_go && b_lane_reg == b_end_lane_reg;
+  // An SRQ WQE leaves as an arrival of its own. An RQ WQE goes into the pool here, and only
+  // the last WQE of its read waits for the arrival output.
+  wire out_free = !out_valid_reg || m_arrive_ready;
+  wire b_rq = !b_is_srq_reg;
+  wire b_beat_end = b_lane_reg == b_end_lane_reg;
+  wire b_read_end = b_last_reg && b_beat_end;
+  wire emit_go = b_valid_reg && (out_free || (b_rq && !b_read_end));
+  wire emit_out = emit_go && (!b_rq || b_read_end);
+  wire b_done = emit_go && b_beat_end;
   wire a_move = a_valid_reg && (!b_valid_reg || b_done);
 
   assign beat_pop = beat_head_valid && (!a_valid_reg || a_move);
@@ -415,6 +440,41 @@ module bsr_resp_rx_fetch #(
   wire [IDX_W-1:0] a_beat_first = {{(IDX_W - COUNT_W) {1'b0}}, a_beat_reg, {LANE_W{1'b0}}} -
       {{(IDX_W - LANE_W) {1'b0}}, meta_lane};
   wire [IDX_W-1:0] a_index = meta_index + a_beat_first;
+
+  // add the WQE at b_lane_reg to the pool entries of its read
+  wire [IDX_W-1:0] b_wqe_index = b_index_reg + {{(IDX_W - LANE_W) {1'b0}}, b_lane_reg};
+  wire [POS_W-1:0] b_pos = b_wqe_index[POS_W-1:0];
+  reg [RQ_WINDOW-1:0] b_mask_next;
+  reg [MAP_W-1:0] b_map_next;
+
+  always @(*) begin
+    b_mask_next = b_mask_reg;
+    b_map_next = b_map_reg;
+    b_mask_next[b_pos] = 1'b1;
+    b_map_next[b_pos*POOL_W+:POOL_W] = alloc_index;
+  end
+
+  // Keep the entries of a read between its beats, by tag. A later beat of the same read may
+  // read the table before the beat ahead has written it, so bypass both writes.
+  wire run_we = b_done && b_rq && !b_last_reg;
+  wire [RUN_W-1:0] run_rdata;
+  wire a_follows_b = b_valid_reg && b_tag_reg == a_tag_reg;
+  wire [RUN_W-1:0] a_run = (a_beat_reg == {BEAT_W{1'b0}}) ? {RUN_W{1'b0}} :
+      a_follows_b ? {b_mask_next, b_map_next} : a_run_hit_reg ? a_run_hit_data_reg : run_rdata;
+
+  bsr_ram_1r1w #(
+      .DEPTH(NUM_FETCH),
+      .WIDTH(RUN_W)
+  ) u_run_ram (
+      .clk(clk),
+      .rst(rst),
+      .wr_en(run_we),
+      .wr_addr(b_tag_reg),
+      .wr_data({b_mask_next, b_map_next}),
+      .rd_en(beat_pop),
+      .rd_addr(beat_head_tag),
+      .rd_data(run_rdata)
+  );
 
   always @(posedge clk) begin
     if (rst) begin
@@ -432,7 +492,7 @@ module bsr_resp_rx_fetch #(
       end else if (b_done) begin
         b_valid_reg <= 1'b0;
       end
-      if (emit_go) begin
+      if (emit_out) begin
         out_valid_reg <= 1'b1;
       end else if (m_arrive_ready) begin
         out_valid_reg <= 1'b0;
@@ -443,6 +503,8 @@ module bsr_resp_rx_fetch #(
   always @(posedge clk) begin
     if (beat_pop) begin
       {a_tag_reg, a_beat_reg, a_err_reg, a_last_reg, a_lanes_reg} <= beat_head;
+      a_run_hit_reg <= run_we && b_tag_reg == beat_head_tag;
+      a_run_hit_data_reg <= {b_mask_next, b_map_next};
     end
     if (a_move) begin
       b_tag_reg <= a_tag_reg;
@@ -454,11 +516,15 @@ module bsr_resp_rx_fetch #(
       b_srqn_reg <= meta_srqn;
       b_qpn_reg <= meta_qpn;
       b_epoch_reg <= meta_epoch;
+      b_first_reg <= meta_index;
       b_index_reg <= a_index;
       b_lane_reg <= a_first_lane;
       b_end_lane_reg <= a_end_lane;
+      {b_mask_reg, b_map_reg} <= a_run;
     end else if (emit_go) begin
       b_lane_reg <= b_lane_reg + 1'b1;
+      b_mask_reg <= b_mask_next;
+      b_map_reg  <= b_map_next;
     end
   end
 
@@ -474,16 +540,25 @@ module bsr_resp_rx_fetch #(
     end
   end
 
+  // write RQ WQEs into the pool
+  assign alloc = emit_go && b_rq;
+  assign pool_we = alloc;
+  assign pool_windex = alloc_index;
+  assign pool_wdata = {b_err_reg, b_wqe};
+
+  // An RQ arrival carries the window positions and pool entries of its read in the WQE field.
+  wire [WQE_W-1:0] b_run_word = {{(WQE_W - RUN_W) {1'b0}}, b_mask_next, b_map_next};
+
   always @(posedge clk) begin
-    if (emit_go) begin
+    if (emit_out) begin
       out_is_srq_reg <= b_is_srq_reg;
       out_slot_reg <= b_slot_reg;
       out_srqn_reg <= b_srqn_reg;
       out_qpn_reg <= b_qpn_reg;
       out_epoch_reg <= b_epoch_reg;
-      out_index_reg <= b_index_reg + {{(IDX_W - LANE_W) {1'b0}}, b_lane_reg};
+      out_index_reg <= b_rq ? b_first_reg : b_wqe_index;
       out_err_reg <= b_err_reg;
-      out_wqe_reg <= b_wqe;
+      out_wqe_reg <= b_rq ? b_run_word : b_wqe;
     end
   end
 

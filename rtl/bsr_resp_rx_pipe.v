@@ -98,16 +98,15 @@ module bsr_resp_rx_pipe #(
     output wire [CTX_W-1:0] lookup_ctx,
     input wire [`BSR_SRQN_W-1:0] lookup_srqn,
 
-    // pool reads at S1 and the last pool write
+    // pool reads at S1, pool writes from the fetch unit
     input wire [POOL_W-1:0] lookup_pool_a,
     input wire [POOL_W-1:0] lookup_pool_b,
     output wire [ENTRY_W-1:0] ev_pool_a,
     output wire [ENTRY_W-1:0] ev_pool_b,
     output wire ev_pool_use_b,
-    output wire ev_fwd_valid,
-    output wire [`BSR_SLOT_W-1:0] ev_fwd_slot,
-    output wire [`BSR_IDX_W-1:0] ev_fwd_index,
-    output wire [ENTRY_W-1:0] ev_fwd_data,
+    input wire pool_we,
+    input wire [POOL_W-1:0] pool_windex,
+    input wire [ENTRY_W-1:0] pool_wdata,
 
     // execute stage results
     input wire ctx_we,
@@ -115,10 +114,6 @@ module bsr_resp_rx_pipe #(
     input wire srq_we,
     input wire [SRQ_W-1:0] srq_next,
     input wire bind_step,
-    input wire pool_we,
-    input wire [POOL_W-1:0] pool_windex,
-    input wire [ENTRY_W-1:0] pool_wdata,
-    input wire [`BSR_IDX_W-1:0] pool_wqe_index,
     input wire srq_window_we,
     input wire [SRQ_WINDOW*ENTRY_W-1:0] srq_window_next,
     input wire fence_set,
@@ -135,7 +130,6 @@ module bsr_resp_rx_pipe #(
 
   localparam SLOT_W = `BSR_SLOT_W;
   localparam SRQN_W = `BSR_SRQN_W;
-  localparam IDX_W = `BSR_IDX_W;
   localparam SRQ_WORD_W = SRQ_WINDOW * ENTRY_W;
 
   // stage 1 and 2 registers
@@ -170,10 +164,6 @@ module bsr_resp_rx_pipe #(
   reg srq_wr_valid_reg;
   reg [SRQN_W-1:0] srq_wr_srqn_reg;
   reg [SRQ_W-1:0] srq_wr_data_reg;
-  reg pool_wr_valid_reg;
-  reg [SLOT_W-1:0] pool_wr_slot_reg;
-  reg [IDX_W-1:0] pool_wr_index_reg;
-  reg [ENTRY_W-1:0] pool_wr_data_reg;
   reg srq_window_wr_valid_reg;
   reg [SRQN_W-1:0] srq_window_wr_srqn_reg;
   reg [SRQ_WORD_W-1:0] srq_window_wr_data_reg;
@@ -186,12 +176,19 @@ module bsr_resp_rx_pipe #(
   wire maint_busy = s_fill_valid || s_wb_valid;
   wire arrive_open = !maint_busy && !rst;
   wire admit_open = room && arrive_open;
-  wire take_replay = admit_open && s_replay_valid;
+
+  // An RQ arrival at S1 changes the map that an item of its slot would read the pool with at
+  // S1, so hold such an item for one cycle.
+  wire s1_rq_arrive = s1_valid_reg && s1_kind_reg == EV_ARRIVE && !s1_is_srq_reg;
+  wire replay_held = s1_rq_arrive && s_replay_data[`BSR_CI_SLOT] == s1_slot_reg;
+  wire item_held = s1_rq_arrive && s_rxreq_data[`BSR_CI_SLOT] == s1_slot_reg;
+  wire take_replay = admit_open && s_replay_valid && !replay_held;
 
   // Take arrivals without downstream room, because they make no job and no fetch request.
   // The fetch unit frees its read tags only by delivering arrivals, so gating them on fetch
-  // queue room would deadlock once every tag holds a finished read.
-  wire take_arrive = arrive_open && !take_replay && s_arrive_valid;
+  // queue room would deadlock once every tag holds a finished read. An RQ arrival still needs
+  // release queue room for the entries it may drop, and that queue drains by itself.
+  wire take_arrive = arrive_open && !take_replay && s_arrive_valid && (s_arrive_is_srq || rel_room);
   wire take_refill = admit_open && !s_replay_valid && !s_arrive_valid && s_refill_valid;
   wire take_release = admit_open && !s_replay_valid && !s_arrive_valid && !s_refill_valid &&
       s_release_valid;
@@ -199,7 +196,8 @@ module bsr_resp_rx_pipe #(
       !s_release_valid;
   wire take_tw = other_open && s_tw_srq_valid;
   wire take_db = other_open && !s_tw_srq_valid && s_db_srq_valid;
-  wire take_item = other_open && item_room && !s_tw_srq_valid && !s_db_srq_valid && s_rxreq_valid;
+  wire take_item = other_open && item_room && !s_tw_srq_valid && !s_db_srq_valid && s_rxreq_valid &&
+      !item_held;
   wire admit = take_replay || take_arrive || take_refill || take_release || take_tw || take_db ||
       take_item;
 
@@ -324,8 +322,7 @@ module bsr_resp_rx_pipe #(
   assign ev_srq = (srq_wr_valid_reg && srq_wr_srqn_reg == s2_srqn_reg) ? srq_wr_data_reg :
       srq_ram_rdata;
 
-  // receive WQE pool, read at S1 at CONS and CONS + 1 and written at S2
-  wire pool_ram_we = s2_valid_reg && pool_we;
+  // receive WQE pool, read at S1 at CONS and CONS + 1
   wire pool_ram_re = s1_valid_reg && s1_kind_reg == EV_ITEM;
 
   // Copy B serves only an item right behind a bind of its slot, so read it only behind an
@@ -340,7 +337,7 @@ module bsr_resp_rx_pipe #(
   ) u_pool_ram_a (
       .clk(clk),
       .rst(rst),
-      .wr_en(pool_ram_we),
+      .wr_en(pool_we),
       .wr_addr(pool_windex),
       .wr_data(pool_wdata),
       .rd_en(pool_ram_re),
@@ -354,7 +351,7 @@ module bsr_resp_rx_pipe #(
   ) u_pool_ram_b (
       .clk(clk),
       .rst(rst),
-      .wr_en(pool_ram_we),
+      .wr_en(pool_we),
       .wr_addr(pool_windex),
       .wr_data(pool_wdata),
       .rd_en(pool_ram_b_re),
@@ -392,10 +389,6 @@ module bsr_resp_rx_pipe #(
   assign ev_ctx = s2_ctx_reg;
   assign ev_fence = fence_reg[s2_slot_reg];
   assign ev_pool_use_b = s2_pool_use_b_reg;
-  assign ev_fwd_valid = pool_wr_valid_reg;
-  assign ev_fwd_slot = pool_wr_slot_reg;
-  assign ev_fwd_index = pool_wr_index_reg;
-  assign ev_fwd_data = pool_wr_data_reg;
   assign ev_read_span = s2_read_span_reg;
   assign ev_read_empty = s2_read_empty_reg;
   assign s1_valid = s1_valid_reg;
@@ -454,12 +447,10 @@ module bsr_resp_rx_pipe #(
     if (rst) begin
       ctx_wr_valid_reg <= 1'b0;
       srq_wr_valid_reg <= 1'b0;
-      pool_wr_valid_reg <= 1'b0;
       srq_window_wr_valid_reg <= 1'b0;
     end else begin
       ctx_wr_valid_reg <= ctx_ram_we;
       srq_wr_valid_reg <= s2_valid_reg && srq_we;
-      pool_wr_valid_reg <= pool_ram_we;
       srq_window_wr_valid_reg <= s2_valid_reg && srq_window_we;
     end
   end
@@ -469,9 +460,6 @@ module bsr_resp_rx_pipe #(
     ctx_wr_data_reg <= ctx_ram_wdata;
     srq_wr_srqn_reg <= s2_srqn_reg;
     srq_wr_data_reg <= srq_next;
-    pool_wr_slot_reg <= s2_slot_reg;
-    pool_wr_index_reg <= pool_wqe_index;
-    pool_wr_data_reg <= pool_wdata;
     srq_window_wr_srqn_reg <= s2_srqn_reg;
     srq_window_wr_data_reg <= srq_window_next;
   end

@@ -34,15 +34,15 @@ module bsr_resp_rx_pool #(
     output wire pool_short,
     input wire take_valid,
     input wire [COUNT_W-1:0] take_count,
-    input wire stale_return,
 
     // entries taken and given back
     input wire alloc,
+    input wire arrive_held,
     output wire [POOL_W-1:0] alloc_index,
     input wire bind_free,
     input wire [POOL_W-1:0] bind_index,
 
-    // windows given up at writeback, flush and fence
+    // windows given up at writeback, flush and fence, and entries of dropped arrivals
     input wire rel_valid,
     input wire [RQ_WINDOW-1:0] rel_mask,
     input wire [RQ_WINDOW*POOL_W-1:0] rel_map,
@@ -286,9 +286,8 @@ module bsr_resp_rx_pool #(
   assign free_push = bind_free || drain_go;
   assign free_push_index = bind_free ? bind_index : drain_map_reg[drain_pos*POOL_W+:POOL_W];
 
-  // return a credit for every push and every stale arrival
-  wire [CREDIT_W-1:0] credit_back = {{(CREDIT_W - 1) {1'b0}}, free_push} +
-      {{(CREDIT_W - 1) {1'b0}}, stale_return};
+  // return a credit for every push
+  wire [CREDIT_W-1:0] credit_back = {{(CREDIT_W - 1) {1'b0}}, free_push};
   wire [CREDIT_W-1:0] credit_taken = take_valid ?
       {{(CREDIT_W - COUNT_W) {1'b0}}, take_count} : {CREDIT_W{1'b0}};
 
@@ -346,7 +345,7 @@ module bsr_resp_rx_pool #(
       if (item_seen) begin
         seen_reg[s2_slot] <= 1'b1;
       end
-      if (alloc) begin
+      if (arrive_held) begin
         held_reg[s2_slot] <= 1'b1;
       end
       if (release_pop) begin

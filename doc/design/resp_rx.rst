@@ -20,8 +20,8 @@ module                      contents
 ``bsr_resp_rx_item``        execute stage for items: PSN check, opcode and length checks,
                             WQE bind, ACK and NAK decisions, job fields
 ``bsr_resp_rx_park``        receive WQE waits, parked items and their replay
-``bsr_resp_rx_fetch``       receive WQE burst reads on host read client 3, read tags and
-                            the beat queue
+``bsr_resp_rx_fetch``       receive WQE burst reads on host read client 3, read tags, the
+                            beat queue and the pool writes
 ``bsr_resp_rx_pool``        receive WQE pool credits, free list, starved list, release
                             queue, release list, idle slot walk and fill epochs
 ``bsr_resp_rx_jobs``        job queue, job index allocation, memory check requests, job
@@ -42,9 +42,14 @@ WQE arrival, a refill of a starved slot, a window release, an SRQ table write, a
 and a new item from the cache. A new item is admitted only while the park buffer has room for every event in
 flight. No stage after the first ever stalls, because every event other than an arrival is
 admitted only when the job, fetch and release queues have room for the three events that can
-be in flight. An arrival makes no job, no fetch request and no release, so it is admitted
-without that room and can pass a replay that is held for it. This must stay so, because the fetch unit frees a read tag only after the read's
-arrivals have entered, and a full fetch queue would otherwise wait for tags that never free.
+be in flight. An arrival makes no job and no fetch request, so it is admitted without room in
+the job and fetch queues and can pass a replay that is held for it. This must stay so, because
+the fetch unit frees a read tag only after the read's arrival has entered, and a full fetch
+queue would otherwise wait for tags that never free. An RQ arrival can give pool entries back,
+so it does wait for release queue room, which drains on its own.
+
+An item or replay is held at S0 for one cycle while an RQ arrival of its slot is at S1. Its
+pool read at S1 would otherwise use the map from before the arrival.
 
 ======= ==============================================================================
 stage   work
@@ -53,8 +58,8 @@ S0      choose the event, read the context RAM by slot
 S1      bypass the last write, read the SRQ RAM by the context's SRQ number, read both
         pool copies through the slot's map and the SRQ window RAM by SRQ number, take the
         item's DMA length less one
-S2      bypass the pool, window and SRQ writes of the previous cycle, execute, write
-        the RAMs
+S2      bypass the window and SRQ writes of the previous cycle, execute, write the
+        RAMs
 ======= ==============================================================================
 
 The context RAM holds, per slot, the 48-byte responder slice, a 128-bit copy of the
@@ -181,12 +186,23 @@ every refill event. The missing WQEs, from ``CONS + RCOUNT`` on, are requested a
 RCOUNT is raised at once by the count requested, so a burst is never requested twice. For an
 RQ the count is cut to the pool credits granted (see below), and may be zero.
 
-An arrival is accepted when its index lies in ``[CONS, CONS + RCOUNT)``, its position is not
-already valid and, for an RQ, its QPN and fill epoch match the slot's. An accepted RQ arrival
-takes a pool entry, writes the WQE there and sets MAP and WVALID. Any other arrival is stale
-(the slot was written back, refilled or flushed, or the SRQ was rewritten) and is dropped, and
-a stale RQ arrival returns its credit. Arrivals may come in any order. An accepted arrival at
-the consumer index, and every dropped arrival, wakes the waits on its key.
+Every RQ read costs one arrival event, so a bind on an RQ with at least ``W`` more WQEs posted
+requests nothing until ``W / 4`` WQEs are missing (2 in the 200G build, 4 in the 400G build).
+Every other top-up requests at once, which covers an RQ with few WQEs posted, a doorbell, a
+parked bind and a refill. With half a window as the threshold, ``top_minrate_send`` parked
+Sends at the start of its burst, because a QP that binds one WQE every 103 cycles used up the
+rest of its window within one host read latency.
+
+An SRQ arrival carries one WQE. An RQ arrival carries every WQE of one read, which the fetch
+unit has already written into pool entries, with the entry numbers by window position. An SRQ
+WQE is accepted when its index lies in ``[CONS, CONS + RCOUNT)`` and its position is not
+already valid. The WQEs of an RQ read are accepted when the read's first index lies in that
+run and its QPN and fill epoch match the slot's, each at a position that lies in the run and
+is not already valid, and they set MAP and WVALID in one context write. Any other WQE is stale
+(the slot was written back, refilled, fenced or flushed, or the SRQ was rewritten) and is
+dropped, and the pool entry of a dropped RQ WQE goes back through the release queue. Arrivals
+may come in any order. An arrival that takes the WQE at the consumer index, and every arrival
+that drops a WQE, wakes the waits on its key.
 
 When the queue is empty the packet draws an RNR NAK with the QP's minimum RNR timer, EPSN does
 not move and NAKS is set. The pool never causes an RNR NAK. When a WQE is posted but not yet
@@ -250,18 +266,20 @@ a free list of entry numbers, a starved list of slots and a release queue manage
 
 Credits. The counter starts at ``POOL_SIZE`` and counts entries that no burst has reserved. A
 burst reserves one credit per WQE in the execute stage, and its count is cut to the credits it
-is granted. A credit comes back when an entry is pushed onto the free list and when a stale RQ
-arrival is dropped. Every requested WQE arrives exactly once, so every reserved credit either
-becomes an entry or comes back.
+is granted. A credit comes back when an entry is pushed onto the free list. Every requested WQE
+arrives exactly once and takes an entry, so every reserved credit comes back through the free
+list.
 
-Free list. An accepted arrival pops one entry number. Pops take numbers from a counter until
+Free list. The fetch unit pops one entry number for every RQ WQE it receives. Pops take numbers
+from a counter until
 it reaches ``POOL_SIZE`` and only then from the free list FIFO, which is empty after reset. A
 bind pushes its entry. The release queue pushes in cycles without a bind, so there is at most
 one push per cycle.
 
 Release queue. A writeback, a flush and an error fence set in the execute stage each give up
 the slot's whole window. They push the valid mask and the map onto the release queue (8
-entries) and clear WVALID and RCOUNT in the same write. The queue frees one entry per cycle
+entries) and clear WVALID and RCOUNT in the same write. An RQ arrival pushes the positions and
+entries of the WQEs it drops in the same way. The queue frees one entry per cycle
 without a bind. Reads still in flight for the slot become stale, because the epoch or the
 cleared RCOUNT rejects them. A new item is admitted only while the queue has room for every
 event in flight, and a fill or writeback waits for the same room.
@@ -318,7 +336,7 @@ item                           200G            400G            rule
 ============================== =============== =============== ===================================
 ``POOL_SIZE`` (P)              1,536           1,536           one WQE per slot and one read
                                                                latency of binds
-pool copies                    2 x 1,536 x 193 2 x 1,536 x 193 both written by every arrival
+pool copies                    2 x 1,536 x 193 2 x 1,536 x 193 both written by the fetch unit
 free list                      1,536 x 11      1,536 x 11      one pop, one push per cycle
 starved list                   1,024 x 10      1,024 x 10      one entry per slot at most
 release list                   1,024 x 10      1,024 x 10      one entry per slot at most
@@ -335,12 +353,13 @@ event per cycle, so at most 480 binds in a read latency and 1,504 entries, and i
 same 1,536. The same figure of about 300 single-WQE reads per read latency sets the 320 reads
 in flight of the fetch unit below.
 
-Bind and forwarding. At S1 the pool is read through MAP of the context word at ``CONS`` in
-copy A and at ``CONS + 1`` in copy B. The word at S1 lacks only the write of the event at S2,
-which can advance CONS by one, so S2 takes copy B when the event ahead bound a WQE of the same
-slot and copy A otherwise. Copy B is read only when the event ahead is of the same slot. An
-accepted arrival at S2 writes its entry one cycle too late for a read at S1, so the last pool
-write is kept with its slot and WQE index and forwarded to a bind of that slot and index.
+Bind. At S1 the pool is read through MAP of the context word at ``CONS`` in copy A and at
+``CONS + 1`` in copy B. The word at S1 lacks only the write of the event at S2, which can
+advance CONS by one, so S2 takes copy B when the event ahead bound a WQE of the same slot and
+copy A otherwise. Copy B is read only when the event ahead is of the same slot. The fetch unit
+writes an entry at least two cycles before its arrival enters the pipeline, so no pool write is
+forwarded. The arrival changes MAP at S2, which is why an item of its slot is held at S0 while
+the arrival is at S1.
 
 What you see at the ports. Completions, ACKs and NAKs of a QP come in PSN order as before, and
 each posted WQE completes exactly once, in posting order. A Send whose WQE is posted is never
@@ -405,8 +424,8 @@ assertion               rule
 ``a_alloc_ready``       an accepted arrival always finds an entry
 ``a_credit_take``       a burst never takes more credits than are free
 ``a_starved_first``     while the starved list waits, only refill events take credits
-``a_arrive_into_valid`` an arrival that matches its slot, epoch and run finds its position
-                        empty
+``a_arrive_into_valid`` an RQ arrival that matches its slot, epoch and run finds all its
+                        positions empty
 ``a_bind_copy``         a bind takes copy B exactly when the bind ahead moved CONS
 ======================= =====================================================================
 
@@ -485,9 +504,11 @@ with these departures.
   ``top_srq_many_200g`` (about ten QPs per SRQ) parked Sends on every SRQ and filled the park
   contexts, and the cache's network lane then held the parser until it dropped frames. Eight
   entries double the SRQ window RAM to 1.58 Mbit.
-* Arrival events carry one WQE each, and a burst may be a single WQE. Row P9 asks for
-  arrivals of a whole beat and bursts of at least two WQEs, which are not built (see the known
-  issues). A beat-wide arrival would take two pool entries and two pool writes in one event.
+* An RQ arrival carries a whole read rather than a beat, as row P9 proposed. The fetch unit
+  writes each WQE into the pool as it leaves the beat queue, so the pool keeps one write port
+  and the pipeline sees one event per read. Instead of bursts of at least two WQEs, a bind
+  waits for a quarter window, and every other top-up may still read a single WQE, so a short
+  RQ never waits for a second posted WQE.
 
 Receive WQE fetch
 -----------------
@@ -507,11 +528,16 @@ four in the 400G build). Because places are promised before the read issues, the
 backpressures the read data.
 
 Reads may complete in any order, and beats of different reads may interleave. The head beat
-reads its read table entry in one cycle, and its WQEs then leave one per cycle as arrival
-events, each carrying its index, read-error flag, QPN and fill epoch. A beat leaves the queue
-as soon as it arrives, not at the end of its read, and the last beat of a read frees its tag
-when its last WQE leaves. A read error marks the WQEs of the beat that carries it and of every
-later beat of the read.
+reads its read table entry in one cycle, and its WQEs then leave one per cycle. An SRQ WQE
+leaves as an arrival event with its index, read-error flag, QPN and fill epoch. An RQ WQE takes
+a pool entry and is written into both pool copies with its read-error flag, and its entry
+number is kept by window position in the run table, one row per read tag. The last WQE of an
+RQ read sends one arrival event with the read's first index, the mask of its window positions
+and their entry numbers, the QPN and the fill epoch. A later beat of the same read can read
+the run table before the beat ahead has written it, so both that write and a write in the same
+cycle as the read are bypassed. A beat leaves the queue as soon as it arrives, not at the end
+of its read, and the last beat of a read frees its tag when its last WQE leaves. A read error
+marks the WQEs of the beat that carries it and of every later beat of the read.
 
 ============================== =============== =============== ===================================
 item                           200G            400G            rule
@@ -520,11 +546,14 @@ reads in flight                256             256             ``BSR_RX_FETCH_RE
                                                                to the host read tags
 beat queue                     512 x 397       512 x 781       one place per beat in flight
 read table                     256 x 63        256 x 65        one entry per read tag
+run table                      256 x 96        256 x 192       one entry per read tag
 request queue                  8 entries       8 entries       room for the events in flight
 ============================== =============== =============== ===================================
 
-Each arrival takes one pipeline slot, behind replays and ahead of refill events and new items,
-so a stream of Sends costs at most one extra event per bound WQE.
+Each arrival takes one pipeline slot, behind replays and ahead of refill events and new items.
+A stream of one-packet Sends on QPs with full windows costs one arrival per ``W / 4`` binds,
+which is 1.5 events per Send in the 200G build (0.93 events a cycle at 297.6 Mpps) and 1.25 in
+the 400G build.
 
 RAM accesses per item
 ---------------------
@@ -535,10 +564,11 @@ RAM            read                       write
 context        every event at S0          item or arrival that changes it, fill,
                                           writeback
 SRQ            every event at S1          SRQ bind, arrival, doorbell, table write
-pool copies    every event at S1          accepted RQ arrival
+pool copies    every event at S1          RQ WQE in the fetch unit
 SRQ window     every event at S1          accepted SRQ arrival
 beat queue     one row per returned beat  one row per returned beat
 read table     one row per returned beat  one row per read
+run table      one row per returned beat  one row per RQ beat that does not end its read
 ============== ========================== ==========================================
 
 Park and replay

@@ -84,9 +84,8 @@ module bsr_resp_rx_exec_pool_checker #(
     input logic ev_is_srq,
     input logic arrive_rq_match,
     input logic [RQ_WINDOW-1:0] qp_wvalid,
-    input logic [$clog2(RQ_WINDOW)-1:0] arrive_rq_pos,
+    input logic [RQ_WINDOW-1:0] arrive_mask,
     input logic bind_free,
-    input logic fwd_hit,
     input logic pool_use_b,
     input logic [15:0] rq_cons,
     input logic s1_valid,
@@ -102,15 +101,16 @@ module bsr_resp_rx_exec_pool_checker #(
     end
   end
 
-  // An arrival that matches the slot, its epoch and its run never finds its position valid,
+  // An RQ read that matches the slot, its epoch and its run never finds a position valid,
   // because the epoch rejects every read issued before the last writeback.
   a_arrive_into_valid :
   assert property (@(posedge clk) disable iff (rst)
-      ev_valid && ev_kind == 3'd1 && !ev_is_srq && arrive_rq_match |-> !qp_wvalid[arrive_rq_pos]);
+      ev_valid && ev_kind == 3'd1 && !ev_is_srq && arrive_rq_match |->
+      (arrive_mask & qp_wvalid) == '0);
 
   // a bind takes copy B exactly when the bind ahead moved its consumer index
   a_bind_copy :
-  assert property (@(posedge clk) disable iff (rst) ev_valid && bind_free && !fwd_hit |->
+  assert property (@(posedge clk) disable iff (rst) ev_valid && bind_free |->
       rq_cons == read_cons + (pool_use_b ? 16'd1 : 16'd0));
 
 endmodule
@@ -148,9 +148,8 @@ bind bsr_resp_rx bsr_resp_rx_exec_pool_checker #(
     .ev_is_srq(u_exec.ev_is_srq),
     .arrive_rq_match(u_exec.arrive_rq_match),
     .qp_wvalid(u_exec.qp_wvalid),
-    .arrive_rq_pos(u_exec.arrive_rq_pos),
+    .arrive_mask(u_exec.arrive_mask),
     .bind_free(u_exec.bind_free),
-    .fwd_hit(u_exec.fwd_hit),
     .pool_use_b(u_exec.pool_use_b),
     .rq_cons(u_exec.rq_cons),
     .s1_valid(u_pipe.s1_valid_reg),

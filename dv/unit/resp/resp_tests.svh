@@ -844,11 +844,14 @@ int qp_reads[int];
 
 always @(posedge clk) begin
   if (!rst) begin
-    if (u_rx.u_exec.ev_valid && u_rx.u_exec.bind_free) begin
-      if (u_rx.u_exec.fwd_hit) pool_forwards <= pool_forwards + 1;
-      else if (u_rx.u_exec.pool_use_b) pool_copy_b <= pool_copy_b + 1;
-    end
-    if (u_rx.u_exec.ev_valid && u_rx.u_exec.stale_return) pool_stale <= pool_stale + 1;
+    if (u_rx.u_exec.ev_valid && u_rx.u_exec.bind_free && u_rx.u_exec.pool_use_b)
+      pool_copy_b <= pool_copy_b + 1;
+    if (u_rx.u_pipe.s_rxreq_valid && u_rx.u_pipe.item_held ||
+        u_rx.u_pipe.s_replay_valid && u_rx.u_pipe.replay_held)
+      pool_forwards <= pool_forwards + 1;
+    if (u_rx.u_exec.ev_valid && u_rx.ev_kind == 3'd1 && !u_rx.ev_is_srq &&
+        u_rx.u_exec.arrive_rq_drop != 0)
+      pool_stale <= pool_stale + 1;
     if (u_rx.u_exec.ev_valid && u_rx.ev_kind == 3'd1 && !u_rx.ev_is_srq &&
         u_rx.u_exec.arrive_in_run && u_rx.u_exec.arrive_qpn == u_rx.u_exec.ctx_qpn &&
         u_rx.u_exec.arrive_epoch != u_rx.u_exec.ev_epoch)
@@ -965,7 +968,7 @@ task automatic test_pool_p3();
   for (int i = 0; i < 40; i++) send_message(qpn, psn, 16 + i, i % 5 == 0, i);
   drain();
   final_checks();
-  $display("  %0d binds took the second pool copy, %0d the forwarded write", pool_copy_b,
+  $display("  %0d binds took the second pool copy, %0d were held behind an arrival", pool_copy_b,
            pool_forwards);
   if (pool_copy_b == 0) fail("no bind followed a bind of its slot");
   check_pool_empty('{qpn});
@@ -987,7 +990,8 @@ task automatic test_pool_p4();
   end
   drain();
   final_checks();
-  $display("  %0d binds took the forwarded write, %0d Sends parked", pool_forwards, parks);
+  $display("  %0d items held behind an arrival of their slot, %0d Sends parked", pool_forwards,
+           parks);
   if (pool_forwards == 0) fail("no bind met the arrival of its WQE");
   check_pool_empty('{qpn});
 endtask
