@@ -242,7 +242,10 @@ assertions are in ``dv/checkers/bsr_resp_pool_checker.sv``.
      - high
      - Key the forward by slot and WQE index, or compare the last pool write
        with the map of the bypassed context word.
-     - ``resp_pool_p4``, ``resp_pool_p4_400g``
+     - ``resp_pool_p4``, ``resp_pool_p4_400g``. The fetch unit now writes the
+       pool before the arrival enters the pipeline, so the forward is gone,
+       and an item is held at S0 for a cycle while an RQ arrival of its slot
+       is at S1
    * - P5
      - Idle or errored QPs with posted receives hold every entry. A Send to
        another QP parks for good, and its requester exhausts its retries.
@@ -292,9 +295,12 @@ assertions are in ``dv/checkers/bsr_resp_pool_checker.sv``.
      - P is 1,536, one WQE per slot and one read latency of binds. The
        fetch unit keeps up to 320 reads in flight, limited to the 256 tags of
        the host read client, with a beat queue instead of rows per read
-       (``resp_fetch_full``, ``resp_pool_single``). Beat-wide arrivals and
-       bursts of at least two WQEs are not built, so an arrival event per WQE
-       remains, and ``top_minrate_send`` stays xfail
+       (``resp_fetch_full``, ``resp_pool_single``). An RQ arrival carries a
+       whole read, written into the pool by the fetch unit, and a bind with
+       a full window posted waits for a quarter window (2 WQEs at 200G, 4 at
+       400G), so a stream of one-packet Sends costs 1.5 events per Send at
+       200G, 0.93 a cycle. Other limits keep ``top_minrate_send`` xfail (see
+       the known issues)
    * - P10
      - The RAM saving was overstated.
      - low

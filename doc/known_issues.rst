@@ -14,13 +14,9 @@ Features not built
 
    * - Feature
      - State
-   * - Receive WQE pool, row P9 of the pool review
-     - Arrival events still carry one WQE each and a burst may be a single
-       WQE, so a stream of one-packet Sends that each bind a WQE read on its
-       own costs two pipeline events per Send, 1.24 events a cycle at the
-       minimum-frame rate against one. The fetch unit is built for 320 reads
-       in flight but keeps 256, because the host read client carries 8-bit
-       tags.
+   * - Receive WQE fetch, row P9 of the pool review
+     - The fetch unit is built for 320 reads in flight but keeps 256, because
+       the host read client carries 8-bit tags.
    * - Job turns of ``bsr_resp_rd`` through the cache
      - The input, item kind and owner queue are specified in
        ``doc/design/qpc.rst`` (section Job turns of the responder), but
@@ -39,34 +35,47 @@ Missed targets and failing tests
    * - Minimum-size frames at 297.6 Mpps into resident QPs, 200G build
      - The target is missed. Each ``top_minrate_*`` row offers 8,192 frames
        one every 1.611 cycles (1.613 for zero-length Sends, 1.606 for the
-       mix), and the engine drops frames for lack of room in every row but
-       ``top_minrate_write``. After the first drop of a QP the scripted peer
-       resends nothing, so its later Sends are out of sequence. With 64 QPs:
+       mix) to 64 QPs. ``top_minrate_ack``, ``top_minrate_ack_cqs``,
+       ``top_minrate_write`` and ``top_minrate_mix`` pass. The Send rows
+       still drop frames for lack of room, and after the first drop of a QP
+       the scripted peer resends nothing, so its later Sends are out of
+       sequence. The figures below come from ``make test
+       T='^top_minrate_(send|send_cqs|send0_cqs|send_1k|mix)$'``, with AW
+       busy counted while the frames arrive.
 
-       - ``top_minrate_ack``, one send CQ: 200 ACKs dropped. AW and W are
-         busy 52.1% of the cycles while the frames arrive, and 256 host
-         writes are in flight at most, the window of ``bsr_dma`` (see
-         above).
-       - ``top_minrate_ack_cqs``, a send CQ per QP: 6,325 dropped, AW and W
-         52.1% busy, 256 writes in flight at most.
-       - ``top_minrate_send``, 2-byte Sends, one receive CQ: 832 dropped,
-         AW 0.9% busy while the frames arrive, 36 writes and 16 reads in
-         flight at most. The receive WQE fetch keeps 16 reads in flight.
-       - ``top_minrate_send_cqs`` and ``top_minrate_send0_cqs``, a receive
-         CQ per QP: 832 and 831 dropped, 16 reads in flight at most.
-       - ``top_minrate_mix``: 596 dropped, 256 writes and 16 reads in
-         flight at most.
+       ==================================== ======= ======= =====================
+       row                                  dropped AW busy most writes, reads
+                                                            in flight
+       ==================================== ======= ======= =====================
+       ``top_minrate_send``, one receive CQ 21      77.3%   461, 177
+       ``top_minrate_send_cqs``             10      85.1%   486, 172
+       ``top_minrate_send0_cqs``            31      27.7%   244, 171
+       ``top_minrate_send_1k``, 1,024 QPs   2,741   1.5%    30, 17
+       ``top_minrate_mix``                  none    67.1%   361, 116
+       ==================================== ======= ======= =====================
 
-       ``top_minrate_send_1k`` does not reach its burst. Its warm-up sends
-       one Send to each of 1,024 resident QPs, one every 50 cycles in waves
-       of 64. In the second wave the engine drops 13 Sends for lack of room
-       and takes 6 more that do not complete within 20,000 cycles, so the
-       row stops there. A run that went on after such failures lost 13 of
-       each later wave as well (195 of 1,024). ``WAIT_REFUSED`` is 1,144. The
-       receive WQE pool has 512 entries, fewer than one WQE ahead for each of
-       1,024 QPs (see the pool row above), but the drops were not traced. ``top_minrate_straddle`` is a measured row. Its 2-byte
-       payloads cross a 64-byte line, 80,263 frames were dropped and the
-       peer's go-back-N resent 95,200 before all 8,192 Sends completed,
+       Before receive WQE reads were delivered as one arrival per read, these
+       rows dropped 832, 832, 831 and 596 frames and kept 16 reads in flight.
+       In ``top_minrate_send`` the responder now takes 1.5 events per Send
+       (0.93 a cycle), and what holds the Sends is the host write path. Probes
+       bound into the top for one run of the row (not kept in the repository)
+       showed that, once the payload write of a Send fitted in one ring beat
+       (``doc/design/dma.rst``), the host write issue took a write in 87% to
+       92% of the cycles from cycle 12,000 to 13,000, about 0.6 payload
+       writes a cycle and the rest completion writes. The post stage of
+       ``bsr_resp_rx`` waited for the write issue in about a quarter of those
+       cycles and for ``bsr_resp_rd`` to take its responses in up to a sixth.
+       The job queue then filled, the cache's network lane waited for room
+       and the parser dropped frames at its full descriptor queue. No receive
+       WQE wait was opened and no Send parked. The other rows were not
+       traced. ``top_minrate_send_1k`` now completes its warm-up of one Send
+       to each of 1,024 QPs, but in its burst 1,042 receive WQE waits are
+       refused (``WAIT_REFUSED``), because 1,536 pool entries hold about 1.5
+       WQEs per QP.
+
+       ``top_minrate_straddle`` is a measured row and was not run again. Its
+       2-byte payloads cross a 64-byte line, 80,263 frames were dropped and
+       the peer's go-back-N resent 95,200 before all 8,192 Sends completed,
        each exactly once, after 470,518 cycles.
        ``top_minrate_write`` passes with its 2,048 Write Only frames one
        every 2.0 cycles, because they take two bus beats.
@@ -125,7 +134,9 @@ Missed targets and failing tests
        event, mostly one of the 1,536 arrivals, took the cycle, in 1,005 the
        park contexts were short and in 339 the job queue was full. 31 receive
        WQE waits were opened, no slot starved, and each QP's window came in
-       one read. One arrival event per WQE (row P9) is the larger part.
+       one read. One arrival event per WQE (row P9) was the larger part.
+       Receive WQE reads of an RQ now arrive as one event per read, and the
+       row was not run again since.
    * - Receive drops behind a long cache miss under eviction
      - ``top_err_evict_timer_200g`` passes with one transport timeout on side
        a, but side b still drops 10 requests for lack of room

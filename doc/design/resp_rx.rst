@@ -464,6 +464,12 @@ the epoch RAM, the SRQ windows of eight and the completion queue of 512 were mea
 130,993 cells, 27,981 registers and 516 macros. The netlist as written, with ideal clocks and
 without the buffers that layout adds, has -942 ps. The 400G build was not synthesized.
 
+With arrivals of a whole read and the run table, the same command gives 49 ps of slack, on a
+path from the post queue read pointer to ``m_wr_req_release``, with 135,193 cells, 27,970
+registers and 520 macros (the run table adds 4). The worst path through the execute stage,
+from the SRQ RAM read to ``u_pipe.s2_ctx_reg``, has 93 ps. The netlist as written has
+-1,099 ps. The 400G build was not synthesized.
+
 =============================== ================================
 RAM instance                    200G macros
 =============================== ================================
@@ -479,6 +485,7 @@ RAM instance                    200G macros
 ``u_pool.u_epoch_ram``          8 of 128 x 64
 ``u_pool.u_release_list``       8 of 128 x 64
 ``u_pool.u_starved``            8 of 128 x 64
+``u_fetch.u_run_ram``           4 of 128 x 64
 ``u_fetch.u_meta_ram``          2 of 128 x 64
 ``u_place.u_jobs.u_job_queue``  15 of 32 x 46
 ``u_place.u_jobs.u_job_table``  11 of 64 x 64
