@@ -388,6 +388,14 @@ the pool of 1,536 entries side b drops none (see the known issues).
        1,536 entries and SRQ windows of 8
      - 0.0394 (384 in 9,744 cycles), 0.0506 from the first CQE to the last
      - ``make test T=top_srq_many_200g``
+   * - 128 QPs, 768 Sends, 200G build, with one arrival event per receive
+       WQE read
+     - 0.0436 (768 in 17,626 cycles), 0.0496 from the first CQE to the last
+     - ``make test T=top_rq_many_200g``
+   * - 64 QPs, 384 Sends, half into three SRQs, 200G build, with one
+       arrival event per receive WQE read
+     - 0.0401 (384 in 9,580 cycles), 0.0517 from the first CQE to the last
+     - ``make test T=top_srq_many_200g``
    * - 128 QPs, 1,536 Sends, 400G build, with the pool of 1,024 entries
      - 0.0455 (1,536 in 33,763 cycles), 0.0485 from the first CQE to the
        last, 333 requests dropped for lack of room
