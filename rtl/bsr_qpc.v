@@ -66,6 +66,9 @@ module bsr_qpc #(
     output wire m_rel_valid,
     input wire m_rel_ready,
     output wire [`BSR_HANDLE_W-1:0] m_rel_handle,
+    output wire m_back_valid,
+    input wire m_back_ready,
+    output wire [`BSR_QPN_W-1:0] m_back_qpn,
 
     // pin releases
     input wire [RELEASERS-1:0] s_pin_valid,
@@ -167,7 +170,13 @@ module bsr_qpc #(
   wire rel_room_two;
   wire rel_room_three;
   wire rel_room_raw;
-  wire unused_rel_room = &{1'b0, rel_room_three, rel_room_raw, 1'b0};
+  wire back_room_one;
+  wire back_room_two;
+  wire back_room_three;
+  wire back_room_raw;
+  wire unused_room = &{
+    1'b0, rel_room_three, rel_room_raw, back_room_one, back_room_three, back_room_raw, 1'b0
+  };
   wire net_push;
   wire local_push;
   wire [`BSR_CI_W-1:0] net_push_item;
@@ -182,6 +191,8 @@ module bsr_qpc #(
   wire [SLOT_BITS-1:0] local_pin_slot;
   wire [`BSR_HANDLE_W-1:0] net_rel_handle;
   wire [`BSR_HANDLE_W-1:0] local_rel_handle;
+  wire local_back;
+  wire [`BSR_QPN_W-1:0] local_back_qpn;
 
   // engines
   wire [SLOTS-1:0] pinned;
@@ -225,6 +236,7 @@ module bsr_qpc #(
   wire wr_req_valid;
   wire event_valid;
   wire rel_valid;
+  wire back_valid;
   wire wait_stat_miss;
   wire wait_stat_refused;
   wire wait_stat_drop;
@@ -273,6 +285,7 @@ module bsr_qpc #(
       .replay_reserved(replay_reserved),
       .rel_room_one(rel_room_one),
       .rel_room_two(rel_room_two),
+      .back_room(back_room_two),
       .net_push(net_push),
       .local_push(local_push),
       .net_push_item(net_push_item),
@@ -283,6 +296,8 @@ module bsr_qpc #(
       .local_rel(local_rel),
       .net_rel_handle(net_rel_handle),
       .local_rel_handle(local_rel_handle),
+      .local_back(local_back),
+      .local_back_qpn(local_back_qpn),
       .net_pin(net_pin),
       .net_pin_slot(net_pin_slot),
       .local_pin(local_pin),
@@ -494,6 +509,7 @@ module bsr_qpc #(
   assign m_wr_req_valid = wr_req_valid && !rst;
   assign m_event_valid = event_valid && !rst;
   assign m_rel_valid = rel_valid && !rst;
+  assign m_back_valid = back_valid && !rst;
   assign stat_miss = wait_stat_miss && !rst;
   assign stat_refused = wait_stat_refused && !rst;
   assign stat_drop = wait_stat_drop && !rst;
@@ -570,6 +586,27 @@ module bsr_qpc #(
       .m_valid(rel_valid),
       .m_ready(m_rel_ready),
       .m_data(m_rel_handle)
+  );
+
+  // declined GRANTs on their way back to the scheduler
+  bsr_qpc_outq #(
+      .WIDTH(`BSR_QPN_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_back (
+      .clk(clk),
+      .rst(rst),
+      .push_a(1'b0),
+      .push_a_data({`BSR_QPN_W{1'b0}}),
+      .push_b(local_back),
+      .push_b_data(local_back_qpn),
+      .reserved(3'd0),
+      .room_one(back_room_one),
+      .room_two(back_room_two),
+      .room_three(back_room_three),
+      .room_raw(back_room_raw),
+      .m_valid(back_valid),
+      .m_ready(m_back_ready),
+      .m_data(m_back_qpn)
   );
 
 endmodule

@@ -57,6 +57,7 @@ module bsr_qpc_decide #(
     input wire [OWNERS-1:0] room_raw,
     input wire rel_room_one,
     input wire rel_room_two,
+    input wire back_room,
     output reg net_push,
     output reg local_push,
     output reg [`BSR_CI_W-1:0] net_push_item,
@@ -65,6 +66,7 @@ module bsr_qpc_decide #(
     output reg [OWNER_W-1:0] local_push_owner,
     output reg net_rel,
     output reg local_rel,
+    output reg local_back,
 
     // pins, pLRU and state
     output reg net_pin,
@@ -192,6 +194,12 @@ module bsr_qpc_decide #(
   // because that read may predate the new context. Once the entry closes the
   // LOAD hits the copy in RESET and discards it.
   wire local_is_load = local_is_cmd && (cmd_op == `BSR_CMD_LOAD);
+
+  // A GRANT that finds no wait entry or park place goes back to the
+  // scheduler instead of blocking its source buffer, because the GRANT of a
+  // rewound QP behind it may be what frees the pinned ways. The lane waits
+  // for room in the return queue, which the scheduler always drains.
+  wire local_is_grant = !local_item[`BSR_CI_NET] && (local_item[`BSR_CI_KIND] == `BSR_LK_GRANT);
   wire load_behind_read = local_is_load && ((|(local_match & entry_reading)) ||
       ((|(local_match & entry_ready)) && local_hit_any && local_way_state == `BSR_QPS_RESET));
   // A command's error items keep one more place free than a new item,
@@ -313,6 +321,7 @@ module bsr_qpc_decide #(
     local_owner_wait = {LOCAL_SRCS{1'b0}};
     local_push = 1'b0;
     local_rel = 1'b0;
+    local_back = 1'b0;
     local_pin = 1'b0;
     local_append = 1'b0;
     local_alloc = 1'b0;
@@ -421,6 +430,10 @@ module bsr_qpc_decide #(
       if (local_room && !load_behind_read) begin
         local_commit[local_src] = 1'b1;
         local_append = 1'b1;
+      end else if (local_is_grant) begin
+        local_done = back_room;
+        local_commit[local_src] = back_room;
+        local_back = back_room;
       end else begin
         local_refuse[local_src] = 1'b1;
       end
@@ -494,6 +507,10 @@ module bsr_qpc_decide #(
         local_miss = 1'b1;
         local_append = 1'b1;
         local_append_entry = free_high;
+      end else if (local_is_grant) begin
+        local_done = back_room;
+        local_commit[local_src] = back_room;
+        local_back = back_room;
       end else begin
         local_refuse[local_src] = 1'b1;
       end
@@ -501,7 +518,7 @@ module bsr_qpc_decide #(
   end
 
   assign stat_miss = net_miss || local_miss;
-  assign stat_refused = net_refuse || (|local_refuse);
+  assign stat_refused = net_refuse || (|local_refuse) || local_back;
   assign stat_drop = net_stat_drop || local_stat_drop;
 
 endmodule

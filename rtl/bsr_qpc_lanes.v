@@ -60,6 +60,7 @@ module bsr_qpc_lanes #(
     output wire [3*OWNERS-1:0] replay_reserved,
     input wire rel_room_one,
     input wire rel_room_two,
+    input wire back_room,
     output wire net_push,
     output wire local_push,
     output wire [`BSR_CI_W-1:0] net_push_item,
@@ -70,6 +71,8 @@ module bsr_qpc_lanes #(
     output wire local_rel,
     output wire [`BSR_HANDLE_W-1:0] net_rel_handle,
     output wire [`BSR_HANDLE_W-1:0] local_rel_handle,
+    output wire local_back,
+    output wire [`BSR_QPN_W-1:0] local_back_qpn,
 
     // pins
     output wire net_pin,
@@ -434,6 +437,7 @@ module bsr_qpc_lanes #(
       .room_raw(room_raw),
       .rel_room_one(rel_room_one),
       .rel_room_two(rel_room_two),
+      .back_room(back_room),
       .net_push(net_push),
       .local_push(local_push),
       .net_push_item(net_push_item),
@@ -442,6 +446,7 @@ module bsr_qpc_lanes #(
       .local_push_owner(local_push_owner),
       .net_rel(net_rel),
       .local_rel(local_rel),
+      .local_back(local_back),
       .net_pin(net_pin),
       .net_pin_slot(net_pin_slot),
       .local_pin(local_pin),
@@ -531,5 +536,6 @@ module bsr_qpc_lanes #(
 
   assign net_rel_handle   = net_s3_item[`BSR_ND_HANDLE];
   assign local_rel_handle = local_s3_item[`BSR_ND_HANDLE];
+  assign local_back_qpn = local_s3_item[`BSR_CI_QPN];
 
 endmodule

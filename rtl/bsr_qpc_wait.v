@@ -60,6 +60,7 @@ module bsr_qpc_wait #(
     input wire [OWNERS-1:0] room_raw,
     input wire rel_room_one,
     input wire rel_room_two,
+    input wire back_room,
     output wire net_push,
     output wire local_push,
     output wire [`BSR_CI_W-1:0] net_push_item,
@@ -68,6 +69,7 @@ module bsr_qpc_wait #(
     output wire [OWNER_W-1:0] local_push_owner,
     output wire net_rel,
     output wire local_rel,
+    output wire local_back,
 
     // pins, pLRU and state
     output wire net_pin,
@@ -256,6 +258,7 @@ module bsr_qpc_wait #(
       .room_raw(room_raw),
       .rel_room_one(rel_room_one),
       .rel_room_two(rel_room_two),
+      .back_room(back_room),
       .net_push(net_push),
       .local_push(local_push),
       .net_push_item(net_push_item),
@@ -264,6 +267,7 @@ module bsr_qpc_wait #(
       .local_push_owner(local_push_owner),
       .net_rel(net_rel),
       .local_rel(local_rel),
+      .local_back(local_back),
       .net_pin(net_pin),
       .net_pin_slot(net_pin_slot),
       .local_pin(local_pin),

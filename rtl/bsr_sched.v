@@ -23,6 +23,10 @@ module bsr_sched #(
     input  wire [`BSR_TICK_W-1:0] s_sess_resume,
     input  wire                   s_sess_paced,
 
+    input  wire                  s_back_valid,
+    output wire                  s_back_ready,
+    input  wire [`BSR_QPN_W-1:0] s_back_qpn,
+
     input wire [23:0] cfg_quantum,
 
     output wire                 m_local_valid,
@@ -85,6 +89,8 @@ module bsr_sched #(
   reg [`BSR_IDX_W-1:0] e1_index_next;
   reg turn_reg;
   reg turn_next;
+  reg back_turn_reg;
+  reg back_turn_next;
 
   // last state write, for the read-after-write bypass
   reg last_valid_reg;
@@ -156,26 +162,34 @@ module bsr_sched #(
   // alternate when both wait.
   wire take_open = !rst && !init_reg && !cal_busy;
   wire take_rel = take_open && rel_valid;
-  wire sess_can = take_open && !rel_valid && s_sess_valid && ins_room;
+  // GRANTs that the cache sends back end like a declined session, and take
+  // turns with the session ends of bsr_req_tx.
+  wire end_valid = s_sess_valid || s_back_valid;
+  wire end_from_back = s_back_valid && (!s_sess_valid || back_turn_reg);
+  wire sess_can = take_open && !rel_valid && end_valid && ins_room;
   wire db_can = take_open && !rel_valid && s_db_valid && db_room;
   wire take_sess = sess_can && (!db_can || turn_reg);
   wire take_db = db_can && !take_sess;
+  wire [1:0] end_status = end_from_back ? SESS_MORE : s_sess_status;
 
-  assign s_sess_ready = take_sess;
+  assign s_sess_ready = take_sess && !end_from_back;
+  assign s_back_ready = take_sess && end_from_back;
   assign s_db_ready   = take_db;
 
   always @(*) begin
     e1_valid_next = take_rel || take_sess || take_db;
     e1_is_db_next = take_db;
     e1_is_rel_next = take_rel;
-    e1_paced_next = take_sess && s_sess_paced;
+    e1_paced_next = take_sess && !end_from_back && s_sess_paced;
     e1_resume_next = s_sess_resume;
-    e1_qpn_next = take_rel ? rel_qpn : (take_db ? db_qpn : s_sess_qpn);
-    e1_status_next = take_rel ? SESS_MORE : s_sess_status;
+    e1_qpn_next = take_rel ? rel_qpn : (take_db ? db_qpn : (end_from_back ? s_back_qpn : s_sess_qpn));
+    e1_status_next = take_rel ? SESS_MORE : end_status;
     e1_index_next = db_index;
     turn_next = turn_reg;
+    back_turn_next = back_turn_reg;
     if (take_sess) begin
       turn_next = 1'b0;
+      back_turn_next = !end_from_back;
     end else if (take_db) begin
       turn_next = 1'b1;
     end
@@ -345,7 +359,7 @@ module bsr_sched #(
   assign out_push = out_push_db || out_push_grant;
 
   // Count grants out, and return one at each session end
-  wire sess_end = take_sess && s_sess_status != SESS_WAKE;
+  wire sess_end = take_sess && end_status != SESS_WAKE;
   always @(*) begin
     grants_out_next = grants_out_reg;
     if (out_push_grant && !sess_end) begin
@@ -389,6 +403,7 @@ module bsr_sched #(
       init_addr_reg <= {WADDR_W{1'b0}};
       e1_valid_reg <= 1'b0;
       turn_reg <= 1'b0;
+      back_turn_reg <= 1'b0;
       last_valid_reg <= 1'b0;
       grants_out_reg <= {GRANT_CW{1'b0}};
     end else begin
@@ -396,6 +411,7 @@ module bsr_sched #(
       init_addr_reg <= init_addr_next;
       e1_valid_reg <= e1_valid_next;
       turn_reg <= turn_next;
+      back_turn_reg <= back_turn_next;
       last_valid_reg <= last_valid_next;
       grants_out_reg <= grants_out_next;
     end

@@ -361,6 +361,9 @@ module bsr_top (
   wire [                  1:0] sess_status;
   wire [     `BSR_TICK_W-1:0] sess_resume;
   wire                         sess_paced;
+  wire                         grant_back_valid;
+  wire                         grant_back_ready;
+  wire [      `BSR_QPN_W-1:0] grant_back_qpn;
   wire [     `BSR_TICK_W-1:0] tick_now;
   wire                         pace_en = cfg_cc_param[CC_RP_EN];
   wire                         rate_valid;
@@ -811,6 +814,9 @@ module bsr_top (
       .m_rel_valid       (rel_valid[REL_QPC]),
       .m_rel_ready       (rel_ready[REL_QPC]),
       .m_rel_handle      (rel_handle[REL_QPC*`BSR_HANDLE_W+:`BSR_HANDLE_W]),
+      .m_back_valid      (grant_back_valid),
+      .m_back_ready      (grant_back_ready),
+      .m_back_qpn        (grant_back_qpn),
       .s_pin_valid       (pin_valid),
       .s_pin_ready       (pin_ready),
       .s_pin_slot        (pin_slot),
@@ -879,6 +885,9 @@ module bsr_top (
       .s_sess_status (sess_status),
       .s_sess_resume (sess_resume),
       .s_sess_paced  (sess_paced),
+      .s_back_valid  (grant_back_valid),
+      .s_back_ready  (grant_back_ready),
+      .s_back_qpn    (grant_back_qpn),
       .cfg_quantum   (cfg_quantum),
       .m_local_valid (sched_local_valid),
       .m_local_ready (sched_local_ready),

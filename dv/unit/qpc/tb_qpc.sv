@@ -19,6 +19,7 @@ module qpc_bench #(
   localparam int OWNERS = 5;
   localparam int SOURCES = 6;
   localparam int NET_SOURCE = 5;
+  localparam int GRANT_SOURCE = 6;
   localparam logic [63:0] CTX_BASE = 64'h0000_0012_3400_0000;
 
   // owner slices, in owner order tx, rx, comp, cc, cq
@@ -54,6 +55,9 @@ module qpc_bench #(
   logic m_rel_valid;
   logic m_rel_ready;
   logic [8:0] m_rel_handle;
+  logic m_back_valid;
+  logic m_back_ready;
+  logic [15:0] m_back_qpn;
   logic [5:0] s_pin_valid;
   logic [5:0] s_pin_ready;
   logic [6*`BSR_SLOT_W-1:0] s_pin_slot;
@@ -147,6 +151,9 @@ module qpc_bench #(
       .m_rel_valid(m_rel_valid),
       .m_rel_ready(m_rel_ready),
       .m_rel_handle(m_rel_handle),
+      .m_back_valid(m_back_valid),
+      .m_back_ready(m_back_ready),
+      .m_back_qpn(m_back_qpn),
       .s_pin_valid(s_pin_valid),
       .s_pin_ready(s_pin_ready),
       .s_pin_slot(s_pin_slot),

@@ -30,6 +30,8 @@
   int delivered = 0;
   int drops_expected = 0;
   int drops_seen = 0;
+  int declined = 0;
+  int grants_open[int];
   int lost = 0;
   int fills = 0;
   int writebacks = 0;
@@ -165,7 +167,11 @@
       default: begin li[`BSR_LI_KIND] = `BSR_LK_CQ; owner = 4; end
     endcase
     li[`BSR_LI_QPN] = qpn[15:0];
-    key = key_of(source, owner, qpn);
+    key = key_of((li[`BSR_LI_KIND] == `BSR_LK_GRANT) ? GRANT_SOURCE : source, owner, qpn);
+    if (li[`BSR_LI_KIND] == `BSR_LK_GRANT) begin
+      if (!grants_open.exists(qpn)) grants_open[qpn] = 0;
+      grants_open[qpn]++;
+    end
     if (!gen_next.exists(key)) gen_next[key] = 0;
     li[`BSR_LI_BODY] = {96'd0, gen_next[key][31:0]};
     gen_next[key]++;
@@ -188,7 +194,8 @@
   function automatic int source_of(logic [CI_W-1:0] item);
     if (item[`BSR_CI_NET]) return NET_SOURCE;
     case (item[`BSR_CI_KIND])
-      `BSR_LK_SQ_DB, `BSR_LK_GRANT: return 0;
+      `BSR_LK_SQ_DB: return 0;
+      `BSR_LK_GRANT: return GRANT_SOURCE;
       `BSR_LK_RQ_DB: return 1;
       `BSR_LK_CREDIT: return 2;
       `BSR_LK_TIMER: return 3;
@@ -232,6 +239,13 @@
     if (state == state_of(qpn)) in_transition[qpn] = 0;
 
     if (!exp_next.exists(key)) exp_next[key] = 0;
+    // skip the GRANTs that the cache sent back to the scheduler
+    if (source == GRANT_SOURCE) begin
+      if (seq < exp_next[key])
+        fail($sformatf("QP %0d GRANT %0d after GRANT %0d", qpn, seq, exp_next[key] - 1));
+      exp_next[key] = seq;
+      grants_open[qpn]--;
+    end
     // items of a QP that was in ERR may have been dropped
     if (((resync.exists(key) && resync[key]) || (item[`BSR_CI_NET] && err_seen.exists(qpn))) &&
         seq >= exp_next[key]) begin
@@ -276,6 +290,18 @@
       last_progress = cycle;
     end
     m_rel_ready <= ($urandom_range(99) < owner_ready_percent);
+  end
+
+  // GRANTs sent back to the scheduler
+  always @(posedge clk) begin
+    if (!rst && m_back_valid && m_back_ready) begin
+      if (!grants_open.exists(m_back_qpn) || grants_open[m_back_qpn] == 0)
+        fail($sformatf("QP %0d sent back with no GRANT open", m_back_qpn));
+      grants_open[m_back_qpn]--;
+      declined++;
+      last_progress = cycle;
+    end
+    m_back_ready <= ($urandom_range(99) < owner_ready_percent);
   end
 
   // pin releases
@@ -426,5 +452,5 @@
   // watchdog
   always @(posedge clk) begin
     if (!rst && cycle - last_progress > watchdog)
-      fail($sformatf("no progress for %0d cycles (%0d of %0d items out)", watchdog, delivered + drops_seen, sent));
+      fail($sformatf("no progress for %0d cycles (%0d of %0d items out)", watchdog, delivered + drops_seen + declined, sent));
   end

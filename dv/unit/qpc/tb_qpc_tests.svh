@@ -52,11 +52,11 @@
     guard = 0;
     while (net_queue.size() > 0 || local_queue[0].size() > 0 || local_queue[1].size() > 0 ||
            local_queue[2].size() > 0 || local_queue[3].size() > 0 || local_queue[4].size() > 0 ||
-           delivered + drops_seen + lost < sent) begin
+           delivered + drops_seen + declined + lost < sent) begin
       @(posedge clk);
     end
-    $display("%s: %0d items, %0d delivered, %0d dropped, %0d lost to reset, %0d fills, %0d writebacks",
-             label, sent, delivered, drops_seen, lost, fills, writebacks);
+    $display("%s: %0d items, %0d delivered, %0d dropped, %0d GRANTs sent back, %0d lost to reset, %0d fills, %0d writebacks",
+             label, sent, delivered, drops_seen, declined, lost, fills, writebacks);
   endtask
 
   function automatic int pick_qpn(int count);
@@ -518,7 +518,7 @@
     wait_cycles(20);
     rst <= 1'b1;
     wait_cycles(4);
-    lost = sent - delivered - drops_seen - net_queue.size() - local_queue[0].size() - local_queue[1].size() -
+    lost = sent - delivered - drops_seen - declined - net_queue.size() - local_queue[0].size() - local_queue[1].size() -
         local_queue[2].size() - local_queue[3].size() - local_queue[4].size();
     for (int s = 0; s < SLOTS; s++) begin
       view_valid[s] = 0;
@@ -867,7 +867,7 @@
     foreach (expect_event[q]) begin
       if (expect_event[q] != 0) fail($sformatf("QP %0d context event missing", q));
     end
-    if (delivered + drops_seen + lost != sent) fail("item accounting does not balance");
+    if (delivered + drops_seen + declined + lost != sent) fail("item accounting does not balance");
     if (test_name != "reset" && (drops_seen < drops_expected || (drops_seen != drops_expected && err_seen.size() == 0)))
       fail($sformatf("%0d drops seen, %0d expected", drops_seen, drops_expected));
     foreach (expect_qperr[q]) if (expect_qperr[q] != 0) fail($sformatf("QP %0d QPERR missing", q));
