@@ -51,7 +51,7 @@ Model          States       Rules fired    Time
 ============== ============ ============== ============
 ``gbn.m``      3,939,156    17,844,734     34 s
 ``qpc_pipe.m`` 113,351      852,546        12 s
-``progress.m`` 108,674      370,376        6 s
+``progress.m`` 108,674      370,376        4 s
 ============== ============ ============== ============
 
 All three runs report no error. The time includes the liveness pass.
@@ -171,14 +171,52 @@ stated.
 #. Retiring a WQE on the MSN alone moves the ack cursor past its last PSN.
 #. After an error, WQEs posted later complete at once with a flush error.
 
+Forward progress model (progress.m)
+-----------------------------------
+
+Contents and size
+~~~~~~~~~~~~~~~~~
+
+Two QPs share one cache way. Each has its own wait entry while ``WAITS`` is 2,
+and a miss with every entry taken is refused when ``WAITS`` is 1. The model
+holds the scheduler, one transmit session, the owner queues of ``bsr_req_tx``
+and ``bsr_req_comp`` with the replay reservation, the event queue of
+``bsr_req_comp`` with the places kept for appends, the append queue, a timer
+expiry per QP and the network responses. Each rule that breaks a loop is a
+constant that can be turned off:
+
+============== ==========================================================
+Constant       Rule
+============== ==========================================================
+``DECLINE``    ``bsr_req_tx`` declines a GRANT that finds no free session
+``KEEP_AP``    appends never wait for the event room that items use
+``OWNER_WAIT`` a new local item for a full owner queue goes back to its
+               source buffer
+``GRANT_BACK`` a GRANT that finds no wait entry or park place goes back to
+               the scheduler
+============== ==========================================================
+
+What it leaves out
+~~~~~~~~~~~~~~~~~~
+
+* The descriptor queue of ``bsr_req_tx``, its resend prefetch and the pins
+  that the descriptors hold. The loop that ``GRANT_BACK`` breaks therefore
+  has no counterexample in the model, and the rule is checked only for
+  introducing no new deadlock.
+* SQ doorbells, which share the scheduler's source buffer with the GRANTs.
+* More than one way, the victim choice among ways, and the writeback.
+* The completion requests to ``bsr_cq``, the sources of ``bsr_cq`` and
+  ``bsr_cc``, and the responder.
+* Commands and their error items.
+
 Counterexamples
 ~~~~~~~~~~~~~~~
 
 These runs were made by hand on copies of the model with the constants
-changed as listed, with ``rumur --threads 2``. The first two found the open
-loop through the event queue of ``bsr_req_comp``, which stays a known issue,
-and the directed test ``top_progress_comp_events`` drives that loop in the
-RTL.
+changed as listed, with ``rumur --threads 2``. The first two and the fourth
+found the open loop through the event queue of ``bsr_req_comp``, which stays a
+known issue. The directed tests ``top_progress_comp_events`` and
+``top_progress_comp_refused`` drive that loop in the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -189,7 +227,7 @@ RTL.
      - Loop
    * - Two WQEs per QP, two park places, one place in the owner queue of
        ``bsr_req_comp``
-     - Deadlock after 84 s (2,514,826 states). A CREDIT refused for want of
+     - Deadlock after 55 s (2,521,029 states). A CREDIT refused for want of
        a park place holds the cache source of ``bsr_req_comp``, whose event
        queue holds the next CREDIT. The wait entry it needs waits for the
        way, which a timer expiry in the full owner queue of
@@ -204,3 +242,14 @@ RTL.
      - No error (113,454 states). The transmit loop needs two WQEs per QP at
        these sizes.
      - Transmit loop
+   * - As the first row, with the last park place of each entry kept for
+       items from ``bsr_req_comp``
+     - Deadlock after 67 s (2,945,424 states). The kept place is taken by a
+       REWIND of the same QP, and the CREDIT behind it is refused as before.
+       Places kept for feedback do not break the loop, because feedback is
+       what fills them.
+     - Event queue of ``bsr_req_comp`` through a refusal
+   * - ``WAITS`` 1, ``GRANT_BACK`` on and off
+     - No error in either run. The model lacks the descriptor queue that
+       pins the ways in this loop.
+     - Resend prefetch behind a refused GRANT

@@ -11,12 +11,14 @@ const
   AP_KEEP:   1;      -- event places kept for appends
   APQ_CAP:   1;      -- append queue between the two units
   PARK_CAP:  3;      -- parked items of one wait entry
+  WAITS:     2;      -- wait entries
 
-  -- the three rules that break the loops; each can be turned off to see
-  -- the counterexample it removes
+  -- rules that break the loops; each can be turned off to see the
+  -- counterexample it removes
   DECLINE:     true;   -- bsr_req_tx takes a GRANT without a free session
   KEEP_AP:     true;   -- appends never wait for the room that items use
   OWNER_WAIT:  true;   -- a local item for a full buffer goes back to its source
+  GRANT_BACK:  true;   -- a refused GRANT goes back to the scheduler
 
 type
   qp_t:    0..QPS-1;
@@ -201,6 +203,23 @@ begin
   ready[q] := sent[q] < posted[q];
 end;
 
+function entryFree(): boolean;
+var opened: 0..QPS;
+begin
+  opened := 0;
+  for q: qp_t do
+    if waitPhase[q] != PNone then opened := opened + 1; endif;
+  endfor;
+  return opened < WAITS;
+end;
+
+-- a refused GRANT ends like a declined session
+procedure grantBack(s: src_t; it: item_t);
+begin
+  commit(s);
+  sessionEnd(it.qpn);
+end;
+
 function done(): boolean;
 begin
   for q: qp_t do
@@ -302,6 +321,8 @@ begin
         park[it.qpn][parkCount[it.qpn]] := it;
         parkCount[it.qpn] := parkCount[it.qpn] + 1;
         commit(s);
+      elsif GRANT_BACK & it.kind = KGrant then
+        grantBack(s, it);
       else
         sendBack(s, it, false);
       endif;
@@ -316,11 +337,17 @@ begin
         local.busy := false;
       endif;
       -- otherwise the lane stalls on this item
-    else
+    elsif entryFree() then
       waitPhase[it.qpn] := PVictim;
       park[it.qpn][0] := it;
       parkCount[it.qpn] := 1;
       commit(s);
+      local.busy := false;
+    elsif GRANT_BACK & it.kind = KGrant then
+      grantBack(s, it);
+      local.busy := false;
+    else
+      sendBack(s, it, false);
       local.busy := false;
     endif;
     if !local.busy then
@@ -374,7 +401,7 @@ begin
       pushDest(it);
       net.busy := false;
     endif;
-  else
+  elsif entryFree() then
     waitPhase[it.qpn] := PVictim;
     park[it.qpn][0] := it;
     parkCount[it.qpn] := 1;
