@@ -1561,6 +1561,8 @@ module tb_top_b2b;
       "top_loop_evict": test_loop_evict();
       "top_progress_tx_loop": test_progress_tx_loop();
       "top_progress_comp_events": test_progress_comp_events();
+      "top_progress_grant_back": test_progress_grant_back();
+      "top_progress_comp_refused": test_progress_comp_refused();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (u_a.u_host.errors + u_b.u_host.errors != 0)

@@ -17,11 +17,49 @@
     else release u_a.u_dut.u_req_comp.new_item_open;
   endtask
 
+  task automatic progress_hold_tx_items(input bit hold);
+    @(negedge clk);
+    if (hold) force u_a.u_dut.u_req_tx.u_items.take_item = 1'b0;
+    else release u_a.u_dut.u_req_tx.u_items.take_item;
+  endtask
+
   // Items that side a's requester transmit unit takes, by kind
   int unsigned progress_credits;
   int unsigned progress_rewinds;
   int unsigned progress_grants;
   int unsigned progress_full_cycles;
+
+  // GRANTs that side a's cache sends back, and refusals of the completion
+  // unit's feedback while its event queue has no room for another item
+  int unsigned progress_grant_backs;
+  int unsigned progress_comp_refusals;
+  int unsigned progress_comp_full_refusals;
+
+  // Print the state of the completion feedback loop on side a at a hang
+  initial begin : progress_hang_report
+    string phases;
+    @(hang_detected);
+    phases = "";
+    for (int e = 0; e < 32; e++)
+      phases = {phases, $sformatf(" %0d:%0d", u_a.u_dut.u_qpc.u_lanes.u_wait.valid_reg[e],
+                                  u_a.u_dut.u_qpc.u_lanes.u_wait.phase_reg[e])};
+    note($sformatf("side a at the hang: event queue %0d, item room %0d, completion owner queue valid %0d",
+                   u_a.u_dut.u_req_comp.ev_count, u_a.u_dut.u_req_comp.room_out_reg,
+                   u_a.u_dut.u_req_comp.s_comp_valid));
+    note($sformatf("side a cache: sources blocked %b, owner wait %b, free wait entries %0d, GRANT back valid %0d",
+                   u_a.u_dut.u_qpc.u_lanes.u_local.unused_blocked,
+                   u_a.u_dut.u_qpc.u_lanes.u_local.owner_wait_reg,
+                   u_a.u_dut.u_qpc.u_lanes.u_wait.free_count_reg, u_a.u_dut.u_qpc.m_back_valid));
+    note($sformatf("side a wait entries (valid:phase):%s", phases));
+  end
+
+  always @(posedge clk) begin : progress_cache_monitor
+    if (u_a.u_dut.u_qpc.m_back_valid && u_a.u_dut.u_qpc.m_back_ready) progress_grant_backs++;
+    if (u_a.u_dut.u_qpc.u_lanes.local_refuse[2]) begin
+      progress_comp_refusals++;
+      if (!u_a.u_dut.u_req_comp.room_out_reg) progress_comp_full_refusals++;
+    end
+  end
 
   always @(posedge clk) begin : progress_monitor
     if (u_a.u_dut.u_req_tx.s_txreq_valid && u_a.u_dut.u_req_tx.s_txreq_ready) begin
@@ -147,5 +185,117 @@
     note($sformatf("side b:%s", stat_line(stat[1])));
     if (stat[0][`BSR_STAT_TIMEOUT] == 0) fail("side a timed out no request");
     if (stat[0][`BSR_STAT_CTX_EVICT] == 0) fail("side a evicted no context");
+    if (stat[0][`BSR_STAT_QP_ERR] + stat[1][`BSR_STAT_QP_ERR] != 0) fail("a QP went to ERR");
+  endtask
+
+  // More QPs in one cache set than wait entries, with the transmit unit's
+  // items held so that the sessions and queued items keep every way pinned
+  task automatic test_progress_grant_back();
+    traffic_t t;
+    bit [31:0] stat[2][`BSR_STAT_NUM];
+    int unsigned hold_cycles = 3000;
+    int unsigned backs_before;
+
+    void'($value$plusargs("hold_cycles=%d", hold_cycles));
+    t = traffic_default();
+    t.nqp = 48;
+    t.msgs = 3;
+    t.min_len = 500;
+    t.max_len = 4000;
+    t.ops = 4'b0001;
+    t.both_dirs = 0;
+    qpn_stride = 128;
+    ack_timeout_code = 2;
+    setup_side(0);
+    setup_side(1);
+    for (int unsigned i = 0; i < t.nqp; i++) connect(i, t, `BSR_PMTU_1024, $urandom, $urandom);
+    note($sformatf("%0d QPs per side at a stride of 128, so that they share one cache set", t.nqp));
+
+    for (int unsigned i = 0; i < t.nqp; i++) make_messages(0, i, t);
+    post_all(0);
+
+    // Hold the transmit unit's items in rounds while GRANTs miss
+    for (int round = 0; round < 3; round++) begin
+      backs_before = progress_grant_backs;
+      progress_hold_tx_items(1);
+      repeat (hold_cycles) @(posedge clk);
+      progress_hold_tx_items(0);
+      note($sformatf("round %0d: transmit items held for %0d cycles, %0d GRANTs sent back", round,
+                     hold_cycles, progress_grant_backs - backs_before));
+      repeat (hold_cycles) @(posedge clk);
+      poll_side(0);
+      poll_side(1);
+    end
+
+    drain(4000);
+    check_memory();
+    read_stats(0, stat[0]);
+    read_stats(1, stat[1]);
+    note($sformatf("side a:%s", stat_line(stat[0])));
+    note($sformatf("side b:%s", stat_line(stat[1])));
+    note($sformatf("GRANTs sent back on side a: %0d", progress_grant_backs));
+    if (progress_grant_backs == 0) fail("side a sent no GRANT back");
+    if (stat[0][`BSR_STAT_CTX_EVICT] == 0) fail("side a evicted no context");
+    if (stat[0][`BSR_STAT_QP_ERR] + stat[1][`BSR_STAT_QP_ERR] != 0) fail("a QP went to ERR");
+  endtask
+
+  // Feedback of the completion unit refused while its event queue is full,
+  // with many QPs of one set timing out and their responses held
+  task automatic test_progress_comp_refused();
+    traffic_t t;
+    bit [31:0] stat[2][`BSR_STAT_NUM];
+    int unsigned base;
+    int unsigned hold_cycles = 3000;
+    int unsigned cold = 48;
+
+    void'($value$plusargs("hold_cycles=%d", hold_cycles));
+    void'($value$plusargs("cold_qps=%d", cold));
+    watchdog_limit = 40000;
+    t = traffic_default();
+    t.nqp = cold;
+    t.msgs = 2;
+    t.min_len = 200;
+    t.max_len = 3000;
+    t.ops = 4'b0101;
+    t.both_dirs = 0;
+    qpn_stride = 128;
+    ack_timeout_code = 1;
+    setup_side(0);
+    setup_side(1);
+    for (int unsigned i = 0; i < t.nqp; i++) connect(i, t, `BSR_PMTU_1024, $urandom, $urandom);
+    note($sformatf("%0d QPs per side at a stride of 128, so that they share one cache set", t.nqp));
+
+    // Lose one frame in three, so that many ACK timers fall due together
+    for (int unsigned i = 0; i < t.nqp; i++) make_messages(0, i, t);
+    base = u_link.a2b.frames_in;
+    for (int k = 0; k < 24; k++) u_link.a2b.drop_frame(base + 3 * k + 1);
+    post_all(0);
+    while (u_link.a2b.frames_in < base + 40) @(posedge clk);
+
+    // Hold the completion unit's items and the transmit unit's items
+    for (int round = 0; round < 4; round++) begin
+      progress_hold_items(1);
+      progress_hold_tx_items(1);
+      repeat (hold_cycles) @(posedge clk);
+      progress_hold_tx_items(0);
+      repeat (hold_cycles / 2) @(posedge clk);
+      progress_hold_items(0);
+      note($sformatf("round %0d: %0d refusals of completion feedback, %0d with its event queue full", round,
+                     progress_comp_refusals, progress_comp_full_refusals));
+      repeat (hold_cycles) @(posedge clk);
+      poll_side(0);
+      poll_side(1);
+    end
+
+    drain(4000);
+    check_memory();
+    read_stats(0, stat[0]);
+    read_stats(1, stat[1]);
+    note($sformatf("side a:%s", stat_line(stat[0])));
+    note($sformatf("side b:%s", stat_line(stat[1])));
+    note($sformatf("completion feedback refused %0d times, %0d with its event queue full",
+                   progress_comp_refusals, progress_comp_full_refusals));
+    if (progress_comp_full_refusals == 0) fail("no completion feedback was refused with its event queue full");
+    if (stat[0][`BSR_STAT_TIMEOUT] == 0) fail("side a timed out no request");
     if (stat[0][`BSR_STAT_QP_ERR] + stat[1][`BSR_STAT_QP_ERR] != 0) fail("a QP went to ERR");
   endtask
