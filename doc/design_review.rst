@@ -182,8 +182,8 @@ exist yet says so.
        source, and a replay enters the lane only with a reserved place.
      - ``top_progress_tx_loop_200g``, ``_400g``, ``req_tx_grant_decline``,
        ``_400g``, ``model/progress.m``. The loop through the completion
-       unit's event queue and a refused miss is still open
-       (``top_progress_comp_events_200g``)
+       unit's event queue and a refused miss is still open, and
+       ``top_progress_comp_refused_200g`` and ``_400g`` reach its deadlock
 
 Shared receive WQE pool
 -----------------------

@@ -509,7 +509,8 @@ Statistics counters
      - Packets dropped because their QP was in RESET, INIT or ERR.
    * - 31
      - ``WAIT_REFUSED``
-     - Cache misses refused for lack of a wait entry.
+     - Cache items refused for lack of a wait entry or a park place,
+       including GRANTs sent back to the scheduler.
    * - 32
      - ``RX_CE``
      - RC packets received with the ECN field CE, whether or not ``NP_EN``
@@ -1871,18 +1872,22 @@ enters the local lane only with a place reserved in its owner queue (see
        fills need a way without pins, and the owner queue of
        ``bsr_req_comp``
      - None. The loop is open (``doc/known_issues.rst``)
-     - ``top_progress_comp_events_200g``; ``model/progress.m`` with two
-       park places (``doc/model_check.rst``)
+     - ``top_progress_comp_events_200g``, ``top_progress_comp_refused_200g``,
+       ``_400g``; ``model/progress.m`` with two park places
+       (``doc/model_check.rst``)
    * - Resend prefetch and pins
      - The descriptor queue of ``bsr_req_tx`` with a pending prefetch at its
        head, the pins of the descriptors behind it, the victim search, the
        GRANTs parked on wait entries, and the scheduler's grant limit
      - The scheduler's grant limit (255) is above every GRANT the cache can
        hold, so the rewound QP is granted, and its GRANT hits the slot that
-       the prefetch pins. A GRANT refused for want of a wait entry still
-       blocks the scheduler's source buffer, which leaves one path open
-       (``doc/known_issues.rst``)
-     - ``top_err_evict_timer_200g``, ``_400g``
+       the prefetch pins. The cache never refuses a GRANT. A GRANT that finds
+       no wait entry or park place is sent back to the scheduler as a
+       session end with status more, so no GRANT blocks the scheduler's
+       source buffer. An SQ doorbell refused at the head of that buffer
+       still can (``doc/known_issues.rst``)
+     - ``top_err_evict_timer_200g``, ``_400g``,
+       ``top_progress_grant_back_200g``, ``_400g``, ``qpc_cold``
 
 The scheduler's grant limit was 16, the number of sessions, and was the rule
 for the transmit loop before the decline. It is no longer needed for that

@@ -91,6 +91,12 @@ Missed targets and failing tests
        values. The engine also dropped 219 (200G) and 216 (400G) of the 320
        request frames for lack of room, and the 16 QPs with addresses of
        their own got no answer.
+   * - ``top_progress_comp_refused_200g`` and ``_400g``: no progress
+     - The rows hold the completion and transmit units' items while 48 QPs
+       of one cache set time out, and the engine deadlocks in the open loop
+       through the event queue of ``bsr_req_comp`` (see Weaknesses, row
+       Event queue of ``bsr_req_comp`` through a refused miss). The cycle
+       watchdog stops them.
    * - ``top_loop_evict_200g`` and ``_400g``: record RAM read address out
        of range
      - 20 connections share one cache set on each side, over a link that
@@ -533,36 +539,47 @@ Weaknesses
        values.
    * - Event queue of ``bsr_req_comp`` through a refused miss
      - ``bsr_req_comp`` takes no item while its event queue lacks room, and
-       that queue drains only into the cache. An item for ``bsr_req_comp``
-       no longer stalls the local lane (it waits in its source buffer, and
-       replays reserve their place). But a rewind or credit that misses and
-       is refused for want of a wait entry or a park place blocks the
-       cache's source buffer of ``bsr_req_comp`` until an entry closes, and
-       the entries can wait for room in the full owner queue of
-       ``bsr_req_comp`` or for a way that its items pin. The model
-       ``model/progress.m`` finds this deadlock with two park places
-       (``doc/model_check.rst``). ``top_progress_comp_events_200g`` fills
-       these queues in the RTL (81 evictions, 10 timeouts and 13 refused
-       misses on side a) and passes, so it has not reached the deadlock. A fix needs either an event queue of
-       ``bsr_req_comp`` that merges the feedback of each slot, so that it is
-       sized for everything the unit can produce, or wait entries and park
-       places that only feedback can take.
+       that queue drains only into the cache. A rewind, credit or timer
+       expiry that misses and is refused for want of a wait entry or a park
+       place blocks its source buffer in the cache until an entry closes,
+       and the entries can wait for room in the full owner queue of
+       ``bsr_req_comp`` or for a way that its items pin. This deadlock is
+       reached in the RTL by ``top_progress_comp_refused_200g`` and
+       ``_400g`` (marked xfail). At the hang of the 200G row, side a's event
+       queue holds 7 items with no room to take another, the sources of
+       ``bsr_req_comp`` and ``bsr_timer`` are blocked with 8 wait entries
+       free (so for want of a park place), 6 entries are ready and wait to
+       replay into the full owner queue of ``bsr_req_comp``, and the rest
+       wait for a victim way. ``model/progress.m`` finds the same deadlock
+       with two park places. Places kept for feedback do not break the loop:
+       a copy of the model that keeps the last park place of each entry for
+       items of ``bsr_req_comp`` still deadlocks, because a REWIND takes the
+       kept place and the CREDIT behind it is refused
+       (``doc/model_check.rst``). The fix is an event queue of
+       ``bsr_req_comp`` that merges the REWIND, CREDIT and ADVANCE items of
+       each slot, so that ``bsr_req_comp`` takes items whatever its event
+       room. It changes how ``bsr_req_comp`` builds these items and is not
+       built. ``top_progress_comp_events_200g`` passes, so it does not reach
+       the deadlock.
    * - Statistics counters after reset
      - ``bsr_top`` registers the statistics pulses before the counters of
        ``bsr_csr``, which clear from a registered copy of their reset, so
        events in the first cycles after reset are not counted and the reset
        must be held for at least two cycles.
-   * - Resend prefetch behind a refused GRANT
-     - The idle drop of a pending resend prefetch is gone, and the
-       scheduler's grant limit (255 in ``bsr_top``) no longer stops the
-       GRANT of a rewound QP. One path of the loop is still open. When the
-       GRANT at the head of the scheduler's source buffer in the cache is
-       refused for want of a wait entry, the rewound QP's GRANT waits
-       behind it until an entry closes, and the entries can wait for
-       victim ways that the descriptors behind the pending prefetch pin.
-       No test has shown it, and the model does not hold the descriptor
-       queue. ``top_err_evict_timer_200g`` and ``_400g``, which stopped in
-       this loop under the limit of 16, pass without the drop.
+   * - Resend prefetch behind a refused SQ doorbell
+     - The cache sends a GRANT that finds no wait entry or park place back
+       to the scheduler, so a GRANT no longer blocks the scheduler's source
+       buffer in the cache (``top_progress_grant_back_200g`` and ``_400g``
+       send 842 and 892 GRANTs back and pass). An SQ doorbell is still
+       refused and blocks that buffer until an entry closes, because it
+       carries the producer index and cannot be sent again. The GRANT of a
+       rewound QP behind such a doorbell waits while the entries wait for
+       victim ways that the descriptors behind the pending prefetch pin, so
+       the path is still open with a doorbell at the head. No test has shown
+       it, and the model holds neither the descriptor queue nor doorbells.
+       Closing it needs doorbells that can be sent again, for example with a
+       producer index that ``bsr_req_tx`` takes only when it is ahead of
+       its own.
    * - Key invalidation drain
      - The drain covers host writes issued before the last old result was
        taken. Host reads through the key have no write number and are not

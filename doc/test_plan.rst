@@ -516,6 +516,29 @@ model.
        ``bsr_req_comp`` are held three times for 3,000 cycles each, which
        fills its owner queue in the cache. At least one timeout and one
        eviction must occur, and ``QP_ERR`` must stay zero.
+   * - ``top_progress_grant_back_200g``, ``_400g``
+     - 48 QPs per side at a QPN stride of 128 share one cache set, more than
+       it has ways and wait entries, and each sends three Writes of 500 to
+       4,000 bytes. The GRANTs of QPs whose contexts were evicted miss
+       while the wait entries wait for victim ways that sessions and queued
+       items pin, and the items of ``bsr_req_tx`` are also held three times
+       for 3,000 cycles each (forcing ``u_items.take_item`` low). At least
+       one GRANT must be sent back to the scheduler, at least one eviction
+       must occur, and ``QP_ERR`` must stay zero. The rows send 842 and 892
+       GRANTs back, none of them while the items are held (the test prints
+       the count of each hold).
+   * - ``top_progress_comp_refused_200g``, ``_400g``
+     - 48 QPs per side in one cache set send two Sends or Writes of 200 to
+       3,000 bytes each, one request frame in three of the first 72 is
+       lost, and the ACK timeout exponent is 1. Four times, the items of
+       ``bsr_req_comp`` are held for 4,500 cycles and those of
+       ``bsr_req_tx`` for the first 3,000 of them. The test counts
+       refusals of the cache source of ``bsr_req_comp``, and those made
+       while its event queue has no room for another item, of which there
+       must be at least one. The watchdog is 40,000 idle cycles, and at a
+       hang the test prints side a's event queue, the blocked sources and
+       the wait entries. Both rows stop in the open deadlock and are marked
+       xfail.
 
 The unit case ``req_tx_grant_decline`` (both builds) raises the scheduler's
 grant limit to 64 in the unit bench, holds every append, and checks that

@@ -123,6 +123,9 @@ Ports
    * - ``m_rel_valid``, ``m_rel_ready``, ``m_rel_handle``
      - 1, 1, 9
      - receive handles of dropped network items
+   * - ``m_back_valid``, ``m_back_ready``, ``m_back_qpn``
+     - 1, 1, 16
+     - QPNs of GRANTs sent back to ``bsr_sched`` (see Refusal)
    * - ``s_pin_valid``, ``s_pin_ready``, ``s_pin_slot``
      - 6, 6, 6 x ``BSR_SLOT_W``
      - pin releases (tx_encap, req_tx, req_comp, resp_rx, resp_rd, cq)
@@ -247,6 +250,17 @@ until an entry closes or a park place is freed. The source sees only its
 ready fall once its buffer is full. Other sources of the local lane keep
 flowing. The network port stalls. A replayed item is never refused, so a
 full set of wait entries never blocks a replay.
+
+A GRANT is never refused. One that would be refused is committed in its
+source buffer and its QPN is queued on ``m_back`` instead, and ``bsr_sched``
+takes it as a session end with status more, so the QP is queued for another
+grant. The source buffer then goes on with the next item, which may be the
+GRANT of a rewound QP whose slot is pinned and which therefore hits. The back
+queue holds ``OUT_DEPTH`` QPNs. When it lacks room for two, the GRANT holds S3
+and the local lane stalls, which is safe because the scheduler takes these
+ends whatever the state of the cache. A GRANT sent back pulses
+``stat_refused``. SQ doorbells are refused as before, because they carry the
+producer index and cannot be sent again.
 
 A LOAD is also refused when its entry has a context read out or filled but
 not installed, or when the entry is ready and the QP is cached in RESET. The
@@ -526,15 +540,14 @@ Synthesis
 ---------
 
 Synthesized on its own in the 200G build (``make synth-units UNITS=bsr_qpc
-BUILD=200g``), with the owner wait and the replay reservation, the unit has
-259,332 cells, 57,290 registers, an area of 43,536 um\ :sup:`2` and 22
-fakeregfile_128x64 macros (8 for the fill RAM and 7 for each park bank). It
-meets 2,083 ps with 27 ps of slack with wires, clock tree and port buffers
-estimated for layout. The worst path runs from ``u_victim.set_reg`` to
-``stat_evict`` (depth 12). With ideal clocks and no buffering the worst path
-is −361.7 ps (``reports/results.rpt``). The unit was not synthesized before
-the change with the same command, so the change in these figures is not
-known. The 400G build was not synthesized.
+BUILD=200g``), with the owner wait, the replay reservation and the GRANTs sent
+back to the scheduler, the unit has 262,323 cells, 57,361 registers, an area
+of 43,734.5 um\ :sup:`2` and 22 fakeregfile_128x64 macros (8 for the fill RAM
+and 7 for each park bank). It meets 2,083 ps with 51 ps of slack with wires,
+clock tree and port buffers estimated for layout. The worst path runs from
+``u_lanes.u_local.item_reg`` to ``u_lanes.u_park.link_reg`` (depth 50). With
+ideal clocks and no buffering the worst path is −456.8 ps
+(``reports/results.rpt``). The 400G build was not synthesized.
 
 Reset
 -----
@@ -554,7 +567,8 @@ Decisions left open by the architecture
   ports run through the local lane only, which keeps one entry's items in one
   lane and so in order at the owners.
 * A refused item is held in the cache's own source buffer, not by the source,
-  and its source is blocked until a wait entry or a park place is freed.
+  and its source is blocked until a wait entry or a park place is freed. A
+  GRANT is sent back to the scheduler instead.
 * The receive-WQE wait port carries the slot, and ``XRESERVE`` entries are
   kept for it.
 * The park buffer is split by lane, so one lane can fill its half while the

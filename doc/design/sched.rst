@@ -23,6 +23,7 @@ Port                   Direction  Use
                                   value the producer index
 ``s_sess_*``           in         Session ends and wakes from ``bsr_req_tx``, with
                                   ``s_sess_paced`` and the tick ``s_sess_resume``
+``s_back_*``           in         QPNs of GRANTs that the cache sent back
 ``tick_now[15:0]``     in         Tick counter of ``bsr_cc``
 ``cfg_quantum[23:0]``  in         Grant size in bytes
 ``m_local_*``          out        SQ_DB and GRANT items to local input 0 of the cache
@@ -36,7 +37,11 @@ Operation
 
 Doorbells, session ends and calendar releases share one event pipeline and
 are taken at one per cycle. A release goes first, and doorbells and session
-ends alternate when both wait. An event reads the QP's state word in the
+ends alternate when both wait. A GRANT that the cache sent back on ``s_back``
+is taken as a session end with status more that is not paced, and it takes
+turns with the session ends of ``bsr_req_tx``. The cache sends a GRANT back
+when it finds no wait entry or park place for it (``doc/design/qpc.rst``,
+section Refusal). An event reads the QP's state word in the
 first cycle and writes it back in the second. The state RAM is 2,048 words of
 64 bits (32 QPs a word) behind ``bsr_ram_1r1w``, so every event costs one read
 and one write. The word written in the previous cycle is kept in a register
