@@ -30,6 +30,9 @@ module bsr_qpc_checker #(
     input logic m_rel_valid,
     input logic m_rel_ready,
     input logic [`BSR_HANDLE_W-1:0] m_rel_handle,
+    input logic m_back_valid,
+    input logic m_back_ready,
+    input logic [`BSR_QPN_W-1:0] m_back_qpn,
     input logic [5:0] s_pin_valid,
     input logic [5:0] s_pin_ready,
     input logic [6*`BSR_SLOT_W-1:0] s_pin_slot,
@@ -60,7 +63,9 @@ module bsr_qpc_checker #(
     input logic [$clog2(WAITS)-1:0] victim_entry,
     input logic [$clog2(SETS)+$clog2(WAYS)-1:0] victim_slot,
     input logic [PIN_W-1:0] pin_count[SETS*WAYS],
-    input logic [PIN_W-1:0] pin_count_next[SETS*WAYS]
+    input logic [PIN_W-1:0] pin_count_next[SETS*WAYS],
+    input logic [5:0] local_refuse,
+    input logic [`BSR_CI_W-1:0] local_s3_item
 );
 
   localparam int SET_W = $clog2(SETS);
@@ -80,6 +85,7 @@ module bsr_qpc_checker #(
   bsr_stream_checker #(.WIDTH(`BSR_ADDR_W + `BSR_PKTLEN_W + 8)) u_rd (.clk(clk), .rst(rst), .valid(m_rd_req_valid), .ready(m_rd_req_ready), .data(rd_req_payload));
   bsr_stream_checker #(.WIDTH(`BSR_ADDR_W + `BSR_PKTLEN_W + `BSR_DATA_W + 8)) u_wr (.clk(clk), .rst(rst), .valid(m_wr_req_valid), .ready(m_wr_req_ready), .data(wr_req_payload));
   bsr_stream_checker #(.WIDTH(`BSR_QPN_W)) u_event (.clk(clk), .rst(rst), .valid(m_event_valid), .ready(m_event_ready), .data(m_event_qpn));
+  bsr_stream_checker #(.WIDTH(`BSR_QPN_W)) u_back (.clk(clk), .rst(rst), .valid(m_back_valid), .ready(m_back_ready), .data(m_back_qpn));
 
   for (genvar i = 0; i < 5; i++) begin : g_local
     bsr_stream_checker #(.WIDTH(`BSR_LI_W)) u_local (.clk(clk), .rst(rst), .valid(s_local_valid[i]), .ready(s_local_ready[i]), .data(s_local_data[i*`BSR_LI_W+:`BSR_LI_W]));
@@ -184,6 +190,11 @@ module bsr_qpc_checker #(
   a_item_slot_holds_qpn :
   assert property (@(posedge clk) disable iff (rst) !item_slot_wrong);
 
+  // a GRANT goes back to the scheduler and never blocks its source
+  a_grant_not_refused :
+  assert property (@(posedge clk) disable iff (rst)
+      (|local_refuse) |-> local_s3_item[`BSR_CI_NET] || local_s3_item[`BSR_CI_KIND] != `BSR_LK_GRANT);
+
 endmodule
 
 bind bsr_qpc bsr_qpc_checker #(
@@ -213,6 +224,9 @@ bind bsr_qpc bsr_qpc_checker #(
     .m_rel_valid(m_rel_valid),
     .m_rel_ready(m_rel_ready),
     .m_rel_handle(m_rel_handle),
+    .m_back_valid(m_back_valid),
+    .m_back_ready(m_back_ready),
+    .m_back_qpn(m_back_qpn),
     .s_pin_valid(s_pin_valid),
     .s_pin_ready(s_pin_ready),
     .s_pin_slot(s_pin_slot),
@@ -242,5 +256,7 @@ bind bsr_qpc bsr_qpc_checker #(
     .victim_entry(victim_entry),
     .victim_slot(victim_slot),
     .pin_count(u_pins.count_reg),
-    .pin_count_next(u_pins.count_next)
+    .pin_count_next(u_pins.count_next),
+    .local_refuse(u_lanes.local_refuse),
+    .local_s3_item(u_lanes.local_s3_item)
 );
