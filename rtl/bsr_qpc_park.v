@@ -319,6 +319,23 @@ module bsr_qpc_park #(
   wire release_index = staged_valid_reg && replay_ready;
   assign fifo_push = release_index ? (staged_bank_reg ? 2'b10 : 2'b01) : 2'b00;
   assign freed_local = staged_local_reg;
-  assign freed = release_index;
+
+  // A returned index shows at the free FIFO's output three cycles after its
+  // push, and a source refused in between would miss a wake-up on the push.
+  // Wake the refused sources when a bank's room comes back instead.
+  reg net_room_reg;
+  reg local_room_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      net_room_reg   <= 1'b0;
+      local_room_reg <= 1'b0;
+    end else begin
+      net_room_reg   <= net_room;
+      local_room_reg <= local_room;
+    end
+  end
+
+  assign freed = (net_room && !net_room_reg) || (local_room && !local_room_reg);
 
 endmodule
