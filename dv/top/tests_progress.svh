@@ -51,6 +51,54 @@
                    u_a.u_dut.u_qpc.u_lanes.u_local.owner_wait_reg,
                    u_a.u_dut.u_qpc.u_lanes.u_wait.free_count_reg, u_a.u_dut.u_qpc.m_back_valid));
     note($sformatf("side a wait entries (valid:phase):%s", phases));
+    phases = "";
+    for (int w = 0; w < 8; w++)
+      phases = {phases, $sformatf(" %0d", u_a.u_dut.u_qpc.u_pins.count_reg[(qpn_of(0, 0) % 128) * 8 + w])};
+    note($sformatf("side a pins of the set's ways:%s, park places free %0d and %0d, sessions taken %b",
+                   phases, u_a.u_dut.u_qpc.u_lanes.u_park.unused_free_count[7:0],
+                   u_a.u_dut.u_qpc.u_lanes.u_park.unused_free_count[15:8],
+                   u_a.u_dut.u_req_tx.u_items.sess_valid_reg));
+    note($sformatf("side a S3: local valid %0d current %0d replay %0d source %0d kind %0d done %0d, network valid %0d done %0d",
+                   u_a.u_dut.u_qpc.u_lanes.local_s3_valid, u_a.u_dut.u_qpc.u_lanes.local_s3_current,
+                   u_a.u_dut.u_qpc.u_lanes.local_s3_replay, u_a.u_dut.u_qpc.u_lanes.local_s3_src,
+                   u_a.u_dut.u_qpc.u_lanes.local_s3_item[`BSR_CI_KIND], u_a.u_dut.u_qpc.u_lanes.local_done,
+                   u_a.u_dut.u_qpc.u_lanes.net_s3_valid, u_a.u_dut.u_qpc.u_lanes.net_done));
+    for (int g = 0; g < 7; g++)
+      if (u_a.u_dut.u_qpc.u_lanes.u_local.unused_blocked[g]) begin
+        note($sformatf("side a source %0d blocked on kind %0d, refused at cycle %0d with %0d entries free, park room %0d, entry match %0d, last wake-up at cycle %0d",
+                       g, u_a.u_dut.u_qpc.u_lanes.u_local.issue_data[g*`BSR_LI_W+:4], progress_refused_at[g],
+                       progress_refused_free[g], progress_refused_room[g], progress_refused_match[g],
+                       progress_woken_at));
+        note($sformatf("side a source %0d refusal terms: %s", g, progress_refused_why[g]));
+      end
+  end
+
+  // last refusal of each cache source and the last wake-up after it
+  longint progress_refused_at[7];
+  longint progress_woken_at;
+  int unsigned progress_refused_free[7];
+  bit progress_refused_room[7];
+  bit progress_refused_match[7];
+  string progress_refused_why[7];
+
+  always @(posedge clk) begin : progress_refusal_monitor
+    for (int g = 0; g < 7; g++) begin
+      if (u_a.u_dut.u_qpc.u_lanes.local_refuse[g]) begin
+        progress_refused_at[g] = cycle;
+        progress_refused_free[g] = u_a.u_dut.u_qpc.u_lanes.u_wait.free_count_reg;
+        progress_refused_room[g] = u_a.u_dut.u_qpc.u_lanes.local_room;
+        progress_refused_match[g] = |u_a.u_dut.u_qpc.u_lanes.u_wait.local_match;
+        progress_refused_why[g] = $sformatf("hit %0d target %0d joins %0d need %0d free %0d room %0d cmd %0d",
+            u_a.u_dut.u_qpc.u_lanes.u_wait.u_decide.local_hit_any,
+            u_a.u_dut.u_qpc.u_lanes.u_wait.u_decide.local_target_any,
+            u_a.u_dut.u_qpc.u_lanes.u_wait.u_decide.local_joins_net,
+            u_a.u_dut.u_qpc.u_lanes.u_wait.u_decide.local_need,
+            u_a.u_dut.u_qpc.u_lanes.u_wait.u_decide.free_count,
+            u_a.u_dut.u_qpc.u_lanes.u_wait.u_decide.local_room,
+            u_a.u_dut.u_qpc.u_lanes.u_wait.u_decide.local_is_cmd);
+      end
+    end
+    if (u_a.u_dut.u_qpc.u_lanes.unblock) progress_woken_at = cycle;
   end
 
   always @(posedge clk) begin : progress_cache_monitor
