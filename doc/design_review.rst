@@ -183,7 +183,7 @@ exist yet says so.
      - ``top_progress_tx_loop_200g``, ``_400g``, ``req_tx_grant_decline``,
        ``_400g``, ``model/progress.m``. The loop through the completion
        unit's event queue and a refused miss is still open, and
-       ``top_progress_comp_refused_200g`` and ``_400g`` reach its deadlock
+       ``top_progress_comp_refused_200g`` reaches its deadlock
 
 Shared receive WQE pool
 -----------------------

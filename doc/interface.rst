@@ -1872,8 +1872,8 @@ enters the local lane only with a place reserved in its owner queue (see
        fills need a way without pins, and the owner queue of
        ``bsr_req_comp``
      - None. The loop is open (``doc/known_issues.rst``)
-     - ``top_progress_comp_events_200g``, ``top_progress_comp_refused_200g``,
-       ``_400g``; ``model/progress.m`` with two park places
+     - ``top_progress_comp_events_200g``, ``top_progress_comp_refused_200g``
+       (deadlocks); ``model/progress.m`` with two park places
        (``doc/model_check.rst``)
    * - Resend prefetch and pins
      - The descriptor queue of ``bsr_req_tx`` with a pending prefetch at its

@@ -93,10 +93,23 @@ Missed targets and failing tests
        their own got no answer.
    * - ``top_progress_comp_refused_200g`` and ``_400g``: no progress
      - The rows hold the completion and transmit units' items while 48 QPs
-       of one cache set time out, and the engine deadlocks in the open loop
-       through the event queue of ``bsr_req_comp`` (see Weaknesses, row
-       Event queue of ``bsr_req_comp`` through a refused miss). The cycle
-       watchdog stops them.
+       of one cache set time out, and the cycle watchdog stops both. The
+       state at the hang is printed by the test. In the 200G row the event
+       queue of ``bsr_req_comp`` holds 7 items and has no room to take
+       another, its owner queue in the cache holds items, its cache source
+       is blocked on a refused REWIND, 5 wait entries are ready and wait to
+       replay into that owner queue, and 19 wait for a victim way. This is
+       the open loop of the Weaknesses row Event queue of ``bsr_req_comp``
+       through a refused miss. In the 400G row the event queue is empty,
+       the cache source of the scheduler is blocked on a refused SQ
+       doorbell, 24 wait entries wait for a victim way, every way of the set
+       holds one pin, and no transmit session is taken, which may be the
+       row Resend prefetch behind a refused SQ doorbell (the holders of the
+       pins were not traced). In both rows 8 wait entries are free at the
+       hang, which is the ``XRESERVE`` of 8 that ``bsr_top`` sets, so every
+       miss of a local item is refused. A lost wake-up of refused sources
+       (the park room reached the free list three cycles after the wake-up)
+       was found in these rows and is fixed, and the rows still stop.
    * - ``top_loop_evict_200g`` and ``_400g``: record RAM read address out
        of range
      - 20 connections share one cache set on each side, over a link that
@@ -543,14 +556,10 @@ Weaknesses
        expiry that misses and is refused for want of a wait entry or a park
        place blocks its source buffer in the cache until an entry closes,
        and the entries can wait for room in the full owner queue of
-       ``bsr_req_comp`` or for a way that its items pin. This deadlock is
-       reached in the RTL by ``top_progress_comp_refused_200g`` and
-       ``_400g`` (marked xfail). At the hang of the 200G row, side a's event
-       queue holds 7 items with no room to take another, the sources of
-       ``bsr_req_comp`` and ``bsr_timer`` are blocked with 8 wait entries
-       free (so for want of a park place), 6 entries are ready and wait to
-       replay into the full owner queue of ``bsr_req_comp``, and the rest
-       wait for a victim way. ``model/progress.m`` finds the same deadlock
+       ``bsr_req_comp`` or for a way that its items pin. A hang of this
+       shape is reached in the RTL by ``top_progress_comp_refused_200g``
+       (marked xfail, see above). ``model/progress.m`` finds the same
+       deadlock
        with two park places. Places kept for feedback do not break the loop:
        a copy of the model that keeps the last park place of each entry for
        items of ``bsr_req_comp`` still deadlocks, because a REWIND takes the
@@ -570,13 +579,14 @@ Weaknesses
      - The cache sends a GRANT that finds no wait entry or park place back
        to the scheduler, so a GRANT no longer blocks the scheduler's source
        buffer in the cache (``top_progress_grant_back_200g`` and ``_400g``
-       send 842 and 892 GRANTs back and pass). An SQ doorbell is still
+       send 1,208 and 2,629 GRANTs back and pass). An SQ doorbell is still
        refused and blocks that buffer until an entry closes, because it
        carries the producer index and cannot be sent again. The GRANT of a
        rewound QP behind such a doorbell waits while the entries wait for
        victim ways that the descriptors behind the pending prefetch pin, so
-       the path is still open with a doorbell at the head. No test has shown
-       it, and the model holds neither the descriptor queue nor doorbells.
+       the path is still open with a doorbell at the head. The hang of
+       ``top_progress_comp_refused_400g`` (above) has this shape, and the
+       model holds neither the descriptor queue nor doorbells.
        Closing it needs doorbells that can be sent again, for example with a
        producer index that ``bsr_req_tx`` takes only when it is ahead of
        its own.

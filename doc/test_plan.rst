@@ -524,9 +524,8 @@ model.
        items pin, and the items of ``bsr_req_tx`` are also held three times
        for 3,000 cycles each (forcing ``u_items.take_item`` low). At least
        one GRANT must be sent back to the scheduler, at least one eviction
-       must occur, and ``QP_ERR`` must stay zero. The rows send 842 and 892
-       GRANTs back, none of them while the items are held (the test prints
-       the count of each hold).
+       must occur, and ``QP_ERR`` must stay zero. The rows send 1,208 and
+       2,629 GRANTs back (the test prints the count of each hold).
    * - ``top_progress_comp_refused_200g``, ``_400g``
      - 48 QPs per side in one cache set send two Sends or Writes of 200 to
        3,000 bytes each, one request frame in three of the first 72 is
@@ -537,8 +536,9 @@ model.
        while its event queue has no room for another item, of which there
        must be at least one. The watchdog is 40,000 idle cycles, and at a
        hang the test prints side a's event queue, the blocked sources and
-       the wait entries. Both rows stop in the open deadlock and are marked
-       xfail.
+       the wait entries. Both rows stop and are marked xfail, the 200G row
+       in the open deadlock through the event queue of ``bsr_req_comp``
+       (``doc/known_issues.rst``).
 
 The unit case ``req_tx_grant_decline`` (both builds) raises the scheduler's
 grant limit to 64 in the unit bench, holds every append, and checks that

@@ -246,7 +246,9 @@ free, and any park needs room in its bank. Otherwise the item is refused
 (a wait-entry refusal, as opposed to the owner wait of Owner queues). Its
 source buffer rewinds to the refused item, flips its epoch so that younger
 items of that source still in the lane are ignored at S3, and stops issuing
-until an entry closes or a park place is freed. The source sees only its
+until an entry closes or a full park bank has room again. The room of a bank
+is watched rather than each freed place, because a freed place reaches the
+bank's free list three cycles after it is returned. The source sees only its
 ready fall once its buffer is full. Other sources of the local lane keep
 flowing. The network port stalls. A replayed item is never refused, so a
 full set of wait entries never blocks a replay.
@@ -540,14 +542,15 @@ Synthesis
 ---------
 
 Synthesized on its own in the 200G build (``make synth-units UNITS=bsr_qpc
-BUILD=200g``), with the owner wait, the replay reservation and the GRANTs sent
-back to the scheduler, the unit has 262,323 cells, 57,361 registers, an area
-of 43,734.5 um\ :sup:`2` and 22 fakeregfile_128x64 macros (8 for the fill RAM
-and 7 for each park bank). It meets 2,083 ps with 51 ps of slack with wires,
-clock tree and port buffers estimated for layout. The worst path runs from
-``u_lanes.u_local.item_reg`` to ``u_lanes.u_park.link_reg`` (depth 50). With
-ideal clocks and no buffering the worst path is −456.8 ps
-(``reports/results.rpt``). The 400G build was not synthesized.
+BUILD=200g``), with the owner wait, the replay reservation, the GRANTs sent
+back to the scheduler and the wake-up on park room, the unit has 262,489
+cells, 57,363 registers, an area of 43,850.6 um\ :sup:`2` and 22
+fakeregfile_128x64 macros (8 for the fill RAM and 7 for each park bank). It
+meets 2,083 ps with 62 ps of slack with wires, clock tree and port buffers
+estimated for layout. The worst path runs from ``s_wr_done_seq`` to
+``m_cmd_done_valid`` (depth 17). With ideal clocks and no buffering the worst
+path is −213.6 ps (``reports/results.rpt``). The 400G build was not
+synthesized.
 
 Reset
 -----
