@@ -536,6 +536,6 @@ module bsr_qpc_lanes #(
 
   assign net_rel_handle   = net_s3_item[`BSR_ND_HANDLE];
   assign local_rel_handle = local_s3_item[`BSR_ND_HANDLE];
-  assign local_back_qpn = local_s3_item[`BSR_CI_QPN];
+  assign local_back_qpn   = local_s3_item[`BSR_CI_QPN];
 
 endmodule

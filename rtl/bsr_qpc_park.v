@@ -317,7 +317,7 @@ module bsr_qpc_park #(
 
   // return an index once its item has left
   wire release_index = staged_valid_reg && replay_ready;
-  assign fifo_push = release_index ? (staged_bank_reg ? 2'b10 : 2'b01) : 2'b00;
+  assign fifo_push   = release_index ? (staged_bank_reg ? 2'b10 : 2'b01) : 2'b00;
   assign freed_local = staged_local_reg;
 
   // A returned index shows at the free FIFO's output three cycles after its
