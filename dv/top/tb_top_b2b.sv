@@ -1557,6 +1557,7 @@ module tb_top_b2b;
       "top_rec_cap_max": test_rec_cap_max();
       "top_rec_gbn_lossy": test_rec_gbn_lossy();
       "top_rec_flush": test_rec_flush();
+      "top_rec_cq_hold": test_rec_cq_hold();
       "top_loop_tx": test_loop_tx();
       "top_loop_evict": test_loop_evict();
       "top_progress_tx_loop": test_progress_tx_loop();

@@ -393,3 +393,37 @@
     if (v != completions[0]) fail($sformatf("side a CQE %0d, %0d completions matched", v, completions[0]));
     note_stats("at the end");
   endtask
+
+  // Requester completions pile up in the completion engine while side a's host takes no writes
+  task automatic test_rec_cq_hold();
+    traffic_t t;
+    int unsigned posted = 800;
+    longint unsigned start;
+
+    t = rec_traffic(posted);
+    t.max_len = 64;
+    t.signal_pct = 100;
+    rec_setup(REC_POOL, 1, t);
+    make_messages(0, 0, t);
+
+    // Stop side a's host writes, so that its completion requests wait in the
+    // completion engine's input queue, which holds 516 of them.
+    u_a.u_host.u_mem.aw_ready_pct = 0;
+    u_a.u_host.u_mem.w_ready_pct = 0;
+    rec_post(0, 1);
+    note($sformatf("%0d signaled WQEs on QP %h, side a's host writes stopped", posted, qpn_of(0, 0)));
+    rec_settle("writes stopped", 3000, 200000);
+    note($sformatf("%0d of %0d requests sent while the completions wait", rec_frames(0),
+                   rec_packets(0, posted)));
+
+    // Let the completions out and match every one
+    start = cycle;
+    u_a.u_host.u_mem.aw_ready_pct = 100;
+    u_a.u_host.u_mem.w_ready_pct = 100;
+    note("side a's host writes released");
+    model.acknowledge_everything();
+    drain();
+    note($sformatf("drained %0d cycles after the release", cycle - start));
+    check_memory();
+    rec_check_counters(rec_requests());
+  endtask
