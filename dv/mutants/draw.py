@@ -51,6 +51,7 @@ UNIT_TESTS = {
 # Files tested only through another unit's bench
 FILE_UNITS = {
     "bsr_cmd_merge": "top",
+    "bsr_entropy": "tx_encap",
 }
 
 # Operators in their fixed order
@@ -404,6 +405,7 @@ def main():
     parser.add_argument("--total", type=int, default=TOTAL)
     parser.add_argument("--include-lib", action="store_true", help="draw from rtl/lib as well")
     parser.add_argument("--units", default="", help="comma-separated units to draw from, all if empty")
+    parser.add_argument("--skip", default="", help="comma-separated RTL files to leave out")
     parser.add_argument("--work", default=str(ROOT / "build" / "mutants" / "draw"))
     parser.add_argument("--relocate", action="store_true",
                         help="renumber rows whose line moved, then stop")
@@ -419,7 +421,8 @@ def main():
     # collect candidates
     records = []
     sites_by_record = {}
-    files = read_file_list(Path(args.file_list), args.include_lib)
+    skipped = set(filter(None, args.skip.split(",")))
+    files = [name for name in read_file_list(Path(args.file_list), args.include_lib) if name not in skipped]
     for relative in files:
         unit = unit_of(relative)
         if unit is None:
