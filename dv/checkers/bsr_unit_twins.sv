@@ -595,3 +595,126 @@ bind bsr_resp_rd_atomic bsr_resp_rd_atomic_twin #(
     .m_wr_req_len(m_wr_req_len),
     .m_wr_req_tag(m_wr_req_tag)
 );
+
+module bsr_req_comp_order_twin #(
+    parameter int NUM_REC = 8192,
+    parameter int REC_AW = 13
+) (
+    input logic clk,
+    input logic rst,
+    input logic append,
+    input logic [`BSR_QPN_W-1:0] append_qpn,
+    input logic [REC_AW-1:0] append_rec,
+    input logic [`BSR_IDX_W-1:0] append_idx,
+    input logic free,
+    input logic [`BSR_QPN_W-1:0] free_qpn,
+    input logic [REC_AW-1:0] free_rec,
+    input logic complete,
+    input logic [`BSR_IDX_W-1:0] complete_idx
+);
+
+  // records of each QP in posting order, and the SQ index of each record
+  int unsigned order_q[int unsigned][$];
+  logic [NUM_REC-1:0] owned_reg;
+  logic [`BSR_IDX_W-1:0] index_reg[NUM_REC];
+  logic free_first;
+  logic [`BSR_IDX_W-1:0] free_idx;
+
+  always_comb begin
+    free_first = order_q.exists(free_qpn) && order_q[free_qpn].size() != 0 &&
+        order_q[free_qpn][0] == free_rec;
+    free_idx = index_reg[free_rec];
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      order_q.delete();
+      owned_reg <= '0;
+    end else begin
+      if (free && free_first) begin
+        void'(order_q[free_qpn].pop_front());
+        owned_reg[free_rec] <= 1'b0;
+      end
+      if (append) begin
+        order_q[append_qpn].push_back(append_rec);
+        owned_reg[append_rec] <= 1'b1;
+        index_reg[append_rec] <= append_idx;
+      end
+    end
+  end
+
+  a_record_unowned :
+  assert property (@(posedge clk) disable iff (rst) append |-> !owned_reg[append_rec])
+  else $error("req_comp: record %0d handed to a new WQE while in use", append_rec);
+
+  a_free_in_order :
+  assert property (@(posedge clk) disable iff (rst) free |-> free_first && owned_reg[free_rec])
+  else $error("req_comp: record %0d of QP %h freed out of posting order or twice", free_rec, free_qpn);
+
+  a_complete_freed :
+  assert property (@(posedge clk) disable iff (rst) complete |-> free && complete_idx == free_idx)
+  else $error("req_comp: completion of SQ index %h does not match the record freed with it",
+              complete_idx);
+
+endmodule
+
+bind bsr_req_comp bsr_req_comp_order_twin #(
+    .NUM_REC(NUM_REC),
+    .REC_AW(REC_AW)
+) u_bsr_req_comp_order_twin (
+    .clk(clk),
+    .rst(rst),
+    .append(take_ap),
+    .append_qpn(s_ap_data[`BSR_AP_QPN]),
+    .append_rec(alloc_rec),
+    .append_idx(s_ap_data[`BSR_AP_SQ_IDX]),
+    .free(s3_go && free_en),
+    .free_qpn(s3_qpn_reg),
+    .free_rec(s3_free_rec_reg),
+    .complete(s3_go && cqe_valid),
+    .complete_idx(s3_rec_word[`BSR_AP_SQ_IDX])
+);
+
+module bsr_resp_rx_srq_twin #(
+    parameter int NUM_SRQ = 1024,
+    parameter int SRQ_W = 150
+) (
+    input logic clk,
+    input logic rst,
+    input logic s2_valid,
+    input logic [`BSR_SRQN_W-1:0] s2_srqn,
+    input logic [SRQ_W-1:0] ev_srq,
+    input logic srq_write,
+    input logic [SRQ_W-1:0] srq_next
+);
+
+  // Shadow the SRQ table. Its words survive a reset, as the RAM's do.
+  logic [SRQ_W-1:0] shadow[NUM_SRQ];
+  logic [NUM_SRQ-1:0] known = '0;
+
+  always_ff @(posedge clk) begin
+    if (srq_write) begin
+      shadow[s2_srqn] <= srq_next;
+      known[s2_srqn] <= 1'b1;
+    end
+  end
+
+  a_srq_word :
+  assert property (@(posedge clk) disable iff (rst)
+    s2_valid && s2_srqn < NUM_SRQ && known[s2_srqn] |-> ev_srq == shadow[s2_srqn])
+  else $error("resp_rx: SRQ %0d word seen by the execute stage differs from the table", s2_srqn);
+
+endmodule
+
+bind bsr_resp_rx_pipe bsr_resp_rx_srq_twin #(
+    .NUM_SRQ(NUM_SRQ),
+    .SRQ_W(SRQ_W)
+) u_bsr_resp_rx_srq_twin (
+    .clk(clk),
+    .rst(rst),
+    .s2_valid(s2_valid_reg),
+    .s2_srqn(s2_srqn_reg),
+    .ev_srq(ev_srq),
+    .srq_write(s2_valid_reg && srq_we),
+    .srq_next(srq_next)
+);
