@@ -227,3 +227,26 @@ bind bsr_resp_rx bsr_resp_rx_maint_checker u_bsr_resp_rx_maint_checker (
     .s_wb_valid(s_wb_valid),
     .s_wb_slot(s_wb_slot)
 );
+
+// Responder park buffer checker
+
+module bsr_resp_rx_park_checker (
+    input logic clk,
+    input logic rst,
+    input logic open_valid,
+    input logic [1:0] open_state
+);
+
+  // a wait is offered to the cache only while its context holds items
+  a_open_of_wait :
+  assert property (@(posedge clk) disable iff (rst) open_valid |-> open_state != 2'd0)
+  else $error("resp_rx_park: wait open offered for a free context");
+
+endmodule
+
+bind bsr_resp_rx_park bsr_resp_rx_park_checker u_bsr_resp_rx_park_checker (
+    .clk(clk),
+    .rst(rst),
+    .open_valid(m_xwait_open_valid),
+    .open_state(state_reg[open_pick])
+);
