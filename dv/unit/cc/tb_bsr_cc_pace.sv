@@ -475,6 +475,10 @@ module tb_bsr_cc_pace;
       running = sessions.size() != 0;
     end
     running = 1'b0;
+    if (expected.size() != 0) begin
+      fail($sformatf("%0d ends taken and never sent, the first of QP %0d", expected.size(),
+                     expected[0].qpn));
+    end
     if (sessions.size() != 0 || items.size() != 0) begin
       fail("traffic did not drain");
       foreach (sessions[k]) begin
