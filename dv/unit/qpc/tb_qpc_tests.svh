@@ -764,6 +764,39 @@
     drain("stall_match: traffic");
   endtask
 
+  // The same on the network lane, which still stalls on a full owner queue
+  task automatic test_stall_match_net();
+    int hit_qpn;
+    int wait_qpn;
+    int delivered_before;
+    hit_qpn = 13;
+    wait_qpn = 18;
+    send_local(3, hit_qpn + SETS);
+    drain("stall_match_net: first way cached");
+    send_local(3, hit_qpn);
+    drain("stall_match_net: hit QP cached");
+
+    // open a wait, then let network hits stall the lane with the waiting QP's ACKs behind them
+    u_host.read_latency = 400;
+    owner_ready_percent = 0;
+    wait_cycles(2);
+    send_local(3, wait_qpn);
+    wait_cycles(20);
+    delivered_before = delivered;
+    for (int n = 0; n < 16; n++) begin
+      send_net(hit_qpn, 2);
+      send_net(wait_qpn, 2);
+    end
+    wait_cycles(200);
+    $display("stall_match_net: %0d items out while the owners were not ready", delivered - delivered_before);
+    owner_ready_percent = 85;
+    drain("stall_match_net: released");
+    if (owned_by_comp(hit_qpn) != 17) fail($sformatf("stall_match_net: QP %0d has %0d items at its owner, expected 17",
+                                                     hit_qpn, owned_by_comp(hit_qpn)));
+    random_traffic(items, qps, 0);
+    drain("stall_match_net: traffic");
+  endtask
+
   // A full owner queue holds only the sources whose items are bound for it
   int owner_waits = 0;
 
@@ -854,6 +887,7 @@
       "reserve": test_reserve();
       "fill_arrival": test_fill_arrival();
       "stall_match": test_stall_match();
+      "stall_match_net": test_stall_match_net();
       "owner_wait": test_owner_wait();
       "qperr": test_qperr();
       "reset_drain": test_reset_drain();
