@@ -87,10 +87,12 @@ Features and tests
        retry exhaustion, reset in traffic, throughput targets
    * - Formal proofs
      - ``make formal``: FIFOs, arbiter, command merge, write-completion
-       tracker and pin counters (:doc:`formal`)
+       tracker, pin counters, memory key check, responder PSN classes and
+       SRQ word, park buffer, victim choice, atomic unit and the
+       requester's completion order (:doc:`formal`)
    * - Mutation tests
-     - ``make mutants``: thirty one-line faults across the units
-       (:doc:`mutants`)
+     - ``make mutants``: 44 one-line faults across the units, drawn in two
+       rounds (:doc:`mutants`)
 
 Responder Read and Atomic unit
 ------------------------------
@@ -480,6 +482,15 @@ resends it causes are allowed and the count is printed.
        the other responses are still held, on the records the flush freed. Last, the held responses are released, including
        those for the QP in ERR, which must change nothing. ``QP_ERR`` stays
        zero.
+   * - ``top_rec_cq_hold_200g``
+     - One QP posts 800 signaled one-packet Writes while side a's host
+       memory takes no writes, so the completion engine cannot write CQEs
+       and the requester's completion requests fill its input queue (4
+       entries and a spill queue of 512). Every request must still be sent.
+       The writes are then released, and all 800 completions must arrive
+       in posting order with the counters of a clean run. The test holds
+       the requester's and the responder's completion ports of
+       ``bsr_cq`` apart, because only the requester's fills.
 
 Forward progress
 ----------------
@@ -529,6 +540,13 @@ misses) wait ahead of 20 credits for ``bsr_req_tx`` (four of them replayed
 after a miss). Every credit must reach its owner while the queue is held,
 at least one item must go back to its source, and after the release every
 timer item must arrive in order.
+
+The local lane no longer stalls on a full owner queue, so the unit case
+``qpc_stall_match_net`` stalls the network lane instead. With the owners
+not ready and a wait open for one QP, 16 ACKs of a resident QP alternate
+with 16 ACKs of the waiting QP. Every ACK of the resident QP must reach its
+owner in order once the owners are released, so a wait match that leaks
+from one lookup stage into the stalled one is caught.
 
 Reset at the ports
 ------------------
