@@ -11,8 +11,10 @@ assertions, because the Yosys front end takes no implications or sequences.
 
 Every property is also written as concurrent SVA in
 ``dv/checkers/bsr_formal_twins.sv`` for the library blocks and the pin
-counter, and in ``dv/checkers/bsr_unit_twins.sv`` for the units. The twins are bound to the same modules,
-so they run in every simulation at the shipped sizes.
+counter, and in ``dv/checkers/bsr_unit_twins.sv`` for the units. The twins
+are bound to the same modules, so they run in every simulation at the
+shipped sizes. The twin of the completion order keys its lists by QPN
+rather than by slot, because records survive the eviction of a slot.
 
 Running the proofs
 ------------------
@@ -36,9 +38,9 @@ lists in the ``.sby`` files are relative to it::
 
 An unbounded proof uses the ``abc pdr`` engine, or k-induction with
 ``smtbmc`` and yices, where the table gives k as the induction depth. A
-bounded proof uses ``smtbmc`` with yices and states its depth in cycles from
-reset. After a
-failure, the counterexample is in ``build/formal/NAME/engine_0/trace.vcd``.
+bounded proof uses ``smtbmc`` with yices, or ``abc bmc3`` where the table says
+so, and states its depth in cycles from reset. After a failure, the
+counterexample is in ``build/formal/NAME/engine_0/trace.vcd``.
 
 Common harness rules
 --------------------
@@ -62,25 +64,31 @@ Results
 
 All proofs were run with ``formal/run.sh`` on one core. Times include
 elaboration. The larger figure of a range is from a run of ``make formal``
-while other jobs loaded the machine.
+while other jobs loaded the machine. The last whole run of ``make formal``
+took 3 min 48 s of wall time and 124 s of CPU time (``/usr/bin/time -v make
+formal``), at a machine load near 50.
 
-==================  ====================================================  =================  ===========  ======
-Proof               Size                                                  Kind               Time         Result
-==================  ====================================================  =================  ===========  ======
-``fifo``            ``bsr_fifo``, WIDTH 4, DEPTH 4                        unbounded (pdr)    4 to 7 s     pass
-``fifo_ram``        ``bsr_fifo_ram``, WIDTH 4, DEPTH 4                    unbounded (pdr)    3 to 27 s    pass
-``arb_rr``          ``bsr_arb_rr``, N 6                                   unbounded (pdr)    2 to 3 s     pass
-``cmd_merge``       ``bsr_cmd_merge``, shipped widths                     unbounded (pdr)    1 to 2 s     pass
-``dma_wdone``       ``bsr_dma_wdone``, NWR 2, TAG_W 2, ID_W 1,            bounded, depth 16  56 s         pass
+==================  ====================================================  =================  ============  ======
+Proof               Size                                                  Kind               Time          Result
+==================  ====================================================  =================  ============  ======
+``fifo``            ``bsr_fifo``, WIDTH 4, DEPTH 4                        unbounded (pdr)    4 to 7 s      pass
+``fifo_ram``        ``bsr_fifo_ram``, WIDTH 4, DEPTH 4                    unbounded (pdr)    3 to 27 s     pass
+``arb_rr``          ``bsr_arb_rr``, N 6                                   unbounded (pdr)    2 to 3 s      pass
+``cmd_merge``       ``bsr_cmd_merge``, shipped widths                     unbounded (pdr)    1 to 2 s      pass
+``dma_wdone``       ``bsr_dma_wdone``, NWR 2, TAG_W 2, ID_W 1,            bounded, depth 16  56 s          pass
                     WIN_LOG2 3
-``qpc_pins``        ``bsr_qpc_pins``, SLOTS 4, RELEASERS 6, PIN_W 3       unbounded (pdr)    5 to 33 s    pass
-``fifo_packed``     ``bsr_fifo_packed``, WIDTH 4, PACK 2, DEPTH 4         unbounded (pdr)    11 to 12 s   pass
-``mpt_check``       ``bsr_mpt_check``, shipped widths                     unbounded (k 6)    7 to 25 s    pass
-``resp_rx_exec``    ``bsr_resp_rx_exec``, shipped widths                  unbounded (k 1)    12 to 28 s   pass
-``qpc_park``        ``bsr_qpc_park``, WAITS 2, WAYS 2, PARK 4             unbounded (k 2)    31 s         pass
-``qpc_victim``      ``bsr_qpc_victim``, SETS 4, WAYS 4, WAITS 2, QPN_W 4  unbounded (pdr)    7 to 8 s     pass
-``resp_rd_atomic``  ``bsr_resp_rd_atomic``, NUM_ATOMIC 2, NUM_JOBS 4      unbounded (k 3)    5 s          pass
-==================  ====================================================  =================  ===========  ======
+``qpc_pins``        ``bsr_qpc_pins``, SLOTS 4, RELEASERS 6, PIN_W 3       unbounded (pdr)    5 to 33 s     pass
+``fifo_packed``     ``bsr_fifo_packed``, WIDTH 4, PACK 2, DEPTH 4         unbounded (pdr)    11 to 12 s    pass
+``mpt_check``       ``bsr_mpt_check``, shipped widths                     unbounded (k 6)    7 to 25 s     pass
+``resp_rx_exec``    ``bsr_resp_rx_exec``, shipped widths                  unbounded (k 1)    12 to 28 s    pass
+``qpc_park``        ``bsr_qpc_park``, WAITS 2, WAYS 2, PARK 4             unbounded (k 2)    31 s          pass
+``qpc_victim``      ``bsr_qpc_victim``, SETS 4, WAYS 4, WAITS 2, QPN_W 4  unbounded (pdr)    7 to 8 s      pass
+``resp_rd_atomic``  ``bsr_resp_rd_atomic``, NUM_ATOMIC 2, NUM_JOBS 4      unbounded (k 3)    2 to 5 s      pass
+``req_comp``        ``bsr_req_comp``, NUM_SLOTS 2, NUM_REC 4              bounded, depth 16  102 to 178 s  pass
+                                                                          (abc bmc3)
+``resp_rx_srq``     ``bsr_resp_rx_pipe``, NUM_SRQ 1024, SRQ_W 4,          unbounded (k 3)    2 to 3 s      pass
+                    NUM_SLOTS 2, POOL_SIZE 4
+==================  ====================================================  =================  ============  ======
 
 FIFOs
 -----
@@ -359,11 +367,13 @@ Atomic unit
 -----------
 
 ``bsr_resp_rd_atomic`` holds every Atomic in flight in a small table, from
-its read of the host word to its result. The proof was run against the
-file as it stood while the unit was being changed, with two table entries
-and the 200G data width. The harness lets the host answer each atomic read
-once, in one beat, and only after the read was issued. Every other input is
-free.
+its read of the host word to its result. The proof runs with two table
+entries and the 200G data width. The harness lets the host answer each
+atomic read once, in one beat, and only after the read was issued. Every
+other input is free. An Atomic that waited behind another on the same word
+takes the entry again from the load state rather than by a new allocation,
+and the harness then starts its counts afresh, as it does for a new
+Atomic.
 
 =============================  ================================================
 Property                       Check
@@ -379,15 +389,66 @@ Write once, after the data     An entry writes the new value at most once for
 =============================  ================================================
 
 Helper invariants tie each entry's state to the reads, writes and read data
-counted by the harness. The 128-entry RAM of atomic facts keeps its macro
+counted by the harness, and to the two compute stages and the held read and
+write requests. The 128-entry RAM of atomic facts keeps its macro
 form and is not mapped to flops.
 
-Units not proved
-----------------
+Requester completion order
+--------------------------
 
-The completion order of ``bsr_req_comp`` has no proof yet. Its record list
-spans the record RAMs, the walk queues and the retire logic, so no single
-submodule holds the property, and the unit is being changed.
+The records of a QP form a list that spans the slice, record and link RAMs,
+the forwarding of the pipeline, the walk queue and the free list, so the
+proof takes the whole of ``bsr_req_comp`` as its top, with two slots and
+four records. The harness names each slot's QP after the slot, fills each
+slot once with the slice of a new QP (a free start PSN and every other
+field zero) and only then lets appends, items and payload failures name it.
+Every other input is free, so items cover ACKs, NAKs of every kind, RNR
+NAKs, TIMER items, placement results, rewinds and the QP error item, in any
+order and with any PSN and MSN. The harness keeps the records of each QP in
+the order in which their appends were taken, with the SQ index of each.
+
+=============================  ================================================
+Property                       Check
+=============================  ================================================
+Record not in use              An append takes a record that no WQE holds
+Freed in posting order         A freed record is the oldest record of its QP,
+                               so no record is freed twice or passed over
+Completion of the freed WQE    A completion request is made only together with
+                               the free of its record, and carries that
+                               record's SQ index
+=============================  ================================================
+
+The proof is bounded at 16 cycles from reset. A cover run of the same harness
+(``formal/req_comp/req_comp_cover.sby``, run by hand with sby) reaches the
+first completion and the first error completion at step 9, a REWIND at
+step 10 and a third freed record at step 10, so the bound allows several
+appends, retirements, walk steps and a flush. Each further step took about
+twice as long as the one before, and step 16 alone took over two minutes with
+either engine, so the depth is kept where ``make formal`` stays short. With the retired
+record taken from the tail instead of the head in a copy of the RTL, the
+proof fails at step 10.
+The proof starts with reset only, has no writeback or second fill of a slot,
+and shows that a record is freed at most once. That every record is
+eventually freed is left to simulation, where the top-level tests drain
+every completion.
+
+Responder SRQ word
+------------------
+
+The execute stage of ``bsr_resp_rx`` reads one SRQ word for every event and
+writes it back only when it changes it. The proof shows that the word that
+the execute stage sees (``ev_srq``) always equals the word that the SRQ
+table holds at that SRQ number. Its top is ``bsr_resp_rx_pipe``, whose SRQ
+write enable and word come from the execute stage, so they are free inputs
+of the proof and every behaviour of the execute stage is covered. The table
+keeps its 1,024 entries, so that the SRQ numbers do not alias, and the
+words are cut to 4 bits so that the RAM is built from flops. The proof
+closes by induction at depth 3. With the one-entry bypass of the read stage
+removed from a copy of the RTL, it fails.
+
+Because the word equals the stored one, a write of the unchanged word
+leaves the table as it was, which is why mutant m009 survives every test
+(see ``doc/mutants.rst``).
 
 Netlist check
 -------------

@@ -239,41 +239,37 @@ Missed targets and failing tests
        time). The shared machine ran rows 2.1 to 2.6 times slower than their
        CPU time, and ``.ci/run`` was not run whole on a clean clone after the
        change.
-   * - No proof of the requester's completion order
-     - The requirements ask for a proof that WQEs of one QP complete in
-       posting order and that every record is completed and freed exactly
-       once. ``bsr_req_comp`` keeps its records in a linked list that spans
-       the record RAMs, the walk queues and the retire logic, so no
-       submodule holds the property alone, and the unit was being changed
-       at the same time. In simulation only the top-level tests check the
-       order, of the completions written to the host (``bsr_cqe_order_chk``).
+   * - Completion-order proof of the requester is bounded
+     - The proof ``req_comp`` (``doc/formal.rst``, section Requester
+       completion order) covers the whole of ``bsr_req_comp`` with two
+       slots and four records, but only to 16 cycles from reset, because
+       each further step took about twice as long. It has no writeback or
+       second fill of a slot and no reset after the first cycle, and it
+       shows that a record is freed at most once, not that every record is
+       freed. Longer runs, evictions and the drain of every record are left
+       to simulation, where the twin ``bsr_req_comp_order_twin`` and
+       ``bsr_cqe_order_chk`` run in every test.
    * - Row
      - Reason
-   * - m020
-     - The requester completer's ready for its completion records is taken
-       from the responder's port (``cr_ready[1]`` for ``cr_ready[0]`` in
-       ``bsr_top.v``). It was killed by ``top_random_backpressure_200g`` on
-       the tree at 310fd1f. Run against the main line at 1fa22e4, after the
-       completion queue changes, the same test passes with the mutant, so
-       the test no longer holds the two completion ports apart. The row is
-       marked survived until a test kills it again.
-   * - m009
+   * - m009 (waived)
      - SRQ table write enable forced in one execute branch of the responder.
-       The forced write stores the word just read, which the read stage and
-       its one-entry bypass keep equal to the stored word, so no port of
-       ``bsr_resp_rx`` shows it. The runner proves
-       equivalent rows with the mutated file's own module as top, where the
-       write enable is an output. A proof with ``bsr_resp_rx`` as top was
-       tried with Yosys: both designs with 2 slots, 2 SRQs, 16 pool entries
-       and the park, fetch and job tables cut down so that every RAM is built
-       from flops, then ``equiv_make`` and ``equiv_induct -seq 2``. The SRQ
-       number fields of the fill, doorbell and table-write inputs had to be
-       held below 2, because at 2 SRQs a 10-bit number aliases SRQs that are
-       distinct at 1,024, and the bypass then misses. The induction had not
-       ended after 24 minutes, and a second run that first merged the equal
-       logic (``equiv_struct -icells``) was still merging after 16 minutes,
-       both on a machine with a load near 80. That is past the runner's
-       30-minute limit, so the row stays a survivor.
+       The forced write stores the word that the execute stage read, and the
+       proof ``resp_rx_srq`` shows that this word always equals the one the
+       table holds at that SRQ number, so the write changes nothing and no
+       port of ``bsr_resp_rx`` shows it. The runner proves equivalent rows
+       with eqy and the mutated file's own module as top, where the write
+       enable is an output, so the row is waived with this reason. An
+       equivalence run of Yosys with ``bsr_resp_rx`` as top, at 2 slots and
+       2 SRQs, had not ended after 24 minutes.
+   * - m039 (waived)
+     - Default of the transmit fetch's grant index set to the last session
+       instead of session 0. Read from the code, the default applies only
+       when no session asks (the arbiter grants whenever one asks), and then
+       ``start_valid`` is low and the fetch stages carry no request, so only
+       the read request's address, length and tag change while its valid is
+       low. eqy compares outputs in every cycle and finds the
+       ``grant_index`` partition unequal, so the runner cannot prove the row,
+       and no proof of the valid-qualified equivalence was written.
 
 Weaknesses
 ----------

@@ -3,16 +3,19 @@ Mutation testing
 
 Mutation testing measures whether the unit tests notice a real fault in the
 RTL. A mutant is a deliberate one-line fault, such as ``==`` turned into
-``!=``. It is applied to a copy of ``rtl/`` in the build folder and is never a
-switch in the product sources. Each mutant is run against one test, which
-should fail. A mutant that the test does not notice is a survivor, and points
-at a gap in the tests.
+``!=``. Every row of the mutant table is such a deliberate test bug. It is
+applied to a copy of ``rtl/`` in the build folder and is never a switch in
+the product sources. Each mutant is run against one test, which should fail.
+A mutant that the test does not notice is a survivor, and points at a gap in
+the tests.
 
-The mutants are kept in ``dv/mutants/mutants.tsv``. The table is drawn with
-30 rows across the units, half of them in control logic and half in the
-datapath. It holds 29 (14 control, 15 data), because the line of m011 in
-``bsr_dma_rd.v`` is gone, and the next draw adds the missing control row.
-``dv/mutants/draw.py`` writes the rows and ``dv/mutants/run.py`` runs them.
+The mutants are kept in ``dv/mutants/mutants.tsv``. ``dv/mutants/draw.py``
+writes the rows and ``dv/mutants/run.py`` runs them. The first draw made 30
+rows across the units, half of them in control logic and half in the
+datapath. Rows m001, m005, m011, m012, m016 and m027 have left the table because
+their lines are gone. A second draw added m036 to m050 over the files that
+had changed since the first, so the table holds 44 rows, 22 in control logic
+and 22 in the datapath.
 
 Drawing the table
 -----------------
@@ -68,6 +71,14 @@ test stops the draw.
 To draw the table, run this from the top of the repository::
 
     python3 dv/mutants/draw.py
+
+``--total`` sets the size that the two halves fill up to, and ``--skip``
+leaves named files out. The second draw was made with::
+
+    python3 dv/mutants/draw.py --total 44 --skip rtl/bsr_resp_rd.v,rtl/bsr_resp_rx.v,rtl/bsr_qpc.v,rtl/bsr_req_comp.v,rtl/bsr_req_comp_out.v
+
+The skipped files were being changed on other branches at the time, and a
+row on them would soon have lost its line.
 
 The table must be committed before any mutant is run. When the table already
 exists, a draw only appends rows with new ids until both halves are full
@@ -181,3 +192,40 @@ is killed.
 
 Note that an eqy proof reads the whole build and can take several minutes,
 even for a small module.
+
+Results
+-------
+
+The rows of the second draw, and the rows whose lines had moved (m007, m010,
+m013, m020, m023, m030, m032, m034 and m035), were run with
+``python3 dv/mutants/run.py --ids ...``. Every other row
+keeps the status of its last run. The table now holds 42 killed and 2 waived
+rows. The rows below needed more than their unit's default test.
+
+=====  ===========================  ====================================================
+Row    Test                         Handling
+=====  ===========================  ====================================================
+m020   ``top_rec_cq_hold_200g``     New top-level test. The requester's completion
+                                    requests fill the completion engine's input queue
+                                    while the responder's stays empty.
+m023   ``qpc_stall_match_net``      New unit case. Its old test no longer stalls the
+                                    lookup lane, because the local lane now sends
+                                    items back instead.
+m038   ``req_tx_rewind_prefetch``   Existing row that rewinds into a prefetched
+                                    payload.
+m043   ``resp_random``              New assertion in ``bsr_resp_rx_park_checker``:
+                                    a wait is offered only for a context that holds
+                                    items.
+m044   ``req_comp_read_pair``       Existing row with Reads of several responses.
+m045   ``resp_access``              Existing row with invalid requests on Sends.
+m047   ``req_tx_mixed_400g``        The branch is taken only with the 400G data width.
+m050   ``cc_pace_s1``               The pacing bench now fails when a session end
+                                    that the unit took never leaves it.
+m009   none                         Waived. The proof ``resp_rx_srq`` shows that the
+                                    forced SRQ write stores the word already held.
+m039   none                         Waived after reading the code. The changed default
+                                    applies only when no request is issued.
+=====  ===========================  ====================================================
+
+The notes of the two waived rows give the full reasons, and both are listed
+in the known issues.
