@@ -155,7 +155,11 @@ error          The test failed without any of the lines above, for example
 A row whose line has moved within its file, with its text unchanged, keeps
 its mutant. ``python3 dv/mutants/draw.py --relocate`` renumbers such rows and
 names every row whose text is gone from its file or stands on more than one
-line. Those rows are taken out, and a later draw adds their replacements.
+line. A row whose text is gone is taken out, and a later draw adds its
+replacement. A row whose text stands on several lines has not lost its line,
+so you place it by hand, by comparing the file with the version it was drawn
+from. m007 and m013 were placed this way, at lines 477 and 475 of
+``bsr_qpc_decide.v``.
 
 Only ``killed`` counts as a catch. A build error, a wall-clock time-out and a
 simulator crash are never a kill. The run fails when any enabled row ends in
