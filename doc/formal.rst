@@ -422,9 +422,10 @@ The proof is bounded at 16 cycles from reset. A cover run of the same harness
 (``formal/req_comp/req_comp_cover.sby``, run by hand with sby) reaches the
 first completion and the first error completion at step 9, a REWIND at
 step 10 and a third freed record at step 10, so the bound allows several
-appends, retirements, walk steps and a flush. Each further step took about
-twice as long as the one before, and step 16 alone took over two minutes with
-either engine, so the depth is kept where ``make formal`` stays short. With the retired
+appends, retirements, walk steps and a flush. Each step took about twice as
+long as the one before. With ``smtbmc`` and yices step 15 alone took 130 s,
+and with ``abc bmc3`` step 16 had not finished after two minutes, so the
+depth is kept at 16 steps (0 to 15) to keep ``make formal`` short. With the retired
 record taken from the tail instead of the head in a copy of the RTL, the
 proof fails at step 10.
 The proof starts with reset only, has no writeback or second fill of a slot,
