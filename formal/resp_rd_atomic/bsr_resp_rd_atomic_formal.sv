@@ -243,6 +243,14 @@ module bsr_resp_rd_atomic_formal #(
         if (dut.state_reg[n] == A_VALUE) assert (reads_reg[n] == 1 && writes_reg[n] == 0 && answered_reg[n]);
         if (dut.state_reg[n] >= A_RING) assert (reads_reg[n] == 1 && answered_reg[n]);
       end
+      if (dut.rd_hold_reg && dut.rd_hold_atomic_reg) begin
+        assert (dut.state_reg[dut.rd_hold_entry_reg] == A_READ);
+        assert (reads_reg[dut.rd_hold_entry_reg] == 0);
+      end
+      if (dut.wr_hold_reg && dut.wr_hold_atomic_reg) begin
+        assert (dut.state_reg[dut.wr_hold_entry_reg] == A_VALUE ||
+            dut.state_reg[dut.wr_hold_entry_reg] == A_RING);
+      end
       if (dut.c0_valid_reg) begin
         assert (dut.state_reg[dut.c0_entry_reg] == A_DATA);
         assert (answered_reg[dut.c0_entry_reg]);
