@@ -388,33 +388,32 @@ module tb_resp_rd_smoke;
   //--------------------------------------------------------------------------
   // stimulus and checks
 
+  // Drop valid at the falling edge after a handshake unless the next request
+  // raised it again. A task that dropped valid and the next call that raised it
+  // in the same time step lost the raise under Verilator 5.052, which ordered
+  // the two assignments by their place in the inlined code.
+  bit rsp_drop = 0;
+
+  always @(negedge clk) begin
+    if (rsp_drop) rsp_valid <= 0;
+    rsp_drop = 0;
+  end
+
   task automatic send_rsp(logic [1:0] kind, logic [7:0] opcode, int psn, int msn, logic [63:0] va,
                           int len, logic [63:0] swap = 0, logic [63:0] cmp = 0);
-    bit taken = 0;
-
-    // Drop valid from a statement placed above the one that raises it.
-    // When one process assigns a signal twice in one time step, the
-    // compiled model of Verilator keeps the assignments in source order,
-    // so a drop written below the raise undid the raise of the next request
-    // (tb_nba_order_selftest).
-    forever begin
-      if (taken) begin
-        rsp_valid <= 0;
-        break;
-      end
-      rsp_valid <= 1;
-      rsp_kind <= kind;
-      rsp_opcode <= opcode;
-      rsp_psn <= 24'(psn);
-      rsp_msn <= 24'(msn);
-      rsp_ack_now <= 1;
-      rsp_va <= va;
-      rsp_len <= 32'(len);
-      rsp_swap <= swap;
-      rsp_cmp <= cmp;
-      do @(posedge clk); while (!rsp_ready);
-      taken = 1;
-    end
+    rsp_drop = 0;
+    rsp_valid <= 1;
+    rsp_kind <= kind;
+    rsp_opcode <= opcode;
+    rsp_psn <= 24'(psn);
+    rsp_msn <= 24'(msn);
+    rsp_ack_now <= 1;
+    rsp_va <= va;
+    rsp_len <= 32'(len);
+    rsp_swap <= swap;
+    rsp_cmp <= cmp;
+    do @(posedge clk); while (!rsp_ready);
+    rsp_drop = 1;
   endtask
 
   task automatic wait_sent(int count, int limit = 20000);

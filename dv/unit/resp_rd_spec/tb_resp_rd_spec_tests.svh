@@ -7,6 +7,20 @@
   int cur_msn[int];
   entry_c last_entry;
 
+  // Drop valid at the falling edge after a handshake unless the next request
+  // raised it again. A task that dropped valid and the next call that raised it
+  // in the same time step lost the raise under Verilator 5.052, which ordered
+  // the two assignments by their place in the inlined code.
+  bit rsp_drop = 1'b0;
+  bit fill_drop = 1'b0;
+
+  always @(negedge clk) begin
+    if (rsp_drop) rsp_valid <= 1'b0;
+    if (fill_drop) fill_valid <= 1'b0;
+    rsp_drop = 1'b0;
+    fill_drop = 1'b0;
+  end
+
   function automatic longint unsigned read_base(qp_c qp);
     return 64'h0000_1000_0000 + longint'(qp.id) * 64'h10_0000;
   endfunction
@@ -30,7 +44,6 @@
 
   task automatic fill_qp(qp_c qp, bit restore = 0, logic [191:0] slice = '0);
     logic [`BSR_CTX_W-1:0] context_word = '0;
-    bit taken = 1'b0;
     context_word[`BSR_CB_PMTU] = 3'(qp.pmtu_code);
     context_word[`BSR_CB_PD] = 24'(qp.pd);
     context_word[`BSR_CB_MAX_IRD] = 5'(qp.max_ird);
@@ -38,18 +51,13 @@
     if (restore) context_word[`BSR_CB_RSP_SLICE] = slice;
     else context_word[1664+175+:4] = 4'(qp.ring_index);
 
-    // drop valid above the raise, as in send_entry
-    forever begin
-      if (taken) begin
-        fill_valid <= 1'b0;
-        break;
-      end
-      fill_valid <= 1'b1;
-      fill_slot <= 10'(qp.slot);
-      fill_data <= context_word;
-      do @(posedge clk); while (!fill_ready);
-      taken = 1'b1;
-    end
+    // raise valid, the falling edge drops it
+    fill_drop = 1'b0;
+    fill_valid <= 1'b1;
+    fill_slot <= 10'(qp.slot);
+    fill_data <= context_word;
+    do @(posedge clk); while (!fill_ready);
+    fill_drop = 1'b1;
     wait_cycles(fill_gap);
   endtask
 
@@ -83,39 +91,29 @@
   semaphore entry_port = new(1);
 
   task automatic send_entry(qp_c qp, entry_c e);
-    bit taken = 1'b0;
     entry_port.get(1);
     e.seq = (write_next - 1) & 16'hFFFF;
 
-    // Drop valid from a statement placed above the one that raises it.
-    // When one process assigns a signal twice in one time step, the
-    // compiled model of Verilator keeps the assignments in source order,
-    // so a drop written below the raise undid the raise of the next entry
-    // (tb_nba_order_selftest).
-    forever begin
-      if (taken) begin
-        rsp_valid <= 1'b0;
-        break;
-      end
-      rsp_valid <= 1'b1;
-      rsp_kind <= 2'(e.kind);
-      rsp_slot <= 10'(qp.slot);
-      rsp_qpn <= 16'(qp.qpn);
-      rsp_pin <= 1'b1;
-      rsp_psn <= 24'(e.psn);
-      rsp_msn <= 24'(e.msn);
-      rsp_syn <= e.syn;
-      rsp_ack_now <= e.ack_now;
-      rsp_wait_seq <= 16'(e.seq);
-      rsp_opcode <= e.opcode;
-      rsp_va <= e.va;
-      rsp_rkey <= 32'(e.rkey);
-      rsp_len <= 32'(e.len);
-      rsp_swap <= e.swap;
-      rsp_cmp <= e.cmp;
-      do @(posedge clk); while (!rsp_ready);
-      taken = 1'b1;
-    end
+    // raise valid, the falling edge drops it
+    rsp_drop = 1'b0;
+    rsp_valid <= 1'b1;
+    rsp_kind <= 2'(e.kind);
+    rsp_slot <= 10'(qp.slot);
+    rsp_qpn <= 16'(qp.qpn);
+    rsp_pin <= 1'b1;
+    rsp_psn <= 24'(e.psn);
+    rsp_msn <= 24'(e.msn);
+    rsp_syn <= e.syn;
+    rsp_ack_now <= e.ack_now;
+    rsp_wait_seq <= 16'(e.seq);
+    rsp_opcode <= e.opcode;
+    rsp_va <= e.va;
+    rsp_rkey <= 32'(e.rkey);
+    rsp_len <= 32'(e.len);
+    rsp_swap <= e.swap;
+    rsp_cmp <= e.cmp;
+    do @(posedge clk); while (!rsp_ready);
+    rsp_drop = 1'b1;
     pins_given++;
     if (!slot_pins.exists(qp.slot)) slot_pins[qp.slot] = 0;
     slot_pins[qp.slot] = slot_pins[qp.slot] + 1;
