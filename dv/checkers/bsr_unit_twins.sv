@@ -504,6 +504,7 @@ module bsr_resp_rd_atomic_twin #(
   localparam logic [2:0] A_FREE = 3'd0;
   localparam logic [2:0] A_READ = 3'd1;
   localparam logic [2:0] A_VALUE = 3'd3;
+  localparam logic [2:0] A_LOAD = 3'd7;
 
   logic atomic_read;
   logic atomic_data;
@@ -541,7 +542,8 @@ module bsr_resp_rd_atomic_twin #(
       answered_reg <= '0;
     end else begin
       for (int e = 0; e < NUM_ATOMIC; e++) begin
-        if (alloc && alloc_entry == e) begin
+        // an entry that waited in its address list is taken again from A_LOAD
+        if (alloc && alloc_entry == e || state[e] == A_LOAD) begin
           reads_reg[e] <= 0;
           writes_reg[e] <= 0;
           answered_reg[e] <= 1'b0;
