@@ -67,6 +67,59 @@ def parse_info(path):
     return files
 
 
+COVER_LABEL = re.compile(r"^\s*(c(\d+)_\w+)\s*:\s*(?:cover\b|$)", re.MULTILINE)
+USER_POINT = re.compile(r"^C '(.*)' (\d+)$")
+
+
+def cover_labels(path):
+    """The cover property labels of the checker source, by test plan point."""
+    points = {}
+    for match in COVER_LABEL.finditer(path.read_text()):
+        points.setdefault(int(match.group(2)), []).append(match.group(1))
+    return points
+
+
+def user_hits(data):
+    """Hits of every cover property label over the coverage data files."""
+    hits = {}
+    for path in data:
+        for line in path.read_text(errors="replace").splitlines():
+            match = USER_POINT.match(line)
+            if not match:
+                continue
+            fields = dict(field.split("\x02", 1) for field in match.group(1).split("\x01")[1:]
+                          if "\x02" in field)
+            if fields.get("t") != "user":
+                continue
+            label = fields.get("o", "")
+            hits[label] = hits.get(label, 0) + int(match.group(2))
+    return hits
+
+
+def report_cover_points(build, data, labels, required):
+    """Print every cover point as hit or missed. Returns True when all required ones are hit."""
+    hits = user_hits(data)
+    missed = []
+    for point in required:
+        names = labels.get(point, [])
+        if not names:
+            print(f"coverage: {build}: C{point} missed (no cover property)")
+            missed.append(f"C{point}")
+            continue
+        unhit = [name for name in names if not hits.get(name)]
+        for name in names:
+            state = "hit" if hits.get(name) else "missed"
+            print(f"coverage: {build}: C{point} {name} {state} ({hits.get(name, 0)})")
+        if unhit:
+            missed.append(f"C{point}")
+    hit = len(required) - len(missed)
+    print(f"coverage: {build}: cover points {hit} of {len(required)} hit", flush=True)
+    if missed:
+        print(f"coverage: MISS {build}: cover points missed: {', '.join(missed)}")
+        return False
+    return True
+
+
 def rows_by_build(list_path):
     """The build of every row of the test list."""
     builds = {}
@@ -97,7 +150,7 @@ def merge(data, info):
     return ""
 
 
-def report_build(build, runs, names, known, points, exclusions, target):
+def report_build(build, runs, names, known, points, exclusions, target, labels, required):
     """Print one build's figures. Returns True when the target is met."""
     data = [runs / name / "coverage.dat" for name in names
             if (runs / name / "coverage.dat").is_file()]
@@ -172,6 +225,8 @@ def report_build(build, runs, names, known, points, exclusions, target):
     print(f"coverage: {build}: lines {line_text}, branches {branch_text}, "
           f"{reached} of {len(sources)} RTL files reached", flush=True)
 
+    points_met = report_cover_points(build, data, labels, required)
+
     shortfalls = []
     if line_percent < target:
         shortfalls.append(f"lines {line_percent:.1f}%")
@@ -183,7 +238,9 @@ def report_build(build, runs, names, known, points, exclusions, target):
     if shortfalls:
         print(f"coverage: MISS {build}: target {target:.0f}% not met: {', '.join(shortfalls)}")
         return False
-    print(f"coverage: PASS {build}: target {target:.0f}% met")
+    if not points_met:
+        return False
+    print(f"coverage: PASS {build}: target {target:.0f}% and every cover point met")
     return True
 
 
@@ -199,6 +256,10 @@ def main():
                         help="zero-hit points of bsr_top, with BUILD in the name")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.tsv")
     parser.add_argument("--target", type=float, default=90.0, help="percent, lines and branches")
+    parser.add_argument("--cover-source", default="dv/checkers/bsr_cover_points.sv",
+                        help="checker whose cover property labels cN_... name the test plan points")
+    parser.add_argument("--cover-points", type=int, default=12,
+                        help="test plan points C1 to this number that must each be hit")
     args = parser.parse_args()
 
     runs = ROOT / args.runs
@@ -212,6 +273,8 @@ def main():
     if unknown:
         return fail(f"rows not in {args.list}: {', '.join(unknown)}")
     exclusions = read_exclusions(ROOT / args.exclusions)
+    labels = cover_labels(ROOT / args.cover_source)
+    required = list(range(1, args.cover_points + 1))
     print(f"coverage: {len(exclusions)} exclusions in {args.exclusions}")
 
     verdicts = []
@@ -221,7 +284,8 @@ def main():
             verdicts.append(fail(f"{build}: no row of this build ran") == 0)
             continue
         points = ROOT / args.points.replace("BUILD", build)
-        verdict = report_build(build, runs, names, known, points, exclusions, args.target)
+        verdict = report_build(build, runs, names, known, points, exclusions, args.target, labels,
+                               required)
         verdicts.append(bool(verdict))
     return 0 if all(verdicts) else 1
 
