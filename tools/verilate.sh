@@ -9,7 +9,8 @@
 # build. COVERAGE=1 adds line and branch coverage, written to
 # BUILD_DIR/coverage.dat. VERILATE_OBJ_DIR names the build folder (BUILD_DIR/obj
 # by default), and VERILATE_REUSE=1 runs the model already built there and
-# fails when there is none.
+# fails when there is none. VERILATE_BUILD_ONLY=1 builds without running, and
+# VERILATE_MEMORY caps the address space of the build, in bytes.
 set -euo pipefail
 
 if [ $# -lt 4 ]; then
@@ -47,6 +48,14 @@ if [ "${COVERAGE:-0}" = 1 ]; then
   run_args+=("+verilator+coverage+file+$build_dir/coverage.dat")
 fi
 
+# Cap the address space of the build when VERILATE_MEMORY gives a size in
+# bytes. A build of a top-level bench that needs more stops with an error
+# instead of pushing the other jobs of a shared machine out of memory.
+limit=()
+if [ -n "${VERILATE_MEMORY:-}" ]; then
+  limit=(prlimit --as="$VERILATE_MEMORY")
+fi
+
 # build, unless another run built this model in the same folder; a missing
 # model then means that build failed, and building it again here would race
 # with the other runs of the group
@@ -61,12 +70,16 @@ else
   # Give files without a timescale 1ns/1ps. Verilator takes 1ps for them, so
   # a bench with an #1 clock ran delays written in nanoseconds elsewhere a
   # thousand times too long against its clock.
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  if ! "${limit[@]}" verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --timescale 1ns/1ps --x-initial unique --x-assign unique -j "${VERILATE_JOBS:-0}" \
     -f "$filelist" --top-module "$top" -Mdir "$obj_dir" -o "V$top" \
     "${build_args[@]}" >> "$log" 2>&1 < /dev/null; then
     echo "verilate: FAIL $top: build failed (log $log)" >&2
     exit 1
+  fi
+  if [ "${VERILATE_BUILD_ONLY:-0}" = 1 ]; then
+    echo "verilate: built $top in $obj_dir"
+    exit 0
   fi
 fi
 
