@@ -63,13 +63,9 @@ regress-tests:
 regress-coverage:
 	@$(MAKE) --no-print-directory coverage JOBS=$(CI_SIDE_JOBS)
 
-# CI measures the 200G unit rows that are not marked regress. It leaves out
-# the rows that stop under Verilator and run to their watchdog or time limit
-# (dv/coverage/xfail.tsv), which make coverage still runs.
-CI_COVERAGE_TESTS := ^(?!top_|resp_rd_spec_|resp_rd_smoke_(order|random)(?!\w))
+# CI measures the 200G rows that are not marked regress.
 ci-coverage:
-	@$(MAKE) --no-print-directory coverage JOBS=$(CI_SIDE_JOBS) COVERAGE_BUILDS=200g \
-	  COVERAGE_SET=--ci COVERAGE_TESTS='$(CI_COVERAGE_TESTS)'
+	@$(MAKE) --no-print-directory coverage JOBS=$(CI_SIDE_JOBS) COVERAGE_BUILDS=200g COVERAGE_SET=--ci
 
 lint:
 	@for build in $(BUILDS); do \
@@ -79,11 +75,16 @@ lint:
 test:
 	@python3 dv/run_tests.py --jobs $(JOBS) $(if $(T),--filter '$(T)')
 
-# Line and branch coverage of the unit tests, run under Verilator. Each model
-# is built with one make job, so the run takes exactly JOBS cores.
-COVERAGE_TESTS ?= ^(?!top_)
+# Line and branch coverage and the cover points, run under Verilator, of
+# every unit row and the first top-level row of each group. Each model is
+# built with one make job, so the run takes exactly JOBS cores. The top-level
+# benches are built with COVERAGE_SPLIT tests each, one build at a time and
+# within COVERAGE_MEMORY bytes of address space.
+COVERAGE_TESTS ?= .
 COVERAGE_BUILDS ?= $(BUILDS)
 COVERAGE_SET ?=
+COVERAGE_SPLIT ?= 8
+COVERAGE_MEMORY ?= 12000000000
 coverage:
 	@rm -rf $(BUILD_DIR)/coverage
 	@mkdir -p $(BUILD_DIR)/coverage
@@ -92,6 +93,7 @@ coverage:
 	done
 	@COVERAGE=1 VERILATE_JOBS=1 python3 dv/run_tests.py --runner verilate --jobs $(JOBS) \
 	  --build-dir $(BUILD_DIR)/coverage/tests --filter '$(COVERAGE_TESTS)' $(COVERAGE_SET) \
+	  --one-per-group --split $(COVERAGE_SPLIT) --split-memory $(COVERAGE_MEMORY) \
 	  --xfail dv/coverage/xfail.tsv --drop-models \
 	  $(foreach build,$(COVERAGE_BUILDS),--build $(build))
 	@python3 dv/coverage/report.py --runs $(BUILD_DIR)/coverage/tests \

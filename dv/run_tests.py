@@ -10,6 +10,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -17,6 +18,12 @@ ROOT = Path(__file__).resolve().parent.parent
 BUILDS = ("200g", "400g")
 DEFAULT_TIMEOUT = 600
 RUNNERS = {"sim": "tools/sim.sh", "verilate": "tools/verilate.sh"}
+
+# Top-level benches whose test dispatch is cut down for each Verilator build.
+# With every test in one build, Verilator inlines all of them into the
+# dispatching process and ran out of 12 GB before it wrote the model.
+SPLIT_BENCHES = {"tb_top_b2b": "dv/top/tb_top_b2b.sv", "tb_top_peer": "dv/top/tb_top_peer.sv"}
+DISPATCH_ITEM = re.compile(r'^\s*"([A-Za-z0-9_]+)"\s*:')
 
 
 class Test:
@@ -30,6 +37,7 @@ class Test:
         self.timeout = DEFAULT_TIMEOUT
         self.xfail = None
         self.regress = False
+        self.part = 0
 
         if self.build not in BUILDS:
             raise ValueError(f"build {self.build} is not one of {', '.join(BUILDS)}")
@@ -103,7 +111,69 @@ def last_error(log_text):
 def group_of(test):
     """Tests of one group compile the same design and share its compiled copy."""
     defines = tuple(arg for arg in test.plusargs if arg.startswith("+define+"))
-    return (test.build, test.file_list, test.top, defines)
+    return (test.build, test.file_list, test.top, defines, test.part)
+
+
+def test_value(test):
+    """The test that a row asks its bench to run (+test=NAME)."""
+    for arg in test.plusargs:
+        if arg.startswith("+test="):
+            return arg[len("+test="):]
+    return ""
+
+
+def split_parts(tests, size):
+    """Number the parts of each split bench, at most size dispatched tests to a part."""
+    values = {}
+    for test in tests:
+        if test.top in SPLIT_BENCHES:
+            key = (test.build, test.file_list, test.top)
+            names = values.setdefault(key, [])
+            if test_value(test) not in names:
+                names.append(test_value(test))
+    for test in tests:
+        if test.top in SPLIT_BENCHES:
+            names = values[(test.build, test.file_list, test.top)]
+            test.part = names.index(test_value(test)) // size + 1
+
+
+def write_split_bench(test, members, build_root):
+    """Write the bench with only the dispatch items of its part, and a file list that reads it."""
+    source = ROOT / SPLIT_BENCHES[test.top]
+    keep = {test_value(member) for member in members}
+    lines = source.read_text().splitlines()
+    out = []
+    inside = False
+    found = set()
+    for line in lines:
+        if re.match(r"^\s*case \(test_name\)", line):
+            inside = True
+        elif inside and re.match(r"^\s*endcase", line):
+            inside = False
+        elif inside:
+            match = DISPATCH_ITEM.match(line)
+            if match and match.group(1) not in keep:
+                continue
+            if match:
+                found.add(match.group(1))
+        out.append(line)
+    missing = keep - found
+    if missing:
+        raise ValueError(f"{source.name} dispatches no test named {', '.join(sorted(missing))}")
+    folder = build_root / "split" / slug(test.build, test.top, str(test.part))
+    folder.mkdir(parents=True, exist_ok=True)
+    bench = folder / source.name
+    text = "\n".join(out) + "\n"
+    if not bench.exists() or bench.read_text() != text:
+        bench.write_text(text)
+    entries = []
+    for line in (ROOT / test.file_list).read_text().splitlines():
+        entries.append(str(bench.relative_to(ROOT)) if line.strip() == SPLIT_BENCHES[test.top] else line)
+    file_list = folder / "files.f"
+    text = "\n".join(entries) + "\n"
+    if not file_list.exists() or file_list.read_text() != text:
+        file_list.write_text(text)
+    return str(file_list.relative_to(ROOT))
 
 
 def slug(*parts):
@@ -113,7 +183,8 @@ def slug(*parts):
 
 def model_dir(build_root, test):
     """The folder of the Verilator model that a group shares."""
-    return build_root / "obj" / slug(*group_of(test)[:3], *group_of(test)[3])
+    build, file_list, top, defines, part = group_of(test)
+    return build_root / "obj" / slug(build, file_list, top, *defines, *([str(part)] if part else []))
 
 
 def priority(test):
@@ -121,17 +192,22 @@ def priority(test):
     return (not test.name.startswith("top_"), -test.timeout)
 
 
-def write_file_list(test, build_root):
+def write_file_list(test, build_root, members=None):
     """Write the test's file list at a path shared by its build and bench.
 
     The simulator reuses a compiled design only for the same file list path,
     so tests of one bench read one list.
     """
-    file_list = build_root / "lists" / f"{slug(test.build, test.file_list)}.f"
+    bench_list = test.file_list
+    name = slug(test.build, test.file_list)
+    if test.part:
+        bench_list = write_split_bench(test, members, build_root)
+        name = slug(test.build, test.file_list, test.top, str(test.part))
+    file_list = build_root / "lists" / f"{name}.f"
     checkers = sorted((ROOT / "dv" / "checkers").glob("*.sv"))
     entries = [f"-f rtl/bsr_{test.build}.f", "-f dv/models/models.f"]
     entries += [str(path.relative_to(ROOT)) for path in checkers]
-    entries.append(f"-f {test.file_list}")
+    entries.append(f"-f {bench_list}")
     text = "\n".join(entries) + "\n"
     file_list.parent.mkdir(parents=True, exist_ok=True)
     if not file_list.exists() or file_list.read_text() != text:
@@ -139,7 +215,32 @@ def write_file_list(test, build_root):
     return file_list
 
 
-def run_test(test, runner, build_root, file_list, leader):
+# One build of a top-level bench at a time, because each can take up to its
+# memory cap
+TOP_BUILD = threading.Lock()
+
+
+def build_split_bench(test, build_root, file_list, environment, memory):
+    """Build a split bench's model before its leader runs. Returns a failure reason or ''."""
+    work = build_root / test.name
+    command = [str(ROOT / RUNNERS["verilate"]), str(file_list.relative_to(ROOT)), test.top,
+               test.seed, str(work.relative_to(ROOT))]
+    command += [arg for arg in test.plusargs if arg.startswith("+define+")]
+    build_environment = dict(environment, VERILATE_BUILD_ONLY="1", VERILATE_MEMORY=str(memory))
+    with TOP_BUILD:
+        print(f"building {test.top} part {test.part} ({test.build}) for {test.name}", flush=True)
+        start = time.monotonic()
+        with open(work / "build.log", "w") as output:
+            status = subprocess.call(command, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT,
+                                     stdin=subprocess.DEVNULL, env=build_environment)
+        print(f"built {test.top} part {test.part} ({test.build}) in {time.monotonic() - start:.0f} s",
+              flush=True)
+    if status != 0:
+        return last_error((work / "verilator.log").read_text(errors="replace"))
+    return ""
+
+
+def run_test(test, runner, build_root, file_list, leader, memory=0):
     work = build_root / test.name
     work.mkdir(parents=True, exist_ok=True)
     environment = dict(os.environ)
@@ -149,7 +250,14 @@ def run_test(test, runner, build_root, file_list, leader):
         environment["VERILATE_REUSE"] = "0" if leader else "1"
 
     if not (ROOT / test.file_list).is_file():
-        return "FAIL", f"file list {test.file_list} not found", 0.0
+        return "FAIL", f"file list {test.file_list} not found", 0.0, 0.0
+
+    # Build a split bench on its own first, so that its time limit covers the run only
+    if runner == "verilate" and leader and test.part:
+        reason = build_split_bench(test, build_root, file_list, environment, memory)
+        if reason:
+            return "FAIL", f"build failed: {reason}", 0.0, 0.0
+        environment["VERILATE_REUSE"] = "1"
 
     command = [str(ROOT / RUNNERS[runner]), str(file_list.relative_to(ROOT)), test.top, test.seed,
                str(work.relative_to(ROOT))]
@@ -215,6 +323,12 @@ def main():
     parser.add_argument("--xfail", help="file of rows that fail only under this runner, with reasons")
     parser.add_argument("--drop-models", action="store_true",
                         help="delete each group's Verilator model once its rows have run")
+    parser.add_argument("--split", type=int, default=8,
+                        help="tests of a top-level bench in one Verilator build")
+    parser.add_argument("--split-memory", type=int, default=12_000_000_000,
+                        help="address space cap of each top-level Verilator build, in bytes")
+    parser.add_argument("--one-per-group", action="store_true",
+                        help="run the first top-level row of each group (name up to its second _) only")
     args = parser.parse_args()
 
     tests, errors = read_list(Path(args.list))
@@ -236,6 +350,21 @@ def main():
         left_out = sum(1 for test in tests if test.regress)
         tests = [test for test in tests if not test.regress]
         print(f"leaving out {left_out} rows marked regress", flush=True)
+    if args.one_per_group:
+        seen = set()
+        chosen = []
+        for test in tests:
+            if test.name.startswith("top_"):
+                group = (test.build, "_".join(test.name.split("_")[:2]))
+                if group in seen:
+                    continue
+                seen.add(group)
+            chosen.append(test)
+        print(f"running {len(chosen)} of {len(tests)} rows, one top-level row per group and build",
+              flush=True)
+        tests = chosen
+    if args.runner == "verilate":
+        split_parts(tests, max(1, args.split))
     if not tests and not errors:
         print(f"no test matches '{args.filter}'")
         print("0 passed, 1 failed")
@@ -259,9 +388,14 @@ def main():
     first = []
     for group, members in waiting.items():
         leader = min(members, key=lambda test: test.timeout)
+        try:
+            file_lists[group] = write_file_list(leader, build_root, list(members))
+        except ValueError as error:
+            print(f"FAIL {', '.join(test.name for test in members)}: {error}", flush=True)
+            errors.append(str(error))
+            continue
         members.remove(leader)
         first.append(leader)
-        file_lists[group] = write_file_list(leader, build_root)
 
     counts = {"passed": 0, "failed": len(errors)}
     known = []
@@ -293,7 +427,8 @@ def main():
             while ready and len(futures) < max(1, args.jobs):
                 test = ready.pop(0)
                 future = pool.submit(run_test, test, args.runner, build_root,
-                                     file_lists[group_of(test)], id(test) in leaders)
+                                     file_lists[group_of(test)], id(test) in leaders,
+                                     args.split_memory)
                 futures[future] = test
             done, _ = concurrent.futures.wait(futures, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
