@@ -136,7 +136,8 @@ module bsr_cover_resp_rx (
 endmodule
 
 module bsr_cover_qpc #(
-    parameter int WAITS = 32
+    parameter int WAITS = 32,
+    parameter int LOCALS = 6
 ) (
     input logic clk,
     input logic rst,
@@ -144,9 +145,9 @@ module bsr_cover_qpc #(
     input logic s_net_valid,
     input logic s_net_ready,
     input logic [`BSR_ND_W-1:0] s_net_data,
-    input logic [4:0] s_local_valid,
-    input logic [4:0] s_local_ready,
-    input logic [5*`BSR_LI_W-1:0] s_local_data,
+    input logic [LOCALS-1:0] s_local_valid,
+    input logic [LOCALS-1:0] s_local_ready,
+    input logic [LOCALS*`BSR_LI_W-1:0] s_local_data,
     input logic replay_valid,
     input logic replay_ready,
     input logic [`BSR_CI_W-1:0] replay_item
@@ -160,19 +161,18 @@ module bsr_cover_qpc #(
     replay_qpn = replay_item[`BSR_CI_QPN];
     same_qp_item = s_net_valid && s_net_ready &&
         s_net_data[`BSR_PH_QPN] == 24'(replay_qpn);
-    for (int port = 0; port < 5; port++) begin
+    for (int port = 0; port < LOCALS; port++) begin
       if (s_local_valid[port] && s_local_ready[port] &&
           s_local_data[port*`BSR_LI_W+4+:`BSR_QPN_W] == replay_qpn)
         same_qp_item = 1'b1;
     end
   end
 
-  c6_replay_with_new_item :
-  cover property (@(posedge clk) disable iff (rst) replay_valid && replay_ready && same_qp_item);
-
   c5_waits_full_net :
   cover property (@(posedge clk) disable iff (rst) &entry_valid && s_net_valid);
 
+  // The iterations of a generate loop share one coverage point, so each port
+  // has its own line
   c5_waits_full_local_0 :
   cover property (@(posedge clk) disable iff (rst) &entry_valid && s_local_valid[0]);
   c5_waits_full_local_1 :
@@ -184,6 +184,14 @@ module bsr_cover_qpc #(
   c5_waits_full_local_4 :
   cover property (@(posedge clk) disable iff (rst) &entry_valid && s_local_valid[4]);
 
+  if (LOCALS > 5) begin : g_sixth
+    c5_waits_full_local_5 :
+    cover property (@(posedge clk) disable iff (rst) &entry_valid && s_local_valid[5]);
+  end
+
+  c6_replay_with_new_item :
+  cover property (@(posedge clk) disable iff (rst) replay_valid && replay_ready && same_qp_item);
+
 endmodule
 
 module bsr_cover_req_comp (
@@ -194,13 +202,21 @@ module bsr_cover_req_comp (
     input logic drop,
     input logic walking,
     input logic retired,
-    input logic more_retire
+    input logic more_retire,
+    input logic s_wb_valid,
+    input logic s_wb_ready,
+    input logic [`BSR_RC_COMP_W-1:0] s_wb_data
 );
 
   // An ACK that retires its head record and has more to retire walks on
   c2_ack_retires_several :
   cover property (@(posedge clk) disable iff (rst)
       op_valid && op_item && !drop && !walking && retired && more_retire);
+
+  // The gathered slice of an evicted QP still lists records
+  c7_evict_with_records :
+  cover property (@(posedge clk) disable iff (rst)
+      s_wb_valid && s_wb_ready && s_wb_data[`BSR_RC_NONEMPTY_LSB]);
 
 endmodule
 
@@ -293,7 +309,8 @@ bind bsr_resp_rx bsr_cover_resp_rx u_cover_resp_rx (
 );
 
 bind bsr_qpc bsr_cover_qpc #(
-    .WAITS(WAITS)
+    .WAITS (WAITS),
+    .LOCALS(LOCALS)
 ) u_cover_qpc (
     .clk(clk),
     .rst(rst),
@@ -317,7 +334,10 @@ bind bsr_req_comp bsr_cover_req_comp u_cover_req_comp (
     .drop(u_pipe.u_exec.u_retire.drop),
     .walking(u_pipe.u_exec.u_retire.walking),
     .retired(u_pipe.u_exec.u_retire.retired),
-    .more_retire(u_pipe.u_exec.u_retire.more_retire)
+    .more_retire(u_pipe.u_exec.u_retire.more_retire),
+    .s_wb_valid(s_wb_valid),
+    .s_wb_ready(s_wb_ready),
+    .s_wb_data(s_wb_data)
 );
 
 bind bsr_dma bsr_cover_dma #(
