@@ -216,8 +216,11 @@ def write_file_list(test, build_root, members=None):
 
 
 # One build of a top-level bench at a time, because each can take up to its
-# memory cap
+# memory cap. The scheduler counts the builds it started, so that it gives the
+# other jobs other rows meanwhile.
 TOP_BUILD = threading.Lock()
+TOP_BUILDS_RUNNING = [0]
+TOP_BUILD_COUNT = threading.Lock()
 
 
 def build_split_bench(test, build_root, file_list, environment, memory):
@@ -254,7 +257,11 @@ def run_test(test, runner, build_root, file_list, leader, memory=0):
 
     # Build a split bench on its own first, so that its time limit covers the run only
     if runner == "verilate" and leader and test.part:
-        reason = build_split_bench(test, build_root, file_list, environment, memory)
+        try:
+            reason = build_split_bench(test, build_root, file_list, environment, memory)
+        finally:
+            with TOP_BUILD_COUNT:
+                TOP_BUILDS_RUNNING[0] -= 1
         if reason:
             return "FAIL", f"build failed: {reason}", 0.0, 0.0
         environment["VERILATE_REUSE"] = "1"
@@ -423,14 +430,27 @@ def main():
     leaders = set(id(test) for test in first)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {}
+        def builds_split(test):
+            return args.runner == "verilate" and test.part and id(test) in leaders
+
         while ready or futures:
             while ready and len(futures) < max(1, args.jobs):
-                test = ready.pop(0)
+                with TOP_BUILD_COUNT:
+                    building = TOP_BUILDS_RUNNING[0]
+                choices = [test for test in ready if not (building and builds_split(test))]
+                if not choices:
+                    break
+                test = choices[0]
+                ready.remove(test)
+                if builds_split(test):
+                    with TOP_BUILD_COUNT:
+                        TOP_BUILDS_RUNNING[0] += 1
                 future = pool.submit(run_test, test, args.runner, build_root,
                                      file_lists[group_of(test)], id(test) in leaders,
                                      args.split_memory)
                 futures[future] = test
-            done, _ = concurrent.futures.wait(futures, return_when=concurrent.futures.FIRST_COMPLETED)
+            done, _ = concurrent.futures.wait(futures, timeout=5,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
                 test = futures.pop(future)
                 ready.extend(waiting.pop(group_of(test), []))
