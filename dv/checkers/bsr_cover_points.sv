@@ -203,6 +203,9 @@ module bsr_cover_req_comp (
     input logic walking,
     input logic retired,
     input logic more_retire,
+    input logic is_resp,
+    input logic is_ack,
+    input logic implied,
     input logic s_wb_valid,
     input logic s_wb_ready,
     input logic [`BSR_RC_COMP_W-1:0] s_wb_data
@@ -212,6 +215,10 @@ module bsr_cover_req_comp (
   c2_ack_retires_several :
   cover property (@(posedge clk) disable iff (rst)
       op_valid && op_item && !drop && !walking && retired && more_retire);
+
+  // An ACK above the next expected response of the tracked Read implies a NAK
+  c3_ack_passes_read :
+  cover property (@(posedge clk) disable iff (rst) op_valid && is_resp && is_ack && implied);
 
   // The gathered slice of an evicted QP still lists records
   c7_evict_with_records :
@@ -335,6 +342,9 @@ bind bsr_req_comp bsr_cover_req_comp u_cover_req_comp (
     .walking(u_pipe.u_exec.u_retire.walking),
     .retired(u_pipe.u_exec.u_retire.retired),
     .more_retire(u_pipe.u_exec.u_retire.more_retire),
+    .is_resp(u_pipe.u_exec.is_resp),
+    .is_ack(u_pipe.u_exec.is_ack_pkt),
+    .implied(u_pipe.u_exec.implied),
     .s_wb_valid(s_wb_valid),
     .s_wb_ready(s_wb_ready),
     .s_wb_data(s_wb_data)
