@@ -13,6 +13,16 @@
   // Register the reset request
   always @(posedge clk) rst <= rst_req;
 
+  // Hold the assertions for the first edges, until the reset has reached every
+  // unit. bsr_top registers rst once per unit without a reset of its own, so at
+  // the first edge a bound checker sees that copy and the unit's state at their
+  // start values, which are unknown in the simulator and random under Verilator.
+  initial begin
+    $assertoff;
+    repeat (4) @(posedge clk);
+    $asserton;
+  end
+
   longint unsigned cycle;
   int unsigned     errors;
   string           test_name;
