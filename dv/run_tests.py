@@ -235,7 +235,8 @@ def build_split_bench(test, build_root, file_list, environment, memory):
         start = time.monotonic()
         with open(work / "build.log", "w") as output:
             status = subprocess.call(command, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT,
-                                     stdin=subprocess.DEVNULL, env=build_environment)
+                                     stdin=subprocess.DEVNULL, env=build_environment,
+                                     start_new_session=True)
         print(f"built {test.top} part {test.part} ({test.build}) in {time.monotonic() - start:.0f} s",
               flush=True)
     if status != 0:
