@@ -203,42 +203,28 @@ Missed targets and failing tests
        sessions keep at most 64 WQEs in flight, and on the 512-bit bus a small
        Send needs one beat for its WQE and one for its payload. Measured by
        ``req_tx_small_rate`` and ``req_tx_zero_rate``.
-   * - Line and branch coverage
-     - ``make ci`` measures the 200G unit rows (``make ci-coverage``) and
-       ``make regress`` both builds (``make coverage``), and each build must
-       reach 90% of lines and branches. The last runs met it, with 95.4% of
-       lines and 93.7% of branches at 200G and 94.8% and 92.4% at 400G, but
-       they left out the rows that run to their watchdog under Verilator, and a
-       whole ``make coverage`` run was not made (``doc/verification.rst``,
-       section Coverage). The top-level benches are not built under Verilator,
-       which stopped at 12.5 GB on an earlier attempt, so ``bsr_top.v``,
-       ``bsr_cmd_merge.v`` and ``bsr_timer_code.v`` count at 0%. The test
-       plan's cover points C1 to C12 are not collected, because no bench holds
-       a cover property or covergroup for them.
+   * - Line and branch coverage and cover points
+     - ``make ci`` measures the 200G build (``make ci-coverage``) and ``make
+       regress`` both builds (``make coverage``), from every unit row and the
+       first top-level row of each group. Each build must reach 90% of lines
+       and branches and hit every cover point from C1 to C12. A whole run of
+       either target has not finished yet, so the figures of
+       ``doc/verification.rst`` (section Coverage) come from part of the rows,
+       and whether the targets are met is open. Some cover points are
+       collected in part only: C10 does not tell a message of exactly one
+       PMTU apart and counts the zero and below-one classes over all PMTUs,
+       C11 is collected at the top level only, and C13 has no label.
    * - Rows that fail under Verilator only
-     - The 17 200G ``resp_rd_spec`` rows, ``resp_rd_smoke_order`` and
-       ``resp_rd_smoke_random`` run to their watchdog under Verilator and pass
-       in the simulator. The Verilator model loses a raised valid when a task
-       drops and raises it in one time step (``tb_nba_order_selftest``). The
-       benches now drop valid above the raise, which cured ``resp_pool_p3``,
-       ``resp_pool_p7`` and ``resp_rd_smoke_ird``, but a trace of
-       ``resp_rd_spec_read`` still shows a raise lost after a Send's entry, so
-       these rows stay listed. ``tb_nba_order_selftest`` keeps the old drive on
-       purpose and fails under Verilator. The 400G ``resp_rd_spec`` rows,
-       ``resp_pool_p7_400g`` and the 400G smoke ``_ird`` and ``_random`` rows
-       were not run under Verilator. The smoke rows ``_pool_full`` and
-       ``_atomic_shared``, added with the atomic unit's waiting lists, also
-       stop under Verilator and pass in the simulator, with any one of
-       ``bsr_resp_rd`` and its submodules started from random values. Their
-       cause was not analysed.
+     - Only ``tb_nba_order_selftest`` is listed in ``dv/coverage/xfail.tsv``.
+       It keeps, on purpose, the request drive that Verilator 5.052 orders
+       differently from the simulator. The ``resp_rd_spec`` and
+       ``resp_rd_smoke`` rows of both builds pass under Verilator since their
+       benches drop valid at the falling edge. ``resp_pool_p3_400g`` and
+       ``resp_pool_p7_400g`` were not run under Verilator after the change,
+       and of the top-level rows only those named in ``doc/verification.rst``
+       were.
    * - ``make ci`` run time
-     - ``make ci`` now runs 441 of the 499 test rows beside the checks and the
-       200G coverage. Estimated from the rows' CPU time, it takes 1,032 s on an
-       idle 8-core machine and 3,493 s on 2 cores, and the lane of the checks
-       and coverage sets the length (``doc/verification.rst``, section Run
-       time). The shared machine ran rows 2.1 to 2.6 times slower than their
-       CPU time, and ``.ci/run`` was not run whole on a clean clone after the
-       change.
+     - RUNTIME_PLACEHOLDER
    * - No proof of the requester's completion order
      - The requirements ask for a proof that WQEs of one QP complete in
        posting order and that every record is completed and freed exactly

@@ -535,13 +535,15 @@ to the other lane. ``.ci/run`` was not run whole after these changes.
 Coverage
 ~~~~~~~~
 
-``make coverage`` runs the unit tests under Verilator with line and branch
-coverage, merges the data of each build on its own and prints the figures of
-every RTL file of the build's file list. The step fails when lines or
-branches are below 90% in a build, when a model does not build, when a row
-fails or times out, or when a row leaves no data. A row listed in
-``dv/coverage/xfail.tsv`` is reported as ``XFAIL`` instead, and its coverage
-counts when it leaves data.
+``make coverage`` runs the tests under Verilator with line, branch and cover
+point coverage. It takes every unit row and the first top-level row of each
+group (the name up to its second underscore) in each build, merges the data
+of each build on its own, and prints the figures of every RTL file of the
+build's file list and then every cover point as hit or missed. The step fails
+when lines or branches are below 90% in a build, when a cover point of the
+test plan is missed, when a model does not build, when a row fails or times
+out, or when a row leaves no data. A row listed in ``dv/coverage/xfail.tsv``
+is reported as ``XFAIL`` instead, and its coverage counts when it leaves data.
 
 .. list-table::
    :header-rows: 1
@@ -551,189 +553,202 @@ counts when it leaves data.
      - Rows
      - Use
    * - ``make ci-coverage``
-     - The 200G unit rows that CI runs, without the rows that run to their
-       watchdog under Verilator (every ``resp_rd_spec`` row, and
-       ``resp_rd_smoke_order`` and ``resp_rd_smoke_random``)
+     - The 200G rows that CI runs: every unit row and the first top-level row
+       of each of the 36 groups
      - Part of ``make ci``
    * - ``make coverage``
-     - Every unit row of both builds
+     - The same rows of both builds, with the rows marked ``regress``
      - Part of ``make regress``
 
-CI therefore measures the 200G build only. The 400G figure comes from
-``make regress``. The two builds differ only in the widths of
-``rtl/bsr_defs.vh``, so they run the same source lines, but a branch that
-depends on the data width is taken in one build only.
+CI therefore measures the 200G build only. The two builds differ only in the
+widths of ``rtl/bsr_defs.vh``, so they run the same source lines, but a
+branch that depends on the data width is taken in one build only.
 
 A file that no row reached still counts, with every point unhit. Before the
 rows run, ``dv/coverage/points.py`` translates ``bsr_top`` of each build with
 Verilator, without compiling it, and lists every point that the translation
-holds. ``bsr_top.v`` and ``bsr_cmd_merge.v``, which only the top-level benches
-reach, count this way. A file that holds only instances and continuous
-assignments has no point at all, so it fails the target unless
-``dv/coverage/exclusions.tsv`` names it with a reason. Each row of that file
-gives a file, a line range (or ``all``) and the reason.
+holds. A file that holds only instances and continuous assignments has no
+point at all, so it fails the target unless ``dv/coverage/exclusions.tsv``
+names it with a reason. Each row of that file gives a file, a line range (or
+``all``) and the reason.
+
+Top-level benches under Verilator
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Verilator inlines every test task into the process that dispatches the tests.
+With the whole dispatch of ``tb_top_peer`` in one build, it passed 12 GB
+before it wrote the model (with or without coverage, and also without the
+unit checkers), while a copy that dispatches one test took 425 MB. The
+runner therefore builds each top-level bench in parts. For each part it
+writes a copy of the bench under ``build/coverage/tests/split`` whose
+``case (test_name)`` holds only the tests of that part, and a file list that
+reads the copy. The other dispatch lines are left out, so each test must keep
+its dispatch on one line. The copies are generated for each run and are
+never committed.
 
 .. list-table::
    :header-rows: 1
-   :widths: 36 22 22 20
+   :widths: 30 70
 
-   * - Run
-     - Lines
-     - Branches
-     - Files
-   * - 200G, 193 unit rows
-     - 95.4% (8,533 of 8,946)
-     - 93.7% (5,815 of 6,205)
-     - 97 of 108 reached, 8 excluded
-   * - 400G, 99 unit rows
-     - 94.8% (8,484 of 8,946)
-     - 92.4% (4,460 of 4,827)
-     - 97 of 108 reached, 8 excluded
+   * - Setting
+     - Use
+   * - ``COVERAGE_SPLIT`` (8)
+     - Tests of one bench in one build (``--split`` of the runner)
+   * - ``COVERAGE_MEMORY`` (12,000,000,000)
+     - Address space cap of each top-level build in bytes, applied by
+       ``prlimit`` (``--split-memory`` and ``VERILATE_MEMORY``)
 
-The figures come from the coverage runner with the options of ``make
-coverage`` and then from ``dv/coverage/report.py``, before the bench changes
-for back-to-back requests below. The 200G run took the rows of ``make
-ci-coverage`` as they were then (without ``resp_pool_p7`` and the smoke
-rows ``_ird``, ``_order`` and ``_random``, with ``resp_pool_p3``), in two
-parts on the same folder, the second after the first was stopped. The 400G
-run took the 99 400G unit rows that do not drive the responder back to back
-(all but the 12 ``resp_rd_spec`` rows, ``resp_pool_p3_400g``,
-``resp_pool_p7_400g`` and three smoke rows). Both builds meet the target. A
-whole ``make coverage`` run was not made.
+The parts are built one at a time, and the other jobs run unit rows
+meanwhile. A build that passes the cap fails with Verilator's allocation
+error, and its rows fail.
 
-The files below 90% are listed next. The RAM wrappers branch on depth and
-width, so each unit bench reaches only its own shapes.
-``bsr_top.v``, ``bsr_cmd_merge.v`` and ``bsr_timer_code.v`` are reached by
-no unit bench and count at 0%. No line range is excluded.
+Cover points
+^^^^^^^^^^^^
+
+The test plan's cover points are cover properties of
+``dv/checkers/bsr_cover_points.sv``, bound into the units. Each label starts
+with its point (``c4_duplicate`` belongs to C4), and Verilator collects them
+with ``--coverage-user``. The report adds up the hits of each label over the
+runs of a build, over every engine and unit that holds it, and prints each
+label as hit or missed. A point is hit when every one of its labels is hit,
+and the step fails when a point from C1 to C12 is missed or has no label.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 8 30 62
 
-   * - File below 90% in the 200G run
-     - Lines
-     - Branches
-   * - ``bsr_ram_1r1w_macro.v``
-     - 28%
-     - 32%
-   * - ``bsr_ram_sp_macro.v``
-     - 15%
-     - 18%
-   * - ``bsr_crc32_rewind.v``
-     - 39%
-     - 41%
-   * - ``bsr_crc32_stream.v``
-     - 41%
-     - 42%
-   * - ``bsr_resp_rx_item.v``
-     - 86%
-     - 85%
-   * - ``bsr_resp_rd_exec.v``
-     - 90%
-     - 89%
-   * - ``bsr_req_tx_items.v``
-     - 96%
-     - 88%
-   * - ``bsr_req_tx_fetch.v``
-     - 88%
-     - 78%
-   * - ``bsr_req_comp_resp.v``
-     - 90%
-     - 86%
-   * - ``bsr_req_comp_retire.v``
-     - 92%
-     - 83%
-   * - ``bsr_req_comp_place.v``
-     - 87%
-     - 79%
-   * - ``bsr_timer_code.v``
-     - 0%
-     - 0%
-   * - ``bsr_cmd_merge.v``
-     - 0%
-     - 0%
-   * - ``bsr_top.v``
-     - 0%
-     - 0%
+   * - Point
+     - Bound into
+     - Labels and what counts
+   * - C1
+     - ``bsr_tx_encap``, ``bsr_rx_parse``
+     - ``c1_psn_wrap_transmit``: a Middle or Last request, or a Middle or
+       Last Read response, with PSN 0 at the encapsulation.
+       ``c1_psn_wrap_receive``: the same opcodes with PSN 0 out of the parser.
+   * - C2
+     - ``bsr_req_comp``
+     - ``c2_ack_retires_several``: a response item retires its head record and
+       has more to retire, so its walk goes on.
+   * - C3
+     - ``bsr_req_comp``
+     - ``c3_ack_passes_read``: an ACK above the next expected response of the
+       tracked Read (an implied NAK).
+   * - C4
+     - ``bsr_resp_rx``
+     - ``c4_duplicate``, ``c4_out_of_sequence_first`` (a NAK-sequence is
+       sent) and ``c4_out_of_sequence_nak_sent`` (one was sent before).
+   * - C5
+     - ``bsr_qpc``
+     - ``c5_waits_full_net`` and ``c5_waits_full_local_0`` to ``_5``: an item
+       offered on that port while every wait entry is busy. The sixth local
+       port exists in ``bsr_top`` only.
+   * - C6
+     - ``bsr_qpc``
+     - ``c6_replay_with_new_item``: a park replay taken in the same cycle as a
+       new item of the same QP on any port.
+   * - C7
+     - ``bsr_req_comp``
+     - ``c7_evict_with_records``: the writeback gather of a completion slice
+       whose record list is not empty.
+   * - C8
+     - ``bsr_resp_rx``
+     - ``c8_srq_binds_back_to_back``: SRQ binds of two QPs to one SRQ in
+       consecutive cycles.
+   * - C9
+     - ``bsr_dma``
+     - ``c9_slverr_payload_read``, ``c9_slverr_placement_write``,
+       ``c9_slverr_cqe_write`` and ``c9_slverr_writeback``, by the client
+       numbers of ``bsr_top``.
+   * - C10
+     - ``bsr_tx_encap``
+     - ``c10_zero_length`` and ``c10_below_one_pmtu`` (an Only request of 1
+       to 255 bytes), and ``c10_several_pmtu_256`` to ``_4096`` (a First
+       request of that length). A message of exactly one PMTU, and the first
+       two classes per PMTU, are not told apart, because the encapsulation
+       does not see the QP's PMTU.
+   * - C11
+     - ``bsr_top``
+     - ``c11_reset_in_traffic`` and ``c11_access_after_reset`` (a frame,
+       both AXI-Lite address channels and the transmit ready in the first
+       cycle after reset). The unit benches have no label for C11.
+   * - C12
+     - ``bsr_rx_parse``
+     - ``c12_min_frames_back_to_back``: eight frame ends in eight
+       consecutive cycles.
 
-The test plan's cover points (C1 to C12) are not collected. No bench holds a
-cover property or covergroup for them yet.
+Verilator merges the points of a generate loop into one, so each port of C5
+has a label of its own. C13 of the test plan has no label yet.
+
+RESULTS_PLACEHOLDER
 
 Rows that fail under Verilator only
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``dv/coverage/xfail.tsv`` lists each row that fails under Verilator only,
 with its cause. Such a row still runs in ``make coverage`` and is reported as
-``XFAIL``, and its coverage counts when it leaves data. The causes found are
-in the benches and in Verilator. No difference in the RTL was found.
+``XFAIL``, and its coverage counts when it leaves data. It now holds
+``tb_nba_order_selftest`` alone. The causes found were in the benches and in
+Verilator, and no difference in the RTL was found.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
    * - Rows
-     - Cause and state
+     - Cause and fix
    * - ``qpc_commands``, ``qpc_qperr_s2``
      - A race in the bench's reference. The bench took the new QP state as
        the expected one from the moment the cache took a MODIFY or ERROR. A
        victim chosen before the command is decided in S3 is written back
        with the old state, and the command then misses and applies to the
        refilled copy, as :doc:`design/qpc` orders it. The simulator showed
-       the same failure with ``qpc_qperr`` at seed 4, so Verilator only drew
-       another order. The bench now accepts the old state in that window.
-       Both rows pass under Verilator, and seeds 1 to 20 of
-       ``qpc_commands`` and ``qpc_qperr`` pass in the simulator.
+       the same failure with ``qpc_qperr`` at seed 4. The bench now accepts
+       the old state in that window.
    * - ``resp_rd_smoke_error``
      - The bench took handshakes in the first clock edge of reset, where
-       the unit's outputs still hold their start values, which are unknown
-       in the simulator and random under Verilator. It answered a
-       translation that was never asked for and logged a payload read of a
-       random length. The bench now takes requests outside reset only, and
-       the row passes.
-   * - ``resp_pool_p3``, ``resp_pool_p7``, ``resp_rd_smoke_ird``
-     - The Verilator 5.052 model loses the raise of a valid when a bench task
-       drops valid after the accepting edge and the next call raises it again
-       in the same time step, and the bench then waits for a ready that never
-       comes. ``tb_nba_order_selftest`` shows it: the simulator takes four
-       back-to-back requests, Verilator one. The traces of
-       ``resp_rd_spec_read`` and ``resp_rd_smoke_order`` showed the next
-       request's data on the port with valid low. Small cases suggested that
-       the model applies the two assignments in source order, so the request
-       tasks of ``tb_bsr_resp``, ``tb_resp_rd_smoke`` and ``tb_resp_rd_spec``
-       now drop valid from a statement above the raise, which the simulator
-       runs the same way (all 103 ``resp_*`` rows pass there).
-       ``resp_pool_p3``, ``resp_pool_p3_400g``, ``resp_pool_p7`` and
-       ``resp_rd_smoke_ird`` pass under Verilator since.
-       ``tb_nba_order_selftest`` keeps the old drive on purpose and stays
-       listed.
-   * - The 17 200G ``resp_rd_spec`` rows, ``resp_rd_smoke_order`` and
-       ``resp_rd_smoke_random``
-     - Still open. These rows run to their watchdog after the change above.
-       A trace of ``resp_rd_spec_read`` after it shows the first back-to-back
-       entries taken, and then, at cycle 30, the fifth entry's data on the
-       port with valid low, after a Send's entry that followed placement
-       writes. So the loss is not only a matter of source order, and the
-       workaround does not cover it. A bench drive that makes one assignment
-       to valid per clock edge, from a driver process fed by a queue, took
-       all four requests of the self-test's pattern under Verilator in a
-       separate sketch. It would move each request by up to one cycle, and
-       it was not tried in the benches.
+       the unit's outputs still hold their start values. The bench now takes
+       requests outside reset only.
+   * - Every ``resp_rd_spec`` and ``resp_rd_smoke`` row, ``resp_pool_p3``,
+       ``resp_pool_p7``
+     - Verilator 5.052 orders two nonblocking assignments to one signal in
+       one time step by their place in the code, and it inlines a task at
+       each call. When a request task dropped valid after its handshake and
+       the next call raised it in the same time step, the drop of one
+       inlined copy could land after the raise of another. The trace of
+       ``resp_rd_spec_read`` showed it after a Send's entry: the next entry's
+       fields reached the port with valid low, and the row ran to its
+       watchdog. The request and fill tasks of ``tb_resp_rd_spec`` and
+       ``tb_resp_rd_smoke`` now only raise valid, and a process on the
+       falling edge drops it when no new request followed, so a signal gets
+       one assignment per time step and the stimulus keeps its timing.
+       ``tb_bsr_resp`` keeps the earlier drive, which places the drop above
+       the raise in one loop, and its rows pass.
+   * - ``resp_rd_smoke_atomic_wait``, ``resp_rd_smoke_atomic_shared``,
+       ``resp_rd_spec_atomic``
+     - These failed in both simulators, on the ``a_read_once`` assertion of
+       the atomic unit's twin checker. An Atomic that waited in its address
+       list is loaded into a freed entry, which goes from ``A_LOAD`` to
+       ``A_READ`` without an allocation, and the twin cleared its counts on
+       allocation only. The twin now also clears them in ``A_LOAD``.
+   * - ``top_rec_flush_200g``, the first top-level row built
+     - Stopped at the first clock edge on ``a_gather_range`` of the packed
+       FIFO checker in the scheduler of engine B. ``bsr_top`` registers
+       ``rst`` once for every unit, and that copy has no reset of its own, so
+       at the first edge the bound checkers see the copy and the unit's state
+       at their start values. The simulator starts them unknown and checks
+       nothing there, and Verilator starts them random. The top-level benches
+       now turn the assertions off at time 0 and on after four edges
+       (``dv/top/bsr_top_common.svh``), when every copy holds the reset.
+   * - ``tb_nba_order_selftest``
+     - Keeps the old drive on purpose, to show the Verilator behaviour above.
+       The simulator takes four back-to-back requests and Verilator one.
 
-``resp_rewait`` and ``resp_pool_p4``, listed before, pass under Verilator
-with and without coverage at the seeds of the test list. Random register
-starts in the simulator (``random=`` on every module of ``bsr_resp_rx`` and
-``bsr_resp_rd``, the library modules and the macro models, four seeds each)
-passed every one of these rows, and so did seeds 5 to 64 of
-``resp_rd_smoke_order``, ``resp_rd_smoke_ird``, ``resp_pool_p3`` and
-``resp_pool_p7``.
-
-Under Verilator with coverage, 99 of the 116 400G unit rows ran and passed
-(see the table above), and so did ``resp_pool_p3_400g``. The 12
-``resp_rd_spec`` 400G rows, ``resp_pool_p7_400g`` and the smoke rows
-``_ird``, ``_order`` and ``_random`` of the 400G build are not in
-``dv/coverage/xfail.tsv``. ``resp_rd_smoke_order_400g`` failed under
-Verilator, and the others were not run there, so ``make regress`` reports
-any of them that fails as a failure.
+All 45 ``resp_rd_smoke`` and ``resp_rd_spec`` rows of both builds pass under
+Verilator with coverage (``python3 dv/run_tests.py --runner verilate
+--filter '^resp_rd_(spec|smoke)_'`` with ``COVERAGE=1``), and in the
+simulator (``make test T='^resp_rd_(smoke|spec)_'``). The 400G rows
+``resp_pool_p3_400g`` and ``resp_pool_p7_400g`` were not run under Verilator
+after the change.
 
 The runner sets three things that the simulator and Verilator do
 differently:
