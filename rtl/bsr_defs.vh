@@ -214,7 +214,7 @@
 `define BSR_RQ_WQE_BYTES 32
 `define BSR_CQE_BYTES 32
 `define BSR_EQE_BYTES 16
-`define BSR_RESP_ENTRY_BYTES 32
+`define BSR_RESP_ENTRY_BYTES 64
 
 // Send queue WQE, bit ranges within the 64-byte entry
 `define BSR_SWQE_OPCODE 3:0
@@ -694,16 +694,26 @@
 `define BSR_RK_JOB 2'd2
 `define BSR_RK_DUP 2'd3
 
-// Response-ring entry, bit ranges within the 32-byte entry
+// Response-ring entry, bit ranges within the 64-byte entry
 `define BSR_RE_FIRST_PSN 23:0
 `define BSR_RE_VALID 24
 `define BSR_RE_ATOMIC 25
 `define BSR_RE_ORIG_VALID 26
+`define BSR_RE_SAVED 27
+`define BSR_RE_LAP 28
 `define BSR_RE_LAST_PSN 55:32
 `define BSR_RE_OPCODE 63:56
 `define BSR_RE_ORIG 127:64
-`define BSR_RESP_RING_BYTES 512
-`define BSR_RESP_RING_LOG2 9
+`define BSR_RE_VA 191:128
+`define BSR_RE_RKEY 223:192
+`define BSR_RE_LENGTH 255:224
+`define BSR_RE_SWAP 319:256
+`define BSR_RE_CMP 383:320
+`define BSR_RE_MSN 407:384
+`define BSR_RE_SAVED_PSN 439:416
+`define BSR_RE_SAVED_VA 511:448
+`define BSR_RESP_RING_BYTES 1024
+`define BSR_RESP_AREA_LOG2 11
 
 // Responder check tags and read tags
 `define BSR_MCHK_TAG_RSP 7
@@ -780,8 +790,8 @@
 `define BSR_RRD_KIND_W 2
 `define BSR_RRD_PMTU_W 3
 `define BSR_RRD_ATOMIC_W 64
-`define BSR_RRD_RING_IDX_W 4
-`define BSR_RRD_ENTRY_W 128
+`define BSR_RRD_RING_IDX_W 5
+`define BSR_RRD_ENTRY_W 512
 `define BSR_RRD_PAGE_W 22
 `define BSR_RRD_PKT_W 7
 `define BSR_RRD_COALESCE_W 8

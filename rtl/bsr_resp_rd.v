@@ -433,7 +433,7 @@ module bsr_resp_rd #(
   wire [1:0] alloc_kind;
   wire [`BSR_PD_W-1:0] alloc_pd;
   wire [2:0] alloc_pmtu;
-  wire [3:0] alloc_ring_index;
+  wire [`BSR_RRD_RING_IDX_W-1:0] alloc_ring_index;
   wire alloc_pred_valid;
   wire [JOB_W-1:0] alloc_pred;
   wire alloc_fence_wait;

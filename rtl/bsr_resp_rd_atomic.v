@@ -5,19 +5,20 @@
 module bsr_resp_rd_atomic #(
     parameter NUM_JOBS = 32,
     parameter JOB_W = 5,
-    parameter NUM_ATOMIC = 8
+    parameter NUM_ATOMIC = 8,
+    parameter DR_DEPTH = 4
 ) (
     input wire clk,
     input wire rst,
     input wire [`BSR_ADDR_W-1:0] cfg_resp_base,
 
-    // ring entries of new Reads
+    // ring entries of new Reads and Atomics
     input wire s_rw_valid,
     output wire s_rw_ready,
     input wire [JOB_W-1:0] s_rw_job,
     input wire [`BSR_QPN_W-1:0] s_rw_qpn,
-    input wire [3:0] s_rw_index,
-    input wire [127:0] s_rw_entry,
+    input wire [`BSR_RRD_RING_IDX_W-1:0] s_rw_index,
+    input wire [`BSR_RRD_ENTRY_W-1:0] s_rw_entry,
     output wire m_rw_done_valid,
     output wire [JOB_W-1:0] m_rw_done_job,
 
@@ -28,6 +29,7 @@ module bsr_resp_rd_atomic #(
     input wire [`BSR_QPN_W-1:0] s_dr_qpn,
     input wire [`BSR_PSN_W-1:0] s_dr_psn,
     input wire s_dr_atomic,
+    input wire [`BSR_RRD_RING_IDX_W-1:0] s_dr_ring,
     output wire m_dr_res_valid,
     output wire [JOB_W-1:0] m_dr_res_job,
     output wire m_dr_res_match,
@@ -38,7 +40,7 @@ module bsr_resp_rd_atomic #(
     input wire [6:0] s_ai_packet,
     input wire [JOB_W-1:0] s_ai_job,
     input wire [`BSR_QPN_W-1:0] s_ai_qpn,
-    input wire [3:0] s_ai_index,
+    input wire [`BSR_RRD_RING_IDX_W-1:0] s_ai_index,
     input wire [`BSR_PSN_W-1:0] s_ai_psn,
     input wire [7:0] s_ai_opcode,
     input wire [63:0] s_ai_swap,
@@ -92,8 +94,15 @@ module bsr_resp_rd_atomic #(
   localparam DATA_W = `BSR_DATA_W;
   localparam BEAT_LOG2 = `BSR_BEAT_LOG2;
   localparam WORDS = DATA_W / 64;
-  localparam ENTRIES = DATA_W / 256;
+  localparam ENTRY_W = `BSR_RRD_ENTRY_W;
+  localparam ENTRIES = DATA_W / ENTRY_W;
+  localparam ENTRY_LOG2 = $clog2(`BSR_RESP_ENTRY_BYTES);
+  localparam IDX_W = `BSR_RRD_RING_IDX_W;
+  localparam BEAT_IDX_W = IDX_W - 1 - (BEAT_LOG2 - ENTRY_LOG2);
+  localparam AREA_PAD = `BSR_ADDR_W - `BSR_QPN_W - `BSR_RESP_AREA_LOG2;
   localparam [`BSR_PKTLEN_W-1:0] RING_LEN = `BSR_RESP_RING_BYTES;
+  localparam [`BSR_PKTLEN_W-1:0] ENTRY_LEN = `BSR_RESP_ENTRY_BYTES;
+  localparam [`BSR_PKTLEN_W-1:0] RESULT_LEN = 13'd16;
 
   // atomic states
   localparam [2:0] A_FREE = 3'd0;
@@ -109,7 +118,7 @@ module bsr_resp_rd_atomic #(
   localparam TAG_ATOMIC = 7;
 
   // atomic facts by packet
-  localparam AI_W = JOB_W + `BSR_QPN_W + 4 + `BSR_PSN_W + 8 + 64 + 64;
+  localparam AI_W = JOB_W + `BSR_QPN_W + IDX_W + `BSR_PSN_W + 8 + 64 + 64;
   wire [AI_W-1:0] ai_out;
   wire ax_take = s_ax_valid && s_ax_ready;
   wire load_want;
@@ -136,7 +145,7 @@ module bsr_resp_rd_atomic #(
   reg [6:0] packet_reg[0:NUM_ATOMIC-1];
   reg [JOB_W-1:0] job_reg[0:NUM_ATOMIC-1];
   reg [`BSR_QPN_W-1:0] qpn_reg[0:NUM_ATOMIC-1];
-  reg [3:0] index_reg[0:NUM_ATOMIC-1];
+  reg [IDX_W-1:0] index_reg[0:NUM_ATOMIC-1];
   reg [`BSR_PSN_W-1:0] psn_reg[0:NUM_ATOMIC-1];
   reg [7:0] opcode_reg[0:NUM_ATOMIC-1];
   reg [63:0] swap_reg[0:NUM_ATOMIC-1];
@@ -177,7 +186,7 @@ module bsr_resp_rd_atomic #(
 
   wire [JOB_W-1:0] ax_job;
   wire [`BSR_QPN_W-1:0] ax_qpn;
-  wire [3:0] ax_index;
+  wire [IDX_W-1:0] ax_index;
   wire [`BSR_PSN_W-1:0] ax_psn;
   wire [7:0] ax_opcode;
   wire [63:0] ax_swap;
@@ -305,30 +314,35 @@ module bsr_resp_rd_atomic #(
     end
   end
 
-  // duplicate search, one ring read at a time
-  reg dr_busy_reg;
-  reg dr_issued_reg;
-  reg [JOB_W-1:0] dr_job_reg;
-  reg [`BSR_PSN_W-1:0] dr_psn_reg;
-  reg dr_atomic_reg;
-  reg dr_match_reg;
-  reg [63:0] dr_orig_reg;
+  // Duplicate searches
+  // Ring reads all take tag 0, so their data returns in issue order, and the searches are
+  // kept in a ring of contexts with separate pointers for accept, issue and data.
+  localparam DR_W = $clog2(DR_DEPTH);
+  reg [JOB_W-1:0] dr_job_reg[0:DR_DEPTH-1];
+  reg [`BSR_PSN_W-1:0] dr_psn_reg[0:DR_DEPTH-1];
+  reg dr_atomic_reg[0:DR_DEPTH-1];
+  reg [IDX_W-1:0] dr_ring_reg[0:DR_DEPTH-1];
+  reg [`BSR_ADDR_W-1:0] dr_addr_reg[0:DR_DEPTH-1];
+  reg [DR_W:0] dr_tail_reg;
+  reg [DR_W:0] dr_issue_reg;
+  reg [DR_W:0] dr_data_reg;
+  reg [BEAT_IDX_W-1:0] dr_beat_reg;
+  wire [DR_W:0] dr_open = dr_tail_reg - dr_data_reg;
+  wire dr_take = s_dr_valid && s_dr_ready;
 
-  assign s_dr_ready = !dr_busy_reg && !rst;
-
-  reg [`BSR_ADDR_W-1:0] dr_addr_reg;
+  assign s_dr_ready = dr_open != DR_DEPTH[DR_W:0] && !rst;
 
   // Choose the read once, atomics first, and keep that choice until the port takes it.
   reg rd_hold_reg;
   reg rd_hold_atomic_reg;
   reg [AT_W-1:0] rd_hold_entry_reg;
-  wire dr_want = dr_busy_reg && !dr_issued_reg;
+  wire dr_want = dr_issue_reg != dr_tail_reg;
   wire rd_atomic = rd_hold_reg ? rd_hold_atomic_reg : read_found;
   wire [AT_W-1:0] rd_entry = rd_hold_reg ? rd_hold_entry_reg : read_entry;
   wire [`BSR_ADDR_W-1:0] atomic_addr = {addr_reg[rd_entry], 3'b000};
 
   assign m_rd_req_valid = rd_hold_reg || read_found || dr_want;
-  assign m_rd_req_addr  = rd_atomic ? atomic_addr : dr_addr_reg;
+  assign m_rd_req_addr  = rd_atomic ? atomic_addr : dr_addr_reg[dr_issue_reg[DR_W-1:0]];
   assign m_rd_req_len   = rd_atomic ? 13'd8 : RING_LEN;
   assign m_rd_req_tag   = rd_atomic ? {1'b1, {(7 - AT_W) {1'b0}}, rd_entry} : 8'd0;
   wire rd_fire = m_rd_req_valid && m_rd_req_ready;
@@ -422,32 +436,46 @@ module bsr_resp_rd_atomic #(
   wire [`BSR_ADDR_W-1:0] value_addr = {addr_reg[wr_entry], 3'b000};
   wire write_ring = !wr_atomic || state_reg[wr_entry] == A_RING;
   wire [`BSR_ADDR_W-1:0] rw_addr = cfg_resp_base +
-      {{(`BSR_ADDR_W - `BSR_QPN_W - `BSR_RESP_RING_LOG2) {1'b0}}, s_rw_qpn, s_rw_index, 5'd0};
+      {{AREA_PAD{1'b0}}, s_rw_qpn, 1'b0, s_rw_index[IDX_W-2:0], {ENTRY_LOG2{1'b0}}};
   wire [`BSR_ADDR_W-1:0] ring_addr = wr_atomic ? ring_addr_reg[wr_entry] : rw_addr;
-  reg [127:0] atomic_entry;
+  reg [ENTRY_W-1:0] atomic_entry;
 
+  // An Atomic rewrites only the first 16 bytes of its entry, which were written at admission.
   always @(*) begin
-    atomic_entry = 128'd0;
+    atomic_entry = {ENTRY_W{1'b0}};
     atomic_entry[`BSR_RE_FIRST_PSN] = psn_reg[wr_entry];
     atomic_entry[`BSR_RE_VALID] = 1'b1;
     atomic_entry[`BSR_RE_ATOMIC] = 1'b1;
     atomic_entry[`BSR_RE_ORIG_VALID] = 1'b1;
+    atomic_entry[`BSR_RE_LAP] = index_reg[wr_entry][IDX_W-1];
     atomic_entry[`BSR_RE_LAST_PSN] = psn_reg[wr_entry];
     atomic_entry[`BSR_RE_OPCODE] = opcode_reg[wr_entry];
     atomic_entry[`BSR_RE_ORIG] = orig_reg[wr_entry];
   end
 
   // place the inline data in its host lanes
-  wire [127:0] ring_entry = wr_atomic ? atomic_entry : s_rw_entry;
+  wire [ENTRY_W-1:0] ring_entry = wr_atomic ? atomic_entry : s_rw_entry;
+  wire [ENTRIES-1:0] ring_lane;
   reg [DATA_W-1:0] wr_data;
   integer w;
+
+  generate
+    if (ENTRIES == 1) begin : g_lane_one
+      assign ring_lane = 1'b1;
+    end else begin : g_lane_many
+      for (g = 0; g < ENTRIES; g = g + 1) begin : g_lane
+        localparam [BEAT_LOG2-ENTRY_LOG2-1:0] LANE = g;
+        assign ring_lane[g] = ring_addr[BEAT_LOG2-1:ENTRY_LOG2] == LANE;
+      end
+    end
+  endgenerate
 
   always @(*) begin
     wr_data = {DATA_W{1'b0}};
     if (write_ring) begin
       for (w = 0; w < ENTRIES; w = w + 1) begin
-        if (ring_addr[BEAT_LOG2-1:5] == w[BEAT_LOG2-6:0]) begin
-          wr_data[w*256+:128] = ring_entry;
+        if (ring_lane[w]) begin
+          wr_data[w*ENTRY_W+:ENTRY_W] = ring_entry;
         end
       end
     end else begin
@@ -474,15 +502,15 @@ module bsr_resp_rd_atomic #(
     wr_hold_entry_reg  <= wr_entry;
   end
   assign m_wr_req_addr = write_ring ? ring_addr : value_addr;
-  assign m_wr_req_len = write_ring ? 13'd32 : 13'd8;
+  assign m_wr_req_len = !write_ring ? 13'd8 : wr_atomic ? RESULT_LEN : ENTRY_LEN;
   assign m_wr_req_data = wr_data;
   assign m_wr_req_tag = wr_atomic ? {1'b1, {(7 - AT_W) {1'b0}}, wr_entry} :
       {{(8 - JOB_W) {1'b0}}, s_rw_job};
   wire wr_fire = m_wr_req_valid && m_wr_req_ready;
 
   assign s_rw_ready = rw_pick && m_wr_req_ready;
-  assign m_rw_done_valid = wr_fire && write_ring;
-  assign m_rw_done_job = wr_atomic ? job_reg[wr_entry] : s_rw_job;
+  assign m_rw_done_valid = wr_fire && wr_atomic && write_ring;
+  assign m_rw_done_job = job_reg[wr_entry];
 
   // QPN of each Read's ring write, for its error
   reg [`BSR_QPN_W-1:0] ring_qpn_reg[0:NUM_JOBS-1];
@@ -519,7 +547,7 @@ module bsr_resp_rd_atomic #(
   wire [AT_W-1:0] err_entry = s_wr_err_tag[AT_W-1:0];
   wire [JOB_W-1:0] load_job;
   wire [`BSR_QPN_W-1:0] load_qpn;
-  wire [3:0] load_index;
+  wire [IDX_W-1:0] load_index;
   wire [`BSR_PSN_W-1:0] load_psn;
   wire [7:0] load_opcode;
   wire [63:0] load_swap;
@@ -604,8 +632,8 @@ module bsr_resp_rd_atomic #(
     end
     if (c1_valid_reg) begin
       ring_addr_reg[c1_entry_reg] <= cfg_resp_base +
-          {{(`BSR_ADDR_W - `BSR_QPN_W - `BSR_RESP_RING_LOG2) {1'b0}}, qpn_reg[c1_entry_reg],
-           index_reg[c1_entry_reg], 5'd0};
+          {{AREA_PAD{1'b0}}, qpn_reg[c1_entry_reg], 1'b0, index_reg[c1_entry_reg][IDX_W-2:0],
+           {ENTRY_LOG2{1'b0}}};
       orig_reg[c1_entry_reg] <= c1_orig_reg;
       value_reg[c1_entry_reg] <= c1_value;
       if (c1_err_reg) begin
@@ -669,9 +697,16 @@ module bsr_resp_rd_atomic #(
 
   // Register the PSN differences of every ring entry in the beat before they are compared,
   // so that a subtract and a compare never share a cycle after the host read data.
+  wire [DR_W-1:0] data_search = dr_data_reg[DR_W-1:0];
+  wire [`BSR_PSN_W-1:0] data_psn = dr_psn_reg[data_search];
+  wire [IDX_W-2:0] tail_index = dr_ring_reg[data_search][IDX_W-2:0];
+  wire tail_lap = dr_ring_reg[data_search][IDX_W-1];
   reg scan_valid_reg;
+  reg scan_first_reg;
   reg scan_last_reg;
   reg scan_err_reg;
+  reg scan_atomic_reg;
+  reg [JOB_W-1:0] scan_job_reg;
   wire [ENTRIES-1:0] scan_match;
   wire [ENTRIES-1:0] scan_orig_match;
   wire [ENTRIES*64-1:0] scan_orig;
@@ -686,15 +721,29 @@ module bsr_resp_rd_atomic #(
 
   always @(posedge clk) begin
     if (data_ring) begin
+      scan_first_reg <= dr_beat_reg == {BEAT_IDX_W{1'b0}};
       scan_last_reg <= s_rd_last;
-      scan_err_reg  <= s_rd_err;
+      scan_err_reg <= s_rd_err;
+      scan_atomic_reg <= dr_atomic_reg[data_search];
+      scan_job_reg <= dr_job_reg[data_search];
     end
   end
 
   generate
     for (g = 0; g < ENTRIES; g = g + 1) begin : g_scan
-      wire [127:0] entry_bits = s_rd_data[g*256+:128];
+      wire [ENTRY_W-1:0] entry_bits = s_rd_data[g*ENTRY_W+:ENTRY_W];
       wire [`BSR_PSN_W-1:0] first_psn = entry_bits[`BSR_RE_FIRST_PSN];
+      wire [IDX_W-2:0] position;
+      if (ENTRIES == 1) begin : g_one
+        assign position = dr_beat_reg;
+      end else begin : g_many
+        localparam [IDX_W-2:0] LANE = g;
+        assign position = {dr_beat_reg, LANE[IDX_W-2-BEAT_IDX_W:0]};
+      end
+
+      // An entry below the tail was written in the tail's lap and one at or above it in the
+      // lap before. Any other lap is left over from a failed write and is skipped.
+      wire lap_ok = entry_bits[`BSR_RE_LAP] == (position < tail_index ? tail_lap : !tail_lap);
       reg live_reg;
       reg atomic_reg;
       reg orig_valid_reg;
@@ -704,23 +753,26 @@ module bsr_resp_rd_atomic #(
 
       always @(posedge clk) begin
         if (data_ring) begin
-          live_reg <= entry_bits[`BSR_RE_VALID];
+          live_reg <= entry_bits[`BSR_RE_VALID] && lap_ok;
           atomic_reg <= entry_bits[`BSR_RE_ATOMIC];
           orig_valid_reg <= entry_bits[`BSR_RE_ORIG_VALID];
-          off_reg <= dr_psn_reg - first_psn;
+          off_reg <= data_psn - first_psn;
           span_reg <= entry_bits[`BSR_RE_LAST_PSN] - first_psn;
           entry_orig_reg <= entry_bits[`BSR_RE_ORIG];
         end
       end
 
       // compare the registered entry
-      assign scan_orig_match[g] = live_reg && dr_atomic_reg && atomic_reg && orig_valid_reg &&
+      assign scan_orig_match[g] = live_reg && scan_atomic_reg && atomic_reg && orig_valid_reg &&
           off_reg == {`BSR_PSN_W{1'b0}};
       assign scan_match[g] = scan_orig_match[g] ||
-          live_reg && !dr_atomic_reg && !atomic_reg && off_reg <= span_reg;
+          live_reg && !scan_atomic_reg && !atomic_reg && off_reg <= span_reg;
       assign scan_orig[g*64+:64] = entry_orig_reg;
 
-      wire unused_entry = &{1'b0, entry_bits[`BSR_RE_OPCODE], entry_bits[31:27], 1'b0};
+      wire unused_entry = &{
+        1'b0, entry_bits[`BSR_RE_OPCODE], entry_bits[31:29], entry_bits[`BSR_RE_SAVED],
+        entry_bits[ENTRY_W-1:128], 1'b0
+      };
     end
   endgenerate
 
@@ -737,53 +789,78 @@ module bsr_resp_rd_atomic #(
     end
   end
 
+  // gather the beats of one search
+  reg dr_match_reg;
   reg dr_err_reg;
-  reg dr_done_reg;
+  reg [63:0] dr_orig_reg;
+  reg res_valid_reg;
+  reg [JOB_W-1:0] res_job_reg;
+  reg res_match_reg;
+  reg [63:0] res_orig_reg;
+  wire match_so_far = !scan_first_reg && dr_match_reg || beat_match;
+  wire err_so_far = !scan_first_reg && dr_err_reg || scan_err_reg;
+  wire [63:0] orig_so_far = beat_match ? beat_orig : dr_orig_reg;
+
+  always @(posedge clk) begin
+    if (scan_valid_reg) begin
+      dr_match_reg <= match_so_far;
+      dr_err_reg   <= err_so_far;
+      dr_orig_reg  <= orig_so_far;
+    end
+    if (scan_valid_reg && scan_last_reg) begin
+      res_job_reg   <= scan_job_reg;
+      res_match_reg <= match_so_far && !err_so_far;
+      res_orig_reg  <= orig_so_far;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
-      dr_busy_reg   <= 1'b0;
-      dr_issued_reg <= 1'b0;
-      dr_done_reg   <= 1'b0;
+      res_valid_reg <= 1'b0;
     end else begin
-      dr_done_reg <= scan_valid_reg && scan_last_reg;
-      if (s_dr_valid && s_dr_ready) begin
-        dr_busy_reg   <= 1'b1;
-        dr_issued_reg <= 1'b0;
-      end else if (dr_done_reg) begin
-        dr_busy_reg <= 1'b0;
+      res_valid_reg <= scan_valid_reg && scan_last_reg;
+    end
+  end
+
+  // advance the search pointers
+  always @(posedge clk) begin
+    if (rst) begin
+      dr_tail_reg  <= {(DR_W + 1) {1'b0}};
+      dr_issue_reg <= {(DR_W + 1) {1'b0}};
+      dr_data_reg  <= {(DR_W + 1) {1'b0}};
+      dr_beat_reg  <= {BEAT_IDX_W{1'b0}};
+    end else begin
+      if (dr_take) begin
+        dr_tail_reg <= dr_tail_reg + 1'b1;
       end
       if (rd_fire && !rd_atomic) begin
-        dr_issued_reg <= 1'b1;
+        dr_issue_reg <= dr_issue_reg + 1'b1;
+      end
+      if (data_ring) begin
+        dr_beat_reg <= s_rd_last ? {BEAT_IDX_W{1'b0}} : dr_beat_reg + 1'b1;
+        if (s_rd_last) begin
+          dr_data_reg <= dr_data_reg + 1'b1;
+        end
       end
     end
   end
 
   always @(posedge clk) begin
-    if (s_dr_valid && s_dr_ready) begin
-      dr_job_reg <= s_dr_job;
-      dr_addr_reg <= cfg_resp_base + {{(`BSR_ADDR_W - `BSR_QPN_W - `BSR_RESP_RING_LOG2) {1'b0}},
-                                      s_dr_qpn, {`BSR_RESP_RING_LOG2{1'b0}}};
-      dr_psn_reg <= s_dr_psn;
-      dr_atomic_reg <= s_dr_atomic;
-      dr_match_reg <= 1'b0;
-      dr_err_reg <= 1'b0;
-    end else if (scan_valid_reg) begin
-      if (beat_match) begin
-        dr_match_reg <= 1'b1;
-        dr_orig_reg  <= beat_orig;
-      end
-      if (scan_err_reg) begin
-        dr_err_reg <= 1'b1;
-      end
+    if (dr_take) begin
+      dr_job_reg[dr_tail_reg[DR_W-1:0]] <= s_dr_job;
+      dr_addr_reg[dr_tail_reg[DR_W-1:0]] <= cfg_resp_base +
+          {{AREA_PAD{1'b0}}, s_dr_qpn, {`BSR_RESP_AREA_LOG2{1'b0}}};
+      dr_psn_reg[dr_tail_reg[DR_W-1:0]] <= s_dr_psn;
+      dr_atomic_reg[dr_tail_reg[DR_W-1:0]] <= s_dr_atomic;
+      dr_ring_reg[dr_tail_reg[DR_W-1:0]] <= s_dr_ring;
     end
   end
 
-  assign m_dr_res_valid = dr_done_reg;
-  assign m_dr_res_job   = dr_job_reg;
-  assign m_dr_res_match = dr_match_reg && !dr_err_reg;
-  assign m_dr_res_orig  = dr_orig_reg;
+  assign m_dr_res_valid = res_valid_reg;
+  assign m_dr_res_job   = res_job_reg;
+  assign m_dr_res_match = res_match_reg;
+  assign m_dr_res_orig  = res_orig_reg;
 
-  wire unused_ok = &{1'b0, s_rd_tag[6:AT_W], ax_iova_reg[2:0], 1'b0};
+  wire unused_ok = &{1'b0, s_rd_tag[6:AT_W], ax_iova_reg[2:0], s_rw_index[IDX_W-1], 1'b0};
 
 endmodule

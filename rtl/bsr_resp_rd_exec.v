@@ -48,7 +48,7 @@ module bsr_resp_rd_exec #(
     output wire [1:0] alloc_kind,
     output wire [`BSR_PD_W-1:0] alloc_pd,
     output wire [2:0] alloc_pmtu,
-    output wire [3:0] alloc_ring_index,
+    output wire [`BSR_RRD_RING_IDX_W-1:0] alloc_ring_index,
     output wire alloc_pred_valid,
     output wire [JOB_W-1:0] alloc_pred,
     output wire alloc_fence_wait,
@@ -114,7 +114,7 @@ module bsr_resp_rd_exec #(
   wire pin_held = slice[PIN_HELD];
   wire err = slice[ERR];
   wire [SEQ_W-1:0] err_seq = slice[ERR_SEQ+:SEQ_W];
-  wire [3:0] ring_idx = slice[RING_IDX+:4];
+  wire [`BSR_RRD_RING_IDX_W-1:0] ring_idx = slice[RING_IDX+:`BSR_RRD_RING_IDX_W];
 
   wire [4:0] q_jobs = queue[Q_JOBS+:5];
   wire [4:0] q_new = queue[Q_NEW+:5];
@@ -224,7 +224,7 @@ module bsr_resp_rd_exec #(
               // duplicate's PSN is lower, so the snapshot stays and leaves after it.
               if (rsp_kind == `BSR_RK_JOB) begin
                 queue_next[Q_NEW+:5] = q_new + 1'b1;
-                slice_next[RING_IDX+:4] = ring_idx + 1'b1;
+                slice_next[RING_IDX+:`BSR_RRD_RING_IDX_W] = ring_idx + 1'b1;
                 slice_next[L_VALID] = 1'b0;
                 slice_next[L_ELIG] = 1'b0;
                 slice_next[L_COUNT+:8] = 8'd0;

@@ -24,7 +24,7 @@ module bsr_resp_rd_jobs #(
     input wire [`BSR_LEN_W-1:0] s_alloc_len,
     input wire [63:0] s_alloc_swap,
     input wire [63:0] s_alloc_cmp,
-    input wire [3:0] s_alloc_ring_index,
+    input wire [`BSR_RRD_RING_IDX_W-1:0] s_alloc_ring_index,
     input wire s_alloc_pred_valid,
     input wire [JOB_W-1:0] s_alloc_pred,
     input wire s_alloc_fence_wait,
@@ -62,18 +62,18 @@ module bsr_resp_rd_jobs #(
     output reg [`BSR_ACC_W-1:0] m_pkt_access,
     output reg m_pkt_last,
     output reg [63:0] m_pkt_orig,
-    output wire [3:0] m_pkt_ring_index,
+    output wire [`BSR_RRD_RING_IDX_W-1:0] m_pkt_ring_index,
     output wire [7:0] m_pkt_req_opcode,
     output wire [63:0] m_pkt_swap,
     output wire [63:0] m_pkt_cmp,
 
-    // ring entries of new Reads
+    // ring entries of new Reads and Atomics
     output wire m_rw_valid,
     input wire m_rw_ready,
     output wire [JOB_W-1:0] m_rw_job,
     output wire [`BSR_QPN_W-1:0] m_rw_qpn,
-    output wire [3:0] m_rw_index,
-    output wire [127:0] m_rw_entry,
+    output wire [`BSR_RRD_RING_IDX_W-1:0] m_rw_index,
+    output wire [`BSR_RRD_ENTRY_W-1:0] m_rw_entry,
     input wire s_rw_done_valid,
     input wire [JOB_W-1:0] s_rw_done_job,
 
@@ -84,6 +84,7 @@ module bsr_resp_rd_jobs #(
     output wire [`BSR_QPN_W-1:0] m_dr_qpn,
     output wire [`BSR_PSN_W-1:0] m_dr_psn,
     output wire m_dr_atomic,
+    output wire [`BSR_RRD_RING_IDX_W-1:0] m_dr_ring,
     input wire s_dr_res_valid,
     input wire [JOB_W-1:0] s_dr_res_job,
     input wire s_dr_res_match,
@@ -111,6 +112,8 @@ module bsr_resp_rd_jobs #(
   localparam PSN_W = `BSR_PSN_W;
   localparam LEN_W = `BSR_LEN_W;
   localparam PKT_LEN_W = `BSR_PKTLEN_W;
+  localparam IDX_W = `BSR_RRD_RING_IDX_W;
+  localparam ENTRY_W = `BSR_RRD_ENTRY_W;
 
   // job kinds
   localparam [1:0] JK_READ = 2'd0;
@@ -135,6 +138,7 @@ module bsr_resp_rd_jobs #(
   reg [NUM_JOBS-1:0] fence_wait_reg;
   reg [NUM_JOBS-1:0] armed_reg;
   reg [NUM_JOBS-1:0] ring_wait_reg;
+  reg [NUM_JOBS-1:0] entry_wait_reg;
   reg [NUM_JOBS-1:0] issued_reg;
   reg [NUM_JOBS-1:0] kill_reg;
   reg [NUM_JOBS-1:0] matched_reg;
@@ -153,7 +157,7 @@ module bsr_resp_rd_jobs #(
   reg [SEQ_W-1:0] msn_seq_reg[0:NUM_JOBS-1];
   reg [NUM_JOBS-1:0] msn_wait_reg;
 
-  // a job has issued its last packet and any ring entry it writes
+  // a job has issued its last packet and, for an Atomic, its result entry
   wire [NUM_JOBS-1:0] issue_done = issued_reg & ~ring_wait_reg;
 
   assign kill_jobs = kill_reg;
@@ -189,7 +193,7 @@ module bsr_resp_rd_jobs #(
   assign m_free_count = free_count_reg;
 
   // job fields that do not change
-  localparam STATIC_W = `BSR_QPN_W + `BSR_PD_W + 3 + 8 + `BSR_KEY_W + 64 + 64 + 4;
+  localparam STATIC_W = `BSR_QPN_W + `BSR_PD_W + 3 + 8 + `BSR_KEY_W + 64 + 64 + `BSR_MSN_W + IDX_W;
   wire [STATIC_W-1:0] static_out;
   reg [JOB_W-1:0] pick_job;
   reg [JOB_W-1:0] search_job;
@@ -197,6 +201,8 @@ module bsr_resp_rd_jobs #(
   wire pick;
   wire search_pick;
   wire dr_free;
+  wire entry_read;
+  wire [JOB_W-1:0] entry_job;
 
   bsr_ram_1r1w #(
       .DEPTH(NUM_JOBS),
@@ -214,10 +220,11 @@ module bsr_resp_rd_jobs #(
         s_alloc_rkey,
         s_alloc_swap,
         s_alloc_cmp,
+        s_alloc_msn,
         s_alloc_ring_index
       }),
-      .rd_en(pick || search_pick),
-      .rd_addr(pick ? pick_job : search_job),
+      .rd_en(entry_read || pick || search_pick),
+      .rd_addr(entry_read ? entry_job : pick ? pick_job : search_job),
       .rd_data(static_out)
   );
 
@@ -228,9 +235,11 @@ module bsr_resp_rd_jobs #(
   wire [`BSR_KEY_W-1:0] st_rkey;
   wire [63:0] st_swap;
   wire [63:0] st_cmp;
-  wire [3:0] st_ring_index;
+  wire [`BSR_MSN_W-1:0] st_msn;
+  wire [IDX_W-1:0] st_ring_index;
 
-  assign {st_qpn, st_pd, st_pmtu, st_opcode, st_rkey, st_swap, st_cmp, st_ring_index} = static_out;
+  assign {st_qpn, st_pd, st_pmtu, st_opcode, st_rkey, st_swap, st_cmp, st_msn, st_ring_index} =
+      static_out;
 
   // issue conditions
   reg [NUM_JOBS-1:0] passed;
@@ -240,7 +249,6 @@ module bsr_resp_rd_jobs #(
   reg p1_valid_reg;
   reg [JOB_W-1:0] p1_job_reg;
   reg p1_search_reg;
-  wire [$clog2(4+1)-1:0] rw_count;
 
   always @(*) begin
     for (i = 0; i < NUM_JOBS; i = i + 1) begin
@@ -248,7 +256,8 @@ module bsr_resp_rd_jobs #(
       passed[i] = armed_reg[i] && !gap[SEQ_W-1];
       wants_search[i] = valid_reg[i] && !kill_reg[i] && passed[i] && search_reg[i] == DS_NEED;
       // a killed job only sends its end marker, so it waits for nothing but its search
-      ready[i] = valid_reg[i] && !issued_reg[i] && search_reg[i] != DS_BUSY &&
+      ready[i] = valid_reg[i] && !issued_reg[i] && !entry_wait_reg[i] &&
+          search_reg[i] != DS_BUSY &&
           (kill_reg[i] || !pred_wait_reg[i] && !fence_wait_reg[i] && passed[i] &&
            search_reg[i] == DS_NONE) &&
           !(p1_valid_reg && !p1_search_reg && p1_job_reg == i[JOB_W-1:0]);
@@ -270,10 +279,9 @@ module bsr_resp_rd_jobs #(
 
   // round-robin pick of the next packet
   wire [NUM_JOBS-1:0] grant;
-  wire room = s_pkt_room && rw_count <= 4 - 2;
   wire any_ready = |ready;
-  assign pick = any_ready && room;
-  assign search_pick = !pick && search_found && dr_free;
+  assign pick = any_ready && s_pkt_room && !entry_read;
+  assign search_pick = !pick && !entry_read && search_found && dr_free;
 
   bsr_arb_rr #(
       .N(NUM_JOBS)
@@ -315,6 +323,7 @@ module bsr_resp_rd_jobs #(
   reg [`BSR_QPN_W-1:0] dr_qpn_reg;
   reg [PSN_W-1:0] dr_psn_reg;
   reg dr_atomic_reg;
+  reg [IDX_W-1:0] dr_ring_reg;
 
   assign dr_free = !dr_valid_reg && !(p1_valid_reg && p1_search_reg);
   assign m_dr_valid = dr_valid_reg;
@@ -322,6 +331,7 @@ module bsr_resp_rd_jobs #(
   assign m_dr_qpn = dr_qpn_reg;
   assign m_dr_psn = dr_psn_reg;
   assign m_dr_atomic = dr_atomic_reg;
+  assign m_dr_ring = dr_ring_reg;
 
   wire p1_search = p1_valid_reg && p1_search_reg;
 
@@ -341,6 +351,7 @@ module bsr_resp_rd_jobs #(
       dr_qpn_reg <= st_qpn;
       dr_psn_reg <= psn_reg[p1_job_reg];
       dr_atomic_reg <= kind_reg[p1_job_reg] == JK_DUP_ATOMIC;
+      dr_ring_reg <= st_ring_index;
     end
   end
 
@@ -357,15 +368,6 @@ module bsr_resp_rd_jobs #(
   wire p1_first = first_reg[job];
   wire [7:0] read_opcode = p1_first && fits ? `BSR_OP_READ_RESP_ONLY : p1_first ?
       `BSR_OP_READ_RESP_FIRST : fits ? `BSR_OP_READ_RESP_LAST : `BSR_OP_READ_RESP_MIDDLE;
-
-  // response count of a new Read, for its ring entry
-  wire [LEN_W:0] span = {1'b0, remain} + {{(LEN_W + 1 - PKT_LEN_W) {1'b0}}, pmtu_bytes} - 1'b1;
-  // Widen the shift amount to 4 bits, because a 3-bit sum wraps for every PMTU code above 0.
-  wire [3:0] pmtu_shift = {1'b0, st_pmtu} + 4'd7;
-  wire [LEN_W:0] span_packets = span >> pmtu_shift;
-  wire [PSN_W-1:0] packets = remain == {LEN_W{1'b0}} ? {{(PSN_W - 1) {1'b0}}, 1'b1} :
-      span_packets[PSN_W-1:0];
-  wire unused_ok = &{1'b0, span_packets[LEN_W:PSN_W], 1'b0};
 
   always @(*) begin
     m_pkt_valid = p1;
@@ -406,54 +408,123 @@ module bsr_resp_rd_jobs #(
   assign m_pkt_swap = st_swap;
   assign m_pkt_cmp = st_cmp;
 
-  // ring entry of a new Read, written at its first packet
-  reg p2_valid_reg;
-  reg [JOB_W-1:0] p2_job_reg;
-  reg [`BSR_QPN_W-1:0] p2_qpn_reg;
-  reg [3:0] p2_index_reg;
-  reg [PSN_W-1:0] p2_psn_reg;
-  reg [PSN_W-1:0] p2_packets_reg;
-  reg [7:0] p2_opcode_reg;
-  wire ring_now = p1 && !p1_marker && p1_kind == JK_READ && p1_first;
+  // Ring entries of new jobs
+  // The entry read takes the RAM port ahead of the packet pick, because a job does not issue
+  // before its entry is written and a starved entry would stall its QP.
+  wire entry_queued;
+  wire [$clog2(NUM_JOBS+1)-1:0] unused_entry_count;
+  wire [$clog2(4+1)-1:0] rw_count;
+  reg e0_valid_reg;
+  reg [JOB_W-1:0] e0_job_reg;
+  reg e1_valid_reg;
+
+  bsr_fifo #(
+      .WIDTH(JOB_W),
+      .DEPTH(NUM_JOBS)
+  ) u_entry_queue (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(s_alloc_valid && (s_alloc_kind == JK_READ || s_alloc_kind == JK_ATOMIC)),
+      .s_ready(),
+      .s_data(free_index),
+      .m_valid(entry_queued),
+      .m_ready(entry_read),
+      .m_data(entry_job),
+      .count(unused_entry_count)
+  );
+
+  // keep room in the ring queue for every entry in the two stages
+  wire [2:0] entry_slots = {2'b00, e0_valid_reg} + {2'b00, e1_valid_reg} + rw_count;
+  assign entry_read = entry_queued && entry_slots < 3'd4;
 
   always @(posedge clk) begin
     if (rst) begin
-      p2_valid_reg <= 1'b0;
+      e0_valid_reg <= 1'b0;
+      e1_valid_reg <= 1'b0;
     end else begin
-      p2_valid_reg <= ring_now;
+      e0_valid_reg <= entry_read;
+      e1_valid_reg <= e0_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (ring_now) begin
-      p2_job_reg <= job;
-      p2_qpn_reg <= st_qpn;
-      p2_index_reg <= st_ring_index;
-      p2_psn_reg <= psn_reg[job];
-      p2_packets_reg <= packets;
-      p2_opcode_reg <= st_opcode;
+    if (entry_read) begin
+      e0_job_reg <= entry_job;
     end
   end
 
-  reg [127:0] p2_entry;
+  // count the responses of a Read
+  wire [PKT_LEN_W-1:0] e0_pmtu_bytes = 13'd128 << st_pmtu;
+  wire [LEN_W-1:0] e0_len = remain_reg[e0_job_reg];
+  wire [LEN_W:0] span = {1'b0, e0_len} + {{(LEN_W + 1 - PKT_LEN_W) {1'b0}}, e0_pmtu_bytes} - 1'b1;
+  // Widen the shift amount to 4 bits, because a 3-bit sum wraps for every PMTU code above 0.
+  wire [3:0] pmtu_shift = {1'b0, st_pmtu} + 4'd7;
+  wire [LEN_W:0] span_packets = span >> pmtu_shift;
+  wire [PSN_W-1:0] packets = e0_len == {LEN_W{1'b0}} ? {{(PSN_W - 1) {1'b0}}, 1'b1} :
+      span_packets[PSN_W-1:0];
+  wire unused_ok = &{1'b0, span_packets[LEN_W:PSN_W], unused_entry_count, 1'b0};
+
+  reg [JOB_W-1:0] e1_job_reg;
+  reg [`BSR_QPN_W-1:0] e1_qpn_reg;
+  reg [IDX_W-1:0] e1_index_reg;
+  reg e1_atomic_reg;
+  reg [PSN_W-1:0] e1_psn_reg;
+  reg [PSN_W-1:0] e1_packets_reg;
+  reg [7:0] e1_opcode_reg;
+  reg [`BSR_ADDR_W-1:0] e1_va_reg;
+  reg [`BSR_KEY_W-1:0] e1_rkey_reg;
+  reg [LEN_W-1:0] e1_len_reg;
+  reg [63:0] e1_swap_reg;
+  reg [63:0] e1_cmp_reg;
+  reg [`BSR_MSN_W-1:0] e1_msn_reg;
+
+  // The job has not issued, so its PSN, VA and length flops still hold the request.
+  always @(posedge clk) begin
+    if (e0_valid_reg) begin
+      e1_job_reg <= e0_job_reg;
+      e1_qpn_reg <= st_qpn;
+      e1_index_reg <= st_ring_index;
+      e1_atomic_reg <= kind_reg[e0_job_reg] == JK_ATOMIC;
+      e1_psn_reg <= psn_reg[e0_job_reg];
+      e1_packets_reg <= packets;
+      e1_opcode_reg <= st_opcode;
+      e1_va_reg <= va_reg[e0_job_reg];
+      e1_rkey_reg <= st_rkey;
+      e1_len_reg <= e0_len;
+      e1_swap_reg <= st_swap;
+      e1_cmp_reg <= st_cmp;
+      e1_msn_reg <= st_msn;
+    end
+  end
+
+  // build the entry
+  reg [ENTRY_W-1:0] e1_entry;
 
   always @(*) begin
-    p2_entry = 128'd0;
-    p2_entry[`BSR_RE_FIRST_PSN] = p2_psn_reg;
-    p2_entry[`BSR_RE_VALID] = 1'b1;
-    p2_entry[`BSR_RE_LAST_PSN] = p2_psn_reg + p2_packets_reg - 1'b1;
-    p2_entry[`BSR_RE_OPCODE] = p2_opcode_reg;
+    e1_entry = {ENTRY_W{1'b0}};
+    e1_entry[`BSR_RE_FIRST_PSN] = e1_psn_reg;
+    e1_entry[`BSR_RE_VALID] = 1'b1;
+    e1_entry[`BSR_RE_ATOMIC] = e1_atomic_reg;
+    e1_entry[`BSR_RE_LAP] = e1_index_reg[IDX_W-1];
+    e1_entry[`BSR_RE_LAST_PSN] = e1_psn_reg + e1_packets_reg - 1'b1;
+    e1_entry[`BSR_RE_OPCODE] = e1_opcode_reg;
+    e1_entry[`BSR_RE_VA] = e1_va_reg;
+    e1_entry[`BSR_RE_RKEY] = e1_rkey_reg;
+    e1_entry[`BSR_RE_LENGTH] = e1_len_reg;
+    e1_entry[`BSR_RE_SWAP] = e1_swap_reg;
+    e1_entry[`BSR_RE_CMP] = e1_cmp_reg;
+    e1_entry[`BSR_RE_MSN] = e1_msn_reg;
   end
 
   bsr_fifo #(
-      .WIDTH(JOB_W + `BSR_QPN_W + 4 + 128),
+      .WIDTH(JOB_W + `BSR_QPN_W + IDX_W + ENTRY_W),
       .DEPTH(4)
   ) u_ring_queue (
       .clk(clk),
       .rst(rst),
-      .s_valid(p2_valid_reg),
+      .s_valid(e1_valid_reg),
       .s_ready(),
-      .s_data({p2_job_reg, p2_qpn_reg, p2_index_reg, p2_entry}),
+      .s_data({e1_job_reg, e1_qpn_reg, e1_index_reg, e1_entry}),
       .m_valid(m_rw_valid),
       .m_ready(m_rw_ready),
       .m_data({m_rw_job, m_rw_qpn, m_rw_index, m_rw_entry}),
@@ -522,6 +593,7 @@ module bsr_resp_rd_jobs #(
       fence_wait_reg <= {NUM_JOBS{1'b0}};
       armed_reg <= {NUM_JOBS{1'b0}};
       ring_wait_reg <= {NUM_JOBS{1'b0}};
+      entry_wait_reg <= {NUM_JOBS{1'b0}};
       issued_reg <= {NUM_JOBS{1'b0}};
       matched_reg <= {NUM_JOBS{1'b0}};
       first_reg <= {NUM_JOBS{1'b0}};
@@ -586,12 +658,14 @@ module bsr_resp_rd_jobs #(
         if (m_pkt_last) begin
           issued_reg[job] <= 1'b1;
         end
-        if (ring_now) begin
-          ring_wait_reg[job] <= 1'b1;
-        end
         if (p1_marker) begin
           ring_wait_reg[job] <= 1'b0;
         end
+      end
+
+      // entry written
+      if (m_rw_valid && m_rw_ready) begin
+        entry_wait_reg[m_rw_job] <= 1'b0;
       end
 
       // job ended
@@ -621,6 +695,7 @@ module bsr_resp_rd_jobs #(
         search_reg[free_index] <= (s_alloc_kind == JK_DUP_READ ||
                                    s_alloc_kind == JK_DUP_ATOMIC) ? DS_NEED : DS_NONE;
         ring_wait_reg[free_index] <= s_alloc_kind == JK_ATOMIC;
+        entry_wait_reg[free_index] <= s_alloc_kind == JK_READ || s_alloc_kind == JK_ATOMIC;
         psn_reg[free_index] <= s_alloc_psn;
         va_reg[free_index] <= s_alloc_va;
         remain_reg[free_index] <= s_alloc_kind == JK_ATOMIC || s_alloc_kind == JK_DUP_ATOMIC ?

@@ -153,6 +153,7 @@ module bsr_resp_rd_serve #(
   wire [`BSR_QPN_W-1:0] dr_qpn;
   wire [PSN_W-1:0] dr_psn;
   wire dr_atomic;
+  wire [`BSR_RRD_RING_IDX_W-1:0] dr_ring;
   wire dr_res_valid;
   wire [JOB_W-1:0] dr_res_job;
   wire dr_res_match;
@@ -235,6 +236,7 @@ module bsr_resp_rd_serve #(
       .m_dr_qpn(dr_qpn),
       .m_dr_psn(dr_psn),
       .m_dr_atomic(dr_atomic),
+      .m_dr_ring(dr_ring),
       .s_dr_res_valid(dr_res_valid),
       .s_dr_res_job(dr_res_job),
       .s_dr_res_match(dr_res_match),
@@ -366,6 +368,7 @@ module bsr_resp_rd_serve #(
       .s_dr_qpn(dr_qpn),
       .s_dr_psn(dr_psn),
       .s_dr_atomic(dr_atomic),
+      .s_dr_ring(dr_ring),
       .m_dr_res_valid(dr_res_valid),
       .m_dr_res_job(dr_res_job),
       .m_dr_res_match(dr_res_match),

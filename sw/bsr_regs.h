@@ -380,8 +380,10 @@ struct bsr_eqe {
 #define BSR_EQE_SRQ_LIMIT 4u
 #define BSR_EQE_CTX_ERROR 5u
 
-/* Response ring entry size */
-#define BSR_RESP_ENTRY_BYTES 32u
+/* Response ring: 16 entries of 64 bytes in a 2 KB area per QP */
+#define BSR_RESP_ENTRY_BYTES 64u
+#define BSR_RESP_RING_ENTRIES 16u
+#define BSR_RESP_AREA_BYTES 2048u
 
 /* Statistics counter indices */
 #define BSR_STAT_NUM 34u

@@ -490,6 +490,8 @@ module bsr_resp_rd_atomic_twin #(
     input logic [`BSR_ADDR_W-1:3] addr[NUM_ATOMIC],
     input logic alloc,
     input logic [AT_W-1:0] alloc_entry,
+    input logic load,
+    input logic [AT_W-1:0] load_entry,
     input logic m_rd_req_valid,
     input logic m_rd_req_ready,
     input logic [7:0] m_rd_req_tag,
@@ -541,7 +543,8 @@ module bsr_resp_rd_atomic_twin #(
       answered_reg <= '0;
     end else begin
       for (int e = 0; e < NUM_ATOMIC; e++) begin
-        if (alloc && alloc_entry == e) begin
+        // an entry passed to a waiting Atomic starts again like a new one
+        if (alloc && alloc_entry == e || load && load_entry == e) begin
           reads_reg[e] <= 0;
           writes_reg[e] <= 0;
           answered_reg[e] <= 1'b0;
@@ -585,6 +588,8 @@ bind bsr_resp_rd_atomic bsr_resp_rd_atomic_twin #(
     .addr(addr_reg),
     .alloc(ax_alloc),
     .alloc_entry(free_entry),
+    .load(load_pend_reg),
+    .load_entry(load_entry_reg),
     .m_rd_req_valid(m_rd_req_valid),
     .m_rd_req_ready(m_rd_req_ready),
     .m_rd_req_tag(m_rd_req_tag),

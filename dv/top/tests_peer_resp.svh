@@ -33,6 +33,12 @@
     bit        atomic;
     bit [7:0]  opcode;
     bit [63:0] original;
+    bit        has_original;
+    bit [63:0] va;
+    bit [31:0] rkey;
+    bit [31:0] length;
+    bit [63:0] swap_add;
+    bit [63:0] compare;
   } rd_entry_t;
 
   rd_entry_t       rd_ring_log[int unsigned][$];
@@ -41,7 +47,8 @@
   localparam bit [7:0]  RD_NAK_ACCESS = 8'h62;
   localparam bit [7:0]  RD_NAK_INVALID = 8'h61;
   localparam bit [7:0]  RD_NAK_OPERATION = 8'h63;
-  localparam int unsigned RD_RING_BYTES = 512;
+  localparam int unsigned RD_RING_AREA = 2048;
+  localparam int unsigned RD_ENTRY_BYTES = 64;
 
   // QP on the engine answering a peer QP
   task automatic rd_open_qp(input int unsigned qpn, input int unsigned pmtu_code, input bit [3:0] access = 4'b1110,
@@ -55,7 +62,7 @@
     cfg.sq_psn = $urandom;
     cfg.rq_psn = $urandom;
     u_dut.u_host.create_qp(cfg);
-    u_dut.u_host.zero(u_dut.u_host.RESP_BASE + longint'(qpn) * RD_RING_BYTES, RD_RING_BYTES);
+    u_dut.u_host.zero(u_dut.u_host.RESP_BASE + longint'(qpn) * RD_RING_AREA, RD_RING_AREA);
     model.add_qp(0, cfg);
     rd_engine_qpn[RD_PEER_QPN_BASE + qpn] = qpn;
     rd_next_psn[qpn] = cfg.rq_psn;
@@ -125,7 +132,8 @@
     rd_queue(qpn, resp, data);
     if (resp.size() != 0 && resp[0].opcode != OP_ACKNOWLEDGE) begin
       rd_next_psn[qpn] = psn + resp.size();
-      rd_ring_log[qpn].push_back('{psn, psn + resp.size() - 1, 0, OP_READ_REQUEST, 64'd0});
+      rd_ring_log[qpn].push_back('{psn, psn + resp.size() - 1, 0, OP_READ_REQUEST, 64'd0, 0, va, rkey, length,
+                                   64'd0, 64'd0});
     end
     u_link.b2a.inject(build_roce(h, rd_none));
   endfunction
@@ -169,7 +177,7 @@
       bit [63:0] original;
       for (int i = 0; i < 8; i++) original[8 * i +: 8] = data[0][i];
       rd_next_psn[qpn] = psn + 1;
-      rd_ring_log[qpn].push_back('{psn, psn, 1, opcode, original});
+      rd_ring_log[qpn].push_back('{psn, psn, 1, opcode, original, 1, va, h.rkey, 32'd0, swap_add, compare});
 
       // A Compare-and-Swap that does not match writes nothing
       if (rd_target_writes.exists(addr) && (opcode == OP_FETCH_ADD || old_value == model.bytes_of(compare))) begin
@@ -387,16 +395,20 @@
       total = rd_ring_log[qpn].size();
       for (int unsigned k = total > 16 ? total - 16 : 0; k < total; k++) begin
         rd_entry_t e;
-        bit [255:0] got;
+        bit [511:0] got;
         longint unsigned addr;
         e = rd_ring_log[qpn][k];
-        addr = u_dut.u_host.RESP_BASE + longint'(qpn) * RD_RING_BYTES + (k % 16) * 32;
-        for (int i = 0; i < 32; i++) got[8 * i +: 8] = u_dut.u_host.u_mem.read_byte(addr + i);
-        if (got[23:0] != e.first_psn || got[24] != 1'b1 || got[25] != e.atomic || got[26] != e.atomic ||
-            got[55:32] != e.last_psn || got[63:56] != e.opcode || (e.atomic && got[127:64] != e.original) ||
-            got[255:128] != 0)
-          fail($sformatf("QP %0h ring entry %0d is %h, expected first %h last %h atomic %0d op %02h original %h", qpn,
-                         k % 16, got[127:0], e.first_psn, e.last_psn, e.atomic, e.opcode, e.original));
+        addr = u_dut.u_host.RESP_BASE + longint'(qpn) * RD_RING_AREA + (k % 16) * RD_ENTRY_BYTES;
+        for (int i = 0; i < RD_ENTRY_BYTES; i++) got[8 * i +: 8] = u_dut.u_host.u_mem.read_byte(addr + i);
+        if (got[23:0] != e.first_psn || got[24] != 1'b1 || got[25] != e.atomic || got[26] != e.has_original ||
+            got[27] != 1'b0 || got[28] != (k / 16) % 2 || got[31:29] != 0 || got[55:32] != e.last_psn ||
+            got[63:56] != e.opcode || got[127:64] != (e.has_original ? e.original : 64'd0) ||
+            got[191:128] != e.va || got[223:192] != e.rkey || got[255:224] != e.length ||
+            (e.atomic && (got[319:256] != e.swap_add || got[383:320] != e.compare)) || got[415:408] != 0 ||
+            got[511:416] != 0)
+          fail($sformatf("QP %0h ring entry %0d is %h, expected first %h last %h atomic %0d op %02h original %h va %h rkey %h length %0d",
+                         qpn, k % 16, got, e.first_psn, e.last_psn, e.atomic, e.opcode, e.original, e.va, e.rkey,
+                         e.length));
         checked++;
       end
     end
@@ -779,7 +791,8 @@
           model.place(0, u_dut.u_host.data_addr(target), init);
           u_dut.u_dut.u_atomic_check.expect_target(u_dut.u_host.data_addr(target), 0);
           rd_target_writes[u_dut.u_host.data_addr(target)] = 0;
-          void'(rd_ring_log[QPN].pop_back());
+          // the entry written at admission stays, without an original value
+          rd_ring_log[QPN][rd_ring_log[QPN].size() - 1].has_original = 0;
         end
       end
       default: fail($sformatf("unknown error case %s", kind));

@@ -13,18 +13,19 @@ module bsr_resp_rd_atomic_formal #(
     input wire s_rw_valid,
     input wire [JOB_W-1:0] s_rw_job,
     input wire [`BSR_QPN_W-1:0] s_rw_qpn,
-    input wire [3:0] s_rw_index,
-    input wire [127:0] s_rw_entry,
+    input wire [`BSR_RRD_RING_IDX_W-1:0] s_rw_index,
+    input wire [`BSR_RRD_ENTRY_W-1:0] s_rw_entry,
     input wire s_dr_valid,
     input wire [JOB_W-1:0] s_dr_job,
     input wire [`BSR_QPN_W-1:0] s_dr_qpn,
     input wire [`BSR_PSN_W-1:0] s_dr_psn,
     input wire s_dr_atomic,
+    input wire [`BSR_RRD_RING_IDX_W-1:0] s_dr_ring,
     input wire s_ai_valid,
     input wire [6:0] s_ai_packet,
     input wire [JOB_W-1:0] s_ai_job,
     input wire [`BSR_QPN_W-1:0] s_ai_qpn,
-    input wire [3:0] s_ai_index,
+    input wire [`BSR_RRD_RING_IDX_W-1:0] s_ai_index,
     input wire [`BSR_PSN_W-1:0] s_ai_psn,
     input wire [7:0] s_ai_opcode,
     input wire [63:0] s_ai_swap,
@@ -96,6 +97,7 @@ module bsr_resp_rd_atomic_formal #(
       .s_dr_qpn(s_dr_qpn),
       .s_dr_psn(s_dr_psn),
       .s_dr_atomic(s_dr_atomic),
+      .s_dr_ring(s_dr_ring),
       .m_dr_res_valid(m_dr_res_valid),
       .m_dr_res_job(m_dr_res_job),
       .m_dr_res_match(m_dr_res_match),
@@ -234,9 +236,11 @@ module bsr_resp_rd_atomic_formal #(
         assert (reads_reg[n] <= 1 && writes_reg[n] <= 1);
         assert (asked_reg[n] ==
             (dut.state_reg[n] == A_DATA && !(dut.c1_valid_reg && dut.c1_entry_reg == n)));
-        if (dut.state_reg[n] == A_READ) assert (reads_reg[n] == 0 && writes_reg[n] == 0 && !answered_reg[n]);
+        if (dut.state_reg[n] == A_READ)
+          assert (reads_reg[n] == 0 && writes_reg[n] == 0 && !answered_reg[n]);
         if (dut.state_reg[n] == A_DATA) assert (reads_reg[n] == 1 && writes_reg[n] == 0);
-        if (dut.state_reg[n] == A_VALUE) assert (reads_reg[n] == 1 && writes_reg[n] == 0 && answered_reg[n]);
+        if (dut.state_reg[n] == A_VALUE)
+          assert (reads_reg[n] == 1 && writes_reg[n] == 0 && answered_reg[n]);
         if (dut.state_reg[n] >= A_RING) assert (reads_reg[n] == 1 && answered_reg[n]);
       end
       if (dut.c1_valid_reg) begin

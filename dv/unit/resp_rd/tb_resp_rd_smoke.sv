@@ -547,7 +547,8 @@ module tb_resp_rd_smoke;
     send_rsp(`BSR_RK_ACK, `BSR_OP_SEND_ONLY, 303, 21, 0, 0);
     wait_sent(2);
     repeat (500) @(posedge clk);
-    expect_read(300, 20, `BSR_OP_READ_RESP_FIRST, READ_VA, 256);
+    // the ACK of PSN 303 may reach the Read before its first packet
+    expect_read(300, 20, `BSR_OP_READ_RESP_FIRST, READ_VA, 256, 21);
     if (sent.size() == 0) begin
       fail("no NAK after the read error");
       return;

@@ -27,7 +27,10 @@ package resp_rd_spec_pkg;
   localparam byte unsigned SYN_NAK_REM_OP = 8'h63;
 
   localparam longint unsigned RESP_BASE = 64'h0000_0040_0000_0000;
-  localparam longint unsigned RING_END = RESP_BASE + 64'd65536 * 64'd512;
+  localparam int RING_AREA = 2048;
+  localparam int RING_BYTES = 1024;
+  localparam int ENTRY_BYTES = 64;
+  localparam longint unsigned RING_END = RESP_BASE + 64'd65536 * RING_AREA;
 
   int model_errors = 0;
 
@@ -88,16 +91,27 @@ package resp_rd_spec_pkg;
     bit valid;
     bit atomic;
     bit orig_valid;
+    bit lap;
     int first;
     int last;
     byte unsigned opcode;
     longint unsigned orig;
+    longint unsigned va;
+    int rkey;
+    int len;
+    longint unsigned swap;
+    longint unsigned cmp;
+    int msn;
+    int order;
   } ring_entry_t;
 
+  // An entry is written whole at admission, and an Atomic rewrites its first 16 bytes with the
+  // original value once executed.
   typedef struct {
     int index;
     ring_entry_t entry;
     bit loose;
+    int order;
   } ring_write_t;
 
   class entry_c;
@@ -127,6 +141,7 @@ package resp_rd_spec_pkg;
     int handoff_seq[$];
     int first_msn = -1;
     int ring_slot = -1;
+    int target = -1;
     bit ended;
   endclass
 
@@ -144,6 +159,8 @@ package resp_rd_spec_pkg;
     entry_c entries[$];
     ring_entry_t ring[16];
     ring_write_t ring_writes[$];
+    ring_write_t result_writes[$];
+    int dup_floor[$];
     int ring_seq[16];
     bit stopped;
     bit fatal_seen;
@@ -161,7 +178,7 @@ package resp_rd_spec_pkg;
     endfunction
 
     function longint unsigned ring_base();
-      return RESP_BASE + longint'(qpn) * 512;
+      return RESP_BASE + longint'(qpn) * RING_AREA;
     endfunction
   endclass
 
@@ -331,11 +348,24 @@ package resp_rd_spec_pkg;
       end
     endfunction
 
-    function bit ring_match_read(qp_c qp, int psn);
+    function int ring_match_read(qp_c qp, int psn);
       foreach (qp.ring[i]) begin
         ring_entry_t r = qp.ring[i];
         if (r.valid && !r.atomic && ((psn - r.first) & PSN_MASK) <= ((r.last - r.first) & PSN_MASK))
-          return 1;
+          return i;
+      end
+      return -1;
+    endfunction
+
+    // The next new job of the QP would overwrite the entry that a queued duplicate looks for
+    function bit overwrites_pending_dup(qp_c qp);
+      foreach (qp.entries[i]) begin
+        entry_c d = qp.entries[i];
+        int after = 0;
+        if (d.kind != KIND_DUP || !d.responds || d.ended || d.target < 0) continue;
+        for (int k = d.target + 1; k < qp.entries.size(); k++)
+          if (qp.entries[k].kind == KIND_JOB && qp.entries[k].fresh) after++;
+        if (after >= 15) return 1;
       end
       return 0;
     endfunction
@@ -372,6 +402,15 @@ package resp_rd_spec_pkg;
         end
         e.fresh = 1;
         qp.open_fresh++;
+        e.ring_slot = qp.ring_index % 16;
+        qp.ring[e.ring_slot] = '{valid: 1, atomic: e.atomic, lap: qp.ring_index / 16, first: e.psn,
+                                 last: e.atomic || e.len == 0 ? e.psn :
+                                   psn_add(e.psn, (e.len + qp.pmtu() - 1) / qp.pmtu() - 1),
+                                 opcode: e.opcode, va: e.va, rkey: e.rkey, len: e.atomic ? 0 : e.len,
+                                 swap: e.swap, cmp: e.cmp, msn: e.msn, order: e.index, default: 0};
+        qp.ring_writes.push_back('{e.ring_slot, qp.ring[e.ring_slot], 0, e.index});
+        qp.ring_seq[e.ring_slot] = -1;
+        qp.ring_index = (qp.ring_index + 1) % 32;
         if (e.atomic) begin
           longint unsigned iova = e.va + qp.iova_offset;
           if (refused(iova, iova + 8) || poisoned(iova, iova + 8)) begin
@@ -389,22 +428,19 @@ package resp_rd_spec_pkg;
             return e;
           end
           single(e, OP_ATOMIC_ACK, SYN_ACK, 0);
-          qp.ring[qp.ring_index] = '{1, 1, 1, e.psn, e.psn, e.opcode, e.orig};
+          qp.ring[e.ring_slot].orig_valid = 1;
+          qp.ring[e.ring_slot].orig = e.orig;
+          qp.result_writes.push_back('{e.ring_slot, qp.ring[e.ring_slot], e.loose, e.index});
         end else begin
           build_read(qp, e, e.psn, e.va, e.len);
-          qp.ring[qp.ring_index] = '{1, 0, 0, e.psn, psn_add(e.psn, e.len == 0 ? 0 :
-                                     (e.len + qp.pmtu() - 1) / qp.pmtu() - 1), e.opcode, 0};
           if (e.fatal) stop(qp);
         end
-        qp.ring_writes.push_back('{qp.ring_index, qp.ring[qp.ring_index], e.loose});
-        e.ring_slot = qp.ring_index;
-        qp.ring_seq[qp.ring_index] = -1;
-        qp.ring_index = (qp.ring_index + 1) % 16;
         return e;
       end
 
       // Search the ring as earlier jobs left it
-      if (poisoned(qp.ring_base(), qp.ring_base() + 512)) begin
+      qp.dup_floor.push_back(e.index);
+      if (poisoned(qp.ring_base(), qp.ring_base() + RING_BYTES)) begin
         e.responds = 0;
         return e;
       end
@@ -415,12 +451,15 @@ package resp_rd_spec_pkg;
           return e;
         end
         e.orig = qp.ring[hit].orig;
+        e.target = qp.ring[hit].order;
         single(e, OP_ATOMIC_ACK, SYN_ACK, 0);
       end else begin
-        if (!ring_match_read(qp, e.psn)) begin
+        int hit = ring_match_read(qp, e.psn);
+        if (hit < 0) begin
           e.responds = 0;
           return e;
         end
+        e.target = qp.ring[hit].order;
         build_read(qp, e, e.psn, e.va, e.len);
         if (e.fatal) stop(qp);
       end
@@ -547,50 +586,74 @@ package resp_rd_spec_pkg;
       check_packet(qp, job, d, done);
     endfunction
 
-    function void ring_write(longint unsigned address, int len, byte unsigned data[$], int seq);
+    function automatic longint unsigned le_bytes(byte unsigned data[$], int at, int count);
+      longint unsigned value = 0;
+      for (int b = count - 1; b >= 0; b--) value = (value << 8) | data[at+b];
+      return value;
+    endfunction
+
+    // Check a ring write and return the arrival index of its entry, or -1
+    function int ring_write(longint unsigned address, int len, byte unsigned data[$], int seq);
       qp_c qp;
       int index;
+      bit result;
       ring_write_t want;
       ring_entry_t seen;
-      if (len != 32 || address % 32 != 0) begin
+      if (!(len == ENTRY_BYTES || len == 16) || address % ENTRY_BYTES != 0 ||
+          (address - RESP_BASE) % RING_AREA >= RING_BYTES) begin
         model_error($sformatf("ring write of %0d bytes at 0x%016h", len, address));
-        return;
+        return -1;
       end
-      qp = qp_by_qpn(int'((address - RESP_BASE) / 512));
-      index = int'((address % 512) / 32);
+      result = len == 16;
+      qp = qp_by_qpn(int'((address - RESP_BASE) / RING_AREA));
+      index = int'((address % RING_AREA) / ENTRY_BYTES);
       if (qp == null) begin
         model_error($sformatf("ring write at 0x%016h for an unknown QP", address));
-        return;
+        return -1;
       end
-      seen.first = {data[2], data[1], data[0]};
+      seen.first = int'(le_bytes(data, 0, 3));
       seen.valid = data[3][0];
       seen.atomic = data[3][1];
       seen.orig_valid = data[3][2];
-      seen.last = {data[6], data[5], data[4]};
+      seen.lap = data[3][4];
+      seen.last = int'(le_bytes(data, 4, 3));
       seen.opcode = data[7];
-      seen.orig = 0;
-      for (int b = 7; b >= 0; b--) seen.orig = (seen.orig << 8) | data[8+b];
-      for (int b = 16; b < 32; b++)
-        if (data[b] != 0) model_error($sformatf("QP 0x%04h ring entry %0d: reserved byte %0d is 0x%02h",
-                                                qp.qpn, index, b, data[b]));
-      if (data[3][7:3] != 0)
-        model_error($sformatf("QP 0x%04h ring entry %0d: flags 0x%02h", qp.qpn, index, data[3]));
-      if (qp.ring_writes.size() == 0) begin
-        if (!qp.stopped)
-          model_error($sformatf("QP 0x%04h: unexpected ring write to entry %0d (first PSN 0x%06h)",
-                                qp.qpn, index, seen.first));
-        return;
+      seen.orig = le_bytes(data, 8, 8);
+      if (!result) begin
+        seen.va = le_bytes(data, 16, 8);
+        seen.rkey = int'(le_bytes(data, 24, 4));
+        seen.len = int'(le_bytes(data, 28, 4));
+        seen.swap = le_bytes(data, 32, 8);
+        seen.cmp = le_bytes(data, 40, 8);
+        seen.msn = int'(le_bytes(data, 48, 3));
+        for (int b = 51; b < 64; b++)
+          if (data[b] != 0) model_error($sformatf("QP 0x%04h ring entry %0d: reserved byte %0d is 0x%02h",
+                                                  qp.qpn, index, b, data[b]));
       end
-      want = qp.ring_writes.pop_front();
-      qp.ring_seq[want.index] = seq;
+      if (data[3][7:5] != 0 || data[3][3])
+        model_error($sformatf("QP 0x%04h ring entry %0d: flags 0x%02h", qp.qpn, index, data[3]));
+      if ((result ? qp.result_writes.size() : qp.ring_writes.size()) == 0) begin
+        if (!qp.stopped)
+          model_error($sformatf("QP 0x%04h: unexpected ring write of %0d bytes to entry %0d (first PSN 0x%06h)",
+                                qp.qpn, len, index, seen.first));
+        return -1;
+      end
+      want = result ? qp.result_writes.pop_front() : qp.ring_writes.pop_front();
+      if (result) qp.ring_seq[want.index] = seq;
       if (index != want.index || seen.valid != 1 || seen.atomic != want.entry.atomic ||
-          seen.orig_valid != want.entry.orig_valid || seen.first != want.entry.first ||
+          seen.orig_valid != result || seen.lap != want.entry.lap || seen.first != want.entry.first ||
           seen.last != want.entry.last || seen.opcode != want.entry.opcode ||
-          (want.entry.atomic && !want.loose && seen.orig != want.entry.orig))
-        model_error($sformatf("QP 0x%04h ring write: entry %0d first 0x%06h last 0x%06h opcode 0x%02h flags 0x%02h orig 0x%016h, expected entry %0d first 0x%06h last 0x%06h opcode 0x%02h atomic %0d orig 0x%016h",
-                              qp.qpn, index, seen.first, seen.last, seen.opcode, data[3], seen.orig,
-                              want.index, want.entry.first, want.entry.last, want.entry.opcode,
-                              want.entry.atomic, want.entry.orig));
+          (result ? !want.loose && seen.orig != want.entry.orig :
+           seen.orig != 0 || seen.va != want.entry.va || seen.rkey != want.entry.rkey ||
+           seen.len != want.entry.len || seen.swap != want.entry.swap || seen.cmp != want.entry.cmp ||
+           seen.msn != want.entry.msn))
+        model_error($sformatf("QP 0x%04h ring write of %0d bytes: entry %0d first 0x%06h last 0x%06h opcode 0x%02h flags 0x%02h orig 0x%016h va 0x%016h rkey 0x%08h length %0d MSN %0d, expected entry %0d first 0x%06h last 0x%06h opcode 0x%02h atomic %0d lap %0d orig 0x%016h va 0x%016h rkey 0x%08h length %0d MSN %0d",
+                              qp.qpn, len, index, seen.first, seen.last, seen.opcode, data[3], seen.orig,
+                              seen.va, seen.rkey, seen.len, seen.msn, want.index, want.entry.first,
+                              want.entry.last, want.entry.opcode, want.entry.atomic, want.entry.lap,
+                              want.entry.orig, want.entry.va, want.entry.rkey, want.entry.len,
+                              want.entry.msn));
+      return want.order;
     endfunction
 
     function void value_write(longint unsigned address, int len, longint unsigned value);
@@ -646,7 +709,7 @@ package resp_rd_spec_pkg;
     function bit idle();
       foreach (qps[q]) begin
         if (open_jobs(qps[q]) != 0) return 0;
-        if (qps[q].ring_writes.size() != 0) return 0;
+        if (qps[q].ring_writes.size() != 0 || qps[q].result_writes.size() != 0) return 0;
       end
       foreach (value_writes[a]) if (value_writes[a].size() != 0) return 0;
       return 1;
@@ -700,6 +763,9 @@ package resp_rd_spec_pkg;
         if (qp.ring_writes.size() != 0 && !qp.stopped)
           model_error($sformatf("QP 0x%04h: %0d ring writes missing, next entry %0d", qp.qpn,
                                 qp.ring_writes.size(), qp.ring_writes[0].index));
+        if (qp.result_writes.size() != 0 && !qp.stopped)
+          model_error($sformatf("QP 0x%04h: %0d atomic result entries missing, next entry %0d", qp.qpn,
+                                qp.result_writes.size(), qp.result_writes[0].index));
         if (qp.qperr_seen != qp.qperr_expected)
           model_error($sformatf("QP 0x%04h: %0d QP errors reported, expected %0d", qp.qpn,
                                 qp.qperr_seen, qp.qperr_expected));

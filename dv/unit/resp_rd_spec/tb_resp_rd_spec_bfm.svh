@@ -36,6 +36,7 @@
     logic [7:0] tag;
     longint unsigned address;
     int len;
+    int order;
     byte unsigned data[$];
   } write_t;
 
@@ -71,10 +72,11 @@
     return 0;
   endfunction
 
-  function automatic bit ring_write_pending(longint unsigned base);
+  // A ring write of an entry that arrived before entry `floor` of the QP is still pending
+  function automatic bit ring_write_pending(longint unsigned base, int floor);
     foreach (writes[n])
       if (writes[n].unit && !writes[n].complete && writes[n].address >= base &&
-          writes[n].address < base + 512)
+          writes[n].address < base + RING_AREA && writes[n].order >= 0 && writes[n].order < floor)
         return 1;
     return 0;
   endfunction
@@ -96,15 +98,15 @@
     foreach (bad_write_lo[i]) if (address < bad_write_hi[i] && address + len > bad_write_lo[i]) w.error = 1;
     w.address = address;
     w.len = len;
+    w.order = -1;
     if (len < 1 || (address % KEEP_W) + len > KEEP_W)
       fail($sformatf("write of %0d bytes at 0x%016h does not fit one beat", len, address));
     for (int i = 0; i < len; i++) bytes.push_back(data[((address + i) % KEEP_W)*8+:8]);
     w.data = bytes;
+    if (in_ring_area(address)) w.order = model.ring_write(address, len, bytes, write_next & 16'hFFFF);
     writes[write_next] = w;
     write_next++;
-    if (in_ring_area(address)) begin
-      model.ring_write(address, len, bytes, (write_next - 1) & 16'hFFFF);
-    end else begin
+    if (!in_ring_area(address)) begin
       longint unsigned value = 0;
       for (int b = len - 1; b >= 0; b--) value = (value << 8) | bytes[b];
       value_write_total++;
@@ -388,10 +390,12 @@
 
   function automatic void check_ring_client_read(longint unsigned address, int len);
     if (in_ring_area(address)) begin
+      qp_c qp = model.qp_by_qpn(int'((address - RESP_BASE) / RING_AREA));
       ring_reads++;
-      if (len != 512 || address % 512 != 0)
+      if (len != RING_BYTES || address % RING_AREA != 0)
         fail($sformatf("ring read of %0d bytes at 0x%016h", len, address));
-      if (ring_write_pending(address))
+      // Entries that arrive after the duplicate may still be in flight.
+      if (qp != null && qp.dup_floor.size() != 0 && ring_write_pending(address, qp.dup_floor.pop_front()))
         fail($sformatf("ring read at 0x%016h before an earlier entry write has completed", address));
       return;
     end
@@ -405,7 +409,7 @@
     begin
       entry_c job;
       qp_c owner = model.atomic_owner(address, job);
-      if (owner != null && ring_write_pending(owner.ring_base()))
+      if (owner != null && ring_write_pending(owner.ring_base(), job.index))
         fail($sformatf("atomic read at 0x%016h before an earlier ring entry write of QP 0x%04h completed",
                        address, owner.qpn));
       if (owner != null && !seq_passed(job.seq, write_done & 16'hFFFF))
@@ -436,7 +440,14 @@
       // Send one beat of a due read
       begin
         automatic int candidates[$];
-        foreach (reads[i]) if (reads[i].due <= cycle) candidates.push_back(i);
+        // Reads of one client and tag share an AXI ID in the host master, so they return in
+        // issue order and one after the other.
+        foreach (reads[i]) begin
+          automatic bit behind = 0;
+          for (int k = 0; k < i; k++)
+            if (reads[k].ring == reads[i].ring && reads[k].tag == reads[i].tag) behind = 1;
+          if (reads[i].due <= cycle && !behind) candidates.push_back(i);
+        end
         if (candidates.size() != 0) begin
           automatic int index = read_interleave ? candidates[$urandom % candidates.size()] : candidates[0];
           automatic int beat = reads[index].next_beat;

@@ -34,9 +34,9 @@
     context_word[`BSR_CB_PMTU] = 3'(qp.pmtu_code);
     context_word[`BSR_CB_PD] = 24'(qp.pd);
     context_word[`BSR_CB_MAX_IRD] = 5'(qp.max_ird);
-    // RING_IDX sits at bits 178:175 of the response slice
+    // RING_IDX and its lap bit sit at bits 179:175 of the response slice
     if (restore) context_word[`BSR_CB_RSP_SLICE] = slice;
-    else context_word[1664+175+:4] = 4'(qp.ring_index);
+    else context_word[1664+175+:5] = 5'(qp.ring_index);
 
     // drop valid above the raise, as in send_entry
     forever begin
@@ -869,9 +869,9 @@
     do @(posedge clk); while (!wb_ready);
     slice = wb_data;
     wb_valid <= 1'b0;
-    $display("resp_rd_spec: cycle %0d: slot %0d written back, RING_IDX %0d", cycle, qp.slot, slice[178:175]);
-    if (slice[178:175] != 4'(qp.ring_index))
-      fail($sformatf("slot %0d written back with RING_IDX %0d, expected %0d", qp.slot, slice[178:175],
+    $display("resp_rd_spec: cycle %0d: slot %0d written back, RING_IDX %0d", cycle, qp.slot, slice[179:175]);
+    if (slice[179:175] != 5'(qp.ring_index))
+      fail($sformatf("slot %0d written back with RING_IDX %0d, expected %0d", qp.slot, slice[179:175],
                      qp.ring_index));
     if (slice[0] || slice[157] || slice[158])
       fail($sformatf("slot %0d written back with F_VALID %0b, PIN_HELD %0b, ERR %0b", qp.slot, slice[0],
@@ -1035,6 +1035,9 @@
         while (qp.open_fresh >= limit) @(posedge clk);
         if (qp.open_fresh >= limit - 1) wait_cycles(40);
         while (qp.open_fresh >= limit) @(posedge clk);
+        // A requester keeps no more new requests outstanding than the ring holds, so a
+        // duplicate's entry is not overwritten before its search.
+        while (model.overwrites_pending_dup(qp)) @(posedge clk);
         if (choice < 35) begin
           int len;
           int shape = pick(0, 9);
