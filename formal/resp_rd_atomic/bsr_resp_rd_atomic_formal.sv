@@ -154,6 +154,7 @@ module bsr_resp_rd_atomic_formal #(
   localparam [2:0] A_RING = 3'd4;
   localparam [2:0] A_WAIT = 3'd5;
   localparam [2:0] A_RESULT = 3'd6;
+  localparam [2:0] A_LOAD = 3'd7;
 
   // start in reset
   reg first_reg = 1'b1;
@@ -183,6 +184,8 @@ module bsr_resp_rd_atomic_formal #(
   wire read_entry = m_rd_req_tag[0];
   wire alloc = dut.ax_alloc;
   wire alloc_entry = dut.free_entry;
+  wire load = dut.load_pend_reg;
+  wire load_entry = dut.load_entry_reg;
   integer e;
   integer n;
 
@@ -194,7 +197,8 @@ module bsr_resp_rd_atomic_formal #(
         reads_reg[e] <= 2'd0;
         writes_reg[e] <= 2'd0;
       end else begin
-        if (alloc && alloc_entry == e) begin
+        // an entry passed to a waiting Atomic starts again like a new one
+        if (alloc && alloc_entry == e || load && load_entry == e) begin
           reads_reg[e] <= 2'd0;
           writes_reg[e] <= 2'd0;
           answered_reg[e] <= 1'b0;
@@ -232,16 +236,31 @@ module bsr_resp_rd_atomic_formal #(
   always @(*) begin
     if (!rst) begin
       for (n = 0; n < NUM_ATOMIC; n = n + 1) begin
-        assert (dut.state_reg[n] <= A_RESULT);
+        assert (dut.state_reg[n] <= A_RESULT || dut.state_reg[n] == A_LOAD);
         assert (reads_reg[n] <= 1 && writes_reg[n] <= 1);
         assert (asked_reg[n] ==
-            (dut.state_reg[n] == A_DATA && !(dut.c1_valid_reg && dut.c1_entry_reg == n)));
+            (dut.state_reg[n] == A_DATA && !(dut.c0_valid_reg && dut.c0_entry_reg == n) &&
+             !(dut.c1_valid_reg && dut.c1_entry_reg == n)));
         if (dut.state_reg[n] == A_READ)
           assert (reads_reg[n] == 0 && writes_reg[n] == 0 && !answered_reg[n]);
         if (dut.state_reg[n] == A_DATA) assert (reads_reg[n] == 1 && writes_reg[n] == 0);
         if (dut.state_reg[n] == A_VALUE)
           assert (reads_reg[n] == 1 && writes_reg[n] == 0 && answered_reg[n]);
         if (dut.state_reg[n] >= A_RING) assert (reads_reg[n] == 1 && answered_reg[n]);
+      end
+      if (load) assert (dut.state_reg[load_entry] == A_LOAD);
+      // a request held for the port keeps an entry that still waits for it
+      if (dut.rd_hold_reg && dut.rd_hold_atomic_reg) begin
+        assert (dut.state_reg[dut.rd_hold_entry_reg] == A_READ);
+      end
+      if (dut.wr_hold_reg && dut.wr_hold_atomic_reg) begin
+        assert (dut.state_reg[dut.wr_hold_entry_reg] == A_VALUE ||
+                dut.state_reg[dut.wr_hold_entry_reg] == A_RING);
+      end
+      if (dut.c0_valid_reg) begin
+        assert (dut.state_reg[dut.c0_entry_reg] == A_DATA);
+        assert (answered_reg[dut.c0_entry_reg]);
+        assert (!(dut.c1_valid_reg && dut.c1_entry_reg == dut.c0_entry_reg));
       end
       if (dut.c1_valid_reg) begin
         assert (dut.state_reg[dut.c1_entry_reg] == A_DATA);
