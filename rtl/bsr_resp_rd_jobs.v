@@ -224,7 +224,9 @@ module bsr_resp_rd_jobs #(
         s_alloc_ring_index
       }),
       .rd_en(entry_read || pick || search_pick),
-      .rd_addr(entry_read ? entry_job : pick ? pick_job : search_job),
+      // The pick comes late from the wait compares, so it selects last. It is never high
+      // together with an entry read.
+      .rd_addr(pick ? pick_job : entry_read ? entry_job : search_job),
       .rd_data(static_out)
   );
 

@@ -950,6 +950,35 @@
     do_send(clean, 1, 1);
     drain("requests after the failure");
     $display("resp_rd_spec: %0d placement errors reported on m_perr", perr_count);
+
+    $display("resp_rd_spec: cycle %0d: SLVERR on the ring entry of the seventeenth Read", cycle);
+    begin
+      qp_c lapped;
+      entry_c first;
+      entry_c second;
+      entry_c lost;
+      new_qp(lapped, 72, 16'h0702, 1, 16, 0, 24'h00_0300, 40);
+      for (int i = 0; i < 16; i++) begin
+        do_read(lapped, read_base(lapped) + longint'(i) * 64'h400, 300);
+        if (i == 0) first = last_entry;
+        if (i == 1) second = last_entry;
+      end
+      drain("sixteen Reads");
+
+      // The failed write leaves the first lap's entry in slot 0, which no duplicate may match.
+      fail_writes(lapped.ring_base(), lapped.ring_base() + 64);
+      do_read(lapped, read_base(lapped) + 64'h8000, 200);
+      lost = last_entry;
+      lapped.ring[lost.ring_slot].valid = 0;
+      lapped.qperr_expected++;
+      drain("Read with a failed ring entry");
+      clear_poison();
+      do_dup_read(lapped, first, 0);
+      do_dup_read(lapped, lost, 0);
+      do_dup_read(lapped, second, 1);
+      do_send(lapped, 1, 1);
+      drain("duplicates after the failed ring entry");
+    end
   endtask
 
   //--------------------------------------------------------------------------
