@@ -256,8 +256,8 @@ Register map
      - ``RESP_BASE_LO``, ``_HI``
      - RW
      - 0
-     - Host address of the responder's response rings (512 bytes per QP).
-       Must be 512-byte aligned.
+     - Host address of the responder's response rings (2,048 bytes per
+       QP). Must be 2,048-byte aligned.
    * - 0x0030
      - ``REC_CAP``
      - RW
@@ -792,14 +792,17 @@ both.
 Response ring
 ~~~~~~~~~~~~~
 
-The responder keeps the last 16 Reads and Atomics of each QP in a ring of 16
-entries of 32 bytes at ``RESP_BASE + QPN*512``. Software must zero a QP's
-ring before the QP receives its first request and must not write it while the
-QP can receive. The entries are written in turn, one per new Read or Atomic,
-starting after the entry that the QP's previous request used. A Read writes
-its entry when its first response is prepared, and an Atomic writes its entry
-after its result and before its Atomic Acknowledge is sent. The entry is in
-host memory before a duplicate of the request is looked up.
+The responder writes every Read and Atomic of a QP to a ring of 16 entries of
+64 bytes at ``RESP_BASE + QPN*2048``. Bytes 1,024 to 2,047 of each QP's area
+are reserved for the responder and are not written. You must zero a QP's
+ring before the QP receives its first request, and you must not write it
+while the QP can receive. The entries are written in turn, one per new Read
+or Atomic, starting at the entry that the QP's previous request left (the
+response slice's ``RING_IDX``, which also carries the lap bit). A request is
+written when it is admitted, before its first response is prepared, and an
+Atomic rewrites bytes 0 to 15 with its original value after its result and
+before its Atomic Acknowledge is sent. Every entry of an earlier request is
+in host memory before a duplicate is looked up.
 
 .. list-table::
    :header-rows: 1
@@ -816,7 +819,8 @@ host memory before a duplicate of the request is looked up.
    * - 3
      - 1
      - ``FLAGS``
-     - Bit 0 valid, bit 1 Atomic, bit 2 original value present.
+     - Bit 0 valid, bit 1 Atomic, bit 2 original value present, bit 3
+       position saved (zero), bit 4 lap of the ring index, bits 5 to 7 zero.
    * - 4
      - 3
      - ``LAST_PSN``
@@ -828,11 +832,37 @@ host memory before a duplicate of the request is looked up.
    * - 8
      - 8
      - ``ORIG``
-     - Original value at the Atomic's address.
+     - Original value at the Atomic's address, zero until it has executed.
    * - 16
-     - 16
+     - 8
+     - ``VA``
+     - Virtual address of the request.
+   * - 24
+     - 4
+     - ``RKEY``
+     - R_Key of the request.
+   * - 28
+     - 4
+     - ``LENGTH``
+     - DMA length of a Read, zero for an Atomic.
+   * - 32
+     - 8
+     - ``SWAP``
+     - Swap or add data of an Atomic.
+   * - 40
+     - 8
+     - ``COMPARE``
+     - Compare data of an Atomic.
+   * - 48
+     - 3
+     - ``MSN``
+     - MSN that the request carried at admission.
+   * - 51
+     - 13
      - reserved
      - Written as zero.
+
+Multi-byte fields are little-endian.
 
 Send queue WQE
 ~~~~~~~~~~~~~~
@@ -1462,7 +1492,11 @@ of the QP's response ring holds its PSN, so a retransmitted Read that starts
 inside an earlier Read's range gets exactly the responses from that PSN on. A
 duplicate Atomic is answered with an Atomic Acknowledge carrying the original
 value from the entry whose first PSN equals its PSN, and it is not executed
-again. A duplicate that matches no entry is dropped without a response.
+again. A duplicate that matches no entry is dropped without a response. An
+entry can be overwritten by the sixteenth new Read or Atomic after it, so a
+duplicate is answered only while fewer than 16 new requests of the QP follow
+its original when it is looked up. A requester that keeps at most
+``MAX_IRD`` Reads and Atomics outstanding never sends more.
 
 Responder Read and Atomic errors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1524,8 +1558,9 @@ following outcome.
        all the same.
    * - Responder Read data or Atomic read
      - As in the table of responder Read and Atomic errors.
-   * - Response-ring entry write of a Read
-     - The responder QP moves to ERR. Responses already queued are sent.
+   * - Response-ring entry write of a Read or Atomic
+     - The responder QP moves to ERR. Responses already queued are sent. A
+       later duplicate never matches the entry that the failed write left.
    * - CQE write
      - The CQ enters error, every CQE of the write is lost, and one EQE of
        type 2 (CQ error) is written to EQ 0. The QPs that the CQEs belonged

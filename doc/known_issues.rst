@@ -25,7 +25,11 @@ Features not built
      - The input, item kind and owner queue are specified in
        ``doc/design/qpc.rst`` (section Job turns of the responder), but
        ``bsr_qpc`` does not have them yet, and ``bsr_top`` has no sixth
-       owner queue.
+       owner queue. ``bsr_resp_rd`` writes every Read and Atomic to its
+       64-byte ring entry at admission, but it has no waiting list of QPs,
+       no load of a ring entry into the pool and no yield after 4 KB, so
+       nothing sends a turn yet. The design page of the unit describes the
+       missing part (section Waiting list and yield).
 
 Missed targets and failing tests
 --------------------------------
@@ -340,10 +344,15 @@ Weaknesses
        Atomic or duplicate entry waits while fewer than three are free, and
        the entries behind it, ACKs and NAKs of other QPs included, wait with
        it. An ACK or NAK entry at the head does not wait for the pool. Jobs
-       are not written to the response ring at admission, so there is no
-       waiting list of QPs and no quantum. One duplicate ring search runs at
-       a time. Duplicates do not count toward ``MAX_IRD``, and a QP with 31
-       jobs queued drops further duplicates. In the atomic unit, an Atomic of
+       are written to the response ring at admission, but none is taken out
+       of the pool to wait there, so there is no waiting list of QPs, no
+       quantum and no bound on the wait of a QP behind other QPs' jobs. Up
+       to four duplicate ring searches run at a time. Duplicates do not
+       count toward ``MAX_IRD``, and a QP with 31 jobs queued drops further
+       duplicates. A duplicate whose entry was overwritten by the sixteenth
+       later Read or Atomic of its QP before its search is dropped, which
+       only a requester beyond ``MAX_IRD`` outstanding requests can cause.
+       In the atomic unit, an Atomic of
        a new address waits for a free table entry while all eight are in use,
        and the Atomics behind it wait too.
    * - Receive WQE pool limits
@@ -363,8 +372,9 @@ Weaknesses
        unit has not been synthesized since the pool grew to 1,536 entries.
    * - Limits of the ``bsr_resp_rd`` unit testbench
      - ``tb_resp_rd_spec`` translates through contiguous regions only, so a
-       packet chunk never spans two pages of a paged region. It injects no
-       errors on ring-entry writes, and it logs ``m_perr_*`` without a check,
+       packet chunk never spans two pages of a paged region. It injects one
+       error on a ring-entry write (``resp_rd_spec_werr``) and none on the
+       rewrite of an Atomic's original value, and it logs ``m_perr_*`` without a check,
        because the design page does not describe that port. The MSN of
        a response is checked as one of the values the specification allows
        when the descriptor is taken, and exactly only in
@@ -387,8 +397,10 @@ Weaknesses
        come from data returned with the error. ``qpc_fill_err_flush`` checks
        only that the two items are sent once, not the CQEs that follow.
    * - Responder ring-entry write error
-     - A failed write of a Read's response-ring entry moves the QP to ERR, but
-       the responses already queued are still sent.
+     - A failed write of a response-ring entry at admission moves the QP to
+       ERR, but the responses already queued are still sent, the request's
+       own included, because the error returns after the job may have
+       issued.
    * - Placement rate at the requester
      - ``bsr_req_comp`` places one read response or Atomic Acknowledge at a
        time, in eight cycles plus the memory check latency, which is below

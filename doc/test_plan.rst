@@ -169,7 +169,11 @@ The tests without a build suffix run the 200G build.
      - Sends on two QPs, then a Send whose last placement write returns
        SLVERR. Its ACK and every later ACK of that QP must leave as NAKs with
        syndrome ``0x63``, while a Read of that QP and the other QP are
-       answered as before.
+       answered as before. Then 16 Reads of a third QP and a seventeenth
+       whose ring entry write returns SLVERR. The QP is reported once, the
+       seventeenth Read is still answered, and duplicates of the first and
+       of the seventeenth Read are dropped (the first lap's entry is left in
+       the slot) while a duplicate of the second is answered.
    * - ``resp_rd_spec_random_s1``, ``_s2``, ``_s3``, ``_400g``
      - A random mix on four QPs of Reads, Atomics, Sends, sequence and RNR
        NAK entries, duplicates of recent Reads and Atomics and duplicates that

@@ -433,7 +433,9 @@ Select a test with ``+test=NAME``.
    * - Host reads
      - Payload and ring-client reads share the beat bus. Data is copied from
        memory when the request is taken and returned after a random latency,
-       out of order and interleaved between requests. A read that touches a
+       out of order and interleaved between requests, except that reads of
+       one client and tag return in issue order one after the other, as
+       they share an AXI ID in ``bsr_dma``. A read that touches a
        poisoned range returns SLVERR from a random beat to the last, with the
        data of those beats set to ``0xEE``.
    * - Translation
@@ -479,10 +481,15 @@ checks every descriptor when the encapsulation model has read its payload.
   entries are dropped.
 - Atomics run in PSN order per QP. Several QPs on one word are accepted in
   any serial order, and the test checks that the original values form one.
-- Every new Read or Atomic writes one ring entry at ``RESP_BASE + QPN*512``,
-  in order, starting at the ``RING_IDX`` of the fill. A duplicate is resolved
-  against the ring as the earlier entries left it. An Atomic Acknowledge
-  leaves only after the Atomic's ring entry write has completed.
+- Every new Read or Atomic writes one 64-byte ring entry at
+  ``RESP_BASE + QPN*2048``, in order, starting at the ``RING_IDX`` of the
+  fill, with every field and the lap bit checked. An Atomic that executes
+  then rewrites the first 16 bytes of its entry with its original value. A
+  duplicate is resolved against the ring as the earlier entries left it, so
+  the random test holds a new request of a QP back while it would overwrite
+  the entry of a duplicate that has not been searched. An Atomic
+  Acknowledge leaves only after the Atomic's original value write has
+  completed.
 - Every pin comes back on ``m_pin_*`` or with ``BSR_TD_PIN_REL``. A slot may
   keep one when its last entries end in an ACK that waits to be coalesced.
 - The pulses on ``stat_nak_seq``, ``stat_rnr`` and ``stat_nak_err`` add up to
@@ -500,15 +507,16 @@ The host models check every access as it is taken.
      - 1 to 4,096 bytes, inside one translated chunk, not across a 4 KB
        boundary, and after the write number of its Read is done
    * - Ring read
-     - 512 bytes at a ring base, after every entry write of that ring has
-       completed
+     - 1,024 bytes at a ring base, after every entry write of the requests
+       that arrived before the duplicate has completed
    * - Atomic read
      - 8 aligned bytes, after the earlier write to them, the entry writes of
-       the QP's earlier jobs and the write number of the Atomic have all
+       the QP's earlier requests and the write number of the Atomic have all
        completed
    * - Write
-     - One beat. A 32-byte write in the ring area must be the next ring entry
-       of its QP. Any other write must be the next value of an Atomic word.
+     - One beat. A 64-byte write in the ring area must be the next ring entry
+       of its QP, and a 16-byte write the next original value of its QP. Any
+       other write must be the next value of an Atomic word.
    * - Translation
      - The QP's R_Key and PD, the remote read or remote atomic right, tag bit
        7 set, 8 bytes for an Atomic, and no chunk across a 4 KB boundary
@@ -519,6 +527,6 @@ jobs still open. ``+trace`` prints every descriptor. The random test takes
 ``+entries=N``, ``+qps=N`` (1 to 8), ``+ready=P`` (the ready percentage of
 every port) and ``+read_latency=N`` (the longest host read latency).
 
-The models do not cover paged regions or errors on ring-entry writes, and
-``m_perr_*`` is logged but not checked. A writeback is checked for
+The models do not cover paged regions or errors on the original-value write
+of an Atomic, and ``m_perr_*`` is logged but not checked. A writeback is checked for
 ``RING_IDX`` and for clear ``F_VALID``, ``PIN_HELD`` and ``ERR`` bits only.

@@ -19,12 +19,12 @@ module                   contents
 ``bsr_slice_port``       slice fill and writeback handshakes (shared)
 ``bsr_resp_rd_serve``    wiring of the job pool, the packet queue and the atomic unit
 ``bsr_resp_rd_jobs``     job pool, per-QP job order, round-robin packet issue, response-ring
-                         entries of Reads
+                         entries of new Reads and Atomics
 ``bsr_resp_rd_pay``      packet queue, translation requests, output to ``bsr_tx_encap`` and
                          its done pulses
 ``bsr_resp_rd_read``     payload read requests, read tags and the response payload buffer
 ``bsr_resp_rd_atomic``   atomic address table and execution, response-ring writes and the
-                         duplicate search (host clients 4 and 6)
+                         duplicate searches (host clients 4 and 6)
 ======================== ===================================================================
 
 Ports
@@ -123,8 +123,9 @@ bits            field       meaning
 157             PIN_HELD    the slice keeps one pin on the slot
 158             ERR         a placement write of this QP failed
 174:159         ERR_SEQ     number of the first failed write
-178:175         RING_IDX    response-ring entry that the next new Read or Atomic writes
-191:179         reserved    zero
+179:175         RING_IDX    response-ring entry that the next new Read or Atomic writes, with
+                            the lap bit on top
+191:180         reserved    zero
 =============== =========== ==========================================================
 
 The queue state above the slice:
@@ -195,11 +196,13 @@ dropped with its pin returned. A fill clears ``STOP``.
 Job pool and read execution
 ---------------------------
 
-The pool has 32 jobs shared by all QPs. A job holds its slot, QPN, PD, PMTU, opcode, MSN,
-R_Key, swap and compare data in a RAM, and its current PSN, VA and remaining length in flops. A
-job may issue when all of these hold:
+The pool has 32 jobs shared by all QPs. A job holds its slot, QPN, PD, PMTU, opcode, R_Key,
+swap and compare data, the MSN it came with and its ring index in a RAM, and its current PSN, VA,
+remaining length and MSN in flops. A job may issue when all of these hold:
 
-- it has no predecessor (the predecessor has issued its last packet and its ring entry);
+- a new Read or Atomic has written its ring entry (see Response ring);
+- it has no predecessor (the predecessor has issued its last packet and, for an Atomic, its
+  original value);
 - it is not held behind a fenced snapshot;
 - its wait number has passed. A new Read waits for the write number that came with it from
   ``bsr_resp_rx``, so its data reads follow every earlier placement write of the QP. An
@@ -211,8 +214,8 @@ A round-robin arbiter picks one issuing job per cycle, and a job picked in one c
 picked in the next, so jobs of different QPs interleave packet by packet. A Read issues one
 response packet per pick. The packet takes ``min(PMTU, remaining)`` bytes, its PSN counts from
 the request's PSN, and its opcode is Only, First, Middle or Last. A zero-length Read gives one
-Read Response Only without payload. The first pick of a new Read also queues its response-ring
-entry write, and the Read counts as issued only once that write has gone to ``bsr_dma``.
+Read Response Only without payload. A new Read or Atomic is not picked before its response-ring
+entry has gone to ``bsr_dma`` (see Response ring).
 
 Each packet is split at the 4 KB boundary of its VA into one or two chunks, and each chunk is
 translated on the transmit-side check port of ``bsr_mpt`` with the job's R_Key, the QP's PD and
@@ -278,12 +281,12 @@ flight in a table of IOVAs. A table entry holds one address at a time.
    The 8 bytes and the entry's swap data are registered as the data arrives, one cycle ahead of
    the compare and the first half of the sum.
 4. It writes the new value (client 4), skipped for a Compare-and-Swap that does not match, and
-   then the response-ring entry with the original value.
+   then the first 16 bytes of its response-ring entry with the original value.
 5. The Atomic Acknowledge (``BSR_PH_ORIG``) is released to the packet queue once the done number
    has passed the ring entry write, which also covers the value write. The table entry is then
    freed, or passed to the first Atomic of its list.
 
-An Atomic of a QP ends its issue when its ring entry has been written, so a later job of the same
+An Atomic of a QP ends its issue when its original value has been written to its ring entry, so a later job of the same
 QP, such as a Read of the same address or a duplicate of the Atomic, sees both writes. Two Atomics
 of one QP therefore never meet in the unit before the first has written its entry, and their
 order is the order of their PSNs.
@@ -293,7 +296,8 @@ a job stays in the pool until its Atomic Acknowledge is sent. Each table entry k
 tail of its list, and each job keeps its packet number and the next job of the list.
 
 Host read client 6 and host write client 4 are each offered one request at a time. The request
-is chosen once (Atomic reads ahead of ring reads, Atomic writes ahead of Read ring entries), and
+is chosen once (Atomic reads ahead of ring reads, Atomic writes ahead of entries written at
+admission), and
 the choice is kept until the port takes it, because an Atomic that becomes ready while another
 request waits must not replace that request.
 
@@ -304,41 +308,78 @@ a Read of the bytes that the Atomic changes may return the value before or after
 Response ring
 -------------
 
-Each QP owns 16 entries of ``BSR_RESP_ENTRY_BYTES`` (32) at ``RESP_BASE + QPN * 512``. Entry
-``RING_IDX`` is written by the next new Read or Atomic, and ``RING_IDX`` then advances modulo 16.
-Because ``NEW`` never exceeds ``MAX_IRD``, an entry is not overwritten while its job is queued.
-Every new Read or Atomic that is queued takes an index, also one that fails later. A request
-refused by the IRD check and a duplicate take none. A Read writes its entry at its first packet.
-An Atomic writes it after its result write.
+Each QP owns a 2 KB area at ``RESP_BASE + QPN * 2048``. Its first 1 KB holds a ring of 16
+entries of ``BSR_RESP_ENTRY_BYTES`` (64), and the rest is not written. ``RING_IDX`` names the
+entry that the next new Read or Atomic writes, and its bit 4 is the lap bit, so the index counts
+modulo 32 and the entry is ``RING_IDX`` modulo 16. Every new Read or Atomic that is queued takes
+an index, also one that fails later. A request refused by the IRD check and a duplicate take
+none. Because ``NEW`` never exceeds ``MAX_IRD``, an entry is not overwritten while its job is
+queued.
 
-============ ========= =========================================================================
-bytes        field     meaning
-============ ========= =========================================================================
-0 to 2       FIRST     first PSN of the request
-3            FLAGS     bit 0 valid, bit 1 Atomic, bit 2 original value present
-4 to 6       LAST      last PSN (the first PSN plus the response count minus one, for an Atomic
-                       equal to FIRST)
-7            OPCODE    request opcode
-8 to 15      ORIG      original value of an Atomic
-16 to 31     reserved  written as zero
-============ ========= =========================================================================
+A job is written to its entry at admission. The pool queues the index of every new Read or
+Atomic as it is allocated, and the entry writer reads the job's fields from the job RAM ahead of
+the packet pick, adds the response count of a Read over two stages and queues the 64-byte write
+for client 4. A job does not issue its first packet until its entry write has gone to
+``bsr_dma``. The PSN, VA and length flops of the job therefore still hold the request when they
+are read, and the MSN is the one that came with the request, because it is kept in the job RAM
+as well. An Atomic rewrites bytes 0 to 15 after its result write, with the original value and
+flag bit 2 set. A job that is killed before its first packet still writes its entry.
+
+============ ============= ==================================================================
+bytes        field         meaning
+============ ============= ==================================================================
+0 to 2       FIRST         first PSN of the request
+3            FLAGS         bit 0 valid, bit 1 Atomic, bit 2 original value present, bit 3
+                           position saved (written as zero), bit 4 lap of ``RING_IDX``
+4 to 6       LAST          last PSN (the first PSN plus the response count minus one, for an
+                           Atomic equal to FIRST)
+7            OPCODE        request opcode
+8 to 15      ORIG          original value of an Atomic, zero until it has executed
+16 to 23     VA            VA of the request
+24 to 27     RKEY          R_Key
+28 to 31     LENGTH        DMA length of a Read, zero for an Atomic
+32 to 39     SWAP          swap or add data
+40 to 47     COMPARE       compare data
+48 to 50     MSN           MSN that came with the request
+51 to 63     reserved      written as zero (bytes 52 to 54 and 56 to 63 are kept for a saved
+                           PSN and VA)
+============ ============= ==================================================================
 
 Duplicates
 ----------
 
 A duplicate is queued behind the QP's earlier jobs like any job. When it may issue, it records
-``s_wr_next_seq``, waits for the done number to pass it, and reads the QP's whole ring (512 bytes,
-one read on client 6). One ring read is in flight at a time for the whole unit, because
-duplicates are rare. The PSN differences of every entry in a beat are registered as the beat
-arrives and compared in the next cycle, so that a subtract and a compare never share a cycle
-behind the host read data. The search result is therefore given two cycles after the last beat.
+``s_wr_next_seq``, waits for the done number to pass it, and reads the QP's 16 entries (1 KB,
+one read on client 6). Every earlier job of the QP has written its entry by then, and an Atomic
+its original value, because a job counts as issued only after those writes have gone to
+``bsr_dma``. The PSN differences of every entry in a beat are registered as the beat arrives and
+compared in the next cycle, so that a subtract and a compare never share a cycle behind the host
+read data. The search result is given two cycles after the last beat.
+
+Up to four searches are in flight, in a ring of contexts with separate pointers for the accept,
+the read request and the read data. Every ring read takes tag 0, so the reads share one AXI ID
+in ``bsr_dma`` and their data returns in issue order, and four is the number of reads that
+``bsr_dma`` keeps open on one ID. A search of one QP therefore never waits for a search of
+another QP that is still waiting for its host read.
+
+Each duplicate records ``RING_IDX`` at its admission. An entry below that index was written in
+the lap of the index and an entry at or above it in the lap before, so an entry whose lap bit
+disagrees is left over from a failed write and is skipped.
 
 - A duplicate Read matches a valid Read entry whose PSN range (modulo 2^24) holds its PSN. It is
   then executed as a new Read from its own PSN with its own RETH, so a partial range after a
   go-back-N is served exactly. It writes no ring entry.
 - A duplicate Atomic matches a valid Atomic entry with the same first PSN and the original value
   present, and is answered with an Atomic Acknowledge with that value. It is not executed again.
+  A duplicate of an Atomic that has not executed yet is queued behind it, so it searches only
+  after the original value has been written and is answered from it.
 - A duplicate that matches nothing, or whose ring read fails, is dropped without a response.
+
+Because entries are written at admission, a new Read or Atomic admitted after a duplicate can
+overwrite the entry that the duplicate looks for before the search reads it. That takes 16 new
+requests of the QP after the original, which a requester that keeps at most ``MAX_IRD`` Reads
+and Atomics outstanding does not send while it retries the original. The duplicate is then
+dropped like one that matches nothing.
 
 Errors
 ------
@@ -354,7 +395,7 @@ translation of a Read or Atomic refused     resp_rd     remote access      ERR
 host read error on payload                  resp_rd     remote operation   ERR
 host read error on an Atomic                resp_rd     remote operation   ERR
 write error on an Atomic result or entry    resp_rd     remote operation   ERR
-write error on a Read's ring entry          resp_rd     none               ERR
+write error on a ring entry at admission    resp_rd     none               ERR
 =========================================== =========== ================== =================
 
 A payload or translation error replaces the packet that needed the data by a NAK at that
@@ -366,6 +407,15 @@ writes nothing more and frees its table entry. ACKs and NAKs that reach the QP b
 and the end of the failed job collect in the latest snapshot, and the job end discards them, so
 nothing of the QP leaves after the error NAK.
 
+Every admitted job stays in the pool until it ends, so a QP with jobs keeps its pin and is never
+evicted, and no job waits in the ring alone when its QP is moved to ERR. The entries are read only
+by duplicate searches.
+
+A write error on an entry written at admission reports the QP on ``m_qperr`` and nothing more.
+The responses already queued are still sent, because the error returns after the job may have
+issued. The entry keeps what it held before, and its lap bit then disagrees with every later
+duplicate search of the QP, so the stale entry is never matched.
+
 RAM accesses per item
 ---------------------
 
@@ -375,13 +425,14 @@ RAM                 words x bits read                  write
 slice and queue     1,024 x 208  every event at S0     every event at S2, fill
 configuration       1,024 x 32   every event at S0     fill (PD, PMTU, MAX_IRD)
 write number table  1,024 x 10   write error           every placement write
-job fields          32 x 215     every pick, every     job queued
-                                 duplicate search
+job fields          32 x 240     every pick, every     job queued
+                                 duplicate search,
+                                 every entry write
 packet descriptors  128 x 95     head packet           packet issued
 translation facts   128 x 37     translation result    packet issued
 payload offsets     128 x 16/17  head packet           first translation result
 original values     128 x 64     head packet           Atomic result, replay issued
-atomic facts        128 x 185    Atomic translation,   Atomic issued
+atomic facts        128 x 186    Atomic translation,   Atomic issued
                                  load of a waiting
                                  Atomic
 payload buffer      1,024 x      every encap read      every read beat of client 5
@@ -424,78 +475,58 @@ Throughput
 The packet queue head takes three cycles per packet (RAM read, register, offer), and each Read
 of one QP issues a packet every other cycle at most. A 4,096-byte response takes 64 beats in the
 200G build and 32 in the 400G build, so neither limit matters at that PMTU, but a stream of
-256-byte responses is held to one packet per three cycles. The rate and the data in flight at a
+256-byte responses is held to one packet per three cycles. Every new Read or Atomic also takes the
+job RAM port for one cycle to read its ring entry, and no packet is picked in that cycle. The rate and the data in flight at a
 1 us read latency have not been measured.
 
 Timing
 ------
 
-The unit alone was synthesized with ``make synth-units UNITS=bsr_resp_rd`` at the slow corner
-and 2,083 ps. The estimated slack includes the buffering of synthesis and estimated wires, and
-the slack before buffering is the worst of the unbuffered netlist. Layout was not run. The first
-400G run, before the free count of the pool was registered and before the ring addresses of the
-atomic unit were computed ahead of the request choice, missed by 33 ps from
-``u_serve.u_jobs.valid_reg`` to ``s_rsp_ready``. Among the ten latest paths of the final 400G
-run, the path from ``s_rd_data`` into the registered ring compare (``u_atomic.g_scan``) has 70 ps
-of slack and the write request of the atomic unit 64 ps, and no path ends at ``dr_orig_reg``.
+The unit alone was synthesized with ``make synth-units UNITS=bsr_resp_rd BUILD=200g`` (and
+``BUILD=400g``) at the slow corner and 2,083 ps. The estimated slack includes the buffering of
+synthesis and estimated wires, and the slack before buffering is the worst of the unbuffered
+netlist. Layout was not run. Both runs are of the design with ring entries written at admission
+and four duplicate searches.
+
+A first 400G run of that design met with 3 ps on the path from ``s_wr_done_seq`` through the
+packet pick to the read address of the job RAM, because the entry read added a mux level after the
+pick. The pick now selects last, since it is never high with an entry read. In the final runs the
+entry stages (``u_jobs.e0_job_reg`` to ``u_jobs.e1_packets_reg``) have 89 ps of slack at 200G and
+are not among the ten latest paths at 400G.
 
 =============================== ===================== ===================== =====================
 figure                          400G, first run       400G                  200G
 =============================== ===================== ===================== =====================
-estimated slack (ps)            -33                   46                    65
-slack before buffering (ps)     -688                  -648                  -689
-worst path                      ``u_jobs.valid_reg``  ``u_jobs.p1_job_reg`` ``s_wr_done_seq`` to
-                                to ``s_rsp_ready``    to ``u_jobs.p2_``     ``u_jobs.u_static_``
-                                                      ``packets_reg``       ``ram``
-cells                           134,604               138,160               132,272
-registers                       28,435                29,001                28,129
-RAM macros                      180                   180                   116
+estimated slack (ps)            3                     29                    35
+slack before buffering (ps)     -691                  -677                  -560
+worst path                      ``s_wr_done_seq`` to  ``u_pay.u_xlate_``    ``u_pay.u_xlate_``
+                                ``u_jobs.u_static_``  ``queue.rd_ptr_reg``  ``queue.rd_ptr_reg``
+                                ``ram``               to ``m_mchk_len``     to ``m_mchk_len``
+cells                           135,759               135,784               130,538
+registers                       28,231                28,231                27,475
+RAM macros                      189                   189                   125
 =============================== ===================== ===================== =====================
 
-Plan: jobs in the response ring
--------------------------------
+Waiting list and yield (not built)
+----------------------------------
 
-This section describes a design that is not built. Today every admitted Read, Atomic and
-duplicate holds a pool entry until its last response is sent, so a Read entry at the head of
-``s_rsp_*`` waits while the pool is full of other QPs' jobs and holds every entry behind it. In
-the planned design the pool holds only the jobs being executed, and the rest wait in host memory.
-
-Every new Read or Atomic is written to its QP's response ring at admission, with every field its
-job needs. The ring becomes 16 entries of 64 bytes at ``RESP_BASE + QPN * 2048``, followed by one
-duplicate entry at offset 1,024. The rest of the 2 KB is not written.
-
-============ ============= ==================================================================
-bytes        field         meaning
-============ ============= ==================================================================
-0 to 2       FIRST         first PSN of the request
-3            FLAGS         bit 0 valid, bit 1 Atomic, bit 2 original value present, bit 3
-                           position saved, bit 4 lap of the ring index at the write
-4 to 6       LAST          last PSN
-7            OPCODE        request opcode
-8 to 15      ORIG          original value of an Atomic
-16 to 23     VA            VA of the request
-24 to 27     RKEY          R_Key
-28 to 31     LENGTH        DMA length
-32 to 39     SWAP          swap or add data
-40 to 47     COMPARE       compare data
-48 to 50     MSN           MSN that came with the request
-51           reserved      zero
-52 to 54     SAVED_PSN     PSN of the next packet after a yield
-55           reserved      zero
-56 to 63     SAVED_VA      VA of the next packet after a yield
-============ ============= ==================================================================
+The entries written at admission carry every field that a job needs, but the pool still holds
+every admitted Read, Atomic and duplicate until its last response is sent. So a Read entry at the
+head of ``s_rsp_*`` waits while the pool is full of other QPs' jobs and holds every entry behind
+it, and no bound on that wait holds. The rest of this section is the design that removes that
+wait. It is not built.
 
 The slice keeps the ring state, so an eviction writes it back and a QP with jobs only in the ring
-holds no pin. ``RING_IDX`` grows to ``RING_TAIL`` with a lap bit, and the spare slice bits take
-the rest. The slice grows by four bytes for ``HEAD_PSN``, which is a change of the context layout
-of ``bsr_qpc``.
+holds no pin. ``RING_IDX`` becomes ``RING_TAIL``, and the spare slice bits take the rest. The
+slice grows by four bytes for ``HEAD_PSN``, which is a change of the context layout of
+``bsr_qpc``.
 
 =============== =========================================================================
 field           meaning
 =============== =========================================================================
-RING_TAIL (5)   next entry to write, with the lap bit
+RING_TAIL (5)   next entry to write, with the lap bit (today's ``RING_IDX``)
 RING_HEAD (5)   next entry to load into the pool, with the lap bit
-DUP_WAIT (1)    the duplicate entry holds a duplicate that waits
+DUP_WAIT (1)    the duplicate entry at offset 1,024 holds a duplicate that waits
 DUP_AT (5)      value of RING_HEAD at which the waiting duplicate runs
 HEAD_PSN (24)   first PSN of the oldest job of the QP not yet ended
 =============== =========================================================================
@@ -503,31 +534,34 @@ HEAD_PSN (24)   first PSN of the oldest job of the QP not yet ended
 A new job enters the pool directly only when the waiting list is empty, its QP has no job in the
 ring (RING_HEAD equals RING_TAIL) and the pool has an unreserved free entry for every event in
 flight. Otherwise RING_TAIL advances past its entry and, unless the QP is already listed, the
-QPN is added to the tail of the waiting list. An entry is never admitted into the pool by a later
-job of the same QP ahead of an earlier job in the ring. Admission waits only for room in the
-unit's own output and ring-write queues, never for a pool entry.
+QPN is added to the tail of the waiting list. A later job of a QP never enters the pool ahead of
+an earlier job of the QP in the ring. Admission waits only for room in the unit's own output and
+ring-write queues, never for a pool entry, so a response entry of one QP never waits for pool
+entries held by other QPs.
 
 The waiting list is a FIFO of QPNs (65,536 x 16 in a ``bsr_ram_1r1w``) with a listed bit per
 QPN, so a QP is on it at most once and it never overflows. It holds no pin. A pool entry that is
 freed while the list is not empty is reserved for the head of the list before anything else can
-take it, and the head QPN and the entry index are sent as a turn item into a feedback input of
-the cache's local lane. The turn comes back as an event of the slice pipeline with a pin, after
-a fill when the QP was evicted. The event gives the reserved entry to the job at RING_HEAD,
-links it behind the QP's jobs in the pool, advances RING_HEAD and lists the QP again when its
-ring still holds jobs. The job then waits for ``s_wr_done_seq`` to pass the write number taken
-at the event, which covers the entry's own write, and loads its 64 bytes on host read client 6.
-A turn that finds no job in the ring (the QP was moved to ERR or loaded again) frees its entry,
-which is then reserved for the next head.
+take it, and the head QPN and the entry index are sent as a turn item into the feedback input of
+the cache's local lane that ``doc/design/qpc.rst`` specifies (section Job turns of the
+responder). The turn comes back as an event of the slice pipeline with a pin, after a fill when
+the QP was evicted. The event gives the reserved entry to the job at RING_HEAD, links it behind
+the QP's jobs in the pool, advances RING_HEAD and lists the QP again when its ring still holds
+jobs. The job then waits for ``s_wr_done_seq`` to pass the write number taken at the event, which
+covers the entry's own write, and loads its 64 bytes on host read client 6. A turn that finds no
+job in the ring (the QP was moved to ERR) frees its entry, which is then reserved for the next
+head.
 
 A Read that has sent 4,096 bytes since it entered the pool while the list is not empty yields at
-its next packet boundary. It writes SAVED_PSN, SAVED_VA and the saved flag into its entry, frees
-its pool entry, sets RING_HEAD back to its own entry and lists its QP at the tail. Later jobs of
-the QP in the pool are freed with it. A new Read or Atomic among them is loaded again in a later
-turn, and a duplicate among them is dropped. A QP that is listed behind W others is therefore
-given an entry after the pool has sent at most (W + 33) x (4,096 + PMTU) bytes of responses, plus
-one turn latency (a cache lookup, a context fill, and one host read of 64 bytes) and the host
-latency of its first data. With 1,000 waiting QPs and a 4 KB PMTU that is about 8.5 MB, or
-340 us at 200 Gb/s.
+its next packet boundary. It writes SAVED_PSN (bytes 52 to 54), SAVED_VA (bytes 56 to 63) and
+flag bit 3 into its entry, frees its pool entry, sets RING_HEAD back to its own entry and lists
+its QP at the tail. Later jobs of the QP in the pool are freed with it. A new Read or Atomic among
+them is loaded again in a later turn, and a duplicate among them is dropped.
+
+The longest wait is this. A QP that is listed behind W others is given a pool entry after the
+pool has sent at most (W + 33) x (4,096 + PMTU) bytes of responses, plus one turn latency (a
+cache lookup, a context fill and one host read of 64 bytes) and the host latency of its first
+data. With 1,000 waiting QPs and a 4 KB PMTU that is about 8.5 MB, or 340 us at 200 Gb/s.
 
 Duplicates count toward ``MAX_IRD`` while they are queued. A duplicate with a PSN at or above
 HEAD_PSN duplicates a job that has not ended, so it is dropped without a response and the
@@ -536,8 +570,7 @@ executed, whether that Atomic is in the ring or the pool. Any other duplicate is
 the QP's count has reached ``MAX_IRD`` or DUP_WAIT is set. Otherwise it enters the pool under
 the rule for new jobs, or is written to the duplicate entry with DUP_WAIT set and DUP_AT equal to
 RING_TAIL. A turn that finds RING_HEAD equal to DUP_AT with DUP_WAIT set loads the duplicate
-entry instead, and clears DUP_WAIT. The duplicate search reads the 16 entries (1 KB) and matches
-as today.
+entry instead, and clears DUP_WAIT.
 
 The outcomes of faults and state changes are these:
 
@@ -553,11 +586,10 @@ The outcomes of faults and state changes are these:
 - A read error on the load of a waiting entry moves the QP to ERR without a response, frees the
   reserved entry and discards the QP's other ring jobs.
 
-The planned tests are a directed Read that arrives between its QP's spill and the reload of the
-spilled job, a write error on the ring entry and a read error on a load, long Reads on many QPs
-with short Reads on others checked against the bound above, and more waiting QPs than ways in a
-cache set with misses to other QPs meanwhile. ``make model`` must also carry the turn items as a
-feedback class of the local lane.
+The tests for this design are a Read that arrives between its QP's spill and the reload of the
+spilled job, a read error on a load, long Reads on many QPs with short Reads on others checked
+against the bound above, and more waiting QPs than ways in a cache set with misses to other QPs
+meanwhile. ``make model`` must also carry the turn items as a feedback class of the local lane.
 
 Verification
 ------------
