@@ -614,7 +614,10 @@ module bsr_resp_rd_jobs #(
         if (s_leave_valid && slot_reg[i] == s_leave_slot) begin
           fence_wait_reg[i] <= 1'b0;
         end
-        if (valid_reg[i] && !armed_reg[i] && !pred_wait_reg[i] && !fence_wait_reg[i]) begin
+        // Arm an Atomic only after its own entry write has gone, so that its original value
+        // write cannot reach host memory ahead of the entry on another write ID.
+        if (valid_reg[i] && !armed_reg[i] && !pred_wait_reg[i] && !fence_wait_reg[i] &&
+            !entry_wait_reg[i]) begin
           armed_reg[i] <= 1'b1;
           wait_seq_reg[i] <= s_wr_next_seq;
         end
