@@ -76,13 +76,17 @@ Missed targets and failing tests
        every 2.0 cycles, because they take two bus beats.
    * - ``top_rd_ird_many_200g`` and ``_400g``: Read requests dropped
      - 64 QPs hold 16 Reads and Atomics each against the responder while 64
-       other QPs take Writes and Sends. The engine drops 1,288 of 1,612
-       request frames (200G) and 1,401 of 1,617 (400G) for lack of room and
+       other QPs take Writes and Sends. The engine drops 1,286 of 1,607
+       request frames (200G) and 1,374 of 1,596 (400G) for lack of room and
        answers the next request of each QP with a NAK-sequence, where the
        peer expects the responses. The largest gap from a Write or Send to
-       its ACK was 5,697 and 7,080 cycles against the limit of two host write
+       its ACK was 5,690 and 6,643 cycles against the limit of two host write
        latencies (960 cycles). A Read request holds its receive-ring room
-       until it is answered in this tree.
+       until it is answered in this tree. The jobs are written to the
+       response ring at admission, but the pool still holds every admitted
+       job, because the waiting list and the job turns are not built (see
+       Features not built), so the drops are those of the pool limit as
+       before.
    * - ``top_loop_atomic_200g`` and ``_400g``: lost updates on one address
      - 16 QPs send four Fetch-and-Adds each to one address while every host
        write takes 200 to 1,000 cycles to its B response. The first Atomic

@@ -323,7 +323,9 @@ for client 4. A job does not issue its first packet until its entry write has go
 ``bsr_dma``. The PSN, VA and length flops of the job therefore still hold the request when they
 are read, and the MSN is the one that came with the request, because it is kept in the job RAM
 as well. An Atomic rewrites bytes 0 to 15 after its result write, with the original value and
-flag bit 2 set. A job that is killed before its first packet still writes its entry.
+flag bit 2 set. It takes its wait number only after its own entry write has gone, so the entry
+is in host memory before the Atomic reads its address, and the rewrite, which takes another write
+ID in ``bsr_dma``, cannot reach host memory first. A job that is killed before its first packet still writes its entry.
 
 ============ ============= ==================================================================
 bytes        field         meaning
@@ -490,19 +492,19 @@ and four duplicate searches.
 
 A first 400G run of that design met with 3 ps on the path from ``s_wr_done_seq`` through the
 packet pick to the read address of the job RAM, because the entry read added a mux level after the
-pick. The pick now selects last, since it is never high with an entry read. In the final runs the
-entry stages (``u_jobs.e0_job_reg`` to ``u_jobs.e1_packets_reg``) have 89 ps of slack at 200G and
-are not among the ten latest paths at 400G.
+pick. The pick now selects last, since it is never high with an entry read. In the final runs that
+path has 25 ps of slack at 200G, where it is the worst, and 69 ps at 400G. The entry stages
+(``u_jobs.e0_job_reg`` to ``u_jobs.e1_packets_reg``) have 82 ps at 200G and 57 ps at 400G.
 
 =============================== ===================== ===================== =====================
 figure                          400G, first run       400G                  200G
 =============================== ===================== ===================== =====================
-estimated slack (ps)            3                     29                    35
-slack before buffering (ps)     -691                  -677                  -560
-worst path                      ``s_wr_done_seq`` to  ``u_pay.u_xlate_``    ``u_pay.u_xlate_``
-                                ``u_jobs.u_static_``  ``queue.rd_ptr_reg``  ``queue.rd_ptr_reg``
-                                ``ram``               to ``m_mchk_len``     to ``m_mchk_len``
-cells                           135,759               135,784               130,538
+estimated slack (ps)            3                     39                    25
+slack before buffering (ps)     -691                  -679                  -505
+worst path                      ``s_wr_done_seq`` to  ``u_pay.u_xlate_``    ``s_wr_done_seq`` to
+                                ``u_jobs.u_static_``  ``queue.rd_ptr_reg``  ``u_jobs.u_static_``
+                                ``ram``               to ``m_mchk_len``     ``ram``
+cells                           135,759               135,822               130,656
 registers                       28,231                28,231                27,475
 RAM macros                      189                   189                   125
 =============================== ===================== ===================== =====================
