@@ -21,7 +21,11 @@ Features not built
      - The input, item kind and owner queue are specified in
        ``doc/design/qpc.rst`` (section Job turns of the responder), but
        ``bsr_qpc`` does not have them yet, and ``bsr_top`` has no sixth
-       owner queue.
+       owner queue. ``bsr_resp_rd`` writes every Read and Atomic to its
+       64-byte ring entry at admission, but it has no waiting list of QPs,
+       no load of a ring entry into the pool and no yield after 4 KB, so
+       nothing sends a turn yet. The design page of the unit describes the
+       missing part (section Waiting list and yield).
 
 Missed targets and failing tests
 --------------------------------
@@ -81,67 +85,17 @@ Missed targets and failing tests
        every 2.0 cycles, because they take two bus beats.
    * - ``top_rd_ird_many_200g`` and ``_400g``: Read requests dropped
      - 64 QPs hold 16 Reads and Atomics each against the responder while 64
-       other QPs take Writes and Sends. The engine drops 1,288 of 1,612
-       request frames (200G) and 1,401 of 1,617 (400G) for lack of room and
+       other QPs take Writes and Sends. The engine drops 1,286 of 1,607
+       request frames (200G) and 1,374 of 1,596 (400G) for lack of room and
        answers the next request of each QP with a NAK-sequence, where the
        peer expects the responses. The largest gap from a Write or Send to
-       its ACK was 5,697 and 7,080 cycles against the limit of two host write
+       its ACK was 5,690 and 6,643 cycles against the limit of two host write
        latencies (960 cycles). A Read request holds its receive-ring room
-       until it is answered in this tree.
-   * - ``top_loop_atomic_200g`` and ``_400g``: requests dropped for lack
-       of room
-     - 16 QPs send four Fetch-and-Adds each to one address and 16 other QPs
-       sixteen each to addresses of their own, while every host write takes
-       200 to 1,000 cycles to its B response. The engine drops 218 (200G)
-       and 215 (400G) of the 320 request frames for lack of room in the
-       responder's job pool, and the scripted peer resends nothing, so the
-       row stops at its cycle watchdog. The lost updates once reported here
-       were a fault of the testbench's memory model, which landed no write
-       after a younger write fell due first. With the model fixed, the rows
-       with only the shared address (``top_loop_atomic_shared_*``) pass and
-       every Atomic Acknowledge carries a value that an order of the
-       Atomics gives.
-   * - Soak seeds: record RAM read address out of range
-     - REC_ROWS report the failure of ``top_loop_evict``: the RAM checkers of
-       ``u_req_comp.u_pipe.u_rec_ram`` and ``u_next_ram`` see a read address
-       outside the RAM in the same cycle. These rows do not evict contexts
-       on purpose (64 QPs in a cache of 1,024), and the scripted-peer rows
-       lose no frame. Each row's first failure is in its ``xfail`` reason.
-   * - Soak seeds: request data of the translation port not held
-     - MPT_ROWS report ``a_data_held`` on the request stream of ``u_mpt``
-       port 1: the data changed while valid waited for ready. It fires in
-       both builds and on both sides, between cycles 27,000 and 30,000 in
-       the rows that reached it.
-   * - Scripted-peer soak: a Read response taken at once is lost
-     - ``top_soak_peer_small_200g`` (seed 5, 8 QPs, 40 WQEs each) passes every
-       completion, byte and capture check but ends with one ``TIMEOUT`` and
-       no frame dropped for lack of room. On QP 0x403 the engine sends a Send
-       Only with Immediate at PSN 0x20 and a Read of 108 bytes at 0x21. The
-       peer holds the ACK of 0x20 and answers the Read with a Read Response
-       Only at 0x21, whose MSN covers both, two nanoseconds after the request
-       leaves the engine. The specification expects both WQEs to complete
-       and the 108 bytes to be placed. The engine places nothing and sends
-       both requests again after the ACK timeout (65.5 us), and the answers
-       to those complete them.
-   * - ``top_progress_comp_refused_200g`` and ``_400g``: no progress
-     - The rows hold the completion and transmit units' items while 48 QPs
-       of one cache set time out, and the cycle watchdog stops both. The
-       state at the hang is printed by the test. In the 200G row the event
-       queue of ``bsr_req_comp`` holds 7 items and has no room to take
-       another, its owner queue in the cache holds items, its cache source
-       is blocked on a refused REWIND, 5 wait entries are ready and wait to
-       replay into that owner queue, and 19 wait for a victim way. This is
-       the open loop of the Weaknesses row Event queue of ``bsr_req_comp``
-       through a refused miss. In the 400G row the event queue is empty,
-       the cache source of the scheduler is blocked on a refused SQ
-       doorbell, 24 wait entries wait for a victim way, every way of the set
-       holds one pin, and no transmit session is taken, which may be the
-       row Resend prefetch behind a refused SQ doorbell (the holders of the
-       pins were not traced). In both rows 8 wait entries are free at the
-       hang, which is the ``XRESERVE`` of 8 that ``bsr_top`` sets, so every
-       miss of a local item is refused. A lost wake-up of refused sources
-       (the park room reached the free list three cycles after the wake-up)
-       was found in these rows and is fixed, and the rows still stop.
+       until it is answered in this tree. The jobs are written to the
+       response ring at admission, but the pool still holds every admitted
+       job, because the waiting list and the job turns are not built (see
+       Features not built), so the drops are those of the pool limit as
+       before.
    * - ``top_rq_many_200g``: last receive completion
      - Neither ``top_rq_many_200g`` nor ``top_srq_many_200g`` drops a frame
        for lack of room (44 and 5 with the pool of 512 entries). The last
@@ -382,10 +336,15 @@ Weaknesses
        Atomic or duplicate entry waits while fewer than three are free, and
        the entries behind it, ACKs and NAKs of other QPs included, wait with
        it. An ACK or NAK entry at the head does not wait for the pool. Jobs
-       are not written to the response ring at admission, so there is no
-       waiting list of QPs and no quantum. One duplicate ring search runs at
-       a time. Duplicates do not count toward ``MAX_IRD``, and a QP with 31
-       jobs queued drops further duplicates. In the atomic unit, an Atomic of
+       are written to the response ring at admission, but none is taken out
+       of the pool to wait there, so there is no waiting list of QPs, no
+       quantum and no bound on the wait of a QP behind other QPs' jobs. Up
+       to four duplicate ring searches run at a time. Duplicates do not
+       count toward ``MAX_IRD``, and a QP with 31 jobs queued drops further
+       duplicates. A duplicate whose entry was overwritten by the sixteenth
+       later Read or Atomic of its QP before its search is dropped, which
+       only a requester beyond ``MAX_IRD`` outstanding requests can cause.
+       In the atomic unit, an Atomic of
        a new address waits for a free table entry while all eight are in use,
        and the Atomics behind it wait too.
    * - Receive WQE pool limits
@@ -405,8 +364,9 @@ Weaknesses
        unit has not been synthesized since the pool grew to 1,536 entries.
    * - Limits of the ``bsr_resp_rd`` unit testbench
      - ``tb_resp_rd_spec`` translates through contiguous regions only, so a
-       packet chunk never spans two pages of a paged region. It injects no
-       errors on ring-entry writes, and it logs ``m_perr_*`` without a check,
+       packet chunk never spans two pages of a paged region. It injects one
+       error on a ring-entry write (``resp_rd_spec_werr``) and none on the
+       rewrite of an Atomic's original value, and it logs ``m_perr_*`` without a check,
        because the design page does not describe that port. The MSN of
        a response is checked as one of the values the specification allows
        when the descriptor is taken, and exactly only in
@@ -429,8 +389,10 @@ Weaknesses
        come from data returned with the error. ``qpc_fill_err_flush`` checks
        only that the two items are sent once, not the CQEs that follow.
    * - Responder ring-entry write error
-     - A failed write of a Read's response-ring entry moves the QP to ERR, but
-       the responses already queued are still sent.
+     - A failed write of a response-ring entry at admission moves the QP to
+       ERR, but the responses already queued are still sent, the request's
+       own included, because the error returns after the job may have
+       issued.
    * - Placement rate at the requester
      - ``bsr_req_comp`` places one read response or Atomic Acknowledge at a
        time, in eight cycles plus the memory check latency, which is below

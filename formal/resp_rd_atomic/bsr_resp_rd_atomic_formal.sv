@@ -13,18 +13,19 @@ module bsr_resp_rd_atomic_formal #(
     input wire s_rw_valid,
     input wire [JOB_W-1:0] s_rw_job,
     input wire [`BSR_QPN_W-1:0] s_rw_qpn,
-    input wire [3:0] s_rw_index,
-    input wire [127:0] s_rw_entry,
+    input wire [`BSR_RRD_RING_IDX_W-1:0] s_rw_index,
+    input wire [`BSR_RRD_ENTRY_W-1:0] s_rw_entry,
     input wire s_dr_valid,
     input wire [JOB_W-1:0] s_dr_job,
     input wire [`BSR_QPN_W-1:0] s_dr_qpn,
     input wire [`BSR_PSN_W-1:0] s_dr_psn,
     input wire s_dr_atomic,
+    input wire [`BSR_RRD_RING_IDX_W-1:0] s_dr_ring,
     input wire s_ai_valid,
     input wire [6:0] s_ai_packet,
     input wire [JOB_W-1:0] s_ai_job,
     input wire [`BSR_QPN_W-1:0] s_ai_qpn,
-    input wire [3:0] s_ai_index,
+    input wire [`BSR_RRD_RING_IDX_W-1:0] s_ai_index,
     input wire [`BSR_PSN_W-1:0] s_ai_psn,
     input wire [7:0] s_ai_opcode,
     input wire [63:0] s_ai_swap,
@@ -96,6 +97,7 @@ module bsr_resp_rd_atomic_formal #(
       .s_dr_qpn(s_dr_qpn),
       .s_dr_psn(s_dr_psn),
       .s_dr_atomic(s_dr_atomic),
+      .s_dr_ring(s_dr_ring),
       .m_dr_res_valid(m_dr_res_valid),
       .m_dr_res_job(m_dr_res_job),
       .m_dr_res_match(m_dr_res_match),
@@ -195,7 +197,7 @@ module bsr_resp_rd_atomic_formal #(
         reads_reg[e] <= 2'd0;
         writes_reg[e] <= 2'd0;
       end else begin
-        // A waiting Atomic loaded into the entry starts a new execution.
+        // an entry passed to a waiting Atomic starts again like a new one
         if (alloc && alloc_entry == e || load && load_entry == e) begin
           reads_reg[e] <= 2'd0;
           writes_reg[e] <= 2'd0;
@@ -218,7 +220,6 @@ module bsr_resp_rd_atomic_formal #(
         assert (dut.addr_reg[0] != dut.addr_reg[1]);
       end
       if (alloc) assert (dut.state_reg[alloc_entry] == A_FREE);
-      if (load) assert (dut.state_reg[load_entry] == A_LOAD);
       if (atomic_read) begin
         assert (dut.state_reg[read_entry] == A_READ);
         assert (reads_reg[read_entry] == 0);
@@ -235,21 +236,26 @@ module bsr_resp_rd_atomic_formal #(
   always @(*) begin
     if (!rst) begin
       for (n = 0; n < NUM_ATOMIC; n = n + 1) begin
+        assert (dut.state_reg[n] <= A_RESULT || dut.state_reg[n] == A_LOAD);
         assert (reads_reg[n] <= 1 && writes_reg[n] <= 1);
-        assert (asked_reg[n] == (dut.state_reg[n] == A_DATA &&
-            !(dut.c0_valid_reg && dut.c0_entry_reg == n) && !(dut.c1_valid_reg && dut.c1_entry_reg == n)));
-        if (dut.state_reg[n] == A_READ) assert (reads_reg[n] == 0 && writes_reg[n] == 0 && !answered_reg[n]);
+        assert (asked_reg[n] ==
+            (dut.state_reg[n] == A_DATA && !(dut.c0_valid_reg && dut.c0_entry_reg == n) &&
+             !(dut.c1_valid_reg && dut.c1_entry_reg == n)));
+        if (dut.state_reg[n] == A_READ)
+          assert (reads_reg[n] == 0 && writes_reg[n] == 0 && !answered_reg[n]);
         if (dut.state_reg[n] == A_DATA) assert (reads_reg[n] == 1 && writes_reg[n] == 0);
-        if (dut.state_reg[n] == A_VALUE) assert (reads_reg[n] == 1 && writes_reg[n] == 0 && answered_reg[n]);
+        if (dut.state_reg[n] == A_VALUE)
+          assert (reads_reg[n] == 1 && writes_reg[n] == 0 && answered_reg[n]);
         if (dut.state_reg[n] >= A_RING) assert (reads_reg[n] == 1 && answered_reg[n]);
       end
+      if (load) assert (dut.state_reg[load_entry] == A_LOAD);
+      // a request held for the port keeps an entry that still waits for it
       if (dut.rd_hold_reg && dut.rd_hold_atomic_reg) begin
         assert (dut.state_reg[dut.rd_hold_entry_reg] == A_READ);
-        assert (reads_reg[dut.rd_hold_entry_reg] == 0);
       end
       if (dut.wr_hold_reg && dut.wr_hold_atomic_reg) begin
         assert (dut.state_reg[dut.wr_hold_entry_reg] == A_VALUE ||
-            dut.state_reg[dut.wr_hold_entry_reg] == A_RING);
+                dut.state_reg[dut.wr_hold_entry_reg] == A_RING);
       end
       if (dut.c0_valid_reg) begin
         assert (dut.state_reg[dut.c0_entry_reg] == A_DATA);
@@ -259,11 +265,6 @@ module bsr_resp_rd_atomic_formal #(
       if (dut.c1_valid_reg) begin
         assert (dut.state_reg[dut.c1_entry_reg] == A_DATA);
         assert (answered_reg[dut.c1_entry_reg]);
-      end
-      if (dut.rd_hold_reg && dut.rd_hold_atomic_reg) assert (dut.state_reg[dut.rd_hold_entry_reg] == A_READ);
-      if (dut.wr_hold_reg && dut.wr_hold_atomic_reg) begin
-        assert (dut.state_reg[dut.wr_hold_entry_reg] == A_VALUE ||
-            dut.state_reg[dut.wr_hold_entry_reg] == A_RING);
       end
     end
   end

@@ -47,9 +47,9 @@
     context_word[`BSR_CB_PMTU] = 3'(qp.pmtu_code);
     context_word[`BSR_CB_PD] = 24'(qp.pd);
     context_word[`BSR_CB_MAX_IRD] = 5'(qp.max_ird);
-    // RING_IDX sits at bits 178:175 of the response slice
+    // RING_IDX and its lap bit sit at bits 179:175 of the response slice
     if (restore) context_word[`BSR_CB_RSP_SLICE] = slice;
-    else context_word[1664+175+:4] = 4'(qp.ring_index);
+    else context_word[1664+175+:5] = 5'(qp.ring_index);
 
     // raise valid, the falling edge drops it
     fill_drop = 1'b0;
@@ -867,9 +867,9 @@
     do @(posedge clk); while (!wb_ready);
     slice = wb_data;
     wb_valid <= 1'b0;
-    $display("resp_rd_spec: cycle %0d: slot %0d written back, RING_IDX %0d", cycle, qp.slot, slice[178:175]);
-    if (slice[178:175] != 4'(qp.ring_index))
-      fail($sformatf("slot %0d written back with RING_IDX %0d, expected %0d", qp.slot, slice[178:175],
+    $display("resp_rd_spec: cycle %0d: slot %0d written back, RING_IDX %0d", cycle, qp.slot, slice[179:175]);
+    if (slice[179:175] != 5'(qp.ring_index))
+      fail($sformatf("slot %0d written back with RING_IDX %0d, expected %0d", qp.slot, slice[179:175],
                      qp.ring_index));
     if (slice[0] || slice[157] || slice[158])
       fail($sformatf("slot %0d written back with F_VALID %0b, PIN_HELD %0b, ERR %0b", qp.slot, slice[0],
@@ -948,6 +948,35 @@
     do_send(clean, 1, 1);
     drain("requests after the failure");
     $display("resp_rd_spec: %0d placement errors reported on m_perr", perr_count);
+
+    $display("resp_rd_spec: cycle %0d: SLVERR on the ring entry of the seventeenth Read", cycle);
+    begin
+      qp_c lapped;
+      entry_c first;
+      entry_c second;
+      entry_c lost;
+      new_qp(lapped, 72, 16'h0702, 1, 16, 0, 24'h00_0300, 40);
+      for (int i = 0; i < 16; i++) begin
+        do_read(lapped, read_base(lapped) + longint'(i) * 64'h400, 300);
+        if (i == 0) first = last_entry;
+        if (i == 1) second = last_entry;
+      end
+      drain("sixteen Reads");
+
+      // The failed write leaves the first lap's entry in slot 0, which no duplicate may match.
+      fail_writes(lapped.ring_base(), lapped.ring_base() + 64);
+      do_read(lapped, read_base(lapped) + 64'h8000, 200);
+      lost = last_entry;
+      lapped.ring[lost.ring_slot].valid = 0;
+      lapped.qperr_expected++;
+      drain("Read with a failed ring entry");
+      clear_poison();
+      do_dup_read(lapped, first, 0);
+      do_dup_read(lapped, lost, 0);
+      do_dup_read(lapped, second, 1);
+      do_send(lapped, 1, 1);
+      drain("duplicates after the failed ring entry");
+    end
   endtask
 
   //--------------------------------------------------------------------------
@@ -1033,6 +1062,9 @@
         while (qp.open_fresh >= limit) @(posedge clk);
         if (qp.open_fresh >= limit - 1) wait_cycles(40);
         while (qp.open_fresh >= limit) @(posedge clk);
+        // A requester keeps no more new requests outstanding than the ring holds, so a
+        // duplicate's entry is not overwritten before its search.
+        while (model.overwrites_pending_dup(qp)) @(posedge clk);
         if (choice < 35) begin
           int len;
           int shape = pick(0, 9);
