@@ -96,6 +96,60 @@ Missed targets and failing tests
        job, because the waiting list and the job turns are not built (see
        Features not built), so the drops are those of the pool limit as
        before.
+   * - ``top_loop_atomic_200g`` and ``_400g``: requests dropped for lack
+       of room
+     - 16 QPs send four Fetch-and-Adds each to one address and 16 other QPs
+       sixteen each to addresses of their own, while every host write takes
+       200 to 1,000 cycles to its B response. The engine drops 218 (200G)
+       and 215 (400G) of the 320 request frames for lack of room in the
+       responder's job pool, and the scripted peer resends nothing, so the
+       row stops at its cycle watchdog. The lost updates once reported here
+       were a fault of the testbench's memory model, which landed no write
+       after a younger write fell due first. With the model fixed, the rows
+       with only the shared address (``top_loop_atomic_shared_*``) pass and
+       every Atomic Acknowledge carries a value that an order of the
+       Atomics gives.
+   * - Soak seeds: record RAM read address out of range
+     - REC_ROWS report the failure of ``top_loop_evict``: the RAM checkers of
+       ``u_req_comp.u_pipe.u_rec_ram`` and ``u_next_ram`` see a read address
+       outside the RAM in the same cycle. These rows do not evict contexts
+       on purpose (64 QPs in a cache of 1,024), and the scripted-peer rows
+       lose no frame. Each row's first failure is in its ``xfail`` reason.
+   * - Soak seeds: request data of the translation port not held
+     - MPT_ROWS report ``a_data_held`` on the request stream of ``u_mpt``
+       port 1: the data changed while valid waited for ready. It fires in
+       both builds and on both sides, between cycles 27,000 and 30,000 in
+       the rows that reached it.
+   * - Scripted-peer soak: a Read response taken at once is lost
+     - ``top_soak_peer_small_200g`` (seed 5, 8 QPs, 40 WQEs each) passes every
+       completion, byte and capture check but ends with one ``TIMEOUT`` and
+       no frame dropped for lack of room. On QP 0x403 the engine sends a Send
+       Only with Immediate at PSN 0x20 and a Read of 108 bytes at 0x21. The
+       peer holds the ACK of 0x20 and answers the Read with a Read Response
+       Only at 0x21, whose MSN covers both, two nanoseconds after the request
+       leaves the engine. The specification expects both WQEs to complete
+       and the 108 bytes to be placed. The engine places nothing and sends
+       both requests again after the ACK timeout (65.5 us), and the answers
+       to those complete them.
+   * - ``top_progress_comp_refused_200g`` and ``_400g``: no progress
+     - The rows hold the completion and transmit units' items while 48 QPs
+       of one cache set time out, and the cycle watchdog stops both. The
+       state at the hang is printed by the test. In the 200G row the event
+       queue of ``bsr_req_comp`` holds 7 items and has no room to take
+       another, its owner queue in the cache holds items, its cache source
+       is blocked on a refused REWIND, 5 wait entries are ready and wait to
+       replay into that owner queue, and 19 wait for a victim way. This is
+       the open loop of the Weaknesses row Event queue of ``bsr_req_comp``
+       through a refused miss. In the 400G row the event queue is empty,
+       the cache source of the scheduler is blocked on a refused SQ
+       doorbell, 24 wait entries wait for a victim way, every way of the set
+       holds one pin, and no transmit session is taken, which may be the
+       row Resend prefetch behind a refused SQ doorbell (the holders of the
+       pins were not traced). In both rows 8 wait entries are free at the
+       hang, which is the ``XRESERVE`` of 8 that ``bsr_top`` sets, so every
+       miss of a local item is refused. A lost wake-up of refused sources
+       (the park room reached the free list three cycles after the wake-up)
+       was found in these rows and is fixed, and the rows still stop.
    * - ``top_rq_many_200g``: last receive completion
      - Neither ``top_rq_many_200g`` nor ``top_srq_many_200g`` drops a frame
        for lack of room (44 and 5 with the pool of 512 entries). The last
