@@ -549,8 +549,10 @@ always @(posedge clk) begin
   if (u_rx.ev_valid && u_rx.ev_kind == 3'd0 &&
       (u_rx.park_open || u_rx.park_push || u_rx.park_rewait))
     parks <= parks + 1;
+  // count WQEs, since one arrival event carries every WQE of its read
   if (u_rx.ev_valid && u_rx.ev_kind == 3'd1 && !u_rx.ev_is_srq)
-    arrivals[u_rx.ev_slot] = arrivals.exists(u_rx.ev_slot) ? arrivals[u_rx.ev_slot] + 1 : 1;
+    arrivals[u_rx.ev_slot] = (arrivals.exists(u_rx.ev_slot) ? arrivals[u_rx.ev_slot] : 0) +
+        $countones(u_rx.u_exec.arrive_mask);
   if (u_rx.u_park.act_valid && u_rx.u_park.act_rewait) begin
     rewaits <= rewaits + 1;
     if (u_rx.u_park.replay_issue && u_rx.u_park.replay_index == u_rx.u_park.act_ctx)
