@@ -522,7 +522,8 @@ module bsr_resp_rd_atomic_twin #(
   logic [NUM_ATOMIC-1:0] answered_reg;
   logic [NUM_ATOMIC-1:0] loaded_reg;
   logic [`BSR_WSEQ_W-1:0] last_seq_reg[NUM_ATOMIC];
-  logic [`BSR_WSEQ_W-1:0] read_gap;
+  logic [`BSR_WSEQ_W-1:0] last_gap[NUM_ATOMIC];
+  logic [NUM_ATOMIC-1:0] write_done_reg;
   logic atomic_write;
 
   always_comb begin
@@ -533,7 +534,7 @@ module bsr_resp_rd_atomic_twin #(
     read_entry = m_rd_req_tag[AT_W-1:0];
     write_entry = m_wr_req_tag[AT_W-1:0];
     data_entry = s_rd_tag[AT_W-1:0];
-    read_gap = s_wr_done_seq - last_seq_reg[read_entry];
+    for (int e = 0; e < NUM_ATOMIC; e++) last_gap[e] = s_wr_done_seq - last_seq_reg[e];
     overlap = 1'b0;
     for (int i = 0; i < NUM_ATOMIC; i++) begin
       for (int j = i + 1; j < NUM_ATOMIC; j++) begin
@@ -566,15 +567,21 @@ module bsr_resp_rd_atomic_twin #(
     end
   end
 
-  // last write of each entry and whether its Atomic came from a waiting list
+  // response of each entry's last write, and whether its Atomic came from a waiting list
   always_ff @(posedge clk) begin
     if (rst) begin
       loaded_reg <= '0;
+      write_done_reg <= '1;
     end else begin
       for (int e = 0; e < NUM_ATOMIC; e++) begin
         if (alloc && alloc_entry == e) loaded_reg[e] <= 1'b0;
         if (load && load_entry == e) loaded_reg[e] <= 1'b1;
-        if (atomic_write && write_entry == e) last_seq_reg[e] <= s_wr_next_seq;
+        if (atomic_write && write_entry == e) begin
+          last_seq_reg[e] <= s_wr_next_seq;
+          write_done_reg[e] <= 1'b0;
+        end else if (last_gap[e] != 0 && !last_gap[e][`BSR_WSEQ_W-1]) begin
+          write_done_reg[e] <= 1'b1;
+        end
       end
     end
   end
@@ -598,7 +605,7 @@ module bsr_resp_rd_atomic_twin #(
 
   a_read_after_write :
   assert property (@(posedge clk) disable iff (rst)
-    atomic_read && loaded_reg[read_entry] |-> read_gap != 0 && !read_gap[`BSR_WSEQ_W-1])
+    atomic_read && loaded_reg[read_entry] |-> write_done_reg[read_entry])
   else $error("resp_rd_atomic: waiting Atomic of entry %0d read before the last write's response",
               read_entry);
 

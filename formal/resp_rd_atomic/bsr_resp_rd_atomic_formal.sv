@@ -156,6 +156,9 @@ module bsr_resp_rd_atomic_formal #(
   localparam [2:0] A_RESULT = 3'd6;
   localparam [2:0] A_LOAD = 3'd7;
 
+  integer e;
+  integer n;
+
   // start in reset
   reg first_reg = 1'b1;
   always @(posedge clk) first_reg <= 1'b0;
@@ -186,8 +189,6 @@ module bsr_resp_rd_atomic_formal #(
   wire alloc_entry = dut.free_entry;
   wire load = dut.load_pend_reg;
   wire load_entry = dut.load_entry_reg;
-  integer e;
-  integer n;
 
   always @(posedge clk) begin
     for (e = 0; e < NUM_ATOMIC; e = e + 1) begin
@@ -213,6 +214,68 @@ module bsr_resp_rd_atomic_formal #(
     end
   end
 
+  // Number the host writes as the DMA unit does. Other clients may take numbers in any cycle,
+  // and the done number never passes the next number nor trails it by more than the window.
+  localparam SEQ_W = `BSR_WSEQ_W;
+  localparam [SEQ_W-1:0] WINDOW = 1024;
+  localparam [SEQ_W-1:0] HALF = 1 << (SEQ_W - 1);
+  reg [SEQ_W-1:0] next_seq_reg;
+  reg [SEQ_W-1:0] done_seq_reg;
+  wire [SEQ_W-1:0] next_step = s_wr_next_seq - next_seq_reg;
+  wire [SEQ_W-1:0] done_step = s_wr_done_seq - done_seq_reg;
+  wire atomic_write = m_wr_req_valid && m_wr_req_ready && m_wr_req_tag[7];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      next_seq_reg <= s_wr_next_seq;
+      done_seq_reg <= s_wr_next_seq;
+    end else begin
+      next_seq_reg <= s_wr_next_seq + atomic_write;
+      done_seq_reg <= s_wr_done_seq;
+    end
+  end
+
+  always @(*) begin
+    if (rst) begin
+      assume (s_wr_done_seq == s_wr_next_seq);
+    end else begin
+      assume (next_step <= 3);
+      assume (done_step <= next_seq_reg - done_seq_reg);
+      assume (s_wr_next_seq - s_wr_done_seq <= WINDOW);
+    end
+  end
+
+  // whether the last value or ring write of each entry has its response
+  reg [SEQ_W-1:0] last_seq_reg[0:NUM_ATOMIC-1];
+  reg [NUM_ATOMIC-1:0] write_done_reg;
+  reg [NUM_ATOMIC-1:0] loaded_reg;
+  wire [SEQ_W-1:0] last_gap[0:NUM_ATOMIC-1];
+
+  genvar g;
+  generate
+    for (g = 0; g < NUM_ATOMIC; g = g + 1) begin : g_last
+      assign last_gap[g] = s_wr_done_seq - last_seq_reg[g];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    for (e = 0; e < NUM_ATOMIC; e = e + 1) begin
+      if (rst) begin
+        write_done_reg[e] <= 1'b1;
+        loaded_reg[e] <= 1'b0;
+      end else begin
+        if (atomic_write && write_entry == e) begin
+          last_seq_reg[e] <= s_wr_next_seq;
+          write_done_reg[e] <= 1'b0;
+        end else if (last_gap[e] != 0 && !last_gap[e][SEQ_W-1]) begin
+          write_done_reg[e] <= 1'b1;
+        end
+        if (alloc && alloc_entry == e) loaded_reg[e] <= 1'b0;
+        if (load && load_entry == e) loaded_reg[e] <= 1'b1;
+      end
+    end
+  end
+
   // no two atomics on one word, and each runs its read and its write once
   always @(*) begin
     if (!rst) begin
@@ -223,6 +286,7 @@ module bsr_resp_rd_atomic_formal #(
       if (atomic_read) begin
         assert (dut.state_reg[read_entry] == A_READ);
         assert (reads_reg[read_entry] == 0);
+        if (loaded_reg[read_entry]) assert (write_done_reg[read_entry]);
       end
       if (value_write) begin
         assert (dut.state_reg[write_entry] == A_VALUE);
@@ -249,6 +313,14 @@ module bsr_resp_rd_atomic_formal #(
         if (dut.state_reg[n] >= A_RING) assert (reads_reg[n] == 1 && answered_reg[n]);
       end
       if (load) assert (dut.state_reg[load_entry] == A_LOAD);
+      // an entry with a write still open keeps its number and holds no new Atomic yet
+      for (n = 0; n < NUM_ATOMIC; n = n + 1) begin
+        if (!write_done_reg[n]) begin
+          assert (dut.state_reg[n] == A_RING || dut.state_reg[n] == A_WAIT);
+          assert (dut.seq_reg[n] == last_seq_reg[n]);
+          assert (last_seq_reg[n] - done_seq_reg < next_seq_reg - done_seq_reg);
+        end
+      end
       // a request held for the port keeps an entry that still waits for it
       if (dut.rd_hold_reg && dut.rd_hold_atomic_reg) begin
         assert (dut.state_reg[dut.rd_hold_entry_reg] == A_READ);
