@@ -219,6 +219,10 @@ module bsr_resp_rx_exec_twin #(
         ev_kind != EV_REFILL;
   end
 
+  a_psn_one_class :
+  assert property (@(posedge clk) disable iff (rst) ev_valid |-> is_new + is_dup + is_oos == 1)
+  else $error("resp_rx: PSN %0h against expected %0h not in exactly one class", psn, epsn);
+
   a_psn_class :
   assert property (@(posedge clk) disable iff (rst)
     checked |-> stat_dup == is_dup && stat_oos == is_oos)
@@ -298,10 +302,15 @@ bind bsr_resp_rx bsr_resp_rx_exec_twin #(
 
 module bsr_qpc_park_twin #(
     parameter int WAITS = 32,
-    parameter int WAIT_W = 5
+    parameter int WAIT_W = 5,
+    parameter int CNT_W = 9
 ) (
     input logic clk,
     input logic rst,
+    input logic [CNT_W-1:0] count[WAITS],
+    input logic staged_valid,
+    input logic [WAIT_W-1:0] staged_entry,
+    input logic [WAITS-1:0] list_empty,
     input logic net_append,
     input logic [WAIT_W-1:0] net_append_entry,
     input logic [`BSR_CI_W-1:0] net_append_item,
@@ -321,8 +330,18 @@ module bsr_qpc_park_twin #(
   logic take;
   logic take_held;
   logic take_first;
+  logic lost;
 
   assign take = replay_valid && replay_ready;
+
+  // each list and the staged item hold exactly the items not yet replayed
+  always_comb begin
+    lost = 1'b0;
+    for (int e = 0; e < WAITS; e++) begin
+      if (held_q[e].size() != int'(count[e]) + int'(staged_valid && staged_entry == e)) lost = 1'b1;
+      if (list_empty[e] != (count[e] == 0)) lost = 1'b1;
+    end
+  end
 
   always_comb begin
     take_held = held_q[replay_entry].size() != 0;
@@ -352,14 +371,23 @@ module bsr_qpc_park_twin #(
   assert property (@(posedge clk) disable iff (rst) take |-> take_first)
   else $error("qpc_park: entry %0d replayed out of arrival order", replay_entry);
 
+  a_nothing_lost :
+  assert property (@(posedge clk) disable iff (rst) !lost)
+  else $error("qpc_park: list counts differ from the items appended and not replayed");
+
 endmodule
 
 bind bsr_qpc_park bsr_qpc_park_twin #(
     .WAITS(WAITS),
-    .WAIT_W(WAIT_W)
+    .WAIT_W(WAIT_W),
+    .CNT_W(CNT_W)
 ) u_bsr_qpc_park_twin (
     .clk(clk),
     .rst(rst),
+    .count(count_reg),
+    .staged_valid(staged_valid_reg),
+    .staged_entry(staged_entry_reg),
+    .list_empty(list_empty),
     .net_append(net_append),
     .net_append_entry(net_append_entry),
     .net_append_item(net_append_item),
