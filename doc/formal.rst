@@ -90,6 +90,83 @@ Proof               Size                                                  Kind  
                     NUM_SLOTS 2, POOL_SIZE 4
 ==================  ====================================================  =================  ============  ======
 
+Required properties
+-------------------
+
+The table lists the properties that the design must have proved, the proof
+that holds each, and its twin in ``dv/checkers``. A property counts as proved
+only when its proof is unbounded and passes. A bounded proof shows the
+property for its stated number of cycles from reset and no further, so it is
+listed as not proved. An unbounded proof that ends undecided fails
+``make formal``. The proofs run at the reduced sizes of the results table,
+and the twins check the same properties at the shipped sizes in every
+simulation, including every top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 18 36
+
+   * - Property
+     - Proof
+     - Twin assertions
+     - Status
+   * - ``bsr_req_comp`` completes the WQEs of a QP in posting order
+     - ``req_comp``
+     - ``a_free_in_order``, ``a_complete_freed``
+     - Not proved. Bounded to 16 cycles from reset, with two slots and four
+       records.
+   * - ``bsr_req_comp`` frees each record once
+     - ``req_comp``
+     - ``a_record_unowned``, ``a_free_in_order``
+     - Not proved. Bounded as above.
+   * - ``bsr_resp_rx`` binds each RQ and SRQ WQE index once
+     - ``resp_rx_exec``, ``resp_rx_srq``
+     - ``a_rq_bind``, ``a_srq_bind``, ``a_rq_cons_moves``,
+       ``a_srq_cons_moves``, ``a_srq_word``
+     - Proved for the execute stage at the shipped widths, and for the SRQ
+       word that the pipeline hands it. The hand-over of the RQ consumer
+       index through the context RAM and its bypasses is not proved.
+   * - ``bsr_resp_rx`` classifies the 24-bit PSN by the modular half-window
+       rule for every pair of PSN and expected PSN
+     - ``resp_rx_exec``
+     - ``a_psn_one_class``, ``a_psn_class``, ``a_psn_unchecked``,
+       ``a_psn_old_holds``, ``a_epsn_moves_on_new``
+     - Proved at the full 24 bits, for every pair.
+   * - ``bsr_mpt`` grants access only inside the region, with its PD and
+       the rights asked for
+     - ``mpt_check``
+     - ``a_grant_rules``, ``a_grant_exact``, ``a_zero_ok``,
+       ``a_refused_blank``
+     - Proved for ``bsr_mpt_check`` at the shipped widths. The page-list
+       read and the translation cache are not covered.
+   * - ``bsr_resp_rd_atomic`` never holds two Atomics on one address
+     - ``resp_rd_atomic``
+     - ``a_no_overlap``, ``a_alloc_free``
+     - Proved with two table entries.
+   * - ``bsr_resp_rd_atomic`` executes each Atomic once
+     - ``resp_rd_atomic``
+     - ``a_load_waiting``, ``a_read_once``, ``a_write_once``,
+       ``a_read_after_write``
+     - Proved with two table entries.
+   * - ``bsr_qpc`` replays each parked item once and in arrival order
+     - ``qpc_park``
+     - ``a_replay_once``, ``a_replay_order``, ``a_nothing_lost``
+     - Proved for ``bsr_qpc_park`` with two wait entries and four park
+       places.
+   * - ``bsr_qpc`` never chooses a pinned slot as a victim
+     - ``qpc_victim``, ``qpc_pins``
+     - ``a_victim_unpinned``, ``a_victim_unowned``, and the pin counter
+       twin
+     - Proved for ``bsr_qpc_victim`` with four sets of four ways, and for
+       the pin counters that drive its pin inputs.
+   * - ``bsr_dma`` passes the completed-write number only within the write
+       window and after each write's response
+     - ``dma_wdone``
+     - ``t_id_laps``, ``t_done_after_complete``, ``t_error_owner``,
+       ``t_done_moves``
+     - Not proved. Bounded to 16 cycles from reset, with two IDs and a
+       window of 8 writes.
+
 FIFOs
 -----
 
@@ -373,11 +450,17 @@ writes are done. The proof runs with two table entries and the 200G data
 width. The harness lets the host answer each atomic read once, in one beat,
 and only after the read was issued. A loaded Atomic takes the entry from the
 load state rather than by a new allocation, and the harness then starts its
-counts afresh, as it does for a new Atomic. Every other input is free,
-including the write sequence numbers, so the proof does not show that a
-waiting Atomic reads the word only after the previous write's B response.
-That rule is asserted in simulation (``a_read_after_write`` of the unit's
-twin) and run by the top-level Atomic rows.
+counts afresh, as it does for a new Atomic.
+
+The harness numbers the host writes as the DMA unit does. The next number
+moves on by one for each write that the unit issues and by up to three more
+in any cycle for the writes of other clients. The done number moves on freely
+but never passes the next number, and the two never lie more than 1,024
+writes apart. For each entry the harness records the number of its last
+value or ring write and sets a flag once the done number has passed it. The
+flag is used instead of the raw difference of the numbers, because that
+difference wraps after 32,768 further writes while a loaded Atomic waits for
+the read port. Every other input is free.
 
 =============================  ================================================
 Property                       Check
@@ -393,12 +476,20 @@ Read once                      An entry reads the host word once for each
 Write once, after the data     An entry writes the new value at most once for
                                each Atomic it holds, and only after its read
                                data has arrived
+Read after the last write      An Atomic loaded from a waiting list reads the
+                               host word only after the last write of its
+                               entry has had its response
 =============================  ================================================
 
 Helper invariants tie each entry's state to the reads, writes and read data
 counted by the harness, and to the two compute stages and the held read and
-write requests. The 128-entry RAM of atomic facts keeps its macro
-form and is not mapped to flops.
+write requests. A further invariant holds every entry whose last write is
+still open in the ring-write or wait state, with the RTL's copy of the write
+number equal to the harness's and that number between the done and next
+numbers. The 128-entry RAM of atomic facts keeps its macro form and is not
+mapped to flops. With the sequence check of the wait state removed from a
+copy of the RTL, a bounded run of the same harness fails the read-after-write
+assertion at step 12.
 
 Requester completion order
 --------------------------

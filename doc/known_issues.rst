@@ -227,6 +227,34 @@ Missed targets and failing tests
        freed. Longer runs, evictions and the drain of every record are left
        to simulation, where the twin ``bsr_req_comp_order_twin`` and
        ``bsr_cqe_order_chk`` run in every test.
+   * - Write-completion proof of the DMA unit is bounded
+     - The proof ``dma_wdone`` (``doc/formal.rst``, section Write
+       completion) runs to 16 cycles from reset with two IDs and a window of
+       8 writes. Neither the PDR engine nor a deeper bound finished, so the
+       completed-write number and the write window are not proved beyond
+       that bound. The twin ``bsr_dma_wdone_twin`` checks them in every
+       test.
+   * - RQ consumer index hand-over of the responder is not proved
+     - The proofs ``resp_rx_exec`` and ``resp_rx_srq`` show that the
+       execute stage binds each RQ and SRQ index once and that it sees the
+       SRQ word that the table holds. No proof shows that the context word
+       with the RQ consumer index, read through the context RAM and its
+       bypasses in ``bsr_resp_rx_pipe``, is the current one, so the rule
+       that each RQ index is bound once per pass of its ring rests on
+       simulation for that step.
+   * - Translation path of the memory table is not proved
+     - The proof ``mpt_check`` covers the access rule of ``bsr_mpt_check``
+       at the shipped widths. The page-list read and the translation cache
+       that turn a granted page index into a host page are checked only by
+       the MPT unit tests.
+
+Waived mutants
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
    * - Row
      - Reason
    * - m009 (waived)
