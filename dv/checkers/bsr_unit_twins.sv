@@ -220,7 +220,7 @@ module bsr_resp_rx_exec_twin #(
   end
 
   a_psn_one_class :
-  assert property (@(posedge clk) disable iff (rst) ev_valid |-> is_new + is_dup + is_oos == 1)
+  assert property (@(posedge clk) disable iff (rst) checked |-> is_new + is_dup + is_oos == 1)
   else $error("resp_rx: PSN %0h against expected %0h not in exactly one class", psn, epsn);
 
   a_psn_class :
