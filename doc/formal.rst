@@ -16,6 +16,44 @@ are bound to the same modules, so they run in every simulation at the
 shipped sizes. The twin of the completion order keys its lists by QPN
 rather than by slot, because records survive the eviction of a slot.
 
+Results
+-------
+
+The figures below are from one run of ``/usr/bin/time -v make formal`` on
+commit 0c2e72a, on a machine shared with other jobs at a load near 40. Every
+proof passed. The run took 4 min 59 s of wall time and 187 s of CPU time,
+and it peaked at 484 MB. The time of a proof includes its elaboration and is
+the one that ``formal/run.sh`` printed. The range adds the same proof's time
+from a run on commit fcb07a9 at the same load, where the atomic unit proof
+was run on commit 72d158a, which added its read-after-write rule. That run
+took 2 min 58 s of wall time, apart from the atomic unit proof. State bits count the flops and
+the memory bits of the flattened proof model, harness included.
+
+==================  ====================================================  ==========  =================  ===========  ======
+Proof               Size                                                  State bits  Depth              Time         Result
+==================  ====================================================  ==========  =================  ===========  ======
+``arb_rr``          ``bsr_arb_rr``, N 6                                   31          unbounded (pdr)    1 to 2 s     pass
+``cmd_merge``       ``bsr_cmd_merge``, shipped widths                     6           unbounded (pdr)    0 to 1 s     pass
+``dma_wdone``       ``bsr_dma_wdone``, NWR 2, TAG_W 2, ID_W 1,            161         bounded, 16        22 to 31 s   pass
+                    WIN_LOG2 3                                                        cycles
+``fifo``            ``bsr_fifo``, WIDTH 4, DEPTH 4                        46          unbounded (pdr)    3 to 4 s     pass
+``fifo_packed``     ``bsr_fifo_packed``, WIDTH 4, PACK 2, DEPTH 4         80          unbounded (pdr)    3 s          pass
+``fifo_ram``        ``bsr_fifo_ram``, WIDTH 4, DEPTH 4                    64          unbounded (pdr)    8 to 10 s    pass
+``mpt_check``       ``bsr_mpt_check``, shipped widths                     1,709       unbounded (k 6)    12 to 14 s   pass
+``qpc_park``        ``bsr_qpc_park``, WAITS 2, WAYS 2, PARK 4             2,819       unbounded (k 2)    9 to 11 s    pass
+``qpc_pins``        ``bsr_qpc_pins``, SLOTS 4, RELEASERS 6, PIN_W 3       55          unbounded (pdr)    9 to 15 s    pass
+``qpc_victim``      ``bsr_qpc_victim``, SETS 4, WAYS 4, WAITS 2, QPN_W 4  54          unbounded (pdr)    3 to 4 s     pass
+``req_comp``        ``bsr_req_comp``, NUM_SLOTS 2, NUM_REC 4              17,572      bounded, 16        90 to 176 s  pass
+                                                                                      cycles (abc bmc3)
+``resp_rd_atomic``  ``bsr_resp_rd_atomic``, NUM_ATOMIC 2, NUM_JOBS 4      25,548      unbounded (k 3)    5 to 11 s    pass
+``resp_rx_exec``    ``bsr_resp_rx_exec``, shipped widths                  0           unbounded (k 1)    10 to 17 s   pass
+``resp_rx_srq``     ``bsr_resp_rx_pipe``, NUM_SRQ 1024, SRQ_W 4,          13,284      unbounded (k 3)    2 to 4 s     pass
+                    NUM_SLOTS 2, POOL_SIZE 4
+==================  ====================================================  ==========  =================  ===========  ======
+
+The atomic unit's state bits are mostly its 128-entry RAM of atomic facts,
+which keeps its macro form. The execute stage of the responder has no state.
+
 Running the proofs
 ------------------
 
@@ -58,37 +96,6 @@ host interconnect would still answer.
 A property stated for "a picked word" or "a picked write" is checked for one
 word or write chosen freely by the solver. Because the choice is free, the
 property holds for every word or write.
-
-Results
--------
-
-All proofs were run with ``formal/run.sh`` on one core. Times include
-elaboration. The larger figure of a range is from a run of ``make formal``
-while other jobs loaded the machine. The last whole run of ``make formal``
-took 3 min 48 s of wall time and 124 s of CPU time (``/usr/bin/time -v make
-formal``), at a machine load near 50.
-
-==================  ====================================================  =================  ============  ======
-Proof               Size                                                  Kind               Time          Result
-==================  ====================================================  =================  ============  ======
-``fifo``            ``bsr_fifo``, WIDTH 4, DEPTH 4                        unbounded (pdr)    4 to 7 s      pass
-``fifo_ram``        ``bsr_fifo_ram``, WIDTH 4, DEPTH 4                    unbounded (pdr)    3 to 27 s     pass
-``arb_rr``          ``bsr_arb_rr``, N 6                                   unbounded (pdr)    2 to 3 s      pass
-``cmd_merge``       ``bsr_cmd_merge``, shipped widths                     unbounded (pdr)    1 to 2 s      pass
-``dma_wdone``       ``bsr_dma_wdone``, NWR 2, TAG_W 2, ID_W 1,            bounded, depth 16  56 s          pass
-                    WIN_LOG2 3
-``qpc_pins``        ``bsr_qpc_pins``, SLOTS 4, RELEASERS 6, PIN_W 3       unbounded (pdr)    5 to 33 s     pass
-``fifo_packed``     ``bsr_fifo_packed``, WIDTH 4, PACK 2, DEPTH 4         unbounded (pdr)    11 to 12 s    pass
-``mpt_check``       ``bsr_mpt_check``, shipped widths                     unbounded (k 6)    7 to 25 s     pass
-``resp_rx_exec``    ``bsr_resp_rx_exec``, shipped widths                  unbounded (k 1)    12 to 28 s    pass
-``qpc_park``        ``bsr_qpc_park``, WAITS 2, WAYS 2, PARK 4             unbounded (k 2)    31 s          pass
-``qpc_victim``      ``bsr_qpc_victim``, SETS 4, WAYS 4, WAITS 2, QPN_W 4  unbounded (pdr)    7 to 8 s      pass
-``resp_rd_atomic``  ``bsr_resp_rd_atomic``, NUM_ATOMIC 2, NUM_JOBS 4      unbounded (k 3)    2 to 5 s      pass
-``req_comp``        ``bsr_req_comp``, NUM_SLOTS 2, NUM_REC 4              bounded, depth 16  102 to 178 s  pass
-                                                                          (abc bmc3)
-``resp_rx_srq``     ``bsr_resp_rx_pipe``, NUM_SRQ 1024, SRQ_W 4,          unbounded (k 3)    2 to 3 s      pass
-                    NUM_SLOTS 2, POOL_SIZE 4
-==================  ====================================================  =================  ============  ======
 
 Required properties
 -------------------

@@ -227,6 +227,14 @@ Missed targets and failing tests
        freed. Longer runs, evictions and the drain of every record are left
        to simulation, where the twin ``bsr_req_comp_order_twin`` and
        ``bsr_cqe_order_chk`` run in every test.
+   * - ``resp_burst_sends`` and ``resp_burst_sends_400g`` fail on the merged tree
+     - With 64 one-packet Sends at line rate and a read latency of 480
+       cycles, ``resp_burst_sends`` reads the 64 WQEs in 29 reads and parks
+       21 Sends after the WQE window has filled (``ERROR at cycle 8064``),
+       where the test expects none. It fails in the same way with the
+       checkers of the merged tree before the twin changes, so the fault is
+       in the responder or its test, not in the twins. The 400G row ran to
+       its 600 s time limit. Neither row is marked ``xfail``.
    * - Write-completion proof of the DMA unit is bounded
      - The proof ``dma_wdone`` (``doc/formal.rst``, section Write
        completion) runs to 16 cycles from reset with two IDs and a window of
