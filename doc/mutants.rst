@@ -158,8 +158,10 @@ names every row whose text is gone from its file or stands on more than one
 line. A row whose text is gone is taken out, and a later draw adds its
 replacement. A row whose text stands on several lines has not lost its line,
 so you place it by hand, by comparing the file with the version it was drawn
-from. m007 and m013 were placed this way, at lines 477 and 475 of
-``bsr_qpc_decide.v``.
+from. m007 and m013 were placed this way. They stand at lines 490 and 488
+of ``bsr_qpc_decide.v``, on ``local_push = 1'b1;`` and ``local_done = 1'b1;``
+of the branch taken when the owner queue has room (``local_owner_room``),
+which is where the first draw put them in the wait file before the split.
 
 Only ``killed`` counts as a catch. A build error, a wall-clock time-out and a
 simulator crash are never a kill. The run fails when any enabled row ends in
@@ -200,11 +202,22 @@ even for a small module.
 Results
 -------
 
-The rows of the second draw, and the rows whose lines had moved (m007, m010,
-m013, m020, m023, m030, m032, m034 and m035), were run with
-``python3 dv/mutants/run.py --ids ...``. Every other row
-keeps the status of its last run. The table now holds 42 killed and 2 waived
-rows. The rows below needed more than their unit's default test.
+The whole table was last run with ``/usr/bin/time -v make mutants JOBS=2``
+on commit 3f65574, while other jobs held the machine at a load near 70. All
+44 rows belong to enabled units. 42 were run and killed, and the 2 waived
+rows (m009 and m039) were not run. No row survived, timed out, failed to
+build or lost its line. The run took 18 min 46 s of wall time and 917 s of
+CPU time. The baselines took the first 8 min 19 s, most of it the top-level
+row ``top_rec_cq_hold_200g`` (410 s), and the 42 mutants the other 10 min
+27 s, of which m020 on the same row took 568 s. The same run on commit
+72d158a, at a load near 40, took 10 min 13 s with the same result.
+
+Every row whose line moved in the last renumbering (m007, m008, m010, m013,
+m015, m020, m024, m030, m032, m034 and m035) was checked against the file.
+Each old text stands on exactly one line of its file, except for m007 and
+m013, which were placed by hand as described above.
+
+The rows below needed more than their unit's default test.
 
 =====  ===========================  ====================================================
 Row    Test                         Handling
