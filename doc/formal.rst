@@ -20,7 +20,7 @@ Results
 -------
 
 The figures below are from one run of ``/usr/bin/time -v make formal`` on
-commit 0c2e72a, on a machine shared with other jobs at a load near 40. Every
+commit 5a82a2c, on a machine shared with other jobs at a load near 45. Every
 proof passed. The run took 4 min 59 s of wall time and 187 s of CPU time,
 and it peaked at 484 MB. The time of a proof includes its elaboration and is
 the one that ``formal/run.sh`` printed. The range adds the same proof's time

@@ -582,10 +582,10 @@ build. The estimate uses 2,920 s for the coverage run.
 The proofs and the mutation tests were measured again as CI runs them, one
 after the other on the shared machine with two jobs for the mutants.
 ``make formal`` took 4 min 59 s of wall time (187 s of CPU time) on commit
-0c2e72a, and ``make mutants JOBS=2`` took 18 min 46 s (917 s of CPU time) on commit
-3f65574, which changed only documents. Together they took 23 min 45 s, at a
-load of 45 to 75, within the budget of about 25 minutes for the pair. The
-length of the mutant run is set by the top-level row
+5a82a2c, and ``make mutants JOBS=2`` took 18 min 46 s (917 s of CPU time) on
+commit 609a6cb, which changed only documents. Together they took 23 min 45
+s, at a load of 45 to 75, within the budget of about 25 minutes for the
+pair. The length of the mutant run is set by the top-level row
 ``top_rec_cq_hold_200g``, whose baseline and mutant m020 run one after the
 other (410 s and 568 s in this run), so a busier machine can push the pair
 past 25 minutes. The table below still uses the older figures of the checks.
