@@ -26,8 +26,9 @@ and it peaked at 484 MB. The time of a proof includes its elaboration and is
 the one that ``formal/run.sh`` printed. The range adds the same proof's time
 from a run on commit fcb07a9 at the same load, where the atomic unit proof
 was run on commit 72d158a, which added its read-after-write rule. That run
-took 2 min 58 s of wall time, apart from the atomic unit proof. State bits count the flops and
-the memory bits of the flattened proof model, harness included.
+took 2 min 58 s of wall time, apart from the atomic unit proof. State bits
+count the flops and the memory bits of the flattened proof model, harness
+included.
 
 ==================  ====================================================  ==========  =================  ===========  ======
 Proof               Size                                                  State bits  Depth              Time         Result
