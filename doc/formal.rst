@@ -424,6 +424,11 @@ asserted and proved as well: every park index is in exactly one place
 its tail after count - 1 links, the numbers along a list are consecutive,
 and the free FIFOs' own counters agree.
 
+The twin keeps the items of each entry in a queue and checks the list counts
+against it (``a_nothing_lost``). With the empty flag of a copy of the RTL
+compared against all ones instead of zero, ``qpc_random`` fails on that
+assertion.
+
 Victim choice
 -------------
 
@@ -497,7 +502,9 @@ number equal to the harness's and that number between the done and next
 numbers. The 128-entry RAM of atomic facts keeps its macro form and is not
 mapped to flops. With the sequence check of the wait state removed from a
 copy of the RTL, a bounded run of the same harness fails the read-after-write
-assertion at step 12.
+assertion at step 12. With only the sign test of that check removed from a
+copy, ``resp_rd_smoke_atomic_wait`` fails on ``a_read_after_write`` of the
+twin.
 
 Requester completion order
 --------------------------
