@@ -303,7 +303,7 @@ bind bsr_resp_rx bsr_resp_rx_exec_twin #(
 module bsr_qpc_park_twin #(
     parameter int WAITS = 32,
     parameter int WAIT_W = 5,
-    parameter int CNT_W = 9
+    parameter int CNT_W  = 9
 ) (
     input logic clk,
     input logic rst,
@@ -378,9 +378,9 @@ module bsr_qpc_park_twin #(
 endmodule
 
 bind bsr_qpc_park bsr_qpc_park_twin #(
-    .WAITS(WAITS),
+    .WAITS (WAITS),
     .WAIT_W(WAIT_W),
-    .CNT_W(CNT_W)
+    .CNT_W (CNT_W)
 ) u_bsr_qpc_park_twin (
     .clk(clk),
     .rst(rst),
@@ -555,13 +555,13 @@ module bsr_resp_rd_atomic_twin #(
   logic atomic_write;
 
   always_comb begin
-    atomic_read = m_rd_req_valid && m_rd_req_ready && m_rd_req_tag[`BSR_RRD_TAG_ATOMIC];
-    atomic_data = s_rd_valid && s_rd_tag[`BSR_RRD_TAG_ATOMIC];
-    value_write = m_wr_req_valid && m_wr_req_ready && m_wr_req_tag[7] && m_wr_req_len == 8;
+    atomic_read  = m_rd_req_valid && m_rd_req_ready && m_rd_req_tag[`BSR_RRD_TAG_ATOMIC];
+    atomic_data  = s_rd_valid && s_rd_tag[`BSR_RRD_TAG_ATOMIC];
+    value_write  = m_wr_req_valid && m_wr_req_ready && m_wr_req_tag[7] && m_wr_req_len == 8;
     atomic_write = m_wr_req_valid && m_wr_req_ready && m_wr_req_tag[7];
-    read_entry = m_rd_req_tag[AT_W-1:0];
-    write_entry = m_wr_req_tag[AT_W-1:0];
-    data_entry = s_rd_tag[AT_W-1:0];
+    read_entry   = m_rd_req_tag[AT_W-1:0];
+    write_entry  = m_wr_req_tag[AT_W-1:0];
+    data_entry   = s_rd_tag[AT_W-1:0];
     for (int e = 0; e < NUM_ATOMIC; e++) last_gap[e] = s_wr_done_seq - last_seq_reg[e];
     overlap = 1'b0;
     for (int i = 0; i < NUM_ATOMIC; i++) begin
@@ -605,7 +605,7 @@ module bsr_resp_rd_atomic_twin #(
         if (alloc && alloc_entry == e) loaded_reg[e] <= 1'b0;
         if (load && load_entry == e) loaded_reg[e] <= 1'b1;
         if (atomic_write && write_entry == e) begin
-          last_seq_reg[e] <= s_wr_next_seq;
+          last_seq_reg[e]   <= s_wr_next_seq;
           write_done_reg[e] <= 1'b0;
         end else if (last_gap[e] != 0 && !last_gap[e][`BSR_WSEQ_W-1]) begin
           write_done_reg[e] <= 1'b1;

@@ -265,7 +265,7 @@ module bsr_resp_rd_atomic_formal #(
         loaded_reg[e] <= 1'b0;
       end else begin
         if (atomic_write && write_entry == e) begin
-          last_seq_reg[e] <= s_wr_next_seq;
+          last_seq_reg[e]   <= s_wr_next_seq;
           write_done_reg[e] <= 1'b0;
         end else if (last_gap[e] != 0 && !last_gap[e][SEQ_W-1]) begin
           write_done_reg[e] <= 1'b1;
