@@ -19,29 +19,29 @@ rather than by slot, because records survive the eviction of a slot.
 Results
 -------
 
-The figures below are from one run of ``/usr/bin/time -v make formal`` on
-commit 5a82a2c, on a machine shared with other jobs at a load near 45. Every
-proof passed. The run took 4 min 59 s of wall time and 187 s of CPU time,
-and it peaked at 484 MB. The time of a proof includes its elaboration and is
-the one that ``formal/run.sh`` printed. The range adds the same proof's time
-from a run on commit fcb07a9 at the same load, where the atomic unit proof
-was run on commit 72d158a, which added its read-after-write rule. That run
-took 2 min 58 s of wall time, apart from the atomic unit proof. State bits
-count the flops and the memory bits of the flattened proof model, harness
-included.
+The figures below are from three runs of ``/usr/bin/time -v make formal`` on
+a machine shared with other jobs, at a load of 40 to 70. Every proof passed
+in each run. The run on commit 37274ec took 4 min 53 s of wall time and
+194 s of CPU time, and the run on commit 5a82a2c took 4 min 59 s and 187 s.
+Both peaked below 500 MB. The run on commit fcb07a9 took 2 min 58 s without
+the atomic unit proof, whose time is from a run on commit 72d158a, which
+added its read-after-write rule. The time of a proof includes its
+elaboration and is the one that ``formal/run.sh`` printed, and a range spans
+the three runs. State bits count the flops and the memory bits of the
+flattened proof model, harness included.
 
 ==================  ====================================================  ==========  =================  ===========  ======
 Proof               Size                                                  State bits  Depth              Time         Result
 ==================  ====================================================  ==========  =================  ===========  ======
 ``arb_rr``          ``bsr_arb_rr``, N 6                                   31          unbounded (pdr)    1 to 2 s     pass
-``cmd_merge``       ``bsr_cmd_merge``, shipped widths                     6           unbounded (pdr)    0 to 1 s     pass
-``dma_wdone``       ``bsr_dma_wdone``, NWR 2, TAG_W 2, ID_W 1,            161         bounded, 16        22 to 31 s   pass
+``cmd_merge``       ``bsr_cmd_merge``, shipped widths                     6           unbounded (pdr)    0 to 2 s     pass
+``dma_wdone``       ``bsr_dma_wdone``, NWR 2, TAG_W 2, ID_W 1,            161         bounded, 16        22 to 41 s   pass
                     WIN_LOG2 3                                                        cycles
-``fifo``            ``bsr_fifo``, WIDTH 4, DEPTH 4                        46          unbounded (pdr)    3 to 4 s     pass
-``fifo_packed``     ``bsr_fifo_packed``, WIDTH 4, PACK 2, DEPTH 4         80          unbounded (pdr)    3 s          pass
+``fifo``            ``bsr_fifo``, WIDTH 4, DEPTH 4                        46          unbounded (pdr)    3 to 5 s     pass
+``fifo_packed``     ``bsr_fifo_packed``, WIDTH 4, PACK 2, DEPTH 4         80          unbounded (pdr)    3 to 5 s     pass
 ``fifo_ram``        ``bsr_fifo_ram``, WIDTH 4, DEPTH 4                    64          unbounded (pdr)    8 to 10 s    pass
-``mpt_check``       ``bsr_mpt_check``, shipped widths                     1,709       unbounded (k 6)    12 to 14 s   pass
-``qpc_park``        ``bsr_qpc_park``, WAITS 2, WAYS 2, PARK 4             2,819       unbounded (k 2)    9 to 11 s    pass
+``mpt_check``       ``bsr_mpt_check``, shipped widths                     1,709       unbounded (k 6)    12 to 17 s   pass
+``qpc_park``        ``bsr_qpc_park``, WAITS 2, WAYS 2, PARK 4             2,819       unbounded (k 2)    9 to 16 s    pass
 ``qpc_pins``        ``bsr_qpc_pins``, SLOTS 4, RELEASERS 6, PIN_W 3       55          unbounded (pdr)    9 to 15 s    pass
 ``qpc_victim``      ``bsr_qpc_victim``, SETS 4, WAYS 4, WAITS 2, QPN_W 4  54          unbounded (pdr)    3 to 4 s     pass
 ``req_comp``        ``bsr_req_comp``, NUM_SLOTS 2, NUM_REC 4              17,572      bounded, 16        90 to 176 s  pass

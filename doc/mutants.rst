@@ -203,14 +203,15 @@ Results
 -------
 
 The whole table was last run with ``/usr/bin/time -v make mutants JOBS=2``
-on commit 609a6cb, while other jobs held the machine at a load near 70. All
-44 rows belong to enabled units. 42 were run and killed, and the 2 waived
-rows (m009 and m039) were not run. No row survived, timed out, failed to
-build or lost its line. The run took 18 min 46 s of wall time and 917 s of
-CPU time. The baselines took the first 8 min 19 s, most of it the top-level
-row ``top_rec_cq_hold_200g`` (410 s), and the 42 mutants the other 10 min
-27 s, of which m020 on the same row took 568 s. The same run on commit
-72d158a, at a load near 40, took 10 min 13 s with the same result.
+on commit 37274ec, while other jobs held the machine at a load of 60 to 70.
+All 44 rows belong to enabled units. 42 were run and killed, and the 2
+waived rows (m009 and m039) were not run. No row survived, timed out, failed
+to build or lost its line. The run took 18 min 59 s of wall time and 964 s
+of CPU time. The baselines took the first 7 min 49 s, most of it the
+top-level row ``top_rec_cq_hold_200g`` (402 s), and the 42 mutants the other
+11 min 10 s, of which m020 on the same row took 607 s. The same run on
+commits 72d158a and 609a6cb gave the same result in 10 min 13 s and
+18 min 46 s, at loads near 40 and 70.
 
 Every row whose line moved in the last renumbering (m007, m008, m010, m013,
 m015, m020, m024, m030, m032, m034 and m035) was checked against the file.

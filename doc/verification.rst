@@ -580,15 +580,16 @@ took under 60 s together. Listing the points of ``bsr_top`` took 28 s of CPU tim
 build. The estimate uses 2,920 s for the coverage run.
 
 The proofs and the mutation tests were measured again as CI runs them, one
-after the other on the shared machine with two jobs for the mutants.
-``make formal`` took 4 min 59 s of wall time (187 s of CPU time) on commit
-5a82a2c, and ``make mutants JOBS=2`` took 18 min 46 s (917 s of CPU time) on
-commit 609a6cb, which changed only documents. Together they took 23 min 45
-s, at a load of 45 to 75, within the budget of about 25 minutes for the
-pair. The length of the mutant run is set by the top-level row
-``top_rec_cq_hold_200g``, whose baseline and mutant m020 run one after the
-other (410 s and 568 s in this run), so a busier machine can push the pair
-past 25 minutes. The table below still uses the older figures of the checks.
+after the other on the shared machine, with two jobs for the mutants. On
+commit 37274ec, ``make formal`` took 4 min 53 s of wall time (194 s of CPU
+time) and ``make mutants JOBS=2`` took 18 min 59 s (964 s of CPU time),
+23 min 53 s in all, at a load of 60 to 70. An earlier pair, on commits
+5a82a2c and 609a6cb, took 23 min 45 s. Both stay within the budget of about
+25 minutes for the pair. The length of the mutant run is set by the
+top-level row ``top_rec_cq_hold_200g``, whose baseline and mutant m020 run
+one after the other (402 s and 607 s on commit 37274ec), so a busier machine
+can push the pair past 25 minutes. The table below still uses the older
+figures of the checks.
 
 .. list-table::
    :header-rows: 1
