@@ -16,6 +16,45 @@ are bound to the same modules, so they run in every simulation at the
 shipped sizes. The twin of the completion order keys its lists by QPN
 rather than by slot, because records survive the eviction of a slot.
 
+Results
+-------
+
+The figures below are from three runs of ``/usr/bin/time -v make formal`` on
+a machine shared with other jobs, at a load of 40 to 70. Every proof passed
+in each run. The run on commit 37274ec took 4 min 53 s of wall time and
+194 s of CPU time, and the run on commit 5a82a2c took 4 min 59 s and 187 s.
+Both peaked below 500 MB. The run on commit fcb07a9 took 2 min 58 s without
+the atomic unit proof, whose time is from a run on commit 72d158a, which
+added its read-after-write rule. The time of a proof includes its
+elaboration and is the one that ``formal/run.sh`` printed, and a range spans
+the three runs. State bits count the flops and the memory bits of the
+flattened proof model, harness included.
+
+==================  ====================================================  ==========  =================  ===========  ======
+Proof               Size                                                  State bits  Depth              Time         Result
+==================  ====================================================  ==========  =================  ===========  ======
+``arb_rr``          ``bsr_arb_rr``, N 6                                   31          unbounded (pdr)    1 to 2 s     pass
+``cmd_merge``       ``bsr_cmd_merge``, shipped widths                     6           unbounded (pdr)    0 to 2 s     pass
+``dma_wdone``       ``bsr_dma_wdone``, NWR 2, TAG_W 2, ID_W 1,            161         bounded, 16        22 to 41 s   pass
+                    WIN_LOG2 3                                                        cycles
+``fifo``            ``bsr_fifo``, WIDTH 4, DEPTH 4                        46          unbounded (pdr)    3 to 5 s     pass
+``fifo_packed``     ``bsr_fifo_packed``, WIDTH 4, PACK 2, DEPTH 4         80          unbounded (pdr)    3 to 5 s     pass
+``fifo_ram``        ``bsr_fifo_ram``, WIDTH 4, DEPTH 4                    64          unbounded (pdr)    8 to 10 s    pass
+``mpt_check``       ``bsr_mpt_check``, shipped widths                     1,709       unbounded (k 6)    12 to 17 s   pass
+``qpc_park``        ``bsr_qpc_park``, WAITS 2, WAYS 2, PARK 4             2,819       unbounded (k 2)    9 to 16 s    pass
+``qpc_pins``        ``bsr_qpc_pins``, SLOTS 4, RELEASERS 6, PIN_W 3       55          unbounded (pdr)    9 to 15 s    pass
+``qpc_victim``      ``bsr_qpc_victim``, SETS 4, WAYS 4, WAITS 2, QPN_W 4  54          unbounded (pdr)    3 to 4 s     pass
+``req_comp``        ``bsr_req_comp``, NUM_SLOTS 2, NUM_REC 4              17,572      bounded, 16        90 to 176 s  pass
+                                                                                      cycles (abc bmc3)
+``resp_rd_atomic``  ``bsr_resp_rd_atomic``, NUM_ATOMIC 2, NUM_JOBS 4      25,548      unbounded (k 3)    5 to 11 s    pass
+``resp_rx_exec``    ``bsr_resp_rx_exec``, shipped widths                  0           unbounded (k 1)    10 to 17 s   pass
+``resp_rx_srq``     ``bsr_resp_rx_pipe``, NUM_SRQ 1024, SRQ_W 4,          13,284      unbounded (k 3)    2 to 4 s     pass
+                    NUM_SLOTS 2, POOL_SIZE 4
+==================  ====================================================  ==========  =================  ===========  ======
+
+The atomic unit's state bits are mostly its 128-entry RAM of atomic facts,
+which keeps its macro form. The execute stage of the responder has no state.
+
 Running the proofs
 ------------------
 
@@ -59,36 +98,82 @@ A property stated for "a picked word" or "a picked write" is checked for one
 word or write chosen freely by the solver. Because the choice is free, the
 property holds for every word or write.
 
-Results
--------
+Required properties
+-------------------
 
-All proofs were run with ``formal/run.sh`` on one core. Times include
-elaboration. The larger figure of a range is from a run of ``make formal``
-while other jobs loaded the machine. The last whole run of ``make formal``
-took 3 min 48 s of wall time and 124 s of CPU time (``/usr/bin/time -v make
-formal``), at a machine load near 50.
+The table lists the properties that the design must have proved, the proof
+that holds each, and its twin in ``dv/checkers``. A property counts as proved
+only when its proof is unbounded and passes. A bounded proof shows the
+property for its stated number of cycles from reset and no further, so it is
+listed as not proved. An unbounded proof that ends undecided fails
+``make formal``. The proofs run at the reduced sizes of the results table,
+and the twins check the same properties at the shipped sizes in every
+simulation, including every top-level test.
 
-==================  ====================================================  =================  ============  ======
-Proof               Size                                                  Kind               Time          Result
-==================  ====================================================  =================  ============  ======
-``fifo``            ``bsr_fifo``, WIDTH 4, DEPTH 4                        unbounded (pdr)    4 to 7 s      pass
-``fifo_ram``        ``bsr_fifo_ram``, WIDTH 4, DEPTH 4                    unbounded (pdr)    3 to 27 s     pass
-``arb_rr``          ``bsr_arb_rr``, N 6                                   unbounded (pdr)    2 to 3 s      pass
-``cmd_merge``       ``bsr_cmd_merge``, shipped widths                     unbounded (pdr)    1 to 2 s      pass
-``dma_wdone``       ``bsr_dma_wdone``, NWR 2, TAG_W 2, ID_W 1,            bounded, depth 16  56 s          pass
-                    WIN_LOG2 3
-``qpc_pins``        ``bsr_qpc_pins``, SLOTS 4, RELEASERS 6, PIN_W 3       unbounded (pdr)    5 to 33 s     pass
-``fifo_packed``     ``bsr_fifo_packed``, WIDTH 4, PACK 2, DEPTH 4         unbounded (pdr)    11 to 12 s    pass
-``mpt_check``       ``bsr_mpt_check``, shipped widths                     unbounded (k 6)    7 to 25 s     pass
-``resp_rx_exec``    ``bsr_resp_rx_exec``, shipped widths                  unbounded (k 1)    12 to 28 s    pass
-``qpc_park``        ``bsr_qpc_park``, WAITS 2, WAYS 2, PARK 4             unbounded (k 2)    31 s          pass
-``qpc_victim``      ``bsr_qpc_victim``, SETS 4, WAYS 4, WAITS 2, QPN_W 4  unbounded (pdr)    7 to 8 s      pass
-``resp_rd_atomic``  ``bsr_resp_rd_atomic``, NUM_ATOMIC 2, NUM_JOBS 4      unbounded (k 3)    2 to 5 s      pass
-``req_comp``        ``bsr_req_comp``, NUM_SLOTS 2, NUM_REC 4              bounded, depth 16  102 to 178 s  pass
-                                                                          (abc bmc3)
-``resp_rx_srq``     ``bsr_resp_rx_pipe``, NUM_SRQ 1024, SRQ_W 4,          unbounded (k 3)    2 to 3 s      pass
-                    NUM_SLOTS 2, POOL_SIZE 4
-==================  ====================================================  =================  ============  ======
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 18 36
+
+   * - Property
+     - Proof
+     - Twin assertions
+     - Status
+   * - ``bsr_req_comp`` completes the WQEs of a QP in posting order
+     - ``req_comp``
+     - ``a_free_in_order``, ``a_complete_freed``
+     - Not proved. Bounded to 16 cycles from reset, with two slots and four
+       records.
+   * - ``bsr_req_comp`` frees each record once
+     - ``req_comp``
+     - ``a_record_unowned``, ``a_free_in_order``
+     - Not proved. Bounded as above.
+   * - ``bsr_resp_rx`` binds each RQ and SRQ WQE index once
+     - ``resp_rx_exec``, ``resp_rx_srq``
+     - ``a_rq_bind``, ``a_srq_bind``, ``a_rq_cons_moves``,
+       ``a_srq_cons_moves``, ``a_srq_word``
+     - Proved for the execute stage at the shipped widths, and for the SRQ
+       word that the pipeline hands it. The hand-over of the RQ consumer
+       index through the context RAM and its bypasses is not proved.
+   * - ``bsr_resp_rx`` classifies the 24-bit PSN by the modular half-window
+       rule for every pair of PSN and expected PSN
+     - ``resp_rx_exec``
+     - ``a_psn_one_class``, ``a_psn_class``, ``a_psn_unchecked``,
+       ``a_psn_old_holds``, ``a_epsn_moves_on_new``
+     - Proved at the full 24 bits, for every pair.
+   * - ``bsr_mpt`` grants access only inside the region, with its PD and
+       the rights asked for
+     - ``mpt_check``
+     - ``a_grant_rules``, ``a_grant_exact``, ``a_zero_ok``,
+       ``a_refused_blank``
+     - Proved for ``bsr_mpt_check`` at the shipped widths. The page-list
+       read and the translation cache are not covered.
+   * - ``bsr_resp_rd_atomic`` never holds two Atomics on one address
+     - ``resp_rd_atomic``
+     - ``a_no_overlap``, ``a_alloc_free``
+     - Proved with two table entries.
+   * - ``bsr_resp_rd_atomic`` executes each Atomic once
+     - ``resp_rd_atomic``
+     - ``a_load_waiting``, ``a_read_once``, ``a_write_once``,
+       ``a_read_after_write``
+     - Proved with two table entries.
+   * - ``bsr_qpc`` replays each parked item once and in arrival order
+     - ``qpc_park``
+     - ``a_replay_once``, ``a_replay_order``, ``a_nothing_lost``
+     - Proved for ``bsr_qpc_park`` with two wait entries and four park
+       places.
+   * - ``bsr_qpc`` never chooses a pinned slot as a victim
+     - ``qpc_victim``, ``qpc_pins``
+     - ``a_victim_unpinned``, ``a_victim_unowned``, and the pin counter
+       twin
+     - Proved for ``bsr_qpc_victim`` with four sets of four ways, and for
+       the pin counters that drive its pin inputs.
+   * - ``bsr_dma`` passes the completed-write number only within the write
+       window and after each write's response
+     - ``dma_wdone``
+     - ``t_id_laps``, ``t_done_after_complete``, ``t_error_owner``,
+       ``t_done_moves``
+     - Not proved. Bounded to 16 cycles from reset, with two IDs and a
+       window of 8 writes.
 
 FIFOs
 -----
@@ -339,6 +424,11 @@ asserted and proved as well: every park index is in exactly one place
 its tail after count - 1 links, the numbers along a list are consecutive,
 and the free FIFOs' own counters agree.
 
+The twin keeps the items of each entry in a queue and checks the list counts
+against it (``a_nothing_lost``). With the empty flag of a copy of the RTL
+compared against all ones instead of zero, ``qpc_random`` fails on that
+assertion.
+
 Victim choice
 -------------
 
@@ -373,11 +463,17 @@ writes are done. The proof runs with two table entries and the 200G data
 width. The harness lets the host answer each atomic read once, in one beat,
 and only after the read was issued. A loaded Atomic takes the entry from the
 load state rather than by a new allocation, and the harness then starts its
-counts afresh, as it does for a new Atomic. Every other input is free,
-including the write sequence numbers, so the proof does not show that a
-waiting Atomic reads the word only after the previous write's B response.
-That rule is asserted in simulation (``a_read_after_write`` of the unit's
-twin) and run by the top-level Atomic rows.
+counts afresh, as it does for a new Atomic.
+
+The harness numbers the host writes as the DMA unit does. The next number
+moves on by one for each write that the unit issues and by up to three more
+in any cycle for the writes of other clients. The done number moves on freely
+but never passes the next number, and the two never lie more than 1,024
+writes apart. For each entry the harness records the number of its last
+value or ring write and sets a flag once the done number has passed it. The
+flag is used instead of the raw difference of the numbers, because that
+difference wraps after 32,768 further writes while a loaded Atomic waits for
+the read port. Every other input is free.
 
 =============================  ================================================
 Property                       Check
@@ -393,12 +489,22 @@ Read once                      An entry reads the host word once for each
 Write once, after the data     An entry writes the new value at most once for
                                each Atomic it holds, and only after its read
                                data has arrived
+Read after the last write      An Atomic loaded from a waiting list reads the
+                               host word only after the last write of its
+                               entry has had its response
 =============================  ================================================
 
 Helper invariants tie each entry's state to the reads, writes and read data
 counted by the harness, and to the two compute stages and the held read and
-write requests. The 128-entry RAM of atomic facts keeps its macro
-form and is not mapped to flops.
+write requests. A further invariant holds every entry whose last write is
+still open in the ring-write or wait state, with the RTL's copy of the write
+number equal to the harness's and that number between the done and next
+numbers. The 128-entry RAM of atomic facts keeps its macro form and is not
+mapped to flops. With the sequence check of the wait state removed from a
+copy of the RTL, a bounded run of the same harness fails the read-after-write
+assertion at step 12. With only the sign test of that check removed from a
+copy, ``resp_rd_smoke_atomic_wait`` fails on ``a_read_after_write`` of the
+twin.
 
 Requester completion order
 --------------------------

@@ -219,6 +219,10 @@ module bsr_resp_rx_exec_twin #(
         ev_kind != EV_REFILL;
   end
 
+  a_psn_one_class :
+  assert property (@(posedge clk) disable iff (rst) checked |-> is_new + is_dup + is_oos == 1)
+  else $error("resp_rx: PSN %0h against expected %0h not in exactly one class", psn, epsn);
+
   a_psn_class :
   assert property (@(posedge clk) disable iff (rst)
     checked |-> stat_dup == is_dup && stat_oos == is_oos)
@@ -298,10 +302,15 @@ bind bsr_resp_rx bsr_resp_rx_exec_twin #(
 
 module bsr_qpc_park_twin #(
     parameter int WAITS = 32,
-    parameter int WAIT_W = 5
+    parameter int WAIT_W = 5,
+    parameter int CNT_W  = 9
 ) (
     input logic clk,
     input logic rst,
+    input logic [CNT_W-1:0] count[WAITS],
+    input logic staged_valid,
+    input logic [WAIT_W-1:0] staged_entry,
+    input logic [WAITS-1:0] list_empty,
     input logic net_append,
     input logic [WAIT_W-1:0] net_append_entry,
     input logic [`BSR_CI_W-1:0] net_append_item,
@@ -321,8 +330,18 @@ module bsr_qpc_park_twin #(
   logic take;
   logic take_held;
   logic take_first;
+  logic lost;
 
   assign take = replay_valid && replay_ready;
+
+  // each list and the staged item hold exactly the items not yet replayed
+  always_comb begin
+    lost = 1'b0;
+    for (int e = 0; e < WAITS; e++) begin
+      if (held_q[e].size() != int'(count[e]) + int'(staged_valid && staged_entry == e)) lost = 1'b1;
+      if (list_empty[e] != (count[e] == 0)) lost = 1'b1;
+    end
+  end
 
   always_comb begin
     take_held = held_q[replay_entry].size() != 0;
@@ -352,14 +371,23 @@ module bsr_qpc_park_twin #(
   assert property (@(posedge clk) disable iff (rst) take |-> take_first)
   else $error("qpc_park: entry %0d replayed out of arrival order", replay_entry);
 
+  a_nothing_lost :
+  assert property (@(posedge clk) disable iff (rst) !lost)
+  else $error("qpc_park: list counts differ from the items appended and not replayed");
+
 endmodule
 
 bind bsr_qpc_park bsr_qpc_park_twin #(
-    .WAITS(WAITS),
-    .WAIT_W(WAIT_W)
+    .WAITS (WAITS),
+    .WAIT_W(WAIT_W),
+    .CNT_W (CNT_W)
 ) u_bsr_qpc_park_twin (
     .clk(clk),
     .rst(rst),
+    .count(count_reg),
+    .staged_valid(staged_valid_reg),
+    .staged_entry(staged_entry_reg),
+    .list_empty(list_empty),
     .net_append(net_append),
     .net_append_entry(net_append_entry),
     .net_append_item(net_append_item),
@@ -522,18 +550,19 @@ module bsr_resp_rd_atomic_twin #(
   logic [NUM_ATOMIC-1:0] answered_reg;
   logic [NUM_ATOMIC-1:0] loaded_reg;
   logic [`BSR_WSEQ_W-1:0] last_seq_reg[NUM_ATOMIC];
-  logic [`BSR_WSEQ_W-1:0] read_gap;
+  logic [`BSR_WSEQ_W-1:0] last_gap[NUM_ATOMIC];
+  logic [NUM_ATOMIC-1:0] write_done_reg;
   logic atomic_write;
 
   always_comb begin
-    atomic_read = m_rd_req_valid && m_rd_req_ready && m_rd_req_tag[`BSR_RRD_TAG_ATOMIC];
-    atomic_data = s_rd_valid && s_rd_tag[`BSR_RRD_TAG_ATOMIC];
-    value_write = m_wr_req_valid && m_wr_req_ready && m_wr_req_tag[7] && m_wr_req_len == 8;
+    atomic_read  = m_rd_req_valid && m_rd_req_ready && m_rd_req_tag[`BSR_RRD_TAG_ATOMIC];
+    atomic_data  = s_rd_valid && s_rd_tag[`BSR_RRD_TAG_ATOMIC];
+    value_write  = m_wr_req_valid && m_wr_req_ready && m_wr_req_tag[7] && m_wr_req_len == 8;
     atomic_write = m_wr_req_valid && m_wr_req_ready && m_wr_req_tag[7];
-    read_entry = m_rd_req_tag[AT_W-1:0];
-    write_entry = m_wr_req_tag[AT_W-1:0];
-    data_entry = s_rd_tag[AT_W-1:0];
-    read_gap = s_wr_done_seq - last_seq_reg[read_entry];
+    read_entry   = m_rd_req_tag[AT_W-1:0];
+    write_entry  = m_wr_req_tag[AT_W-1:0];
+    data_entry   = s_rd_tag[AT_W-1:0];
+    for (int e = 0; e < NUM_ATOMIC; e++) last_gap[e] = s_wr_done_seq - last_seq_reg[e];
     overlap = 1'b0;
     for (int i = 0; i < NUM_ATOMIC; i++) begin
       for (int j = i + 1; j < NUM_ATOMIC; j++) begin
@@ -566,15 +595,21 @@ module bsr_resp_rd_atomic_twin #(
     end
   end
 
-  // last write of each entry and whether its Atomic came from a waiting list
+  // response of each entry's last write, and whether its Atomic came from a waiting list
   always_ff @(posedge clk) begin
     if (rst) begin
       loaded_reg <= '0;
+      write_done_reg <= '1;
     end else begin
       for (int e = 0; e < NUM_ATOMIC; e++) begin
         if (alloc && alloc_entry == e) loaded_reg[e] <= 1'b0;
         if (load && load_entry == e) loaded_reg[e] <= 1'b1;
-        if (atomic_write && write_entry == e) last_seq_reg[e] <= s_wr_next_seq;
+        if (atomic_write && write_entry == e) begin
+          last_seq_reg[e]   <= s_wr_next_seq;
+          write_done_reg[e] <= 1'b0;
+        end else if (last_gap[e] != 0 && !last_gap[e][`BSR_WSEQ_W-1]) begin
+          write_done_reg[e] <= 1'b1;
+        end
       end
     end
   end
@@ -598,7 +633,7 @@ module bsr_resp_rd_atomic_twin #(
 
   a_read_after_write :
   assert property (@(posedge clk) disable iff (rst)
-    atomic_read && loaded_reg[read_entry] |-> read_gap != 0 && !read_gap[`BSR_WSEQ_W-1])
+    atomic_read && loaded_reg[read_entry] |-> write_done_reg[read_entry])
   else $error("resp_rd_atomic: waiting Atomic of entry %0d read before the last write's response",
               read_entry);
 
