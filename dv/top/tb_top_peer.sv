@@ -838,6 +838,7 @@ module tb_top_peer;
       "top_req_rd_coalesced_skip": test_rd_coalesced_skip();
       "top_req_rd_lost_middle": test_rd_lost_middle();
       "top_req_rd_atomic_lost": test_rd_atomic_lost();
+      "top_rd_at_once": test_rd_at_once();
       "top_req_rd_local_error": test_rd_local_error();
       "top_fence_after_read": test_fence();
       "top_ord": test_ord();

@@ -341,6 +341,61 @@
     if (stat[`BSR_STAT_QP_ERR] != 0) fail("the QP went to ERR");
   endtask
 
+  // A Read or Atomic answered at once, behind a WQE whose ACK the peer holds, just after an earlier Read ended
+  task automatic test_rd_at_once();
+    roce_hdr_t h;
+    roce_hdr_t first_req;
+    roce_hdr_t read_req;
+    roce_hdr_t atomic_req;
+    peer_rsp_t rsp[$];
+    peer_rsp_t rsp2[$];
+    bit ok;
+    bit [23:0] s;
+    stat_vec_t stat;
+    rd_setup(16, `BSR_PMTU_1024, 4);
+    s = rd_cfg.sq_psn;
+
+    // Read, Send with Immediate, Read of 108 bytes
+    void'(rd_post(`BSR_WQE_READ, 64));
+    void'(rd_post(`BSR_WQE_SEND_IMM, 100));
+    void'(rd_post(`BSR_WQE_READ, 108));
+    u_dut.u_host.ring_sq(RD_QPN);
+    note("Read at PSN +0, Send with Immediate at +1, Read of 108 bytes at +2");
+    rd_expect("Read", s, 20000, first_req, ok);
+    rd_expect("Send with Immediate", s + 24'd1, 20000, h, ok);
+    rd_expect("Read of 108 bytes", s + 24'd2, 20000, read_req, ok);
+
+    // Answer both Reads at once and hold the ACK of the Send, whose MSN the second response covers
+    peer_read(first_req, 24'd1, 24'd1, rsp);
+    peer_read(read_req, 24'd3, 24'd3, rsp2);
+    peer_deliver(rsp[0]);
+    peer_deliver(rsp2[0]);
+    expect_completions("after the two Read Response Only packets", 2000);
+
+    // Read, Write of two packets, Fetch-and-Add, answered in the same way
+    void'(rd_post(`BSR_WQE_READ, 64));
+    void'(rd_post(`BSR_WQE_WRITE, 1500));
+    void'(rd_post(`BSR_WQE_FETCH_ADD, 8));
+    u_dut.u_host.ring_sq(RD_QPN);
+    note("Read at PSN +3, Write at +4 and +5, Fetch-and-Add at +6");
+    rd_expect("Read", s + 24'd3, 20000, first_req, ok);
+    rd_expect("Write First", s + 24'd4, 20000, h, ok);
+    rd_expect("Write Last", s + 24'd5, 20000, h, ok);
+    rd_expect("Fetch-and-Add", s + 24'd6, 20000, atomic_req, ok);
+    peer_read(first_req, 24'd4, 24'd4, rsp);
+    peer_deliver(rsp[0]);
+    peer_deliver(peer_atomic(atomic_req, 24'd6));
+    expect_completions("after the Read Response Only and the Atomic Acknowledge", 2000);
+
+    req_quiet("after the last response", 3000);
+    req_check_memory();
+    gbn_stats(stat);
+    note($sformatf("counters:%s", stat_line(stat)));
+    if (stat[`BSR_STAT_TIMEOUT] != 0) fail($sformatf("TIMEOUT %0d, expected 0", stat[`BSR_STAT_TIMEOUT]));
+    if (stat[`BSR_STAT_RETRANSMIT] != 0) fail($sformatf("RETRANSMIT %0d, expected 0", stat[`BSR_STAT_RETRANSMIT]));
+    if (stat[`BSR_STAT_QP_ERR] != 0) fail("the QP went to ERR");
+  endtask
+
   // Lost Atomic Acknowledges, found once by a later ACK and once by the timer
   task automatic test_rd_atomic_lost();
     roce_hdr_t h;
