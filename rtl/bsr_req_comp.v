@@ -121,6 +121,7 @@ module bsr_req_comp #(
   localparam [EV_CW:0] EV_MARGIN = 2;
   localparam [EV_CW:0] AP_RESERVE = 3;
   localparam [JOB_CW:0] JOB_MARGIN = 2;
+  localparam [`BSR_RC_WALK_MODE_W-1:0] WALK_FIND = 2'd2;
 
   reg turn_reg;
   reg turn_next;
@@ -178,6 +179,14 @@ module bsr_req_comp #(
 
   reg free_pulse_reg;
   reg [`BSR_RC_STATS_W-1:0] stat_reg;
+
+  // items held while the next Read is not known
+  reg end1_valid_reg;
+  reg [`BSR_SLOT_W-1:0] end1_slot_reg;
+  reg end2_valid_reg;
+  reg [`BSR_SLOT_W-1:0] end2_slot_reg;
+  reg find_hold_reg;
+  reg [`BSR_SLOT_W-1:0] find_slot_reg;
 
   wire walk_valid;
   wire [WALK_W-1:0] walk_data;
@@ -254,6 +263,25 @@ module bsr_req_comp #(
       (((comp_opcode >= `BSR_OP_READ_RESP_FIRST) && (comp_opcode <= `BSR_OP_READ_RESP_ONLY)) ||
        (comp_opcode == `BSR_OP_ATOMIC_ACK));
 
+  // A response taken before the next Read or Atomic of its QP is known is
+  // dropped. Hold the read responses and Atomic Acknowledges of a QP for two
+  // cycles behind the last response of a Read or Atomic, until the execute
+  // stage has decided whether a walk must search for the next one. Hold
+  // every item of the QP while that walk searches. The hold ends when the
+  // walk leaves the search, and a search of another QP takes it over.
+  wire [`BSR_SLOT_W-1:0] comp_slot = s_comp_data[`BSR_CI_SLOT];
+  wire comp_ends_read = s_comp_data[`BSR_CI_NET] &&
+      ((comp_opcode == `BSR_OP_READ_RESP_LAST) || (comp_opcode == `BSR_OP_READ_RESP_ONLY) ||
+       (comp_opcode == `BSR_OP_ATOMIC_ACK));
+  wire find_post = s3_go && ((walk_push && (s3_walk_mode_reg == WALK_FIND)) ||
+      s3_slice_reg[`BSR_RC_FIND_PEND_LSB]);
+  wire find_done = s3_go && (s3_slot_reg == find_slot_reg) && !find_post &&
+      (walk_push || !s3_slice_reg[`BSR_RC_WALKING_LSB]);
+  wire comp_held = (comp_may_place && end1_valid_reg && (end1_slot_reg == comp_slot)) ||
+      (comp_may_place && end2_valid_reg && (end2_slot_reg == comp_slot)) ||
+      (find_post && (s3_slot_reg == comp_slot)) ||
+      (find_hold_reg && (find_slot_reg == comp_slot));
+
   // input selection
   wire room_out = room_out_reg;
   wire slice_busy = s_fill_valid || s_wb_valid;
@@ -292,7 +320,7 @@ module bsr_req_comp #(
       !take_place;
   wire ap_can = ap_open && s_ap_valid && can_alloc;
   wire take_item = new_item_open && (room_job_reg || !comp_may_place) && s_comp_valid &&
-      (!ap_can || turn_reg);
+      !comp_held && (!ap_can || turn_reg);
   wire take_ap = ap_can && !take_item;
   wire take_any = take_walk || take_item || take_ap || take_txerr || take_place;
   wire [REC_AW-1:0] alloc_rec = fresh_left ? fresh_reg[REC_AW-1:0] : free_data;
@@ -594,6 +622,9 @@ module bsr_req_comp #(
       s3_may_place_reg <= 1'b0;
       free_pulse_reg <= 1'b0;
       stat_reg <= {`BSR_RC_STATS_W{1'b0}};
+      end1_valid_reg <= 1'b0;
+      end2_valid_reg <= 1'b0;
+      find_hold_reg <= 1'b0;
     end else begin
       turn_reg <= turn_next;
       fresh_reg <= fresh_next;
@@ -606,6 +637,21 @@ module bsr_req_comp #(
       s3_may_place_reg <= s2_may_place_reg;
       free_pulse_reg <= s3_go && free_en;
       stat_reg <= s3_go ? s3_stat_reg : {`BSR_RC_STATS_W{1'b0}};
+      end1_valid_reg <= take_item && comp_ends_read;
+      end2_valid_reg <= end1_valid_reg;
+      if (find_post) begin
+        find_hold_reg <= 1'b1;
+      end else if (find_done) begin
+        find_hold_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    end1_slot_reg <= comp_slot;
+    end2_slot_reg <= end1_slot_reg;
+    if (find_post) begin
+      find_slot_reg <= s3_slot_reg;
     end
   end
 

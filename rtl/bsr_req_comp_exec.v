@@ -22,6 +22,7 @@ module bsr_req_comp_exec #(
     input wire stale,
     input wire [`BSR_AP_W-1:0] rec_word,
     input wire [REC_AW-1:0] rec_next,
+    input wire rec_next_rd,
     input wire rec_sel_rd,
     input wire [REC_AW-1:0] rec_addr,
 
@@ -481,7 +482,7 @@ module bsr_req_comp_exec #(
     if (guess_confirm) begin
       n_rd_guess = 1'b0;
       n_rd_count = rd_count - 1'b1;
-    end else if (guess_refute && !stale && (rec_addr != tail)) begin
+    end else if (guess_refute && !stale && (rec_addr != tail) && rec_next_rd) begin
       n_rd_rec = rec_next;
       n_rd_psn = rec_last + 1'b1;
     end else if (guess_refute) begin
@@ -498,10 +499,13 @@ module bsr_req_comp_exec #(
       place_restart = gap;
       place_ring = (opcode != `BSR_OP_ATOMIC_ACK) && (paylen != {`BSR_PKTLEN_W{1'b0}});
       rel_push = !place_ring;
+      // Track the record behind on trust only when its link marks a Read or
+      // Atomic. A response that refutes a guess is dropped, so a walk finds
+      // the next Read or Atomic instead.
       if (rd_end) begin
         n_rd_valid = 1'b0;
         n_rd_guess = 1'b0;
-        if ((n_rd_count != {ORD_W{1'b0}}) && !stale) begin
+        if ((n_rd_count != {ORD_W{1'b0}}) && !stale && rec_next_rd) begin
           n_rd_valid = 1'b1;
           n_rd_guess = 1'b1;
           n_rd_rec   = rec_next;

@@ -193,7 +193,9 @@ module bsr_req_comp_pipe #(
   reg s1_after_link_reg;
 
   wire [REC_W-1:0] rec_rd_data;
-  wire [REC_AW-1:0] next_rd_data;
+  wire [REC_AW:0] next_rd_word;
+  wire [REC_AW-1:0] next_rd_data = next_rd_word[REC_AW-1:0];
+  wire next_rd_is_rd = next_rd_word[REC_AW];
 
   // execute outputs
   wire [SLICE_W-1:0] slice_new;
@@ -295,6 +297,12 @@ module bsr_req_comp_pipe #(
   wire [REC_AW-1:0] rec_addr = (s1_own_rec || s1_append) ? s1_rec_reg :
       (s1_rd_sel ? s1_rd_rec : s1_slice[`BSR_RC_HEAD_LSB+:REC_AW]);
 
+  // The link keeps whether the record behind is a Read or Atomic, so that
+  // the end of a tracked Read knows whether its successor can be tracked.
+  wire [`BSR_WQE_OP_W-1:0] s1_ap_opcode = s1_payload_reg[`BSR_AP_OPCODE];
+  wire s1_ap_is_rd = (s1_ap_opcode == `BSR_WQE_READ) || (s1_ap_opcode == `BSR_WQE_CMP_SWAP) ||
+      (s1_ap_opcode == `BSR_WQE_FETCH_ADD);
+
   bsr_ram_sp #(
       .DEPTH(NUM_REC),
       .WIDTH(REC_W)
@@ -310,15 +318,15 @@ module bsr_req_comp_pipe #(
 
   bsr_ram_sp #(
       .DEPTH(NUM_REC),
-      .WIDTH(REC_AW)
+      .WIDTH(REC_AW + 1)
   ) u_next_ram (
       .clk(clk),
       .rst(rst),
       .en(s1_valid_reg && (!s1_append || s1_link_en)),
       .wr_en(s1_append),
       .addr(s1_append ? s1_link_addr : rec_addr),
-      .wr_data(s1_rec_reg),
-      .rd_data(next_rd_data)
+      .wr_data({s1_ap_is_rd, s1_rec_reg}),
+      .rd_data(next_rd_word)
   );
 
   // execute stage: merge the write of the op just ahead
@@ -350,6 +358,7 @@ module bsr_req_comp_pipe #(
       .stale(s2_stale),
       .rec_word({rec_rd_data, {REC_LSB{1'b0}}}),
       .rec_next(next_rd_data),
+      .rec_next_rd(next_rd_is_rd),
       .rec_sel_rd(s2_rd_sel_reg),
       .rec_addr(s2_rec_addr_reg),
       .slice_new(slice_new),

@@ -407,6 +407,15 @@ module bsr_req_comp_retire #(
         walk_rec   = n_head;
         n_rew_pend = 1'b0;
       end
+      // Look for the next Read or Atomic first when the one that just ended
+      // has none behind it, because its responses are dropped until found.
+      // The walk retires from the head once the Read is found.
+      if (need_walk && !retired && !stale && !n_fence && !n_rew_pend && n_find_pend &&
+          n_nonempty) begin
+        walk_mode   = WALK_FIND;
+        walk_rec    = n_head;
+        n_find_pend = 1'b0;
+      end
       walk_push = need_walk;
       walk_retired = retired;
       walk_nopin = place_push;

@@ -223,8 +223,8 @@ are handed out first, from a counter, and freed records are handed out
 through a free-list FIFO that holds every record, so no reset sweep is
 needed. The record RAM holds the body of every record (everything in the
 append except slot and QPN, 292 bits), and the link RAM holds the index of
-the record behind it in the QP's list. The slice keeps the head, the tail and
-an empty flag. Records, links and the free list are indexed by record and
+the record behind it in the QP's list and a bit that marks that record as a
+Read or Atomic. The slice keeps the head, the tail and an empty flag. Records, links and the free list are indexed by record and
 survive an eviction of the slot.
 
 The record and link RAMs are single-port RAMs behind ``bsr_ram_sp``, and
@@ -346,12 +346,26 @@ with its record and the PSN of its next expected response. A read response
 or Atomic Acknowledge reads that record in the read stage. A response at the
 expected PSN advances it, and the last response of the Read (or the Atomic
 Acknowledge) ends the tracking. Reads appended while one is tracked are
-counted. When the tracked one ends and the count is not zero, the record
-behind it is tracked at once on trust, and the first response or ACK that
-reads it settles the matter. If that record is not a Read or Atomic, the
-tracking moves one record further. When the link may be stale (an append to
-the same QP just ahead) or the record is the tail, a walk finds the next Read
-instead.
+counted. Each link also tells whether the record behind is a Read or
+Atomic. When the tracked one ends, the count is not zero and the link marks
+the record behind as a Read or Atomic, that record is tracked at once on
+trust, and the first response or ACK that reads it settles the matter. If
+that record is not a Read or Atomic, or the link may be stale (an append to
+the same QP just ahead), a walk finds the next Read instead. The pass that
+ends the Read starts that walk at the head at once, unless a walk of the QP
+is already running, and the walk retires records from the head once it has
+found the Read.
+
+Admission holds the items of a QP so that few of them are dropped while its
+next Read is not known. For two cycles behind the last response of a Read
+(or an Atomic Acknowledge), it takes no read response or Atomic
+Acknowledge of that QP, which covers the cycles until the execute stage has
+decided whether a walk must search. While such a walk searches, or waits to
+search behind a running walk, it takes no item of that QP at all. The search
+hold is kept in one register, so a search of another QP takes it over, and
+items of other QPs behind the held one wait with it. An ACK taken in the two
+cycles behind the last response can still be dropped, and the response of
+the Read behind recovers it.
 
 While the next Read or Atomic is not known (a guess not yet confirmed, or a
 walk that looks for it), the responses of the QP are dropped, because an ACK
@@ -659,9 +673,15 @@ Limitations
 * Placement takes one response at a time, in eight cycles plus the memory
   check latency. That keeps up with 4 KB responses but not with a stream of
   256-byte responses at line rate.
-* A response that arrives while the tracked record is still a guess that
-  has not been confirmed, or while a walk looks for the next Read, is dropped
-  and recovered by an implied NAK or the timer.
+* A response is still dropped, and recovered by an implied NAK or the
+  timer, when it is taken while a guess is not yet confirmed, or while a
+  search of another QP holds the register of the search hold. An ACK taken
+  in the two cycles behind the last response of a Read whose next Read is
+  not directly behind it is dropped too.
+* A read response or Atomic Acknowledge never follows the last response of
+  a Read of its QP in the next cycle, because admission holds it, so the link
+  that the read stage follows for the operation right behind
+  (``s1_rd_next_reg``) serves only ACKs.
 * The execute stage still holds one 24-bit subtract and one 24-bit compare
   ahead of the response classification, because the oldest unacknowledged
   PSN of a slot can change in every cycle. Its timing is given in
