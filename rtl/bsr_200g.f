@@ -80,6 +80,7 @@ rtl/bsr_mpt_xlc.v
 rtl/bsr_mpt_pool.v
 rtl/bsr_mpt_port.v
 rtl/bsr_mpt.v
+rtl/bsr_chk_mux.v
 rtl/bsr_cq_in.v
 rtl/bsr_cq_merge.v
 rtl/bsr_cq_pair.v

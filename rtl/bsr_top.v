@@ -1288,35 +1288,43 @@ module bsr_top (
   // placement marks its checks with tag 8'h80, a phase and part pair that
   // responder placement never issues, so results are routed by tag.
   localparam [7:0] MCHK_TAG_COMP = 8'h80;
-  wire [1:0] mchk_grant;
-  wire mchk_pick_comp = mchk_grant[1];
   wire mres_to_comp = mres_tag[15:14] == MCHK_TAG_COMP[7:6];
 
-  assign mchk_valid[1] = rx_mchk_valid || comp_mchk_valid;
-  assign mchk_key[`BSR_KEY_W+:`BSR_KEY_W] = mchk_pick_comp ? comp_mchk_key : rx_mchk_key;
-  assign mchk_pd[`BSR_PD_W+:`BSR_PD_W] = mchk_pick_comp ? comp_mchk_pd : rx_mchk_pd;
-  assign mchk_access[`BSR_ACC_W+:`BSR_ACC_W] = mchk_pick_comp ? comp_mchk_access : rx_mchk_access;
-  assign mchk_va[`BSR_ADDR_W+:`BSR_ADDR_W] = mchk_pick_comp ? comp_mchk_va : rx_mchk_va;
-  assign mchk_len[`BSR_LEN_W+:`BSR_LEN_W] = mchk_pick_comp ? comp_mchk_len : rx_mchk_len;
-  assign mchk_qpn[`BSR_QPN_W+:`BSR_QPN_W] = mchk_pick_comp ? comp_mchk_qpn : rx_mchk_qpn;
-  assign mchk_tag[8+:8] = mchk_pick_comp ? MCHK_TAG_COMP : rx_mchk_tag;
-  assign rx_mchk_ready = mchk_ready[1] && mchk_grant[0];
-  assign comp_mchk_ready = mchk_ready[1] && mchk_pick_comp;
+  bsr_chk_mux u_mchk_mux (
+      .clk       (clk),
+      .rst       (rst_unit_reg[RST_MPT]),
+      .s_a_valid (rx_mchk_valid),
+      .s_a_ready (rx_mchk_ready),
+      .s_a_key   (rx_mchk_key),
+      .s_a_pd    (rx_mchk_pd),
+      .s_a_access(rx_mchk_access),
+      .s_a_va    (rx_mchk_va),
+      .s_a_len   (rx_mchk_len),
+      .s_a_qpn   (rx_mchk_qpn),
+      .s_a_tag   (rx_mchk_tag),
+      .s_b_valid (comp_mchk_valid),
+      .s_b_ready (comp_mchk_ready),
+      .s_b_key   (comp_mchk_key),
+      .s_b_pd    (comp_mchk_pd),
+      .s_b_access(comp_mchk_access),
+      .s_b_va    (comp_mchk_va),
+      .s_b_len   (comp_mchk_len),
+      .s_b_qpn   (comp_mchk_qpn),
+      .s_b_tag   (MCHK_TAG_COMP),
+      .m_valid   (mchk_valid[1]),
+      .m_ready   (mchk_ready[1]),
+      .m_key     (mchk_key[`BSR_KEY_W+:`BSR_KEY_W]),
+      .m_pd      (mchk_pd[`BSR_PD_W+:`BSR_PD_W]),
+      .m_access  (mchk_access[`BSR_ACC_W+:`BSR_ACC_W]),
+      .m_va      (mchk_va[`BSR_ADDR_W+:`BSR_ADDR_W]),
+      .m_len     (mchk_len[`BSR_LEN_W+:`BSR_LEN_W]),
+      .m_qpn     (mchk_qpn[`BSR_QPN_W+:`BSR_QPN_W]),
+      .m_tag     (mchk_tag[8+:8])
+  );
 
   assign rx_mres_valid = mres_valid[1] && !mres_to_comp;
   assign comp_mres_valid = mres_valid[1] && mres_to_comp;
   assign mres_ready[1] = mres_to_comp ? comp_mres_ready : rx_mres_ready;
-
-  // alternate when both wait
-  bsr_arb_rr #(
-      .N(2)
-  ) u_mchk_arb (
-      .clk   (clk),
-      .rst   (rst_unit_reg[RST_MPT]),
-      .req   ({comp_mchk_valid, rx_mchk_valid}),
-      .accept(mchk_valid[1] && mchk_ready[1]),
-      .grant (mchk_grant)
-  );
 
   // Requester completion
   bsr_req_comp u_req_comp (
@@ -1574,30 +1582,38 @@ module bsr_top (
   assign wr_req_handle[WR_RSP_RING*`BSR_HANDLE_W+:`BSR_HANDLE_W] = {`BSR_HANDLE_W{1'b0}};
   assign wr_req_release[WR_RSP_RING] = 1'b0;
 
-  // Check port 0 arbitration between the requester and the responder
-  wire [1:0] chk_grant;
-  wire chk_rsp = chk_grant[1];
-
-  bsr_arb_rr #(
-      .N(2)
-  ) u_chk_arb (
-      .clk   (clk),
-      .rst   (rst_unit_reg[RST_MPT]),
-      .req   ({rspchk_valid, txchk_valid}),
-      .accept(mchk_valid[0] && mchk_ready[0]),
-      .grant (chk_grant)
+  // Check port 0, shared by the requester and the responder
+  bsr_chk_mux u_chk_mux (
+      .clk       (clk),
+      .rst       (rst_unit_reg[RST_MPT]),
+      .s_a_valid (txchk_valid),
+      .s_a_ready (txchk_ready),
+      .s_a_key   (txchk_key),
+      .s_a_pd    (txchk_pd),
+      .s_a_access(txchk_access),
+      .s_a_va    (txchk_va),
+      .s_a_len   (txchk_len),
+      .s_a_qpn   (txchk_qpn),
+      .s_a_tag   (txchk_tag),
+      .s_b_valid (rspchk_valid),
+      .s_b_ready (rspchk_ready),
+      .s_b_key   (rspchk_key),
+      .s_b_pd    (rspchk_pd),
+      .s_b_access(rspchk_access),
+      .s_b_va    (rspchk_va),
+      .s_b_len   (rspchk_len),
+      .s_b_qpn   (rspchk_qpn),
+      .s_b_tag   (rspchk_tag),
+      .m_valid   (mchk_valid[0]),
+      .m_ready   (mchk_ready[0]),
+      .m_key     (mchk_key[0+:`BSR_KEY_W]),
+      .m_pd      (mchk_pd[0+:`BSR_PD_W]),
+      .m_access  (mchk_access[0+:`BSR_ACC_W]),
+      .m_va      (mchk_va[0+:`BSR_ADDR_W]),
+      .m_len     (mchk_len[0+:`BSR_LEN_W]),
+      .m_qpn     (mchk_qpn[0+:`BSR_QPN_W]),
+      .m_tag     (mchk_tag[0+:8])
   );
-
-  assign mchk_valid[0] = txchk_valid || rspchk_valid;
-  assign mchk_key[0+:`BSR_KEY_W] = chk_rsp ? rspchk_key : txchk_key;
-  assign mchk_pd[0+:`BSR_PD_W] = chk_rsp ? rspchk_pd : txchk_pd;
-  assign mchk_access[0+:`BSR_ACC_W] = chk_rsp ? rspchk_access : txchk_access;
-  assign mchk_va[0+:`BSR_ADDR_W] = chk_rsp ? rspchk_va : txchk_va;
-  assign mchk_len[0+:`BSR_LEN_W] = chk_rsp ? rspchk_len : txchk_len;
-  assign mchk_qpn[0+:`BSR_QPN_W] = chk_rsp ? rspchk_qpn : txchk_qpn;
-  assign mchk_tag[0+:8] = chk_rsp ? rspchk_tag : txchk_tag;
-  assign txchk_ready = mchk_ready[0] && chk_grant[0];
-  assign rspchk_ready = mchk_ready[0] && chk_rsp;
   assign mres_ready[0] = mres_tag[`BSR_MCHK_TAG_RSP] ? rspres_ready : txres_ready;
 
   // QP errors of requester completion go first
