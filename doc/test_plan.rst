@@ -41,6 +41,11 @@ Features and tests
      - Tests
    * - RAMs, FIFOs, arbiter
      - ``lib_*`` unit tests
+   * - Memory check ports shared by two units
+     - ``chk_mux_200g`` and ``_400g``: two random clients on
+       ``bsr_chk_mux`` while the port stalls in runs (50% and 80% of the
+       time). Every request must stay unchanged while the port waits, and
+       each client's requests must be taken in order, one a cycle
    * - Register port, doorbells, tables, commands
      - ``csr_*`` unit tests, including statistics events in the first cycle
        after reset; reset and first-cycle access at the top level
@@ -686,6 +691,38 @@ in both builds.
      - SSN 1 and then SSN 2 complete. Each resend comes no earlier than
        10 us after its group and no later than 10 us rounded up to whole
        ticks, plus two ticks and 2,000 cycles. ``RNR_RX`` 2, ``NAK_RX`` 0.
+Responses at once behind a held ACK
+-----------------------------------
+
+``top_rd_at_once_200g`` and ``_400g`` drive one QP with a 1,024-byte PMTU
+against the scripted peer, which answers each Read and Atomic as soon as the
+test has taken the request and holds the ACK of the WQE in front of it. The
+peer hands the responses of each group to the MAC model together, so they
+reach the requester completion unit a few cycles apart, right behind the last
+response of the earlier Read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Group
+     - Work requests and responses
+     - Checks
+   * - First
+     - A Read of 64 bytes, a Send with Immediate and a Read of 108 bytes. A
+       Read Response Only for each Read, the second with the MSN of all
+       three.
+     - All three complete, the 108 bytes are placed
+   * - Second
+     - A Read of 64 bytes, a Write of two packets and a Fetch-and-Add. A
+       Read Response Only, then the Atomic Acknowledge with the MSN of all
+       three.
+     - All three complete, the original value is written
+   * - Both
+     -
+     - No frame for 3,000 cycles after the last response, ``TIMEOUT``,
+       ``RETRANSMIT`` and ``QP_ERR`` zero, memory as the model predicts
+
 SRQ limit event
 ---------------
 

@@ -7,8 +7,9 @@ the access's virtual address into a host address. It has two check ports,
 port 0 for the transmit side (``bsr_req_tx`` and the responder's Read
 payload in ``bsr_resp_rd``) and port 1 for the receive side (``bsr_resp_rx``
 and the requester's Read and Atomic placement in ``bsr_req_comp``). The top
-level shares each port between its two clients by alternation and returns
-results by tag. Each port takes one check per
+level shares each port between its two clients through ``bsr_chk_mux``,
+which alternates when both wait and keeps a client whose request waits for
+ready until the port takes it, and it returns results by tag. Each port takes one check per
 cycle and returns one result per cycle on translation-cache hits and on
 contiguous regions.
 
