@@ -96,6 +96,38 @@ Missed targets and failing tests
        job, because the waiting list and the job turns are not built (see
        Features not built), so the drops are those of the pool limit as
        before.
+   * - ``top_loop_atomic_200g`` and ``_400g``: requests dropped for lack
+       of room
+     - 16 QPs send four Fetch-and-Adds each to one address and 16 other QPs
+       sixteen each to addresses of their own, while every host write takes
+       200 to 1,000 cycles to its B response. The engine drops 218 (200G)
+       and 215 (400G) of the 320 request frames for lack of room in the
+       responder's job pool, and the scripted peer resends nothing, so the
+       row stops at its cycle watchdog. The lost updates once reported here
+       were a fault of the testbench's memory model, which landed no write
+       after a younger write fell due first. With the model fixed, the rows
+       with only the shared address (``top_loop_atomic_shared_*``) pass and
+       every Atomic Acknowledge carries a value that an order of the
+       Atomics gives.
+   * - ``top_progress_comp_refused_200g`` and ``_400g``: no progress
+     - The rows hold the completion and transmit units' items while 48 QPs
+       of one cache set time out, and the cycle watchdog stops both. The
+       state at the hang is printed by the test. In the 200G row the event
+       queue of ``bsr_req_comp`` holds 7 items and has no room to take
+       another, its owner queue in the cache holds items, its cache source
+       is blocked on a refused REWIND, 5 wait entries are ready and wait to
+       replay into that owner queue, and 19 wait for a victim way. This is
+       the open loop of the Weaknesses row Event queue of ``bsr_req_comp``
+       through a refused miss. In the 400G row the event queue is empty,
+       the cache source of the scheduler is blocked on a refused SQ
+       doorbell, 24 wait entries wait for a victim way, every way of the set
+       holds one pin, and no transmit session is taken, which may be the
+       row Resend prefetch behind a refused SQ doorbell (the holders of the
+       pins were not traced). In both rows 8 wait entries are free at the
+       hang, which is the ``XRESERVE`` of 8 that ``bsr_top`` sets, so every
+       miss of a local item is refused. A lost wake-up of refused sources
+       (the park room reached the free list three cycles after the wake-up)
+       was found in these rows and is fixed, and the rows still stop.
    * - ``top_rq_many_200g``: last receive completion
      - Neither ``top_rq_many_200g`` nor ``top_srq_many_200g`` drops a frame
        for lack of room (44 and 5 with the pool of 512 entries). The last
