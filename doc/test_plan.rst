@@ -283,8 +283,8 @@ and in the 400G build with 30% stalls (``_400g``).
    * - ``req_comp_qperr_atomic_guess``
      - A Read, one or two Writes, a Fetch-and-Add and a Send, on 24 QPs. The
        Read response is followed by zero, one or two Atomic Acknowledges and
-       an ACK past the Atomic, zero to three idle cycles apart, while the
-       first Write is tracked on trust. The test answers every REWIND and
+       an ACK past the Atomic, zero to three idle cycles apart, while a walk
+       searches for the Atomic behind the first Write. The test answers every REWIND and
        fires the ACK timer when nothing moves. The Atomic must not complete
        before the write of its original value has finished, and every WQE
        must complete with status 0 within ten rounds. This test sends no
