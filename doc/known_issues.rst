@@ -128,6 +128,15 @@ Missed targets and failing tests
        miss of a local item is refused. A lost wake-up of refused sources
        (the park room reached the free list three cycles after the wake-up)
        was found in these rows and is fixed, and the rows still stop.
+   * - ``top_soak_b2b_s1_200g``: retries exhausted on the lossy link
+     - On side b, QP 0x20f completes a Write with ``RETRY_EXC_ERR`` near
+       cycle 496,000 (1,033 us), and the WQEs behind it are flushed. No
+       assertion fires before it. The QP's retry count is 7, so the QP used
+       up seven retries without progress on a link that drops 1% of the
+       frames, which the drop rate alone hardly explains. The cause was not
+       traced. A run of the same row with the mux fix alone, on a copy
+       without the change to the requester's next-Read search, shows
+       whether that change takes part (see :doc:`verification`).
    * - ``top_rq_many_200g``: last receive completion
      - Neither ``top_rq_many_200g`` nor ``top_srq_many_200g`` drops a frame
        for lack of room (44 and 5 with the pool of 512 entries). The last
@@ -710,3 +719,12 @@ Weaknesses
        deferred event, which the specification allows when both places for
        limit events are taken, is not told apart from one raised at its
        bind.
+   * - Check port mux and requester hold not synthesized
+     - ``bsr_chk_mux``, the wider link RAM of ``bsr_req_comp`` (8,192 x 14)
+       and the admission hold of ``bsr_req_comp`` were not synthesized,
+       checked for equivalence or placed. The figures of :doc:`synthesis`
+       were taken before them, and the two arbiters that its section
+       Equivalence of the units names are replaced by ``u_mchk_mux`` and
+       ``u_chk_mux``.
+       The hold compares the slot of ``s_comp_data`` with two registers, so
+       ``s_comp_ready`` now depends on that field as well as on the opcode.
