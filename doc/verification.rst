@@ -427,23 +427,69 @@ and 277 s (pacing) of CPU time.
 Soak results
 ~~~~~~~~~~~~
 
-Every soak row that was run fails on a design assertion, and always on one
-of two faults. The record RAMs of the requester completion unit are read at
-an address outside the RAM, as ``top_loop_evict`` also reports, and the
-request data of port 1 of the translation unit (``u_mpt``) changes while
-valid waits for ready. Each run was stopped about 20 s after its first
-failed assertion, so its completions, memory image and capture were not
-compared to the end. Every failing row is marked ``xfail`` with its first
-failure, and :doc:`known_issues` lists both faults. The seeds that are not in
-the table were not run. A run took 100 to 250 s of CPU time up to its stop,
-with two jobs on a loaded machine (``make test T=NAME``).
+The soak rows below were run with ``make test T='^NAME$' JOBS=1``, two jobs
+at a time on a machine shared with other work, first on the merged tree
+(commit ``2c1cd4a``, which is ``fcb07a9`` with the back-to-back soak rows put
+back in the test list) and then with the fixes described below (RTL and
+benches of commit ``3d6a542``). A failing run was stopped about 20 s after
+its first ``ERROR`` line, so its completions, memory image and capture were
+not compared to the end. The seeds that are not in the table were not run.
+``top_soak_peer_small_200g`` on the merged tree is the row's own run through
+``tools/sim.sh`` with a monitor of the requester completion unit added to
+the file list, which changes no signal of the design.
 
-``top_soak_peer_small_200g`` runs the scripted-peer soak with 8 QPs and 40
-WQEs each. It passes every completion, byte and capture check, and it fails
-on a transport timeout that no lost frame explains, which
-:doc:`known_issues` describes.
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
 
-SOAK_TABLE
+   * - Row
+     - Merged tree
+     - With the fixes
+   * - ``top_soak_peer_small_200g``
+     - ``TIMEOUT 1`` with no frame dropped for lack of room, traffic done
+       after 57,206 cycles
+     - Pass, ``TIMEOUT`` 0, traffic done after 22,470 cycles
+   * - ``top_soak_peer_s1_200g``
+     - Pass
+     - Pass
+   * - ``top_soak_peer_s1_400g``
+     - Pass
+     - PEER_S1_400G
+   * - ``top_soak_b2b_s1_200g``
+     - ``a_data_held`` of ``u_mpt`` port 1 on side b at cycle 23,302, then
+       on both sides
+     - A Write of side b QP 0x20f completes with ``RETRY_EXC_ERR`` near cycle
+       496,000, with no assertion before it
+   * - ``top_soak_b2b_s1_400g``
+     - ``a_data_held`` of ``u_mpt`` port 1 on side b at cycle 25,846
+     - B2B_S1_400G
+
+The record RAM read address out of range that the first soak runs reported
+was not seen in any of these runs. The runs that reported it were made
+before the completion read stage fix of ``top_loop_evict_*`` was merged.
+
+The request data of port 1 of the translation unit changed while valid
+waited for ready because of the port's sharing in ``bsr_top``, not because of
+either client. Both clients (``bsr_resp_rx`` and the placement of
+``bsr_req_comp``) hold their request registers until taken. The round-robin
+grant, however, moved to the other client as soon as that one raised valid,
+so the port saw the other client's request in the next cycle. Port 0 was
+shared the same way. Both ports now go through ``bsr_chk_mux``, which keeps
+the grant of a request that waits for ready. The bench of ``chk_mux_200g``
+(seed 1, 20,000 cycles) reports changed requests on a copy of the mux
+without that hold, which grants as the old arbiter did, and passes on the
+mux.
+
+The Read response that was not taken came right behind the last response of
+an earlier Read, when the WQE directly behind that Read was not a Read or
+Atomic. The unit then tracked that WQE on trust, and the response that
+showed it was not a Read was dropped. When it was the last response the
+peer sent, only the ACK timer recovered it. In this tree the small row shows
+it on QP 0x401, where a Read Response Only at PSN 0x1a ends the tracked Read,
+the Write behind it is tracked on trust, and the Atomic Acknowledge at PSN
+0x1d with the MSN of all three is dropped. The fix is described in
+:doc:`design/req_comp` (section Reads and atomics), and
+``top_rd_at_once_200g`` and ``_400g`` fail on the merged tree and pass with it.
 
 Running a test
 --------------
