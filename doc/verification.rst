@@ -454,7 +454,7 @@ the file list, which changes no signal of the design.
      - Pass
    * - ``top_soak_peer_s1_400g``
      - Pass
-     - PEER_S1_400G
+     - Pass
    * - ``top_soak_b2b_s1_200g``
      - ``a_data_held`` of ``u_mpt`` port 1 on side b at cycle 23,302, then
        on both sides
