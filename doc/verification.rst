@@ -462,7 +462,7 @@ the file list, which changes no signal of the design.
        496,000, with no assertion before it
    * - ``top_soak_b2b_s1_400g``
      - ``a_data_held`` of ``u_mpt`` port 1 on side b at cycle 25,846
-     - B2B_S1_400G
+     - Run started, not finished when this table was written
 
 The record RAM read address out of range that the first soak runs reported
 was not seen in any of these runs. The runs that reported it were made
