@@ -464,6 +464,14 @@ the file list, which changes no signal of the design.
      - ``a_data_held`` of ``u_mpt`` port 1 on side b at cycle 25,846
      - Run started, not finished when this table was written
 
+The retries exhausted in ``top_soak_b2b_s1_200g`` with the fixes are listed
+in :doc:`known_issues`. A copy of the tree with the check port mux but
+without the requester change (commit ``2e5d5ba`` with the four
+``bsr_req_comp`` files of ``fcb07a9``) fails the same row the same way on
+side a, QP 0x127 near cycle 415,900. Its progress lines show 3,136 of the
+25,600 WQEs completed at cycle 302,632, against 8,064 at cycle 317,620 for
+the tree with both fixes.
+
 The record RAM read address out of range that the first soak runs reported
 was not seen in any of these runs. The runs that reported it were made
 before the completion read stage fix of ``top_loop_evict_*`` was merged.
