@@ -128,10 +128,13 @@ Missed targets and failing tests
        miss of a local item is refused. A lost wake-up of refused sources
        (the park room reached the free list three cycles after the wake-up)
        was found in these rows and is fixed, and the rows still stop.
-   * - ``top_soak_b2b_s1_200g``: retries exhausted on the lossy link
-     - On side b, QP 0x20f completes a Write with ``RETRY_EXC_ERR`` near
-       cycle 496,000 (1,033 us), and the WQEs behind it are flushed. No
-       assertion fires before it. The QP's retry count is 7, so the QP used
+   * - ``top_soak_b2b_s1_200g`` and ``_400g``: retries exhausted on the
+       lossy link
+     - In the 200G row, QP 0x20f of side b completes a Write with
+       ``RETRY_EXC_ERR`` near cycle 496,000 (1,033 us), and the WQEs behind
+       it are flushed. In the 400G row, QP 0x232 of side b completes a Read
+       of 8 bytes the same way near cycle 477,200. No assertion fires before
+       either. The QP's retry count is 7, so the QP used
        up seven retries without progress on a link that drops 1% of the
        frames, which the drop rate alone hardly explains. The cause was not
        traced. It is not caused by the change to the requester's search for

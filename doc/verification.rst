@@ -462,9 +462,10 @@ the file list, which changes no signal of the design.
        496,000, with no assertion before it
    * - ``top_soak_b2b_s1_400g``
      - ``a_data_held`` of ``u_mpt`` port 1 on side b at cycle 25,846
-     - Run started, not finished when this table was written
+     - A Read of side b QP 0x232 completes with ``RETRY_EXC_ERR`` near
+       cycle 477,200, with no assertion before it
 
-The retries exhausted in ``top_soak_b2b_s1_200g`` with the fixes are listed
+The retries exhausted in both back-to-back rows with the fixes are listed
 in :doc:`known_issues`. A copy of the tree with the check port mux but
 without the requester change (commit ``2e5d5ba`` with the four
 ``bsr_req_comp`` files of ``fcb07a9``) fails the same row the same way on
