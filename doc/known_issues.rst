@@ -134,14 +134,14 @@ Missed targets and failing tests
        ``RETRY_EXC_ERR`` near cycle 496,000 (1,033 us), and the WQEs behind
        it are flushed. In the 400G row, QP 0x232 of side b completes a Read
        of 8 bytes the same way near cycle 477,200. No assertion fires before
-       either. The QP's retry count is 7, so the QP used
-       up seven retries without progress on a link that drops 1% of the
-       frames, which the drop rate alone hardly explains. The cause was not
-       traced. It is not caused by the change to the requester's search for
-       the next Read: a copy of the tree with the check port mux but without
-       that change fails the same row on side a, where QP 0x127 completes a
-       Write with Immediate with ``RETRY_EXC_ERR`` near cycle 415,900, also
-       with no assertion before it.
+       either. With a retry count of 7, each QP used up seven retries
+       without progress on a link that drops 1% of the frames, which the
+       drop rate alone hardly explains. The cause was not traced. The same
+       kind of failure occurs without the change to the requester's search
+       for the next Read: a copy of the tree with the check port mux but
+       without that change fails the 200G row on side a, where QP 0x127
+       completes a Write with Immediate with ``RETRY_EXC_ERR`` near cycle
+       415,900, also with no assertion before it.
    * - ``top_rq_many_200g``: last receive completion
      - Neither ``top_rq_many_200g`` nor ``top_srq_many_200g`` drops a frame
        for lack of room (44 and 5 with the pool of 512 entries). The last
