@@ -458,6 +458,9 @@ the file list, which changes no signal of the design.
    * - ``top_soak_peer_s2_200g``
      - Not run
      - Pass
+   * - ``top_soak_peer_s2_400g``
+     - Not run
+     - Pass
    * - ``top_soak_b2b_s1_200g``
      - ``a_data_held`` of ``u_mpt`` port 1 on side b at cycle 23,302, then
        on both sides
