@@ -434,9 +434,10 @@ back in the test list) and then with the fixes described below (RTL and
 benches of commit ``3d6a542``). A failing run was stopped about 20 s after
 its first ``ERROR`` line, so its completions, memory image and capture were
 not compared to the end. The seeds that are not in the table were not run.
-``top_soak_peer_small_200g`` on the merged tree is the row's own run through
+On the merged tree ``top_soak_peer_small_200g`` was also run through
 ``tools/sim.sh`` with a monitor of the requester completion unit added to
-the file list, which changes no signal of the design.
+the file list, which changes no signal of the design, and both runs ended
+with the same counters.
 
 .. list-table::
    :header-rows: 1
@@ -474,7 +475,7 @@ the file list, which changes no signal of the design.
 The retries exhausted in both back-to-back rows with the fixes are listed
 in :doc:`known_issues`. A copy of the tree with the check port mux but
 without the requester change (commit ``2e5d5ba`` with the four
-``bsr_req_comp`` files of ``fcb07a9``) fails the same row the same way on
+``bsr_req_comp`` files of ``fcb07a9``) fails the 200G row the same way on
 side a, QP 0x127 near cycle 415,900. Its progress lines show 3,136 of the
 25,600 WQEs completed at cycle 302,632, against 8,064 at cycle 317,620 for
 the tree with both fixes.
