@@ -109,28 +109,6 @@ Missed targets and failing tests
        with only the shared address (``top_loop_atomic_shared_*``) pass and
        every Atomic Acknowledge carries a value that an order of the
        Atomics gives.
-   * - Soak seeds: record RAM read address out of range
-     - REC_ROWS report the failure of ``top_loop_evict``: the RAM checkers of
-       ``u_req_comp.u_pipe.u_rec_ram`` and ``u_next_ram`` see a read address
-       outside the RAM in the same cycle. These rows do not evict contexts
-       on purpose (64 QPs in a cache of 1,024), and the scripted-peer rows
-       lose no frame. Each row's first failure is in its ``xfail`` reason.
-   * - Soak seeds: request data of the translation port not held
-     - MPT_ROWS report ``a_data_held`` on the request stream of ``u_mpt``
-       port 1: the data changed while valid waited for ready. It fires in
-       both builds and on both sides, between cycles 27,000 and 30,000 in
-       the rows that reached it.
-   * - Scripted-peer soak: a Read response taken at once is lost
-     - ``top_soak_peer_small_200g`` (seed 5, 8 QPs, 40 WQEs each) passes every
-       completion, byte and capture check but ends with one ``TIMEOUT`` and
-       no frame dropped for lack of room. On QP 0x403 the engine sends a Send
-       Only with Immediate at PSN 0x20 and a Read of 108 bytes at 0x21. The
-       peer holds the ACK of 0x20 and answers the Read with a Read Response
-       Only at 0x21, whose MSN covers both, two nanoseconds after the request
-       leaves the engine. The specification expects both WQEs to complete
-       and the 108 bytes to be placed. The engine places nothing and sends
-       both requests again after the ACK timeout (65.5 us), and the answers
-       to those complete them.
    * - ``top_progress_comp_refused_200g`` and ``_400g``: no progress
      - The rows hold the completion and transmit units' items while 48 QPs
        of one cache set time out, and the cycle watchdog stops both. The
@@ -150,6 +128,20 @@ Missed targets and failing tests
        miss of a local item is refused. A lost wake-up of refused sources
        (the park room reached the free list three cycles after the wake-up)
        was found in these rows and is fixed, and the rows still stop.
+   * - ``top_soak_b2b_s1_200g`` and ``_400g``: retries exhausted on the
+       lossy link
+     - In the 200G row, QP 0x20f of side b completes a Write with
+       ``RETRY_EXC_ERR`` near cycle 496,000 (1,033 us), and the WQEs behind
+       it are flushed. In the 400G row, QP 0x232 of side b completes a Read
+       of 8 bytes the same way near cycle 477,200. No assertion fires before
+       either. With a retry count of 7, each QP used up seven retries
+       without progress on a link that drops 1% of the frames, which the
+       drop rate alone hardly explains. The cause was not traced. The same
+       kind of failure occurs without the change to the requester's search
+       for the next Read: a copy of the tree with the check port mux but
+       without that change fails the 200G row on side a, where QP 0x127
+       completes a Write with Immediate with ``RETRY_EXC_ERR`` near cycle
+       415,900, also with no assertion before it.
    * - ``top_rq_many_200g``: last receive completion
      - Neither ``top_rq_many_200g`` nor ``top_srq_many_200g`` drops a frame
        for lack of room (44 and 5 with the pool of 512 entries). The last
@@ -488,12 +480,18 @@ Weaknesses
        time, in eight cycles plus the memory check latency, which is below
        line rate for Reads with a PMTU under 4 KB. Not measured.
    * - Responses for the next Read at the requester
-     - After a Read ends, the record behind it is tracked on trust and moves
-       one record per response that shows it is not a Read. Until the next
-       Read or Atomic is found, responses of the QP that could acknowledge
-       past it are dropped and recovered by an implied NAK or the ACK timer.
-       When the dropped response was the last one the responder sent, the
-       QP waits for its ACK timeout.
+     - After a Read ends, the record behind it is tracked on trust only when
+       its link marks it as a Read or Atomic. Otherwise a walk searches for
+       the next one, and admission holds the QP's items until it is found,
+       and its read responses and Atomic Acknowledges already in the two
+       cycles before the execute stage decides. Responses that still reach
+       the execute stage while the next Read or Atomic is not known are
+       dropped and recovered by an implied NAK or the ACK timer: an ACK in
+       those two cycles, and any response while the single hold register
+       serves a search of another QP. When the dropped response was the last
+       one the responder sent, the QP waits for its ACK timeout. A held item
+       also holds the items of other QPs behind it for the length of the
+       search, three cycles per record from the head.
        The first response after a gap is accepted as a First or Only
        whether or not it answers a restarted request.
    * - Error completions wait for the placement of a Read
@@ -693,8 +691,8 @@ Weaknesses
        a NAK-sequence's search walk is not sent, because whether the REWIND
        still leaves is not specified.
    * - Reference of ``req_comp_qperr_atomic_guess``
-     - The unit may drop responses while the next Read or Atomic is a guess,
-       so this case keeps its own reference instead of the QP model. It
+     - The unit may drop responses while the next Read or Atomic is not
+       known, so this case keeps its own reference instead of the QP model. It
        accepts every REWIND whose PSN lies between the oldest WQE not yet
        completed and the Atomic, and answers it, and it fires the ACK timer
        when nothing else moves. It checks that every WQE completes with
@@ -762,3 +760,12 @@ Weaknesses
        deferred event, which the specification allows when both places for
        limit events are taken, is not told apart from one raised at its
        bind.
+   * - Check port mux and requester hold not synthesized
+     - ``bsr_chk_mux``, the wider link RAM of ``bsr_req_comp`` (8,192 x 14)
+       and the admission hold of ``bsr_req_comp`` were not synthesized,
+       checked for equivalence or placed. The figures of :doc:`synthesis`
+       were taken before them, and the two arbiters that its section
+       Equivalence of the units names are replaced by ``u_mchk_mux`` and
+       ``u_chk_mux``.
+       The hold compares the slot of ``s_comp_data`` with two registers, so
+       ``s_comp_ready`` now depends on that field as well as on the opcode.
