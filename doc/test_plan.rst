@@ -452,7 +452,12 @@ byte for byte, and checks ``CQE`` of each side against the completions
 matched. On a clean link, side a's ``TX_REQ`` must equal the request
 packets of the model, and ``RETRANSMIT``, ``TIMEOUT``, ``NAK_RX`` and
 ``QP_ERR`` must be zero. If side b drops a frame for lack of room, the
-resends it causes are allowed and the count is printed.
+resends it causes are allowed and the count is printed. Side a can also drop
+responses for lack of room when the held responses arrive together, and a
+QP whose last ACK is lost resends after the ACK timeout. When only side a
+drops, ``NAK_RX`` must be zero, ``RETRANSMIT`` must equal ``TIMEOUT``, and
+side b's ``RX_DUP`` must equal the request packets that side a sent beyond
+those of the model.
 
 .. list-table::
    :header-rows: 1

@@ -126,11 +126,24 @@
     note($sformatf("side b:%s", stat_line(stat[1])));
     if (stat[0][`BSR_STAT_TX_REQ] != u_link.a2b.frames_in)
       fail($sformatf("side a TX_REQ %0d, the link took %0d frames", stat[0][`BSR_STAT_TX_REQ], u_link.a2b.frames_in));
-    if (stat[1][`BSR_STAT_RX_NO_ROOM] == 0) begin
+    if (stat[1][`BSR_STAT_RX_NO_ROOM] == 0 && stat[0][`BSR_STAT_RX_NO_ROOM] == 0) begin
       if (stat[0][`BSR_STAT_TX_REQ] != requests)
         fail($sformatf("side a TX_REQ %0d, expected %0d", stat[0][`BSR_STAT_TX_REQ], requests));
       if (stat[0][`BSR_STAT_RETRANSMIT] + stat[0][`BSR_STAT_TIMEOUT] + stat[0][`BSR_STAT_NAK_RX] != 0)
         fail("side a resent requests on a clean link");
+    end else if (stat[1][`BSR_STAT_RX_NO_ROOM] == 0) begin
+      // A lost last ACK of a QP is recovered only by the ACK timeout, and
+      // side b, which took every request, sees each resent one as a duplicate.
+      note($sformatf("side a dropped %0d responses for lack of room", stat[0][`BSR_STAT_RX_NO_ROOM]));
+      if (stat[0][`BSR_STAT_NAK_RX] != 0)
+        fail($sformatf("side a NAK_RX %0d, but side b dropped no request", stat[0][`BSR_STAT_NAK_RX]));
+      if (stat[0][`BSR_STAT_RETRANSMIT] != stat[0][`BSR_STAT_TIMEOUT])
+        fail($sformatf("side a RETRANSMIT %0d, TIMEOUT %0d", stat[0][`BSR_STAT_RETRANSMIT],
+                       stat[0][`BSR_STAT_TIMEOUT]));
+      if (stat[0][`BSR_STAT_TX_REQ] < requests ||
+          stat[1][`BSR_STAT_RX_DUP] != stat[0][`BSR_STAT_TX_REQ] - requests)
+        fail($sformatf("side a TX_REQ %0d for %0d requests, side b RX_DUP %0d", stat[0][`BSR_STAT_TX_REQ],
+                       requests, stat[1][`BSR_STAT_RX_DUP]));
     end else begin
       note($sformatf("side b dropped %0d frames for lack of room", stat[1][`BSR_STAT_RX_NO_ROOM]));
     end
