@@ -365,25 +365,42 @@ Weaknesses
        the pool from 16 QPs and lower the read latency of side a to 64
        cycles, so the records are not stressed at the default latency.
    * - Run time of the ``top_rec_*`` tests
-     - While side a fills the records, side b drops Writes for lack of room
-       (1,076 frames in a run of ``top_rec_fill_200g``, 4,606 in
-       ``top_rec_fill_400g`` and 918 in ``top_rec_flush_200g``), although
-       side a sends only 8,192 frames in 35,520 cycles. While a stale kill
-       flag of the transmit prefetch still voided some packets, the two 200G
-       tests dropped 179 and 358 frames. Why the count rose once every
-       packet was sent has not been traced. Each drop makes side a resend
-       the rest of that QP's 512 WQEs after the release, and a drop of the
-       last request of a QP waits for the ACK timeout. On a loaded machine
-       ``top_rec_flush_200g`` took 255 s and ``top_rec_gbn_lossy_200g`` 503 s,
-       above the time meant for CI, and with less load
-       ``top_rec_cap_max_200g`` took 64 s. Why side b has no room at that
-       rate has not been traced.
+     - Before the commit that queues the completion requests of the requester
+       and responder in RAM (``4634355``, merged in ``1fa22e4``), side b
+       dropped Writes for lack of room while side a filled the records (1,076
+       frames in a run of ``top_rec_fill_200g``, 4,606 in ``top_rec_fill_400g``
+       and 918 in ``top_rec_flush_200g``). Each drop made side a resend the
+       rest of that QP's 512 WQEs after the release, and ``top_rec_flush_200g``
+       took 255 s and ``top_rec_gbn_lossy_200g`` 503 s on a loaded machine.
+       From that commit on, side b of ``top_rec_fill_200g`` drops no frame, so
+       the four-entry completion queues that it replaced are the likely cause,
+       which was not traced further. The 400G, flush and go-back-N figures
+       above were not measured again. On ``cb1b2c0`` and a loaded machine,
+       ``top_rec_fill_200g`` took 652 s and ``top_rec_cap_max_200g`` 108 s.
+   * - Side a drops most of the responses released together
+     - Since side b takes every request, the link holds the ACKs of the 16 QPs
+       while side a fills the records (1,256 in the fill row). They arrive back
+       to back when the test releases them, and side a drops 1,189 of them for
+       lack of room in ``top_rec_fill_200g`` and 1,171 in
+       ``top_rec_cap_max_200g``
+       (``make test T='^top_rec_(fill|cap_max)_200g$'`` on ``cb1b2c0``). A QP
+       whose last ACK is lost resends after the ACK timeout, 5 times in the
+       fill row and 7 in the cap row. The rows accepted resends only when side b dropped frames,
+       so they failed from ``4634355`` on, until the tests also accepted
+       timeout resends after drops on side a. A probe bound into the top on
+       ``b0c0eeb`` (not kept in the repository) showed that in the 4,300 cycles
+       after the release the descriptor queue of the receive parser stayed full
+       while the ring held about 40 frames, and the context cache took 146
+       descriptors, one in about 30 cycles. Every drop was for lack of
+       descriptor room. Why the cache held its network input was not traced.
+       The walks of ``bsr_req_comp`` that retire the 8,192 records go ahead of
+       new items and are a likely reason, but this was not checked.
    * - ``top_rec_gbn_lossy_200g`` does not rewind inside a message
-     - The drops for lack of room above also hit the QP whose Write Middle
-       the test removes. In the run with seed 5 the capture shows that QP's
-       resend starting at the Write Only two PSNs ahead of that Write, so
-       the run checks go-back-N with every record in use but not from a PSN
-       inside a message. The test does not check where the rewind starts.
+     - Side b's drops for lack of room before ``4634355`` also hit the QP whose
+       Write Middle the test removes. In the run with seed 5 the capture shows
+       that QP's resend starting at the Write Only two PSNs ahead of that
+       Write, so the run checks go-back-N with every record in use but not from
+       a PSN inside a message. The test does not check where the rewind starts.
    * - Responder job pool limits
      - The pool holds 32 jobs for all QPs, and every admitted Read, Atomic
        and duplicate takes one until its last response is sent. A Read,
