@@ -368,24 +368,28 @@ Weaknesses
      - Before the commit that queues the completion requests of the requester
        and responder in RAM (``4634355``, merged in ``1fa22e4``), side b
        dropped Writes for lack of room while side a filled the records (1,076
-       frames in a run of ``top_rec_fill_200g``, 4,606 in ``top_rec_fill_400g``
-       and 918 in ``top_rec_flush_200g``). Each drop made side a resend the
-       rest of that QP's 512 WQEs after the release, and ``top_rec_flush_200g``
-       took 255 s and ``top_rec_gbn_lossy_200g`` 503 s on a loaded machine.
-       From that commit on, side b of ``top_rec_fill_200g`` drops no frame, so
-       the four-entry completion queues that it replaced are the likely cause,
-       which was not traced further. The 400G, flush and go-back-N figures
-       above were not measured again. On ``cb1b2c0`` and a loaded machine,
-       ``top_rec_fill_200g`` took 652 s and ``top_rec_cap_max_200g`` 108 s.
+       frames in a run of ``top_rec_fill_200g`` on its parent ``310fd1f``,
+       4,606 in ``top_rec_fill_400g`` and 918 in ``top_rec_flush_200g`` when
+       the rows were written). Each drop made side a resend the rest of that
+       QP's 512 WQEs after the release, and ``top_rec_flush_200g`` took 255 s
+       and ``top_rec_gbn_lossy_200g`` 503 s on a loaded machine. In the runs of
+       ``top_rec_fill_200g`` on that commit and on later ones, side b drops no
+       frame, so the four-entry completion queues that it replaced are the
+       likely cause, which was not traced further. On ``cb1b2c0`` side b of
+       ``top_rec_flush_200g`` drops none either, but side b of
+       ``top_rec_fill_400g`` still drops 62. On that commit and a loaded
+       machine, ``make test T='^top_rec_(fill|cap_max|flush)_200g$'`` took 652,
+       108 and 141 seconds for the three rows, and
+       ``make test T='^top_rec_fill_400g$'`` took 366 seconds.
+       ``top_rec_gbn_lossy_200g`` was not run again.
    * - Side a drops most of the responses released together
      - Since side b takes every request, the link holds the ACKs of the 16 QPs
        while side a fills the records (1,256 in the fill row). They arrive back
        to back when the test releases them, and side a drops 1,189 of them for
-       lack of room in ``top_rec_fill_200g`` and 1,171 in
-       ``top_rec_cap_max_200g``
-       (``make test T='^top_rec_(fill|cap_max)_200g$'`` on ``cb1b2c0``). A QP
-       whose last ACK is lost resends after the ACK timeout, 5 times in the
-       fill row and 7 in the cap row. The rows accepted resends only when side b dropped frames,
+       lack of room in ``top_rec_fill_200g``, 1,171 in ``top_rec_cap_max_200g``
+       and 1,206 in ``top_rec_flush_200g`` on ``cb1b2c0``. A QP whose last ACK
+       is lost resends after the ACK timeout, 5 times in the fill row and 7 in
+       the cap row. The rows accepted resends only when side b dropped frames,
        so they failed from ``4634355`` on, until the tests also accepted
        timeout resends after drops on side a. A probe bound into the top on
        ``b0c0eeb`` (not kept in the repository) showed that in the 4,300 cycles
