@@ -182,8 +182,7 @@ module bsr_resp_rx_exec #(
   localparam SRQ_POS_W = $clog2(SRQ_WINDOW);
   localparam [COUNT_W-1:0] RQ_LIMIT = RQ_WINDOW;
   localparam [COUNT_W-1:0] SRQ_LIMIT = SRQ_WINDOW;
-  localparam BURST_WQES = RQ_WINDOW / 4;
-  localparam [COUNT_W-1:0] RQ_BURST = BURST_WQES;
+  localparam [COUNT_W-1:0] RQ_BURST = RQ_WINDOW / 4;
   localparam [`BSR_PKTLEN_W-1:0] LONG_PACKET = 256;
   localparam IDX_W = `BSR_IDX_W;
   localparam LOG_W = `BSR_RX_LOG_W;
@@ -310,27 +309,14 @@ module bsr_resp_rx_exec #(
   wire [COUNT_W-1:0] top_need = top_target - src_rcount;
   wire [COUNT_W-1:0] bind_need = bind_target - bind_rcount;
 
-  // check the WQEs right behind the head
-  reg burst_ahead;
-  reg [RQ_POS_W-1:0] behind_pos;
-
-  always @(*) begin
-    burst_ahead = 1'b1;
-    for (i = 1; i <= BURST_WQES; i = i + 1) begin
-      behind_pos  = qp_head_pos + i[RQ_POS_W-1:0];
-      burst_ahead = burst_ahead && qp_wvalid[behind_pos];
-    end
-  end
-
   // Every RQ read costs one arrival event, so a bind of a QP with a full window posted waits
-  // until a quarter of the window can be read in one burst. Refill at once for a long packet,
-  // because one read per bind then fits the event rate and a QP at line rate would run dry
-  // within one read latency. Refill at once as well when the next quarter window is not on
-  // chip, because the QP then binds about as fast as its reads return.
+  // until a quarter of the window can be read in one burst. Do not raise this to half a window:
+  // a QP that binds every 100 cycles then runs dry before its burst returns. Refill at once for
+  // a packet of 256 bytes or more, because one read per bind then fits the event rate, and a
+  // QP that takes such packets at line rate would otherwise run dry within one read latency.
   wire [`BSR_PKTLEN_W-1:0] item_paylen = ev_item[`BSR_PH_PAYLEN];
   wire long_packet = item_paylen >= LONG_PACKET;
-  wire bind_defer = !on_srq && posted_after_full && bind_need < RQ_BURST && !long_packet &&
-      burst_ahead;
+  wire bind_defer = !on_srq && posted_after_full && bind_need < RQ_BURST && !long_packet;
   wire bind_fetch = bind_target > bind_rcount && !bind_defer;
 
   // cut RQ bursts to the pool credits granted

@@ -3,6 +3,8 @@
 `include "bsr_defs.vh"
 
 module bsr_resp_rx_exec_formal #(
+    parameter RQ_WINDOW = 8,
+    parameter COUNT_W = 4,
     parameter CTX_W = 612,
     parameter SRQ_W = 150,
     parameter PARK_TAG_W = 6
@@ -24,6 +26,8 @@ module bsr_resp_rx_exec_formal #(
     input wire [SRQ_W-1:0] srq_next,
     input wire bind_free,
     input wire srq_bind,
+    input wire [COUNT_W-1:0] grant_limit,
+    input wire fetch_valid,
     input wire [`BSR_RX_KIND_W-1:0] job_kind,
     input wire [`BSR_IDX_W-1:0] job_cq_wqe_idx,
     input wire stat_dup,
@@ -40,6 +44,9 @@ module bsr_resp_rx_exec_formal #(
   localparam [2:0] JOB_RANGE = 3'd6;
   localparam [PSN_W:0] HALF = 1 << (PSN_W - 1);
   localparam [PSN_W:0] WRAP = 1 << PSN_W;
+  localparam DY_RCOUNT = `BSR_RXC_CFG_END + RQ_WINDOW;
+  localparam [COUNT_W-1:0] WINDOW = RQ_WINDOW;
+  localparam [IDX_W-1:0] WINDOW_WQES = RQ_WINDOW;
 
   // item and context fields
   wire item = ev_valid && ev_kind == EV_ITEM;
@@ -110,6 +117,23 @@ module bsr_resp_rx_exec_formal #(
     end
   end
 
+  // A bind of a packet of 256 bytes or more, with a full window posted and credits for every
+  // missing WQE, requests them all.
+  wire [`BSR_PKTLEN_W-1:0] paylen = ev_item[`BSR_PH_PAYLEN];
+  wire [COUNT_W-1:0] rcount = ctx[DY_RCOUNT+:COUNT_W];
+  wire [COUNT_W-1:0] rcount_next = ctx_next[DY_RCOUNT+:COUNT_W];
+  wire [IDX_W-1:0] posted_after_bind = rq_prod - rq_cons - 1'b1;
+  wire [COUNT_W-1:0] missing = WINDOW - rcount + 1'b1;
+  wire window_sane = rcount != 0 && rcount <= WINDOW;
+
+  always @(*) begin
+    if (ev_valid && bind_free && paylen >= 256 && posted_after_bind >= WINDOW_WQES &&
+        window_sane && grant_limit >= missing) begin
+      assert (ctx_we && rcount_next == WINDOW);
+      assert (fetch_valid);
+    end
+  end
+
   // nothing else moves a consumer index but a flush or a table write
   always @(*) begin
     if (ev_valid && ctx_we && rq_cons_next != rq_cons) assert (bind_free || job_kind == JOB_RANGE);
@@ -122,6 +146,8 @@ module bsr_resp_rx_exec_formal #(
 endmodule
 
 bind bsr_resp_rx_exec bsr_resp_rx_exec_formal #(
+    .RQ_WINDOW(RQ_WINDOW),
+    .COUNT_W(COUNT_W),
     .CTX_W(CTX_W),
     .SRQ_W(SRQ_W),
     .PARK_TAG_W(PARK_TAG_W)
@@ -143,6 +169,8 @@ bind bsr_resp_rx_exec bsr_resp_rx_exec_formal #(
     .srq_next(srq_next),
     .bind_free(bind_free),
     .srq_bind(item_srq_bind),
+    .grant_limit(grant_limit),
+    .fetch_valid(fetch_valid),
     .job_kind(job_kind),
     .job_cq_wqe_idx(job_cq_wqe_idx),
     .stat_dup(stat_dup),
