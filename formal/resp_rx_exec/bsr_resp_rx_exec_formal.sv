@@ -28,6 +28,7 @@ module bsr_resp_rx_exec_formal #(
     input wire srq_bind,
     input wire [COUNT_W-1:0] grant_limit,
     input wire fetch_valid,
+    input wire fence_set,
     input wire [`BSR_RX_KIND_W-1:0] job_kind,
     input wire [`BSR_IDX_W-1:0] job_cq_wqe_idx,
     input wire stat_dup,
@@ -118,7 +119,7 @@ module bsr_resp_rx_exec_formal #(
   end
 
   // A bind of a packet of 256 bytes or more, with a full window posted and credits for every
-  // missing WQE, requests them all.
+  // missing WQE, requests them all. A fault of the same packet gives the window back instead.
   wire [`BSR_PKTLEN_W-1:0] paylen = ev_item[`BSR_PH_PAYLEN];
   wire [COUNT_W-1:0] rcount = ctx[DY_RCOUNT+:COUNT_W];
   wire [COUNT_W-1:0] rcount_next = ctx_next[DY_RCOUNT+:COUNT_W];
@@ -128,7 +129,7 @@ module bsr_resp_rx_exec_formal #(
 
   always @(*) begin
     if (ev_valid && bind_free && paylen >= 256 && posted_after_bind >= WINDOW_WQES &&
-        window_sane && grant_limit >= missing) begin
+        window_sane && grant_limit >= missing && !fence_set) begin
       assert (ctx_we && rcount_next == WINDOW);
       assert (fetch_valid);
     end
@@ -171,6 +172,7 @@ bind bsr_resp_rx_exec bsr_resp_rx_exec_formal #(
     .srq_bind(item_srq_bind),
     .grant_limit(grant_limit),
     .fetch_valid(fetch_valid),
+    .fence_set(fence_set),
     .job_kind(job_kind),
     .job_cq_wqe_idx(job_cq_wqe_idx),
     .stat_dup(stat_dup),
