@@ -296,10 +296,11 @@ assertions are in ``dv/checkers/bsr_resp_pool_checker.sv``.
        fetch unit keeps up to 320 reads in flight, limited to the 256 tags of
        the host read client, with a beat queue instead of rows per read
        (``resp_fetch_full``, ``resp_pool_single``). An RQ arrival carries a
-       whole read, written into the pool by the fetch unit, and a bind with
-       a full window posted waits for a quarter window (2 WQEs at 200G, 4 at
-       400G), so a stream of one-packet Sends costs 1.5 events per Send at
-       200G, 0.93 a cycle. Other limits keep ``top_minrate_send`` xfail (see
+       whole read, written into the pool by the fetch unit, and a bind of a
+       packet under 256 bytes with a full window posted waits for a quarter
+       window (2 WQEs at 200G, 4 at 400G), so a stream of short one-packet
+       Sends costs 1.5 events per Send at 200G, 0.93 a cycle. A bind of a
+       longer packet refills at once. Other limits keep ``top_minrate_send`` xfail (see
        the known issues)
    * - P10
      - The RAM saving was overstated.

@@ -186,12 +186,33 @@ every refill event. The missing WQEs, from ``CONS + RCOUNT`` on, are requested a
 RCOUNT is raised at once by the count requested, so a burst is never requested twice. For an
 RQ the count is cut to the pool credits granted (see below), and may be zero.
 
-Every RQ read costs one arrival event, so a bind on an RQ with at least ``W`` more WQEs posted
-requests nothing until ``W / 4`` WQEs are missing (2 in the 200G build, 4 in the 400G build).
-Every other top-up requests at once, which covers an RQ with few WQEs posted, a doorbell, a
-parked bind and a refill. With half a window as the threshold, ``top_minrate_send`` parked
-Sends at the start of its burst, because a QP that binds one WQE every 103 cycles used up the
-rest of its window within one host read latency.
+Every RQ read costs one arrival event, so a bind of a packet with less than 256 bytes of
+payload, on an RQ with at least ``W`` more WQEs posted, requests nothing until ``W / 4`` WQEs
+are missing (2 in the 200G build, 4 in the 400G build). A bind of a longer packet and every
+other top-up request at once, which covers a QP that takes long packets at line rate, an RQ
+with few WQEs posted, a doorbell, a parked bind and a refill.
+
+Both limits come from the read latency. One-packet 4 KB Sends at line rate bind a WQE every 66
+cycles in the 200G build and every 33 in the 400G build, so a full window covers 528 cycles,
+just over one host read latency of 480 cycles. A quarter-window wait delays a read by up to
+one bind at 200G and three at 400G, which leaves the window short of the latency, and
+``resp_burst_sends`` then parked 28 of its 64 Sends at 200G. With half a window
+as the threshold for short packets, ``top_minrate_send`` parked Sends at the start of its
+burst, because a QP that binds one WQE every 103 cycles used up the rest of its window within
+one host read latency. A packet of 256 bytes or more takes at least 338 bytes of the link with
+its headers, ICRC, FCS, preamble and gap, so a read per bind costs at most 0.31 events a cycle
+in the 200G build and 0.62 in the 400G build, counting the items.
+
+=============================== ================================ =========================
+row                             quarter-window wait for every    wait for short packets
+                                bind (``aaa3efb``)               only (``b5bd0ca``)
+=============================== ================================ =========================
+``resp_burst_sends``            29 reads, 28 Sends parked        57 reads, no Send parked
+``resp_burst_sends_400g``       not run here                     49 reads, no Send parked
+=============================== ================================ =========================
+
+The figures count the reads of the 64 WQEs and the Sends parked after the window first
+filled, from ``make test T='^resp_burst_sends(_400g)?$'``.
 
 An SRQ arrival carries one WQE. An RQ arrival carries every WQE of one read, which the fetch
 unit has already written into pool entries, with the entry numbers by window position. An SRQ
@@ -513,9 +534,10 @@ with these departures.
   entries double the SRQ window RAM to 1.58 Mbit.
 * An RQ arrival carries a whole read rather than a beat, as row P9 proposed. The fetch unit
   writes each WQE into the pool as it leaves the beat queue, so the pool keeps one write port
-  and the pipeline sees one event per read. Instead of bursts of at least two WQEs, a bind
-  waits for a quarter window, and every other top-up may still read a single WQE, so a short
-  RQ never waits for a second posted WQE.
+  and the pipeline sees one event per read. Instead of bursts of at least two WQEs, a bind of
+  a short packet waits for a quarter window, and every other top-up may still read a single
+  WQE, so a short RQ never waits for a second posted WQE and a QP of long packets refills at
+  once.
 
 Receive WQE fetch
 -----------------
@@ -558,9 +580,9 @@ request queue                  8 entries       8 entries       room for the even
 ============================== =============== =============== ===================================
 
 Each arrival takes one pipeline slot, behind replays and ahead of refill events and new items.
-A stream of one-packet Sends on QPs with full windows costs one arrival per ``W / 4`` binds,
-which is 1.5 events per Send in the 200G build (0.93 events a cycle at 297.6 Mpps) and 1.25 in
-the 400G build.
+A stream of one-packet Sends shorter than 256 bytes on QPs with full windows costs one arrival
+per ``W / 4`` binds, which is 1.5 events per Send in the 200G build (0.93 events a cycle at
+297.6 Mpps) and 1.25 in the 400G build. Longer Sends cost two events each.
 
 RAM accesses per item
 ---------------------
