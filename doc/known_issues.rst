@@ -401,6 +401,19 @@ Weaknesses
        In the atomic unit, an Atomic of
        a new address waits for a free table entry while all eight are in use,
        and the Atomics behind it wait too.
+   * - Receive WQE refill of short packets
+     - A bind of a packet under 256 bytes on an RQ with a full window posted
+       waits until a quarter window is missing, and a bind of a longer packet
+       refills at once (see the design page of the responder receive unit,
+       section Receive WQEs). One QP that takes 4 KB Sends at line rate no
+       longer parks (``resp_burst_sends``, ``resp_burst_sends_400g``). By
+       reasoning, and not run, a QP that binds short packets at one every
+       ``T`` cycles, with ``R / 8 <= T < R / 7`` at 200G or
+       ``R / 16 <= T < R / 13`` at 400G for a read round trip of ``R``
+       cycles, has a window that covers one round trip without the wait but
+       not with it, so it can park. With a read latency of 480 cycles that is
+       a Send about every 60 to 68 cycles at 200G and 30 to 36 at 400G. No
+       row paces short Sends into one QP at that rate.
    * - Receive WQE pool limits
      - The fill epoch has 8 bits, so a WQE read that lands after 256
        writeback and fill pairs (or 256 reclaims) of its slot, for the same
