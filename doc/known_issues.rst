@@ -150,24 +150,6 @@ Missed targets and failing tests
        miss of a local item is refused. A lost wake-up of refused sources
        (the park room reached the free list three cycles after the wake-up)
        was found in these rows and is fixed, and the rows still stop.
-   * - ``top_rq_many_200g``: last receive completion
-     - Neither ``top_rq_many_200g`` nor ``top_srq_many_200g`` drops a frame
-       for lack of room (44 and 5 with the pool of 512 entries). The last
-       receive completion of ``top_srq_many_200g`` comes 9,580 cycles after
-       the first send doorbell, within the 12,950 of the test plan. That of
-       ``top_rq_many_200g`` comes after 17,626 cycles, 439 cycles later than
-       the 17,187 that the per-slot windows gave, so this figure is missed
-       (``make test T='^top_(rq|srq)_many_200g$'``). The commit before
-       receive WQE reads arrived as one event per read (``3a305f8``) gives
-       17,598 cycles with the same command. It gave 17,265 when this row was
-       first written, so later changes outside the responder moved it. In a
-       run of each with counters bound into ``bsr_top`` (not kept in the
-       repository), side b took 128 arrival events instead of 768, items
-       waited at the input of ``bsr_resp_rx`` in 1,740 cycles instead of
-       2,241, the cache's network lane never waited, no Send parked, and the
-       post stage waited for the host write issue in 998 cycles instead of
-       1,031. The gap therefore lies outside the responder's admission, on a
-       path that was not found.
    * - ``top_rq_many_400g``: requests dropped on side b
      - Side b drops 37 requests for lack of room (333 with the pool of 1,024
        entries, ``make test T=top_rq_many_400g``), which NAK-sequence errors

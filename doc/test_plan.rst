@@ -403,6 +403,14 @@ the pool of 1,536 entries side b drops none (see the known issues).
        arrival event per receive WQE read
      - 0.0401 (384 in 9,580 cycles), 0.0517 from the first CQE to the last
      - ``make test T=top_srq_many_200g``
+   * - 128 QPs, 768 Sends, 200G build, with a refill at once for binds of
+       packets of 256 bytes or more
+     - 0.0450 (768 in 17,055 cycles), 0.0515 from the first CQE to the last
+     - ``make test T='^top_(rq|srq)_many_200g$'`` on ``6c0c64d``
+   * - 64 QPs, 384 Sends, half into three SRQs, 200G build, with a refill at
+       once for binds of packets of 256 bytes or more
+     - 0.0402 (384 in 9,563 cycles), 0.0518 from the first CQE to the last
+     - ``make test T='^top_(rq|srq)_many_200g$'`` on ``6c0c64d``
    * - 128 QPs, 1,536 Sends, 400G build, with the pool of 1,024 entries
      - 0.0455 (1,536 in 33,763 cycles), 0.0485 from the first CQE to the
        last, 333 requests dropped for lack of room
