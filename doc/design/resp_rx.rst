@@ -208,11 +208,12 @@ row                             quarter-window wait for every    wait for short 
                                 bind (``aaa3efb``)               only (``b5bd0ca``)
 =============================== ================================ =========================
 ``resp_burst_sends``            29 reads, 28 Sends parked        57 reads, no Send parked
-``resp_burst_sends_400g``       not run here                     49 reads, no Send parked
+``resp_burst_sends_400g``       13 reads, 12 Sends parked        49 reads, no Send parked
 =============================== ================================ =========================
 
 The figures count the reads of the 64 WQEs and the Sends parked after the window first
-filled, from ``make test T='^resp_burst_sends(_400g)?$'``.
+filled. They come from ``make test T='^resp_burst_sends(_400g)?$'`` on ``aaa3efb`` (one row at
+a time) and from ``make test T='^resp_'`` on ``b5bd0ca``.
 
 An SRQ arrival carries one WQE. An RQ arrival carries every WQE of one read, which the fetch
 unit has already written into pool entries, with the entry numbers by window position. An SRQ
