@@ -300,7 +300,15 @@ SRQ bind                       The same for a valid SRQ, on the SRQ's own
 Consumer moves only by a bind  The RQ consumer index changes only at a bind or
                                a flush range, and the SRQ consumer index only
                                at a bind or an SRQ table write
+Long packets refill at once    An RQ bind without a fault, of a packet of 256
+                               bytes or more, with a full window posted, a
+                               window count of 1 to ``RQ_WINDOW`` and credits
+                               for every missing WQE, requests them all and
+                               leaves the window count at ``RQ_WINDOW``
 =============================  ================================================
+
+The simulation twin does not carry the last property. The proof fails on a copy of the RTL
+in which long packets wait for a quarter window like short ones.
 
 The execute stage has no clock, so its simulation twin is bound to
 ``bsr_resp_rx`` and reads the stage's signals through the instance
