@@ -142,24 +142,6 @@ Missed targets and failing tests
        without that change fails the 200G row on side a, where QP 0x127
        completes a Write with Immediate with ``RETRY_EXC_ERR`` near cycle
        415,900, also with no assertion before it.
-   * - ``top_rq_many_200g``: last receive completion
-     - Neither ``top_rq_many_200g`` nor ``top_srq_many_200g`` drops a frame
-       for lack of room (44 and 5 with the pool of 512 entries). The last
-       receive completion of ``top_srq_many_200g`` comes 9,580 cycles after
-       the first send doorbell, within the 12,950 of the test plan. That of
-       ``top_rq_many_200g`` comes after 17,626 cycles, 439 cycles later than
-       the 17,187 that the per-slot windows gave, so this figure is missed
-       (``make test T='^top_(rq|srq)_many_200g$'``). The commit before
-       receive WQE reads arrived as one event per read (``3a305f8``) gives
-       17,598 cycles with the same command. It gave 17,265 when this row was
-       first written, so later changes outside the responder moved it. In a
-       run of each with counters bound into ``bsr_top`` (not kept in the
-       repository), side b took 128 arrival events instead of 768, items
-       waited at the input of ``bsr_resp_rx`` in 1,740 cycles instead of
-       2,241, the cache's network lane never waited, no Send parked, and the
-       post stage waited for the host write issue in 998 cycles instead of
-       1,031. The gap therefore lies outside the responder's admission, on a
-       path that was not found.
    * - ``top_rq_many_400g``: requests dropped on side b
      - Side b drops 37 requests for lack of room (333 with the pool of 1,024
        entries, ``make test T=top_rq_many_400g``), which NAK-sequence errors
@@ -273,14 +255,6 @@ Missed targets and failing tests
        freed. Longer runs, evictions and the drain of every record are left
        to simulation, where the twin ``bsr_req_comp_order_twin`` and
        ``bsr_cqe_order_chk`` run in every test.
-   * - ``resp_burst_sends`` and ``resp_burst_sends_400g`` fail on the merged tree
-     - With 64 one-packet Sends at line rate and a read latency of 480
-       cycles, ``resp_burst_sends`` reads the 64 WQEs in 29 reads and parks
-       21 Sends after the WQE window has filled (``ERROR at cycle 8064``),
-       where the test expects none. It fails in the same way with the
-       checkers of the merged tree before the twin changes, so the fault is
-       in the responder or its test, not in the twins. The 400G row ran to
-       its 600 s time limit. Neither row is marked ``xfail``.
    * - Write-completion proof of the DMA unit is bounded
      - The proof ``dma_wdone`` (``doc/formal.rst``, section Write
        completion) runs to 16 cycles from reset with two IDs and a window of
@@ -450,6 +424,19 @@ Weaknesses
        In the atomic unit, an Atomic of
        a new address waits for a free table entry while all eight are in use,
        and the Atomics behind it wait too.
+   * - Receive WQE refill of short packets
+     - A bind of a packet under 256 bytes on an RQ with a full window posted
+       waits until a quarter window is missing, and a bind of a longer packet
+       refills at once (see the design page of the responder receive unit,
+       section Receive WQEs). One QP that takes 4 KB Sends at line rate no
+       longer parks (``resp_burst_sends``, ``resp_burst_sends_400g``). By
+       reasoning, and not run, a QP that binds short packets at one every
+       ``T`` cycles, with ``R / 8 <= T < R / 7`` at 200G or
+       ``R / 16 <= T < R / 13`` at 400G for a read round trip of ``R``
+       cycles, has a window that covers one round trip without the wait but
+       not with it, so it can park. With a read latency of 480 cycles that is
+       a Send about every 60 to 68 cycles at 200G and 30 to 36 at 400G. No
+       row paces short Sends into one QP at that rate.
    * - Receive WQE pool limits
      - The fill epoch has 8 bits, so a WQE read that lands after 256
        writeback and fill pairs (or 256 reclaims) of its slot, for the same

@@ -183,6 +183,7 @@ module bsr_resp_rx_exec #(
   localparam [COUNT_W-1:0] RQ_LIMIT = RQ_WINDOW;
   localparam [COUNT_W-1:0] SRQ_LIMIT = SRQ_WINDOW;
   localparam [COUNT_W-1:0] RQ_BURST = RQ_WINDOW / 4;
+  localparam [`BSR_PKTLEN_W-1:0] LONG_PACKET = 256;
   localparam IDX_W = `BSR_IDX_W;
   localparam LOG_W = `BSR_RX_LOG_W;
 
@@ -310,8 +311,12 @@ module bsr_resp_rx_exec #(
 
   // Every RQ read costs one arrival event, so a bind of a QP with a full window posted waits
   // until a quarter of the window can be read in one burst. Do not raise this to half a window:
-  // a QP that binds every 100 cycles then runs dry before its burst returns.
-  wire bind_defer = !on_srq && posted_after_full && bind_need < RQ_BURST;
+  // a QP that binds every 100 cycles then runs dry before its burst returns. Refill at once for
+  // a packet of 256 bytes or more, because one read per bind then fits the event rate, and a
+  // QP that takes such packets at line rate would otherwise run dry within one read latency.
+  wire [`BSR_PKTLEN_W-1:0] item_paylen = ev_item[`BSR_PH_PAYLEN];
+  wire long_packet = item_paylen >= LONG_PACKET;
+  wire bind_defer = !on_srq && posted_after_full && bind_need < RQ_BURST && !long_packet;
   wire bind_fetch = bind_target > bind_rcount && !bind_defer;
 
   // cut RQ bursts to the pool credits granted
