@@ -355,7 +355,7 @@ Weaknesses
        slot is reclaimed only after a full walk of 1,024 slots without an
        item, so a starved QP can wait up to two walks for it. The pool tests with a pool of 32 entries
        (``resp_pool_p5``, ``resp_pool_p6``, ``resp_pool_random``) run in the
-       200G build only. Synthesis of the unit can warn (FLOW-064) that the
+       200G build only. Synthesis of the unit can warn that the
        pool read addresses are unknown after power-up, where the context
        bypass chooses between equal words by an unreset slot number. The read
        enable is low until the first item, but no gate-level run has checked

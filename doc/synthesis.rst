@@ -129,10 +129,10 @@ Before ``fe13cd2`` the run stopped on the flop array of the output queue of
 The queue is now two FIFOs of half the word that move in step, 2,900 bits
 each.
 
-Synthesis warns (SV-276) that the read of ``mem_reg`` in
+Synthesis warns that the read of ``mem_reg`` in
 ``rtl/lib/bsr_fifo.v`` can pass the end of a 10-entry array. Both pointers
 wrap at the last entry, so they never pass it, and ``bsr_fifo_ptr_checker``
-asserts that in every simulation. It also warned (SV-222) that the function
+asserts that in every simulation. It also warned that the function
 ``slice_hold`` of ``bsr_req_comp_exec`` read ``rec_ssn`` and ``rec_last``
 outside its arguments, which a simulator does not follow in a continuous
 assignment. They are passed as arguments since the runs above, which
@@ -300,8 +300,8 @@ reset register to the AXI4-Lite handshakes (over 190 ps). The port-to-port
 misses of the unit runs below (``bsr_req_tx``, ``bsr_resp_rd``, ``bsr_cq``)
 do not appear in the whole top.
 
-In these runs synthesis warned (SV-276) that the read of ``mem_reg`` in
-``rtl/lib/bsr_fifo.v`` can pass the end of a 7-entry array. It also warned (SV-295) that an unknown
+In these runs synthesis warned that the read of ``mem_reg`` in
+``rtl/lib/bsr_fifo.v`` can pass the end of a 7-entry array. It also warned that an unknown
 ``wb_slot_reg`` of ``bsr_slice_port`` can reach a compare in
 ``bsr_tx_encap``, whose slice port never takes a writeback. Its writeback
 state stays idle after reset, so that compare is never used.
