@@ -3,10 +3,12 @@ Synthesis
 
 The engine is synthesized on the ASAP7 slow corner (RVT cells, SS libraries)
 against ``syn/bsr.sdc``, which sets one clock ``clk`` of 2,083 ps (480 MHz)
-with 50 ps of uncertainty and 600 ps of input and output delay on every data
-port. RAMs of more than 4,096 bits are built by ``bsr_ram_sp`` and
-``bsr_ram_1r1w`` from fakeram7 and fakeregfile macros, whose Liberty models are
-read after the standard cells. Smaller arrays are built from flops. Registers
+with 50 ps of uncertainty. Every data input has a maximum delay of 600 ps and
+a minimum of 50 ps, and every output a maximum of 600 ps and a minimum of 0.
+The one exception is a false path from ``rst`` outside layout, because the
+reset is buffered and timed by the layout flow. RAMs of more than 4,096 bits
+are built by ``bsr_ram_sp`` and ``bsr_ram_1r1w`` from fakeram7 and
+fakeregfile macros, whose Liberty models are read after the standard cells. Smaller arrays are built from flops. Registers
 keep their polarity so that an equivalence check can pair them with the RTL.
 The tool, its version and its scripts are described in ``tools/README.rst``.
 
