@@ -157,12 +157,12 @@ Missed targets and failing tests
        writes per frame against one AW per cycle. The test offers frames
        above the rate of the requirement and is kept as it is.
    * - Timing at 480 MHz for the whole top
-     - Both builds of commit ``fe13cd2`` meet 2,083 ps at the slow corner in
-       ``make synth``, with 6.0 ps of slack at 200G and 19.0 ps at 400G, both
+     - Both builds of commit ``fcb07a9`` meet 2,083 ps at the slow corner in
+       ``make synth``, with 2.4 ps of slack at 200G and 4.4 ps at 400G, both
        on the execute stage of ``bsr_req_comp`` from the bypass select to
-       ``s3_walk_rec_reg`` (``doc/synthesis.rst``, section Current result).
-       These are estimates before layout, and 6 ps is within the error of
-       such an estimate. Layout and hold timing have not been run on these
+       ``s3_walk_rec_reg`` (Synthesis, section Current result). These are
+       estimates before layout, and a few picoseconds are within the error
+       of such an estimate. Layout and hold timing have not been run on these
        netlists, and the whole-top netlists have not been checked for
        equivalence in one piece.
    * - Netlist simulation covers one row

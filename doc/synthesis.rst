@@ -70,23 +70,23 @@ is not in the libraries.
 Current result
 --------------
 
-Both builds of commit ``fe13cd2`` were synthesized whole with ``make synth``,
-one build at a time, with the shipped limit of 4,096 flop bits per array and
-two threads:
+Both builds of commit ``fcb07a9`` were synthesized whole, one build at a
+time, with the shipped limit of 4,096 flop bits per array and two threads.
+Each make call ran under ``/usr/bin/time -v``, which gave the wall time and
+the peak resident memory:
 
 .. code-block:: sh
 
-   make synth BUILDS=200g
-   make synth BUILDS=400g
+   SYNTH_THREADS=2 make synth BUILDS=200g
+   SYNTH_THREADS=2 make synth BUILDS=400g
 
 Both builds meet 2,083 ps at the slow corner with estimated wires, clock
-tree and port buffers. Area is in um\ :sup:`2` and includes the macros. Run
-time is the wall time of the make call on an 8-core machine shared with other
-jobs (load average 25 to 60).
+tree and port buffers. Area is in um\ :sup:`2` and includes the macros. The
+8-core machine was shared with other jobs (load average 30 to 50).
 
-.. list-table:: Whole top, RTL of commit ``fe13cd2``
+.. list-table:: Whole top, RTL of commit ``fcb07a9``
    :header-rows: 1
-   :widths: 8 11 10 11 28 8 16 8
+   :widths: 7 10 9 10 26 7 16 7 8
 
    * - Build
      - Cells
@@ -96,49 +96,46 @@ jobs (load average 25 to 60).
      - Slack (ps)
      - Worst path (depth)
      - Run time (s)
+     - Peak memory (GB)
    * - 200G
-     - 1,356,757
-     - 317,440
-     - 950,756
-     - 1,505: 58 fakeram7_2048x39, 74 fakeram7_256x256, 4 fakeram7_256x32,
-       1,213 fakeregfile_128x64, 105 fakeregfile_32x46, 51 fakeregfile_64x64
-     - 6.0
-     - ``u_req_comp.u_pipe.s2_bypass_reg`` to ``s3_walk_rec_reg`` (50)
-     - 465
+     - 1,365,680
+     - 319,419
+     - 953,345
+     - 1,510: 58 fakeram7_2048x39, 74 fakeram7_256x256, 4 fakeram7_256x32,
+       1,217 fakeregfile_128x64, 106 fakeregfile_32x46, 51 fakeregfile_64x64
+     - 2.4
+     - ``u_req_comp.u_pipe.s2_bypass_reg`` to ``s3_walk_rec_reg[6]`` (50)
+     - 631
+     - 4.7
    * - 400G
-     - 1,455,159
-     - 345,701
-     - 1,034,489
-     - 1,788: 58 fakeram7_2048x39, 74 fakeram7_256x256, 4 fakeram7_256x32,
-       1,439 fakeregfile_128x64, 154 fakeregfile_32x46, 59 fakeregfile_64x64
-     - 19.0
-     - ``u_req_comp.u_pipe.s2_bypass_reg`` to ``s3_walk_rec_reg`` (53)
-     - 1,017
+     - 1,466,227
+     - 347,756
+     - 1,037,672
+     - 1,795: 58 fakeram7_2048x39, 74 fakeram7_256x256, 4 fakeram7_256x32,
+       1,445 fakeregfile_128x64, 155 fakeregfile_32x46, 59 fakeregfile_64x64
+     - 4.4
+     - ``u_req_comp.u_pipe.s2_bypass_reg`` to ``s3_walk_rec_reg[11]`` (46)
+     - 896
+     - 4.8
 
-In both builds the worst path is the execute stage of ``bsr_req_comp``, from
-the bypass select through the hold decision of the new slice. At 200G the
-same start has 6.9 ps to ``s3_slice_reg`` (51 cells). Every other path
-reported has at least 120 ps: the reset copies of ``bsr_top``
-(``rst_unit_reg``) to the AXI4-Lite handshakes (198 ps at 200G) and to the
-AXI4 valid outputs (120.7 ps at 400G), and ``m_axis_tx_tready`` to the output
-skid of ``bsr_tx_encap`` (267.6 ps at 200G). No clock was relaxed, and no
-netlist holds a latch or a cell that the libraries lack
+As on ``fe13cd2``, the worst path of both builds is the execute stage of
+``bsr_req_comp``, from the bypass select through the hold decision of the
+new slice to the walk record. Its slack fell from 6.0 ps to 2.4 ps at 200G
+and from 19.0 ps to 4.4 ps at 400G, which is within the error of an estimate
+before layout. At 200G the read row of the record RAM
+(``u_req_comp.u_pipe.u_rec_ram``) has 6.8 ps to the same register. Every
+other path in the reports has at least 140 ps. These are the reset copies
+of ``bsr_top`` (``rst_unit_reg``) to the AXI4 valid and ready outputs
+(155.9 ps at 200G, 142.5 ps at 400G), ``m_axi_wready`` to the write data
+FIFO of ``bsr_dma`` (335.7 ps at 200G) and ``m_axis_tx_tready`` to the
+output skid of ``bsr_tx_encap`` (450.7 ps at 400G). No clock was relaxed,
+and no netlist holds a latch or a cell that the libraries lack
 (``tools/synth_units.py --summary-only``).
 
-Before ``fe13cd2`` the run stopped on the flop array of the output queue of
-``bsr_req_comp`` (``u_req_comp.u_queues.u_out.u_queue.mem_reg``), which held
-10 events of 580 bits (5,800 bits) after the event depth was raised to 11.
-The queue is now two FIFOs of half the word that move in step, 2,900 bits
-each.
-
-Synthesis warns that the read of ``mem_reg`` in
-``rtl/lib/bsr_fifo.v`` can pass the end of a 10-entry array. Both pointers
-wrap at the last entry, so they never pass it, and ``bsr_fifo_ptr_checker``
-asserts that in every simulation. It also warned that the function
-``slice_hold`` of ``bsr_req_comp_exec`` read ``rec_ssn`` and ``rec_last``
-outside its arguments, which a simulator does not follow in a continuous
-assignment. They are passed as arguments since the runs above, which
-leaves the netlist unchanged, because synthesis already followed them.
+The only warning of both runs is the read of ``mem_reg`` in
+``rtl/lib/bsr_fifo.v``, which can pass the end of a 10-entry array. Both
+pointers wrap at the last entry, so they never pass it, and
+``bsr_fifo_ptr_checker`` asserts that in every simulation.
 
 Netlist simulation
 ------------------
@@ -201,6 +198,79 @@ these commands on commit ``COMMIT_EQUIV``:
    SYNTH_THREADS=2 make equiv-unit BUILD=400g EQUIV_CHECKS=2 EQUIV_WALL=1200
 
 EQUIV_TABLE
+
+Whole top on commit ``fe13cd2``
+-------------------------------
+
+Both builds of commit ``fe13cd2`` were synthesized whole with ``make synth``,
+one build at a time, with the shipped limit of 4,096 flop bits per array and
+two threads:
+
+.. code-block:: sh
+
+   make synth BUILDS=200g
+   make synth BUILDS=400g
+
+Both builds meet 2,083 ps at the slow corner with estimated wires, clock
+tree and port buffers. Area is in um\ :sup:`2` and includes the macros. Run
+time is the wall time of the make call on an 8-core machine shared with other
+jobs (load average 25 to 60).
+
+.. list-table:: Whole top, RTL of commit ``fe13cd2``
+   :header-rows: 1
+   :widths: 8 11 10 11 28 8 16 8
+
+   * - Build
+     - Cells
+     - Registers
+     - Area
+     - RAM macros
+     - Slack (ps)
+     - Worst path (depth)
+     - Run time (s)
+   * - 200G
+     - 1,356,757
+     - 317,440
+     - 950,756
+     - 1,505: 58 fakeram7_2048x39, 74 fakeram7_256x256, 4 fakeram7_256x32,
+       1,213 fakeregfile_128x64, 105 fakeregfile_32x46, 51 fakeregfile_64x64
+     - 6.0
+     - ``u_req_comp.u_pipe.s2_bypass_reg`` to ``s3_walk_rec_reg`` (50)
+     - 465
+   * - 400G
+     - 1,455,159
+     - 345,701
+     - 1,034,489
+     - 1,788: 58 fakeram7_2048x39, 74 fakeram7_256x256, 4 fakeram7_256x32,
+       1,439 fakeregfile_128x64, 154 fakeregfile_32x46, 59 fakeregfile_64x64
+     - 19.0
+     - ``u_req_comp.u_pipe.s2_bypass_reg`` to ``s3_walk_rec_reg`` (53)
+     - 1,017
+
+In both builds the worst path is the execute stage of ``bsr_req_comp``, from
+the bypass select through the hold decision of the new slice. At 200G the
+same start has 6.9 ps to ``s3_slice_reg`` (51 cells). Every other path
+reported has at least 120 ps: the reset copies of ``bsr_top``
+(``rst_unit_reg``) to the AXI4-Lite handshakes (198 ps at 200G) and to the
+AXI4 valid outputs (120.7 ps at 400G), and ``m_axis_tx_tready`` to the output
+skid of ``bsr_tx_encap`` (267.6 ps at 200G). No clock was relaxed, and no
+netlist holds a latch or a cell that the libraries lack
+(``tools/synth_units.py --summary-only``).
+
+Before ``fe13cd2`` the run stopped on the flop array of the output queue of
+``bsr_req_comp`` (``u_req_comp.u_queues.u_out.u_queue.mem_reg``), which held
+10 events of 580 bits (5,800 bits) after the event depth was raised to 11.
+The queue is now two FIFOs of half the word that move in step, 2,900 bits
+each.
+
+Synthesis warned that the read of ``mem_reg`` in
+``rtl/lib/bsr_fifo.v`` can pass the end of a 10-entry array. Both pointers
+wrap at the last entry, so they never pass it, and ``bsr_fifo_ptr_checker``
+asserts that in every simulation. It also warned that the function
+``slice_hold`` of ``bsr_req_comp_exec`` read ``rec_ssn`` and ``rec_last``
+outside its arguments, which a simulator does not follow in a continuous
+assignment. They are passed as arguments since the runs above, which
+leaves the netlist unchanged, because synthesis already followed them.
 
 Whole top on commits ``82c76dc`` to ``71c6d5e``
 -----------------------------------------------
