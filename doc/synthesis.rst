@@ -159,7 +159,7 @@ The netlist is flat, so the checkers that bind to units are left out. The
 checkers that the top-level benches bind to the ports of ``bsr_top`` (AXI4,
 AXI4-Lite, CQE order, reset ports, atomic writes and ORD) run.
 
-.. list-table:: Netlists of commit ``fe13cd2``, ``make netlist-sim``
+.. list-table:: Netlists of commit ``fcb07a9``, ``make netlist-sim``
    :header-rows: 1
    :widths: 12 44 44
 
@@ -167,19 +167,18 @@ AXI4-Lite, CQE order, reset ports, atomic writes and ORD) run.
      - ``top_req_b2b_two_acks``
      - Reset from X
    * - 200G
-     - pass, 912 s
-     - pass, 349 s
+     - pass, 466 s
+     - pass, 215 s
    * - 400G
-     - pass, 648 s
-     - pass, 120 s
+     - pass, 565 s
+     - pass, 175 s
 
-The row takes 12,979 cycles on the 200G RTL and 12,968 on the 400G netlist.
-The times are wall times on the shared machine, where the 200G netlist ran at
-about 25 % of one core. A first run of the 400G row was killed at
-cycle 9,789 while the shared machine had no free memory, and the run in
-the table was started again from the beginning. ``tb_top_xreset`` also
-passes on the 200G RTL, and it fails when ``rst`` is never asserted, because
-every control output is then X.
+Both netlists were run with one ``make netlist-sim`` call after the two
+``make synth`` runs of the section Current result. It took 1,425 s of wall
+time with a peak of 3.3 GB (``/usr/bin/time -v``) on the shared machine.
+The row takes 12,979 cycles on the 200G netlist and 12,968 on the 400G
+netlist. The runs of ``tb_top_xreset`` on the RTL and without reset, which
+are described with the netlists of ``fe13cd2``, were not repeated.
 
 Equivalence of the units
 ------------------------
@@ -271,6 +270,30 @@ asserts that in every simulation. It also warned that the function
 outside its arguments, which a simulator does not follow in a continuous
 assignment. They are passed as arguments since the runs above, which
 leaves the netlist unchanged, because synthesis already followed them.
+
+The netlists of ``fe13cd2`` passed ``make netlist-sim`` as below.
+
+.. list-table:: Netlists of commit ``fe13cd2``, ``make netlist-sim``
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Build
+     - ``top_req_b2b_two_acks``
+     - Reset from X
+   * - 200G
+     - pass, 912 s
+     - pass, 349 s
+   * - 400G
+     - pass, 648 s
+     - pass, 120 s
+
+The row took 12,979 cycles on the 200G RTL and 12,968 on the 400G netlist.
+The times are wall times on the shared machine, where the 200G netlist ran at
+about 25 % of one core. A first run of the 400G row was killed at
+cycle 9,789 while the shared machine had no free memory, and the run in
+the table was started again from the beginning. ``tb_top_xreset`` also
+passed on the 200G RTL, and it failed when ``rst`` was never asserted,
+because every control output was then X.
 
 Whole top on commits ``82c76dc`` to ``71c6d5e``
 -----------------------------------------------
