@@ -124,7 +124,7 @@ new slice to the walk record. Its slack fell from 6.0 ps to 2.4 ps at 200G
 and from 19.0 ps to 4.4 ps at 400G, which is within the error of an estimate
 before layout. At 200G the read row of the record RAM
 (``u_req_comp.u_pipe.u_rec_ram``) has 6.8 ps to the same register. Every
-other path in the reports has at least 140 ps. These are the reset copies
+path that ends elsewhere has at least 140 ps. These are the reset copies
 of ``bsr_top`` (``rst_unit_reg``) to the AXI4 valid and ready outputs
 (155.9 ps at 200G, 142.5 ps at 400G), ``m_axi_wready`` to the write data
 FIFO of ``bsr_dma`` (335.7 ps at 200G) and ``m_axis_tx_tready`` to the
