@@ -188,15 +188,145 @@ its own top, with the parameters of its instance, and proves its netlist
 equal to its RTL with the equivalence checker. Each module is checked once
 per parameter set, so the two arbiters (``u_mchk_arb`` and ``u_chk_arb``) share
 one check. A unit passes only on a proof. A check that fails or ends without
-an answer within ``EQUIV_WALL`` seconds fails the run. The runs below used
-these commands on commit ``COMMIT_EQUIV``:
+an answer within ``EQUIV_WALL`` seconds fails the run. The run below used
+this command on commit ``392ef61``, whose RTL is that of ``fcb07a9``:
 
 .. code-block:: sh
 
    SYNTH_THREADS=2 make equiv-unit BUILD=200g EQUIV_CHECKS=2 EQUIV_WALL=1200
-   SYNTH_THREADS=2 make equiv-unit BUILD=400g EQUIV_CHECKS=2 EQUIV_WALL=1200
 
-EQUIV_TABLE
+Units are synthesized one at a time, and up to two checks run behind them,
+so a check can wait in the queue before it starts. The times in the table
+are those of the synthesis and of the check alone. The machine was shared
+with other jobs (load average 40 to 57), and each check ran at about a fifth
+of one core. The 400G build was not checked.
+
+.. list-table:: Units of ``bsr_top``, 200G build
+   :header-rows: 1
+   :widths: 16 18 12 11 11 32
+
+   * - Unit
+     - Instances
+     - Verdict
+     - Synthesis (s)
+     - Check (s)
+     - Note
+   * - ``bsr_csr``
+     - ``u_csr``
+     - pass
+     - 19
+     - 169
+     -
+   * - ``bsr_cmd_merge``
+     - ``u_cmd_merge``
+     - pass
+     - 4
+     - 10
+     -
+   * - ``bsr_dma``
+     - ``u_dma``
+     - pass
+     - 79
+     - 318
+     -
+   * - ``bsr_rx_parse``
+     - ``u_rx_parse``
+     - pass
+     - 98
+     - 326
+     -
+   * - ``bsr_qpc``
+     - ``u_qpc``
+     - undecided
+     - 443
+     - 14
+     - A RAM macro of the reference has no partner in the netlist
+   * - ``bsr_sched``
+     - ``u_sched``
+     - pass
+     - 24
+     - 331
+     -
+   * - ``bsr_req_tx``
+     - ``u_req_tx``
+     - undecided
+     - 155
+     - 1,202
+     - No answer within 1,200 s
+   * - ``bsr_mpt``
+     - ``u_mpt``
+     - undecided
+     - 223
+     - 1,203
+     - No answer within 1,200 s
+   * - ``bsr_tx_encap``
+     - ``u_tx_encap``
+     - pass
+     - 82
+     - 354
+     -
+   * - ``bsr_resp_rx``
+     - ``u_resp_rx``
+     - not finished
+     - 350
+     - none
+     - Still running
+   * - ``bsr_resp_rd``
+     - ``u_resp_rd``
+     - not finished
+     - 345
+     - none
+     - Still running
+   * - ``bsr_arb_rr``
+     - ``u_mchk_arb``, ``u_chk_arb``
+     - not finished
+     - 3
+     - none
+     - Still running
+   * - ``bsr_req_comp``
+     - ``u_req_comp``
+     - not finished
+     - 138
+     - none
+     - Still running
+   * - ``bsr_cq``
+     - ``u_cq``
+     - not finished
+     - 206
+     - none
+     - Still running
+   * - ``bsr_cc``
+     - ``u_cc``
+     - not finished
+     - 33
+     - none
+     - Still running
+   * - ``bsr_timer_code``
+     - ``u_timer_code``
+     - not finished
+     - 4
+     - none
+     - Still running
+   * - ``bsr_timer``
+     - ``u_timer``
+     - not finished
+     - 335
+     - none
+     - Still running
+
+Every undecided check fails the run, and each one is listed in the known
+issues. ``bsr_qpc`` stopped after 14 s without an answer, because a RAM
+macro of the reference has no partner in the netlist. Each park bank of the
+cache lanes (``u_lanes.u_park.u_bank_net`` and ``u_bank_local``) stores
+items of 456 bits in eight macro columns of 64 bits. The eighth column holds
+only bits 448 to 455, which are bits 2 to 9 of the slot field. The park
+stores the items of the lookup stage, which never set the slot field, so
+synthesis removed that column of both banks (22 macros of 128x64 bits in
+the netlist against 24 in the reference). Storing the park words without
+the slot field would fit each bank in seven macros on both sides. The
+checks of ``bsr_req_tx`` and ``bsr_mpt`` used the whole wall budget of
+1,200 s without an answer. An earlier check of ``bsr_mpt`` on older RTL
+passed in about 7.5 minutes (Tools, section Scripts).
 
 Whole top on commit ``fe13cd2``
 -------------------------------
