@@ -267,22 +267,22 @@ of one core. The 400G build was not checked.
      -
    * - ``bsr_resp_rx``
      - ``u_resp_rx``
-     - not finished
+     - pass
      - 350
-     - none
-     - Still running
+     - 1,121
+     -
    * - ``bsr_resp_rd``
      - ``u_resp_rd``
-     - not finished
+     - pass
      - 345
-     - none
-     - Still running
+     - 498
+     -
    * - ``bsr_arb_rr``
      - ``u_mchk_arb``, ``u_chk_arb``
-     - not finished
+     - pass
      - 3
-     - none
-     - Still running
+     - 7
+     -
    * - ``bsr_req_comp``
      - ``u_req_comp``
      - not finished
@@ -291,22 +291,22 @@ of one core. The 400G build was not checked.
      - Still running
    * - ``bsr_cq``
      - ``u_cq``
-     - not finished
+     - pass
      - 206
-     - none
-     - Still running
+     - 165
+     -
    * - ``bsr_cc``
      - ``u_cc``
-     - not finished
+     - pass
      - 33
-     - none
-     - Still running
+     - 24
+     -
    * - ``bsr_timer_code``
      - ``u_timer_code``
-     - not finished
+     - pass
      - 4
-     - none
-     - Still running
+     - 2
+     -
    * - ``bsr_timer``
      - ``u_timer``
      - not finished
