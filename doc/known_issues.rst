@@ -163,9 +163,12 @@ Missed targets and failing tests
        bits of the slot field that the park never sets, and the reference
        keeps it, so the checker cannot pair the macros. ``bsr_req_tx`` and
        ``bsr_mpt`` are undecided after the whole 1,200 s budget on the shared
-       machine. The checks of ``bsr_req_comp`` and ``bsr_timer`` had not
-       finished when this entry was written. 12 of 17 checks pass. The 400G
-       build was not checked (Synthesis, section Equivalence of the units).
+       machine. ``bsr_req_comp`` is undecided after 923 s, because the checker
+       found no relation between the registers of the netlist and the
+       reference, and 2,411 registers have no partner. The job names no reset,
+       so the checker cannot rule out start states of the netlist that the RTL
+       lacks. 13 of 17 checks pass. The 400G build was not checked (Synthesis,
+       section Equivalence of the units).
    * - Timing at 480 MHz for the whole top
      - Both builds of commit ``fcb07a9`` meet 2,083 ps at the slow corner in
        ``make synth``, with 2.4 ps of slack at 200G and 4.4 ps at 400G, both

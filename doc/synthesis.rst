@@ -285,10 +285,10 @@ of one core. The 400G build was not checked.
      -
    * - ``bsr_req_comp``
      - ``u_req_comp``
-     - not finished
+     - undecided
      - 138
-     - none
-     - Still running
+     - 923
+     - No relation found between the registers of the two sides
    * - ``bsr_cq``
      - ``u_cq``
      - pass
@@ -309,10 +309,10 @@ of one core. The 400G build was not checked.
      -
    * - ``bsr_timer``
      - ``u_timer``
-     - not finished
+     - pass
      - 335
-     - none
-     - Still running
+     - 283
+     -
 
 Every undecided check fails the run, and each one is listed in the known
 issues. ``bsr_qpc`` stopped after 14 s without an answer, because a RAM
@@ -326,7 +326,15 @@ the netlist against 24 in the reference). Storing the park words without
 the slot field would fit each bank in seven macros on both sides. The
 checks of ``bsr_req_tx`` and ``bsr_mpt`` used the whole wall budget of
 1,200 s without an answer. An earlier check of ``bsr_mpt`` on older RTL
-passed in about 7.5 minutes (Tools, section Scripts).
+passed in about 7.5 minutes (Tools, section Scripts). ``bsr_req_comp``
+stopped after 923 s, because the checker found no relation between the
+registers of the two sides, with 2,411 registers left without
+a partner. The job names no reset, and the checker suggests naming one, so
+that the netlist cannot start in a state that the RTL lacks. That was not
+tried.
+
+The whole run took 3,842 s of wall time, with a peak of 3.3 GB in one
+process (``/usr/bin/time -v``). 13 of the 17 checks pass.
 
 Whole top on commit ``fe13cd2``
 -------------------------------
