@@ -184,13 +184,26 @@ Missed targets and failing tests
      - Every Send Only needs a placement write and a CQE write, two host
        writes per frame against one AW per cycle. The test offers frames
        above the rate of the requirement and is kept as it is.
+   * - Unit equivalence checks without a proof, 200G build
+     - ``make equiv-unit BUILD=200g EQUIV_CHECKS=2 EQUIV_WALL=1200`` on the
+       RTL of ``fcb07a9`` fails. ``bsr_qpc`` is undecided because synthesis
+       removed the eighth macro column of both park banks, which holds only
+       bits of the slot field that the park never sets, and the reference
+       keeps it, so the checker cannot pair the macros. ``bsr_req_tx`` and
+       ``bsr_mpt`` are undecided after the whole 1,200 s budget on the shared
+       machine. ``bsr_req_comp`` is undecided after 923 s, because the checker
+       found no relation between the registers of the netlist and the
+       reference, and 2,411 registers have no partner. The job names no reset,
+       so the checker cannot rule out start states of the netlist that the RTL
+       lacks. 13 of 17 checks pass. The 400G build was not checked (Synthesis,
+       section Equivalence of the units).
    * - Timing at 480 MHz for the whole top
-     - Both builds of commit ``fe13cd2`` meet 2,083 ps at the slow corner in
-       ``make synth``, with 6.0 ps of slack at 200G and 19.0 ps at 400G, both
+     - Both builds of commit ``fcb07a9`` meet 2,083 ps at the slow corner in
+       ``make synth``, with 2.4 ps of slack at 200G and 4.4 ps at 400G, both
        on the execute stage of ``bsr_req_comp`` from the bypass select to
-       ``s3_walk_rec_reg`` (``doc/synthesis.rst``, section Current result).
-       These are estimates before layout, and 6 ps is within the error of
-       such an estimate. Layout and hold timing have not been run on these
+       ``s3_walk_rec_reg`` (Synthesis, section Current result). These are
+       estimates before layout, and a few picoseconds are within the error
+       of such an estimate. Layout and hold timing have not been run on these
        netlists, and the whole-top netlists have not been checked for
        equivalence in one piece.
    * - Netlist simulation covers one row

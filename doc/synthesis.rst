@@ -3,10 +3,12 @@ Synthesis
 
 The engine is synthesized on the ASAP7 slow corner (RVT cells, SS libraries)
 against ``syn/bsr.sdc``, which sets one clock ``clk`` of 2,083 ps (480 MHz)
-with 50 ps of uncertainty and 600 ps of input and output delay on every data
-port. RAMs of more than 4,096 bits are built by ``bsr_ram_sp`` and
-``bsr_ram_1r1w`` from fakeram7 and fakeregfile macros, whose Liberty models are
-read after the standard cells. Smaller arrays are built from flops. Registers
+with 50 ps of uncertainty. Every data input has a maximum delay of 600 ps and
+a minimum of 50 ps, and every output a maximum of 600 ps and a minimum of 0.
+The one exception is a false path from ``rst`` outside layout, because the
+reset is buffered and timed by the layout flow. RAMs of more than 4,096 bits
+are built by ``bsr_ram_sp`` and ``bsr_ram_1r1w`` from fakeram7 and
+fakeregfile macros, whose Liberty models are read after the standard cells. Smaller arrays are built from flops. Registers
 keep their polarity so that an equivalence check can pair them with the RTL.
 The tool, its version and its scripts are described in ``tools/README.rst``.
 
@@ -67,6 +69,275 @@ is not in the libraries.
 
 Current result
 --------------
+
+Both builds of commit ``fcb07a9`` were synthesized whole, one build at a
+time, with the shipped limit of 4,096 flop bits per array and two threads.
+Each make call ran under ``/usr/bin/time -v``, which gave the wall time and
+the peak resident memory:
+
+.. code-block:: sh
+
+   SYNTH_THREADS=2 make synth BUILDS=200g
+   SYNTH_THREADS=2 make synth BUILDS=400g
+
+Both builds meet 2,083 ps at the slow corner with estimated wires, clock
+tree and port buffers. Area is in um\ :sup:`2` and includes the macros. The
+8-core machine was shared with other jobs (load average 30 to 50).
+
+.. list-table:: Whole top, RTL of commit ``fcb07a9``
+   :header-rows: 1
+   :widths: 7 10 9 10 26 7 16 7 8
+
+   * - Build
+     - Cells
+     - Registers
+     - Area
+     - RAM macros
+     - Slack (ps)
+     - Worst path (depth)
+     - Run time (s)
+     - Peak memory (GB)
+   * - 200G
+     - 1,365,680
+     - 319,419
+     - 953,345
+     - 1,510: 58 fakeram7_2048x39, 74 fakeram7_256x256, 4 fakeram7_256x32,
+       1,217 fakeregfile_128x64, 106 fakeregfile_32x46, 51 fakeregfile_64x64
+     - 2.4
+     - ``u_req_comp.u_pipe.s2_bypass_reg`` to ``s3_walk_rec_reg[6]`` (50)
+     - 631
+     - 4.7
+   * - 400G
+     - 1,466,227
+     - 347,756
+     - 1,037,672
+     - 1,795: 58 fakeram7_2048x39, 74 fakeram7_256x256, 4 fakeram7_256x32,
+       1,445 fakeregfile_128x64, 155 fakeregfile_32x46, 59 fakeregfile_64x64
+     - 4.4
+     - ``u_req_comp.u_pipe.s2_bypass_reg`` to ``s3_walk_rec_reg[11]`` (46)
+     - 896
+     - 4.8
+
+As on ``fe13cd2``, the worst path of both builds is the execute stage of
+``bsr_req_comp``, from the bypass select through the hold decision of the
+new slice to the walk record. Its slack fell from 6.0 ps to 2.4 ps at 200G
+and from 19.0 ps to 4.4 ps at 400G, which is within the error of an estimate
+before layout. At 200G the read row of the record RAM
+(``u_req_comp.u_pipe.u_rec_ram``) has 6.8 ps to the same register. Every
+path that ends elsewhere has at least 140 ps. These are the reset copies
+of ``bsr_top`` (``rst_unit_reg``) to the AXI4 valid and ready outputs
+(155.9 ps at 200G, 142.5 ps at 400G), ``m_axi_wready`` to the write data
+FIFO of ``bsr_dma`` (335.7 ps at 200G) and ``m_axis_tx_tready`` to the
+output skid of ``bsr_tx_encap`` (450.7 ps at 400G). No clock was relaxed,
+and no netlist holds a latch or a cell that the libraries lack
+(``tools/synth_units.py --summary-only``).
+
+The only warning of both runs is the read of ``mem_reg`` in
+``rtl/lib/bsr_fifo.v``, which can pass the end of a 10-entry array. Both
+pointers wrap at the last entry, so they never pass it, and
+``bsr_fifo_ptr_checker`` asserts that in every simulation.
+
+Netlist simulation
+------------------
+
+``make netlist-sim`` runs each netlist of ``make synth`` in place of the RTL,
+with the ASAP7 RVT cell models of the platform (``verilog/stdcell``) without
+their timing and the RAM macro models of ``dv/models``. Every flop of the
+netlist starts unknown. Two benches run on each netlist:
+
+* The top-level row named by ``NETLIST_ROW`` (``top_req_b2b_two_acks`` by
+  default, with the build appended). The engine sends four WQEs in five
+  packets across the PSN wrap, and the scripted peer answers with two pairs
+  of ACKs, each pair back to back. The completions, the pcap and the port
+  checks are checked as in the RTL row.
+* ``tb_top_xreset``, which holds ``rst`` for 20 cycles with idle inputs and
+  every ready input asserted, then checks that none of the 12 valid and ready
+  outputs of ``bsr_top`` is X or Z in the last reset cycle and in each of the
+  2,000 cycles after it (``NETLIST_RESET_CYCLES``).
+
+The netlist is flat, so the checkers that bind to units are left out. The
+checkers that the top-level benches bind to the ports of ``bsr_top`` (AXI4,
+AXI4-Lite, CQE order, reset ports, atomic writes and ORD) run.
+
+.. list-table:: Netlists of commit ``fcb07a9``, ``make netlist-sim``
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Build
+     - ``top_req_b2b_two_acks``
+     - Reset from X
+   * - 200G
+     - pass, 466 s
+     - pass, 215 s
+   * - 400G
+     - pass, 565 s
+     - pass, 175 s
+
+Both netlists were run with one ``make netlist-sim`` call after the two
+``make synth`` runs of the section Current result. It took 1,425 s of wall
+time with a peak of 3.3 GB (``/usr/bin/time -v``) on the shared machine.
+The row takes 12,979 cycles on the 200G netlist and 12,968 on the 400G
+netlist. The runs of ``tb_top_xreset`` on the RTL and without reset, which
+are described with the netlists of ``fe13cd2``, were not repeated.
+
+Equivalence of the units
+------------------------
+
+``make equiv-unit`` synthesizes every unit that ``bsr_top`` instantiates as
+its own top, with the parameters of its instance, and proves its netlist
+equal to its RTL with the equivalence checker. Each module is checked once
+per parameter set, so the two arbiters (``u_mchk_arb`` and ``u_chk_arb``) share
+one check. A unit passes only on a proof. A check that fails or ends without
+an answer within ``EQUIV_WALL`` seconds fails the run. The run below used
+this command on commit ``392ef61``, whose RTL is that of ``fcb07a9``:
+
+.. code-block:: sh
+
+   SYNTH_THREADS=2 make equiv-unit BUILD=200g EQUIV_CHECKS=2 EQUIV_WALL=1200
+
+Units are synthesized one at a time, and up to two checks run behind them,
+so a check can wait in the queue before it starts. The times in the table
+are those of the synthesis and of the check alone. The machine was shared
+with other jobs (load average 40 to 57), and each check ran at about a fifth
+of one core. The 400G build was not checked.
+
+.. list-table:: Units of ``bsr_top``, 200G build
+   :header-rows: 1
+   :widths: 16 18 12 11 11 32
+
+   * - Unit
+     - Instances
+     - Verdict
+     - Synthesis (s)
+     - Check (s)
+     - Note
+   * - ``bsr_csr``
+     - ``u_csr``
+     - pass
+     - 19
+     - 169
+     -
+   * - ``bsr_cmd_merge``
+     - ``u_cmd_merge``
+     - pass
+     - 4
+     - 10
+     -
+   * - ``bsr_dma``
+     - ``u_dma``
+     - pass
+     - 79
+     - 318
+     -
+   * - ``bsr_rx_parse``
+     - ``u_rx_parse``
+     - pass
+     - 98
+     - 326
+     -
+   * - ``bsr_qpc``
+     - ``u_qpc``
+     - undecided
+     - 443
+     - 14
+     - A RAM macro of the reference has no partner in the netlist
+   * - ``bsr_sched``
+     - ``u_sched``
+     - pass
+     - 24
+     - 331
+     -
+   * - ``bsr_req_tx``
+     - ``u_req_tx``
+     - undecided
+     - 155
+     - 1,202
+     - No answer within 1,200 s
+   * - ``bsr_mpt``
+     - ``u_mpt``
+     - undecided
+     - 223
+     - 1,203
+     - No answer within 1,200 s
+   * - ``bsr_tx_encap``
+     - ``u_tx_encap``
+     - pass
+     - 82
+     - 354
+     -
+   * - ``bsr_resp_rx``
+     - ``u_resp_rx``
+     - pass
+     - 350
+     - 1,121
+     -
+   * - ``bsr_resp_rd``
+     - ``u_resp_rd``
+     - pass
+     - 345
+     - 498
+     -
+   * - ``bsr_arb_rr``
+     - ``u_mchk_arb``, ``u_chk_arb``
+     - pass
+     - 3
+     - 7
+     -
+   * - ``bsr_req_comp``
+     - ``u_req_comp``
+     - undecided
+     - 138
+     - 923
+     - No relation found between the registers of the two sides
+   * - ``bsr_cq``
+     - ``u_cq``
+     - pass
+     - 206
+     - 165
+     -
+   * - ``bsr_cc``
+     - ``u_cc``
+     - pass
+     - 33
+     - 24
+     -
+   * - ``bsr_timer_code``
+     - ``u_timer_code``
+     - pass
+     - 4
+     - 2
+     -
+   * - ``bsr_timer``
+     - ``u_timer``
+     - pass
+     - 335
+     - 283
+     -
+
+Every undecided check fails the run, and each one is listed in the known
+issues. ``bsr_qpc`` stopped after 14 s without an answer, because a RAM
+macro of the reference has no partner in the netlist. Each park bank of the
+cache lanes (``u_lanes.u_park.u_bank_net`` and ``u_bank_local``) stores
+items of 456 bits in eight macro columns of 64 bits. The eighth column holds
+only bits 448 to 455, which are bits 2 to 9 of the slot field. The park
+stores the items of the lookup stage, which never set the slot field, so
+synthesis removed that column of both banks (22 macros of 128x64 bits in
+the netlist against 24 in the reference). Storing the park words without
+the slot field would fit each bank in seven macros on both sides. The
+checks of ``bsr_req_tx`` and ``bsr_mpt`` used the whole wall budget of
+1,200 s without an answer. An earlier check of ``bsr_mpt`` on older RTL
+passed in about 7.5 minutes (Tools, section Scripts). ``bsr_req_comp``
+stopped after 923 s, because the checker found no relation between the
+registers of the two sides, with 2,411 registers left without
+a partner. The job names no reset, and the checker suggests naming one, so
+that the netlist cannot start in a state that the RTL lacks. That was not
+tried.
+
+The whole run took 3,842 s of wall time, with a peak of 3.3 GB in one
+process (``/usr/bin/time -v``). 13 of the 17 checks pass.
+
+Whole top on commit ``fe13cd2``
+-------------------------------
 
 Both builds of commit ``fe13cd2`` were synthesized whole with ``make synth``,
 one build at a time, with the shipped limit of 4,096 flop bits per array and
@@ -129,36 +400,16 @@ Before ``fe13cd2`` the run stopped on the flop array of the output queue of
 The queue is now two FIFOs of half the word that move in step, 2,900 bits
 each.
 
-Synthesis warns (SV-276) that the read of ``mem_reg`` in
+Synthesis warned that the read of ``mem_reg`` in
 ``rtl/lib/bsr_fifo.v`` can pass the end of a 10-entry array. Both pointers
 wrap at the last entry, so they never pass it, and ``bsr_fifo_ptr_checker``
-asserts that in every simulation. It also warned (SV-222) that the function
+asserts that in every simulation. It also warned that the function
 ``slice_hold`` of ``bsr_req_comp_exec`` read ``rec_ssn`` and ``rec_last``
 outside its arguments, which a simulator does not follow in a continuous
 assignment. They are passed as arguments since the runs above, which
 leaves the netlist unchanged, because synthesis already followed them.
 
-Netlist simulation
-------------------
-
-``make netlist-sim`` runs each netlist of ``make synth`` in place of the RTL,
-with the ASAP7 RVT cell models of the platform (``verilog/stdcell``) without
-their timing and the RAM macro models of ``dv/models``. Every flop of the
-netlist starts unknown. Two benches run on each netlist:
-
-* The top-level row named by ``NETLIST_ROW`` (``top_req_b2b_two_acks`` by
-  default, with the build appended). The engine sends four WQEs in five
-  packets across the PSN wrap, and the scripted peer answers with two pairs
-  of ACKs, each pair back to back. The completions, the pcap and the port
-  checks are checked as in the RTL row.
-* ``tb_top_xreset``, which holds ``rst`` for 20 cycles with idle inputs and
-  every ready input asserted, then checks that none of the 12 valid and ready
-  outputs of ``bsr_top`` is X or Z in the last reset cycle and in each of the
-  2,000 cycles after it (``NETLIST_RESET_CYCLES``).
-
-The netlist is flat, so the checkers that bind to units are left out. The
-checkers that the top-level benches bind to the ports of ``bsr_top`` (AXI4,
-AXI4-Lite, CQE order, reset ports, atomic writes and ORD) run.
+The netlists of ``fe13cd2`` passed ``make netlist-sim`` as below.
 
 .. list-table:: Netlists of commit ``fe13cd2``, ``make netlist-sim``
    :header-rows: 1
@@ -174,31 +425,13 @@ AXI4-Lite, CQE order, reset ports, atomic writes and ORD) run.
      - pass, 648 s
      - pass, 120 s
 
-The row takes 12,979 cycles on the 200G RTL and 12,968 on the 400G netlist.
+The row took 12,979 cycles on the 200G RTL and 12,968 on the 400G netlist.
 The times are wall times on the shared machine, where the 200G netlist ran at
 about 25 % of one core. A first run of the 400G row was killed at
 cycle 9,789 while the shared machine had no free memory, and the run in
 the table was started again from the beginning. ``tb_top_xreset`` also
-passes on the 200G RTL, and it fails when ``rst`` is never asserted, because
-every control output is then X.
-
-Equivalence of the units
-------------------------
-
-``make equiv-unit`` synthesizes every unit that ``bsr_top`` instantiates as
-its own top, with the parameters of its instance, and proves its netlist
-equal to its RTL with the equivalence checker. Each module is checked once
-per parameter set, so the two arbiters (``u_mchk_arb`` and ``u_chk_arb``) share
-one check. A unit passes only on a proof. A check that fails or ends without
-an answer within ``EQUIV_WALL`` seconds fails the run. The runs below used
-these commands on commit ``COMMIT_EQUIV``:
-
-.. code-block:: sh
-
-   SYNTH_THREADS=2 make equiv-unit BUILD=200g EQUIV_CHECKS=2 EQUIV_WALL=1200
-   SYNTH_THREADS=2 make equiv-unit BUILD=400g EQUIV_CHECKS=2 EQUIV_WALL=1200
-
-EQUIV_TABLE
+passed on the 200G RTL, and it failed when ``rst`` was never asserted,
+because every control output was then X.
 
 Whole top on commits ``82c76dc`` to ``71c6d5e``
 -----------------------------------------------
@@ -300,8 +533,8 @@ reset register to the AXI4-Lite handshakes (over 190 ps). The port-to-port
 misses of the unit runs below (``bsr_req_tx``, ``bsr_resp_rd``, ``bsr_cq``)
 do not appear in the whole top.
 
-In these runs synthesis warned (SV-276) that the read of ``mem_reg`` in
-``rtl/lib/bsr_fifo.v`` can pass the end of a 7-entry array. It also warned (SV-295) that an unknown
+In these runs synthesis warned that the read of ``mem_reg`` in
+``rtl/lib/bsr_fifo.v`` can pass the end of a 7-entry array. It also warned that an unknown
 ``wb_slot_reg`` of ``bsr_slice_port`` can reach a compare in
 ``bsr_tx_encap``, whose slice port never takes a writeback. Its writeback
 state stays idle after reset, so that compare is never used.
