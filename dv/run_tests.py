@@ -234,11 +234,12 @@ def build_split_bench(test, build_root, file_list, environment, memory):
         print(f"building {test.top} part {test.part} ({test.build}) for {test.name}", flush=True)
         start = time.monotonic()
         with open(work / "build.log", "w") as output:
-            status = subprocess.call(command, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT,
-                                     stdin=subprocess.DEVNULL, env=build_environment,
-                                     start_new_session=True)
-        print(f"built {test.top} part {test.part} ({test.build}) in {time.monotonic() - start:.0f} s",
-              flush=True)
+            process = subprocess.Popen(command, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT,
+                                       stdin=subprocess.DEVNULL, env=build_environment,
+                                       start_new_session=True)
+            status, cpu = wait_with_usage(process, float("inf"))
+        print(f"built {test.top} part {test.part} ({test.build}) in {time.monotonic() - start:.0f} s, "
+              f"{cpu:.0f} s CPU", flush=True)
     if status != 0:
         return last_error((work / "verilator.log").read_text(errors="replace"))
     return ""
