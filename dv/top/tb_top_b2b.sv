@@ -688,12 +688,18 @@ module tb_top_b2b;
     fork
       check_reset_values(0);
       check_reset_values(1);
+
+      // Write the seed's reset value, so that the write address channel is
+      // busy in the first cycle too while every read still sees reset values
+      u_a.u_host.u_axil.write32_expect(`BSR_REG_ENTROPY_SEED, 32'h0);
+      u_b.u_host.u_axil.write32_expect(`BSR_REG_ENTROPY_SEED, 32'h0);
       begin
         @(negedge rst);
         @(posedge clk);
         #0;
         if (!u_a.rx_tvalid || !u_b.rx_tvalid) fail("no receive beat in the first cycle after reset");
         if (!u_a.axil_arvalid || !u_b.axil_arvalid) fail("no register read in the first cycle after reset");
+        if (!u_a.axil_awvalid || !u_b.axil_awvalid) fail("no register write in the first cycle after reset");
         if (!u_a.rx_tready || !u_b.rx_tready) fail("receive ready low in the first cycle after reset");
         u_a.u_mac.rx_at_reset_exit = 0;
         u_b.u_mac.rx_at_reset_exit = 0;
