@@ -66,11 +66,10 @@ regress-coverage:
 
 # CI measures the 200G unit rows that are not marked regress and the
 # top-level rows of CI_COVERAGE_TOP, which share one build of tb_top_b2b.
-# They reach bsr_top and the cover points that need a whole engine (C5 on the
-# sixth local port, C9 from the engine's clients and C11). make coverage
-# keeps the first top-level row of every group.
-CI_COVERAGE_TOP ?= top_reset_200g top_slverr_200g top_psn_wrap_200g top_cold_qps_200g top_srq_200g \
-  top_evict_200g top_lossy_directed_200g
+# They reach bsr_top and the cover points that no unit bench hits (C1, C10
+# at PMTUs of 256 to 4,096 bytes and C11). make coverage keeps the first
+# top-level row of every group.
+CI_COVERAGE_TOP ?= top_reset_200g top_psn_wrap_200g top_evict_200g
 empty :=
 space := $(empty) $(empty)
 ci-coverage:
