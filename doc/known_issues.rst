@@ -196,16 +196,33 @@ Missed targets and failing tests
        Send needs one beat for its WQE and one for its payload. Measured by
        ``req_tx_small_rate`` and ``req_tx_zero_rate``.
    * - Line and branch coverage and cover points
-     - ``make ci`` measures the 200G build (``make ci-coverage``) and ``make
-       regress`` both builds (``make coverage``), from every unit row and the
-       first top-level row of each group. Each build must reach 90% of lines
-       and branches and hit every cover point from C1 to C12. A whole run of
-       either target has not finished yet, so the figures of
-       ``doc/verification.rst`` (section Coverage) come from part of the rows,
-       and whether the targets are met is open. Some cover points are
-       collected in part only: C10 does not tell a message of exactly one
-       PMTU apart and counts the zero and below-one classes over all PMTUs,
-       C11 is collected at the top level only, and C13 has no label.
+     - ``make ci`` measures the 200G build (``make ci-coverage``) from every
+       unit row and three top-level rows, and ``make regress`` both builds
+       (``make coverage``) from every unit row and the first top-level row of
+       each group. Each build must reach 90% of lines and branches and hit
+       every cover point from C1 to C12. The CI rows of the 200G build reach
+       96.5% of lines and 96.6% of branches, but they miss C5 on every label,
+       because no row keeps every wait entry of the cache busy, so
+       ``make ci-coverage`` fails (:doc:`verification`, section Coverage).
+       The run also missed C11 on ``c11_access_after_reset``, because in the
+       first cycle after reset ``top_reset`` offered no register write and
+       the MAC model held transmit ready low. The test now offers both, and
+       whether C11 is hit under Verilator has not been measured yet.
+       ``make coverage`` has not been run whole in either build, and the 400G
+       figures are not known. Some cover points are collected in part only:
+       C10 does not tell a message of exactly one PMTU apart and counts the
+       zero and below-one classes over all PMTUs, C11 is collected at the top
+       level only, and C13 has no label.
+   * - Top-level rows past their time limit under Verilator
+     - With coverage on a machine at a load average of 40 to 70,
+       ``top_srq_200g`` ran past its limit of 600 s and
+       ``top_lossy_directed_200g`` past its limit of 1,200 s, and
+       ``top_evict_200g`` took 1,030 s of its 1,200 s. ``make coverage`` runs the first two as
+       the first rows of their groups, so on such a machine it fails on them.
+   * - ``resp_burst_sends`` fails
+     - On commit ``fcb07a9`` the row fails in the simulator and under
+       Verilator with "21 Sends parked after the window filled". Its cause
+       has not been traced.
    * - Rows that fail under Verilator only
      - Only ``tb_nba_order_selftest`` is listed in ``dv/coverage/xfail.tsv``.
        It keeps, on purpose, the request drive that Verilator 5.052 orders
@@ -216,7 +233,14 @@ Missed targets and failing tests
        and of the top-level rows only those named in ``doc/verification.rst``
        were.
    * - ``make ci`` run time
-     - RUNTIME_PLACEHOLDER
+     - On 2 cores ``make ci`` is estimated at 83 minutes, above the 75
+       minutes aimed at and inside the limit of two hours, and on 8 cores at
+       25 minutes (:doc:`verification`, section Run time). The lane of the
+       checks and coverage sets the length, and the coverage step takes 4,630
+       s of its 4,954 s, of which the 231 unit rows take 3,030 s under
+       Verilator. The test lane is scaled from earlier row times, the
+       mutation tests were not timed again after the second draw, and
+       ``make ci`` has not been run whole.
    * - Completion-order proof of the requester is bounded
      - The proof ``req_comp`` (``doc/formal.rst``, section Requester
        completion order) covers the whole of ``bsr_req_comp`` with two

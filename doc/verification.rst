@@ -570,14 +570,49 @@ top-level bench), as it does in CI on a clean clone.
 on that machine, with 492 passed, 6 known failures and none failed, and its
 rows print 9,956 s of CPU time.
 
-The checks were timed before: lint 103 s, elaboration 12 s, the proofs
-137 s and the mutation tests 86 s of row time, about 545 s of CPU time in
-all. The coverage runner took 2,860 s of CPU time for the 200G rows of
-``make ci-coverage`` (193 rows, in two parts, the first of which also ran 22
-400G rows). The three rows that joined CI coverage since then
-(``resp_pool_p7``, ``resp_rd_smoke_ird`` and ``tb_nba_order_selftest``)
-took under 60 s together. Listing the points of ``bsr_top`` took 28 s of CPU time for one
-build. The estimate uses 2,920 s for the coverage run.
+The checks and the coverage step were timed again on commit ``e16291f``
+(``527831f`` for the coverage rows, with the same RTL and benches), on the
+same 8-core machine at a load average of 40 to 70. The figures are CPU
+times from ``/usr/bin/time`` or from the runner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Step
+     - Wall
+     - CPU
+   * - ``make lint``
+     - 84 s
+     - 58 s
+   * - ``make elab``
+     - 10 s
+     - 7 s
+   * - ``make formal``, 14 proofs passed
+     - 251 s
+     - 173 s
+   * - ``make mutants``, from the earlier draw (not timed again)
+     - not timed
+     - 86 s
+   * - ``make ci-coverage``, 231 unit rows
+     - 4,853 s
+     - 3,030 s
+   * - ``make ci-coverage``, build of ``tb_top_b2b``
+     - 545 to 799 s
+     - 406 s (1 test) to 558 s (7 tests)
+   * - ``make ci-coverage``, its three top-level rows
+     - 1,574 s
+     - 994 s
+   * - ``make ci-coverage``, point list, runner and report
+     - not timed
+     - 48 s
+
+The coverage step of CI therefore takes about 4,630 s of CPU time, with the
+build of 558 s. Its unit rows take two thirds of it, and most of their time
+is the Verilator build of the 34 unit benches. The test lane was not timed
+again. Its figure below scales the row times above by the rows that CI now
+holds (360 unit rows and 135 top-level rows, against 331 and 112), to 534 s
+and 3,054 s.
 
 .. list-table::
    :header-rows: 1
@@ -587,23 +622,36 @@ build. The estimate uses 2,920 s for the coverage run.
      - 8 cores (4 and 4 jobs)
      - 2 cores (1 and 1 job)
    * - ``ci-tests``
-     - (491 + 2,354) / 4 = 711 s
-     - 491 + 2,354 = 2,845 s
+     - (534 + 3,054) / 4 = 897 s
+     - 534 + 3,054 = 3,588 s
    * - ``ci-side``
-     - 103 + 12 + 137 + 86 / 4 + 28 + 2,920 / 4 = 1,032 s
-     - 545 + 28 + 2,920 = 3,493 s
+     - 58 + 7 + 173 + 86 / 4 + 1,221 = 1,481 s
+     - 58 + 7 + 173 + 86 + 4,630 = 4,954 s
    * - ``make ci``
-     - about 1,032 s (17 minutes)
-     - about 3,493 s (58 minutes)
+     - about 1,481 s (25 minutes)
+     - about 4,954 s (83 minutes)
 
-Lint, elaboration and the proofs run one after another on one core, so the
-8-core figure takes their times as they are. The estimate leaves out the
-package check of ``.ci/run`` and the wait for the last rows of a lane, and
-it holds for an idle machine. Where other work shares the cores, scale it
-by the slowdown of the rows (2.1 to 2.6 on the machine above). On both
-machines the lane of the checks and coverage sets the length. ``make
-regress`` adds the regress-only rows to the test lane and the 400G coverage
-to the other lane. ``.ci/run`` was not run whole after these changes.
+On 8 cores the coverage step takes the build and ``top_evict_200g`` one
+after the other on one job (1,173 s, and 1,221 s with the point list and
+the report), while the other three jobs run the unit
+rows and the two short top-level rows (1,137 s each). Lint, elaboration and
+the proofs run one after another on one core, so the 8-core figure takes
+their times as they are. The estimate leaves out the package check of
+``.ci/run`` and the wait for the last rows of a lane, and it holds for an
+idle machine. Where other work shares the cores, scale it by the slowdown of
+the rows (1.3 to 2.6 on the machine above). On both machines the lane of the
+checks and coverage sets the length. On 2 cores it passes the 75 minutes
+aimed at, although CI's coverage keeps only three top-level rows, because
+the unit rows alone take 50 minutes under Verilator. ``make regress`` adds
+the regress-only rows to the test lane and the 400G coverage to the other
+lane. ``make ci`` was not run whole.
+
+``.ci/run`` was checked with ``HOME`` empty and with it unset, with ``make``
+replaced by a stub that prints its arguments. The package check passed and
+``make ci`` was called. With ``HOME`` empty, the simulator (``make test
+T='^lib_skid$'``), a proof (``formal/run.sh arb_rr``), Python with scapy and
+``dv/tb/pcap_check.py`` on a capture written by scapy also passed. Verilator,
+lint and the mutation tests were not run with ``HOME`` empty.
 
 Coverage
 ~~~~~~~~
@@ -626,12 +674,23 @@ is reported as ``XFAIL`` instead, and its coverage counts when it leaves data.
      - Rows
      - Use
    * - ``make ci-coverage``
-     - The 200G rows that CI runs: every unit row and the first top-level row
-       of each of the 36 groups
+     - Every 200G unit row that CI runs, and the top-level rows named by
+       ``CI_COVERAGE_TOP`` in the Makefile
      - Part of ``make ci``
    * - ``make coverage``
-     - The same rows of both builds, with the rows marked ``regress``
+     - Every unit row and the first top-level row of each group, in both
+       builds, with the rows marked ``regress``
      - Part of ``make regress``
+
+The top-level rows of ``make ci-coverage`` are ``top_reset_200g`` (C11 and
+the reset paths of ``bsr_top``), ``top_psn_wrap_200g`` (C1) and
+``top_evict_200g`` (C10 at every PMTU, and eviction). They share one build of
+``tb_top_b2b``, and no unit row hits those cover points. ``top_slverr_200g``
+and ``top_cold_qps_200g`` were measured as well, but together they added 12
+lines and 3 branches and no cover point for 493 s of CPU time, so they were
+left out. The first top-level row of every group, as ``make coverage`` takes
+them, needs six builds, and some of these rows run for many minutes under
+Verilator (section Results), so they run in ``make regress`` only.
 
 CI therefore measures the 200G build only. The two builds differ only in the
 widths of ``rtl/bsr_defs.vh``, so they run the same source lines, but a
@@ -752,7 +811,150 @@ and the step fails when a point from C1 to C12 is missed or has no label.
 Verilator merges the points of a generate loop into one, so each port of C5
 has a label of its own. C13 of the test plan has no label yet.
 
-RESULTS_PLACEHOLDER
+Results
+^^^^^^^
+
+The figures below come from one run of ``make ci-coverage CI_SIDE_JOBS=2
+COVERAGE_MEMORY=10000000000`` on commit ``527831f``, whose RTL and benches
+are those of ``fcb07a9``. That run took seven top-level rows, and two of them
+ran out of time (see below), so the step failed before its report. The
+report was then run on the data of the run without the rows that
+``CI_COVERAGE_TOP`` now leaves out (``python3 dv/coverage/report.py --runs
+DIR --build 200g``, where DIR holds the 231 unit rows and the three top-level
+rows). The 400G build was not measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Figure
+     - 200G build
+   * - Lines
+     - 96.5% (9,047 of 9,372)
+   * - Branches
+     - 96.6% (10,711 of 11,092)
+   * - Files
+     - 103 of 111 reached by a row, and the 8 files of
+       ``dv/coverage/exclusions.tsv`` excluded
+   * - Cover points
+     - 10 of 12 hit. C5 is missed on every label, because no row of the set
+       keeps every wait entry busy. C11 is missed on
+       ``c11_access_after_reset``, because in the first cycle after reset
+       ``top_reset`` offered no register write and the MAC model held
+       transmit ready low. Both are offered since commit ``06a3f2e`` and the
+       change to the MAC model after it.
+   * - Rows
+     - 234, of which 232 passed, ``tb_nba_order_selftest`` is a known
+       failure under Verilator, and ``resp_burst_sends`` failed
+       ("21 Sends parked after the window filled"), as it also does in the
+       simulator on the same commit
+
+The files below 90% in lines or branches are listed here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - File
+     - Lines
+     - Branches
+   * - ``rtl/lib/bsr_ram_1r1w_macro.v``
+     - 11 of 39 (28.2%)
+     - 13 of 41 (31.7%)
+   * - ``rtl/lib/bsr_ram_sp_macro.v``
+     - 11 of 71 (15.5%)
+     - 13 of 73 (17.8%)
+   * - ``rtl/bsr_crc32_rewind.v``
+     - 12 of 31 (38.7%)
+     - 14 of 34 (41.2%)
+   * - ``rtl/bsr_crc32_stream.v``
+     - 24 of 58 (41.4%)
+     - 29 of 69 (42.0%)
+   * - ``rtl/bsr_resp_rx_item.v``
+     - 263 of 306 (85.9%)
+     - 301 of 356 (84.6%)
+   * - ``rtl/bsr_req_tx_fetch.v``
+     - 75 of 85 (88.2%)
+     - 86 of 101 (85.1%)
+   * - ``rtl/bsr_req_comp_resp.v``
+     - 75 of 83 (90.4%)
+     - 86 of 97 (88.7%)
+   * - ``rtl/bsr_req_comp_place.v``
+     - 131 of 145 (90.3%)
+     - 163 of 188 (86.7%)
+   * - ``rtl/bsr_timer_code.v``
+     - 11 of 44 (25.0%)
+     - 2 of 2 (100%)
+   * - ``rtl/bsr_cmd_merge.v``
+     - 14 of 18 (77.8%)
+     - 9 of 10 (90.0%)
+   * - ``rtl/bsr_top.v``
+     - 34 of 35 (97.1%)
+     - 31 of 39 (79.5%)
+
+The times of the run are given below. The machine had 8 cores and a load
+average of 40 to 70 from other work, so the wall times are 1.3 to 2 times
+the CPU times. The whole command took 83 minutes of wall time and 5,112 s of
+CPU time (``/usr/bin/time -v``), and no process passed 5.1 GB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Part
+     - Wall
+     - CPU
+     - Result
+   * - 231 unit rows (sum of the rows)
+     - 4,853 s
+     - 3,030 s
+     - 229 passed, 1 known failure, 1 failed
+   * - Build of ``tb_top_b2b`` part 1, 7 tests
+     - 799 s
+     - 558 s
+     - built
+   * - ``top_reset_200g``
+     - 336 s
+     - 227 s
+     - pass
+   * - ``top_psn_wrap_200g``
+     - 208 s
+     - 153 s
+     - pass
+   * - ``top_evict_200g``
+     - 1,030 s
+     - 615 s
+     - pass
+   * - ``top_slverr_200g``
+     - 440 s
+     - 296 s
+     - pass, left out of CI
+   * - ``top_cold_qps_200g``
+     - 357 s
+     - 197 s
+     - pass, left out of CI
+   * - ``top_srq_200g``
+     - 600 s
+     - not counted
+     - time-out at its 600 s limit
+   * - ``top_lossy_directed_200g``
+     - 1,200 s
+     - not counted
+     - time-out at its 1,200 s limit
+   * - Point list of ``bsr_top`` and the runner, the rest of the total
+     - not timed
+     - 37 s
+     - done
+   * - Report of the 234 rows, run afterwards
+     - 14 s
+     - 11 s
+     - C5 and C11 missed
+
+An earlier run of the whole CI set (every group's first row) on the same
+commit was stopped after 20 minutes. In it the build of ``tb_top_b2b`` part 3
+(4 tests) took 458 s of wall time and 358 s of CPU time, and
+``top_rec_flush_200g`` had used 484 s of CPU time without an end. That set
+has 37 top-level rows in six builds.
 
 Rows that fail under Verilator only
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
