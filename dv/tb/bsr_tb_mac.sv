@@ -41,6 +41,7 @@ module bsr_tb_mac #(
   int unsigned tx_ready_on    = 1;
   int unsigned tx_ready_off   = 0;
   bit          rx_at_reset_exit = 0;
+  bit          tx_ready_at_reset_exit = 0;
   bit          bad_fcs_at[int unsigned];
 
   // Statistics
@@ -206,7 +207,9 @@ module bsr_tb_mac #(
 
   always @(posedge clk) begin
     if (rst) begin
-      s_axis_tx_tready <= 1'b0;
+      // Raise ready during reset when asked, so that it is high in the first
+      // cycle after reset
+      s_axis_tx_tready <= tx_ready_at_reset_exit;
       tx_bytes_q.delete();
       tx_pattern_count = 0;
     end else begin

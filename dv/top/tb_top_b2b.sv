@@ -683,6 +683,8 @@ module tb_top_b2b;
   task automatic first_cycle_accesses();
     u_a.u_mac.rx_at_reset_exit = 1;
     u_b.u_mac.rx_at_reset_exit = 1;
+    u_a.u_mac.tx_ready_at_reset_exit = 1;
+    u_b.u_mac.tx_ready_at_reset_exit = 1;
     u_a.u_mac.send_frame(stray_frame(MAC_A));
     u_b.u_mac.send_frame(stray_frame(MAC_B));
     fork
@@ -700,9 +702,12 @@ module tb_top_b2b;
         if (!u_a.rx_tvalid || !u_b.rx_tvalid) fail("no receive beat in the first cycle after reset");
         if (!u_a.axil_arvalid || !u_b.axil_arvalid) fail("no register read in the first cycle after reset");
         if (!u_a.axil_awvalid || !u_b.axil_awvalid) fail("no register write in the first cycle after reset");
+        if (!u_a.tx_tready || !u_b.tx_tready) fail("transmit ready low in the first cycle after reset");
         if (!u_a.rx_tready || !u_b.rx_tready) fail("receive ready low in the first cycle after reset");
         u_a.u_mac.rx_at_reset_exit = 0;
         u_b.u_mac.rx_at_reset_exit = 0;
+        u_a.u_mac.tx_ready_at_reset_exit = 0;
+        u_b.u_mac.tx_ready_at_reset_exit = 0;
       end
       begin
         repeat (3) @(posedge clk);
