@@ -228,10 +228,10 @@ Missed targets and failing tests
        It keeps, on purpose, the request drive that Verilator 5.052 orders
        differently from the simulator. The ``resp_rd_spec`` and
        ``resp_rd_smoke`` rows of both builds pass under Verilator since their
-       benches drop valid at the falling edge. ``resp_pool_p3_400g`` and
-       ``resp_pool_p7_400g`` were not run under Verilator after the change,
-       and of the top-level rows only those named in ``doc/verification.rst``
-       were.
+       benches drop valid at the falling edge, and so do
+       ``resp_pool_p3_400g`` and ``resp_pool_p7_400g``. Of the top-level
+       rows only those named in :doc:`verification` were run under
+       Verilator.
    * - ``make ci`` run time
      - On 2 cores ``make ci`` is estimated at 83 minutes, above the 75
        minutes aimed at and inside the limit of two hours, and on 8 cores at

@@ -648,8 +648,9 @@ lane. ``make ci`` was not run whole.
 
 ``.ci/run`` was checked with ``HOME`` empty and with it unset, with ``make``
 replaced by a stub that prints its arguments. The package check passed and
-``make ci`` was called. With ``HOME`` empty, the simulator (``make test
-T='^lib_skid$'``), a proof (``formal/run.sh arb_rr``), Python with scapy and
+``make ci`` was called. With ``HOME`` empty or naming an empty folder, a
+simulator row (``make test T='^lib_arb_rr$'`` and ``T='^lib_skid$'``), a
+proof (``formal/run.sh arb_rr``), Python with scapy and
 ``dv/tb/pcap_check.py`` on a capture written by scapy also passed. Verilator,
 lint and the mutation tests were not run with ``HOME`` empty.
 
@@ -1022,8 +1023,10 @@ All 45 ``resp_rd_smoke`` and ``resp_rd_spec`` rows of both builds pass under
 Verilator with coverage (``python3 dv/run_tests.py --runner verilate
 --filter '^resp_rd_(spec|smoke)_'`` with ``COVERAGE=1``), and in the
 simulator (``make test T='^resp_rd_(smoke|spec)_'``). The 400G rows
-``resp_pool_p3_400g`` and ``resp_pool_p7_400g`` were not run under Verilator
-after the change.
+``resp_pool_p3_400g`` and ``resp_pool_p7_400g`` pass under Verilator with
+coverage as well (``COVERAGE=1 python3 dv/run_tests.py --runner verilate
+--filter '^resp_pool_p[37]_400g$'`` on commit ``f915286``, 127 s and 2 s of
+CPU time).
 
 The runner sets three things that the simulator and Verilator do
 differently:
