@@ -206,8 +206,9 @@ Missed targets and failing tests
        ``make ci-coverage`` fails (:doc:`verification`, section Coverage).
        The run also missed C11 on ``c11_access_after_reset``, because in the
        first cycle after reset ``top_reset`` offered no register write and
-       the MAC model held transmit ready low. The test now offers both, and
-       whether C11 is hit under Verilator has not been measured yet.
+       the MAC model held transmit ready low. The test now offers both, and a
+       run of ``top_reset_200g`` under Verilator on commit ``f915286`` hit
+       the label four times, so C5 is the only point that the CI rows miss.
        ``make coverage`` has not been run whole in either build, and the 400G
        figures are not known. Some cover points are collected in part only:
        C10 does not tell a message of exactly one PMTU apart and counts the

@@ -842,8 +842,11 @@ rows). The 400G build was not measured.
        keeps every wait entry busy. C11 is missed on
        ``c11_access_after_reset``, because in the first cycle after reset
        ``top_reset`` offered no register write and the MAC model held
-       transmit ready low. Both are offered since commit ``06a3f2e`` and the
-       change to the MAC model after it.
+       transmit ready low. Both are offered since commit ``f915286``. A run of
+       ``top_reset_200g`` alone under Verilator on that commit (409 s of CPU
+       time for the build and 191 s for the row) hit the label four times.
+       The report over the other 233 rows of the run above and this one
+       gives the same lines and branches and 11 of 12 points, C5 missed.
    * - Rows
      - 234, of which 232 passed, ``tb_nba_order_selftest`` is a known
        failure under Verilator, and ``resp_burst_sends`` failed
