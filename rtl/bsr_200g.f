@@ -93,6 +93,7 @@ rtl/bsr_req_comp_resp.v
 rtl/bsr_req_comp_retire.v
 rtl/bsr_req_comp_exec.v
 rtl/bsr_req_comp_post.v
+rtl/bsr_req_comp_feedback.v
 rtl/bsr_req_comp_out.v
 rtl/bsr_req_comp_place.v
 rtl/bsr_req_comp_pipe.v

@@ -303,8 +303,14 @@ module bsr_req_comp #(
   assign s_txerr_ready = take_txerr;
 
   // Fill and writeback wait until the pipeline and the walk queue are empty.
+  // A writeback also waits until the feedback of its slot has left, so that
+  // the merged items of a slot always belong to one QP.
+  wire feedback_slice_busy;
+  wire feedback_stage_busy;
+  wire [$clog2(NUM_SLOTS+1)-1:0] feedback_count;
   wire drained = !s1_valid_reg && !s2_valid_reg && !s3_valid_reg && !walk_valid &&
-      (walk_count == {SIDE_CW{1'b0}});
+      (walk_count == {SIDE_CW{1'b0}}) && !feedback_stage_busy &&
+      !(s_wb_valid && feedback_slice_busy);
   wire fill_write;
   wire wb_read;
 
@@ -395,6 +401,7 @@ module bsr_req_comp #(
 
   // post stage words, side queues, free list and event queue
   bsr_req_comp_queues #(
+      .NUM_SLOTS(NUM_SLOTS),
       .NUM_REC(NUM_REC),
       .SIDE_DEPTH(SIDE_DEPTH),
       .EV_DEPTH(EV_DEPTH),
@@ -444,6 +451,10 @@ module bsr_req_comp #(
       .flush_valid(flush_valid),
       .flush_from_msn(s3_flush_from_msn_reg),
       .ev_count(ev_count),
+      .slice_slot(s_wb_slot),
+      .feedback_slice_busy(feedback_slice_busy),
+      .feedback_stage_busy(feedback_stage_busy),
+      .feedback_count(feedback_count),
       .m_pin_valid(m_pin_valid),
       .m_pin_ready(m_pin_ready),
       .m_pin_slot(m_pin_slot),
@@ -564,6 +575,7 @@ module bsr_req_comp #(
     slice_rd_data,
     s2_bypass,
     s2_stale,
+    feedback_count,
     1'b0
   };
 

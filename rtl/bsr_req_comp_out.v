@@ -3,30 +3,24 @@
 `include "bsr_defs.vh"
 
 module bsr_req_comp_out #(
-    parameter DEPTH = 8,
-    parameter ADV_BODY_W = 64,
-    parameter POST_BODY_W = 112
+    parameter DEPTH = 8
 ) (
     input wire clk,
     input wire rst,
 
     input wire s_ev_valid,
+    input wire [`BSR_SLOT_W-1:0] s_ev_slot,
     input wire [`BSR_QPN_W-1:0] s_ev_qpn,
-    input wire s_ev_adv_valid,
-    input wire [ADV_BODY_W-1:0] s_ev_adv_body,
+    input wire s_ev_order,
     input wire s_ev_cqe_valid,
     input wire [`BSR_CR_W-1:0] s_ev_cqe,
-    input wire s_ev_post_valid,
-    input wire [`BSR_LK_W-1:0] s_ev_post_kind,
-    input wire [POST_BODY_W-1:0] s_ev_post_body,
     input wire s_ev_qperr_valid,
     input wire s_ev_flush_valid,
     input wire [`BSR_IDX_W-1:0] s_ev_flush_sq_idx,
     output wire [$clog2(DEPTH+1)-1:0] ev_count,
 
-    output wire m_local_valid,
-    input wire m_local_ready,
-    output wire [`BSR_LI_W-1:0] m_local_data,
+    output wire [`BSR_SLOT_W-1:0] order_slot,
+    input wire order_busy,
 
     output wire m_cr_valid,
     input wire m_cr_ready,
@@ -43,23 +37,18 @@ module bsr_req_comp_out #(
 );
 
   // event word
-  localparam EV_QPN = 0;
-  localparam EV_ADV_VALID = EV_QPN + `BSR_QPN_W;
-  localparam EV_ADV_BODY = EV_ADV_VALID + 1;
-  localparam EV_CQE_VALID = EV_ADV_BODY + ADV_BODY_W;
+  localparam EV_SLOT = 0;
+  localparam EV_QPN = EV_SLOT + `BSR_SLOT_W;
+  localparam EV_ORDER = EV_QPN + `BSR_QPN_W;
+  localparam EV_CQE_VALID = EV_ORDER + 1;
   localparam EV_CQE = EV_CQE_VALID + 1;
-  localparam EV_POST_VALID = EV_CQE + `BSR_CR_W;
-  localparam EV_POST_KIND = EV_POST_VALID + 1;
-  localparam EV_POST_BODY = EV_POST_KIND + `BSR_LK_W;
-  localparam EV_QPERR = EV_POST_BODY + POST_BODY_W;
+  localparam EV_QPERR = EV_CQE + `BSR_CR_W;
   localparam EV_FLUSH = EV_QPERR + 1;
   localparam EV_FLUSH_IDX = EV_FLUSH + 1;
   localparam EV_W = EV_FLUSH_IDX + `BSR_IDX_W;
 
   localparam QUEUE_DEPTH = DEPTH - 1;
   localparam QUEUE_CW = $clog2(QUEUE_DEPTH + 1);
-  localparam LOW_W = EV_W / 2;
-  localparam HIGH_W = EV_W - LOW_W;
 
   wire [EV_W-1:0] in_word;
   wire [EV_W-1:0] queue_word;
@@ -67,20 +56,14 @@ module bsr_req_comp_out #(
   wire [QUEUE_CW-1:0] queue_count;
   wire head_pop;
   wire unused_ready;
-  wire unused_high_ready;
-  wire unused_high_valid;
-  wire [QUEUE_CW-1:0] unused_high_count;
 
   reg head_valid_reg;
   reg head_valid_next;
   reg [EV_W-1:0] head_word_reg;
 
-  reg adv_done_reg;
-  reg adv_done_next;
+  reg order_ok_reg;
   reg cqe_done_reg;
   reg cqe_done_next;
-  reg post_done_reg;
-  reg post_done_next;
   reg qperr_done_reg;
   reg qperr_done_next;
   reg flush_done_reg;
@@ -90,14 +73,11 @@ module bsr_req_comp_out #(
     s_ev_flush_sq_idx,
     s_ev_flush_valid,
     s_ev_qperr_valid,
-    s_ev_post_body,
-    s_ev_post_kind,
-    s_ev_post_valid,
     s_ev_cqe,
     s_ev_cqe_valid,
-    s_ev_adv_body,
-    s_ev_adv_valid,
-    s_ev_qpn
+    s_ev_order,
+    s_ev_qpn,
+    s_ev_slot
   };
 
   // The head event sits in a register, so that the output ports are driven
@@ -108,91 +88,60 @@ module bsr_req_comp_out #(
   wire load_queue = queue_valid && head_free;
 
   // Room is checked before an op enters the pipeline, so a push never meets a
-  // full queue. The queue and the head hold DEPTH events together. The queue
-  // is two FIFOs of half the word, moved in step, to keep each array under
-  // the synthesis limit of 4,096 flop bits.
+  // full queue. The queue and the head hold DEPTH events together.
   bsr_fifo #(
-      .WIDTH(LOW_W),
+      .WIDTH(EV_W),
       .DEPTH(QUEUE_DEPTH)
   ) u_queue (
       .clk(clk),
       .rst(rst),
       .s_valid(s_ev_valid && !load_input),
       .s_ready(unused_ready),
-      .s_data(in_word[LOW_W-1:0]),
+      .s_data(in_word),
       .m_valid(queue_valid),
       .m_ready(load_queue),
-      .m_data(queue_word[LOW_W-1:0]),
+      .m_data(queue_word),
       .count(queue_count)
-  );
-
-  bsr_fifo #(
-      .WIDTH(HIGH_W),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_queue_high (
-      .clk(clk),
-      .rst(rst),
-      .s_valid(s_ev_valid && !load_input),
-      .s_ready(unused_high_ready),
-      .s_data(in_word[EV_W-1:LOW_W]),
-      .m_valid(unused_high_valid),
-      .m_ready(load_queue),
-      .m_data(queue_word[EV_W-1:LOW_W]),
-      .count(unused_high_count)
   );
 
   assign ev_count = {{($clog2(DEPTH + 1) - QUEUE_CW) {1'b0}}, queue_count} + head_valid_reg;
 
   wire [`BSR_QPN_W-1:0] head_qpn = head_word_reg[EV_QPN+:`BSR_QPN_W];
-  wire head_adv = head_word_reg[EV_ADV_VALID];
+  wire head_order = head_word_reg[EV_ORDER];
   wire head_cqe = head_word_reg[EV_CQE_VALID];
-  wire head_post = head_word_reg[EV_POST_VALID];
   wire head_qperr = head_word_reg[EV_QPERR];
   wire head_flush = head_word_reg[EV_FLUSH];
 
-  // ADVANCE goes before the CQEs it releases, and the flush hand-off after
-  // the last CQE
-  wire adv_pending = head_valid_reg && head_adv && !adv_done_reg;
-  wire post_pending = head_valid_reg && head_post && !post_done_reg;
+  assign order_slot = head_word_reg[EV_SLOT+:`BSR_SLOT_W];
+
+  // A completion request goes after the REWIND or ADVANCE of its own event
+  // has been taken by the cache. The check is registered, so it is not used
+  // in the first cycle of a head.
   wire cqe_pending = head_valid_reg && head_cqe && !cqe_done_reg;
-  wire adv_clear = !head_adv || adv_done_reg;
   wire cqe_clear = !head_cqe || cqe_done_reg;
 
-  assign m_local_valid = adv_pending || post_pending;
-  assign m_local_data[`BSR_LI_KIND] = adv_pending ? `BSR_LK_ADVANCE :
-      head_word_reg[EV_POST_KIND+:`BSR_LK_W];
-  assign m_local_data[`BSR_LI_QPN] = head_qpn;
-  assign m_local_data[`BSR_LI_BODY] = adv_pending ?
-      {{(`BSR_LI_BODY_W - ADV_BODY_W) {1'b0}}, head_word_reg[EV_ADV_BODY+:ADV_BODY_W]} :
-      {{(`BSR_LI_BODY_W - POST_BODY_W) {1'b0}}, head_word_reg[EV_POST_BODY+:POST_BODY_W]};
-
-  assign m_cr_valid = cqe_pending && adv_clear;
+  assign m_cr_valid = cqe_pending && (!head_order || order_ok_reg);
   assign m_cr_data = head_word_reg[EV_CQE+:`BSR_CR_W];
 
   assign m_qperr_valid = head_valid_reg && head_qperr && !qperr_done_reg;
   assign m_qperr_qpn = head_qpn;
 
+  // the flush hand-off after the last CQE
   assign m_flush_valid = head_valid_reg && head_flush && !flush_done_reg && cqe_clear;
   assign m_flush_qpn = head_qpn;
   assign m_flush_sq_idx = head_word_reg[EV_FLUSH_IDX+:`BSR_IDX_W];
 
-  wire adv_fire = adv_pending && m_local_ready;
-  wire post_fire = post_pending && !adv_pending && m_local_ready;
   wire cqe_fire = m_cr_valid && m_cr_ready;
   wire qperr_fire = m_qperr_valid && m_qperr_ready;
   wire flush_fire = m_flush_valid && m_flush_ready;
 
   assign head_pop = head_valid_reg &&
-      (!head_adv || adv_done_reg || adv_fire) &&
-      (!head_post || post_done_reg || post_fire) &&
       (!head_cqe || cqe_done_reg || cqe_fire) &&
       (!head_qperr || qperr_done_reg || qperr_fire) &&
       (!head_flush || flush_done_reg || flush_fire);
 
   // track the parts of the head event already sent
   always @(*) begin
-    adv_done_next   = adv_done_reg || adv_fire;
-    post_done_next  = post_done_reg || post_fire;
     cqe_done_next   = cqe_done_reg || cqe_fire;
     qperr_done_next = qperr_done_reg || qperr_fire;
     flush_done_next = flush_done_reg || flush_fire;
@@ -204,8 +153,6 @@ module bsr_req_comp_out #(
       head_valid_next = 1'b1;
     end
     if (head_pop) begin
-      adv_done_next   = 1'b0;
-      post_done_next  = 1'b0;
       cqe_done_next   = 1'b0;
       qperr_done_next = 1'b0;
       flush_done_next = 1'b0;
@@ -223,15 +170,13 @@ module bsr_req_comp_out #(
   always @(posedge clk) begin
     if (rst) begin
       head_valid_reg <= 1'b0;
-      adv_done_reg   <= 1'b0;
-      post_done_reg  <= 1'b0;
+      order_ok_reg   <= 1'b0;
       cqe_done_reg   <= 1'b0;
       qperr_done_reg <= 1'b0;
       flush_done_reg <= 1'b0;
     end else begin
       head_valid_reg <= head_valid_next;
-      adv_done_reg   <= adv_done_next;
-      post_done_reg  <= post_done_next;
+      order_ok_reg   <= head_valid_reg && !(load_input || load_queue) && !order_busy;
       cqe_done_reg   <= cqe_done_next;
       qperr_done_reg <= qperr_done_next;
       flush_done_reg <= flush_done_next;

@@ -3,6 +3,7 @@
 `include "bsr_defs.vh"
 
 module bsr_req_comp_queues #(
+    parameter NUM_SLOTS = `BSR_NUM_SLOTS,
     parameter NUM_REC = `BSR_NUM_REC,
     parameter SIDE_DEPTH = 8,
     parameter EV_DEPTH = 8,
@@ -57,6 +58,10 @@ module bsr_req_comp_queues #(
     input wire flush_valid,
     input wire flush_from_msn,
     output wire [$clog2(EV_DEPTH+1)-1:0] ev_count,
+    input wire [`BSR_SLOT_W-1:0] slice_slot,
+    output wire feedback_slice_busy,
+    output wire feedback_stage_busy,
+    output wire [$clog2(NUM_SLOTS+1)-1:0] feedback_count,
 
     output wire m_pin_valid,
     input wire m_pin_ready,
@@ -212,31 +217,58 @@ module bsr_req_comp_queues #(
       .count(free_count)
   );
 
-  // The bodies of ADVANCE, CREDIT and REWIND items end at bit 63 and bit 243,
-  // so the event queue keeps only those bits to stay within a flop array.
-  bsr_req_comp_out #(
-      .DEPTH(EV_DEPTH),
+  // REWIND, CREDIT and ADVANCE items merge per slot, so that no op waits
+  // for their room. The bodies of ADVANCE and REWIND items end at bit 63 and
+  // bit 243, and only those bits are kept.
+  wire order_busy;
+  wire [`BSR_SLOT_W-1:0] order_slot;
+
+  bsr_req_comp_feedback #(
+      .NUM_SLOTS(NUM_SLOTS),
       .ADV_BODY_W(ADV_BODY_W),
-      .POST_BODY_W(POST_BODY_W)
+      .REW_BODY_W(POST_BODY_W)
+  ) u_feedback (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(op_valid),
+      .s_slot(op_slot),
+      .s_qpn(op_qpn),
+      .s_adv_valid(adv_valid),
+      .s_adv_body(adv_body[ADV_BODY_W-1:0]),
+      .s_rew_valid(post_valid && rewind_post),
+      .s_rew_body(post_body[POST_BODY_W-1:0]),
+      .s_credit_valid(post_valid && credit_post && !rewind_post),
+      .s_credit_ssn(post_body[`BSR_LB_CREDIT_SSN]),
+      .s_credit_psn(post_body[`BSR_LB_CREDIT_PSN]),
+      .s_credit_ord(post_body[`BSR_LB_CREDIT_ORD]),
+      .order_slot(order_slot),
+      .order_busy(order_busy),
+      .slice_slot(slice_slot),
+      .slice_busy(feedback_slice_busy),
+      .stage_busy(feedback_stage_busy),
+      .pending_count(feedback_count),
+      .m_local_valid(m_local_valid),
+      .m_local_ready(m_local_ready),
+      .m_local_data(m_local_data)
+  );
+
+  bsr_req_comp_out #(
+      .DEPTH(EV_DEPTH)
   ) u_out (
       .clk(clk),
       .rst(rst),
-      .s_ev_valid(op_valid && (adv_valid || cqe_valid || post_valid || qperr_valid || flush_valid)),
+      .s_ev_valid(op_valid && (cqe_valid || qperr_valid || flush_valid)),
+      .s_ev_slot(op_slot),
       .s_ev_qpn(op_qpn),
-      .s_ev_adv_valid(adv_valid),
-      .s_ev_adv_body(adv_valid ? adv_body[ADV_BODY_W-1:0] : {ADV_BODY_W{1'b0}}),
+      .s_ev_order(adv_valid || (post_valid && rewind_post)),
       .s_ev_cqe_valid(cqe_valid),
       .s_ev_cqe(cqe_valid ? cqe_data : {`BSR_CR_W{1'b0}}),
-      .s_ev_post_valid(post_valid),
-      .s_ev_post_kind(post_item[`BSR_LI_KIND]),
-      .s_ev_post_body(post_body[POST_BODY_W-1:0]),
       .s_ev_qperr_valid(qperr_valid),
       .s_ev_flush_valid(flush_valid),
       .s_ev_flush_sq_idx(flush_sq_idx),
       .ev_count(ev_count),
-      .m_local_valid(m_local_valid),
-      .m_local_ready(m_local_ready),
-      .m_local_data(m_local_data),
+      .order_slot(order_slot),
+      .order_busy(order_busy),
       .m_cr_valid(m_cr_valid),
       .m_cr_ready(m_cr_ready),
       .m_cr_data(m_cr_data),
@@ -259,6 +291,7 @@ module bsr_req_comp_queues #(
     adv_item[`BSR_LI_KIND],
     adv_item[`BSR_LI_QPN],
     post_item[`BSR_LI_QPN],
+    post_item[`BSR_LI_KIND],
     adv_body[`BSR_LI_BODY_W-1:ADV_BODY_W],
     post_body[`BSR_LI_BODY_W-1:POST_BODY_W],
     1'b0

@@ -432,6 +432,15 @@ module tb_bsr_req_comp;
           if (cycle - nak_taken > nak_latency_max) nak_latency_max = cycle - nak_taken;
           nak_taken = -1;
         end
+        // A REWIND replaces the earlier ones of its QP that were not yet taken.
+        while (qps[qp].exp_rewind.size() > 1 &&
+               !(body[`BSR_LB_REW_PSN] == qps[qp].exp_rewind[0].psn &&
+                 body[`BSR_LB_REW_SSN] == qps[qp].exp_rewind[0].ssn)) begin
+          $display("  QP %0d REWIND PSN %0h merged into a later one", qp, qps[qp].exp_rewind[0].psn);
+          void'(qps[qp].exp_rewind.pop_front());
+        end
+        adv_seen[qp] = 1;
+        adv_ssn[qp] = body[`BSR_LB_REW_SSN];
         if (qps[qp].exp_rewind.size() == 0) begin
           fail_check($sformatf("QP %0d: unexpected REWIND", qp));
         end else begin

@@ -1,0 +1,295 @@
+// Requester completion feedback per slot
+
+`include "bsr_defs.vh"
+
+module bsr_req_comp_feedback #(
+    parameter NUM_SLOTS = `BSR_NUM_SLOTS,
+    parameter ADV_BODY_W = 64,
+    parameter REW_BODY_W = 244
+) (
+    input wire clk,
+    input wire rst,
+
+    input wire s_valid,
+    input wire [`BSR_SLOT_W-1:0] s_slot,
+    input wire [`BSR_QPN_W-1:0] s_qpn,
+    input wire s_adv_valid,
+    input wire [ADV_BODY_W-1:0] s_adv_body,
+    input wire s_rew_valid,
+    input wire [REW_BODY_W-1:0] s_rew_body,
+    input wire s_credit_valid,
+    input wire [`BSR_SSN_W-1:0] s_credit_ssn,
+    input wire [`BSR_PSN_W-1:0] s_credit_psn,
+    input wire [`BSR_RC_ORD_W-1:0] s_credit_ord,
+
+    input wire [`BSR_SLOT_W-1:0] order_slot,
+    output wire order_busy,
+    input wire [`BSR_SLOT_W-1:0] slice_slot,
+    output wire slice_busy,
+    output wire stage_busy,
+    output wire [$clog2(NUM_SLOTS+1)-1:0] pending_count,
+
+    output wire m_local_valid,
+    input wire m_local_ready,
+    output wire [`BSR_LI_W-1:0] m_local_data
+);
+
+  localparam SLOT_AW = (NUM_SLOTS > 1) ? $clog2(NUM_SLOTS) : 1;
+  localparam COUNT_W = $clog2(NUM_SLOTS + 1);
+  localparam ORD_W = `BSR_RC_ORD_W;
+  localparam CREDIT_W = ORD_W + `BSR_PSN_W + `BSR_SSN_W;
+
+  // merge stage
+  reg b_valid_reg;
+  reg [SLOT_AW-1:0] b_slot_reg;
+  reg [`BSR_QPN_W-1:0] b_qpn_reg;
+  reg b_adv_reg;
+  reg [ADV_BODY_W-1:0] b_adv_body_reg;
+  reg b_rew_reg;
+  reg [REW_BODY_W-1:0] b_rew_body_reg;
+  reg b_credit_reg;
+  reg [`BSR_SSN_W-1:0] b_credit_ssn_reg;
+  reg [`BSR_PSN_W-1:0] b_credit_psn_reg;
+  reg [ORD_W-1:0] b_credit_ord_reg;
+  reg b_ord_forward_reg;
+  reg [ORD_W-1:0] ord_last_reg;
+
+  // pending kinds and the queued mark of each slot
+  reg [NUM_SLOTS-1:0] rew_pend_reg;
+  reg [NUM_SLOTS-1:0] adv_pend_reg;
+  reg [NUM_SLOTS-1:0] credit_pend_reg;
+  reg [NUM_SLOTS-1:0] queued_reg;
+
+  // drain stage
+  reg out_valid_reg;
+  reg [SLOT_AW-1:0] out_slot_reg;
+  reg out_rew_reg;
+  reg out_adv_reg;
+  reg out_credit_reg;
+
+  wire [ORD_W-1:0] ord_rd_data;
+  wire [`BSR_QPN_W-1:0] qpn_rd_data;
+  wire [ADV_BODY_W-1:0] adv_rd_data;
+  wire [REW_BODY_W-1:0] rew_rd_data;
+  wire [CREDIT_W-1:0] credit_rd_data;
+
+  wire order_valid;
+  wire [SLOT_AW-1:0] order_head;
+  wire [COUNT_W-1:0] order_count;
+  wire unused_order_ready;
+
+  wire [SLOT_AW-1:0] s_index = s_slot[SLOT_AW-1:0];
+
+  // Sum the Read and Atomic counts of merged CREDITs. The count of the push
+  // just ahead is forwarded, because its RAM write lands in the cycle of
+  // this push's read.
+  wire b_any = b_valid_reg && (b_adv_reg || b_rew_reg || b_credit_reg);
+  wire [ORD_W-1:0] ord_old = b_ord_forward_reg ? ord_last_reg : ord_rd_data;
+  wire [ORD_W-1:0] ord_sum = (credit_pend_reg[b_slot_reg] ? ord_old : {ORD_W{1'b0}}) +
+      b_credit_ord_reg;
+  wire b_push_order = b_any && !queued_reg[b_slot_reg];
+
+  // REWIND, then ADVANCE, then CREDIT
+  wire send_rew = out_rew_reg;
+  wire send_adv = !out_rew_reg && out_adv_reg;
+  wire send_credit = !out_rew_reg && !out_adv_reg && out_credit_reg;
+  wire out_last = (send_rew && !out_adv_reg && !out_credit_reg) ||
+      (send_adv && !out_credit_reg) || send_credit || !(out_rew_reg || out_adv_reg || out_credit_reg);
+
+  // Take the head slot unless the merge stage writes it in this cycle.
+  wire out_free = !out_valid_reg || !m_local_valid || (m_local_ready && out_last);
+  wire pop = order_valid && out_free && !(b_any && (b_slot_reg == order_head));
+
+  bsr_ram_1r1w #(
+      .DEPTH(NUM_SLOTS),
+      .WIDTH(ORD_W)
+  ) u_ord_ram (
+      .clk(clk),
+      .rst(rst),
+      .wr_en(b_valid_reg && b_credit_reg),
+      .wr_addr(b_slot_reg),
+      .wr_data(ord_sum),
+      .rd_en(s_valid && s_credit_valid),
+      .rd_addr(s_index),
+      .rd_data(ord_rd_data)
+  );
+
+  bsr_ram_1r1w #(
+      .DEPTH(NUM_SLOTS),
+      .WIDTH(`BSR_QPN_W)
+  ) u_qpn_ram (
+      .clk(clk),
+      .rst(rst),
+      .wr_en(b_any),
+      .wr_addr(b_slot_reg),
+      .wr_data(b_qpn_reg),
+      .rd_en(pop),
+      .rd_addr(order_head),
+      .rd_data(qpn_rd_data)
+  );
+
+  bsr_ram_1r1w #(
+      .DEPTH(NUM_SLOTS),
+      .WIDTH(REW_BODY_W)
+  ) u_rew_ram (
+      .clk(clk),
+      .rst(rst),
+      .wr_en(b_valid_reg && b_rew_reg),
+      .wr_addr(b_slot_reg),
+      .wr_data(b_rew_body_reg),
+      .rd_en(pop),
+      .rd_addr(order_head),
+      .rd_data(rew_rd_data)
+  );
+
+  bsr_ram_1r1w #(
+      .DEPTH(NUM_SLOTS),
+      .WIDTH(ADV_BODY_W)
+  ) u_adv_ram (
+      .clk(clk),
+      .rst(rst),
+      .wr_en(b_valid_reg && b_adv_reg && !b_rew_reg),
+      .wr_addr(b_slot_reg),
+      .wr_data(b_adv_body_reg),
+      .rd_en(pop),
+      .rd_addr(order_head),
+      .rd_data(adv_rd_data)
+  );
+
+  bsr_ram_1r1w #(
+      .DEPTH(NUM_SLOTS),
+      .WIDTH(CREDIT_W)
+  ) u_credit_ram (
+      .clk(clk),
+      .rst(rst),
+      .wr_en(b_valid_reg && b_credit_reg),
+      .wr_addr(b_slot_reg),
+      .wr_data({ord_sum, b_credit_psn_reg, b_credit_ssn_reg}),
+      .rd_en(pop),
+      .rd_addr(order_head),
+      .rd_data(credit_rd_data)
+  );
+
+  // Every slot enters the order FIFO at most once, so it never fills.
+  bsr_fifo_ram #(
+      .WIDTH(SLOT_AW),
+      .DEPTH(NUM_SLOTS)
+  ) u_order (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(b_push_order),
+      .s_ready(unused_order_ready),
+      .s_data(b_slot_reg),
+      .m_valid(order_valid),
+      .m_ready(pop),
+      .m_data(order_head),
+      .count(order_count)
+  );
+
+  assign pending_count = order_count;
+
+  assign m_local_valid = out_valid_reg && (out_rew_reg || out_adv_reg || out_credit_reg);
+  assign m_local_data[`BSR_LI_KIND] = send_rew ? `BSR_LK_REWIND :
+      send_adv ? `BSR_LK_ADVANCE : `BSR_LK_CREDIT;
+  assign m_local_data[`BSR_LI_QPN] = qpn_rd_data;
+  assign m_local_data[`BSR_LI_BODY] = send_rew ?
+      {{(`BSR_LI_BODY_W - REW_BODY_W) {1'b0}}, rew_rd_data} : send_adv ?
+      {{(`BSR_LI_BODY_W - ADV_BODY_W) {1'b0}}, adv_rd_data} :
+      {{(`BSR_LI_BODY_W - CREDIT_W) {1'b0}}, credit_rd_data};
+
+  wire local_fire = m_local_valid && m_local_ready;
+
+  // A completion request waits while a REWIND or ADVANCE of its slot has not
+  // been taken by the cache.
+  wire [SLOT_AW-1:0] order_index = order_slot[SLOT_AW-1:0];
+  assign order_busy = rew_pend_reg[order_index] || adv_pend_reg[order_index] ||
+      (b_valid_reg && (b_rew_reg || b_adv_reg) && (b_slot_reg == order_index)) ||
+      (out_valid_reg && (out_rew_reg || out_adv_reg) && (out_slot_reg == order_index));
+
+  // A fill or writeback of a slot waits until its feedback has left the table.
+  wire [SLOT_AW-1:0] slice_index = slice_slot[SLOT_AW-1:0];
+  assign slice_busy = rew_pend_reg[slice_index] || adv_pend_reg[slice_index] ||
+      credit_pend_reg[slice_index];
+  assign stage_busy = b_valid_reg;
+
+  // merge stage registers
+  always @(posedge clk) begin
+    b_slot_reg <= s_index;
+    b_qpn_reg <= s_qpn;
+    b_adv_reg <= s_adv_valid;
+    b_adv_body_reg <= s_adv_body;
+    b_rew_reg <= s_rew_valid;
+    b_rew_body_reg <= s_rew_body;
+    b_credit_reg <= s_credit_valid;
+    b_credit_ssn_reg <= s_credit_ssn;
+    b_credit_psn_reg <= s_credit_psn;
+    b_credit_ord_reg <= s_credit_ord;
+    if (b_valid_reg && b_credit_reg) begin
+      ord_last_reg <= ord_sum;
+    end
+  end
+
+  // pending bits, order marks and the drain stage
+  always @(posedge clk) begin
+    if (rst) begin
+      b_valid_reg <= 1'b0;
+      b_ord_forward_reg <= 1'b0;
+      rew_pend_reg <= {NUM_SLOTS{1'b0}};
+      adv_pend_reg <= {NUM_SLOTS{1'b0}};
+      credit_pend_reg <= {NUM_SLOTS{1'b0}};
+      queued_reg <= {NUM_SLOTS{1'b0}};
+      out_valid_reg <= 1'b0;
+      out_slot_reg <= {SLOT_AW{1'b0}};
+      out_rew_reg <= 1'b0;
+      out_adv_reg <= 1'b0;
+      out_credit_reg <= 1'b0;
+    end else begin
+      b_valid_reg <= s_valid && (s_adv_valid || s_rew_valid || s_credit_valid);
+      b_ord_forward_reg <= b_valid_reg && b_credit_reg && (b_slot_reg == s_index);
+
+      if (pop) begin
+        rew_pend_reg[order_head] <= 1'b0;
+        adv_pend_reg[order_head] <= 1'b0;
+        credit_pend_reg[order_head] <= 1'b0;
+        queued_reg[order_head] <= 1'b0;
+      end
+
+      // A REWIND replaces the ADVANCE items before it, because it restarts
+      // at or after each of their positions.
+      if (b_any) begin
+        queued_reg[b_slot_reg] <= 1'b1;
+        if (b_rew_reg) begin
+          rew_pend_reg[b_slot_reg] <= 1'b1;
+          adv_pend_reg[b_slot_reg] <= 1'b0;
+        end else if (b_adv_reg) begin
+          adv_pend_reg[b_slot_reg] <= 1'b1;
+        end
+        if (b_credit_reg) begin
+          credit_pend_reg[b_slot_reg] <= 1'b1;
+        end
+      end
+
+      if (pop) begin
+        out_valid_reg <= 1'b1;
+        out_slot_reg <= order_head;
+        out_rew_reg <= rew_pend_reg[order_head];
+        out_adv_reg <= adv_pend_reg[order_head];
+        out_credit_reg <= credit_pend_reg[order_head];
+      end else if (out_valid_reg) begin
+        if (local_fire && send_rew) begin
+          out_rew_reg <= 1'b0;
+        end
+        if (local_fire && send_adv) begin
+          out_adv_reg <= 1'b0;
+        end
+        if (local_fire && send_credit) begin
+          out_credit_reg <= 1'b0;
+        end
+        if (out_free) begin
+          out_valid_reg <= 1'b0;
+        end
+      end
+    end
+  end
+
+endmodule
