@@ -7,8 +7,6 @@ const
   GRANTS:    0;      -- scheduler's grant limit, 0 for none
   TXQ_CAP:   1;      -- destination buffer for bsr_req_tx
   COMPQ_CAP: 2;      -- destination buffer for bsr_req_comp
-  EVQ_CAP:   2;      -- event queue of bsr_req_comp
-  AP_KEEP:   1;      -- event places kept for appends
   APQ_CAP:   1;      -- append queue between the two units
   PARK_CAP:  3;      -- parked items of one wait entry
   WAITS:     2;      -- wait entries
@@ -16,7 +14,6 @@ const
   -- rules that break the loops; each can be turned off to see the
   -- counterexample it removes
   DECLINE:     true;   -- bsr_req_tx takes a GRANT without a free session
-  KEEP_AP:     true;   -- appends never wait for the room that items use
   OWNER_WAIT:  true;   -- a local item for a full buffer goes back to its source
   GRANT_BACK:  true;   -- a refused GRANT goes back to the scheduler
 
@@ -85,11 +82,12 @@ var
   sent:      array [qp_t] of cnt_t;
   posted:    array [qp_t] of cnt_t;
 
-  -- appends, bsr_req_comp and its event queue
+  -- appends, bsr_req_comp and its feedback, one CREDIT and one REWIND
+  -- pending per QP
   apq:       array [0..APQ_CAP-1] of record qpn: qp_t; late: boolean; end;
   apqCount:  0..APQ_CAP;
-  evq:       array [0..EVQ_CAP-1] of item_t;
-  evqCount:  0..EVQ_CAP;
+  pendCredit: array [qp_t] of boolean;
+  pendRewind: array [qp_t] of boolean;
   outstanding: array [qp_t] of cnt_t;
   retired:   array [qp_t] of cnt_t;
   respFlight: array [qp_t] of cnt_t;
@@ -147,13 +145,6 @@ begin
   compqCount := compqCount - 1;
 end;
 
-procedure popEv();
-begin
-  for i: 0..EVQ_CAP-1 do if i + 1 < EVQ_CAP then evq[i] := evq[i+1]; endif; endfor;
-  undefine evq[EVQ_CAP-1];
-  evqCount := evqCount - 1;
-end;
-
 procedure popAp();
 begin
   for i: 0..APQ_CAP-1 do if i + 1 < APQ_CAP then apq[i] := apq[i+1]; endif; endfor;
@@ -161,14 +152,20 @@ begin
   apqCount := apqCount - 1;
 end;
 
+-- a new item merges with the pending one of its kind
 procedure pushEv(k: kind_t; q: qp_t);
-var it: item_t;
 begin
-  assert evqCount < EVQ_CAP "event queue overflow";
-  it.kind := k;
-  it.qpn := q;
-  evq[evqCount] := it;
-  evqCount := evqCount + 1;
+  if k = KRewind then pendRewind[q] := true; else pendCredit[q] := true; endif;
+end;
+
+function evPending(q: qp_t): boolean;
+begin
+  return pendRewind[q] | pendCredit[q];
+end;
+
+function feedbackPins(q: qp_t): boolean;
+begin
+  return evPending(q) | (src[SComp].busy & src[SComp].it.qpn = q);
 end;
 
 procedure unblockAll();
@@ -227,7 +224,7 @@ begin
     if granted[q] then return false; endif;
   endfor;
   return !local.busy & !net.busy & !netBuf.busy & txqCount = 0 & compqCount = 0 &
-      evqCount = 0 & apqCount = 0 & (forall q: qp_t do waitPhase[q] = PNone endforall) &
+      !(exists q: qp_t do evPending(q) endexists) & apqCount = 0 & (forall q: qp_t do waitPhase[q] = PNone endforall) &
       !src[SSched].busy & !src[SComp].busy & !src[STimer].busy & pins = 0;
 end;
 
@@ -417,10 +414,13 @@ end;
 -- wait entry: victim, fill, replay and close
 
 ruleset q: qp_t do
-  -- the way is a victim with no pins and no wait entry of its own QP
+  -- The way is a victim with no pins and no wait entry of its own QP.
+  -- Feedback of bsr_req_comp keeps the pin of the item that made it until
+  -- the cache decides it, so pending feedback and feedback in the source
+  -- buffer pin the way.
   rule "victim way has no pins"
     waitPhase[q] = PVictim & !slotHeld &
-    (!slotValid | (pins = 0 & waitPhase[slotQpn] = PNone))
+    (!slotValid | (pins = 0 & waitPhase[slotQpn] = PNone & !feedbackPins(slotQpn)))
   ==>
   begin
     slotHeld := true;
@@ -514,7 +514,7 @@ endruleset;
 -- bsr_req_comp
 
 rule "bsr_req_comp takes an item"
-  compqCount > 0 & evqCount + 1 + (KEEP_AP ? AP_KEEP : 0) <= EVQ_CAP
+  compqCount > 0
 ==>
 var it: item_t;
 begin
@@ -537,23 +537,33 @@ begin
 end;
 
 rule "bsr_req_comp takes an append"
-  apqCount > 0 & evqCount + 1 + (KEEP_AP ? 0 : AP_KEEP) <= EVQ_CAP
+  apqCount > 0
 ==>
 begin
   popAp();
 end;
 
-rule "event leaves for the cache"
-  evqCount > 0 & !src[SComp].busy
-==>
-begin
-  src[SComp].busy := true;
-  src[SComp].it := evq[0];
-  src[SComp].inLane := false;
-  src[SComp].blocked := false;
-  src[SComp].ownerWait := false;
-  popEv();
-end;
+-- the slots with pending feedback drain in any order, a REWIND ahead of the
+-- CREDIT of its QP
+ruleset q: qp_t do
+  rule "feedback leaves for the cache"
+    evPending(q) & !src[SComp].busy
+  ==>
+  begin
+    src[SComp].busy := true;
+    src[SComp].it.qpn := q;
+    if pendRewind[q] then
+      src[SComp].it.kind := KRewind;
+      pendRewind[q] := false;
+    else
+      src[SComp].it.kind := KCredit;
+      pendCredit[q] := false;
+    endif;
+    src[SComp].inLane := false;
+    src[SComp].blocked := false;
+    src[SComp].ownerWait := false;
+  end;
+endruleset;
 
 ------------------------------------------------------------------------
 -- timer
@@ -626,6 +636,8 @@ begin
     retired[q] := 0;
     timerUsed[q] := false;
     respFlight[q] := 0;
+    pendCredit[q] := false;
+    pendRewind[q] := false;
   endfor;
   for i: 0..SESSIONS-1 do
     sessBusy[i] := false;
@@ -633,8 +645,6 @@ begin
   endfor;
   undefine apq;
   apqCount := 0;
-  undefine evq;
-  evqCount := 0;
   rest := false;
 end;
 

@@ -28,6 +28,7 @@ module bsr_qpc #(
     input wire [`BSR_ND_W-1:0] s_net_data,
     input wire [LOCALS-1:0] s_local_valid,
     output wire [LOCALS-1:0] s_local_ready,
+    output wire [LOCALS-1:0] s_local_commit,
     input wire [LOCALS*`BSR_LI_W-1:0] s_local_data,
 
     // firmware commands
@@ -262,6 +263,7 @@ module bsr_qpc #(
       .s_net_data(s_net_data),
       .s_local_valid(s_local_valid),
       .s_local_ready(s_local_ready),
+      .s_local_commit(s_local_commit),
       .s_local_data(s_local_data),
       .s_cmd_valid(s_cmd_valid),
       .s_cmd_ready(s_cmd_ready),

@@ -31,6 +31,7 @@ module bsr_qpc_lanes #(
     input wire [`BSR_ND_W-1:0] s_net_data,
     input wire [LOCALS-1:0] s_local_valid,
     output wire [LOCALS-1:0] s_local_ready,
+    output wire [LOCALS-1:0] s_local_commit,
     input wire [LOCALS*`BSR_LI_W-1:0] s_local_data,
 
     // firmware commands
@@ -174,6 +175,9 @@ module bsr_qpc_lanes #(
   wire [WAITS-1:0] local_s3_match;
   wire local_done;
   wire [LOCAL_SRCS-1:0] local_commit;
+
+  // decided items of each local source, for sources that track them
+  assign s_local_commit = local_commit[LOCALS-1:0];
   wire [LOCAL_SRCS-1:0] local_refuse;
   wire [LOCAL_SRCS-1:0] local_owner_wait;
   wire [(1<<OWNER_W)-1:0] owner_room = {{((1 << OWNER_W) - OWNERS) {1'b0}}, room_two};

@@ -48,6 +48,7 @@ module bsr_req_comp #(
     output wire m_local_valid,
     input wire m_local_ready,
     output wire [`BSR_LI_W-1:0] m_local_data,
+    input wire m_local_commit,
 
     output wire m_rec_free_valid,
 
@@ -309,8 +310,8 @@ module bsr_req_comp #(
   wire feedback_stage_busy;
   wire [$clog2(NUM_SLOTS+1)-1:0] feedback_count;
   wire drained = !s1_valid_reg && !s2_valid_reg && !s3_valid_reg && !walk_valid &&
-      (walk_count == {SIDE_CW{1'b0}}) && !feedback_stage_busy &&
-      !(s_wb_valid && feedback_slice_busy);
+      (walk_count == {SIDE_CW{1'b0}}) && !feedback_stage_busy;
+  wire wb_port_valid = s_wb_valid && !feedback_slice_busy;
   wire fill_write;
   wire wb_read;
 
@@ -325,7 +326,7 @@ module bsr_req_comp #(
       .s_fill_slot(s_fill_slot),
       .fill_do(fill_write),
       .fill_done(),
-      .s_wb_valid(s_wb_valid),
+      .s_wb_valid(wb_port_valid),
       .s_wb_ready(s_wb_ready),
       .s_wb_slot(s_wb_slot),
       .s_wb_data(s_wb_data),
@@ -467,6 +468,7 @@ module bsr_req_comp #(
       .m_local_valid(m_local_valid),
       .m_local_ready(m_local_ready),
       .m_local_data(m_local_data),
+      .m_local_commit(m_local_commit),
       .m_tmr_valid(m_tmr_valid),
       .m_tmr_ready(m_tmr_ready),
       .m_tmr_kind(m_tmr_kind),

@@ -21,6 +21,8 @@ module bsr_req_comp_feedback #(
     input wire [`BSR_SSN_W-1:0] s_credit_ssn,
     input wire [`BSR_PSN_W-1:0] s_credit_psn,
     input wire [`BSR_RC_ORD_W-1:0] s_credit_ord,
+    input wire s_pin_offer,
+    output wire s_pin_keep,
 
     input wire [`BSR_SLOT_W-1:0] order_slot,
     output wire order_busy,
@@ -31,13 +33,20 @@ module bsr_req_comp_feedback #(
 
     output wire m_local_valid,
     input wire m_local_ready,
-    output wire [`BSR_LI_W-1:0] m_local_data
+    output wire [`BSR_LI_W-1:0] m_local_data,
+    input wire m_local_commit,
+
+    output wire m_pin_valid,
+    input wire m_pin_ready,
+    output wire [`BSR_SLOT_W-1:0] m_pin_slot
 );
 
   localparam SLOT_AW = (NUM_SLOTS > 1) ? $clog2(NUM_SLOTS) : 1;
   localparam COUNT_W = $clog2(NUM_SLOTS + 1);
   localparam ORD_W = `BSR_RC_ORD_W;
   localparam CREDIT_W = ORD_W + `BSR_PSN_W + `BSR_SSN_W;
+  localparam FLIGHT_DEPTH = 8;
+  localparam FLIGHT_CW = $clog2(FLIGHT_DEPTH + 1);
 
   // merge stage
   reg b_valid_reg;
@@ -52,6 +61,7 @@ module bsr_req_comp_feedback #(
   reg [`BSR_PSN_W-1:0] b_credit_psn_reg;
   reg [ORD_W-1:0] b_credit_ord_reg;
   reg b_ord_forward_reg;
+  reg b_keep_reg;
   reg [ORD_W-1:0] ord_last_reg;
 
   // pending kinds and the queued mark of each slot
@@ -59,6 +69,7 @@ module bsr_req_comp_feedback #(
   reg [NUM_SLOTS-1:0] adv_pend_reg;
   reg [NUM_SLOTS-1:0] credit_pend_reg;
   reg [NUM_SLOTS-1:0] queued_reg;
+  reg [NUM_SLOTS-1:0] pin_held_reg;
 
   // drain stage
   reg out_valid_reg;
@@ -66,6 +77,8 @@ module bsr_req_comp_feedback #(
   reg out_rew_reg;
   reg out_adv_reg;
   reg out_credit_reg;
+  reg out_pin_reg;
+  reg flight_room_reg;
 
   wire [ORD_W-1:0] ord_rd_data;
   wire [`BSR_QPN_W-1:0] qpn_rd_data;
@@ -73,10 +86,22 @@ module bsr_req_comp_feedback #(
   wire [REW_BODY_W-1:0] rew_rd_data;
   wire [CREDIT_W-1:0] credit_rd_data;
 
-  wire order_valid;
-  wire [SLOT_AW-1:0] order_head;
-  wire [COUNT_W-1:0] order_count;
+  wire fifo_valid;
+  wire [SLOT_AW-1:0] fifo_head;
+  wire [COUNT_W-1:0] fifo_count;
   wire unused_order_ready;
+
+  // slot that skips the FIFO when it is empty
+  reg bypass_valid_reg;
+  reg [SLOT_AW-1:0] bypass_slot_reg;
+
+  // items handed to the cache and pins to return
+  wire flight_valid;
+  wire [SLOT_AW:0] flight_word;
+  wire [FLIGHT_CW-1:0] flight_count;
+  wire unused_flight_ready;
+  wire [FLIGHT_CW-1:0] return_count;
+  wire unused_return_ready;
 
   wire [SLOT_AW-1:0] s_index = s_slot[SLOT_AW-1:0];
 
@@ -89,6 +114,11 @@ module bsr_req_comp_feedback #(
       b_credit_ord_reg;
   wire b_push_order = b_any && !queued_reg[b_slot_reg];
 
+  // The oldest slot is in the bypass register when it is valid, because the
+  // register is loaded only while the FIFO is empty.
+  wire order_valid = bypass_valid_reg || fifo_valid;
+  wire [SLOT_AW-1:0] order_head = bypass_valid_reg ? bypass_slot_reg : fifo_head;
+
   // REWIND, then ADVANCE, then CREDIT
   wire send_rew = out_rew_reg;
   wire send_adv = !out_rew_reg && out_adv_reg;
@@ -99,6 +129,18 @@ module bsr_req_comp_feedback #(
   // Take the head slot unless the merge stage writes it in this cycle.
   wire out_free = !out_valid_reg || !m_local_valid || (m_local_ready && out_last);
   wire pop = order_valid && out_free && !(b_any && (b_slot_reg == order_head));
+  wire pop_bypass = pop && bypass_valid_reg;
+  wire load_bypass = b_push_order && (!bypass_valid_reg || pop_bypass) && !fifo_valid &&
+      (fifo_count == {COUNT_W{1'b0}});
+
+  // A slot with pending feedback keeps the pin of the op that made it
+  // pending, until the cache has decided the last item drained with it, so
+  // that the slot is never a victim while its feedback is on the way and the
+  // feedback always finds its QP cached.
+  wire s_any = s_valid && (s_adv_valid || s_rew_valid || s_credit_valid);
+  wire entry_pinned = (pin_held_reg[s_index] && !(pop && (order_head == s_index))) ||
+      (b_valid_reg && b_keep_reg && (b_slot_reg == s_index));
+  assign s_pin_keep = s_any && s_pin_offer && !entry_pinned;
 
   bsr_ram_1r1w #(
       .DEPTH(NUM_SLOTS),
@@ -177,18 +219,23 @@ module bsr_req_comp_feedback #(
   ) u_order (
       .clk(clk),
       .rst(rst),
-      .s_valid(b_push_order),
+      .s_valid(b_push_order && !load_bypass),
       .s_ready(unused_order_ready),
       .s_data(b_slot_reg),
-      .m_valid(order_valid),
-      .m_ready(pop),
-      .m_data(order_head),
-      .count(order_count)
+      .m_valid(fifo_valid),
+      .m_ready(pop && !bypass_valid_reg),
+      .m_data(fifo_head),
+      .count(fifo_count)
   );
 
-  assign pending_count = order_count;
+  assign pending_count = fifo_count + bypass_valid_reg;
 
-  assign m_local_valid = out_valid_reg && (out_rew_reg || out_adv_reg || out_credit_reg);
+  // Items in flight and pins waiting to return share one bound, so that
+  // neither FIFO is pushed when full.
+  wire [FLIGHT_CW:0] flight_total = {1'b0, flight_count} + {1'b0, return_count};
+  wire flight_room = flight_total + {{(FLIGHT_CW - 1) {1'b0}}, 2'd2} <= FLIGHT_DEPTH;
+  assign m_local_valid = out_valid_reg && (out_rew_reg || out_adv_reg || out_credit_reg) &&
+      flight_room_reg;
   assign m_local_data[`BSR_LI_KIND] = send_rew ? `BSR_LK_REWIND :
       send_adv ? `BSR_LK_ADVANCE : `BSR_LK_CREDIT;
   assign m_local_data[`BSR_LI_QPN] = qpn_rd_data;
@@ -198,6 +245,43 @@ module bsr_req_comp_feedback #(
       {{(`BSR_LI_BODY_W - CREDIT_W) {1'b0}}, credit_rd_data};
 
   wire local_fire = m_local_valid && m_local_ready;
+
+  // Items handed to the cache and not yet decided, in order. The cache
+  // decides the items of one source in the order it took them.
+  wire return_push = m_local_commit && flight_valid && flight_word[SLOT_AW];
+  wire [SLOT_AW-1:0] return_slot;
+
+  assign m_pin_slot = {{(`BSR_SLOT_W - SLOT_AW) {1'b0}}, return_slot};
+
+  bsr_fifo #(
+      .WIDTH(SLOT_AW + 1),
+      .DEPTH(FLIGHT_DEPTH)
+  ) u_flight (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(local_fire),
+      .s_ready(unused_flight_ready),
+      .s_data({out_pin_reg && out_last, out_slot_reg}),
+      .m_valid(flight_valid),
+      .m_ready(m_local_commit),
+      .m_data(flight_word),
+      .count(flight_count)
+  );
+
+  bsr_fifo #(
+      .WIDTH(SLOT_AW),
+      .DEPTH(FLIGHT_DEPTH)
+  ) u_return (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(return_push),
+      .s_ready(unused_return_ready),
+      .s_data(flight_word[SLOT_AW-1:0]),
+      .m_valid(m_pin_valid),
+      .m_ready(m_pin_ready),
+      .m_data(return_slot),
+      .count(return_count)
+  );
 
   // A completion request waits while a REWIND or ADVANCE of its slot has not
   // been taken by the cache.
@@ -224,6 +308,7 @@ module bsr_req_comp_feedback #(
     b_credit_ssn_reg <= s_credit_ssn;
     b_credit_psn_reg <= s_credit_psn;
     b_credit_ord_reg <= s_credit_ord;
+    b_keep_reg <= s_pin_keep;
     if (b_valid_reg && b_credit_reg) begin
       ord_last_reg <= ord_sum;
     end
@@ -238,26 +323,43 @@ module bsr_req_comp_feedback #(
       adv_pend_reg <= {NUM_SLOTS{1'b0}};
       credit_pend_reg <= {NUM_SLOTS{1'b0}};
       queued_reg <= {NUM_SLOTS{1'b0}};
+      pin_held_reg <= {NUM_SLOTS{1'b0}};
+      flight_room_reg <= 1'b0;
+      bypass_valid_reg <= 1'b0;
+      bypass_slot_reg <= {SLOT_AW{1'b0}};
       out_valid_reg <= 1'b0;
       out_slot_reg <= {SLOT_AW{1'b0}};
       out_rew_reg <= 1'b0;
       out_adv_reg <= 1'b0;
       out_credit_reg <= 1'b0;
+      out_pin_reg <= 1'b0;
     end else begin
+      flight_room_reg <= flight_room;
       b_valid_reg <= s_valid && (s_adv_valid || s_rew_valid || s_credit_valid);
       b_ord_forward_reg <= b_valid_reg && b_credit_reg && (b_slot_reg == s_index);
+
+      if (load_bypass) begin
+        bypass_valid_reg <= 1'b1;
+        bypass_slot_reg  <= b_slot_reg;
+      end else if (pop_bypass) begin
+        bypass_valid_reg <= 1'b0;
+      end
 
       if (pop) begin
         rew_pend_reg[order_head] <= 1'b0;
         adv_pend_reg[order_head] <= 1'b0;
         credit_pend_reg[order_head] <= 1'b0;
         queued_reg[order_head] <= 1'b0;
+        pin_held_reg[order_head] <= 1'b0;
       end
 
       // A REWIND replaces the ADVANCE items before it, because it restarts
       // at or after each of their positions.
       if (b_any) begin
         queued_reg[b_slot_reg] <= 1'b1;
+        if (b_keep_reg) begin
+          pin_held_reg[b_slot_reg] <= 1'b1;
+        end
         if (b_rew_reg) begin
           rew_pend_reg[b_slot_reg] <= 1'b1;
           adv_pend_reg[b_slot_reg] <= 1'b0;
@@ -275,6 +377,7 @@ module bsr_req_comp_feedback #(
         out_rew_reg <= rew_pend_reg[order_head];
         out_adv_reg <= adv_pend_reg[order_head];
         out_credit_reg <= credit_pend_reg[order_head];
+        out_pin_reg <= pin_held_reg[order_head];
       end else if (out_valid_reg) begin
         if (local_fire && send_rew) begin
           out_rew_reg <= 1'b0;

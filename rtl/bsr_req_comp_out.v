@@ -116,7 +116,8 @@ module bsr_req_comp_out #(
 
   // A completion request goes after the REWIND or ADVANCE of its own event
   // has been taken by the cache. The check is registered, so it is not used
-  // in the first cycle of a head.
+  // in the first cycle of a head, and it holds once passed, because a later
+  // item of the slot must not take back a valid request.
   wire cqe_pending = head_valid_reg && head_cqe && !cqe_done_reg;
   wire cqe_clear = !head_cqe || cqe_done_reg;
 
@@ -176,7 +177,7 @@ module bsr_req_comp_out #(
       flush_done_reg <= 1'b0;
     end else begin
       head_valid_reg <= head_valid_next;
-      order_ok_reg   <= head_valid_reg && !(load_input || load_queue) && !order_busy;
+      order_ok_reg   <= head_valid_reg && !(load_input || load_queue) && (order_ok_reg || !order_busy);
       cqe_done_reg   <= cqe_done_next;
       qperr_done_reg <= qperr_done_next;
       flush_done_reg <= flush_done_next;

@@ -78,6 +78,7 @@ module bsr_req_comp_queues #(
     output wire m_local_valid,
     input wire m_local_ready,
     output wire [`BSR_LI_W-1:0] m_local_data,
+    input wire m_local_commit,
 
     output wire m_tmr_valid,
     input wire m_tmr_ready,
@@ -136,6 +137,10 @@ module bsr_req_comp_queues #(
   );
 
   wire [`BSR_LI_BODY_W-1:0] adv_body = adv_item[`BSR_LI_BODY];
+  wire pin_keep;
+  wire op_pin_valid;
+  wire op_pin_ready;
+  wire [`BSR_SLOT_W-1:0] op_pin_slot;
   wire [`BSR_LI_BODY_W-1:0] post_body = post_item[`BSR_LI_BODY];
 
   // walk steps come back to the pipeline ahead of new ops
@@ -160,14 +165,38 @@ module bsr_req_comp_queues #(
   ) u_pin_fifo (
       .clk(clk),
       .rst(rst),
-      .s_valid(op_valid && pin_push),
+      .s_valid(op_valid && pin_push && !pin_keep),
       .s_ready(pin_in_ready),
       .s_data(op_slot),
-      .m_valid(m_pin_valid),
-      .m_ready(m_pin_ready),
-      .m_data(m_pin_slot),
+      .m_valid(op_pin_valid),
+      .m_ready(op_pin_ready),
+      .m_data(op_pin_slot),
       .count(pin_count)
   );
+
+  // Pins of ops and pins that the feedback kept share the port. The choice is
+  // held while a pin waits, so that the port keeps its data stable.
+  wire return_pin_valid;
+  wire return_pin_ready;
+  wire [`BSR_SLOT_W-1:0] return_pin_slot;
+  reg pin_lock_reg;
+  reg pin_sel_reg;
+  wire pin_sel = pin_lock_reg ? pin_sel_reg : return_pin_valid;
+
+  assign m_pin_valid = pin_sel ? return_pin_valid : op_pin_valid;
+  assign m_pin_slot = pin_sel ? return_pin_slot : op_pin_slot;
+  assign op_pin_ready = !pin_sel && m_pin_ready;
+  assign return_pin_ready = pin_sel && m_pin_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pin_lock_reg <= 1'b0;
+      pin_sel_reg  <= 1'b0;
+    end else begin
+      pin_lock_reg <= m_pin_valid && !m_pin_ready;
+      pin_sel_reg  <= pin_sel;
+    end
+  end
 
   bsr_fifo #(
       .WIDTH(`BSR_HANDLE_W),
@@ -241,6 +270,8 @@ module bsr_req_comp_queues #(
       .s_credit_ssn(post_body[`BSR_LB_CREDIT_SSN]),
       .s_credit_psn(post_body[`BSR_LB_CREDIT_PSN]),
       .s_credit_ord(post_body[`BSR_LB_CREDIT_ORD]),
+      .s_pin_offer(pin_push),
+      .s_pin_keep(pin_keep),
       .order_slot(order_slot),
       .order_busy(order_busy),
       .slice_slot(slice_slot),
@@ -249,7 +280,11 @@ module bsr_req_comp_queues #(
       .pending_count(feedback_count),
       .m_local_valid(m_local_valid),
       .m_local_ready(m_local_ready),
-      .m_local_data(m_local_data)
+      .m_local_data(m_local_data),
+      .m_local_commit(m_local_commit),
+      .m_pin_valid(return_pin_valid),
+      .m_pin_ready(return_pin_ready),
+      .m_pin_slot(return_pin_slot)
   );
 
   bsr_req_comp_out #(

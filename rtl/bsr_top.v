@@ -302,6 +302,7 @@ module bsr_top (
   wire [       `BSR_ND_W-1:0] net_data;
   wire [           NLOCAL-1:0] local_valid;
   wire [           NLOCAL-1:0] local_ready;
+  wire [           NLOCAL-1:0] local_commit;
   wire [NLOCAL*`BSR_LI_W-1:0] local_data;
   wire                         txreq_valid;
   wire                         txreq_ready;
@@ -782,6 +783,7 @@ module bsr_top (
       .s_net_data        (net_data),
       .s_local_valid     (local_valid),
       .s_local_ready     (local_ready),
+      .s_local_commit    (local_commit),
       .s_local_data      (local_data),
       .s_cmd_valid       (qpc_cmd_valid),
       .s_cmd_ready       (qpc_cmd_ready),
@@ -1353,6 +1355,7 @@ module bsr_top (
       .m_local_valid   (local_valid[LOC_COMP]),
       .m_local_ready   (local_ready[LOC_COMP]),
       .m_local_data    (local_data[LOC_COMP*`BSR_LI_W+:`BSR_LI_W]),
+      .m_local_commit  (local_commit[LOC_COMP]),
       .m_rec_free_valid(rec_free_valid),
       .m_tmr_valid     (tmr_valid),
       .m_tmr_ready     (tmr_ready),

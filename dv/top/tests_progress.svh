@@ -29,11 +29,11 @@
   int unsigned progress_grants;
   int unsigned progress_full_cycles;
 
-  // GRANTs that side a's cache sends back, and refusals of the completion
-  // unit's feedback while its event queue has no room for another item
+  // GRANTs that side a's cache sends back, refusals of the completion unit's
+  // feedback, and the most slots with feedback pending in that unit
   int unsigned progress_grant_backs;
   int unsigned progress_comp_refusals;
-  int unsigned progress_comp_full_refusals;
+  int unsigned progress_comp_pending_max;
 
   // Print the state of the completion feedback loop on side a at a hang
   initial begin : progress_hang_report
@@ -43,9 +43,9 @@
     for (int e = 0; e < 32; e++)
       phases = {phases, $sformatf(" %0d:%0d", u_a.u_dut.u_qpc.u_lanes.u_wait.valid_reg[e],
                                   u_a.u_dut.u_qpc.u_lanes.u_wait.phase_reg[e])};
-    note($sformatf("side a at the hang: event queue %0d, item room %0d, completion owner queue valid %0d",
-                   u_a.u_dut.u_req_comp.ev_count, u_a.u_dut.u_req_comp.room_out_reg,
-                   u_a.u_dut.u_req_comp.s_comp_valid));
+    note($sformatf("side a at the hang: event queue %0d, slots with feedback %0d, item room %0d, completion owner queue valid %0d",
+                   u_a.u_dut.u_req_comp.ev_count, u_a.u_dut.u_req_comp.feedback_count,
+                   u_a.u_dut.u_req_comp.room_out_reg, u_a.u_dut.u_req_comp.s_comp_valid));
     note($sformatf("side a cache: sources blocked %b, owner wait %b, free wait entries %0d, GRANT back valid %0d",
                    u_a.u_dut.u_qpc.u_lanes.u_local.unused_blocked,
                    u_a.u_dut.u_qpc.u_lanes.u_local.owner_wait_reg,
@@ -103,10 +103,9 @@
 
   always @(posedge clk) begin : progress_cache_monitor
     if (u_a.u_dut.u_qpc.m_back_valid && u_a.u_dut.u_qpc.m_back_ready) progress_grant_backs++;
-    if (u_a.u_dut.u_qpc.u_lanes.local_refuse[2]) begin
-      progress_comp_refusals++;
-      if (!u_a.u_dut.u_req_comp.room_out_reg) progress_comp_full_refusals++;
-    end
+    if (u_a.u_dut.u_qpc.u_lanes.local_refuse[2]) progress_comp_refusals++;
+    if (u_a.u_dut.u_req_comp.feedback_count > progress_comp_pending_max)
+      progress_comp_pending_max = u_a.u_dut.u_req_comp.feedback_count;
   end
 
   always @(posedge clk) begin : progress_monitor
@@ -287,8 +286,8 @@
     if (stat[0][`BSR_STAT_QP_ERR] + stat[1][`BSR_STAT_QP_ERR] != 0) fail("a QP went to ERR");
   endtask
 
-  // Feedback of the completion unit refused while its event queue is full,
-  // with many QPs of one set timing out and their responses held
+  // Feedback of the completion unit held for many slots at once, with many
+  // QPs of one set timing out and their responses held
   task automatic test_progress_comp_refused();
     traffic_t t;
     bit [31:0] stat[2][`BSR_STAT_NUM];
@@ -328,8 +327,8 @@
       progress_hold_tx_items(0);
       repeat (hold_cycles / 2) @(posedge clk);
       progress_hold_items(0);
-      note($sformatf("round %0d: %0d refusals of completion feedback, %0d with its event queue full", round,
-                     progress_comp_refusals, progress_comp_full_refusals));
+      note($sformatf("round %0d: %0d refusals of completion feedback, at most %0d slots with feedback pending",
+                     round, progress_comp_refusals, progress_comp_pending_max));
       repeat (hold_cycles) @(posedge clk);
       poll_side(0);
       poll_side(1);
@@ -341,9 +340,10 @@
     read_stats(1, stat[1]);
     note($sformatf("side a:%s", stat_line(stat[0])));
     note($sformatf("side b:%s", stat_line(stat[1])));
-    note($sformatf("completion feedback refused %0d times, %0d with its event queue full",
-                   progress_comp_refusals, progress_comp_full_refusals));
-    if (progress_comp_full_refusals == 0) fail("no completion feedback was refused with its event queue full");
+    note($sformatf("completion feedback refused %0d times, at most %0d slots with feedback pending",
+                   progress_comp_refusals, progress_comp_pending_max));
+    // The event queue that this row filled held eleven events.
+    if (progress_comp_pending_max < 12) fail("feedback of fewer than 12 slots was pending at once");
     if (stat[0][`BSR_STAT_TIMEOUT] == 0) fail("side a timed out no request");
     if (stat[0][`BSR_STAT_QP_ERR] + stat[1][`BSR_STAT_QP_ERR] != 0) fail("a QP went to ERR");
   endtask

@@ -119,6 +119,7 @@ module qpc_bench #(
       .s_net_data(s_net_data),
       .s_local_valid(s_local_valid),
       .s_local_ready(s_local_ready),
+      .s_local_commit(),
       .s_local_data(s_local_data),
       .s_cmd_valid(s_cmd_valid),
       .s_cmd_ready(s_cmd_ready),

@@ -52,6 +52,7 @@ module tb_bsr_req_comp;
   logic [`BSR_CR_W-1:0] m_cr_data;
   logic m_local_valid;
   logic m_local_ready;
+  logic m_local_commit;
   logic [`BSR_LI_W-1:0] m_local_data;
   logic m_rec_free_valid;
   logic m_tmr_valid;
@@ -136,6 +137,7 @@ module tb_bsr_req_comp;
       .m_local_valid(m_local_valid),
       .m_local_ready(m_local_ready),
       .m_local_data(m_local_data),
+      .m_local_commit(m_local_commit),
       .m_rec_free_valid(m_rec_free_valid),
       .m_tmr_valid(m_tmr_valid),
       .m_tmr_ready(m_tmr_ready),
@@ -319,6 +321,15 @@ module tb_bsr_req_comp;
     m_tmr_ready <= ($urandom_range(99) >= stall_pct);
     m_flush_ready <= ($urandom_range(99) >= stall_pct);
     m_qperr_ready <= ($urandom_range(99) >= stall_pct);
+  end
+
+  // The cache decides the local items in the order it took them, one a cycle
+  // at most, after a stall drawn like the readies.
+  int unsigned local_undecided = 0;
+  initial m_local_commit = 1'b0;
+  always @(posedge clk) begin
+    local_undecided = local_undecided + (m_local_valid && m_local_ready) - m_local_commit;
+    m_local_commit <= !rst && (local_undecided != 0) && ($urandom_range(99) >= stall_pct);
   end
 
   // handshake trace with +debug
