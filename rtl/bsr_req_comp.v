@@ -112,7 +112,7 @@ module bsr_req_comp #(
 
   localparam SIDE_DEPTH = 8;
   localparam SIDE_CW = $clog2(SIDE_DEPTH + 1);
-  localparam EV_DEPTH = 11;
+  localparam EV_DEPTH = 8;
   localparam EV_CW = $clog2(EV_DEPTH + 1);
   localparam WALK_W = `BSR_SLOT_W + `BSR_QPN_W + REC_AW + `BSR_RC_WALK_MODE_W + 1 + 1 + `BSR_SSN_W +
       ORD_W;
@@ -120,7 +120,6 @@ module bsr_req_comp #(
   localparam JOB_CW = $clog2(JOB_DEPTH + 1);
   localparam [SIDE_CW:0] SIDE_MARGIN = 2;
   localparam [EV_CW:0] EV_MARGIN = 2;
-  localparam [EV_CW:0] AP_RESERVE = 3;
   localparam [JOB_CW:0] JOB_MARGIN = 2;
 
   reg turn_reg;
@@ -239,11 +238,11 @@ module bsr_req_comp #(
       ({1'b0, rel_count} + side_need <= SIDE_DEPTH) &&
       ({1'b0, tmr_count} + side_need <= SIDE_DEPTH);
 
-  // Keep the last AP_RESERVE event places for appends. Only an append to a
-  // flushed QP makes an event (its late ORD credit), so a queue filled by
-  // items never holds the transmit sessions back from their appends.
-  wire room_out_next = room_side_next && ({1'b0, ev_count} + ev_need + AP_RESERVE <= EV_DEPTH);
-  wire room_ap_next = room_side_next && ({1'b0, ev_count} + ev_need <= EV_DEPTH);
+  // An append never puts an event in the ordered queue, because its only
+  // output there would be the late CREDIT of a flushed QP, which is merged
+  // per slot. Appends therefore wait for no event room.
+  wire room_out_next = room_side_next && ({1'b0, ev_count} + ev_need <= EV_DEPTH);
+  wire room_ap_next = room_side_next;
   wire room_walk_next = {1'b0, walk_count} + side_need <= SIDE_DEPTH;
   wire room_job_next = {1'b0, job_count} + job_need <= JOB_DEPTH;
 
