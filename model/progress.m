@@ -16,6 +16,7 @@ const
   DECLINE:     true;   -- bsr_req_tx takes a GRANT without a free session
   OWNER_WAIT:  true;   -- a local item for a full buffer goes back to its source
   GRANT_BACK:  true;   -- a refused GRANT goes back to the scheduler
+  FEEDBACK_PIN: true;  -- feedback of bsr_req_comp pins its way until decided
 
 type
   qp_t:    0..QPS-1;
@@ -417,10 +418,12 @@ ruleset q: qp_t do
   -- The way is a victim with no pins and no wait entry of its own QP.
   -- Feedback of bsr_req_comp keeps the pin of the item that made it until
   -- the cache decides it, so pending feedback and feedback in the source
-  -- buffer pin the way.
+  -- buffer pin the way. Without that pin, the writeback of the way waits
+  -- until no feedback of its QP is pending.
   rule "victim way has no pins"
     waitPhase[q] = PVictim & !slotHeld &
-    (!slotValid | (pins = 0 & waitPhase[slotQpn] = PNone & !feedbackPins(slotQpn)))
+    (!slotValid | (pins = 0 & waitPhase[slotQpn] = PNone &
+                   (FEEDBACK_PIN ? !feedbackPins(slotQpn) : !evPending(slotQpn))))
   ==>
   begin
     slotHeld := true;
