@@ -78,7 +78,14 @@ module bsr_req_comp_feedback #(
   reg out_adv_reg;
   reg out_credit_reg;
   reg out_pin_reg;
+  reg out_direct_reg;
   reg flight_room_reg;
+
+  // items that went straight to the drain stage
+  reg [`BSR_QPN_W-1:0] direct_qpn_reg;
+  reg [REW_BODY_W-1:0] direct_rew_reg;
+  reg [ADV_BODY_W-1:0] direct_adv_reg;
+  reg [CREDIT_W-1:0] direct_credit_reg;
 
   wire [ORD_W-1:0] ord_rd_data;
   wire [`BSR_QPN_W-1:0] qpn_rd_data;
@@ -127,7 +134,8 @@ module bsr_req_comp_feedback #(
       (send_adv && !out_credit_reg) || send_credit || !(out_rew_reg || out_adv_reg || out_credit_reg);
 
   // Take the head slot unless the merge stage writes it in this cycle.
-  wire out_free = !out_valid_reg || !m_local_valid || (m_local_ready && out_last);
+  wire out_items = out_rew_reg || out_adv_reg || out_credit_reg;
+  wire out_free = !out_valid_reg || !out_items || (m_local_valid && m_local_ready && out_last);
   wire pop = order_valid && out_free && !(b_any && (b_slot_reg == order_head));
   wire pop_bypass = pop && bypass_valid_reg;
   wire load_bypass = b_push_order && (!bypass_valid_reg || pop_bypass) && !fifo_valid &&
@@ -141,6 +149,12 @@ module bsr_req_comp_feedback #(
   wire entry_pinned = (pin_held_reg[s_index] && !(pop && (order_head == s_index))) ||
       (b_valid_reg && b_keep_reg && (b_slot_reg == s_index));
   assign s_pin_keep = s_any && s_pin_offer && !entry_pinned;
+
+  // Feedback that finds the table and the merge stage empty goes straight to
+  // the drain stage, so that a lone REWIND leaves as early as it did from the
+  // ordered queue.
+  wire direct = s_any && !order_valid && (fifo_count == {COUNT_W{1'b0}}) && !b_valid_reg &&
+      out_free;
 
   bsr_ram_1r1w #(
       .DEPTH(NUM_SLOTS),
@@ -238,11 +252,16 @@ module bsr_req_comp_feedback #(
       flight_room_reg;
   assign m_local_data[`BSR_LI_KIND] = send_rew ? `BSR_LK_REWIND :
       send_adv ? `BSR_LK_ADVANCE : `BSR_LK_CREDIT;
-  assign m_local_data[`BSR_LI_QPN] = qpn_rd_data;
+  wire [`BSR_QPN_W-1:0] out_qpn = out_direct_reg ? direct_qpn_reg : qpn_rd_data;
+  wire [REW_BODY_W-1:0] out_rew_body = out_direct_reg ? direct_rew_reg : rew_rd_data;
+  wire [ADV_BODY_W-1:0] out_adv_body = out_direct_reg ? direct_adv_reg : adv_rd_data;
+  wire [CREDIT_W-1:0] out_credit_body = out_direct_reg ? direct_credit_reg : credit_rd_data;
+
+  assign m_local_data[`BSR_LI_QPN] = out_qpn;
   assign m_local_data[`BSR_LI_BODY] = send_rew ?
-      {{(`BSR_LI_BODY_W - REW_BODY_W) {1'b0}}, rew_rd_data} : send_adv ?
-      {{(`BSR_LI_BODY_W - ADV_BODY_W) {1'b0}}, adv_rd_data} :
-      {{(`BSR_LI_BODY_W - CREDIT_W) {1'b0}}, credit_rd_data};
+      {{(`BSR_LI_BODY_W - REW_BODY_W) {1'b0}}, out_rew_body} : send_adv ?
+      {{(`BSR_LI_BODY_W - ADV_BODY_W) {1'b0}}, out_adv_body} :
+      {{(`BSR_LI_BODY_W - CREDIT_W) {1'b0}}, out_credit_body};
 
   wire local_fire = m_local_valid && m_local_ready;
 
@@ -309,6 +328,12 @@ module bsr_req_comp_feedback #(
     b_credit_psn_reg <= s_credit_psn;
     b_credit_ord_reg <= s_credit_ord;
     b_keep_reg <= s_pin_keep;
+    if (direct) begin
+      direct_qpn_reg <= s_qpn;
+      direct_rew_reg <= s_rew_body;
+      direct_adv_reg <= s_adv_body;
+      direct_credit_reg <= {s_credit_ord, s_credit_psn, s_credit_ssn};
+    end
     if (b_valid_reg && b_credit_reg) begin
       ord_last_reg <= ord_sum;
     end
@@ -333,9 +358,10 @@ module bsr_req_comp_feedback #(
       out_adv_reg <= 1'b0;
       out_credit_reg <= 1'b0;
       out_pin_reg <= 1'b0;
+      out_direct_reg <= 1'b0;
     end else begin
       flight_room_reg <= flight_room;
-      b_valid_reg <= s_valid && (s_adv_valid || s_rew_valid || s_credit_valid);
+      b_valid_reg <= s_any && !direct;
       b_ord_forward_reg <= b_valid_reg && b_credit_reg && (b_slot_reg == s_index);
 
       if (load_bypass) begin
@@ -373,11 +399,20 @@ module bsr_req_comp_feedback #(
 
       if (pop) begin
         out_valid_reg <= 1'b1;
+        out_direct_reg <= 1'b0;
         out_slot_reg <= order_head;
         out_rew_reg <= rew_pend_reg[order_head];
         out_adv_reg <= adv_pend_reg[order_head];
         out_credit_reg <= credit_pend_reg[order_head];
         out_pin_reg <= pin_held_reg[order_head];
+      end else if (direct) begin
+        out_valid_reg <= 1'b1;
+        out_direct_reg <= 1'b1;
+        out_slot_reg <= s_index;
+        out_rew_reg <= s_rew_valid;
+        out_adv_reg <= s_adv_valid && !s_rew_valid;
+        out_credit_reg <= s_credit_valid;
+        out_pin_reg <= s_pin_keep;
       end else if (out_valid_reg) begin
         if (local_fire && send_rew) begin
           out_rew_reg <= 1'b0;
