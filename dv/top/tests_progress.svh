@@ -286,8 +286,8 @@
     if (stat[0][`BSR_STAT_QP_ERR] + stat[1][`BSR_STAT_QP_ERR] != 0) fail("a QP went to ERR");
   endtask
 
-  // Feedback of the completion unit held for many slots at once, with many
-  // QPs of one set timing out and their responses held
+  // Completion feedback while the cache refuses misses for want of wait
+  // entries, with many QPs of one set timing out and their responses held
   task automatic test_progress_comp_refused();
     traffic_t t;
     bit [31:0] stat[2][`BSR_STAT_NUM];
@@ -342,8 +342,8 @@
     note($sformatf("side b:%s", stat_line(stat[1])));
     note($sformatf("completion feedback refused %0d times, at most %0d slots with feedback pending",
                    progress_comp_refusals, progress_comp_pending_max));
-    // The event queue that this row filled held eleven events.
-    if (progress_comp_pending_max < 12) fail("feedback of fewer than 12 slots was pending at once");
+    if (stat[0][`BSR_STAT_WAIT_REFUSED] == 0) fail("side a refused no item for want of a wait entry");
+    if (stat[0][`BSR_STAT_CTX_EVICT] == 0) fail("side a evicted no context");
     if (stat[0][`BSR_STAT_TIMEOUT] == 0) fail("side a timed out no request");
     if (stat[0][`BSR_STAT_QP_ERR] + stat[1][`BSR_STAT_QP_ERR] != 0) fail("a QP went to ERR");
   endtask
