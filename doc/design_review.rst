@@ -177,13 +177,15 @@ exist yet says so.
        queue is a credit for the transmit unit with no room.
      - high
      - The transmit unit takes every item and declines a GRANT that finds no
-       free session. The completion unit keeps three event places for
-       appends. A local item whose owner queue is full goes back to its
-       source, and a replay enters the lane only with a reserved place.
+       free session. The completion unit merges its feedback per slot, so it
+       takes appends and items whatever feedback waits, and a slot with
+       feedback on the way keeps a pin. A local item whose owner queue is
+       full goes back to its source, and a replay enters the lane only with
+       a reserved place.
      - ``top_progress_tx_loop_200g``, ``_400g``, ``req_tx_grant_decline``,
-       ``_400g``, ``model/progress.m``. The loop through the completion
-       unit's event queue and a refused miss is still open, and
-       ``top_progress_comp_refused_200g`` reaches its deadlock
+       ``_400g``, ``top_progress_comp_refused_200g``, ``_400g``,
+       ``model/progress.m``. Feedback of operations that hold no pin is
+       still open (``doc/known_issues.rst``)
 
 Shared receive WQE pool
 -----------------------
@@ -349,9 +351,10 @@ directed case of ``dv/unit/req_comp``.
        stage count yields.
      - medium
      - An event that finds the event queue empty is loaded into the head
-       register directly, and a walk step enters the select stage from the
-       post stage (E3). The measured figures are 4 and 19 cycles, and the
-       table of the design description gives them.
+       register directly, feedback that finds the feedback table empty goes
+       straight to its drain register, and a walk step enters the select
+       stage from the post stage (E3). The measured figures are 4 and 19
+       cycles, and the table of the design description gives them.
      - ``req_comp_nak_latency``
    * - E3
      - A NAK-sequence in the newest of 64 records makes a walk retire 63

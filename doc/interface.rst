@@ -1886,30 +1886,33 @@ enters the local lane only with a place reserved in its owner queue (see
      - Test that fills it
    * - Transmit loop
      - Owner queue of ``bsr_req_tx`` (a GRANT at its head), the 16
-       sessions, the append edge to ``bsr_req_comp``, the event queue of
+       sessions, the append edge to ``bsr_req_comp``, the feedback of
        ``bsr_req_comp``, its local source buffer, the local lane
      - ``bsr_req_tx`` takes every item and declines a GRANT that finds no
-       free session. ``bsr_req_comp`` keeps three event places that only
-       appends use, and takes an append while other operations wait for
-       event room
+       free session. ``bsr_req_comp`` merges its REWIND, ADVANCE and CREDIT
+       items per slot, so it never waits for their room, and an append
+       needs no event room
      - ``top_progress_tx_loop_200g``, ``_400g`` (appends held while
        credits and rewinds queue), ``req_tx_grant_decline``, ``_400g``
    * - Local lane behind an owner queue
      - Any owner queue, the local lane's S3, and a feedback source whose
-       items the owner needs (the event queue of ``bsr_req_comp`` behind
-       its own full queue)
+       items the owner needs (the feedback of ``bsr_req_comp`` behind its
+       own full queue)
      - Owner wait for new local items, reserved places for replays
      - ``qpc_owner_wait``, ``_400g``, ``top_progress_comp_events_200g``
-   * - Event queue through a refusal
-     - The event queue of ``bsr_req_comp``, its local source buffer refused
+   * - Feedback through a refusal
+     - The feedback of ``bsr_req_comp``, its local source buffer refused
        for want of a wait entry or a park place, the wait entries, whose
        replays need room in the owner queue of ``bsr_req_comp`` and whose
        fills need a way without pins, and the owner queue of
        ``bsr_req_comp``
-     - None. The loop is open (``doc/known_issues.rst``)
-     - ``top_progress_comp_events_200g``, ``top_progress_comp_refused_200g``
-       (deadlocks); ``model/progress.m`` with two park places
-       (``doc/model_check.rst``)
+     - ``bsr_req_comp`` merges its feedback per slot and takes items
+       whatever the feedback waiting. A slot with feedback pending or not
+       yet decided by the cache keeps a pin, so the feedback finds its QP
+       cached and is not refused for want of a wait entry. Feedback of
+       operations that hold no pin is still open (``doc/known_issues.rst``)
+     - ``top_progress_comp_events_200g``, ``top_progress_comp_refused_200g``;
+       ``model/progress.m`` with two park places (``doc/model_check.rst``)
    * - Resend prefetch and pins
      - The descriptor queue of ``bsr_req_tx`` with a pending prefetch at its
        head, the pins of the descriptors behind it, the victim search, the

@@ -531,26 +531,31 @@ Weaknesses
        The removal of resets from data registers is covered by simulation
        only, including the rows that start units from random register
        values.
-   * - Event queue of ``bsr_req_comp`` through a refused miss
-     - ``bsr_req_comp`` takes no item while its event queue lacks room, and
-       that queue drains only into the cache. A rewind, credit or timer
-       expiry that misses and is refused for want of a wait entry or a park
-       place blocks its source buffer in the cache until an entry closes,
-       and the entries can wait for room in the full owner queue of
-       ``bsr_req_comp`` or for a way that its items pin. A hang of this
-       shape is reached in the RTL by ``top_progress_comp_refused_200g``
-       (marked xfail, see above). ``model/progress.m`` finds the same
-       deadlock
-       with two park places. Places kept for feedback do not break the loop:
-       a copy of the model that keeps the last park place of each entry for
-       items of ``bsr_req_comp`` still deadlocks, because a REWIND takes the
-       kept place and the CREDIT behind it is refused
-       (``doc/model_check.rst``). The fix is an event queue of
-       ``bsr_req_comp`` that merges the REWIND, CREDIT and ADVANCE items of
-       each slot, so that ``bsr_req_comp`` takes items whatever its event
-       room. It changes how ``bsr_req_comp`` builds these items and is not
-       built. ``top_progress_comp_events_200g`` passes, so it does not reach
-       the deadlock.
+   * - Feedback of ``bsr_req_comp`` without a pin
+     - A slot with REWIND, ADVANCE or CREDIT items pending in
+       ``bsr_req_comp`` keeps a pin until the cache has decided them, so
+       that feedback always finds its QP cached. Operations that hold no pin
+       cannot give one: a walk that a read response started, the walk of a
+       payload failure and an append to a flushed QP. Their slot can be
+       chosen as a victim while their feedback is pending, and its writeback
+       then waits until the feedback has left the table. If the cache's
+       source buffer of ``bsr_req_comp`` is held by a refused item of another
+       QP whose wait entry needs that eviction, nothing moves again.
+       ``model/progress.m`` with ``FEEDBACK_PIN`` off finds this deadlock
+       (``doc/model_check.rst``), but no RTL test reaches it. Taking a pin for
+       such feedback needs a pin request port on the cache, which was not
+       built.
+   * - Completion requests behind an ADVANCE
+     - A completion request whose operation also made an ADVANCE waits at the
+       head of the event queue of ``bsr_req_comp`` until the cache has taken
+       that ADVANCE (or the REWIND or ADVANCE that replaced it). Items need
+       room in that queue. Pinned feedback is refused only when its QP has an
+       open wait entry and the park bank is full, and then it holds the
+       cache source of ``bsr_req_comp`` until an entry closes or a park place
+       frees. If completion requests of QPs in a rewind fill the queue
+       meanwhile, ``bsr_req_comp`` takes no items, and wait entries whose
+       replays are bound for it cannot close. This was found by reasoning.
+       The model has no completion requests, and no test was written for it.
    * - Resend prefetch behind a refused SQ doorbell
      - The cache sends a GRANT that finds no wait entry or park place back
        to the scheduler, so a GRANT no longer blocks the scheduler's source
@@ -560,12 +565,20 @@ Weaknesses
        carries the producer index and cannot be sent again. The GRANT of a
        rewound QP behind such a doorbell waits while the entries wait for
        victim ways that the descriptors behind the pending prefetch pin, so
-       the path is still open with a doorbell at the head. The hang of
-       ``top_progress_comp_refused_400g`` (above) has this shape, and the
-       model holds neither the descriptor queue nor doorbells.
-       Closing it needs doorbells that can be sent again, for example with a
-       producer index that ``bsr_req_tx`` takes only when it is ahead of
-       its own.
+       the path is still open with a doorbell at the head.
+       ``top_progress_comp_refused_400g`` hung in this shape before the
+       feedback of ``bsr_req_comp`` was merged per slot and kept its pins.
+       It passes since, so no test reaches the hang. The model holds neither the descriptor queue
+       nor doorbells. One way to close it was tried and not kept: the cache
+       sent a refused doorbell back on the queue that carries GRANTs, and
+       ``bsr_req_tx`` took a producer index only when it was 1 to 32,768
+       ahead of its own. Both ``top_progress_comp_refused`` rows then hung,
+       because the scheduler can send a doorbell again only with room in its
+       output FIFO, which drains into the same cache source whose decision
+       stage waited for room in the return queue. A doorbell therefore needs
+       a return path that the scheduler takes without output room, or a
+       cache source of its own with the GRANT held until the QP's doorbell
+       has been decided. Neither is built.
    * - Key invalidation drain
      - The drain covers host writes issued before the last old result was
        taken. Host reads through the key have no write number and are not

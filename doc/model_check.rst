@@ -180,21 +180,27 @@ Contents and size
 Two QPs share one cache way. Each has its own wait entry while ``WAITS`` is 2,
 and a miss with every entry taken is refused when ``WAITS`` is 1. The model
 holds the scheduler, one transmit session, the owner queues of ``bsr_req_tx``
-and ``bsr_req_comp`` with the replay reservation, the event queue of
-``bsr_req_comp`` with the places kept for appends, the append queue, a timer
-expiry per QP and the network responses. Each rule that breaks a loop is a
-constant that can be turned off:
+and ``bsr_req_comp`` with the replay reservation, the feedback of
+``bsr_req_comp`` as one pending CREDIT and one pending REWIND per QP, the
+append queue, a timer expiry per QP and the network responses.
+``bsr_req_comp`` takes every item and append, whatever feedback is pending,
+and the pending feedback of any QP may leave next, a REWIND ahead of the
+CREDIT of its QP. Each rule that breaks a loop is a constant that can be
+turned off:
 
-============== ==========================================================
-Constant       Rule
-============== ==========================================================
-``DECLINE``    ``bsr_req_tx`` declines a GRANT that finds no free session
-``KEEP_AP``    appends never wait for the event room that items use
-``OWNER_WAIT`` a new local item for a full owner queue goes back to its
-               source buffer
-``GRANT_BACK`` a GRANT that finds no wait entry or park place goes back to
-               the scheduler
-============== ==========================================================
+================ ==========================================================
+Constant         Rule
+================ ==========================================================
+``DECLINE``      ``bsr_req_tx`` declines a GRANT that finds no free session
+``OWNER_WAIT``   a new local item for a full owner queue goes back to its
+                 source buffer
+``GRANT_BACK``   a GRANT that finds no wait entry or park place goes back to
+                 the scheduler
+``FEEDBACK_PIN`` pending feedback of ``bsr_req_comp`` and feedback in the
+                 cache's source buffer pin the way of their QP. When it is
+                 off, only the writeback of the way waits until no feedback
+                 of its QP is pending
+================ ==========================================================
 
 What it leaves out
 ~~~~~~~~~~~~~~~~~~
@@ -206,7 +212,11 @@ What it leaves out
 * SQ doorbells, which share the scheduler's source buffer with the GRANTs.
 * More than one way, the victim choice among ways, and the writeback.
 * The completion requests to ``bsr_cq``, the sources of ``bsr_cq`` and
-  ``bsr_cc``, and the responder.
+  ``bsr_cc``, and the responder. A completion request that waits for the
+  ADVANCE before it is therefore not modelled, and neither are ADVANCE
+  items.
+* Operations of ``bsr_req_comp`` that hold no pin. Every item in the model
+  carries one, so all of its feedback pins the way.
 * Commands and their error items.
 
 Counterexamples

@@ -555,14 +555,14 @@ model.
        3,000 bytes each, one request frame in three of the first 72 is
        lost, and the ACK timeout exponent is 1. Four times, the items of
        ``bsr_req_comp`` are held for 4,500 cycles and those of
-       ``bsr_req_tx`` for the first 3,000 of them. The test counts
-       refusals of the cache source of ``bsr_req_comp``, and those made
-       while its event queue has no room for another item, of which there
-       must be at least one. The watchdog is 40,000 idle cycles, and at a
-       hang the test prints side a's event queue, the blocked sources and
-       the wait entries. Both rows stop and are marked xfail, the 200G row
-       in the open deadlock through the event queue of ``bsr_req_comp``
-       (``doc/known_issues.rst``).
+       ``bsr_req_tx`` for the first 3,000 of them. The test prints the
+       refusals of the cache source of ``bsr_req_comp`` and the most slots
+       with feedback pending in it, and side a must refuse at least one
+       miss for want of a wait entry, evict at least one context and time
+       out at least one request. The watchdog is 40,000 idle cycles, and at
+       a hang the test prints side a's event queue, the blocked sources and
+       the wait entries. Before the feedback of ``bsr_req_comp`` was merged
+       per slot, both rows hung (``doc/known_issues.rst``).
 
 The unit case ``req_tx_grant_decline`` (both builds) raises the scheduler's
 grant limit to 64 in the unit bench, holds every append, and checks that

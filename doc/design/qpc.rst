@@ -105,6 +105,11 @@ Ports
    * - ``s_local_valid``, ``s_local_ready``, ``s_local_data``
      - 5, 5, 5 x ``BSR_LI_W``
      - local items, sources 0 to 4 as in the interface document
+   * - ``s_local_commit``
+     - 5
+     - out, one pulse per local item decided (routed, parked, dropped or sent
+       back), per source and in the order the source's items were taken.
+       ``bsr_req_comp`` uses it to return the pin that its feedback keeps
    * - ``s_cmd_valid``, ``s_cmd_ready``, ``s_cmd_op``, ``s_cmd_qpn``, ``s_cmd_arg``
      - 1, 1, ``BSR_CMD_W``, 16, 32
      - QP commands from ``bsr_csr``

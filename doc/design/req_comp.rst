@@ -9,7 +9,7 @@ lost. It also writes read response data and atomic results to host memory.
 It is the only writer of the requester-completion slice and of the record
 pool.
 
-The unit is split into nine modules.
+The unit is split into ten modules.
 
 =========================  ====================================================
 Module                     Contents
@@ -27,12 +27,16 @@ Module                     Contents
 ``bsr_req_comp_resp``      Response classes of the execute stage: progress,
                            implied NAKs, rewind requests and fatal NAKs
 ``bsr_req_comp_queues``    Post stage words, the walk, pin, release and timer
-                           queues, the free list and the event queue
+                           queues, the free list, the event queue and the
+                           feedback table
 ``bsr_req_comp_post``      Post stage words: completion request, ADVANCE,
                            CREDIT and REWIND words, timer request and flush
                            index
-``bsr_req_comp_out``       Ordered event queue to the completion engine, the
-                           cache's local input and the QP error and flush ports
+``bsr_req_comp_out``       Ordered event queue to the completion engine and the
+                           QP error and flush ports
+``bsr_req_comp_feedback``  REWIND, ADVANCE and CREDIT items merged per slot,
+                           their drain to the cache's local input, and the
+                           pins they keep
 ``bsr_req_comp_place``     Read and atomic placement: opcode and length checks,
                            memory checks, host writes and their B responses
 =========================  ====================================================
@@ -63,6 +67,9 @@ Port                            Direction  Use
                                            of ``bsr_cq``
 ``m_local_*``                   out        CREDIT, REWIND and ADVANCE items, cache
                                            local input 2
+``m_local_commit``              in         One pulse for each item of ``m_local_*``
+                                           that the cache has decided, in the order
+                                           it took them
 ``m_rec_free_valid``            out        One freed record per pulse
 ``m_tmr_*``                     out        Timer requests: kind, QPN, deadline code,
                                            generation
@@ -126,17 +133,15 @@ Acknowledge can hand a job to placement, so only such an item waits for job
 room, counted over the operations in flight that can do the same. Placement
 events pass a skid register before selection.
 
-The event queue holds eleven events, and the last three places are kept for
-appends. A walk step, an item, a payload failure or a placement event is taken
-only while the queue keeps those three places free for everything in flight.
-An append needs only the places that remain. An append makes an event only
-when its QP is already flushed (the ORD credit of a late Read), so the queue
-that items fill never holds the transmit sessions back from their appends. An
-append is taken ahead of a walk step, payload failure or placement event that
-waits for event room, which the alternation above otherwise puts first. This
-is one half of the rule that breaks the transmit loop (``doc/interface.rst``,
-section Forward progress). The other half is that ``bsr_req_tx`` takes every
-item, so the credits and rewinds at the head of the queue always leave.
+The event queue holds eight completion requests, QP error requests and
+flush hand-offs. A walk step, an item, a payload failure or a placement event
+is taken only while the queue has room for everything in flight. An append
+never puts an event in this queue and waits for no event room. The REWIND,
+ADVANCE and CREDIT items do not use the queue either. They are merged per
+slot (see Feedback to the cache), so no operation ever waits for their room.
+This is one half of the rule that breaks the transmit loop
+(``doc/interface.rst``, section Forward progress). The other half is that
+``bsr_req_tx`` takes every item, so the feedback always drains.
 
 The slice RAM holds the 224-bit slice and a copy of the configuration that
 the unit needs (retry count, RNR retry count, PMTU, ACK timeout, send CQN and
@@ -188,9 +193,10 @@ is handled the same way, and the result is selected once the response is
 classified.
 
 The outputs to the cache, the completion engine, the timer and the receive
-parser leave from registers or flop queues. The completion requests, local
-items, flush and QP error requests leave from a head register in front of the
-event queue, which an event enters directly when the queue is empty. An
+parser leave from registers or flop queues. The completion requests, flush
+and QP error requests leave from a head register in front of the event queue,
+which an event enters directly when the queue is empty. The local items leave
+from the drain register of the feedback table. An
 operation's outputs, its record free pulse and its statistics pulses appear
 two cycles after its execute stage. The input readies are formed from
 registers and from the valid signals of the other inputs (and the opcode of
@@ -443,11 +449,51 @@ timer fires. Any progress past the gap closes it.
 
 After a rewind, retiring the rewound WQE or a later one sends an ADVANCE item
 (the next WQE's SSN, first PSN and SQ index) ahead of that WQE's completion
-request. The output queue keeps the completion request until the cache has
-taken the ADVANCE. The queue holds eight events, seven in a flop FIFO and one
-in the head register, and keeps only the low 64 bits of an ADVANCE body and
-the low 244 bits of a CREDIT or REWIND body, because the bits above them are
-always zero. This continues until the QP's list is empty or the next rewind.
+request. The event queue keeps the completion request until the cache has
+taken that ADVANCE, or the REWIND or ADVANCE that replaced it in the feedback
+table. This continues until the QP's list is empty or the next rewind.
+
+Feedback to the cache
+---------------------
+
+REWIND, ADVANCE and CREDIT items go to the cache's local input 2 through a
+table with one entry per slot. Each entry holds at most one item of each
+kind, so the table never refuses one and the unit never waits for its room.
+
+=========  ===========================================================
+Kind       Merge with the item already pending in the slot
+=========  ===========================================================
+REWIND     Replaces it, and also drops a pending ADVANCE, because the
+           new rewind restarts at or after the ADVANCE's position
+ADVANCE    Replaces it, unless the same operation made a REWIND
+CREDIT     Takes the newer SSN and PSN, and adds the Read and Atomic
+           counts
+=========  ===========================================================
+
+The post stage writes the REWIND and ADVANCE bodies (244 and 64 bits), the
+QPN and the CREDIT fields into RAMs indexed by slot, one cycle after the
+post stage, in which the CREDIT count of the slot is read and added. Pending
+bits per slot and kind are flops. A slot that becomes pending enters a FIFO
+of slot numbers once (a per-slot queued bit), so the FIFO never fills. The
+drain takes the slot at the head, reads its RAM words and clears its bits in
+one cycle, and then sends its REWIND, ADVANCE and CREDIT in that order. A
+slot that is written in the cycle of its drain waits a cycle. Feedback that
+finds the table empty goes straight to the drain register, so a lone REWIND
+leaves two cycles after the post stage, as it did before the table.
+
+A slot with pending feedback keeps one pin of its slot in the cache. The
+operation that makes the slot pending gives up the pin it would have
+returned (an item's pin, or the pin of a walk that ends), and the last item
+drained with that entry carries it. The unit returns the pin on
+``m_pin_*`` when the cache reports on ``m_local_commit`` that it has decided
+that item. Until then the slot is never a victim, so the feedback always
+finds its QP cached and is never refused for want of a wait entry. The
+unit keeps at most eight items in flight and pins waiting to return.
+
+Operations that hold no pin (a walk that a read response started, the walk
+of a payload failure, and an append to a flushed QP) leave their feedback
+without one. A writeback of a slot therefore waits until no feedback of the
+slot is pending, so that the items of an entry always belong to one QP.
 
 Counters and timers
 -------------------
@@ -651,8 +697,9 @@ Bits        Name              Field
 Limitations
 -----------
 
-* ADVANCE items are not coalesced: one is sent for every WQE retired while a
-  rewind is active.
+* A completion request that follows an ADVANCE waits until the cache has
+  taken the ADVANCE, so completion requests of QPs in a rewind can fill the
+  event queue while the cache's local input is held (``doc/known_issues.rst``).
 * Items that reach a QP while a walk searches for the rewind record may move
   the rewind PSN to a later oldest unacknowledged PSN than the one that caused
   the rewind. The resend then starts later, which is safe.
