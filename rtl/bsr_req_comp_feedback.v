@@ -25,7 +25,8 @@ module bsr_req_comp_feedback #(
     output wire s_pin_keep,
 
     input wire [`BSR_SLOT_W-1:0] order_slot,
-    output wire order_busy,
+    input wire order_fresh,
+    output wire order_wait,
     input wire [`BSR_SLOT_W-1:0] slice_slot,
     output wire slice_busy,
     output wire stage_busy,
@@ -79,6 +80,10 @@ module bsr_req_comp_feedback #(
   reg out_credit_reg;
   reg out_pin_reg;
   reg out_direct_reg;
+
+  // REWIND or ADVANCE that the head completion request waits for
+  reg wait_table_reg;
+  reg wait_out_reg;
   reg flight_room_reg;
 
   // items that went straight to the drain stage
@@ -302,12 +307,23 @@ module bsr_req_comp_feedback #(
       .count(return_count)
   );
 
-  // A completion request waits while a REWIND or ADVANCE of its slot has not
-  // been taken by the cache.
+  // The completion request at the head of the event queue waits for the
+  // REWIND or ADVANCE of its slot that was in the table, the merge stage or
+  // the drain register when it reached the head, and not for later ones, so
+  // that a walk that keeps making ADVANCE items cannot hold it. Its own
+  // ADVANCE is in one of these places by then.
   wire [SLOT_AW-1:0] order_index = order_slot[SLOT_AW-1:0];
-  assign order_busy = rew_pend_reg[order_index] || adv_pend_reg[order_index] ||
-      (b_valid_reg && (b_rew_reg || b_adv_reg) && (b_slot_reg == order_index)) ||
-      (out_valid_reg && (out_rew_reg || out_adv_reg) && (out_slot_reg == order_index));
+  wire order_table = rew_pend_reg[order_index] || adv_pend_reg[order_index] ||
+      (b_valid_reg && (b_rew_reg || b_adv_reg) && (b_slot_reg == order_index));
+  wire order_out = out_valid_reg && (out_rew_reg || out_adv_reg) && (out_slot_reg == order_index);
+  wire wait_table = order_fresh ? order_table : wait_table_reg;
+  wire wait_out = order_fresh ? order_out : wait_out_reg;
+  wire order_popped = pop && (order_head == order_index) && wait_table;
+  wire out_order_left = (out_rew_reg && !(local_fire && send_rew)) ||
+      (out_adv_reg && !(local_fire && send_adv));
+  wire wait_out_next = order_popped || (!pop && !direct && wait_out && out_order_left);
+
+  assign order_wait = wait_table_reg || wait_out_reg;
 
   // A fill or writeback of a slot waits until its feedback has left the table.
   wire [SLOT_AW-1:0] slice_index = slice_slot[SLOT_AW-1:0];
@@ -359,7 +375,11 @@ module bsr_req_comp_feedback #(
       out_credit_reg <= 1'b0;
       out_pin_reg <= 1'b0;
       out_direct_reg <= 1'b0;
+      wait_table_reg <= 1'b0;
+      wait_out_reg <= 1'b0;
     end else begin
+      wait_table_reg <= wait_table && !order_popped;
+      wait_out_reg <= wait_out_next;
       flight_room_reg <= flight_room;
       b_valid_reg <= s_any && !direct;
       b_ord_forward_reg <= b_valid_reg && b_credit_reg && (b_slot_reg == s_index);

@@ -20,7 +20,8 @@ module bsr_req_comp_out #(
     output wire [$clog2(DEPTH+1)-1:0] ev_count,
 
     output wire [`BSR_SLOT_W-1:0] order_slot,
-    input wire order_busy,
+    output wire order_fresh,
+    input wire order_wait,
 
     output wire m_cr_valid,
     input wire m_cr_ready,
@@ -61,7 +62,7 @@ module bsr_req_comp_out #(
   reg head_valid_next;
   reg [EV_W-1:0] head_word_reg;
 
-  reg order_ok_reg;
+  reg fresh_reg;
   reg cqe_done_reg;
   reg cqe_done_next;
   reg qperr_done_reg;
@@ -115,13 +116,13 @@ module bsr_req_comp_out #(
   assign order_slot = head_word_reg[EV_SLOT+:`BSR_SLOT_W];
 
   // A completion request goes after the REWIND or ADVANCE of its own event
-  // has been taken by the cache. The check is registered, so it is not used
-  // in the first cycle of a head, and it holds once passed, because a later
-  // item of the slot must not take back a valid request.
+  // has been taken by the cache. The feedback table notes what the head
+  // waits for in the head's first cycle and reports it from a register.
   wire cqe_pending = head_valid_reg && head_cqe && !cqe_done_reg;
   wire cqe_clear = !head_cqe || cqe_done_reg;
 
-  assign m_cr_valid = cqe_pending && (!head_order || order_ok_reg);
+  assign order_fresh = fresh_reg;
+  assign m_cr_valid = cqe_pending && (!head_order || (!fresh_reg && !order_wait));
   assign m_cr_data = head_word_reg[EV_CQE+:`BSR_CR_W];
 
   assign m_qperr_valid = head_valid_reg && head_qperr && !qperr_done_reg;
@@ -171,13 +172,13 @@ module bsr_req_comp_out #(
   always @(posedge clk) begin
     if (rst) begin
       head_valid_reg <= 1'b0;
-      order_ok_reg   <= 1'b0;
+      fresh_reg      <= 1'b0;
       cqe_done_reg   <= 1'b0;
       qperr_done_reg <= 1'b0;
       flush_done_reg <= 1'b0;
     end else begin
       head_valid_reg <= head_valid_next;
-      order_ok_reg   <= head_valid_reg && !(load_input || load_queue) && (order_ok_reg || !order_busy);
+      fresh_reg      <= load_input || load_queue;
       cqe_done_reg   <= cqe_done_next;
       qperr_done_reg <= qperr_done_next;
       flush_done_reg <= flush_done_next;

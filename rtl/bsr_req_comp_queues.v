@@ -249,7 +249,8 @@ module bsr_req_comp_queues #(
   // REWIND, CREDIT and ADVANCE items merge per slot, so that no op waits
   // for their room. The bodies of ADVANCE and REWIND items end at bit 63 and
   // bit 243, and only those bits are kept.
-  wire order_busy;
+  wire order_fresh;
+  wire order_wait;
   wire [`BSR_SLOT_W-1:0] order_slot;
 
   bsr_req_comp_feedback #(
@@ -273,7 +274,8 @@ module bsr_req_comp_queues #(
       .s_pin_offer(pin_push),
       .s_pin_keep(pin_keep),
       .order_slot(order_slot),
-      .order_busy(order_busy),
+      .order_fresh(order_fresh),
+      .order_wait(order_wait),
       .slice_slot(slice_slot),
       .slice_busy(feedback_slice_busy),
       .stage_busy(feedback_stage_busy),
@@ -303,7 +305,8 @@ module bsr_req_comp_queues #(
       .s_ev_flush_sq_idx(flush_sq_idx),
       .ev_count(ev_count),
       .order_slot(order_slot),
-      .order_busy(order_busy),
+      .order_fresh(order_fresh),
+      .order_wait(order_wait),
       .m_cr_valid(m_cr_valid),
       .m_cr_ready(m_cr_ready),
       .m_cr_data(m_cr_data),
