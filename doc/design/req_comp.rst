@@ -451,7 +451,11 @@ After a rewind, retiring the rewound WQE or a later one sends an ADVANCE item
 (the next WQE's SSN, first PSN and SQ index) ahead of that WQE's completion
 request. The event queue keeps the completion request until the cache has
 taken that ADVANCE, or the REWIND or ADVANCE that replaced it in the feedback
-table. This continues until the QP's list is empty or the next rewind.
+table. In the first cycle of a head, the table notes whether a REWIND or
+ADVANCE of the slot is pending, in its merge stage or in its drain register,
+and the request waits for that one only, so the ADVANCE items of a walk that
+keeps retiring do not hold it. This continues until the QP's list is empty
+or the next rewind.
 
 Feedback to the cache
 ---------------------
