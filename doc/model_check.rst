@@ -51,10 +51,14 @@ Model          States       Rules fired    Time
 ============== ============ ============== ============
 ``gbn.m``      3,939,156    17,844,734     34 s
 ``qpc_pipe.m`` 113,351      852,546        12 s
-``progress.m`` 108,674      370,376        4 s
+``progress.m`` 48,644       174,750        2 s
 ============== ============ ============== ============
 
-All three runs report no error. The time includes the liveness pass.
+All three runs report no error. The time includes the liveness pass. The
+``progress.m`` row comes from ``make model`` after the feedback of
+``bsr_req_comp`` was merged per slot (commit ``9b8ed77``). In that run, on a
+loaded machine, ``gbn.m`` took 206 s and ``qpc_pipe.m`` 44 s, with the same
+state counts as above.
 
 Protocol model (gbn.m)
 ----------------------
@@ -222,11 +226,16 @@ What it leaves out
 Counterexamples
 ~~~~~~~~~~~~~~~
 
-These runs were made by hand on copies of the model with the constants
-changed as listed, with ``rumur --threads 2``. The first two and the fourth
-found the open loop through the event queue of ``bsr_req_comp``, which stays a
-known issue. The directed tests ``top_progress_comp_events`` and
-``top_progress_comp_refused`` drive that loop in the RTL.
+These runs were made by hand on copies of the model (commit ``9b8ed77``) with
+the constants changed as listed, with ``rumur --threads 1``. Before the
+feedback of ``bsr_req_comp`` was merged per slot, the first configuration
+deadlocked after 55 s (2,521,029 states): a CREDIT refused for want of a park
+place held the cache source of ``bsr_req_comp``, whose event queue held the
+next CREDIT, and ``bsr_req_comp`` waited for event room. A copy that kept the
+last park place of each entry for feedback deadlocked the same way, because
+feedback is what fills such places. With ``OWNER_WAIT`` off, a timer expiry
+stalled the local lane in front of the full owner queue, through which alone
+the event queue drained.
 
 .. list-table::
    :header-rows: 1
@@ -237,29 +246,25 @@ known issue. The directed tests ``top_progress_comp_events`` and
      - Loop
    * - Two WQEs per QP, two park places, one place in the owner queue of
        ``bsr_req_comp``
-     - Deadlock after 55 s (2,521,029 states). A CREDIT refused for want of
-       a park place holds the cache source of ``bsr_req_comp``, whose event
-       queue holds the next CREDIT. The wait entry it needs waits for the
-       way, which a timer expiry in the full owner queue of
-       ``bsr_req_comp`` pins, and ``bsr_req_comp`` waits for event room.
-     - Event queue of ``bsr_req_comp`` through a refusal
+     - No error (1,966,266 states, 66 s)
+     - Feedback through a refusal
+   * - As the first row, ``FEEDBACK_PIN`` off
+     - Deadlock after 17 s (1,887,923 states). The REWIND of QP 0, whose
+       entry waits for the way, is refused for want of a park place and
+       holds the cache source of ``bsr_req_comp``. The way holds QP 1,
+       whose writeback waits for the CREDIT pending behind that REWIND.
+       This is the case that feedback without a pin still has in the RTL
+       (``doc/known_issues.rst``)
+     - Feedback through a refusal
    * - Two WQEs per QP, ``OWNER_WAIT`` off
-     - Deadlock after 26 s (836,801 states). A timer expiry for
-       ``bsr_req_comp`` stalls the local lane in front of the full owner
-       queue, and the event queue drains only through that lane.
-     - Event queue of ``bsr_req_comp`` through a lane stall
-   * - ``DECLINE`` and ``KEEP_AP`` off, one WQE per QP
-     - No error (113,454 states). The transmit loop needs two WQEs per QP at
-       these sizes.
+     - No error (1,837,856 states, 57 s). ``bsr_req_comp`` takes its items
+       whatever feedback waits, so its owner queue drains in front of the
+       stalled lane
+     - Feedback through a lane stall
+   * - ``DECLINE`` off, one and two WQEs per QP
+     - No error (48,644 and 2,083,728 states)
      - Transmit loop
-   * - As the first row, with the last park place of each entry kept for
-       items from ``bsr_req_comp``
-     - Deadlock after 67 s (2,945,424 states). The kept place is taken by a
-       REWIND of the same QP, and the CREDIT behind it is refused as before.
-       Places kept for feedback do not break the loop, because feedback is
-       what fills them.
-     - Event queue of ``bsr_req_comp`` through a refusal
    * - ``WAITS`` 1, ``GRANT_BACK`` on and off
-     - No error in either run. The model lacks the descriptor queue that
-       pins the ways in this loop.
+     - No error (38,175 and 38,999 states). The model lacks the descriptor
+       queue that pins the ways in this loop
      - Resend prefetch behind a refused GRANT
