@@ -720,6 +720,48 @@ limit, where it was 8 x 580 bits. The run warns that the read of this
 seven-entry FIFO can pass its end. Its read pointer wraps at six, so it never
 does. The whole top was not synthesized with this RTL.
 
+Requester completion feedback table
+-----------------------------------
+
+``make synth-units UNITS=bsr_req_comp BUILD=200g`` on commit ``c3e3211``
+(the feedback table of ``bsr_req_comp``) meets 2,083 ps with 45.0 ps of
+slack. The same command on an export of commit ``fcb07a9`` gives 40.0 ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - ``fcb07a9``
+     - ``c3e3211``
+   * - Cells
+     - 50,429
+     - 75,052
+   * - Registers
+     - 13,206
+     - 15,383
+   * - Area (um\ :sup:`2`)
+     - 143,754
+     - 166,404
+   * - fakeregfile_128x64 macros
+     - 56
+     - 128
+   * - ``s2_bypass_reg`` to ``s3_slice_reg`` or ``s3_walk_rec_reg`` (depth)
+     - 47.1 ps (37)
+     - 71.1 ps (37)
+   * - Worst path (depth)
+     - ``s2_bypass_reg`` to ``s3_cqe_valid_reg``, 40.0 ps (36)
+     - ``s_wb_slot`` to ``s_wb_ready``, 45.0 ps (14)
+
+The execute stage is not longer than before. The new worst path is the
+writeback handshake, which looks up the pending bits of the slot named by
+``s_wb_slot`` (a 1,024 to 1 select) before ``s_wb_ready``. It is an input to
+output path, and in the whole top the cache drives ``s_wb_slot`` and takes
+``s_wb_ready`` with the other owners in the same cycle, so the whole top may
+be tighter there. The 72 added macros hold the REWIND, ADVANCE, CREDIT, QPN
+and count words of 1,024 slots and the FIFO of slot numbers. The 400G build
+of the unit and the whole top were not synthesized with this RTL.
+
 Reset fanout
 ------------
 
