@@ -175,7 +175,10 @@ Missed targets and failing tests
        on the execute stage of ``bsr_req_comp`` from the bypass select to
        ``s3_walk_rec_reg`` (``doc/synthesis.rst``, section Current result).
        These are estimates before layout, and 6 ps is within the error of
-       such an estimate. Layout and hold timing have not been run on these
+       such an estimate. The whole top was not synthesized with the feedback
+       table of ``bsr_req_comp``. Alone, that unit meets with 45 ps, on the
+       new path from ``s_wb_slot`` to ``s_wb_ready`` (``doc/synthesis.rst``,
+       section Requester completion feedback table). Layout and hold timing have not been run on these
        netlists, and the whole-top netlists have not been checked for
        equivalence in one piece.
    * - Netlist simulation covers one row
