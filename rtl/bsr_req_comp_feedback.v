@@ -3,7 +3,7 @@
 `include "bsr_defs.vh"
 
 module bsr_req_comp_feedback #(
-    parameter NUM_SLOTS = `BSR_NUM_SLOTS,
+    parameter NUM_SLOTS  = `BSR_NUM_SLOTS,
     parameter ADV_BODY_W = 64,
     parameter REW_BODY_W = 244
 ) (
@@ -260,7 +260,7 @@ module bsr_req_comp_feedback #(
   wire [`BSR_QPN_W-1:0] out_qpn = out_direct_reg ? direct_qpn_reg : qpn_rd_data;
   wire [REW_BODY_W-1:0] out_rew_body = out_direct_reg ? direct_rew_reg : rew_rd_data;
   wire [ADV_BODY_W-1:0] out_adv_body = out_direct_reg ? direct_adv_reg : adv_rd_data;
-  wire [CREDIT_W-1:0] out_credit_body = out_direct_reg ? direct_credit_reg : credit_rd_data;
+  wire [  CREDIT_W-1:0] out_credit_body = out_direct_reg ? direct_credit_reg : credit_rd_data;
 
   assign m_local_data[`BSR_LI_QPN] = out_qpn;
   assign m_local_data[`BSR_LI_BODY] = send_rew ?

@@ -254,7 +254,7 @@ module bsr_req_comp_queues #(
   wire [`BSR_SLOT_W-1:0] order_slot;
 
   bsr_req_comp_feedback #(
-      .NUM_SLOTS(NUM_SLOTS),
+      .NUM_SLOTS (NUM_SLOTS),
       .ADV_BODY_W(ADV_BODY_W),
       .REW_BODY_W(POST_BODY_W)
   ) u_feedback (
