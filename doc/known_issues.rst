@@ -149,11 +149,10 @@ Missed targets and failing tests
        and 1,171 of them for lack of room (``RX_NO_ROOM``), 5 and 7 ACK
        timeouts follow, and side a sends 8,590 and 8,342 requests where the
        rows expect 8,576 and 8,320, so they fail their check for resends on
-       a clean link and are marked xfail. ``top_rec_cap_max_200g`` fails the
-       same way, with the same counts, on the integration commit
-       ``fcb07a9`` (``make test T='^top_rec_cap_max_200g$'`` on an export of
-       that commit), so the failure is older than the merged feedback of
-       ``bsr_req_comp``. ``top_rec_fill_200g`` was not run on that commit.
+       a clean link and are marked xfail. Both fail the same way, with the
+       same counts, on the integration commit ``fcb07a9`` (``make test
+       T='^top_rec_(cap_max|fill)_200g$'`` on an export of that commit), so
+       the failure is older than the merged feedback of ``bsr_req_comp``.
        The cause was not traced.
    * - ``bsr_cq`` alone at 480 MHz
      - ``make synth-units UNITS=bsr_cq BUILD=200g`` misses 2,083 ps by 40 ps
