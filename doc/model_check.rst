@@ -51,10 +51,14 @@ Model          States       Rules fired    Time
 ============== ============ ============== ============
 ``gbn.m``      3,939,156    17,844,734     34 s
 ``qpc_pipe.m`` 113,351      852,546        12 s
-``progress.m`` 108,674      370,376        4 s
+``progress.m`` 48,644       174,750        2 s
 ============== ============ ============== ============
 
-All three runs report no error. The time includes the liveness pass.
+All three runs report no error. The time includes the liveness pass. The
+``progress.m`` row comes from ``make model`` after the feedback of
+``bsr_req_comp`` was merged per slot (commit ``9b8ed77``). In that run, on a
+loaded machine, ``gbn.m`` took 206 s and ``qpc_pipe.m`` 44 s, with the same
+state counts as above.
 
 Protocol model (gbn.m)
 ----------------------
@@ -180,21 +184,27 @@ Contents and size
 Two QPs share one cache way. Each has its own wait entry while ``WAITS`` is 2,
 and a miss with every entry taken is refused when ``WAITS`` is 1. The model
 holds the scheduler, one transmit session, the owner queues of ``bsr_req_tx``
-and ``bsr_req_comp`` with the replay reservation, the event queue of
-``bsr_req_comp`` with the places kept for appends, the append queue, a timer
-expiry per QP and the network responses. Each rule that breaks a loop is a
-constant that can be turned off:
+and ``bsr_req_comp`` with the replay reservation, the feedback of
+``bsr_req_comp`` as one pending CREDIT and one pending REWIND per QP, the
+append queue, a timer expiry per QP and the network responses.
+``bsr_req_comp`` takes every item and append, whatever feedback is pending,
+and the pending feedback of any QP may leave next, a REWIND ahead of the
+CREDIT of its QP. Each rule that breaks a loop is a constant that can be
+turned off:
 
-============== ==========================================================
-Constant       Rule
-============== ==========================================================
-``DECLINE``    ``bsr_req_tx`` declines a GRANT that finds no free session
-``KEEP_AP``    appends never wait for the event room that items use
-``OWNER_WAIT`` a new local item for a full owner queue goes back to its
-               source buffer
-``GRANT_BACK`` a GRANT that finds no wait entry or park place goes back to
-               the scheduler
-============== ==========================================================
+================ ==========================================================
+Constant         Rule
+================ ==========================================================
+``DECLINE``      ``bsr_req_tx`` declines a GRANT that finds no free session
+``OWNER_WAIT``   a new local item for a full owner queue goes back to its
+                 source buffer
+``GRANT_BACK``   a GRANT that finds no wait entry or park place goes back to
+                 the scheduler
+``FEEDBACK_PIN`` pending feedback of ``bsr_req_comp`` and feedback in the
+                 cache's source buffer pin the way of their QP. When it is
+                 off, only the writeback of the way waits until no feedback
+                 of its QP is pending
+================ ==========================================================
 
 What it leaves out
 ~~~~~~~~~~~~~~~~~~
@@ -206,17 +216,26 @@ What it leaves out
 * SQ doorbells, which share the scheduler's source buffer with the GRANTs.
 * More than one way, the victim choice among ways, and the writeback.
 * The completion requests to ``bsr_cq``, the sources of ``bsr_cq`` and
-  ``bsr_cc``, and the responder.
+  ``bsr_cc``, and the responder. A completion request that waits for the
+  ADVANCE before it is therefore not modelled, and neither are ADVANCE
+  items.
+* Operations of ``bsr_req_comp`` that hold no pin. Every item in the model
+  carries one, so all of its feedback pins the way.
 * Commands and their error items.
 
 Counterexamples
 ~~~~~~~~~~~~~~~
 
-These runs were made by hand on copies of the model with the constants
-changed as listed, with ``rumur --threads 2``. The first two and the fourth
-found the open loop through the event queue of ``bsr_req_comp``, which stays a
-known issue. The directed tests ``top_progress_comp_events`` and
-``top_progress_comp_refused`` drive that loop in the RTL.
+These runs were made by hand on copies of the model (commit ``9b8ed77``) with
+the constants changed as listed, with ``rumur --threads 1``. Before the
+feedback of ``bsr_req_comp`` was merged per slot, the first configuration
+deadlocked after 55 s (2,521,029 states): a CREDIT refused for want of a park
+place held the cache source of ``bsr_req_comp``, whose event queue held the
+next CREDIT, and ``bsr_req_comp`` waited for event room. A copy that kept the
+last park place of each entry for feedback deadlocked the same way, because
+feedback is what fills such places. With ``OWNER_WAIT`` off, a timer expiry
+stalled the local lane in front of the full owner queue, through which alone
+the event queue drained.
 
 .. list-table::
    :header-rows: 1
@@ -227,29 +246,25 @@ known issue. The directed tests ``top_progress_comp_events`` and
      - Loop
    * - Two WQEs per QP, two park places, one place in the owner queue of
        ``bsr_req_comp``
-     - Deadlock after 55 s (2,521,029 states). A CREDIT refused for want of
-       a park place holds the cache source of ``bsr_req_comp``, whose event
-       queue holds the next CREDIT. The wait entry it needs waits for the
-       way, which a timer expiry in the full owner queue of
-       ``bsr_req_comp`` pins, and ``bsr_req_comp`` waits for event room.
-     - Event queue of ``bsr_req_comp`` through a refusal
+     - No error (1,966,266 states, 66 s)
+     - Feedback through a refusal
+   * - As the first row, ``FEEDBACK_PIN`` off
+     - Deadlock after 17 s (1,887,923 states). The REWIND of QP 0, whose
+       entry waits for the way, is refused for want of a park place and
+       holds the cache source of ``bsr_req_comp``. The way holds QP 1,
+       whose writeback waits for the CREDIT pending behind that REWIND.
+       This is the case that feedback without a pin still has in the RTL
+       (``doc/known_issues.rst``)
+     - Feedback through a refusal
    * - Two WQEs per QP, ``OWNER_WAIT`` off
-     - Deadlock after 26 s (836,801 states). A timer expiry for
-       ``bsr_req_comp`` stalls the local lane in front of the full owner
-       queue, and the event queue drains only through that lane.
-     - Event queue of ``bsr_req_comp`` through a lane stall
-   * - ``DECLINE`` and ``KEEP_AP`` off, one WQE per QP
-     - No error (113,454 states). The transmit loop needs two WQEs per QP at
-       these sizes.
+     - No error (1,837,856 states, 57 s). ``bsr_req_comp`` takes its items
+       whatever feedback waits, so its owner queue drains in front of the
+       stalled lane
+     - Feedback through a lane stall
+   * - ``DECLINE`` off, one and two WQEs per QP
+     - No error (48,644 and 2,083,728 states)
      - Transmit loop
-   * - As the first row, with the last park place of each entry kept for
-       items from ``bsr_req_comp``
-     - Deadlock after 67 s (2,945,424 states). The kept place is taken by a
-       REWIND of the same QP, and the CREDIT behind it is refused as before.
-       Places kept for feedback do not break the loop, because feedback is
-       what fills them.
-     - Event queue of ``bsr_req_comp`` through a refusal
    * - ``WAITS`` 1, ``GRANT_BACK`` on and off
-     - No error in either run. The model lacks the descriptor queue that
-       pins the ways in this loop.
+     - No error (38,175 and 38,999 states). The model lacks the descriptor
+       queue that pins the ways in this loop
      - Resend prefetch behind a refused GRANT

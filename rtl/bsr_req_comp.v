@@ -48,6 +48,7 @@ module bsr_req_comp #(
     output wire m_local_valid,
     input wire m_local_ready,
     output wire [`BSR_LI_W-1:0] m_local_data,
+    input wire m_local_commit,
 
     output wire m_rec_free_valid,
 
@@ -111,7 +112,7 @@ module bsr_req_comp #(
 
   localparam SIDE_DEPTH = 8;
   localparam SIDE_CW = $clog2(SIDE_DEPTH + 1);
-  localparam EV_DEPTH = 11;
+  localparam EV_DEPTH = 8;
   localparam EV_CW = $clog2(EV_DEPTH + 1);
   localparam WALK_W = `BSR_SLOT_W + `BSR_QPN_W + REC_AW + `BSR_RC_WALK_MODE_W + 1 + 1 + `BSR_SSN_W +
       ORD_W;
@@ -119,7 +120,6 @@ module bsr_req_comp #(
   localparam JOB_CW = $clog2(JOB_DEPTH + 1);
   localparam [SIDE_CW:0] SIDE_MARGIN = 2;
   localparam [EV_CW:0] EV_MARGIN = 2;
-  localparam [EV_CW:0] AP_RESERVE = 3;
   localparam [JOB_CW:0] JOB_MARGIN = 2;
   localparam [`BSR_RC_WALK_MODE_W-1:0] WALK_FIND = 2'd2;
 
@@ -247,11 +247,11 @@ module bsr_req_comp #(
       ({1'b0, rel_count} + side_need <= SIDE_DEPTH) &&
       ({1'b0, tmr_count} + side_need <= SIDE_DEPTH);
 
-  // Keep the last AP_RESERVE event places for appends. Only an append to a
-  // flushed QP makes an event (its late ORD credit), so a queue filled by
-  // items never holds the transmit sessions back from their appends.
-  wire room_out_next = room_side_next && ({1'b0, ev_count} + ev_need + AP_RESERVE <= EV_DEPTH);
-  wire room_ap_next = room_side_next && ({1'b0, ev_count} + ev_need <= EV_DEPTH);
+  // An append never puts an event in the ordered queue, because its only
+  // output there would be the late CREDIT of a flushed QP, which is merged
+  // per slot. Appends therefore wait for no event room.
+  wire room_out_next = room_side_next && ({1'b0, ev_count} + ev_need <= EV_DEPTH);
+  wire room_ap_next = room_side_next;
   wire room_walk_next = {1'b0, walk_count} + side_need <= SIDE_DEPTH;
   wire room_job_next = {1'b0, job_count} + job_need <= JOB_DEPTH;
 
@@ -331,8 +331,14 @@ module bsr_req_comp #(
   assign s_txerr_ready = take_txerr;
 
   // Fill and writeback wait until the pipeline and the walk queue are empty.
+  // A writeback also waits until the feedback of its slot has left, so that
+  // the merged items of a slot always belong to one QP.
+  wire feedback_slice_busy;
+  wire feedback_stage_busy;
+  wire [$clog2(NUM_SLOTS+1)-1:0] feedback_count;
   wire drained = !s1_valid_reg && !s2_valid_reg && !s3_valid_reg && !walk_valid &&
-      (walk_count == {SIDE_CW{1'b0}});
+      (walk_count == {SIDE_CW{1'b0}}) && !feedback_stage_busy;
+  wire wb_port_valid = s_wb_valid && !feedback_slice_busy;
   wire fill_write;
   wire wb_read;
 
@@ -347,7 +353,7 @@ module bsr_req_comp #(
       .s_fill_slot(s_fill_slot),
       .fill_do(fill_write),
       .fill_done(),
-      .s_wb_valid(s_wb_valid),
+      .s_wb_valid(wb_port_valid),
       .s_wb_ready(s_wb_ready),
       .s_wb_slot(s_wb_slot),
       .s_wb_data(s_wb_data),
@@ -423,6 +429,7 @@ module bsr_req_comp #(
 
   // post stage words, side queues, free list and event queue
   bsr_req_comp_queues #(
+      .NUM_SLOTS(NUM_SLOTS),
       .NUM_REC(NUM_REC),
       .SIDE_DEPTH(SIDE_DEPTH),
       .EV_DEPTH(EV_DEPTH),
@@ -472,6 +479,10 @@ module bsr_req_comp #(
       .flush_valid(flush_valid),
       .flush_from_msn(s3_flush_from_msn_reg),
       .ev_count(ev_count),
+      .slice_slot(s_wb_slot),
+      .feedback_slice_busy(feedback_slice_busy),
+      .feedback_stage_busy(feedback_stage_busy),
+      .feedback_count(feedback_count),
       .m_pin_valid(m_pin_valid),
       .m_pin_ready(m_pin_ready),
       .m_pin_slot(m_pin_slot),
@@ -484,6 +495,7 @@ module bsr_req_comp #(
       .m_local_valid(m_local_valid),
       .m_local_ready(m_local_ready),
       .m_local_data(m_local_data),
+      .m_local_commit(m_local_commit),
       .m_tmr_valid(m_tmr_valid),
       .m_tmr_ready(m_tmr_ready),
       .m_tmr_kind(m_tmr_kind),
@@ -592,6 +604,7 @@ module bsr_req_comp #(
     slice_rd_data,
     s2_bypass,
     s2_stale,
+    feedback_count,
     1'b0
   };
 

@@ -3,6 +3,7 @@
 `include "bsr_defs.vh"
 
 module bsr_req_comp_queues #(
+    parameter NUM_SLOTS = `BSR_NUM_SLOTS,
     parameter NUM_REC = `BSR_NUM_REC,
     parameter SIDE_DEPTH = 8,
     parameter EV_DEPTH = 8,
@@ -57,6 +58,10 @@ module bsr_req_comp_queues #(
     input wire flush_valid,
     input wire flush_from_msn,
     output wire [$clog2(EV_DEPTH+1)-1:0] ev_count,
+    input wire [`BSR_SLOT_W-1:0] slice_slot,
+    output wire feedback_slice_busy,
+    output wire feedback_stage_busy,
+    output wire [$clog2(NUM_SLOTS+1)-1:0] feedback_count,
 
     output wire m_pin_valid,
     input wire m_pin_ready,
@@ -73,6 +78,7 @@ module bsr_req_comp_queues #(
     output wire m_local_valid,
     input wire m_local_ready,
     output wire [`BSR_LI_W-1:0] m_local_data,
+    input wire m_local_commit,
 
     output wire m_tmr_valid,
     input wire m_tmr_ready,
@@ -131,6 +137,10 @@ module bsr_req_comp_queues #(
   );
 
   wire [`BSR_LI_BODY_W-1:0] adv_body = adv_item[`BSR_LI_BODY];
+  wire pin_keep;
+  wire op_pin_valid;
+  wire op_pin_ready;
+  wire [`BSR_SLOT_W-1:0] op_pin_slot;
   wire [`BSR_LI_BODY_W-1:0] post_body = post_item[`BSR_LI_BODY];
 
   // walk steps come back to the pipeline ahead of new ops
@@ -155,14 +165,38 @@ module bsr_req_comp_queues #(
   ) u_pin_fifo (
       .clk(clk),
       .rst(rst),
-      .s_valid(op_valid && pin_push),
+      .s_valid(op_valid && pin_push && !pin_keep),
       .s_ready(pin_in_ready),
       .s_data(op_slot),
-      .m_valid(m_pin_valid),
-      .m_ready(m_pin_ready),
-      .m_data(m_pin_slot),
+      .m_valid(op_pin_valid),
+      .m_ready(op_pin_ready),
+      .m_data(op_pin_slot),
       .count(pin_count)
   );
+
+  // Pins of ops and pins that the feedback kept share the port. The choice is
+  // held while a pin waits, so that the port keeps its data stable.
+  wire return_pin_valid;
+  wire return_pin_ready;
+  wire [`BSR_SLOT_W-1:0] return_pin_slot;
+  reg pin_lock_reg;
+  reg pin_sel_reg;
+  wire pin_sel = pin_lock_reg ? pin_sel_reg : return_pin_valid;
+
+  assign m_pin_valid = pin_sel ? return_pin_valid : op_pin_valid;
+  assign m_pin_slot = pin_sel ? return_pin_slot : op_pin_slot;
+  assign op_pin_ready = !pin_sel && m_pin_ready;
+  assign return_pin_ready = pin_sel && m_pin_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pin_lock_reg <= 1'b0;
+      pin_sel_reg  <= 1'b0;
+    end else begin
+      pin_lock_reg <= m_pin_valid && !m_pin_ready;
+      pin_sel_reg  <= pin_sel;
+    end
+  end
 
   bsr_fifo #(
       .WIDTH(`BSR_HANDLE_W),
@@ -212,31 +246,67 @@ module bsr_req_comp_queues #(
       .count(free_count)
   );
 
-  // The bodies of ADVANCE, CREDIT and REWIND items end at bit 63 and bit 243,
-  // so the event queue keeps only those bits to stay within a flop array.
-  bsr_req_comp_out #(
-      .DEPTH(EV_DEPTH),
+  // REWIND, CREDIT and ADVANCE items merge per slot, so that no op waits
+  // for their room. The bodies of ADVANCE and REWIND items end at bit 63 and
+  // bit 243, and only those bits are kept.
+  wire order_fresh;
+  wire order_wait;
+  wire [`BSR_SLOT_W-1:0] order_slot;
+
+  bsr_req_comp_feedback #(
+      .NUM_SLOTS (NUM_SLOTS),
       .ADV_BODY_W(ADV_BODY_W),
-      .POST_BODY_W(POST_BODY_W)
+      .REW_BODY_W(POST_BODY_W)
+  ) u_feedback (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(op_valid),
+      .s_slot(op_slot),
+      .s_qpn(op_qpn),
+      .s_adv_valid(adv_valid),
+      .s_adv_body(adv_body[ADV_BODY_W-1:0]),
+      .s_rew_valid(post_valid && rewind_post),
+      .s_rew_body(post_body[POST_BODY_W-1:0]),
+      .s_credit_valid(post_valid && credit_post && !rewind_post),
+      .s_credit_ssn(post_body[`BSR_LB_CREDIT_SSN]),
+      .s_credit_psn(post_body[`BSR_LB_CREDIT_PSN]),
+      .s_credit_ord(post_body[`BSR_LB_CREDIT_ORD]),
+      .s_pin_offer(pin_push),
+      .s_pin_keep(pin_keep),
+      .order_slot(order_slot),
+      .order_fresh(order_fresh),
+      .order_wait(order_wait),
+      .slice_slot(slice_slot),
+      .slice_busy(feedback_slice_busy),
+      .stage_busy(feedback_stage_busy),
+      .pending_count(feedback_count),
+      .m_local_valid(m_local_valid),
+      .m_local_ready(m_local_ready),
+      .m_local_data(m_local_data),
+      .m_local_commit(m_local_commit),
+      .m_pin_valid(return_pin_valid),
+      .m_pin_ready(return_pin_ready),
+      .m_pin_slot(return_pin_slot)
+  );
+
+  bsr_req_comp_out #(
+      .DEPTH(EV_DEPTH)
   ) u_out (
       .clk(clk),
       .rst(rst),
-      .s_ev_valid(op_valid && (adv_valid || cqe_valid || post_valid || qperr_valid || flush_valid)),
+      .s_ev_valid(op_valid && (cqe_valid || qperr_valid || flush_valid)),
+      .s_ev_slot(op_slot),
       .s_ev_qpn(op_qpn),
-      .s_ev_adv_valid(adv_valid),
-      .s_ev_adv_body(adv_valid ? adv_body[ADV_BODY_W-1:0] : {ADV_BODY_W{1'b0}}),
+      .s_ev_order(adv_valid || (post_valid && rewind_post)),
       .s_ev_cqe_valid(cqe_valid),
       .s_ev_cqe(cqe_valid ? cqe_data : {`BSR_CR_W{1'b0}}),
-      .s_ev_post_valid(post_valid),
-      .s_ev_post_kind(post_item[`BSR_LI_KIND]),
-      .s_ev_post_body(post_body[POST_BODY_W-1:0]),
       .s_ev_qperr_valid(qperr_valid),
       .s_ev_flush_valid(flush_valid),
       .s_ev_flush_sq_idx(flush_sq_idx),
       .ev_count(ev_count),
-      .m_local_valid(m_local_valid),
-      .m_local_ready(m_local_ready),
-      .m_local_data(m_local_data),
+      .order_slot(order_slot),
+      .order_fresh(order_fresh),
+      .order_wait(order_wait),
       .m_cr_valid(m_cr_valid),
       .m_cr_ready(m_cr_ready),
       .m_cr_data(m_cr_data),
@@ -259,6 +329,7 @@ module bsr_req_comp_queues #(
     adv_item[`BSR_LI_KIND],
     adv_item[`BSR_LI_QPN],
     post_item[`BSR_LI_QPN],
+    post_item[`BSR_LI_KIND],
     adv_body[`BSR_LI_BODY_W-1:ADV_BODY_W],
     post_body[`BSR_LI_BODY_W-1:POST_BODY_W],
     1'b0

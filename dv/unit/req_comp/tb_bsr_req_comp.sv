@@ -52,6 +52,7 @@ module tb_bsr_req_comp;
   logic [`BSR_CR_W-1:0] m_cr_data;
   logic m_local_valid;
   logic m_local_ready;
+  logic m_local_commit;
   logic [`BSR_LI_W-1:0] m_local_data;
   logic m_rec_free_valid;
   logic m_tmr_valid;
@@ -136,6 +137,7 @@ module tb_bsr_req_comp;
       .m_local_valid(m_local_valid),
       .m_local_ready(m_local_ready),
       .m_local_data(m_local_data),
+      .m_local_commit(m_local_commit),
       .m_rec_free_valid(m_rec_free_valid),
       .m_tmr_valid(m_tmr_valid),
       .m_tmr_ready(m_tmr_ready),
@@ -321,6 +323,15 @@ module tb_bsr_req_comp;
     m_qperr_ready <= ($urandom_range(99) >= stall_pct);
   end
 
+  // The cache decides the local items in the order it took them, one a cycle
+  // at most, after a stall drawn like the readies.
+  int unsigned local_undecided = 0;
+  initial m_local_commit = 1'b0;
+  always @(posedge clk) begin
+    local_undecided = local_undecided + (m_local_valid && m_local_ready) - m_local_commit;
+    m_local_commit <= !rst && (local_undecided != 0) && ($urandom_range(99) >= stall_pct);
+  end
+
   // handshake trace with +debug
   bit debug;
   initial debug = $test$plusargs("debug");
@@ -432,6 +443,15 @@ module tb_bsr_req_comp;
           if (cycle - nak_taken > nak_latency_max) nak_latency_max = cycle - nak_taken;
           nak_taken = -1;
         end
+        // A REWIND replaces the earlier ones of its QP that were not yet taken.
+        while (qps[qp].exp_rewind.size() > 1 &&
+               !(body[`BSR_LB_REW_PSN] == qps[qp].exp_rewind[0].psn &&
+                 body[`BSR_LB_REW_SSN] == qps[qp].exp_rewind[0].ssn)) begin
+          $display("  QP %0d REWIND PSN %0h merged into a later one", qp, qps[qp].exp_rewind[0].psn);
+          void'(qps[qp].exp_rewind.pop_front());
+        end
+        adv_seen[qp] = 1;
+        adv_ssn[qp] = body[`BSR_LB_REW_SSN];
         if (qps[qp].exp_rewind.size() == 0) begin
           fail_check($sformatf("QP %0d: unexpected REWIND", qp));
         end else begin
