@@ -844,6 +844,112 @@
     drain("owner_wait: traffic");
   endtask
 
+  // every wait entry busy while a further miss arrives on each port
+  int full_offers[SOURCES];
+
+  always @(posedge clk) begin : full_monitor
+    if (!rst && (&dut.entry_valid)) begin
+      if (s_net_valid) full_offers[NET_SOURCE]++;
+      for (int p = 0; p < 5; p++) if (s_local_valid[p]) full_offers[p]++;
+    end
+  end
+
+  task automatic test_waits_full();
+    int xwait_qpn;
+    int xwait_slot;
+    int wait_qpns[$];
+    int further[SOURCES];
+    int owner_of[SOURCES];
+    int delivered_before;
+    int declined_before;
+    int drops_before;
+    int guard;
+    xwait_qpn = 13;
+    wait_qpns = '{2, 3, 4};
+    further = '{7, 8, 10, 11, 12, 6};
+    owner_of = '{0, 1, 0, 2, 4, 2};
+    if (wait_qpns.size() + XRESERVE != WAITS) fail("waits_full: QP list does not match the wait entries");
+
+    // Cache and pin the QP of the receive-WQE wait
+    hold_set_valid = 1;
+    hold_set = xwait_qpn % SETS;
+    send_local(1, xwait_qpn);
+    drain("waits_full: receive-WQE QP cached");
+    xwait_slot = -1;
+    for (int s = 0; s < SLOTS; s++) if (view_valid[s] && view_qpn[s] == xwait_qpn) xwait_slot = s;
+    if (xwait_slot < 0) fail("waits_full: receive-WQE QP not cached");
+
+    // Hold the context reads and open every entry a miss may take
+    u_host.read_latency = 1000000;
+    foreach (wait_qpns[i]) send_local(3, wait_qpns[i]);
+    guard = 0;
+    while (u_host.reads.size() < wait_qpns.size()) begin
+      @(posedge clk);
+      guard++;
+      if (guard > 2000) fail($sformatf("waits_full: %0d of %0d context reads out", u_host.reads.size(), wait_qpns.size()));
+    end
+    $display("waits_full: %0d context reads held", u_host.reads.size());
+
+    // Open the reserved entries with a receive-WQE wait
+    @(posedge clk);
+    s_xwait_open_valid <= 1'b1;
+    s_xwait_open_qpn <= xwait_qpn[15:0];
+    s_xwait_open_slot <= xwait_slot[`BSR_SLOT_W-1:0];
+    do @(posedge clk); while (!s_xwait_open_ready);
+    s_xwait_open_valid <= 1'b0;
+    guard = 0;
+    while (!(&dut.entry_valid)) begin
+      @(posedge clk);
+      guard++;
+      if (guard > 100) fail("waits_full: wait entries not all busy");
+    end
+    $display("waits_full: all %0d wait entries busy at cycle %0d", WAITS, cycle);
+
+    // Offer two items of a further missing QP on every port
+    delivered_before = delivered;
+    declined_before = declined;
+    drops_before = drops_seen;
+    foreach (full_offers[p]) full_offers[p] = 0;
+    for (int n = 0; n < 2; n++) begin
+      send_net(further[NET_SOURCE], 2);
+      for (int p = 0; p < 5; p++) send_local(p, further[p]);
+    end
+    wait_cycles(200);
+    if (!(&dut.entry_valid)) fail("waits_full: a wait entry closed while the reads were held");
+    if (delivered != delivered_before || drops_seen != drops_before)
+      fail($sformatf("waits_full: %0d items out while every entry was busy", delivered + drops_seen - delivered_before - drops_before));
+    foreach (full_offers[p]) begin
+      if (full_offers[p] == 0) fail($sformatf("waits_full: source %0d offered nothing while every entry was busy", p));
+    end
+    $display("waits_full: cycles offered with every entry busy, net %0d, local %0d %0d %0d %0d %0d",
+             full_offers[NET_SOURCE], full_offers[0], full_offers[1], full_offers[2], full_offers[3], full_offers[4]);
+
+    // Release the reads, then the receive-WQE wait and its pin
+    u_host.read_latency = 40;
+    foreach (u_host.reads[i]) u_host.reads[i].due = 0;
+    @(posedge clk);
+    s_xwait_close_valid <= 1'b1;
+    s_xwait_close_qpn <= xwait_qpn[15:0];
+    @(posedge clk);
+    s_xwait_close_valid <= 1'b0;
+    hold_set_valid = 0;
+    drain("waits_full: released");
+
+    // Check that every item of the further QPs reached its owner once
+    if (drops_seen != drops_before) fail($sformatf("waits_full: %0d items dropped", drops_seen - drops_before));
+    foreach (further[p]) begin
+      int got;
+      got = owned_by(owner_of[p], further[p]);
+      // an SQ port GRANT that would be refused goes back to the scheduler
+      if (p == 0) got += declined - declined_before;
+      if (got != 2) fail($sformatf("waits_full: QP %0d of source %0d has %0d of 2 items", further[p], p, got));
+    end
+    foreach (wait_qpns[i]) begin
+      if (owned_by(2, wait_qpns[i]) != 1) fail($sformatf("waits_full: QP %0d item missing", wait_qpns[i]));
+    end
+    $display("waits_full: %0d items of %0d further QPs reached their owners in order", 2 * SOURCES, SOURCES);
+  endtask
+
   initial begin
     s_cmd_valid = 0;
     s_cmd_op = 0;
@@ -894,6 +1000,7 @@
       "fill_err_flush": test_fill_err_flush();
       "load_reset": test_load_reset();
       "load_read": test_load_read();
+      "waits_full": test_waits_full();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
