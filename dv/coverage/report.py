@@ -79,6 +79,28 @@ def cover_labels(path):
     return points
 
 
+def read_waivers(path, labels):
+    """Rows of LABEL, BUILDS (all or a comma list) and a reason, tab separated."""
+    known = {name for names in labels.values() for name in names}
+    waivers = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split("\t")
+        if len(fields) != 3 or not fields[2].strip():
+            sys.exit(f"coverage: FAIL {path}:{number}: expected LABEL, BUILDS and a reason")
+        label, build_text, reason = (field.strip() for field in fields)
+        builds = {"200g", "400g"} if build_text == "all" else set(build_text.split(","))
+        if not builds or not builds <= {"200g", "400g"}:
+            sys.exit(f"coverage: FAIL {path}:{number}: builds must be all or 200g, 400g")
+        if label not in known:
+            sys.exit(f"coverage: FAIL {path}:{number}: waived label {label} is not a cover point")
+        if label in waivers:
+            sys.exit(f"coverage: FAIL {path}:{number}: label {label} waived twice")
+        waivers[label] = (builds, reason)
+    return waivers
+
+
 def user_hits(data):
     """Hits of every cover property label over the coverage data files."""
     hits = {}
@@ -96,9 +118,10 @@ def user_hits(data):
     return hits
 
 
-def report_cover_points(build, data, labels, required):
-    """Print every cover point as hit or missed. Returns True when all required ones are hit."""
+def report_cover_points(build, data, labels, required, waivers):
+    """Print every cover point as hit, missed or waived. Returns True when all required ones are met."""
     hits = user_hits(data)
+    waived = {label: reason for label, (builds, reason) in waivers.items() if build in builds}
     missed = []
     for point in required:
         names = labels.get(point, [])
@@ -106,10 +129,14 @@ def report_cover_points(build, data, labels, required):
             print(f"coverage: {build}: C{point} missed (no cover property)")
             missed.append(f"C{point}")
             continue
-        unhit = [name for name in names if not hits.get(name)]
+        unhit = [name for name in names if not hits.get(name) and name not in waived]
         for name in names:
-            state = "hit" if hits.get(name) else "missed"
-            print(f"coverage: {build}: C{point} {name} {state} ({hits.get(name, 0)})")
+            if hits.get(name):
+                print(f"coverage: {build}: C{point} {name} hit ({hits[name]})")
+            elif name in waived:
+                print(f"WAIVED {name}: {waived[name]}")
+            else:
+                print(f"coverage: {build}: C{point} {name} missed (0)")
         if unhit:
             missed.append(f"C{point}")
     hit = len(required) - len(missed)
@@ -150,7 +177,7 @@ def merge(data, info):
     return ""
 
 
-def report_build(build, runs, names, known, points, exclusions, target, labels, required):
+def report_build(build, runs, names, known, points, exclusions, target, labels, required, waivers):
     """Print one build's figures. Returns True when the target is met."""
     data = [runs / name / "coverage.dat" for name in names
             if (runs / name / "coverage.dat").is_file()]
@@ -225,7 +252,7 @@ def report_build(build, runs, names, known, points, exclusions, target, labels, 
     print(f"coverage: {build}: lines {line_text}, branches {branch_text}, "
           f"{reached} of {len(sources)} RTL files reached", flush=True)
 
-    points_met = report_cover_points(build, data, labels, required)
+    points_met = report_cover_points(build, data, labels, required, waivers)
 
     shortfalls = []
     if line_percent < target:
@@ -258,6 +285,8 @@ def main():
     parser.add_argument("--target", type=float, default=90.0, help="percent, lines and branches")
     parser.add_argument("--cover-source", default="dv/checkers/bsr_cover_points.sv",
                         help="checker whose cover property labels cN_... name the test plan points")
+    parser.add_argument("--waivers", default="dv/coverage/cover_waivers.tsv",
+                        help="cover property labels that need not be hit, with a reason")
     parser.add_argument("--cover-points", type=int, default=12,
                         help="test plan points C1 to this number that must each be hit")
     args = parser.parse_args()
@@ -275,7 +304,9 @@ def main():
     exclusions = read_exclusions(ROOT / args.exclusions)
     labels = cover_labels(ROOT / args.cover_source)
     required = list(range(1, args.cover_points + 1))
-    print(f"coverage: {len(exclusions)} exclusions in {args.exclusions}")
+    waivers = read_waivers(ROOT / args.waivers, {point: labels.get(point, []) for point in required})
+    print(f"coverage: {len(exclusions)} exclusions in {args.exclusions}, "
+          f"{len(waivers)} cover point waivers in {args.waivers}")
 
     verdicts = []
     for build in args.build or ["200g", "400g"]:
@@ -285,7 +316,7 @@ def main():
             continue
         points = ROOT / args.points.replace("BUILD", build)
         verdict = report_build(build, runs, names, known, points, exclusions, args.target, labels,
-                               required)
+                               required, waivers)
         verdicts.append(bool(verdict))
     return 0 if all(verdicts) else 1
 
