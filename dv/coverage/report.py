@@ -83,6 +83,8 @@ def read_waivers(path, labels):
     """Rows of LABEL, BUILDS (all or a comma list) and a reason, tab separated."""
     known = {name for names in labels.values() for name in names}
     waivers = {}
+    if not path.is_file():
+        sys.exit(f"coverage: FAIL waiver file {path} not found")
     for number, line in enumerate(path.read_text().splitlines(), 1):
         if not line.strip() or line.startswith("#"):
             continue
