@@ -43,12 +43,28 @@ else ifeq ($(BSR_UNIT),bsr_csr_stored)
 export DIE_AREA = 0 0 40 40
 export CORE_AREA = 2 2 38 38
 else ifeq ($(BSR_UNIT),bsr_timer_deliver)
-# The row bitmap ports need a longer die edge than the logic does.
-export CORE_UTILIZATION = 25
+# The 3,980 ports of the delivery stage need a die edge of about 220 um to
+# route. At 25 % utilization the edge was 112 um, and the router left
+# 1,364 violations beside the pins.
+export DIE_AREA = 0 0 220 220
+export CORE_AREA = 2 2 218 218
 else
 export CORE_UTILIZATION = 40
 endif
+ifeq ($(BSR_UNIT),bsr_timer_deliver)
+export PLACE_DENSITY = 0.40
+else
 export PLACE_DENSITY = 0.60
+endif
+
+# Hold repair
+# The 50 ps clock uncertainty also applies to hold, so most short register
+# paths need a buffer, and the flow's repair stops at its buffer cap. A
+# second repair after clock tree synthesis may add more, and the margin
+# covers the change from estimated to routed wires.
+export HOLD_SLACK_MARGIN = 5
+export BSR_HOLD_BUFFER_PERCENT = 60
+export POST_CTS_TCL = $(BSR_ROOT)/syn/pnr_hold.tcl
 
 # Routing
 # Stop the router after 10 passes. The violations beside the edge pins of the
