@@ -43,14 +43,19 @@ else ifeq ($(BSR_UNIT),bsr_csr_stored)
 export DIE_AREA = 0 0 40 40
 export CORE_AREA = 2 2 38 38
 else ifeq ($(BSR_UNIT),bsr_timer_deliver)
-# The 3,980 ports of the delivery stage need a die edge of about 220 um to
-# route. At 25 % utilization the edge was 112 um, and the router left
-# 1,364 violations beside the pins.
+# The 3,982 ports of the delivery stage need a die edge of about 220 um, a
+# pin every 0.22 um. At 25 % utilization the edge was 112 um, and the router
+# left 1,364 violations beside the pins.
 export DIE_AREA = 0 0 220 220
 export CORE_AREA = 2 2 218 218
+else ifeq ($(BSR_UNIT),bsr_cc)
+# The 4,500 ports of bsr_cc need the same pin pitch.
+export DIE_AREA = 0 0 250 250
+export CORE_AREA = 2 2 248 248
 else
 export CORE_UTILIZATION = 40
 endif
+
 ifeq ($(BSR_UNIT),bsr_timer_deliver)
 export PLACE_DENSITY = 0.40
 else
