@@ -43,24 +43,17 @@ else ifeq ($(BSR_UNIT),bsr_csr_stored)
 export DIE_AREA = 0 0 40 40
 export CORE_AREA = 2 2 38 38
 else ifeq ($(BSR_UNIT),bsr_timer_deliver)
-# The 3,982 ports of the delivery stage need a die edge of about 220 um, a
-# pin every 0.22 um. At 25 % utilization the edge was 112 um, and the router
-# left 1,364 violations beside the pins.
-export DIE_AREA = 0 0 220 220
-export CORE_AREA = 2 2 218 218
-else ifeq ($(BSR_UNIT),bsr_cc)
-# The 4,500 ports of bsr_cc need the same pin pitch.
-export DIE_AREA = 0 0 250 250
-export CORE_AREA = 2 2 248 248
+# The row bitmap ports need a longer die edge than the logic does.
+export CORE_UTILIZATION = 25
 else
 export CORE_UTILIZATION = 40
 endif
-
-ifeq ($(BSR_UNIT),bsr_timer_deliver)
-export PLACE_DENSITY = 0.40
-else
 export PLACE_DENSITY = 0.60
-endif
+
+# Place the macros in rows with a channel beside the pin edge of each, because
+# the macro placer puts pin edges next to other macros.
+export BSR_MACRO_CHANNEL = 6
+export POST_MACRO_PLACE_TCL = $(BSR_ROOT)/syn/pnr_macros.tcl
 
 # Hold repair
 # The 50 ps clock uncertainty also applies to hold, so most short register
