@@ -66,8 +66,11 @@ foreach entry $macros {
   $inst setLocation $x $y_pin
   $inst setPlacementStatus FIRM
 
-  # Keep cells off the pins
-  odb::dbBlockage_create $block [expr {$x - $channel / 2}] $y_pin $x [expr {$y_pin + $height}]
+  # Keep cells off the pins. The blockage is soft, so that the end cap cells
+  # of the rows that the macro cuts may stay beside it.
+  set blockage [odb::dbBlockage_create $block [expr {$x - $channel / 2}] $y_pin $x \
+    [expr {$y_pin + $height}]]
+  $blockage setSoft
   set x [expr {$x + $width + $channel}]
   if {$height + $shift > $row_height} {
     set row_height [expr {$height + $shift}]
