@@ -37,6 +37,32 @@ proc bsr_pin_offset {master} {
   return 0
 }
 
+proc bsr_pin_gap {master layer} {
+  set pin_edge ""
+  foreach mterm [$master getMTerms] {
+    if {[$mterm getSigType] ne "SIGNAL"} {
+      continue
+    }
+    foreach mpin [$mterm getMPins] {
+      foreach box [$mpin getGeometry] {
+        if {[$box getTechLayer] eq $layer && ($pin_edge eq "" || [$box xMax] > $pin_edge)} {
+          set pin_edge [$box xMax]
+        }
+      }
+    }
+  }
+  set obstruction_edge ""
+  foreach box [$master getObstructions] {
+    if {[$box getTechLayer] eq $layer && ($obstruction_edge eq "" || [$box xMin] < $obstruction_edge)} {
+      set obstruction_edge [$box xMin]
+    }
+  }
+  if {$pin_edge eq "" || $obstruction_edge eq "" || $obstruction_edge <= $pin_edge} {
+    return {}
+  }
+  return [list $pin_edge $obstruction_edge]
+}
+
 # Place each macro unrotated, so that its pin edge faces a channel on the
 # left. The fakeregfile macros have every pin on one edge at a 0.144 um
 # pitch, and the router cannot reach those pins beside another macro.
@@ -65,6 +91,15 @@ foreach entry $macros {
   $inst setOrient R0
   $inst setLocation $x $y_pin
   $inst setPlacementStatus FIRM
+
+  # Close the pin layer between the pins and the obstruction of the macro.
+  # The fakeregfile models leave M4 open there beside the ends of their
+  # power straps, and the router ran signal wires into that strip.
+  set gap [bsr_pin_gap $master $layer]
+  if {[llength $gap] == 2} {
+    odb::dbObstruction_create $block $layer [expr {$x + [lindex $gap 0]}] $y_pin \
+      [expr {$x + [lindex $gap 1]}] [expr {$y_pin + $height}]
+  }
 
   # Keep cells off the pins. The blockage is soft, so that the end cap cells
   # of the rows that the macro cuts may stay beside it.
