@@ -50,11 +50,6 @@ export CORE_UTILIZATION = 40
 endif
 export PLACE_DENSITY = 0.60
 
-# Place the macros in rows with a channel beside the pin edge of each, because
-# the macro placer puts pin edges next to other macros.
-export BSR_MACRO_CHANNEL = 6
-export POST_MACRO_PLACE_TCL = $(BSR_ROOT)/syn/pnr_macros.tcl
-
 # Hold repair
 # The 50 ps clock uncertainty also applies to hold, so most short register
 # paths need a buffer, and the flow's repair stops at its buffer cap. A
