@@ -200,6 +200,304 @@ these commands on commit ``COMMIT_EQUIV``:
 
 EQUIV_TABLE
 
+Layout
+------
+
+Each unit of ``syn/pnr_units.txt`` is laid out alone by ``make pnr``. The
+unit is synthesized as its own top with the parameters given in the list,
+then placed, given a clock tree and routed by the stock ASAP7 flow of the
+OpenROAD flow scripts, with the settings of ``syn/config.mk`` and the
+constraints of ``syn/bsr.sdc``. Timing is reported at the slow (WC) and fast
+(BC) corners. The routed netlist is then proved equal to the RTL of the same
+synthesis run by the equivalence checker, with the job of the unit checks.
+Layout is outside CI.
+
+You can lay out one unit, or several one after another, with these
+commands:
+
+.. code-block:: sh
+
+   make pnr PNR_UNITS=bsr_csr_out PNR_CORES=2
+   make pnr PNR_UNITS="bsr_cmd_merge bsr_timer_code"
+   make pnr-report PNR_UNITS=bsr_csr_out
+
+Without ``PNR_UNITS`` every unit of the list is laid out in turn. A unit with
+macros can take up to 9 GB. Each unit folder under ``build/pnr/200g`` holds
+the flow's logs and reports, the check and ``run.txt``, which records the
+exit status and run time of each step. ``make pnr-report`` prints the
+figures of an earlier run again. The report fails for a unit whose report,
+figure or verdict is missing, and for a unit with an open net, a router
+violation, negative setup or hold slack at either corner, or an equivalence
+check that did not pass.
+
+Sizes
+~~~~~
+
+A unit under 40,000 cells is laid out whole. ``bsr_timer`` (208,854 cells)
+is laid out as one of its 32 banks and its delivery stage, and ``bsr_csr``
+(43,774 cells) as its five sub-units, each with the parameters that its
+parent gives it. The logic that these two units hold outside their
+sub-units is not laid out. In ``bsr_timer`` that is the scan sequencer and
+the request stage, and in ``bsr_csr`` the configuration and command
+registers and the write pipeline.
+
+Constraints and settings
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The clock is 2,083 ps (480 MHz) with 50 ps of uncertainty, which applies to
+setup and to hold. Every data input has a maximum delay of 600 ps and a
+minimum of 50 ps, and every output a maximum of 600 ps and a minimum of
+0 ps. A unit without a clock input is timed against a virtual clock of the
+same period. The reset is timed like any other input.
+
+.. list-table:: Layout settings
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Setting
+     - Value
+   * - Die
+     - 40 % core utilization. ``bsr_cmd_merge`` and ``bsr_timer_code`` get a
+       30 um square die and ``bsr_csr_stored`` a 40 um one, because their
+       port buffers and pins need more room than their logic. The delivery
+       stage is sized at 25 % for its row bitmap ports.
+   * - Placement density
+     - 0.60
+   * - Macros
+     - Placed by the macro placer with a 2 um halo
+   * - Hold repair
+     - The flow's repair with a 5 ps margin, then a second repair after
+       clock tree synthesis with up to 60 % of the instances in buffers
+       (``syn/pnr_hold.tcl``)
+   * - Router
+     - Stops after 10 passes
+
+The second hold repair is needed because the 50 ps uncertainty puts most
+short register paths below zero at BC, and the flow's own repair stops when
+its buffers reach 20 % of the instances. In ``bsr_csr_out`` it stopped
+after 1,928 buffers and left −7.6 ps at BC (commit ``fcb07a9``). With the
+second repair the unit has 6.5 ps, and it carries 1,844 more cells.
+
+Results
+~~~~~~~
+
+The units below meet every check of the requirement: every net routed, no
+router violation, no negative setup or hold slack at either corner, and the
+routed netlist proved equal to the RTL. They were run one at a time on a
+shared machine (load average 40 to 67) with this command for each unit:
+
+.. code-block:: sh
+
+   make pnr PNR_UNITS=<unit> PNR_CORES=2
+
+Commit ``e722b85`` holds the settings described above. ``bsr_csr_out`` and
+``bsr_csr_msix`` were run on earlier commits, whose settings differ from
+these only for units with macros or for the other units' dies. Cells are
+counted after layout, with the buffers that layout adds, and area is in
+um\ :sup:`2` and includes the macros. Run time covers synthesis, layout and
+the check.
+
+.. list-table:: Layout results, 200G build
+   :header-rows: 1
+   :widths: 22 9 8 9 7 10 11 10 14
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area
+     - DRC
+     - Wire (um)
+     - Equivalence
+     - Run time (min)
+     - Commit
+   * - ``bsr_cmd_merge``
+     - 198
+     - 0
+     - 23
+     - 0
+     - 511
+     - pass
+     - 3.0
+     - ``e722b85``
+   * - ``bsr_timer_code``
+     - 103
+     - 0
+     - 16
+     - 0
+     - 241
+     - pass
+     - 2.6
+     - ``e722b85``
+   * - ``bsr_csr_rd``
+     - 848
+     - 0
+     - 103
+     - 0
+     - 1,855
+     - pass
+     - 2.5
+     - ``e722b85``
+   * - ``bsr_csr_stored``
+     - 2,037
+     - 0
+     - 200
+     - 0
+     - 12,425
+     - pass
+     - 2.6
+     - ``e722b85``
+   * - ``bsr_csr_stats``
+     - 6,919
+     - 0
+     - 873
+     - 0
+     - 15,800
+     - pass
+     - 3.0
+     - ``e722b85``
+   * - ``bsr_csr_out``
+     - 12,705
+     - 0
+     - 1,477
+     - 0
+     - 31,047
+     - pass
+     - 5.9
+     - ``3f789d9``
+   * - ``bsr_timer_bank``
+     - 9,043
+     - 1
+     - 3,939
+     - 0
+     - 41,225
+     - pass
+     - 4.3
+     - ``e722b85``
+   * - ``bsr_csr_msix``
+     - 39,045
+     - 0
+     - 4,943
+     - 0
+     - 189,197
+     - pass
+     - 9.9
+     - ``5fe5a5c``
+
+.. list-table:: Worst slack after layout (ps)
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Unit
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+   * - ``bsr_cmd_merge``
+     - 613.8
+     - 18.1
+     - 728.5
+     - 9.4
+   * - ``bsr_timer_code``
+     - 155.6
+     - 43.2
+     - 504.9
+     - 22.0
+   * - ``bsr_csr_rd``
+     - 735.3
+     - 29.9
+     - 785.3
+     - 6.6
+   * - ``bsr_csr_stored``
+     - 233.2
+     - 87.2
+     - 544.6
+     - 43.3
+   * - ``bsr_csr_stats``
+     - 151.0
+     - 53.5
+     - 550.9
+     - 7.2
+   * - ``bsr_csr_out``
+     - 766.7
+     - 54.2
+     - 799.2
+     - 6.5
+   * - ``bsr_timer_bank``
+     - 178.6
+     - 73.5
+     - 522.0
+     - 7.0
+   * - ``bsr_csr_msix``
+     - 724.0
+     - 78.9
+     - 1115.5
+     - 10.3
+
+The smallest margin is 6.5 ps of BC hold in ``bsr_csr_out``, against the 5 ps
+margin of the hold repair. The smallest WC setup slack is 151.0 ps, in
+``bsr_csr_stats``.
+
+Units that fail
+~~~~~~~~~~~~~~~
+
+The units below end routing with violations. The flow then stops in its
+final report, because parasitic extraction refuses a layout with shorts, so
+they have no timing figures and no equivalence verdict.
+
+.. list-table:: Units that fail layout
+   :header-rows: 1
+   :widths: 22 14 16 48
+
+   * - Unit
+     - Commit
+     - DRC
+     - Cause
+   * - ``bsr_timer_deliver``
+     - ``fcb07a9``
+     - 1,364
+     - At least 1,356 of the violations lie within 1 um of one of its 8
+       ``fakeregfile_128x64`` macros.
+   * - ``bsr_cc``
+     - ``fcb07a9``
+     - 3,290
+     - At least 3,272 of the violations lie within 1 um of one of its 32
+       ``fakeregfile_128x64`` macros.
+   * - ``bsr_sched``
+     - ``e722b85``
+     - not known
+     - The run had not finished when the runs were stopped. The unit holds
+       184 ``fakeregfile_128x64`` macros.
+
+The ``fakeregfile_128x64`` model has all of its 210 signal pins on one edge,
+on M4 at a 0.144 um pitch. Its M4 obstruction starts 0.1 um inside that
+edge, and its M4 power straps start at 0.048 um, so the model leaves an
+open strip of M4 between the pins and the obstruction, beside the ends of
+the straps. The router runs wires into that strip, and most violations are
+spacing errors and shorts there against the straps. The fakeram7 models
+cover the strip, and the timer bank, which holds one ``fakeram7_256x256``,
+routes clean.
+
+Two changes of the settings were tried on the delivery stage and taken back.
+Placing every macro unrotated in rows, with a 6 um channel on its pin side,
+gave 2,566 violations (commit ``3f789d9``), all within 1.5 um of a pin edge.
+Closing the strip with a routing obstruction gave 8,269 (commit
+``ffee8aa``), because the wire ends at the pins still reach into it. A
+larger die for the delivery stage and ``bsr_cc`` was committed first, on the
+guess that their ports were too dense, and was taken back before it ran.
+A fix needs a macro whose pin side the router can reach, such as a fakeram7
+macro or a corrected fakeregfile model, which is outside the settings.
+
+Units not laid out
+~~~~~~~~~~~~~~~~~~
+
+These units of ``bsr_top`` are not in the layout list, and none has been
+laid out, whole or in parts: ``bsr_arb_rr``, ``bsr_cq``, ``bsr_dma``,
+``bsr_mpt``, ``bsr_qpc``, ``bsr_req_comp``, ``bsr_req_tx``, ``bsr_resp_rd``,
+``bsr_resp_rx``, ``bsr_rx_parse`` and ``bsr_tx_encap``. ``bsr_req_comp``
+and ``bsr_resp_rd`` are under 40,000 cells and can be laid out whole, and
+the others need reduced sizes or sub-units. ``bsr_top`` itself has not been
+laid out, and no unit of the 400G build has.
+
 Whole top on commits ``82c76dc`` to ``71c6d5e``
 -----------------------------------------------
 
@@ -1437,10 +1735,13 @@ as it was, with registers free.
 Not run
 -------
 
-* Layout and hold timing. Synthesis times setup only.
+* Hold timing in synthesis, which times setup only. Layout times both
+  (section Layout).
+* Layout of ``bsr_top`` and of the units outside the layout list (section
+  Layout).
 * An equivalence check of the whole-top netlists, which are too large for
   the checker in one piece. The units are checked one by one instead.
-* The fast corner.
+* The fast corner in synthesis.
 * The units of the 400G build as their own tops, except ``bsr_dma``.
 * ``bsr_cc`` and ``bsr_timer``, which are in neither file list.
 * Builds at higher effort or for speed, which would give the real margin of
