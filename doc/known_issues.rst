@@ -176,8 +176,9 @@ Missed targets and failing tests
        ``fakeregfile_128x64`` macros, whose model leaves M4 open between the
        pins and its obstruction. Neither has timing figures or a verdict.
        The layout of ``bsr_sched``, which holds 184 such macros, had not
-       finished when the runs were stopped. Macro rows and a routing obstruction over the open strip
-       both raised the count and were taken back. The units of ``bsr_top``
+       finished when the runs were stopped. Macro rows and a routing
+       obstruction over the open strip both raised the count and were taken
+       back. The units of ``bsr_top``
        outside the list, ``bsr_top`` itself and the 400G build have not
        been laid out (Synthesis, section Layout, measured with
        ``make pnr PNR_UNITS=<unit>``).
