@@ -171,17 +171,16 @@ Missed targets and failing tests
        or hold slack at WC or BC, and the routed netlist proved equal to
        the RTL. The smallest margins are 6.5 ps of BC hold
        (``bsr_csr_out``) and 151.0 ps of WC setup (``bsr_csr_stats``).
-       ``bsr_timer_deliver`` ends routing with 1,364 violations and
-       ``bsr_cc`` with 3,290, nearly all beside the pin edges of their
-       ``fakeregfile_128x64`` macros, whose model leaves M4 open between the
-       pins and its obstruction. Neither has timing figures or a verdict.
-       The layout of ``bsr_sched``, which holds 184 such macros, had not
-       finished when the runs were stopped. Macro rows and a routing
-       obstruction over the open strip both raised the count and were taken
-       back. The units of ``bsr_top``
-       outside the list, ``bsr_top`` itself and the 400G build have not
-       been laid out (Synthesis, section Layout, measured with
-       ``make pnr PNR_UNITS=<unit>``).
+       ``bsr_timer_deliver`` ends routing with 1,364 violations,
+       ``bsr_cc`` with 3,290 and ``bsr_sched`` with 23,817 and unrouted
+       nets, nearly all beside the pin edges of their ``fakeregfile_128x64``
+       macros (8, 32 and 184), whose model leaves M4 open between the pins
+       and its obstruction. None of the three has timing figures or a
+       verdict. Macro rows and a routing obstruction over the open strip
+       both raised the count in the delivery stage and were taken back.
+       The units of ``bsr_top`` outside the list, ``bsr_top`` itself and
+       the 400G build have not been laid out (Synthesis, section Layout,
+       measured with ``make pnr PNR_UNITS=<unit>``).
    * - Netlist simulation covers one row
      - ``make netlist-sim`` runs one short top-level row and the reset bench
        on each netlist. The netlist is flat, so the bound checkers of the

@@ -441,8 +441,9 @@ Units that fail
 ~~~~~~~~~~~~~~~
 
 The units below end routing with violations. The flow then stops in its
-final report, because parasitic extraction refuses a layout with shorts, so
-they have no timing figures and no equivalence verdict.
+final report, because parasitic extraction refuses a layout with shorts, or
+after routing when nets are left unrouted. They have no timing figures and
+no equivalence verdict.
 
 .. list-table:: Units that fail layout
    :header-rows: 1
@@ -464,9 +465,10 @@ they have no timing figures and no equivalence verdict.
        ``fakeregfile_128x64`` macros.
    * - ``bsr_sched``
      - ``e722b85``
-     - not known
-     - The run had not finished when the runs were stopped. The unit holds
-       184 ``fakeregfile_128x64`` macros.
+     - 23,817
+     - At least 23,316 of the violations lie within 1 um of one of its 184
+       ``fakeregfile_128x64`` macros, and the router left nets unrouted, so
+       the flow stopped after routing.
 
 The ``fakeregfile_128x64`` model has all of its 210 signal pins on one edge,
 on M4 at a 0.144 um pitch. Its M4 obstruction starts 0.1 um inside that
