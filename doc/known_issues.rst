@@ -171,7 +171,7 @@ Missed targets and failing tests
        or hold slack at WC or BC, and the routed netlist proved equal to
        the RTL. The smallest margins are 6.5 ps of BC hold
        (``bsr_csr_out``) and 151.0 ps of WC setup (``bsr_csr_stats``).
-       ``bsr_timer_deliver`` ends routing with 1,364 violations,
+       ``bsr_timer_deliver`` ends routing with 1,364 to 1,745 violations,
        ``bsr_cc`` with 3,290 and ``bsr_sched`` with 23,817 and unrouted
        nets, nearly all beside the pin edges of their ``fakeregfile_128x64``
        macros (8, 32 and 184), whose model leaves M4 open between the pins

@@ -454,10 +454,11 @@ no equivalence verdict.
      - DRC
      - Cause
    * - ``bsr_timer_deliver``
-     - ``fcb07a9``
-     - 1,364
-     - At least 1,356 of the violations lie within 1 um of one of its 8
-       ``fakeregfile_128x64`` macros.
+     - ``fcb07a9``, ``e722b85``
+     - 1,364, 1,745
+     - At least 1,356 of the 1,364 violations lie within 1 um of one of its
+       8 ``fakeregfile_128x64`` macros. The run on ``e722b85`` differs
+       only by the hold repair.
    * - ``bsr_cc``
      - ``fcb07a9``
      - 3,290
