@@ -50,6 +50,15 @@ export CORE_UTILIZATION = 40
 endif
 export PLACE_DENSITY = 0.60
 
+# Hold repair
+# The 50 ps clock uncertainty also applies to hold, so most short register
+# paths need a buffer, and the flow's repair stops at its buffer cap. A
+# second repair after clock tree synthesis may add more, and the margin
+# covers the change from estimated to routed wires.
+export HOLD_SLACK_MARGIN = 5
+export BSR_HOLD_BUFFER_PERCENT = 60
+export POST_CTS_TCL = $(BSR_ROOT)/syn/pnr_hold.tcl
+
 # Routing
 # Stop the router after 10 passes. The violations beside the edge pins of the
 # fakeregfile macros do not clear in later passes, and each pass of a unit
