@@ -198,7 +198,12 @@ Missed targets and failing tests
        lacks. 13 of 17 checks pass. The 400G build was not checked (Synthesis,
        section Equivalence of the units).
    * - Timing at 480 MHz for the whole top
-     - Both builds of commit ``fcb07a9`` meet 2,083 ps at the slow corner in
+     - The 200G build of commit ``cc1d40a`` misses 2,083 ps by 6.8 ps in
+       ``make synth BUILDS=200g``, on the execute stage of ``bsr_req_comp``
+       from ``u_pipe.s2_bypass_reg`` to ``s3_walk_rec_reg``, after the feedback
+       table, the check port mux and the Read tracking fix were added. The
+       400G build of that commit meets it with 44 ps. ``make synth`` does not
+       fail on a negative slack. Before those changes, both builds of commit ``fcb07a9`` meet 2,083 ps at the slow corner in
        ``make synth``, with 2.4 ps of slack at 200G and 4.4 ps at 400G, both
        on the execute stage of ``bsr_req_comp`` from the bypass select to
        ``s3_walk_rec_reg`` (Synthesis, section Current result). These are

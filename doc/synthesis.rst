@@ -70,6 +70,46 @@ is not in the libraries.
 Current result
 --------------
 
+The RTL of commit ``cc1d40a`` adds the feedback table of ``bsr_req_comp``,
+the check port mux of ``bsr_top`` and the Read tracking fix of the requester
+to the commit below. Both builds of it were synthesized whole with the same
+commands. The 200G build misses 2,083 ps by 6.8 ps, on the same execute-stage
+path of ``bsr_req_comp``, and the 400G build meets it with 44 ps. The slack
+is the estimate with wires, clock tree and port buffers. The machine was
+shared with a CI run (load average about 40), so no run time is given.
+
+.. list-table:: Whole top, RTL of commit ``cc1d40a``
+   :header-rows: 1
+   :widths: 8 12 11 12 29 8 20
+
+   * - Build
+     - Cells
+     - Registers
+     - Area
+     - RAM macros
+     - Slack (ps)
+     - Worst path (depth)
+   * - 200G
+     - 1,381,319
+     - 321,626
+     - 974,918
+     - 1,582: 58 fakeram7_2048x39, 74 fakeram7_256x256, 4 fakeram7_256x32,
+       1,289 fakeregfile_128x64, 106 fakeregfile_32x46, 51 fakeregfile_64x64
+     - −6.8
+     - ``u_req_comp.u_pipe.s2_bypass_reg`` to ``s3_walk_rec_reg[7]`` (48)
+   * - 400G
+     - 1,484,536
+     - 349,963
+     - 1,059,888
+     - 1,867: 58 fakeram7_2048x39, 74 fakeram7_256x256, 4 fakeram7_256x32,
+       1,517 fakeregfile_128x64, 155 fakeregfile_32x46, 59 fakeregfile_64x64
+     - 44
+     - ``u_req_comp.u_pipe.s2_bypass_reg`` to ``s3_walk_rec_reg[11]`` (49)
+
+The 200G miss is not repaired. ``make synth`` reports it but does not fail
+on it. The netlist simulation and the unit equivalence checks below were run
+on commit ``fcb07a9`` only.
+
 Both builds of commit ``fcb07a9`` were synthesized whole, one build at a
 time, with the shipped limit of 4,096 flop bits per array and two threads.
 Each make call ran under ``/usr/bin/time -v``, which gave the wall time and
