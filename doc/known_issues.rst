@@ -203,19 +203,15 @@ Missed targets and failing tests
        from ``u_pipe.s2_bypass_reg`` to ``s3_walk_rec_reg``, after the feedback
        table, the check port mux and the Read tracking fix were added. The
        400G build of that commit meets it with 44 ps. ``make synth`` does not
-       fail on a negative slack. Before those changes, both builds of commit ``fcb07a9`` meet 2,083 ps at the slow corner in
-       ``make synth``, with 2.4 ps of slack at 200G and 4.4 ps at 400G, both
-       on the execute stage of ``bsr_req_comp`` from the bypass select to
-       ``s3_walk_rec_reg`` (Synthesis, section Current result). These are
-       estimates before layout, and a few picoseconds are within the error
-       of such an estimate. The whole top was not synthesized with the
-       feedback table of ``bsr_req_comp``, the check port mux or the Read
-       tracking fix, which came later. Alone, ``bsr_req_comp`` with the
-       feedback table meets with 45 ps, on the new path from ``s_wb_slot`` to
-       ``s_wb_ready`` (Synthesis, section Requester completion feedback
-       table). Layout and hold timing have not been run on these
-       netlists, and the whole-top netlists have not been checked for
-       equivalence in one piece.
+       fail on a negative slack. Before those changes, both builds of commit
+       ``fcb07a9`` met it, with 2.4 ps of slack at 200G and 4.4 ps at 400G on
+       the same path (Synthesis, section Current result). Alone,
+       ``bsr_req_comp`` with the feedback table meets with 45 ps, on the path
+       from ``s_wb_slot`` to ``s_wb_ready`` (Synthesis, section Requester
+       completion feedback table). These are estimates before layout, and a
+       few picoseconds are within the error of such an estimate. Layout and
+       hold timing have not been run on these netlists, and the whole-top
+       netlists have not been checked for equivalence in one piece.
    * - Layout of the units at 480 MHz
      - The target is missed. Of the 11 units of the layout list, 8 meet
        every check: all nets routed, no router violation, no negative setup
