@@ -314,9 +314,14 @@ Missed targets and failing tests
        25 minutes (:doc:`verification`, section Run time). The lane of the
        checks and coverage sets the length, and the coverage step takes 4,630
        s of its 4,954 s, of which the 231 unit rows take 3,030 s under
-       Verilator. The test lane is scaled from earlier row times, the
-       mutation tests were not timed again after the second draw, and
-       ``make ci`` has not been run whole.
+       Verilator. The test lane is scaled from earlier row times, and the
+       2-core figure was not measured. ``.ci/run`` on a clean clone of
+       commit ``d193fae`` with an empty HOME passed in 52 minutes on the
+       8-core machine, which also ran a whole-top synthesis and one other
+       job (load average about 40). It ran 491 test rows that passed and 10
+       known failures, 14 proofs, 42 mutants killed and 2 waived in 456 s,
+       and the 200G coverage of 235 rows (96.7% of lines, 96.8% of branches,
+       12 of 12 cover points with one label of C5 waived).
    * - Completion-order proof of the requester is bounded
      - The proof ``req_comp`` (``doc/formal.rst``, section Requester
        completion order) covers the whole of ``bsr_req_comp`` with two
