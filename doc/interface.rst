@@ -169,7 +169,8 @@ unmapped address completes with SLVERR, and a write that is refused (for
 example a command while one is busy) completes with SLVERR and has no effect.
 Byte strobes apply to storage registers. A doorbell, command or table commit
 uses the whole word whatever the strobes, and MSI-X words are written whole.
-A write to a read-only register is ignored and answered OKAY. Reads and
+A write to a read-only register is ignored and answered OKAY. A read of a
+``DB_*`` register or of ``TBL_COMMIT`` returns zero with OKAY. Reads and
 writes in flight at the same time are not ordered with each other.
 
 MAC stream ports
@@ -198,7 +199,11 @@ Reset clears every table's valid state, every counter and
 register to the reset values given below, drops every cached context without
 writing it back, and abandons outstanding AXI transactions. The host
 interconnect must be reset with the engine, because responses to abandoned
-transactions would otherwise arrive with IDs that the engine reuses.
+transactions would otherwise arrive with IDs that the engine reuses. Likewise
+the MAC's transmit side must be reset with the engine, or must discard a
+frame cut short by ``rst``: ``m_axis_tx_tvalid`` falls in the first cycle of
+``rst``, in the middle of a frame if one is being sent, and that frame has no
+``tlast``.
 
 After reset, firmware writes the configuration registers, rewrites in host
 memory the contexts of the QPs it wants (the engine's view of them was lost),
@@ -239,7 +244,9 @@ Register map
      - RW
      - 0
      - Bit 0 enables the scheduler. While it is clear, doorbells are recorded
-       but no QP is granted transmission.
+       but no QP is granted transmission. SQ doorbells wait in the
+       scheduler, so the flush CQEs of the WQEs that they post to a QP in
+       ERR are written only once the scheduler is enabled.
    * - 0x0010
      - ``STATUS``
      - RO
@@ -267,7 +274,13 @@ Register map
      - ``QUANTUM``
      - RW
      - 16,384
-     - Bytes granted to a QP per scheduler turn, times its weight.
+     - Bytes granted to a QP per scheduler turn, times its weight. Sixteen
+       QPs send at once, packet by packet in turn, and a doorbell seen
+       during a QP's turn ends that turn. So while sixteen or fewer QPs have
+       work, every QP gets an equal share of the line whatever its weight,
+       apart from the gaps between its turns.
+       With more, a higher weight holds a turn longer and gets a larger
+       share, but less than in proportion to the weight.
    * - 0x0038
      - ``ACK_COALESCE``
      - RW
@@ -293,14 +306,16 @@ Register map
        INVALIDATE_KEY.
    * - 0x0088
      - ``CMD_OP``
-     - WO
-     - 
-     - Writing an opcode starts the command (table below).
+     - RW
+     - 0
+     - Writing an opcode starts the command (table below). A read returns
+       the opcode of the last command started.
    * - 0x008C
      - ``CMD_STATUS``
      - RO
      - 0
-     - Bit 0 busy, bit 1 done, bit 2 error. Reading clears done and error.
+     - Bit 0 busy, bit 1 done, bit 2 error. Done and error hold the
+       outcome of the last command until the next command starts.
    * - 0x0100
      - ``DB_SQ``
      - WO
@@ -363,15 +378,51 @@ Register map
      - Congestion parameters (see Congestion control).
    * - 0x0400 to 0x0484
      - ``STAT0`` to ``33``
-     - RC
+     - RO
      - 0
-     - Statistics counters (table below). 32-bit, wrapping; any write clears
-       the counter.
-   * - 0x0600 to 0x0630
-     - ``FWRX_*``, ``FWTX_*``
-     - 
+     - Statistics counters (table below), 32 bits and wrapping. A read
+       clears nothing, and any write clears the counter.
+   * - 0x0600, 0x0604
+     - ``FWRX_BASE_LO``, ``_HI``
+     - RW
      - 0
-     - Firmware frame rings (see below).
+     - Host address of the firmware receive ring (section Firmware frame
+       rings).
+   * - 0x0608
+     - ``FWRX_LOG``
+     - RW
+     - 0
+     - Bits 4:0, log2 of the receive ring's slots, 0 to 15.
+   * - 0x060C
+     - ``FWRX_PROD``
+     - RO
+     - 0
+     - Bits 15:0, receive producer index, advanced by the engine.
+   * - 0x0610
+     - ``FWRX_CONS``
+     - RW
+     - 0
+     - Bits 15:0, receive consumer index, written by firmware.
+   * - 0x0620, 0x0624
+     - ``FWTX_BASE_LO``, ``_HI``
+     - RW
+     - 0
+     - Host address of the firmware transmit ring.
+   * - 0x0628
+     - ``FWTX_LOG``
+     - RW
+     - 0
+     - Bits 4:0, log2 of the transmit ring's entries, 0 to 15.
+   * - 0x062C
+     - ``FWTX_PROD``
+     - RW
+     - 0
+     - Bits 15:0, transmit producer index, written by firmware.
+   * - 0x0630
+     - ``FWTX_CONS``
+     - RO
+     - 0
+     - Bits 15:0, transmit consumer index, advanced by the engine.
    * - 0x1000 to 0x13FF
      - ``MSIX``
      - RW
@@ -517,8 +568,8 @@ Statistics counters
        is set.
    * - 33
      - ``CE_DROP``
-     - CE marks dropped because the eight places that wait for their QP's
-       context were taken.
+     - CE marks dropped because the eight places in which marks wait for
+       the context cache to take them were full.
 
 Indirect tables
 ---------------
@@ -730,7 +781,8 @@ of its field.
    * - 79
      - 1
      - ``ACK_TIMEOUT``
-     - Local ACK timeout exponent: 4.096 us times 2 to this power.
+     - Local ACK timeout exponent: 4.096 us times 2 to this power. 0
+       disables the ACK timer.
    * - 80
      - 8
      - ``RQ_BASE``
@@ -755,7 +807,8 @@ of its field.
    * - 94
      - 1
      - ``WEIGHT``
-     - Scheduler weight (0 is treated as 1).
+     - Scheduler weight (0 is treated as 1), which multiplies the QP's
+       grant (``QUANTUM``).
    * - 96
      - 1
      - ``STATE``
@@ -788,7 +841,7 @@ zero every other byte from 96 to 255. The engine treats that as a QP with no
 history: SSN and MSN zero, empty rings, no outstanding work. The first WQE
 posted has SSN 1 and SQ index 0. A QP in RESET, INIT or ERR drops every
 received packet. A QP in RTR receives but does not send. A QP in RTS does
-both.
+both. Ring no SQ doorbell before the QP is in RTS.
 
 Response ring
 ~~~~~~~~~~~~~
@@ -1057,6 +1110,58 @@ A received RoCE frame is accepted only when its FCS and ICRC are good and its
 IP and UDP headers are consistent with its length. Frames that are not RoCEv2,
 and RoCEv2 frames for QP 0 or QP 1, go whole to the firmware receive ring.
 
+Firmware frame rings
+~~~~~~~~~~~~~~~~~~~~
+
+Two rings in host memory carry the frames that firmware receives and sends.
+Their indices are free-running 16-bit counters, and an index selects the
+entry at the index modulo the ring's size.
+
+The receive ring at ``FWRX_BASE`` has ``2^FWRX_LOG`` slots of 2,048 bytes.
+The engine writes each frame for firmware into the slot at ``FWRX_PROD``
+and then advances ``FWRX_PROD``, once the slot's writes are in host memory.
+You read the slots below ``FWRX_PROD`` and then write ``FWRX_CONS`` to
+return them. A frame that arrives while ``FWRX_PROD - FWRX_CONS`` equals the
+ring's size, or that is longer than 1,984 bytes, is dropped and counted in
+``RX_NO_ROOM``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Slot bytes
+     - Content
+   * - 0 to 1
+     - Frame length in bytes, little-endian.
+   * - 2 to 3
+     - Flags. Bit 0 is set for a RoCEv2 frame to QP 0 or QP 1.
+   * - 64 to 2,047
+     - The frame without FCS, up to 1,984 bytes.
+
+The transmit ring at ``FWTX_BASE`` has ``2^FWTX_LOG`` entries of 16 bytes.
+You write entries and then advance ``FWTX_PROD``. The engine sends the frame
+of each entry from ``FWTX_CONS`` up and advances ``FWTX_CONS`` once the frame
+has been read from host memory, so you may reuse the entry and the frame's
+buffer from then on. An entry with length 0, a length above 2,048 or a read
+error is skipped. The engine sends the frame as it is, padded to 60 bytes,
+with no ICRC added, so a RoCEv2 frame must carry its own. Firmware frames
+have the lowest priority on the transmit port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Entry bytes
+     - Content
+   * - 0 to 7
+     - Host address of the frame, little-endian.
+   * - 8 to 9
+     - Frame length in bytes without FCS, 1 to 2,048.
+   * - 10 to 11
+     - Flags, none defined. Write zero.
+   * - 12 to 15
+     - Reserved.
+
 Congestion control
 ------------------
 
@@ -1162,9 +1267,11 @@ A received RoCE packet is a CE mark when ``NP_EN`` is set, its IP ECN field
 is CE (11b), its frame passed the FCS and ICRC checks, its opcode is an RC
 request or response (0x00 to 0x14, 0x16, 0x17) and its destination QPN is
 below 65,536. The mark takes the tick ``t`` at which the packet's headers
-have been parsed, a few cycles after its last beat. Up to
-eight marks wait for their QP's context, and a mark that finds the eight
-places taken is dropped, because CNPs are advisory.
+have been parsed, a few cycles after its last beat. Marks wait in eight
+places until the context cache takes them, and a mark that arrives while the
+eight are full is dropped, because CNPs are advisory. Once taken, a mark of a
+QP whose context is not cached waits for the fill in the cache's wait entries
+like any other item, so marks of many uncached QPs all send their CNPs.
 
 A mark sends a CNP when the QP is in RTR, RTS, SQD or SQE and either no CNP
 has been sent for the QP since its context was created, or
@@ -1273,8 +1380,8 @@ Congestion statistics
 ``m_axis_tx``. ``CNP_RX`` counts received CNPs (opcode 0x81 that passed the
 frame checks and addressed a QP below 65,536) when their context lookup
 completes, whether or not they cut the rate. ``RX_CE`` counts every CE mark
-that the congestion unit sees, and ``CE_DROP`` the marks that found its eight
-places taken and sent no CNP.
+that the congestion unit sees, and ``CE_DROP`` the marks that arrived while its
+eight places were full and sent no CNP.
 
 Completion and ordering rules
 -----------------------------
@@ -1407,15 +1514,31 @@ request with PSN ``p`` for the remaining bytes, with RETH address
 carry PSNs from ``p``. Every request after the restart point is sent again,
 even if it was already acknowledged.
 
-Each gap costs one restart. After a restart at ``p``, responses above ``p``
-are dropped without counting until a response at ``p`` arrives or the timer
-fires, and a NAK-sequence at ``p`` does not restart again. A timeout, a
+Each gap costs one restart. After a restart at ``p`` where ``p`` is the
+expected response PSN of a Read or Atomic, responses above ``p`` are dropped
+without counting until a response at ``p`` arrives or the timer fires. After a
+restart inside a Send or Write, any response at or above ``p`` acknowledges as
+usual. A NAK-sequence at ``p`` does not restart again. A timeout, a
 NAK-sequence that restarts and an implied NAK each use one retry, and forward
 progress of the oldest unacknowledged PSN restores the QP's retry count. When
 none is left, the oldest WQE that does not meet the retirement rules completes
 with status 12 (retry count exceeded). An RNR NAK waits for the RNR timer and
 uses one RNR retry (7 means unlimited), and when none is left that WQE
 completes with status 13.
+
+After a NAK-sequence or an implied NAK, the first resent packet leaves within
+150 cycles plus one host read latency. A transport timeout takes effect when
+the timer's expiry reaches the QP's context, at most one tick after the
+deadline when the context is cached. When it is not, the expiry waits for
+the fill, which takes one host read latency, plus the writeback of a victim
+when the cache set has no free way. QPs of one set share its eight ways, so
+when more than eight of them expire together, their fills follow one another
+as ways are released, and each further group of eight takes about one more
+fill. From the moment the timeout takes effect, the first resent packet
+leaves within the same 150 cycles plus one host read latency. Every cycle in
+which the MAC holds ``m_axis_tx_tready`` low adds a cycle to each of these
+figures, and so does every frame of another QP that is queued for transmit
+ahead of the resent packet.
 
 A QP has at most ``MAX_ORD`` RDMA Reads and Atomics outstanding. One is
 outstanding from its request's first transmission until its WQE completes,
@@ -1448,7 +1571,9 @@ Each receive WQE is consumed exactly once, at the first packet of the Send
 that uses it, whatever is retransmitted. A receive completion is written after
 the last packet's data is in host memory. The responder may coalesce ACKs: an
 ACK is sent when a request carries AckReq or after ``ACK_COALESCE`` requests
-without one, and it is sent only once the
+without one, unless a later Read or Atomic of the QP is admitted first, in
+which case that Read's first response or the Atomic Acknowledge acknowledges
+the request and no ACK of its own is sent. An ACK is sent only once the
 placement writes of every request it acknowledges are in host memory. NAKs
 wait for the same writes. A duplicate request is acknowledged again and never
 placed again.
