@@ -158,7 +158,7 @@ names every row whose text is gone from its file or stands on more than one
 line. A row whose text is gone is taken out, and a later draw adds its
 replacement. A row whose text stands on several lines has not lost its line,
 so you place it by hand, by comparing the file with the version it was drawn
-from. m007 and m013 were placed this way. They stand at lines 490 and 488
+from. m007 and m013 were placed this way. They stand at lines 476 and 474
 of ``bsr_qpc_decide.v``, on ``local_push = 1'b1;`` and ``local_done = 1'b1;``
 of the branch taken when the owner queue has room (``local_owner_room``),
 which is where the first draw put them in the wait file before the split.

@@ -90,7 +90,6 @@ module bsr_qpc_decide #(
     input wire [WAIT_W-1:0] free_low,
     input wire [WAIT_W-1:0] free_high,
     input wire [WAITS-1:0] entry_fill_err,
-    input wire [WAITS-1:0] entry_fill_flush,
     input wire [WAITS-1:0] entry_reading,
     input wire [WAITS-1:0] entry_ready,
     output reg net_alloc,
@@ -99,7 +98,6 @@ module bsr_qpc_decide #(
     output reg local_alloc_discard,
     output reg local_evict_entry,
     output reg local_retire,
-    output reg fill_flush_sent,
 
     output reg  cmd_done_valid,
     output reg  cmd_done_err,
@@ -186,10 +184,6 @@ module bsr_qpc_decide #(
        local_way_state != `BSR_QPS_RESET);
   wire cmd_enters_err = local_is_cmd && cmd_sets_state && (err_step_reg || cmd_drains);
 
-  // The first replay after a failed fill sends the same two items, because the
-  // fill installed the QP in ERR without a command.
-  wire fill_flush = local_replay && entry_fill_flush[local_entry];
-  wire sends_err = cmd_enters_err || (local_valid && local_current && fill_flush);
   // Refuse a LOAD while its entry has a read out or a copy in RESET installed,
   // because that read may predate the new context. Once the entry closes the
   // LOAD hits the copy in RESET and discards it.
@@ -342,8 +336,7 @@ module bsr_qpc_decide #(
     local_push_item = local_item;
     local_push_item[`BSR_CI_SLOT] = {{(`BSR_SLOT_W - SLOT_BITS) {1'b0}}, local_set, local_use_way};
     local_push_item[`BSR_CI_STATE] = local_way_state;
-    fill_flush_sent = 1'b0;
-    if (sends_err) begin
+    if (cmd_enters_err) begin
       local_push_owner = err_step_reg ? OWNER_RX : OWNER_COMP;
       local_push_item = {`BSR_CI_W{1'b0}};
       local_push_item[`BSR_CI_KIND] = err_kind;
@@ -364,14 +357,7 @@ module bsr_qpc_decide #(
       local_done = 1'b1;
     end else if (local_valid && local_replay) begin
       // replayed items never park and are never refused
-      if (fill_flush) begin
-        if (err_room_replay) begin
-          local_push = 1'b1;
-          local_pin = 1'b1;
-          err_step_next = !err_step_reg;
-          fill_flush_sent = err_step_reg;
-        end
-      end else if (cmd_enters_err) begin
+      if (cmd_enters_err) begin
         if (err_room_replay) begin
           local_push = 1'b1;
           local_pin = 1'b1;

@@ -79,6 +79,8 @@ module bsr_qpc_fill #(
   localparam [PHASE_W-1:0] PHASE_FETCH = 3'd2;
   localparam [PHASE_W-1:0] PHASE_FILLED = 3'd4;
   localparam MARK_W = (MARKS > 1) ? $clog2(MARKS) : 1;
+  localparam TX_FLUSHED = 8 * `BSR_CTX_TX_SLICE + `BSR_TXS_FLUSHED;
+  localparam RX_FLUSHED = 8 * `BSR_CTX_RX_SLICE + `BSR_RXC_FLUSHED;
 
   integer e;
   integer m;
@@ -412,9 +414,21 @@ module bsr_qpc_fill #(
     end
   end
 
+  // A failed fill clears both flushed bits, so that the QP in ERR flushes no
+  // SQ or RQ range from the stale or failed context, also when it was read
+  // with a flush already done.
+  reg [`BSR_CTX_W-1:0] fill_data;
+  always @(*) begin
+    fill_data = context_reg;
+    if (out_err_reg) begin
+      fill_data[TX_FLUSHED] = 1'b0;
+      fill_data[RX_FLUSHED] = 1'b0;
+    end
+  end
+
   assign m_fill_valid = (out_step_reg == OUT_OFFER) && !landing_reg;
   assign m_fill_slot = {{(`BSR_SLOT_W - SLOT_BITS) {1'b0}}, out_slot_reg};
-  assign m_fill_data = context_reg;
+  assign m_fill_data = fill_data;
   assign m_fill_qpn = out_qpn_reg;
 
   assign install_busy = out_step_reg == OUT_INSTALL;

@@ -202,15 +202,12 @@ module bsr_qpc_wait #(
   // lane decisions
   wire [WAITS-1:0] entry_reading;
   wire [WAITS-1:0] entry_ready;
-  reg [WAITS-1:0] fill_flush_reg;
-  reg [WAITS-1:0] fill_flush_next;
   wire net_alloc;
   wire local_alloc;
   wire local_alloc_evict;
   wire local_alloc_discard;
   wire local_evict_entry;
   wire local_retire;
-  wire fill_flush_sent;
   wire [QPN_W-1:0] net_qpn = net_item[`BSR_CI_QPN];
   wire [QPN_W-1:0] local_qpn = local_item[`BSR_CI_QPN];
 
@@ -285,7 +282,6 @@ module bsr_qpc_wait #(
       .free_low(free_low),
       .free_high(free_high),
       .entry_fill_err(fill_err_reg),
-      .entry_fill_flush(fill_flush_reg),
       .entry_reading(entry_reading),
       .entry_ready(entry_ready),
       .net_alloc(net_alloc),
@@ -294,7 +290,6 @@ module bsr_qpc_wait #(
       .local_alloc_discard(local_alloc_discard),
       .local_evict_entry(local_evict_entry),
       .local_retire(local_retire),
-      .fill_flush_sent(fill_flush_sent),
       .cmd_done_valid(cmd_done_valid),
       .cmd_done_err(cmd_done_err),
       .stat_miss(stat_miss),
@@ -389,7 +384,6 @@ module bsr_qpc_wait #(
     xwait_next = xwait_reg;
     gather_next = gather_reg;
     fill_err_next = fill_err_reg;
-    fill_flush_next = fill_flush_reg;
     discard_next = discard_reg;
     free_count_next = free_count_reg;
     for (e = 0; e < WAITS; e = e + 1) begin
@@ -413,15 +407,10 @@ module bsr_qpc_wait #(
     if (fetch_valid) begin
       phase_next[fetch_entry] = PHASE_READ;
       fill_err_next[fetch_entry] = fetch_force_err;
-      fill_flush_next[fetch_entry] = 1'b0;
     end
     if (filled_valid) begin
       phase_next[filled_entry] = PHASE_FILLED;
       fill_err_next[filled_entry] = fill_err_reg[filled_entry] || filled_err;
-      fill_flush_next[filled_entry] = fill_err_reg[filled_entry] || filled_err;
-    end
-    if (fill_flush_sent) begin
-      fill_flush_next[local_entry] = 1'b0;
     end
     if (gathered_valid) begin
       gather_next[gathered_entry] = 1'b0;
@@ -470,7 +459,6 @@ module bsr_qpc_wait #(
       xwait_next[free_low] = 1'b0;
       gather_next[free_low] = 1'b0;
       fill_err_next[free_low] = 1'b0;
-      fill_flush_next[free_low] = 1'b0;
       discard_next[free_low] = 1'b0;
       inflight_next[free_low] = {INFLIGHT_W{1'b0}};
       free_count_next = free_count_next - 1'b1;
@@ -483,7 +471,6 @@ module bsr_qpc_wait #(
       xwait_next[free_high] = 1'b0;
       gather_next[free_high] = 1'b0;
       fill_err_next[free_high] = 1'b0;
-      fill_flush_next[free_high] = 1'b0;
       discard_next[free_high] = local_alloc_discard;
       inflight_next[free_high] = {INFLIGHT_W{1'b0}};
       free_count_next = free_count_next - 1'b1;
@@ -496,7 +483,6 @@ module bsr_qpc_wait #(
       xwait_next[free_low] = !(close_valid_reg && close_qpn_reg == open_qpn_reg);
       gather_next[free_low] = 1'b0;
       fill_err_next[free_low] = 1'b0;
-      fill_flush_next[free_low] = 1'b0;
       discard_next[free_low] = 1'b0;
       inflight_next[free_low] = {INFLIGHT_W{1'b0}};
       free_count_next = free_count_next - 1'b1;
@@ -511,7 +497,6 @@ module bsr_qpc_wait #(
       xwait_reg <= {WAITS{1'b0}};
       gather_reg <= {WAITS{1'b0}};
       fill_err_reg <= {WAITS{1'b0}};
-      fill_flush_reg <= {WAITS{1'b0}};
       free_count_reg <= ALL_FREE;
       for (e = 0; e < WAITS; e = e + 1) begin
         phase_reg[e] <= PHASE_VICTIM;
@@ -522,7 +507,6 @@ module bsr_qpc_wait #(
       xwait_reg <= xwait_next;
       gather_reg <= gather_next;
       fill_err_reg <= fill_err_next;
-      fill_flush_reg <= fill_flush_next;
       free_count_reg <= free_count_next;
       for (e = 0; e < WAITS; e = e + 1) begin
         phase_reg[e] <= phase_next[e];

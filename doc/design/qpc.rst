@@ -315,8 +315,7 @@ S3 is not counted there, so it waits for three places itself. The owner is
 decoded from the parked item as it leaves the park bank. While the replay
 waits for room, new items of other QPs enter the lane. New items of the
 replaying QP still match its wait entry and park behind it, so the order of
-the QP's items is kept. A replay after a failed fill also sends QPERR and
-RQ_FLUSH, which are outside the reservation and take any free place.
+the QP's items is kept.
 
 An owner-wait refusal rewinds the source buffer as a wait-entry refusal does
 (see Refusal), but the source starts issuing again as soon as the owner queue
@@ -406,11 +405,14 @@ of a marked QPN clears the mark, installs the QP in ERR and sends an event.
 A fill whose read returns an error does the same. If the marked table is
 full, the event is sent at once and the QPN is not marked.
 
-A QP installed in ERR this way is flushed without a command. The wait entry
-keeps a flag from the failed fill, and the first item that replays from it
-holds S3 for two cycles to send ``BSR_LK_QPERR`` and ``BSR_LK_RQ_FLUSH``, as
-a command that sets ERR does, before it is decided. The flag is cleared when
-the entry fetches again.
+A QP installed in ERR this way is not flushed, because the context that the
+fill read is stale or unknown. No ``BSR_LK_QPERR`` or ``BSR_LK_RQ_FLUSH`` is
+sent, so ``bsr_req_comp`` never walks the record list that the stale slice
+names. The fan-out also clears the flushed bits of the transmit slice (bit
+190) and the receive slice (bit 323), which a context written back in ERR
+can hold. ``bsr_req_tx`` and ``bsr_resp_rx`` then take every later doorbell
+of the QP as a move of the producer index only and send no flush range
+(``qpc_fill_err_flush``, ``qpc_wb_stale``).
 
 Commands
 --------

@@ -25,6 +25,10 @@ module qpc_bench #(
   // owner slices, in owner order tx, rx, comp, cc, cq
   localparam int SLICE_LO[OWNERS] = '{1024, 1280, 800, 1856, 1664};
 
+  // flushed bits of the transmit and receive slices
+  localparam int TX_FLUSHED = 1024 + 190;
+  localparam int RX_FLUSHED = 1280 + 323;
+
   logic clk = 1'b0;
   logic rst = 1'b1;
   always #1 clk = !clk;

@@ -340,7 +340,9 @@
         in_transition[qpn] = 0;
         after_qperr[qpn] = 0;
         after_rq_flush[qpn] = 0;
-        expect_err_items(qpn);
+        err_seen[qpn] = 1;
+        if (m_fill_data[TX_FLUSHED] || m_fill_data[RX_FLUSHED])
+          fail($sformatf("failed fill of QP %0d keeps a flushed bit", qpn));
         if (!expect_event.exists(qpn)) expect_event[qpn] = 0;
         expect_event[qpn]++;
       end else begin

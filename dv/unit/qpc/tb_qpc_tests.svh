@@ -330,7 +330,7 @@
     $display("reset_drain: %0d error items checked", err_items_seen);
   endtask
 
-  // a failed fill installs the QP in ERR and sends QPERR and RQ_FLUSH once
+  // a failed fill installs the QP in ERR and sends no QPERR or RQ_FLUSH
   task automatic test_fill_err_flush();
     int read_victim;
     int write_victim;
@@ -345,7 +345,7 @@
       send_local(3, read_victim);
       send_net(read_victim, 2);
     end
-    expect_err_total("fill_err_flush: failed read", 2);
+    expect_err_total("fill_err_flush: failed read", 0);
     if (state_of(read_victim) != `BSR_QPS_ERR) fail("fill_err_flush: QP not in ERR after the failed read");
 
     // Fail the writeback, then refill through a LOAD
@@ -354,7 +354,7 @@
     drain("fill_err_flush: writeback victim cached");
     command(`BSR_CMD_INVALIDATE, write_victim, 0, 1);
     command(`BSR_CMD_LOAD, write_victim, 0, 1);
-    expect_err_total("fill_err_flush: fill after the failed writeback", 4);
+    expect_err_total("fill_err_flush: fill after the failed writeback", 0);
 
     // Send nothing more for the cached QP in ERR
     for (int n = 0; n < 4; n++) begin
@@ -362,11 +362,73 @@
       send_local(1, read_victim);
     end
     command(`BSR_CMD_ERROR, write_victim, 0, 0);
-    expect_err_total("fill_err_flush: QPs stay in ERR", 4);
+    expect_err_total("fill_err_flush: QPs stay in ERR", 0);
 
     random_traffic(items, qps, 0);
     drain("fill_err_flush: traffic");
     $display("fill_err_flush: %0d error items checked", err_items_seen);
+  endtask
+
+  // Write a context whose QP is in ERR with both flushes already sent
+  function automatic void write_flushed_context(int qpn);
+    logic [`BSR_CTX_W-1:0] image;
+    image = u_host.image_of(qpn);
+    image[`BSR_CB_STATE] = `BSR_QPS_ERR;
+    image[TX_FLUSHED] = 1'b1;
+    image[RX_FLUSHED] = 1'b1;
+    u_host.ctx[qpn] = image;
+    ref_state[qpn] = `BSR_QPS_ERR;
+    mem_state[qpn] = `BSR_QPS_ERR;
+  endfunction
+
+  // a fill after a failed writeback or read hands the owners a QP in ERR
+  // with no flush sent, whatever the context read says
+  task automatic test_wb_stale();
+    int write_victim;
+    int read_victim;
+    int slot;
+    write_victim = 41;
+    read_victim = 43;
+
+    // Cache a flushed QP in ERR and keep its flushed bits
+    write_flushed_context(write_victim);
+    for (int n = 0; n < 3; n++) begin
+      send_local(0, write_victim);
+      send_local(1, write_victim);
+    end
+    drain("wb_stale: flushed QP cached");
+    slot = -1;
+    for (int s = 0; s < SLOTS; s++) if (view_valid[s] && view_qpn[s] == write_victim) slot = s;
+    if (slot < 0) fail("wb_stale: flushed QP not cached");
+    if (!view_image[slot][TX_FLUSHED] || !view_image[slot][RX_FLUSHED])
+      fail("wb_stale: fill of a flushed QP cleared a flushed bit");
+
+    // Fail its writeback and fill it again through doorbells of both queues
+    u_host.write_error[write_victim] = 1;
+    command(`BSR_CMD_INVALIDATE, write_victim, 0, 1);
+    for (int n = 0; n < 3; n++) begin
+      send_local(0, write_victim);
+      send_local(1, write_victim);
+      send_net(write_victim, 1);
+    end
+    expect_err_total("wb_stale: fill after the failed writeback", 0);
+    if (state_of(write_victim) != `BSR_QPS_ERR) fail("wb_stale: QP not in ERR after the failed writeback");
+
+    // Fail the read of a flushed context under doorbells of both queues
+    write_flushed_context(read_victim);
+    u_host.read_error[read_victim] = 1;
+    expect_err_fill[read_victim] = 1;
+    err_seen[read_victim] = 1;
+    for (int n = 0; n < 3; n++) begin
+      send_local(0, read_victim);
+      send_local(1, read_victim);
+      send_net(read_victim, 1);
+    end
+    expect_err_total("wb_stale: failed read", 0);
+
+    random_traffic(items, qps, 0);
+    drain("wb_stale: traffic");
+    $display("wb_stale: %0d error items, %0d context events", err_items_seen, events_seen);
   endtask
 
   // LOAD replaces a copy in RESET that a late packet fetched after INVALIDATE
@@ -998,6 +1060,7 @@
       "qperr": test_qperr();
       "reset_drain": test_reset_drain();
       "fill_err_flush": test_fill_err_flush();
+      "wb_stale": test_wb_stale();
       "load_reset": test_load_reset();
       "load_read": test_load_read();
       "waits_full": test_waits_full();
