@@ -1574,10 +1574,11 @@ following outcome.
        in its place in the order, with ``WR_ID`` and ``BYTE_LEN`` zero.
        ``OPCODE`` is zero for an SQ WQE and 128 for a receive WQE.
    * - Context fill
-     - The QP moves to ERR and an EQE of type 5 is written to EQ 0.
+     - The QP moves to ERR without a flush and an EQE of type 5 is written
+       to EQ 0 (see QP errors and flush).
    * - Context writeback
-     - The QP is marked, and its next fill moves it to ERR with an EQE of
-       type 5.
+     - The QP is marked, and its next fill moves it to ERR as a failed fill
+       does, with an EQE of type 5.
 
 QP errors and flush
 ~~~~~~~~~~~~~~~~~~~
@@ -1585,17 +1586,14 @@ QP errors and flush
 A QP moves to ERR when the requester completes a WQE with an error status,
 when the responder meets a fatal fault, when its context fill fails, and when
 firmware issues ``ERROR`` or ``MODIFY`` to state 6. Each of these moves
-flushes the QP as described below. A QP installed in ERR by a failed fill is
-flushed when its first item after the fill is taken, with the context values
-that the fill delivered. After a failed read those values are whatever the
-read returned, so its flush CQEs cannot be relied on. Each error that the
+except the failed fill flushes the QP as described below. Each error that the
 requester or the responder reports counts in ``QP_ERR`` and writes an EQE of
 type 1 (QP fatal error, source QPN) to EQ 0. A context fill error writes its
 EQE of type 5 instead, and a firmware command neither counts nor writes an
 EQE.
 
-A QP in ERR sends no request packet and answers no received packet, and each
-of its WQEs still completes, as follows.
+A QP in ERR sends no request packet and answers no received packet. After a
+flush, each of its WQEs still completes, as follows.
 
 .. list-table::
    :header-rows: 1
@@ -1635,6 +1633,15 @@ receive flush of the WQEs posted before the error, and the SRQ event, happen
 once, at the first move to ERR after the context was written. Firmware may
 rely on the CQE order only within one queue. SQ and RQ flush CQEs of one QP
 may interleave when both go to the same CQ.
+
+A fill that fails, or that finds the QP marked by a failed writeback, moves
+the QP to ERR without a flush. The context that such a fill reads is stale or
+unknown, so the engine cannot tell which WQEs have completed. From that fill
+until you create the QP again, no CQE is written for any SQ or receive WQE of
+the QP, whether it was posted before the fill or after it, and no EQE of type
+3 is written for the QP. The EQE of type 5 tells you that the QP's
+outstanding WQEs will not be completed by the engine. To reuse the QPN, start
+at step 3 of Destroying and recreating a QP.
 
 When the move to ERR comes from firmware or from a responder fault, a Read or
 Atomic counts as acknowledged once all of its responses have arrived. Its
@@ -1841,7 +1848,9 @@ Requests that meet on one resource
        to its own entry. Between QPs the order is free; within one QP's SQ, or
        one QP's RQ, it is posting order.
    * - A doorbell arrives for a QP that is being flushed or is in ERR.
-     - The WQEs it posts complete with flush errors in posting order.
+     - The WQEs it posts complete with flush errors in posting order, except
+       on a QP that a context fill error moved to ERR (see QP errors and
+       flush).
    * - A QP command arrives while packets of that QP are in flight.
      - The command takes effect between two items of the QP. Items ahead of it
        see the old state and items after it see the new.

@@ -550,11 +550,10 @@ Weaknesses
        can stay open, so the ``LOAD`` is delayed for as long as they do. A
        copy in a state other than RESET that a read issued before firmware's
        write installed is still taken as current.
-   * - Flush after a failed context read
-     - A QP installed in ERR by a failed read is flushed with the context
-       values that the read delivered, so its SQ range and receive flush
-       come from data returned with the error. ``qpc_fill_err_flush`` checks
-       only that the two items are sent once, not the CQEs that follow.
+   * - Records of a QP whose context writeback failed
+     - A QP that a failed fill installs in ERR is not flushed, so the
+       records that ``bsr_req_comp`` held for it when the writeback failed
+       are never freed and stay out of the pool.
    * - Responder ring-entry write error
      - A failed write of a response-ring entry at admission moves the QP to
        ERR, but the responses already queued are still sent, the request's
