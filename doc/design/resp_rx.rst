@@ -693,11 +693,12 @@ same as a Send.
 QP error flush
 --------------
 
-When a QP enters ERR, the context cache sends a ``BSR_LK_RQ_FLUSH`` item with the QPN and a zero
-body, in order with the QP's other items. It is parked behind an open receive WQE wait like any
-other item, so the Sends ahead of it bind their WQEs first. While FLUSHED is clear, the item
-becomes a range job and sets FLUSHED, sets CONS to PROD, ends the message in progress and
-releases the window to the pool, so that late WQE arrivals are dropped. While FLUSHED is set, it does nothing.
+When a QP enters ERR other than by a failed context fill, the context cache sends a
+``BSR_LK_RQ_FLUSH`` item with the QPN and a zero body, in order with the QP's other items. It is
+parked behind an open receive WQE wait like any other item, so the Sends ahead of it bind their
+WQEs first. While FLUSHED is clear, the item becomes a range job and sets FLUSHED, sets CONS to
+PROD, ends the message in progress and releases the window to the pool, so that late WQE arrivals
+are dropped. While FLUSHED is set, it does nothing.
 
 An RQ doorbell of a QP in ERR moves PROD. Once FLUSHED is set, it also becomes a range job from
 the old PROD to the new one and moves CONS along, so each WQE is flushed once and in posting
