@@ -22,6 +22,7 @@ module bsr_dma #(
     output wire [`BSR_DMA_TAG_W-1:0] m_rd_tag,
     output wire m_rd_last,
     output wire m_rd_err,
+    output wire m_rd_beat_err,
 
     // write clients
     input wire [NWR-1:0] s_wr_req_valid,
@@ -104,6 +105,7 @@ module bsr_dma #(
       .m_rd_tag(m_rd_tag),
       .m_rd_last(m_rd_last),
       .m_rd_err(m_rd_err),
+      .m_rd_beat_err(m_rd_beat_err),
       .m_axi_arid(m_axi_arid),
       .m_axi_araddr(m_axi_araddr),
       .m_axi_arlen(m_axi_arlen),

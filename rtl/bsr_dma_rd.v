@@ -22,6 +22,7 @@ module bsr_dma_rd #(
     output wire [TAG_W-1:0] m_rd_tag,
     output wire m_rd_last,
     output wire m_rd_err,
+    output wire m_rd_beat_err,
 
     output wire [`BSR_AXI_ID_W-1:0] m_axi_arid,
     output wire [`BSR_ADDR_W-1:0] m_axi_araddr,
@@ -274,8 +275,9 @@ module bsr_dma_rd #(
       .rd_data(entry_rd)
   );
 
-  // An error on any beat marks every later beat of the request, so the last
-  // beat always carries the request's verdict.
+  // An error on any beat marks every later beat of the request on m_rd_err, so
+  // the last beat always carries the request's verdict. m_rd_beat_err marks
+  // only the beat that came back with the error.
   reg [NUM_ID-1:0] err_seen_reg;
   reg [NUM_ID-1:0] err_seen_next;
   wire beat_err = beat_err_reg || err_seen_reg[beat_id_reg];
@@ -300,6 +302,7 @@ module bsr_dma_rd #(
   reg [DATA_W-1:0] look_data_reg;
   reg look_last_reg;
   reg look_err_reg;
+  reg look_beat_err_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -313,7 +316,8 @@ module bsr_dma_rd #(
     if (beat_valid_reg) begin
       look_data_reg <= beat_data_reg;
       look_last_reg <= beat_last_reg;
-      look_err_reg  <= beat_err;
+      look_err_reg <= beat_err;
+      look_beat_err_reg <= beat_err_reg;
     end
   end
 
@@ -325,6 +329,7 @@ module bsr_dma_rd #(
   reg [TAG_W-1:0] out_tag_reg;
   reg out_last_reg;
   reg out_err_reg;
+  reg out_beat_err_reg;
 
   always @(*) begin
     out_valid_next = {NRD{1'b0}};
@@ -344,16 +349,18 @@ module bsr_dma_rd #(
   always @(posedge clk) begin
     if (look_valid_reg) begin
       out_data_reg <= look_data_reg;
-      out_tag_reg  <= entry_rd[TAG_W-1:0];
+      out_tag_reg <= entry_rd[TAG_W-1:0];
       out_last_reg <= look_last_reg;
-      out_err_reg  <= look_err_reg;
+      out_err_reg <= look_err_reg;
+      out_beat_err_reg <= look_beat_err_reg;
     end
   end
 
   assign m_rd_valid = rst ? {NRD{1'b0}} : out_valid_reg;
-  assign m_rd_data  = out_data_reg;
-  assign m_rd_tag   = out_tag_reg;
-  assign m_rd_last  = out_last_reg;
-  assign m_rd_err   = out_err_reg;
+  assign m_rd_data = out_data_reg;
+  assign m_rd_tag = out_tag_reg;
+  assign m_rd_last = out_last_reg;
+  assign m_rd_err = out_err_reg;
+  assign m_rd_beat_err = out_beat_err_reg;
 
 endmodule

@@ -271,6 +271,7 @@ module bsr_top (
   wire [                  7:0] rd_tag;
   wire                         rd_last;
   wire                         rd_err;
+  wire                         rd_beat_err;
   wire [              NWR-1:0] wr_req_valid;
   wire [              NWR-1:0] wr_req_ready;
   wire [  NWR*`BSR_ADDR_W-1:0] wr_req_addr;
@@ -670,6 +671,7 @@ module bsr_top (
       .m_rd_tag       (rd_tag),
       .m_rd_last      (rd_last),
       .m_rd_err       (rd_err),
+      .m_rd_beat_err  (rd_beat_err),
       .s_wr_req_valid (wr_req_valid),
       .s_wr_req_ready (wr_req_ready),
       .s_wr_req_addr  (wr_req_addr),
@@ -1114,7 +1116,7 @@ module bsr_top (
       .s_rd_data          (rd_data),
       .s_rd_tag           (rd_tag),
       .s_rd_last          (rd_last),
-      .s_rd_err           (rd_err),
+      .s_rd_err           (rd_beat_err),
       .m_wr_req_valid     (wr_req_valid[WR_PLACE]),
       .m_wr_req_ready     (wr_req_ready[WR_PLACE]),
       .m_wr_req_addr      (wr_req_addr[WR_PLACE*`BSR_ADDR_W+:`BSR_ADDR_W]),
@@ -1468,7 +1470,7 @@ module bsr_top (
       .s_rd_data      (rd_data),
       .s_rd_tag       (rd_tag),
       .s_rd_last      (rd_last),
-      .s_rd_err       (rd_err),
+      .s_rd_err       (rd_beat_err),
       .m_wr_req_valid (wr_req_valid[WR_CQ]),
       .m_wr_req_ready (wr_req_ready[WR_CQ]),
       .m_wr_req_addr  (wr_req_addr[WR_CQ*`BSR_ADDR_W+:`BSR_ADDR_W]),

@@ -106,7 +106,8 @@ Ports
      -
      -
      - SQ and RQ flush WQE reads, host read client 7, tag 0 for the SQ
-       engine and 1 for the RQ engine
+       engine and 1 for the RQ engine. ``s_rd_err`` is ``m_rd_beat_err`` of
+       ``bsr_dma``, set only on a beat that returned with an error
    * - ``m_wr_req_*``
      - out
      -

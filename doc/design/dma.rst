@@ -88,6 +88,10 @@ Per-client vectors are flattened, client ``i`` at ``[i*W +: W]``.
      - out
      - ``DATA_W``, 8, 1, 1
      - shared beat bus
+   * - ``m_rd_beat_err``
+     - out
+     - 1
+     - the beat on the bus returned with an error
    * - ``s_wr_req_valid``, ``s_wr_req_ready``
      - in, out
      - 6
@@ -300,9 +304,13 @@ passes an error that has not been recorded. From the cycle after the errored
 handshake until the client takes the error, ``m_axi_bready`` is low, so other
 B responses wait behind it.
 
-A read burst that returns SLVERR or DECERR sets ``m_rd_err`` on that beat and
-on every later beat of the request. The last beat therefore carries the
-request's outcome.
+AXI gives every read beat its own response. A beat that returns SLVERR or
+DECERR sets ``m_rd_beat_err`` on that beat only, and it sets ``m_rd_err`` on
+that beat and on every later beat of the request, so the last beat carries
+the request's outcome. The flush engines of ``bsr_cq`` and the receive WQE
+fetch of ``bsr_resp_rx`` take a verdict per WQE from the beat that holds it,
+so ``bsr_top`` connects them to ``m_rd_beat_err``. Every other client takes
+the verdict of a whole read, or reads a single beat, and uses ``m_rd_err``.
 
 Reset
 -----
@@ -341,6 +349,9 @@ Verification
 The unit test (``dv/unit/dma``) runs the unit against a memory model with
 random latency, ready patterns, read data interleaved and reordered across
 IDs, B responses reordered across IDs, and SLVERR and DECERR on fixed pages.
+DECERR comes on the first beat of a read only, and page 13 of every 16
+fails only the beats that hold lines 2 and 3 of every eight 64-byte lines,
+so both error flags are checked on every beat.
 Like an AXI slave, the model answers only the oldest request of each ID.
 All read and write clients run at once with random requests. The test checks every
 byte of every read beat, the routing of every beat, every byte written to
@@ -370,6 +381,11 @@ scenarios, chosen with ``+scenario``, run at a fixed latency:
        at 480 to 520 cycles with data reordered across IDs. Every beat is
        checked against the oldest open read of its tag, and 320 and 128
        reads must be open together.
+   * - ``read_beat_error``
+     - client 7 reads WQE ranges of page 13 on one ID, as a flush does, beside
+       short reads of client 3 on random pages. Each beat of client 7 must
+       flag ``m_rd_beat_err`` exactly when it holds line 2 or 3 of eight,
+       and ``m_rd_err`` from the first such beat to the end of its read.
    * - ``write_window``
      - one-beat writes at 480 cycles, then at 1,200 cycles. The rate and the
        peak of writes in flight are printed. The first phase must reach

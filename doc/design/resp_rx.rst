@@ -566,8 +566,9 @@ RQ read sends one arrival event with the read's first index, the mask of its win
 and their entry numbers, the QPN and the fill epoch. A later beat of the same read can read
 the run table before the beat ahead has written it, so both that write and a write in the same
 cycle as the read are bypassed. A beat leaves the queue as soon as it arrives, not at the end
-of its read, and the last beat of a read frees its tag when its last WQE leaves. A read error
-marks the WQEs of the beat that carries it and of every later beat of the read.
+of its read, and the last beat of a read frees its tag when its last WQE leaves. The read
+error input is ``m_rd_beat_err`` of ``bsr_dma``, so an error marks only the WQEs of the beat
+that returned it.
 
 ============================== =============== =============== ===================================
 item                           200G            400G            rule

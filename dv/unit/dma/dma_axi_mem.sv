@@ -91,6 +91,15 @@ module dma_axi_mem #(
     endcase
   endfunction
 
+  // Page 13 of every 16 answers SLVERR on each read beat that holds a 64-byte
+  // line whose index in the page is 2 or 3 modulo 8, and OKAY on the others.
+  function automatic logic [1:0] beat_resp(longint a);
+    for (longint line = a >> 6; line < (a + KEEP_W) >> 6; line++) begin
+      if (a[15:12] == 4'hD && line[2:1] == 2'b01) return 2'b10;
+    end
+    return 2'b00;
+  endfunction
+
   function automatic longint latency();
     if (fixed_latency != 0) return fixed_latency + $urandom_range(0, jitter);
     if (fast) return FAST_LATENCY;
@@ -209,7 +218,9 @@ module dma_axi_mem #(
           rid <= rd_q[pick].id;
           rdata <= data;
           // DECERR comes on the first beat only, SLVERR on every beat
-          rresp <= (rd_q[pick].resp == 2'b11 && rd_q[pick].done != 0) ? 2'b00 : rd_q[pick].resp;
+          if (rd_q[pick].resp == 2'b00) rresp <= beat_resp(base);
+          else if (rd_q[pick].resp == 2'b11 && rd_q[pick].done != 0) rresp <= 2'b00;
+          else rresp <= rd_q[pick].resp;
           rd_q[pick].done++;
           rlast <= rd_q[pick].done == rd_q[pick].beats;
           if (rd_q[pick].done == rd_q[pick].beats) rd_q.delete(pick);

@@ -24,6 +24,7 @@ module tb_bsr_dma;
   localparam int MODE_INLINE_STREAM = 3;
   localparam int MODE_RELEASE_BURST = 4;
   localparam int MODE_SHORT_READ = 5;
+  localparam int MODE_FIXED_READ = 6;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -44,6 +45,7 @@ module tb_bsr_dma;
   logic [7:0] m_rd_tag;
   logic m_rd_last;
   logic m_rd_err;
+  logic m_rd_beat_err;
   logic [NWR-1:0] s_wr_req_valid;
   logic [NWR-1:0] s_wr_req_ready;
   logic [NWR*64-1:0] s_wr_req_addr;
@@ -110,6 +112,7 @@ module tb_bsr_dma;
       .m_rd_tag(m_rd_tag),
       .m_rd_last(m_rd_last),
       .m_rd_err(m_rd_err),
+      .m_rd_beat_err(m_rd_beat_err),
       .s_wr_req_valid(s_wr_req_valid),
       .s_wr_req_ready(s_wr_req_ready),
       .s_wr_req_addr(s_wr_req_addr),
@@ -223,6 +226,24 @@ module tb_bsr_dma;
     return a[15:13] == 3'b111;
   endfunction
 
+  // Each read beat has its own response: DECERR pages fail the first beat,
+  // SLVERR pages every beat, and page 13 the beats of lines 2 and 3 of eight.
+  function automatic bit beat_bad(longint beat_addr, int beat);
+    if (beat_addr[15:12] == 4'hE) return beat == 0;
+    if (beat_addr[15:12] == 4'hF) return 1'b1;
+    return u_mem.beat_resp(beat_addr) != 2'b00;
+  endfunction
+
+  // fixed reads and the error flags of their beats
+  typedef struct {
+    longint addr;
+    int len;
+  } fixed_read_t;
+
+  fixed_read_t fixed_reads[NRD][$];
+  string beat_flags[NRD];
+  string request_flags[NRD];
+
   // receive ring with its two-cycle read
   byte unsigned ring[RING_BYTES];
   logic ring_d1_valid;
@@ -283,7 +304,7 @@ module tb_bsr_dma;
     int len;
     int beats;
     int seen;
-    bit bad;
+    bit failed;
   } rd_exp_t;
 
   for (genvar c = 0; c < NRD; c++) begin : g_rd
@@ -307,7 +328,13 @@ module tb_bsr_dma;
       int page_off;
       longint page;
       logic [7:0] tag;
-      if (rd_mode[c] == MODE_READ_STREAM) begin
+      if (rd_mode[c] == MODE_FIXED_READ) begin
+        fixed_read_t f;
+        f = fixed_reads[c].pop_front();
+        len = f.len;
+        page_off = int'(f.addr % 4096);
+        page = f.addr - RD_BASE - longint'(page_off);
+      end else if (rd_mode[c] == MODE_READ_STREAM) begin
         len = 4096;
         page_off = 0;
         while (bad_page(RD_BASE + stream_addr)) stream_addr = (stream_addr + 4096) % RD_SPAN;
@@ -348,7 +375,7 @@ module tb_bsr_dma;
           e.len   = len_r;
           e.beats = ((int'(addr_r[BEAT_LOG2-1:0]) + e.len - 1) >> BEAT_LOG2) + 1;
           e.seen  = 0;
-          e.bad   = bad_page(addr_r);
+          e.failed = 1'b0;
           pending[int'(tag_r)].push_back(e);
           open_reads++;
           valid_r <= 1'b0;
@@ -363,14 +390,21 @@ module tb_bsr_dma;
           end else begin
             rd_exp_t e;
             longint  base;
+            bit bad;
             e = pending[int'(m_rd_tag)][0];
             base = (e.addr & ~longint'(KEEP_W - 1)) + longint'(e.seen) * KEEP_W;
-            if (m_rd_err != e.bad) begin
-              $display("ERROR: read client %0d tag %0d: err %0b, expected %0b", c, m_rd_tag,
-                       m_rd_err, e.bad);
+            bad = beat_bad(base, e.seen);
+            e.failed |= bad;
+            if (m_rd_beat_err != bad || m_rd_err != e.failed) begin
+              $display("ERROR: read client %0d tag %0d beat %0d: beat err %0b, err %0b, expected %0b %0b",
+                       c, m_rd_tag, e.seen, m_rd_beat_err, m_rd_err, bad, e.failed);
               errors++;
             end
-            if (!e.bad) begin
+            if (rd_mode[c] == MODE_FIXED_READ) begin
+              beat_flags[c] = {beat_flags[c], m_rd_beat_err ? "1" : "0", m_rd_last ? " " : ""};
+              request_flags[c] = {request_flags[c], m_rd_err ? "1" : "0", m_rd_last ? " " : ""};
+            end
+            if (!bad) begin
               for (int lane = 0; lane < KEEP_W; lane++) begin
                 longint a;
                 a = base + lane;
@@ -962,6 +996,64 @@ module tb_bsr_dma;
     end
   endtask
 
+  // Client 7 reads WQEs as a flush does, all on tag 0 and so on one ID, from
+  // page 13, where the beats of lines 2 and 3 of every eight fail. Client 3
+  // keeps short reads of random pages open beside it, so beats interleave.
+  task automatic run_read_beat_error();
+    localparam longint PAGE = RD_BASE + 64'h3_D000;
+    int offsets[6] = '{'h000, 'h200, 'h080, 'h380, 'h0C0, 'h400};
+    int lengths[6] = '{512, 128, 256, 128, 64, 512};
+    string want_beats;
+    string want_requests;
+    fast = 1'b1;
+    u_mem.fixed_latency = 200;
+    u_mem.jitter = 40;
+    u_mem.shuffle = 1'b1;
+    apply_reset(8);
+    set_all(0, 0);
+    fixed_reads[7].delete();
+    foreach (offsets[r]) fixed_reads[7].push_back('{PAGE + longint'(offsets[r]), lengths[r]});
+    beat_flags[7] = "";
+    request_flags[7] = "";
+    rd_mode[7] = MODE_FIXED_READ;
+    rd_limit[7] = 4;
+    rd_tag_span[7] = 1;
+    rd_left[7] = 6;
+    rd_mode[3] = MODE_SHORT_READ;
+    rd_limit[3] = 64;
+    rd_left[3] = 600;
+    $display("read beat error: 6 reads of client 7 on one ID, lines 2 and 3 of eight fail");
+    drain("read beat error", 100000);
+
+    // expected flags of each beat, from the lines it holds
+    want_beats = "";
+    want_requests = "";
+    foreach (offsets[r]) begin
+      int last;
+      bit failed;
+      last = offsets[r] + lengths[r] - 1;
+      failed = 1'b0;
+      for (int b = offsets[r] - offsets[r] % KEEP_W; b <= last; b += KEEP_W) begin
+        bit bad;
+        string gap;
+        bad = 1'b0;
+        for (int line = b / 64; line < (b + KEEP_W) / 64; line++) bad |= line % 8 inside {2, 3};
+        failed |= bad;
+        gap = (b + KEEP_W > last) ? " " : "";
+        want_beats = {want_beats, bad ? "1" : "0", gap};
+        want_requests = {want_requests, failed ? "1" : "0", gap};
+      end
+    end
+    $display("read beat error: beat errors    %s", beat_flags[7]);
+    $display("read beat error: request errors %s", request_flags[7]);
+    if (beat_flags[7] != want_beats || request_flags[7] != want_requests) begin
+      $display("ERROR: read beat error: expected beat errors %s and request errors %s", want_beats,
+               want_requests);
+      errors++;
+    end
+    $display("read beat error: %0d reads in all", rd_finished);
+  endtask
+
   // one-beat writes at 480 cycles, then at 1,200 cycles to fill the window
   task automatic run_write_window();
     fast = 1'b1;
@@ -1021,6 +1113,7 @@ module tb_bsr_dma;
       "write_error_run": run_write_error_run();
       "shared_read_ids": run_shared_read_ids();
       "write_window": run_write_window();
+      "read_beat_error": run_read_beat_error();
       default: begin
         $display("ERROR: unknown scenario %s", scenario);
         errors++;
