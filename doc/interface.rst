@@ -379,6 +379,17 @@ Register map
      - 64 MSI-X entries of 16 bytes: address low, address high, data, and
        vector control (bit 0 masks the vector, set by reset). Address and
        data are not reset, so write them before you unmask a vector.
+   * - 0x1400, 0x1404
+     - ``MSIX_PBA_LO``, ``_HI``
+     - RO
+     - 0
+     - MSI-X Pending Bit Array, one bit per vector: vector ``v`` in bit
+       ``v`` of ``_LO`` below 32 and in bit ``v-32`` of ``_HI`` from 32.
+       A message that is due while its vector is masked is not sent and
+       sets the vector's pending bit instead. When you clear the mask bit
+       of a vector whose pending bit is set, the message is sent once, with
+       the address and data that the entry holds at that time, and the bit
+       clears when the message is issued.
 
 QP commands
 ~~~~~~~~~~~

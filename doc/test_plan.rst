@@ -48,7 +48,8 @@ Features and tests
        each client's requests must be taken in order, one a cycle
    * - Register port, doorbells, tables, commands
      - ``csr_*`` unit tests, including statistics events in the first cycle
-       after reset; reset and first-cycle access at the top level
+       after reset and the MSI-X mask output and Pending Bit Array
+       (``csr_msix_pba_*``); reset and first-cycle access at the top level
    * - Host AXI master
      - ``dma_*`` unit tests: every client, data and B responses reordered
        across IDs and in order within one, write numbering, error recording,
@@ -1168,6 +1169,29 @@ CQ write into its entries and checks each one for its slot, content and order.
        cycles with at least 440 in its RAM queue, none is written early, 40
        requester completions pass meanwhile, and all 450 are written in
        order once the write completes.
+
+MSI-X pending bits
+------------------
+
+These rows run the completion engine testbench with ``+check=msix_pending``.
+The testbench's MSI-X table model drives the mask inputs, and every message
+is checked against the address and data that its entry holds when the
+message is written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and expected result
+   * - ``cq_msix_pending_200g``, ``cq_msix_pending_400g``
+     - Two messages of masked vector 9 set its pending bit and send nothing,
+       while a message of vector 3 is sent. After new address and data are
+       written into entry 9 and its mask is cleared, exactly one message
+       with them follows within 3,000 cycles and the bit clears. An unmask
+       with no pending bit sends nothing, and a pending bit survives an
+       unmask of one cycle. The 200G row starts ``bsr_cq_eq`` from random
+       register values.
 
 Targets
 -------

@@ -106,9 +106,11 @@ module bsr_cq #(
     input  wire [   `BSR_WSEQ_W-1:0] s_wr_err_seq,
     input  wire [`BSR_DMA_TAG_W-1:0] s_wr_err_tag,
 
-    // MSI-X table read port of the register block
+    // MSI-X table read port, vector masks and pending bits of the register block
     output wire [`BSR_VEC_W-1:0] m_msix_rd_index,
     input wire [`BSR_MSIX_ENTRY_W-1:0] s_msix_rd_data,
+    input wire [`BSR_NUM_VEC-1:0] s_msix_mask,
+    output wire [`BSR_NUM_VEC-1:0] m_msix_pending,
 
     // statistics
     output reg  stat_cqe,
@@ -633,6 +635,8 @@ module bsr_cq #(
       .s_irq_seq(s_wr_next_seq),
       .m_msix_rd_index(m_msix_rd_index),
       .s_msix_rd_data(s_msix_rd_data),
+      .s_msix_mask(s_msix_mask),
+      .m_msix_pending(m_msix_pending),
       .m_msix_valid(msix_valid),
       .m_msix_ready(msix_ready),
       .m_msix_addr(msix_addr),

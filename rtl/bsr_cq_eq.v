@@ -62,6 +62,10 @@ module bsr_cq_eq (
     output wire [`BSR_VEC_W-1:0] m_msix_rd_index,
     input wire [`BSR_MSIX_ENTRY_W-1:0] s_msix_rd_data,
 
+    // vector masks of the table, and the pending bits
+    input  wire [`BSR_NUM_VEC-1:0] s_msix_mask,
+    output wire [`BSR_NUM_VEC-1:0] m_msix_pending,
+
     output wire                   m_msix_valid,
     input  wire                   m_msix_ready,
     output wire [`BSR_ADDR_W-1:0] m_msix_addr,
@@ -77,6 +81,7 @@ module bsr_cq_eq (
   localparam SEQ_W = `BSR_WSEQ_W;
   localparam DATA_W = `BSR_DATA_W;
   localparam NUM_EQ = `BSR_NUM_EQ;
+  localparam NUM_VEC = `BSR_NUM_VEC;
   localparam EQE_LANES = DATA_W / 128;
   localparam EQE_LANE_W = $clog2(EQE_LANES);
   localparam WORD_LANES = DATA_W / 32;
@@ -334,8 +339,25 @@ module bsr_cq_eq (
   wire [SEQ_W-1:0] irq_gap = s_wr_done_seq - irq_word[SEQ_W-1:0];
   wire irq_due = irq_valid && (irq_gap != {SEQ_W{1'b0}}) && !irq_gap[SEQ_W-1];
 
+  // Pending bits of masked vectors. The mask copy is a cycle late, which is
+  // harmless because the entry read checks the mask again before a send.
+  reg [NUM_VEC-1:0] pending_reg;
+  reg [NUM_VEC-1:0] mask_copy_reg;
+  wire [NUM_VEC-1:0] resend = pending_reg & ~mask_copy_reg;
+  wire resend_any = |resend;
+  reg [VEC_W-1:0] resend_vec;
+
+  always @(*) begin
+    resend_vec = {VEC_W{1'b0}};
+    for (i = NUM_VEC - 1; i >= 0; i = i - 1) begin
+      if (resend[i]) begin
+        resend_vec = i[VEC_W-1:0];
+      end
+    end
+  end
+
   // present the vector, take the entry a cycle later, then write its message
-  // unless the vector is masked
+  // or leave it pending while the vector is masked
   localparam [1:0] IRQ_IDLE = 2'd0;
   localparam [1:0] IRQ_INDEX = 2'd1;
   localparam [1:0] IRQ_READ = 2'd2;
@@ -343,11 +365,14 @@ module bsr_cq_eq (
 
   reg [1:0] irq_state_reg;
   reg [VEC_W-1:0] irq_index_reg;
+  reg irq_resend_reg;
   reg [ADDR_W-1:0] msix_addr_reg;
   reg [31:0] msix_word_reg;
+  wire irq_masked = s_msix_rd_data[`BSR_MSIX_MASK];
 
-  assign irq_ready = (irq_state_reg == IRQ_READ);
+  assign irq_ready = (irq_state_reg == IRQ_READ) && !irq_resend_reg;
   assign m_msix_rd_index = irq_index_reg;
+  assign m_msix_pending = pending_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -355,7 +380,7 @@ module bsr_cq_eq (
     end else begin
       case (irq_state_reg)
         IRQ_IDLE: begin
-          if (irq_due) begin
+          if (resend_any || irq_due) begin
             irq_state_reg <= IRQ_INDEX;
           end
         end
@@ -363,7 +388,7 @@ module bsr_cq_eq (
           irq_state_reg <= IRQ_READ;
         end
         IRQ_READ: begin
-          irq_state_reg <= s_msix_rd_data[`BSR_MSIX_MASK] ? IRQ_IDLE : IRQ_SEND;
+          irq_state_reg <= irq_masked ? IRQ_IDLE : IRQ_SEND;
         end
         default: begin
           if (m_msix_ready) begin
@@ -374,13 +399,37 @@ module bsr_cq_eq (
     end
   end
 
-  // Reset the index and load it only from a queued entry, because it drives the
-  // table read address in every cycle and the empty queue holds unknown data.
+  // set a pending bit for a masked message, clear it when a message leaves
   always @(posedge clk) begin
     if (rst) begin
-      irq_index_reg <= {VEC_W{1'b0}};
-    end else if (irq_state_reg == IRQ_IDLE && irq_valid) begin
-      irq_index_reg <= irq_word[SEQ_W+:VEC_W];
+      pending_reg   <= {NUM_VEC{1'b0}};
+      mask_copy_reg <= {NUM_VEC{1'b1}};
+    end else begin
+      mask_copy_reg <= s_msix_mask;
+      if (irq_state_reg == IRQ_READ && irq_masked && !irq_resend_reg) begin
+        pending_reg[irq_index_reg] <= 1'b1;
+      end
+      if (m_msix_valid && m_msix_ready) begin
+        pending_reg[irq_index_reg] <= 1'b0;
+      end
+    end
+  end
+
+  // Reset the index and load it only from a pending bit or a queued entry,
+  // because it drives the table read address in every cycle and the empty
+  // queue holds unknown data. Pending bits go ahead of the queue.
+  always @(posedge clk) begin
+    if (rst) begin
+      irq_index_reg  <= {VEC_W{1'b0}};
+      irq_resend_reg <= 1'b0;
+    end else if (irq_state_reg == IRQ_IDLE) begin
+      if (resend_any) begin
+        irq_index_reg  <= resend_vec;
+        irq_resend_reg <= 1'b1;
+      end else if (irq_valid) begin
+        irq_index_reg  <= irq_word[SEQ_W+:VEC_W];
+        irq_resend_reg <= 1'b0;
+      end
     end
   end
 

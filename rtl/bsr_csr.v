@@ -83,9 +83,11 @@ module bsr_csr (
     input wire [`BSR_IDX_W-1:0] fwrx_prod,
     input wire [`BSR_IDX_W-1:0] fwtx_cons,
 
-    // MSI-X table read for the completion engine
+    // MSI-X table read for the completion engine, masks and pending bits
     input wire [`BSR_VEC_W-1:0] s_msix_rd_index,
     output wire [`BSR_MSIX_ENTRY_W-1:0] m_msix_rd_data,
+    output wire [`BSR_NUM_VEC-1:0] m_msix_mask,
+    input wire [`BSR_NUM_VEC-1:0] msix_pending,
 
     // statistics events
     input wire [`BSR_STAT_NUM-1:0] stat_inc
@@ -318,7 +320,7 @@ module bsr_csr (
       `BSR_REG_TBL_SELECT, `BSR_REG_TBL_INDEX, `BSR_REG_TBL_STATUS, `BSR_REG_FWRX_BASE_LO,
       `BSR_REG_FWRX_BASE_HI, `BSR_REG_FWRX_LOG, `BSR_REG_FWRX_PROD, `BSR_REG_FWRX_CONS,
       `BSR_REG_FWTX_BASE_LO, `BSR_REG_FWTX_BASE_HI, `BSR_REG_FWTX_LOG, `BSR_REG_FWTX_PROD,
-      `BSR_REG_FWTX_CONS: begin
+      `BSR_REG_FWTX_CONS, `BSR_REG_MSIX_PBA_LO, `BSR_REG_MSIX_PBA_HI: begin
       end
 
       `BSR_REG_CMD_OP: begin
@@ -583,7 +585,8 @@ module bsr_csr (
       .rd_sel(ar_addr[1:0]),
       .rd_data(msix_rd_data),
       .s_msix_rd_index(s_msix_rd_index),
-      .m_msix_rd_data(m_msix_rd_data)
+      .m_msix_rd_data(m_msix_rd_data),
+      .m_msix_mask(m_msix_mask)
   );
 
   bsr_csr_stats u_stats (
@@ -644,6 +647,7 @@ module bsr_csr (
       .stored_value(r_stored),
       .stat_value(stat_value),
       .msix_value(msix_rd_data),
+      .msix_pending(msix_pending),
       .enable(control_enable_reg),
       .cmd_busy(cmd_busy_reg),
       .cmd_done(cmd_done_reg),

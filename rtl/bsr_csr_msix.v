@@ -23,7 +23,8 @@ module bsr_csr_msix (
     output wire [`BSR_AXIL_DATA_W-1:0] rd_data,
 
     input wire [`BSR_VEC_W-1:0] s_msix_rd_index,
-    output wire [`BSR_MSIX_ENTRY_W-1:0] m_msix_rd_data
+    output wire [`BSR_MSIX_ENTRY_W-1:0] m_msix_rd_data,
+    output wire [`BSR_NUM_VEC-1:0] m_msix_mask
 );
 
   localparam VEC_W = `BSR_VEC_W;
@@ -130,5 +131,6 @@ module bsr_csr_msix (
   end
 
   assign m_msix_rd_data = {31'd0, engine_mask_reg, engine_rd_data};
+  assign m_msix_mask = mask_reg;
 
 endmodule

@@ -24,6 +24,7 @@ module bsr_csr_rd (
     input wire [`BSR_AXIL_DATA_W-1:0] stored_value,
     input wire [     `BSR_STAT_W-1:0] stat_value,
     input wire [`BSR_AXIL_DATA_W-1:0] msix_value,
+    input wire [    `BSR_NUM_VEC-1:0] msix_pending,
     input wire                        enable,
     input wire                        cmd_busy,
     input wire                        cmd_done,
@@ -116,6 +117,8 @@ module bsr_csr_rd (
       `BSR_REG_TBL_STATUS: r_data = {31'd0, tbl_busy};
       `BSR_REG_FWRX_PROD: r_data = {16'd0, fwrx_prod};
       `BSR_REG_FWTX_CONS: r_data = {16'd0, fwtx_cons};
+      `BSR_REG_MSIX_PBA_LO: r_data = msix_pending[31:0];
+      `BSR_REG_MSIX_PBA_HI: r_data = msix_pending[63:32];
       `BSR_REG_DB_SQ, `BSR_REG_DB_RQ, `BSR_REG_DB_SRQ, `BSR_REG_DB_CQ, `BSR_REG_DB_EQ,
       `BSR_REG_TBL_COMMIT:
       r_data = {DATA_W{1'b0}};

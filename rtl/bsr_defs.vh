@@ -612,6 +612,8 @@
 `define BSR_REG_FWTX_PROD 16'h062C
 `define BSR_REG_FWTX_CONS 16'h0630
 `define BSR_REG_MSIX_BASE 16'h1000
+`define BSR_REG_MSIX_PBA_LO 16'h1400
+`define BSR_REG_MSIX_PBA_HI 16'h1404
 
 // Control and status register bits
 `define BSR_CTRL_ENABLE 0

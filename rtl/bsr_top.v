@@ -256,9 +256,11 @@ module bsr_top (
   wire                         qperr_ready;
   wire [      `BSR_QPN_W-1:0] qperr_qpn;
 
-  // MSI-X table port
+  // MSI-X table port, masks and pending bits
   wire [      `BSR_VEC_W-1:0] msix_rd_index;
   wire [                127:0] msix_rd_data;
+  wire [     `BSR_NUM_VEC-1:0] msix_mask;
+  wire [     `BSR_NUM_VEC-1:0] msix_pending;
 
   // Host memory clients
   wire [              NRD-1:0] rd_req_valid;
@@ -628,6 +630,8 @@ module bsr_top (
       .fwtx_cons       (fwtx_cons),
       .s_msix_rd_index (msix_rd_index),
       .m_msix_rd_data  (msix_rd_data),
+      .m_msix_mask     (msix_mask),
+      .msix_pending    (msix_pending),
       .stat_inc        (stat_inc_reg)
   );
 
@@ -1489,6 +1493,8 @@ module bsr_top (
       .s_wr_err_tag   (wr_err_tag),
       .m_msix_rd_index(msix_rd_index),
       .s_msix_rd_data (msix_rd_data),
+      .s_msix_mask    (msix_mask),
+      .m_msix_pending (msix_pending),
       .stat_cqe       (stat_cqe),
       .stat_eqe       (stat_eqe),
       .stat_msix      (stat_msix),

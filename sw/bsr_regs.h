@@ -53,6 +53,8 @@
 #define BSR_REG_FWTX_CONS 0x0630u
 #define BSR_REG_MSIX_BASE 0x1000u
 #define BSR_REG_MSIX(vector, word) (BSR_REG_MSIX_BASE + 16u * (vector) + 4u * (word))
+#define BSR_REG_MSIX_PBA_LO 0x1400u
+#define BSR_REG_MSIX_PBA_HI 0x1404u
 
 #define BSR_CC_PARAMS 16u
 #define BSR_TBL_WORDS 8u
@@ -171,6 +173,10 @@
 #define BSR_MSIX_WORD_DATA 2u
 #define BSR_MSIX_WORD_CTRL 3u
 #define BSR_MSIX_CTRL_MASK (1u << 0)
+
+/* Pending bit of a vector in BSR_REG_MSIX_PBA_LO or _HI */
+#define BSR_MSIX_PBA_REG(vector) (BSR_REG_MSIX_PBA_LO + 4u * ((vector) >> 5))
+#define BSR_MSIX_PBA_BIT(vector) (1u << ((vector) & 31u))
 
 /* Place a field into a table word */
 static inline void bsr_tbl_set(uint32_t word[BSR_TBL_WORDS], unsigned lsb, unsigned bits,

@@ -126,6 +126,11 @@ Ports
      - out, in
      - ``BSR_VEC_W``, ``BSR_MSIX_ENTRY_W``
      - MSI-X table read port of ``bsr_csr``, data one cycle after the index
+   * - ``s_msix_mask``, ``m_msix_pending``
+     - in, out
+     - ``BSR_NUM_VEC`` each
+     - mask bits of the MSI-X table, and the pending bits that
+       ``bsr_csr`` shows as the Pending Bit Array
    * - ``stat_cqe``, ``stat_eqe``, ``stat_msix``
      - out
      - 1 each
@@ -369,9 +374,21 @@ with the owner bit rule of CQEs.
 When the EQ is armed and MSI-X is enabled, the EQ is disarmed and an MSI-X
 message follows the EQE once the EQE's write number is done. The engine
 reads the vector from the register block and writes its 32-bit data to its
-address. A masked vector drops the message, and no pending bit is kept.
-Messages are sent one at a time, and each waits for its EQE write in a
+address. Messages are sent one at a time, and each waits for its EQE write in a
 ``bsr_fifo_ram`` queue of 512 entries.
+
+The engine holds the 64 pending bits of the MSI-X Pending Bit Array in
+flops. A message whose entry is read with the mask bit set is not sent and
+sets the vector's pending bit, so several masked messages of one vector
+leave one bit. The unit keeps a registered copy of the 64 mask bits of
+``bsr_csr``. A pending bit whose copied mask is clear goes ahead of the
+message queue for the next entry read, the lowest vector first. The engine
+reads the entry again and sends the message with the address and data of
+that read, or leaves the bit set if the mask bit is set again by then. The copy lags the table by a cycle, which costs at most one
+wasted read. Every message clears the pending bit of its vector when the
+write register takes it, and reset clears every bit. A pending bit always
+reports an EQE that is already written, so the messages still follow their
+EQE writes.
 
 ``make synth-units UNITS=bsr_cq BUILD=200g`` gave a worst slack of −40 ps
 with 110 RAM macros on the RTL with the wait queues and the pairing stage
@@ -567,6 +584,16 @@ register values in ``bsr_cq_merge`` and ``bsr_cq_ring``. The checker bound to
 ``bsr_cq_merge`` asserts that every write is whole entries inside one beat,
 that no entry joins a write that raised an event or is leaving, and that a
 held write keeps its address.
+
+``cq_msix_pending_200g`` and ``cq_msix_pending_400g`` (``+check=msix_pending``,
+the first from random register values in ``bsr_cq_eq``) check the pending
+bits. Two masked messages of vector 9 send nothing and leave bit 9 alone
+set, and a message of vector 3 passes meanwhile. The test then writes new
+address and data into entry 9 and clears its mask. Exactly one message must
+follow within 3,000 cycles, with the new address and data, and the bit must
+clear. A mask and unmask with no bit set sends nothing, an unmasked vector
+sends at once, and a pending bit survives an unmask of one cycle. Every row
+checks that reset clears the pending bits.
 
 The testbench runs the pairing checks alone with ``+check=pair``
 (``cq_pair_200g`` from random register values in ``bsr_cq_pair``, and

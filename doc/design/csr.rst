@@ -251,6 +251,11 @@ Registers
      - RW
      - 1
      - bit 0 mask
+   * - 0x1400, 0x1404
+     - MSIX_PBA_LO, _HI
+     - RO
+     - 0
+     - pending bits of vectors 0 to 31 and 32 to 63 (``msix_pending``)
 
 Bits not listed read as zero and are ignored on write.
 
@@ -323,7 +328,14 @@ The table holds 64 vectors. The completion engine reads a vector by
 putting its number on ``s_msix_rd_index``, and ``m_msix_rd_data`` holds it
 one cycle later (bits 63:0 address, 95:64 data, 96 mask). Every mask bit is
 set by reset. The address and data words are not reset, so you write every
-vector before you unmask it.
+vector before you unmask it. The mask flops also leave the block on
+``m_msix_mask``, so that the completion engine can send the message of a
+pending vector when you unmask it.
+
+The Pending Bit Array is held by the completion engine, which sets a bit
+instead of sending the message of a masked vector. The block only reads it,
+from ``msix_pending`` into MSIX_PBA_LO and MSIX_PBA_HI, and ignores writes
+to them.
 
 The address and data words are held in two copies, one read by the register
 port and one by the completion engine, so that neither reader waits for the
@@ -501,6 +513,10 @@ Ports
      - in, out
      - 6, 128
      - MSI-X read port
+   * - ``m_msix_mask``, ``msix_pending``
+     - out, in
+     - 64, 64
+     - MSI-X mask bits, and the pending bits shown in MSIX_PBA_LO and _HI
    * - ``stat_inc``
      - in
      - 32
@@ -514,11 +530,15 @@ from the table above: every reset value, random writes with random strobes
 and read-back of every register, read-only and write-only behaviour, the
 configuration outputs, SLVERR on unmapped addresses, the word of every
 doorbell kind, table writes to every table with out-of-range and unknown
-tables refused, the MSI-X table through both read paths, the command
+tables refused, the MSI-X table through both read paths and the mask
+output, the pending bits read through MSIX_PBA_LO and _HI with writes to
+them ignored, the command
 handshake with busy refusal and error status, the counters with clear on
 write, reset in the middle of accesses, and an access in the first cycle
 after reset. AW and W are driven with independent random delays, and
 every stream and response channel sees random backpressure.
+``csr_msix_pba_200g_s1`` and ``csr_msix_pba_400g_s1`` (``+check=msix_pba``)
+run the reset values and the MSI-X and pending bit checks alone.
 
 .. list-table::
    :header-rows: 1

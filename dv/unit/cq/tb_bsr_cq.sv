@@ -114,6 +114,8 @@ module tb_bsr_cq;
   logic [7:0] s_wr_err_tag;
   logic [5:0] m_msix_rd_index;
   logic [127:0] s_msix_rd_data;
+  logic [63:0] s_msix_mask;
+  logic [63:0] m_msix_pending;
   logic stat_cqe;
   logic stat_eqe;
   logic stat_msix;
@@ -195,6 +197,8 @@ module tb_bsr_cq;
       .s_wr_err_tag(s_wr_err_tag),
       .m_msix_rd_index(m_msix_rd_index),
       .s_msix_rd_data(s_msix_rd_data),
+      .s_msix_mask(s_msix_mask),
+      .m_msix_pending(m_msix_pending),
       .stat_cqe(stat_cqe),
       .stat_eqe(stat_eqe),
       .stat_msix(stat_msix),
@@ -384,8 +388,11 @@ module tb_bsr_cq;
     end
   end
 
-  // MSI-X table read port, data one cycle after the index
-  always @(posedge clk) s_msix_rd_data <= msix_table[m_msix_rd_index];
+  // MSI-X table read port, data one cycle after the index, and the mask flops
+  always @(posedge clk) begin
+    s_msix_rd_data <= msix_table[m_msix_rd_index];
+    for (int v = 0; v < 64; v++) s_msix_mask[v] <= msix_table[v][96];
+  end
 
   // host writes: check each one against the reference as it is issued
   always @(posedge clk) begin
@@ -501,6 +508,7 @@ module tb_bsr_cq;
   `include "tb_bsr_cq_setup.svh"
   `include "tb_bsr_cq_merge.svh"
   `include "tb_bsr_cq_pair.svh"
+  `include "tb_bsr_cq_msix.svh"
 
   task automatic finish_test();
     if (stat_cqe_count != cqe_total || stat_eqe_count != eqe_total ||
@@ -545,6 +553,10 @@ module tb_bsr_cq;
     end
     rst <= 1'b0;
     @(posedge clk);
+    if (m_msix_pending !== 64'd0) begin
+      $display("ERROR: MSI-X pending bits %h after reset", m_msix_pending);
+      errors++;
+    end
 
     $display("cq: loading CQs and EQs");
     setup_eq(0, 3, 0, 1'b0);
@@ -564,6 +576,7 @@ module tb_bsr_cq;
     if ($value$plusargs("check=%s", check_name)) begin
       if (check_name == "pair") pair_checks();
       else if (check_name == "wait_fill") wait_fill_checks();
+      else if (check_name == "msix_pending") msix_pending_checks();
       else begin
         $display("ERROR: unknown check %s", check_name);
         errors++;

@@ -186,6 +186,11 @@
           $display("ERROR: MSI-X write for vector %0d has wrong data", v);
           errors++;
         end
+        if (addr != msix_table[v][63:0]) begin
+          $display("ERROR: MSI-X write for vector %0d at %h, the entry holds %h", v, addr,
+                   msix_table[v][63:0]);
+          errors++;
+        end
         if (!after16(s_wr_done_seq, last_eqe_seq[eq_of_vec(v)])) begin
           $display("ERROR: MSI-X write for vector %0d ahead of its EQE completed", v);
           errors++;

@@ -82,6 +82,8 @@ module tb_bsr_csr;
   logic [15:0] fwtx_cons;
   logic [5:0] msix_index;
   logic [127:0] msix_data;
+  logic [63:0] msix_mask;
+  logic [63:0] msix_pending;
   logic [`BSR_STAT_NUM-1:0] stat_inc;
 
   bsr_csr u_dut (
@@ -156,6 +158,8 @@ module tb_bsr_csr;
       .fwtx_cons(fwtx_cons),
       .s_msix_rd_index(msix_index),
       .m_msix_rd_data(msix_data),
+      .m_msix_mask(msix_mask),
+      .msix_pending(msix_pending),
       .stat_inc(stat_inc)
   );
 
@@ -228,6 +232,8 @@ module tb_bsr_csr;
     add(`BSR_REG_FWTX_LOG, RW, 32'h1F, 32'h0);
     add(`BSR_REG_FWTX_PROD, RW, 32'hFFFF, 32'h0);
     add(`BSR_REG_FWTX_CONS, RO, 32'h0, 32'h0);
+    add(`BSR_REG_MSIX_PBA_LO, RO, 32'h0, 32'h0);
+    add(`BSR_REG_MSIX_PBA_HI, RO, 32'h0, 32'h0);
   endfunction
 
   function automatic void model_reset();
@@ -481,6 +487,10 @@ module tb_bsr_csr;
     for (int i = 0; i < `BSR_STAT_NUM; i++) read(`BSR_REG_STAT_BASE + 4 * i, 32'h0);
     for (int v = 0; v < `BSR_NUM_VEC; v++) read(`BSR_REG_MSIX_BASE + 16 * v + 12, 32'h1);
     settle();
+    if (msix_mask !== {`BSR_NUM_VEC{1'b1}}) begin
+      $display("ERROR: MSI-X mask output %h after reset", msix_mask);
+      errors++;
+    end
     if (cfg_enable !== 1'b0 || cfg_rec_cap !== 16'd64 || cfg_quantum !== 24'd16384 ||
         cfg_ack_coalesce !== 8'd4 || cfg_ctx_base !== 64'd0 || cfg_cc_param !== '0) begin
       $display("ERROR: configuration outputs differ from reset values");
@@ -573,7 +583,8 @@ module tb_bsr_csr;
         16'h0634,
         16'h0700,
         16'h0FFC,
-        16'h1400,
+        16'h1408,
+        16'h17FC,
         16'h8000,
         16'hFFFC
     };
@@ -704,6 +715,45 @@ module tb_bsr_csr;
         $display("ERROR: MSI-X port vector %0d: %h, expected %h", v, msix_data, expect_entry);
         errors++;
       end
+    end
+  endtask
+
+  // The pending bits come from the completion engine and read as they are.
+  task automatic check_msix_pba();
+    $display("MSI-X pending bit array");
+    for (int n = 0; n < 8; n++) begin
+      msix_pending = (n == 0) ? 64'h0000_0000_0000_0200 : {$urandom, $urandom};
+      read(`BSR_REG_MSIX_PBA_LO, msix_pending[31:0]);
+      read(`BSR_REG_MSIX_PBA_HI, msix_pending[63:32]);
+      write(`BSR_REG_MSIX_PBA_LO, $urandom, 4'($urandom));
+      write(`BSR_REG_MSIX_PBA_HI, $urandom, 4'($urandom));
+      read(`BSR_REG_MSIX_PBA_LO, msix_pending[31:0]);
+      read(`BSR_REG_MSIX_PBA_HI, msix_pending[63:32]);
+      settle();
+    end
+    msix_pending = 64'd0;
+
+    // mask bits leave the block as they are written
+    for (int v = 0; v < `BSR_NUM_VEC; v++) begin
+      if (msix_mask[v] !== msix_model[`BSR_REG_MSIX_BASE+16*v+12][0]) begin
+        $display("ERROR: MSI-X mask output of vector %0d is %b, expected %b", v, msix_mask[v],
+                 msix_model[`BSR_REG_MSIX_BASE+16*v+12][0]);
+        errors++;
+      end
+    end
+    write(`BSR_REG_MSIX_BASE + 16 * 9 + 12, 32'h0);
+    msix_model[`BSR_REG_MSIX_BASE+16*9+12] = 32'h0;
+    settle();
+    if (msix_mask[9] !== 1'b0) begin
+      $display("ERROR: MSI-X mask output of vector 9 still set after its control write");
+      errors++;
+    end
+    write(`BSR_REG_MSIX_BASE + 16 * 9 + 12, 32'h1);
+    msix_model[`BSR_REG_MSIX_BASE+16*9+12] = 32'h1;
+    settle();
+    if (msix_mask[9] !== 1'b1) begin
+      $display("ERROR: MSI-X mask output of vector 9 clear after its control write");
+      errors++;
     end
   endtask
 
@@ -891,9 +941,11 @@ module tb_bsr_csr;
   endtask
 
   initial begin
+    string check_name;
     fwrx_prod = 16'h1234;
     fwtx_cons = 16'h4321;
     msix_index = 6'd0;
+    msix_pending = 64'd0;
     cmd_done_valid = 1'b0;
     cmd_done_err = 1'b0;
     keyinv_done = 1'b0;
@@ -904,12 +956,28 @@ module tb_bsr_csr;
     build_map();
     reset_all(8);
 
+    // rows that check the MSI-X table and pending bits alone
+    if ($value$plusargs("check=%s", check_name)) begin
+      if (check_name == "msix_pba") begin
+        check_reset_values();
+        check_msix();
+        check_msix_pba();
+      end else begin
+        $display("ERROR: unknown check %s", check_name);
+        errors++;
+      end
+      if (errors == 0) $display("TEST PASSED");
+      else $error("TEST FAILED: %0d errors", errors);
+      $finish;
+    end
+
     check_reset_values();
     check_read_write();
     check_unmapped();
     check_doorbells(40);
     check_tables(20);
     check_msix();
+    check_msix_pba();
     check_commands();
     check_stats();
     check_rate();
