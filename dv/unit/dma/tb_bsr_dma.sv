@@ -371,10 +371,10 @@ module tb_bsr_dma;
         // record an accepted request
         if (valid_r && s_rd_req_ready[c]) begin
           rd_exp_t e;
-          e.addr  = addr_r;
-          e.len   = len_r;
+          e.addr = addr_r;
+          e.len = len_r;
           e.beats = ((int'(addr_r[BEAT_LOG2-1:0]) + e.len - 1) >> BEAT_LOG2) + 1;
-          e.seen  = 0;
+          e.seen = 0;
           e.failed = 1'b0;
           pending[int'(tag_r)].push_back(e);
           open_reads++;
@@ -389,15 +389,16 @@ module tb_bsr_dma;
             errors++;
           end else begin
             rd_exp_t e;
-            longint  base;
+            longint base;
             bit bad;
             e = pending[int'(m_rd_tag)][0];
             base = (e.addr & ~longint'(KEEP_W - 1)) + longint'(e.seen) * KEEP_W;
             bad = beat_bad(base, e.seen);
             e.failed |= bad;
             if (m_rd_beat_err != bad || m_rd_err != e.failed) begin
-              $display("ERROR: read client %0d tag %0d beat %0d: beat err %0b, err %0b, expected %0b %0b",
-                       c, m_rd_tag, e.seen, m_rd_beat_err, m_rd_err, bad, e.failed);
+              $display(
+                  "ERROR: read client %0d tag %0d beat %0d: beat err %0b, err %0b, expected %0b %0b",
+                  c, m_rd_tag, e.seen, m_rd_beat_err, m_rd_err, bad, e.failed);
               errors++;
             end
             if (rd_mode[c] == MODE_FIXED_READ) begin
@@ -1031,7 +1032,7 @@ module tb_bsr_dma;
     foreach (offsets[r]) begin
       int last;
       bit failed;
-      last = offsets[r] + lengths[r] - 1;
+      last   = offsets[r] + lengths[r] - 1;
       failed = 1'b0;
       for (int b = offsets[r] - offsets[r] % KEEP_W; b <= last; b += KEEP_W) begin
         bit bad;
