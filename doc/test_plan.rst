@@ -48,15 +48,18 @@ Features and tests
        each client's requests must be taken in order, one a cycle
    * - Register port, doorbells, tables, commands
      - ``csr_*`` unit tests, including statistics events in the first cycle
-       after reset; reset and first-cycle access at the top level
+       after reset and the MSI-X mask output and Pending Bit Array
+       (``csr_msix_pba_*``); reset and first-cycle access at the top level
    * - Host AXI master
      - ``dma_*`` unit tests: every client, data and B responses reordered
        across IDs and in order within one, write numbering, error recording,
        an SLVERR inside a run of writes of one AWID
        (``dma_write_error_run_*``), reads sharing ARIDs with 320 and 128
        reads open together (``dma_shared_read_ids_*``), the write window at
-       480 and 1,200 cycles of latency (``dma_write_window_*``), full-rate
-       beats, both builds
+       480 and 1,200 cycles of latency (``dma_write_window_*``), read beats
+       that fail alone inside a burst, with the beat flag and the flag of the
+       whole read checked on every beat (``dma_read_beat_error_*``),
+       full-rate beats, both builds
    * - Context cache
      - ``qpc_*`` unit tests: random items over more QPs than entries, wait
        entry exhaustion on both ports, writeback error, replay order, pinned
@@ -1166,6 +1169,29 @@ CQ write into its entries and checks each one for its slot, content and order.
        cycles with at least 440 in its RAM queue, none is written early, 40
        requester completions pass meanwhile, and all 450 are written in
        order once the write completes.
+
+MSI-X pending bits
+------------------
+
+These rows run the completion engine testbench with ``+check=msix_pending``.
+The testbench's MSI-X table model drives the mask inputs, and every message
+is checked against the address and data that its entry holds when the
+message is written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and expected result
+   * - ``cq_msix_pending_200g``, ``cq_msix_pending_400g``
+     - Two messages of masked vector 9 set its pending bit and send nothing,
+       while a message of vector 3 is sent. After new address and data are
+       written into entry 9 and its mask is cleared, exactly one message
+       with them follows within 3,000 cycles and the bit clears. An unmask
+       with no pending bit sends nothing, and a pending bit survives an
+       unmask of one cycle. The 200G row starts ``bsr_cq_eq`` from random
+       register values.
 
 Targets
 -------

@@ -256,9 +256,11 @@ module bsr_top (
   wire                         qperr_ready;
   wire [      `BSR_QPN_W-1:0] qperr_qpn;
 
-  // MSI-X table port
+  // MSI-X table port, masks and pending bits
   wire [      `BSR_VEC_W-1:0] msix_rd_index;
   wire [                127:0] msix_rd_data;
+  wire [     `BSR_NUM_VEC-1:0] msix_mask;
+  wire [     `BSR_NUM_VEC-1:0] msix_pending;
 
   // Host memory clients
   wire [              NRD-1:0] rd_req_valid;
@@ -271,6 +273,7 @@ module bsr_top (
   wire [                  7:0] rd_tag;
   wire                         rd_last;
   wire                         rd_err;
+  wire                         rd_beat_err;
   wire [              NWR-1:0] wr_req_valid;
   wire [              NWR-1:0] wr_req_ready;
   wire [  NWR*`BSR_ADDR_W-1:0] wr_req_addr;
@@ -627,6 +630,8 @@ module bsr_top (
       .fwtx_cons       (fwtx_cons),
       .s_msix_rd_index (msix_rd_index),
       .m_msix_rd_data  (msix_rd_data),
+      .m_msix_mask     (msix_mask),
+      .msix_pending    (msix_pending),
       .stat_inc        (stat_inc_reg)
   );
 
@@ -670,6 +675,7 @@ module bsr_top (
       .m_rd_tag       (rd_tag),
       .m_rd_last      (rd_last),
       .m_rd_err       (rd_err),
+      .m_rd_beat_err  (rd_beat_err),
       .s_wr_req_valid (wr_req_valid),
       .s_wr_req_ready (wr_req_ready),
       .s_wr_req_addr  (wr_req_addr),
@@ -1114,7 +1120,7 @@ module bsr_top (
       .s_rd_data          (rd_data),
       .s_rd_tag           (rd_tag),
       .s_rd_last          (rd_last),
-      .s_rd_err           (rd_err),
+      .s_rd_err           (rd_beat_err),
       .m_wr_req_valid     (wr_req_valid[WR_PLACE]),
       .m_wr_req_ready     (wr_req_ready[WR_PLACE]),
       .m_wr_req_addr      (wr_req_addr[WR_PLACE*`BSR_ADDR_W+:`BSR_ADDR_W]),
@@ -1468,7 +1474,7 @@ module bsr_top (
       .s_rd_data      (rd_data),
       .s_rd_tag       (rd_tag),
       .s_rd_last      (rd_last),
-      .s_rd_err       (rd_err),
+      .s_rd_err       (rd_beat_err),
       .m_wr_req_valid (wr_req_valid[WR_CQ]),
       .m_wr_req_ready (wr_req_ready[WR_CQ]),
       .m_wr_req_addr  (wr_req_addr[WR_CQ*`BSR_ADDR_W+:`BSR_ADDR_W]),
@@ -1487,6 +1493,8 @@ module bsr_top (
       .s_wr_err_tag   (wr_err_tag),
       .m_msix_rd_index(msix_rd_index),
       .s_msix_rd_data (msix_rd_data),
+      .s_msix_mask    (msix_mask),
+      .m_msix_pending (msix_pending),
       .stat_cqe       (stat_cqe),
       .stat_eqe       (stat_eqe),
       .stat_msix      (stat_msix),
