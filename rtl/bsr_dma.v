@@ -125,6 +125,7 @@ module bsr_dma #(
   wire [WR_WIN_LOG2-1:0] issue_slot;
   wire [WR_CLIENT_W-1:0] issue_client;
   wire [TAG_W-1:0] issue_tag;
+  wire [`BSR_AXI_ID_W-1:0] issue_id;
   wire job_valid;
   wire job_ready;
   wire job_ring;
@@ -163,6 +164,7 @@ module bsr_dma #(
       .m_issue_slot(issue_slot),
       .m_issue_client(issue_client),
       .m_issue_tag(issue_tag),
+      .m_issue_id(issue_id),
       .m_job_valid(job_valid),
       .m_job_ready(job_ready),
       .m_job_ring(job_ring),
@@ -227,6 +229,7 @@ module bsr_dma #(
       .s_issue_slot(issue_slot),
       .s_issue_client(issue_client),
       .s_issue_tag(issue_tag),
+      .s_issue_id(issue_id),
       .win_full(win_full),
       .m_axi_bid(m_axi_bid),
       .m_axi_bresp(m_axi_bresp),

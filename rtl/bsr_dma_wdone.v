@@ -15,6 +15,7 @@ module bsr_dma_wdone #(
     input wire [WIN_LOG2-1:0] s_issue_slot,
     input wire [((NWR > 1) ? $clog2(NWR) : 1)-1:0] s_issue_client,
     input wire [TAG_W-1:0] s_issue_tag,
+    input wire [ID_W-1:0] s_issue_id,
     output wire win_full,
 
     input wire [ID_W-1:0] m_axi_bid,
@@ -33,7 +34,6 @@ module bsr_dma_wdone #(
   localparam SEQ_W = `BSR_WSEQ_W;
   localparam NUM_ID = 1 << ID_W;
   localparam WINDOW = 1 << WIN_LOG2;
-  localparam LAP_W = WIN_LOG2 - ID_W;
   localparam CLIENT_W = (NWR > 1) ? $clog2(NWR) : 1;
   localparam ENTRY_W = CLIENT_W + TAG_W;
 
@@ -60,19 +60,98 @@ module bsr_dma_wdone #(
     end
   end
 
-  // Write n carries AWID n mod 256, and B responses of one ID return in
-  // issue order, so the k-th response of an ID answers lap k of that ID.
-  reg [LAP_W-1:0] lap_reg[0:NUM_ID-1];
-  wire [LAP_W-1:0] b_lap = lap_reg[b_id_reg];
-  wire [WIN_LOG2-1:0] b_slot = {b_lap, b_id_reg};
+  // Queue the slots of each AWID in issue order, as a list linked through a
+  // RAM of next slots. B responses of one ID return in issue order, so the
+  // head of its list answers the next response.
+  reg push_valid_reg;
+  reg [WIN_LOG2-1:0] push_slot_reg;
+  reg [ID_W-1:0] push_id_reg;
+  reg [NUM_ID-1:0] busy_reg;
+  reg [WIN_LOG2-1:0] head_reg[0:NUM_ID-1];
+  reg [WIN_LOG2-1:0] tail_reg[0:NUM_ID-1];
 
   always @(posedge clk) begin
     if (rst) begin
-      for (i = 0; i < NUM_ID; i = i + 1) begin
-        lap_reg[i] <= {LAP_W{1'b0}};
+      push_valid_reg <= 1'b0;
+    end else begin
+      push_valid_reg <= s_issue_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    push_slot_reg <= s_issue_slot;
+    push_id_reg   <= s_issue_id;
+  end
+
+  // append behind the tail of a busy ID
+  wire [WIN_LOG2-1:0] push_tail = tail_reg[push_id_reg];
+  wire link = push_valid_reg && busy_reg[push_id_reg];
+
+  // The next slot of a response's successor is read in the cycle after it
+  // is taken. A second response of the same ID in that cycle takes that word
+  // straight from the RAM output instead of the head register.
+  reg hold_valid_reg;
+  reg [ID_W-1:0] hold_id_reg;
+  reg bypass_reg;
+  reg [WIN_LOG2-1:0] bypass_slot_reg;
+  wire [WIN_LOG2-1:0] next_rd;
+  wire [WIN_LOG2-1:0] next_slot = bypass_reg ? bypass_slot_reg : next_rd;
+  wire follow = hold_valid_reg && hold_id_reg == b_id_reg;
+  wire [WIN_LOG2-1:0] b_slot = follow ? next_slot : head_reg[b_id_reg];
+  wire b_same_push = push_valid_reg && push_id_reg == b_id_reg;
+  wire b_last = b_slot == tail_reg[b_id_reg] && !b_same_push;
+
+  bsr_ram_1r1w #(
+      .DEPTH(WINDOW),
+      .WIDTH(WIN_LOG2)
+  ) u_next (
+      .clk(clk),
+      .rst(rst),
+      .wr_en(link),
+      .wr_addr(push_tail),
+      .wr_data(push_slot_reg),
+      .rd_en(b_valid_reg),
+      .rd_addr(b_slot),
+      .rd_data(next_rd)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      hold_valid_reg <= 1'b0;
+    end else begin
+      hold_valid_reg <= b_valid_reg && !b_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    hold_id_reg <= b_id_reg;
+    bypass_reg <= link && push_tail == b_slot;
+    bypass_slot_reg <= push_slot_reg;
+  end
+
+  // update the per-ID lists
+  always @(posedge clk) begin
+    if (rst) begin
+      busy_reg <= {NUM_ID{1'b0}};
+    end else begin
+      if (b_valid_reg && b_last) begin
+        busy_reg[b_id_reg] <= 1'b0;
       end
-    end else if (b_valid_reg) begin
-      lap_reg[b_id_reg] <= b_lap + 1'b1;
+      if (push_valid_reg) begin
+        busy_reg[push_id_reg] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hold_valid_reg) begin
+      head_reg[hold_id_reg] <= next_slot;
+    end
+    if (push_valid_reg && !busy_reg[push_id_reg]) begin
+      head_reg[push_id_reg] <= push_slot_reg;
+    end
+    if (push_valid_reg) begin
+      tail_reg[push_id_reg] <= push_slot_reg;
     end
   end
 

@@ -28,6 +28,7 @@ module bsr_dma_wr #(
     output wire [WIN_LOG2-1:0] m_issue_slot,
     output wire [((NWR > 1) ? $clog2(NWR) : 1)-1:0] m_issue_client,
     output wire [TAG_W-1:0] m_issue_tag,
+    output wire [`BSR_AXI_ID_W-1:0] m_issue_id,
 
     output wire m_job_valid,
     input wire m_job_ready,
@@ -62,7 +63,8 @@ module bsr_dma_wr #(
   localparam HANDLE_W = `BSR_HANDLE_W;
   localparam SEQ_W = `BSR_WSEQ_W;
   localparam SPAN_W = 16;
-  localparam ID_W = 8;
+  localparam ID_W = `BSR_AXI_ID_W;
+  localparam PAGE_LOG2 = 12;
   localparam CLIENT_W = (NWR > 1) ? $clog2(NWR) : 1;
   localparam AW_W = ID_W + ADDR_W + 8;
   localparam JOB_W = 1 + DATA_W + RING_AW + 3 * BEAT_LOG2 + 1 + 8 + 8 + 2 + HANDLE_W + 1;
@@ -143,6 +145,10 @@ module bsr_dma_wr #(
   wire unused_span = &{1'b0, host_span[SPAN_W-1:BEAT_LOG2+8], ring_span[SPAN_W-1:BEAT_LOG2+8],
       ring_span[BEAT_LOG2-1:0]};
 
+  // A burst never crosses a 4 KB page, so writes that share a byte share a
+  // page. Taking the AWID from the page number keeps them in issue order.
+  wire [ID_W-1:0] sel_id = sel_addr[PAGE_LOG2+:ID_W];
+
   // Hold the accepted write for a cycle before it is queued, so that the
   // request valids do not reach the queues. It loads whenever it is free,
   // which keeps the valids off its enable too.
@@ -169,7 +175,7 @@ module bsr_dma_wr #(
 
   always @(posedge clk) begin
     if (st_free) begin
-      st_id_reg <= next_seq_reg[ID_W-1:0];
+      st_id_reg <= sel_id;
       st_base_reg <= sel_addr[ADDR_W-1:BEAT_LOG2];
       st_host_lane_reg <= sel_host_lane;
       st_ring_lane_reg <= sel_ring_lane;
@@ -208,8 +214,9 @@ module bsr_dma_wr #(
   assign m_issue_slot = next_seq_reg[WIN_LOG2-1:0];
   assign m_issue_client = sel_client;
   assign m_issue_tag = sel_tag;
+  assign m_issue_id = sel_id;
 
-  // AW output register, AWID is the low byte of the write number
+  // AW output register
   wire [AW_W-1:0] aw_data;
   wire aw_valid;
   wire [ADDR_W-1:0] st_base = {st_base_reg, {BEAT_LOG2{1'b0}}};

@@ -183,9 +183,14 @@ module bsr_dma_checker #(
     end
   end
 
-  a_awid_laps :
+  a_awid_open :
   assert property (@(posedge clk) disable iff (rst) m_axi_awvalid && m_axi_awready |->
-      aw_open[m_axi_awid] < WINDOW / 256);
+      aw_open[m_axi_awid] < WINDOW);
+
+  // the AWID is the page number modulo 256
+  a_awid_page :
+  assert property (@(posedge clk) disable iff (rst) m_axi_awvalid |->
+      m_axi_awid == m_axi_awaddr[19:12]);
 
   a_bid_known :
   assert property (@(posedge clk) disable iff (rst) m_axi_bvalid |-> aw_open[m_axi_bid] != 0);

@@ -239,6 +239,7 @@ module bsr_dma_wdone_twin #(
     input logic [WIN_LOG2-1:0] s_issue_slot,
     input logic [((NWR > 1) ? $clog2(NWR) : 1)-1:0] s_issue_client,
     input logic [TAG_W-1:0] s_issue_tag,
+    input logic [ID_W-1:0] s_issue_id,
     input logic [ID_W-1:0] m_axi_bid,
     input logic [1:0] m_axi_bresp,
     input logic m_axi_bvalid,
@@ -252,7 +253,6 @@ module bsr_dma_wdone_twin #(
 
   localparam int SEQ_W = `BSR_WSEQ_W;
   localparam int CLIENT_W = (NWR > 1) ? $clog2(NWR) : 1;
-  localparam int LAPS = 1 << (WIN_LOG2 - ID_W);
   localparam int NUM_ID = 1 << ID_W;
 
   logic b_fire;
@@ -262,7 +262,7 @@ module bsr_dma_wdone_twin #(
   logic [SEQ_W-1:0] done_seq_reg;
 
   assign b_fire = m_axi_bvalid && m_axi_bready;
-  assign issue_id = next_seq_reg[ID_W-1:0];
+  assign issue_id = s_issue_id;
 
   // number writes in issue order and count open writes per AWID
   always_ff @(posedge clk) begin
@@ -290,9 +290,6 @@ module bsr_dma_wdone_twin #(
   t_b_open :
   assert property (@(posedge clk) disable iff (rst) b_fire |-> open_count[m_axi_bid] != 0);
 
-  t_id_laps :
-  assert property (@(posedge clk) disable iff (rst) s_issue_valid |-> open_count[issue_id] < LAPS);
-
   // follow one write at a time, the next issued once the last is passed
   logic picked_reg;
   logic answered_reg;
@@ -301,6 +298,7 @@ module bsr_dma_wdone_twin #(
   logic [SEQ_W-1:0] seq_reg;
   logic [CLIENT_W-1:0] client_reg;
   logic [TAG_W-1:0] tag_reg;
+  logic [ID_W-1:0] id_reg;
   int ahead_reg;
   logic [2:0] ready_age_reg;
   logic id_b;
@@ -309,7 +307,7 @@ module bsr_dma_wdone_twin #(
   logic passed;
   logic complete;
 
-  assign id_b = b_fire && m_axi_bid == seq_reg[ID_W-1:0];
+  assign id_b = b_fire && m_axi_bid == id_reg;
   assign picked_b = picked_reg && !answered_reg && id_b && ahead_reg == 0;
   assign picked_error = picked_reg && failed_reg && !error_taken_reg && |m_wr_err_valid &&
       m_wr_err_seq == seq_reg;
@@ -333,6 +331,7 @@ module bsr_dma_wdone_twin #(
       seq_reg <= next_seq_reg;
       client_reg <= s_issue_client;
       tag_reg <= s_issue_tag;
+      id_reg <= issue_id;
       ahead_reg <= open_count[issue_id] - int'(b_fire && m_axi_bid == issue_id);
     end else begin
       if (id_b && ahead_reg != 0) begin
@@ -592,6 +591,7 @@ bind bsr_dma_wdone bsr_dma_wdone_twin #(
     .s_issue_slot(s_issue_slot),
     .s_issue_client(s_issue_client),
     .s_issue_tag(s_issue_tag),
+    .s_issue_id(s_issue_id),
     .m_axi_bid(m_axi_bid),
     .m_axi_bresp(m_axi_bresp),
     .m_axi_bvalid(m_axi_bvalid),

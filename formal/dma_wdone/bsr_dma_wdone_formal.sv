@@ -14,6 +14,7 @@ module bsr_dma_wdone_formal #(
     input wire issue_try,
     input wire [0:0] issue_client,
     input wire [TAG_W-1:0] issue_tag,
+    input wire [ID_W-1:0] issue_id,
     input wire [ID_W-1:0] m_axi_bid,
     input wire [1:0] m_axi_bresp,
     input wire m_axi_bvalid,
@@ -22,8 +23,7 @@ module bsr_dma_wdone_formal #(
 
   localparam SEQ_W = `BSR_WSEQ_W;
   localparam NUM_ID = 1 << ID_W;
-  localparam LAPS = 1 << (WIN_LOG2 - ID_W);
-  localparam COUNT_W = WIN_LOG2 - ID_W + 1;
+  localparam COUNT_W = WIN_LOG2 + 1;
 
   wire win_full;
   wire m_axi_bready;
@@ -47,6 +47,7 @@ module bsr_dma_wdone_formal #(
       .s_issue_slot(next_seq_reg[WIN_LOG2-1:0]),
       .s_issue_client(issue_client),
       .s_issue_tag(issue_tag),
+      .s_issue_id(issue_id),
       .win_full(win_full),
       .m_axi_bid(m_axi_bid),
       .m_axi_bresp(m_axi_bresp),
@@ -76,7 +77,6 @@ module bsr_dma_wdone_formal #(
 
   // B channel answers each issued write once, in issue order within an ID
   // and in any order across IDs, and holds until taken
-  wire [ID_W-1:0] issue_id = next_seq_reg[ID_W-1:0];
   reg [COUNT_W-1:0] open_reg[0:NUM_ID-1];
   reg b_wait_reg;
   reg [ID_W-1:0] b_id_reg;
@@ -115,13 +115,14 @@ module bsr_dma_wdone_formal #(
   reg error_taken_reg;
   reg [0:0] client_reg;
   reg [TAG_W-1:0] tag_reg;
+  reg [ID_W-1:0] id_reg;
   reg [SEQ_W-1:0] done_seq_reg;
   reg [2:0] ready_age_reg;
   reg [COUNT_W-1:0] ahead_reg;
 
   // writes of the same ID still open ahead of the picked one
   wire picked_issue = issue && next_seq_reg == seq_reg;
-  wire id_b = b_fire && m_axi_bid == seq_reg[ID_W-1:0];
+  wire id_b = b_fire && m_axi_bid == id_reg;
   wire picked_b = id_b && issued_reg && !answered_reg && ahead_reg == 0;
   wire picked_error = |m_wr_err_valid && m_wr_err_seq == seq_reg && failed_reg && !error_taken_reg;
   wire error_taken = |(m_wr_err_valid & s_wr_err_ready);
@@ -143,6 +144,7 @@ module bsr_dma_wdone_formal #(
         issued_reg <= 1'b1;
         client_reg <= issue_client;
         tag_reg <= issue_tag;
+        id_reg <= issue_id;
         ahead_reg <= open_reg[issue_id] - (b_fire && m_axi_bid == issue_id);
       end else if (issued_reg && id_b && ahead_reg != 0) begin
         ahead_reg <= ahead_reg - 1'b1;
@@ -156,11 +158,6 @@ module bsr_dma_wdone_formal #(
         ready_age_reg <= ready_age_reg + 1'b1;
       end
     end
-  end
-
-  // an AWID is open at most once per lap of the window
-  always @(*) begin
-    if (!rst && issue) assert (open_reg[issue_id] < LAPS);
   end
 
   // the done number passes the picked write only once it is complete

@@ -50,6 +50,8 @@ module dma_axi_mem #(
     int done;
     longint due;
     logic [1:0] resp;
+    longint wr_addr[$];
+    byte unsigned wr_byte[$];
   } burst_t;
 
   typedef struct {
@@ -69,6 +71,13 @@ module dma_axi_mem #(
   int fixed_latency = 0;
   int jitter = 0;
   bit shuffle = 1'b0;
+
+  // The next write whose data completes while slow_next is set answers after
+  // slow_latency cycles. Write err_aw, counted from reset, answers SLVERR.
+  bit slow_next = 1'b0;
+  int slow_latency = 0;
+  int err_aw = -1;
+  int aw_taken = 0;
 
   // Bytes never written read as a fixed function of their address.
   function automatic byte unsigned pattern(longint a);
@@ -125,6 +134,7 @@ module dma_axi_mem #(
       bvalid  <= 1'b0;
       rvalid  <= 1'b0;
       errors  <= 0;
+      aw_taken = 0;
     end else begin
       // take addresses
       if (arvalid && arready) begin
@@ -132,28 +142,48 @@ module dma_axi_mem #(
           $display("ERROR: mem: AR burst %0d size %0d", arburst, arsize);
           errors <= errors + 1;
         end
-        rd_q.push_back('{arid, araddr, int'(arlen) + 1, 0, now + latency(), page_resp(araddr)});
+        begin
+          burst_t ar;
+          ar.id = arid;
+          ar.addr = araddr;
+          ar.beats = int'(arlen) + 1;
+          ar.done = 0;
+          ar.due = now + latency();
+          ar.resp = page_resp(araddr);
+          rd_q.push_back(ar);
+        end
       end
       if (awvalid && awready) begin
         if (awburst != 2'b01 || awsize != $clog2(KEEP_W)) begin
           $display("ERROR: mem: AW burst %0d size %0d", awburst, awsize);
           errors <= errors + 1;
         end
-        aw_q.push_back('{awid, awaddr, int'(awlen) + 1, 0, 0, page_resp(awaddr)});
+        begin
+          burst_t aw;
+          aw.id = awid;
+          aw.addr = awaddr;
+          aw.beats = int'(awlen) + 1;
+          aw.done = 0;
+          aw.due = 0;
+          aw.resp = (aw_taken == err_aw) ? 2'b10 : page_resp(awaddr);
+          aw_q.push_back(aw);
+          aw_taken++;
+        end
       end
       if (wvalid && wready) begin
         w_q.push_back('{wdata, wstrb, wlast});
       end
 
-      // apply write beats to their bursts in AW order
+      // collect write beats in their bursts in AW order
       while (aw_q.size() != 0 && w_q.size() != 0) begin
         beat_t  beat;
         longint base;
         beat = w_q.pop_front();
         base = aw_q[0].addr + longint'(aw_q[0].done) * KEEP_W;
-        if (aw_q[0].resp == 2'b00) begin
-          for (int lane = 0; lane < KEEP_W; lane++) begin
-            if (beat.strb[lane]) mem[base+lane] = beat.data[8*lane+:8];
+        for (int lane = 0; lane < KEEP_W; lane++) begin
+          if (beat.strb[lane]) begin
+            aw_q[0].wr_addr.push_back(base + lane);
+            aw_q[0].wr_byte.push_back(beat.data[8*lane+:8]);
           end
         end
         aw_q[0].done++;
@@ -165,12 +195,15 @@ module dma_axi_mem #(
         if (aw_q[0].done == aw_q[0].beats) begin
           burst_t b;
           b = aw_q.pop_front();
-          b.due = now + latency();
+          b.due = now + (slow_next ? slow_latency : latency());
+          slow_next = 1'b0;
           b_q.push_back(b);
         end
       end
 
-      // send one write response, any ID, oldest first within an ID
+      // Send one write response, any ID, oldest first within an ID. A write
+      // becomes visible with its response, so writes of one ID land in
+      // issue order and writes of different IDs in any order.
       if (!bvalid || bready) begin
         int pick;
         pick = -1;
@@ -185,6 +218,9 @@ module dma_axi_mem #(
           bvalid <= 1'b1;
           bid <= b_q[pick].id;
           bresp <= b_q[pick].resp;
+          if (b_q[pick].resp == 2'b00) begin
+            foreach (b_q[pick].wr_addr[k]) mem[b_q[pick].wr_addr[k]] = b_q[pick].wr_byte[k];
+          end
           b_q.delete(pick);
         end
       end

@@ -24,6 +24,7 @@ module tb_bsr_dma;
   localparam int MODE_INLINE_STREAM = 3;
   localparam int MODE_RELEASE_BURST = 4;
   localparam int MODE_SHORT_READ = 5;
+  localparam int MODE_SCRIPT = 6;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -244,11 +245,23 @@ module tb_bsr_dma;
     end
   end
 
+  // scripted writes, offered in order
+  typedef struct {
+    longint addr;
+    int len;
+    bit ring_src;
+    int ring_off;
+    logic [DATA_W-1:0] data;
+  } wr_script_t;
+
+  wr_script_t wr_script[NWR][$];
+
   // reference state of the write path
   typedef struct {
     int client;
     logic [7:0] tag;
     bit bad;
+    longint addr;
   } wr_info_t;
 
   typedef struct {
@@ -450,6 +463,15 @@ module tb_bsr_dma;
       ring_src = 1'b0;
       ring_off = $urandom_range(0, RING_BYTES - 1);
       case (wr_mode[c])
+        MODE_SCRIPT: begin
+          wr_script_t w;
+          w = wr_script[c].pop_front();
+          addr = w.addr;
+          len = w.len;
+          ring_src = w.ring_src;
+          ring_off = w.ring_off;
+          data = w.data;
+        end
         MODE_RING_STREAM: begin
           ring_src = 1'b1;
           len = 4096;
@@ -463,8 +485,6 @@ module tb_bsr_dma;
           while (bad_page(wr_region + stream_addr)) stream_addr = (stream_addr + 4096) % WR_SPAN;
           addr = wr_region + stream_addr;
           stream_addr = (stream_addr + KEEP_W) % WR_SPAN;
-          // page 15 of the region answers SLVERR
-          if (wr_stream_count[c] == wr_err_at) addr = wr_region + 64'hF000;
           wr_stream_count[c]++;
         end
         MODE_RELEASE_BURST: begin
@@ -518,7 +538,8 @@ module tb_bsr_dma;
           end
           info.client = c;
           info.tag = tag_r;
-          info.bad = bad_page(addr_r);
+          info.bad = bad_page(addr_r) || seq == wr_err_at;
+          info.addr = addr_r;
           wr_info[seq] = info;
           if (info.bad) wr_errors_expected++;
           if (!info.bad) begin
@@ -566,6 +587,7 @@ module tb_bsr_dma;
 
         // offer the next write
         if ((!valid_r || s_wr_req_ready[c]) && wr_left[c] > 0 &&
+            (wr_mode[c] != MODE_SCRIPT || wr_script[c].size() != 0) &&
             (wr_mode[c] != MODE_RANDOM || chance(
                 40
             ))) begin
@@ -602,9 +624,10 @@ module tb_bsr_dma;
         errors++;
       end
 
+      // the AWID is bits 19 to 12 of the address
       if (awvalid && awready) begin
-        if (awid != 8'(aw_count)) begin
-          $display("ERROR: AWID %0d for write %0d", awid, aw_count);
+        if (awid != awaddr[19:12]) begin
+          $display("ERROR: AWID %0d for write %0d at %0h", awid, aw_count, awaddr);
           errors++;
         end
         aw_seqs[awid].push_back(aw_count);
@@ -872,32 +895,48 @@ module tb_bsr_dma;
     check_memory("streams");
   endtask
 
-  // An SLVERR write sits between good writes of its AWID. Write 261 takes
-  // AWID 5 on its second lap, while writes 5 and 517 of the same ID are open.
+  // An SLVERR write sits between good writes of its AWID. The inline stream
+  // puts a page of consecutive writes on one ID, and write 261 fails.
   task automatic run_write_error_run();
     int err_seq;
-    err_seq = 256 + 5;
+    int ahead;
+    int behind;
+    logic [7:0] err_id;
+    err_seq = 261;
     fast = 1'b1;
     u_mem.fixed_latency = 480;
-    // more jitter than the 256 writes between two laps of an ID, so that a
-    // later write of the ID is often due first and must wait
+    // wide jitter, so that a later write of an ID is often due first and must wait
     u_mem.jitter = 300;
     u_mem.shuffle = 1'b1;
     apply_reset(8);
     set_all(0, 0);
     err_hold   = 1'b1;
     wr_err_at  = err_seq;
+    u_mem.err_aw = err_seq;
     wr_mode[3] = MODE_INLINE_STREAM;
     wr_left[3] = 1500;
-    $display("write error run: SLVERR on write %0d (AWID %0d), 1,500 writes at 480 to 780 cycles",
-             err_seq, err_seq % 256);
+    $display("write error run: SLVERR on write %0d, 1,500 writes at 480 to 780 cycles", err_seq);
     while (m_wr_err_valid == '0) @(posedge clk);
+
+    // find the neighbours of the failed write on its ID
+    err_id = wr_info[err_seq].addr[19:12];
+    ahead = -1;
+    behind = -1;
+    for (int seq = err_seq - 1; seq >= 0 && ahead < 0; seq--) begin
+      if (wr_info[seq].addr[19:12] == err_id) ahead = seq;
+    end
+    for (int seq = err_seq + 1; seq < wr_accepted && behind < 0; seq++) begin
+      if (wr_info[seq].addr[19:12] == err_id) behind = seq;
+    end
+    $display("write error run: AWID %0d, write %0d ahead and %0d behind on it", err_id, ahead,
+             behind);
+
     // the write ahead on its ID has its response, the one behind is open
-    if (!complete.exists(
-            err_seq - 256
-        ) || aw_seqs[err_seq%256].size() == 0 || aw_seqs[err_seq%256][0] != err_seq + 256) begin
-      $display("ERROR: write error run: write %0d not answered or write %0d not open",
-               err_seq - 256, err_seq + 256);
+    if (ahead < 0 || behind < 0 || !complete.exists(
+            ahead
+        ) || aw_seqs[err_id].size() == 0 || aw_seqs[err_id][0] != behind) begin
+      $display("ERROR: write error run: write %0d not answered or write %0d not open", ahead,
+               behind);
       errors++;
     end
     if (m_wr_err_seq != 16'(err_seq) || m_wr_err_valid != 6'b001000) begin
@@ -905,6 +944,7 @@ module tb_bsr_dma;
                m_wr_err_valid);
       errors++;
     end
+
     // responses of earlier writes may still be out, so done stays at or below it
     repeat (200) begin
       @(posedge clk);
@@ -919,12 +959,87 @@ module tb_bsr_dma;
              m_wr_done_seq, wr_accepted);
     err_hold = 1'b0;
     drain("write error run", 100000);
+    u_mem.err_aw = -1;
     check_memory("write error run");
     if (wr_errors_seen != 1 || wr_errors_expected != 1) begin
       $display("ERROR: write error run: %0d errors reported, %0d expected", wr_errors_seen,
                wr_errors_expected);
       errors++;
     end
+  endtask
+
+  // offer one scripted write and wait until it is accepted
+  task automatic script_write(int client, longint addr, int len, bit ring_src, int ring_off,
+                              output int seq);
+    wr_script_t w;
+    int start;
+    w.addr = addr;
+    w.len = len;
+    w.ring_src = ring_src;
+    w.ring_off = ring_off;
+    for (int i = 0; i < DATA_W / 32; i++) w.data[32*i+:32] = $urandom;
+    start = wr_accepted;
+    wr_mode[client] = MODE_SCRIPT;
+    wr_script[client].push_back(w);
+    wr_left[client]++;
+    while (wr_accepted == start) @(posedge clk);
+    seq = start;
+  endtask
+
+  // Two writes share bytes, and the memory holds the response of the first
+  // for 1,200 cycles while it answers others in 40. Once the done number
+  // passes the second write, its bytes must hold the second write's data.
+  task automatic overlap_pair(string name, int first_client, longint first_addr, int first_len,
+                              bit first_ring, int second_client, longint second_addr,
+                              int second_len, bit second_ring);
+    int first_seq;
+    int second_seq;
+    int bad;
+    bad = 0;
+    u_mem.slow_next = 1'b1;
+    script_write(first_client, first_addr, first_len, first_ring,
+                 $urandom_range(0, RING_BYTES - 1), first_seq);
+    script_write(second_client, second_addr, second_len, second_ring,
+                 $urandom_range(0, RING_BYTES - 1), second_seq);
+    while (done_seen <= second_seq) @(posedge clk);
+    for (longint a = second_addr; a < second_addr + second_len; a++) begin
+      if (u_mem.peek(a) != ref_mem[a]) begin
+        if (bad == 0) begin
+          $display("ERROR: %s: byte %0h is %02h after write %0d is done, expected %02h", name,
+                   a, u_mem.peek(a), second_seq, ref_mem[a]);
+        end
+        bad++;
+      end
+    end
+    errors += bad;
+    $display("%s: writes %0d and %0d, %0d of %0d bytes of the second wrong", name, first_seq,
+             second_seq, bad, second_len);
+  endtask
+
+  // overlapping placement writes of one QP and of one response ring
+  task automatic run_overlap_order();
+    longint page;
+    fast = 1'b1;
+    u_mem.fixed_latency = 40;
+    u_mem.jitter = 0;
+    u_mem.shuffle = 1'b1;
+    u_mem.slow_latency = 1200;
+    apply_reset(8);
+    set_all(0, 0);
+    page = wr_region + 64'h3000;
+    $display("overlap order: first response held 1,200 cycles, others at 40");
+    overlap_pair("write then write", 1, page + 64'h13, 3, 1'b1, 1, page + 64'h15, 252, 1'b1);
+    overlap_pair("send then write", 1, page + 64'h200, 700, 1'b1, 1, page + 64'h380, 40, 1'b1);
+    overlap_pair("write then send", 1, page + 64'h600, 20, 1'b1, 1, page + 64'h5f0, 300, 1'b1);
+    overlap_pair("read then read", 2, page + 64'h900, 200, 1'b1, 2, page + 64'h964, 64, 1'b1);
+    overlap_pair("atomic then read", 2, page + 64'hb08, 8, 1'b0, 2, page + 64'hb04, 16, 1'b1);
+    overlap_pair("read then atomic", 2, page + 64'hc00, 64, 1'b1, 2, page + 64'hc10, 8, 1'b0);
+    overlap_pair("ring entry then rewrite", 4, page + 64'hd00, 64, 1'b0, 4, page + 64'hd00, 16,
+                 1'b0);
+    overlap_pair("placement then result", 1, page + 64'he00, 256, 1'b1, 2, page + 64'he40, 8,
+                 1'b0);
+    drain("overlap order", 20000);
+    check_memory("overlap order");
   endtask
 
   // Client 3 keeps 400 reads on 256 tags taken in turn beside 128 reads of
@@ -1021,6 +1136,7 @@ module tb_bsr_dma;
       "write_error_run": run_write_error_run();
       "shared_read_ids": run_shared_read_ids();
       "write_window": run_write_window();
+      "overlap_order": run_overlap_order();
       default: begin
         $display("ERROR: unknown scenario %s", scenario);
         errors++;
