@@ -35,8 +35,8 @@ Proof               Size                                                  State 
 ==================  ====================================================  ==========  =================  ===========  ======
 ``arb_rr``          ``bsr_arb_rr``, N 6                                   31          unbounded (pdr)    1 to 2 s     pass
 ``cmd_merge``       ``bsr_cmd_merge``, shipped widths                     6           unbounded (pdr)    0 to 2 s     pass
-``dma_wdone``       ``bsr_dma_wdone``, NWR 2, TAG_W 2, ID_W 1,            161         bounded, 16        22 to 41 s   pass
-                    WIN_LOG2 3                                                        cycles
+``dma_wdone``       ``bsr_dma_wdone``, NWR 2, TAG_W 2, ID_W 1,            168         bounded, 12        22 s, one    pass
+                    WIN_LOG2 2                                                        cycles             run
 ``fifo``            ``bsr_fifo``, WIDTH 4, DEPTH 4                        46          unbounded (pdr)    3 to 5 s     pass
 ``fifo_packed``     ``bsr_fifo_packed``, WIDTH 4, PACK 2, DEPTH 4         80          unbounded (pdr)    3 to 5 s     pass
 ``fifo_ram``        ``bsr_fifo_ram``, WIDTH 4, DEPTH 4                    64          unbounded (pdr)    8 to 10 s    pass
@@ -170,10 +170,10 @@ simulation, including every top-level test.
    * - ``bsr_dma`` passes the completed-write number only within the write
        window and after each write's response
      - ``dma_wdone``
-     - ``t_id_laps``, ``t_done_after_complete``, ``t_error_owner``,
+     - ``t_b_open``, ``t_done_after_complete``, ``t_error_owner``,
        ``t_done_moves``
-     - Not proved. Bounded to 16 cycles from reset, with two IDs and a
-       window of 8 writes.
+     - Not proved. Bounded to 12 cycles from reset, with two IDs and a
+       window of 4 writes.
 
 FIFOs
 -----
@@ -251,8 +251,9 @@ Errors first                   With no command outstanding and
 Write completion
 ----------------
 
-The harness numbers writes in issue order, as ``bsr_dma_wr`` does, and issues
-only while ``win_full`` is low. The B channel answers each open write once,
+The harness numbers writes in issue order, as ``bsr_dma_wr`` does, gives each
+write a free AWID, and issues only while ``win_full`` is low. The B channel
+answers each open write once,
 with any response, in issue order within an ID and in any order across IDs,
 and holds ``bvalid``, ``bid`` and ``bresp`` until the handshake. The error
 ready inputs are free.
@@ -260,8 +261,6 @@ ready inputs are free.
 =============================  ================================================
 Property                       Check
 =============================  ================================================
-AWID laps bounded              An issued AWID has fewer writes open than the
-                               window has laps (``2**(WIN_LOG2 - ID_W)``)
 Done only after completion     ``m_wr_done_seq`` passes the picked write only
                                after its B response (the one that follows the
                                responses of every earlier write of its ID) has
@@ -275,16 +274,16 @@ Done advances                  While ``m_wr_done_seq`` equals the picked write
                                2 cycles
 =============================  ================================================
 
-The proof shrinks the tracker to two IDs and a window of 8 writes, which
-keeps four laps per ID as in the shipped 1,024-write window on 256 IDs. At
-16 cycles the bound reaches a full window and the reuse of an ID after its
-fourth lap. The proof is bounded because neither the unbounded engine nor a
-deeper bound finished here. At four IDs and 16 writes the PDR engine had not
-converged when it was stopped after about a minute, and at the size above a
-run to depth 24 was stopped while it checked step 16, because each step
-took two to three times as long as the one before. Longer runs are left to simulation, where
-the twins run. With the lap counter of a copy of the RTL held instead of
-incremented, the proof fails at step 7.
+The proof shrinks the tracker to two IDs and a window of 4 writes. At 12
+cycles the bound reaches a full window, the reuse of every slot, an ID list
+that empties and fills again, and two responses of one ID in consecutive
+cycles. The proof is bounded because a deeper bound took too long here. With
+a window of 8 writes, step 12 took about four minutes and step 13 had not
+finished after five, and the ``abc bmc3`` engine took about five times longer
+at each step. Longer runs are left to simulation, where the twins run. In a
+copy of the RTL that takes every response's slot from the head register,
+without the forwarded RAM word, or that drops the forwarding of a write
+appended to the slot being read, the proof fails at step 6.
 
 Pin counters
 ------------

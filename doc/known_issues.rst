@@ -334,8 +334,8 @@ Missed targets and failing tests
        ``bsr_cqe_order_chk`` run in every test.
    * - Write-completion proof of the DMA unit is bounded
      - The proof ``dma_wdone`` (``doc/formal.rst``, section Write
-       completion) runs to 16 cycles from reset with two IDs and a window of
-       8 writes. Neither the PDR engine nor a deeper bound finished, so the
+       completion) runs to 12 cycles from reset with two IDs and a window of
+       4 writes. Neither the PDR engine nor a deeper bound finished, so the
        completed-write number and the write window are not proved beyond
        that bound. The twin ``bsr_dma_wdone_twin`` checks them in every
        test.

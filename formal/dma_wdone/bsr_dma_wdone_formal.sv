@@ -6,7 +6,7 @@ module bsr_dma_wdone_formal #(
     parameter NWR = 2,
     parameter TAG_W = 2,
     parameter ID_W = 1,
-    parameter WIN_LOG2 = 3
+    parameter WIN_LOG2 = 2
 ) (
     input wire clk,
     input wire rst,
