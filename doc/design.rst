@@ -178,6 +178,10 @@ visible records a write's number and waits for the done number to pass it:
 - an ACK or NAK waits for the placement writes of the requests below its PSN;
 - a context fill waits for the writeback of the same QP.
 
+Writes that share a byte need no wait between them. They lie in one 4 KB page,
+and ``bsr_dma`` takes the AWID from the page number, so the host makes them
+visible in the order they were accepted.
+
 An error on a write reaches the unit that issued it, and the done number passes
 that write only once the unit has taken the error. A waiting ACK then becomes
 a NAK (remote operation error) and a waiting CQE an error CQE.

@@ -146,14 +146,25 @@ ID in AW order.
      - ID use
      - outstanding
    * - write
-     - AWID is the write number modulo 256
-     - up to 1,024 writes, so up to 4 per ID
+     - AWID is address bits 19 to 12, the 4 KB page number modulo 256
+     - up to 1,024 writes, any number of them on one ID
    * - read
      - ARID is the read's tag plus an offset fixed per read client, modulo 256
      - up to 4 reads per ID and 1,024 in all
 
 An interconnect that keeps fewer IDs apart may return responses in a stricter
 order than this, which the engine accepts.
+
+A write is taken to be in host memory when its B response returns, and the
+interconnect must make writes of one AWID visible in AW order. Because no
+burst crosses a 4 KB boundary, two host writes that share a byte lie in one
+page and carry the same AWID. The engine relies on this for every pair of
+overlapping writes, for example two placement writes of one QP into the same
+buffer, or a response-ring entry and its rewrite. AXI gives no order between
+writes of different pages, nor between a read and a write. Where the engine
+needs such an order (a CQE after the data it reports, or a responder Read
+after an earlier Write of its QP), it waits for the B response of the earlier
+write before it issues the later access.
 
 Register port
 ~~~~~~~~~~~~~

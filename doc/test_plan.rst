@@ -55,8 +55,9 @@ Features and tests
        an SLVERR inside a run of writes of one AWID
        (``dma_write_error_run_*``), reads sharing ARIDs with 320 and 128
        reads open together (``dma_shared_read_ids_*``), the write window at
-       480 and 1,200 cycles of latency (``dma_write_window_*``), full-rate
-       beats, both builds
+       480 and 1,200 cycles of latency (``dma_write_window_*``), writes that
+       share bytes landing in issue order while the first one's response is
+       held (``dma_overlap_order_*``), full-rate beats, both builds
    * - Context cache
      - ``qpc_*`` unit tests: random items over more QPs than entries, wait
        entry exhaustion on both ports, writeback error, replay order, pinned

@@ -236,9 +236,14 @@ Writes
 
 A round-robin arbiter grants one write request per cycle. The accepted write
 gets the number on ``m_wr_next_seq``, which then increments (16 bits,
-wrapping). Its AWID is the low byte of that number, so write ``n`` shares
-its ID with writes ``n + 256``, ``n + 512`` and ``n + 768`` when they are
-in flight together. The accepted write waits
+wrapping). Its AWID is bits 19 to 12 of its address, the 4 KB page number
+modulo 256. A write never crosses a page, so two writes that share a byte
+always share an AWID, and the slave makes them visible and answers them in
+issue order. This holds for writes of any clients, so the placement writes of
+one QP, a response-ring entry and its rewrite, and a placement and a result
+written over the same buffer all land in the order they were accepted. Writes
+to different pages are not ordered, and a client that needs such an order
+waits for the done number. The accepted write waits
 one cycle in a register stage, so that the request valids reach neither
 queue, and its AW and data job are then queued in the same cycle. Write data
 therefore always follows AW order. Note
@@ -274,11 +279,23 @@ Write completion
 ----------------
 
 At most 1,024 writes (``WR_WIN_LOG2`` = 10) are outstanding between
-``m_wr_done_seq`` and ``m_wr_next_seq``. AXI returns the B responses of one
-ID in AW order, so the k-th response of an ID answers the k-th write issued
-on it. A lap counter per ID counts its responses, and the response answers
-the write whose number modulo 1,024 is ``{lap, BID}``. That slot is marked
-complete in a 1,024-entry bitmap one cycle after the handshake.
+``m_wr_done_seq`` and ``m_wr_next_seq``, and any number of them may share
+an AWID. AXI returns the B responses of one ID in AW order, so the k-th
+response of an ID answers the k-th open write issued on it. Each ID keeps
+the window slots of its open writes as a list in issue order: a head and a
+tail register per ID, a busy bit per ID, and a 1,024-entry RAM that holds
+the slot issued next on the same ID for each slot. A write is appended one
+cycle after it is accepted, before its AW can reach the bus.
+
+A B response is registered, and in the next cycle the head of its ID names
+its slot. The slot's RAM word, which becomes the new head, is read in the
+same cycle and arrives one cycle later. A second response of the same ID in
+that cycle takes its slot straight from the RAM output, and a write that is
+appended to the slot being read is forwarded, so one response is taken in
+every cycle whatever the IDs. The list of an ID empties when its tail is
+answered while nothing is appended to it.
+
+The answered slot is marked complete in a 1,024-entry bitmap.
 ``m_wr_done_seq`` advances by one per cycle over complete writes, so it
 passes a write only after every earlier write has its B response. B
 responses of different IDs may come back in any order.
@@ -323,8 +340,10 @@ Ordering
      - order
    * - writes of any clients
      - numbered in acceptance order, data in AW order
+   * - writes that share a byte
+     - visible in acceptance order (one page, so one AWID)
    * - B responses
-     - in order within an AWID, free across IDs; the done number follows
+     - in order within an AWID, free across IDs. The done number follows
        number order
    * - reads of one client and tag
      - in acceptance order
@@ -341,7 +360,10 @@ Verification
 The unit test (``dv/unit/dma``) runs the unit against a memory model with
 random latency, ready patterns, read data interleaved and reordered across
 IDs, B responses reordered across IDs, and SLVERR and DECERR on fixed pages.
-Like an AXI slave, the model answers only the oldest request of each ID.
+Like an AXI slave, the model answers only the oldest request of each ID, and
+a write becomes visible in the model's memory when its B response is sent.
+Writes of one ID therefore land in issue order and writes of different IDs
+in any order.
 All read and write clients run at once with random requests. The test checks every
 byte of every read beat, the routing of every beat, every byte written to
 host memory (including bytes that must not be written), every ring read
@@ -357,13 +379,14 @@ scenarios, chosen with ``+scenario``, run at a fixed latency:
    * - scenario
      - stimulus and check
    * - ``write_error_run``
-     - 1,500 one-beat writes at 480 to 780 cycles with B responses
-       reordered across IDs, write 261 (AWID 5, second lap) on an SLVERR
-       page. The spread is wider than the 256 writes between two laps of an
-       ID, so a response is often held behind an older one of its ID. The error reaches client 3 with number 261 after write 5 of
-       the same ID has its response and while write 517 is open. The done
-       number stays at or below 261 and ``m_axi_bready`` low for 200 cycles
-       while the error waits, and every other write lands.
+     - 1,500 consecutive one-beat writes at 480 to 780 cycles with B
+       responses reordered across IDs, and SLVERR on write 261. A page of
+       writes shares one AWID and the latency spread is 300 cycles, so a
+       response is often held behind an older one of its ID. The error
+       reaches client 3 with number 261 after write 260 of the same ID has
+       its response and while write 262 is open. The done number stays at
+       or below 261 and ``m_axi_bready`` low for 200 cycles while the error
+       waits, and every other write lands.
    * - ``shared_read_ids``
      - client 3 keeps up to 400 short reads open on 256 tags taken in turn,
        client 2 up to 128 with a tag each and client 0 up to 16 on 4 tags,
@@ -375,6 +398,13 @@ scenarios, chosen with ``+scenario``, run at a fixed latency:
        peak of writes in flight are printed. The first phase must reach
        0.99 writes per cycle with more than 256 in flight, and the second
        must fill the window to exactly 1,024.
+   * - ``overlap_order``
+     - eight pairs of writes that share bytes, as placed by the responder
+       (client 1), the requester (client 2), the response ring (client 4)
+       and across clients 1 and 2, inline and from the ring. The memory
+       answers the first write of each pair after 1,200 cycles and every
+       other write after 40. When the done number passes the second write,
+       every byte of the second write must hold its own data.
 
 The rates below were measured by ``make test T=dma_`` (the ``dma_random``
 rows for the streams, the ``dma_write_window`` rows for the window).

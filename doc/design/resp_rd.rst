@@ -324,8 +324,8 @@ for client 4. A job does not issue its first packet until its entry write has go
 are read, and the MSN is the one that came with the request, because it is kept in the job RAM
 as well. An Atomic rewrites bytes 0 to 15 after its result write, with the original value and
 flag bit 2 set. It takes its wait number only after its own entry write has gone, so the entry
-is in host memory before the Atomic reads its address, and the rewrite, which takes another write
-ID in ``bsr_dma``, cannot reach host memory first. A job that is killed before its first packet still writes its entry.
+is in host memory before the Atomic reads its address, and the rewrite cannot reach host memory
+first. A job that is killed before its first packet still writes its entry.
 
 ============ ============= ==================================================================
 bytes        field         meaning
