@@ -87,9 +87,10 @@ module bsr_dma_wdone #(
   wire [WIN_LOG2-1:0] push_tail = tail_reg[push_id_reg];
   wire link = push_valid_reg && busy_reg[push_id_reg];
 
-  // The next slot of a response's successor is read in the cycle after it
-  // is taken. A second response of the same ID in that cycle takes that word
-  // straight from the RAM output instead of the head register.
+  // The RAM word of an answered slot names the new head one cycle after the
+  // read. A second response of the same ID in that cycle takes its slot from
+  // the RAM output instead of the stale head register, and a slot appended to
+  // the one being read is forwarded because the RAM returns the old word.
   reg hold_valid_reg;
   reg [ID_W-1:0] hold_id_reg;
   reg bypass_reg;
