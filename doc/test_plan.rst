@@ -58,8 +58,10 @@ Features and tests
        reads open together (``dma_shared_read_ids_*``), the write window at
        480 and 1,200 cycles of latency (``dma_write_window_*``), read beats
        that fail alone inside a burst, with the beat flag and the flag of the
-       whole read checked on every beat (``dma_read_beat_error_*``),
-       full-rate beats, both builds
+       whole read checked on every beat (``dma_read_beat_error_*``), writes
+       that share bytes landing in issue order while the first one's
+       response is held (``dma_overlap_order_*``), full-rate beats, both
+       builds
    * - Context cache
      - ``qpc_*`` unit tests: random items over more QPs than entries, wait
        entry exhaustion on both ports, writeback error, replay order, pinned
