@@ -175,13 +175,29 @@ The tests without a build suffix run the 200G build.
        the requests from before the eviction, and new requests, follow.
    * - ``resp_rd_spec_werr``
      - Sends on two QPs, then a Send whose last placement write returns
-       SLVERR. Its ACK and every later ACK of that QP must leave as NAKs with
-       syndrome ``0x63``, while a Read of that QP and the other QP are
-       answered as before. Then 16 Reads of a third QP and a seventeenth
+       SLVERR. Its ACK must leave as a NAK with syndrome ``0x63`` at its PSN,
+       and the later Sends and Read of that QP are dropped, while the other
+       QP is answered as before. Then 16 Reads of a third QP and a seventeenth
        whose ring entry write returns SLVERR. The QP is reported once, the
        seventeenth Read is still answered, and duplicates of the first and
        of the seventeenth Read are dropped (the first lap's entry is left in
        the slot) while a duplicate of the second is answered.
+   * - ``resp_rd_spec_werr_psn``, ``_400g``
+     - With ``ACK_COALESCE`` 8, a Write without AckReq whose placement write
+       returns SLVERR 1,500 cycles late, followed by a Write with AckReq, and
+       the same followed by a NAK-sequence entry for the next PSN. Then a
+       Send whose Middle packet fails between a First without AckReq and a
+       Last with it, a failure behind a fenced ACK with a Write and a Read
+       after it, and two failed Writes whose errors come in reverse order.
+       Each QP must send exactly one NAK with syndrome ``0x63`` at the PSN of
+       the oldest failed request and the MSN before it, after any ACK of an
+       earlier request, and nothing else.
+   * - ``resp_rd_spec_pin_err``, ``_400g``
+     - With ``ACK_COALESCE`` 4, a Send First without AckReq and nothing after
+       it, the same behind a Read, and the same behind an ACK fenced on a
+       held write, as when the QP is moved to ERR after the Send First. Each
+       slot must hold no pin once the unit is idle and must be written back
+       with no fenced snapshot and no pin.
    * - ``resp_rd_spec_random_s1``, ``_s2``, ``_s3``, ``_400g``
      - A random mix on four QPs of Reads, Atomics, Sends, sequence and RNR
        NAK entries, duplicates of recent Reads and Atomics and duplicates that

@@ -424,7 +424,8 @@ Select a test with ``+test=NAME``.
    * - Receive side
      - Tasks offer ACK, JOB and DUP entries on ``s_rsp_*``, each with a pin
        and with the number of the last write issued so far. A Send or Write
-       first issues its placement writes, each noted on ``s_wnote_*``.
+       first issues its placement writes, each noted on ``s_wnote_*`` with
+       the PSN of its request and the MSN before it.
    * - Host writes
      - Placement writes and the unit's writes share one numbering, as in the
        host master. Each write completes after a random latency or is held by
@@ -473,9 +474,11 @@ checks every descriptor when the encapsulation model has read its payload.
   descriptor must equal a later ACK entry (PSN, MSN and syndrome) that waits
   behind no unanswered job, and it must leave after that entry's writes are
   done. Once a new Read or Atomic has started its responses, ACK entries
-  before it may no longer appear. After a duplicate they still may. An ACK
-  or NAK entry whose write number is at or after the first failed placement
-  write of its QP leaves with syndrome ``0x63``.
+  before it may no longer appear. After a duplicate they still may.
+- The first ACK or NAK of a QP that covers its oldest failed placement write
+  must be a NAK with syndrome ``0x63`` at the PSN of the failed request,
+  carrying the MSN before that request. Nothing of the QP may follow it, and
+  its jobs without a response by then are dropped.
 - A new Read or Atomic that finds ``MAX_IRD`` new jobs of its QP without
   their last response taken (0 counts as 1) gets a NAK with syndrome
   ``0x61``, and the QP reports an error. A payload read error gives ``0x63``
@@ -494,8 +497,9 @@ checks every descriptor when the encapsulation model has read its payload.
   the entry of a duplicate that has not been searched. An Atomic
   Acknowledge leaves only after the Atomic's original value write has
   completed.
-- Every pin comes back on ``m_pin_*`` or with ``BSR_TD_PIN_REL``. A slot may
-  keep one when its last entries end in an ACK that waits to be coalesced.
+- Every pin comes back on ``m_pin_*`` or with ``BSR_TD_PIN_REL`` by the end
+  of the test, also when the last entries of a slot end in an ACK that waits
+  to be coalesced.
 - The pulses on ``stat_nak_seq``, ``stat_rnr`` and ``stat_nak_err`` add up to
   the NAK descriptors of each kind.
 

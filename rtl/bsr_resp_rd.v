@@ -35,6 +35,8 @@ module bsr_resp_rd #(
     input wire s_wnote_valid,
     input wire [`BSR_WSEQ_W-1:0] s_wnote_seq,
     input wire [`BSR_SLOT_W-1:0] s_wnote_slot,
+    input wire [`BSR_PSN_W-1:0] s_wnote_psn,
+    input wire [`BSR_MSN_W-1:0] s_wnote_msn,
     input wire [`BSR_WSEQ_W-1:0] s_wr_done_seq,
     input wire [`BSR_WSEQ_W-1:0] s_wr_next_seq,
     input wire s_wr_err_valid,
@@ -135,7 +137,7 @@ module bsr_resp_rd #(
   localparam OUT_DEPTH = 4;
   localparam IN_FLIGHT = 3;
   localparam JOB_W = $clog2(NUM_JOBS);
-  localparam QUEUE_W = 16;
+  localparam QUEUE_W = 64;
   localparam WORD_W = SLICE_W + QUEUE_W;
   localparam CFG_W = `BSR_PD_W + 3 + 5;
 
@@ -145,23 +147,25 @@ module bsr_resp_rd #(
   localparam [1:0] EV_ERR = 2'd2;
   localparam [1:0] EV_END = 2'd3;
 
-  // write number to slot table
+  // write number to slot and request table
   wire [SLOT_W-1:0] err_slot;
+  wire [PSN_W-1:0] err_psn;
+  wire [MSN_W-1:0] err_msn;
   reg err_pend_reg;
   wire err_take;
 
   bsr_ram_1r1w #(
       .DEPTH(1 << SEQ_TABLE_LOG2),
-      .WIDTH(SLOT_W)
+      .WIDTH(SLOT_W + PSN_W + MSN_W)
   ) u_seq_table (
       .clk(clk),
       .rst(rst),
       .wr_en(s_wnote_valid),
       .wr_addr(s_wnote_seq[SEQ_TABLE_LOG2-1:0]),
-      .wr_data(s_wnote_slot),
+      .wr_data({s_wnote_slot, s_wnote_psn, s_wnote_msn}),
       .rd_en(s_wr_err_valid && !err_pend_reg),
       .rd_addr(s_wr_err_seq[SEQ_TABLE_LOG2-1:0]),
-      .rd_data(err_slot)
+      .rd_data({err_slot, err_psn, err_msn})
   );
 
   always @(posedge clk) begin
@@ -379,8 +383,8 @@ module bsr_resp_rd #(
       s1_seq_reg <= s0_seq;
       s1_rsp_kind_reg <= s_rsp_kind;
       s1_pin_reg <= s_rsp_pin && take_rsp;
-      s1_psn_reg <= s_rsp_psn;
-      s1_msn_reg <= s_rsp_msn;
+      s1_psn_reg <= err_take ? err_psn : s_rsp_psn;
+      s1_msn_reg <= err_take ? err_msn : s_rsp_msn;
       s1_syn_reg <= s_rsp_syn;
       s1_ack_now_reg <= s_rsp_ack_now;
       s1_qpn_reg <= take_end ? jend_qpn : s_rsp_qpn;
@@ -439,6 +443,7 @@ module bsr_resp_rd #(
   wire [JOB_W-1:0] alloc_pred;
   wire alloc_fence_wait;
   wire leave_valid;
+  wire leave_kill;
   wire msn_valid;
 
   bsr_resp_rd_exec #(
@@ -484,6 +489,7 @@ module bsr_resp_rd #(
       .alloc_pred(alloc_pred),
       .alloc_fence_wait(alloc_fence_wait),
       .leave_valid(leave_valid),
+      .leave_kill(leave_kill),
       .msn_valid(msn_valid)
   );
 
@@ -532,6 +538,11 @@ module bsr_resp_rd #(
       .stat_nak_err(stat_nak_err)
   );
 
+  // Kill the jobs behind a failed write at S1, not S2. The done number can pass the failed
+  // write in the cycle after the error is taken, and a job picked then reaches its packet
+  // stage only after this kill is registered.
+  wire werr_kill = s1_valid_reg && s1_kind_reg == EV_ERR;
+
   // job pool, payload and atomic units
   bsr_resp_rd_serve #(
       .NUM_JOBS(NUM_JOBS),
@@ -562,6 +573,10 @@ module bsr_resp_rd #(
       .m_free_index(free_index),
       .m_free_count(free_count),
       .s_leave_valid(leave_valid),
+      .s_leave_kill(leave_kill),
+      .s_werr_valid(werr_kill),
+      .s_werr_slot(s1_slot_reg),
+      .s_werr_seq(s1_seq_reg),
       .s_msn_valid(msn_valid),
       .s_wr_next_seq(s_wr_next_seq),
       .s_wr_done_seq(s_wr_done_seq),

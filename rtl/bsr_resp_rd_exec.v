@@ -4,7 +4,7 @@
 
 module bsr_resp_rd_exec #(
     parameter JOB_W   = 5,
-    parameter QUEUE_W = 16,
+    parameter QUEUE_W = 64,
     parameter CFG_W   = `BSR_PD_W + 3 + 5
 ) (
     input wire [7:0] cfg_ack_coalesce,
@@ -35,8 +35,8 @@ module bsr_resp_rd_exec #(
     output reg td_push,
     output reg [7:0] td_syn,
     output reg td_pin_rel,
-    output wire [`BSR_PSN_W-1:0] td_psn,
-    output wire [`BSR_MSN_W-1:0] td_msn,
+    output reg [`BSR_PSN_W-1:0] td_psn,
+    output reg [`BSR_MSN_W-1:0] td_msn,
     output reg pin_push,
     output reg fence_push,
     output reg [`BSR_WSEQ_W-1:0] fence_seq,
@@ -53,6 +53,7 @@ module bsr_resp_rd_exec #(
     output wire [JOB_W-1:0] alloc_pred,
     output wire alloc_fence_wait,
     output wire leave_valid,
+    output reg leave_kill,
     output wire msn_valid
 );
 
@@ -91,12 +92,15 @@ module bsr_resp_rd_exec #(
   localparam ERR = 158;
   localparam ERR_SEQ = 159;
   localparam RING_IDX = 175;
+  localparam F_QUIET = 180;
 
   // queue state above the slice
   localparam Q_JOBS = 0;
   localparam Q_NEW = 5;
   localparam Q_TAIL = 10;
   localparam Q_STOP = 15;
+  localparam Q_ERR_PSN = 16;
+  localparam Q_ERR_MSN = 40;
 
   localparam [7:0] SYN_ACK = {`BSR_SYN_ACK, `BSR_CREDIT_INVALID};
   localparam [7:0] SYN_REM_OP = {`BSR_SYN_NAK, `BSR_NAK_REM_OP};
@@ -104,6 +108,7 @@ module bsr_resp_rd_exec #(
 
   // unpack the slice
   wire f_valid = slice[F_VALID];
+  wire f_quiet = slice[F_QUIET];
   wire f_nak = slice[F_NAK];
   wire [7:0] f_syn = slice[F_SYN+:8];
   wire [SEQ_W-1:0] f_seq = slice[F_SEQ+:SEQ_W];
@@ -120,6 +125,8 @@ module bsr_resp_rd_exec #(
   wire [4:0] q_new = queue[Q_NEW+:5];
   wire [JOB_W-1:0] q_tail = queue[Q_TAIL+:JOB_W];
   wire q_stop = queue[Q_STOP];
+  wire [PSN_W-1:0] q_err_psn = queue[Q_ERR_PSN+:PSN_W];
+  wire [MSN_W-1:0] q_err_msn = queue[Q_ERR_MSN+:MSN_W];
 
   wire [4:0] cfg_max_ird;
 
@@ -129,6 +136,8 @@ module bsr_resp_rd_exec #(
   wire [4:0] ird_limit = (cfg_max_ird == 5'd0) ? 5'd1 : cfg_max_ird;
   wire [SEQ_W-1:0] err_gap = f_seq - err_seq;
   wire err_covered = err && !err_gap[SEQ_W-1];
+  wire [SEQ_W-1:0] err_age = seq - err_seq;
+  wire err_older = !err || err_age[SEQ_W-1];
   wire [PSN_W-1:0] psn_gap = psn - l_psn;
   wire ack_behind_nak = l_valid && l_nak && psn_gap[PSN_W-1];
   wire [7:0] count_inc = l_valid ? l_count + 1'b1 : 8'd1;
@@ -137,6 +146,7 @@ module bsr_resp_rd_exec #(
   wire rsp_read = opcode == `BSR_OP_READ_REQ;
 
   reg promote;
+  reg quiet;
   reg pending;
 
   always @(*) begin
@@ -146,10 +156,14 @@ module bsr_resp_rd_exec #(
     td_push = 1'b0;
     td_syn = SYN_ACK;
     td_pin_rel = 1'b0;
+    td_psn = slice[F_PSN+:PSN_W];
+    td_msn = slice[F_MSN+:MSN_W];
+    leave_kill = 1'b0;
     pin_push = 1'b0;
     fence_push = 1'b0;
     fence_seq = slice[L_SEQ+:SEQ_W];
     promote = 1'b0;
+    quiet = 1'b0;
     pending = 1'b0;
     alloc = 1'b0;
     qperr_push = 1'b0;
@@ -158,21 +172,62 @@ module bsr_resp_rd_exec #(
       slice_we = 1'b1;
       case (kind)
         EV_ERR: begin
-          // keep the first failed write
-          if (!err) begin
+          // keep the oldest failed write and its request
+          if (err_older) begin
             slice_next[ERR] = 1'b1;
             slice_next[ERR_SEQ+:SEQ_W] = seq;
+            queue_next[Q_ERR_PSN+:PSN_W] = psn;
+            queue_next[Q_ERR_MSN+:MSN_W] = msn;
+          end
+
+          // The NAK of the failed request replaces whatever the QP would answer after it,
+          // and the jobs behind the request are killed at S1. It is fenced by the next
+          // event of the slot, because a slot with nothing pending may hold no pin until
+          // the request's own entry arrives.
+          if (err_older && !q_stop) begin
+            slice_next[L_VALID] = 1'b1;
+            slice_next[L_ELIG] = 1'b1;
+            slice_next[L_NAK] = 1'b1;
+            slice_next[L_SYN+:8] = SYN_REM_OP;
+            slice_next[L_PSN+:PSN_W] = psn;
+            slice_next[L_MSN+:MSN_W] = msn;
+            slice_next[L_SEQ+:SEQ_W] = seq;
+            slice_next[L_COUNT+:8] = 8'd0;
+            queue_next[Q_STOP] = 1'b1;
           end
         end
 
         EV_LEAVE: begin
-          td_push = 1'b1;
-          td_syn = err_covered ? SYN_REM_OP : f_nak ? f_syn : SYN_ACK;
+          td_push = !f_quiet;
+          td_syn = f_nak ? f_syn : SYN_ACK;
           slice_next[F_VALID] = 1'b0;
-          promote = l_valid && q_jobs == 5'd0;
-          pending = l_valid || q_jobs != 5'd0;
+          slice_next[F_QUIET] = 1'b0;
+          if (f_quiet) begin
+            // The writes are done, so only an eligible snapshot or a new write needs the slot.
+            promote = l_valid && slice[L_ELIG] && q_jobs == 5'd0;
+            quiet   = l_valid && !slice[L_ELIG] && q_jobs == 5'd0 && slice[L_SEQ+:SEQ_W] != f_seq;
+          end else begin
+            promote = l_valid && q_jobs == 5'd0;
+          end
+          pending = promote || quiet || q_jobs != 5'd0;
+
+          // The snapshot may merge later requests, so the NAK names the failed request
+          // itself. Nothing of the QP may leave after it, and every queued job is later.
+          if (err_covered) begin
+            td_push = 1'b1;
+            td_syn = SYN_REM_OP;
+            td_psn = q_err_psn;
+            td_msn = q_err_msn;
+            leave_kill = 1'b1;
+            queue_next[Q_STOP] = 1'b1;
+            slice_next[L_VALID] = 1'b0;
+            promote = 1'b0;
+            quiet = 1'b0;
+            pending = q_jobs != 5'd0;
+          end
           if (!pending && pin_held) begin
-            td_pin_rel = 1'b1;
+            td_pin_rel = td_push;
+            pin_push = !td_push;
             slice_next[PIN_HELD] = 1'b0;
           end
         end
@@ -181,17 +236,17 @@ module bsr_resp_rd_exec #(
           // a job has sent its last response or was dropped
           queue_next[Q_JOBS+:5] = q_jobs - 1'b1;
           queue_next[Q_NEW+:5] = q_new - {4'd0, end_new};
-          fence_seq = slice[L_SEQ+:SEQ_W];
           promote = !f_valid && l_valid && slice[L_ELIG] && q_jobs == 5'd1;
-          pending = f_valid || l_valid || q_jobs != 5'd1;
+          quiet = !f_valid && l_valid && !slice[L_ELIG] && q_jobs == 5'd1;
           if (end_err) begin
             // the job's NAK has been sent, so nothing after it may leave
             queue_next[Q_STOP] = 1'b1;
             qperr_push = 1'b1;
             slice_next[L_VALID] = 1'b0;
             promote = 1'b0;
-            pending = f_valid || q_jobs != 5'd1;
+            quiet = 1'b0;
           end
+          pending = f_valid || promote || quiet || q_jobs != 5'd1;
           if (!pending && pin_held) begin
             pin_push = 1'b1;
             slice_next[PIN_HELD] = 1'b0;
@@ -249,10 +304,11 @@ module bsr_resp_rd_exec #(
             slice_next[L_SEQ+:SEQ_W] = seq;
             slice_next[L_COUNT+:8] = count_inc;
           end
-          fence_seq = slice_next[L_SEQ+:SEQ_W];
           promote = !f_valid && slice_next[L_VALID] && slice_next[L_ELIG] &&
               queue_next[Q_JOBS+:5] == 5'd0;
-          pending = f_valid || slice_next[L_VALID] || queue_next[Q_JOBS+:5] != 5'd0;
+          quiet = !f_valid && slice_next[L_VALID] && !slice_next[L_ELIG] &&
+              queue_next[Q_JOBS+:5] == 5'd0 && (pin || pin_held);
+          pending = f_valid || promote || quiet || queue_next[Q_JOBS+:5] != 5'd0;
 
           // keep one pin while anything is pending
           if (pin) begin
@@ -266,9 +322,11 @@ module bsr_resp_rd_exec #(
       endcase
 
       // fence the latest snapshot
+      fence_seq = slice_next[L_SEQ+:SEQ_W];
       if (promote) begin
         fence_push = 1'b1;
         slice_next[F_VALID] = 1'b1;
+        slice_next[F_QUIET] = 1'b0;
         slice_next[F_NAK] = slice_next[L_NAK];
         slice_next[F_SYN+:8] = slice_next[L_SYN+:8];
         slice_next[F_PSN+:PSN_W] = slice_next[L_PSN+:PSN_W];
@@ -278,12 +336,18 @@ module bsr_resp_rd_exec #(
         slice_next[L_ELIG] = 1'b0;
         slice_next[L_COUNT+:8] = 8'd0;
       end
+
+      // An ACK that is not eligible waits in the latest snapshot, which keeps no pin once its
+      // writes are done. Until then the slot stays pinned behind a fence that sends nothing,
+      // so that a failed write still finds the slot and is answered.
+      if (quiet) begin
+        fence_push = 1'b1;
+        slice_next[F_VALID] = 1'b1;
+        slice_next[F_QUIET] = 1'b1;
+        slice_next[F_SEQ+:SEQ_W] = slice_next[L_SEQ+:SEQ_W];
+      end
     end
   end
-
-  // fenced snapshot for the descriptor
-  assign td_psn = slice[F_PSN+:PSN_W];
-  assign td_msn = slice[F_MSN+:MSN_W];
 
   // job pool requests
   assign alloc_kind = rsp_read ? (rsp_kind == `BSR_RK_DUP ? JK_DUP_READ : JK_READ) :

@@ -34,6 +34,12 @@ module bsr_resp_rd_jobs #(
 
     // fenced snapshot left
     input wire s_leave_valid,
+    input wire s_leave_kill,
+
+    // failed placement write of a QP
+    input wire s_werr_valid,
+    input wire [`BSR_SLOT_W-1:0] s_werr_slot,
+    input wire [`BSR_WSEQ_W-1:0] s_werr_seq,
     input wire [`BSR_SLOT_W-1:0] s_leave_slot,
 
     // newer MSN of a QP and the write number it waits for
@@ -149,6 +155,7 @@ module bsr_resp_rd_jobs #(
   reg [`BSR_SLOT_W-1:0] slot_reg[0:NUM_JOBS-1];
   reg [JOB_W-1:0] pred_reg[0:NUM_JOBS-1];
   reg [SEQ_W-1:0] wait_seq_reg[0:NUM_JOBS-1];
+  reg [SEQ_W-1:0] alloc_seq_reg[0:NUM_JOBS-1];
   reg [PSN_W-1:0] psn_reg[0:NUM_JOBS-1];
   reg [`BSR_ADDR_W-1:0] va_reg[0:NUM_JOBS-1];
   reg [LEN_W-1:0] remain_reg[0:NUM_JOBS-1];
@@ -570,6 +577,8 @@ module bsr_resp_rd_jobs #(
   reg [NUM_JOBS-1:0] msn_ready;
   reg [`BSR_MSN_W-1:0] msn_gap;
   reg [SEQ_W-1:0] msn_done;
+  reg [NUM_JOBS-1:0] werr_behind;
+  reg [SEQ_W-1:0] werr_gap;
 
   always @(*) begin
     for (i = 0; i < NUM_JOBS; i = i + 1) begin
@@ -577,8 +586,15 @@ module bsr_resp_rd_jobs #(
       msn_done = s_wr_done_seq - msn_seq_reg[i];
       msn_newer[i] = msn_gap != {`BSR_MSN_W{1'b0}} && !msn_gap[`BSR_MSN_W-1];
       msn_ready[i] = msn_done != {SEQ_W{1'b0}} && !msn_done[SEQ_W-1];
+      werr_gap = alloc_seq_reg[i] - s_werr_seq;
+      werr_behind[i] = s_werr_valid && slot_reg[i] == s_werr_slot && !werr_gap[SEQ_W-1];
     end
   end
+
+  // A job queued after the failed write's request must not answer, because its responses
+  // would acknowledge that request.
+  wire [SEQ_W-1:0] alloc_werr_gap = s_alloc_wait_seq - s_werr_seq;
+  wire alloc_behind = s_werr_valid && s_alloc_slot == s_werr_slot && !alloc_werr_gap[SEQ_W-1];
   wire [PKT_LEN_W-1:0] p1_step = p1_marker ? {PKT_LEN_W{1'b0}} : p1_len;
 
   // A Read waits for the placement writes below it. An Atomic, a duplicate and a job right
@@ -613,6 +629,9 @@ module bsr_resp_rd_jobs #(
         end
         if (s_leave_valid && slot_reg[i] == s_leave_slot) begin
           fence_wait_reg[i] <= 1'b0;
+          if (s_leave_kill && valid_reg[i]) begin
+            kill_reg[i] <= 1'b1;
+          end
         end
         // Arm an Atomic only after its own entry write has gone, so that its original value
         // write cannot reach host memory ahead of the entry on another write ID.
@@ -622,6 +641,9 @@ module bsr_resp_rd_jobs #(
           wait_seq_reg[i] <= s_wr_next_seq;
         end
         if (s_fail_valid && valid_reg[i] && slot_reg[i] == fail_slot) begin
+          kill_reg[i] <= 1'b1;
+        end
+        if (valid_reg[i] && werr_behind[i]) begin
           kill_reg[i] <= 1'b1;
         end
         if (s_rw_done_valid && s_rw_done_job == i[JOB_W-1:0]) begin
@@ -684,7 +706,7 @@ module bsr_resp_rd_jobs #(
         valid_reg[free_index] <= 1'b1;
         msn_reg[free_index] <= s_alloc_msn;
         msn_wait_reg[free_index] <= 1'b0;
-        kill_reg[free_index] <= 1'b0;
+        kill_reg[free_index] <= alloc_behind;
         failed_reg[free_index] <= 1'b0;
         kind_reg[free_index] <= s_alloc_kind;
         slot_reg[free_index] <= s_alloc_slot;
@@ -694,6 +716,7 @@ module bsr_resp_rd_jobs #(
         fence_wait_reg[free_index] <= s_alloc_fence_wait;
         armed_reg[free_index] <= alloc_early;
         wait_seq_reg[free_index] <= s_alloc_wait_seq + 1'b1;
+        alloc_seq_reg[free_index] <= s_alloc_wait_seq;
         issued_reg[free_index] <= 1'b0;
         first_reg[free_index] <= 1'b1;
         matched_reg[free_index] <= 1'b0;

@@ -121,6 +121,8 @@ module bsr_resp_rx #(
     output wire m_wnote_valid,
     output wire [`BSR_WSEQ_W-1:0] m_wnote_seq,
     output wire [`BSR_SLOT_W-1:0] m_wnote_slot,
+    output wire [`BSR_PSN_W-1:0] m_wnote_psn,
+    output wire [`BSR_MSN_W-1:0] m_wnote_msn,
 
     // SRQ limit events
     output wire m_srq_limit_valid,
@@ -732,6 +734,8 @@ module bsr_resp_rx #(
       .wnote_valid(m_wnote_valid),
       .wnote_seq(m_wnote_seq),
       .wnote_slot(m_wnote_slot),
+      .wnote_psn(m_wnote_psn),
+      .wnote_msn(m_wnote_msn),
       .m_cr_valid(m_cr_valid),
       .m_cr_ready(m_cr_ready),
       .m_cr_data(m_cr_data),

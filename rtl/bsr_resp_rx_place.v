@@ -87,6 +87,8 @@ module bsr_resp_rx_place #(
     output wire wnote_valid,
     output wire [`BSR_WSEQ_W-1:0] wnote_seq,
     output wire [`BSR_SLOT_W-1:0] wnote_slot,
+    output wire [`BSR_PSN_W-1:0] wnote_psn,
+    output wire [`BSR_MSN_W-1:0] wnote_msn,
 
     // receive completions
     output wire m_cr_valid,
@@ -308,6 +310,8 @@ module bsr_resp_rx_place #(
   assign wnote_valid = wr_fire;
   assign wnote_seq = s_wr_next_seq;
   assign wnote_slot = p_slot;
+  assign wnote_psn = p_psn;
+  assign wnote_msn = p_msn_prev;
 
   // output queues
   wire cr_room;

@@ -488,6 +488,8 @@ module bsr_top (
   wire                         wnote_valid;
   wire [     `BSR_WSEQ_W-1:0] wnote_seq;
   wire [     `BSR_SLOT_W-1:0] wnote_slot;
+  wire [      `BSR_PSN_W-1:0] wnote_psn;
+  wire [      `BSR_MSN_W-1:0] wnote_msn;
 
   // Completions
   wire [                  2:0] cr_valid;
@@ -1177,6 +1179,8 @@ module bsr_top (
       .m_wnote_valid      (wnote_valid),
       .m_wnote_seq        (wnote_seq),
       .m_wnote_slot       (wnote_slot),
+      .m_wnote_psn        (wnote_psn),
+      .m_wnote_msn        (wnote_msn),
       .m_srq_limit_valid  (srq_limit_valid),
       .m_srq_limit_ready  (srq_limit_ready),
       .m_srq_limit_srqn   (srq_limit_srqn),
@@ -1210,6 +1214,8 @@ module bsr_top (
       .s_wnote_valid   (wnote_valid),
       .s_wnote_seq     (wnote_seq),
       .s_wnote_slot    (wnote_slot),
+      .s_wnote_psn     (wnote_psn),
+      .s_wnote_msn     (wnote_msn),
       .s_wr_done_seq   (wr_done_seq),
       .s_wr_next_seq   (wr_next_seq),
       .s_wr_err_valid  (wr_err_valid[WR_PLACE] && perr_ready),

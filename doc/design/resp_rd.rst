@@ -40,8 +40,9 @@ port                            dir   width                 meaning
 ``cfg_resp_base``               in    64                    ``RESP_BASE`` register
 ``s_rsp_*``                     in    see below             responses and jobs from
                                                             ``bsr_resp_rx``, in PSN order per QP
-``s_wnote_*``                   in    1, 16, 10             number and slot of every placement
-                                                            write
+``s_wnote_*``                   in    1, 16, 10, 24, 24     number, slot, request PSN and the
+                                                            MSN before the request of every
+                                                            placement write
 ``s_wr_done_seq``               in    16                    done number of ``bsr_dma``
 ``s_wr_next_seq``               in    16                    number of the next write
 ``s_wr_err_*``                  in    1, 16, 8              placement write errors (client 1)
@@ -92,8 +93,8 @@ Slice pipeline
 One event enters per cycle, in this priority: a write error, a fenced snapshot whose writes are
 complete, a job end from ``bsr_resp_rd_jobs``, and an entry of ``s_rsp_*``. Each event reads the
 slot's word at S0, takes the bypass of the last write at S1, and executes and writes back at S2.
-The word is 208 bits. The low 192 bits are the slice that is filled and written back, and the
-top 16 bits hold queue state that is zero whenever the slot can be evicted. An event is admitted
+The word is 256 bits. The low 192 bits are the slice that is filled and written back, and the
+top 64 bits hold queue state, which a fill clears and a writeback drops. An event is admitted
 only while the descriptor, pin, job and QP error queues have room for every event in flight, and
 a job or duplicate only while the job pool has a free entry for every event in flight. An ACK or
 NAK entry needs no pool entry, so it is admitted while the pool is full.
@@ -122,10 +123,11 @@ bits            field       meaning
 156:149         L_COUNT     ACKs merged into it
 157             PIN_HELD    the slice keeps one pin on the slot
 158             ERR         a placement write of this QP failed
-174:159         ERR_SEQ     number of the first failed write
+174:159         ERR_SEQ     number of the oldest failed write
 179:175         RING_IDX    response-ring entry that the next new Read or Atomic writes, with
                             the lap bit on top
-191:180         reserved    zero
+180             F_QUIET     the fenced entry only holds the pin and sends nothing
+191:181         reserved    zero
 =============== =========== ==========================================================
 
 The queue state above the slice:
@@ -137,6 +139,8 @@ bits            field       meaning
 201:197         NEW         new Reads and Atomics among them (the IRD count)
 206:202         TAIL        pool index of the newest job
 207             STOP        a fatal NAK was queued, later requests are dropped
+231:208         ERR_PSN     PSN of the request of the oldest failed write
+255:232         ERR_MSN     MSN before that request
 =============== =========== ==========================================================
 
 A response replaces the latest snapshot. An ACK becomes eligible when its packet asked for an
@@ -155,8 +159,32 @@ snapshot is then fenced, whether it is eligible or not, if JOBS is zero. So unde
 stream an ACK leaves about once per write latency, and every NAK, RNR included, waits for the
 writes of every request below it.
 
-When the fenced snapshot leaves with ERR set and ``ERR_SEQ`` at or below its write number, its
-syndrome is replaced by NAK remote operational error.
+A latest snapshot that is not eligible, with no fenced snapshot and no job ahead of it, is
+fenced quietly. The queue entry takes ``L_SEQ``, ``F_VALID`` and ``F_QUIET`` are set, and the
+snapshot itself stays in the latest fields. A quiet leave sends nothing. The latest snapshot is
+then fenced if it has become eligible, fenced quietly again if it has merged a later write, and
+otherwise left alone. So a slot is pinned until the writes of every ACK it holds are done, and a
+snapshot that only waits for more ACKs holds no pin. A QP moved to ERR after a Send First without
+AckReq therefore leaves no pin behind.
+
+Placement write errors
+----------------------
+
+The write number table keeps the slot, the request PSN and the MSN before the request of every
+placement write, so a write error names the request that failed. The slice keeps the oldest
+failed write of the QP by write number (``ERR_SEQ``, ``ERR_PSN`` and ``ERR_MSN``). Unless
+``STOP`` is set, the error event also replaces the latest snapshot by a NAK remote operational
+error at that PSN and MSN and sets ``STOP``. While the event is at S1, every job of the slot whose
+write number at admission is at or past the failed write is killed, including a job queued in
+that cycle, because its first response would acknowledge the failed request.
+
+A fenced snapshot that covers the failed write (``ERR`` set and ``ERR_SEQ`` at or below its write
+number) leaves as that NAK, with ``ERR_PSN`` and ``ERR_MSN`` in place of its own PSN and MSN. It
+drops the latest snapshot, sets ``STOP`` and kills every job of the slot, which all came after
+it. So the NAK acknowledges exactly the requests below the failed one, whether the ACK of the
+failed request was coalesced with later ones, was followed by a NAK-sequence or a Read, or had
+not reached the unit when the error came, and nothing of the QP leaves after it. The move to ERR
+is made by ``bsr_cq`` from ``m_perr_*``.
 
 Response queue
 --------------
@@ -181,8 +209,9 @@ output, so an ACK fenced before a job was released always leaves ahead of the jo
 This is read relaxed ordering: later Sends and Writes are placed, and their MSN advances, while
 a Read waits for its data, and the ACK of the later PSN leaves after the Read's last response.
 
-While anything is pending (a snapshot or a job) the slice keeps one pin on the slot. A job end
-that leaves nothing pending returns the pin on ``m_pin_*``.
+While a snapshot is fenced, quietly or not, or a job is queued, the slice keeps one pin on the
+slot. A leave returns it with its descriptor (``BSR_TD_PIN_REL``), and a job end or a quiet
+leave that leaves nothing pending returns it on ``m_pin_*``.
 
 IRD check
 ---------
@@ -424,9 +453,9 @@ RAM accesses per item
 =================== ============ ===================== ==========================================
 RAM                 words x bits read                  write
 =================== ============ ===================== ==========================================
-slice and queue     1,024 x 208  every event at S0     every event at S2, fill
+slice and queue     1,024 x 256  every event at S0     every event at S2, fill
 configuration       1,024 x 32   every event at S0     fill (PD, PMTU, MAX_IRD)
-write number table  1,024 x 10   write error           every placement write
+write number table  1,024 x 58   write error           every placement write
 job fields          32 x 240     every pick, every     job queued
                                  duplicate search,
                                  every entry write

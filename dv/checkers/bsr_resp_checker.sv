@@ -141,7 +141,8 @@ module bsr_resp_rd_checker (
     input logic m_pin_ready,
     input logic s2_valid_reg,
     input logic [1:0] s2_kind_reg,
-    input logic [191:0] s2_slice_reg
+    input logic [191:0] s2_slice_reg,
+    input logic [4:0] s2_jobs
 );
 
   a_td_held :
@@ -154,10 +155,10 @@ module bsr_resp_rd_checker (
   assert property (@(posedge clk) disable iff (rst) s2_valid_reg && s2_kind_reg == 2'd1 |->
       s2_slice_reg[0]);
 
-  // pending state always keeps a pin on its slot
+  // a fenced snapshot or a queued job always keeps a pin on its slot
   a_pending_pinned :
   assert property (@(posedge clk) disable iff (rst) s2_valid_reg && (s2_slice_reg[0] ||
-      s2_slice_reg[74]) |-> s2_slice_reg[157]);
+      s2_jobs != 5'd0) |-> s2_slice_reg[157]);
 
 endmodule
 
@@ -196,7 +197,8 @@ bind bsr_resp_rd bsr_resp_rd_checker u_bsr_resp_rd_checker (
     .m_pin_ready(m_pin_ready),
     .s2_valid_reg(s2_valid_reg),
     .s2_kind_reg(s2_kind_reg),
-    .s2_slice_reg(s2_slice_reg)
+    .s2_slice_reg(s2_slice_reg),
+    .s2_jobs(s2_queue_reg[4:0])
 );
 
 bind bsr_resp_rx_fetch bsr_resp_rx_fetch_checker #(

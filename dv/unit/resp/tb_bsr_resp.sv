@@ -139,6 +139,8 @@ module tb_bsr_resp;
   logic wnote_valid;
   logic [15:0] wnote_seq;
   logic [9:0] wnote_slot;
+  logic [`BSR_PSN_W-1:0] wnote_psn;
+  logic [`BSR_MSN_W-1:0] wnote_msn;
   logic limit_valid;
   logic limit_ready;
   logic [`BSR_SRQN_W-1:0] limit_srqn;
@@ -253,6 +255,8 @@ module tb_bsr_resp;
       .m_wnote_valid(wnote_valid),
       .m_wnote_seq(wnote_seq),
       .m_wnote_slot(wnote_slot),
+      .m_wnote_psn(wnote_psn),
+      .m_wnote_msn(wnote_msn),
       .m_srq_limit_valid(limit_valid),
       .m_srq_limit_ready(limit_ready),
       .m_srq_limit_srqn(limit_srqn),
@@ -284,6 +288,8 @@ module tb_bsr_resp;
       .s_wnote_valid(wnote_valid),
       .s_wnote_seq(wnote_seq),
       .s_wnote_slot(wnote_slot),
+      .s_wnote_psn(wnote_psn),
+      .s_wnote_msn(wnote_msn),
       .s_wr_done_seq(wr_done_seq),
       .s_wr_err_valid(wr_err_valid),
       .s_wr_err_ready(wr_err_ready),

@@ -133,6 +133,8 @@ module tb_resp_rd_smoke;
       .s_wnote_valid(1'b0),
       .s_wnote_seq(16'd0),
       .s_wnote_slot(10'd0),
+      .s_wnote_psn(24'd0),
+      .s_wnote_msn(24'd0),
       .s_wr_done_seq(wr_done_seq),
       .s_wr_next_seq(wr_next_seq),
       .s_wr_err_valid(1'b0),

@@ -166,6 +166,8 @@ package resp_rd_spec_pkg;
     bit fatal_seen;
     int open_fresh;
     int err_seq = -1;
+    int err_psn = -1;
+    int err_msn = -1;
     int last_ack_index = -1;
     int ack_floor = -1;
     int next_job = 0;
@@ -198,6 +200,8 @@ package resp_rd_spec_pkg;
     longint unsigned bad_write_hi[$];
     int coalesce = 1;
     int write_slot[int];
+    int write_psn[int];
+    int write_msn[int];
 
     function qp_c add_qp(int slot, int qpn, int pmtu_code, int max_ird, int ring_index,
                          longint unsigned iova_offset);
@@ -305,7 +309,33 @@ package resp_rd_spec_pkg;
         return;
       end
       qp = qp_by_slot(write_slot[seq]);
-      if (qp != null && qp.err_seq < 0) qp.err_seq = seq;
+      // keep the oldest failed write, whatever order the errors come in
+      if (qp != null && (qp.err_seq < 0 || seq_passed(seq, qp.err_seq))) begin
+        qp.err_seq = seq;
+        qp.err_psn = write_psn[seq];
+        qp.err_msn = write_msn[seq];
+      end
+    endfunction
+
+    // The NAK of a failed placement names the failed request and ends the QP's responses.
+    function void placement_nak(qp_c qp, int index, td_t d, int done);
+      if (d.psn != qp.err_psn || d.msn != qp.err_msn)
+        model_error($sformatf("QP 0x%04h: placement NAK %s, expected PSN 0x%06h MSN %0d of the failed request",
+                              qp.qpn, show(d), qp.err_psn, qp.err_msn));
+      if (!seq_passed(qp.entries[index].seq, done))
+        model_error($sformatf("QP 0x%04h: placement NAK left before write %0d was done (done %0d)",
+                              qp.qpn, qp.entries[index].seq, done));
+      qp.last_ack_index = index;
+      qp.fatal_seen = 1;
+      qp.stopped = 1;
+
+      // Later jobs were killed, so an Atomic among them never wrote its word.
+      foreach (qp.entries[i]) begin
+        entry_c e = qp.entries[i];
+        if (!e.responds || e.ended) continue;
+        e.ended = 1;
+        if (e.atomic && e.fresh) loose_word[e.va + qp.iova_offset] = 1;
+      end
     endfunction
 
     // Give the syndrome an ACK entry leaves with
@@ -557,6 +587,11 @@ package resp_rd_spec_pkg;
         for (int i = qp.last_ack_index + 1; i < job_index; i++) begin
           entry_c e = qp.entries[i];
           if (i <= qp.ack_floor) continue;
+          if ((e.kind == KIND_ACK || e.kind == KIND_NAK) && d.syn == SYN_NAK_REM_OP &&
+              qp.err_seq >= 0 && !seq_passed(e.seq, qp.err_seq)) begin
+            placement_nak(qp, i, d, done);
+            return;
+          end
           if ((e.kind == KIND_ACK || e.kind == KIND_NAK) && e.psn == d.psn && e.msn == d.msn &&
               ack_syndrome(qp, e) == d.syn) begin
             if (!seq_passed(e.seq, done))
@@ -709,9 +744,12 @@ package resp_rd_spec_pkg;
     function bit idle();
       foreach (qps[q]) begin
         if (open_jobs(qps[q]) != 0) return 0;
+        if (qps[q].stopped) continue;
         if (qps[q].ring_writes.size() != 0 || qps[q].result_writes.size() != 0) return 0;
       end
-      foreach (value_writes[a]) if (value_writes[a].size() != 0) return 0;
+      foreach (value_writes[a])
+        if (value_writes[a].size() != 0 && !qps[value_write_owner[a]].stopped && !loose_word.exists(a))
+          return 0;
       return 1;
     endfunction
 

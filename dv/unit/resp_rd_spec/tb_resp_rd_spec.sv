@@ -81,6 +81,8 @@ module tb_resp_rd_spec;
   logic wnote_valid = 1'b0;
   logic [`BSR_WSEQ_W-1:0] wnote_seq = '0;
   logic [`BSR_SLOT_W-1:0] wnote_slot = '0;
+  logic [`BSR_PSN_W-1:0] wnote_psn = '0;
+  logic [`BSR_MSN_W-1:0] wnote_msn = '0;
   logic [`BSR_WSEQ_W-1:0] wr_done_seq;
   logic [`BSR_WSEQ_W-1:0] wr_next_seq;
   logic wr_err_valid = 1'b0;
@@ -186,6 +188,8 @@ module tb_resp_rd_spec;
       .s_wnote_valid(wnote_valid),
       .s_wnote_seq(wnote_seq),
       .s_wnote_slot(wnote_slot),
+      .s_wnote_psn(wnote_psn),
+      .s_wnote_msn(wnote_msn),
       .s_wr_done_seq(wr_done_seq),
       .s_wr_next_seq(wr_next_seq),
       .s_wr_err_valid(wr_err_valid),
@@ -297,6 +301,8 @@ module tb_resp_rd_spec;
       "reset": test_reset();
       "evict": test_evict();
       "werr": test_write_error();
+      "werr_psn": test_write_error_psn();
+      "pin_err": test_pin_in_error();
       "random": test_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

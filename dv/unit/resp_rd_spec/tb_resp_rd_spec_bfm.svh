@@ -45,6 +45,8 @@
   int write_next = 0;
   int write_done = 0;
   int place_slots[$];
+  int place_psns[$];
+  int place_msns[$];
   longint unsigned bad_write_lo[$];
   longint unsigned bad_write_hi[$];
   int failed_write = -1;
@@ -125,6 +127,8 @@
       write_next = first_write;
       write_done = first_write;
       place_slots.delete();
+      place_psns.delete();
+      place_msns.delete();
       place_now = 0;
       wr_req_ready <= 1'b0;
     end else begin
@@ -144,7 +148,11 @@
         wnote_valid <= 1'b1;
         wnote_seq <= write_next[15:0];
         model.write_slot[write_next & 16'hFFFF] = place_slots[0];
+        model.write_psn[write_next & 16'hFFFF] = place_psns[0];
+        model.write_msn[write_next & 16'hFFFF] = place_msns[0];
         wnote_slot <= place_slots.pop_front();
+        wnote_psn <= place_psns.pop_front();
+        wnote_msn <= place_msns.pop_front();
         last_placed = write_next;
         write_next++;
       end else if (wr_req_valid && wr_req_ready) begin

@@ -121,12 +121,14 @@
     entry_port.put(1);
   endtask
 
-  // Issue placement writes
-  task automatic place_writes(int slot, int count, bit hold = 0, bit error = 0);
+  // Issue placement writes of the request at a PSN, which carry the MSN before it
+  task automatic place_writes(int slot, int count, int psn, int msn, bit hold = 0, bit error = 0);
     for (int i = 0; i < count; i++) begin
       place_hold_next = hold && i == count - 1;
       place_error_next = error && i == count - 1;
       place_slots.push_back(slot);
+      place_psns.push_back(psn & PSN_MASK);
+      place_msns.push_back(msn & PSN_MASK);
       while (place_slots.size() != 0) @(posedge clk);
     end
   endtask
@@ -159,7 +161,7 @@
   // Place a one-packet Send and acknowledge it
   task automatic do_send(qp_c qp, bit ack_now, int write_count, bit hold = 0, bit error = 0);
     entry_c e;
-    place_writes(qp.slot, write_count, hold, error);
+    place_writes(qp.slot, write_count, next_psn[qp.id], cur_msn[qp.id], hold, error);
     cur_msn[qp.id]++;
     e = make_entry(KIND_ACK, qp, next_psn[qp.id], cur_msn[qp.id]);
     e.ack_now = ack_now;
@@ -251,22 +253,12 @@
     qperr_pct = percent;
   endtask
 
-  function automatic bit ack_pending(qp_c qp);
-    if (qp == null || qp.stopped) return 0;
-    for (int i = qp.entries.size() - 1; i > qp.last_ack_index; i--) begin
-      if (qp.entries[i].kind == KIND_JOB) return 0;
-      if (qp.entries[i].kind == KIND_ACK) return 1;
-    end
-    return 0;
-  endfunction
-
   task automatic finish_test();
     drain("end of test");
     model.coalesce = ack_coalesce;
     model.final_check();
-    // A slot keeps one pin while an ACK without AckReq waits to be coalesced.
     foreach (slot_pins[slot])
-      if (slot_pins[slot] != 0 && !(slot_pins[slot] == 1 && ack_pending(model.qp_by_slot(slot)))) begin
+      if (slot_pins[slot] != 0) begin
         qp_c qp = model.qp_by_slot(slot);
         fail($sformatf("slot %0d holds %0d pins at the end", slot, slot_pins[slot]));
         if (qp != null)
@@ -977,6 +969,170 @@
       do_send(lapped, 1, 1);
       drain("duplicates after the failed ring entry");
     end
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Placement errors under coalesced ACKs
+
+  // Send one packet of a message without a response of its own
+  task automatic send_packet(qp_c qp, bit ack_now, bit last, bit hold = 0, bit error = 0);
+    entry_c e;
+    place_writes(qp.slot, 1, next_psn[qp.id], cur_msn[qp.id], hold, error);
+    if (last) cur_msn[qp.id]++;
+    e = make_entry(KIND_ACK, qp, next_psn[qp.id], cur_msn[qp.id]);
+    e.ack_now = ack_now;
+    next_psn[qp.id] = psn_add(next_psn[qp.id], 1);
+    send_entry(qp, e);
+  endtask
+
+  // Compare the descriptors of a QP from a log position with the expected ACKs and NAKs
+  task automatic expect_acks(qp_c qp, int from, int psns[$], byte unsigned syns[$], int msns[$],
+                             string what);
+    int seen = 0;
+    for (int i = from; i < td_log.size(); i++) begin
+      if (td_log[i].slot != qp.slot) continue;
+      if (seen >= psns.size()) begin
+        fail($sformatf("%s: extra descriptor %s", what, model.show(td_log[i])));
+      end else if (td_log[i].opcode != OP_ACK || td_log[i].psn != psns[seen] ||
+                   td_log[i].syn != syns[seen] || td_log[i].msn != msns[seen]) begin
+        fail($sformatf("%s: descriptor %0d is %s, expected syndrome 0x%02h PSN 0x%06h MSN %0d", what,
+                       seen, model.show(td_log[i]), syns[seen], psns[seen], msns[seen]));
+      end
+      seen++;
+    end
+    if (seen < psns.size()) fail($sformatf("%s: %0d descriptors, expected %0d", what, seen, psns.size()));
+    else $display("resp_rd_spec: %s: %0d descriptors as expected", what, seen);
+  endtask
+
+  task automatic test_write_error_psn();
+    qp_c qp;
+    int from;
+    int held;
+    int failed_psn;
+    int failed_msn;
+    int ack_psn;
+    ack_coalesce = 8'd8;
+
+    $display("resp_rd_spec: cycle %0d: Write without AckReq fails late under a later AckReq", cycle);
+    new_qp(qp, 80, 16'h0800, 2, 16, 0, 24'h00_0100, 10);
+    do_send(qp, 1, 1);
+    drain("first Write");
+    from = td_log.size();
+    failed_psn = next_psn[qp.id];
+    failed_msn = cur_msn[qp.id];
+    do_send(qp, 0, 1, 1, 1);
+    held = last_placed;
+    do_send(qp, 1, 1);
+    wait_cycles(1500);
+    release_write(held);
+    drain("late failure");
+    expect_acks(qp, from, '{failed_psn}, '{SYN_NAK_REM_OP}, '{failed_msn}, "late failure");
+
+    $display("resp_rd_spec: cycle %0d: the same with a NAK-sequence owed for the next PSN", cycle);
+    new_qp(qp, 81, 16'h0801, 2, 16, 0, 24'h00_0200, 20);
+    do_send(qp, 1, 1);
+    drain("first Write");
+    from = td_log.size();
+    failed_psn = next_psn[qp.id];
+    failed_msn = cur_msn[qp.id];
+    do_send(qp, 0, 1, 1, 1);
+    held = last_placed;
+    begin
+      entry_c e = make_entry(KIND_NAK, qp, next_psn[qp.id], cur_msn[qp.id]);
+      e.syn = SYN_NAK_SEQ;
+      send_entry(qp, e);
+    end
+    wait_cycles(1500);
+    release_write(held);
+    drain("failure with a NAK-sequence");
+    expect_acks(qp, from, '{failed_psn}, '{SYN_NAK_REM_OP}, '{failed_msn}, "failure with a NAK-sequence");
+
+    $display("resp_rd_spec: cycle %0d: Send Middle fails between a Send First and Last", cycle);
+    new_qp(qp, 82, 16'h0802, 2, 16, 0, 24'h00_0300, 30);
+    from = td_log.size();
+    send_packet(qp, 0, 0);
+    failed_psn = next_psn[qp.id];
+    failed_msn = cur_msn[qp.id];
+    send_packet(qp, 0, 0, 1, 1);
+    held = last_placed;
+    send_packet(qp, 1, 1);
+    wait_cycles(1500);
+    release_write(held);
+    drain("failed Send Middle");
+    expect_acks(qp, from, '{failed_psn}, '{SYN_NAK_REM_OP}, '{failed_msn}, "failed Send Middle");
+
+    $display("resp_rd_spec: cycle %0d: failure behind a fenced ACK, then a queued Read", cycle);
+    new_qp(qp, 83, 16'h0803, 2, 16, 0, 24'h00_0400, 40);
+    from = td_log.size();
+    ack_psn = next_psn[qp.id];
+    do_send(qp, 1, 1, 1);
+    held = last_placed;
+    failed_psn = next_psn[qp.id];
+    failed_msn = cur_msn[qp.id];
+    do_send(qp, 0, 1, 0, 1);
+    do_send(qp, 1, 1);
+    do_read(qp, read_base(qp), 700);
+    wait_cycles(1500);
+    release_write(held);
+    drain("failure behind a fenced ACK");
+    expect_acks(qp, from, '{ack_psn, failed_psn}, '{SYN_ACK, SYN_NAK_REM_OP},
+                '{failed_msn, failed_msn}, "failure behind a fenced ACK");
+
+    $display("resp_rd_spec: cycle %0d: two failed Writes whose errors come in reverse order", cycle);
+    new_qp(qp, 84, 16'h0804, 2, 16, 0, 24'h00_0500, 50);
+    from = td_log.size();
+    failed_psn = next_psn[qp.id];
+    failed_msn = cur_msn[qp.id];
+    do_send(qp, 0, 1, 1, 1);
+    held = last_placed;
+    do_send(qp, 0, 1, 0, 1);
+    do_send(qp, 1, 1);
+    wait_cycles(1500);
+    release_write(held);
+    drain("errors in reverse order");
+    expect_acks(qp, from, '{failed_psn}, '{SYN_NAK_REM_OP}, '{failed_msn}, "errors in reverse order");
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Pins of a QP that is moved to ERR
+
+  task automatic expect_no_pins(qp_c qp, string what);
+    logic [191:0] slice;
+    if (slot_pins.exists(qp.slot) && slot_pins[qp.slot] != 0)
+      fail($sformatf("%s: slot %0d holds %0d pins", what, qp.slot, slot_pins[qp.slot]));
+    else $display("resp_rd_spec: %s: slot %0d holds no pin", what, qp.slot);
+    writeback(qp, slice);
+  endtask
+
+  task automatic test_pin_in_error();
+    qp_c qp;
+    ack_coalesce = 8'd4;
+
+    // The QP is moved to ERR after each Send First, so no later entry comes.
+    $display("resp_rd_spec: cycle %0d: Send First without AckReq, then nothing", cycle);
+    new_qp(qp, 90, 16'h0900, 2, 16, 0, 24'h00_0100, 0);
+    send_packet(qp, 0, 0);
+    drain("Send First");
+    expect_no_pins(qp, "Send First");
+
+    $display("resp_rd_spec: cycle %0d: Send First without AckReq behind a Read", cycle);
+    new_qp(qp, 91, 16'h0901, 2, 16, 0, 24'h00_0200, 0);
+    do_read(qp, read_base(qp), 700);
+    send_packet(qp, 0, 0);
+    drain("Send First behind a Read");
+    expect_no_pins(qp, "Send First behind a Read");
+
+    $display("resp_rd_spec: cycle %0d: Send First without AckReq behind a fenced ACK", cycle);
+    new_qp(qp, 92, 16'h0902, 2, 16, 0, 24'h00_0300, 0);
+    do_send(qp, 1, 1, 1);
+    begin
+      int held = last_placed;
+      send_packet(qp, 0, 0);
+      wait_cycles(200);
+      release_write(held);
+    end
+    drain("Send First behind a fenced ACK");
+    expect_no_pins(qp, "Send First behind a fenced ACK");
   endtask
 
   //--------------------------------------------------------------------------
