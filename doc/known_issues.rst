@@ -621,11 +621,6 @@ Weaknesses
        wait queue, not until its CQE is written. EQEs take the write register
        ahead of CQEs, so the EQE can reach host memory a few cycles before
        that CQE.
-   * - Pin of a coalesced ACK in ERR
-     - In ``resp_rqflush_srq``, a Send First without AckReq followed by the
-       move to ERR left one of six pins unreturned, which points at the ACK
-       snapshot that ``bsr_resp_rd`` holds for a QP that answers nothing
-       more. The test sets AckReq to avoid it. Not analysed further.
    * - One flush read at a time
      - Each flush engine reads at most eight WQEs per host read latency and
        takes one range at a time, so one QP with a long SQ or RQ delays the

@@ -781,8 +781,7 @@ task automatic test_rqflush_srq();
   srq_table_write(4, SRQ_BASE, 5);
   post_srq(4, SRQ_BASE, 5, 0, 4, buffer);
   add_delay(200);
-  // AckReq on the first packet, so that no coalesced ACK keeps its pin once the QP is in ERR
-  add_packet(26, OP_SEND_FIRST, psn_a, 256, 1, 0, 0, 0, 0, 0);
+  add_packet(26, OP_SEND_FIRST, psn_a, 256, 0, 0, 0, 0, 0, 0);
   add_packet(27, OP_SEND_ONLY, psn_b, 64, 1, 0, 0, 0, 0, 0);
   add_delay(400);
   add_rq_flush(26, 1, 1, 64'h5B00_0000 + (longint'(4) << 16), 0);
@@ -1275,8 +1274,7 @@ task automatic test_srq_limit_flush();
   srq_send(50, psn_b, 64, sends);
   drain();
 
-  // AckReq on the Send First, so that no coalesced ACK keeps its pin once the QP is in ERR
-  add_packet(49, OP_SEND_FIRST, psn_a, 256, 1, 0, 0, 0, 0, 0);
+  add_packet(49, OP_SEND_FIRST, psn_a, 256, 0, 0, 0, 0, 0, 0);
   add_rq_flush(49, 1, 1, 64'h5B00_0000 + (longint'(srqn) << 16) + 1, 1);
   drain();
   final_checks(0);
