@@ -538,6 +538,13 @@ registers                       28,231                28,231                27,4
 RAM macros                      189                   189                   125
 =============================== ===================== ===================== =====================
 
+The NAK of a failed placement write widened the write number table to 58 bits and the slice word
+to 256 bits, which take the same macros as before, and the job pool compares the write number of
+every job at admission with a failed write. The 200G run of that design meets 2,083 ps with 63 ps
+of estimated slack (-548 ps before buffering), with 133,075 cells, 28,083 registers and 125
+macros. Its worst path is ``u_serve.u_jobs.p1_job_reg`` to ``u_serve.u_pay.ring_used_reg``, and
+the path from ``s_wr_done_seq`` to the job RAM now has 91 ps. The 400G build was not run again.
+
 Waiting list and yield (not built)
 ----------------------------------
 
