@@ -543,7 +543,9 @@ to 256 bits, which take the same macros as before, and the job pool compares the
 every job at admission with a failed write. The 200G run of that design meets 2,083 ps with 63 ps
 of estimated slack (-548 ps before buffering), with 133,075 cells, 28,083 registers and 125
 macros. Its worst path is ``u_serve.u_jobs.p1_job_reg`` to ``u_serve.u_pay.ring_used_reg``, and
-the path from ``s_wr_done_seq`` to the job RAM now has 91 ps. The 400G build was not run again.
+the path from ``s_wr_done_seq`` to the job RAM now has 91 ps. The 400G run meets with 23 ps on
+the path from ``u_serve.u_pay.u_xlate_queue.rd_ptr_reg`` to ``m_mchk_len``, which the change does
+not touch, with 138,551 cells, 28,839 registers and 189 macros.
 
 Waiting list and yield (not built)
 ----------------------------------
