@@ -105,6 +105,13 @@ direction, so many requests in flight reach the full bus rate.
    * - ``inject_errors(is_write, count, resp, lo, hi)``
      - The next ``count`` matching accesses get ``resp``; counted rules win
        over ranges
+   * - ``add_read_beat_errors(lo, hi, resp)``
+     - Every read beat whose bytes overlap ``[lo, hi)`` gets ``resp``, and
+       the other beats of the burst OKAY
+   * - ``hold_writes(lo, hi, cycles)``, ``clear_holds()``
+     - A write that stores a byte in ``[lo, hi)`` lands and is answered
+       ``cycles`` late. Later writes of its ID wait for it, and writes of
+       other IDs do not
    * - ``count_writes(lo, hi)``
      - Count the writes that land on each byte of ``[lo, hi)`` in
        ``write_count``, indexed by address
@@ -388,7 +395,8 @@ engine. Each prints its progress and ends with ``TEST PASSED`` or
        the ICRC and the checksums, and rebuilds each frame byte for byte
    * - ``tb_axi_mem_selftest``
      - Writes and reads with backpressure, out-of-order and interleaved read
-       data, error injection, latency, full read bandwidth and the write hook,
+       data, error injection on whole bursts and on single beats, held
+       writes, latency, full read bandwidth and the write hook,
        against the test's own copy of memory
    * - ``tb_link_selftest``
      - Two MACs and the link: a clean path, explicit and random faults, a

@@ -136,11 +136,19 @@ module bsr_tb_axi_mem #(
     int        remaining;
   } error_rule_t;
 
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    int unsigned     cycles;
+  } hold_rule_t;
+
   read_t       reads[$];
   write_t      aw_q[$];
   wbeat_t      w_q[$];
   bresp_t      b_q[$];
   error_rule_t error_rules[$];
+  error_rule_t beat_error_rules[$];
+  hold_rule_t  hold_rules[$];
   int unsigned b_current_tag;
   int unsigned next_tag;
   int unsigned read_current_tag;
@@ -227,6 +235,48 @@ module bsr_tb_axi_mem #(
 
   function automatic void clear_errors();
     error_rules.delete();
+    beat_error_rules.delete();
+  endfunction
+
+  // Read beats whose bytes overlap [lo, hi) answer resp, the other beats of the burst OKAY
+  function automatic void add_read_beat_errors(longint unsigned lo, longint unsigned hi, bit [1:0] resp);
+    error_rule_t r;
+    r = '{is_write: 0, lo: lo, hi: hi, resp: resp, remaining: -1};
+    beat_error_rules.push_back(r);
+  endfunction
+
+  function automatic bit [1:0] beat_resp(longint unsigned addr);
+    foreach (beat_error_rules[i]) begin
+      if (addr < beat_error_rules[i].hi && addr + KEEP_W > beat_error_rules[i].lo) begin
+        error_responses++;
+        return beat_error_rules[i].resp;
+      end
+    end
+    return RESP_OKAY;
+  endfunction
+
+  // Writes that store a byte in [lo, hi) land and answer that many cycles late
+  function automatic void hold_writes(longint unsigned lo, longint unsigned hi, int unsigned cycles);
+    hold_rule_t r;
+    r = '{lo: lo, hi: hi, cycles: cycles};
+    hold_rules.push_back(r);
+  endfunction
+
+  function automatic void clear_holds();
+    hold_rules.delete();
+  endfunction
+
+  function automatic int unsigned hold_of(int unsigned tag);
+    int unsigned most = 0;
+    if (hold_rules.size() == 0 || !pend_addr.exists(tag)) return 0;
+    foreach (pend_addr[tag][k]) begin
+      foreach (hold_rules[i]) begin
+        if (pend_addr[tag][k] >= hold_rules[i].lo && pend_addr[tag][k] < hold_rules[i].hi &&
+            hold_rules[i].cycles > most)
+          most = hold_rules[i].cycles;
+      end
+    end
+    return most;
   endfunction
 
   function automatic bit [1:0] pick_resp(bit is_write, longint unsigned lo, longint unsigned hi);
@@ -466,7 +516,7 @@ module bsr_tb_axi_mem #(
           r.resp = aw_q[0].resp;
           r.addr = aw_q[0].addr;
           r.len = (aw_q[0].len + 1) * KEEP_W - (aw_q[0].addr % KEEP_W);
-          r.due = cycle + write_latency;
+          r.due = cycle + write_latency + hold_of(r.tag);
           // keep the writes of one ID landing in their order
           foreach (b_q[j]) if (b_q[j].id == r.id && b_q[j].due > r.due) r.due = b_q[j].due;
           r.committed = 0;
@@ -528,7 +578,8 @@ module bsr_tb_axi_mem #(
           s_axi_rvalid <= 1'b1;
           s_axi_rid <= reads[i].id;
           s_axi_rdata <= read_beat_data(beat_addr(reads[i].addr, reads[i].beat));
-          s_axi_rresp <= reads[i].resp;
+          s_axi_rresp <= reads[i].resp != RESP_OKAY ? reads[i].resp :
+                         beat_resp(beat_addr(reads[i].addr, reads[i].beat));
           s_axi_rlast <= (reads[i].beat == reads[i].len);
         end else begin
           s_axi_rvalid <= 1'b0;

@@ -117,6 +117,9 @@ module tb_axi_mem_selftest;
   int unsigned resp_errors_seen;
   longint unsigned first_beat_latency;
   longint unsigned cycle;
+  longint unsigned beat_error_lo;
+  longint unsigned beat_error_hi;
+  bit [ID_W-1:0] b_order[$];
   int last_rid = -1;
   bit last_rlast = 1'b1;
 
@@ -158,6 +161,7 @@ module tb_axi_mem_selftest;
           req_t r;
           int unsigned beat;
           longint unsigned base;
+          bit [1:0] want_resp;
           r = open_reads[rid];
           beat = read_beat[rid];
           if (beat == 0 && first_beat_latency == 0) first_beat_latency = cycle - r.issue_cycle;
@@ -165,10 +169,12 @@ module tb_axi_mem_selftest;
           last_rid = rid;
           last_rlast = rlast;
           base = (r.addr & ~longint'(KEEP_W - 1)) + beat * KEEP_W;
-          if (rresp != r.resp)
-            fail($sformatf("read %h beat %0d resp %0d, expected %0d", r.addr, beat, rresp, r.resp));
+          want_resp = r.resp;
+          if (want_resp == 2'b00 && base < beat_error_hi && base + KEEP_W > beat_error_lo) want_resp = 2'b10;
+          if (rresp != want_resp)
+            fail($sformatf("read %h beat %0d resp %0d, expected %0d", r.addr, beat, rresp, want_resp));
           if (rresp != 2'b00) resp_errors_seen++;
-          for (int i = 0; i < KEEP_W && r.resp == 2'b00; i++) begin
+          for (int i = 0; i < KEEP_W && want_resp == 2'b00; i++) begin
             if (rdata[8 * i +: 8] !== expect_byte(base + i)) begin
               fail($sformatf("read %h byte %h got %h expected %h", r.addr, base + i,
                              rdata[8 * i +: 8], expect_byte(base + i)));
@@ -227,6 +233,7 @@ module tb_axi_mem_selftest;
         else begin
           if (bresp != b_expect[0]) fail($sformatf("BRESP %0d, expected %0d", bresp, b_expect[0]));
           if (bresp != 2'b00) resp_errors_seen++;
+          b_order.push_back(bid);
           void'(b_expect.pop_front());
         end
         writes_finished++;
@@ -350,6 +357,56 @@ module tb_axi_mem_selftest;
     wait_idle(20000, "error accesses");
     if (resp_errors_seen != 4 + 2) fail($sformatf("%0d error beats seen, 6 expected", resp_errors_seen));
     u_mem.clear_errors();
+
+    // Error on single beats of a burst
+    $display("tb_axi_mem_selftest: read beat errors");
+    beat_error_lo = 64'h3_8000 + 2 * KEEP_W + 5;
+    beat_error_hi = 64'h3_8000 + 4 * KEEP_W - 9;
+    u_mem.add_read_beat_errors(beat_error_lo, beat_error_hi, 2'b10);
+    resp_errors_seen = 0;
+    queue_read(3, 64'h3_8000, 7, 2'b00);
+    queue_read(4, 64'h3_8000 + 3 * KEEP_W, 0, 2'b00);
+    queue_read(5, 64'h3_8000 + 4 * KEEP_W, 3, 2'b00);
+    wait_idle(20000, "beat error reads");
+    if (resp_errors_seen != 3) fail($sformatf("%0d error beats seen, 3 expected", resp_errors_seen));
+    u_mem.clear_errors();
+    beat_error_lo = 0;
+    beat_error_hi = 0;
+
+    // Held writes: the held one lands late, a later one of its ID waits for it, another ID passes
+    $display("tb_axi_mem_selftest: held writes");
+    wait_idle(20000, "writes before the hold");
+    u_mem.set_backpressure(100, 100);
+    valid_pct = 100;
+    ready_pct = 100;
+    u_mem.set_latency(20, 30);
+    u_mem.hold_writes(64'h4_0000, 64'h4_0000 + KEEP_W, 500);
+    b_order.delete();
+    begin
+      int unsigned first_log;
+      longint unsigned issued;
+      longint unsigned landed[longint unsigned];
+      first_log = u_mem.write_log.size();
+      issued = cycle;
+      queue_write(6, 64'h4_0000, 0, 2'b00);
+      queue_write(6, 64'h4_1000, 1, 2'b00);
+      queue_write(9, 64'h4_2000, 0, 2'b00);
+      queue_write(9, 64'h4_2000 + 4 * KEEP_W, 0, 2'b00);
+      wait_idle(5000, "held writes");
+      for (int k = first_log; k < u_mem.write_log.size(); k++)
+        landed[u_mem.write_log[k].addr] = u_mem.write_log[k].cycle - issued;
+      $display("tb_axi_mem_selftest: held write after %0d cycles, its ID's next after %0d, other ID after %0d",
+               landed[64'h4_0000], landed[64'h4_1000], landed[64'h4_2000]);
+      if (landed.num() != 4) fail($sformatf("%0d held-phase writes landed, 4 expected", landed.num()));
+      else begin
+        if (landed[64'h4_0000] < 530) fail("held write landed early");
+        if (landed[64'h4_1000] < landed[64'h4_0000]) fail("a write passed an older held write of its ID");
+        if (landed[64'h4_2000] >= landed[64'h4_0000]) fail("a write of another ID waited for the held write");
+      end
+      if (b_order.size() != 4 || b_order[0] != 9 || b_order[1] != 9 || b_order[2] != 6 || b_order[3] != 6)
+        fail($sformatf("B order %p, expected the two of ID 9 before the two of ID 6", b_order));
+    end
+    u_mem.clear_holds();
 
     // Latency and bandwidth
     $display("tb_axi_mem_selftest: latency and bandwidth");
