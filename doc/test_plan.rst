@@ -1167,6 +1167,88 @@ CQ write into its entries and checks each one for its slot, content and order.
        requester completions pass meanwhile, and all 450 are written in
        order once the write completes.
 
+Ordering, flush and recovery at the ports
+-----------------------------------------
+
+The ``top_fault_*`` tests run one engine against the scripted peer and drive
+only legal inputs at the ports of ``bsr_top``. Each runs in both builds
+(``_200g`` and ``_400g``). Two knobs of the host memory model shape them:
+``hold_writes`` lands the writes to a range late while the writes of one ID
+keep their order, and ``add_read_beat_errors`` fails single beats of a read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and checks
+   * - ``top_fault_overlap_write``, ``_send_write``, ``_write_send``
+     - A Write or Send of 3 bytes at ``x`` and a Write or Send of 252 bytes
+       at ``x + 2``, both with AckReq, back to back. The first placement
+       lands 800 cycles late. When the ACK of the second PSN leaves, byte
+       ``x + 2`` must hold the second message's value, and the memory image
+       must match the model at the end.
+   * - ``top_fault_overlap_read``
+     - Two signaled Reads of 256 bytes into ``y`` and ``y + 128``, answered
+       in order, the first placement 800 cycles late. When the second Read's
+       CQE appears, its 256 bytes must hold its own data.
+   * - ``top_fault_err_requests``, ``_late``
+     - After a warm-up Send, a Send of 6 packets, a Read, a Write, a
+       Fetch-and-Add and a Send are rung with a host read latency of 150,
+       and ``ERROR`` follows at once or 110 cycles later. Five CQEs with
+       status 5 must arrive, no request may leave more than 40 cycles after
+       the command is seen done, and none after the flush CQE of its WQE.
+   * - ``top_fault_err_payload``
+     - After a warm-up Send, two Sends are rung, the payload read of the
+       first failing with SLVERR. They complete with status 2 and 5, and no
+       request may leave after the first of these CQEs.
+   * - ``top_fault_nak_psn``, ``_lost``
+     - A Write at ``p`` is acknowledged. The placement of the Write at
+       ``p + 1`` (no AckReq) fails with SLVERR 1,500 cycles late, and a Write
+       with AckReq follows at ``p + 2``, or at ``p + 3`` with ``p + 2`` lost.
+       The only answer must be one NAK with remote operation error at PSN
+       ``p + 1`` and MSN 1.
+   * - ``top_fault_msix_pending``
+     - A receive completion raises an EQE of type 0 on EQ 2, whose vector 9
+       is masked. No MSI-X write may land while it is masked, bit 9 of the
+       Pending Bit Array (``0x1400``) must read 1, exactly one write of the
+       entry's address and data must land within 1,000 cycles of the
+       unmask, and the bit must then read 0.
+   * - ``top_fault_invalidate_send_first``
+     - A Send First without AckReq binds one of two receive WQEs. After
+       ``ERROR``, both flush CQEs and ``MODIFY`` to RESET, ``INVALIDATE``
+       must be done within 200,000 cycles.
+   * - ``top_fault_resp_search``
+     - Six QPs with chains of 6 to 16 one-packet Reads, Atomics, Sends and
+       Writes, answered in order, two QPs at a time with 5 cycles between
+       frames. Every WQE must complete as the model predicts, nothing may
+       be sent again, and ``RX_NO_ROOM``, ``RETRANSMIT`` and ``TIMEOUT`` must
+       stay 0.
+   * - ``top_fault_resend_batch``
+     - Six WQEs of 13 packets with a host read latency of 480 and a write
+       latency of 40. The peer loses the third packet and NAKs the fourth.
+       The first resent packet must leave within 150 cycles plus the read
+       latency plus 32 cycles of transit.
+   * - ``top_fault_flush_beats``
+     - Eight Writes are rung with the scheduler off, then ``ERROR``. The
+       beats of SQ slots 2 and 3 return SLVERR. Slots 2 and 3 must complete
+       with status 5, ``WR_ID``, ``BYTE_LEN`` and ``OPCODE`` zero, and the
+       others with their own fields.
+   * - ``top_fault_writeback_flush``
+     - A Send completes, ``INVALIDATE`` meets a writeback SLVERR (status 6),
+       and a new WQE fills the QP again. One EQE of type 5 must follow, and
+       no SQ index may complete twice.
+   * - ``top_fault_err_order``
+     - A Send, a Read of 3 responses and a Send, where the Send gets no
+       answer and the Read's first response is a Middle. The CQEs must have
+       status 5, 7 and 5, an EQE of type 1 must follow, and no checker may
+       fire.
+   * - ``top_fault_reset_wready``
+     - Register writes whose responses are never taken fill the write
+       channels. Reset is asserted while ``wvalid`` waits for ``wready``,
+       and the master drops ``wvalid`` with it. No checker may fire, and
+       the register port must answer after the reset.
+
 Targets
 -------
 

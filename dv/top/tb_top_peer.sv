@@ -780,6 +780,7 @@ module tb_top_peer;
   `include "tests_minrate.svh"
   `include "tests_ird.svh"
   `include "tests_soak_peer.svh"
+  `include "tests_faults.svh"
 
   initial begin
     #0;
@@ -857,6 +858,23 @@ module tb_top_peer;
       "top_rd_dup_gbn": test_rd_dup_gbn();
       "top_loop_atomic": test_loop_atomic();
       "top_soak_peer": test_soak_peer();
+      "top_fault_overlap_write": test_fault_overlap("write_write");
+      "top_fault_overlap_send_write": test_fault_overlap("send_write");
+      "top_fault_overlap_write_send": test_fault_overlap("write_send");
+      "top_fault_overlap_read": test_fault_overlap_read();
+      "top_fault_err_requests": test_fault_err_requests(0);
+      "top_fault_err_requests_late": test_fault_err_requests(110);
+      "top_fault_err_payload": test_fault_err_payload();
+      "top_fault_nak_psn": test_fault_nak_psn(0);
+      "top_fault_nak_psn_lost": test_fault_nak_psn(1);
+      "top_fault_msix_pending": test_fault_msix_pending();
+      "top_fault_invalidate_send_first": test_fault_invalidate_send_first();
+      "top_fault_resp_search": test_fault_resp_search();
+      "top_fault_resend_batch": test_fault_resend_batch();
+      "top_fault_flush_beats": test_fault_flush_beats();
+      "top_fault_writeback_flush": test_fault_writeback_flush();
+      "top_fault_err_order": test_fault_err_order();
+      "top_fault_reset_wready": test_fault_reset_wready();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (u_dut.u_host.errors != 0) fail($sformatf("%0d register access errors", u_dut.u_host.errors));
