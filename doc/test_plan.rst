@@ -1221,7 +1221,8 @@ keep their order, and ``add_read_beat_errors`` fails single beats of a read.
    * - ``top_fault_resp_search``
      - Six QPs with chains of 6 to 16 one-packet Reads, Atomics, Sends and
        Writes, answered in order, two QPs at a time with 5 cycles between
-       frames. Every WQE must complete as the model predicts, nothing may
+       frames and a host write latency of 40. Every WQE must complete as the
+       model predicts, nothing may
        be sent again, and ``RX_NO_ROOM``, ``RETRANSMIT`` and ``TIMEOUT`` must
        stay 0.
    * - ``top_fault_resend_batch``

@@ -504,12 +504,11 @@
     int unsigned total = 0;
     int unsigned taken = 0;
     int unsigned resent = 0;
-    int unsigned group = 2;
-    int unsigned gap = 5;
     stat_vec_t stat;
     bsr_tb_frame f;
 
     setup();
+    u_dut.u_host.u_mem.write_latency = 40;
     for (int q = 0; q < NQP; q++) begin
       qp_cfg_t cfg;
       cfg = peer_cfg(QPN_BASE + q, PEER_QPN_BASE + q);
@@ -527,8 +526,6 @@
         bytes_t data;
         int unsigned op;
         op = pattern[(k + q) % 16];
-        if ($test$plusargs("sparse")) op = k % 8 == 0 ? `BSR_WQE_READ : k % 8 == 7 ? `BSR_WQE_FETCH_ADD :
-                                           k % 2 ? `BSR_WQE_SEND : `BSR_WQE_WRITE;
         w = '{default: '0};
         w.opcode = op;
         w.wr_id = 64'hE600_0000 + q * 256 + k;
@@ -586,12 +583,10 @@
     end
     note($sformatf("%0d of %0d requests taken", taken, total));
 
-    // Answer in order, a group of QPs at a time, with a fixed gap between frames
-    void'($value$plusargs("group=%d", group));
-    void'($value$plusargs("gap=%d", gap));
-    note($sformatf("responses to %0d QPs at a time, %0d cycles apart", group, gap));
-    for (int first = 0; first < NQP; first += group) for (int k = 0; k < 16; k++) begin
-      for (int q = first; q < first + group && q < NQP; q++) begin
+    // Answer in order, two QPs at a time, each QP's responses 10 cycles apart
+
+    for (int pair = 0; pair < NQP; pair += 2) for (int k = 0; k < 16; k++) begin
+      for (int q = pair; q < pair + 2; q++) begin
         roce_hdr_t h;
         bytes_t data;
         bytes_t none;
@@ -613,7 +608,7 @@
           u_link.b2a.inject(build_roce(h, none));
           void'(model.acknowledge(0, QPN_BASE + q, h.psn, h.msn));
         end
-        repeat (gap) @(posedge clk);
+        repeat (5) @(posedge clk);
       end
     end
 
