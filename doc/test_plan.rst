@@ -1192,6 +1192,11 @@ keep their order, and ``add_read_beat_errors`` fails single beats of a read.
      - Two signaled Reads of 256 bytes into ``y`` and ``y + 128``, answered
        in order, the first placement 800 cycles late. When the second Read's
        CQE appears, its 256 bytes must hold its own data.
+   * - ``top_fault_overlap_atomic``
+     - Two signaled Fetch-and-Adds on one remote word, both returning their
+       original value into the same 8 bytes, answered in order. Only the
+       first result write lands 800 cycles late. When the second CQE
+       appears, the buffer must hold the second original value.
    * - ``top_fault_err_requests``, ``_late``
      - After a warm-up Send, a Send of 6 packets, a Read, a Write, a
        Fetch-and-Add and a Send are rung with a host read latency of 150,

@@ -862,6 +862,7 @@ module tb_top_peer;
       "top_fault_overlap_send_write": test_fault_overlap("send_write");
       "top_fault_overlap_write_send": test_fault_overlap("write_send");
       "top_fault_overlap_read": test_fault_overlap_read();
+      "top_fault_overlap_atomic": test_fault_overlap_atomic();
       "top_fault_err_requests": test_fault_err_requests(0);
       "top_fault_err_requests_late": test_fault_err_requests(110);
       "top_fault_err_payload": test_fault_err_payload();

@@ -232,6 +232,77 @@
     req_check_memory();
   endtask
 
+  // Two Fetch-and-Adds into one local buffer; the first result is held
+  task automatic test_fault_overlap_atomic();
+    roce_hdr_t req[2];
+    longint unsigned y;
+    bit ok;
+    bit seen;
+    bit [63:0] want;
+    bit [23:0] s;
+
+    rd_setup(16, `BSR_PMTU_256, 14);
+    s = rd_cfg.sq_psn;
+    y = u_dut.u_host.alloc_data(8, 0);
+    model.watch(0, y, y + 8);
+    for (int k = 0; k < 2; k++) begin
+      sq_wqe_t w;
+      w = '{default: '0};
+      w.opcode = `BSR_WQE_FETCH_ADD;
+      w.len = 8;
+      w.wr_id = 64'hAD20_0000 + k + 1;
+      w.lkey = mr_key;
+      w.flags[`BSR_WQE_FLAG_SIGNALED] = 1;
+      w.laddr = u_dut.u_host.data_va(y);
+      w.raddr = PEER_VA + 64'h10000;
+      w.rkey = PEER_RKEY;
+      w.swap = 64'h1_0000_0001;
+      u_dut.u_host.post_send(RD_QPN, w);
+      model.post_send(0, RD_QPN, w);
+      rd_wqes.push_back(w);
+    end
+    u_dut.u_host.ring_sq(RD_QPN);
+    note($sformatf("two Fetch-and-Adds on one remote word, both results into %h", y));
+    rd_expect("first Fetch-and-Add", s, 20000, req[0], ok);
+    rd_expect("second Fetch-and-Add", s + 24'd1, 20000, req[1], ok);
+
+    // Hold only the first result write: the hold is cleared before the second answer
+    u_dut.u_host.u_mem.hold_writes(y, y + 8, 800);
+    peer_deliver(peer_atomic(req[0], 1));
+    repeat (200) @(posedge clk);
+    u_dut.u_host.u_mem.clear_holds();
+    peer_deliver(peer_atomic(req[1], 2));
+
+    // When the second CQE appears the buffer holds the second original value
+    seen = 0;
+    for (int n = 0; n < 20000 && !seen; n++) begin
+      cqe_t c;
+      @(posedge clk);
+      while (u_dut.u_host.poll_cq(SEND_CQN, c)) begin
+        completions++;
+        void'(model.check_cqe(0, c));
+        note($sformatf("CQE %s", cqe_text(c)));
+        if (c.wqe_idx == 1) begin
+          seen = 1;
+          for (int i = 0; i < 8; i++) begin
+            byte unsigned b;
+            void'(model.expected_byte(0, y + i, b));
+            want[8 * i +: 8] = b;
+          end
+          note($sformatf("second CQE written with %h at %h, expected %h", u_dut.u_host.u_mem.read64(y), y, want));
+          if (u_dut.u_host.u_mem.read64(y) != want)
+            fail($sformatf("the second Fetch-and-Add's CQE is written while %h holds %h, expected %h", y,
+                           u_dut.u_host.u_mem.read64(y), want));
+        end
+      end
+    end
+    if (!seen) fail("no CQE for the second Fetch-and-Add");
+    u_dut.u_host.ring_cq(SEND_CQN);
+    expect_completions("both Fetch-and-Adds", 3000);
+    req_quiet("after the Fetch-and-Adds", 3000);
+    req_check_memory();
+  endtask
+
   // Requests of WQEs flushed by ERROR must not follow the command
   task automatic test_fault_err_requests(input int unsigned delay);
     qp_cfg_t cfg;
