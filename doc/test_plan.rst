@@ -1223,13 +1223,14 @@ keep their order, and ``add_read_beat_errors`` fails single beats of a read.
      - A Send First without AckReq binds one of two receive WQEs. After
        ``ERROR``, both flush CQEs and ``MODIFY`` to RESET, ``INVALIDATE``
        must be done within 200,000 cycles.
-   * - ``top_fault_resp_search``
+   * - ``top_fault_resp_search``, ``_six``
      - Six QPs with chains of 6 to 16 one-packet Reads, Atomics, Sends and
-       Writes, answered in order, two QPs at a time with 5 cycles between
-       frames and a host write latency of 40. Every WQE must complete as the
-       model predicts, nothing may
-       be sent again, and ``RX_NO_ROOM``, ``RETRANSMIT`` and ``TIMEOUT`` must
-       stay 0.
+       Writes, answered in order at a host write latency of 40. The first
+       row answers two QPs at a time with 5 cycles between frames, and the
+       second all six at once with 3 cycles between frames and Reads of 8
+       bytes, which is less than half the line rate. Every WQE must complete
+       as the model predicts, nothing may be sent again, and ``RX_NO_ROOM``,
+       ``RETRANSMIT`` and ``TIMEOUT`` must stay 0.
    * - ``top_fault_resend_batch``
      - Six WQEs of 13 packets with a host read latency of 480 and a write
        latency of 40. The peer loses the third packet and NAKs the fourth.

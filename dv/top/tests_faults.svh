@@ -559,8 +559,10 @@
       fail($sformatf("INVALIDATE not done after 200,000 cycles, CMD_STATUS %h", status));
   endtask
 
-  // Six QPs with chains that mix Reads and Atomics with Sends and Writes, each answered in order
-  task automatic test_fault_resp_search();
+  // Six QPs with chains that mix Reads and Atomics with Sends and Writes, each answered in order by
+  // groups of QPs with a fixed gap between frames. A read length of 0 varies it along the chain.
+  task automatic test_fault_resp_search(input int unsigned group, input int unsigned gap,
+                                        input int unsigned read_len);
     localparam int unsigned NQP = 6;
     localparam int unsigned QPN_BASE = 16'h0140;
     localparam int unsigned PEER_QPN_BASE = 16'h01C0;
@@ -603,7 +605,7 @@
         w.lkey = mr_key;
         w.flags[`BSR_WQE_FLAG_SIGNALED] = 1;
         if (op == `BSR_WQE_READ) begin
-          w.len = 64 + 8 * k;
+          w.len = read_len != 0 ? read_len : 64 + 8 * k;
           addr = u_dut.u_host.alloc_data(w.len, 0);
           w.raddr = PEER_VA + 64'h1000 * q + 256 * k;
           model.watch(0, addr - 16, addr + w.len + 16);
@@ -679,7 +681,7 @@
           u_link.b2a.inject(build_roce(h, none));
           void'(model.acknowledge(0, QPN_BASE + q, h.psn, h.msn));
         end
-        repeat (5) @(posedge clk);
+        repeat (gap) @(posedge clk);
       end
     end
 
