@@ -436,7 +436,7 @@
     if (naks != 1) fail($sformatf("%0d NAKs with remote operation error, expected 1", naks));
   endtask
 
-  // A message for a masked vector waits in the Pending Bit Array stop_at the unmask
+  // A message for a masked vector waits in the Pending Bit Array until the unmask
   task automatic test_fault_msix_pending();
     qp_cfg_t cfg;
     bit [255:0] e;
@@ -656,10 +656,10 @@
     end
     note($sformatf("%0d of %0d requests taken", taken, total));
 
-    // Answer in order, two QPs at a time, each QP's responses 10 cycles apart
-
-    for (int pair = 0; pair < NQP; pair += 2) for (int k = 0; k < 16; k++) begin
-      for (int q = pair; q < pair + 2; q++) begin
+    // Answer in order, a group of QPs at a time
+    note($sformatf("answers to %0d QPs at a time, one frame every %0d cycles", group, gap));
+    for (int first = 0; first < NQP; first += group) for (int k = 0; k < 16; k++) begin
+      for (int q = first; q < first + group && q < NQP; q++) begin
         roce_hdr_t h;
         bytes_t data;
         bytes_t none;
