@@ -123,6 +123,10 @@ module bsr_req_comp #(
   localparam [JOB_CW:0] JOB_MARGIN = 2;
   localparam [`BSR_RC_WALK_MODE_W-1:0] WALK_FIND = 2'd2;
 
+  // Every slot in a search has a walk step queued or in a stage, so the
+  // search table never needs more entries than there are walk steps.
+  localparam FIND_DEPTH = SIDE_DEPTH + 4;
+
   reg turn_reg;
   reg turn_next;
   reg [FRESH_W-1:0] fresh_reg;
@@ -185,8 +189,15 @@ module bsr_req_comp #(
   reg [`BSR_SLOT_W-1:0] end1_slot_reg;
   reg end2_valid_reg;
   reg [`BSR_SLOT_W-1:0] end2_slot_reg;
-  reg find_hold_reg;
-  reg [`BSR_SLOT_W-1:0] find_slot_reg;
+  reg [FIND_DEPTH-1:0] find_valid_reg;
+  reg [FIND_DEPTH-1:0] find_valid_next;
+  reg [`BSR_SLOT_W-1:0] find_slot_reg[0:FIND_DEPTH-1];
+  reg find_comp_hit;
+  reg find_post_hit;
+  reg [FIND_DEPTH-1:0] find_post_match;
+  reg [FIND_DEPTH-1:0] find_alloc;
+  reg find_full;
+  integer find_k;
 
   wire walk_valid;
   wire [WALK_W-1:0] walk_data;
@@ -263,24 +274,59 @@ module bsr_req_comp #(
       (((comp_opcode >= `BSR_OP_READ_RESP_FIRST) && (comp_opcode <= `BSR_OP_READ_RESP_ONLY)) ||
        (comp_opcode == `BSR_OP_ATOMIC_ACK));
 
-  // A response taken before the next Read or Atomic of its QP is known is
-  // dropped. Hold the read responses and Atomic Acknowledges of a QP for two
-  // cycles behind the last response of a Read or Atomic, until the execute
-  // stage has decided whether a walk must search for the next one. Hold
-  // every item of the QP while that walk searches. The hold ends when the
-  // walk leaves the search, and a search of another QP takes it over.
+  // The execute stage drops a response taken before the next Read or Atomic
+  // of its QP is known. Hold every response of a QP for two cycles behind the
+  // last response of a Read or Atomic, until the execute stage has decided
+  // whether a walk must search for the next one, and hold every item of the
+  // QP while that walk searches. The search table keeps one entry per slot in
+  // a search, so that searches of several QPs never release each other's
+  // items.
   wire [`BSR_SLOT_W-1:0] comp_slot = s_comp_data[`BSR_CI_SLOT];
-  wire comp_ends_read = s_comp_data[`BSR_CI_NET] &&
+  wire comp_net = s_comp_data[`BSR_CI_NET];
+  wire comp_ends_read = comp_net &&
       ((comp_opcode == `BSR_OP_READ_RESP_LAST) || (comp_opcode == `BSR_OP_READ_RESP_ONLY) ||
        (comp_opcode == `BSR_OP_ATOMIC_ACK));
   wire find_post = s3_go && ((walk_push && (s3_walk_mode_reg == WALK_FIND)) ||
       s3_slice_reg[`BSR_RC_FIND_PEND_LSB]);
-  wire find_done = s3_go && (s3_slot_reg == find_slot_reg) && !find_post &&
-      (walk_push || !s3_slice_reg[`BSR_RC_WALKING_LSB]);
-  wire comp_held = (comp_may_place && end1_valid_reg && (end1_slot_reg == comp_slot)) ||
-      (comp_may_place && end2_valid_reg && (end2_slot_reg == comp_slot)) ||
-      (find_post && (s3_slot_reg == comp_slot)) ||
-      (find_hold_reg && (find_slot_reg == comp_slot));
+  wire find_done = s3_go && !find_post && (walk_push || !s3_slice_reg[`BSR_RC_WALKING_LSB]);
+
+  // match the search table
+  always @(*) begin
+    find_comp_hit = 1'b0;
+    find_post_hit = 1'b0;
+    for (find_k = 0; find_k < FIND_DEPTH; find_k = find_k + 1) begin
+      find_post_match[find_k] = find_valid_reg[find_k] && (find_slot_reg[find_k] == s3_slot_reg);
+      if (find_valid_reg[find_k] && (find_slot_reg[find_k] == comp_slot)) begin
+        find_comp_hit = 1'b1;
+      end
+      if (find_post_match[find_k]) begin
+        find_post_hit = 1'b1;
+      end
+    end
+  end
+
+  // add a slot that starts a search, and drop it when its search ends
+  always @(*) begin
+    find_alloc = {FIND_DEPTH{1'b0}};
+    find_full  = 1'b1;
+    for (find_k = FIND_DEPTH - 1; find_k >= 0; find_k = find_k - 1) begin
+      if (!find_valid_reg[find_k]) begin
+        find_alloc = {FIND_DEPTH{1'b0}};
+        find_alloc[find_k] = 1'b1;
+        find_full = 1'b0;
+      end
+    end
+    find_valid_next = find_valid_reg;
+    if (find_post && !find_post_hit) begin
+      find_valid_next = find_valid_reg | find_alloc;
+    end else if (find_done) begin
+      find_valid_next = find_valid_reg & ~find_post_match;
+    end
+  end
+
+  wire comp_held = (comp_net && end1_valid_reg && (end1_slot_reg == comp_slot)) ||
+      (comp_net && end2_valid_reg && (end2_slot_reg == comp_slot)) ||
+      (find_post && (s3_slot_reg == comp_slot)) || find_comp_hit;
 
   // input selection
   wire room_out = room_out_reg;
@@ -589,7 +635,8 @@ module bsr_req_comp #(
   // The side FIFOs are sized by the admission check, and the free list holds
   // every record, so their input ready is never low when they are pushed. The
   // fill carries the whole context, of which only a few fields are kept, and
-  // the stale and bypass flags are watched by the checker only.
+  // the stale and bypass flags and the full search table are watched by the
+  // checker only.
   wire unused_ok = &{
     1'b0,
     walk_in_ready,
@@ -605,6 +652,7 @@ module bsr_req_comp #(
     s2_bypass,
     s2_stale,
     feedback_count,
+    find_full,
     1'b0
   };
 
@@ -637,7 +685,7 @@ module bsr_req_comp #(
       stat_reg <= {`BSR_RC_STATS_W{1'b0}};
       end1_valid_reg <= 1'b0;
       end2_valid_reg <= 1'b0;
-      find_hold_reg <= 1'b0;
+      find_valid_reg <= {FIND_DEPTH{1'b0}};
     end else begin
       turn_reg <= turn_next;
       fresh_reg <= fresh_next;
@@ -652,19 +700,17 @@ module bsr_req_comp #(
       stat_reg <= s3_go ? s3_stat_reg : {`BSR_RC_STATS_W{1'b0}};
       end1_valid_reg <= take_item && comp_ends_read;
       end2_valid_reg <= end1_valid_reg;
-      if (find_post) begin
-        find_hold_reg <= 1'b1;
-      end else if (find_done) begin
-        find_hold_reg <= 1'b0;
-      end
+      find_valid_reg <= find_valid_next;
     end
   end
 
   always @(posedge clk) begin
     end1_slot_reg <= comp_slot;
     end2_slot_reg <= end1_slot_reg;
-    if (find_post) begin
-      find_slot_reg <= s3_slot_reg;
+    for (find_k = 0; find_k < FIND_DEPTH; find_k = find_k + 1) begin
+      if (find_post && !find_post_hit && find_alloc[find_k]) begin
+        find_slot_reg[find_k] <= s3_slot_reg;
+      end
     end
   end
 

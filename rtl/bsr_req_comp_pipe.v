@@ -188,9 +188,7 @@ module bsr_req_comp_pipe #(
   reg [SLICE_W-1:0] w2_data_reg;
   reg s1_fwd1_reg;
   reg s1_fwd2_reg;
-  reg s1_rd_next_reg;
   reg s1_after_ap_reg;
-  reg s1_after_link_reg;
 
   wire [REC_W-1:0] rec_rd_data;
   wire [REC_AW:0] next_rd_word;
@@ -264,26 +262,10 @@ module bsr_req_comp_pipe #(
   wire s1_rd_sel = (s1_rd_resp || (s1_ack && s1_slice[`BSR_RC_RD_GUESS_LSB])) &&
       s1_slice[`BSR_RC_RD_VALID_LSB];
 
-  // The last response of the tracked Read, at its expected PSN, moves the
-  // tracking to the record linked behind it. An op of the same slot right
-  // behind it then reads that record, whose index is the link read now. When
-  // this op's own record came the same way, its expected PSN is not in the
-  // slice yet, and the PSN is not compared.
-  wire s1_ends_read = (s1_opcode == `BSR_OP_READ_RESP_LAST) ||
-      (s1_opcode == `BSR_OP_READ_RESP_ONLY) || (s1_opcode == `BSR_OP_ATOMIC_ACK);
-  wire s1_moves_rd = s1_valid_reg && s1_rd_resp && s1_rd_sel && s1_ends_read &&
-      ((s1_payload_reg[`BSR_PH_PSN] == s1_slice[`BSR_RC_RD_PSN_LSB+:`BSR_PSN_W]) ||
-       s1_rd_next_reg);
-  wire [REC_AW-1:0] s1_rd_rec = s1_rd_next_reg ? next_rd_data :
-      s1_slice[`BSR_RC_RD_REC_LSB+:REC_AW];
-
-  // Follow the link only when a record is linked behind. The link of the
-  // tail is not written until an append places a record behind it, and a
-  // fresh record's link is unknown, so the op behind then reads the tracked
-  // record of its own slice. An append just ahead may already have linked a
-  // record behind the tail that the slice still shows.
-  wire s1_rd_linked = s1_after_link_reg ||
-      (s1_rd_rec != s1_slice[`BSR_RC_TAIL_LSB+:REC_AW]);
+  // Admission keeps every response of a slot at least three cycles behind
+  // the last response of a Read, so the merged slice always names the
+  // tracked record.
+  wire [REC_AW-1:0] s1_rd_rec = s1_slice[`BSR_RC_RD_REC_LSB+:REC_AW];
 
   // Write an append's body and link in its own read stage, where it reads
   // neither RAM. The link goes into the tail left by the op just ahead. If
@@ -408,9 +390,7 @@ module bsr_req_comp_pipe #(
       s3_valid_reg <= 1'b0;
       s1_fwd1_reg <= 1'b0;
       s1_fwd2_reg <= 1'b0;
-      s1_rd_next_reg <= 1'b0;
       s1_after_ap_reg <= 1'b0;
-      s1_after_link_reg <= 1'b0;
       s2_bypass_reg <= 1'b0;
     end else begin
       s1_valid_reg <= take_any;
@@ -418,9 +398,7 @@ module bsr_req_comp_pipe #(
       s3_valid_reg <= s2_valid_reg;
       s1_fwd1_reg <= s2_valid_reg && (s2_slot_reg == s0_slot);
       s1_fwd2_reg <= s3_valid_reg && (s3_slot_reg == s0_slot);
-      s1_rd_next_reg <= s1_moves_rd && s1_rd_linked && (s1_slot_reg == s0_slot);
       s1_after_ap_reg <= s1_valid_reg && (s1_kind_reg == OP_APPEND) && (s1_slot_reg == s0_slot);
-      s1_after_link_reg <= s1_valid_reg && s1_link_en && (s1_slot_reg == s0_slot);
       s2_bypass_reg <= s2_bypass_next;
     end
   end

@@ -61,7 +61,14 @@ module bsr_req_comp_checker #(
     input logic [$clog2(NUM_REC)+1-1:0] fresh,
     input logic stale,
     input logic bypass,
-    input logic rec_free_pulse
+    input logic rec_free_pulse,
+
+    input logic find_add,
+    input logic find_full,
+    input logic post_find_pend,
+    input logic post_walking,
+    input logic resp_exec,
+    input logic resp_unknown
 );
 
   // output streams
@@ -178,6 +185,17 @@ module bsr_req_comp_checker #(
   a_stale_bypass :
   assert property (@(posedge clk) disable iff (rst) stale |-> bypass);
 
+  // every search has room in the table and a walk that ends it
+  a_find_room :
+  assert property (@(posedge clk) disable iff (rst) find_add |-> !find_full);
+
+  a_find_walking :
+  assert property (@(posedge clk) disable iff (rst) post_find_pend |-> post_walking);
+
+  // no response reaches the execute stage before its Read or Atomic is known
+  a_resp_known :
+  assert property (@(posedge clk) disable iff (rst) resp_exec |-> !resp_unknown);
+
 endmodule
 
 bind bsr_req_comp bsr_req_comp_checker #(
@@ -236,7 +254,13 @@ bind bsr_req_comp bsr_req_comp_checker #(
     .fresh(fresh_reg),
     .stale(s2_stale),
     .bypass(s2_bypass),
-    .rec_free_pulse(m_rec_free_valid)
+    .rec_free_pulse(m_rec_free_valid),
+    .find_add(find_post && !find_post_hit),
+    .find_full(find_full),
+    .post_find_pend(s3_go && s3_slice_reg[`BSR_RC_FIND_PEND_LSB]),
+    .post_walking(s3_slice_reg[`BSR_RC_WALKING_LSB]),
+    .resp_exec(s2_valid_reg && u_pipe.u_exec.is_resp),
+    .resp_unknown(u_pipe.u_exec.rd_unknown)
 );
 
 // Read and atomic placement checker
