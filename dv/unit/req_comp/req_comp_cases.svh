@@ -1041,6 +1041,129 @@ task automatic case_qperr_acked();
   expect_model(qps[0].list.size() == 0, "records left after the QP error item");
 endtask
 
+// a full-size read response, as read_resp sends it
+function automatic logic [`BSR_CI_W-1:0] read_resp_item(int qp, int opcode, bit [23:0] psn,
+                                                         bit [23:0] msn);
+  logic [`BSR_CI_W-1:0] item = net_item(qp, opcode, psn, 8'h1F, msn);
+  item[`BSR_PH_PAYLEN] = 128 << qps[qp].pmtu_code;
+  return item;
+endfunction
+
+// Responses that reach the unit while it searches for the next Read or
+// Atomic of their QP. First an ACK right behind the last response of a Read
+// whose next Read is two records further on, then six QPs whose chains mix
+// Reads and Atomics with Sends and Writes, answered in order and interleaved,
+// and last two QPs whose searches overlap. Every response is at its expected PSN, so
+// nothing may be resent and every WQE completes.
+task automatic case_read_search();
+  logic [`BSR_CI_W-1:0] answers[7][$];
+  bit left;
+  open_qp(0, 24'd100);
+  post(0, OP_READ, 1);
+  post(0, OP_SEND, 1);
+  post(0, OP_READ, 1);
+  post(0, OP_SEND, 1);
+  settle();
+
+  $display("  Read Response Only and the ACK of the Send behind it back to back");
+  send_spaced(read_resp_item(0, `BSR_OP_READ_RESP_ONLY, 24'd100, 24'd1), 0);
+  send_spaced(net_item(0, `BSR_OP_ACK, 24'd101, 8'h1F, 24'd2), 0);
+  @(negedge clk);
+  s_comp_valid = 1'b0;
+  settle(200);
+  expect_model(qps[0].retired_ssn == 2, "the Read and the Send did not retire");
+  expect_cqes(0, 0, "the ACK right behind the Read");
+  send_spaced(read_resp_item(0, `BSR_OP_READ_RESP_ONLY, 24'd102, 24'd3), 0);
+  send_spaced(net_item(0, `BSR_OP_ACK, 24'd103, 8'h1F, 24'd4), 0);
+  @(negedge clk);
+  s_comp_valid = 1'b0;
+  settle(200);
+  expect_cqes(0, 0, "the second Read and Send");
+
+  // QP q posts a Read, 3 + q Sends and Writes, an Atomic, three more and a
+  // Read, 10 to 15 WQEs. The peer answers each run of Sends and Writes with
+  // one coalesced ACK, so that the searches of the QPs are long and overlap.
+  $display("  chains of six QPs answered in turn");
+  for (int qp = 1; qp <= 6; qp++) begin
+    open_qp(qp, 24'd1000 * qp, 3, 7, 1);
+    post(qp, OP_READ, 1 + qp % 2);
+    for (int i = 0; i < 3 + qp; i++) post(qp, i % 2 ? OP_WRITE : OP_SEND, 1 + i % 2);
+    post(qp, qp % 2 ? OP_CMP_SWAP : OP_FETCH_ADD, 1);
+    for (int i = 0; i < 3; i++) post(qp, i % 2 ? OP_WRITE : OP_SEND, 1);
+    post(qp, OP_READ, 1);
+    foreach (qps[qp].list[i]) begin
+      wqe_t w = qps[qp].list[i];
+      bit run_end = (i + 1 == qps[qp].list.size()) || is_rd(qps[qp].list[i+1].op);
+      if (w.op == OP_READ && w.last != w.first) begin
+        answers[qp].push_back(read_resp_item(qp, `BSR_OP_READ_RESP_FIRST, w.first, w.ssn - 1));
+        answers[qp].push_back(read_resp_item(qp, `BSR_OP_READ_RESP_LAST, w.last, w.ssn));
+      end else if (w.op == OP_READ) begin
+        answers[qp].push_back(read_resp_item(qp, `BSR_OP_READ_RESP_ONLY, w.last, w.ssn));
+      end else if (is_rd(w.op)) begin
+        logic [`BSR_CI_W-1:0] item = net_item(qp, `BSR_OP_ATOMIC_ACK, w.last, 8'h1F, w.ssn);
+        item[`BSR_PH_ORIG] = 64'hA000 + w.ssn;
+        answers[qp].push_back(item);
+      end else if (run_end) begin
+        answers[qp].push_back(net_item(qp, `BSR_OP_ACK, w.last, 8'h1F, w.ssn));
+      end
+    end
+  end
+  settle();
+
+  // one response of each QP in turn, each QP's about 12 cycles apart
+  do begin
+    left = 1'b0;
+    for (int qp = 1; qp <= 6; qp++) begin
+      if (answers[qp].size() != 0) begin
+        send_spaced(answers[qp].pop_front(), 1);
+        left = 1'b1;
+      end
+    end
+  end while (left);
+  @(negedge clk);
+  s_comp_valid = 1'b0;
+  settle(400);
+
+  // QP a searches past ten Sends for its Atomic while QP b searches past two
+  // for its own, and the responses of QP a arrive meanwhile. The last
+  // responses of the two Reads are three to five cycles apart, so that the
+  // walk steps of the two searches meet in every order.
+  for (int pair = 0; pair < 3; pair++) begin
+    int a = 7 + 2 * pair;
+    int b = 8 + 2 * pair;
+    bit [23:0] psn_a = 24'd7000 + 24'd1000 * a;
+    bit [23:0] psn_b = 24'd7000 + 24'd1000 * b;
+    $display("  searches of QPs %0d and %0d at once, %0d cycles apart", a, b, 3 + pair);
+    open_qp(a, psn_a);
+    open_qp(b, psn_b);
+    post(a, OP_READ, 1);
+    for (int i = 0; i < 10; i++) post(a, OP_SEND, 1);
+    post(a, OP_FETCH_ADD, 1);
+    post(a, OP_SEND, 1);
+    post(b, OP_READ, 1);
+    for (int i = 0; i < 2; i++) post(b, OP_SEND, 1);
+    post(b, OP_CMP_SWAP, 1);
+    settle();
+    send_spaced(read_resp_item(a, `BSR_OP_READ_RESP_ONLY, psn_a, 24'd1), 2 + pair);
+    send_spaced(read_resp_item(b, `BSR_OP_READ_RESP_ONLY, psn_b, 24'd1), 4);
+    send_spaced(net_item(a, `BSR_OP_ACK, psn_a + 10, 8'h1F, 24'd11), 4);
+    send_spaced(net_item(a, `BSR_OP_ATOMIC_ACK, psn_a + 11, 8'h1F, 24'd12), 4);
+    send_spaced(net_item(b, `BSR_OP_ACK, psn_b + 2, 8'h1F, 24'd3), 4);
+    send_spaced(net_item(b, `BSR_OP_ATOMIC_ACK, psn_b + 3, 8'h1F, 24'd4), 20);
+    send_spaced(net_item(a, `BSR_OP_ACK, psn_a + 12, 8'h1F, 24'd13), 0);
+    @(negedge clk);
+    s_comp_valid = 1'b0;
+    settle(400);
+  end
+  for (int qp = 0; qp <= 12; qp++) begin
+    expect_model(qps[qp].list.size() == 0, $sformatf("QP %0d kept %0d WQEs", qp,
+                                                     qps[qp].list.size()));
+    expect_cqes(qp, 0, "the chains");
+  end
+  if (stat_rexmit_count != 0)
+    fail_check($sformatf("%0d resends, where every response was in order", stat_rexmit_count));
+endtask
+
 task automatic run_case(string name);
   $display("case %s", name);
   case (name)
@@ -1083,6 +1206,7 @@ task automatic run_case(string name);
     "qperr_place_race": case_qperr_place_race();
     "qperr_atomic_guess": case_qperr_atomic_guess();
     "qperr_acked": case_qperr_acked();
+    "read_search": case_read_search();
     default: fail_check({"unknown case ", name});
   endcase
   $display("case %s done", name);
