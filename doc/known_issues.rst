@@ -564,20 +564,14 @@ Weaknesses
      - ``bsr_req_comp`` places one read response or Atomic Acknowledge at a
        time, in eight cycles plus the memory check latency, which is below
        line rate for Reads with a PMTU under 4 KB. Not measured.
-   * - Responses for the next Read at the requester
+   * - Responses held during the search for the next Read
      - After a Read ends, the record behind it is tracked on trust only when
        its link marks it as a Read or Atomic. Otherwise a walk searches for
-       the next one, and admission holds the QP's items until it is found,
-       and its read responses and Atomic Acknowledges already in the two
-       cycles before the execute stage decides. Responses that still reach
-       the execute stage while the next Read or Atomic is not known are
-       dropped and recovered by an implied NAK or the ACK timer: an ACK in
-       those two cycles, and any response while the single hold register
-       serves a search of another QP. When the dropped response was the last
-       one the responder sent, the QP waits for its ACK timeout. A held item
-       also holds the items of other QPs behind it for the length of the
-       search, three cycles per record from the head.
-       The first response after a gap is accepted as a First or Only
+       the next one, and admission holds the QP's items until it is found.
+       A held item also holds the items of other QPs behind it for the
+       length of the search, three cycles per record from the head.
+   * - First response after a gap at the requester
+     - The first response after a gap is accepted as a First or Only
        whether or not it answers a restarted request.
    * - Error completions wait for the placement of a Read
      - When a QP fails while a Read or Atomic whose responses have all
@@ -789,8 +783,7 @@ Weaknesses
        a NAK-sequence's search walk is not sent, because whether the REWIND
        still leaves is not specified.
    * - Reference of ``req_comp_qperr_atomic_guess``
-     - The unit may drop responses while the next Read or Atomic is not
-       known, so this case keeps its own reference instead of the QP model. It
+     - This case keeps its own reference instead of the QP model. It
        accepts every REWIND whose PSN lies between the oldest WQE not yet
        completed and the Atomic, and answers it, and it fires the ACK timer
        when nothing else moves. It checks that every WQE completes with

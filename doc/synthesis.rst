@@ -1336,6 +1336,47 @@ be tighter there. The 72 added macros hold the REWIND, ADVANCE, CREDIT, QPN
 and count words of 1,024 slots and the FIFO of slot numbers. The 400G build
 of the unit and the whole top were not synthesized with this RTL.
 
+Requester completion search table
+---------------------------------
+
+``make synth-units UNITS=bsr_req_comp BUILD=200g`` on commit ``c7727a3``
+(the search table of ``bsr_req_comp``) meets 2,083 ps with 46.6 ps of
+slack. The same command on commit ``c6ba329`` gives 63.0 ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - ``c6ba329``
+     - ``c7727a3``
+   * - Cells
+     - 74,663
+     - 75,027
+   * - Registers
+     - 15,416
+     - 15,535
+   * - Area (um\ :sup:`2`)
+     - 166,413
+     - 166,451
+   * - ``s2_bypass_reg`` to ``s3_slice_reg`` or ``s3_walk_rec_reg`` (depth)
+     - 66.2 ps (39)
+     - 59.5 ps (37)
+   * - ``s_comp_data`` to the free list words (depth)
+     - not among the ten worst paths
+     - 55.5 ps (32)
+   * - Worst path (depth)
+     - ``s_wb_slot`` to ``s_wb_ready``, 63.0 ps (13)
+     - ``s_wb_slot`` to ``s_wb_ready``, 46.6 ps (13)
+
+The execute stage has the same logic as before, and its path differs only
+in how the synthesis mapped it. The search table adds twelve slot compares
+between ``s_comp_data`` and the admission of an item, so the path from an
+item's slot through the append turn to the free list pop is now among the
+worst. The writeback handshake path has no new logic. Its slack fell
+because the synthesis drove the 48 pins of its slot decode with an
+``OR3x2`` where it had used an ``OR3x4``. The 400G build of the unit and the whole top were not synthesized with this RTL.
+
 Reset fanout
 ------------
 

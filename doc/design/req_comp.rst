@@ -165,25 +165,15 @@ work. The body and link of an appended record are written in the read stage
 of the append, so they are in the RAMs when the operation behind reads them.
 A read response or Atomic Acknowledge reads the tracked Read's record instead
 of the head, so its pass never retires the head and starts a walk when the
-MSN it carries may retire more. When the operation just ahead is the last response of the
-tracked Read at its expected PSN, it moves the tracking to the record linked
-behind, and the read stage reads that record, whose index the link RAM
-returns for the operation ahead in the same cycle. The execute stage compares
-the record index that was read with the tracked record, and a response whose
-record differs is dropped and never placed.
-
-The read stage follows that link only when a record is linked behind the
-tracked one, which holds when the tracked record is not the tail of the
-slice as read or when the operation just ahead of the response was an
-append that wrote a link. The link of the tail is written only when an
-append places a record behind it, so it holds a stale index or, for a record
-never linked before, an unknown one. Without a record behind, the last
-response ends the tracking, and the operation behind reads the tracked
-record that its own slice names. Its execute stage finds no tracked Read in the forwarded slice
-and uses neither the record nor the link. ``req_comp_read_tail`` sends
-the last response of a Read tracked on trust at the tail with an ACK in the
-next cycle. Its 200G row runs without random start values, so that the
-unwritten link reads as unknown and the RAM checker would see the address.
+MSN it carries may retire more. Admission keeps every response of a QP at
+least three cycles behind the last response of a Read or Atomic of that QP
+(see Reads and atomics), so the slice merged in the read stage always names
+the tracked record. The execute stage compares the record index that was
+read with the tracked record, and a response whose record differs is dropped
+and never placed. ``req_comp_read_tail`` offers the last response of a Read
+tracked on trust at the tail and an ACK in the next cycle, and
+``req_comp_read_pair`` offers the last responses of several Reads and
+Atomics in consecutive cycles.
 
 To keep the execute stage short, the PSN of the response plus one is formed
 in the read stage, and each PSN that the oldest unacknowledged PSN can move
@@ -199,8 +189,8 @@ which an event enters directly when the queue is empty. The local items leave
 from the drain register of the feedback table. An
 operation's outputs, its record free pulse and its statistics pulses appear
 two cycles after its execute stage. The input readies are formed from
-registers and from the valid signals of the other inputs (and the opcode of
-``s_comp_data``). The placement ports are driven by ``bsr_req_comp_place``.
+registers and from the valid signals of the other inputs (and the opcode and
+slot of ``s_comp_data``). The placement ports are driven by ``bsr_req_comp_place``.
 
 A fill or a writeback stops new operations and lets queued walk steps run
 out. The shared ``bsr_slice_port`` then writes the fill in the first cycle in
@@ -362,26 +352,38 @@ ends the Read starts that walk at the head at once, unless a walk of the QP
 is already running, and the walk retires records from the head once it has
 found the Read.
 
-Admission holds the items of a QP so that few of them are dropped while its
-next Read is not known. For two cycles behind the last response of a Read
-(or an Atomic Acknowledge), it takes no read response or Atomic
-Acknowledge of that QP, which covers the cycles until the execute stage has
-decided whether a walk must search. While such a walk searches, or waits to
-search behind a running walk, it takes no item of that QP at all. The search
-hold is kept in one register, so a search of another QP takes it over, and
-items of other QPs behind the held one wait with it. An ACK taken in the two
-cycles behind the last response can still be dropped, and the response of
-the Read behind recovers it.
+While the next Read or Atomic is not known, an ACK or NAK-sequence could
+acknowledge past a Read whose responses have not arrived. That Read would
+never be placed or retired, and the timer would already be disarmed. The
+responses of such a QP must therefore not reach the execute stage, and
+admission holds them instead:
 
-While the next Read or Atomic is not known (a guess not yet confirmed, or a
-walk that looks for it), the responses of the QP are dropped, because an ACK
-or NAK-sequence taken then could acknowledge past a Read whose responses have
-not arrived. That Read would never be placed or retired, and the timer would
-already be disarmed. Two kinds still go through: a fatal NAK, and an ACK, RNR
-NAK or NAK-sequence whose PSN is at or below the last PSN of the record that
-it has just shown not to be a Read. The handle and pin of a dropped response
-are returned as usual, and the responses lost this way are recovered by an
-implied NAK once the Read is found, or by the timer.
+* For two cycles behind the last response of a Read or an Atomic
+  Acknowledge, it takes no response of that QP. This covers the cycles until
+  the execute stage has decided whether a walk must search.
+* While that walk searches, or waits to search behind a running walk of the
+  QP, it takes no item of the QP at all.
+
+The searching QPs are kept in a search table of twelve slot entries. An
+entry is added by the post stage of an operation that starts, continues or
+leaves pending a search of its slot. It is removed by the post stage of the
+next operation of the slot that does none of these and either pushes a walk
+step or finds no walk running, which is the walk step that leaves the
+search. Every slot in the table has a walk step in the walk queue or in a
+stage, so the eight walk queue entries and the three stages bound the table
+at eleven slots. A held item stays at the input in arrival order, and the
+items of other QPs behind it wait with it. The search never waits for an
+item, so the wait ends after at most three cycles per record from the head.
+``bsr_req_comp_checker`` checks that the table never overflows and that no
+response reaches the execute stage while the next Read or Atomic of its QP
+is not known.
+
+The execute stage still drops such a response, with two exceptions: a fatal
+NAK, and an ACK, RNR NAK or NAK-sequence whose PSN is at or below the last
+PSN of the record that it has just shown not to be a Read. The handle and pin
+of a dropped response are returned as usual. ``req_comp_read_search`` runs an
+ACK right behind the last response of a Read, six QPs whose Reads, Atomics,
+Sends and Writes are answered in turn, and two QPs whose searches overlap.
 
 Every accepted response is handed to ``bsr_req_comp_place`` with its pin,
 its receive handle and the record's local address, key and length. The
@@ -724,15 +726,9 @@ Limitations
 * Placement takes one response at a time, in eight cycles plus the memory
   check latency. That keeps up with 4 KB responses but not with a stream of
   256-byte responses at line rate.
-* A response is still dropped, and recovered by an implied NAK or the
-  timer, when it is taken while a guess is not yet confirmed, or while a
-  search of another QP holds the register of the search hold. An ACK taken
-  in the two cycles behind the last response of a Read whose next Read is
-  not directly behind it is dropped too.
-* A read response or Atomic Acknowledge never follows the last response of
-  a Read of its QP in the next cycle, because admission holds it, so the link
-  that the read stage follows for the operation right behind
-  (``s1_rd_next_reg``) serves only ACKs.
+* A response held while its QP searches for the next Read or Atomic also
+  holds the items of other QPs behind it, for up to three cycles per record
+  from the head of the held QP's list.
 * The execute stage still holds one 24-bit subtract and one 24-bit compare
   ahead of the response classification, because the oldest unacknowledged
   PSN of a slot can change in every cycle. Its timing is given in
