@@ -1374,8 +1374,23 @@ in how the synthesis mapped it. The search table adds twelve slot compares
 between ``s_comp_data`` and the admission of an item, so the path from an
 item's slot through the append turn to the free list pop is now among the
 worst. The writeback handshake path has no new logic. Its slack fell
-because the synthesis drove the 48 pins of its slot decode with an
-``OR3x2`` where it had used an ``OR3x4``. The 400G build of the unit and the whole top were not synthesized with this RTL.
+because the synthesis sized one gate on it, which drives 48 pins, as an
+``OR3x2`` where it had used an ``OR3x4``.
+
+``make synth-units UNITS=bsr_req_comp BUILD=400g`` gives 39.4 ps on commit
+``c7727a3`` and 56.4 ps on commit ``c6ba329``. The worst path of the 400G
+unit is now the item admission, from ``s_comp_data`` through the search
+table to ``s_ap_ready`` (depth 9), and the execute stage paths from
+``s2_bypass_reg`` have 56.6 ps where they had 72.2 ps.
+
+``make synth`` of the whole top on commit ``c7727a3`` meets 2,083 ps in both
+builds. The 200G build has 21.8 ps of slack (1,388,189 cells), and its worst
+path runs from ``u_req_tx.u_sess.u_seg.s2_tx_reg`` to ``s3_rem_reg``. No
+path of ``u_req_comp`` is among the twelve worst paths of its estimate. The
+400G build has 40.2 ps (1,485,572 cells), on ``u_req_comp.u_pipe.s2_bypass_reg``
+to ``s3_walk_rec_reg``. On commit ``cc1d40a``, whose RTL is the same as that
+of ``c6ba329``, the 200G build missed by 6.8 ps on that path and the 400G
+build had 44 ps.
 
 Reset fanout
 ------------
