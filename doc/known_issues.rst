@@ -211,7 +211,10 @@ Missed targets and failing tests
        completion feedback table). These are estimates before layout, and a
        few picoseconds are within the error of such an estimate. Layout and
        hold timing have not been run on these netlists, and the whole-top
-       netlists have not been checked for equivalence in one piece.
+       netlists have not been checked for equivalence in one piece. Commit
+       ``c7727a3``, which adds the search table of ``bsr_req_comp`` without
+       changing its execute stage, meets it with 21.8 ps at 200G and 40.2 ps
+       at 400G (Synthesis, section Requester completion search table).
    * - Layout of the units at 480 MHz
      - The target is missed. Of the 11 units of the layout list, 8 meet
        every check: all nets routed, no router violation, no negative setup
