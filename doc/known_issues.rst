@@ -590,6 +590,15 @@ Weaknesses
        WQE has been fetched again, so descriptors of other QPs behind it wait
        about one host read latency. When the ring or the queue fills
        meanwhile, the prefetch is dropped and the payload read again.
+   * - Request packets between the move to ERR and the FLUSH item
+     - ``bsr_req_tx`` stops a QP's transmission when its FLUSH item arrives.
+       That item comes only after requester completion has walked the QP's
+       records and handed the flush to ``bsr_cq``, which is later than the
+       state change in the cache, so packets that are ready in between are
+       still sent. Stopping them at the state change would need an item
+       from the cache to ``bsr_req_tx`` when the state is written. Up to six
+       descriptors that the queue head read before the FLUSH advanced the
+       generation are also still offered.
    * - Rewind after a long record walk
      - When the NAK's PSN lies far into a QP's record list, each record
        retired or passed before the rewind costs three cycles, which at the

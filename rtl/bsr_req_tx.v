@@ -150,6 +150,7 @@ module bsr_req_tx #(
   wire fwd_prod_valid;
   wire fwd_credit_valid;
   wire fwd_pos_valid;
+  wire fwd_stop_valid;
   wire [SESS_W-1:0] fwd_index;
   wire [`BSR_IDX_W-1:0] fwd_prod;
   wire [`BSR_SSN_W-1:0] fwd_retired;
@@ -370,6 +371,7 @@ module bsr_req_tx #(
       .fwd_prod_valid(fwd_prod_valid),
       .fwd_credit_valid(fwd_credit_valid),
       .fwd_pos_valid(fwd_pos_valid),
+      .fwd_stop_valid(fwd_stop_valid),
       .fwd_index(fwd_index),
       .fwd_prod(fwd_prod),
       .fwd_retired(fwd_retired),
@@ -437,6 +439,7 @@ module bsr_req_tx #(
       .fwd_prod_valid(fwd_prod_valid),
       .fwd_credit_valid(fwd_credit_valid),
       .fwd_pos_valid(fwd_pos_valid),
+      .fwd_stop_valid(fwd_stop_valid),
       .fwd_index(fwd_index),
       .fwd_prod(fwd_prod),
       .fwd_retired(fwd_retired),

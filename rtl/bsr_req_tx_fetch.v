@@ -49,12 +49,15 @@ module bsr_req_tx_fetch #(
 
   localparam IDX_W = `BSR_IDX_W;
   localparam BEAT_WQES = `BSR_DATA_W / 512;
+  localparam TAG_W = SESS_W + 1;
+  localparam NUM_TAGS = 2 * NUM_SESS;
 
   integer i;
+  integer j;
 
   // pipeline
   reg f1_valid_reg;
-  reg [SESS_W-1:0] f1_index_reg;
+  reg [TAG_W-1:0] f1_tag_reg;
   reg [IDX_W-1:0] f1_tx_reg;
   reg [IDX_W-1:0] f1_prod_reg;
   reg [`BSR_ADDR_W-1:0] f1_base_reg;
@@ -63,7 +66,7 @@ module bsr_req_tx_fetch #(
   reg [2:0] f1_room_reg;
 
   reg f2_valid_reg;
-  reg [SESS_W-1:0] f2_index_reg;
+  reg [TAG_W-1:0] f2_tag_reg;
   reg [IDX_W-1:0] f2_tx_reg;
   reg [IDX_W:0] f2_avail_reg;
   reg [IDX_W:0] f2_ring_left_reg;
@@ -75,14 +78,17 @@ module bsr_req_tx_fetch #(
   reg f3_valid_reg;
   reg [`BSR_ADDR_W-1:0] f3_addr_reg;
   reg [2:0] f3_count_reg;
-  reg [SESS_W-1:0] f3_index_reg;
+  reg [TAG_W-1:0] f3_tag_reg;
 
-  // progress of each session's burst
-  reg [IDX_W*NUM_SESS-1:0] next_index_reg;
-  reg [3*NUM_SESS-1:0] left_reg;
-  reg [3*NUM_SESS-1:0] count_reg;
-  reg [8*NUM_SESS-1:0] gen_reg;
-  reg [NUM_SESS-1:0] err_reg;
+  // A session may have a second burst out after a rewind, so each session
+  // has two tags. Beats of a burst from an older generation are dropped.
+  reg [IDX_W*NUM_TAGS-1:0] next_index_reg;
+  reg [3*NUM_TAGS-1:0] left_reg;
+  reg [3*NUM_TAGS-1:0] count_reg;
+  reg [8*NUM_TAGS-1:0] gen_reg;
+  reg [NUM_TAGS-1:0] err_reg;
+  reg [NUM_TAGS-1:0] busy_reg;
+  reg [NUM_TAGS-1:0] live_reg;
 
   wire stall = f3_valid_reg && !m_rd_req_ready;
   wire [NUM_SESS-1:0] grant;
@@ -110,6 +116,9 @@ module bsr_req_tx_fetch #(
   assign start_valid = !stall && (|want);
   assign start_index = grant_index;
 
+  // take the session's free tag
+  wire [TAG_W-1:0] grant_tag = {busy_reg[grant_index], grant_index};
+
   // ring position and address
   wire [IDX_W:0] ring_size = {{IDX_W{1'b0}}, 1'b1} << f1_log_reg;
   wire [IDX_W-1:0] ring_mask = ring_size[IDX_W-1:0] - 1'b1;
@@ -134,7 +143,7 @@ module bsr_req_tx_fetch #(
 
   always @(posedge clk) begin
     if (!stall) begin
-      f1_index_reg <= grant_index;
+      f1_tag_reg <= grant_tag;
       f1_tx_reg <= sess_tx[grant_index*IDX_W+:IDX_W];
       f1_prod_reg <= sess_prod[grant_index*IDX_W+:IDX_W];
       f1_base_reg <= sess_sq_base[grant_index*`BSR_ADDR_W+:`BSR_ADDR_W];
@@ -142,7 +151,7 @@ module bsr_req_tx_fetch #(
       f1_gen_reg <= sess_gen[grant_index*8+:8];
       f1_room_reg <= sess_room[grant_index*3+:3];
 
-      f2_index_reg <= f1_index_reg;
+      f2_tag_reg <= f1_tag_reg;
       f2_tx_reg <= f1_tx_reg;
       f2_avail_reg <= {1'b0, f1_prod_reg - f1_tx_reg};
       f2_ring_left_reg <= ring_size - {1'b0, ring_pos};
@@ -153,19 +162,21 @@ module bsr_req_tx_fetch #(
 
       f3_addr_reg <= {f2_base_high_reg + {31'd0, f2_addr_low_reg[32]}, f2_addr_low_reg[31:0]};
       f3_count_reg <= count;
-      f3_index_reg <= f2_index_reg;
+      f3_tag_reg <= f2_tag_reg;
     end
   end
 
   assign m_rd_req_valid = f3_valid_reg;
   assign m_rd_req_addr  = f3_addr_reg;
   assign m_rd_req_len   = {4'd0, f3_count_reg, 6'd0};
-  assign m_rd_req_tag   = {{(8 - SESS_W) {1'b0}}, f3_index_reg};
+  assign m_rd_req_tag   = {{(8 - TAG_W) {1'b0}}, f3_tag_reg};
 
   // write returning beats into the WQE buffer
+  wire [TAG_W-1:0] data_tag = s_rd_tag[TAG_W-1:0];
   wire [SESS_W-1:0] data_index = s_rd_tag[SESS_W-1:0];
-  wire [IDX_W-1:0] data_next = next_index_reg[data_index*IDX_W+:IDX_W];
-  wire [2:0] data_left = left_reg[data_index*3+:3];
+  wire [IDX_W-1:0] data_next = next_index_reg[data_tag*IDX_W+:IDX_W];
+  wire [2:0] data_left = left_reg[data_tag*3+:3];
+  wire data_live = live_reg[data_tag];
   reg [2:0] data_taken;
 
   always @(*) begin
@@ -175,7 +186,7 @@ module bsr_req_tx_fetch #(
     wqe_wr_even = 1'b0;
     wqe_wr_odd = 1'b0;
     data_taken = 3'd0;
-    if (s_rd_valid && data_left != 3'd0) begin
+    if (s_rd_valid && data_live && data_left != 3'd0) begin
       if (BEAT_WQES == 1) begin
         wqe_wr_even = !data_next[0];
         wqe_wr_odd  = data_next[0];
@@ -195,9 +206,9 @@ module bsr_req_tx_fetch #(
 
     done_valid = s_rd_valid && s_rd_last;
     done_index = data_index;
-    done_gen   = gen_reg[data_index*8+:8];
-    done_count = count_reg[data_index*3+:3];
-    done_err   = err_reg[data_index] || s_rd_err;
+    done_gen   = gen_reg[data_tag*8+:8];
+    done_count = count_reg[data_tag*3+:3];
+    done_err   = err_reg[data_tag] || s_rd_err;
   end
 
   always @(posedge clk) begin
@@ -205,9 +216,10 @@ module bsr_req_tx_fetch #(
       f1_valid_reg <= 1'b0;
       f2_valid_reg <= 1'b0;
       f3_valid_reg <= 1'b0;
-      next_index_reg <= {IDX_W * NUM_SESS{1'b0}};
-      left_reg <= {3 * NUM_SESS{1'b0}};
-      err_reg <= {NUM_SESS{1'b0}};
+      next_index_reg <= {IDX_W * NUM_TAGS{1'b0}};
+      left_reg <= {3 * NUM_TAGS{1'b0}};
+      err_reg <= {NUM_TAGS{1'b0}};
+      busy_reg <= {NUM_TAGS{1'b0}};
     end else begin
       if (!stall) begin
         f1_valid_reg <= start_valid;
@@ -217,29 +229,47 @@ module bsr_req_tx_fetch #(
 
       // a burst's progress is set before its request leaves
       if (!stall && f2_valid_reg) begin
-        next_index_reg[f2_index_reg*IDX_W+:IDX_W] <= f2_tx_reg;
-        left_reg[f2_index_reg*3+:3] <= count;
-        err_reg[f2_index_reg] <= 1'b0;
+        next_index_reg[f2_tag_reg*IDX_W+:IDX_W] <= f2_tx_reg;
+        left_reg[f2_tag_reg*3+:3] <= count;
+        err_reg[f2_tag_reg] <= 1'b0;
       end
 
       if (s_rd_valid) begin
-        next_index_reg[data_index*IDX_W+:IDX_W] <= data_next + {13'd0, data_taken};
-        left_reg[data_index*3+:3] <= data_left - data_taken;
+        next_index_reg[data_tag*IDX_W+:IDX_W] <= data_next + {13'd0, data_taken};
+        left_reg[data_tag*3+:3] <= data_left - data_taken;
         if (s_rd_err) begin
-          err_reg[data_index] <= 1'b1;
+          err_reg[data_tag] <= 1'b1;
         end
       end
+
+      // a tag is busy from its grant to its last beat
+      if (s_rd_valid && s_rd_last) begin
+        busy_reg[data_tag] <= 1'b0;
+      end
+      if (start_valid) begin
+        busy_reg[grant_tag] <= 1'b1;
+      end
+    end
+  end
+
+  // A burst is live while its generation is the session's. The flag lags a
+  // rewind by a cycle, which is harmless because the rewound session's own
+  // burst cannot return that soon and its beats overwrite any stale ones.
+  always @(posedge clk) begin
+    for (j = 0; j < NUM_SESS; j = j + 1) begin
+      live_reg[j] <= gen_reg[j*8+:8] == sess_gen[j*8+:8];
+      live_reg[j+NUM_SESS] <= gen_reg[(j+NUM_SESS)*8+:8] == sess_gen[j*8+:8];
     end
   end
 
   // burst size and generation, read back when its data returns
   always @(posedge clk) begin
     if (!stall && f2_valid_reg) begin
-      count_reg[f2_index_reg*3+:3] <= count;
-      gen_reg[f2_index_reg*8+:8]   <= f2_gen_reg;
+      count_reg[f2_tag_reg*3+:3] <= count;
+      gen_reg[f2_tag_reg*8+:8]   <= f2_gen_reg;
     end
   end
 
-  wire unused_ok = &{1'b0, s_rd_tag[7:SESS_W], 1'b0};
+  wire unused_ok = &{1'b0, s_rd_tag[7:TAG_W], 1'b0};
 
 endmodule

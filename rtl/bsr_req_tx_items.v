@@ -76,6 +76,7 @@ module bsr_req_tx_items #(
     output reg                      fwd_prod_valid,
     output reg                      fwd_credit_valid,
     output reg                      fwd_pos_valid,
+    output reg                      fwd_stop_valid,
     output reg [        SESS_W-1:0] fwd_index,
     output reg [    `BSR_IDX_W-1:0] fwd_prod,
     output reg [    `BSR_SSN_W-1:0] fwd_retired,
@@ -383,6 +384,7 @@ module bsr_req_tx_items #(
     fwd_prod_valid = 1'b0;
     fwd_credit_valid = 1'b0;
     fwd_pos_valid = 1'b0;
+    fwd_stop_valid = 1'b0;
     fwd_index = hit_index;
     fwd_prod = body[`BSR_LB_DB_INDEX];
     fwd_retired = body[`BSR_LB_CREDIT_SSN];
@@ -467,9 +469,15 @@ module bsr_req_tx_items #(
                   word[SL_PROD+:`BSR_IDX_W] != body[`BSR_LB_DB_INDEX];
             end
 
+            // Advance the generation to void the QP's queued descriptors and
+            // prefetches, and stop its session before it segments again.
             `BSR_LK_FLUSH: begin
               slice_wr_en = 1'b1;
               slice_wr_data[SL_FLUSHED] = 1'b1;
+              slice_wr_data[SL_RESEND] = 1'b0;
+              slice_wr_data[SLICE_W+:GEN_W] = word_gen + 1'b1;
+              gen_wr_en = 1'b1;
+              fwd_stop_valid = hit;
               range_first = body[`BSR_LB_DB_INDEX];
               range_end = word[SL_PROD+:`BSR_IDX_W];
               range_push = !word[SL_FLUSHED] && body[`BSR_LB_DB_INDEX] != word[SL_PROD+:`BSR_IDX_W];

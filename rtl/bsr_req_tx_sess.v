@@ -41,6 +41,7 @@ module bsr_req_tx_sess #(
     input wire                      fwd_prod_valid,
     input wire                      fwd_credit_valid,
     input wire                      fwd_pos_valid,
+    input wire                      fwd_stop_valid,
     input wire [        SESS_W-1:0] fwd_index,
     input wire [    `BSR_IDX_W-1:0] fwd_prod,
     input wire [    `BSR_SSN_W-1:0] fwd_retired,
@@ -132,7 +133,9 @@ module bsr_req_tx_sess #(
   reg sent_reg[0:NUM_SESS-1];
   reg credit_seen_reg[0:NUM_SESS-1];
   reg fetch_pending_reg[0:NUM_SESS-1];
+  reg [1:0] fetch_out_reg[0:NUM_SESS-1];
   reg fetch_fail_reg[0:NUM_SESS-1];
+  reg stop_reg[0:NUM_SESS-1];
   reg [2:0] buf_count_reg[0:NUM_SESS-1];
   reg [`BSR_QPN_W-1:0] qpn_reg[0:NUM_SESS-1];
   reg [`BSR_SLOT_W-1:0] slot_reg[0:NUM_SESS-1];
@@ -194,10 +197,10 @@ module bsr_req_tx_sess #(
   always @(*) begin
     for (i = 0; i < NUM_SESS; i = i + 1) begin
       pick_want[i] = valid_reg[i] && !ending_reg[i] && !busy_reg[i] &&
-          (buf_count_reg[i] != 3'd0 ||
+          (buf_count_reg[i] != 3'd0 || stop_reg[i] ||
            (!fetch_pending_reg[i] && (tx_reg[i] == prod_reg[i] || fetch_fail_reg[i])));
       want[i] = valid_reg[i] && !ending_reg[i] && buf_count_reg[i] != BUF_WQES &&
-          !fetch_pending_reg[i] && !fetch_fail_reg[i] &&
+          !fetch_pending_reg[i] && fetch_out_reg[i] != 2'd2 && !fetch_fail_reg[i] && !stop_reg[i] &&
           tx_reg[i] + {13'd0, buf_count_reg[i]} != prod_reg[i];
     end
   end
@@ -301,7 +304,7 @@ module bsr_req_tx_sess #(
       .cfg_rec_cap(cfg_rec_cap),
       .s1_index(s1_index_reg),
       .s1_idle(buf_count_reg[s1_index_reg] == 3'd0),
-      .s1_fail(fetch_fail_reg[s1_index_reg]),
+      .s1_fail(fetch_fail_reg[s1_index_reg] || stop_reg[s1_index_reg]),
       .s1_sent(sent_reg[s1_index_reg]),
       .s1_resend(resend_reg[s1_index_reg]),
       .s1_qpn(qpn_reg[s1_index_reg]),
@@ -356,8 +359,8 @@ module bsr_req_tx_sess #(
   wire [2:0] ap_count;
   wire [SESS_W:0] end_count;
 
-  wire s4_stale = s4_gen_reg != gen_reg[s4_index_reg] ||
-      (fwd_pos_valid && fwd_index == s4_index_reg);
+  wire fwd_move = fwd_pos_valid || fwd_stop_valid;
+  wire s4_stale = s4_gen_reg != gen_reg[s4_index_reg] || (fwd_move && fwd_index == s4_index_reg);
   wire s4_quantum_spent = s4_quantum_reg[33] || s4_quantum_reg == 34'd0;
   wire no_credit = credits_reg == {CREDIT_W{1'b0}};
 
@@ -403,7 +406,7 @@ module bsr_req_tx_sess #(
 
   assign ap_seq_next = ap_seq_reg + {{(AP_SEQ_W - 1) {1'b0}}, send_append};
 
-  // An ending session is handed to the item pipeline only once its WQE
+  // An ending session is handed to the item pipeline only once every WQE
   // fetch has returned, because a later session on the same index would
   // otherwise take the beats.
   reg end_push;
@@ -414,7 +417,7 @@ module bsr_req_tx_sess #(
     end_pick_index = {SESS_W{1'b0}};
     end_pick_reason = END_NORMAL;
     for (i = NUM_SESS - 1; i >= 0; i = i - 1) begin
-      if (valid_reg[i] && ending_reg[i] && !end_sent_reg[i] && !fetch_pending_reg[i]) begin
+      if (valid_reg[i] && ending_reg[i] && !end_sent_reg[i] && fetch_out_reg[i] == 2'd0) begin
         end_push = end_in_ready;
         end_pick_index = i[SESS_W-1:0];
         end_pick_reason = end_reason_reg[i];
@@ -492,9 +495,23 @@ module bsr_req_tx_sess #(
       if (commit && send_packet && s4_last_reg && s4_index_reg == i[SESS_W-1:0]) begin
         buf_count_next[i] = buf_count_next[i] - 1'b1;
       end
-      if ((fwd_pos_valid && fwd_index == i[SESS_W-1:0]) ||
+      if ((fwd_move && fwd_index == i[SESS_W-1:0]) ||
           (create_valid && create_index == i[SESS_W-1:0])) begin
         buf_count_next[i] = 3'd0;
+      end
+    end
+  end
+
+  // bursts in flight per session, at most one of them live
+  reg [1:0] fetch_out_next[0:NUM_SESS-1];
+  always @(*) begin
+    for (i = 0; i < NUM_SESS; i = i + 1) begin
+      fetch_out_next[i] = fetch_out_reg[i];
+      if (fetch_start_valid && fetch_start_index == i[SESS_W-1:0]) begin
+        fetch_out_next[i] = fetch_out_next[i] + 2'd1;
+      end
+      if (fetch_done_valid && fetch_done_index == i[SESS_W-1:0]) begin
+        fetch_out_next[i] = fetch_out_next[i] - 2'd1;
       end
     end
   end
@@ -519,7 +536,9 @@ module bsr_req_tx_sess #(
         sent_reg[i] <= 1'b0;
         credit_seen_reg[i] <= 1'b0;
         fetch_pending_reg[i] <= 1'b0;
+        fetch_out_reg[i] <= 2'd0;
         fetch_fail_reg[i] <= 1'b0;
+        stop_reg[i] <= 1'b0;
         buf_count_reg[i] <= 3'd0;
       end
     end else begin
@@ -537,15 +556,25 @@ module bsr_req_tx_sess #(
         credit_seen_reg[pick_index] <= 1'b0;
       end
 
+      // Only a burst of the current generation holds back the next fetch. A
+      // rewind leaves any burst in flight to be dropped when it returns.
+      for (i = 0; i < NUM_SESS; i = i + 1) begin
+        fetch_out_reg[i] <= fetch_out_next[i];
+      end
+
+      if (fetch_done_valid && fetch_done_gen == gen_reg[fetch_done_index]) begin
+        fetch_pending_reg[fetch_done_index] <= 1'b0;
+        if (fetch_done_err) begin
+          fetch_fail_reg[fetch_done_index] <= 1'b1;
+        end
+      end
+
       if (fetch_start_valid) begin
         fetch_pending_reg[fetch_start_index] <= 1'b1;
       end
 
-      if (fetch_done_valid) begin
-        fetch_pending_reg[fetch_done_index] <= 1'b0;
-        if (fetch_done_gen == gen_reg[fetch_done_index] && fetch_done_err) begin
-          fetch_fail_reg[fetch_done_index] <= 1'b1;
-        end
+      if (fwd_move) begin
+        fetch_pending_reg[fwd_index] <= 1'b0;
       end
 
       for (i = 0; i < NUM_SESS; i = i + 1) begin
@@ -579,6 +608,10 @@ module bsr_req_tx_sess #(
         resend_reg[fwd_index] <= fwd_resend;
       end
 
+      if (fwd_stop_valid) begin
+        stop_reg[fwd_index] <= 1'b1;
+      end
+
       if (end_push) begin
         end_sent_reg[end_pick_index] <= 1'b1;
       end
@@ -595,7 +628,9 @@ module bsr_req_tx_sess #(
         sent_reg[create_index] <= 1'b0;
         credit_seen_reg[create_index] <= 1'b0;
         fetch_pending_reg[create_index] <= 1'b0;
+        fetch_out_reg[create_index] <= 2'd0;
         fetch_fail_reg[create_index] <= 1'b0;
+        stop_reg[create_index] <= 1'b0;
         resend_reg[create_index] <= create_resend;
         end_fence_reg[create_index] <= 1'b0;
         ord_started_reg[create_index] <= create_ord_started;
@@ -635,6 +670,9 @@ module bsr_req_tx_sess #(
       psn_reg[fwd_index] <= fwd_psn;
       ssn_reg[fwd_index] <= fwd_ssn;
       offset_reg[fwd_index] <= fwd_offset;
+      gen_reg[fwd_index] <= fwd_gen;
+    end
+    if (fwd_stop_valid) begin
       gen_reg[fwd_index] <= fwd_gen;
     end
 

@@ -156,10 +156,12 @@ REWIND         Sets PSN, SSN, SQ index and byte offset, advances the slot's
 ADVANCE        Moves the resend position forward to the item's WQE if that WQE
                lies between the current position and the first WQE without a
                record, and advances the generation
-FLUSH          Sets the flushed bit and sends the completion engine the range
-               from the item's SQ index to the producer index (see the
-               completion engine page). An SQ_DB of a QP in ERR with the bit
-               set sends the range from the old producer index to the new one.
+FLUSH          Sets the flushed bit, advances the generation, stops a running
+               session of the QP (see Flush) and sends the completion engine
+               the range from the item's SQ index to the producer index (see
+               the completion engine page). An SQ_DB of a QP in ERR with the
+               bit set sends the range from the old producer index to the new
+               one.
 =============  ==================================================================
 
 Every item other than a GRANT, or a REWIND that starts a prefetch, returns its
@@ -187,7 +189,12 @@ credit fields, its quantum and a buffer of four WQEs. The WQE buffer is two
 The fetch stage picks, round-robin, a session that has room in its buffer and
 WQEs posted beyond it, and reads up to four WQEs in one burst from ``SQ base +
 (index mod SQ size) * 64``. A burst stops at the ring end and at a 4 KB
-boundary. One burst per session is outstanding at a time.
+boundary. A session fetches again only when no burst of its current
+generation is outstanding. A REWIND or ADVANCE does not wait for a burst in
+flight: the session fetches the rewound WQE at once, and the older burst's
+beats are dropped when they return. Each session has two read tags for
+this (``2 * NUM_SESS`` tags on client 1), so at most two of its bursts are
+in flight, and a second rewind before the older burst returns waits for it.
 
 The segmenter picks one session per cycle (round-robin) and takes five
 cycles to build a packet: pick, WQE read, decode with the first subtractions,
@@ -242,8 +249,26 @@ The session end itself goes through the item pipeline, which writes the
 session's position back to the slice and sends the end message. Ends pass the
 pacing hook, except the end of a declined GRANT, which belongs to no session.
 It is merged with the hook's output at ``m_sess`` and held there until taken. An ending
-session is passed on only after its WQE fetch has returned, so the next
-session on that index never receives stale beats.
+session is passed on only after all of its WQE fetches have returned, so the
+next session on that index never receives stale beats.
+
+Flush
+-----
+
+A QP in ERR must send no request packet. The FLUSH item tells the unit that
+the QP has entered ERR. It advances the slot's generation, so that the queue
+head voids every descriptor of the QP that it has not yet read and the slot's
+resend prefetches are dropped, as after a REWIND. A running session of the QP
+is stopped: the packet in its segmenter is dropped at commit, it fetches no
+more WQEs, and it ends idle at its next pick once its WQE bursts have
+returned. Payload reads already issued complete, and their data is dropped
+with the voided descriptor. A later GRANT finds the QP out of RTS and ends at
+once.
+
+Descriptors that the queue head read before the generation was written are
+still offered. These are at most the two head stages and the four places of
+the output queue, and they leave within a few cycles when encapsulation is
+ready.
 
 Payload reads and ring
 ----------------------
@@ -548,6 +573,17 @@ Case                      Scenario
                           a row (the dropped prefetch must be voided)
 ``prefetch_place_reuse``  Two REWINDs in a row drop a prefetch, then 336 more packets
                           wrap the descriptor queue over its place. None may be voided
+``flush_stop``            A FLUSH of a QP with a 6-packet Send, a Read, a Write, an
+                          atomic and a Send rung together, at a 150-cycle read latency,
+                          right after the GRANT (``+flush_delay`` later in the other
+                          rows). No descriptor of the QP may be offered that the queue
+                          head read after the generation advanced, the session must
+                          end, and every pin and read must come back
+``rewind_stale_fetch``    Six WQEs at a 480-cycle read latency and PMTU 256 or 512
+                          (``+pmtu``). Once the first packets are out, a REWIND to the
+                          second PSN arrives while a WQE burst for the later WQEs is
+                          in flight. The first resent descriptor must follow the
+                          REWIND within the latency plus 100 cycles
 ``grant_decline``         24 QPs with one Write each and appends held, with the
                           scheduler's grant limit raised to 64. All 16 sessions wait
                           on their first append, later GRANTs must be declined, and a

@@ -260,6 +260,7 @@ module tb_bsr_req_tx #(
   int qp_max_ord[MAX_QP];
   logic [7:0] post_flags = 8'h01;
   int qp_pd[MAX_QP];
+  logic [2:0] qp_state[MAX_QP];
   int qp_index_of[int];
 
   // reference segmenter state
@@ -425,7 +426,7 @@ module tb_bsr_req_tx #(
                                                      logic [`BSR_LI_BODY_W-1:0] body);
     logic [`BSR_CI_W-1:0] item = '0;
     item[`BSR_CI_SLOT] = q[9:0];
-    item[`BSR_CI_STATE] = `BSR_QPS_RTS;
+    item[`BSR_CI_STATE] = qp_state[q];
     item[`BSR_CI_KIND] = kind;
     item[`BSR_CI_QPN] = qp_qpn[q][15:0];
     item[`BSR_LI_BODY_W-1:0] = body;
@@ -1772,6 +1773,153 @@ module tb_bsr_req_tx #(
     directed_finish();
   endtask
 
+  // A FLUSH ends the QP's session and voids its queued descriptors. Only
+  // descriptors that passed the queue head by the cycle in which the item
+  // pipeline advanced the generation may still be offered.
+  int flush_taken = -1;
+  int flush_passed = 0;
+  int flush_offered = 0;
+  int flush_late = 0;
+  int grants_taken[MAX_QP];
+
+  always @(posedge clk) begin : flush_monitor
+    int q;
+    if (!rst && s_txreq_valid && s_txreq_ready) begin
+      q = int'(s_txreq_data[`BSR_CI_SLOT]);
+      if (s_txreq_data[`BSR_CI_KIND] == `BSR_LK_FLUSH && q == 0) flush_taken = cycle;
+      if (s_txreq_data[`BSR_CI_KIND] == `BSR_LK_GRANT && q < MAX_QP) grants_taken[q]++;
+    end
+    if (!rst && u_dut.u_pay.out_push && !u_dut.u_pay.h2_void &&
+        u_dut.u_pay.h2_desc_reg[`BSR_PH_W+:`BSR_SLOT_W] == 0 &&
+        (flush_taken < 0 || cycle <= flush_taken + 2))
+      flush_passed++;
+    if (!rst && ((m_td_valid && m_td_ready && m_td_data[`BSR_TD_SLOT] == 0) ||
+                 (m_txerr_valid && m_txerr_ready && m_txerr_slot == 0))) begin
+      flush_offered++;
+      if (flush_taken >= 0 && flush_offered > flush_passed) begin
+        flush_late++;
+        fail($sformatf("QP %0d PSN %06h offered %0d cycles after its FLUSH", qp_qpn[0],
+                       m_td_data[`BSR_PH_PSN], cycle - flush_taken));
+      end
+    end
+  end
+
+  task automatic case_flush_stop();
+    int delay;
+    int start;
+    if (!$value$plusargs("flush_delay=%d", delay)) delay = 0;
+    qp_pmtu_code[0] = 1;
+    qp_pmtu[0] = 256;
+    qp_sq_log[0] = 3;
+    model_completion = 1'b0;
+    directed_start(1);
+
+    // eleven packets: a 6-packet Send, a Read, a 2-packet Write, an atomic, a Send
+    post_one(0, `BSR_WQE_SEND, 1536, 64'h0000_00B1_0000_0000);
+    post_one(0, `BSR_WQE_READ, 512, 64'h0000_00B2_0000_0000);
+    post_one(0, `BSR_WQE_WRITE, 400, 64'h0000_00B3_0000_0000);
+    post_one(0, `BSR_WQE_FETCH_ADD, 8, 64'h0000_00B4_0000_0000);
+    post_one(0, `BSR_WQE_SEND, 100, 64'h0000_00B5_0000_0000);
+    ring(0);
+    start = cycle;
+    while (grants_taken[0] == 0 && cycle - start < 20000) @(negedge clk);
+    if (grants_taken[0] == 0) fail("QP never granted");
+    repeat (delay) @(posedge clk);
+
+    // the QP enters ERR, and every later item carries that state
+    qp_state[0] = `BSR_QPS_ERR;
+    $display("  FLUSH %0d cycles after the GRANT, %0d descriptors offered", delay, flush_offered);
+    send_local_item(0, `BSR_LK_FLUSH, '0);
+    start = cycle;
+    while (flush_taken < 0 && cycle - start < 2000) @(negedge clk);
+    repeat (3000) @(posedge clk);
+
+    $display("  %0d descriptors passed the head by the FLUSH, %0d offered, %0d voided", flush_passed,
+             flush_offered, voided);
+    if (flush_late != 0) fail($sformatf("%0d descriptors offered after the FLUSH", flush_late));
+    if (u_dut.u_items.sess_valid_reg != 0) fail("a session still runs after the FLUSH");
+    if (pins_held() != 0) fail($sformatf("%0d pins held after the FLUSH", pins_held()));
+    if (reads.size() != 0) fail("host reads still open after the FLUSH");
+  endtask
+
+  // A rewind while a WQE burst for later WQEs is still in flight must not
+  // wait for that burst before it fetches the rewound WQE.
+  function automatic int wqe_read_left();
+    int left = 0;
+    foreach (reads[k]) if (reads[k].client == 1 && reads[k].due - cycle > left) left = reads[k].due - cycle;
+    return left;
+  endfunction
+
+  int lost_psn = -1;
+  int resent_cycle = -1;
+
+  always @(posedge clk) begin : resend_monitor
+    if (!rst && m_td_valid && m_td_ready && lost_psn >= 0 && resent_cycle < 0 &&
+        rewind_cycle >= 0 && int'(m_td_data[`BSR_PH_PSN]) == lost_psn)
+      resent_cycle = cycle;
+  end
+
+  task automatic case_rewind_stale_fetch();
+    packet_t saved[$];
+    int first;
+    int pmtu;
+    int start;
+    int stale_left;
+    if (!$value$plusargs("pmtu=%d", pmtu)) pmtu = 256;
+    qp_pmtu_code[0] = (pmtu == 512) ? 2 : 1;
+    qp_pmtu[0] = pmtu;
+    qp_sq_log[0] = 3;
+    ref_psn[0] = 24'h00_6000;
+    model_completion = 1'b0;
+    directed_start(1);
+
+    // six WQEs: 4-packet Send, 4-packet Write with Immediate, Send Only,
+    // Write Only, 2-packet Send, Send Only
+    first = ref_psn[0];
+    post_one(0, `BSR_WQE_SEND, 4 * pmtu, 64'h0000_00C1_0000_0000);
+    post_one(0, `BSR_WQE_WRITE_IMM, 4 * pmtu, 64'h0000_00C2_0000_0000);
+    post_one(0, `BSR_WQE_SEND, pmtu / 2, 64'h0000_00C3_0000_0000);
+    post_one(0, `BSR_WQE_WRITE, pmtu / 2, 64'h0000_00C4_0000_0000);
+    post_one(0, `BSR_WQE_SEND, 2 * pmtu - 10, 64'h0000_00C5_0000_0000);
+    post_one(0, `BSR_WQE_SEND, 20, 64'h0000_00C6_0000_0000);
+    saved = expected[0];
+    ring(0);
+
+    // the first packets are out and a burst for the later WQEs has just left
+    start = cycle;
+    forever begin
+      @(negedge clk);
+      if (packets_seen >= 3 && wqe_read_left() > lat_max - 100) break;
+      if (cycle - start > 20000) begin
+        fail("no WQE read in flight once the first packets were out");
+        break;
+      end
+    end
+    stale_left = wqe_read_left();
+
+    // the peer lost the second packet and NAKs the third; the first PSN
+    // leaves no room for a wrap, so the PSNs compare as plain numbers
+    foreach (saved[i]) if (saved[i].psn > first) resend[0].push_back(saved[i]);
+    $display("  REWIND to PSN %06h with a WQE read due in %0d cycles", first + 1, stale_left);
+    send_local_item(0, `BSR_LK_REWIND, rewind_body(first + 1, pmtu, 1, 0, `BSR_WQE_SEND, 4 * pmtu,
+                                                   64'h0000_00C1_0000_0000, 32'h0000_0100));
+    lost_psn = first + 1;
+    start = cycle;
+    while (resent_cycle < 0 && cycle - start < 20000) @(negedge clk);
+    $display("  first resent descriptor %0d cycles after the rewind, read latency %0d",
+             resent_cycle - rewind_cycle, lat_max);
+    if (resent_cycle < 0 || resent_cycle - rewind_cycle > lat_max + 100)
+      fail($sformatf("first resent descriptor %0d cycles after the rewind, limit %0d",
+                     resent_cycle - rewind_cycle, lat_max + 100));
+
+    wait_left(0, 0, 40000, "resend");
+    if (resend[0].size() != 0) fail("QP 0 never resent after the rewind");
+    send_credit(0, posted[0], ref_psn[0], 0);
+    retired[0] = posted[0];
+    free_pending += posted[0];
+    directed_finish();
+  endtask
+
   task automatic run_directed(string name);
     $display("case %s", name);
     case (name)
@@ -1785,6 +1933,8 @@ module tb_bsr_req_tx #(
       "rewind_prefetch": case_rewind_prefetch();
       "prefetch_place_reuse": case_prefetch_place_reuse();
       "grant_decline": case_grant_decline();
+      "flush_stop": case_flush_stop();
+      "rewind_stale_fetch": case_rewind_stale_fetch();
       default: fail({"unknown case ", name});
     endcase
     if (errors != 0) $display("TEST FAILED: %0d errors", errors);
@@ -1825,6 +1975,7 @@ module tb_bsr_req_tx #(
       qp_weight[q] = 1 + (q % 3);
       qp_max_ord[q] = 16;
       qp_pd[q] = 24'h100 + q;
+      qp_state[q] = `BSR_QPS_RTS;
       ref_psn[q] = (q % 4 == 1) ? 24'hFF_FFF0 + (q % 7) : $urandom_range(0, 24'hFF_FFFF);
       ref_ssn[q] = 1;
       appended_ssn[q] = 0;  // SSNs start at one
