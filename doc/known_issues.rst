@@ -180,6 +180,13 @@ Missed targets and failing tests
        QP error input, so that ``s_qperr_ready`` depends only on flops, would
        take it off the path, but it was not done. The worst path between
        registers has 84 ps (``doc/synthesis.rst``).
+   * - ``bsr_req_tx`` alone at 480 MHz, 400G build
+     - ``make synth-units UNITS=bsr_req_tx BUILD=400g`` misses 2,083 ps by
+       35 ps on the segmenter's length subtraction (``u_sess.u_seg``,
+       ``s2_tx_reg`` to ``s3_rem_reg``), which this run builds as a ripple of
+       32 full adders. The logic of that path is the same as in the run
+       before the payload failure stop, which built it with carry logic and
+       had 27 ps of slack. The 200G build has 32 ps.
    * - ``top_min_frames``: 60-byte Send Only frames at one per cycle
      - Every Send Only needs a placement write and a CQE write, two host
        writes per frame against one AW per cycle. The test offers frames
@@ -591,14 +598,15 @@ Weaknesses
        about one host read latency. When the ring or the queue fills
        meanwhile, the prefetch is dropped and the payload read again.
    * - Request packets between the move to ERR and the FLUSH item
-     - ``bsr_req_tx`` stops a QP's transmission when its FLUSH item arrives.
-       That item comes only after requester completion has walked the QP's
-       records and handed the flush to ``bsr_cq``, which is later than the
-       state change in the cache, so packets that are ready in between are
-       still sent. Stopping them at the state change would need an item
-       from the cache to ``bsr_req_tx`` when the state is written. Up to six
-       descriptors that the queue head read before the FLUSH advanced the
-       generation are also still offered.
+     - ``bsr_req_tx`` stops a QP's transmission when its FLUSH item arrives,
+       or at once when one of the QP's payload reads fails. The FLUSH comes
+       only after requester completion has walked the QP's records and
+       handed the flush to ``bsr_cq``, which is later than the state change
+       in the cache, so packets that are ready in between are still sent.
+       Stopping them at the state change would need an item from the cache
+       to ``bsr_req_tx`` when the state is written. Up to four descriptors
+       that the queue head read before the FLUSH advanced the generation are
+       also still offered.
    * - Rewind after a long record walk
      - When the NAK's PSN lies far into a QP's record list, each record
        retired or passed before the rewind costs three cycles, which at the

@@ -768,6 +768,7 @@
 `define BSR_TXS_FENCE_WAIT (`BSR_TXS_ORD_WAIT + 1)
 `define BSR_TXS_RESEND (`BSR_TXS_FENCE_WAIT + 1)
 `define BSR_TXS_FLUSHED (`BSR_TXS_RESEND + 1)
+`define BSR_TXS_HALTED (`BSR_TXS_FLUSHED + 1)
 `define BSR_TXS_W (8 * `BSR_SLICE_TX_BYTES)
 
 // Configuration copy fields, offsets within the copy

@@ -197,6 +197,9 @@ module bsr_req_tx #(
   wire item_pin_ready;
   wire [`BSR_SLOT_W-1:0] item_pin_slot;
   wire pay_pin_valid;
+  wire fail_valid;
+  wire fail_ready;
+  wire [`BSR_SLOT_W-1:0] fail_slot;
   wire pay_pin_ready;
   wire [`BSR_SLOT_W-1:0] pay_pin_slot;
 
@@ -328,6 +331,9 @@ module bsr_req_tx #(
       .s_wb_slot(s_wb_slot),
       .s_wb_data(s_wb_data),
       .rec_free(s_rec_free_valid),
+      .s_fail_valid(fail_valid),
+      .s_fail_ready(fail_ready),
+      .s_fail_slot(fail_slot),
       .s_end_valid(end_valid),
       .s_end_ready(end_ready),
       .s_end_index(end_index),
@@ -586,6 +592,9 @@ module bsr_req_tx #(
       .m_txerr_slot(m_txerr_slot),
       .m_txerr_qpn(m_txerr_qpn),
       .m_txerr_psn(m_txerr_psn),
+      .m_fail_valid(fail_valid),
+      .m_fail_ready(fail_ready),
+      .m_fail_slot(fail_slot),
       .s_td_done(s_td_done),
       .s_txbuf_rd_valid(s_txbuf_rd_valid),
       .s_txbuf_rd_addr(s_txbuf_rd_addr),

@@ -117,7 +117,7 @@ module bsr_req_tx_fetch #(
   assign start_index = grant_index;
 
   // take the session's free tag
-  wire [TAG_W-1:0] grant_tag = {busy_reg[grant_index], grant_index};
+  wire [TAG_W-1:0] grant_tag = {busy_reg[{1'b0, grant_index}], grant_index};
 
   // ring position and address
   wire [IDX_W:0] ring_size = {{IDX_W{1'b0}}, 1'b1} << f1_log_reg;

@@ -26,6 +26,11 @@ module bsr_req_tx_items #(
 
     input wire rec_free,
 
+    // slots of failed payload reads
+    input  wire                   s_fail_valid,
+    output wire                   s_fail_ready,
+    input  wire [`BSR_SLOT_W-1:0] s_fail_slot,
+
     // session end requests
     input  wire                         s_end_valid,
     output wire                         s_end_ready,
@@ -135,6 +140,7 @@ module bsr_req_tx_items #(
   localparam [2:0] OP_ITEM = 3'd0;
   localparam [2:0] OP_END = 3'd3;
   localparam [2:0] OP_POOL = 3'd4;
+  localparam [2:0] OP_FAIL = 3'd5;
 
   // transmit slice and configuration copy fields
   localparam SL_PSN = `BSR_TXS_PSN;
@@ -152,6 +158,7 @@ module bsr_req_tx_items #(
   localparam SL_FENCE_WAIT = `BSR_TXS_FENCE_WAIT;
   localparam SL_RESEND = `BSR_TXS_RESEND;
   localparam SL_FLUSHED = `BSR_TXS_FLUSHED;
+  localparam SL_HALTED = `BSR_TXS_HALTED;
   localparam SLICE_W = `BSR_TXS_W;
   localparam GEN_W = `BSR_TXS_GEN_W;
   localparam WORD_W = SLICE_W + GEN_W;
@@ -206,13 +213,16 @@ module bsr_req_tx_items #(
   wire take_open = !rst && !maint_wait;
 
   wire take_end = take_open && s_end_valid && room_out;
-  wire take_pool = take_open && !take_end && pool_out_valid && tokens_reg != {TOKEN_W{1'b0}} &&
+  wire take_fail = take_open && !take_end && s_fail_valid && room_out;
+  wire take_pool = take_open && !take_end && !s_fail_valid && pool_out_valid &&
+      tokens_reg != {TOKEN_W{1'b0}} && room_out;
+  wire take_item = take_open && !take_end && !s_fail_valid && !take_pool && s_txreq_valid &&
       room_out;
-  wire take_item = take_open && !take_end && !take_pool && s_txreq_valid && room_out;
-  wire take_any = take_end || take_pool || take_item;
+  wire take_any = take_end || take_fail || take_pool || take_item;
 
   assign s_txreq_ready = take_item;
   assign s_end_ready   = take_end;
+  assign s_fail_ready  = take_fail;
 
   // end requests name a session, so read the slot it holds
   reg [SLOT_W-1:0] end_slot;
@@ -225,7 +235,7 @@ module bsr_req_tx_items #(
     end
   end
 
-  wire [SLOT_W-1:0] r_slot = take_end ? end_slot : in_slot;
+  wire [SLOT_W-1:0] r_slot = take_end ? end_slot : s_fail_valid ? s_fail_slot : in_slot;
 
   // slice store
   wire fill_do;
@@ -261,6 +271,9 @@ module bsr_req_tx_items #(
   wire [`BSR_LK_W-1:0] x_kind = x_item_reg[`BSR_CI_KIND];
   wire [`BSR_QPN_W-1:0] x_qpn = x_item_reg[`BSR_CI_QPN];
   wire [`BSR_QPS_W-1:0] x_state = x_item_reg[`BSR_CI_STATE];
+
+  // a QP stopped by a payload failure is treated as out of RTS
+  wire x_rts = x_state == `BSR_QPS_RTS && !word[SL_HALTED];
   wire [GEN_W-1:0] word_gen = word[SLICE_W+:GEN_W];
   wire [`BSR_TXS_WEIGHT_W-1:0] weight = cfg_rd_data[CF_WEIGHT+:`BSR_TXS_WEIGHT_W];
   wire [`BSR_TXS_WEIGHT_W-1:0] weight_used = (|weight) ? weight : WEIGHT_ONE;
@@ -282,7 +295,7 @@ module bsr_req_tx_items #(
   wire rew_has_pay = rew_op == `BSR_WQE_SEND || rew_op == `BSR_WQE_SEND_IMM ||
       rew_op == `BSR_WQE_WRITE || rew_op == `BSR_WQE_WRITE_IMM;
   wire rew_left = body[`BSR_LB_REW_LEN] > body[`BSR_LB_REW_OFFSET];
-  wire rew_prefetch = x_state == `BSR_QPS_RTS && rew_has_pay && rew_left && m_prefetch_ready;
+  wire rew_prefetch = x_rts && rew_has_pay && rew_left && m_prefetch_ready;
 
   always @(*) begin
     m_prefetch_data = {PF_W{1'b0}};
@@ -422,6 +435,17 @@ module bsr_req_tx_items #(
           sess_status = SESS_WAKE;
         end
 
+        // Advance the generation of a QP whose payload read failed and stop
+        // its session, as a FLUSH does, because the QP is about to enter ERR.
+        OP_FAIL: begin
+          slice_wr_en = 1'b1;
+          slice_wr_data[SL_HALTED] = 1'b1;
+          slice_wr_data[SL_RESEND] = 1'b0;
+          slice_wr_data[SLICE_W+:GEN_W] = word_gen + 1'b1;
+          gen_wr_en = 1'b1;
+          fwd_stop_valid = hit;
+        end
+
         OP_END: begin
           case (x_end_reason_reg)
             END_NORMAL: end_status = (snap_tx != snap_prod) ? SESS_MORE : SESS_IDLE;
@@ -540,13 +564,13 @@ module bsr_req_tx_items #(
             end
 
             `BSR_LK_GRANT: begin
-              if (x_state == `BSR_QPS_RTS && !sess_all) begin
+              if (x_rts && !sess_all) begin
                 slice_wr_en = 1'b1;
                 slice_wr_data[SL_BLOCKED] = 1'b0;
                 slice_wr_data[SL_ORD_WAIT] = 1'b0;
                 slice_wr_data[SL_RESEND] = 1'b0;
                 create_valid = 1'b1;
-              end else if (x_state == `BSR_QPS_RTS) begin
+              end else if (x_rts) begin
                 sess_push = 1'b1;
                 sess_status = SESS_MORE;
                 sess_decline = 1'b1;
@@ -670,6 +694,8 @@ module bsr_req_tx_items #(
       x_valid_reg <= take_any;
       if (take_end) begin
         x_op_reg <= OP_END;
+      end else if (take_fail) begin
+        x_op_reg <= OP_FAIL;
       end else if (take_pool) begin
         x_op_reg <= OP_POOL;
       end else begin

@@ -65,6 +65,11 @@ module bsr_req_tx_pay #(
     output wire [ `BSR_QPN_W-1:0] m_txerr_qpn,
     output wire [ `BSR_PSN_W-1:0] m_txerr_psn,
 
+    // slot of a failed payload, to stop the QP
+    output reg                    m_fail_valid,
+    input  wire                   m_fail_ready,
+    output reg  [`BSR_SLOT_W-1:0] m_fail_slot,
+
     input  wire                                  s_txbuf_rd_valid,
     input  wire [`BSR_BUF_AW-`BSR_BEAT_LOG2-1:0] s_txbuf_rd_addr,
     output wire [               `BSR_DATA_W-1:0] s_txbuf_rd_data,
@@ -424,7 +429,9 @@ module bsr_req_tx_pay #(
   wire head_room = (out_count + head_inflight < OUT_DEPTH) &&
       (pinq_count + head_inflight < PINQ_DEPTH);
   wire head_any = dq_count_reg != {(DQ_W + 1) {1'b0}};
-  wire head_go = head_any && pieces_reg[dq_rd_reg] == 2'd0 && !head_pending && head_room;
+  reg fail_hold_reg;
+  wire head_go = head_any && pieces_reg[dq_rd_reg] == 2'd0 && !head_pending && head_room &&
+      !fail_hold_reg;
 
   bsr_ram_1r1w #(
       .DEPTH(DQ_DEPTH),
@@ -458,6 +465,7 @@ module bsr_req_tx_pay #(
   wire h2_marker = h2_desc_reg[DE_MARKER];
   wire h2_void = !h2_marker && (gen_rd_data != h2_desc_reg[DE_GEN+:8] || h2_kill_reg);
   wire out_push = h2_valid_reg && !h2_marker;
+  wire h2_fail = h2_valid_reg && !h2_marker && !h2_void && h2_err_reg;
   wire pin_push = h2_valid_reg && h2_desc_reg[DE_PIN_REL] && (h2_marker || h2_void || h2_err_reg);
 
   reg [CNT_W-1:0] pushed_reg;
@@ -592,6 +600,8 @@ module bsr_req_tx_pay #(
       done_reg <= {CNT_W{1'b0}};
       owed_reg <= {OWED_W{1'b0}};
       ap_count_reg <= {AP_SEQ_W{1'b0}};
+      fail_hold_reg <= 1'b0;
+      m_fail_valid <= 1'b0;
       for (i = 0; i < DQ_DEPTH; i = i + 1) begin
         pieces_reg[i] <= 2'd0;
         err_reg[i] <= 1'b0;
@@ -670,6 +680,22 @@ module bsr_req_tx_pay #(
       if (ap_accepted) begin
         ap_count_reg <= ap_count_reg + 1'b1;
       end
+
+      // A payload failure moves the QP to ERR. Hold the head behind a failed
+      // descriptor until the item pipeline takes the slot and advances its
+      // generation, so that no later descriptor of the QP passes the head.
+      if (head_go && err_reg[dq_rd_reg]) begin
+        fail_hold_reg <= 1'b1;
+      end else if (h2_valid_reg && h2_err_reg && !h2_fail) begin
+        fail_hold_reg <= 1'b0;
+      end else if (m_fail_valid && m_fail_ready) begin
+        fail_hold_reg <= 1'b0;
+      end
+      if (h2_fail) begin
+        m_fail_valid <= 1'b1;
+      end else if (m_fail_ready) begin
+        m_fail_valid <= 1'b0;
+      end
     end
   end
 
@@ -690,6 +716,9 @@ module bsr_req_tx_pay #(
     h2_err_reg   <= h1_err_reg;
     h2_beats_reg <= h1_beats_reg;
     h2_desc_reg  <= desc_rd_data;
+    if (h2_fail) begin
+      m_fail_slot <= h2_desc_reg[DE_SLOT+:`BSR_SLOT_W];
+    end
   end
 
   wire unused_ok = &{1'b0, mchk_count, rdq_count, s_mres_qpn, s_rd_tag[7:TAG_W], s_mres_tag[7:TAG_W],

@@ -94,6 +94,8 @@ Bits        Field
 189         A resend payload was read at the last REWIND and no
             session has taken it yet
 190         Flush range sent (set by the FLUSH item)
+191         Stopped by a payload failure. A GRANT or REWIND treats the
+            QP as out of RTS
 ==========  ======================================================
 
 The outstanding count is bits 181:177 minus bits 186:182. The session owns
@@ -266,9 +268,22 @@ with the voided descriptor. A later GRANT finds the QP out of RTS and ends at
 once.
 
 Descriptors that the queue head read before the generation was written are
-still offered. These are at most the two head stages and the four places of
-the output queue, and they leave within a few cycles when encapsulation is
-ready.
+still offered. The head admits a descriptor only while the two head stages
+and the output queue together hold fewer than four, so these are at most
+four, and they leave within a few cycles when encapsulation is ready.
+
+A payload failure moves the QP to ERR as well, but its FLUSH comes much
+later, after requester completion has handled the failure. The unit therefore
+stops the QP itself. When the queue head takes a descriptor whose payload
+failed, it takes no further descriptor until the failed one has reached the
+second head stage. If that descriptor is sent to ``m_txerr`` (it was not
+voided), its slot goes to the item pipeline, which advances the generation,
+sets slice bit 191 and stops the QP's session as a FLUSH does, and the head
+resumes in the cycle after the item pipeline has taken the slot. No later
+descriptor of the QP passes the head. The slot takes priority over items and
+pool wakes, but not over session ends. Until the cache reports the QP in ERR,
+bit 191 makes a GRANT end at once and keeps a REWIND from starting a
+prefetch. Like bit 190, it is written back with the slice.
 
 Payload reads and ring
 ----------------------
@@ -508,14 +523,13 @@ ACK timeout after its deadline      1,032 cycles     1,038 cycles     ``top_rese
 ==================================  ===============  ===============  ===================================
 
 Synthesized on its own (``make synth-units UNITS=bsr_req_tx``, with
-``BUILD=400g`` for the 1,024-bit build), the unit meets 2,083 ps with 14 ps of
-slack in the 512-bit build and 11 ps in the 1,024-bit build. In the 512-bit
-build the worst path runs from ``s_fill_data`` into the slice RAM, timed
-against the unit run's 600 ps of port delay, and in the 1,024-bit build it is
-the segmenter's address add (``s3_offset_reg`` to ``s4_raddr_low_reg``). The
-worst slack of this unit moves by tens of picoseconds with any small change
-to its logic. An equivalent coding of the descriptor flag write gave 13 ps
-and 5 ps, again on paths outside the changed logic.
+``BUILD=400g`` for the 1,024-bit build), the unit meets 2,083 ps with 32 ps
+of slack in the 512-bit build, where the worst path is the segmenter's
+address add (``s3_offset_reg`` to ``s4_laddr_low_reg``). The 1,024-bit build
+misses by 35 ps on the segmenter's length subtraction (``s2_tx_reg`` to
+``s3_rem_reg``), which synthesis builds there as a plain ripple of full
+adders (``doc/known_issues.rst``). The worst slack of this unit moves by tens
+of picoseconds with any small change to its logic.
 
 One descriptor per cycle is not reached for one-packet messages. Each session
 buffers four WQEs and has one fetch outstanding, so 16 sessions keep at most
@@ -536,7 +550,9 @@ CREDIT items). A reference segmenter in the test predicts every descriptor and
 append: opcode, PSN with wrap at 2^24, AckReq, SE, ImmDt, RETH, AtomicETH,
 payload length and bytes, SSN and last PSN. Every packet that the model
 marks as failed must arrive on ``m_txerr`` with its slot, QPN and PSN, after
-its WQE's append, and never on ``m_td``. Pins are counted
+its WQE's append, and never on ``m_td``. The first failed packet of a QP
+stops it, so nothing of that QP may arrive after it, and the random runs
+post no more WQEs to it and leave its later WQEs unchecked. Pins are counted
 per slot and must all come back.
 
 In the random runs (no ``+test``) the cache model writes every slice back
@@ -579,6 +595,9 @@ Case                      Scenario
                           rows). No descriptor of the QP may be offered that the queue
                           head read after the generation advanced, the session must
                           end, and every pin and read must come back
+``payload_fail_stop``     A Send, a Write whose payload read fails, a Send and a Read.
+                          Nothing of the QP may follow the failed packet, and a
+                          later doorbell and GRANT in RTS must start nothing
 ``rewind_stale_fetch``    Six WQEs at a 480-cycle read latency and PMTU 256 or 512
                           (``+pmtu``). Once the first packets are out, a REWIND to the
                           second PSN arrives while a WQE burst for the later WQEs is

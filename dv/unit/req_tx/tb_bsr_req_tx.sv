@@ -261,6 +261,7 @@ module tb_bsr_req_tx #(
   logic [7:0] post_flags = 8'h01;
   int qp_pd[MAX_QP];
   logic [2:0] qp_state[MAX_QP];
+  bit qp_failed[MAX_QP];
   int qp_index_of[int];
 
   // reference segmenter state
@@ -728,6 +729,9 @@ module tb_bsr_req_tx #(
       td_count++;
       if (td_first_cycle < 0) td_first_cycle = cycle;
       last_td_cycle = cycle;
+      if (q < num_qp && qp_failed[q])
+        fail($sformatf("QP %0d PSN %06h offered after the QP's payload failure", qp_qpn[q],
+                       h[`BSR_PH_PSN]));
       if (q < num_qp && resend[q].size() != 0 && int'(h[`BSR_PH_PSN]) == resend[q][0].psn &&
           (expected[q].size() == 0 || int'(h[`BSR_PH_PSN]) != expected[q][0].psn)) begin
         $display("  QP %0d resends from PSN %06h, %0d earlier descriptors never offered",
@@ -777,7 +781,9 @@ module tb_bsr_req_tx #(
     m_td_ready <= $urandom_range(0, 99) < td_ready_percent;
   end
 
-  // failed packets come to requester completion instead, after their append
+  // Failed packets come to requester completion instead, after their append.
+  // The QP then enters ERR, so nothing of it follows, and its later WQEs are
+  // left to the flush.
   always @(posedge clk) begin
     if (!rst && m_txerr_valid && m_txerr_ready) begin
       int q;
@@ -785,7 +791,10 @@ module tb_bsr_req_tx #(
       q = int'(m_txerr_slot);
       packets_seen++;
       flagged++;
-      if (q >= num_qp || expected[q].size() == 0) begin
+      if (q < num_qp && qp_failed[q]) begin
+        fail($sformatf("QP %0d PSN %06h: payload error after the QP's first one", qp_qpn[q],
+                       m_txerr_psn));
+      end else if (q >= num_qp || expected[q].size() == 0) begin
         fail($sformatf("unexpected payload error for slot %0d", q));
       end else begin
         p = expected[q].pop_front();
@@ -801,7 +810,7 @@ module tb_bsr_req_tx #(
           fail($sformatf("QP %0d PSN %0d: payload error reported before its append", qp_qpn[q],
                          p.psn));
         end
-        if (p.ackreq) ack_queue.push_back(q);
+        qp_failed[q] = 1'b1;
       end
     end
     m_txerr_ready <= $urandom_range(0, 99) < td_ready_percent;
@@ -1046,6 +1055,7 @@ module tb_bsr_req_tx #(
     logic [`BSR_TXS_W-1:0] slice;
     int checked = 0;
     for (int q = 0; q < num_qp; q++) begin
+      if (qp_failed[q]) continue;
       writeback(q, slice);
       if (slice[`BSR_TXS_PSN+:24] != 24'(ref_psn[q]))
         fail($sformatf("QP %0d %s: written-back PSN %06h, expected %06h", qp_qpn[q], when,
@@ -1060,6 +1070,7 @@ module tb_bsr_req_tx #(
 
   function automatic bit all_done();
     for (int q = 0; q < num_qp; q++) begin
+      if (qp_failed[q]) continue;
       if (expected[q].size() != 0 || expected_ap[q].size() != 0) return 1'b0;
       if (retired[q] != posted[q]) return 1'b0;
     end
@@ -1920,6 +1931,39 @@ module tb_bsr_req_tx #(
     directed_finish();
   endtask
 
+  // A payload read error stops the QP at once. Nothing of the WQEs behind the
+  // failed packet is offered, and a later GRANT, which the cache still sends
+  // in RTS until the QP's error is taken, starts nothing.
+  task automatic case_payload_fail_stop();
+    int start;
+    qp_pmtu_code[0] = 1;
+    qp_pmtu[0] = 256;
+    qp_sq_log[0] = 3;
+    model_completion = 1'b0;
+    directed_start(1);
+
+    // the Write's payload page returns SLVERR
+    post_one(0, `BSR_WQE_SEND, 300, 64'h0000_00D1_0000_0000);
+    post_one(0, `BSR_WQE_WRITE, 400, 64'h0000_00D2_000E_E000);
+    post_one(0, `BSR_WQE_SEND, 100, 64'h0000_00D3_0000_0000);
+    post_one(0, `BSR_WQE_READ, 512, 64'h0000_00D4_0000_0000);
+    ring(0);
+    start = cycle;
+    while (!qp_failed[0] && cycle - start < 20000) @(negedge clk);
+    if (!qp_failed[0]) fail("no payload error reported");
+    $display("  payload error at cycle %0d, %0d descriptors before it", cycle, packets_seen - 1);
+    repeat (3000) @(posedge clk);
+
+    // a new WQE and its GRANT
+    post_one(0, `BSR_WQE_SEND, 50, 64'h0000_00D5_0000_0000);
+    ring(0);
+    repeat (3000) @(posedge clk);
+    if (u_dut.u_items.sess_valid_reg != 0) fail("a session runs after the payload failure");
+    if (pins_held() != 0) fail($sformatf("%0d pins held after the payload failure", pins_held()));
+    if (packets_seen != 3) fail($sformatf("%0d descriptors, expected the Send's two and the error",
+                                          packets_seen));
+  endtask
+
   task automatic run_directed(string name);
     $display("case %s", name);
     case (name)
@@ -1935,6 +1979,7 @@ module tb_bsr_req_tx #(
       "grant_decline": case_grant_decline();
       "flush_stop": case_flush_stop();
       "rewind_stale_fetch": case_rewind_stale_fetch();
+      "payload_fail_stop": case_payload_fail_stop();
       default: fail({"unknown case ", name});
     endcase
     if (errors != 0) $display("TEST FAILED: %0d errors", errors);
@@ -1976,6 +2021,7 @@ module tb_bsr_req_tx #(
       qp_max_ord[q] = 16;
       qp_pd[q] = 24'h100 + q;
       qp_state[q] = `BSR_QPS_RTS;
+      qp_failed[q] = 1'b0;
       ref_psn[q] = (q % 4 == 1) ? 24'hFF_FFF0 + (q % 7) : $urandom_range(0, 24'hFF_FFFF);
       ref_ssn[q] = 1;
       appended_ssn[q] = 0;  // SSNs start at one
@@ -2007,7 +2053,7 @@ module tb_bsr_req_tx #(
             int room;
             int count;
             room = (1 << qp_sq_log[q]) - (posted[q] - retired[q]);
-            count = wqes_per_qp - posted[q];
+            count = qp_failed[q] ? 0 : wqes_per_qp - posted[q];
             if (count > room) count = room;
             if (count > 4 && mode != "zero" && mode != "small") count = $urandom_range(1, 4);
             if (count > 0) begin
@@ -2019,7 +2065,8 @@ module tb_bsr_req_tx #(
           if (!any) begin
             bit finished;
             finished = 1'b1;
-            for (int q = 0; q < num_qp; q++) if (posted[q] != wqes_per_qp) finished = 1'b0;
+            for (int q = 0; q < num_qp; q++)
+              if (posted[q] != wqes_per_qp && !qp_failed[q]) finished = 1'b0;
             if (finished) break;
             repeat (50) @(posedge clk);
           end
@@ -2052,7 +2099,17 @@ module tb_bsr_req_tx #(
     if (mode == "errors" && flagged == 0) fail("no descriptor carried an error");
     $display("%0d sessions ended blocked", blocked_ends);
     if (rec_cap < 4 && blocked_ends == 0) fail("the cap never blocked a QP");
+
+    // the voided descriptors of stopped QPs return their pins once their reads are back
+    done_cycle = cycle;
+    while (pins_held() != 0 && cycle - done_cycle < 20000) @(negedge clk);
+    begin
+      int stopped = 0;
+      foreach (qp_failed[q]) if (qp_failed[q]) stopped++;
+      $display("%0d QPs stopped by a payload failure", stopped);
+    end
     for (int q = 0; q < num_qp; q++) begin
+      if (qp_failed[q]) continue;
       if (expected[q].size() != 0) fail($sformatf("QP %0d: %0d descriptors missing", qp_qpn[q],
                                                   expected[q].size()));
       if (expected_ap[q].size() != 0) fail($sformatf("QP %0d: %0d appends missing", qp_qpn[q],
