@@ -180,13 +180,6 @@ Missed targets and failing tests
        QP error input, so that ``s_qperr_ready`` depends only on flops, would
        take it off the path, but it was not done. The worst path between
        registers has 84 ps (``doc/synthesis.rst``).
-   * - ``bsr_req_tx`` alone at 480 MHz, 400G build
-     - ``make synth-units UNITS=bsr_req_tx BUILD=400g`` misses 2,083 ps by
-       35 ps on the segmenter's length subtraction (``u_sess.u_seg``,
-       ``s2_tx_reg`` to ``s3_rem_reg``), which this run builds as a ripple of
-       32 full adders. The logic of that path is the same as in the run
-       before the payload failure stop, which built it with carry logic and
-       had 27 ps of slack. The 200G build has 32 ps.
    * - ``top_min_frames``: 60-byte Send Only frames at one per cycle
      - Every Send Only needs a placement write and a CQE write, two host
        writes per frame against one AW per cycle. The test offers frames

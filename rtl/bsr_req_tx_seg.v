@@ -136,7 +136,13 @@ module bsr_req_tx_seg #(
 
   // S2: decode the WQE, first subtractions
   wire [511:0] wqe = s2_tx_reg[0] ? wqe_odd : wqe_even;
-  wire [LEN_W-1:0] w_len = wqe[`BSR_SWQE_LEN];
+
+  // Subtract the offset from the length of each bank and select after, to
+  // keep the fanout of the bank select off the carry chains.
+  wire [LEN_W-1:0] rem_even = wqe_even[`BSR_SWQE_LEN] - s2_offset_reg;
+  wire [LEN_W-1:0] rem_odd = wqe_odd[`BSR_SWQE_LEN] - s2_offset_reg;
+  wire [LEN_W-1:0] rem_m1_even = wqe_even[`BSR_SWQE_LEN] + ~s2_offset_reg;
+  wire [LEN_W-1:0] rem_m1_odd = wqe_odd[`BSR_SWQE_LEN] + ~s2_offset_reg;
 
   reg [12:0] pmtu_bytes;
   reg [3:0] pmtu_shift;
@@ -216,8 +222,8 @@ module bsr_req_tx_seg #(
     s3_pmtu_shift_reg <= pmtu_shift;
     s3_new_reg <= s2_tx_reg == s2_new_reg;
     s3_first_reg <= s2_offset_reg == {LEN_W{1'b0}};
-    s3_rem_reg <= w_len - s2_offset_reg;
-    s3_rem_m1_reg <= w_len + ~s2_offset_reg;
+    s3_rem_reg <= s2_tx_reg[0] ? rem_odd : rem_even;
+    s3_rem_m1_reg <= s2_tx_reg[0] ? rem_m1_odd : rem_m1_even;
     s3_psn_gap_reg <= s2_psn_reg - s2_una_reg;
     s3_unacked_reg <= s2_ssn_reg + ~s2_retired_reg;
     s3_ord_left_reg <= s2_ord_started_reg - s2_ord_done_reg;

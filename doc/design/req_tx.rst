@@ -523,13 +523,15 @@ ACK timeout after its deadline      1,032 cycles     1,038 cycles     ``top_rese
 ==================================  ===============  ===============  ===================================
 
 Synthesized on its own (``make synth-units UNITS=bsr_req_tx``, with
-``BUILD=400g`` for the 1,024-bit build), the unit meets 2,083 ps with 32 ps
-of slack in the 512-bit build, where the worst path is the segmenter's
-address add (``s3_offset_reg`` to ``s4_laddr_low_reg``). The 1,024-bit build
-misses by 35 ps on the segmenter's length subtraction (``s2_tx_reg`` to
-``s3_rem_reg``), which synthesis builds there as a plain ripple of full
-adders (``doc/known_issues.rst``). The worst slack of this unit moves by tens
-of picoseconds with any small change to its logic.
+``BUILD=400g`` for the 1,024-bit build), the unit meets 2,083 ps with 25 ps
+of slack in the 512-bit build and 17 ps in the 1,024-bit build. In the
+512-bit build the worst path is the segmenter's length subtraction
+(``s2_tx_reg`` to ``s3_rem_reg``), and in the 1,024-bit build the segmenter's
+address add (``s3_offset_reg`` to ``s4_raddr_low_reg``). The subtraction is
+done for both WQE banks and the bank selected after it, because with the
+select ahead of it synthesis built a ripple of 32 full adders in the
+1,024-bit build and missed by 35 ps. The worst slack of this unit moves by
+tens of picoseconds with any small change to its logic.
 
 One descriptor per cycle is not reached for one-packet messages. Each session
 buffers four WQEs and has one fetch outstanding, so 16 sessions keep at most
