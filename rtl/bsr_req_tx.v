@@ -150,6 +150,7 @@ module bsr_req_tx #(
   wire fwd_prod_valid;
   wire fwd_credit_valid;
   wire fwd_pos_valid;
+  wire fwd_stop_valid;
   wire [SESS_W-1:0] fwd_index;
   wire [`BSR_IDX_W-1:0] fwd_prod;
   wire [`BSR_SSN_W-1:0] fwd_retired;
@@ -196,6 +197,9 @@ module bsr_req_tx #(
   wire item_pin_ready;
   wire [`BSR_SLOT_W-1:0] item_pin_slot;
   wire pay_pin_valid;
+  wire fail_valid;
+  wire fail_ready;
+  wire [`BSR_SLOT_W-1:0] fail_slot;
   wire pay_pin_ready;
   wire [`BSR_SLOT_W-1:0] pay_pin_slot;
 
@@ -327,6 +331,9 @@ module bsr_req_tx #(
       .s_wb_slot(s_wb_slot),
       .s_wb_data(s_wb_data),
       .rec_free(s_rec_free_valid),
+      .s_fail_valid(fail_valid),
+      .s_fail_ready(fail_ready),
+      .s_fail_slot(fail_slot),
       .s_end_valid(end_valid),
       .s_end_ready(end_ready),
       .s_end_index(end_index),
@@ -370,6 +377,7 @@ module bsr_req_tx #(
       .fwd_prod_valid(fwd_prod_valid),
       .fwd_credit_valid(fwd_credit_valid),
       .fwd_pos_valid(fwd_pos_valid),
+      .fwd_stop_valid(fwd_stop_valid),
       .fwd_index(fwd_index),
       .fwd_prod(fwd_prod),
       .fwd_retired(fwd_retired),
@@ -437,6 +445,7 @@ module bsr_req_tx #(
       .fwd_prod_valid(fwd_prod_valid),
       .fwd_credit_valid(fwd_credit_valid),
       .fwd_pos_valid(fwd_pos_valid),
+      .fwd_stop_valid(fwd_stop_valid),
       .fwd_index(fwd_index),
       .fwd_prod(fwd_prod),
       .fwd_retired(fwd_retired),
@@ -583,6 +592,9 @@ module bsr_req_tx #(
       .m_txerr_slot(m_txerr_slot),
       .m_txerr_qpn(m_txerr_qpn),
       .m_txerr_psn(m_txerr_psn),
+      .m_fail_valid(fail_valid),
+      .m_fail_ready(fail_ready),
+      .m_fail_slot(fail_slot),
       .s_td_done(s_td_done),
       .s_txbuf_rd_valid(s_txbuf_rd_valid),
       .s_txbuf_rd_addr(s_txbuf_rd_addr),

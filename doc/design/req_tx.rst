@@ -94,6 +94,8 @@ Bits        Field
 189         A resend payload was read at the last REWIND and no
             session has taken it yet
 190         Flush range sent (set by the FLUSH item)
+191         Stopped by a payload failure. A GRANT or REWIND treats the
+            QP as out of RTS
 ==========  ======================================================
 
 The outstanding count is bits 181:177 minus bits 186:182. The session owns
@@ -156,10 +158,12 @@ REWIND         Sets PSN, SSN, SQ index and byte offset, advances the slot's
 ADVANCE        Moves the resend position forward to the item's WQE if that WQE
                lies between the current position and the first WQE without a
                record, and advances the generation
-FLUSH          Sets the flushed bit and sends the completion engine the range
-               from the item's SQ index to the producer index (see the
-               completion engine page). An SQ_DB of a QP in ERR with the bit
-               set sends the range from the old producer index to the new one.
+FLUSH          Sets the flushed bit, advances the generation, stops a running
+               session of the QP (see Flush) and sends the completion engine
+               the range from the item's SQ index to the producer index (see
+               the completion engine page). An SQ_DB of a QP in ERR with the
+               bit set sends the range from the old producer index to the new
+               one.
 =============  ==================================================================
 
 Every item other than a GRANT, or a REWIND that starts a prefetch, returns its
@@ -187,7 +191,12 @@ credit fields, its quantum and a buffer of four WQEs. The WQE buffer is two
 The fetch stage picks, round-robin, a session that has room in its buffer and
 WQEs posted beyond it, and reads up to four WQEs in one burst from ``SQ base +
 (index mod SQ size) * 64``. A burst stops at the ring end and at a 4 KB
-boundary. One burst per session is outstanding at a time.
+boundary. A session fetches again only when no burst of its current
+generation is outstanding. A REWIND or ADVANCE does not wait for a burst in
+flight: the session fetches the rewound WQE at once, and the older burst's
+beats are dropped when they return. Each session has two read tags for
+this (``2 * NUM_SESS`` tags on client 1), so at most two of its bursts are
+in flight, and a second rewind before the older burst returns waits for it.
 
 The segmenter picks one session per cycle (round-robin) and takes five
 cycles to build a packet: pick, WQE read, decode with the first subtractions,
@@ -242,8 +251,39 @@ The session end itself goes through the item pipeline, which writes the
 session's position back to the slice and sends the end message. Ends pass the
 pacing hook, except the end of a declined GRANT, which belongs to no session.
 It is merged with the hook's output at ``m_sess`` and held there until taken. An ending
-session is passed on only after its WQE fetch has returned, so the next
-session on that index never receives stale beats.
+session is passed on only after all of its WQE fetches have returned, so the
+next session on that index never receives stale beats.
+
+Flush
+-----
+
+A QP in ERR must send no request packet. The FLUSH item tells the unit that
+the QP has entered ERR. It advances the slot's generation, so that the queue
+head voids every descriptor of the QP that it has not yet read and the slot's
+resend prefetches are dropped, as after a REWIND. A running session of the QP
+is stopped: the packet in its segmenter is dropped at commit, it fetches no
+more WQEs, and it ends idle at its next pick once its WQE bursts have
+returned. Payload reads already issued complete, and their data is dropped
+with the voided descriptor. A later GRANT finds the QP out of RTS and ends at
+once.
+
+Descriptors that the queue head read before the generation was written are
+still offered. The head admits a descriptor only while the two head stages
+and the output queue together hold fewer than four, so these are at most
+four, and they leave within a few cycles when encapsulation is ready.
+
+A payload failure moves the QP to ERR as well, but its FLUSH comes much
+later, after requester completion has handled the failure. The unit therefore
+stops the QP itself. When the queue head takes a descriptor whose payload
+failed, it takes no further descriptor until the failed one has reached the
+second head stage. If that descriptor is sent to ``m_txerr`` (it was not
+voided), its slot goes to the item pipeline, which advances the generation,
+sets slice bit 191 and stops the QP's session as a FLUSH does, and the head
+resumes in the cycle after the item pipeline has taken the slot. No later
+descriptor of the QP passes the head. The slot takes priority over items and
+pool wakes, but not over session ends. Until the cache reports the QP in ERR,
+bit 191 makes a GRANT end at once and keeps a REWIND from starting a
+prefetch. Like bit 190, it is written back with the slice.
 
 Payload reads and ring
 ----------------------
@@ -483,14 +523,15 @@ ACK timeout after its deadline      1,032 cycles     1,038 cycles     ``top_rese
 ==================================  ===============  ===============  ===================================
 
 Synthesized on its own (``make synth-units UNITS=bsr_req_tx``, with
-``BUILD=400g`` for the 1,024-bit build), the unit meets 2,083 ps with 14 ps of
-slack in the 512-bit build and 11 ps in the 1,024-bit build. In the 512-bit
-build the worst path runs from ``s_fill_data`` into the slice RAM, timed
-against the unit run's 600 ps of port delay, and in the 1,024-bit build it is
-the segmenter's address add (``s3_offset_reg`` to ``s4_raddr_low_reg``). The
-worst slack of this unit moves by tens of picoseconds with any small change
-to its logic. An equivalent coding of the descriptor flag write gave 13 ps
-and 5 ps, again on paths outside the changed logic.
+``BUILD=400g`` for the 1,024-bit build), the unit meets 2,083 ps with 25 ps
+of slack in the 512-bit build and 17 ps in the 1,024-bit build. In the
+512-bit build the worst path is the segmenter's length subtraction
+(``s2_tx_reg`` to ``s3_rem_reg``), and in the 1,024-bit build the segmenter's
+address add (``s3_offset_reg`` to ``s4_raddr_low_reg``). The subtraction is
+done for both WQE banks and the bank selected after it, because with the
+select ahead of it synthesis built a ripple of 32 full adders in the
+1,024-bit build and missed by 35 ps. The worst slack of this unit moves by
+tens of picoseconds with any small change to its logic.
 
 One descriptor per cycle is not reached for one-packet messages. Each session
 buffers four WQEs and has one fetch outstanding, so 16 sessions keep at most
@@ -511,7 +552,9 @@ CREDIT items). A reference segmenter in the test predicts every descriptor and
 append: opcode, PSN with wrap at 2^24, AckReq, SE, ImmDt, RETH, AtomicETH,
 payload length and bytes, SSN and last PSN. Every packet that the model
 marks as failed must arrive on ``m_txerr`` with its slot, QPN and PSN, after
-its WQE's append, and never on ``m_td``. Pins are counted
+its WQE's append, and never on ``m_td``. The first failed packet of a QP
+stops it, so nothing of that QP may arrive after it, and the random runs
+post no more WQEs to it and leave its later WQEs unchecked. Pins are counted
 per slot and must all come back.
 
 In the random runs (no ``+test``) the cache model writes every slice back
@@ -548,6 +591,20 @@ Case                      Scenario
                           a row (the dropped prefetch must be voided)
 ``prefetch_place_reuse``  Two REWINDs in a row drop a prefetch, then 336 more packets
                           wrap the descriptor queue over its place. None may be voided
+``flush_stop``            A FLUSH of a QP with a 6-packet Send, a Read, a Write, an
+                          atomic and a Send rung together, at a 150-cycle read latency,
+                          right after the GRANT (``+flush_delay`` later in the other
+                          rows). No descriptor of the QP may be offered that the queue
+                          head read after the generation advanced, the session must
+                          end, and every pin and read must come back
+``payload_fail_stop``     A Send, a Write whose payload read fails, a Send and a Read.
+                          Nothing of the QP may follow the failed packet, and a
+                          later doorbell and GRANT in RTS must start nothing
+``rewind_stale_fetch``    Six WQEs at a 480-cycle read latency and PMTU 256 or 512
+                          (``+pmtu``). Once the first packets are out, a REWIND to the
+                          second PSN arrives while a WQE burst for the later WQEs is
+                          in flight. The first resent descriptor must follow the
+                          REWIND within the latency plus 100 cycles
 ``grant_decline``         24 QPs with one Write each and appends held, with the
                           scheduler's grant limit raised to 64. All 16 sessions wait
                           on their first append, later GRANTs must be declined, and a
