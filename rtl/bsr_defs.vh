@@ -397,6 +397,7 @@
 `define BSR_LK_FLUSH 4'd9
 `define BSR_LK_QPERR 4'd10
 `define BSR_LK_RQ_FLUSH 4'd11
+`define BSR_LK_STOP 4'd13
 `define BSR_LK_CMD 4'hF
 
 // Local-port item: kind, QPN and a 256-bit body

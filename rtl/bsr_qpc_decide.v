@@ -109,6 +109,7 @@ module bsr_qpc_decide #(
   localparam QPS_W = `BSR_QPS_W;
   localparam QPN_W = `BSR_QPN_W;
 
+  localparam [OWNER_W-1:0] OWNER_TX = 3'd0;
   localparam [OWNER_W-1:0] OWNER_RX = 3'd1;
   localparam [OWNER_W-1:0] OWNER_COMP = 3'd2;
   localparam [OWNER_W-1:0] OWNER_NONE = 3'd7;
@@ -172,17 +173,24 @@ module bsr_qpc_decide #(
   wire cmd_sets_state = (cmd_op == `BSR_CMD_MODIFY) || (cmd_op == `BSR_CMD_ERROR);
   wire [QPS_W-1:0] cmd_state = (cmd_op == `BSR_CMD_ERROR) ? `BSR_QPS_ERR : cmd_arg_state;
 
-  // A command that moves the QP into ERR holds S3 for a second cycle. The
-  // first cycle writes the state and sends BSR_LK_QPERR to the requester, the
-  // second sends BSR_LK_RQ_FLUSH to the responder and completes the command.
-  // A move to RESET from a live state drains the QP the same way, so that no
-  // record or timer of the old QP outlives it.
-  reg err_step_reg;
-  reg err_step_next;
+  // A command that moves the QP into ERR holds S3 for three cycles. The
+  // first writes the state and sends BSR_LK_QPERR to the requester, the
+  // second sends BSR_LK_STOP to the transmitter and the third sends
+  // BSR_LK_RQ_FLUSH to the responder and completes the command. A move to
+  // RESET from a live state drains the QP the same way, so that no record,
+  // timer or session of the old QP outlives it.
+  localparam [1:0] STEP_QPERR = 2'd0;
+  localparam [1:0] STEP_STOP = 2'd1;
+  localparam [1:0] STEP_RQ_FLUSH = 2'd2;
+  reg [1:0] err_step_reg;
+  reg [1:0] err_step_next;
+  wire err_step_first = err_step_reg == STEP_QPERR;
+  wire err_step_last = err_step_reg == STEP_RQ_FLUSH;
+  wire [1:0] err_step_after = err_step_last ? STEP_QPERR : err_step_reg + 2'd1;
   wire cmd_drains = (cmd_state == `BSR_QPS_ERR && local_way_state != `BSR_QPS_ERR) ||
       (cmd_state == `BSR_QPS_RESET && local_way_state != `BSR_QPS_ERR &&
        local_way_state != `BSR_QPS_RESET);
-  wire cmd_enters_err = local_is_cmd && cmd_sets_state && (err_step_reg || cmd_drains);
+  wire cmd_enters_err = local_is_cmd && cmd_sets_state && (!err_step_first || cmd_drains);
 
   // Refuse a LOAD while its entry has a read out or a copy in RESET installed,
   // because that read may predate the new context. Once the entry closes the
@@ -196,18 +204,38 @@ module bsr_qpc_decide #(
   wire local_is_grant = !local_item[`BSR_CI_NET] && (local_item[`BSR_CI_KIND] == `BSR_LK_GRANT);
   wire load_behind_read = local_is_load && ((|(local_match & entry_reading)) ||
       ((|(local_match & entry_ready)) && local_hit_any && local_way_state == `BSR_QPS_RESET));
+
+  // owner and kind of each error step
+  reg [OWNER_W-1:0] err_owner;
+  reg [`BSR_LK_W-1:0] err_kind;
+  always @(*) begin
+    case (err_step_reg)
+      STEP_STOP: begin
+        err_owner = OWNER_TX;
+        err_kind  = `BSR_LK_STOP;
+      end
+      STEP_RQ_FLUSH: begin
+        err_owner = OWNER_RX;
+        err_kind  = `BSR_LK_RQ_FLUSH;
+      end
+      default: begin
+        err_owner = OWNER_COMP;
+        err_kind  = `BSR_LK_QPERR;
+      end
+    endcase
+  end
+
   // A command's error items keep one more place free than a new item,
   // because a replay admitted in the same cycle does not count them.
-  wire err_room = err_step_reg ? room_three[OWNER_RX] : room_three[OWNER_COMP];
+  wire err_room = room_three[err_owner];
 
   // A replay's error items are not in the reserved room, so they take any
   // free place, as the replay itself does.
-  wire err_room_replay = err_step_reg ? room_raw[OWNER_RX] : room_raw[OWNER_COMP];
-  wire [`BSR_LK_W-1:0] err_kind = err_step_reg ? `BSR_LK_RQ_FLUSH : `BSR_LK_QPERR;
+  wire err_room_replay = room_raw[err_owner];
 
   always @(posedge clk) begin
     if (rst) begin
-      err_step_reg <= 1'b0;
+      err_step_reg <= STEP_QPERR;
     end else begin
       err_step_reg <= err_step_next;
     end
@@ -337,7 +365,7 @@ module bsr_qpc_decide #(
     local_push_item[`BSR_CI_SLOT] = {{(`BSR_SLOT_W - SLOT_BITS) {1'b0}}, local_set, local_use_way};
     local_push_item[`BSR_CI_STATE] = local_way_state;
     if (cmd_enters_err) begin
-      local_push_owner = err_step_reg ? OWNER_RX : OWNER_COMP;
+      local_push_owner = err_owner;
       local_push_item = {`BSR_CI_W{1'b0}};
       local_push_item[`BSR_CI_KIND] = err_kind;
       local_push_item[`BSR_CI_QPN] = local_qpn;
@@ -361,9 +389,9 @@ module bsr_qpc_decide #(
         if (err_room_replay) begin
           local_push = 1'b1;
           local_pin = 1'b1;
-          sw_valid = !err_step_reg;
-          err_step_next = !err_step_reg;
-          if (err_step_reg) begin
+          sw_valid = err_step_first;
+          err_step_next = err_step_after;
+          if (err_step_last) begin
             local_done = 1'b1;
             local_retire = 1'b1;
             cmd_done_valid = 1'b1;
@@ -401,15 +429,15 @@ module bsr_qpc_decide #(
       local_commit[local_src] = 1'b1;
       cmd_done_valid = 1'b1;
       cmd_done_err = 1'b1;
-    end else if (local_valid && err_step_reg) begin
-      // A wait entry opened since the first step must not park the second.
+    end else if (local_valid && !err_step_first) begin
+      // A wait entry opened since the first step must not park the later ones.
       if (err_room) begin
-        local_done = 1'b1;
-        local_commit[local_src] = 1'b1;
+        local_done = err_step_last;
+        local_commit[local_src] = err_step_last;
         local_push = 1'b1;
         local_pin = 1'b1;
-        cmd_done_valid = 1'b1;
-        err_step_next = 1'b0;
+        cmd_done_valid = err_step_last;
+        err_step_next = err_step_after;
       end
     end else if (local_valid && local_target_any) begin
       local_done = 1'b1;
@@ -453,7 +481,7 @@ module bsr_qpc_decide #(
           local_push = 1'b1;
           local_pin = 1'b1;
           sw_valid = 1'b1;
-          err_step_next = 1'b1;
+          err_step_next = STEP_STOP;
         end
       end else if (local_is_cmd) begin
         local_done = 1'b1;

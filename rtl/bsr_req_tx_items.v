@@ -272,7 +272,7 @@ module bsr_req_tx_items #(
   wire [`BSR_QPN_W-1:0] x_qpn = x_item_reg[`BSR_CI_QPN];
   wire [`BSR_QPS_W-1:0] x_state = x_item_reg[`BSR_CI_STATE];
 
-  // a QP stopped by a payload failure is treated as out of RTS
+  // a QP stopped by a payload failure or a STOP is treated as out of RTS
   wire x_rts = x_state == `BSR_QPS_RTS && !word[SL_HALTED];
   wire [GEN_W-1:0] word_gen = word[SLICE_W+:GEN_W];
   wire [`BSR_TXS_WEIGHT_W-1:0] weight = cfg_rd_data[CF_WEIGHT+:`BSR_TXS_WEIGHT_W];
@@ -505,6 +505,18 @@ module bsr_req_tx_items #(
               range_first = body[`BSR_LB_DB_INDEX];
               range_end = word[SL_PROD+:`BSR_IDX_W];
               range_push = !word[SL_FLUSHED] && body[`BSR_LB_DB_INDEX] != word[SL_PROD+:`BSR_IDX_W];
+              pin_push = 1'b1;
+            end
+
+            // Stop the QP at its move to ERR as a FLUSH does, but leave the
+            // flush range and the flushed bit to the FLUSH that follows.
+            `BSR_LK_STOP: begin
+              slice_wr_en = 1'b1;
+              slice_wr_data[SL_HALTED] = 1'b1;
+              slice_wr_data[SL_RESEND] = 1'b0;
+              slice_wr_data[SLICE_W+:GEN_W] = word_gen + 1'b1;
+              gen_wr_en = 1'b1;
+              fwd_stop_valid = hit;
               pin_push = 1'b1;
             end
 
