@@ -22,9 +22,13 @@
   bit err_seen[int];
   int expect_qperr[int];
   int expect_rq_flush[int];
+  int expect_stop[int];
   bit after_qperr[int];
   bit after_rq_flush[int];
+  bit after_stop[int];
   int err_items_seen = 0;
+  int stop_items_seen = 0;
+  longint stop_cycle[int];
 
   int sent = 0;
   int delivered = 0;
@@ -94,11 +98,13 @@
     err_seen[qpn] = 1;
     if (!expect_qperr.exists(qpn)) expect_qperr[qpn] = 0;
     if (!expect_rq_flush.exists(qpn)) expect_rq_flush[qpn] = 0;
+    if (!expect_stop.exists(qpn)) expect_stop[qpn] = 0;
     expect_qperr[qpn]++;
     expect_rq_flush[qpn]++;
+    expect_stop[qpn]++;
   endfunction
 
-  // Check a QPERR or RQ_FLUSH item from the cache
+  // Check a QPERR, STOP or RQ_FLUSH item from the cache
   function automatic void take_err_item(int owner, logic [CI_W-1:0] item);
     int qpn;
     int slot;
@@ -115,18 +121,26 @@
       if (!expect_qperr.exists(qpn) || expect_qperr[qpn] == 0) fail($sformatf("QP %0d unexpected QPERR", qpn));
       expect_qperr[qpn]--;
       after_qperr[qpn] = 1;
+    end else if (item[`BSR_CI_KIND] == `BSR_LK_STOP) begin
+      if (owner != 0) fail($sformatf("QP %0d STOP routed to owner %0d", qpn, owner));
+      if (!expect_stop.exists(qpn) || expect_stop[qpn] == 0) fail($sformatf("QP %0d unexpected STOP", qpn));
+      expect_stop[qpn]--;
+      after_stop[qpn] = 1;
+      stop_cycle[qpn] = cycle;
     end else begin
       if (owner != 1) fail($sformatf("QP %0d RQ_FLUSH routed to owner %0d", qpn, owner));
       if (!expect_rq_flush.exists(qpn) || expect_rq_flush[qpn] == 0) fail($sformatf("QP %0d unexpected RQ_FLUSH", qpn));
       expect_rq_flush[qpn]--;
       after_rq_flush[qpn] = 1;
     end
-    err_items_seen++;
+    // count STOP apart, so that the error totals of the older tests hold
+    if (item[`BSR_CI_KIND] == `BSR_LK_STOP) stop_items_seen++;
+    else err_items_seen++;
     last_progress = cycle;
     pins_out[slot]++;
     pin.slot = slot;
     pin.due = cycle + $urandom_range(pin_delay_max);
-    port = (owner == 2) ? 2 : 3;
+    port = (owner == 2) ? 2 : (owner == 0) ? 1 : 3;
     pin_queue[port].push_back(pin);
   endfunction
 
@@ -214,7 +228,8 @@
     logic [`BSR_QPS_W-1:0] state;
     pin_t pin;
 
-    if (!item[`BSR_CI_NET] && (item[`BSR_CI_KIND] == `BSR_LK_QPERR || item[`BSR_CI_KIND] == `BSR_LK_RQ_FLUSH)) begin
+    if (!item[`BSR_CI_NET] && (item[`BSR_CI_KIND] == `BSR_LK_QPERR || item[`BSR_CI_KIND] == `BSR_LK_RQ_FLUSH ||
+                               item[`BSR_CI_KIND] == `BSR_LK_STOP)) begin
       take_err_item(owner, item);
       return;
     end
@@ -230,7 +245,8 @@
     if (item[`BSR_CI_NET] && drop_state(state))
       fail($sformatf("QP %0d network item delivered in state %0d", qpn, state));
     if ((owner == 2 && after_qperr.exists(qpn) && after_qperr[qpn]) ||
-        (owner == 1 && after_rq_flush.exists(qpn) && after_rq_flush[qpn])) begin
+        (owner == 1 && after_rq_flush.exists(qpn) && after_rq_flush[qpn]) ||
+        (owner == 0 && after_stop.exists(qpn) && after_stop[qpn])) begin
       if (state != `BSR_QPS_ERR && !(state == `BSR_QPS_RESET && state_of(qpn) == `BSR_QPS_RESET))
         fail($sformatf("QP %0d item in state %0d after its error item", qpn, state));
     end
@@ -340,6 +356,7 @@
         in_transition[qpn] = 0;
         after_qperr[qpn] = 0;
         after_rq_flush[qpn] = 0;
+        after_stop[qpn] = 0;
         err_seen[qpn] = 1;
         if (m_fill_data[TX_FLUSHED] || m_fill_data[RX_FLUSHED])
           fail($sformatf("failed fill of QP %0d keeps a flushed bit", qpn));

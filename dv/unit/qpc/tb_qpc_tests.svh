@@ -32,6 +32,7 @@
     if ((op == `BSR_CMD_MODIFY || op == `BSR_CMD_ERROR) && !expect_err) begin
       after_qperr[qpn] = 0;
       after_rq_flush[qpn] = 0;
+      after_stop[qpn] = 0;
       if ((op == `BSR_CMD_ERROR || arg[2:0] == `BSR_QPS_ERR) && state_of(qpn) != `BSR_QPS_ERR) expect_err_items(qpn);
       if (op == `BSR_CMD_MODIFY && arg[2:0] == `BSR_QPS_RESET && state_of(qpn) != `BSR_QPS_ERR &&
           state_of(qpn) != `BSR_QPS_RESET)
@@ -283,6 +284,116 @@
     drain("qperr: traffic with commands");
     owner_ready_percent = 85;
     $display("qperr: %0d error items checked", err_items_seen);
+  endtask
+
+  // Check that the STOP of a command came out soon after its done
+  task automatic expect_stop_after_done(string label, int qpn);
+    wait_cycles(8);
+    if (!expect_stop.exists(qpn) || expect_stop[qpn] != 0) fail($sformatf("%s: no STOP 8 cycles after the done", label));
+    $display("%s: STOP of QP %0d checked", label, qpn);
+  endtask
+
+  // every move to ERR that can have running work sends STOP to the transmitter
+  task automatic test_stop();
+    int stops_before;
+    int done_before;
+
+    // Stop a cached QP in RTS with ERROR while transmit items flow
+    owner_ready_percent = 100;
+    for (int n = 0; n < 6; n++) begin
+      send_local(0, 23);
+      send_local(2, 23);
+    end
+    fork
+      command(`BSR_CMD_ERROR, 23, 0, 0);
+      for (int n = 0; n < 8; n++) begin
+        send_local(0, 23);
+        send_local(2, 23);
+        wait_cycles(1);
+      end
+    join
+    expect_stop_after_done("stop: ERROR", 23);
+
+    // Stop cached QPs with MODIFY to ERR and MODIFY to RESET
+    for (int n = 0; n < 4; n++) begin
+      send_local(2, 24);
+      send_local(2, 26);
+    end
+    drain("stop: QPs cached");
+    command(`BSR_CMD_MODIFY, 24, `BSR_QPS_ERR, 0);
+    expect_stop_after_done("stop: MODIFY to ERR", 24);
+    command(`BSR_CMD_MODIFY, 26, `BSR_QPS_RESET, 0);
+    expect_stop_after_done("stop: MODIFY to RESET", 26);
+
+    // Send no STOP for a QP that is already in ERR or RESET
+    stops_before = stop_items_seen;
+    command(`BSR_CMD_ERROR, 23, 0, 0);
+    command(`BSR_CMD_MODIFY, 24, `BSR_QPS_ERR, 0);
+    command(`BSR_CMD_MODIFY, 26, `BSR_QPS_RESET, 0);
+    drain("stop: commands without a move");
+    if (stop_items_seen != stops_before) fail("stop: STOP sent for a QP not leaving a live state");
+
+    // Replay ERROR after a miss, with transmit items parked behind it
+    u_host.read_latency = 300;
+    fork
+      command(`BSR_CMD_ERROR, 96, 0, 0);
+      begin
+        send_local(0, 96);
+        send_local(2, 96);
+      end
+    join
+    u_host.read_latency = 40;
+    expect_stop_after_done("stop: replayed ERROR", 96);
+
+    // Send no STOP for a failed fill
+    stops_before = stop_items_seen;
+    u_host.read_error[97] = 1;
+    expect_err_fill[97] = 1;
+    err_seen[97] = 1;
+    for (int n = 0; n < 4; n++) send_local(2, 97);
+    drain("stop: failed fill");
+    if (stop_items_seen != stops_before) fail("stop: STOP sent for a failed fill");
+
+    // Hold the command while the transmitter queue is full
+    for (int n = 0; n < 4; n++) send_local(2, 98);
+    drain("stop: QP 98 cached");
+    owner_hold[0] = 1'b1;
+    for (int n = 0; n < 6; n++) send_local(2, 98);
+    wait_cycles(40);
+    if (!owner_valid[0]) fail("stop: transmitter queue empty while held");
+    done_before = cmd_done_seen;
+    fork
+      command(`BSR_CMD_ERROR, 98, 0, 0);
+      begin
+        wait_cycles(60);
+        if (cmd_done_seen != done_before) fail("stop: ERROR done while its STOP had no room");
+        if (expect_stop[98] != 1) fail("stop: STOP taken while the transmitter was held");
+        owner_hold[0] = 1'b0;
+      end
+    join
+    expect_stop_after_done("stop: ERROR behind a full queue", 98);
+
+    // Race commands against traffic with slow owners
+    owner_ready_percent = 30;
+    fork
+      random_traffic(items, 64, 0);
+      begin
+        for (int n = 0; n < 30; n++) begin
+          int target;
+          target = pick_qpn(64);
+          case (n % 4)
+            0: command(`BSR_CMD_ERROR, target, 0, 0);
+            1: command(`BSR_CMD_MODIFY, target, `BSR_QPS_ERR, 0);
+            2: command(`BSR_CMD_MODIFY, target, `BSR_QPS_RESET, 0);
+            default: command(`BSR_CMD_MODIFY, target, `BSR_QPS_RTS, 0);
+          endcase
+          wait_cycles($urandom_range(30));
+        end
+      end
+    join
+    drain("stop: traffic with commands");
+    owner_ready_percent = 85;
+    $display("stop: %0d STOP items checked", stop_items_seen);
   endtask
 
   // a move to RESET from a live state drains the QP as a move to ERR does
@@ -1058,6 +1169,7 @@
       "stall_match_net": test_stall_match_net();
       "owner_wait": test_owner_wait();
       "qperr": test_qperr();
+      "stop": test_stop();
       "reset_drain": test_reset_drain();
       "fill_err_flush": test_fill_err_flush();
       "wb_stale": test_wb_stale();
@@ -1076,6 +1188,7 @@
       fail($sformatf("%0d drops seen, %0d expected", drops_seen, drops_expected));
     foreach (expect_qperr[q]) if (expect_qperr[q] != 0) fail($sformatf("QP %0d QPERR missing", q));
     foreach (expect_rq_flush[q]) if (expect_rq_flush[q] != 0) fail($sformatf("QP %0d RQ_FLUSH missing", q));
+    foreach (expect_stop[q]) if (expect_stop[q] != 0) fail($sformatf("QP %0d STOP missing", q));
     $display("tb_qpc: %0d events, %0d cycles", events_seen, cycle);
     $display("TEST PASSED");
     $finish;

@@ -1797,7 +1797,9 @@ module tb_bsr_req_tx #(
     int q;
     if (!rst && s_txreq_valid && s_txreq_ready) begin
       q = int'(s_txreq_data[`BSR_CI_SLOT]);
-      if (s_txreq_data[`BSR_CI_KIND] == `BSR_LK_FLUSH && q == 0) flush_taken = cycle;
+      if ((s_txreq_data[`BSR_CI_KIND] == `BSR_LK_FLUSH || s_txreq_data[`BSR_CI_KIND] == `BSR_LK_STOP) &&
+          q == 0 && flush_taken < 0)
+        flush_taken = cycle;
       if (s_txreq_data[`BSR_CI_KIND] == `BSR_LK_GRANT && q < MAX_QP) grants_taken[q]++;
     end
     if (!rst && u_dut.u_pay.out_push && !u_dut.u_pay.h2_void &&
@@ -1809,7 +1811,7 @@ module tb_bsr_req_tx #(
       flush_offered++;
       if (flush_taken >= 0 && flush_offered > flush_passed) begin
         flush_late++;
-        fail($sformatf("QP %0d PSN %06h offered %0d cycles after its FLUSH", qp_qpn[0],
+        fail($sformatf("QP %0d PSN %06h offered %0d cycles after its STOP or FLUSH", qp_qpn[0],
                        m_td_data[`BSR_PH_PSN], cycle - flush_taken));
       end
     end
@@ -1851,6 +1853,69 @@ module tb_bsr_req_tx #(
     if (u_dut.u_items.sess_valid_reg != 0) fail("a session still runs after the FLUSH");
     if (pins_held() != 0) fail($sformatf("%0d pins held after the FLUSH", pins_held()));
     if (reads.size() != 0) fail("host reads still open after the FLUSH");
+  endtask
+
+  // A STOP, sent by the cache when the QP enters ERR, stops the session and
+  // voids the queued descriptors as a FLUSH does but sends no flush range.
+  // The FLUSH that follows still sends its range.
+  int ranges_sent = 0;
+
+  always @(posedge clk) begin : range_monitor
+    if (!rst && u_dut.u_items.x_valid_reg && u_dut.u_items.range_push) ranges_sent++;
+  end
+
+  task automatic case_stop_item();
+    int delay;
+    int start;
+    int offered_before;
+    if (!$value$plusargs("flush_delay=%d", delay)) delay = 0;
+    qp_pmtu_code[0] = 1;
+    qp_pmtu[0] = 256;
+    qp_sq_log[0] = 3;
+    model_completion = 1'b0;
+    directed_start(1);
+
+    // post eleven packets in five WQEs
+    post_one(0, `BSR_WQE_SEND, 1536, 64'h0000_00E1_0000_0000);
+    post_one(0, `BSR_WQE_READ, 512, 64'h0000_00E2_0000_0000);
+    post_one(0, `BSR_WQE_WRITE, 400, 64'h0000_00E3_0000_0000);
+    post_one(0, `BSR_WQE_FETCH_ADD, 8, 64'h0000_00E4_0000_0000);
+    post_one(0, `BSR_WQE_SEND, 100, 64'h0000_00E5_0000_0000);
+    ring(0);
+    start = cycle;
+    while (grants_taken[0] == 0 && cycle - start < 20000) @(negedge clk);
+    if (grants_taken[0] == 0) fail("QP never granted");
+    repeat (delay) @(posedge clk);
+
+    // move the QP to ERR and send the STOP
+    qp_state[0] = `BSR_QPS_ERR;
+    $display("  STOP %0d cycles after the GRANT, %0d descriptors offered", delay, flush_offered);
+    send_local_item(0, `BSR_LK_STOP, '0);
+    start = cycle;
+    while (flush_taken < 0 && cycle - start < 2000) @(negedge clk);
+    repeat (3000) @(posedge clk);
+
+    $display("  %0d descriptors passed the head by the STOP, %0d offered, %0d voided", flush_passed,
+             flush_offered, voided);
+    if (flush_late != 0) fail($sformatf("%0d descriptors offered after the STOP", flush_late));
+    if (u_dut.u_items.sess_valid_reg != 0) fail("a session still runs after the STOP");
+    if (pins_held() != 0) fail($sformatf("%0d pins held after the STOP", pins_held()));
+    if (ranges_sent != 0) fail("the STOP sent a flush range");
+
+    // post one more WQE, whose GRANT carries ERR and starts nothing
+    offered_before = flush_offered;
+    post_one(0, `BSR_WQE_SEND, 50, 64'h0000_00E6_0000_0000);
+    ring(0);
+    repeat (3000) @(posedge clk);
+    if (flush_offered != offered_before) fail("a descriptor offered after the STOP and a new doorbell");
+    if (u_dut.u_items.sess_valid_reg != 0) fail("a session started after the STOP");
+
+    // send the FLUSH with hand-off index 0, which sends one range
+    send_local_item(0, `BSR_LK_FLUSH, '0);
+    repeat (200) @(posedge clk);
+    $display("  %0d flush ranges after the FLUSH", ranges_sent);
+    if (ranges_sent != 1) fail($sformatf("%0d flush ranges after the FLUSH, expected 1", ranges_sent));
+    if (pins_held() != 0) fail($sformatf("%0d pins held after the FLUSH", pins_held()));
   endtask
 
   // A rewind while a WQE burst for later WQEs is still in flight must not
@@ -1978,6 +2043,7 @@ module tb_bsr_req_tx #(
       "prefetch_place_reuse": case_prefetch_place_reuse();
       "grant_decline": case_grant_decline();
       "flush_stop": case_flush_stop();
+      "stop_item": case_stop_item();
       "rewind_stale_fetch": case_rewind_stale_fetch();
       "payload_fail_stop": case_payload_fail_stop();
       default: fail({"unknown case ", name});
