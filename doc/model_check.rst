@@ -51,14 +51,14 @@ Model          States       Rules fired    Time
 ============== ============ ============== ============
 ``gbn.m``      3,939,156    17,844,734     34 s
 ``qpc_pipe.m`` 113,351      852,546        12 s
-``progress.m`` 48,644       174,750        2 s
+``progress.m`` 588,956      2,400,320      11 s
 ============== ============ ============== ============
 
 All three runs report no error. The time includes the liveness pass. The
-``progress.m`` row comes from ``make model`` after the feedback of
-``bsr_req_comp`` was merged per slot (commit ``9b8ed77``). In that run, on a
-loaded machine, ``gbn.m`` took 206 s and ``qpc_pipe.m`` 44 s, with the same
-state counts as above.
+``progress.m`` row comes from ``make model`` run on two cores after the
+firmware ERROR and its STOP step were added to the model. In that run
+``gbn.m`` took 56 s and ``qpc_pipe.m`` 14 s, with the same state counts as
+above.
 
 Protocol model (gbn.m)
 ----------------------
@@ -204,7 +204,19 @@ Constant         Rule
                  cache's source buffer pin the way of their QP. When it is
                  off, only the writeback of the way waits until no feedback
                  of its QP is pending
+``STOP_ITEM``    a move to ERR sends STOP to the owner queue of
+                 ``bsr_req_tx`` after QPERR. When it is off, the command
+                 ends after QPERR
 ================ ==========================================================
+
+A firmware ERROR of either QP may arrive once, from a source of its own. It
+is decided in the local lane like an item and parks on a miss. Its steps push
+QPERR into the owner queue of ``bsr_req_comp`` and then STOP into that of
+``bsr_req_tx``, and the lane stalls on each step until the queue has room
+(for a replayed command, any place not holding an item). ``bsr_req_tx``
+takes a STOP at once, ends the QP's session and starts no later one.
+``bsr_req_comp`` takes QPERR at once and counts the QP's WQEs as complete,
+which stands for the record walk and the flush.
 
 What it leaves out
 ~~~~~~~~~~~~~~~~~~
@@ -221,7 +233,8 @@ What it leaves out
   items.
 * Operations of ``bsr_req_comp`` that hold no pin. Every item in the model
   carries one, so all of its feedback pins the way.
-* Commands and their error items.
+* Commands other than one ERROR, the RQ_FLUSH step, the FLUSH item and the
+  drop of network items of a QP in ERR.
 
 Counterexamples
 ~~~~~~~~~~~~~~~

@@ -17,13 +17,14 @@ const
   OWNER_WAIT:  true;   -- a local item for a full buffer goes back to its source
   GRANT_BACK:  true;   -- a refused GRANT goes back to the scheduler
   FEEDBACK_PIN: true;  -- feedback of bsr_req_comp pins its way until decided
+  STOP_ITEM:   true;   -- a move to ERR sends STOP to bsr_req_tx after QPERR
 
 type
   qp_t:    0..QPS-1;
   cnt_t:   0..WQES;
-  kind_t:  enum { KGrant, KCredit, KRewind, KTimer, KResp };
-  dest_t:  enum { DTx, DComp };
-  src_t:   enum { SSched, SComp, STimer };
+  kind_t:  enum { KGrant, KCredit, KRewind, KTimer, KResp, KCmd, KQperr, KStop };
+  dest_t:  enum { DTx, DComp, DNone };
+  src_t:   enum { SSched, SComp, STimer, SCmd };
   phase_t: enum { PNone, PVictim, PFill, PReady };
 
   item_t: record
@@ -52,7 +53,7 @@ var
   slotValid: boolean;
   slotQpn:   qp_t;
   slotHeld:  boolean;    -- taken by a fill in progress
-  pins:      0..8;
+  pins:      0..10;
   -- one wait entry per QP, so that a miss always finds one
   waitPhase: array [qp_t] of phase_t;
   park:      array [qp_t] of array [0..PARK_CAP-1] of item_t;
@@ -94,11 +95,18 @@ var
   respFlight: array [qp_t] of cnt_t;
   timerUsed: array [qp_t] of boolean;
 
+  -- firmware ERROR of one QP and its error steps
+  cmdUsed:   boolean;
+  cmdStep:   0..1;
+  halted:    array [qp_t] of boolean;
+  flushed:   array [qp_t] of boolean;
+
   rest:      boolean;
 
 function destOf(k: kind_t): dest_t;
 begin
-  if k = KGrant | k = KCredit | k = KRewind then return DTx; endif;
+  if k = KGrant | k = KCredit | k = KRewind | k = KStop then return DTx; endif;
+  if k = KCmd then return DNone; endif;
   return DComp;
 end;
 
@@ -114,8 +122,16 @@ end;
 
 function destRoom(d: dest_t): boolean;
 begin
+  if d = DNone then return true; endif;
   if d = DTx then return txRoom(); endif;
   return compRoom();
+end;
+
+-- a replayed command's error items take any place not holding an item
+function rawRoom(d: dest_t): boolean;
+begin
+  if d = DTx then return txqCount < TXQ_CAP; endif;
+  return compqCount < COMPQ_CAP;
 end;
 
 procedure pushDest(it: item_t);
@@ -198,7 +214,7 @@ procedure sessionEnd(q: qp_t);
 begin
   granted[q] := false;
   if GRANTS > 0 then grantsOut := grantsOut - 1; endif;
-  ready[q] := sent[q] < posted[q];
+  ready[q] := sent[q] < posted[q] & !halted[q];
 end;
 
 function entryFree(): boolean;
@@ -221,12 +237,12 @@ end;
 function done(): boolean;
 begin
   for q: qp_t do
-    if retired[q] < posted[q] then return false; endif;
+    if retired[q] < posted[q] & !flushed[q] then return false; endif;
     if granted[q] then return false; endif;
   endfor;
   return !local.busy & !net.busy & !netBuf.busy & txqCount = 0 & compqCount = 0 &
       !(exists q: qp_t do evPending(q) endexists) & apqCount = 0 & (forall q: qp_t do waitPhase[q] = PNone endforall) &
-      !src[SSched].busy & !src[SComp].busy & !src[STimer].busy & pins = 0;
+      !src[SSched].busy & !src[SComp].busy & !src[STimer].busy & !src[SCmd].busy & pins = 0;
 end;
 
 ------------------------------------------------------------------------
@@ -272,7 +288,9 @@ ruleset q: qp_t do
     parkCount[q] := parkCount[q] - 1;
     replaying[q] := 1;
     unblockAll();
-    if destOf(local.it.kind) = DTx then txqRes := txqRes + 1; else compqRes := compqRes + 1; endif;
+    if destOf(local.it.kind) = DTx then txqRes := txqRes + 1;
+    elsif destOf(local.it.kind) = DComp then compqRes := compqRes + 1;
+    endif;
   end;
 endruleset;
 
@@ -298,13 +316,74 @@ ruleset s: src_t do
   end;
 endruleset;
 
+-- Push the error item of the command's current step. The lane stalls on
+-- the command until the step's buffer has room.
+procedure cmdPush(it: item_t);
+var e: item_t;
+begin
+  e.qpn := it.qpn;
+  if cmdStep = 0 then
+    e.kind := KQperr;
+  else
+    e.kind := KStop;
+  endif;
+  pushDest(e);
+end;
+
+function cmdRoom(replay: boolean): boolean;
+var d: dest_t;
+begin
+  if cmdStep = 0 then d := DComp; else d := DTx; endif;
+  if replay then return rawRoom(d); endif;
+  return destRoom(d);
+end;
+
+-- the step after the last ends the command
+procedure cmdAdvance();
+begin
+  if cmdStep = 0 then
+    cmdStep := 1;
+  else
+    cmdStep := 0;
+  endif;
+end;
+
 rule "local decision"
   local.busy
 ==>
 var it: item_t; s: src_t;
 begin
   it := local.it;
-  if local.replay then
+  if it.kind = KCmd & (local.replay | cmdStep = 1 | (waitPhase[it.qpn] = PNone & slotValid & slotQpn = it.qpn)) then
+    if cmdRoom(local.replay) then
+      cmdPush(it);
+      if cmdStep = 1 then
+        if local.replay then
+          replaying[it.qpn] := 0;
+        else
+          commit(local.src);
+        endif;
+        local.busy := false;
+        undefine local.it;
+        undefine local.replay;
+        undefine local.src;
+      endif;
+      cmdAdvance();
+      if !STOP_ITEM & cmdStep = 1 then
+        -- without the STOP the command ends after QPERR
+        cmdStep := 0;
+        if local.replay then
+          replaying[it.qpn] := 0;
+        else
+          commit(local.src);
+        endif;
+        local.busy := false;
+        undefine local.it;
+        undefine local.replay;
+        undefine local.src;
+      endif;
+    endif;
+  elsif local.replay then
     -- room was reserved when the replay entered
     pushDest(it);
     if destOf(it.kind) = DTx then txqRes := txqRes - 1; else compqRes := compqRes - 1; endif;
@@ -462,7 +541,23 @@ var it: item_t; placed: boolean;
 begin
   it := txq[0];
   popTx();
-  if it.kind = KGrant then
+  if it.kind = KStop then
+    -- end the QP's session at once and start no other
+    halted[it.qpn] := true;
+    ready[it.qpn] := false;
+    for i: 0..SESSIONS-1 do
+      if sessBusy[i] & sessQpn[i] = it.qpn then
+        sessBusy[i] := false;
+        undefine sessQpn[i];
+        pins := pins - 1;
+        sessionEnd(it.qpn);
+      endif;
+    endfor;
+    pins := pins - 1;
+  elsif it.kind = KGrant & halted[it.qpn] then
+    pins := pins - 1;
+    sessionEnd(it.qpn);
+  elsif it.kind = KGrant then
     placed := false;
     for i: 0..SESSIONS-1 do
       if !placed & !sessBusy[i] then
@@ -477,7 +572,7 @@ begin
     endif;
   else
     -- a REWIND or CREDIT wakes a QP without a session
-    if it.kind = KRewind & !granted[it.qpn] & sent[it.qpn] < posted[it.qpn] then
+    if it.kind = KRewind & !granted[it.qpn] & sent[it.qpn] < posted[it.qpn] & !halted[it.qpn] then
       ready[it.qpn] := true;
     endif;
     pins := pins - 1;
@@ -524,7 +619,10 @@ begin
   it := compq[0];
   popComp();
   pins := pins - 1;
-  if it.kind = KResp then
+  if it.kind = KQperr then
+    -- the record walk completes every WQE of the QP
+    flushed[it.qpn] := true;
+  elsif it.kind = KResp then
     respFlight[it.qpn] := respFlight[it.qpn] - 1;
     if outstanding[it.qpn] > 0 then
       outstanding[it.qpn] := outstanding[it.qpn] - 1;
@@ -583,6 +681,24 @@ ruleset q: qp_t do
     src[STimer].inLane := false;
     src[STimer].blocked := false;
     src[STimer].ownerWait := false;
+  end;
+endruleset;
+
+------------------------------------------------------------------------
+-- firmware ERROR
+
+ruleset q: qp_t do
+  rule "firmware issues ERROR"
+    !cmdUsed & !src[SCmd].busy
+  ==>
+  begin
+    cmdUsed := true;
+    src[SCmd].busy := true;
+    src[SCmd].it.kind := KCmd;
+    src[SCmd].it.qpn := q;
+    src[SCmd].inLane := false;
+    src[SCmd].blocked := false;
+    src[SCmd].ownerWait := false;
   end;
 endruleset;
 
@@ -648,6 +764,12 @@ begin
   endfor;
   undefine apq;
   apqCount := 0;
+  cmdUsed := false;
+  cmdStep := 0;
+  for q: qp_t do
+    halted[q] := false;
+    flushed[q] := false;
+  endfor;
   rest := false;
 end;
 
