@@ -2082,6 +2082,15 @@ enters the local lane only with a place reserved in its owner queue (see
        still can (``doc/known_issues.rst``)
      - ``top_err_evict_timer_200g``, ``_400g``,
        ``top_progress_grant_back_200g``, ``_400g``, ``qpc_cold``
+   * - Command step behind the transmit queue
+     - The local lane's S3 holding the STOP step of a move to ERR, the owner
+       queue of ``bsr_req_tx``, and the session, pin and range FIFOs of
+       ``bsr_req_tx``
+     - ``bsr_req_tx`` takes every item while those FIFOs have room. The
+       scheduler takes session ends, the cache takes pin releases on their
+       own arbiter, and the SQ flush engine takes ranges, all without the
+       local lane
+     - ``qpc_stop``, ``_400g``; ``model/progress.m`` (rule ``STOP_ITEM``)
 
 The scheduler's grant limit was 16, the number of sessions, and was the rule
 for the transmit loop before the decline. It is no longer needed for that

@@ -586,16 +586,12 @@ Weaknesses
        WQE has been fetched again, so descriptors of other QPs behind it wait
        about one host read latency. When the ring or the queue fills
        meanwhile, the prefetch is dropped and the payload read again.
-   * - Request packets between the move to ERR and the FLUSH item
-     - ``bsr_req_tx`` stops a QP's transmission when its FLUSH item arrives,
-       or at once when one of the QP's payload reads fails. The FLUSH comes
-       only after requester completion has walked the QP's records and
-       handed the flush to ``bsr_cq``, which is later than the state change
-       in the cache, so packets that are ready in between are still sent.
-       Stopping them at the state change would need an item from the cache
-       to ``bsr_req_tx`` when the state is written. Up to four descriptors
-       that the queue head read before the FLUSH advanced the generation are
-       also still offered.
+   * - Request packets just after the move to ERR
+     - The cache sends ``bsr_req_tx`` a STOP item in the step after it
+       writes ERR. Packets that a session of the QP commits while the STOP
+       waits behind earlier items in the owner queue of ``bsr_req_tx`` are
+       still sent, and so are up to four descriptors that the queue head
+       read before the STOP advanced the generation.
    * - Rewind after a long record walk
      - When the NAK's PSN lies far into a QP's record list, each record
        retired or passed before the rewind costs three cycles, which at the

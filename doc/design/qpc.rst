@@ -304,8 +304,9 @@ replay that is in the local lane.
    * - replayed item
      - one place not taken
      - cannot happen, the place was reserved at S0
-   * - command step (QPERR, RQ_FLUSH)
-     - three places not taken or reserved
+   * - command step (QPERR, STOP, RQ_FLUSH)
+     - three places not taken or reserved, or one place not taken for a
+       replayed command
      - the local lane stalls
 
 A replay enters S0 only while its owner queue has two places that are neither
@@ -406,9 +407,11 @@ A fill whose read returns an error does the same. If the marked table is
 full, the event is sent at once and the QPN is not marked.
 
 A QP installed in ERR this way is not flushed, because the context that the
-fill read is stale or unknown. No ``BSR_LK_QPERR`` or ``BSR_LK_RQ_FLUSH`` is
-sent, so ``bsr_req_comp`` never walks the record list that the stale slice
-names. The fan-out also clears the flushed bits of the transmit slice (bit
+fill read is stale or unknown. No ``BSR_LK_QPERR``, ``BSR_LK_STOP`` or
+``BSR_LK_RQ_FLUSH`` is sent, so ``bsr_req_comp`` never walks the record list
+that the stale slice names. No STOP is needed either, because every session
+and queued descriptor of ``bsr_req_tx`` pins its slot, so the QP had none
+while it was not cached. The fan-out also clears the flushed bits of the transmit slice (bit
 190) and the receive slice (bit 323), which a context written back in ERR
 can hold. ``bsr_req_tx`` and ``bsr_resp_rx`` then take every later doorbell
 of the QP as a move of the producer index only and send no flush range
@@ -442,17 +445,43 @@ like an item.
      - done with error
 
 A MODIFY or ERROR that finds the QP in a state other than ERR and sets ERR
-holds S3 for two cycles. In the first it writes the state and pushes a
-``BSR_LK_QPERR`` item to the ``bsr_req_comp`` queue, and in the second it
-pushes a ``BSR_LK_RQ_FLUSH`` item to the ``bsr_resp_rx`` queue and reports
-done. Both items carry the QPN, the slot, state ERR, a zero body and a pin
-each, so they are ordered behind every item of the QP decided before the
-command and ahead of every item decided after it. Each step waits for room for
-two items in its queue, as any local item does. The command source of
-``bsr_cmd_merge`` does not matter, so the errors that ``bsr_cq`` forwards send
-the same two items. A command that finds the QP already in ERR only reports
-done. A MODIFY to RESET that finds the QP in a state other than ERR and RESET
-sends the same two items and writes RESET.
+holds S3 for three cycles, one per error item:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - item
+     - queue
+     - also
+   * - 0
+     - ``BSR_LK_QPERR``
+     - ``bsr_req_comp``
+     - writes the state
+   * - 1
+     - ``BSR_LK_STOP`` (4'd13)
+     - ``bsr_req_tx``
+     -
+   * - 2
+     - ``BSR_LK_RQ_FLUSH``
+     - ``bsr_resp_rx``
+     - reports done
+
+Each item carries the QPN, the slot, state ERR, a zero body and a pin, so it
+is ordered behind every item of the QP decided before the command and ahead
+of every item decided after it. Each step waits for room in its queue (see
+Owner queues). The command source of ``bsr_cmd_merge`` does not matter, so
+the errors that ``bsr_cq`` forwards (requester errors found by
+``bsr_req_comp``, responder faults) send the same three items. A command that
+finds the QP already in ERR only reports done. A MODIFY to RESET that finds
+the QP in a state other than ERR and RESET sends the same three items and
+writes RESET.
+
+The STOP step holds the local lane while the ``bsr_req_tx`` queue lacks room.
+That queue drains without the lane, because ``bsr_req_tx`` takes every item
+while its session, pin and range FIFOs have room, and their readers (the
+scheduler, the pin release arbiter and the SQ flush engine) do not wait for
+the cache's local lane.
 
 Error hand-off and recreate
 ---------------------------
@@ -478,9 +507,11 @@ The items sent on a move to ERR start the flushes in the owners:
        at once with the MSN as the index, because every WQE takes one SSN
        and the first WQE has SSN 1 and SQ index 0.
    * - ``bsr_req_tx``
-     - The FLUSH item sends the range from the hand-off index to the
-       producer index to the flush engine, and every later doorbell of the
-       QP in ERR sends its own range.
+     - ``BSR_LK_STOP`` advances the generation, which voids the queued
+       descriptors of the QP, and stops its session. The later FLUSH item
+       sends the range from the hand-off index to the producer index to the
+       flush engine, and every later doorbell of the QP in ERR sends its
+       own range.
    * - ``bsr_resp_rx``
      - ``BSR_LK_RQ_FLUSH`` starts the RQ flush, or the SRQ last-WQE event.
    * - ``bsr_timer``
@@ -549,14 +580,13 @@ Synthesis
 ---------
 
 Synthesized on its own in the 200G build (``make synth-units UNITS=bsr_qpc
-BUILD=200g``), with the owner wait, the replay reservation, the GRANTs sent
-back to the scheduler and the wake-up on park room, the unit has 262,489
-cells, 57,363 registers, an area of 43,850.6 um\ :sup:`2` and 22
+BUILD=200g``), with the three error steps, the unit has 263,426 cells,
+57,332 registers, an area of 43,748.0 um\ :sup:`2` and 22
 fakeregfile_128x64 macros (8 for the fill RAM and 7 for each park bank). It
-meets 2,083 ps with 62 ps of slack with wires, clock tree and port buffers
-estimated for layout. The worst path runs from ``s_wr_done_seq`` to
-``m_cmd_done_valid`` (depth 17). With ideal clocks and no buffering the worst
-path is −213.6 ps (``reports/results.rpt``). The 400G build was not
+meets 2,083 ps with 26 ps of slack with wires, clock tree and port buffers
+estimated for layout. The worst path runs from the victim engine's set
+register (``u_victim.set_reg``) to ``stat_evict`` (depth 12). With ideal
+clocks and no buffering the worst path is −393.4 ps. The 400G build was not
 synthesized.
 
 Reset

@@ -94,8 +94,8 @@ Bits        Field
 189         A resend payload was read at the last REWIND and no
             session has taken it yet
 190         Flush range sent (set by the FLUSH item)
-191         Stopped by a payload failure. A GRANT or REWIND treats the
-            QP as out of RTS
+191         Stopped by a STOP item or a payload failure. A GRANT or
+            REWIND treats the QP as out of RTS
 ==========  ======================================================
 
 The outstanding count is bits 181:177 minus bits 186:182. The session owns
@@ -158,6 +158,9 @@ REWIND         Sets PSN, SSN, SQ index and byte offset, advances the slot's
 ADVANCE        Moves the resend position forward to the item's WQE if that WQE
                lies between the current position and the first WQE without a
                record, and advances the generation
+STOP           Sets bit 191, clears bit 189, advances the generation and stops
+               a running session of the QP (see Flush). It sends no range and
+               leaves the flushed bit clear
 FLUSH          Sets the flushed bit, advances the generation, stops a running
                session of the QP (see Flush) and sends the completion engine
                the range from the item's SQ index to the producer index (see
@@ -257,24 +260,33 @@ next session on that index never receives stale beats.
 Flush
 -----
 
-A QP in ERR must send no request packet. The FLUSH item tells the unit that
-the QP has entered ERR. It advances the slot's generation, so that the queue
-head voids every descriptor of the QP that it has not yet read and the slot's
-resend prefetches are dropped, as after a REWIND. A running session of the QP
-is stopped: the packet in its segmenter is dropped at commit, it fetches no
-more WQEs, and it ends idle at its next pick once its WQE bursts have
-returned. Payload reads already issued complete, and their data is dropped
-with the voided descriptor. A later GRANT finds the QP out of RTS and ends at
-once.
+A QP in ERR must send no request packet. The cache sends a STOP item in the
+step after it writes ERR (see ``doc/design/qpc.rst``, Commands), so the STOP
+reaches the unit ahead of every item decided in ERR. The STOP advances the
+slot's generation, so that the queue head voids every descriptor of the QP
+that it has not yet read and the slot's resend prefetches are dropped, as
+after a REWIND. A running session of the QP is stopped: the packet in its
+segmenter is dropped at commit, it fetches no more WQEs, and it ends idle at
+its next pick once its WQE bursts have returned. Payload reads already issued
+complete, and their data is dropped with the voided descriptor. The STOP also
+sets slice bit 191, so a GRANT or REWIND that was queued ahead of the STOP's
+command in RTS but reaches the pipeline after it starts no session and no
+prefetch. A later GRANT finds the QP out of RTS and ends at once.
 
-Descriptors that the queue head read before the generation was written are
-still offered. The head admits a descriptor only while the two head stages
-and the output queue together hold fewer than four, so these are at most
-four, and they leave within a few cycles when encapsulation is ready.
+The FLUSH item comes later, once requester completion has walked the QP's
+records. It stops the QP in the same way, which changes nothing after a
+STOP, and sends its flush range. A failed fill installs ERR with no STOP,
+because no session or queued descriptor of the QP can exist while the QP is
+not cached.
 
-A payload failure moves the QP to ERR as well, but its FLUSH comes much
-later, after requester completion has handled the failure. The unit therefore
-stops the QP itself. When the queue head takes a descriptor whose payload
+Packets already past the queue head when the generation is written are still
+offered. The head admits a descriptor only while the two head stages and the
+output queue together hold fewer than four, so these are at most four, and
+they leave within a few cycles when encapsulation is ready.
+
+A payload failure moves the QP to ERR as well, but its STOP comes much
+later, after requester completion has handled the failure and ``bsr_cq`` has
+sent the ERROR command. The unit therefore stops the QP itself. When the queue head takes a descriptor whose payload
 failed, it takes no further descriptor until the failed one has reached the
 second head stage. If that descriptor is sent to ``m_txerr`` (it was not
 voided), its slot goes to the item pipeline, which advances the generation,
@@ -523,11 +535,12 @@ ACK timeout after its deadline      1,032 cycles     1,038 cycles     ``top_rese
 ==================================  ===============  ===============  ===================================
 
 Synthesized on its own (``make synth-units UNITS=bsr_req_tx``, with
-``BUILD=400g`` for the 1,024-bit build), the unit meets 2,083 ps with 25 ps
-of slack in the 512-bit build and 17 ps in the 1,024-bit build. In the
-512-bit build the worst path is the segmenter's length subtraction
-(``s2_tx_reg`` to ``s3_rem_reg``), and in the 1,024-bit build the segmenter's
-address add (``s3_offset_reg`` to ``s4_raddr_low_reg``). The subtraction is
+``BUILD=400g`` for the 1,024-bit build), the unit meets 2,083 ps with 10 ps
+of slack in the 512-bit build and 31 ps in the 1,024-bit build. In the
+512-bit build the worst path runs from the item pipeline's slot register
+(``u_items.x_slot_reg``) through the session hit to the session's PSN
+register (``u_sess.psn_reg``), depth 37, and in the 1,024-bit build it is the
+segmenter's length subtraction (``s2_tx_reg`` to ``s3_rem_reg``). The subtraction is
 done for both WQE banks and the bank selected after it, because with the
 select ahead of it synthesis built a ripple of 32 full adders in the
 1,024-bit build and missed by 35 ps. The worst slack of this unit moves by
@@ -597,6 +610,10 @@ Case                      Scenario
                           rows). No descriptor of the QP may be offered that the queue
                           head read after the generation advanced, the session must
                           end, and every pin and read must come back
+``stop_item``             As ``flush_stop``, with a STOP in place of the FLUSH. The
+                          STOP must send no flush range, a new doorbell and GRANT in
+                          ERR must start nothing, and the FLUSH that follows must
+                          send one range
 ``payload_fail_stop``     A Send, a Write whose payload read fails, a Send and a Read.
                           Nothing of the QP may follow the failed packet, and a
                           later doorbell and GRANT in RTS must start nothing
