@@ -36,6 +36,22 @@ Missed targets and failing tests
 
    * - Item
      - Reason
+   * - Read and Atomic results of six QPs at one response every 3 cycles
+     - ``top_fault_resp_search_six_200g`` and ``_400g`` fail. Six QPs have
+       their chains of WQEs answered together, one frame every 3 cycles,
+       and 44 of the 66 responses are Read Responses or Atomic
+       Acknowledges. ``bsr_req_comp`` places one such response at a time,
+       in about 16 cycles, 9 of them waiting for the memory check of
+       ``bsr_mpt``. Its job queue fills, its owner queue in the context
+       cache stays full, the cache's network lane stops taking descriptors,
+       and the parser drops 5 responses at its full descriptor queue while
+       the ring and the handles are nearly empty. Two QPs rewind by implied
+       NAKs and resend 8 requests, which the scripted peer does not answer,
+       and the QPs' ACK timeout is far beyond the 40,000 cycles that the
+       test waits, so 8 completions are reported missing. With a peer that
+       answers the resent requests, every WQE completed with correct data
+       in both builds (a probe outside the suite). The row with two QPs and
+       5 cycles between frames passes.
    * - Minimum-size frames at 297.6 Mpps into resident QPs, 200G build
      - The target is missed. Each ``top_minrate_*`` row offers 8,192 frames
        one every 1.611 cycles (1.613 for zero-length Sends, 1.606 for the
