@@ -49,6 +49,11 @@ Features and tests
    * - Register port, doorbells, tables, commands
      - ``csr_*`` unit tests, including statistics events in the first cycle
        after reset; reset and first-cycle access at the top level
+   * - Bound checkers
+     - ``checkers_cqe_order_*``: completion status orders that the
+       specification allows pass and forbidden ones fire.
+       ``checkers_csr_port_reset_200g``: a register port valid dropped in
+       the first cycle of ``rst`` passes, one dropped outside reset fires
    * - Host AXI master
      - ``dma_*`` unit tests: every client, data and B responses reordered
        across IDs and in order within one, write numbering, error recording,

@@ -320,8 +320,12 @@ writes and the frames, never from inside the engine.
        that the register writes set up. Each CQE lands in the producer slot
        with the right owner bit, the SQ and RQ WQE indexes of each QP strictly
        increase, so SQ WQEs complete in posting order and each RQ WQE is
-       consumed once, and after an error completion only flush errors follow
-       on that queue.
+       consumed once. In each queue, successes come first and flush errors
+       (status 5) last, with at most one other error status, after which
+       only flush errors follow. On an SQ that error may follow flushes when
+       it is 2, 4 or 7, because the unacknowledged WQEs ahead of a Read or
+       Atomic that failed on its response or placement, or of a WQE whose
+       payload read failed, are flushed before it.
    * - ``bsr_ord_checker``
      - Counts the new Read and Atomic requests of each QP on the transmit
        stream against the responses on the receive stream, without counting
@@ -330,6 +334,16 @@ writes and the frames, never from inside the engine.
      - Counts host writes to each atomic target that a test arms, and fails
        when a target is written more often than the atomics sent to it allow,
        so each atomic executes once.
+
+The checker tests in ``dv/unit/checkers`` drive each rule with sequences
+that :doc:`interface` allows and with sequences that it forbids
+(``checkers_cqe_order_*``). A forbidden sequence must fire the checker once.
+The test announces it in ``bsr_check_pkg::expected_failures``, so that
+``bsr_check_pkg::fail`` counts the failure instead of reporting an error.
+``checkers_csr_port_reset_200g`` places ``bsr_csr`` behind a registered
+reset copy as ``bsr_top`` does, stalls the write address and write data
+channels and drops valid in the first cycle of ``rst``, which must pass, and
+outside reset, which must fire the skid checker.
 
 The reset rules are checked from the second cycle of reset on, because
 registers still hold their power-up values in the first. The assertions

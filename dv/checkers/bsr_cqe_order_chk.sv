@@ -40,7 +40,8 @@ module bsr_cqe_order_chk #(
   typedef struct {
     bit        seen;
     bit [15:0] last_idx;
-    bit        in_error;
+    bit        flushed;
+    bit        failed;
   } queue_t;
 
   // Register writes, paired in order and applied when answered OKAY
@@ -136,18 +137,33 @@ module bsr_cqe_order_chk #(
                      e[`BSR_CQE_OPCODE], e[`BSR_CQE_STATUS], e[`BSR_CQE_WQE_IDX], e[`BSR_CQE_WR_ID]);
   endfunction
 
-  // Check one queue's order and flush rule
-  function automatic bit queue_step(inout queue_t q, input bit [15:0] idx, input bit [7:0] status,
-                                    output string why);
+  // Statuses of a failing SQ WQE that may follow the flush of unacknowledged
+  // WQEs ahead of it: bad response, and placement or payload read errors
+  function automatic bit fails_after_flush(bit [7:0] status);
+    return status == `BSR_ST_BAD_RESP_ERR || status == `BSR_ST_LOC_PROT_ERR ||
+        status == `BSR_ST_LOC_QP_OP_ERR;
+  endfunction
+
+  // Check one queue's order and flush rule. Both queues complete in posting
+  // order, successes first and flushes last. An SQ may flush the WQEs ahead
+  // of a Read or Atomic that failed on its response or placement, or of a WQE
+  // whose payload read failed, before that WQE's own error.
+  function automatic bit queue_step(inout queue_t q, input bit send, input bit [15:0] idx,
+                                    input bit [7:0] status, output string why);
     bit [15:0] step;
     why = "";
     step = idx - q.last_idx;
     if (q.seen && (step == 0 || step[15])) why = $sformatf("index %0d after %0d", idx, q.last_idx);
-    else if (q.in_error && status != `BSR_ST_WR_FLUSH_ERR)
+    else if (q.failed && status != `BSR_ST_WR_FLUSH_ERR)
       why = $sformatf("status %0d after an error completion, expected flushed", status);
+    else if (q.flushed && status == `BSR_ST_SUCCESS)
+      why = "status 0 after a flushed WQE";
+    else if (q.flushed && status != `BSR_ST_WR_FLUSH_ERR && !(send && fails_after_flush(status)))
+      why = $sformatf("status %0d after a flushed WQE, expected flushed", status);
     q.seen = 1;
     q.last_idx = idx;
-    if (status != `BSR_ST_SUCCESS) q.in_error = 1;
+    if (status == `BSR_ST_WR_FLUSH_ERR) q.flushed = 1;
+    else if (status != `BSR_ST_SUCCESS) q.failed = 1;
     return why == "";
   endfunction
 
@@ -176,16 +192,16 @@ module bsr_cqe_order_chk #(
     if (e[`BSR_CQE_STATUS] != `BSR_ST_SUCCESS) error_cqes++;
     if (e[`BSR_CQE_OPCODE] >= `BSR_CQE_OP_RECV) begin
       rq_cqes++;
-      q = '{seen: 0, last_idx: 0, in_error: 0};
+      q = '{seen: 0, last_idx: 0, flushed: 0, failed: 0};
       if (rq_state.exists(qpn)) q = rq_state[qpn];
-      ok = queue_step(q, e[`BSR_CQE_WQE_IDX], e[`BSR_CQE_STATUS], why);
+      ok = queue_step(q, 1'b0, e[`BSR_CQE_WQE_IDX], e[`BSR_CQE_STATUS], why);
       rq_state[qpn] = q;
       if (!ok) why = {"receive WQE consumed out of order: ", why};
     end else begin
       sq_cqes++;
-      q = '{seen: 0, last_idx: 0, in_error: 0};
+      q = '{seen: 0, last_idx: 0, flushed: 0, failed: 0};
       if (sq_state.exists(qpn)) q = sq_state[qpn];
-      ok = queue_step(q, e[`BSR_CQE_WQE_IDX], e[`BSR_CQE_STATUS], why);
+      ok = queue_step(q, 1'b1, e[`BSR_CQE_WQE_IDX], e[`BSR_CQE_STATUS], why);
       sq_state[qpn] = q;
       if (!ok) why = {"send WQE completed out of posting order: ", why};
     end
@@ -270,7 +286,7 @@ module bsr_cqe_order_chk #(
   end
 
   a_cqe_order: assert property (@(posedge clk) !order_error)
-    else $error("%m: completion order broken");
+    else bsr_check_pkg::fail($sformatf("%m: completion order broken"));
   a_cqe_slot: assert property (@(posedge clk) !slot_error)
     else $error("%m: CQE written out of producer order");
   a_cqe_shape: assert property (@(posedge clk) !shape_error)

@@ -183,3 +183,17 @@ bind bsr_csr bsr_csr_checker u_bsr_csr_checker (
     .s_cmd_done_valid(s_cmd_done_valid),
     .s_keyinv_done(s_keyinv_done)
 );
+
+// The register block runs on a registered copy of the reset of bsr_top, but
+// the AXI4-Lite master sees rst itself and drops its valids in the first
+// cycle of rst. Hand rst to the source side of the skids that take the port.
+module bsr_csr_port_reset (
+    input logic rst
+);
+
+  assign u_csr.u_aw_skid.u_bsr_skid_checker.source_rst = rst;
+  assign u_csr.u_w_skid.u_bsr_skid_checker.source_rst  = rst;
+
+endmodule
+
+bind bsr_top bsr_csr_port_reset u_bsr_csr_port_reset (.rst(rst));

@@ -12,7 +12,8 @@ module bsr_stream_checker #(
 
   // hold valid and data until taken
   a_valid_held :
-  assert property (@(posedge clk) disable iff (rst) valid && !ready |=> valid);
+  assert property (@(posedge clk) disable iff (rst) valid && !ready |=> valid)
+  else bsr_check_pkg::fail($sformatf("%m: valid dropped before it was taken"));
 
   a_data_held :
   assert property (@(posedge clk) disable iff (rst) valid && !ready |=> $stable(data));
@@ -141,11 +142,16 @@ module bsr_skid_checker #(
     input logic skid_valid
 );
 
+  // A source that sees its reset a cycle ahead of the skid, such as a port
+  // in front of a unit on a registered reset copy, may drop valid in that
+  // cycle. bsr_csr_port_reset drives this for the register block's skids.
+  bit source_rst;
+
   bsr_stream_checker #(
       .WIDTH(WIDTH)
   ) u_s_checker (
       .clk  (clk),
-      .rst  (rst),
+      .rst  (rst || source_rst),
       .valid(s_valid),
       .ready(s_ready),
       .data (s_data)
