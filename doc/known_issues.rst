@@ -198,14 +198,17 @@ Missed targets and failing tests
        lacks. 13 of 17 checks pass. The 400G build was not checked (Synthesis,
        section Equivalence of the units).
    * - Timing at 480 MHz for the whole top
-     - The 200G build of commit ``cc1d40a`` misses 2,083 ps by 6.8 ps in
-       ``make synth BUILDS=200g``, on the execute stage of ``bsr_req_comp``
-       from ``u_pipe.s2_bypass_reg`` to ``s3_walk_rec_reg``, after the feedback
-       table, the check port mux and the Read tracking fix were added. The
-       400G build of that commit meets it with 44 ps. ``make synth`` does not
-       fail on a negative slack. Before those changes, both builds of commit
-       ``fcb07a9`` met it, with 2.4 ps of slack at 200G and 4.4 ps at 400G on
-       the same path (Synthesis, section Current result). Alone,
+     - The 200G build of the RTL of commit ``cc1d40a`` misses 2,083 ps by
+       1.2 ps in ``make synth BUILDS=200g``, on the cache lanes of
+       ``bsr_qpc`` from ``u_local.replay_reg`` to ``u_park.link_reg``. The
+       400G build meets it with 22.7 ps, on the execute stage of
+       ``bsr_req_comp`` from ``u_pipe.s2_bypass_reg`` to
+       ``s3_walk_rec_reg``. Both runs time ``rst`` with its input delay, and
+       every path from it meets the clock. ``make synth`` does not fail on a
+       negative slack. With ``rst`` untimed the same RTL missed by 6.8 ps at
+       200G on the execute stage and met with 44 ps at 400G, and both builds
+       of commit ``fcb07a9`` met it, with 2.4 ps of slack at 200G and 4.4 ps
+       at 400G (Synthesis, section Current result). Alone,
        ``bsr_req_comp`` with the feedback table meets with 45 ps, on the path
        from ``s_wb_slot`` to ``s_wb_ready`` (Synthesis, section Requester
        completion feedback table). These are estimates before layout, and a

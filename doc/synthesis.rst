@@ -5,8 +5,9 @@ The engine is synthesized on the ASAP7 slow corner (RVT cells, SS libraries)
 against ``syn/bsr.sdc``, which sets one clock ``clk`` of 2,083 ps (480 MHz)
 with 50 ps of uncertainty. Every data input has a maximum delay of 600 ps and
 a minimum of 50 ps, and every output a maximum of 600 ps and a minimum of 0.
-The one exception is a false path from ``rst`` outside layout, because the
-reset is buffered and timed by the layout flow. RAMs of more than 4,096 bits
+The reset input ``rst`` is timed like the other inputs. In ``bsr_top`` it
+drives the 15 registered reset copies, the receive input stage and the gates
+that hold the port handshakes low in the first cycle of reset. RAMs of more than 4,096 bits
 are built by ``bsr_ram_sp`` and ``bsr_ram_1r1w`` from fakeram7 and
 fakeregfile macros, whose Liberty models are read after the standard cells. Smaller arrays are built from flops. Registers
 keep their polarity so that an equivalence check can pair them with the RTL.
@@ -70,15 +71,70 @@ is not in the libraries.
 Current result
 --------------
 
-The RTL of commit ``cc1d40a`` adds the feedback table of ``bsr_req_comp``,
-the check port mux of ``bsr_top`` and the Read tracking fix of the requester
-to the commit below. Both builds of it were synthesized whole with the same
-commands. The 200G build misses 2,083 ps by 6.8 ps, on the same execute-stage
-path of ``bsr_req_comp``, and the 400G build meets it with 44 ps. The slack
-is the estimate with wires, clock tree and port buffers. The machine was
-shared with a CI run (load average about 40), so no run time is given.
+Both builds of the RTL of commit ``cc1d40a`` were synthesized whole again
+once ``rst`` was timed with its input delay, one build after the other, with
+``make synth BUILDS=200g`` and ``make synth BUILDS=400g`` under
+``/usr/bin/time -v`` on a lightly loaded machine. The 200G build misses
+2,083 ps by 1.2 ps on a path of the cache lanes of ``bsr_qpc``, and the 400G
+build meets it with 22.7 ps on the execute stage of ``bsr_req_comp``. The
+slack is the estimate with wires, clock tree and port buffers. Area is in
+um\ :sup:`2` and includes the macros.
 
-.. list-table:: Whole top, RTL of commit ``cc1d40a``
+.. list-table:: Whole top, RTL of commit ``cc1d40a``, ``rst`` timed
+   :header-rows: 1
+   :widths: 7 10 9 10 26 7 16 7 8
+
+   * - Build
+     - Cells
+     - Registers
+     - Area
+     - RAM macros
+     - Slack (ps)
+     - Worst path (depth)
+     - Run time (s)
+     - Peak memory (GB)
+   * - 200G
+     - 1,380,367
+     - 321,626
+     - 974,830
+     - 1,582: 58 fakeram7_2048x39, 74 fakeram7_256x256, 4 fakeram7_256x32,
+       1,289 fakeregfile_128x64, 106 fakeregfile_32x46, 51 fakeregfile_64x64
+     - −1.2
+     - ``u_qpc.u_lanes.u_local.replay_reg[3]`` to
+       ``u_qpc.u_lanes.u_park.link_reg[97][5]`` (57)
+     - 317
+     - 4.7
+   * - 400G
+     - 1,490,858
+     - 349,963
+     - 1,060,380
+     - 1,867: 58 fakeram7_2048x39, 74 fakeram7_256x256, 4 fakeram7_256x32,
+       1,517 fakeregfile_128x64, 155 fakeregfile_32x46, 59 fakeregfile_64x64
+     - 22.7
+     - ``u_req_comp.u_pipe.s2_bypass_reg`` to ``s3_walk_rec_reg[2]`` (51)
+     - 287
+     - 4.8
+
+No path from ``rst`` is among the failing ones. The latest of them goes
+through the transmit valid gate to ``m_axis_tx_tvalid``, with 332.5 ps of
+slack at 200G and 307.7 ps at 400G, and the receive ready output has 430.6 ps
+and 420.2 ps. The estimate names only the latest path from any input to a
+register, which is not from ``rst`` (184.6 ps at 200G from
+``m_axis_tx_tready``, 557.9 ps at 400G from ``m_axi_wready``), so every path
+from ``rst`` to a register, the reset copies and the receive input stage
+among them, has at least that much. At 200G the execute-stage path of
+``bsr_req_comp`` that missed by 6.8 ps with ``rst`` untimed is no longer
+among the four latest paths, which all run into the park links of the cache
+lanes and are within 1.3 ps of the clock. A difference of a few picoseconds
+between two runs is within the error of an estimate before layout.
+
+Before, with a false path on ``rst``, the RTL of commit ``cc1d40a`` was
+synthesized whole with the same commands. The 200G build missed 2,083 ps by
+6.8 ps, on the same execute-stage path of ``bsr_req_comp`` as the commit
+below, and the 400G build met it with 44 ps. The machine was shared with a
+CI run (load average about 40), so no run time is given.
+
+.. list-table:: Whole top, RTL of commit ``cc1d40a``, ``rst`` untimed
    :header-rows: 1
    :widths: 8 12 11 12 29 8 20
 

@@ -24,8 +24,3 @@ set_input_delay -clock clk -min $input_delay_min $data_inputs
 set_output_delay -clock clk -max $output_delay_max [all_outputs]
 set_output_delay -clock clk -min $output_delay_min [all_outputs]
 
-# Reset is unbuffered before layout, and the layout flow buffers and times it.
-set reset_ports [get_ports -quiet rst]
-if {[llength $reset_ports] > 0 && (![info exists ::env(BSR_LAYOUT)] || $::env(BSR_LAYOUT) != 1)} {
-  set_false_path -from $reset_ports
-}

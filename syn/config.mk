@@ -67,4 +67,3 @@ export DETAILED_ROUTE_END_ITERATION = 10
 
 # Reports
 export POST_FINAL_REPORT_TCL = $(BSR_ROOT)/syn/pnr_figures.tcl
-export BSR_LAYOUT = 1
