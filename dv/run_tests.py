@@ -36,6 +36,7 @@ class Test:
         self.random_modules = []
         self.timeout = DEFAULT_TIMEOUT
         self.xfail = None
+        self.xfail_match = None
         self.regress = False
         self.part = 0
 
@@ -54,11 +55,34 @@ class Test:
             elif field.startswith("timeout="):
                 self.timeout = float(field[len("timeout="):])
             elif field.startswith("xfail="):
-                self.xfail = field[len("xfail="):] or "no reason given"
+                self.xfail = field[len("xfail="):]
+            elif field.startswith("xfail_match="):
+                self.xfail_match = compile_match(field[len("xfail_match="):])
             elif field == "regress":
                 self.regress = True
             else:
                 raise ValueError(f"unknown field {field}")
+        check_mark(self.xfail, self.xfail_match)
+
+
+def compile_match(text):
+    """The pattern of a known failure, compiled."""
+    if not text:
+        raise ValueError("xfail_match is empty")
+    try:
+        return re.compile(text)
+    except re.error as error:
+        raise ValueError(f"xfail_match {text!r} is not a regular expression: {error}")
+
+
+def check_mark(reason, match):
+    """A known failure needs both its reason and the pattern of its first error."""
+    if reason is not None and not reason.strip():
+        raise ValueError("xfail gives no reason")
+    if reason is not None and match is None:
+        raise ValueError("xfail needs xfail_match, the pattern of the expected first error")
+    if match is not None and reason is None:
+        raise ValueError("xfail_match without xfail")
 
 
 def read_list(path):
@@ -83,21 +107,31 @@ def read_list(path):
 
 
 def read_xfail(path):
-    """Rows of NAME and a reason, tab separated, that this run expects to fail."""
-    reasons = {}
+    """Rows of NAME, PATTERN and REASON, tab separated, that this run expects to fail."""
+    marks = {}
     errors = []
     for number, line in enumerate(path.read_text().splitlines(), 1):
         if not line.strip() or line.startswith("#"):
             continue
         fields = line.split("\t")
-        if len(fields) != 2 or not fields[1].strip():
-            errors.append(f"{path}:{number}: expected a test name and a reason")
+        if len(fields) != 3 or not fields[2].strip():
+            errors.append(f"{path}:{number}: expected a test name, a pattern and a reason")
             continue
-        reasons[fields[0].strip()] = fields[1].strip()
-    return reasons, errors
+        try:
+            match = compile_match(fields[1].strip())
+        except ValueError as error:
+            errors.append(f"{path}:{number}: {error}")
+            continue
+        marks[fields[0].strip()] = (fields[2].strip(), match)
+    return marks, errors
 
 
-def last_error(log_text):
+# A bench that does not know the row's test stops as a failed check, but the
+# row then tests nothing, so it is a runner error.
+UNKNOWN_TEST = re.compile(r": unknown test \S*$")
+
+
+def first_error(log_text):
     lines = [line for line in log_text.splitlines() if line.strip()]
     for line in lines:
         if re.match(r"^(ERROR|FATAL|%Error|%Fatal)|: error:", line):
@@ -241,7 +275,7 @@ def build_split_bench(test, build_root, file_list, environment, memory):
         print(f"built {test.top} part {test.part} ({test.build}) in {time.monotonic() - start:.0f} s, "
               f"{cpu:.0f} s CPU", flush=True)
     if status != 0:
-        return last_error((work / "verilator.log").read_text(errors="replace"))
+        return first_error((work / "verilator.log").read_text(errors="replace"))
     return ""
 
 
@@ -255,7 +289,7 @@ def run_test(test, runner, build_root, file_list, leader, memory=0):
         environment["VERILATE_REUSE"] = "0" if leader else "1"
 
     if not (ROOT / test.file_list).is_file():
-        return "FAIL", f"file list {test.file_list} not found", 0.0, 0.0
+        return "ERROR", f"file list {test.file_list} not found", 0.0, 0.0
 
     # Build a split bench on its own first, so that its time limit covers the run only
     if runner == "verilate" and leader and test.part:
@@ -265,7 +299,7 @@ def run_test(test, runner, build_root, file_list, leader, memory=0):
             with TOP_BUILD_COUNT:
                 TOP_BUILDS_RUNNING[0] -= 1
         if reason:
-            return "FAIL", f"build failed: {reason}", 0.0, 0.0
+            return "ERROR", f"build failed: {reason}", 0.0, 0.0
         environment["VERILATE_REUSE"] = "1"
 
     command = [str(ROOT / RUNNERS[runner]), str(file_list.relative_to(ROOT)), test.top, test.seed,
@@ -287,7 +321,7 @@ def run_test(test, runner, build_root, file_list, leader, memory=0):
         if status is None:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
-            return "FAIL", f"time-out after {test.timeout:.0f} s", time.monotonic() - start, cpu
+            return "ERROR", f"time-out after {test.timeout:.0f} s", time.monotonic() - start, cpu
     elapsed = time.monotonic() - start
 
     if status == 0:
@@ -296,8 +330,20 @@ def run_test(test, runner, build_root, file_list, leader, memory=0):
     log_path = work / log_name
     log_text = log_path.read_text(errors="replace") if log_path.exists() else ""
     if not log_text:
-        log_text = output_path.read_text(errors="replace")
-    return "FAIL", last_error(log_text), elapsed, cpu
+        return "ERROR", f"no {log_name}: " + first_error(output_path.read_text(errors="replace")), elapsed, cpu
+    reason = first_error(log_text)
+    if not ran_to_verdict(runner, work, output_path) or UNKNOWN_TEST.search(reason):
+        return "ERROR", reason, elapsed, cpu
+    return "FAIL", reason, elapsed, cpu
+
+
+def ran_to_verdict(runner, work, output_path):
+    """True when the test ran and failed its own checks, not when it did not build or run."""
+    if runner == "sim":
+        verdict_path = work / "sim.verdict"
+        return verdict_path.exists() and verdict_path.read_text().startswith("check-failed")
+    output = output_path.read_text(errors="replace")
+    return re.search(r"^verilate: FAIL \S+ seed ", output, re.MULTILINE) is not None
 
 
 def wait_with_usage(process, deadline):
@@ -342,13 +388,13 @@ def main():
 
     tests, errors = read_list(Path(args.list))
     if args.xfail:
-        reasons, xfail_errors = read_xfail(Path(args.xfail))
+        marks, xfail_errors = read_xfail(Path(args.xfail))
         errors += xfail_errors
         names = {test.name for test in tests}
-        errors += [f"{args.xfail}: {name} is not in {args.list}" for name in reasons if name not in names]
+        errors += [f"{args.xfail}: {name} is not in {args.list}" for name in marks if name not in names]
         for test in tests:
-            if test.name in reasons:
-                test.xfail = reasons[test.name]
+            if test.name in marks:
+                test.xfail, test.xfail_match = marks[test.name]
     for error in errors:
         print(error)
     if args.filter:
@@ -409,22 +455,34 @@ def main():
     counts = {"passed": 0, "failed": len(errors)}
     known = []
 
+    # A marked row is a known failure only when it fails its own checks with
+    # the first error of its mark. A pass, a runner error or any other first
+    # error fails the run.
     def report(test, future):
         try:
             verdict, reason, elapsed, cpu = future.result()
         except Exception as error:
-            verdict, reason, elapsed, cpu = "FAIL", f"runner error: {error}", 0.0, 0.0
+            verdict, reason, elapsed, cpu = "ERROR", f"runner error: {error}", 0.0, 0.0
+        times = f"({elapsed:.1f} s, {cpu:.1f} s CPU)"
         if verdict == "PASS" and test.xfail:
-            print(f"XPASS {test.name} ({elapsed:.1f} s, {cpu:.1f} s CPU)", flush=True)
-            counts["passed"] += 1
+            print(f"XPASS {test.name} {times}: passed although marked xfail, take the mark off",
+                  flush=True)
+            counts["failed"] += 1
         elif verdict == "PASS":
-            print(f"PASS {test.name} ({elapsed:.1f} s, {cpu:.1f} s CPU)", flush=True)
+            print(f"PASS {test.name} {times}", flush=True)
             counts["passed"] += 1
-        elif test.xfail:
-            print(f"XFAIL {test.name} ({elapsed:.1f} s, {cpu:.1f} s CPU): {test.xfail}", flush=True)
+        elif verdict == "FAIL" and test.xfail and test.xfail_match.search(reason):
+            print(f"XFAIL {test.name} {times}: {test.xfail}", flush=True)
             known.append(test.name)
+        elif verdict == "FAIL" and test.xfail:
+            print(f"FAIL {test.name} {times}: {reason} (marked xfail, but its pattern "
+                  f"{test.xfail_match.pattern!r} does not match)", flush=True)
+            counts["failed"] += 1
+        elif verdict == "FAIL":
+            print(f"FAIL {test.name} {times}: {reason}", flush=True)
+            counts["failed"] += 1
         else:
-            print(f"FAIL {test.name} ({elapsed:.1f} s, {cpu:.1f} s CPU): {reason}", flush=True)
+            print(f"FAIL {test.name} {times}: runner error, {reason}", flush=True)
             counts["failed"] += 1
 
     # Keep the jobs busy with the most urgent ready test
