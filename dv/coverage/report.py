@@ -220,6 +220,18 @@ def report_build(build, runs, names, known, points, exclusions, target, labels, 
             if name in zero:
                 files[name] = zero[name]
 
+    # A whole-file exclusion is only for a file without points, so that logic
+    # added to it later is counted
+    whole = [name for name, span, _ in exclusions if span == (1, 1 << 30)]
+    counted = [name for name in whole if name in files and (files[name][0] or files[name][1])]
+    for name in counted:
+        lines, branches = files[name]
+        fail(f"{build}: {name} is excluded as a whole in the exclusions, but it has "
+             f"{len(lines)} line and {len(branches)} branch points. Exclude lines by number, "
+             f"or remove the row.")
+    if counted:
+        return None
+
     # Sum lines and branches per file, leaving out the excluded ones
     print(f"{'file (' + build + ')':40} {'lines':>13} {'branches':>13}")
     totals = [0, 0, 0, 0]
