@@ -312,6 +312,12 @@ def run_test(test, runner, build_root, file_list, leader, memory=0):
     own = f"build/tests/{test.name}/"
     command += [arg.replace(own, f"{work.relative_to(ROOT)}/") for arg in test.plusargs]
 
+    # Remove the verdict and log of an earlier run, so that a run that stops
+    # before the simulator starts is not judged by them
+    if runner == "sim":
+        for name in ("sim.log", "sim.verdict"):
+            (work / name).unlink(missing_ok=True)
+
     start = time.monotonic()
     output_path = work / "run.log"
     with open(output_path, "w") as output:
