@@ -3,7 +3,8 @@ Known issues
 
 Every known failure, missed target, missing feature and weakness is listed
 here with its reason. A failing test is kept in ``dv/tests.list`` and marked
-``xfail`` there, so that it is reported without failing the run.
+``xfail`` there with the pattern of its first error, so that it is reported
+without failing the run while it fails in that way.
 
 Features not built
 ------------------
@@ -266,19 +267,11 @@ Missed targets and failing tests
        unit row and three top-level rows, and ``make regress`` both builds
        (``make coverage``) from every unit row and the first top-level row of
        each group. Each build must reach 90% of lines and branches and hit
-       every cover point from C1 to C12. The CI rows of the 200G build reach
-       96.5% of lines and 96.6% of branches, but they missed C5 on every
-       label, because no row kept every wait entry of the cache busy, so
-       ``make ci-coverage`` failed (:doc:`verification`, section Coverage).
-       ``qpc_waits_full`` now hits the network label and local ports 0 to 4
-       under Verilator, and the sixth local port is waived (see Cover point
-       C5 on the congestion unit's port). ``make ci-coverage`` has not been
-       run whole since.
-       The run also missed C11 on ``c11_access_after_reset``, because in the
-       first cycle after reset ``top_reset`` offered no register write and
-       the MAC model held transmit ready low. The test now offers both, and a
-       run of ``top_reset_200g`` under Verilator on commit ``f915286`` hit
-       the label four times, so C5 is the only point that the CI rows miss.
+       every cover point from C1 to C12. ``make ci-coverage`` on commit
+       ``f15e067`` passed, with 96.7% of lines and 96.8% of branches of the
+       200G build and all 12 cover points hit, the sixth local port of C5
+       waived (see Cover point C5 on the congestion unit's port, and
+       :doc:`verification`, section Coverage).
        ``make coverage`` has not been run whole in either build, and the 400G
        figures are not known. Some cover points are collected in part only:
        C10 does not tell a message of exactly one PMTU apart and counts the
@@ -870,3 +863,13 @@ Weaknesses
        ``u_chk_mux``.
        The hold compares the slot of ``s_comp_data`` with two registers, so
        ``s_comp_ready`` now depends on that field as well as on the opcode.
+   * - Known-failure marks compare the first error only
+     - A marked row is a known failure when its first error line matches its
+       ``xfail_match``. Errors after the first are not compared, so a new
+       error that a marked row prints after its known first error is not
+       reported. The marks of ``top_loop_atomic_200g`` and ``_400g`` match
+       the cycle watchdog, which any hang of those rows prints first, and the
+       drops for lack of room are printed after it. The marks of
+       ``top_soak_b2b_s1_200g`` and ``_400g`` name the completion with status
+       12 that their row under Missed targets and failing tests describes,
+       and they were not checked against a run.

@@ -12,7 +12,9 @@ Every test runs in the simulator on a fixed seed with assertions on, prints
 its progress, and ends with ``TEST PASSED`` or ``TEST FAILED``. ``make test``
 runs the list in ``dv/tests.list`` and ends with a line ``N passed, N failed``.
 A test listed with ``xfail`` is a known failure. It is reported, is named in
-:doc:`known_issues`, and does not fail the run.
+:doc:`known_issues`, and does not fail the run as long as its first error
+matches its ``xfail_match`` pattern (:doc:`verification`, section Running a
+test).
 
 Environment
 -----------

@@ -526,6 +526,38 @@ checks the model without an engine, against expectations written by hand for
 the worked example, a coalesced ACK past a Read and a connection with two
 modelled ends.
 
+A row that fails for a known reason keeps its place in ``dv/tests.list`` with
+``xfail="reason"`` and ``xfail_match="regex"``. The expression is searched in
+the first error line of the row, the line that a ``FAIL`` would show, and it
+should name the failure with its counts, for example
+``xfail_match="top_minrate: completions: 2047 completions missing after 40000
+cycles$"``. A mark without a pattern is an error of the list. Each row gets
+one of the verdicts below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 68 20
+
+   * - Verdict
+     - Meaning
+     - Fails the run
+   * - ``PASS``
+     - The test ended with ``TEST PASSED``.
+     - no
+   * - ``XFAIL``
+     - A marked row failed its own checks, and its first error matches
+       ``xfail_match``.
+     - no
+   * - ``FAIL``
+     - The row failed its checks, or it is marked and its first error does
+       not match the pattern. A runner error is also a ``FAIL``, marked or
+       not: the design or bench did not build, the log is missing, the row
+       ran past its time limit, or the bench does not know the test.
+     - yes
+   * - ``XPASS``
+     - A marked row passed. Take the mark off.
+     - yes
+
 Continuous integration
 ----------------------
 
@@ -739,7 +771,9 @@ build's file list and then every cover point as hit or missed. The step fails
 when lines or branches are below 90% in a build, when a cover point of the
 test plan is missed, when a model does not build, when a row fails or times
 out, or when a row leaves no data. A row listed in ``dv/coverage/xfail.tsv``
-is reported as ``XFAIL`` instead, and its coverage counts when it leaves data.
+with its name, the pattern of its first error and the reason is reported as
+``XFAIL`` instead when that pattern matches, and its coverage counts when it
+leaves data.
 
 .. list-table::
    :header-rows: 1
@@ -765,7 +799,8 @@ and ``top_cold_qps_200g`` were measured as well, but together they added 12
 lines and 3 branches and no cover point for 493 s of CPU time, so they were
 left out. The first top-level row of every group, as ``make coverage`` takes
 them, needs six builds, and some of these rows run for many minutes under
-Verilator (section Results), so they run in ``make regress`` only.
+Verilator (:doc:`known_issues`, Top-level rows past their time limit under
+Verilator), so they run in ``make regress`` only.
 
 CI therefore measures the 200G build only. The two builds differ only in the
 widths of ``rtl/bsr_defs.vh``, so they run the same source lines, but a
@@ -777,7 +812,8 @@ Verilator, without compiling it, and lists every point that the translation
 holds. A file that holds only instances and continuous assignments has no
 point at all, so it fails the target unless ``dv/coverage/exclusions.tsv``
 names it with a reason. Each row of that file gives a file, a line range (or
-``all``) and the reason.
+``all``) and the reason. The report refuses an ``all`` row for a file that
+has line or branch points, so that logic added to a file later is counted.
 
 Top-level benches under Verilator
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -913,14 +949,11 @@ has a label of its own. C13 of the test plan has no label yet.
 Results
 ^^^^^^^
 
-The figures below come from one run of ``make ci-coverage CI_SIDE_JOBS=2
-COVERAGE_MEMORY=10000000000`` on commit ``527831f``, whose RTL and benches
-are those of ``fcb07a9``. That run took seven top-level rows, and two of them
-ran out of time (see below), so the step failed before its report. The
-report was then run on the data of the run without the rows that
-``CI_COVERAGE_TOP`` now leaves out (``python3 dv/coverage/report.py --runs
-DIR --build 200g``, where DIR holds the 231 unit rows and the three top-level
-rows). The 400G build was not measured.
+The figures below come from one run of ``make ci-coverage CI_SIDE_JOBS=2``
+on commit ``f15e067``, which passed. ``rtl/bsr_req_comp_queues.v`` is
+counted there, with 10 of 10 lines and 14 of 14 branches, because
+``dv/coverage/exclusions.tsv`` no longer excludes it. The 400G build was not
+measured.
 
 .. list-table::
    :header-rows: 1
@@ -929,32 +962,17 @@ rows). The 400G build was not measured.
    * - Figure
      - 200G build
    * - Lines
-     - 96.5% (9,047 of 9,372)
+     - 96.7% (9,188 of 9,501)
    * - Branches
-     - 96.6% (10,711 of 11,092)
+     - 96.8% (10,891 of 11,248)
    * - Files
-     - 103 of 111 reached by a row, and the 8 files of
+     - 106 of 113 reached by a row, and the 7 files of
        ``dv/coverage/exclusions.tsv`` excluded
    * - Cover points
-     - 10 of 12 hit. C5 is missed on every label, because no row of the set
-       keeps every wait entry busy. C11 is missed on
-       ``c11_access_after_reset``, because in the first cycle after reset
-       ``top_reset`` offered no register write and the MAC model held
-       transmit ready low. Both are offered since commit ``f915286``. A run of
-       ``top_reset_200g`` alone under Verilator on that commit (409 s of CPU
-       time for the build and 191 s for the row) hit the label four times.
-       The report over the other 233 rows of the run above and this one
-       gives the same lines and branches and 11 of 12 points, C5 missed.
-       ``make coverage COVERAGE_BUILDS=200g COVERAGE_TESTS='^qpc_waits_full$'
-       JOBS=1`` on commit ``7cc53c3`` hit ``c5_waits_full_net`` and
-       ``c5_waits_full_local_0`` to ``_4`` twice each, and the report of
-       commit ``088dd31`` over that run printed ``c5_waits_full_local_5`` as
-       waived. ``make ci-coverage`` has not been run since.
+     - 12 of 12 hit, with ``c5_waits_full_local_5`` waived
    * - Rows
-     - 234, of which 232 passed, ``tb_nba_order_selftest`` is a known
-       failure under Verilator, and ``resp_burst_sends`` failed
-       ("21 Sends parked after the window filled"), as it also does in the
-       simulator on the same commit
+     - 238, of which 237 passed and ``tb_nba_order_selftest`` is a known
+       failure under Verilator
 
 The files below 90% in lines or branches are listed here.
 
@@ -995,14 +1013,10 @@ The files below 90% in lines or branches are listed here.
    * - ``rtl/bsr_cmd_merge.v``
      - 14 of 18 (77.8%)
      - 9 of 10 (90.0%)
-   * - ``rtl/bsr_top.v``
-     - 34 of 35 (97.1%)
-     - 31 of 39 (79.5%)
 
-The times of the run are given below. The machine had 8 cores and a load
-average of 40 to 70 from other work, so the wall times are 1.3 to 2 times
-the CPU times. The whole command took 83 minutes of wall time and 5,112 s of
-CPU time (``/usr/bin/time -v``), and no process passed 5.1 GB.
+The run took about 29 minutes of wall time on the 8-core machine, at a load
+average of 40 to 60 from other work. The times of its parts, as the runner
+printed them, are given below.
 
 .. list-table::
    :header-rows: 1
@@ -1012,53 +1026,29 @@ CPU time (``/usr/bin/time -v``), and no process passed 5.1 GB.
      - Wall
      - CPU
      - Result
-   * - 231 unit rows (sum of the rows)
-     - 4,853 s
-     - 3,030 s
-     - 229 passed, 1 known failure, 1 failed
-   * - Build of ``tb_top_b2b`` part 1, 7 tests
-     - 799 s
-     - 558 s
+   * - 235 unit rows (sum of the rows)
+     - 2,294 s
+     - 2,101 s
+     - 234 passed, 1 known failure
+   * - Build of ``tb_top_b2b`` part 1, 3 tests
+     - 422 s
+     - 361 s
      - built
    * - ``top_reset_200g``
-     - 336 s
-     - 227 s
+     - 150 s
+     - 142 s
      - pass
    * - ``top_psn_wrap_200g``
-     - 208 s
-     - 153 s
+     - 101 s
+     - 98 s
      - pass
    * - ``top_evict_200g``
-     - 1,030 s
-     - 615 s
+     - 376 s
+     - 371 s
      - pass
-   * - ``top_slverr_200g``
-     - 440 s
-     - 296 s
-     - pass, left out of CI
-   * - ``top_cold_qps_200g``
-     - 357 s
-     - 197 s
-     - pass, left out of CI
-   * - ``top_srq_200g``
-     - 600 s
-     - not counted
-     - time-out at its 600 s limit
-   * - ``top_lossy_directed_200g``
-     - 1,200 s
-     - not counted
-     - time-out at its 1,200 s limit
-   * - Point list of ``bsr_top`` and the runner, the rest of the total
-     - not timed
-     - 37 s
-     - done
-   * - Report of the 234 rows, run afterwards
-     - 14 s
-     - 11 s
-     - C5 and C11 missed
 
-An earlier run of the whole CI set (every group's first row) on the same
-commit was stopped after 20 minutes. In it the build of ``tb_top_b2b`` part 3
+An earlier run of the whole CI set (every group's first row) on commit
+``527831f`` was stopped after 20 minutes. In it the build of ``tb_top_b2b`` part 3
 (4 tests) took 458 s of wall time and 358 s of CPU time, and
 ``top_rec_flush_200g`` had used 484 s of CPU time without an end. That set
 has 37 top-level rows in six builds.
