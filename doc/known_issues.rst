@@ -129,20 +129,14 @@ Missed targets and failing tests
        miss of a local item is refused. A lost wake-up of refused sources
        (the park room reached the free list three cycles after the wake-up)
        was found in these rows and is fixed, and the rows still stop.
-   * - ``top_soak_b2b_s1_200g`` and ``_400g``: retries exhausted on the
-       lossy link
-     - In the 200G row, QP 0x20f of side b completes a Write with
-       ``RETRY_EXC_ERR`` near cycle 496,000 (1,033 us), and the WQEs behind
-       it are flushed. In the 400G row, QP 0x232 of side b completes a Read
-       of 8 bytes the same way near cycle 477,200. No assertion fires before
-       either. With a retry count of 7, each QP used up seven retries
-       without progress on a link that drops 1% of the frames, which the
-       drop rate alone hardly explains. The cause was not traced. The same
-       kind of failure occurs without the change to the requester's search
-       for the next Read: a copy of the tree with the check port mux but
-       without that change fails the 200G row on side a, where QP 0x127
-       completes a Write with Immediate with ``RETRY_EXC_ERR`` near cycle
-       415,900, also with no assertion before it.
+   * - ``top_soak_b2b_s1_400g``: retries exhausted on the lossy link
+     - QP 0x12c of side a completes a Read of 57 bytes with
+       ``RETRY_EXC_ERR`` near cycle 721,000, the WQEs behind it are flushed,
+       and the row stops at its watchdog after 200,000 idle cycles. No
+       assertion fires before it. With a retry count of 7, the QP used up
+       seven retries without progress on a link that drops 1% of the frames,
+       which the drop rate alone hardly explains. The cause was not traced.
+       The 200G row passed in a run on commit ``f996552``.
    * - ``top_rq_many_400g``: requests dropped on side b
      - Side b drops 37 requests for lack of room (333 with the pool of 1,024
        entries, ``make test T=top_rq_many_400g``), which NAK-sequence errors
@@ -869,7 +863,4 @@ Weaknesses
        error that a marked row prints after its known first error is not
        reported. The marks of ``top_loop_atomic_200g`` and ``_400g`` match
        the cycle watchdog, which any hang of those rows prints first, and the
-       drops for lack of room are printed after it. The marks of
-       ``top_soak_b2b_s1_200g`` and ``_400g`` name the completion with status
-       12 that their row under Missed targets and failing tests describes,
-       and they were not checked against a run.
+       drops for lack of room are printed after it.

@@ -472,8 +472,9 @@ with the same counters.
      - A Read of side b QP 0x232 completes with ``RETRY_EXC_ERR`` near
        cycle 477,200, with no assertion before it
 
-The retries exhausted in both back-to-back rows with the fixes are listed
-in :doc:`known_issues`. A copy of the tree with the check port mux but
+On commit ``f996552`` the 200G back-to-back row passes, and the 400G row
+exhausts the retries of a Read of side a, QP 0x12c, near cycle 721,000
+(:doc:`known_issues`). A copy of the tree with the check port mux but
 without the requester change (commit ``2e5d5ba`` with the four
 ``bsr_req_comp`` files of ``fcb07a9``) fails the 200G row the same way on
 side a, QP 0x127 near cycle 415,900. Its progress lines show 3,136 of the
