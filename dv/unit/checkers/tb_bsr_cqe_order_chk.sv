@@ -126,7 +126,7 @@ module tb_bsr_cqe_order_chk;
     repeat (4) @(posedge clk);
   endtask
 
-  // Offer a sequence that the specification allows; the checker must stay quiet
+  // Offer a sequence that the specification allows, which must pass quietly
   task automatic legal(string name, int unsigned qpn, bit [7:0] opcodes[], bit [7:0] statuses[]);
     int unsigned count;
     count = u_chk.violations;
@@ -135,7 +135,7 @@ module tb_bsr_cqe_order_chk;
     else $display("%s: accepted", name);
   endtask
 
-  // Offer a sequence that breaks the rules in its last CQE; the checker must fire once
+  // Offer a sequence whose last CQE breaks the rules, which must fire once
   task automatic illegal(string name, int unsigned qpn, bit [7:0] opcodes[], bit [7:0] statuses[]);
     int unsigned caught;
     caught = bsr_check_pkg::caught_failures;
