@@ -3,7 +3,8 @@ Known issues
 
 Every known failure, missed target, missing feature and weakness is listed
 here with its reason. A failing test is kept in ``dv/tests.list`` and marked
-``xfail`` there, so that it is reported without failing the run.
+``xfail`` there with the pattern of its first error, so that it is reported
+without failing the run while it fails in that way.
 
 Features not built
 ------------------
@@ -144,20 +145,14 @@ Missed targets and failing tests
        miss of a local item is refused. A lost wake-up of refused sources
        (the park room reached the free list three cycles after the wake-up)
        was found in these rows and is fixed, and the rows still stop.
-   * - ``top_soak_b2b_s1_200g`` and ``_400g``: retries exhausted on the
-       lossy link
-     - In the 200G row, QP 0x20f of side b completes a Write with
-       ``RETRY_EXC_ERR`` near cycle 496,000 (1,033 us), and the WQEs behind
-       it are flushed. In the 400G row, QP 0x232 of side b completes a Read
-       of 8 bytes the same way near cycle 477,200. No assertion fires before
-       either. With a retry count of 7, each QP used up seven retries
-       without progress on a link that drops 1% of the frames, which the
-       drop rate alone hardly explains. The cause was not traced. The same
-       kind of failure occurs without the change to the requester's search
-       for the next Read: a copy of the tree with the check port mux but
-       without that change fails the 200G row on side a, where QP 0x127
-       completes a Write with Immediate with ``RETRY_EXC_ERR`` near cycle
-       415,900, also with no assertion before it.
+   * - ``top_soak_b2b_s1_400g``: retries exhausted on the lossy link
+     - QP 0x12c of side a completes a Read of 57 bytes with
+       ``RETRY_EXC_ERR`` near cycle 721,000, the WQEs behind it are flushed,
+       and the row stops at its watchdog after 200,000 idle cycles. No
+       assertion fires before it. With a retry count of 7, the QP used up
+       seven retries without progress on a link that drops 1% of the frames,
+       which the drop rate alone hardly explains. The cause was not traced.
+       The 200G row passed in a run on commit ``f996552``.
    * - ``top_rq_many_400g``: requests dropped on side b
      - Side b drops 37 requests for lack of room (333 with the pool of 1,024
        entries, ``make test T=top_rq_many_400g``), which NAK-sequence errors
@@ -214,14 +209,17 @@ Missed targets and failing tests
        lacks. 13 of 17 checks pass. The 400G build was not checked (Synthesis,
        section Equivalence of the units).
    * - Timing at 480 MHz for the whole top
-     - The 200G build of commit ``cc1d40a`` misses 2,083 ps by 6.8 ps in
-       ``make synth BUILDS=200g``, on the execute stage of ``bsr_req_comp``
-       from ``u_pipe.s2_bypass_reg`` to ``s3_walk_rec_reg``, after the feedback
-       table, the check port mux and the Read tracking fix were added. The
-       400G build of that commit meets it with 44 ps. ``make synth`` does not
-       fail on a negative slack. Before those changes, both builds of commit
-       ``fcb07a9`` met it, with 2.4 ps of slack at 200G and 4.4 ps at 400G on
-       the same path (Synthesis, section Current result). Alone,
+     - The 200G build of the RTL of commit ``cc1d40a`` misses 2,083 ps by
+       1.2 ps in ``make synth BUILDS=200g``, on the cache lanes of
+       ``bsr_qpc`` from ``u_local.replay_reg`` to ``u_park.link_reg``. The
+       400G build meets it with 22.7 ps, on the execute stage of
+       ``bsr_req_comp`` from ``u_pipe.s2_bypass_reg`` to
+       ``s3_walk_rec_reg``. Both runs time ``rst`` with its input delay, and
+       every path from it meets the clock. ``make synth`` does not fail on a
+       negative slack. With ``rst`` untimed the same RTL missed by 6.8 ps at
+       200G on the execute stage and met with 44 ps at 400G, and both builds
+       of commit ``fcb07a9`` met it, with 2.4 ps of slack at 200G and 4.4 ps
+       at 400G (Synthesis, section Current result). Alone,
        ``bsr_req_comp`` with the feedback table meets with 45 ps, on the path
        from ``s_wb_slot`` to ``s_wb_ready`` (Synthesis, section Requester
        completion feedback table). These are estimates before layout, and a
@@ -282,19 +280,11 @@ Missed targets and failing tests
        unit row and three top-level rows, and ``make regress`` both builds
        (``make coverage``) from every unit row and the first top-level row of
        each group. Each build must reach 90% of lines and branches and hit
-       every cover point from C1 to C12. The CI rows of the 200G build reach
-       96.5% of lines and 96.6% of branches, but they missed C5 on every
-       label, because no row kept every wait entry of the cache busy, so
-       ``make ci-coverage`` failed (:doc:`verification`, section Coverage).
-       ``qpc_waits_full`` now hits the network label and local ports 0 to 4
-       under Verilator, and the sixth local port is waived (see Cover point
-       C5 on the congestion unit's port). ``make ci-coverage`` has not been
-       run whole since.
-       The run also missed C11 on ``c11_access_after_reset``, because in the
-       first cycle after reset ``top_reset`` offered no register write and
-       the MAC model held transmit ready low. The test now offers both, and a
-       run of ``top_reset_200g`` under Verilator on commit ``f915286`` hit
-       the label four times, so C5 is the only point that the CI rows miss.
+       every cover point from C1 to C12. ``make ci-coverage`` on commit
+       ``f15e067`` passed, with 96.7% of lines and 96.8% of branches of the
+       200G build and all 12 cover points hit, the sixth local port of C5
+       waived (see Cover point C5 on the congestion unit's port, and
+       :doc:`verification`, section Coverage).
        ``make coverage`` has not been run whole in either build, and the 400G
        figures are not known. Some cover points are collected in part only:
        C10 does not tell a message of exactly one PMTU apart and counts the
@@ -879,3 +869,10 @@ Weaknesses
        ``u_chk_mux``.
        The hold compares the slot of ``s_comp_data`` with two registers, so
        ``s_comp_ready`` now depends on that field as well as on the opcode.
+   * - Known-failure marks compare the first error only
+     - A marked row is a known failure when its first error line matches its
+       ``xfail_match``. Errors after the first are not compared, so a new
+       error that a marked row prints after its known first error is not
+       reported. The marks of ``top_loop_atomic_200g`` and ``_400g`` match
+       the cycle watchdog, which any hang of those rows prints first, and the
+       drops for lack of room are printed after it.

@@ -12,7 +12,9 @@ Every test runs in the simulator on a fixed seed with assertions on, prints
 its progress, and ends with ``TEST PASSED`` or ``TEST FAILED``. ``make test``
 runs the list in ``dv/tests.list`` and ends with a line ``N passed, N failed``.
 A test listed with ``xfail`` is a known failure. It is reported, is named in
-:doc:`known_issues`, and does not fail the run.
+:doc:`known_issues`, and does not fail the run as long as its first error
+matches its ``xfail_match`` pattern (:doc:`verification`, section Running a
+test).
 
 Environment
 -----------
@@ -50,6 +52,11 @@ Features and tests
      - ``csr_*`` unit tests, including statistics events in the first cycle
        after reset and the MSI-X mask output and Pending Bit Array
        (``csr_msix_pba_*``); reset and first-cycle access at the top level
+   * - Bound checkers
+     - ``checkers_cqe_order_*``: completion status orders that the
+       specification allows pass and forbidden ones fire.
+       ``checkers_csr_port_reset_200g``: a register port valid dropped in
+       the first cycle of ``rst`` passes, one dropped outside reset fires
    * - Host AXI master
      - ``dma_*`` unit tests: every client, data and B responses reordered
        across IDs and in order within one, write numbering, error recording,
