@@ -619,9 +619,13 @@ shared machine (load average 40 to 67) with this command for each unit:
 
    make pnr PNR_UNITS=<unit> PNR_CORES=2
 
-Commit ``e722b85`` holds the settings described above. ``bsr_csr_out`` and
-``bsr_csr_msix`` were run on earlier commits, whose settings differ from
-these only for units with macros or for the other units' dies. Cells are
+Commit ``e722b85`` holds the settings described above. ``bsr_csr_out`` was
+run on an earlier commit, whose settings differ from these only for units
+with macros or for the other units' dies. ``bsr_csr_msix`` and
+``bsr_csr_rd`` were laid out again on commit ``7662400``, with these
+settings, after the MSI-X pending bits changed their RTL. The files of the
+other units have not changed since their runs, and the definitions that
+they include have only gained macros that they do not use. Cells are
 counted after layout, with the buffers that layout adds, and area is in
 um\ :sup:`2` and includes the macros. Run time covers synthesis, layout and
 the check.
@@ -658,14 +662,14 @@ the check.
      - 2.6
      - ``e722b85``
    * - ``bsr_csr_rd``
-     - 848
+     - 938
      - 0
-     - 103
+     - 111
      - 0
-     - 1,855
+     - 2,230
      - pass
-     - 2.5
-     - ``e722b85``
+     - 1.1
+     - ``7662400``
    * - ``bsr_csr_stored``
      - 2,037
      - 0
@@ -703,14 +707,14 @@ the check.
      - 4.3
      - ``e722b85``
    * - ``bsr_csr_msix``
-     - 39,045
+     - 38,503
      - 0
-     - 4,943
+     - 4,873
      - 0
-     - 189,197
+     - 190,234
      - pass
-     - 9.9
-     - ``5fe5a5c``
+     - 2.2
+     - ``7662400``
 
 .. list-table:: Worst slack after layout (ps)
    :header-rows: 1
@@ -732,10 +736,10 @@ the check.
      - 504.9
      - 22.0
    * - ``bsr_csr_rd``
-     - 735.3
+     - 740.0
      - 29.9
-     - 785.3
-     - 6.6
+     - 787.3
+     - 6.5
    * - ``bsr_csr_stored``
      - 233.2
      - 87.2
@@ -757,12 +761,13 @@ the check.
      - 522.0
      - 7.0
    * - ``bsr_csr_msix``
-     - 724.0
-     - 78.9
-     - 1115.5
-     - 10.3
+     - 805.6
+     - 75.1
+     - 1118.2
+     - 9.6
 
-The smallest margin is 6.5 ps of BC hold in ``bsr_csr_out``, against the 5 ps
+The smallest margin is 6.5 ps of BC hold in ``bsr_csr_out`` and
+``bsr_csr_rd``, against the 5 ps
 margin of the hold repair. The smallest WC setup slack is 151.0 ps, in
 ``bsr_csr_stats``.
 
