@@ -131,25 +131,6 @@ Missed targets and failing tests
        with only the shared address (``top_loop_atomic_shared_*``) pass and
        every Atomic Acknowledge carries a value that an order of the
        Atomics gives.
-   * - ``top_progress_comp_refused_200g`` and ``_400g``: no progress
-     - The rows hold the completion and transmit units' items while 48 QPs
-       of one cache set time out, and the cycle watchdog stops both. The
-       state at the hang is printed by the test. In the 200G row the event
-       queue of ``bsr_req_comp`` holds 7 items and has no room to take
-       another, its owner queue in the cache holds items, its cache source
-       is blocked on a refused REWIND, 5 wait entries are ready and wait to
-       replay into that owner queue, and 19 wait for a victim way. This is
-       the open loop of the Weaknesses row Event queue of ``bsr_req_comp``
-       through a refused miss. In the 400G row the event queue is empty,
-       the cache source of the scheduler is blocked on a refused SQ
-       doorbell, 24 wait entries wait for a victim way, every way of the set
-       holds one pin, and no transmit session is taken, which may be the
-       row Resend prefetch behind a refused SQ doorbell (the holders of the
-       pins were not traced). In both rows 8 wait entries are free at the
-       hang, which is the ``XRESERVE`` of 8 that ``bsr_top`` sets, so every
-       miss of a local item is refused. A lost wake-up of refused sources
-       (the park room reached the free list three cycles after the wake-up)
-       was found in these rows and is fixed, and the rows still stop.
    * - ``top_soak_b2b_s1_400g``: retries exhausted on the lossy link
      - QP 0x12c of side a completes a Read of 57 bytes with
        ``RETRY_EXC_ERR`` near cycle 721,000, the WQEs behind it are flushed,
@@ -309,10 +290,6 @@ Missed targets and failing tests
        ``top_lossy_directed_200g`` past its limit of 1,200 s, and
        ``top_evict_200g`` took 1,030 s of its 1,200 s. ``make coverage`` runs the first two as
        the first rows of their groups, so on such a machine it fails on them.
-   * - ``resp_burst_sends`` fails
-     - On commit ``fcb07a9`` the row fails in the simulator and under
-       Verilator with "21 Sends parked after the window filled". Its cause
-       has not been traced.
    * - Rows that fail under Verilator only
      - Only ``tb_nba_order_selftest`` is listed in ``dv/coverage/xfail.tsv``.
        It keeps, on purpose, the request drive that Verilator 5.052 orders
@@ -872,15 +849,14 @@ Weaknesses
        deferred event, which the specification allows when both places for
        limit events are taken, is not told apart from one raised at its
        bind.
-   * - Check port mux and requester hold not synthesized
-     - ``bsr_chk_mux``, the wider link RAM of ``bsr_req_comp`` (8,192 x 14)
-       and the admission hold of ``bsr_req_comp`` were not synthesized,
-       checked for equivalence or placed. The figures of :doc:`synthesis`
-       were taken before them, and the two arbiters that its section
-       Equivalence of the units names are replaced by ``u_mchk_mux`` and
-       ``u_chk_mux``.
-       The hold compares the slot of ``s_comp_data`` with two registers, so
-       ``s_comp_ready`` now depends on that field as well as on the opcode.
+   * - Unit equivalence before the check port mux
+     - The unit equivalence run of :doc:`synthesis` (section Equivalence of
+       the units) was made on the RTL of ``fcb07a9``, before ``bsr_chk_mux``
+       replaced the two arbiters of the memory check ports that it names,
+       and before the changes since then to ``bsr_dma``, ``bsr_qpc``,
+       ``bsr_req_tx``, ``bsr_req_comp``, ``bsr_resp_rd``, ``bsr_resp_rx``,
+       ``bsr_cq`` and ``bsr_csr``. Only ``bsr_dma`` was proved again, on
+       its own, after its write ID change.
    * - Known-failure marks compare the first error only
      - A marked row is a known failure when its first error line matches its
        ``xfail_match``. Errors after the first are not compared, so a new
