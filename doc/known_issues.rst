@@ -856,7 +856,7 @@ Weaknesses
        and before the changes since then to ``bsr_dma``, ``bsr_qpc``,
        ``bsr_req_tx``, ``bsr_req_comp``, ``bsr_resp_rd``, ``bsr_resp_rx``,
        ``bsr_cq`` and ``bsr_csr``. Only ``bsr_dma`` was proved again, on
-       its own, after its write ID change.
+       its own, after its write ID change and before its read beat flag.
    * - Known-failure marks compare the first error only
      - A marked row is a known failure when its first error line matches its
        ``xfail_match``. Errors after the first are not compared, so a new
