@@ -522,15 +522,17 @@ timer granularity (1,154 cycles).
 ==================================  ===============  ===============  ===================================
 Case                                512-bit          1,024-bit        Test
 ==================================  ===============  ===============  ===================================
-NAK-sequence inside a Write         576 cycles       570 cycles       ``top_resend_nak_write_200g``,
+NAK-sequence inside a Write         578 cycles       572 cycles       ``top_resend_nak_write_200g``,
                                                                       ``top_resend_nak_write_400g``
-NAK-sequence at a Send First        579 cycles       575 cycles       ``top_resend_nak_send_200g``,
+NAK-sequence at a Send First        581 cycles       577 cycles       ``top_resend_nak_send_200g``,
                                                                       ``top_resend_nak_send_400g``
-Implied NAK of a Read               583 cycles       578 cycles       ``top_resend_implied_nak_200g``,
+Implied NAK of a Read               585 cycles       580 cycles       ``top_resend_implied_nak_200g``,
                                                                       ``top_resend_implied_nak_400g``
-NAK-sequence, PMTU 256              574 cycles       569 cycles       ``top_gbn_resend_budget``,
+NAK-sequence, PMTU 256              576 cycles       571 cycles       ``top_gbn_resend_budget``,
                                                                       ``top_gbn_resend_budget_400g``
-ACK timeout after its deadline      1,032 cycles     1,038 cycles     ``top_resend_timeout_200g``,
+NAK-sequence early in a batch       567 cycles       563 cycles       ``top_fault_resend_batch_200g``,
+                                                                      ``top_fault_resend_batch_400g``
+ACK timeout after its deadline      1,028 cycles     1,034 cycles     ``top_resend_timeout_200g``,
                                                                       ``top_resend_timeout_400g``
 ==================================  ===============  ===============  ===================================
 
