@@ -195,26 +195,22 @@ Missed targets and failing tests
        lacks. 13 of 17 checks pass. The 400G build was not checked (Synthesis,
        section Equivalence of the units).
    * - Timing at 480 MHz for the whole top
-     - The 200G build of the RTL of commit ``cc1d40a`` misses 2,083 ps by
-       1.2 ps in ``make synth BUILDS=200g``, on the cache lanes of
-       ``bsr_qpc`` from ``u_local.replay_reg`` to ``u_park.link_reg``. The
-       400G build meets it with 22.7 ps, on the execute stage of
-       ``bsr_req_comp`` from ``u_pipe.s2_bypass_reg`` to
-       ``s3_walk_rec_reg``. Both runs time ``rst`` with its input delay, and
-       every path from it meets the clock. ``make synth`` does not fail on a
-       negative slack. With ``rst`` untimed the same RTL missed by 6.8 ps at
-       200G on the execute stage and met with 44 ps at 400G, and both builds
-       of commit ``fcb07a9`` met it, with 2.4 ps of slack at 200G and 4.4 ps
-       at 400G (Synthesis, section Current result). Alone,
-       ``bsr_req_comp`` with the feedback table meets with 45 ps, on the path
-       from ``s_wb_slot`` to ``s_wb_ready`` (Synthesis, section Requester
-       completion feedback table). These are estimates before layout, and a
-       few picoseconds are within the error of such an estimate. Layout and
-       hold timing have not been run on these netlists, and the whole-top
-       netlists have not been checked for equivalence in one piece. Commit
-       ``c7727a3``, which adds the search table of ``bsr_req_comp`` without
-       changing its execute stage, meets it with 21.8 ps at 200G and 40.2 ps
-       at 400G (Synthesis, section Requester completion search table).
+     - The target is missed in the 400G build. On the RTL of commit
+       ``7662400``, ``make synth BUILDS=400g`` misses 2,083 ps by 20 ps on
+       the receive pipeline of ``bsr_resp_rx``, from ``u_pipe.s2_srqn_reg``
+       to the write data of the context RAM ``u_pipe.u_ctx_ram``, and
+       ``make synth BUILDS=200g`` meets it with 12 ps on the execute stage
+       of ``bsr_req_comp``. The RTL of that receive path has not changed
+       since commit ``cc1d40a``, whose 400G build met the clock with
+       22.7 ps on another path, so the miss comes from the larger design
+       around it (the per-ID write lists of ``bsr_dma`` among it) and was
+       not repaired. The best figures of the earlier runs are 200G with
+       21.8 ps and 400G with 40.2 ps, on commit ``c7727a3`` before the
+       later fixes (Synthesis, section Current result). Both runs time
+       ``rst`` with its input delay. ``make synth`` does not fail on a
+       negative slack. These are estimates before layout. Layout and hold
+       timing have not been run on these netlists, and the whole-top
+       netlists have not been checked for equivalence in one piece.
    * - Layout of the units at 480 MHz
      - The target is missed. Of the 11 units of the layout list, 8 meet
        every check: all nets routed, no router violation, no negative setup

@@ -71,14 +71,66 @@ is not in the libraries.
 Current result
 --------------
 
-Both builds of the RTL of commit ``cc1d40a`` were synthesized whole again
+Both builds of the RTL of commit ``7662400``, which the later commits do not
+change, were synthesized whole with ``rst`` timed, one build after the other,
+with ``make synth BUILDS=200g`` and ``make synth BUILDS=400g`` on a machine
+shared with test runs. The 200G build meets 2,083 ps with 12 ps on the
+execute stage of ``bsr_req_comp``. The 400G build misses it by 20 ps on a
+path of the receive pipeline of ``bsr_resp_rx``, from the SRQ number of
+stage 2 to the write data of the context RAM, whose RTL has not changed
+since the runs below, where it was not among the latest paths. The slack is
+the estimate with wires, clock tree and port buffers. Area is in
+um\ :sup:`2` and includes the macros.
+
+.. list-table:: Whole top, RTL of commit ``7662400``
+   :header-rows: 1
+   :widths: 7 10 9 10 26 7 16 7 8
+
+   * - Build
+     - Cells
+     - Registers
+     - Area
+     - RAM macros
+     - Slack (ps)
+     - Worst path
+     - CPU time (s)
+     - Peak memory (GB)
+   * - 200G
+     - 1,414,131
+     - 327,721
+     - 981,613
+     - 1,590: 58 fakeram7_2048x39, 74 fakeram7_256x256, 4 fakeram7_256x32,
+       1,297 fakeregfile_128x64, 106 fakeregfile_32x46, 51 fakeregfile_64x64
+     - 12
+     - ``u_req_comp.u_pipe.s2_bypass_reg`` to ``s3_walk_rec_reg[5]``
+     - 265
+     - 4.7
+   * - 400G
+     - 1,515,805
+     - 356,058
+     - 1,066,134
+     - 1,875: 58 fakeram7_2048x39, 74 fakeram7_256x256, 4 fakeram7_256x32,
+       1,525 fakeregfile_128x64, 155 fakeregfile_32x46, 59 fakeregfile_64x64
+     - −20
+     - ``u_resp_rx.u_pipe.s2_srqn_reg[4]`` to the ``wdata_in`` pins of
+       ``u_resp_rx.u_pipe.u_ctx_ram``
+     - 301
+     - 4.9
+
+The eight more ``fakeregfile_128x64`` macros than on ``cc1d40a`` hold the
+per-ID write lists of ``bsr_dma``. The paths from ``rst`` that the estimate
+lists meet the clock with at least 125 ps (the reset copies to the AXI4
+valid outputs at 400G), and ``rst`` to ``m_axis_tx_tvalid`` has 309 ps at
+200G and 279 ps at 400G. At 200G every path meets the clock, so the paths
+from ``rst`` to registers do too. At 400G the estimate names only the latest
+path of each kind, none of them from ``rst``.
+
+Before, the RTL of commit ``cc1d40a`` was synthesized whole again
 once ``rst`` was timed with its input delay, one build after the other, with
 ``make synth BUILDS=200g`` and ``make synth BUILDS=400g`` under
-``/usr/bin/time -v`` on a lightly loaded machine. The 200G build misses
+``/usr/bin/time -v`` on a lightly loaded machine. The 200G build missed
 2,083 ps by 1.2 ps on a path of the cache lanes of ``bsr_qpc``, and the 400G
-build meets it with 22.7 ps on the execute stage of ``bsr_req_comp``. The
-slack is the estimate with wires, clock tree and port buffers. Area is in
-um\ :sup:`2` and includes the macros.
+build met it with 22.7 ps on the execute stage of ``bsr_req_comp``.
 
 .. list-table:: Whole top, RTL of commit ``cc1d40a``, ``rst`` timed
    :header-rows: 1
@@ -255,7 +307,7 @@ The netlist is flat, so the checkers that bind to units are left out. The
 checkers that the top-level benches bind to the ports of ``bsr_top`` (AXI4,
 AXI4-Lite, CQE order, reset ports, atomic writes and ORD) run.
 
-.. list-table:: Netlists of commit ``fcb07a9``, ``make netlist-sim``
+.. list-table:: Netlists of commit ``7662400``, ``make netlist-sim``
    :header-rows: 1
    :widths: 12 44 44
 
@@ -263,17 +315,16 @@ AXI4-Lite, CQE order, reset ports, atomic writes and ORD) run.
      - ``top_req_b2b_two_acks``
      - Reset from X
    * - 200G
-     - pass, 466 s
-     - pass, 215 s
+     - pass, 157 s
+     - pass, 25 s
    * - 400G
-     - pass, 565 s
-     - pass, 175 s
+     - pass, 212 s
+     - pass, 71 s
 
-Both netlists were run with one ``make netlist-sim`` call after the two
-``make synth`` runs of the section Current result. It took 1,425 s of wall
-time with a peak of 3.3 GB (``/usr/bin/time -v``) on the shared machine.
+Each netlist was run with ``make netlist-sim BUILDS=200g`` or
+``BUILDS=400g`` after its ``make synth`` run of the section Current result.
 The row takes 12,979 cycles on the 200G netlist and 12,968 on the 400G
-netlist. The runs of ``tb_top_xreset`` on the RTL and without reset, which
+netlist, as on commit ``fcb07a9``. The runs of ``tb_top_xreset`` on the RTL and without reset, which
 are described with the netlists of ``fe13cd2``, were not repeated.
 
 Equivalence of the units
