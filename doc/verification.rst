@@ -950,8 +950,9 @@ has a label of its own. C13 of the test plan has no label yet.
 Results
 ^^^^^^^
 
-The figures below come from one run of ``make ci-coverage CI_SIDE_JOBS=2``
-on commit ``f15e067``, which passed. ``rtl/bsr_req_comp_queues.v`` is
+The figures below come from the coverage step of one ``make ci``, run by
+``.ci/run`` on a clean clone of commit ``8efc8d5`` with an empty home
+folder, which passed. ``rtl/bsr_req_comp_queues.v`` is
 counted there, with 10 of 10 lines and 14 of 14 branches, because
 ``dv/coverage/exclusions.tsv`` no longer excludes it. The 400G build was not
 measured.
@@ -963,16 +964,16 @@ measured.
    * - Figure
      - 200G build
    * - Lines
-     - 96.7% (9,188 of 9,501)
+     - 96.8% (9,369 of 9,677)
    * - Branches
-     - 96.8% (10,891 of 11,248)
+     - 97.0% (11,110 of 11,459)
    * - Files
      - 106 of 113 reached by a row, and the 7 files of
        ``dv/coverage/exclusions.tsv`` excluded
    * - Cover points
      - 12 of 12 hit, with ``c5_waits_full_local_5`` waived
    * - Rows
-     - 238, of which 237 passed and ``tb_nba_order_selftest`` is a known
+     - 256, of which 255 passed and ``tb_nba_order_selftest`` is a known
        failure under Verilator
 
 The files below 90% in lines or branches are listed here.
@@ -1000,8 +1001,8 @@ The files below 90% in lines or branches are listed here.
      - 263 of 306 (85.9%)
      - 301 of 356 (84.6%)
    * - ``rtl/bsr_req_tx_fetch.v``
-     - 75 of 85 (88.2%)
-     - 86 of 101 (85.1%)
+     - 84 of 94 (89.4%)
+     - 97 of 112 (86.6%)
    * - ``rtl/bsr_req_comp_resp.v``
      - 75 of 83 (90.4%)
      - 86 of 97 (88.7%)
@@ -1015,7 +1016,8 @@ The files below 90% in lines or branches are listed here.
      - 14 of 18 (77.8%)
      - 9 of 10 (90.0%)
 
-The run took about 29 minutes of wall time on the 8-core machine, at a load
+A run of ``make ci-coverage CI_SIDE_JOBS=2`` alone, on commit ``f15e067``,
+took about 29 minutes of wall time on the 8-core machine, at a load
 average of 40 to 60 from other work. The times of its parts, as the runner
 printed them, are given below.
 
