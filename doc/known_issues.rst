@@ -579,10 +579,10 @@ Weaknesses
        meanwhile, the prefetch is dropped and the payload read again.
    * - Request packets just after the move to ERR
      - The cache sends ``bsr_req_tx`` a STOP item in the step after it
-       writes ERR. Packets that a session of the QP commits while the STOP
-       waits behind earlier items in the owner queue of ``bsr_req_tx`` are
-       still sent, and so are up to four descriptors that the queue head
-       read before the STOP advanced the generation.
+       writes ERR. While the STOP waits behind earlier items in the owner
+       queue of ``bsr_req_tx``, a session of the QP can still commit packets,
+       and those whose offer to encapsulation begins before the item pipeline
+       takes the STOP are sent.
    * - Rewind after a long record walk
      - When the NAK's PSN lies far into a QP's record list, each record
        retired or passed before the rewind costs three cycles, which at the

@@ -188,6 +188,7 @@ module bsr_req_tx #(
   wire gen_wr_en;
   wire [`BSR_SLOT_W-1:0] gen_wr_slot;
   wire [7:0] gen_wr_data;
+  wire gen_wr_stop;
 
   wire prefetch_valid;
   wire prefetch_ready;
@@ -394,6 +395,7 @@ module bsr_req_tx #(
       .gen_wr_en(gen_wr_en),
       .gen_wr_slot(gen_wr_slot),
       .gen_wr_data(gen_wr_data),
+      .gen_wr_stop(gen_wr_stop),
       .m_prefetch_valid(prefetch_valid),
       .m_prefetch_ready(prefetch_ready),
       .m_prefetch_data(prefetch_data),
@@ -583,6 +585,7 @@ module bsr_req_tx #(
       .gen_wr_en(gen_wr_en),
       .gen_wr_slot(gen_wr_slot),
       .gen_wr_data(gen_wr_data),
+      .gen_wr_stop(gen_wr_stop),
       .ap_accepted(m_ap_valid && m_ap_ready),
       .m_td_valid(m_td_valid),
       .m_td_ready(m_td_ready),

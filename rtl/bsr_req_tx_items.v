@@ -101,6 +101,7 @@ module bsr_req_tx_items #(
     output reg                      gen_wr_en,
     output reg [   `BSR_SLOT_W-1:0] gen_wr_slot,
     output reg [`BSR_TXS_GEN_W-1:0] gen_wr_data,
+    output reg                      gen_wr_stop,
 
     // payload read of the first packet after a rewind
     output reg             m_prefetch_valid,
@@ -415,6 +416,7 @@ module bsr_req_tx_items #(
     gen_wr_en = 1'b0;
     gen_wr_slot = x_slot_reg;
     gen_wr_data = word_gen + 1'b1;
+    gen_wr_stop = 1'b0;
     sess_push = 1'b0;
     sess_qpn = x_qpn;
     sess_status = SESS_IDLE;
@@ -501,6 +503,7 @@ module bsr_req_tx_items #(
               slice_wr_data[SL_RESEND] = 1'b0;
               slice_wr_data[SLICE_W+:GEN_W] = word_gen + 1'b1;
               gen_wr_en = 1'b1;
+              gen_wr_stop = 1'b1;
               fwd_stop_valid = hit;
               range_first = body[`BSR_LB_DB_INDEX];
               range_end = word[SL_PROD+:`BSR_IDX_W];
@@ -516,6 +519,7 @@ module bsr_req_tx_items #(
               slice_wr_data[SL_RESEND] = 1'b0;
               slice_wr_data[SLICE_W+:GEN_W] = word_gen + 1'b1;
               gen_wr_en = 1'b1;
+              gen_wr_stop = 1'b1;
               fwd_stop_valid = hit;
               pin_push = 1'b1;
             end
@@ -613,6 +617,7 @@ module bsr_req_tx_items #(
       gen_wr_en   = 1'b1;
       gen_wr_slot = s_fill_slot;
       gen_wr_data = {GEN_W{1'b0}};
+      gen_wr_stop = 1'b0;
     end
   end
 

@@ -51,6 +51,7 @@ module bsr_req_tx_pay #(
     input wire                      gen_wr_en,
     input wire [   `BSR_SLOT_W-1:0] gen_wr_slot,
     input wire [`BSR_TXS_GEN_W-1:0] gen_wr_data,
+    input wire                      gen_wr_stop,
 
     input wire ap_accepted,
 
@@ -115,7 +116,7 @@ module bsr_req_tx_pay #(
   localparam DQ_W = 8;
   localparam DQ_DEPTH = 1 << DQ_W;
   localparam OUT_DEPTH = 4;
-  localparam PINQ_DEPTH = 4;
+  localparam PINQ_DEPTH = 8;
   localparam DONE_DEPTH = 16;
   localparam CNT_W = 10;
   localparam OWED_W = 5;
@@ -412,7 +413,7 @@ module bsr_req_tx_pay #(
 
   // head of the queue
   wire [2:0] out_count;
-  wire [2:0] pinq_count;
+  wire [3:0] pinq_count;
   reg h1_valid_reg;
   reg h2_valid_reg;
   reg h1_err_reg;
@@ -426,8 +427,8 @@ module bsr_req_tx_pay #(
   wire [7:0] gen_rd_data;
 
   wire [2:0] head_inflight = {2'd0, h1_valid_reg} + {2'd0, h2_valid_reg};
-  wire head_room = (out_count + head_inflight < OUT_DEPTH) &&
-      (pinq_count + head_inflight < PINQ_DEPTH);
+  wire [3:0] head_pins = pinq_count + {1'b0, head_inflight} + {1'b0, out_count};
+  wire head_room = (out_count + head_inflight < OUT_DEPTH) && (head_pins < PINQ_DEPTH);
   wire head_any = dq_count_reg != {(DQ_W + 1) {1'b0}};
   reg fail_hold_reg;
   wire head_go = head_any && pieces_reg[dq_rd_reg] == 2'd0 && !head_pending && head_room &&
@@ -461,12 +462,21 @@ module bsr_req_tx_pay #(
       .rd_data(gen_rd_data)
   );
 
+  // A STOP or FLUSH is seen here one cycle after its generation write. The
+  // generation read of the second head stage and the output queue miss that
+  // write, so both compare their slot with it as well. A payload failure is
+  // not flagged, because its own descriptor still waits in the output queue
+  // for m_txerr.
+  reg stop_reg;
+  reg [`BSR_SLOT_W-1:0] stop_slot_reg;
+
   // voided packets of a rewound QP and pin markers never reach encapsulation
   wire h2_marker = h2_desc_reg[DE_MARKER];
-  wire h2_void = !h2_marker && (gen_rd_data != h2_desc_reg[DE_GEN+:8] || h2_kill_reg);
+  wire h2_stop = stop_reg && stop_slot_reg == h2_desc_reg[DE_SLOT+:`BSR_SLOT_W];
+  wire h2_void = !h2_marker && (gen_rd_data != h2_desc_reg[DE_GEN+:8] || h2_kill_reg || h2_stop);
   wire out_push = h2_valid_reg && !h2_marker;
   wire h2_fail = h2_valid_reg && !h2_marker && !h2_void && h2_err_reg;
-  wire pin_push = h2_valid_reg && h2_desc_reg[DE_PIN_REL] && (h2_marker || h2_void || h2_err_reg);
+  wire h2_pin_push = h2_valid_reg && h2_desc_reg[DE_PIN_REL] && (h2_marker || h2_void || h2_err_reg);
 
   reg [CNT_W-1:0] pushed_reg;
   reg [CNT_W-1:0] done_reg;
@@ -506,7 +516,24 @@ module bsr_req_tx_pay #(
   wire [BEATS_W-1:0] done_beats;
   wire out_err = out_data[`BSR_TD_W];
   wire out_void = out_data[`BSR_TD_W+1];
-  wire out_go = out_valid && (out_void || !ap_gap[AP_SEQ_W-1]) && done_in_ready;
+
+  // track the slot, pin count and stop of each output queue place
+  reg [1:0] out_wr_reg;
+  reg [1:0] out_rd_reg;
+  reg [`BSR_SLOT_W-1:0] out_slot_reg[0:OUT_DEPTH-1];
+  reg [CNT_W-1:0] out_pin_reg[0:OUT_DEPTH-1];
+  reg [OUT_DEPTH-1:0] out_stop_reg;
+  reg out_held_reg;
+
+  // An offer that waits for ready is kept, so only a new offer is stopped.
+  wire out_stop = !out_held_reg && (out_stop_reg[out_rd_reg] ||
+      (stop_reg && stop_slot_reg == out_slot_reg[out_rd_reg]));
+  wire out_drop = out_void || out_stop;
+  wire out_stop_pin = out_stop && !out_void && !out_err && out_data[`BSR_TD_PIN_REL];
+  wire out_go = out_valid && (out_drop || !ap_gap[AP_SEQ_W-1]) && done_in_ready &&
+      !(out_stop_pin && h2_pin_push);
+  wire out_pin_push = out_go && out_stop_pin;
+  wire pin_push = h2_pin_push || out_pin_push;
   wire [`BSR_PH_W-1:0] out_header = out_data[`BSR_PH_W-1:0];
   wire [`BSR_WIRE_QPN_W-1:0] out_qpn = out_header[`BSR_PH_QPN];
 
@@ -514,16 +541,16 @@ module bsr_req_tx_pay #(
   // of encapsulation, and a voided one goes nowhere. Both still take their
   // place in the done queue, so ring space and later pins are released in
   // ring order, after every earlier descriptor has been read.
-  assign m_td_valid = out_go && !out_err && !out_void;
+  assign m_td_valid = out_go && !out_err && !out_drop;
   assign m_td_data = out_data[`BSR_TD_W-1:0];
-  assign m_txerr_valid = out_go && out_err && !out_void;
+  assign m_txerr_valid = out_go && out_err && !out_drop;
   assign m_txerr_slot = out_data[`BSR_TD_SLOT];
   assign m_txerr_qpn = out_qpn[`BSR_QPN_W-1:0];
   assign m_txerr_psn = out_header[`BSR_PH_PSN];
   assign stat_tx_req = m_td_valid && m_td_ready;
 
   assign out_pop = (m_td_valid && m_td_ready) || (m_txerr_valid && m_txerr_ready) ||
-      (out_go && out_void);
+      (out_go && out_drop);
 
   bsr_fifo #(
       .WIDTH(BEATS_W + 1),
@@ -533,7 +560,7 @@ module bsr_req_tx_pay #(
       .rst(rst),
       .s_valid(out_pop),
       .s_ready(done_in_ready),
-      .s_data({out_err || out_void, out_data[`BSR_TD_W+2+:BEATS_W]}),
+      .s_data({out_err || out_drop, out_data[`BSR_TD_W+2+:BEATS_W]}),
       .m_valid(done_valid),
       .m_ready(done_pop),
       .m_data({done_skip, done_beats}),
@@ -562,7 +589,8 @@ module bsr_req_tx_pay #(
       .rst(rst),
       .s_valid(pin_push),
       .s_ready(pinq_in_ready),
-      .s_data({h2_desc_reg[DE_SLOT+:`BSR_SLOT_W], pin_after}),
+      .s_data(h2_pin_push ? {h2_desc_reg[DE_SLOT+:`BSR_SLOT_W], pin_after} :
+              {out_data[`BSR_TD_SLOT], out_pin_reg[out_rd_reg]}),
       .m_valid(pinq_valid),
       .m_ready(m_pin_valid && m_pin_ready),
       .m_data(pinq_data),
@@ -595,6 +623,11 @@ module bsr_req_tx_pay #(
       ring_free_reg <= RING_BEATS;
       tag_free_reg <= {NUM_TAGS{1'b1}};
       h1_valid_reg <= 1'b0;
+      out_wr_reg <= 2'd0;
+      out_rd_reg <= 2'd0;
+      out_held_reg <= 1'b0;
+      out_stop_reg <= {OUT_DEPTH{1'b0}};
+      stop_reg <= 1'b0;
       h2_valid_reg <= 1'b0;
       pushed_reg <= {CNT_W{1'b0}};
       done_reg <= {CNT_W{1'b0}};
@@ -668,6 +701,23 @@ module bsr_req_tx_pay #(
 
       if (out_push) begin
         pushed_reg <= pushed_reg + 1'b1;
+        out_wr_reg <= out_wr_reg + 1'b1;
+      end
+      if (out_pop) begin
+        out_rd_reg <= out_rd_reg + 1'b1;
+      end
+      out_held_reg <= (m_td_valid && !m_td_ready) || (m_txerr_valid && !m_txerr_ready);
+      stop_reg <= gen_wr_en && gen_wr_stop;
+
+      // mark the waiting descriptors of a stopped slot
+      for (i = 0; i < OUT_DEPTH; i = i + 1) begin
+        if (stop_reg && stop_slot_reg == out_slot_reg[i] &&
+            !(i[1:0] == out_rd_reg && (m_td_valid || m_txerr_valid))) begin
+          out_stop_reg[i] <= 1'b1;
+        end
+      end
+      if (out_push) begin
+        out_stop_reg[out_wr_reg] <= 1'b0;
       end
       if (done_pop) begin
         done_reg <= done_reg + 1'b1;
@@ -718,6 +768,15 @@ module bsr_req_tx_pay #(
     h2_desc_reg  <= desc_rd_data;
     if (h2_fail) begin
       m_fail_slot <= h2_desc_reg[DE_SLOT+:`BSR_SLOT_W];
+    end
+  end
+
+  // stop slot and output queue places
+  always @(posedge clk) begin
+    stop_slot_reg <= gen_wr_slot;
+    if (out_push) begin
+      out_slot_reg[out_wr_reg] <= h2_desc_reg[DE_SLOT+:`BSR_SLOT_W];
+      out_pin_reg[out_wr_reg]  <= pin_after;
     end
   end
 

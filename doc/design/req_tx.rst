@@ -279,10 +279,23 @@ STOP, and sends its flush range. A failed fill installs ERR with no STOP,
 because no session or queued descriptor of the QP can exist while the QP is
 not cached.
 
-Packets already past the queue head when the generation is written are still
-offered. The head admits a descriptor only while the two head stages and the
-output queue together hold fewer than four, so these are at most four, and
-they leave within a few cycles when encapsulation is ready.
+Up to four descriptors can be past the queue head when the generation is
+written. Two can sit in the head stages, which read the generation before the
+write, and the rest wait in the output queue. The item pipeline therefore also
+tells the payload stage which slot a STOP or a FLUSH has stopped, one cycle
+after the generation write. The second head stage voids a descriptor of that
+slot, and every descriptor of the slot that waits in the output queue is
+marked and voided when it reaches the output, with its ring space and pin
+released as for any voided descriptor. Only a descriptor that is already
+offered on ``m_td`` (or ``m_txerr``) and waits for ready is kept, because an
+offer cannot be withdrawn. A descriptor of the QP is therefore offered after
+the STOP only if its offer began no later than the cycle in which the item
+pipeline took the STOP.
+
+The pin queue holds eight entries, and the head admits a descriptor only while
+the pin queue, the head stages and the output queue together hold fewer than
+eight. Every descriptor past the head thus has room for its pin if it is
+voided at the output.
 
 A payload failure moves the QP to ERR as well, but its STOP comes much
 later, after requester completion has handled the failure and ``bsr_cq`` has
@@ -537,16 +550,17 @@ ACK timeout after its deadline      1,028 cycles     1,034 cycles     ``top_rese
 ==================================  ===============  ===============  ===================================
 
 Synthesized on its own (``make synth-units UNITS=bsr_req_tx``, with
-``BUILD=400g`` for the 1,024-bit build), the unit meets 2,083 ps with 10 ps
-of slack in the 512-bit build and 31 ps in the 1,024-bit build. In the
-512-bit build the worst path runs from the item pipeline's slot register
-(``u_items.x_slot_reg``) through the session hit to the session's PSN
-register (``u_sess.psn_reg``), depth 37, and in the 1,024-bit build it is the
-segmenter's length subtraction (``s2_tx_reg`` to ``s3_rem_reg``). The subtraction is
-done for both WQE banks and the bank selected after it, because with the
-select ahead of it synthesis built a ripple of 32 full adders in the
-1,024-bit build and missed by 35 ps. The worst slack of this unit moves by
-tens of picoseconds with any small change to its logic.
+``BUILD=400g`` for the 1,024-bit build), the unit meets 2,083 ps with 23 ps
+of slack in the 512-bit build and 29 ps in the 1,024-bit build. In the
+512-bit build the worst path runs through the segmenter's quantum
+arithmetic (``s3_pmtu_shift_reg`` to ``s4_quantum_reg``), depth 35, and in the
+1,024-bit build through the length arithmetic of the resend prefetch
+(``u_pay.u_prefetch.len_reg`` to ``left_reg``), depth 37. The segmenter's
+length subtraction (``s2_tx_reg`` to ``s3_rem_reg``) is done for both WQE
+banks and the bank selected after it, because with the select ahead of it
+synthesis built a ripple of 32 full adders in the 1,024-bit build and missed
+by 35 ps. The worst slack of this unit moves by tens of picoseconds with any
+small change to its logic.
 
 One descriptor per cycle is not reached for one-packet messages. Each session
 buffers four WQEs and has one fetch outstanding, so 16 sessions keep at most
@@ -609,9 +623,9 @@ Case                      Scenario
 ``flush_stop``            A FLUSH of a QP with a 6-packet Send, a Read, a Write, an
                           atomic and a Send rung together, at a 150-cycle read latency,
                           right after the GRANT (``+flush_delay`` later in the other
-                          rows). No descriptor of the QP may be offered that the queue
-                          head read after the generation advanced, the session must
-                          end, and every pin and read must come back
+                          rows). No descriptor of the QP may begin its offer after the
+                          FLUSH is taken (see below), the session must end, and every
+                          pin and read must come back
 ``stop_item``             As ``flush_stop``, with a STOP in place of the FLUSH. The
                           STOP must send no flush range, a new doorbell and GRANT in
                           ERR must start nothing, and the FLUSH that follows must
@@ -638,6 +652,12 @@ jump back to the rewind PSN, after which the whole resend must follow. With
 record's fields, so its prefetch waits for ring room behind the full ring. In
 the 512-bit build it reaches the queue head while the input waits for room and
 is dropped, and in the 1,024-bit build the resend candidate fills it.
+
+In ``flush_stop`` and ``stop_item`` no descriptor of the QP may begin its
+offer on ``m_td`` later than the cycle after the STOP's or FLUSH's handshake
+on ``s_txreq``. With ``+td_hold=N`` (the ``_held`` rows) encapsulation takes
+nothing for ``N`` cycles before the item is sent, so that four descriptors of
+the QP wait past the queue head when it is taken.
 
 The test's completion model puts the number of retired Reads and Atomics in
 every CREDIT it sends.

@@ -34,6 +34,7 @@ module tb_bsr_req_tx #(
   int lat_min;
   int lat_max;
   int td_ready_percent;
+  bit td_hold = 1'b0;
   int dma_ready_percent;
   int mchk_ready_percent;
   int ap_ready_percent;
@@ -778,7 +779,7 @@ module tb_bsr_req_tx #(
         jobs.push_back(j);
       end
     end
-    m_td_ready <= $urandom_range(0, 99) < td_ready_percent;
+    m_td_ready <= !td_hold && $urandom_range(0, 99) < td_ready_percent;
   end
 
   // Failed packets come to requester completion instead, after their append.
@@ -1792,6 +1793,8 @@ module tb_bsr_req_tx #(
   int flush_offered = 0;
   int flush_late = 0;
   int grants_taken[MAX_QP];
+  int stop_offer_start = -1;
+  int stop_new_offers = 0;
 
   always @(posedge clk) begin : flush_monitor
     int q;
@@ -1817,6 +1820,38 @@ module tb_bsr_req_tx #(
     end
   end
 
+  // The item pipeline takes the STOP or FLUSH in the cycle after its
+  // handshake. A descriptor of the QP whose offer begins after that cycle
+  // fails, even when it passed the queue head earlier.
+  always @(posedge clk) begin : stop_offer_monitor
+    if (!rst && m_td_valid && m_td_data[`BSR_TD_SLOT] == 0) begin
+      if (stop_offer_start < 0) stop_offer_start = cycle;
+      if (flush_taken >= 0 && stop_offer_start > flush_taken + 1) begin
+        stop_new_offers++;
+        fail($sformatf("QP %0d PSN %06h first offered %0d cycles after its STOP or FLUSH",
+                       qp_qpn[0], m_td_data[`BSR_PH_PSN], stop_offer_start - flush_taken));
+      end
+      if (m_td_ready) stop_offer_start = -1;
+    end
+  end
+
+  // Hold encapsulation for td_hold cycles before the STOP or FLUSH, so that
+  // descriptors of the QP wait past the queue head when it is taken.
+  task automatic hold_encap_before_stop();
+    int cycles;
+    if (!$value$plusargs("td_hold=%d", cycles)) return;
+    td_hold = 1'b1;
+    repeat (cycles) @(posedge clk);
+    $display("  encapsulation held for %0d cycles, %0d descriptors past the head",
+             cycles, u_dut.u_pay.out_count);
+  endtask
+
+  task automatic release_encap_after_stop();
+    if (!td_hold) return;
+    repeat (20) @(posedge clk);
+    td_hold = 1'b0;
+  endtask
+
   task automatic case_flush_stop();
     int delay;
     int start;
@@ -1840,11 +1875,13 @@ module tb_bsr_req_tx #(
     repeat (delay) @(posedge clk);
 
     // the QP enters ERR, and every later item carries that state
+    hold_encap_before_stop();
     qp_state[0] = `BSR_QPS_ERR;
     $display("  FLUSH %0d cycles after the GRANT, %0d descriptors offered", delay, flush_offered);
     send_local_item(0, `BSR_LK_FLUSH, '0);
     start = cycle;
     while (flush_taken < 0 && cycle - start < 2000) @(negedge clk);
+    release_encap_after_stop();
     repeat (3000) @(posedge clk);
 
     $display("  %0d descriptors passed the head by the FLUSH, %0d offered, %0d voided", flush_passed,
@@ -1888,16 +1925,20 @@ module tb_bsr_req_tx #(
     repeat (delay) @(posedge clk);
 
     // move the QP to ERR and send the STOP
+    hold_encap_before_stop();
     qp_state[0] = `BSR_QPS_ERR;
     $display("  STOP %0d cycles after the GRANT, %0d descriptors offered", delay, flush_offered);
     send_local_item(0, `BSR_LK_STOP, '0);
     start = cycle;
     while (flush_taken < 0 && cycle - start < 2000) @(negedge clk);
+    release_encap_after_stop();
     repeat (3000) @(posedge clk);
 
     $display("  %0d descriptors passed the head by the STOP, %0d offered, %0d voided", flush_passed,
              flush_offered, voided);
     if (flush_late != 0) fail($sformatf("%0d descriptors offered after the STOP", flush_late));
+    if (stop_new_offers != 0)
+      fail($sformatf("%0d descriptors first offered after the STOP", stop_new_offers));
     if (u_dut.u_items.sess_valid_reg != 0) fail("a session still runs after the STOP");
     if (pins_held() != 0) fail($sformatf("%0d pins held after the STOP", pins_held()));
     if (ranges_sent != 0) fail("the STOP sent a flush range");
