@@ -195,20 +195,15 @@ Missed targets and failing tests
        lacks. 13 of 17 checks pass. The 400G build was not checked (Synthesis,
        section Equivalence of the units).
    * - Timing at 480 MHz for the whole top
-     - The target is missed in the 400G build. On the RTL of commit
-       ``7662400``, ``make synth BUILDS=400g`` misses 2,083 ps by 20 ps on
-       the receive pipeline of ``bsr_resp_rx``, from ``u_pipe.s2_srqn_reg``
-       to the write data of the context RAM ``u_pipe.u_ctx_ram``, and
-       ``make synth BUILDS=200g`` meets it with 12 ps on the execute stage
-       of ``bsr_req_comp``. The RTL of that receive path has not changed
-       since commit ``cc1d40a``, whose 400G build met the clock with
-       22.7 ps on another path, so the miss comes from the larger design
-       around it (the per-ID write lists of ``bsr_dma`` among it) and was
-       not repaired. The best figures of the earlier runs are 200G with
-       21.8 ps and 400G with 40.2 ps, on commit ``c7727a3`` before the
-       later fixes (Synthesis, section Current result). Both runs time
-       ``rst`` with its input delay. ``make synth`` does not fail on a
-       negative slack. These are estimates before layout. Layout and hold
+     - Met only by estimates with small margins. On the RTL of commit
+       ``818d38e``, ``make synth`` meets 2,083 ps with 2 ps at 200G and
+       41 ps at 400G, both on the execute stage of ``bsr_req_comp``. Its
+       parent ``7662400`` missed by 20 ps at 400G on the receive pipeline
+       of ``bsr_resp_rx``, from ``u_pipe.s2_srqn_reg`` to the write data of
+       ``u_pipe.u_ctx_ram``, a path that neither commit changed, so
+       margins of this size are within the error of the estimate (Synthesis,
+       section Current result). Both runs time ``rst`` with its input delay.
+       ``make synth`` does not fail on a negative slack. Layout and hold
        timing have not been run on these netlists, and the whole-top
        netlists have not been checked for equivalence in one piece.
    * - Layout of the units at 480 MHz

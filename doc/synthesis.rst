@@ -71,18 +71,15 @@ is not in the libraries.
 Current result
 --------------
 
-Both builds of the RTL of commit ``7662400``, which the later commits do not
-change, were synthesized whole with ``rst`` timed, one build after the other,
-with ``make synth BUILDS=200g`` and ``make synth BUILDS=400g`` on a machine
-shared with test runs. The 200G build meets 2,083 ps with 12 ps on the
-execute stage of ``bsr_req_comp``. The 400G build misses it by 20 ps on a
-path of the receive pipeline of ``bsr_resp_rx``, from the SRQ number of
-stage 2 to the write data of the context RAM, whose RTL has not changed
-since the runs below, where it was not among the latest paths. The slack is
-the estimate with wires, clock tree and port buffers. Area is in
-um\ :sup:`2` and includes the macros.
+Both builds of the RTL of commit ``818d38e`` were synthesized whole with
+``rst`` timed, at the same time, with ``make synth BUILDS=200g`` and ``make
+synth BUILDS=400g`` on a machine shared with a CI run. The 200G build meets
+2,083 ps with 2 ps and the 400G build with 41 ps, both on the execute stage
+of ``bsr_req_comp``, from the read row of the record RAM to the walk
+record. The slack is the estimate with wires, clock tree and port buffers.
+Area is in um\ :sup:`2` and includes the macros.
 
-.. list-table:: Whole top, RTL of commit ``7662400``
+.. list-table:: Whole top, RTL of commit ``818d38e``
    :header-rows: 1
    :widths: 7 10 9 10 26 7 16 7 8
 
@@ -96,34 +93,39 @@ um\ :sup:`2` and includes the macros.
      - CPU time (s)
      - Peak memory (GB)
    * - 200G
-     - 1,414,131
-     - 327,721
-     - 981,613
+     - 1,413,000
+     - 327,904
+     - 981,408
      - 1,590: 58 fakeram7_2048x39, 74 fakeram7_256x256, 4 fakeram7_256x32,
        1,297 fakeregfile_128x64, 106 fakeregfile_32x46, 51 fakeregfile_64x64
-     - 12
-     - ``u_req_comp.u_pipe.s2_bypass_reg`` to ``s3_walk_rec_reg[5]``
-     - 265
-     - 4.7
+     - 2
+     - ``u_req_comp.u_pipe.u_rec_ram`` read row to ``s3_walk_rec_reg[6]``
+     - 318
+     - 4.4
    * - 400G
-     - 1,515,805
-     - 356,058
-     - 1,066,134
+     - 1,520,907
+     - 356,241
+     - 1,066,414
      - 1,875: 58 fakeram7_2048x39, 74 fakeram7_256x256, 4 fakeram7_256x32,
        1,525 fakeregfile_128x64, 155 fakeregfile_32x46, 59 fakeregfile_64x64
-     - −20
-     - ``u_resp_rx.u_pipe.s2_srqn_reg[4]`` to the ``wdata_in`` pins of
-       ``u_resp_rx.u_pipe.u_ctx_ram``
-     - 301
-     - 4.9
+     - 41
+     - ``u_req_comp.u_pipe.u_rec_ram`` read row to ``s3_walk_rec_reg[9]``
+     - 298
+     - 4.6
 
 The eight more ``fakeregfile_128x64`` macros than on ``cc1d40a`` hold the
-per-ID write lists of ``bsr_dma``. The paths from ``rst`` that the estimate
-lists meet the clock with at least 125 ps (the reset copies to the AXI4
-valid outputs at 400G), and ``rst`` to ``m_axis_tx_tvalid`` has 309 ps at
-200G and 279 ps at 400G. At 200G every path meets the clock, so the paths
-from ``rst`` to registers do too. At 400G the estimate names only the latest
-path of each kind, none of them from ``rst``.
+per-ID write lists of ``bsr_dma``. Every path meets the clock, those from
+``rst`` among them. The paths from ``rst`` that the estimate lists have at
+least 117 ps (the reset copies to the AXI4 valid outputs at 200G), and
+``rst`` to ``s_axis_rx_tready`` has 428 ps at 200G and 407 ps at 400G.
+
+The parent commit ``7662400``, whose RTL differs only in the voiding of
+stopped descriptors in ``bsr_req_tx``, gave 12 ps at 200G on the execute
+stage of ``bsr_req_comp`` and missed by 20 ps at 400G on the receive
+pipeline of ``bsr_resp_rx`` (``u_pipe.s2_srqn_reg`` to the write data of
+``u_pipe.u_ctx_ram``), a path whose RTL neither commit changed. Such swings
+of a few tens of picoseconds between small changes are within the error of
+an estimate before layout.
 
 Before, the RTL of commit ``cc1d40a`` was synthesized whole again
 once ``rst`` was timed with its input delay, one build after the other, with
@@ -307,7 +309,7 @@ The netlist is flat, so the checkers that bind to units are left out. The
 checkers that the top-level benches bind to the ports of ``bsr_top`` (AXI4,
 AXI4-Lite, CQE order, reset ports, atomic writes and ORD) run.
 
-.. list-table:: Netlists of commit ``7662400``, ``make netlist-sim``
+.. list-table:: Netlists of commit ``818d38e``, ``make netlist-sim``
    :header-rows: 1
    :widths: 12 44 44
 
@@ -315,14 +317,16 @@ AXI4-Lite, CQE order, reset ports, atomic writes and ORD) run.
      - ``top_req_b2b_two_acks``
      - Reset from X
    * - 200G
-     - pass, 157 s
-     - pass, 25 s
+     - pass, 281 s
+     - pass, 105 s
    * - 400G
-     - pass, 212 s
-     - pass, 71 s
+     - pass, 388 s
+     - pass, 72 s
 
 Each netlist was run with ``make netlist-sim BUILDS=200g`` or
-``BUILDS=400g`` after its ``make synth`` run of the section Current result.
+``BUILDS=400g`` after its ``make synth`` run of the section Current result,
+beside a CI run. The netlists of the parent commit ``7662400`` passed both
+benches as well.
 The row takes 12,979 cycles on the 200G netlist and 12,968 on the 400G
 netlist, as on commit ``fcb07a9``. The runs of ``tb_top_xreset`` on the RTL and without reset, which
 are described with the netlists of ``fe13cd2``, were not repeated.
