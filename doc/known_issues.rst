@@ -258,7 +258,7 @@ Missed targets and failing tests
        (``make coverage``) from every unit row and the first top-level row of
        each group. Each build must reach 90% of lines and branches and hit
        every cover point from C1 to C12. The coverage step of ``make ci``
-       on commit ``8efc8d5`` passed, with 96.8% of lines and 97.0% of branches of the
+       on commit ``818d38e`` passed, with 96.8% of lines and 97.0% of branches of the
        200G build and all 12 cover points hit, the sixth local port of C5
        waived (see Cover point C5 on the congestion unit's port, and
        :doc:`verification`, section Coverage).
