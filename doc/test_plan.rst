@@ -732,6 +732,7 @@ in both builds.
      - SSN 1 and then SSN 2 complete. Each resend comes no earlier than
        10 us after its group and no later than 10 us rounded up to whole
        ticks, plus two ticks and 2,000 cycles. ``RNR_RX`` 2, ``NAK_RX`` 0.
+
 Responses at once behind a held ACK
 -----------------------------------
 
