@@ -1852,7 +1852,9 @@ module tb_bsr_req_tx #(
     td_hold = 1'b0;
   endtask
 
-  task automatic case_flush_stop();
+  // Post eleven packets in five WQEs, then move the QP to ERR with a FLUSH or
+  // STOP item once it has been granted, and wait for the QP to go quiet.
+  task automatic stop_batch(input bit [3:0] kind, input string name, input bit [7:0] tag);
     int delay;
     int start;
     if (!$value$plusargs("flush_delay=%d", delay)) delay = 0;
@@ -1862,12 +1864,12 @@ module tb_bsr_req_tx #(
     model_completion = 1'b0;
     directed_start(1);
 
-    // eleven packets: a 6-packet Send, a Read, a 2-packet Write, an atomic, a Send
-    post_one(0, `BSR_WQE_SEND, 1536, 64'h0000_00B1_0000_0000);
-    post_one(0, `BSR_WQE_READ, 512, 64'h0000_00B2_0000_0000);
-    post_one(0, `BSR_WQE_WRITE, 400, 64'h0000_00B3_0000_0000);
-    post_one(0, `BSR_WQE_FETCH_ADD, 8, 64'h0000_00B4_0000_0000);
-    post_one(0, `BSR_WQE_SEND, 100, 64'h0000_00B5_0000_0000);
+    // a 6-packet Send, a Read, a 2-packet Write, an atomic and a Send
+    post_one(0, `BSR_WQE_SEND, 1536, {24'h0, tag, 32'h0});
+    post_one(0, `BSR_WQE_READ, 512, {24'h0, tag + 8'd1, 32'h0});
+    post_one(0, `BSR_WQE_WRITE, 400, {24'h0, tag + 8'd2, 32'h0});
+    post_one(0, `BSR_WQE_FETCH_ADD, 8, {24'h0, tag + 8'd3, 32'h0});
+    post_one(0, `BSR_WQE_SEND, 100, {24'h0, tag + 8'd4, 32'h0});
     ring(0);
     start = cycle;
     while (grants_taken[0] == 0 && cycle - start < 20000) @(negedge clk);
@@ -1877,18 +1879,24 @@ module tb_bsr_req_tx #(
     // the QP enters ERR, and every later item carries that state
     hold_encap_before_stop();
     qp_state[0] = `BSR_QPS_ERR;
-    $display("  FLUSH %0d cycles after the GRANT, %0d descriptors offered", delay, flush_offered);
-    send_local_item(0, `BSR_LK_FLUSH, '0);
+    $display("  %s %0d cycles after the GRANT, %0d descriptors offered", name, delay, flush_offered);
+    send_local_item(0, kind, '0);
     start = cycle;
     while (flush_taken < 0 && cycle - start < 2000) @(negedge clk);
     release_encap_after_stop();
     repeat (3000) @(posedge clk);
 
-    $display("  %0d descriptors passed the head by the FLUSH, %0d offered, %0d voided", flush_passed,
-             flush_offered, voided);
-    if (flush_late != 0) fail($sformatf("%0d descriptors offered after the FLUSH", flush_late));
-    if (u_dut.u_items.sess_valid_reg != 0) fail("a session still runs after the FLUSH");
-    if (pins_held() != 0) fail($sformatf("%0d pins held after the FLUSH", pins_held()));
+    $display("  %0d descriptors passed the head by the %s, %0d offered, %0d voided", flush_passed,
+             name, flush_offered, voided);
+    if (flush_late != 0) fail($sformatf("%0d descriptors offered after the %s", flush_late, name));
+    if (stop_new_offers != 0)
+      fail($sformatf("%0d descriptors first offered after the %s", stop_new_offers, name));
+    if (u_dut.u_items.sess_valid_reg != 0) fail($sformatf("a session still runs after the %s", name));
+    if (pins_held() != 0) fail($sformatf("%0d pins held after the %s", pins_held(), name));
+  endtask
+
+  task automatic case_flush_stop();
+    stop_batch(`BSR_LK_FLUSH, "FLUSH", 8'hB1);
     if (reads.size() != 0) fail("host reads still open after the FLUSH");
   endtask
 
@@ -1902,45 +1910,8 @@ module tb_bsr_req_tx #(
   end
 
   task automatic case_stop_item();
-    int delay;
-    int start;
     int offered_before;
-    if (!$value$plusargs("flush_delay=%d", delay)) delay = 0;
-    qp_pmtu_code[0] = 1;
-    qp_pmtu[0] = 256;
-    qp_sq_log[0] = 3;
-    model_completion = 1'b0;
-    directed_start(1);
-
-    // post eleven packets in five WQEs
-    post_one(0, `BSR_WQE_SEND, 1536, 64'h0000_00E1_0000_0000);
-    post_one(0, `BSR_WQE_READ, 512, 64'h0000_00E2_0000_0000);
-    post_one(0, `BSR_WQE_WRITE, 400, 64'h0000_00E3_0000_0000);
-    post_one(0, `BSR_WQE_FETCH_ADD, 8, 64'h0000_00E4_0000_0000);
-    post_one(0, `BSR_WQE_SEND, 100, 64'h0000_00E5_0000_0000);
-    ring(0);
-    start = cycle;
-    while (grants_taken[0] == 0 && cycle - start < 20000) @(negedge clk);
-    if (grants_taken[0] == 0) fail("QP never granted");
-    repeat (delay) @(posedge clk);
-
-    // move the QP to ERR and send the STOP
-    hold_encap_before_stop();
-    qp_state[0] = `BSR_QPS_ERR;
-    $display("  STOP %0d cycles after the GRANT, %0d descriptors offered", delay, flush_offered);
-    send_local_item(0, `BSR_LK_STOP, '0);
-    start = cycle;
-    while (flush_taken < 0 && cycle - start < 2000) @(negedge clk);
-    release_encap_after_stop();
-    repeat (3000) @(posedge clk);
-
-    $display("  %0d descriptors passed the head by the STOP, %0d offered, %0d voided", flush_passed,
-             flush_offered, voided);
-    if (flush_late != 0) fail($sformatf("%0d descriptors offered after the STOP", flush_late));
-    if (stop_new_offers != 0)
-      fail($sformatf("%0d descriptors first offered after the STOP", stop_new_offers));
-    if (u_dut.u_items.sess_valid_reg != 0) fail("a session still runs after the STOP");
-    if (pins_held() != 0) fail($sformatf("%0d pins held after the STOP", pins_held()));
+    stop_batch(`BSR_LK_STOP, "STOP", 8'hE1);
     if (ranges_sent != 0) fail("the STOP sent a flush range");
 
     // post one more WQE, whose GRANT carries ERR and starts nothing
