@@ -365,6 +365,7 @@ module bsr_req_tx_items #(
   reg sess_decline;
   reg pin_push;
   reg range_push;
+  reg stop_qp;
   reg [`BSR_IDX_W-1:0] range_first;
   reg [`BSR_IDX_W-1:0] range_end;
   reg pool_push;
@@ -417,6 +418,7 @@ module bsr_req_tx_items #(
     gen_wr_slot = x_slot_reg;
     gen_wr_data = word_gen + 1'b1;
     gen_wr_stop = 1'b0;
+    stop_qp = 1'b0;
     sess_push = 1'b0;
     sess_qpn = x_qpn;
     sess_status = SESS_IDLE;
@@ -437,15 +439,10 @@ module bsr_req_tx_items #(
           sess_status = SESS_WAKE;
         end
 
-        // Advance the generation of a QP whose payload read failed and stop
-        // its session, as a FLUSH does, because the QP is about to enter ERR.
+        // stop a QP whose payload read failed, because it is about to enter ERR
         OP_FAIL: begin
-          slice_wr_en = 1'b1;
+          stop_qp = 1'b1;
           slice_wr_data[SL_HALTED] = 1'b1;
-          slice_wr_data[SL_RESEND] = 1'b0;
-          slice_wr_data[SLICE_W+:GEN_W] = word_gen + 1'b1;
-          gen_wr_en = 1'b1;
-          fwd_stop_valid = hit;
         end
 
         OP_END: begin
@@ -495,32 +492,23 @@ module bsr_req_tx_items #(
                   word[SL_PROD+:`BSR_IDX_W] != body[`BSR_LB_DB_INDEX];
             end
 
-            // Advance the generation to void the QP's queued descriptors and
-            // prefetches, and stop its session before it segments again.
+            // stop the QP and send its flush range
             `BSR_LK_FLUSH: begin
-              slice_wr_en = 1'b1;
-              slice_wr_data[SL_FLUSHED] = 1'b1;
-              slice_wr_data[SL_RESEND] = 1'b0;
-              slice_wr_data[SLICE_W+:GEN_W] = word_gen + 1'b1;
-              gen_wr_en = 1'b1;
+              stop_qp = 1'b1;
               gen_wr_stop = 1'b1;
-              fwd_stop_valid = hit;
+              slice_wr_data[SL_FLUSHED] = 1'b1;
               range_first = body[`BSR_LB_DB_INDEX];
               range_end = word[SL_PROD+:`BSR_IDX_W];
               range_push = !word[SL_FLUSHED] && body[`BSR_LB_DB_INDEX] != word[SL_PROD+:`BSR_IDX_W];
               pin_push = 1'b1;
             end
 
-            // Stop the QP at its move to ERR as a FLUSH does, but leave the
-            // flush range and the flushed bit to the FLUSH that follows.
+            // Stop the QP at its move to ERR, but leave the flush range and
+            // the flushed bit to the FLUSH that follows.
             `BSR_LK_STOP: begin
-              slice_wr_en = 1'b1;
-              slice_wr_data[SL_HALTED] = 1'b1;
-              slice_wr_data[SL_RESEND] = 1'b0;
-              slice_wr_data[SLICE_W+:GEN_W] = word_gen + 1'b1;
-              gen_wr_en = 1'b1;
+              stop_qp = 1'b1;
               gen_wr_stop = 1'b1;
-              fwd_stop_valid = hit;
+              slice_wr_data[SL_HALTED] = 1'b1;
               pin_push = 1'b1;
             end
 
@@ -610,6 +598,16 @@ module bsr_req_tx_items #(
           endcase
         end
       endcase
+
+      // Advance the generation to void the QP's queued descriptors and
+      // prefetches, and stop its session before it segments again.
+      if (stop_qp) begin
+        slice_wr_en = 1'b1;
+        slice_wr_data[SL_RESEND] = 1'b0;
+        slice_wr_data[SLICE_W+:GEN_W] = word_gen + 1'b1;
+        gen_wr_en = 1'b1;
+        fwd_stop_valid = hit;
+      end
     end
 
     // clear the rewind generation of a filled slot
