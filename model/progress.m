@@ -348,6 +348,20 @@ begin
   endif;
 end;
 
+-- release the lane of a finished command
+procedure cmdEnd(q: qp_t);
+begin
+  if local.replay then
+    replaying[q] := 0;
+  else
+    commit(local.src);
+  endif;
+  local.busy := false;
+  undefine local.it;
+  undefine local.replay;
+  undefine local.src;
+end;
+
 rule "local decision"
   local.busy
 ==>
@@ -358,29 +372,13 @@ begin
     if cmdRoom(local.replay) then
       cmdPush(it);
       if cmdStep = 1 then
-        if local.replay then
-          replaying[it.qpn] := 0;
-        else
-          commit(local.src);
-        endif;
-        local.busy := false;
-        undefine local.it;
-        undefine local.replay;
-        undefine local.src;
+        cmdEnd(it.qpn);
       endif;
       cmdAdvance();
       if !STOP_ITEM & cmdStep = 1 then
         -- without the STOP the command ends after QPERR
         cmdStep := 0;
-        if local.replay then
-          replaying[it.qpn] := 0;
-        else
-          commit(local.src);
-        endif;
-        local.busy := false;
-        undefine local.it;
-        undefine local.replay;
-        undefine local.src;
+        cmdEnd(it.qpn);
       endif;
     endif;
   elsif local.replay then
