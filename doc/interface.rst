@@ -1481,11 +1481,12 @@ for one in PSN order, and it handles every response as follows.
        request begins there.
    * - Read response or Atomic Acknowledge at the expected PSN with an opcode
        that does not fit
-     - The Read or Atomic completes with status 7 (bad response) and the QP
-       moves to ERR.
+     - The MSN of its AETH, when it has one, is taken first. The Read or
+       Atomic completes with status 7 (bad response) and the QP moves to ERR.
    * - Read response whose payload is not ``P`` bytes (First and Middle) or
        not the remaining ``L - (p - f) * P`` bytes (Last and Only)
-     - The Read completes with status 7 and the QP moves to ERR.
+     - The MSN of its AETH, when it has one, is taken first. The Read
+       completes with status 7 and the QP moves to ERR.
    * - ACK at or above the expected response PSN, or any other response
        above it
      - Implied NAK. Transmission restarts at the expected response PSN, as
