@@ -286,12 +286,15 @@ Register map
      - RW
      - 16,384
      - Bytes granted to a QP per scheduler turn, times its weight. Sixteen
-       QPs send at once, packet by packet in turn, and a doorbell seen
-       during a QP's turn ends that turn. So while sixteen or fewer QPs have
-       work, every QP gets an equal share of the line whatever its weight,
-       apart from the gaps between its turns.
-       With more, a higher weight holds a turn longer and gets a larger
-       share, but less than in proportion to the weight.
+       QPs send at once, packet by packet in turn. A turn ends when its
+       bytes are spent or when every WQE posted so far has been sent, WQEs
+       whose doorbell arrives during the turn included. So while sixteen or
+       fewer QPs have work, every QP gets an equal share of the line
+       whatever its weight, apart from the gaps between its turns.
+       With more, a QP whose posted WQEs run out during its turns gets a
+       share set by its posting and not by its weight. When every QP has at
+       least its grant posted as its turn begins, a higher weight gets a
+       larger share.
    * - 0x0038
      - ``ACK_COALESCE``
      - RW
