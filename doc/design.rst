@@ -250,7 +250,9 @@ Budgets
    * - NAK to first retransmitted packet
      - 150 cycles plus one host read latency.
    * - Timer accuracy
-     - Never early, at most one tick late, with every QP armed.
+     - The timer's expiry is never early and at most one tick late, with
+       every QP armed. The timeout takes effect later, as the interface
+       specification states (Retransmission).
    * - Receive, transmit and response payload buffers
      - 64 KB each in the 200G build, 128 KB in the 400G build.
    * - Pipeline stage

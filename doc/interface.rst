@@ -1554,17 +1554,27 @@ completes with status 13.
 
 After a NAK-sequence or an implied NAK, the first resent packet leaves within
 150 cycles plus one host read latency. A transport timeout takes effect when
-the timer's expiry reaches the QP's context, at most one tick after the
-deadline when the context is cached. When it is not, the expiry waits for
-the fill, which takes one host read latency, plus the writeback of a victim
-when the cache set has no free way. QPs of one set share its eight ways, so
-when more than eight of them expire together, their fills follow one another
-as ways are released, and each further group of eight takes about one more
-fill. From the moment the timeout takes effect, the first resent packet
-leaves within the same 150 cycles plus one host read latency. Every cycle in
-which the MAC holds ``m_axis_tx_tready`` low adds a cycle to each of these
-figures, and so does every frame of another QP that is queued for transmit
-ahead of the resent packet.
+the timer's expiry reaches the QP's context. The timer finds the expiry at
+most one tick after the deadline, but it hands expiries to the context cache
+only from about 270 cycles after a tick, one per cycle. The expiry therefore
+reaches the cache at most one tick plus 270 cycles after the deadline, plus a
+cycle for each expiry handed over ahead of it. When the context is cached,
+the timeout takes effect a few cycles later. When it is not, the expiry waits
+for a fill of the context. A fill takes one host read latency plus 70 cycles
+once one of the eight ways of the QP's cache set is free, and up to one host
+write response latency more while four evicted contexts are still being
+written back. A way stays taken while a fill into it is pending and while any
+item of its QP is in the engine. So when a set has more fills pending than
+ways, they go in groups of eight, and each further group takes one more fill
+plus 250 cycles. Every fill of the set counts in these groups, including
+those for the packets and ACKs of its other QPs and for the rewinds and
+grants of its QPs that resend. From the moment the timeout takes effect, the
+first resent packet leaves within the same 150 cycles plus one host read
+latency. Add one fill, counted in the groups, for each of the QP's rewind
+and grant that finds its context evicted by another fill of the set. Every
+cycle in which the MAC holds ``m_axis_tx_tready`` low adds a cycle to each of
+these figures, and so does every frame of another QP that is queued for
+transmit ahead of the resent packet.
 
 A QP has at most ``MAX_ORD`` RDMA Reads and Atomics outstanding. One is
 outstanding from its request's first transmission until its WQE completes,
