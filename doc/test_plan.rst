@@ -1307,6 +1307,26 @@ keep their order, and ``add_read_beat_errors`` fails single beats of a read.
        channels. Reset is asserted while ``wvalid`` waits for ``wready``,
        and the master drops ``wvalid`` with it. No checker may fire, and
        the register port must answer after the reset.
+   * - ``top_fault_marks_five``, ``_six_set``, ``_forty``
+     - Five QPs in five cache sets, six QPs in one set, or 40 QPs (32 in
+       different sets and 8 in one set) each complete a 10-byte Send.
+       ``INVALIDATE`` of each QP then meets SLVERR on every write of its
+       context writeback and must end with status 6. A Send at SQ index 1
+       is rung on each QP in turn, 2,000, 1,000 or 400 cycles apart. No QP
+       may send a request after its failed writeback or write a CQE, each
+       must write exactly one EQE of type 5 to EQ 0 after its doorbell and
+       none before, the peer may execute no Send twice, and ``DMA_ERR``
+       must count every SLVERR.
+   * - ``top_fault_marks_recreate``
+     - A marked QP is filled into ERR by a doorbell and writes one EQE of
+       type 5. It is then destroyed from step 3 (``MODIFY`` to RESET and
+       ``INVALIDATE``, both done without error), written again and loaded.
+       A Send on it must complete with status 0, with no further EQE and no
+       CQE of the old WQEs.
+   * - ``top_fault_marks_reset``
+     - A QP is marked by a failed writeback, and the engine is reset. The
+       QP is created again from a rewritten context, and a Send on it must
+       complete with status 0 without an EQE of type 5.
 
 Targets
 -------

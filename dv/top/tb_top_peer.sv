@@ -781,6 +781,7 @@ module tb_top_peer;
   `include "tests_ird.svh"
   `include "tests_soak_peer.svh"
   `include "tests_faults.svh"
+  `include "tests_faults_marks.svh"
 
   initial begin
     #0;
@@ -877,6 +878,11 @@ module tb_top_peer;
       "top_fault_writeback_flush": test_fault_writeback_flush();
       "top_fault_err_order": test_fault_err_order();
       "top_fault_reset_wready": test_fault_reset_wready();
+      "top_fault_marks_five": test_fault_marks("five");
+      "top_fault_marks_six_set": test_fault_marks("six_set");
+      "top_fault_marks_forty": test_fault_marks("forty");
+      "top_fault_marks_recreate": test_fault_marks_recreate();
+      "top_fault_marks_reset": test_fault_marks_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (u_dut.u_host.errors != 0) fail($sformatf("%0d register access errors", u_dut.u_host.errors));
