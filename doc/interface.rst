@@ -221,7 +221,9 @@ memory the contexts of the QPs it wants (the engine's view of them was lost),
 loads the tables and only then rings doorbells. The first cycle after ``rst``
 falls already accepts frames. Register accesses are accepted from the second
 cycle, so an access that you present in the first cycle waits one cycle for
-its ready.
+its ready. The context cache clears its marks of failed writebacks in the
+first 1,024 cycles after reset, and a context fill waits until then, so a
+``LOAD`` issued in that time completes later than usual.
 
 Register map
 ------------
@@ -1725,7 +1727,8 @@ following outcome.
        to EQ 0 (see QP errors and flush).
    * - Context writeback
      - The QP is marked, and its next fill moves it to ERR as a failed fill
-       does, with an EQE of type 5.
+       does, with an EQE of type 5. The mark ends with that fill or with a
+       reset. Any number of QPs can be marked at once.
 
 QP errors and flush
 ~~~~~~~~~~~~~~~~~~~

@@ -373,13 +373,6 @@ Weaknesses
 
    * - Item
      - Reason
-   * - A fifth failed context writeback while four are marked
-     - The context cache keeps four QPNs marked by failed writebacks. When
-       a writeback fails while all four places are taken, the EQE of type 5
-       is written at once but the QP is not marked, so its next fill
-       installs the stale context that host memory holds as a live QP, and
-       its WQEs can then complete again or be sent again. No test reaches
-       this case.
    * - Soak message lengths and peer timing
      - The soak rows keep most messages at 1 to 200 bytes and only one in
        twenty at a PMTU corner or two to three packets, because the host

@@ -10,7 +10,6 @@ module bsr_qpc #(
     parameter PARK = 256,
     parameter XRESERVE = 4,
     parameter WB_ROWS = 4,
-    parameter MARKS = 4,
     parameter SRC_DEPTH = 5,
     parameter OUT_DEPTH = 4,
     parameter PIN_W = 8,
@@ -408,8 +407,7 @@ module bsr_qpc #(
       .WAYS (WAYS),
       .WAITS(WAITS),
       .QPN_W(QPN_W),
-      .ROWS (WB_ROWS),
-      .MARKS(MARKS)
+      .ROWS (WB_ROWS)
   ) u_fill (
       .clk(clk),
       .rst(rst),

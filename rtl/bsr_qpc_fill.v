@@ -8,7 +8,6 @@ module bsr_qpc_fill #(
     parameter WAITS = 32,
     parameter QPN_W = 16,
     parameter ROWS = 4,
-    parameter MARKS = 4,
     parameter SET_W = $clog2(SETS),
     parameter WAY_W = $clog2(WAYS),
     parameter WAIT_W = $clog2(WAITS),
@@ -78,20 +77,28 @@ module bsr_qpc_fill #(
   localparam [`BSR_PKTLEN_W-1:0] CTX_LEN = `BSR_CTX_BYTES;
   localparam [PHASE_W-1:0] PHASE_FETCH = 3'd2;
   localparam [PHASE_W-1:0] PHASE_FILLED = 3'd4;
-  localparam MARK_W = (MARKS > 1) ? $clog2(MARKS) : 1;
   localparam TX_FLUSHED = 8 * `BSR_CTX_TX_SLICE + `BSR_TXS_FLUSHED;
   localparam RX_FLUSHED = 8 * `BSR_CTX_RX_SLICE + `BSR_RXC_FLUSHED;
+  localparam MARK_BITS = 1 << QPN_W;
+  localparam MARK_WIDTH = (MARK_BITS < 64) ? MARK_BITS : 64;
+  localparam MARK_DEPTH = MARK_BITS / MARK_WIDTH;
+  localparam MARK_ADDR_W = (MARK_DEPTH > 1) ? $clog2(MARK_DEPTH) : 1;
+  localparam MARK_BIT_W = (MARK_WIDTH > 1) ? $clog2(MARK_WIDTH) : 1;
+  localparam [31:0] LAST_MARK_ADDR_FULL = MARK_DEPTH - 1;
+  localparam [MARK_ADDR_W-1:0] LAST_MARK_ADDR = LAST_MARK_ADDR_FULL[MARK_ADDR_W-1:0];
 
   integer e;
   integer m;
 
-  // marked QPNs from failed writebacks
-  reg [MARKS-1:0] mark_valid_reg;
-  reg [`BSR_QPN_W-1:0] mark_qpn_reg[0:MARKS-1];
-  reg [MARK_W-1:0] mark_free;
-  wire mark_room = ~&mark_valid_reg;
+  // bit of a QPN within its mark word
+  function [MARK_WIDTH-1:0] mark_bit;
+    input [MARK_BIT_W-1:0] index;
+    begin
+      mark_bit = {{(MARK_WIDTH - 1) {1'b0}}, 1'b1} << index;
+    end
+  endfunction
 
-  // events raised by failed fills and by marks that find no room
+  // events raised by failed fills
   wire event_push;
   wire event_room;
   wire [`BSR_QPN_W-1:0] event_qpn;
@@ -124,7 +131,6 @@ module bsr_qpc_fill #(
   reg [16:0] low_sum_reg;
   reg [`BSR_ADDR_W-1:0] addr_reg;
   reg marked_reg;
-  reg [MARK_W-1:0] mark_index_reg;
 
   wire [WAITS-1:0] fetch_wants;
   wire [WAITS-1:0] fetch_pick;
@@ -148,8 +154,6 @@ module bsr_qpc_fill #(
   );
 
   reg blocked;
-  reg marked;
-  reg [MARK_W-1:0] mark_index;
 
   always @(*) begin
     fetch_pick_index = {WAIT_W{1'b0}};
@@ -166,23 +170,114 @@ module bsr_qpc_fill #(
         blocked = 1'b1;
       end
     end
-    marked = 1'b0;
-    mark_index = {MARK_W{1'b0}};
-    for (m = 0; m < MARKS; m = m + 1) begin
-      if (mark_valid_reg[m] && mark_qpn_reg[m] == fetch_qpn_reg) begin
-        marked = 1'b1;
-        mark_index = m[MARK_W-1:0];
-      end
+  end
+
+  // Mark RAM, one bit per QPN. A set or a test of a bit reads its word and
+  // writes it back two cycles later, so only one of them runs at a time.
+  localparam [1:0] SET_IDLE = 2'd0;
+  localparam [1:0] SET_READ = 2'd1;
+  localparam [1:0] SET_HOLD = 2'd2;
+  localparam [1:0] SET_WRITE = 2'd3;
+
+  reg sweep_reg;
+  reg [MARK_ADDR_W-1:0] sweep_addr_reg;
+  reg [1:0] set_step_reg;
+  reg [`BSR_QPN_W-1:0] set_qpn_reg;
+  reg clear_reg;
+  reg [MARK_WIDTH-1:0] mark_word_reg;
+  wire [MARK_WIDTH-1:0] mark_rd_data;
+  wire [MARK_ADDR_W-1:0] fetch_mark_word;
+  wire [MARK_ADDR_W-1:0] set_mark_word;
+
+  generate
+    if (MARK_DEPTH > 1) begin : g_mark_words
+      assign fetch_mark_word = fetch_qpn_reg[QPN_W-1:MARK_BIT_W];
+      assign set_mark_word   = set_qpn_reg[QPN_W-1:MARK_BIT_W];
+    end else begin : g_mark_word
+      assign fetch_mark_word = 1'b0;
+      assign set_mark_word   = 1'b0;
     end
-    mark_free = {MARK_W{1'b0}};
-    for (m = MARKS - 1; m >= 0; m = m - 1) begin
-      if (!mark_valid_reg[m]) begin
-        mark_free = m[MARK_W-1:0];
-      end
+  endgenerate
+
+  wire mark_port_free = !sweep_reg && (set_step_reg == SET_IDLE);
+  wire test_start = (fetch_step_reg == FETCH_CHECK) && !blocked && mark_port_free;
+  wire fetch_fire = (fetch_step_reg == FETCH_ISSUE) && m_rd_req_ready;
+
+  // take a set only while no test holds a word
+  assign mark_ready = mark_port_free && !clear_reg && (fetch_step_reg != FETCH_CHECK) &&
+      (fetch_step_reg != FETCH_ADD);
+  wire set_start = mark_insert && mark_ready;
+
+  wire mark_wr_en = sweep_reg || (set_step_reg == SET_WRITE) || clear_reg;
+  reg [MARK_ADDR_W-1:0] mark_wr_addr;
+  reg [MARK_WIDTH-1:0] mark_wr_data;
+
+  always @(*) begin
+    if (sweep_reg) begin
+      mark_wr_addr = sweep_addr_reg;
+      mark_wr_data = {MARK_WIDTH{1'b0}};
+    end else if (set_step_reg == SET_WRITE) begin
+      mark_wr_addr = set_mark_word;
+      mark_wr_data = mark_word_reg | mark_bit(set_qpn_reg[MARK_BIT_W-1:0]);
+    end else begin
+      mark_wr_addr = fetch_mark_word;
+      mark_wr_data = mark_word_reg & ~mark_bit(fetch_qpn_reg[MARK_BIT_W-1:0]);
     end
   end
 
-  wire fetch_fire = (fetch_step_reg == FETCH_ISSUE) && m_rd_req_ready;
+  bsr_ram_1r1w #(
+      .DEPTH(MARK_DEPTH),
+      .WIDTH(MARK_WIDTH)
+  ) u_mark_ram (
+      .clk(clk),
+      .rst(rst),
+      .wr_en(mark_wr_en),
+      .wr_addr(mark_wr_addr),
+      .wr_data(mark_wr_data),
+      .rd_en(test_start || (set_step_reg == SET_READ)),
+      .rd_addr((set_step_reg == SET_READ) ? set_mark_word : fetch_mark_word),
+      .rd_data(mark_rd_data)
+  );
+
+  // Clear every word after reset. Fills and sets wait for the sweep, so
+  // nothing reads a mark left from before the reset.
+  always @(posedge clk) begin
+    if (rst) begin
+      sweep_reg <= 1'b1;
+      sweep_addr_reg <= {MARK_ADDR_W{1'b0}};
+      set_step_reg <= SET_IDLE;
+      clear_reg <= 1'b0;
+    end else begin
+      if (sweep_reg) begin
+        sweep_addr_reg <= sweep_addr_reg + 1'b1;
+        if (sweep_addr_reg == LAST_MARK_ADDR) begin
+          sweep_reg <= 1'b0;
+        end
+      end
+      case (set_step_reg)
+        SET_IDLE: begin
+          if (set_start) begin
+            set_step_reg <= SET_READ;
+          end
+        end
+        SET_READ: set_step_reg <= SET_HOLD;
+        SET_HOLD: set_step_reg <= SET_WRITE;
+        default:  set_step_reg <= SET_IDLE;
+      endcase
+
+      // clear a mark that the test found, in the first cycle of the request
+      clear_reg <= (fetch_step_reg == FETCH_ADD) && mark_rd_data[fetch_qpn_reg[MARK_BIT_W-1:0]];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (set_start) begin
+      set_qpn_reg <= mark_qpn;
+    end
+    if (set_step_reg == SET_HOLD || fetch_step_reg == FETCH_ADD) begin
+      mark_word_reg <= mark_rd_data;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -196,7 +291,11 @@ module bsr_qpc_fill #(
           end
         end
         FETCH_CHECK: begin
-          fetch_step_reg <= blocked ? FETCH_IDLE : FETCH_ADD;
+          if (blocked) begin
+            fetch_step_reg <= FETCH_IDLE;
+          end else if (mark_port_free) begin
+            fetch_step_reg <= FETCH_ADD;
+          end
         end
         FETCH_ADD: begin
           fetch_step_reg <= FETCH_ISSUE;
@@ -221,11 +320,10 @@ module bsr_qpc_fill #(
       end
       FETCH_CHECK: begin
         low_sum_reg <= {1'b0, cfg_ctx_base[23:8]} + {1'b0, fetch_qpn_reg};
-        marked_reg <= marked;
-        mark_index_reg <= mark_index;
       end
       FETCH_ADD: begin
-        addr_reg <= {cfg_ctx_base[63:24] + {39'd0, low_sum_reg[16]}, low_sum_reg[15:0], 8'h00};
+        addr_reg   <= {cfg_ctx_base[63:24] + {39'd0, low_sum_reg[16]}, low_sum_reg[15:0], 8'h00};
+        marked_reg <= mark_rd_data[fetch_qpn_reg[MARK_BIT_W-1:0]];
       end
       default: begin
       end
@@ -241,26 +339,6 @@ module bsr_qpc_fill #(
   assign fetch_valid = fetch_fire;
   assign fetch_entry = fetch_entry_reg;
   assign fetch_force_err = marked_reg;
-
-  // mark table updates
-  always @(posedge clk) begin
-    if (rst) begin
-      mark_valid_reg <= {MARKS{1'b0}};
-    end else begin
-      if (fetch_fire && marked_reg) begin
-        mark_valid_reg[mark_index_reg] <= 1'b0;
-      end
-      if (mark_insert && mark_room) begin
-        mark_valid_reg[mark_free] <= 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (mark_insert && mark_room) begin
-      mark_qpn_reg[mark_free] <= mark_qpn;
-    end
-  end
 
   // read data lands in the fill RAM by entry and beat
   reg [BEAT_W-1:0] beat_reg[0:WAITS-1];
@@ -439,9 +517,7 @@ module bsr_qpc_fill #(
   assign install_tag = out_qpn_reg[QPN_W-1:SET_W];
   assign install_state = out_err_reg ? `BSR_QPS_ERR : context_reg[`BSR_CB_STATE];
 
-  // events from failed fills go first; a mark with no room raises its event at once
-  assign event_push = install_fire && out_err_reg || (mark_insert && !mark_room && !install_busy);
-  assign event_qpn = install_busy ? out_qpn_reg : mark_qpn;
-  assign mark_ready = mark_room || (event_room && !install_busy);
+  assign event_push = install_fire && out_err_reg;
+  assign event_qpn = out_qpn_reg;
 
 endmodule

@@ -42,7 +42,7 @@ The unit is split into these modules:
    * - ``bsr_qpc_victim``
      - victim choice and eviction start
    * - ``bsr_qpc_fill``
-     - context read, fill RAM, fill fan-out, marked QPNs, events
+     - context read, fill RAM, fill fan-out, mark RAM, events
    * - ``bsr_qpc_wb``
      - slice gather, writeback writes, writeback tracking
    * - ``bsr_qpc_outq``
@@ -75,9 +75,6 @@ Parameters
    * - ``WB_ROWS``
      - 4
      - writebacks in flight
-   * - ``MARKS``
-     - 4
-     - QPNs marked by a failed writeback
    * - ``SRC_DEPTH``
      - 5
      - items held per source until their decision
@@ -401,10 +398,35 @@ Errors
 ------
 
 A write error (``s_wr_err_valid``, matched by tag) marks the writeback row.
-When the row completes, its QPN is entered in the marked table. The next fill
-of a marked QPN clears the mark, installs the QP in ERR and sends an event.
-A fill whose read returns an error does the same. If the marked table is
-full, the event is sent at once and the QPN is not marked.
+When the row completes, the QPN's bit is set in the mark RAM, which holds
+one bit for each of the ``2^QPN_W`` QPNs (1,024 words of 64 bits in the
+shipped cache). Every fill reads its QPN's bit. The next fill of a marked
+QPN clears the bit, installs the QP in ERR and sends an event. A fill whose
+read returns an error does the same. Events are sent only at the install of
+a fill.
+
+A set and a fill's test each read the word and write it back two cycles
+later, one at a time:
+
+.. list-table::
+   :header-rows: 1
+
+   * - operation
+     - cycles
+   * - set
+     - accepted, then read, hold, write (``SET_READ``, ``SET_HOLD``,
+       ``SET_WRITE``)
+   * - test
+     - read in the fetch's check step, bit taken in its add step, cleared
+       bit written in the first cycle of the read request
+
+A set is accepted only while no set runs and the fetch engine is not in its
+check or add step and has no clear to write, and a check step passes only
+while no set runs, so two operations never hold one word. Outside the reset
+sweep, a set waits at most three cycles and the fetch engine at most three
+cycles for a set. The row of a failed writeback stays busy until its set is
+accepted, and a fill of its QPN waits for the row, so the fill's test reads
+the word after the set has written it.
 
 A QP installed in ERR this way is not flushed, because the context that the
 fill read is stale or unknown. No ``BSR_LK_QPERR``, ``BSR_LK_STOP`` or
@@ -569,6 +591,9 @@ Memory and flop budget
    * - fill RAM
      - 128 x 512 bits (64 x 1,024), 1R1W
      - one write per read beat, one read per beat at fan-out
+   * - mark RAM
+     - 1,024 x 64 bits, 1R1W
+     - one read and at most one write per fill or failed writeback
    * - source buffers
      - 5 x 422 and 30 x 148 bit flops
      - one write and one read per item
@@ -580,23 +605,26 @@ Synthesis
 ---------
 
 Synthesized on its own in the 200G build (``make synth-units UNITS=bsr_qpc
-BUILD=200g``), with the three error steps, the unit has 263,426 cells,
-57,332 registers, an area of 43,748.0 um\ :sup:`2` and 22
-fakeregfile_128x64 macros (8 for the fill RAM and 7 for each park bank). It
-meets 2,083 ps with 26 ps of slack with wires, clock tree and port buffers
-estimated for layout. The worst path runs from the victim engine's set
-register (``u_victim.set_reg``) to ``stat_evict`` (depth 12). With ideal
-clocks and no buffering the worst path is −393.4 ps. The 400G build was not
-synthesized.
+BUILD=200g``), the unit has 268,817 cells, 57,359 registers, an area of
+46,277.8 um\ :sup:`2` and 30 fakeregfile_128x64 macros (8 each for the fill
+RAM and the mark RAM, and 7 for each park bank). It meets 2,083 ps with 58 ps
+of slack with wires, clock tree and port buffers estimated for layout. The
+worst path runs from the victim engine's set register (``u_victim.set_reg``)
+to ``stat_evict`` (depth 14). With ideal clocks and no buffering the worst
+path is −250.6 ps. The 400G build was not synthesized.
 
 Reset
 -----
 
-Reset clears every valid bit, pin counter, wait entry, list, writeback row,
-mark and pLRU bit. Cached contexts are dropped without writeback. The QP
-states, the fields captured with a wait entry or a writeback row (QPN, slot,
-discard and report flags) and the read error flags of the fill are not reset.
-Each is written before its valid bit or phase lets it be read. While
+Reset clears every valid bit, pin counter, wait entry, list, writeback row
+and pLRU bit. Cached contexts are dropped without writeback. The mark RAM is
+cleared by a sweep that writes one word per cycle from the cycle after
+``rst`` falls (1,024 cycles in the shipped cache). Until it ends, fills
+wait in the fetch engine and failed writebacks in their rows, and items are
+looked up as usual. The QP states, the fields captured with a wait entry or
+a writeback row (QPN, slot, discard and report flags) and the read error
+flags of the fill are not reset. Each is written before its valid bit or
+phase lets it be read. While
 ``rst`` is high every valid and ready output is low. An item offered in the
 first cycle after reset is accepted.
 
