@@ -45,10 +45,10 @@ exist yet says so.
        waiting on it reports success, or the next fill loads a stale context.
      - high
      - The done write number passes an errored write only after its unit has
-       recorded the error. A failed writeback marks the QPN and its next fill
-       moves the QP to ERR.
-     - ``qpc_wb_error`` (writeback), ``resp_slverr`` and ``top_slverr_200g``
-       (placement), ``cq_200g`` and ``top_err_cqe_write`` (CQE write)
+       recorded the error. A failed writeback marks the QPN, however many
+       are marked already, and its next fill moves the QP to ERR.
+     - ``qpc_wb_error`` and ``qpc_marks*`` (writeback), ``resp_slverr`` and
+       ``top_slverr_200g`` (placement), ``cq_200g`` and ``top_err_cqe_write`` (CQE write)
    * - R5
      - A duplicate Atomic matches a replay entry whose value is not yet
        written, and is answered with garbage.

@@ -72,7 +72,12 @@ Features and tests
    * - Context cache
      - ``qpc_*`` unit tests: random items over more QPs than entries, wait
        entry exhaustion on both ports, writeback error, replay order, pinned
-       sets, commands racing items, reset in mid-traffic
+       sets, commands racing items, reset in mid-traffic. ``qpc_marks*``
+       mark 6 to 40 QPs by failed writebacks before any of them fills again,
+       and ``qpc_marks_evict*`` fail the writebacks of half the QPs under
+       random evictions. ``qpc_mark_recreate``, ``qpc_mark_reset`` and
+       ``qpc_*mark_sweep`` end the marks by the recreate sequence and by
+       reset, the last with fills offered in the first cycle after reset
    * - Encapsulation and parsing
      - ``encap_*`` and ``parse_*`` unit tests: headers and ICRC against scapy
        for every opcode, IPv4 and IPv6, VLAN, bad FCS, bad ICRC, runts,

@@ -685,14 +685,8 @@
     drain("xwait: traffic");
   endtask
 
-  // reset in mid-traffic, then an item in the first cycle after reset
-  task automatic test_reset();
-    random_traffic(items / 2, qps, 0);
-    wait_cycles(20);
-    rst <= 1'b1;
-    wait_cycles(4);
-    lost = sent - delivered - drops_seen - declined - net_queue.size() - local_queue[0].size() - local_queue[1].size() -
-        local_queue[2].size() - local_queue[3].size() - local_queue[4].size();
+  // Drop the owners' view of the cache while rst is high
+  function automatic void forget_cache();
     for (int s = 0; s < SLOTS; s++) begin
       view_valid[s] = 0;
       pins_out[s] = 0;
@@ -705,6 +699,17 @@
     foreach (u_host.ctx[q]) begin
       for (int o = 0; o < OWNERS; o++) delivered_total[o*65536+q] = u_host.ctx[q][SLICE_LO[o]+:32];
     end
+  endfunction
+
+  // reset in mid-traffic, then an item in the first cycle after reset
+  task automatic test_reset();
+    random_traffic(items / 2, qps, 0);
+    wait_cycles(20);
+    rst <= 1'b1;
+    wait_cycles(4);
+    lost = sent - delivered - drops_seen - declined - net_queue.size() - local_queue[0].size() - local_queue[1].size() -
+        local_queue[2].size() - local_queue[3].size() - local_queue[4].size();
+    forget_cache();
     $display("reset: %0d items lost in flight", lost);
     send_net(3, 2);
     @(negedge clk);
@@ -1123,6 +1128,198 @@
     $display("waits_full: %0d items of %0d further QPs reached their owners in order", 2 * SOURCES, SOURCES);
   endtask
 
+  // QPs marked by failed writebacks, spread over the mark words
+  int marks;
+
+  function automatic int marked_qpn(int k);
+    if (QPN_W < 16) return 30 + 5 * k;
+    if (k < 5) return 'hF50 + k;
+    return ('h1234 + 2503 * k) % 65536;
+  endfunction
+
+  function automatic void pick_marked(ref int marked[$], input int count);
+    marked.delete();
+    for (int k = 0; k < count; k++) marked.push_back(marked_qpn(k));
+  endfunction
+
+  // Cache each QP and fail the writeback of its INVALIDATE
+  task automatic mark_qps(int marked[$], string label);
+    int events_before;
+    events_before = events_seen;
+    foreach (marked[i]) begin
+      send_local(0, marked[i]);
+      send_local(3, marked[i]);
+      drain($sformatf("%s: QP %0d cached", label, marked[i]));
+      u_host.write_error[marked[i]] = 1;
+      command(`BSR_CMD_INVALIDATE, marked[i], 0, 1);
+      u_host.write_error.delete(marked[i]);
+    end
+    wait_cycles(100);
+    if (events_seen != events_before)
+      fail($sformatf("%s: %0d context events before any fill", label, events_seen - events_before));
+    $display("%s: %0d QPs marked by failed writebacks, no event yet", label, marked.size());
+  endtask
+
+  // Fill each marked QP through items and check that it lands in ERR
+  task automatic fill_marked(int marked[$], string label);
+    int events_before;
+    events_before = events_seen;
+    foreach (marked[i]) begin
+      send_local(0, marked[i]);
+      send_local(3, marked[i]);
+      send_net(marked[i], 2);
+      if (i % 4 == 3) wait_cycles(300);
+    end
+    drain($sformatf("%s: marked QPs filled", label));
+    wait_cycles(100);
+    foreach (marked[i]) begin
+      if (state_of(marked[i]) != `BSR_QPS_ERR) fail($sformatf("%s: QP %0d not in ERR after its fill", label, marked[i]));
+    end
+    if (events_seen - events_before != marked.size())
+      fail($sformatf("%s: %0d context events for %0d marked QPs", label, events_seen - events_before, marked.size()));
+    $display("%s: %0d marked QPs filled in ERR with one event each", label, marked.size());
+  endtask
+
+  // any number of QPs marked at once, each moved to ERR by its own fill
+  task automatic test_marks();
+    int marked[$];
+    pick_marked(marked, marks);
+    mark_qps(marked, "marks");
+    wait_cycles(2000);
+    marked.shuffle();
+    fill_marked(marked, "marks");
+
+    // Evict and refill the QPs in ERR with good writebacks
+    for (int n = 0; n < 2 * SLOTS; n++) send_local(3, 2 + n);
+    drain("marks: QPs in ERR evicted");
+    foreach (marked[i]) send_local(3, marked[i]);
+    drain("marks: QPs in ERR refilled");
+    random_traffic(items, qps, 0);
+    drain("marks: traffic");
+  endtask
+
+  // failed writebacks of evicted QPs under random traffic
+  task automatic test_marks_evict();
+    int failing;
+    failing = 0;
+    for (int q = 2; q < qps + 2; q += 2) begin
+      u_host.write_error[q] = 1;
+      failing++;
+    end
+    $display("marks_evict: writebacks of %0d of %0d QPs fail", failing, qps);
+    random_traffic(items, qps, 0);
+    drain("marks_evict: traffic");
+    $display("marks_evict: %0d context events", events_seen);
+    if (events_seen < 5) fail($sformatf("marks_evict: only %0d context events", events_seen));
+  endtask
+
+  // a marked QP recreated by the firmware sequence comes back live
+  task automatic test_mark_recreate();
+    int marked[$];
+    int delivered_before;
+    int drops_before;
+    int events_before;
+    pick_marked(marked, marks);
+    mark_qps(marked, "mark_recreate");
+    fill_marked(marked, "mark_recreate");
+
+    // Take each QP through RESET and INVALIDATE, write a new context and load it
+    foreach (marked[i]) begin
+      command(`BSR_CMD_MODIFY, marked[i], `BSR_QPS_RESET, 0);
+      command(`BSR_CMD_INVALIDATE, marked[i], 0, 0);
+      u_host.set_state(marked[i], `BSR_QPS_RTS);
+      ref_state[marked[i]] = `BSR_QPS_RTS;
+      mem_state[marked[i]] = `BSR_QPS_RTS;
+      command(`BSR_CMD_LOAD, marked[i], 0, 0);
+    end
+    expect_err_total("mark_recreate: QPs recreated", 0);
+
+    // Deliver packets of the new QPs, then refill them from host memory
+    events_before = events_seen;
+    for (int round = 0; round < 2; round++) begin
+      delivered_before = delivered;
+      drops_before = drops_seen;
+      foreach (marked[i]) begin
+        send_net(marked[i], 2);
+        send_local(3, marked[i]);
+      end
+      drain($sformatf("mark_recreate: round %0d", round));
+      if (drops_seen != drops_before || delivered - delivered_before != 2 * marked.size())
+        fail($sformatf("mark_recreate: %0d of %0d items delivered", delivered - delivered_before, 2 * marked.size()));
+      foreach (marked[i]) command(`BSR_CMD_INVALIDATE, marked[i], 0, 0);
+    end
+    if (events_seen != events_before) fail("mark_recreate: context event after the recreate");
+    $display("mark_recreate: %0d recreated QPs live over two fills each", marked.size());
+    random_traffic(items, qps, 0);
+    drain("mark_recreate: traffic");
+  endtask
+
+  // Pulse reset with nothing in flight and forget the marks in the scoreboard
+  task automatic reset_idle(int marked[$]);
+    @(posedge clk);
+    rst <= 1'b1;
+    wait_cycles(4);
+    forget_cache();
+    foreach (marked[i]) begin
+      expect_err_fill.delete(marked[i]);
+      ref_state[marked[i]] = memory_state_of(marked[i]);
+    end
+    @(negedge clk);
+    rst = 1'b0;
+  endtask
+
+  // reset clears every mark, so each QP fills from host memory
+  task automatic test_mark_reset();
+    int marked[$];
+    int fills_before;
+    pick_marked(marked, marks);
+    mark_qps(marked, "mark_reset");
+    reset_idle(marked);
+    wait_cycles(4000);
+    fills_before = fills;
+    foreach (marked[i]) begin
+      send_local(3, marked[i]);
+      send_net(marked[i], 2);
+    end
+    drain("mark_reset: marked QPs filled after reset");
+    foreach (marked[i]) begin
+      if (state_of(marked[i]) != `BSR_QPS_RTS) fail($sformatf("mark_reset: QP %0d in state %0d", marked[i], state_of(marked[i])));
+    end
+    if (events_seen != 0) fail($sformatf("mark_reset: %0d context events", events_seen));
+    $display("mark_reset: %0d QPs filled live after reset, %0d fills", marked.size(), fills - fills_before);
+    random_traffic(items, qps, 0);
+    drain("mark_reset: traffic");
+  endtask
+
+  // fills that arrive right after reset wait for the marks to be cleared
+  longint reset_end_cycle = 0;
+  longint first_read_cycle = -1;
+
+  task automatic test_mark_sweep();
+    int marked[$];
+    // the last mark word is cleared last
+    for (int k = 0; k < marks; k++) marked.push_back((1 << QPN_W) - 1 - 7 * k);
+    mark_qps(marked, "mark_sweep");
+    reset_idle(marked);
+    reset_end_cycle = cycle;
+    foreach (marked[i]) begin
+      send_local(3, marked[i]);
+      send_net(marked[i], 2);
+    end
+    drain("mark_sweep: QPs offered in the first cycle after reset");
+    $display("mark_sweep: first context read %0d cycles after reset", first_read_cycle - reset_end_cycle);
+    foreach (marked[i]) begin
+      if (state_of(marked[i]) != `BSR_QPS_RTS) fail($sformatf("mark_sweep: QP %0d in state %0d", marked[i], state_of(marked[i])));
+    end
+    if (events_seen != 0) fail($sformatf("mark_sweep: %0d context events", events_seen));
+
+    // Mark them again after the sweep and fill them in ERR
+    mark_qps(marked, "mark_sweep");
+    fill_marked(marked, "mark_sweep");
+    random_traffic(items, qps, 0);
+    drain("mark_sweep: traffic");
+  endtask
+
   initial begin
     s_cmd_valid = 0;
     s_cmd_op = 0;
@@ -1145,6 +1342,7 @@
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("items=%d", items)) items = 2000;
     if (!$value$plusargs("qps=%d", qps)) qps = 3 * SLOTS;
+    if (!$value$plusargs("marks=%d", marks)) marks = 6;
     $display("tb_qpc: test %s, %0d sets, %0d ways, %0d wait entries, %0d items over %0d QPs",
              test_name, SETS, WAYS, WAITS, items, qps);
 
@@ -1176,6 +1374,11 @@
       "load_reset": test_load_reset();
       "load_read": test_load_read();
       "waits_full": test_waits_full();
+      "marks": test_marks();
+      "marks_evict": test_marks_evict();
+      "mark_recreate": test_mark_recreate();
+      "mark_reset": test_mark_reset();
+      "mark_sweep": test_mark_sweep();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
@@ -1194,6 +1397,12 @@
     $finish;
   end
 
-  // Count owner waits. This block comes last, so that the processes above
-  // keep the random streams they had before it was added.
+  // Count owner waits and note the first context read after the reset of
+  // test mark_sweep. These blocks come last, so that the processes above keep
+  // the random streams they had before they were added.
   always @(posedge clk) if (!rst && (|dut.u_lanes.local_owner_wait)) owner_waits++;
+
+  always @(posedge clk) begin : first_read_monitor
+    if (!rst && first_read_cycle < 0 && reset_end_cycle > 0 && m_rd_req_valid && m_rd_req_ready)
+      first_read_cycle = cycle;
+  end
