@@ -74,8 +74,8 @@ Features and tests
        entry exhaustion on both ports, writeback error, replay order, pinned
        sets, commands racing items, reset in mid-traffic. ``qpc_marks*``
        mark 6 to 40 QPs by failed writebacks before any of them fills again,
-       and ``qpc_marks_evict*`` fail the writebacks of half the QPs under
-       random evictions. ``qpc_mark_recreate``, ``qpc_mark_reset`` and
+       and ``qpc_marks_evict*`` fail the writebacks of a new half of the QPs
+       in each of six rounds of random evictions. ``qpc_mark_recreate``, ``qpc_mark_reset`` and
        ``qpc_*mark_sweep`` end the marks by the recreate sequence and by
        reset, the last with fills offered in the first cycle after reset
    * - Encapsulation and parsing

@@ -1198,17 +1198,28 @@
     drain("marks: traffic");
   endtask
 
-  // failed writebacks of evicted QPs under random traffic
+  // failed writebacks of evicted QPs under random traffic, with a new half
+  // of the QPs failing in each round
   task automatic test_marks_evict();
-    int failing;
-    failing = 0;
-    for (int q = 2; q < qps + 2; q += 2) begin
-      u_host.write_error[q] = 1;
-      failing++;
+    int rounds;
+    rounds = 6;
+    for (int round = 0; round < rounds; round++) begin
+      int failing;
+      failing = 0;
+      u_host.write_error.delete();
+      for (int q = 2; q < qps + 2; q++) begin
+        if ($urandom_range(1)) begin
+          u_host.write_error[q] = 1;
+          failing++;
+        end
+      end
+      $display("marks_evict: round %0d, writebacks of %0d of %0d QPs fail", round, failing, qps);
+      random_traffic(items / rounds, qps, 0);
+      drain($sformatf("marks_evict: round %0d", round));
+
+      // Let every write of the round be taken before the failing set changes
+      wait_cycles(600);
     end
-    $display("marks_evict: writebacks of %0d of %0d QPs fail", failing, qps);
-    random_traffic(items, qps, 0);
-    drain("marks_evict: traffic");
     $display("marks_evict: %0d context events", events_seen);
     if (events_seen < 5) fail($sformatf("marks_evict: only %0d context events", events_seen));
   endtask
