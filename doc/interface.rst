@@ -1752,9 +1752,9 @@ when the responder meets a fatal fault, when its context fill fails, and when
 firmware issues ``ERROR`` or ``MODIFY`` to state 6. Each of these moves
 except the failed fill flushes the QP as described below. Each error that the
 requester or the responder reports counts in ``QP_ERR`` and writes an EQE of
-type 1 (QP fatal error, source QPN) to EQ 0. A context fill error writes its
-EQE of type 5 instead, and a firmware command neither counts nor writes an
-EQE.
+type 1 (QP fatal error, source QPN) to EQ 0. A failed or marked context fill
+is not counted and writes its EQE of type 5 instead, and a firmware command
+neither counts nor writes an EQE.
 
 A QP in ERR sends no request packet and answers no received packet. After a
 flush, each of its WQEs still completes, as follows.

@@ -105,19 +105,6 @@ Missed targets and failing tests
        each exactly once, after 470,518 cycles.
        ``top_minrate_write`` passes with its 2,048 Write Only frames one
        every 2.0 cycles, because they take two bus beats.
-   * - ``top_fault_marks_five``, ``_six_set`` and ``_forty``, both builds:
-       a fifth failed context writeback while four are marked
-     - The context cache keeps four QPNs marked by failed writebacks, and
-       the interface specification sets no such limit. When a writeback
-       fails while all four places are taken, the EQE of type 5 is written
-       at once, at the failed ``INVALIDATE``, and the QP is not marked. Its
-       next fill installs the stale context that host memory holds as a
-       live QP in RTS, which sends SQ index 0 again at the PSN of its first
-       send and writes a second CQE with status 0 for it, out of posting
-       order. The fifth QP of five, the fifth and sixth of six in one cache
-       set, and 36 of 40 QPs fail this way. The first four QPs of each row
-       behave as specified. ``top_fault_marks_recreate`` and
-       ``_reset`` pass.
    * - ``top_rd_ird_many_200g`` and ``_400g``: Read requests dropped
      - 64 QPs hold 16 Reads and Atomics each against the responder while 64
        other QPs take Writes and Sends. The engine drops 1,286 of 1,607
