@@ -358,6 +358,8 @@ module bsr_req_tx_items #(
   wire [`BSR_IDX_W-1:0] new_ahead = pos_new - pos_tx;
   wire adv_moves = adv_ahead != 16'd0 && adv_ahead <= new_ahead;
 
+  wire resend_carry = snap_resend && x_end_reason_reg != END_FAIL;
+
   reg [`BSR_TXS_STATUS_W-1:0] end_status;
   reg sess_push;
   reg [`BSR_QPN_W-1:0] sess_qpn;
@@ -454,6 +456,14 @@ module bsr_req_tx_items #(
             END_ORD: end_status = snap_credit_seen ? SESS_MORE : SESS_BLOCKED;
             default: end_status = SESS_IDLE;
           endcase
+
+          // A REWIND can reach a session after it has committed its end. The
+          // resend then passes to the next grant through the slice, keeping
+          // the generation that its prefetch carries, and a resend never
+          // blocks. Only a failed session drops the prefetch.
+          if (resend_carry) begin
+            end_status = SESS_MORE;
+          end
           slice_wr_en = 1'b1;
           slice_wr_data[SL_PSN+:`BSR_PSN_W] = snap_psn;
           slice_wr_data[SL_SSN+:`BSR_SSN_W] = snap_ssn;
@@ -464,9 +474,9 @@ module bsr_req_tx_items #(
           slice_wr_data[SL_ORD_STARTED+:`BSR_TXS_ORD_W] = snap_ord_started;
           slice_wr_data[SL_ORD_WAIT] = x_end_reason_reg == END_ORD && end_status == SESS_BLOCKED;
           slice_wr_data[SL_FENCE_WAIT] = snap_fence;
-          slice_wr_data[SL_RESEND] = 1'b0;
+          slice_wr_data[SL_RESEND] = resend_carry;
           slice_wr_data[SLICE_W+:GEN_W] = snap_gen;
-          if (snap_resend) begin
+          if (snap_resend && !resend_carry) begin
             slice_wr_data[SLICE_W+:GEN_W] = snap_gen + 8'd1;
             gen_wr_en = 1'b1;
             gen_wr_data = snap_gen + 8'd1;

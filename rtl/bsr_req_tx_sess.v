@@ -608,8 +608,10 @@ module bsr_req_tx_sess #(
         resend_reg[fwd_index] <= fwd_resend;
       end
 
+      // a stopped session never resends
       if (fwd_stop_valid) begin
-        stop_reg[fwd_index] <= 1'b1;
+        stop_reg[fwd_index]   <= 1'b1;
+        resend_reg[fwd_index] <= 1'b0;
       end
 
       if (end_push) begin

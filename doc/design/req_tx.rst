@@ -398,13 +398,25 @@ new one. The descriptor then carries ``BSR_TD_PIN_REL`` for the REWIND's pin
 and proceeds in its queue place. The session's own pin is returned later by
 its last packet or a marker.
 
-A prefetch is dropped, and its descriptor voided at the head like a rewound
-packet, in these cases:
+A REWIND can reach a session that has already committed its end, for example
+at its last packet or while the end waits for a WQE fetch. That session sends
+nothing more, so its end passes the resend on instead of dropping it. The item
+pipeline writes bit 189 into the slice, keeps the slot's generation, and
+reports the end as MORE whatever its reason, because a resend never blocks.
+The session of the next GRANT then takes bit 189 and the generation of the
+prefetch, and its first packet patches the pending descriptor as above.
 
-* Another REWIND, an ADVANCE or a fill writes the slot's generation.
+The entry is matched by slot and generation, so it must carry the generation
+that the REWIND writes. Every later generation write of its slot drops it,
+and each of them also voids its descriptor at the head. A prefetch is dropped,
+and its descriptor voided at the head like a rewound packet, in these cases:
+
+* Another REWIND, an ADVANCE that moves the resend position, a FLUSH, a STOP,
+  a payload failure or a fill writes the slot's generation.
 * The candidate does not match the entry (the record and the WQE disagree).
-* The session ends before it sends the candidate (a failed fetch), or a GRANT
-  finds the QP out of RTS. Both advance the generation.
+* The session fails before it sends the candidate (a failed WQE fetch), or a
+  GRANT finds the QP out of RTS with bit 189 set. Both advance the generation.
+  A stopped session clears its resend mark, so its end writes no generation.
 * The pending descriptor is at the queue head, the input waits for ring or
   queue room, and nothing after the head is left to free space. Dropping it
   breaks the wait, and the resend reads its payload again.
