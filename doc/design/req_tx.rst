@@ -608,55 +608,62 @@ beat.
 
 Directed cases are selected with ``+test=NAME``.
 
-========================  ==============================================================
-Case                      Scenario
-========================  ==============================================================
-``advance_resend``        REWIND followed by ADVANCE, resend into reused SQ slots
-``half_window``           A Read whose last response PSN is 2^23 above the oldest PSN
-``pool_mid_message``      A Write keeps sending while the record pool is empty
-``ring_rewind``           REWIND of a QP while the ring is full, its packets are
-                          partly read by a slow encapsulation (held across the rewind
-                          for three read latencies) and its payload reads are in flight
-``ord_limit``             ``MAX_ORD`` of 2 with a Read, an atomic, a Read and a Send.
-                          The second Read waits, a CREDIT that retires no Read leaves
-                          it waiting without a wake, and the first Read's CREDIT
-                          releases it
-``fence``                 A fenced Write with nothing ahead is sent at once, and a
-                          fenced Send waits until the CREDIT of the Read before it
-``read_restart``          REWIND into a 5,000-byte Read at its eighth response PSN,
-                          across the PSN wrap, then the Send after it
-``rewind_prefetch``       REWINDs into a Write at a 480-cycle read latency: a plain
-                          one (at most 8 cycles of the unit's own to the payload
-                          read, first resent descriptor within the latency plus
-                          100), one whose length disagrees with the WQE, and two in
-                          a row (the dropped prefetch must be voided)
-``prefetch_place_reuse``  Two REWINDs in a row drop a prefetch, then 336 more packets
-                          wrap the descriptor queue over its place. None may be voided
-``flush_stop``            A FLUSH of a QP with a 6-packet Send, a Read, a Write, an
-                          atomic and a Send rung together, at a 150-cycle read latency,
-                          right after the GRANT (``+flush_delay`` later in the other
-                          rows). No descriptor of the QP may begin its offer after the
-                          FLUSH is taken (see below), the session must end, and every
-                          pin and read must come back
-``stop_item``             As ``flush_stop``, with a STOP in place of the FLUSH. The
-                          STOP must send no flush range, a new doorbell and GRANT in
-                          ERR must start nothing, and the FLUSH that follows must
-                          send one range
-``payload_fail_stop``     A Send, a Write whose payload read fails, a Send and a Read.
-                          Nothing of the QP may follow the failed packet, and a
-                          later doorbell and GRANT in RTS must start nothing
-``rewind_stale_fetch``    Six WQEs at a 480-cycle read latency and PMTU 256 or 512
-                          (``+pmtu``). Once the first packets are out, a REWIND to the
-                          second PSN arrives while a WQE burst for the later WQEs is
-                          in flight. The first resent descriptor must follow the
-                          REWIND within the latency plus 100 cycles
-``grant_decline``         24 QPs with one Write each and appends held, with the
-                          scheduler's grant limit raised to 64. All 16 sessions wait
-                          on their first append, later GRANTs must be declined, and a
-                          CREDIT for each of the 24 QPs must be taken within 2,000
-                          cycles. The appends are then released and every WQE must
-                          complete
-========================  ==============================================================
+==========================  ==============================================================
+Case                        Scenario
+==========================  ==============================================================
+``advance_resend``          REWIND followed by ADVANCE, resend into reused SQ slots
+``half_window``             A Read whose last response PSN is 2^23 above the oldest PSN
+``pool_mid_message``        A Write keeps sending while the record pool is empty
+``ring_rewind``             REWIND of a QP while the ring is full, its packets are
+                            partly read by a slow encapsulation (held across the rewind
+                            for three read latencies) and its payload reads are in flight
+``ord_limit``               ``MAX_ORD`` of 2 with a Read, an atomic, a Read and a Send.
+                            The second Read waits, a CREDIT that retires no Read leaves
+                            it waiting without a wake, and the first Read's CREDIT
+                            releases it
+``fence``                   A fenced Write with nothing ahead is sent at once, and a
+                            fenced Send waits until the CREDIT of the Read before it
+``read_restart``            REWIND into a 5,000-byte Read at its eighth response PSN,
+                            across the PSN wrap, then the Send after it
+``rewind_prefetch``         REWINDs into a Write at a 480-cycle read latency: a plain
+                            one (at most 8 cycles of the unit's own to the payload
+                            read, first resent descriptor within the latency plus
+                            100), one whose length disagrees with the WQE, and two in
+                            a row (the dropped prefetch must be voided)
+``prefetch_place_reuse``    Two REWINDs in a row drop a prefetch, then 336 more packets
+                            wrap the descriptor queue over its place. None may be voided
+``flush_stop``              A FLUSH of a QP with a 6-packet Send, a Read, a Write, an
+                            atomic and a Send rung together, at a 150-cycle read latency,
+                            right after the GRANT (``+flush_delay`` later in the other
+                            rows). No descriptor of the QP may begin its offer after the
+                            FLUSH is taken (see below), the session must end, and every
+                            pin and read must come back
+``stop_item``               As ``flush_stop``, with a STOP in place of the FLUSH. The
+                            STOP must send no flush range, a new doorbell and GRANT in
+                            ERR must start nothing, and the FLUSH that follows must
+                            send one range
+``payload_fail_stop``       A Send, a Write whose payload read fails, a Send and a Read.
+                            Nothing of the QP may follow the failed packet, and a
+                            later doorbell and GRANT in RTS must start nothing
+``rewind_stale_fetch``      Six WQEs at a 480-cycle read latency and PMTU 256 or 512
+                            (``+pmtu``). Once the first packets are out, a REWIND to the
+                            second PSN arrives while a WQE burst for the later WQEs is
+                            in flight. The first resent descriptor must follow the
+                            REWIND within the latency plus 100 cycles
+``rewind_ending_session``   Six WQEs of 13 packets at a 129- or 480-cycle read
+                            latency. A REWIND to the third packet of the Write with
+                            Immediate is sent as the session commits its end, so it
+                            reaches the ending session. The resend must take the
+                            prefetched payload and follow the REWIND within the
+                            latency plus 100 cycles. With ``+blocked`` a cap of two
+                            WQEs makes that end a blocked one
+``grant_decline``           24 QPs with one Write each and appends held, with the
+                            scheduler's grant limit raised to 64. All 16 sessions wait
+                            on their first append, later GRANTs must be declined, and a
+                            CREDIT for each of the 24 QPs must be taken within 2,000
+                            cycles. The appends are then released and every WQE must
+                            complete
+==========================  ==============================================================
 
 In ``ring_rewind`` the QP's descriptors must continue in PSN order up to one
 jump back to the rewind PSN, after which the whole resend must follow. With

@@ -2008,6 +2008,114 @@ module tb_bsr_req_tx #(
     directed_finish();
   endtask
 
+  // A rewind that reaches a session whose end is already committed keeps its
+  // prefetch. The session ends with the resend still to be sent, and the next
+  // grant of the QP sends it with the prefetched payload.
+  int ending_rewinds = 0;
+  int blocked_rewinds = 0;
+  int patches = 0;
+
+  always @(posedge clk) begin : ending_rewind_monitor
+    if (!rst && u_dut.u_pay.patch_go) patches++;
+    if (!rst && u_dut.u_items.x_valid_reg && u_dut.u_items.x_op_reg == 3'd0 &&
+        u_dut.u_items.x_kind == `BSR_LK_REWIND && u_dut.u_items.fwd_pos_valid &&
+        u_dut.u_sess.ending_reg[u_dut.u_items.fwd_index]) begin
+      ending_rewinds++;
+      if (u_dut.u_sess.end_reason_reg[u_dut.u_items.fwd_index] == 3'd1) blocked_rewinds++;
+    end
+  end
+
+  // With +blocked the cap of two WQEs ends the sessions blocked. A CREDIT that
+  // retires nothing wakes the QP once the first two WQEs are out, and the
+  // REWIND reaches the session that then ends blocked again.
+  task automatic case_rewind_ending_session();
+    packet_t saved[$];
+    int first;
+    int start;
+    int lost;
+    bit queued;
+    bit blocked;
+    blocked = $test$plusargs("blocked");
+    if (blocked) rec_cap = 2;
+    qp_pmtu_code[0] = 1;
+    qp_pmtu[0] = 256;
+    qp_sq_log[0] = 3;
+    ref_psn[0] = 24'h00_7000;
+    model_completion = 1'b0;
+    directed_start(1);
+
+    // six WQEs of 13 packets in one doorbell
+    first = ref_psn[0];
+    post_one(0, `BSR_WQE_SEND, 1024, 64'h0000_00F1_0000_0000);
+    post_one(0, `BSR_WQE_WRITE_IMM, 1024, 64'h0000_00F2_0000_0000);
+    post_one(0, `BSR_WQE_SEND_IMM, 7, 64'h0000_00F3_0000_0000);
+    post_one(0, `BSR_WQE_WRITE, 9, 64'h0000_00F4_0000_0000);
+    post_one(0, `BSR_WQE_SEND, 512, 64'h0000_00F5_0000_0000);
+    post_one(0, `BSR_WQE_SEND, 1, 64'h0000_00F6_0000_0000);
+    saved = expected[0];
+    ring(0);
+
+    // send the two WQEs under the cap and wake the QP
+    if (blocked) begin
+      wait_left(0, 5, 20000, "WQEs under the cap");
+      if (sess_blocked[0] == 0) fail("QP never ended a session blocked on the cap");
+      repeat (200) @(posedge clk);
+      send_credit(0, 0, first, 0);
+    end
+
+    // wait for the session to commit its end
+    start = cycle;
+    forever begin
+      @(negedge clk);
+      if (u_dut.u_sess.commit && u_dut.u_sess.send_end) break;
+      if (cycle - start > 20000) begin
+        fail("the session never ended");
+        break;
+      end
+    end
+
+    // The peer lost the third packet of the Write with Immediate. Send the
+    // REWIND at once, so that it reaches the session before its end does.
+    // The lost packet must have been offered already, so that the next
+    // descriptor with its PSN is the resent one.
+    lost = first + 6;
+    queued = 1'b0;
+    for (int i = 0; i < expected[0].size(); i++) if (expected[0][i].psn == lost) queued = 1'b1;
+    if (queued) fail($sformatf("PSN %06h not yet offered at the rewind", lost));
+    foreach (saved[i]) if (saved[i].psn >= lost) resend[0].push_back(saved[i]);
+    $display("  REWIND to PSN %06h as the session ends", lost);
+    comp_items.push_back(make_item(0, `BSR_LK_REWIND, rewind_body(lost, 512, 2, 1,
+                                                                  `BSR_WQE_WRITE_IMM, 1024,
+                                                                  64'h0000_00F2_0000_0000,
+                                                                  32'h0000_0100)));
+    lost_psn = lost;
+    start = cycle;
+    while (resent_cycle < 0 && cycle - start < 20000) @(negedge clk);
+    $display("  %0d rewinds reached an ending session", ending_rewinds);
+    if (ending_rewinds != 1) fail("the rewind did not reach the ending session");
+    if (blocked && blocked_rewinds != 1) fail("the rewind did not reach a session ending blocked");
+    if (patches != 1)
+      fail($sformatf("%0d resent packets took a prefetched payload, expected 1", patches));
+    $display("  first resent descriptor %0d cycles after the rewind, read latency %0d",
+             resent_cycle - rewind_cycle, lat_max);
+    if (resent_cycle < 0 || resent_cycle - rewind_cycle > lat_max + 100)
+      fail($sformatf("first resent descriptor %0d cycles after the rewind, limit %0d",
+                     resent_cycle - rewind_cycle, lat_max + 100));
+
+    // lift the cap for the WQEs after the resend
+    if (blocked) begin
+      wait_left(0, 5, 20000, "resend under the cap");
+      rec_cap = 1000;
+      send_credit(0, 0, first, 0);
+    end
+
+    wait_left(0, 0, 40000, "resend");
+    send_credit(0, posted[0], ref_psn[0], 0);
+    retired[0] = posted[0];
+    free_pending += posted[0];
+    directed_finish();
+  endtask
+
   // A payload read error stops the QP at once. Nothing of the WQEs behind the
   // failed packet is offered, and a later GRANT, which the cache still sends
   // in RTS until the QP's error is taken, starts nothing.
@@ -2058,6 +2166,7 @@ module tb_bsr_req_tx #(
       "stop_item": case_stop_item();
       "rewind_stale_fetch": case_rewind_stale_fetch();
       "payload_fail_stop": case_payload_fail_stop();
+      "rewind_ending_session": case_rewind_ending_session();
       default: fail({"unknown case ", name});
     endcase
     if (errors != 0) $display("TEST FAILED: %0d errors", errors);
