@@ -1288,6 +1288,27 @@ keep their order, and ``add_read_beat_errors`` fails single beats of a read.
        latency of 40. The peer loses the third packet and NAKs the fourth.
        The first resent packet must leave within 150 cycles plus the read
        latency plus 32 cycles of transit.
+   * - ``top_fault_resend_budget``, ``_480``, ``_first``, ``_last``,
+       ``_mid``, ``_1k``
+     - Six WQEs are rung with one doorbell on a fresh QP, with a write
+       latency of 40. The link loses one packet, and the peer NAKs it when
+       the next one arrives, held back by a delay that grows by one cycle
+       in each round. A row runs 64 rounds on 64 QPs, from a delay of 0.
+       The batch is a Send and a Write with Immediate of 4 packets each, a
+       Send with Immediate of 7 bytes, a Write of 9 bytes, a Send of 2
+       packets and a Send of 1 byte, at a PMTU of 256 and a read latency of
+       129. The first row loses the third packet of the Write with
+       Immediate, ``_first`` and ``_last`` its first and last packet, and
+       ``_1k`` the third at a PMTU of 1,024. ``_480`` loses the third at a
+       read latency of 480, in 32 rounds with delays from 376 cycles.
+       ``_mid`` loses the third of five packets of the fifth WQE of another
+       batch at a read latency of 480, in 32 rounds from a delay of 0. At the
+       MAC port, the first beat of the first resent packet must leave within
+       150 cycles plus the read latency after the last beat of the NAK
+       enters, plus one cycle for each cycle with ``m_axis_tx_tready`` low.
+       Every WQE must complete once, in order and with status 0, and the
+       peer's memory and receive completions must match the model.
+       ``+delay_from`` and ``+delay_to`` set other delays.
    * - ``top_fault_flush_beats``
      - Eight Writes are rung with the scheduler off, then ``ERROR``. The
        beats of SQ slots 2 and 3 return SLVERR. Slots 2 and 3 must complete

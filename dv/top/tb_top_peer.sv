@@ -781,6 +781,7 @@ module tb_top_peer;
   `include "tests_ird.svh"
   `include "tests_soak_peer.svh"
   `include "tests_faults.svh"
+  `include "tests_faults_resend.svh"
 
   initial begin
     #0;
@@ -877,6 +878,12 @@ module tb_top_peer;
       "top_fault_writeback_flush": test_fault_writeback_flush();
       "top_fault_err_order": test_fault_err_order();
       "top_fault_reset_wready": test_fault_reset_wready();
+      "top_fault_resend_budget": test_fault_resend_budget("report", 2, 3, `BSR_PMTU_256, 129, 0, 63);
+      "top_fault_resend_budget_480": test_fault_resend_budget("report", 2, 3, `BSR_PMTU_256, 480, 376, 407);
+      "top_fault_resend_budget_first": test_fault_resend_budget("report", 2, 1, `BSR_PMTU_256, 129, 0, 63);
+      "top_fault_resend_budget_last": test_fault_resend_budget("report", 2, 4, `BSR_PMTU_256, 129, 0, 63);
+      "top_fault_resend_budget_mid": test_fault_resend_budget("tail", 5, 3, `BSR_PMTU_256, 480, 0, 31);
+      "top_fault_resend_budget_1k": test_fault_resend_budget("report", 2, 3, `BSR_PMTU_1024, 129, 0, 63);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (u_dut.u_host.errors != 0) fail($sformatf("%0d register access errors", u_dut.u_host.errors));
