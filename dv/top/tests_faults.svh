@@ -715,12 +715,14 @@
     longint unsigned sent_at;
     bit ok;
     bit [23:0] s;
+    bit [23:0] lost_psn;
     bsr_tb_frame f;
 
     void'($value$plusargs("lose=%d", lose));
     gbn_setup(7, 4, cfg);
     u_dut.u_host.u_mem.set_latency(480, 40);
     s = cfg.sq_psn;
+    lost_psn = s + lose;
     gbn_post(`BSR_WQE_SEND, 1024, 64'hE701);
     gbn_post(`BSR_WQE_WRITE_IMM, 1024, 64'hE702);
     gbn_post(`BSR_WQE_SEND, 100, 64'hE703);
@@ -729,13 +731,13 @@
     gbn_post(`BSR_WQE_SEND, 50, 64'hE706);
     last = model.pkts.size() - 1;
     u_dut.u_host.ring_sq(GBN_QPN);
-    note($sformatf("six WQEs, %0d packets from PSN %h; the peer loses PSN %h", last + 1, s, s + lose));
+    note($sformatf("six WQEs, %0d packets from PSN %h; the peer loses PSN %h", last + 1, s, lost_psn));
 
     // The peer NAKs the packet after the lost one
     for (int k = 0; k <= lose + 1; k++) gbn_expect("first pass", s + k, 20000, at, ok);
     msn = 0;
     foreach (model.pkts[k]) if (k < lose && model.pkts[k].ackreq) msn++;
-    gbn_respond("NAK-sequence", 8'h60, s + lose, msn);
+    gbn_respond("NAK-sequence", 8'h60, lost_psn, msn);
     sent_at = cycle;
 
     // Packets of the first pass may still come before the resend
@@ -747,7 +749,7 @@
       u_link.a2b.take(f, 20000);
       if (f == null) break;
       if (!parse_roce(f.data, h, payload, reason)) continue;
-      if (h.psn == s + lose) begin
+      if (h.psn == lost_psn) begin
         at = cycle;
         break;
       end

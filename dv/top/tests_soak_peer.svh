@@ -297,6 +297,7 @@
     // Connections near the PSN wrap, with every PMTU and ORD
     for (int unsigned i = 0; i < nqp; i++) begin
       qp_cfg_t cfg;
+      soak_qp_t entry;
       int unsigned ords[4] = '{1, 2, 4, 16};
       cfg = peer_cfg(SOAK_QPN + i, SOAK_PEER_QPN + i);
       cfg.pmtu_code = rand_range(`BSR_PMTU_256, `BSR_PMTU_4096);
@@ -307,8 +308,11 @@
       u_dut.u_host.create_qp(cfg);
       model.add_qp(0, cfg);
       u_dut.u_dut.u_ord_check.watch_qp(cfg.qpn, cfg.remote_qpn, cfg.max_ord, pmtu_bytes(cfg.pmtu_code));
-      soak_qps[cfg.qpn] = '{cfg: cfg, expected_psn: cfg.sq_psn, msn: 0, rnr_wait: 0, rnr_psn: 0, rnr_used: 0,
-                            ack_owed: 0, ack_psn: 0, wqes: {}};
+
+      // Start the peer's view of the QP with an empty WQE list
+      entry = '{default: 0, cfg: cfg, expected_psn: cfg.sq_psn, wqes: entry.wqes};
+      entry.wqes.delete();
+      soak_qps[cfg.qpn] = entry;
       soak_engine_qpn[cfg.remote_qpn] = cfg.qpn;
     end
 
