@@ -138,6 +138,7 @@ module bsr_resp_rd #(
   localparam IN_FLIGHT = 3;
   localparam JOB_W = $clog2(NUM_JOBS);
   localparam QUEUE_W = 64;
+  localparam YIELD_W = 4;
   localparam WORD_W = SLICE_W + QUEUE_W;
   localparam CFG_W = `BSR_PD_W + 3 + 5;
 
@@ -181,16 +182,17 @@ module bsr_resp_rd #(
   // fenced snapshots in the order they were fenced
   wire fence_valid;
   wire fence_ready;
-  wire [SLOT_W+SEQ_W-1:0] fence_head;
+  wire [SLOT_W+SEQ_W:0] fence_head;
   wire fence_push;
-  wire [SLOT_W+SEQ_W-1:0] fence_in;
+  wire [SLOT_W+SEQ_W:0] fence_in;
+  wire fence_quiet = fence_head[SLOT_W+SEQ_W];
   wire [SLOT_W-1:0] fence_slot = fence_head[SLOT_W+SEQ_W-1:SEQ_W];
   wire [SEQ_W-1:0] fence_seq = fence_head[SEQ_W-1:0];
   wire [SEQ_W-1:0] fence_gap = s_wr_done_seq - fence_seq;
   wire fence_due = fence_valid && fence_gap != {SEQ_W{1'b0}} && !fence_gap[SEQ_W-1];
 
   bsr_fifo_packed #(
-      .WIDTH(SLOT_W + SEQ_W),
+      .WIDTH(SLOT_W + SEQ_W + 1),
       .DEPTH(NUM_SLOTS),
       .PACK (2)
   ) u_fence_queue (
@@ -225,9 +227,25 @@ module bsr_resp_rd #(
   wire maint_busy = s_fill_valid || s_wb_valid;
   wire admit_open = room && !maint_busy && !rst;
   assign err_take = admit_open && err_pend_reg && s_wr_err_valid;
-  wire take_leave = admit_open && !err_take && fence_due;
-  wire take_end = admit_open && !err_take && !fence_due && jend_valid;
-  wire take_rsp = admit_open && !err_take && !fence_due && !jend_valid && s_rsp_valid && pool_room;
+  wire rsp_offered = s_rsp_valid && pool_room;
+
+  // A quiet fence sends nothing, so it gives way to responses for a bounded time.
+  reg [YIELD_W-1:0] yield_count_reg;
+  wire fence_yield = fence_quiet && rsp_offered && !(&yield_count_reg);
+  wire fence_take = fence_due && !fence_yield;
+
+  wire take_leave = admit_open && !err_take && fence_take;
+  wire take_end = admit_open && !err_take && !fence_take && jend_valid;
+  wire take_rsp = admit_open && !err_take && !fence_take && !jend_valid && rsp_offered;
+
+  always @(posedge clk) begin
+    if (rst || take_leave) begin
+      yield_count_reg <= {YIELD_W{1'b0}};
+    end else if (admit_open && !err_take && fence_due && fence_yield) begin
+      yield_count_reg <= yield_count_reg + 1'b1;
+    end
+  end
+
   wire admit = err_take || take_leave || take_end || take_rsp;
 
   assign s_wr_err_ready = err_take;
@@ -241,7 +259,7 @@ module bsr_resp_rd #(
   wire [1:0] s0_kind = err_take ? EV_ERR : take_leave ? EV_LEAVE : take_end ? EV_END : EV_RSP;
   wire [SLOT_W-1:0] s0_slot = err_take ? err_slot : take_leave ? fence_slot : take_end ?
       jend_slot : s_rsp_slot;
-  wire [SEQ_W-1:0] s0_seq = err_take ? s_wr_err_seq : s_rsp_wait_seq;
+  wire [SEQ_W-1:0] s0_seq = err_take ? s_wr_err_seq : take_leave ? fence_seq : s_rsp_wait_seq;
 
   // stage registers
   reg s1_valid_reg;
@@ -432,6 +450,7 @@ module bsr_resp_rd #(
   wire [MSN_W-1:0] td_msn;
   wire pin_push;
   wire [SEQ_W-1:0] fence_push_seq;
+  wire fence_push_quiet;
   wire qperr_push;
   wire [JOB_W-1:0] free_index;
   wire alloc;
@@ -478,6 +497,7 @@ module bsr_resp_rd #(
       .pin_push(pin_push),
       .fence_push(fence_push),
       .fence_seq(fence_push_seq),
+      .fence_quiet(fence_push_quiet),
       .qperr_push(qperr_push),
       .free_index(free_index),
       .alloc(alloc),
@@ -493,7 +513,7 @@ module bsr_resp_rd #(
       .msn_valid(msn_valid)
   );
 
-  assign fence_in = {s2_slot_reg, fence_push_seq};
+  assign fence_in = {fence_push_quiet, s2_slot_reg, fence_push_seq};
 
   // output queues
   wire ack_valid;

@@ -40,6 +40,7 @@ module bsr_resp_rd_exec #(
     output reg pin_push,
     output reg fence_push,
     output reg [`BSR_WSEQ_W-1:0] fence_seq,
+    output reg fence_quiet,
     output reg qperr_push,
 
     // job pool requests
@@ -145,6 +146,11 @@ module bsr_resp_rd_exec #(
   wire rsp_job = rsp_kind == `BSR_RK_JOB || rsp_kind == `BSR_RK_DUP;
   wire rsp_read = opcode == `BSR_OP_READ_REQ;
 
+  // A quiet fence holds back nothing but the pin, so an eligible snapshot replaces it at once.
+  // The replaced entry still leaves the fence queue first and is then ignored.
+  wire f_open = !f_valid || f_quiet;
+  wire leave_own = f_valid && seq == f_seq;
+
   reg promote;
   reg quiet;
   reg pending;
@@ -162,6 +168,7 @@ module bsr_resp_rd_exec #(
     pin_push = 1'b0;
     fence_push = 1'b0;
     fence_seq = slice[L_SEQ+:SEQ_W];
+    fence_quiet = 1'b0;
     promote = 1'b0;
     quiet = 1'b0;
     pending = 1'b0;
@@ -198,37 +205,40 @@ module bsr_resp_rd_exec #(
         end
 
         EV_LEAVE: begin
-          td_push = !f_quiet;
-          td_syn = f_nak ? f_syn : SYN_ACK;
-          slice_next[F_VALID] = 1'b0;
-          slice_next[F_QUIET] = 1'b0;
-          if (f_quiet) begin
-            // The writes are done, so only an eligible snapshot or a new write needs the slot.
-            promote = l_valid && slice[L_ELIG] && q_jobs == 5'd0;
-            quiet   = l_valid && !slice[L_ELIG] && q_jobs == 5'd0 && slice[L_SEQ+:SEQ_W] != f_seq;
-          end else begin
-            promote = l_valid && q_jobs == 5'd0;
-          end
-          pending = promote || quiet || q_jobs != 5'd0;
+          // an entry whose snapshot was replaced by a later fence only leaves the queue
+          if (leave_own) begin
+            td_push = !f_quiet;
+            td_syn = f_nak ? f_syn : SYN_ACK;
+            slice_next[F_VALID] = 1'b0;
+            slice_next[F_QUIET] = 1'b0;
+            if (f_quiet) begin
+              // The writes are done, so only an eligible snapshot or a new write needs the slot.
+              promote = l_valid && slice[L_ELIG] && q_jobs == 5'd0;
+              quiet   = l_valid && !slice[L_ELIG] && q_jobs == 5'd0 && slice[L_SEQ+:SEQ_W] != f_seq;
+            end else begin
+              promote = l_valid && q_jobs == 5'd0;
+            end
+            pending = promote || quiet || q_jobs != 5'd0;
 
-          // The snapshot may merge later requests, so the NAK names the failed request
-          // itself. Nothing of the QP may leave after it, and every queued job is later.
-          if (err_covered) begin
-            td_push = 1'b1;
-            td_syn = SYN_REM_OP;
-            td_psn = q_err_psn;
-            td_msn = q_err_msn;
-            leave_kill = 1'b1;
-            queue_next[Q_STOP] = 1'b1;
-            slice_next[L_VALID] = 1'b0;
-            promote = 1'b0;
-            quiet = 1'b0;
-            pending = q_jobs != 5'd0;
-          end
-          if (!pending && pin_held) begin
-            td_pin_rel = td_push;
-            pin_push = !td_push;
-            slice_next[PIN_HELD] = 1'b0;
+            // The snapshot may merge later requests, so the NAK names the failed request
+            // itself. Nothing of the QP may leave after it, and every queued job is later.
+            if (err_covered) begin
+              td_push = 1'b1;
+              td_syn = SYN_REM_OP;
+              td_psn = q_err_psn;
+              td_msn = q_err_msn;
+              leave_kill = 1'b1;
+              queue_next[Q_STOP] = 1'b1;
+              slice_next[L_VALID] = 1'b0;
+              promote = 1'b0;
+              quiet = 1'b0;
+              pending = q_jobs != 5'd0;
+            end
+            if (!pending && pin_held) begin
+              td_pin_rel = td_push;
+              pin_push = !td_push;
+              slice_next[PIN_HELD] = 1'b0;
+            end
           end
         end
 
@@ -236,7 +246,7 @@ module bsr_resp_rd_exec #(
           // a job has sent its last response or was dropped
           queue_next[Q_JOBS+:5] = q_jobs - 1'b1;
           queue_next[Q_NEW+:5] = q_new - {4'd0, end_new};
-          promote = !f_valid && l_valid && slice[L_ELIG] && q_jobs == 5'd1;
+          promote = f_open && l_valid && slice[L_ELIG] && q_jobs == 5'd1;
           quiet = !f_valid && l_valid && !slice[L_ELIG] && q_jobs == 5'd1;
           if (end_err) begin
             // the job's NAK has been sent, so nothing after it may leave
@@ -304,7 +314,7 @@ module bsr_resp_rd_exec #(
             slice_next[L_SEQ+:SEQ_W] = seq;
             slice_next[L_COUNT+:8] = count_inc;
           end
-          promote = !f_valid && slice_next[L_VALID] && slice_next[L_ELIG] &&
+          promote = f_open && slice_next[L_VALID] && slice_next[L_ELIG] &&
               queue_next[Q_JOBS+:5] == 5'd0;
           quiet = !f_valid && slice_next[L_VALID] && !slice_next[L_ELIG] &&
               queue_next[Q_JOBS+:5] == 5'd0 && (pin || pin_held);
@@ -324,7 +334,7 @@ module bsr_resp_rd_exec #(
       // fence the latest snapshot
       fence_seq = slice_next[L_SEQ+:SEQ_W];
       if (promote) begin
-        fence_push = 1'b1;
+        fence_push = !slice_next[F_VALID] || slice_next[L_SEQ+:SEQ_W] != slice_next[F_SEQ+:SEQ_W];
         slice_next[F_VALID] = 1'b1;
         slice_next[F_QUIET] = 1'b0;
         slice_next[F_NAK] = slice_next[L_NAK];
@@ -342,6 +352,7 @@ module bsr_resp_rd_exec #(
       // so that a failed write still finds the slot and is answered.
       if (quiet) begin
         fence_push = 1'b1;
+        fence_quiet = 1'b1;
         slice_next[F_VALID] = 1'b1;
         slice_next[F_QUIET] = 1'b1;
         slice_next[F_SEQ+:SEQ_W] = slice_next[L_SEQ+:SEQ_W];
@@ -355,8 +366,8 @@ module bsr_resp_rd_exec #(
   assign alloc_ring_index = ring_idx;
   assign alloc_pred_valid = q_jobs != 5'd0;
   assign alloc_pred = q_tail;
-  assign alloc_fence_wait = f_valid;
-  assign leave_valid = valid && kind == EV_LEAVE;
+  assign alloc_fence_wait = f_valid && !f_quiet;
+  assign leave_valid = valid && kind == EV_LEAVE && leave_own;
   assign msn_valid = valid && kind == EV_RSP && rsp_kind == `BSR_RK_ACK && !q_stop &&
       q_jobs != 5'd0;
 

@@ -91,7 +91,9 @@ Slice pipeline
 --------------
 
 One event enters per cycle, in this priority: a write error, a fenced snapshot whose writes are
-complete, a job end from ``bsr_resp_rd_jobs``, and an entry of ``s_rsp_*``. Each event reads the
+complete, a job end from ``bsr_resp_rd_jobs``, and an entry of ``s_rsp_*``. A quiet fence (see
+ACK snapshots) gives way to an entry of ``s_rsp_*`` for up to 15 cycles and then takes its turn,
+because it sends nothing and the receive side stalls while its entry waits. Each event reads the
 slot's word at S0, takes the bypass of the last write at S1, and executes and writes back at S2.
 The word is 256 bits. The low 192 bits are the slice that is filled and written back, and the
 top 64 bits hold queue state, which a fill clears and a writeback drops. An event is admitted
@@ -153,8 +155,9 @@ The syndrome field of an ACK entry is ignored. An ACK leaves with syndrome ACK a
 credit code (``BSR_CREDIT_INVALID``), and a NAK with the syndrome of its entry. Either carries
 the MSN of its entry.
 
-A fenced snapshot enters a queue of slot and write number. The head leaves when the write done
-number has passed its write number, and the descriptor is sent from the slice. The latest
+A fenced snapshot enters a queue of slot, write number and a quiet flag. The head leaves when the
+write done number has passed its write number, and the descriptor is sent from the slice. A leave
+acts only when its write number equals ``F_SEQ``, and any other leave changes nothing. The latest
 snapshot is then fenced, whether it is eligible or not, if JOBS is zero. So under a steady
 stream an ACK leaves about once per write latency, and every NAK, RNR included, waits for the
 writes of every request below it.
@@ -162,10 +165,18 @@ writes of every request below it.
 A latest snapshot that is not eligible, with no fenced snapshot and no job ahead of it, is
 fenced quietly. The queue entry takes ``L_SEQ``, ``F_VALID`` and ``F_QUIET`` are set, and the
 snapshot itself stays in the latest fields. A quiet leave sends nothing. The latest snapshot is
-then fenced if it has become eligible, fenced quietly again if it has merged a later write, and
+then fenced if it is eligible, fenced quietly again if it has merged a later write, and
 otherwise left alone. So a slot is pinned until the writes of every ACK it holds are done, and a
 snapshot that only waits for more ACKs holds no pin. A QP moved to ERR after a Send First without
 AckReq therefore leaves no pin behind.
+
+A quiet fence holds back nothing but the pin. A latest snapshot that becomes eligible while one
+is present is fenced at once in its place, exactly as if no fence were present. It takes a new
+queue entry unless its write number equals ``F_SEQ``, and the quiet entry then leaves first and
+changes nothing. No job is held behind a quiet fence. Every job already waits for the writes
+below it by its own wait number (see Job pool and read execution), so a Read still reads its data
+after every earlier placement write of the QP, and an Atomic or a duplicate after every write
+issued before its release.
 
 Placement write errors
 ----------------------
@@ -197,8 +208,8 @@ previous newest job (``TAIL``) as its predecessor when ``JOBS`` is not zero, and
 - for a new Read or Atomic the latest snapshot is dropped, because the job's first response
   carries an AETH that acknowledges every earlier request of the QP. A duplicate has a lower PSN,
   so the snapshot stays and leaves after the duplicate's responses;
-- the job is held behind the fenced snapshot when one is present, and is released when that
-  snapshot leaves;
+- the job is held behind the fenced snapshot when one is present and not quiet, and is released
+  when that snapshot leaves;
 - ``JOBS`` rises by one, and ``NEW`` too for a new Read or Atomic.
 
 ACKs and NAKs of later PSNs collect in the latest snapshot while ``JOBS`` is not zero, and they
@@ -546,6 +557,13 @@ macros. Its worst path is ``u_serve.u_jobs.p1_job_reg`` to ``u_serve.u_pay.ring_
 the path from ``s_wr_done_seq`` to the job RAM now has 91 ps. The 400G run meets with 23 ps on
 the path from ``u_serve.u_pay.u_xlate_queue.rd_ptr_reg`` to ``m_mchk_len``, which the change does
 not touch, with 138,551 cells, 28,839 registers and 189 macros.
+
+The quiet flag of the fence queue, the yield of a quiet fence and the replacement of a quiet
+fence were synthesized in the 200G build only (``make synth-units UNITS=bsr_resp_rd
+BUILD=200g``). The unit meets 2,083 ps with 35 ps of estimated slack (-626 ps before buffering),
+with 134,410 cells, 28,092 registers and 125 macros, and its worst path is ``s_wr_done_seq`` to
+the job RAM. The same run of the design before them gave 25 ps (-576 ps before buffering) on
+``u_serve.u_pay.u_xlate_queue.rd_ptr_reg`` to ``m_mchk_len``.
 
 Waiting list and yield (not built)
 ----------------------------------

@@ -142,7 +142,11 @@ module bsr_resp_rd_checker (
     input logic s2_valid_reg,
     input logic [1:0] s2_kind_reg,
     input logic [191:0] s2_slice_reg,
-    input logic [4:0] s2_jobs
+    input logic [15:0] s2_seq_reg,
+    input logic [4:0] s2_jobs,
+    input logic td_push,
+    input logic pin_push,
+    input logic fence_push
 );
 
   a_td_held :
@@ -154,6 +158,11 @@ module bsr_resp_rd_checker (
   a_leave_has_fence :
   assert property (@(posedge clk) disable iff (rst) s2_valid_reg && s2_kind_reg == 2'd1 |->
       s2_slice_reg[0]);
+
+  // a leave of a replaced quiet fence changes nothing
+  a_replaced_leave_idle :
+  assert property (@(posedge clk) disable iff (rst) s2_valid_reg && s2_kind_reg == 2'd1 &&
+      s2_seq_reg != s2_slice_reg[73:58] |-> !td_push && !pin_push && !fence_push);
 
   // a fenced snapshot or a queued job always keeps a pin on its slot
   a_pending_pinned :
@@ -198,7 +207,11 @@ bind bsr_resp_rd bsr_resp_rd_checker u_bsr_resp_rd_checker (
     .s2_valid_reg(s2_valid_reg),
     .s2_kind_reg(s2_kind_reg),
     .s2_slice_reg(s2_slice_reg),
-    .s2_jobs(s2_queue_reg[4:0])
+    .s2_seq_reg(s2_seq_reg),
+    .s2_jobs(s2_queue_reg[4:0]),
+    .td_push(td_push),
+    .pin_push(pin_push),
+    .fence_push(fence_push)
 );
 
 bind bsr_resp_rx_fetch bsr_resp_rx_fetch_checker #(
