@@ -210,6 +210,13 @@ The tests without a build suffix run the 200G build.
        held write, as when the QP is moved to ERR after the Send First. Each
        slot must hold no pin once the unit is idle and must be written back
        with no fenced snapshot and no pin.
+   * - ``resp_rd_spec_quiet_job``, ``_400g``
+     - With ``ACK_COALESCE`` 4 and B responses 300 cycles late, a Send without
+       AckReq whose placement write is held for 400 cycles and a
+       Fetch-and-Add of the same QP behind it, while 60 Sends of a second QP
+       keep the host writing. The Atomic Acknowledge must leave within 450
+       cycles of the release of the held write, so the Atomic waits only for
+       the writes issued before it.
    * - ``resp_rd_spec_random_s1``, ``_s2``, ``_s3``, ``_400g``
      - A random mix on four QPs of Reads, Atomics, Sends, sequence and RNR
        NAK entries, duplicates of recent Reads and Atomics and duplicates that

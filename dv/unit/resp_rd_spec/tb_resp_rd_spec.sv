@@ -303,6 +303,7 @@ module tb_resp_rd_spec;
       "werr": test_write_error();
       "werr_psn": test_write_error_psn();
       "pin_err": test_pin_in_error();
+      "quiet_job": test_quiet_job();
       "random": test_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -1136,6 +1136,63 @@
   endtask
 
   //--------------------------------------------------------------------------
+  // Jobs behind an ACK that waits to be coalesced
+
+  // The ACK of a Send without AckReq holds the slot until its write is done. An Atomic of
+  // the QP that arrives meanwhile must wait for the writes issued before it, not for the
+  // writes issued before that write completes.
+  task automatic test_quiet_job();
+    qp_c qp;
+    qp_c other;
+    longint unsigned word;
+    longint admitted;
+    longint released;
+    int atomic_psn;
+    int held;
+    int index;
+    ack_coalesce = 8'd4;
+    write_latency_min = 300;
+    write_latency_max = 300;
+    new_qp(qp, 93, 16'h0903, 2, 16, 0, 24'h00_0400, 1);
+    new_qp(other, 94, 16'h0904, 2, 16, 0, 24'h00_0500, 1);
+    word = word_va(qp, 0);
+    init_word(qp, word, 64'h55);
+
+    $display("resp_rd_spec: cycle %0d: Send without AckReq, its write held", cycle);
+    do_send(qp, 0, 1, 1);
+    held = last_placed;
+    atomic_psn = next_psn[qp.id];
+    do_atomic(qp, OP_FETCH_ADD, word, 64'h1, 0);
+    admitted = cycle;
+
+    // keep the host busy with Sends of another QP
+    $display("resp_rd_spec: cycle %0d: Sends of another QP while the write is held", cycle);
+    fork
+      for (int i = 0; i < 60; i++) begin
+        do_send(other, i == 59, 1);
+        wait_cycles(10);
+      end
+    join_none
+    wait_cycles(400);
+    release_write(held);
+    released = cycle;
+    $display("resp_rd_spec: cycle %0d: held write released", cycle);
+    wait fork;
+    drain("Atomic behind a waiting ACK");
+
+    // The Atomic's own result and ring entry take one write latency after the release.
+    index = find_td(qp.slot, atomic_psn, 0);
+    if (index < 0) fail("no Atomic Acknowledge");
+    else if (td_log[index].cycle - released > 450)
+      fail($sformatf("Atomic Acknowledge %0d cycles after the held write was released, expected at most 450",
+                     td_log[index].cycle - released));
+    else $display("resp_rd_spec: Atomic Acknowledge %0d cycles after the held write was released",
+                  td_log[index].cycle - released);
+    write_latency_min = 10;
+    write_latency_max = 40;
+  endtask
+
+  //--------------------------------------------------------------------------
   // Random mix over several QPs
 
   task automatic test_random();
