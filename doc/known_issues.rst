@@ -61,27 +61,22 @@ Missed targets and failing tests
        still drop frames for lack of room, and after the first drop of a QP
        the scripted peer resends nothing, so its later Sends are out of
        sequence. The figures below come from ``make test
-       T='^top_minrate_(send|send_cqs|send0_cqs|send_1k|mix)$'``, with AW
+       T='^top_minrate_(send|send_cqs|send0_cqs|send_1k|mix)'``, with AW
        busy counted while the frames arrive.
 
        ==================================== ======= ======= =====================
        row                                  dropped AW busy most writes, reads
                                                             in flight
        ==================================== ======= ======= =====================
-       ``top_minrate_send``, one receive CQ 29      68.9%   451, 182
-       ``top_minrate_send_cqs``             14      82.3%   475, 182
-       ``top_minrate_send0_cqs``            34      27.5%   244, 171
-       ``top_minrate_send_1k``, 1,024 QPs   2,745   1.5%    30, 17
+       ``top_minrate_send``, one receive CQ 21      77.3%   461, 177
+       ``top_minrate_send_cqs``             10      85.1%   486, 172
+       ``top_minrate_send0_cqs``            17      32.1%   327, 182
+       ``top_minrate_send_1k``, 1,024 QPs   2,737   1.5%    30, 17
        ``top_minrate_mix``                  none    67.1%   361, 116
        ==================================== ======= ======= =====================
 
-       The Send rows dropped 21, 10, 31 and 2,741 frames before
-       ``bsr_resp_rd`` returned the pin of an ACK that waits to be coalesced
-       once its writes are done. Since then a job that arrives while such an
-       ACK holds the slot waits for those writes, and ``top_minrate_send``
-       drops 29 with only that change on its parent commit. Before receive
-       WQE reads were delivered as one arrival per read, these rows dropped
-       832, 832, 831 and 596 frames and kept 16 reads in flight.
+       Before receive WQE reads were delivered as one arrival per read, these
+       rows dropped 832, 832, 831 and 596 frames and kept 16 reads in flight.
        In ``top_minrate_send`` the responder now takes 1.5 events per Send
        (0.93 a cycle), and what holds the Sends is the host write path. Probes
        bound into the top for one run of the row (not kept in the repository)
