@@ -105,22 +105,6 @@ Missed targets and failing tests
        each exactly once, after 470,518 cycles.
        ``top_minrate_write`` passes with its 2,048 Write Only frames one
        every 2.0 cycles, because they take two bus beats.
-   * - Resend after a NAK-sequence that meets the end of a running batch
-     - The target of 150 cycles plus one host read latency is missed. Nine
-       ``top_fault_resend_budget*`` rows fail (every row but ``_mid`` and
-       ``_1k_200g``). In each, most rounds are within the budget (216 cycles
-       at 200G and 214 at 400G with a read latency of 129, 567 and 565 with
-       480), but a NAK that arrives in one of a few single cycles late in the
-       first pass, while later WQEs of the batch are still being fetched or
-       read, delays the first resent packet far longer. At a read latency of
-       129 these take 377 and 519 cycles at 200G (NAK 41, 46 and 47 cycles
-       after the packet it answers) and 372 to 521 at 400G, against 279. At
-       480 they take 1,079 and 1,572 cycles at 200G and 1,074 to 1,568 at
-       400G, against 630. In the one such round whose host reads were
-       traced (200G, NAK 46 cycles late), the payload read of the first
-       resent packet was issued twice, 161 cycles apart, the second after
-       another read of the send queue. Every WQE still completes once with
-       status 0, and the peer's memory matches the model.
    * - ``top_rd_ird_many_200g`` and ``_400g``: Read requests dropped
      - 64 QPs hold 16 Reads and Atomics each against the responder while 64
        other QPs take Writes and Sends. The engine drops 1,286 of 1,607

@@ -236,6 +236,10 @@ module bsr_req_tx_sess #(
   reg s2_valid_reg;
   reg s3_valid_reg;
   reg s4_valid_reg;
+  reg s1_moved_reg;
+  reg s2_moved_reg;
+  reg s3_moved_reg;
+  reg s4_moved_reg;
   reg [SESS_W-1:0] s1_index_reg;
   wire [IDX_W-1:0] s1_tx = tx_reg[s1_index_reg];
   wire [511:0] wqe_even;
@@ -359,8 +363,13 @@ module bsr_req_tx_sess #(
   wire [2:0] ap_count;
   wire [SESS_W:0] end_count;
 
+  // A move in the pick cycle reaches S1 before its reads, so the generation
+  // read there is already the new one. Mark that packet stale here instead,
+  // because its empty buffer would otherwise end the session.
   wire fwd_move = fwd_pos_valid || fwd_stop_valid;
-  wire s4_stale = s4_gen_reg != gen_reg[s4_index_reg] || (fwd_move && fwd_index == s4_index_reg);
+  wire pick_moved = fwd_move && fwd_index == pick_index;
+  wire s4_stale = s4_moved_reg || s4_gen_reg != gen_reg[s4_index_reg] ||
+      (fwd_move && fwd_index == s4_index_reg);
   wire s4_quantum_spent = s4_quantum_reg[33] || s4_quantum_reg == 34'd0;
   wire no_credit = credits_reg == {CREDIT_W{1'b0}};
 
@@ -644,6 +653,10 @@ module bsr_req_tx_sess #(
   // so they take no reset. Later writes take priority, as above.
   always @(posedge clk) begin
     s1_index_reg <= pick_index;
+    s1_moved_reg <= pick_moved;
+    s2_moved_reg <= s1_moved_reg;
+    s3_moved_reg <= s2_moved_reg;
+    s4_moved_reg <= s3_moved_reg;
 
     if (commit && send_end) begin
       end_reason_reg[s4_index_reg] <= end_reason;

@@ -220,8 +220,12 @@ ends with a pin marker instead, so the packet's descriptor stays free to carry
 the REWIND's pin.
 
 A commit that finds its output FIFO full is dropped, and the session is
-picked again later. A commit whose session was rewound after the pick is
-dropped the same way.
+picked again later. A commit whose session was rewound or stopped after the
+pick, or in the pick cycle itself, is dropped the same way. A move in the pick
+cycle is marked at S1, because S1 already reads the new generation and the
+emptied WQE buffer. Without the mark the packet would look like an idle
+session and end it, and the resend would wait for the rewound WQE fetch, a
+new GRANT and a second fetch.
 
 Opcodes follow the WQE kind and position: First, Middle, Last and Only for
 Send, Send with Immediate, Write and Write with Immediate, one packet for Read
@@ -657,6 +661,11 @@ Case                        Scenario
                             prefetched payload and follow the REWIND within the
                             latency plus 100 cycles. With ``+blocked`` a cap of two
                             WQEs makes that end a blocked one
+``rewind_at_pick``          One 160-packet Send at a 129- or 480-cycle read latency
+                            and a large quantum. A REWIND to the third PSN is timed so
+                            that its forward meets a pick of the session. The session
+                            must not end idle, and the first resent descriptor must
+                            follow the REWIND within the latency plus 100 cycles
 ``grant_decline``           24 QPs with one Write each and appends held, with the
                             scheduler's grant limit raised to 64. All 16 sessions wait
                             on their first append, later GRANTs must be declined, and a

@@ -2116,6 +2116,94 @@ module tb_bsr_req_tx #(
     directed_finish();
   endtask
 
+  // A REWIND forwarded in the cycle that picks its session must not end the
+  // session. The pick saw the old buffer and S1 sees the emptied one, so the
+  // packet would read as an idle session and the resend would wait for a
+  // second grant and a second WQE read. The case times the REWIND onto a pick
+  // from the item latency of a CREDIT and the five-cycle pick period of a
+  // session that sends without a break.
+  int last_pick = -1;
+  int credit_fwd_cycle = -1;
+  int pick_rewinds = 0;
+  int idle_ends = 0;
+
+  always @(posedge clk) begin : pick_rewind_monitor
+    if (!rst && u_dut.u_sess.pick_valid && u_dut.u_sess.pick_index == 0) last_pick = cycle;
+    if (!rst && u_dut.u_items.fwd_credit_valid && credit_fwd_cycle < 0) credit_fwd_cycle = cycle;
+    if (!rst && u_dut.u_items.fwd_pos_valid && u_dut.u_sess.pick_valid &&
+        u_dut.u_sess.pick_index == u_dut.u_items.fwd_index)
+      pick_rewinds++;
+    if (!rst && rewind_cycle >= 0 && resent_cycle < 0 && u_dut.u_sess.commit &&
+        u_dut.u_sess.send_end && u_dut.u_sess.s4_idle_reg)
+      idle_ends++;
+  end
+
+  task automatic case_rewind_at_pick();
+    packet_t saved[$];
+    int first;
+    int lost;
+    int start;
+    int pushed;
+    int item_latency;
+    logic [`BSR_LI_BODY_W-1:0] body;
+    qp_pmtu_code[0] = 1;
+    qp_pmtu[0] = 256;
+    qp_sq_log[0] = 3;
+    ref_psn[0] = 24'h00_8000;
+    model_completion = 1'b0;
+    directed_start(1);
+
+    // one long Send keeps the session picked every five cycles
+    first = ref_psn[0];
+    post_one(0, `BSR_WQE_SEND, 160 * 256, 64'h0000_00E1_0000_0000);
+    post_one(0, `BSR_WQE_SEND, 1, 64'h0000_00E2_0000_0000);
+    saved = expected[0];
+    ring(0);
+    wait_left(0, 156, 20000, "first packets");
+
+    // measure the item latency with a CREDIT that retires nothing
+    body = '0;
+    body[`BSR_LB_CREDIT_PSN] = 24'(first);
+    @(negedge clk);
+    if (cycle - last_pick > 5) fail("the session is not picked once the first packets are out");
+    credit_fwd_cycle = -1;
+    pushed = cycle;
+    comp_items.push_back(make_item(0, `BSR_LK_CREDIT, body));
+    while (credit_fwd_cycle < 0 && cycle - pushed < 1000) @(negedge clk);
+    item_latency = credit_fwd_cycle - pushed;
+    $display("  item to forward %0d cycles", item_latency);
+    if (credit_fwd_cycle < 0) fail("the CREDIT was never forwarded to the session");
+
+    // place the REWIND's forward on a pick
+    @(negedge clk);
+    while ((cycle + item_latency - last_pick) % 5 != 0) @(negedge clk);
+    lost = first + 2;
+    foreach (saved[i]) if (saved[i].psn >= lost) resend[0].push_back(saved[i]);
+    $display("  REWIND to PSN %06h, forward due on a pick", lost);
+    comp_items.push_back(make_item(0, `BSR_LK_REWIND, rewind_body(lost, 512, 1, 0, `BSR_WQE_SEND,
+                                                                  160 * 256,
+                                                                  64'h0000_00E1_0000_0000,
+                                                                  32'h0000_0100)));
+    lost_psn = lost;
+    start = cycle;
+    while (resent_cycle < 0 && cycle - start < 20000) @(negedge clk);
+    $display("  %0d rewinds forwarded on a pick, %0d idle session ends before the resend",
+             pick_rewinds, idle_ends);
+    if (pick_rewinds != 1) fail("the rewind was not forwarded on a pick of its session");
+    if (idle_ends != 0) fail("the session ended idle with its rewound WQE still to fetch");
+    $display("  first resent descriptor %0d cycles after the rewind, read latency %0d",
+             resent_cycle - rewind_cycle, lat_max);
+    if (resent_cycle < 0 || resent_cycle - rewind_cycle > lat_max + 100)
+      fail($sformatf("first resent descriptor %0d cycles after the rewind, limit %0d",
+                     resent_cycle - rewind_cycle, lat_max + 100));
+
+    wait_left(0, 0, 40000, "resend");
+    send_credit(0, posted[0], ref_psn[0], 0);
+    retired[0] = posted[0];
+    free_pending += posted[0];
+    directed_finish();
+  endtask
+
   // A payload read error stops the QP at once. Nothing of the WQEs behind the
   // failed packet is offered, and a later GRANT, which the cache still sends
   // in RTS until the QP's error is taken, starts nothing.
@@ -2167,6 +2255,7 @@ module tb_bsr_req_tx #(
       "rewind_stale_fetch": case_rewind_stale_fetch();
       "payload_fail_stop": case_payload_fail_stop();
       "rewind_ending_session": case_rewind_ending_session();
+      "rewind_at_pick": case_rewind_at_pick();
       default: fail({"unknown case ", name});
     endcase
     if (errors != 0) $display("TEST FAILED: %0d errors", errors);
