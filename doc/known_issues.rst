@@ -191,13 +191,13 @@ Missed targets and failing tests
        section Equivalence of the units).
    * - Timing at 480 MHz for the whole top
      - Met only by estimates with small margins. On the RTL of commit
-       ``818d38e``, ``make synth`` meets 2,083 ps with 2 ps at 200G and
-       41 ps at 400G, both on the execute stage of ``bsr_req_comp``. Its
-       parent ``7662400`` missed by 20 ps at 400G on the receive pipeline
+       ``0c55167``, ``make synth`` meets 2,083 ps with 24 ps at 200G and
+       16 ps at 400G, both on the execute stage of ``bsr_req_comp``. The
+       RTL of ``7662400`` missed by 20 ps at 400G on the receive pipeline
        of ``bsr_resp_rx``, from ``u_pipe.s2_srqn_reg`` to the write data of
-       ``u_pipe.u_ctx_ram``, a path that neither commit changed, so
+       ``u_pipe.u_ctx_ram``, a path that the next commit did not change, so
        margins of this size are within the error of the estimate (Synthesis,
-       section Current result). Both runs time ``rst`` with its input delay.
+       section Current result). These runs time ``rst`` with its input delay.
        ``make synth`` does not fail on a negative slack. Layout and hold
        timing have not been run on these netlists, and the whole-top
        netlists have not been checked for equivalence in one piece.
@@ -566,6 +566,41 @@ Weaknesses
        queue of ``bsr_req_tx``, a session of the QP can still commit packets,
        and those whose offer to encapsulation begins before the item pipeline
        takes the STOP are sent.
+   * - Resend behind a session end that waits for a WQE fetch
+     - A session hands its end to the item pipeline only when none of its
+       WQE reads is in flight. When a session has already committed its end
+       (a spent grant, or a blocked, pool or ORD end at a WQE start) with a
+       WQE read in flight and a REWIND then reaches it, the resend that the
+       end passes to the next grant waits for that stale read, which can add
+       up to one host read latency to the 150 cycles plus one read latency.
+       This was found by reading ``bsr_req_tx_sess``. No test reaches it, and
+       the ``top_fault_resend_budget`` rows pass. The end cannot simply stop
+       waiting, because a new session on the same index could then take the
+       stale beats (the fetch check compares generations only).
+   * - NAK arrival windows of the resend budget rows
+     - The ``top_fault_resend_budget`` rows sweep the NAK's arrival over 32
+       or 64 cycles, and the windows in which a race of ``bsr_req_tx`` showed
+       were one or two cycles wide. A change of the transmit timing can move
+       a window of another race out of the swept range.
+   * - Budget of ``top_resend_timeout``
+     - The row checks one tick plus 150 cycles, one read latency and 32
+       cycles from the deadline to the first resent packet. By the rule of
+       the interface specification (Retransmission) the expiry of a cached
+       context may reach the cache up to about 270 cycles later than one tick
+       after its deadline. The row passes because of the timer row of its QP
+       and the phase of its arm, so a change of either can fail it without a
+       fault.
+   * - ACK that replaces a quiet fence
+     - An ACK that becomes due while a quiet fence of its QP (an ACK waiting
+       to be coalesced, whose pin is returned when its writes are done)
+       covers the same write number takes that fence's place, and quiet
+       entries give way to response entries for up to 15 cycles, so such an
+       ACK can leave up to 15 cycles late.
+   * - Mark RAM of failed writebacks
+     - The unit rows check marks set while fills test other words and the
+       mutant that lets a set overlap a fill's test. A set taken in the cycle
+       in which a fill writes back a cleared mark bit was not forced on its
+       own.
    * - Rewind after a long record walk
      - When the NAK's PSN lies far into a QP's record list, each record
        retired or passed before the rewind costs three cycles, which at the

@@ -71,15 +71,16 @@ is not in the libraries.
 Current result
 --------------
 
-Both builds of the RTL of commit ``818d38e`` were synthesized whole with
+Both builds of the RTL of commit ``0c55167`` were synthesized whole with
 ``rst`` timed, at the same time, with ``make synth BUILDS=200g`` and ``make
-synth BUILDS=400g`` on a machine shared with a CI run. The 200G build meets
-2,083 ps with 2 ps and the 400G build with 41 ps, both on the execute stage
-of ``bsr_req_comp``, from the read row of the record RAM to the walk
+synth BUILDS=400g`` on a machine shared with other runs. The 200G build meets
+2,083 ps with 24 ps and the 400G build with 16 ps, both on the execute stage
+of ``bsr_req_comp``, from the bypass register of its read stage to the walk
 record. The slack is the estimate with wires, clock tree and port buffers.
-Area is in um\ :sup:`2` and includes the macros.
+Area is in um\ :sup:`2` and includes the macros. CPU time and peak memory
+were not measured in these runs.
 
-.. list-table:: Whole top, RTL of commit ``818d38e``
+.. list-table:: Whole top, RTL of commit ``0c55167``
    :header-rows: 1
    :widths: 7 10 9 10 26 7 16 7 8
 
@@ -93,39 +94,35 @@ Area is in um\ :sup:`2` and includes the macros.
      - CPU time (s)
      - Peak memory (GB)
    * - 200G
-     - 1,413,000
-     - 327,904
-     - 981,408
-     - 1,590: 58 fakeram7_2048x39, 74 fakeram7_256x256, 4 fakeram7_256x32,
-       1,297 fakeregfile_128x64, 106 fakeregfile_32x46, 51 fakeregfile_64x64
-     - 2
-     - ``u_req_comp.u_pipe.u_rec_ram`` read row to ``s3_walk_rec_reg[6]``
-     - 318
-     - 4.4
+     - 1,412,944
+     - 327,944
+     - 983,720
+     - 1,598: 58 fakeram7_2048x39, 74 fakeram7_256x256, 4 fakeram7_256x32,
+       1,305 fakeregfile_128x64, 106 fakeregfile_32x46, 51 fakeregfile_64x64
+     - 24
+     - ``u_req_comp.u_pipe.s2_bypass_reg`` to ``s3_walk_rec_reg[1]``
+     - not measured
+     - not measured
    * - 400G
-     - 1,520,907
-     - 356,241
-     - 1,066,414
-     - 1,875: 58 fakeram7_2048x39, 74 fakeram7_256x256, 4 fakeram7_256x32,
-       1,525 fakeregfile_128x64, 155 fakeregfile_32x46, 59 fakeregfile_64x64
-     - 41
-     - ``u_req_comp.u_pipe.u_rec_ram`` read row to ``s3_walk_rec_reg[9]``
-     - 298
-     - 4.6
+     - 1,522,537
+     - 356,281
+     - 1,068,893
+     - 1,883: 58 fakeram7_2048x39, 74 fakeram7_256x256, 4 fakeram7_256x32,
+       1,533 fakeregfile_128x64, 155 fakeregfile_32x46, 59 fakeregfile_64x64
+     - 16
+     - ``u_req_comp.u_pipe.s2_bypass_reg`` to ``s3_walk_rec_reg[10]``
+     - not measured
+     - not measured
 
-The eight more ``fakeregfile_128x64`` macros than on ``cc1d40a`` hold the
-per-ID write lists of ``bsr_dma``. Every path meets the clock, those from
-``rst`` among them. The paths from ``rst`` that the estimate lists have at
-least 117 ps (the reset copies to the AXI4 valid outputs at 200G), and
-``rst`` to ``s_axis_rx_tready`` has 428 ps at 200G and 407 ps at 400G.
+Every path meets the clock. The paths from the reset copies that the estimate
+lists have at least 115 ps at 200G (to the AXI4 valid outputs).
 
-The parent commit ``7662400``, whose RTL differs only in the voiding of
-stopped descriptors in ``bsr_req_tx``, gave 12 ps at 200G on the execute
-stage of ``bsr_req_comp`` and missed by 20 ps at 400G on the receive
-pipeline of ``bsr_resp_rx`` (``u_pipe.s2_srqn_reg`` to the write data of
-``u_pipe.u_ctx_ram``), a path whose RTL neither commit changed. Such swings
-of a few tens of picoseconds between small changes are within the error of
-an estimate before layout.
+The eight ``fakeregfile_128x64`` macros more than on ``818d38e`` hold the mark
+bits of failed context writebacks in ``bsr_qpc``. On ``818d38e`` the same
+runs gave 2 ps at 200G and 41 ps at 400G, and its parent ``7662400`` missed
+by 20 ps at 400G on the receive pipeline of ``bsr_resp_rx``, a path whose RTL
+neither commit changed. Such swings of a few tens of picoseconds between
+small changes are within the error of an estimate before layout.
 
 Before, the RTL of commit ``cc1d40a`` was synthesized whole again
 once ``rst`` was timed with its input delay, one build after the other, with
