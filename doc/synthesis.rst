@@ -306,7 +306,7 @@ The netlist is flat, so the checkers that bind to units are left out. The
 checkers that the top-level benches bind to the ports of ``bsr_top`` (AXI4,
 AXI4-Lite, CQE order, reset ports, atomic writes and ORD) run.
 
-.. list-table:: Netlists of commit ``818d38e``, ``make netlist-sim``
+.. list-table:: Netlists of commit ``0c55167``, ``make netlist-sim``
    :header-rows: 1
    :widths: 12 44 44
 
@@ -314,16 +314,15 @@ AXI4-Lite, CQE order, reset ports, atomic writes and ORD) run.
      - ``top_req_b2b_two_acks``
      - Reset from X
    * - 200G
-     - pass, 281 s
-     - pass, 105 s
+     - pass, 202 s
+     - pass, 44 s
    * - 400G
-     - pass, 388 s
-     - pass, 72 s
+     - pass, 221 s
+     - pass, 47 s
 
 Each netlist was run with ``make netlist-sim BUILDS=200g`` or
 ``BUILDS=400g`` after its ``make synth`` run of the section Current result,
-beside a CI run. The netlists of the parent commit ``7662400`` passed both
-benches as well.
+the two builds at the same time.
 The row takes 12,979 cycles on the 200G netlist and 12,968 on the 400G
 netlist, as on commit ``fcb07a9``. The runs of ``tb_top_xreset`` on the RTL and without reset, which
 are described with the netlists of ``fe13cd2``, were not repeated.
