@@ -1649,7 +1649,11 @@ with an Atomic Acknowledge carrying the original value and an AETH with the
 MSN that counts the Atomic. Each Atomic executes exactly once.
 
 A QP accepts at most ``MAX_IRD`` Reads and Atomics that have not been
-answered in full. Duplicates do not count.
+answered in full. Duplicates do not count. A Read or Atomic stops counting
+once its last response or its Atomic Acknowledge has been queued for
+transmission, so a request that arrives while that response is being sent
+may be counted either way, and one that you send after receiving it is never
+refused for this limit.
 
 A duplicate Read is answered from its own PSN with its own RETH when an entry
 of the QP's response ring holds its PSN, so a retransmitted Read that starts
