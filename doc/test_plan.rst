@@ -143,13 +143,14 @@ The tests without a build suffix run the 200G build.
      - The stimulus of ``resp_rd_spec_read`` with its five fills on
        consecutive cycles.
    * - ``resp_rd_spec_msn``, ``_400g``
-     - 40 Reads each followed by a Send, so that every job of the pool holds a
-       hand-off, then 40 Reads with nothing behind them, which must carry
-       their own MSN. Then a Read held at a full payload buffer with a second
-       Read queued behind it and a Send whose write completes: the first
-       response carries the Read's MSN, the last response and the queued Read
-       carry the Send's. Last, the same with the Send's write held until the
-       last response has left, which must carry the Read's own MSN.
+     - 40 Reads each followed by a Send, kept within the QP's ``MAX_IRD``, so
+       that every job of the QP holds a hand-off, then 40 Reads with nothing
+       behind them, which must carry their own MSN. Then a Read held at a full
+       payload buffer with a second Read queued behind it and a Send whose
+       write completes: the first response carries the Read's MSN, the last
+       response and the queued Read carry the Send's. Last, the same with the
+       Send's write held until the last response has left, which must carry
+       the Read's own MSN. ``_s123`` and ``_s123_400g`` run seed 123.
    * - ``resp_rd_spec_relaxed``, ``_400g``
      - A Read whose data takes 3,000 cycles while four later Sends are placed
        and acknowledged. Every response of the Read leaves before the final
@@ -222,12 +223,15 @@ The tests without a build suffix run the 200G build.
        keep the host writing. The Atomic Acknowledge must leave within 450
        cycles of the release of the held write, so the Atomic waits only for
        the writes issued before it.
-   * - ``resp_rd_spec_random_s1``, ``_s2``, ``_s3``, ``_400g``
+   * - ``resp_rd_spec_random_s1``, ``_s2``, ``_s3``, ``_400g``,
+       ``_s219``, ``_s219_400g``
      - A random mix on four QPs of Reads, Atomics, Sends, sequence and RNR
        NAK entries, duplicates of recent Reads and Atomics and duplicates that
        match nothing, with random coalescing, readiness and latencies, one
        poisoned Read halfway and one failed placement write at three
        quarters. ``_s3`` runs 800 entries with the write numbers wrapping.
+       ``_s219`` sends the poisoned Read while a duplicate Atomic waits for
+       its search.
    * - ``resp_rd_spec_random_8qp``, ``_8qp_400g``
      - The same with 1,000 entries over eight QPs, more than the job pool
        holds, with an MSN wrap.

@@ -503,7 +503,11 @@ checks every descriptor when the encapsulation model has read its payload.
   its jobs without a response by then are dropped.
 - A new Read or Atomic that finds ``MAX_IRD`` new jobs of its QP without
   their last response taken (0 counts as 1) gets a NAK with syndrome
-  ``0x61``, and the QP reports an error. A payload read error gives ``0x63``
+  ``0x61``, and the QP reports an error. The specification leaves a request
+  that meets the end of an earlier job counted either way, so the tests that
+  reach the limit hold the transmit port, and the others send a new Read or
+  Atomic only while the model counts fewer than ``MAX_IRD`` open jobs, 40
+  cycles after a job has ended. A payload read error gives ``0x63``
   and a refused translation ``0x62`` at the packet that needed the data. An
   Atomic whose read or result write fails gets ``0x63`` in place of its
   Atomic Acknowledge. Nothing of the QP may follow such a NAK, and later

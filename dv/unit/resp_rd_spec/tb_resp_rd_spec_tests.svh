@@ -118,6 +118,11 @@
     if (!slot_pins.exists(qp.slot)) slot_pins[qp.slot] = 0;
     slot_pins[qp.slot] = slot_pins[qp.slot] + 1;
     last_entry = model.add(qp, e);
+
+    // log the entry
+    if ($test$plusargs("trace"))
+      $display("resp_rd_spec: cycle %0d: QP 0x%04h entry %0d kind %0d opcode 0x%02h PSN 0x%06h MSN %0d length %0d write %0d, %0d responses",
+               cycle, qp.qpn, e.index, e.kind, e.opcode, e.psn, e.msn, e.len, e.seq, e.responds ? e.packets.size() : 0);
     entry_port.put(1);
   endtask
 
@@ -194,6 +199,15 @@
     e.va = read_base(qp);
     e.len = 100;
     send_entry(qp, e);
+  endtask
+
+  // Wait for room under the IRD, and 40 cycles more when the QP is one short of it, because
+  // the specification leaves a request that meets the end of an earlier job counted either way.
+  task automatic wait_ird_room(qp_c qp);
+    int limit = qp.max_ird == 0 ? 1 : qp.max_ird;
+    while (qp.open_fresh >= limit) @(posedge clk);
+    if (qp.open_fresh >= limit - 1) wait_cycles(40);
+    while (qp.open_fresh >= limit) @(posedge clk);
   endtask
 
   task automatic drain(string what, int limit = 300000);
@@ -370,6 +384,7 @@
     // Leave a hand-off in every pool job
     $display("resp_rd_spec: cycle %0d: Reads each followed by a Send", cycle);
     for (int i = 0; i < 40; i++) begin
+      wait_ird_room(qps[0]);
       do_read(qps[0], read_base(qps[0]) + longint'(i) * 64'h200, 64 + i);
       do_send(qps[0], 1, 1);
     end
@@ -1241,10 +1256,8 @@
       int q = pick(0, qp_count - 1);
       qp_c qp;
       int choice = pick(0, 99);
-      int limit;
       if (q == dead) q = (q + 1) % qp_count;
       qp = qps[q];
-      limit = qp.max_ird == 0 ? 1 : qp.max_ird;
       if (n % 50 == 0) $display("resp_rd_spec: cycle %0d: entry %0d of %0d", cycle, n, count);
 
       // Fail one placement write of the first QP
@@ -1256,6 +1269,7 @@
       // Poison one Read of the last QP
       if (n == count / 2 && dead < 0 && qp_count > 1) begin
         qp = qps[qp_count-1];
+        while (model.overwrites_pending_dup(qp)) @(posedge clk);
         while (qp.open_fresh >= qp.max_ird) @(posedge clk);
         wait_cycles(40);
         poison(read_base(qp) + qp.iova_offset + 64'h7_0000 + 700,
@@ -1266,15 +1280,11 @@
       end
 
       if (choice < 50) begin
-        // Wait for room under the IRD, with 40 cycles of slack because the
-        // unit frees a job a few cycles after its last response is taken.
         if (model.open_jobs(qp) >= 24) begin
           do_send(qp, 1, 1);
           continue;
         end
-        while (qp.open_fresh >= limit) @(posedge clk);
-        if (qp.open_fresh >= limit - 1) wait_cycles(40);
-        while (qp.open_fresh >= limit) @(posedge clk);
+        wait_ird_room(qp);
         // A requester keeps no more new requests outstanding than the ring holds, so a
         // duplicate's entry is not overwritten before its search.
         while (model.overwrites_pending_dup(qp)) @(posedge clk);
