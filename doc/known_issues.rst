@@ -253,7 +253,7 @@ Missed targets and failing tests
        (``make coverage``) from every unit row and the first top-level row of
        each group. Each build must reach 90% of lines and branches and hit
        every cover point from C1 to C12. The coverage step of ``make ci``
-       on commit ``818d38e`` passed, with 96.8% of lines and 97.0% of branches of the
+       on commit ``2f02579`` passed, with 96.8% of lines and 96.9% of branches of the
        200G build and all 12 cover points hit, the sixth local port of C5
        waived (see Cover point C5 on the congestion unit's port, and
        :doc:`verification`, section Coverage).
@@ -299,6 +299,14 @@ Missed targets and failing tests
        known failures, 14 proofs, 42 mutants killed and 2 waived in 456 s,
        and the 200G coverage of 235 rows (96.7% of lines, 96.8% of branches,
        12 of 12 cover points with one label of C5 waived).
+       On commit ``2f02579`` ``.ci/run`` on a clean clone with an empty
+       HOME passed in 48 minutes on the 8-core machine while another job ran
+       at times, with 615 test rows passed and 12 known failures. The 47
+       rows added with the resend, mark, fence and bench changes took 31
+       minutes of CPU time in both lanes, and 8 of the resend budget rows
+       (``_first``, ``_last``, ``_mid`` and ``_1k``) were then moved to
+       ``make regress``, so the 2-core figure is likely above the 83 minutes
+       estimated. It was not measured again.
    * - Completion-order proof of the requester is bounded
      - The proof ``req_comp`` (``doc/formal.rst``, section Requester
        completion order) covers the whole of ``bsr_req_comp`` with two
@@ -520,6 +528,16 @@ Weaknesses
        A Read and a later Atomic of the same QP on the same bytes are not
        sent, because the specification does not say which value the Read
        returns.
+       The reference model decides a QP's ``MAX_IRD`` limit when the unit
+       takes a request and counts a job until its payload has been read,
+       while the specification lets a request that arrives during the last
+       response count either way, so the tests hold new Reads and Atomics
+       40 cycles clear of that window and only ``resp_rd_spec_ird`` reaches
+       the limit. Every path that sends a new request must also hold back
+       the sixteenth request after the original of a duplicate not yet
+       looked up, because the model answers a duplicate when it arrives.
+       No top-level test sends a request in the cycles in which the last
+       response of a Read leaves.
    * - ``LOAD`` behind a late packet's context read
      - A ``LOAD`` that meets a late packet's context read, or a copy in
        RESET on a still open entry, is refused until that entry closes

@@ -951,7 +951,7 @@ Results
 ^^^^^^^
 
 The figures below come from the coverage step of one ``make ci``, run by
-``.ci/run`` on a clean clone of commit ``818d38e`` with an empty home
+``.ci/run`` on a clean clone of commit ``2f02579`` with an empty home
 folder, which passed. ``rtl/bsr_req_comp_queues.v`` is
 counted there, with 10 of 10 lines and 14 of 14 branches, because
 ``dv/coverage/exclusions.tsv`` no longer excludes it. The 400G build was not
@@ -964,16 +964,16 @@ measured.
    * - Figure
      - 200G build
    * - Lines
-     - 96.8% (9,394 of 9,702)
+     - 96.8% (9,418 of 9,729)
    * - Branches
-     - 97.0% (11,140 of 11,489)
+     - 96.9% (11,167 of 11,519)
    * - Files
      - 106 of 113 reached by a row, and the 7 files of
        ``dv/coverage/exclusions.tsv`` excluded
    * - Cover points
      - 12 of 12 hit, with ``c5_waits_full_local_5`` waived
    * - Rows
-     - 258, of which 257 passed and ``tb_nba_order_selftest`` is a known
+     - 276, of which 275 passed and ``tb_nba_order_selftest`` is a known
        failure under Verilator
 
 The files below 90% in lines or branches are listed here.
