@@ -666,6 +666,24 @@ Case                        Scenario
                             that its forward meets a pick of the session. The session
                             must not end idle, and the first resent descriptor must
                             follow the REWIND within the latency plus 100 cycles
+``rewind_many``             Five QPs with one sent Write each are rewound in five
+                            consecutive cycles at a 480-cycle read latency. Each
+                            first resent descriptor must follow its REWIND within
+                            the latency plus 100 cycles
+``rewind_sessions_busy``    As ``rewind_many`` for one QP without a session, rewound
+                            while 16 other QPs hold every session and wait for their
+                            first WQE read
+``rewind_twice``            As ``rewind_stale_fetch``, with a second REWIND to the
+                            same PSN once the first rewind's WQE read has left. The
+                            budget counts from the second
+``rewind_advance``          A REWIND into the first of three sent Writes and, 40
+                            cycles later, an ADVANCE to the second. The first
+                            descriptor of the second Write must follow the REWIND
+                            within the latency plus 100 cycles
+``rewind_tags_full``        One 64 KB Write in 256-byte packets at a 960-cycle read
+                            latency and a large quantum, rewound while every payload
+                            tag is taken and no read is due for a quarter of the
+                            latency. Same budget
 ``grant_decline``           24 QPs with one Write each and appends held, with the
                             scheduler's grant limit raised to 64. All 16 sessions wait
                             on their first append, later GRANTs must be declined, and a

@@ -2237,6 +2237,341 @@ module tb_bsr_req_tx #(
                                           packets_seen));
   endtask
 
+  // first resent descriptor of each QP after its last REWIND
+  int budget_rewind[MAX_QP];
+  int budget_psn[MAX_QP];
+  int budget_sent[MAX_QP];
+  int budget_session[MAX_QP];
+  int budget_prefetch[MAX_QP];
+  int budget_fetch[MAX_QP];
+
+  initial begin
+    for (int q = 0; q < MAX_QP; q++) begin
+      budget_rewind[q] = -1;
+      budget_psn[q] = -1;
+      budget_sent[q] = -1;
+    end
+  end
+
+  always @(posedge clk) begin : budget_monitor
+    int q;
+    if (!rst && s_txreq_valid && s_txreq_ready && s_txreq_data[`BSR_CI_KIND] == `BSR_LK_REWIND) begin
+      q = int'(s_txreq_data[`BSR_CI_SLOT]);
+      if (q < MAX_QP) begin
+        budget_rewind[q] = cycle;
+        budget_sent[q] = -1;
+        budget_session[q] = -1;
+        budget_prefetch[q] = 0;
+        budget_fetch[q] = -1;
+      end
+    end
+    if (!rst && m_wqe_rd_req_valid && m_wqe_rd_req_ready) begin
+      q = int'((m_wqe_rd_req_addr - qp_sq_base[0]) >> 20);
+      if (q >= 0 && q < MAX_QP && budget_rewind[q] >= 0 && budget_fetch[q] < 0)
+        budget_fetch[q] = cycle;
+    end
+    if (!rst && u_dut.u_items.create_valid && int'(u_dut.u_items.create_slot) < MAX_QP &&
+        budget_session[int'(u_dut.u_items.create_slot)] < 0)
+      budget_session[int'(u_dut.u_items.create_slot)] = cycle;
+    if (!rst && u_dut.u_items.m_prefetch_valid && int'(u_dut.u_items.x_slot_reg) < MAX_QP)
+      budget_prefetch[int'(u_dut.u_items.x_slot_reg)]++;
+    if (!rst && m_td_valid && m_td_ready) begin
+      q = int'(m_td_data[`BSR_TD_SLOT]);
+      if (q < MAX_QP && budget_rewind[q] >= 0 && budget_sent[q] < 0 &&
+          int'(m_td_data[`BSR_PH_PSN]) == budget_psn[q])
+        budget_sent[q] = cycle;
+    end
+  end
+
+  // wait for the QP's first resent descriptor and hold it to the budget
+  task automatic check_resend_budget(int q);
+    int start;
+    start = cycle;
+    while (budget_sent[q] < 0 && cycle - start < 20000) @(negedge clk);
+    if (budget_sent[q] < 0) begin
+      fail($sformatf("QP %0d: PSN %06h never resent", qp_qpn[q], budget_psn[q]));
+      return;
+    end
+    $display("  QP %0d: first resent descriptor %0d cycles after its REWIND, read latency %0d",
+             qp_qpn[q], budget_sent[q] - budget_rewind[q], lat_max);
+    if (budget_session[q] >= 0)
+      $display("  QP %0d: session created %0d cycles after the REWIND, %0d prefetches", qp_qpn[q],
+               budget_session[q] - budget_rewind[q], budget_prefetch[q]);
+    else
+      $display("  QP %0d: no session created after the REWIND, %0d prefetches", qp_qpn[q],
+               budget_prefetch[q]);
+    $display("  QP %0d: first WQE read %0d cycles after the REWIND", qp_qpn[q],
+             budget_fetch[q] - budget_rewind[q]);
+    if (budget_sent[q] - budget_rewind[q] > lat_max + 100)
+      fail($sformatf("QP %0d: first resent descriptor %0d cycles after its REWIND, limit %0d",
+                     qp_qpn[q], budget_sent[q] - budget_rewind[q], lat_max + 100));
+  endtask
+
+  function automatic int sessions_taken();
+    int taken = 0;
+    for (int i = 0; i < 16; i++) if (u_dut.u_items.sess_valid_reg[i]) taken++;
+    return taken;
+  endfunction
+
+  function automatic int wqe_reads_in_flight();
+    int count = 0;
+    foreach (reads[k]) if (reads[k].client == 1) count++;
+    return count;
+  endfunction
+
+  // send one 2,000-byte Write on each QP and keep its packets for the resend
+  task automatic send_writes(int count, int from, ref packet_t saved[MAX_QP][$]);
+    for (int q = from; q < count; q++) begin
+      post_one(q, `BSR_WQE_WRITE, 2000, 64'h0000_0091_0000_0040 + 64'(q) * 64'h1_0000_0000);
+      saved[q] = expected[q];
+      ring(q);
+    end
+    for (int q = from; q < count; q++) wait_left(q, 0, 20000, "first pass");
+  endtask
+
+  task automatic directed_writes_start(int count);
+    for (int q = 0; q < count; q++) begin
+      qp_pmtu_code[q] = 1;
+      qp_pmtu[q] = 256;
+      qp_sq_log[q] = 3;
+      ref_psn[q] = 24'h01_0000 + q * 24'h100;
+    end
+    model_completion = 1'b0;
+    directed_start(count);
+  endtask
+
+  // rewind a QP to the fourth packet of its Write
+  task automatic rewind_fourth(int q, int first, ref packet_t saved[MAX_QP][$]);
+    foreach (saved[q][i]) if (saved[q][i].psn >= first + 3) resend[q].push_back(saved[q][i]);
+    budget_psn[q] = first + 3;
+    send_local_item(q, `BSR_LK_REWIND,
+                    rewind_body(first + 3, 768, 1, 0, `BSR_WQE_WRITE, 2000,
+                                64'h0000_0091_0000_0040 + 64'(q) * 64'h1_0000_0000,
+                                32'h0000_0100 + q));
+  endtask
+
+  task automatic retire_writes(int count);
+    for (int q = 0; q < count; q++) begin
+      wait_left(q, 0, 40000, "resend");
+      send_credit(q, posted[q], ref_psn[q], 0);
+      retired[q] = posted[q];
+      free_pending += posted[q];
+    end
+    directed_finish();
+  endtask
+
+  // Five QPs are rewound within one read latency. The resend prefetch has
+  // four entries, each held until its resent WQE has been fetched again, so
+  // the fifth resend reads its payload only after its WQE.
+  task automatic case_rewind_many();
+    packet_t saved[MAX_QP][$];
+    int first[5];
+    directed_writes_start(5);
+    for (int q = 0; q < 5; q++) first[q] = ref_psn[q];
+    send_writes(5, 0, saved);
+    repeat (500) @(posedge clk);
+
+    $display("  REWIND of five QPs to the fourth packet of their Write");
+    for (int q = 0; q < 5; q++) rewind_fourth(q, first[q], saved);
+    for (int q = 0; q < 5; q++) check_resend_budget(q);
+    retire_writes(5);
+  endtask
+
+  // The rewound QP has no session, and the sixteen sessions are held by
+  // other QPs whose first WQE reads are in flight. Its GRANT is declined
+  // until one of them ends, and its own WQE read follows.
+  task automatic case_rewind_sessions_busy();
+    packet_t saved[MAX_QP][$];
+    int first;
+    int start;
+    directed_writes_start(17);
+    first = ref_psn[0];
+    send_writes(1, 0, saved);
+    repeat (500) @(posedge clk);
+
+    // one short Write on each of sixteen other QPs
+    for (int q = 1; q < 17; q++)
+      post_one(q, `BSR_WQE_WRITE, 200, 64'h0000_0092_0000_0040 + 64'(q) * 64'h1_0000_0000);
+    for (int q = 1; q < 17; q++) ring(q);
+    start = cycle;
+    while (sessions_taken() < 16 && cycle - start < 2000) @(negedge clk);
+    $display("  REWIND of QP %0d with %0d sessions taken and %0d WQE reads in flight",
+             qp_qpn[0], sessions_taken(), wqe_reads_in_flight());
+    if (sessions_taken() < 16) fail("the other QPs never took every session");
+    rewind_fourth(0, first, saved);
+    check_resend_budget(0);
+    retire_writes(17);
+  endtask
+
+  // A second REWIND of the same QP follows the first within one read
+  // latency. The session then has two stale WQE reads out and uses both of
+  // its read tags, so its fetch of the rewound WQE waits for the older one.
+  task automatic case_rewind_twice();
+    packet_t saved[$];
+    int first;
+    int start;
+    int pmtu;
+    pmtu = 256;
+    qp_pmtu_code[0] = 1;
+    qp_pmtu[0] = pmtu;
+    qp_sq_log[0] = 3;
+    ref_psn[0] = 24'h00_6000;
+    model_completion = 1'b0;
+    directed_start(1);
+
+    first = ref_psn[0];
+    post_one(0, `BSR_WQE_SEND, 4 * pmtu, 64'h0000_00C1_0000_0000);
+    post_one(0, `BSR_WQE_WRITE_IMM, 4 * pmtu, 64'h0000_00C2_0000_0000);
+    post_one(0, `BSR_WQE_SEND, pmtu / 2, 64'h0000_00C3_0000_0000);
+    post_one(0, `BSR_WQE_WRITE, pmtu / 2, 64'h0000_00C4_0000_0000);
+    post_one(0, `BSR_WQE_SEND, 2 * pmtu - 10, 64'h0000_00C5_0000_0000);
+    post_one(0, `BSR_WQE_SEND, 20, 64'h0000_00C6_0000_0000);
+    saved = expected[0];
+    ring(0);
+
+    // the first packets are out and a burst for the later WQEs has just left
+    start = cycle;
+    forever begin
+      @(negedge clk);
+      if (packets_seen >= 3 && wqe_read_left() > lat_max - 100) break;
+      if (cycle - start > 20000) begin
+        fail("no WQE read in flight once the first packets were out");
+        break;
+      end
+    end
+
+    foreach (saved[i]) if (saved[i].psn > first) resend[0].push_back(saved[i]);
+    budget_psn[0] = first + 1;
+    $display("  REWIND to PSN %06h with a WQE read due in %0d cycles", first + 1, wqe_read_left());
+    send_local_item(0, `BSR_LK_REWIND, rewind_body(first + 1, pmtu, 1, 0, `BSR_WQE_SEND, 4 * pmtu,
+                                                   64'h0000_00C1_0000_0000, 32'h0000_0100));
+
+    // the same gap rewinds again once the first rewind's WQE read is out
+    start = cycle;
+    while (wqe_reads_in_flight() < 2 && cycle - start < 200) @(negedge clk);
+    repeat (10) @(posedge clk);
+    $display("  second REWIND to PSN %06h with %0d WQE reads in flight", first + 1,
+             wqe_reads_in_flight());
+    if (wqe_reads_in_flight() < 2) fail("the first rewind's WQE read never left");
+    send_local_item(0, `BSR_LK_REWIND, rewind_body(first + 1, pmtu, 1, 0, `BSR_WQE_SEND, 4 * pmtu,
+                                                   64'h0000_00C1_0000_0000, 32'h0000_0100));
+    check_resend_budget(0);
+
+    wait_left(0, 0, 40000, "resend");
+    send_credit(0, posted[0], ref_psn[0], 0);
+    retired[0] = posted[0];
+    free_pending += posted[0];
+    directed_finish();
+  endtask
+
+  // A late ACK retires the rewound WQE soon after the REWIND, so an ADVANCE
+  // moves the resend to the next WQE. The ADVANCE drops the prefetch and
+  // carries no record fields for a new one, so the payload read of the first
+  // resent packet waits for its WQE read.
+  task automatic case_rewind_advance();
+    packet_t saved[MAX_QP][$];
+    logic [127:0] body;
+    int first;
+    int second;
+    directed_writes_start(1);
+    first = ref_psn[0];
+    post_one(0, `BSR_WQE_WRITE, 2000, 64'h0000_0091_0000_0040);
+    second = ref_psn[0];
+    post_one(0, `BSR_WQE_WRITE, 2000, 64'h0000_0091_0000_1040);
+    post_one(0, `BSR_WQE_WRITE, 2000, 64'h0000_0091_0000_2040);
+    saved[0] = expected[0];
+    ring(0);
+    wait_left(0, 0, 20000, "first pass");
+    repeat (500) @(posedge clk);
+
+    foreach (saved[0][i]) if (saved[0][i].ssn >= 2) resend[0].push_back(saved[0][i]);
+    budget_psn[0] = second;
+    $display("  REWIND to PSN %06h, ADVANCE to SSN 2 at PSN %06h 40 cycles later", first + 3,
+             second);
+    send_local_item(0, `BSR_LK_REWIND, rewind_body(first + 3, 768, 1, 0, `BSR_WQE_WRITE, 2000,
+                                                   64'h0000_0091_0000_0040, 32'h0000_0100));
+    repeat (40) @(posedge clk);
+    body = '0;
+    body[`BSR_LB_ADV_SSN] = 24'd2;
+    body[`BSR_LB_ADV_PSN] = 24'(second);
+    body[`BSR_LB_ADV_SQ_IDX] = 16'd1;
+    send_local_item(0, `BSR_LK_ADVANCE, body);
+    send_credit(0, 1, second);
+    retired[0] = 1;
+    free_pending += 1;
+    check_resend_budget(0);
+
+    wait_left(0, 0, 40000, "resend");
+    send_credit(0, posted[0], ref_psn[0], 0);
+    retired[0] = posted[0];
+    free_pending += posted[0] - 1;
+    directed_finish();
+  endtask
+
+  // soonest return of a payload read not yet due, in cycles
+  function automatic int pay_read_soonest();
+    int soonest = 1 << 30;
+    foreach (reads[k])
+      if (reads[k].client == 2 && reads[k].due - cycle < soonest) soonest = reads[k].due - cycle;
+    return soonest;
+  endfunction
+
+  // One QP streams 256-byte Write packets with every payload tag taken and
+  // no read due for a while. The REWIND makes those reads stale, but they
+  // keep their tags, so the prefetch waits for the first of them to return.
+  task automatic case_rewind_tags_full();
+    packet_t saved[$];
+    int first;
+    int start;
+    int lost;
+    qp_pmtu_code[0] = 1;
+    qp_pmtu[0] = 256;
+    qp_sq_log[0] = 3;
+    ref_psn[0] = 24'h02_0000;
+    model_completion = 1'b0;
+    directed_start(1);
+
+    first = ref_psn[0];
+    post_one(0, `BSR_WQE_WRITE, 65536, 64'h0000_0093_0000_0000);
+    saved = expected[0];
+    ring(0);
+
+    // every tag taken and the soonest read still far off
+    start = cycle;
+    forever begin
+      @(negedge clk);
+      if (packets_seen >= 8 && u_dut.u_pay.tag_free_reg == '0 &&
+          pay_read_soonest() > lat_max / 4)
+        break;
+      if (cycle - start > 40000) begin
+        fail("the payload tags were never all taken with no read due");
+        break;
+      end
+    end
+
+    // the peer lost the packet before the last one offered
+    lost = first + packets_seen - 2;
+    foreach (saved[i]) if (saved[i].psn >= lost) resend[0].push_back(saved[i]);
+    budget_psn[0] = lost;
+    $display("  REWIND to PSN %06h with %0d payload reads out, the soonest due in %0d cycles", lost,
+             reads_in_flight_all(), pay_read_soonest());
+    send_local_item(0, `BSR_LK_REWIND, rewind_body(lost, (lost - first) * 256, 1, 0, `BSR_WQE_WRITE,
+                                                   65536, 64'h0000_0093_0000_0000, 32'h0000_0100));
+    check_resend_budget(0);
+
+    wait_left(0, 0, 100000, "resend");
+    send_credit(0, posted[0], ref_psn[0], 0);
+    retired[0] = posted[0];
+    free_pending += posted[0];
+    directed_finish();
+  endtask
+
+  function automatic int reads_in_flight_all();
+    int count = 0;
+    foreach (reads[k]) if (reads[k].client == 2) count++;
+    return count;
+  endfunction
+
   task automatic run_directed(string name);
     $display("case %s", name);
     case (name)
@@ -2256,6 +2591,11 @@ module tb_bsr_req_tx #(
       "payload_fail_stop": case_payload_fail_stop();
       "rewind_ending_session": case_rewind_ending_session();
       "rewind_at_pick": case_rewind_at_pick();
+      "rewind_many": case_rewind_many();
+      "rewind_sessions_busy": case_rewind_sessions_busy();
+      "rewind_twice": case_rewind_twice();
+      "rewind_advance": case_rewind_advance();
+      "rewind_tags_full": case_rewind_tags_full();
       default: fail({"unknown case ", name});
     endcase
     if (errors != 0) $display("TEST FAILED: %0d errors", errors);
