@@ -210,13 +210,12 @@ module bsr_req_tx #(
   wire [NUM_SESS*`BSR_IDX_W-1:0] fetch_prod;
   wire [NUM_SESS*`BSR_ADDR_W-1:0] fetch_sq_base;
   wire [NUM_SESS*5-1:0] fetch_sq_log;
-  wire [NUM_SESS*8-1:0] fetch_gen;
   wire [NUM_SESS*3-1:0] fetch_room;
+  wire [NUM_SESS-1:0] fetch_kill;
   wire fetch_start_valid;
   wire [SESS_W-1:0] fetch_start_index;
   wire fetch_done_valid;
   wire [SESS_W-1:0] fetch_done_index;
-  wire [7:0] fetch_done_gen;
   wire [2:0] fetch_done_count;
   wire fetch_done_err;
   wire wqe_wr_even;
@@ -484,13 +483,12 @@ module bsr_req_tx #(
       .fetch_prod(fetch_prod),
       .fetch_sq_base(fetch_sq_base),
       .fetch_sq_log(fetch_sq_log),
-      .fetch_gen(fetch_gen),
       .fetch_room(fetch_room),
+      .fetch_kill(fetch_kill),
       .fetch_start_valid(fetch_start_valid),
       .fetch_start_index(fetch_start_index),
       .fetch_done_valid(fetch_done_valid),
       .fetch_done_index(fetch_done_index),
-      .fetch_done_gen(fetch_done_gen),
       .fetch_done_count(fetch_done_count),
       .fetch_done_err(fetch_done_err),
       .wqe_wr_even(wqe_wr_even),
@@ -517,13 +515,12 @@ module bsr_req_tx #(
       .sess_prod(fetch_prod),
       .sess_sq_base(fetch_sq_base),
       .sess_sq_log(fetch_sq_log),
-      .sess_gen(fetch_gen),
       .sess_room(fetch_room),
+      .kill(fetch_kill),
       .start_valid(fetch_start_valid),
       .start_index(fetch_start_index),
       .done_valid(fetch_done_valid),
       .done_index(fetch_done_index),
-      .done_gen(fetch_done_gen),
       .done_count(fetch_done_count),
       .done_err(fetch_done_err),
       .wqe_wr_even(wqe_wr_even),

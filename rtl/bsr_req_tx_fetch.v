@@ -15,15 +15,16 @@ module bsr_req_tx_fetch #(
     input wire [ NUM_SESS*`BSR_IDX_W-1:0] sess_prod,
     input wire [NUM_SESS*`BSR_ADDR_W-1:0] sess_sq_base,
     input wire [          NUM_SESS*5-1:0] sess_sq_log,
-    input wire [          NUM_SESS*8-1:0] sess_gen,
     input wire [          NUM_SESS*3-1:0] sess_room,
+
+    // sessions whose bursts in flight become stale
+    input wire [NUM_SESS-1:0] kill,
 
     output wire              start_valid,
     output wire [SESS_W-1:0] start_index,
 
     output reg                        done_valid,
     output reg [          SESS_W-1:0] done_index,
-    output reg [  `BSR_TXS_GEN_W-1:0] done_gen,
     output reg [`BSR_TXS_BURST_W-1:0] done_count,
     output reg                        done_err,
 
@@ -62,7 +63,6 @@ module bsr_req_tx_fetch #(
   reg [IDX_W-1:0] f1_prod_reg;
   reg [`BSR_ADDR_W-1:0] f1_base_reg;
   reg [4:0] f1_log_reg;
-  reg [7:0] f1_gen_reg;
   reg [2:0] f1_room_reg;
 
   reg f2_valid_reg;
@@ -72,7 +72,6 @@ module bsr_req_tx_fetch #(
   reg [IDX_W:0] f2_ring_left_reg;
   reg [32:0] f2_addr_low_reg;
   reg [31:0] f2_base_high_reg;
-  reg [7:0] f2_gen_reg;
   reg [2:0] f2_room_reg;
 
   reg f3_valid_reg;
@@ -80,16 +79,30 @@ module bsr_req_tx_fetch #(
   reg [2:0] f3_count_reg;
   reg [TAG_W-1:0] f3_tag_reg;
 
-  // A session may have a second burst out after a rewind, so each session
-  // has two tags. Beats of a burst from an older generation are dropped.
+  // Tags are shared by all sessions. A tag turns dead when its session is
+  // rewound, stopped or handed to the item pipeline, so that its beats are
+  // dropped and its done is not reported. A session whose bursts are all dead
+  // fetches at once, and a later session on the same index never takes them.
   reg [IDX_W*NUM_TAGS-1:0] next_index_reg;
   reg [3*NUM_TAGS-1:0] left_reg;
   reg [3*NUM_TAGS-1:0] count_reg;
-  reg [8*NUM_TAGS-1:0] gen_reg;
+  reg [SESS_W*NUM_TAGS-1:0] sess_reg;
   reg [NUM_TAGS-1:0] err_reg;
   reg [NUM_TAGS-1:0] busy_reg;
-  reg [NUM_TAGS-1:0] live_reg;
+  reg [NUM_TAGS-1:0] dead_reg;
 
+  // pick the lowest free tag
+  reg [TAG_W-1:0] free_tag;
+  always @(*) begin
+    free_tag = {TAG_W{1'b0}};
+    for (i = NUM_TAGS - 1; i >= 0; i = i - 1) begin
+      if (!busy_reg[i]) begin
+        free_tag = i[TAG_W-1:0];
+      end
+    end
+  end
+
+  wire tag_free = !(&busy_reg);
   wire stall = f3_valid_reg && !m_rd_req_ready;
   wire [NUM_SESS-1:0] grant;
 
@@ -99,7 +112,7 @@ module bsr_req_tx_fetch #(
       .clk(clk),
       .rst(rst),
       .req(want),
-      .accept(!stall),
+      .accept(!stall && tag_free),
       .grant(grant)
   );
 
@@ -113,11 +126,8 @@ module bsr_req_tx_fetch #(
     end
   end
 
-  assign start_valid = !stall && (|want);
+  assign start_valid = !stall && tag_free && (|want);
   assign start_index = grant_index;
-
-  // take the session's free tag
-  wire [TAG_W-1:0] grant_tag = {busy_reg[{1'b0, grant_index}], grant_index};
 
   // ring position and address
   wire [IDX_W:0] ring_size = {{IDX_W{1'b0}}, 1'b1} << f1_log_reg;
@@ -143,12 +153,11 @@ module bsr_req_tx_fetch #(
 
   always @(posedge clk) begin
     if (!stall) begin
-      f1_tag_reg <= grant_tag;
+      f1_tag_reg <= free_tag;
       f1_tx_reg <= sess_tx[grant_index*IDX_W+:IDX_W];
       f1_prod_reg <= sess_prod[grant_index*IDX_W+:IDX_W];
       f1_base_reg <= sess_sq_base[grant_index*`BSR_ADDR_W+:`BSR_ADDR_W];
       f1_log_reg <= sess_sq_log[grant_index*5+:5];
-      f1_gen_reg <= sess_gen[grant_index*8+:8];
       f1_room_reg <= sess_room[grant_index*3+:3];
 
       f2_tag_reg <= f1_tag_reg;
@@ -157,7 +166,6 @@ module bsr_req_tx_fetch #(
       f2_ring_left_reg <= ring_size - {1'b0, ring_pos};
       f2_addr_low_reg <= {1'b0, f1_base_reg[31:0]} + {1'b0, ring_offset};
       f2_base_high_reg <= f1_base_reg[63:32];
-      f2_gen_reg <= f1_gen_reg;
       f2_room_reg <= f1_room_reg;
 
       f3_addr_reg <= {f2_base_high_reg + {31'd0, f2_addr_low_reg[32]}, f2_addr_low_reg[31:0]};
@@ -173,10 +181,10 @@ module bsr_req_tx_fetch #(
 
   // write returning beats into the WQE buffer
   wire [TAG_W-1:0] data_tag = s_rd_tag[TAG_W-1:0];
-  wire [SESS_W-1:0] data_index = s_rd_tag[SESS_W-1:0];
+  wire [SESS_W-1:0] data_index = sess_reg[data_tag*SESS_W+:SESS_W];
   wire [IDX_W-1:0] data_next = next_index_reg[data_tag*IDX_W+:IDX_W];
   wire [2:0] data_left = left_reg[data_tag*3+:3];
-  wire data_live = live_reg[data_tag];
+  wire data_live = !dead_reg[data_tag];
   reg [2:0] data_taken;
 
   always @(*) begin
@@ -204,9 +212,8 @@ module bsr_req_tx_fetch #(
       end
     end
 
-    done_valid = s_rd_valid && s_rd_last;
+    done_valid = s_rd_valid && s_rd_last && data_live;
     done_index = data_index;
-    done_gen   = gen_reg[data_tag*8+:8];
     done_count = count_reg[data_tag*3+:3];
     done_err   = err_reg[data_tag] || s_rd_err;
   end
@@ -247,26 +254,30 @@ module bsr_req_tx_fetch #(
         busy_reg[data_tag] <= 1'b0;
       end
       if (start_valid) begin
-        busy_reg[grant_tag] <= 1'b1;
+        busy_reg[free_tag] <= 1'b1;
       end
     end
   end
 
-  // A burst is live while its generation is the session's. The flag lags a
-  // rewind by a cycle, which is harmless because the rewound session's own
-  // burst cannot return that soon and its beats overwrite any stale ones.
+  // The dead flag lags a kill by a cycle. A beat in the kill cycle still
+  // lands in the buffer, which is harmless because the session empties its
+  // buffer in the same cycle and overwrites the rows before it counts them.
   always @(posedge clk) begin
-    for (j = 0; j < NUM_SESS; j = j + 1) begin
-      live_reg[j] <= gen_reg[j*8+:8] == sess_gen[j*8+:8];
-      live_reg[j+NUM_SESS] <= gen_reg[(j+NUM_SESS)*8+:8] == sess_gen[j*8+:8];
+    for (j = 0; j < NUM_TAGS; j = j + 1) begin
+      if (busy_reg[j] && kill[sess_reg[j*SESS_W+:SESS_W]]) begin
+        dead_reg[j] <= 1'b1;
+      end
+    end
+    if (start_valid) begin
+      sess_reg[free_tag*SESS_W+:SESS_W] <= grant_index;
+      dead_reg[free_tag] <= kill[grant_index];
     end
   end
 
-  // burst size and generation, read back when its data returns
+  // burst size, read back when its data returns
   always @(posedge clk) begin
     if (!stall && f2_valid_reg) begin
       count_reg[f2_tag_reg*3+:3] <= count;
-      gen_reg[f2_tag_reg*8+:8]   <= f2_gen_reg;
     end
   end
 

@@ -83,13 +83,12 @@ module bsr_req_tx_sess #(
     output wire [ NUM_SESS*`BSR_IDX_W-1:0] fetch_prod,
     output wire [NUM_SESS*`BSR_ADDR_W-1:0] fetch_sq_base,
     output wire [          NUM_SESS*5-1:0] fetch_sq_log,
-    output wire [          NUM_SESS*8-1:0] fetch_gen,
     output wire [          NUM_SESS*3-1:0] fetch_room,
+    output reg  [            NUM_SESS-1:0] fetch_kill,
     input  wire                            fetch_start_valid,
     input  wire [              SESS_W-1:0] fetch_start_index,
     input  wire                            fetch_done_valid,
     input  wire [              SESS_W-1:0] fetch_done_index,
-    input  wire [      `BSR_TXS_GEN_W-1:0] fetch_done_gen,
     input  wire [    `BSR_TXS_BURST_W-1:0] fetch_done_count,
     input  wire                            fetch_done_err,
     input  wire                            wqe_wr_even,
@@ -133,7 +132,6 @@ module bsr_req_tx_sess #(
   reg sent_reg[0:NUM_SESS-1];
   reg credit_seen_reg[0:NUM_SESS-1];
   reg fetch_pending_reg[0:NUM_SESS-1];
-  reg [1:0] fetch_out_reg[0:NUM_SESS-1];
   reg fetch_fail_reg[0:NUM_SESS-1];
   reg stop_reg[0:NUM_SESS-1];
   reg [2:0] buf_count_reg[0:NUM_SESS-1];
@@ -190,7 +188,6 @@ module bsr_req_tx_sess #(
       assign fetch_prod[g*IDX_W+:IDX_W] = prod_reg[g];
       assign fetch_sq_base[g*ADDR_W+:ADDR_W] = sq_base_reg[g];
       assign fetch_sq_log[g*5+:5] = sq_log_reg[g];
-      assign fetch_gen[g*8+:8] = gen_reg[g];
     end
   endgenerate
 
@@ -200,7 +197,7 @@ module bsr_req_tx_sess #(
           (buf_count_reg[i] != 3'd0 || stop_reg[i] ||
            (!fetch_pending_reg[i] && (tx_reg[i] == prod_reg[i] || fetch_fail_reg[i])));
       want[i] = valid_reg[i] && !ending_reg[i] && buf_count_reg[i] != BUF_WQES &&
-          !fetch_pending_reg[i] && fetch_out_reg[i] != 2'd2 && !fetch_fail_reg[i] && !stop_reg[i] &&
+          !fetch_pending_reg[i] && !fetch_fail_reg[i] && !stop_reg[i] &&
           tx_reg[i] + {13'd0, buf_count_reg[i]} != prod_reg[i];
     end
   end
@@ -415,9 +412,9 @@ module bsr_req_tx_sess #(
 
   assign ap_seq_next = ap_seq_reg + {{(AP_SEQ_W - 1) {1'b0}}, send_append};
 
-  // An ending session is handed to the item pipeline only once every WQE
-  // fetch has returned, because a later session on the same index would
-  // otherwise take the beats.
+  // An ending session is handed to the item pipeline at once. Its bursts in
+  // flight are killed then, so that a resend passed on by the end never waits
+  // for a WQE read that it does not use.
   reg end_push;
   reg [SESS_W-1:0] end_pick_index;
   reg [2:0] end_pick_reason;
@@ -426,7 +423,7 @@ module bsr_req_tx_sess #(
     end_pick_index = {SESS_W{1'b0}};
     end_pick_reason = END_NORMAL;
     for (i = NUM_SESS - 1; i >= 0; i = i - 1) begin
-      if (valid_reg[i] && ending_reg[i] && !end_sent_reg[i] && fetch_out_reg[i] == 2'd0) begin
+      if (valid_reg[i] && ending_reg[i] && !end_sent_reg[i]) begin
         end_push = end_in_ready;
         end_pick_index = i[SESS_W-1:0];
         end_pick_reason = end_reason_reg[i];
@@ -497,8 +494,7 @@ module bsr_req_tx_sess #(
   always @(*) begin
     for (i = 0; i < NUM_SESS; i = i + 1) begin
       buf_count_next[i] = buf_count_reg[i];
-      if (fetch_done_valid && fetch_done_index == i[SESS_W-1:0] &&
-          fetch_done_gen == gen_reg[i] && !fetch_done_err) begin
+      if (fetch_done_valid && fetch_done_index == i[SESS_W-1:0] && !fetch_done_err) begin
         buf_count_next[i] = buf_count_next[i] + fetch_done_count;
       end
       if (commit && send_packet && s4_last_reg && s4_index_reg == i[SESS_W-1:0]) begin
@@ -511,17 +507,11 @@ module bsr_req_tx_sess #(
     end
   end
 
-  // bursts in flight per session, at most one of them live
-  reg [1:0] fetch_out_next[0:NUM_SESS-1];
+  // bursts of a moved or ending session turn stale
   always @(*) begin
     for (i = 0; i < NUM_SESS; i = i + 1) begin
-      fetch_out_next[i] = fetch_out_reg[i];
-      if (fetch_start_valid && fetch_start_index == i[SESS_W-1:0]) begin
-        fetch_out_next[i] = fetch_out_next[i] + 2'd1;
-      end
-      if (fetch_done_valid && fetch_done_index == i[SESS_W-1:0]) begin
-        fetch_out_next[i] = fetch_out_next[i] - 2'd1;
-      end
+      fetch_kill[i] = (fwd_move && fwd_index == i[SESS_W-1:0]) ||
+          (end_push && end_pick_index == i[SESS_W-1:0]);
     end
   end
 
@@ -545,7 +535,6 @@ module bsr_req_tx_sess #(
         sent_reg[i] <= 1'b0;
         credit_seen_reg[i] <= 1'b0;
         fetch_pending_reg[i] <= 1'b0;
-        fetch_out_reg[i] <= 2'd0;
         fetch_fail_reg[i] <= 1'b0;
         stop_reg[i] <= 1'b0;
         buf_count_reg[i] <= 3'd0;
@@ -565,13 +554,9 @@ module bsr_req_tx_sess #(
         credit_seen_reg[pick_index] <= 1'b0;
       end
 
-      // Only a burst of the current generation holds back the next fetch. A
-      // rewind leaves any burst in flight to be dropped when it returns.
-      for (i = 0; i < NUM_SESS; i = i + 1) begin
-        fetch_out_reg[i] <= fetch_out_next[i];
-      end
-
-      if (fetch_done_valid && fetch_done_gen == gen_reg[fetch_done_index]) begin
+      // The fetch reports only live bursts. A move in the done cycle still
+      // clears the pending flag and the buffer below.
+      if (fetch_done_valid) begin
         fetch_pending_reg[fetch_done_index] <= 1'b0;
         if (fetch_done_err) begin
           fetch_fail_reg[fetch_done_index] <= 1'b1;
@@ -639,7 +624,6 @@ module bsr_req_tx_sess #(
         sent_reg[create_index] <= 1'b0;
         credit_seen_reg[create_index] <= 1'b0;
         fetch_pending_reg[create_index] <= 1'b0;
-        fetch_out_reg[create_index] <= 2'd0;
         fetch_fail_reg[create_index] <= 1'b0;
         stop_reg[create_index] <= 1'b0;
         resend_reg[create_index] <= create_resend;
