@@ -258,6 +258,68 @@ module bsr_req_tx_items_checker #(
 
 endmodule
 
+module bsr_req_tx_fetch_checker #(
+    parameter int NUM_SESS = 16,
+    parameter int SESS_W = 4,
+    parameter int NUM_TAGS = 32,
+    parameter int TAG_W = 5
+) (
+    input logic clk,
+    input logic rst,
+    input logic start_valid,
+    input logic [TAG_W-1:0] free_tag,
+    input logic [NUM_TAGS-1:0] busy,
+    input logic [NUM_TAGS-1:0] dead,
+    input logic [SESS_W*NUM_TAGS-1:0] tag_sess,
+    input logic data_valid,
+    input logic [TAG_W-1:0] data_tag,
+    input logic wqe_write,
+    input logic done_valid
+);
+
+  // a tag is granted only while free, and beats come only for busy tags
+  a_tag_grant_free :
+  assert property (@(posedge clk) disable iff (rst) start_valid |-> !busy[free_tag]);
+
+  a_beat_tag_busy :
+  assert property (@(posedge clk) disable iff (rst) data_valid |-> busy[data_tag]);
+
+  // a dead burst never writes the WQE buffer and reports no done
+  a_dead_no_write :
+  assert property (@(posedge clk) disable iff (rst) wqe_write |-> !dead[data_tag]);
+
+  a_dead_no_done :
+  assert property (@(posedge clk) disable iff (rst) done_valid |-> !dead[data_tag]);
+
+  function automatic int live_bursts(int index);
+    int count = 0;
+    for (int tag = 0; tag < NUM_TAGS; tag++) begin
+      if (busy[tag] && !dead[tag] && int'(tag_sess[tag*SESS_W+:SESS_W]) == index) count++;
+    end
+    return count;
+  endfunction
+
+  // at most one live burst per session
+  for (genvar index = 0; index < NUM_SESS; index++) begin : g_sess
+    a_one_live_burst :
+    assert property (@(posedge clk) disable iff (rst) live_bursts(index) <= 1);
+  end
+
+endmodule
+
+module bsr_req_tx_sess_checker (
+    input logic clk,
+    input logic rst,
+    input logic done_valid,
+    input logic done_pending
+);
+
+  // a reported burst is the one that its session waits for
+  a_done_pending :
+  assert property (@(posedge clk) disable iff (rst) done_valid |-> done_pending);
+
+endmodule
+
 bind bsr_req_tx bsr_req_tx_checker #(
     .NUM_SESS(NUM_SESS)
 ) u_bsr_req_tx_checker (
@@ -337,4 +399,30 @@ bind bsr_req_tx_items bsr_req_tx_items_checker #(
     .sess_in_ready(sess_in_ready),
     .pin_push(pin_push),
     .pin_in_ready(pin_in_ready)
+);
+
+bind bsr_req_tx_fetch bsr_req_tx_fetch_checker #(
+    .NUM_SESS(NUM_SESS),
+    .SESS_W(SESS_W),
+    .NUM_TAGS(NUM_TAGS),
+    .TAG_W(TAG_W)
+) u_bsr_req_tx_fetch_checker (
+    .clk(clk),
+    .rst(rst),
+    .start_valid(start_valid),
+    .free_tag(free_tag),
+    .busy(busy_reg),
+    .dead(dead_reg),
+    .tag_sess(sess_reg),
+    .data_valid(s_rd_valid),
+    .data_tag(data_tag),
+    .wqe_write(wqe_wr_even || wqe_wr_odd),
+    .done_valid(done_valid)
+);
+
+bind bsr_req_tx_sess bsr_req_tx_sess_checker u_bsr_req_tx_sess_checker (
+    .clk(clk),
+    .rst(rst),
+    .done_valid(fetch_done_valid),
+    .done_pending(fetch_pending_reg[fetch_done_index])
 );
