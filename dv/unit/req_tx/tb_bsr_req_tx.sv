@@ -2204,6 +2204,163 @@ module tb_bsr_req_tx #(
     directed_finish();
   endtask
 
+  // A REWIND whose session has a WQE read in flight that the rewind makes
+  // stale. With +end=quantum, blocked, pool or ord the REWIND reaches the
+  // session as it commits its end for that reason. With +end=two the session
+  // keeps running and a second REWIND makes its two bursts stale. The first
+  // resent descriptor must follow the last REWIND within 150 cycles plus the
+  // read latency.
+  int last_wqe_read = -1;
+  int ending_rewind_reason = -1;
+
+  always @(posedge clk) begin : stale_wqe_monitor
+    if (!rst && m_wqe_rd_req_valid && m_wqe_rd_req_ready) last_wqe_read = cycle;
+    if (!rst && u_dut.u_items.x_valid_reg && u_dut.u_items.x_op_reg == 3'd0 &&
+        u_dut.u_items.x_kind == `BSR_LK_REWIND && u_dut.u_items.fwd_pos_valid &&
+        u_dut.u_sess.ending_reg[u_dut.u_items.fwd_index])
+      ending_rewind_reason = int'(u_dut.u_sess.end_reason_reg[u_dut.u_items.fwd_index]);
+  end
+
+  function automatic int wqe_reads_open();
+    int count = 0;
+    foreach (reads[k]) if (reads[k].client == 1) count++;
+    return count;
+  endfunction
+
+  // a WQE read whose request is taken in this cycle counts as in flight
+  function automatic int wqe_read_due();
+    if (m_wqe_rd_req_valid && m_wqe_rd_req_ready) return lat_max;
+    return wqe_read_left();
+  endfunction
+
+  function automatic bit stale_end_seen(string kind);
+    if (!u_dut.u_sess.commit || !u_dut.u_sess.send_end) return 1'b0;
+    case (kind)
+      "quantum": return u_dut.u_sess.session_last && u_dut.u_sess.s4_quantum_spent;
+      "blocked": return u_dut.u_sess.end_reason == 3'd1;
+      "pool": return u_dut.u_sess.end_reason == 3'd2;
+      "ord": return u_dut.u_sess.end_reason == 3'd4;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  task automatic case_rewind_stale_wqe();
+    string kind;
+    logic [3:0] ops[16];
+    logic [31:0] lens[16];
+    logic [63:0] laddrs[16];
+    int first;
+    int start;
+    int first_rewind;
+    int limit;
+    int fillers = 8187;
+    int count;
+    if (!$value$plusargs("end=%s", kind)) kind = "quantum";
+    for (int q = 1; q <= 8; q++) qp_sq_log[q] = 10;
+    qp_pmtu_code[0] = 1;
+    qp_pmtu[0] = 256;
+    qp_sq_log[0] = 5;
+    qp_weight[0] = 1;
+    ref_psn[0] = 24'h00_9000;
+    quantum = (kind == "quantum") ? 1024 : 65536;
+    if (kind == "blocked") rec_cap = 5;
+    if (kind == "pool") rec_cap = 8192;
+    if (kind == "ord") qp_max_ord[0] = 1;
+    model_completion = 1'b0;
+    directed_start((kind == "pool") ? 9 : 1);
+
+    // take all records but five with zero-length Sends on eight other QPs
+    if (kind == "pool") begin
+      for (int q = 1; q <= 8; q++) begin
+        count = (q == 8) ? fillers - 7 * 1024 : 1024;
+        for (int n = 0; n < count; n++) post_one(q, `BSR_WQE_SEND, 0, 64'h0000_0050_0000_0000);
+        ring(q);
+      end
+      start = cycle;
+      while (appends_seen < fillers && cycle - start < 300000) @(negedge clk);
+      $display("  %0d records taken in %0d cycles", appends_seen, cycle - start);
+      if (appends_seen != fillers) fail($sformatf("only %0d of %0d filler appends", appends_seen, fillers));
+    end
+
+    // Sixteen one-packet Sends and Writes of 120 to 240 bytes in one doorbell.
+    // The sixth WQE is where the quantum runs out, and where the cap, the pool
+    // or MAX_ORD (Reads as the fifth and sixth WQEs) blocks, just after the
+    // fetch of the ninth WQE has left.
+    first = ref_psn[0];
+    for (int i = 0; i < 16; i++) begin
+      ops[i] = (i % 3 == 1) ? `BSR_WQE_WRITE : `BSR_WQE_SEND;
+      if (kind == "ord" && (i == 4 || i == 5)) ops[i] = `BSR_WQE_READ;
+      lens[i] = 120 + 8 * i;
+      laddrs[i] = 64'h0000_00B1_0000_0000 + 64'(i) * 64'h1000;
+      post_one(0, ops[i], lens[i], laddrs[i]);
+    end
+    resend[0] = expected[0];
+    ring(0);
+
+    // wait for the first descriptor and then for the chosen moment
+    start = cycle;
+    while (packets_seen == 0 && cycle - start < 20000) @(negedge clk);
+    forever begin
+      @(negedge clk);
+      if (kind == "two" && wqe_read_due() > lat_max - 10) break;
+      if (kind != "two" && stale_end_seen(kind) && wqe_read_due() > lat_max / 2) break;
+      if (cycle - start > 40000) begin
+        fail($sformatf("no %s moment with a WQE read in flight", kind));
+        break;
+      end
+    end
+    $display("  REWIND to PSN %06h with a WQE read due in %0d cycles, %0d descriptors offered",
+             first, wqe_read_due(), packets_seen);
+    comp_items.push_back(make_item(0, `BSR_LK_REWIND, rewind_body(first, 0, 1, 0, ops[0], lens[0],
+                                                                  laddrs[0], 32'h0000_0100)));
+
+    // the second REWIND follows the fetch of the rewound WQE
+    if (kind == "two") begin
+      while (rewind_cycle < 0 && cycle - start < 40000) @(negedge clk);
+      first_rewind = rewind_cycle;
+      while (last_wqe_read <= first_rewind + 1 && cycle - start < 40000) @(negedge clk);
+      @(negedge clk);
+      $display("  second REWIND to PSN %06h, %0d cycles after the first, with %0d WQE reads in flight",
+               first, cycle - first_rewind, wqe_reads_open());
+      if (wqe_reads_open() < 2) fail("fewer than two WQE reads in flight at the second REWIND");
+      comp_items.push_back(make_item(0, `BSR_LK_REWIND, rewind_body(first, 0, 1, 0, ops[0],
+                                                                    lens[0], laddrs[0],
+                                                                    32'h0000_0100)));
+      while (rewind_cycle == first_rewind && cycle - start < 40000) @(negedge clk);
+    end
+    lost_psn = first;
+    while (resent_cycle < 0 && cycle - start < 40000) @(negedge clk);
+
+    if (kind != "two") begin
+      $display("  the REWIND reached a session ending with reason %0d", ending_rewind_reason);
+      if (ending_rewind_reason < 0) fail("the REWIND did not reach the ending session");
+    end
+    limit = 150 + lat_max;
+    $display("  first resent descriptor %0d cycles after the REWIND, limit %0d", resent_cycle -
+             rewind_cycle, limit);
+    if (resent_cycle < 0 || resent_cycle - rewind_cycle > limit)
+      fail($sformatf("first resent descriptor %0d cycles after the REWIND, limit %0d",
+                     resent_cycle - rewind_cycle, limit));
+
+    // release the blocks, then retire everything
+    rec_cap = 8192;
+    if (kind == "blocked") send_credit(0, 0, first, 0);
+    if (kind == "ord") send_credit(0, 5, first + 5, 1);
+    if (kind == "pool") begin
+      for (int q = 1; q <= 8; q++) begin
+        send_credit(q, posted[q], ref_psn[q], 0);
+        retired[q] = posted[q];
+        free_pending += posted[q];
+      end
+    end
+    wait_left(0, 0, 40000, "resend");
+    if (resend[0].size() != 0) fail("QP 0 never resent after the rewind");
+    send_credit(0, posted[0], ref_psn[0], (kind == "ord") ? 1 : 0);
+    retired[0] = posted[0];
+    free_pending += posted[0];
+    directed_finish();
+  endtask
+
   // A payload read error stops the QP at once. Nothing of the WQEs behind the
   // failed packet is offered, and a later GRANT, which the cache still sends
   // in RTS until the QP's error is taken, starts nothing.
@@ -2256,6 +2413,7 @@ module tb_bsr_req_tx #(
       "payload_fail_stop": case_payload_fail_stop();
       "rewind_ending_session": case_rewind_ending_session();
       "rewind_at_pick": case_rewind_at_pick();
+      "rewind_stale_wqe": case_rewind_stale_wqe();
       default: fail({"unknown case ", name});
     endcase
     if (errors != 0) $display("TEST FAILED: %0d errors", errors);
