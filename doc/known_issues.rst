@@ -584,17 +584,6 @@ Weaknesses
        queue of ``bsr_req_tx``, a session of the QP can still commit packets,
        and those whose offer to encapsulation begins before the item pipeline
        takes the STOP are sent.
-   * - Resend behind a session end that waits for a WQE fetch
-     - A session hands its end to the item pipeline only when none of its
-       WQE reads is in flight. When a session has already committed its end
-       (a spent grant, or a blocked, pool or ORD end at a WQE start) with a
-       WQE read in flight and a REWIND then reaches it, the resend that the
-       end passes to the next grant waits for that stale read, which can add
-       up to one host read latency to the 150 cycles plus one read latency.
-       This was found by reading ``bsr_req_tx_sess``. No test reaches it, and
-       the ``top_fault_resend_budget`` rows pass. The end cannot simply stop
-       waiting, because a new session on the same index could then take the
-       stale beats (the fetch check compares generations only).
    * - NAK arrival windows of the resend budget rows
      - The ``top_fault_resend_budget`` rows sweep the NAK's arrival over 32
        or 64 cycles, and the windows in which a race of ``bsr_req_tx`` showed

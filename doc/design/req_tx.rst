@@ -194,12 +194,21 @@ credit fields, its quantum and a buffer of four WQEs. The WQE buffer is two
 The fetch stage picks, round-robin, a session that has room in its buffer and
 WQEs posted beyond it, and reads up to four WQEs in one burst from ``SQ base +
 (index mod SQ size) * 64``. A burst stops at the ring end and at a 4 KB
-boundary. A session fetches again only when no burst of its current
-generation is outstanding. A REWIND or ADVANCE does not wait for a burst in
-flight: the session fetches the rewound WQE at once, and the older burst's
-beats are dropped when they return. Each session has two read tags for
-this (``2 * NUM_SESS`` tags on client 1), so at most two of its bursts are
-in flight, and a second rewind before the older burst returns waits for it.
+boundary. A session has at most one live burst, and fetches again only when
+it has returned.
+
+The fetch stage takes the lowest free tag of a shared pool of
+``2 * NUM_SESS`` tags on client 1, and each tag records the session of its
+burst. A tag becomes dead when its session is moved by a REWIND or ADVANCE,
+stopped, or handed to the item pipeline at its end. The beats of a dead tag
+are not written to the WQE buffer, and its last beat only frees the tag, so
+the session sees no done for it. A rewound session therefore fetches the
+rewound WQE at once, however many of its older bursts are still in flight,
+and a later session on the same index never takes their beats. The dead flag
+is set in the cycle after the kill. A beat of that cycle still lands in the
+buffer, which is harmless because the session empties its buffer in the kill
+cycle and rewrites those rows before it counts them. A new burst waits only
+when all 32 tags are busy, which needs at least 17 dead bursts in flight.
 
 The segmenter picks one session per cycle (round-robin) and takes five
 cycles to build a packet: pick, WQE read, decode with the first subtractions,
@@ -258,8 +267,9 @@ The session end itself goes through the item pipeline, which writes the
 session's position back to the slice and sends the end message. Ends pass the
 pacing hook, except the end of a declined GRANT, which belongs to no session.
 It is merged with the hook's output at ``m_sess`` and held there until taken. An ending
-session is passed on only after all of its WQE fetches have returned, so the
-next session on that index never receives stale beats.
+session is passed on at once, whatever WQE bursts it still has in flight,
+because handing it on kills them (see Sessions). A resend that the end passes
+to the next GRANT therefore never waits for a WQE read that it does not use.
 
 Flush
 -----
@@ -271,7 +281,7 @@ slot's generation, so that the queue head voids every descriptor of the QP
 that it has not yet read and the slot's resend prefetches are dropped, as
 after a REWIND. A running session of the QP is stopped: the packet in its
 segmenter is dropped at commit, it fetches no more WQEs, and it ends idle at
-its next pick once its WQE bursts have returned. Payload reads already issued
+its next pick. Its WQE bursts in flight are dropped. Payload reads already issued
 complete, and their data is dropped with the voided descriptor. The STOP also
 sets slice bit 191, so a GRANT or REWIND that was queued ahead of the STOP's
 command in RTS but reaches the pipeline after it starts no session and no
@@ -403,7 +413,8 @@ and proceeds in its queue place. The session's own pin is returned later by
 its last packet or a marker.
 
 A REWIND can reach a session that has already committed its end, for example
-at its last packet or while the end waits for a WQE fetch. That session sends
+at its last packet or at a block, in the few cycles before the item pipeline
+takes the end. That session sends
 nothing more, so its end passes the resend on instead of dropping it. The item
 pipeline writes bit 189 into the slice, keeps the slot's generation, and
 reports the end as MORE whatever its reason, because a resend never blocks.
@@ -495,7 +506,7 @@ Reset
 
 Reset clears every valid bit, state machine, pointer and counter. Registers
 that hold data behind a valid bit are not reset: the session positions and
-configuration copies, the burst size and generation of each WQE fetch, the
+configuration copies, the burst size, session and dead flag of each WQE fetch tag, the
 beat count of each descriptor queue entry, the slot and word of the
 same-slot merge, and the slots of the session table. Neither RAM of the item
 pipeline is cleared, because the cache fills every slot before it routes an
@@ -650,10 +661,23 @@ Case                        Scenario
                             Nothing of the QP may follow the failed packet, and a
                             later doorbell and GRANT in RTS must start nothing
 ``rewind_stale_fetch``      Six WQEs at a 480-cycle read latency and PMTU 256 or 512
-                            (``+pmtu``). Once the first packets are out, a REWIND to the
-                            second PSN arrives while a WQE burst for the later WQEs is
-                            in flight. The first resent descriptor must follow the
-                            REWIND within the latency plus 100 cycles
+                            (``+pmtu``, with a 65,536-byte quantum so that one session
+                            sends them all). Once the first packets are out, a REWIND
+                            to the second PSN arrives while a WQE burst for the later
+                            WQEs is in flight. The first resent descriptor must follow
+                            the REWIND within the latency plus 100 cycles
+``rewind_stale_wqe``        Sixteen one-packet Sends and Writes of 120 to 240 bytes at
+                            a 480-cycle read latency. With ``+end=quantum`` (quantum
+                            1,024), ``blocked`` (cap of five WQEs), ``pool`` (all
+                            records but five taken) or ``ord`` (``MAX_ORD`` of one,
+                            Reads as the fifth and sixth WQEs) the session ends at the
+                            sixth WQE just after the fetch of the ninth has left, and a
+                            REWIND to the first PSN reaches it as it commits that end.
+                            With ``+end=two`` a REWIND meets a running session with a
+                            WQE read in flight, and a second one follows the fetch of
+                            the rewound WQE, so that both bursts are stale. The first
+                            resent descriptor must follow the last REWIND within 150
+                            cycles plus the latency
 ``rewind_ending_session``   Six WQEs of 13 packets at a 129- or 480-cycle read
                             latency. A REWIND to the third packet of the Write with
                             Immediate is sent as the session commits its end, so it
@@ -696,4 +720,7 @@ allocation, room in every internal output FIFO, and that no QP gets a second
 session. It also models the held part of the payload ring and asserts that
 space is taken right after it and released from its oldest beat, that the
 free count matches the model, and that read data and encapsulation reads fall
-only inside it.
+only inside it. For the WQE fetch it asserts that a tag is granted only while
+free and that beats come only for busy tags, that a dead tag never writes the
+WQE buffer or reports a done, that each session has at most one live burst,
+and that every reported done finds its session waiting for it.
