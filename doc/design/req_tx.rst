@@ -677,7 +677,8 @@ Case                        Scenario
                             WQE read in flight, and a second one follows the fetch of
                             the rewound WQE, so that both bursts are stale. The first
                             resent descriptor must follow the last REWIND within 150
-                            cycles plus the latency
+                            cycles plus the latency. The ``_173`` rows run at a
+                            173-cycle latency
 ``rewind_ending_session``   Six WQEs of 13 packets at a 129- or 480-cycle read
                             latency. A REWIND to the third packet of the Write with
                             Immediate is sent as the session commits its end, so it
