@@ -260,8 +260,8 @@ module bsr_req_tx_fetch #(
   end
 
   // The dead flag lags a kill by a cycle. A beat in the kill cycle still
-  // lands in the buffer, which is harmless because the session empties its
-  // buffer in the same cycle and overwrites the rows before it counts them.
+  // lands in the buffer, which is harmless because a moved session empties
+  // its buffer in that cycle and an ending one reads it no more.
   always @(posedge clk) begin
     for (j = 0; j < NUM_TAGS; j = j + 1) begin
       if (busy_reg[j] && kill[sess_reg[j*SESS_W+:SESS_W]]) begin

@@ -206,8 +206,9 @@ the session sees no done for it. A rewound session therefore fetches the
 rewound WQE at once, however many of its older bursts are still in flight,
 and a later session on the same index never takes their beats. The dead flag
 is set in the cycle after the kill. A beat of that cycle still lands in the
-buffer, which is harmless because the session empties its buffer in the kill
-cycle and rewrites those rows before it counts them. A new burst waits only
+buffer, which is harmless because a moved session empties its buffer in the
+kill cycle, an ending one reads it no more, and every row is written again
+before a later burst counts it. A new burst waits only
 when all 32 tags are busy, which needs at least 17 dead bursts in flight.
 
 The segmenter picks one session per cycle (round-robin) and takes five
