@@ -578,12 +578,14 @@ ACK timeout after its deadline      1,028 cycles     1,034 cycles     ``top_rese
 ==================================  ===============  ===============  ===================================
 
 Synthesized on its own (``make synth-units UNITS=bsr_req_tx``, with
-``BUILD=400g`` for the 1,024-bit build), the unit meets 2,083 ps with 23 ps
-of slack in the 512-bit build and 29 ps in the 1,024-bit build. In the
-512-bit build the worst path runs through the segmenter's quantum
-arithmetic (``s3_pmtu_shift_reg`` to ``s4_quantum_reg``), depth 35, and in the
-1,024-bit build through the length arithmetic of the resend prefetch
-(``u_pay.u_prefetch.len_reg`` to ``left_reg``), depth 37. The segmenter's
+``BUILD=400g`` for the 1,024-bit build), the unit meets 2,083 ps with 8 ps
+of slack in the 512-bit build and 0.3 ps in the 1,024-bit build. In the
+512-bit build the worst path runs from the slice RAM to the writeback data
+(``u_items.u_slice``), depth 31, and in the 1,024-bit build from a session's
+buffer count through the fetch request and grant to ``u_fetch.f1_room_reg``,
+depth 32. In that build the kill of a rewound session's WQE tags
+(``u_items.x_slot_reg`` to ``u_fetch.dead_reg``, depth 41) has 45 ps of
+slack. The segmenter's
 length subtraction (``s2_tx_reg`` to ``s3_rem_reg``) is done for both WQE
 banks and the bank selected after it, because with the select ahead of it
 synthesis built a ripple of 32 full adders in the 1,024-bit build and missed
