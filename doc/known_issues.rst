@@ -357,16 +357,6 @@ Missed targets and failing tests
        latency, so its first resent descriptor follows the REWIND after 969
        cycles (960 in the 1,024-bit build), against 580. No frame of another
        QP is queued while the QP waits for a session.
-   * - Second REWIND of a QP within one read latency
-     - ``req_tx_rewind_twice`` and ``_400g`` fail. A REWIND reaches a
-       running session while a WQE burst is in flight, and a second REWIND
-       to the same PSN follows once the session has fetched the rewound WQE.
-       Both read tags of the session then hold stale bursts, and it fetches
-       again only when the older burst returns, so the first resent
-       descriptor follows the second REWIND after 949 cycles (952 in the
-       1,024-bit build), against 580. No sequence at the ports of
-       ``bsr_top`` was found that rewinds one QP twice within a read
-       latency, because the ACK timer restarts at every rewind.
    * - ADVANCE soon after a REWIND
      - ``req_tx_rewind_advance`` and ``_400g`` fail. A REWIND into the first
        of three Writes is followed 40 cycles later by an ADVANCE to the
@@ -633,17 +623,6 @@ Weaknesses
        queue of ``bsr_req_tx``, a session of the QP can still commit packets,
        and those whose offer to encapsulation begins before the item pipeline
        takes the STOP are sent.
-   * - Resend behind a session end that waits for a WQE fetch
-     - A session hands its end to the item pipeline only when none of its
-       WQE reads is in flight. When a session has already committed its end
-       (a spent grant, or a blocked, pool or ORD end at a WQE start) with a
-       WQE read in flight and a REWIND then reaches it, the resend that the
-       end passes to the next grant waits for that stale read, which can add
-       up to one host read latency to the 150 cycles plus one read latency.
-       This was found by reading ``bsr_req_tx_sess``. No test reaches it, and
-       the ``top_fault_resend_budget`` rows pass. The end cannot simply stop
-       waiting, because a new session on the same index could then take the
-       stale beats (the fetch check compares generations only).
    * - NAK arrival windows of the resend budget rows
      - The ``top_fault_resend_budget`` rows sweep the NAK's arrival over 32
        or 64 cycles, and the windows in which a race of ``bsr_req_tx`` showed
