@@ -223,6 +223,14 @@ The tests without a build suffix run the 200G build.
        keep the host writing. The Atomic Acknowledge must leave within 450
        cycles of the release of the held write, so the Atomic waits only for
        the writes issued before it.
+   * - ``resp_rd_spec_fence_full``, ``_400g``
+     - With ``ACK_COALESCE`` 4, 640 QPs each get a Write without AckReq and
+       then a zero-length Write with AckReq, while the first write of the
+       burst is held, so more than half of the slots have a coalesced ACK
+       replaced by a requested one with a later write number at once. Nothing
+       may leave before the release. Then each QP must send exactly one ACK,
+       at the PSN of its AckReq, after its writes are done and with its pin,
+       and every pin must be returned.
    * - ``resp_rd_spec_random_s1``, ``_s2``, ``_s3``, ``_400g``,
        ``_s219``, ``_s219_400g``
      - A random mix on four QPs of Reads, Atomics, Sends, sequence and RNR

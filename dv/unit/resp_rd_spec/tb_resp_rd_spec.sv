@@ -304,6 +304,7 @@ module tb_resp_rd_spec;
       "werr_psn": test_write_error_psn();
       "pin_err": test_pin_in_error();
       "quiet_job": test_quiet_job();
+      "fence_full": test_fence_full();
       "random": test_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -1208,6 +1208,70 @@
   endtask
 
   //--------------------------------------------------------------------------
+  // Coalesced ACKs replaced by requested ones on many QPs
+
+  // Each QP first gets a Write without AckReq, whose ACK waits to be coalesced while its write
+  // is pending, and then a zero-length Write with AckReq, which covers a later write number.
+  // The first write of the burst is held, so no write completes until every QP has both.
+  task automatic test_fence_full();
+    qp_c qps[$];
+    int count = 640;
+    int ack_psn[$];
+    int held;
+    longint released;
+    longint last_ack = 0;
+    void'($value$plusargs("qps=%d", count));
+    ack_coalesce = 8'd4;
+    write_latency_min = 200;
+    write_latency_max = 300;
+
+    $display("resp_rd_spec: cycle %0d: %0d QPs", cycle, count);
+    for (int q = 0; q < count; q++) begin
+      qp_c qp;
+      new_qp(qp, (q * 3) % 1024, 16'h2000 + q, 1, 16, 0, 24'h00_1000 + q * 16, q);
+      qps.push_back(qp);
+    end
+
+    $display("resp_rd_spec: cycle %0d: Writes without AckReq, the first write held", cycle);
+    foreach (qps[q]) begin
+      do_send(qps[q], 0, 1, q == 0);
+      if (q == 0) held = last_placed;
+    end
+
+    $display("resp_rd_spec: cycle %0d: zero-length Writes with AckReq", cycle);
+    foreach (qps[q]) begin
+      ack_psn.push_back(next_psn[qps[q].id]);
+      do_send(qps[q], 1, 0);
+    end
+    wait_cycles(500);
+    if (td_log.size() != 0) fail($sformatf("%0d descriptors left while the first write was held", td_log.size()));
+
+    release_write(held);
+    released = cycle;
+    $display("resp_rd_spec: cycle %0d: held write released", cycle);
+    drain("requested ACKs");
+
+    // Check one ACK per QP at the requested PSN
+    foreach (qps[q]) begin
+      int index = find_td(qps[q].slot, ack_psn[q], 1);
+      int acks = 0;
+      foreach (td_log[i]) if (td_log[i].slot == qps[q].slot) acks++;
+      if (index < 0) begin
+        fail($sformatf("QP 0x%04h: no ACK at PSN 0x%06h", qps[q].qpn, ack_psn[q]));
+      end else begin
+        if (td_log[index].cycle > last_ack) last_ack = td_log[index].cycle;
+        if (!td_log[index].pin_release)
+          fail($sformatf("QP 0x%04h: ACK at PSN 0x%06h returns no pin", qps[q].qpn, ack_psn[q]));
+      end
+      if (acks != 1) fail($sformatf("QP 0x%04h: %0d descriptors, expected 1", qps[q].qpn, acks));
+    end
+    $display("resp_rd_spec: last requested ACK %0d cycles after the held write was released",
+             last_ack - released);
+    write_latency_min = 10;
+    write_latency_max = 40;
+  endtask
+
+  //--------------------------------------------------------------------------
   // Random mix over several QPs
 
   task automatic test_random();
