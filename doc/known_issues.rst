@@ -610,23 +610,14 @@ Weaknesses
        fault.
    * - ACK that replaces a quiet fence
      - An ACK that becomes due while a quiet fence of its QP (an ACK waiting
-       to be coalesced, whose pin is returned when its writes are done)
-       covers the same write number takes that fence's place, and quiet
-       entries give way to response entries for up to 15 cycles, so such an
-       ACK can leave up to 15 cycles late.
-   * - Fence queue of ``bsr_resp_rd`` after a quiet fence is replaced
-     - The fence queue has one place per slot (1,024), and its push is not
-       checked for room. A quiet fence that an eligible snapshot with a
-       later write number replaces keeps its entry until it leaves, beside
-       the new entry, so a slot can hold two entries. If more than 512 slots
-       did so at once, a push would be lost, and that slot's ACK and pin
-       would never leave, which is a hang. This was found by reading the
-       change. No test reaches it. Doubling the queue gave 4 more macros per
-       build, and with it ``make synth`` missed 2,083 ps by 134 ps at 200G and
-       6 ps at 400G on the execute stage of ``bsr_req_comp``, a path that it
-       did not change, so it was not kept. Letting a replacement take a new
-       entry only when the quiet entry has the same write number would keep
-       one entry per slot, and was not tried.
+       to be coalesced, whose pin is returned when its writes are done) is
+       present takes that fence's entry in the fence queue of
+       ``bsr_resp_rd``. Quiet entries give way to response entries for up to
+       15 cycles, so such an ACK can leave up to 15 cycles late. When it
+       covers a later write than the quiet fence, its entry is queued again
+       once the quiet fence's writes are done, behind every ACK fenced
+       meanwhile, so it can leave up to one write latency after its own
+       writes are done.
    * - Mark RAM of failed writebacks
      - The unit rows check marks set while fills test other words and the
        mutant that lets a set overlap a fill's test. A set taken in the cycle

@@ -147,12 +147,16 @@ module bsr_resp_rd_exec #(
   wire rsp_read = opcode == `BSR_OP_READ_REQ;
 
   // A quiet fence holds back nothing but the pin, so an eligible snapshot replaces it at once.
-  // The replaced entry still leaves the fence queue first and is then ignored.
+  // The replacement takes over the quiet entry of the fence queue instead of a second entry,
+  // because the queue has one place per slot. When that entry leaves with its older write
+  // number, it is queued again with F_SEQ.
   wire f_open = !f_valid || f_quiet;
   wire leave_own = f_valid && seq == f_seq;
+  wire leave_requeue = f_valid && seq != f_seq;
 
   reg promote;
   reg quiet;
+  reg requeue;
   reg pending;
 
   always @(*) begin
@@ -171,6 +175,7 @@ module bsr_resp_rd_exec #(
     fence_quiet = 1'b0;
     promote = 1'b0;
     quiet = 1'b0;
+    requeue = 1'b0;
     pending = 1'b0;
     alloc = 1'b0;
     qperr_push = 1'b0;
@@ -205,7 +210,7 @@ module bsr_resp_rd_exec #(
         end
 
         EV_LEAVE: begin
-          // an entry whose snapshot was replaced by a later fence only leaves the queue
+          requeue = leave_requeue;
           if (leave_own) begin
             td_push = !f_quiet;
             td_syn = f_nak ? f_syn : SYN_ACK;
@@ -334,7 +339,7 @@ module bsr_resp_rd_exec #(
       // fence the latest snapshot
       fence_seq = slice_next[L_SEQ+:SEQ_W];
       if (promote) begin
-        fence_push = !slice_next[F_VALID] || slice_next[L_SEQ+:SEQ_W] != slice_next[F_SEQ+:SEQ_W];
+        fence_push = !slice_next[F_VALID];
         slice_next[F_VALID] = 1'b1;
         slice_next[F_QUIET] = 1'b0;
         slice_next[F_NAK] = slice_next[L_NAK];
@@ -356,6 +361,13 @@ module bsr_resp_rd_exec #(
         slice_next[F_VALID] = 1'b1;
         slice_next[F_QUIET] = 1'b1;
         slice_next[F_SEQ+:SEQ_W] = slice_next[L_SEQ+:SEQ_W];
+      end
+
+      // queue a replaced quiet fence again under its new write number
+      if (requeue) begin
+        fence_push  = 1'b1;
+        fence_seq   = f_seq;
+        fence_quiet = f_quiet;
       end
     end
   end

@@ -155,12 +155,14 @@ The syndrome field of an ACK entry is ignored. An ACK leaves with syndrome ACK a
 credit code (``BSR_CREDIT_INVALID``), and a NAK with the syndrome of its entry. Either carries
 the MSN of its entry.
 
-A fenced snapshot enters a queue of slot, write number and a quiet flag. The head leaves when the
-write done number has passed its write number, and the descriptor is sent from the slice. A leave
-acts only when its write number equals ``F_SEQ``, and any other leave changes nothing. The latest
-snapshot is then fenced, whether it is eligible or not, if JOBS is zero. So under a steady
-stream an ACK leaves about once per write latency, and every NAK, RNR included, waits for the
-writes of every request below it.
+A fenced snapshot enters a queue of slot, write number and a quiet flag. The queue has one place
+per slot (``NUM_SLOTS``), and a slot has exactly one entry, in the queue or between its leave and
+the execute stage, while ``F_VALID`` is set, so the queue never fills. The head leaves when the
+write done number has passed its write number. When its write number equals ``F_SEQ``, the
+descriptor is sent from the slice, and the latest snapshot is then fenced, whether it is
+eligible or not, if JOBS is zero. A leave with another write number is queued again (see
+below). So under a steady stream an ACK leaves about once per write latency, and every NAK, RNR
+included, waits for the writes of every request below it.
 
 A latest snapshot that is not eligible, with no fenced snapshot and no job ahead of it, is
 fenced quietly. The queue entry takes ``L_SEQ``, ``F_VALID`` and ``F_QUIET`` are set, and the
@@ -171,12 +173,16 @@ snapshot that only waits for more ACKs holds no pin. A QP moved to ERR after a S
 AckReq therefore leaves no pin behind.
 
 A quiet fence holds back nothing but the pin. A latest snapshot that becomes eligible while one
-is present is fenced at once in its place, exactly as if no fence were present. It takes a new
-queue entry unless its write number equals ``F_SEQ``, and the quiet entry then leaves first and
-changes nothing. No job is held behind a quiet fence. Every job already waits for the writes
-below it by its own wait number (see Job pool and read execution), so a Read still reads its data
-after every earlier placement write of the QP, and an Atomic or a duplicate after every write
-issued before its release.
+is present is fenced at once in its place, exactly as if no fence were present, and takes over
+the quiet fence's queue entry instead of a new one. When that entry leaves with a write number
+other than the new ``F_SEQ``, nothing is sent, and the entry is queued again at the tail with
+``F_SEQ`` and without the quiet flag. Every entry ahead of it then covers a write that was issued
+before the quiet entry left, so the replacing ACK leaves at most one write latency after the
+writes of the quiet fence are done, plus one cycle for each entry ahead of it. A NAK that
+replaces a quiet fence waits in the same way, and so do the jobs held behind it. No job is held
+behind a quiet fence. Every job already waits for the writes below it by its own wait number (see
+Job pool and read execution), so a Read still reads its data after every earlier placement write
+of the QP, and an Atomic or a duplicate after every write issued before its release.
 
 Placement write errors
 ----------------------
@@ -691,7 +697,9 @@ builds)                              recent Reads and Atomics and ACKs on four Q
 ==================================== ==================================================================
 
 Every smoke test also asserts that the host read and write requests of the unit stay unchanged
-until they are taken. ``bsr_resp_rd_atomic_checker`` asserts the same inside every bench, and that
+until they are taken. ``bsr_resp_rd_checker``, bound in every bench, asserts that no push is
+offered to the fence queue while it is full and that a slot has exactly one fence queue entry
+while its fenced snapshot is present. ``bsr_resp_rd_atomic_checker`` asserts the same inside every bench, and that
 a waiting Atomic joins only the list of an entry in use. ``resp_rd_smoke_atomic_wait`` starts
 ``bsr_resp_rd_atomic`` and ``resp_rd_smoke_pool_full`` starts ``bsr_resp_rd_jobs`` from random
 register values, so the waiting lists and the free count must be set by reset alone.

@@ -132,7 +132,9 @@ module bsr_resp_rx_maint_checker (
 
 endmodule
 
-module bsr_resp_rd_checker (
+module bsr_resp_rd_checker #(
+    parameter int NUM_SLOTS = 1024
+) (
     input logic clk,
     input logic rst,
     input logic m_td_valid,
@@ -141,12 +143,15 @@ module bsr_resp_rd_checker (
     input logic m_pin_ready,
     input logic s2_valid_reg,
     input logic [1:0] s2_kind_reg,
+    input logic [9:0] s2_slot_reg,
     input logic [191:0] s2_slice_reg,
     input logic [15:0] s2_seq_reg,
     input logic [4:0] s2_jobs,
     input logic td_push,
     input logic pin_push,
-    input logic fence_push
+    input logic fence_push,
+    input logic [15:0] fence_push_seq,
+    input logic fence_room
 );
 
   a_td_held :
@@ -159,10 +164,36 @@ module bsr_resp_rd_checker (
   assert property (@(posedge clk) disable iff (rst) s2_valid_reg && s2_kind_reg == 2'd1 |->
       s2_slice_reg[0]);
 
-  // a leave of a replaced quiet fence changes nothing
-  a_replaced_leave_idle :
+  // a leave of a replaced quiet fence only queues the fence again
+  a_replaced_leave_requeued :
   assert property (@(posedge clk) disable iff (rst) s2_valid_reg && s2_kind_reg == 2'd1 &&
-      s2_seq_reg != s2_slice_reg[73:58] |-> !td_push && !pin_push && !fence_push);
+      s2_seq_reg != s2_slice_reg[73:58] |-> !td_push && !pin_push && fence_push &&
+      fence_push_seq == s2_slice_reg[73:58]);
+
+  a_fence_push_room :
+  assert property (@(posedge clk) disable iff (rst) fence_push |-> fence_room)
+  else bsr_check_pkg::fail($sformatf("%m: fence queue push offered while the queue is full"));
+
+  // count the entries of each slot from its push to the execute stage of its leave
+  logic [1:0] fence_entries[NUM_SLOTS];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) fence_entries[slot] <= 2'd0;
+    end else if (s2_valid_reg) begin
+      fence_entries[s2_slot_reg] <= fence_entries[s2_slot_reg] + 2'(fence_push) -
+          2'(s2_kind_reg == 2'd1);
+    end
+  end
+
+  // a slot has exactly one entry while its fenced snapshot is present
+  a_one_fence_entry :
+  assert property (@(posedge clk) disable iff (rst) s2_valid_reg |->
+      fence_entries[s2_slot_reg] == 2'(s2_slice_reg[0]));
+
+  a_push_beside_no_entry :
+  assert property (@(posedge clk) disable iff (rst) s2_valid_reg && fence_push |->
+      fence_entries[s2_slot_reg] == 2'(s2_kind_reg == 2'd1));
 
   // a fenced snapshot or a queued job always keeps a pin on its slot
   a_pending_pinned :
@@ -197,7 +228,9 @@ bind bsr_resp_rx bsr_resp_rx_checker u_bsr_resp_rx_checker (
     .m_xwait_open_qpn(m_xwait_open_qpn)
 );
 
-bind bsr_resp_rd bsr_resp_rd_checker u_bsr_resp_rd_checker (
+bind bsr_resp_rd bsr_resp_rd_checker #(
+    .NUM_SLOTS(NUM_SLOTS)
+) u_bsr_resp_rd_checker (
     .clk(clk),
     .rst(rst),
     .m_td_valid(m_td_valid),
@@ -206,12 +239,15 @@ bind bsr_resp_rd bsr_resp_rd_checker u_bsr_resp_rd_checker (
     .m_pin_ready(m_pin_ready),
     .s2_valid_reg(s2_valid_reg),
     .s2_kind_reg(s2_kind_reg),
+    .s2_slot_reg(s2_slot_reg),
     .s2_slice_reg(s2_slice_reg),
     .s2_seq_reg(s2_seq_reg),
     .s2_jobs(s2_queue_reg[4:0]),
     .td_push(td_push),
     .pin_push(pin_push),
-    .fence_push(fence_push)
+    .fence_push(fence_push),
+    .fence_push_seq(fence_push_seq),
+    .fence_room(u_fence_queue.s_ready)
 );
 
 bind bsr_resp_rx_fetch bsr_resp_rx_fetch_checker #(
