@@ -571,6 +571,12 @@ with 134,410 cells, 28,092 registers and 125 macros, and its worst path is ``s_w
 the job RAM. The same run of the design before them gave 25 ps (-576 ps before buffering) on
 ``u_serve.u_pay.u_xlate_queue.rd_ptr_reg`` to ``m_mchk_len``.
 
+Queuing a replaced quiet fence again was synthesized in the same way. The unit meets 2,083 ps with
+71 ps of estimated slack (-683 ps before buffering), with 132,440 cells, 28,092 registers and 125
+macros, and its worst path is ``u_serve.u_pay.u_read.u_piece_queue.rd_ptr_reg`` to
+``m_pay_rd_req_addr``, which the change does not touch. The path from the execute stage
+(``s2_psn_reg``) to the write pointer of the fence queue has 94 ps.
+
 Waiting list and yield (not built)
 ----------------------------------
 
