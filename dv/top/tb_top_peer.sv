@@ -783,6 +783,7 @@ module tb_top_peer;
   `include "tests_faults.svh"
   `include "tests_faults_marks.svh"
   `include "tests_faults_resend.svh"
+  `include "tests_faults_fence.svh"
 
   initial begin
     #0;
@@ -890,6 +891,9 @@ module tb_top_peer;
       "top_fault_resend_budget_last": test_fault_resend_budget("report", 2, 4, `BSR_PMTU_256, 129, 0, 63);
       "top_fault_resend_budget_mid": test_fault_resend_budget("tail", 5, 3, `BSR_PMTU_256, 480, 0, 31);
       "top_fault_resend_budget_1k": test_fault_resend_budget("report", 2, 3, `BSR_PMTU_1024, 129, 0, 63);
+      "top_fault_fence_many": test_fault_fence_many(640, 3000);
+      "top_fault_fence_many_6k": test_fault_fence_many(640, 6000);
+      "top_fault_fence_many_1k": test_fault_fence_many(1024, 3000);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (u_dut.u_host.errors != 0) fail($sformatf("%0d register access errors", u_dut.u_host.errors));
