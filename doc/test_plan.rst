@@ -1364,6 +1364,25 @@ keep their order, and ``add_read_beat_errors`` fails single beats of a read.
      - A QP is marked by a failed writeback, and the engine is reset. The
        QP is created again from a rewritten context, and a Send on it must
        complete with status 0 without an EQE of type 5.
+   * - ``top_fault_fence_many``, ``_6k``, ``_1k``
+     - 640 QPs from 0x2000 (1,024 in ``_1k``) at a PMTU of 256 and the reset
+       ``ACK_COALESCE`` of 4 each take an acknowledged 4-byte Write Only, so
+       that every context is cached. Every B response then returns 3,000
+       cycles (6,000 in ``_6k``) after its last data beat, and the peer
+       sends a 4-byte Write Only without AckReq to each QP in turn and then
+       a zero-length Write Only with AckReq to each, back to back at the
+       200G line rate in both builds (78-byte frames at 400 Gb/s would
+       arrive one a cycle, which the 400G build does not take without
+       drops). Each QP must send an ACK covering its zero-length Write
+       within two B latencies plus 2 cycles per QP of that Write's last
+       beat, only once both Writes are in host memory, with the MSN that the
+       model gives. No NAK may be sent, no frame may be dropped, no context
+       may miss, and the memory image must match the model. ``INVALIDATE``
+       of every sixteenth QP, the 404th and the last must then be done
+       within two B latencies plus 2,000 cycles, and each written-back
+       context must hold the expected PSN after the zero-length Write.
+       ``+fence_qps``, ``+fence_b_latency`` and ``+fence_gbps`` set other
+       values.
 
 Targets
 -------
