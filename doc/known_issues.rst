@@ -53,20 +53,6 @@ Missed targets and failing tests
        answers the resent requests, every WQE completed with correct data
        in both builds (a probe outside the suite). The row with two QPs and
        5 cycles between frames passes.
-   * - ``top_fault_fence_many_200g`` and ``_400g``: ACK fences of many QPs
-       under slow write responses
-     - 640 QPs each take a 4-byte Write Only without AckReq and then a
-       zero-length Write Only with AckReq, back to back at the 200G line
-       rate, while every B response returns 3,000 cycles after its last data
-       beat. The fence queue of ``bsr_resp_rd`` loses an entry, and the
-       checker of the queue's output fires (``a_valid_held``) at about cycle
-       25,025 (200G) and 24,946 (400G), 14 cycles after the zero-length
-       Write of the 404th QP (0x2193) is taken in the 200G build. Of the
-       QPs from 0x2180 on, 255 get no ACK, and ``INVALIDATE`` of 0x2180 is
-       still busy after 8,000 cycles. The ``_6k`` rows (6,000-cycle B
-       responses) fail the same way, and the ``_1k`` rows (1,024 QPs) leave
-       482 (200G) and 593 (400G) QPs without an ACK, from 0x2000 on. This is
-       the lost-entry hazard listed under Weaknesses.
    * - Minimum-size frames at 297.6 Mpps into resident QPs, 200G build
      - The target is missed. Each ``top_minrate_*`` row offers 8,192 frames
        one every 1.611 cycles (1.613 for zero-length Sends, 1.606 for the
@@ -660,6 +646,19 @@ Weaknesses
        once the quiet fence's writes are done, behind every ACK fenced
        meanwhile, so it can leave up to one write latency after its own
        writes are done.
+   * - Small Writes at the 400G line rate
+     - 78-byte Write Only frames offered one per cycle to 640 QPs of the
+       400G build are not all taken. In a probe of the many-fence row at that
+       rate and a 480-cycle write latency, 195 of 1,920 frames were dropped
+       for lack of room and 38 NAK-sequences were sent, after which the peer
+       must resend. The requirements give a minimum-frame target for the 200G
+       build only, so ``top_fault_fence_many`` offers its frames at the 200G
+       rate in both builds.
+   * - ACK delay bound of ``top_fault_fence_many``
+     - The specification gives no bound on how long an ACK may wait after
+       its writes are done, so the row allows two write latencies. The ACKs
+       seen came one write latency and about 74 cycles after the Write with
+       AckReq, so the row would not catch an ACK that is only slow.
    * - Mark RAM of failed writebacks
      - The unit rows check marks set while fills test other words and the
        mutant that lets a set overlap a fill's test. A set taken in the cycle
