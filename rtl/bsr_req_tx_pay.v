@@ -95,7 +95,6 @@ module bsr_req_tx_pay #(
   localparam PK_PH = 151;
   localparam PK_RESEND = 562;
   localparam PK_PF = 563;
-  localparam PK_PF_INDEX = 564;
 
 
   // descriptor RAM word
@@ -113,6 +112,9 @@ module bsr_req_tx_pay #(
   localparam BEATS_W = 7;
   localparam TAG_W = `BSR_PTAG_W;
   localparam NUM_TAGS = `BSR_NUM_PTAG;
+  localparam XTAG_W = `BSR_DMA_TAG_W;
+  localparam RESEND_W = 4;
+  localparam NUM_RESEND = 1 << RESEND_W;
   localparam DQ_W = 8;
   localparam DQ_DEPTH = 1 << DQ_W;
   localparam OUT_DEPTH = 4;
@@ -121,7 +123,7 @@ module bsr_req_tx_pay #(
   localparam CNT_W = 10;
   localparam OWED_W = 5;
   localparam MCHK_W = `BSR_KEY_W + `BSR_PD_W + `BSR_ADDR_W + 13 + `BSR_QPN_W + TAG_W;
-  localparam RDQ_W = `BSR_ADDR_W + 13 + TAG_W;
+  localparam RDQ_W = `BSR_ADDR_W + 13 + XTAG_W;
   localparam OUT_W = `BSR_TD_W + 2 + BEATS_W + AP_SEQ_W;
 
   integer i;
@@ -136,7 +138,8 @@ module bsr_req_tx_pay #(
   wire [16:0] patch_payoff;
   wire issue_valid;
   wire plain_valid;
-  wire [1:0] issue_index;
+  wire [`BSR_TXS_PF_INDEX_W-1:0] issue_index;
+  wire [`BSR_TXS_PF_INDEX_W-1:0] pf_index;
   wire [DQ_W-1:0] dq_wr;
   wire [16:0] issue_payoff;
   wire [DQ_W-1:0] dq_rd;
@@ -162,6 +165,7 @@ module bsr_req_tx_pay #(
       .m_pkt_valid(pf_valid),
       .m_pkt_ready(pf_ready),
       .m_pkt_data(pf_record),
+      .m_pkt_index(pf_index),
       .cand_valid(cand_valid),
       .cand_slot(pkt[PK_SLOT+:`BSR_SLOT_W]),
       .cand_gen(pkt[PK_GEN+:8]),
@@ -192,6 +196,7 @@ module bsr_req_tx_pay #(
   wire in_pf = in_hold_reg ? in_hold_pf_reg : pf_valid;
   wire in_valid = pf_valid || s_pkt_valid;
   wire [PKT_W-1:0] in_pkt = in_pf ? pf_record : s_pkt_data;
+  wire [`BSR_TXS_PF_INDEX_W-1:0] in_index = in_pf ? pf_index : {`BSR_TXS_PF_INDEX_W{1'b0}};
 
   assign pf_ready = split_ready && in_pf;
   assign s_pkt_ready = split_ready && !in_pf;
@@ -220,16 +225,16 @@ module bsr_req_tx_pay #(
 
   wire i0_valid;
   wire i0_ready;
-  wire [PKT_W+1+1+2*BEATS_W+13-1:0] i0_data;
+  wire [`BSR_TXS_PF_INDEX_W+PKT_W+1+1+2*BEATS_W+13-1:0] i0_data;
 
   bsr_skid #(
-      .WIDTH(PKT_W + 1 + 1 + 2 * BEATS_W + 13)
+      .WIDTH(`BSR_TXS_PF_INDEX_W + PKT_W + 1 + 1 + 2 * BEATS_W + 13)
   ) u_split (
       .clk(clk),
       .rst(rst),
       .s_valid(in_valid),
       .s_ready(split_ready),
-      .s_data({in_has_pay, in_two, in_beats, in_first_beats, in_to_page, in_pkt}),
+      .s_data({in_index, in_has_pay, in_two, in_beats, in_first_beats, in_to_page, in_pkt}),
       .m_valid(i0_valid),
       .m_ready(i0_ready),
       .m_data(i0_data)
@@ -241,6 +246,7 @@ module bsr_req_tx_pay #(
   wire [BEATS_W-1:0] beats = i0_data[PKT_W+13+BEATS_W+:BEATS_W];
   wire two = i0_data[PKT_W+13+2*BEATS_W];
   wire has_pay = i0_data[PKT_W+13+2*BEATS_W+1];
+  assign issue_index = i0_data[PKT_W+13+2*BEATS_W+2+:`BSR_TXS_PF_INDEX_W];
   wire [`BSR_PH_W-1:0] header = pkt[PK_PH+:`BSR_PH_W];
   assign pay_len = header[`BSR_PH_PAYLEN];
   assign va = pkt[PK_LADDR+:`BSR_ADDR_W];
@@ -259,24 +265,53 @@ module bsr_req_tx_pay #(
   reg [RING_W-1:0] ring_wr_reg;
   reg [RING_W:0] ring_free_reg;
 
-  // tags
+  // Tags 128 to 143 are kept for the reads of resent packets, so that a
+  // resend never waits for the stale reads of its QP. They share key check
+  // IDs 0 to 15 with the normal tags of those numbers, and a tag is granted
+  // only while no check of its ID is in flight.
   reg [NUM_TAGS-1:0] tag_free_reg;
+  reg [NUM_RESEND-1:0] resend_free_reg;
+  reg [NUM_RESEND-1:0] low_check_reg;
+  reg [NUM_RESEND-1:0] resend_check_reg;
   reg [DQ_W-1:0] tag_desc_reg[0:NUM_TAGS-1];
   reg [RING_W-1:0] tag_beat_reg[0:NUM_TAGS-1];
   reg [12:0] tag_len_reg[0:NUM_TAGS-1];
+  reg [DQ_W-1:0] resend_desc_reg[0:NUM_RESEND-1];
+  reg [RING_W-1:0] resend_beat_reg[0:NUM_RESEND-1];
+  reg [12:0] resend_len_reg[0:NUM_RESEND-1];
 
-  reg tag_avail;
-  reg [TAG_W-1:0] tag_pick;
+  wire [NUM_TAGS-1:0] normal_usable = tag_free_reg &
+      ~{{(NUM_TAGS - NUM_RESEND) {1'b0}}, resend_check_reg};
+  wire [NUM_RESEND-1:0] resend_usable = resend_free_reg & ~low_check_reg;
+
+  reg normal_avail;
+  reg [TAG_W-1:0] normal_pick;
+  reg resend_avail;
+  reg [RESEND_W-1:0] resend_pick;
   always @(*) begin
-    tag_avail = 1'b0;
-    tag_pick  = {TAG_W{1'b0}};
+    normal_avail = 1'b0;
+    normal_pick  = {TAG_W{1'b0}};
     for (i = NUM_TAGS - 1; i >= 0; i = i - 1) begin
-      if (tag_free_reg[i]) begin
-        tag_avail = 1'b1;
-        tag_pick  = i[TAG_W-1:0];
+      if (normal_usable[i]) begin
+        normal_avail = 1'b1;
+        normal_pick  = i[TAG_W-1:0];
+      end
+    end
+    resend_avail = 1'b0;
+    resend_pick  = {RESEND_W{1'b0}};
+    for (i = NUM_RESEND - 1; i >= 0; i = i - 1) begin
+      if (resend_usable[i]) begin
+        resend_avail = 1'b1;
+        resend_pick  = i[RESEND_W-1:0];
       end
     end
   end
+
+  // prefetches and resend candidates take a kept tag first
+  wire resend_piece = pkt[PK_PF] || pkt[PK_RESEND];
+  wire use_resend = resend_piece && resend_avail;
+  wire tag_avail = use_resend || normal_avail;
+  wire [TAG_W-1:0] check_id = use_resend ? {{(TAG_W - RESEND_W) {1'b0}}, resend_pick} : normal_pick;
 
   // a resend candidate fills the descriptor its prefetch holds
   wire i0_pf = pkt[PK_PF];
@@ -290,7 +325,6 @@ module bsr_req_tx_pay #(
 
   assign issue_valid = first_go && i0_pf;
   assign plain_valid = first_go && !i0_pf;
-  assign issue_index = pkt[PK_PF_INDEX+:2];
   assign dq_wr = dq_wr_reg;
   assign dq_rd = dq_rd_reg;
   wire second_go = i0_valid && second_reg && tag_avail && mchk_in_ready;
@@ -301,8 +335,8 @@ module bsr_req_tx_pay #(
   // piece check requests
   wire [MCHK_W-1:0] mchk_in = second_reg ?
       {pkt[PK_LKEY+:32], pkt[PK_PD+:`BSR_PD_W], second_va_reg, second_len_reg,
-       header_qpn[`BSR_QPN_W-1:0], tag_pick} :
-      {pkt[PK_LKEY+:32], pkt[PK_PD+:`BSR_PD_W], va, first_len, header_qpn[`BSR_QPN_W-1:0], tag_pick};
+       header_qpn[`BSR_QPN_W-1:0], check_id} :
+      {pkt[PK_LKEY+:32], pkt[PK_PD+:`BSR_PD_W], va, first_len, header_qpn[`BSR_QPN_W-1:0], check_id};
   wire [MCHK_W-1:0] mchk_out;
   wire [1:0] mchk_count;
 
@@ -329,8 +363,12 @@ module bsr_req_tx_pay #(
   assign m_mchk_access = {`BSR_ACC_W{1'b0}};
 
   // check results become reads, or errors on the descriptor
-  wire [TAG_W-1:0] res_tag = s_mres_tag[TAG_W-1:0];
-  wire [12:0] res_len = tag_len_reg[res_tag];
+  wire [TAG_W-1:0] res_id = s_mres_tag[TAG_W-1:0];
+  wire res_low = res_id[TAG_W-1:RESEND_W] == {(TAG_W - RESEND_W) {1'b0}};
+  wire res_resend = res_low && resend_check_reg[res_id[RESEND_W-1:0]];
+  wire [XTAG_W-1:0] res_tag = {res_resend, res_id};
+  wire [RESEND_W-1:0] res_kept = res_id[RESEND_W-1:0];
+  wire [12:0] res_len = res_resend ? resend_len_reg[res_kept] : tag_len_reg[res_id];
   wire [12:0] res_end = {1'b0, s_mres_iova[11:0]} + res_len;
   wire res_ok = s_mres_status == `BSR_MCHK_OK && {9'd0, res_len} <= s_mres_page_left &&
       res_end <= 13'd4096;
@@ -357,13 +395,14 @@ module bsr_req_tx_pay #(
       .count(rdq_count)
   );
 
-  wire [TAG_W-1:0] rd_req_tag7;
-  assign {m_rd_req_addr, m_rd_req_len, rd_req_tag7} = rdq_out;
-  assign m_rd_req_tag = {1'b0, rd_req_tag7};
+  assign {m_rd_req_addr, m_rd_req_len, m_rd_req_tag} = rdq_out;
 
   // read data into the ring
-  wire [TAG_W-1:0] data_tag = s_rd_tag[TAG_W-1:0];
-  wire [RING_W-1:0] data_beat = tag_beat_reg[data_tag];
+  wire [XTAG_W-1:0] data_tag = s_rd_tag;
+  wire data_resend = data_tag[XTAG_W-1];
+  wire [RESEND_W-1:0] data_kept = data_tag[RESEND_W-1:0];
+  wire [RING_W-1:0] data_beat = data_resend ? resend_beat_reg[data_kept] :
+      tag_beat_reg[data_tag[TAG_W-1:0]];
   wire data_done = s_rd_valid && s_rd_last;
 
   wire [`BSR_DATA_W-1:0] ring_rd_data;
@@ -392,8 +431,9 @@ module bsr_req_tx_pay #(
   reg [1:0] pieces_reg[0:DQ_DEPTH-1];
   reg err_reg[0:DQ_DEPTH-1];
   reg [BEATS_W-1:0] beats_reg[0:DQ_DEPTH-1];
-  wire [DQ_W-1:0] fail_desc = tag_desc_reg[res_tag];
-  wire [DQ_W-1:0] done_desc = tag_desc_reg[data_tag];
+  wire [DQ_W-1:0] fail_desc = res_resend ? resend_desc_reg[res_kept] : tag_desc_reg[res_id];
+  wire [DQ_W-1:0] done_desc = data_resend ? resend_desc_reg[data_kept] :
+      tag_desc_reg[data_tag[TAG_W-1:0]];
 
   // descriptor RAM
   wire [`BSR_BUF_AW:0] payoff = {1'b0, ring_wr_reg, va[BEAT_LOG2-1:0]};
@@ -622,6 +662,9 @@ module bsr_req_tx_pay #(
       ring_wr_reg <= {RING_W{1'b0}};
       ring_free_reg <= RING_BEATS;
       tag_free_reg <= {NUM_TAGS{1'b1}};
+      resend_free_reg <= {NUM_RESEND{1'b1}};
+      low_check_reg <= {NUM_RESEND{1'b0}};
+      resend_check_reg <= {NUM_RESEND{1'b0}};
       h1_valid_reg <= 1'b0;
       out_wr_reg <= 2'd0;
       out_rd_reg <= 2'd0;
@@ -676,15 +719,33 @@ module bsr_req_tx_pay #(
         err_reg[done_desc] <= 1'b1;
       end
 
-      // tag bitmap
-      if (tag_take) begin
-        tag_free_reg[tag_pick] <= 1'b0;
+      // tag bitmaps
+      if (tag_take && use_resend) begin
+        resend_free_reg[resend_pick] <= 1'b0;
+      end else if (tag_take) begin
+        tag_free_reg[normal_pick] <= 1'b0;
       end
-      if (res_fail) begin
-        tag_free_reg[res_tag] <= 1'b1;
+      if (res_fail && res_resend) begin
+        resend_free_reg[res_kept] <= 1'b1;
+      end else if (res_fail) begin
+        tag_free_reg[res_id] <= 1'b1;
       end
-      if (data_done) begin
-        tag_free_reg[data_tag] <= 1'b1;
+      if (data_done && data_resend) begin
+        resend_free_reg[data_kept] <= 1'b1;
+      end else if (data_done) begin
+        tag_free_reg[data_tag[TAG_W-1:0]] <= 1'b1;
+      end
+
+      // key checks in flight on the shared IDs
+      if (res_take && res_resend) begin
+        resend_check_reg[res_kept] <= 1'b0;
+      end else if (res_take && res_low) begin
+        low_check_reg[res_kept] <= 1'b0;
+      end
+      if (tag_take && use_resend) begin
+        resend_check_reg[resend_pick] <= 1'b1;
+      end else if (tag_take && normal_pick[TAG_W-1:RESEND_W] == {(TAG_W - RESEND_W) {1'b0}}) begin
+        low_check_reg[normal_pick[RESEND_W-1:0]] <= 1'b1;
       end
 
       // head
@@ -751,13 +812,19 @@ module bsr_req_tx_pay #(
 
   // tag table and head registers carry no control state
   always @(posedge clk) begin
-    if (tag_take) begin
-      tag_desc_reg[tag_pick] <= second_reg ? second_desc_reg : dq_wr_reg;
-      tag_beat_reg[tag_pick] <= second_reg ? second_beat_reg : ring_wr_reg;
-      tag_len_reg[tag_pick]  <= second_reg ? second_len_reg : first_len;
+    if (tag_take && use_resend) begin
+      resend_desc_reg[resend_pick] <= second_reg ? second_desc_reg : dq_wr_reg;
+      resend_beat_reg[resend_pick] <= second_reg ? second_beat_reg : ring_wr_reg;
+      resend_len_reg[resend_pick]  <= second_reg ? second_len_reg : first_len;
+    end else if (tag_take) begin
+      tag_desc_reg[normal_pick] <= second_reg ? second_desc_reg : dq_wr_reg;
+      tag_beat_reg[normal_pick] <= second_reg ? second_beat_reg : ring_wr_reg;
+      tag_len_reg[normal_pick]  <= second_reg ? second_len_reg : first_len;
     end
-    if (s_rd_valid) begin
-      tag_beat_reg[data_tag] <= data_beat + 1'b1;
+    if (s_rd_valid && data_resend) begin
+      resend_beat_reg[data_kept] <= data_beat + 1'b1;
+    end else if (s_rd_valid) begin
+      tag_beat_reg[data_tag[TAG_W-1:0]] <= data_beat + 1'b1;
     end
     h1_err_reg   <= err_reg[dq_rd_reg];
     h1_kill_reg  <= head_kill;
@@ -780,7 +847,7 @@ module bsr_req_tx_pay #(
     end
   end
 
-  wire unused_ok = &{1'b0, mchk_count, rdq_count, s_mres_qpn, s_rd_tag[7:TAG_W], s_mres_tag[7:TAG_W],
+  wire unused_ok = &{1'b0, mchk_count, rdq_count, s_mres_qpn, s_mres_tag[7:TAG_W],
       out_in_ready, pinq_in_ready, done_count, payoff, header_qpn, in_header, in_va, in_span,
       out_header, out_qpn, 1'b0};
 

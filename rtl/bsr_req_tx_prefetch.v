@@ -19,9 +19,10 @@ module bsr_req_tx_prefetch #(
     input wire [`BSR_SLOT_W-1:0] gen_wr_slot,
 
     // packet record toward the payload stage input
-    output wire             m_pkt_valid,
-    input  wire             m_pkt_ready,
-    output reg  [PKT_W-1:0] m_pkt_data,
+    output wire                           m_pkt_valid,
+    input  wire                           m_pkt_ready,
+    output reg  [              PKT_W-1:0] m_pkt_data,
+    output wire [`BSR_TXS_PF_INDEX_W-1:0] m_pkt_index,
 
     // resend candidate at the payload stage input
     input  wire                         cand_valid,
@@ -61,7 +62,6 @@ module bsr_req_tx_prefetch #(
   localparam PK_PD = 127;
   localparam PK_PH = 151;
   localparam PK_PF = 563;
-  localparam PK_PF_INDEX = 564;
 
   // request fields
   localparam PF_SLOT = 0;
@@ -76,7 +76,8 @@ module bsr_req_tx_prefetch #(
   localparam PF_PMTU = 242;
 
   // entry states
-  localparam NUM_PF = 4;
+  localparam INDEX_W = `BSR_TXS_PF_INDEX_W;
+  localparam NUM_PF = 1 << INDEX_W;
   localparam [2:0] PS_FREE = 3'd0;
   localparam [2:0] PS_CALC = 3'd1;
   localparam [2:0] PS_FORM = 3'd2;
@@ -110,16 +111,20 @@ module bsr_req_tx_prefetch #(
   reg [`BSR_PD_W-1:0] pd_reg[0:NUM_PF-1];
   reg [`BSR_PSN_W-1:0] psn_reg[0:NUM_PF-1];
   reg [`BSR_KEY_W-1:0] lkey_reg[0:NUM_PF-1];
-  reg [`BSR_ADDR_W-1:0] laddr_reg[0:NUM_PF-1];
-  reg [`BSR_LEN_W-1:0] len_reg[0:NUM_PF-1];
-  reg [`BSR_LEN_W-1:0] offset_reg[0:NUM_PF-1];
-  reg [2:0] pmtu_reg[0:NUM_PF-1];
-  reg [32:0] addr_low_reg[0:NUM_PF-1];
-  reg [`BSR_LEN_W-1:0] left_reg[0:NUM_PF-1];
   reg [`BSR_ADDR_W-1:0] va_reg[0:NUM_PF-1];
   reg [12:0] pay_len_reg[0:NUM_PF-1];
   reg [DQ_W-1:0] desc_reg[0:NUM_PF-1];
   reg [16:0] payoff_reg[0:NUM_PF-1];
+
+  // address and length stages, shared because one entry is taken per cycle
+  reg [`BSR_ADDR_W-1:0] laddr_reg;
+  reg [`BSR_LEN_W-1:0] len_reg;
+  reg [`BSR_LEN_W-1:0] offset_reg;
+  reg [2:0] pmtu_reg;
+  reg [31:0] form_high_reg;
+  reg [32:0] addr_low_reg;
+  reg [`BSR_LEN_W-1:0] left_reg;
+  reg [2:0] form_pmtu_reg;
 
   // descriptor flags, one per queue place
   reg desc_pending_reg[0:DQ_DEPTH-1];
@@ -130,30 +135,30 @@ module bsr_req_tx_prefetch #(
 
   // pick a free entry and a ready one
   reg free_any;
-  reg [1:0] free_index;
+  reg [INDEX_W-1:0] free_index;
   reg ready_any;
-  reg [1:0] ready_index;
+  reg [INDEX_W-1:0] ready_index;
   always @(*) begin
     free_any = 1'b0;
-    free_index = 2'd0;
+    free_index = {INDEX_W{1'b0}};
     ready_any = 1'b0;
-    ready_index = 2'd0;
+    ready_index = {INDEX_W{1'b0}};
     for (i = NUM_PF - 1; i >= 0; i = i - 1) begin
       if (state_reg[i] == PS_FREE) begin
         free_any   = 1'b1;
-        free_index = i[1:0];
+        free_index = i[INDEX_W-1:0];
       end
       if (state_reg[i] == PS_READY) begin
         ready_any   = 1'b1;
-        ready_index = i[1:0];
+        ready_index = i[INDEX_W-1:0];
       end
     end
   end
 
   // keep the offered entry while the payload stage refuses it
   reg hold_reg;
-  reg [1:0] hold_index_reg;
-  wire [1:0] offer_index = hold_reg ? hold_index_reg : ready_index;
+  reg [INDEX_W-1:0] hold_index_reg;
+  wire [INDEX_W-1:0] offer_index = hold_reg ? hold_index_reg : ready_index;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -166,6 +171,7 @@ module bsr_req_tx_prefetch #(
 
   assign s_prefetch_ready = free_any;
   assign m_pkt_valid = ready_any;
+  assign m_pkt_index = offer_index;
 
   // form the record of the offered entry
   reg [`BSR_PH_W-1:0] header;
@@ -184,7 +190,6 @@ module bsr_req_tx_prefetch #(
     m_pkt_data[PK_PD+:`BSR_PD_W] = pd_reg[offer_index];
     m_pkt_data[PK_PH+:`BSR_PH_W] = header;
     m_pkt_data[PK_PF] = 1'b1;
-    m_pkt_data[PK_PF_INDEX+:2] = offer_index;
   end
 
   // entry named by a resend candidate, compared per entry to keep the
@@ -192,17 +197,17 @@ module bsr_req_tx_prefetch #(
   reg [NUM_PF-1:0] match_hit;
   reg [NUM_PF-1:0] match_ok;
   reg match_any;
-  reg [1:0] match_index;
+  reg [INDEX_W-1:0] match_index;
   always @(*) begin
     match_any   = 1'b0;
-    match_index = 2'd0;
+    match_index = {INDEX_W{1'b0}};
     for (i = NUM_PF - 1; i >= 0; i = i - 1) begin
       match_hit[i] = state_reg[i] != PS_FREE && slot_reg[i] == cand_slot && gen_reg[i] == cand_gen;
       match_ok[i] = state_reg[i] == PS_ISSUED && !kill_reg[i] && va_reg[i] == cand_va &&
           pay_len_reg[i] == cand_len && lkey_reg[i] == cand_lkey && pd_reg[i] == cand_pd;
       if (match_hit[i]) begin
         match_any   = 1'b1;
-        match_index = i[1:0];
+        match_index = i[INDEX_W-1:0];
       end
     end
   end
@@ -219,10 +224,10 @@ module bsr_req_tx_prefetch #(
     for (i = 0; i < NUM_PF; i = i + 1) begin
       kill_now[i] = state_reg[i] != PS_FREE &&
           ((gen_wr_en && gen_wr_slot == slot_reg[i]) ||
-           (cand_valid && match_any && !patch_go && match_index == i[1:0]) ||
+           (cand_valid && match_any && !patch_go && match_index == i[INDEX_W-1:0]) ||
            (head_drop && state_reg[i] == PS_ISSUED && desc_reg[i] == head_desc));
-      issue_now[i] = issue_valid && issue_index == i[1:0];
-      patch_now[i] = patch_go && match_index == i[1:0];
+      issue_now[i] = issue_valid && issue_index == i[INDEX_W-1:0];
+      patch_now[i] = patch_go && match_index == i[INDEX_W-1:0];
     end
   end
 
@@ -237,7 +242,7 @@ module bsr_req_tx_prefetch #(
       for (i = 0; i < NUM_PF; i = i + 1) begin
         case (state_reg[i])
           PS_FREE: begin
-            if (s_prefetch_valid && free_index == i[1:0]) begin
+            if (s_prefetch_valid && free_index == i[INDEX_W-1:0]) begin
               state_reg[i] <= PS_CALC;
               kill_reg[i]  <= 1'b0;
             end
@@ -251,7 +256,7 @@ module bsr_req_tx_prefetch #(
             kill_reg[i]  <= kill_reg[i] || kill_now[i];
           end
           PS_READY: begin
-            if (m_pkt_ready && offer_index == i[1:0]) begin
+            if (m_pkt_ready && offer_index == i[INDEX_W-1:0]) begin
               state_reg[i] <= PS_SENT;
             end
             kill_reg[i] <= kill_reg[i] || kill_now[i];
@@ -305,30 +310,37 @@ module bsr_req_tx_prefetch #(
 
   // entry contents carry no control state
   always @(posedge clk) begin
+    if (s_prefetch_valid && free_any) begin
+      laddr_reg  <= s_prefetch_data[PF_LADDR+:`BSR_ADDR_W];
+      len_reg    <= s_prefetch_data[PF_LEN+:`BSR_LEN_W];
+      offset_reg <= s_prefetch_data[PF_OFFSET+:`BSR_LEN_W];
+      pmtu_reg   <= s_prefetch_data[PF_PMTU+:3];
+    end
+
+    // remaining length and low address of the entry in PS_CALC
+    left_reg <= len_reg - offset_reg;
+    addr_low_reg <= {1'b0, laddr_reg[31:0]} + {1'b0, offset_reg};
+    form_high_reg <= laddr_reg[63:32];
+    form_pmtu_reg <= pmtu_reg;
+
     for (i = 0; i < NUM_PF; i = i + 1) begin
-      if (state_reg[i] == PS_FREE && s_prefetch_valid && free_index == i[1:0]) begin
+      if (state_reg[i] == PS_FREE && s_prefetch_valid && free_index == i[INDEX_W-1:0]) begin
         slot_reg[i] <= s_prefetch_data[PF_SLOT+:`BSR_SLOT_W];
-        gen_reg[i] <= s_prefetch_data[PF_GEN+:8];
-        qpn_reg[i] <= s_prefetch_data[PF_QPN+:`BSR_QPN_W];
-        pd_reg[i] <= s_prefetch_data[PF_PD+:`BSR_PD_W];
-        psn_reg[i] <= s_prefetch_data[PF_PSN+:`BSR_PSN_W];
-        laddr_reg[i] <= s_prefetch_data[PF_LADDR+:`BSR_ADDR_W];
+        gen_reg[i]  <= s_prefetch_data[PF_GEN+:8];
+        qpn_reg[i]  <= s_prefetch_data[PF_QPN+:`BSR_QPN_W];
+        pd_reg[i]   <= s_prefetch_data[PF_PD+:`BSR_PD_W];
+        psn_reg[i]  <= s_prefetch_data[PF_PSN+:`BSR_PSN_W];
         lkey_reg[i] <= s_prefetch_data[PF_LKEY+:`BSR_KEY_W];
-        len_reg[i] <= s_prefetch_data[PF_LEN+:`BSR_LEN_W];
-        offset_reg[i] <= s_prefetch_data[PF_OFFSET+:`BSR_LEN_W];
-        pmtu_reg[i] <= s_prefetch_data[PF_PMTU+:3];
       end
 
-      // remaining length and low address, then the packet's address and length
-      left_reg[i] <= len_reg[i] - offset_reg[i];
-      addr_low_reg[i] <= {1'b0, laddr_reg[i][31:0]} + {1'b0, offset_reg[i]};
+      // packet address and length of the entry in PS_FORM
       if (state_reg[i] == PS_FORM) begin
-        va_reg[i] <= {laddr_reg[i][63:32] + {31'd0, addr_low_reg[i][32]}, addr_low_reg[i][31:0]};
-        pay_len_reg[i] <= (left_reg[i] > {19'd0, pmtu_bytes(
-            pmtu_reg[i]
+        va_reg[i] <= {form_high_reg + {31'd0, addr_low_reg[32]}, addr_low_reg[31:0]};
+        pay_len_reg[i] <= (left_reg > {19'd0, pmtu_bytes(
+            form_pmtu_reg
         )}) ? pmtu_bytes(
-            pmtu_reg[i]
-        ) : left_reg[i][12:0];
+            form_pmtu_reg
+        ) : left_reg[12:0];
       end
 
       if (issue_now[i]) begin

@@ -338,3 +338,132 @@ bind bsr_req_tx_items bsr_req_tx_items_checker #(
     .pin_push(pin_push),
     .pin_in_ready(pin_in_ready)
 );
+
+// Resend tags and prefetch entries
+
+module bsr_req_tx_resend_checker #(
+    parameter int NUM_TAGS = 128,
+    parameter int NUM_RESEND = 16
+) (
+    input logic clk,
+    input logic rst,
+    input logic tag_take,
+    input logic use_resend,
+    input logic resend_piece,
+    input logic [7:0] tag_pick,
+    input logic [NUM_TAGS-1:0] tag_free,
+    input logic [NUM_RESEND-1:0] resend_free,
+    input logic [NUM_RESEND-1:0] low_check,
+    input logic [NUM_RESEND-1:0] resend_check,
+    input logic res_take,
+    input logic [6:0] res_id,
+    input logic data_valid,
+    input logic [7:0] data_tag,
+    input logic rd_req_valid,
+    input logic [7:0] rd_req_tag
+);
+
+  localparam int NUM_XTAGS = NUM_TAGS + NUM_RESEND;
+
+  // the bitmaps are passed in, so that the assertions sample them
+  function automatic logic tag_is_free(logic [7:0] tag, logic [NUM_TAGS-1:0] normal,
+                                       logic [NUM_RESEND-1:0] kept);
+    if (tag >= 8'(NUM_TAGS)) return kept[tag-8'(NUM_TAGS)];
+    return normal[tag[6:0]];
+  endfunction
+
+  // a granted tag was free, and a kept tag goes only to a resend
+  a_tag_grant_free :
+  assert property (@(posedge clk) disable iff (rst)
+      tag_take |-> tag_is_free(tag_pick, tag_free, resend_free));
+
+  a_resend_tag_use :
+  assert property (@(posedge clk) disable iff (rst) tag_take && use_resend |-> resend_piece);
+
+  a_resend_tag_range :
+  assert property (@(posedge clk) disable iff (rst)
+      tag_take |-> (use_resend ? tag_pick >= 8'(NUM_TAGS) : tag_pick < 8'(NUM_TAGS)) &&
+      tag_pick < 8'(NUM_XTAGS));
+
+  // one key check at a time on each shared ID
+  a_check_id_once :
+  assert property (@(posedge clk) disable iff (rst) (low_check & resend_check) == '0);
+
+  a_check_id_free :
+  assert property (@(posedge clk) disable iff (rst)
+      tag_take && tag_pick[6:0] < 7'(NUM_RESEND) |->
+      !low_check[tag_pick[3:0]] && !resend_check[tag_pick[3:0]]);
+
+  a_check_result_known :
+  assert property (@(posedge clk) disable iff (rst)
+      res_take |-> (res_id < 7'(NUM_RESEND)) ?
+      (low_check[res_id[3:0]] || resend_check[res_id[3:0]]) : !tag_free[res_id]);
+
+  // reads and their data use granted tags only
+  a_read_tag_taken :
+  assert property (@(posedge clk) disable iff (rst)
+      rd_req_valid |->
+      rd_req_tag < 8'(NUM_XTAGS) && !tag_is_free(rd_req_tag, tag_free, resend_free));
+
+  a_data_tag_taken :
+  assert property (@(posedge clk) disable iff (rst)
+      data_valid |->
+      data_tag < 8'(NUM_XTAGS) && !tag_is_free(data_tag, tag_free, resend_free));
+
+endmodule
+
+module bsr_req_tx_prefetch_checker #(
+    parameter int NUM_PF = 16
+) (
+    input logic clk,
+    input logic rst,
+    input logic [2:0] state[NUM_PF]
+);
+
+  logic [NUM_PF-1:0] calc;
+  logic [NUM_PF-1:0] form;
+  always_comb begin
+    for (int i = 0; i < NUM_PF; i++) begin
+      calc[i] = state[i] == 3'd1;
+      form[i] = state[i] == 3'd2;
+    end
+  end
+
+  // the shared address stages hold one entry each
+  a_pf_calc_one :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(calc));
+
+  a_pf_form_one :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(form));
+
+endmodule
+
+bind bsr_req_tx_pay bsr_req_tx_resend_checker #(
+    .NUM_TAGS(NUM_TAGS),
+    .NUM_RESEND(NUM_RESEND)
+) u_bsr_req_tx_resend_checker (
+    .clk(clk),
+    .rst(rst),
+    .tag_take(tag_take),
+    .use_resend(use_resend),
+    .resend_piece(pkt[PK_PF] || pkt[PK_RESEND]),
+    .tag_pick(use_resend ? {1'b1, 3'd0, resend_pick} : {1'b0, normal_pick}),
+    .tag_free(tag_free_reg),
+    .resend_free(resend_free_reg),
+    .low_check(low_check_reg),
+    .resend_check(resend_check_reg),
+    .res_take(res_take),
+    .res_id(res_id),
+    .data_valid(s_rd_valid),
+    .data_tag(data_tag),
+    .rd_req_valid(m_rd_req_valid),
+    .rd_req_tag(m_rd_req_tag)
+);
+
+bind bsr_req_tx_prefetch bsr_req_tx_prefetch_checker #(
+    .NUM_PF(NUM_PF)
+) u_bsr_req_tx_prefetch_checker (
+    .clk(clk),
+    .rst(rst),
+    .state(state_reg)
+);

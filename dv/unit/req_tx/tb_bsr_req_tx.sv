@@ -2360,9 +2360,9 @@ module tb_bsr_req_tx #(
     directed_finish();
   endtask
 
-  // Five QPs are rewound within one read latency. The resend prefetch has
-  // four entries, each held until its resent WQE has been fetched again, so
-  // the fifth resend reads its payload only after its WQE.
+  // Five QPs are rewound within one read latency. Each prefetch entry is
+  // held until its resent WQE has been fetched again, so every resend needs
+  // an entry of its own.
   task automatic case_rewind_many();
     packet_t saved[MAX_QP][$];
     int first[5];
@@ -2517,8 +2517,9 @@ module tb_bsr_req_tx #(
   endfunction
 
   // One QP streams 256-byte Write packets with every payload tag taken and
-  // no read due for a while. The REWIND makes those reads stale, but they
-  // keep their tags, so the prefetch waits for the first of them to return.
+  // no read due for a while. The REWIND makes those reads stale, and they
+  // keep their tags until their data returns, so the prefetch must read on
+  // a tag kept for resends.
   task automatic case_rewind_tags_full();
     packet_t saved[$];
     int first;
@@ -2566,6 +2567,52 @@ module tb_bsr_req_tx #(
     directed_finish();
   endtask
 
+  // Four QPs are rewound in turn while a fifth streams 256-byte Writes at a
+  // short read latency. The streaming QP keeps freeing and taking the low
+  // normal tags, whose key check IDs the kept resend tags share, so a normal
+  // tag must be held back while a resend check of its ID is out.
+  task automatic case_rewind_check_ids();
+    packet_t saved[MAX_QP][$];
+    int first[4];
+    int held_back;
+    int start;
+    bit counting;
+    directed_writes_start(5);
+    for (int q = 0; q < 4; q++) first[q] = ref_psn[q];
+    send_writes(4, 0, saved);
+    repeat (200) @(posedge clk);
+
+    post_one(4, `BSR_WQE_WRITE, 32768, 64'h0000_0094_0000_0000);
+    ring(4);
+    start = packets_seen;
+    while (packets_seen < start + 16) @(negedge clk);
+
+    held_back = 0;
+    counting  = 1'b1;
+    fork
+      while (counting) begin
+        int lowest;
+        @(negedge clk);
+        lowest = -1;
+        for (int t = 127; t >= 0; t--) if (u_dut.u_pay.tag_free_reg[t]) lowest = t;
+        if (lowest >= 0 && lowest < 16 && u_dut.u_pay.resend_check_reg[lowest] &&
+            u_dut.u_pay.i0_valid && u_dut.u_pay.has_pay && !u_dut.u_pay.resend_piece)
+          held_back++;
+      end
+    join_none
+    $display("  REWIND of four QPs, one every 37 cycles, while QP %0d streams", qp_qpn[4]);
+    for (int q = 0; q < 4; q++) begin
+      rewind_fourth(q, first[q], saved);
+      repeat (37) @(posedge clk);
+    end
+    for (int q = 0; q < 4; q++) check_resend_budget(q);
+    counting = 1'b0;
+    $display("  %0d cycles with the lowest free normal tag held back by a resend check of its ID",
+             held_back);
+    if (held_back == 0) fail("no normal tag was held back by a resend check of its ID");
+    retire_writes(5);
+  endtask
+
   function automatic int reads_in_flight_all();
     int count = 0;
     foreach (reads[k]) if (reads[k].client == 2) count++;
@@ -2596,6 +2643,7 @@ module tb_bsr_req_tx #(
       "rewind_twice": case_rewind_twice();
       "rewind_advance": case_rewind_advance();
       "rewind_tags_full": case_rewind_tags_full();
+      "rewind_check_ids": case_rewind_check_ids();
       default: fail({"unknown case ", name});
     endcase
     if (errors != 0) $display("TEST FAILED: %0d errors", errors);
