@@ -337,17 +337,6 @@ Missed targets and failing tests
        at the shipped widths. The page-list read and the translation cache
        that turn a granted page index into a host page are checked only by
        the MPT unit tests.
-   * - Resend of a fifth QP rewound within one read latency
-     - ``req_tx_rewind_many`` and ``_400g`` fail. Five QPs that have each
-       sent one 2,000-byte Write are rewound in five consecutive cycles at a
-       480-cycle read latency. The resend prefetch has four entries, and each
-       is held until its QP has fetched the WQE again, so the fifth REWIND
-       starts no prefetch and its first resent payload is read only after
-       its WQE. The first four resent descriptors follow their REWIND after
-       510 to 519 cycles, and the fifth after 1,002 cycles (1,030 in the
-       1,024-bit build), against 580. At the top level five QPs need a
-       NAK-sequence or an implied NAK within about one read latency, which a
-       lossy link with many active QPs can cause.
    * - Resend of a QP without a session while every session waits for a WQE
      - ``req_tx_rewind_sessions_busy`` and ``_400g`` fail. A QP is rewound
        after its session has ended, just after 16 other QPs were granted a
@@ -355,8 +344,11 @@ Missed targets and failing tests
        first WQE read. The rewound QP's GRANT is declined until one of them
        ends, 465 cycles later, and its own WQE read then takes another read
        latency, so its first resent descriptor follows the REWIND after 969
-       cycles (960 in the 1,024-bit build), against 580. No frame of another
-       QP is queued while the QP waits for a session.
+       cycles (961 in the 1,024-bit build), against 580. Its payload is
+       prefetched at the REWIND, so the bound that remains is the wait for a
+       free session (here one read latency, because every session waits for
+       its first WQE read) plus one read latency for its own WQE. No frame of
+       another QP is queued while the QP waits for a session.
    * - Second REWIND of a QP within one read latency
      - ``req_tx_rewind_twice`` and ``_400g`` fail. A REWIND reaches a
        running session while a WQE burst is in flight, and a second REWIND
@@ -370,22 +362,16 @@ Missed targets and failing tests
    * - ADVANCE soon after a REWIND
      - ``req_tx_rewind_advance`` and ``_400g`` fail. A REWIND into the first
        of three Writes is followed 40 cycles later by an ADVANCE to the
-       second, as when a late ACK retires the rewound WQE. The ADVANCE drops
-       the prefetch and carries no record fields for a new one, so the first
-       resent payload is read after its WQE, and the first resent descriptor
-       follows the REWIND after 1,040 cycles (1,029 in the 1,024-bit build),
-       against 580. At the top level this needs an ACK that retires the
-       rewound WQE within one read latency of a timeout.
-   * - Resend behind stale payload reads that hold every tag
-     - ``req_tx_rewind_tags_full`` and ``_400g`` fail. One QP sends a 64 KB
-       Write in 256-byte packets with a large quantum at a 960-cycle read
-       latency, which takes all 128 payload tags. The REWIND comes when the
-       soonest of those reads is 335 cycles from its data. The reads are
-       stale from then on but keep their tags until their data is back, so
-       the prefetch waits that long before its own read, and the first
-       resent descriptor follows the REWIND after 1,314 cycles (1,308 in the
-       1,024-bit build), against 1,060. At a 480-cycle latency one session
-       cannot take every tag, but several QPs together can.
+       second, as when a late ACK retires the rewound WQE. The ADVANCE
+       carries no record fields, so the unit cannot start a prefetch for the
+       WQE it lands on, and it drops the REWIND's prefetch because that
+       packet is no longer resent. The first resent payload is read after
+       its WQE, and the first resent descriptor follows the REWIND after
+       1,040 cycles (1,030 in the 1,024-bit build), against 580. The bound
+       that remains is about two read latencies after the ADVANCE. An ADVANCE that
+       does not move the resend position keeps the prefetch. At the top
+       level this needs an ACK that retires the rewound WQE within one read
+       latency of a timeout.
 
 Waived mutants
 --------------

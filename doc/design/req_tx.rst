@@ -318,9 +318,33 @@ Payload reads and ring
 ----------------------
 
 Each packet's payload is split at the 4 KB boundary into one or two pieces.
-Every piece gets a tag (one of 128), a key check on the ``bsr_mpt`` transmit
-port and then a read on client 2. Tags come from a bitmap, and the result of a
-key check finds its piece by tag, so results may return in any order.
+Every piece gets a tag, a key check on the ``bsr_mpt`` transmit port and then
+a read on client 2. Tags come from a bitmap, and the result of a key check
+finds its piece by tag, so results may return in any order.
+
+Normal packets use tags 0 to 127. Tags 128 to 143 are kept for resends, and
+only a prefetch or a resend candidate (see Resend prefetch) may take them. Such
+a piece takes a kept tag when one is free and a normal tag otherwise. A REWIND
+leaves the QP's earlier reads in flight, and each keeps its tag until its data
+returns, so without the kept tags the resend could wait up to a read latency
+for a tag. The 16 kept tags cover 16 prefetches of one piece each (8 when
+every prefetch crosses a 4 KB boundary). A resend piece that finds them all
+taken waits for a normal tag as before.
+
+The transmit port of ``bsr_mpt`` carries a 7-bit tag, so a kept tag ``128 +
+k`` sends its key check with ID ``k``, the same ID as normal tag ``k``. A flag
+per shared ID (0 to 15) is set at the check request and cleared at its result.
+A normal tag ``k`` is not granted while the kept tag ``k`` has a check out,
+and the reverse, so no two checks with one ID are ever in flight. The result of
+ID ``k`` belongs to the kept tag when its flag is set. A normal piece is held
+back this way only for a key check's latency.
+
+=====================  ========  ============  ===================================
+Tags                   Count     Read tag      Key check ID
+=====================  ========  ============  ===================================
+Normal                 128       0 to 127      Same as the read tag
+Kept for resends       16        128 to 143    Read tag minus 128
+=====================  ========  ============  ===================================
 
 The payload ring is 64 KB in the 512-bit build and 128 KB in the 1,024-bit
 build, in a ``bsr_ram_1r1w`` of one beat per row. A packet reserves whole
@@ -383,15 +407,23 @@ wait for the WQE, which costs a second host read latency.
 
 The item pipeline starts a prefetch when the REWIND's opcode is a Send or
 Write, its length is above its byte offset, the QP is in RTS and one of the
-four prefetch entries in ``bsr_req_tx_prefetch`` is free. The entry takes the slot,
-the new generation, the PSN, the PD and PMTU from the configuration copy, and
-the record's local address, key, length and offset. It forms the packet's
-address (local address + offset) and length (the smaller of the PMTU and
-length - offset) in two cycles and then enters the payload stage ahead of the
-segmenter's packets. There it reserves a descriptor queue entry and ring space
-and issues its key check and read like any packet, but its descriptor is held
-as pending, so the queue head does not pass it. The REWIND's pin stays with
-it.
+16 prefetch entries in ``bsr_req_tx_prefetch`` is free. The entry takes the
+slot, the new generation, the PSN, the PD and PMTU from the configuration
+copy, and the record's local address and key. Two stages shared by all
+entries form the packet's address (local address + offset) and length (the
+smaller of the PMTU and length - offset). They take one entry per cycle,
+because the item pipeline starts at most one prefetch per cycle, and write
+the result into the entry two cycles after it was taken. The entry then enters
+the payload stage ahead of the segmenter's packets. There it reserves a
+descriptor queue entry and ring space and issues its key check and read like
+any packet (on a kept tag when one is free), but its descriptor is held as
+pending, so the queue head does not pass it. The REWIND's pin stays with it.
+
+An entry is held until its QP's session has fetched the WQE again and the
+resend candidate has taken it, which is about one read latency. The 16
+entries match the 16 sessions, so every QP that can resend within that time
+has one. A REWIND that finds all 16 taken starts no prefetch, and its first
+resent payload is read after its WQE, one read latency later.
 
 The REWIND also marks the session (or slice bit 189 when the QP has no
 session, for the next GRANT) so that the session's first packet is flagged as
@@ -534,6 +566,14 @@ read request, 480-cycle latency
 Same                                  11 to 16 cycles             1,024-bit
 Same, to the first resent descriptor  504 to 506 cycles           512-bit
 Same, to the first resent descriptor  507 to 509 cycles           1,024-bit
+Five QPs rewound in five cycles, to   510 to 521 cycles           512-bit
+each first resent descriptor
+(``req_tx_rewind_many``)
+Same                                  509 to 518 cycles           1,024-bit
+REWIND with every normal tag held by  985 cycles                  both
+stale reads, 960-cycle latency, to
+the first resent descriptor
+(``req_tx_rewind_tags_full``)
 ====================================  ==========================  =========
 
 The REWIND figures include the test's key check model, which answers in 2 to
@@ -566,17 +606,20 @@ ACK timeout after its deadline      1,028 cycles     1,034 cycles     ``top_rese
 ==================================  ===============  ===============  ===================================
 
 Synthesized on its own (``make synth-units UNITS=bsr_req_tx``, with
-``BUILD=400g`` for the 1,024-bit build), the unit meets 2,083 ps with 23 ps
-of slack in the 512-bit build and 29 ps in the 1,024-bit build. In the
-512-bit build the worst path runs through the segmenter's quantum
-arithmetic (``s3_pmtu_shift_reg`` to ``s4_quantum_reg``), depth 35, and in the
-1,024-bit build through the length arithmetic of the resend prefetch
-(``u_pay.u_prefetch.len_reg`` to ``left_reg``), depth 37. The segmenter's
-length subtraction (``s2_tx_reg`` to ``s3_rem_reg``) is done for both WQE
-banks and the bank selected after it, because with the select ahead of it
-synthesis built a ripple of 32 full adders in the 1,024-bit build and missed
-by 35 ps. The worst slack of this unit moves by tens of picoseconds with any
-small change to its logic.
+``BUILD=400g`` for the 1,024-bit build), the unit meets 2,083 ps with 16 ps
+of slack in the 512-bit build and 7 ps in the 1,024-bit build. In the 512-bit
+build the worst path runs from the item pipeline's slot (``x_slot_reg``)
+through the generation write that drops prefetch entries to the pending flags
+of the descriptor queue (``u_pay.u_prefetch.desc_pending_reg``), depth 38,
+because each of the 256 flags can be cleared by any of the 16 entries. In the
+1,024-bit build it runs through the segmenter's length subtraction
+(``s2_tx_reg`` to ``s3_rem_m1_reg``), depth 37. That subtraction is done for
+both WQE banks and the bank selected after it, because with the select ahead
+of it synthesis built a ripple of 32 full adders in the 1,024-bit build and
+missed by 35 ps. The worst slack of this unit moves by tens of picoseconds
+with any small change to its logic. The 16 prefetch entries and 16 kept tags
+added about 22,000 cells and 2,600 flops (4% of the unit's area in the
+512-bit build).
 
 One descriptor per cycle is not reached for one-packet messages. Each session
 buffers four WQEs and has one fetch outstanding, so 16 sessions keep at most
@@ -681,9 +724,13 @@ Case                        Scenario
                             descriptor of the second Write must follow the REWIND
                             within the latency plus 100 cycles
 ``rewind_tags_full``        One 64 KB Write in 256-byte packets at a 960-cycle read
-                            latency and a large quantum, rewound while every payload
-                            tag is taken and no read is due for a quarter of the
-                            latency. Same budget
+                            latency and a large quantum, rewound while every normal
+                            payload tag is taken and no read is due for a quarter of
+                            the latency. Same budget
+``rewind_check_ids``        Four QPs rewound 37 cycles apart at a 40-cycle read
+                            latency while a fifth streams a 32 KB Write. The lowest
+                            free normal tag must be held back at least once by a
+                            resend check of its ID. Same budget for each
 ``grant_decline``           24 QPs with one Write each and appends held, with the
                             scheduler's grant limit raised to 64. All 16 sessions wait
                             on their first append, later GRANTs must be declined, and a
@@ -714,4 +761,8 @@ allocation, room in every internal output FIFO, and that no QP gets a second
 session. It also models the held part of the payload ring and asserts that
 space is taken right after it and released from its oldest beat, that the
 free count matches the model, and that read data and encapsulation reads fall
-only inside it.
+only inside it. For the kept tags it asserts that a granted tag was free, that
+a kept tag goes only to a prefetch or a resend candidate, that no two key
+checks with one ID are in flight, that every result, read request and read
+beat names a granted tag, and that each shared prefetch stage holds at most
+one entry.
