@@ -22,7 +22,9 @@ module bsr_encap_checker (
     input logic pin_push_ready,
     input logic hdr_valid,
     input logic job_push_ready,
-    input logic s_fill_ready
+    input logic s_fill_ready,
+    input logic out_push,
+    input logic out_ready
 );
 
   logic in_frame;
@@ -54,6 +56,7 @@ module bsr_encap_checker (
   // credits keep the internal queues from overflowing
   a_pin_room : assert property (@(posedge clk) disable iff (rst) pin_push |-> pin_push_ready);
   a_job_room : assert property (@(posedge clk) disable iff (rst) hdr_valid |-> job_push_ready);
+  a_out_room : assert property (@(posedge clk) disable iff (rst) out_push |-> out_ready);
 
   // nothing is accepted in reset
   a_reset_quiet :
@@ -82,5 +85,7 @@ bind bsr_tx_encap bsr_encap_checker u_encap_checker (
     .pin_push_ready(pin_push_ready),
     .hdr_valid(hdr_valid),
     .job_push_ready(job_push_ready),
-    .s_fill_ready(s_fill_ready)
+    .s_fill_ready(s_fill_ready),
+    .out_push(u_beat.u_out.s_valid),
+    .out_ready(u_beat.u_out.s_ready)
 );

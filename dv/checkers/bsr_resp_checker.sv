@@ -77,7 +77,8 @@ module bsr_resp_rx_fetch_checker #(
     input logic s_rd_valid,
     input logic [TAG_W-1:0] rd_tag,
     input logic beat_s_ready,
-    input logic [$clog2(BEAT_DEPTH+1)-1:0] beat_credit
+    input logic [$clog2(BEAT_DEPTH+1)-1:0] beat_credit,
+    input logic tag_free_ready
 );
 
   logic [NUM_FETCH-1:0] busy;
@@ -113,6 +114,11 @@ module bsr_resp_rx_fetch_checker #(
   assert property (@(posedge clk) disable iff (rst) s_rd_valid |-> beat_s_ready);
   a_beat_credit_max :
   assert property (@(posedge clk) disable iff (rst) int'(beat_credit) <= BEAT_DEPTH);
+
+  // a released tag always finds a place in the free list
+  a_tag_free_room :
+  assert property (@(posedge clk) disable iff (rst) tag_release |-> tag_free_ready)
+  else $error("resp_rx_fetch: tag %0d released into a full free list", tag_release_tag);
 
 endmodule
 
@@ -231,7 +237,8 @@ bind bsr_resp_rx_fetch bsr_resp_rx_fetch_checker #(
     .s_rd_valid(s_rd_valid),
     .rd_tag(rd_tag),
     .beat_s_ready(u_beats.s_ready),
-    .beat_credit(beat_credit_reg)
+    .beat_credit(beat_credit_reg),
+    .tag_free_ready(u_tag_free.s_ready)
 );
 
 bind bsr_resp_rx bsr_resp_rx_maint_checker u_bsr_resp_rx_maint_checker (

@@ -20,7 +20,14 @@ module bsr_resp_rx_pool_checker #(
     input logic [COUNT_W-1:0] take_count,
     input logic s1_refill,
     input logic s2_refill,
-    input logic starved_wait
+    input logic starved_wait,
+    input logic starved_push,
+    input logic starved_ready,
+    input logic free_ready,
+    input logic release_push,
+    input logic release_ready,
+    input logic list_push,
+    input logic list_ready
 );
 
   logic [POOL_SIZE-1:0] held;
@@ -71,6 +78,23 @@ module bsr_resp_rx_pool_checker #(
   a_starved_first :
   assert property (@(posedge clk) disable iff (rst) take_valid && take_count != 0 && !s2_refill
       |-> !starved_wait && !s1_refill);
+
+  // queues without backpressure are pushed only with room
+  a_starved_room :
+  assert property (@(posedge clk) disable iff (rst) starved_push |-> starved_ready)
+  else $error("resp_rx_pool: slot pushed into a full starved list");
+
+  a_free_room :
+  assert property (@(posedge clk) disable iff (rst) free_push |-> free_ready)
+  else $error("resp_rx_pool: entry %0d pushed into a full free list", free_push_index);
+
+  a_release_room :
+  assert property (@(posedge clk) disable iff (rst) release_push |-> release_ready)
+  else $error("resp_rx_pool: window pushed into a full release queue");
+
+  a_release_list_room :
+  assert property (@(posedge clk) disable iff (rst) list_push |-> list_ready)
+  else $error("resp_rx_pool: slot pushed into a full release list");
 
 endmodule
 
@@ -135,7 +159,14 @@ bind bsr_resp_rx_pool bsr_resp_rx_pool_checker #(
     .take_count(take_count),
     .s1_refill(s1_refill),
     .s2_refill(s2_refill),
-    .starved_wait(starved_wait)
+    .starved_wait(starved_wait),
+    .starved_push(u_starved.s_valid),
+    .starved_ready(u_starved.s_ready),
+    .free_ready(u_free.s_ready),
+    .release_push(u_release.s_valid),
+    .release_ready(u_release.s_ready),
+    .list_push(u_release_list.s_valid),
+    .list_ready(u_release_list.s_ready)
 );
 
 bind bsr_resp_rx bsr_resp_rx_exec_pool_checker #(

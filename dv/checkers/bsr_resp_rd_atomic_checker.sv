@@ -22,7 +22,11 @@ module bsr_resp_rd_atomic_checker #(
     input logic [2:0] append_state,
     input logic load_pend,
     input logic [2:0] load_state,
-    input logic load_any
+    input logic load_any,
+    input logic qperr_push,
+    input logic qperr_ready,
+    input logic result_push,
+    input logic result_ready
 );
 
   // host requests are held unchanged until taken
@@ -46,6 +50,15 @@ module bsr_resp_rd_atomic_checker #(
   a_load_listed :
   assert property (@(posedge clk) disable iff (rst) load_pend |-> load_state == 3'd7 && load_any);
 
+  // queues without backpressure are pushed only with room
+  a_qperr_room :
+  assert property (@(posedge clk) disable iff (rst) qperr_push |-> qperr_ready)
+  else $error("resp_rd_atomic: QP error pushed into a full queue");
+
+  a_result_room :
+  assert property (@(posedge clk) disable iff (rst) result_push |-> result_ready)
+  else $error("resp_rd_atomic: atomic result pushed into a full queue");
+
 endmodule
 
 bind bsr_resp_rd_atomic bsr_resp_rd_atomic_checker #(
@@ -68,7 +81,11 @@ bind bsr_resp_rd_atomic bsr_resp_rd_atomic_checker #(
     .append_state(state_reg[busy_entry]),
     .load_pend(load_pend_reg),
     .load_state(state_reg[load_entry_reg]),
-    .load_any(hold_any_reg[load_entry_reg])
+    .load_any(hold_any_reg[load_entry_reg]),
+    .qperr_push(u_qperr_queue.s_valid),
+    .qperr_ready(u_qperr_queue.s_ready),
+    .result_push(u_result_queue.s_valid),
+    .result_ready(u_result_queue.s_ready)
 );
 
 module bsr_resp_rd_jobs_checker #(
@@ -78,7 +95,15 @@ module bsr_resp_rd_jobs_checker #(
     input logic clk,
     input logic rst,
     input logic [NUM_JOBS-1:0] valid,
-    input logic [JOB_W:0] free_count
+    input logic [JOB_W:0] free_count,
+    input logic alloc,
+    input logic [JOB_W-1:0] free_index,
+    input logic entry_push,
+    input logic entry_ready,
+    input logic ring_push,
+    input logic ring_ready,
+    input logic jend_push,
+    input logic jend_ready
 );
 
   // the free counter matches the entries not in use
@@ -86,6 +111,24 @@ module bsr_resp_rd_jobs_checker #(
   assert property (@(posedge clk) disable iff (rst) int'(free_count) == NUM_JOBS - $countones(
       valid
   ));
+
+  // a new job takes an entry not in use
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (rst) alloc |-> !valid[free_index])
+  else $error("resp_rd_jobs: job %0d allocated while in use", free_index);
+
+  // queues without backpressure are pushed only with room
+  a_entry_room :
+  assert property (@(posedge clk) disable iff (rst) entry_push |-> entry_ready)
+  else $error("resp_rd_jobs: ring entry job pushed into a full queue");
+
+  a_ring_room :
+  assert property (@(posedge clk) disable iff (rst) ring_push |-> ring_ready)
+  else $error("resp_rd_jobs: ring write pushed into a full queue");
+
+  a_jend_room :
+  assert property (@(posedge clk) disable iff (rst) jend_push |-> jend_ready)
+  else $error("resp_rd_jobs: job end pushed into a full queue");
 
 endmodule
 
@@ -96,5 +139,13 @@ bind bsr_resp_rd_jobs bsr_resp_rd_jobs_checker #(
     .clk(clk),
     .rst(rst),
     .valid(valid_reg),
-    .free_count(free_count_reg)
+    .free_count(free_count_reg),
+    .alloc(s_alloc_valid),
+    .free_index(free_index),
+    .entry_push(u_entry_queue.s_valid),
+    .entry_ready(u_entry_queue.s_ready),
+    .ring_push(u_ring_queue.s_valid),
+    .ring_ready(u_ring_queue.s_ready),
+    .jend_push(u_jend_queue.s_valid),
+    .jend_ready(u_jend_queue.s_ready)
 );
