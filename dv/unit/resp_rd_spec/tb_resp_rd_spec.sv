@@ -302,6 +302,7 @@ module tb_resp_rd_spec;
       "evict": test_evict();
       "werr": test_write_error();
       "werr_psn": test_write_error_psn();
+      "werr_late": test_ring_error_late();
       "pin_err": test_pin_in_error();
       "quiet_job": test_quiet_job();
       "random": test_random();

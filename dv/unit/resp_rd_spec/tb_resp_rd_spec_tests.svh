@@ -987,6 +987,39 @@
   endtask
 
   //--------------------------------------------------------------------------
+  // Ring entry write error after the job has ended
+
+  // The ring entry write of a Read fails only after its response has gone and its job has
+  // ended, and a Read of another QP has taken the freed job in the meantime. The QP error
+  // must still name the QP whose write failed.
+  task automatic test_ring_error_late();
+    qp_c failing;
+    qp_c other;
+    entry_c lost;
+    new_qp(failing, 75, 16'h0705, 1, 16, 0, 24'h00_0600, 50);
+    new_qp(other, 76, 16'h0706, 1, 16, 0, 24'h00_0700, 60);
+
+    $display("resp_rd_spec: cycle %0d: a Read whose ring entry write fails 4000 cycles later",
+             cycle);
+    write_latency_min = 4000;
+    write_latency_max = 4000;
+    fail_writes(failing.ring_base(), failing.ring_base() + RING_BYTES);
+    do_read(failing, read_base(failing), 200);
+    lost = last_entry;
+    failing.ring[lost.ring_slot].valid = 0;
+    failing.qperr_expected++;
+    while (find_td(failing.slot, lost.psn, 0) < 0) @(posedge clk);
+    wait_cycles(100);
+
+    $display("resp_rd_spec: cycle %0d: a Read of another QP before the error returns", cycle);
+    do_read(other, read_base(other), 200);
+    drain("late ring entry error");
+    clear_poison();
+    write_latency_min = 10;
+    write_latency_max = 40;
+  endtask
+
+  //--------------------------------------------------------------------------
   // Placement errors under coalesced ACKs
 
   // Send one packet of a message without a response of its own
