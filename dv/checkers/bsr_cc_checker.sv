@@ -42,7 +42,8 @@ module bsr_cc_checker #(
     input logic [2:0] np_credit,
     input logic [2:0] rp_credit,
     input logic [2:0] np_count,
-    input logic [2:0] rp_count
+    input logic [2:0] rp_count,
+    input logic query_tick_ready
 );
 
   bsr_stream_checker #(
@@ -138,6 +139,10 @@ module bsr_cc_checker #(
   a_pin_room :
   assert property (@(posedge clk) disable iff (rst) pin_push |-> pin_in_ready);
 
+  // a query's tick waits only for its fixed latency
+  a_query_tick_room :
+  assert property (@(posedge clk) disable iff (rst) rq_take |-> query_tick_ready);
+
   a_np_credit :
   assert property (@(posedge clk) disable iff (rst) int'(np_credit) + int'(np_count) <= DONE_DEPTH);
 
@@ -212,7 +217,8 @@ bind bsr_cc bsr_cc_checker u_bsr_cc_checker (
     .np_credit(np_credit_reg),
     .rp_credit(rp_credit_reg),
     .np_count(np_count),
-    .rp_count(rp_count)
+    .rp_count(rp_count),
+    .query_tick_ready(query_tick_in_ready)
 );
 
 bind bsr_cc_rate bsr_cc_rate_checker u_bsr_cc_rate_checker (

@@ -177,7 +177,9 @@ module bsr_cq_flush_checker #(
     input logic m_cr_valid,
     input logic m_cr_ready,
     input logic [`BSR_CR_W-1:0] m_cr_data,
-    input logic m_event_valid
+    input logic m_event_valid,
+    input logic buf_push,
+    input logic buf_ready
 );
 
   // SQ WQEs are 64 bytes, receive WQEs 32
@@ -199,6 +201,10 @@ module bsr_cq_flush_checker #(
       (m_rd_req_addr[5:0] & 6'(WQE_MASK)) == 6'd0 && (m_rd_req_len[5:0] & 6'(WQE_MASK)) == 6'd0 &&
       m_rd_req_len != 0 &&
       m_rd_req_len <= 13'd512 && int'(m_rd_req_addr[11:0]) + int'(m_rd_req_len) <= 4096);
+
+  // a read is sized to the free entries of the record buffer
+  a_buf_room :
+  assert property (@(posedge clk) disable iff (rst) buf_push |-> buf_ready);
 
   // every request is a flush completion and holds until taken
   a_cr_held :
@@ -234,5 +240,7 @@ bind bsr_cq_flush bsr_cq_flush_checker #(
     .m_cr_valid(m_cr_valid),
     .m_cr_ready(m_cr_ready),
     .m_cr_data(m_cr_data),
-    .m_event_valid(m_event_valid)
+    .m_event_valid(m_event_valid),
+    .buf_push(buf_push),
+    .buf_ready(buf_in_ready)
 );

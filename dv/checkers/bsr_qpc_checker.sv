@@ -260,3 +260,26 @@ bind bsr_qpc bsr_qpc_checker #(
     .local_refuse(u_lanes.local_refuse),
     .local_s3_item(u_lanes.local_s3_item)
 );
+
+// Park free list checker
+
+module bsr_qpc_park_free_checker (
+    input logic clk,
+    input logic rst,
+    input logic [1:0] free_push,
+    input logic [1:0] free_ready
+);
+
+  // an entry of a bank is given back once, so its free list never fills
+  a_free_room :
+  assert property (@(posedge clk) disable iff (rst) (free_push & ~free_ready) == 2'b00)
+  else $error("qpc_park: entry given back into a full free list");
+
+endmodule
+
+bind bsr_qpc_park bsr_qpc_park_free_checker u_bsr_qpc_park_free_checker (
+    .clk(clk),
+    .rst(rst),
+    .free_push(fifo_push),
+    .free_ready(unused_free_ready)
+);

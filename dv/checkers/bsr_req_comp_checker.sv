@@ -68,7 +68,14 @@ module bsr_req_comp_checker #(
     input logic post_find_pend,
     input logic post_walking,
     input logic resp_exec,
-    input logic resp_unknown
+    input logic resp_unknown,
+
+    input logic order_push,
+    input logic order_ready,
+    input logic flight_push,
+    input logic flight_ready,
+    input logic return_push,
+    input logic return_ready
 );
 
   // output streams
@@ -196,6 +203,16 @@ module bsr_req_comp_checker #(
   a_resp_known :
   assert property (@(posedge clk) disable iff (rst) resp_exec |-> !resp_unknown);
 
+  // feedback queues without backpressure are pushed only with room
+  a_order_room :
+  assert property (@(posedge clk) disable iff (rst) order_push |-> order_ready);
+
+  a_flight_room :
+  assert property (@(posedge clk) disable iff (rst) flight_push |-> flight_ready);
+
+  a_return_room :
+  assert property (@(posedge clk) disable iff (rst) return_push |-> return_ready);
+
 endmodule
 
 bind bsr_req_comp bsr_req_comp_checker #(
@@ -260,7 +277,13 @@ bind bsr_req_comp bsr_req_comp_checker #(
     .post_find_pend(s3_go && s3_slice_reg[`BSR_RC_FIND_PEND_LSB]),
     .post_walking(s3_slice_reg[`BSR_RC_WALKING_LSB]),
     .resp_exec(s2_valid_reg && u_pipe.u_exec.is_resp),
-    .resp_unknown(u_pipe.u_exec.rd_unknown)
+    .resp_unknown(u_pipe.u_exec.rd_unknown),
+    .order_push(u_queues.u_feedback.u_order.s_valid),
+    .order_ready(u_queues.u_feedback.u_order.s_ready),
+    .flight_push(u_queues.u_feedback.u_flight.s_valid),
+    .flight_ready(u_queues.u_feedback.u_flight.s_ready),
+    .return_push(u_queues.u_feedback.u_return.s_valid),
+    .return_ready(u_queues.u_feedback.u_return.s_ready)
 );
 
 // Read and atomic placement checker

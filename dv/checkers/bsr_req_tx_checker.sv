@@ -236,7 +236,11 @@ module bsr_req_tx_items_checker #(
     input logic sess_push,
     input logic sess_in_ready,
     input logic pin_push,
-    input logic pin_in_ready
+    input logic pin_in_ready,
+    input logic pool_push,
+    input logic pool_ready,
+    input logic range_push,
+    input logic range_ready
 );
 
   localparam logic [2:0] OP_ITEM = 3'd0;
@@ -255,6 +259,12 @@ module bsr_req_tx_items_checker #(
 
   a_pin_room :
   assert property (@(posedge clk) disable iff (rst) pin_push |-> pin_in_ready);
+
+  a_pool_room :
+  assert property (@(posedge clk) disable iff (rst) pool_push |-> pool_ready);
+
+  a_range_room :
+  assert property (@(posedge clk) disable iff (rst) range_push |-> range_ready);
 
 endmodule
 
@@ -336,5 +346,9 @@ bind bsr_req_tx_items bsr_req_tx_items_checker #(
     .sess_push(sess_push),
     .sess_in_ready(sess_in_ready),
     .pin_push(pin_push),
-    .pin_in_ready(pin_in_ready)
+    .pin_in_ready(pin_in_ready),
+    .pool_push(u_out.u_pool_fifo.s_valid),
+    .pool_ready(u_out.u_pool_fifo.s_ready),
+    .range_push(u_out.u_range_fifo.s_valid),
+    .range_ready(u_out.u_range_fifo.s_ready)
 );

@@ -26,7 +26,9 @@ module bsr_sched_checker (
     input logic defer,
     input logic ins_in_ready,
     input logic sess_end,
-    input logic [7:0] grants_out
+    input logic [7:0] grants_out,
+    input logic cal_free_push,
+    input logic cal_free_ready
 );
 
   localparam logic [1:0] ST_IDLE = 2'd0;
@@ -89,6 +91,10 @@ module bsr_sched_checker (
   a_calendar_room :
   assert property (@(posedge clk) disable iff (rst) e1_valid && defer |-> ins_in_ready);
 
+  // a calendar entry is given back once
+  a_calendar_free_room :
+  assert property (@(posedge clk) disable iff (rst) cal_free_push |-> cal_free_ready);
+
   // every session end returns a grant that was counted out
   a_end_has_grant :
   assert property (@(posedge clk) disable iff (rst) sess_end |-> grants_out != 8'd0);
@@ -121,5 +127,7 @@ bind bsr_sched bsr_sched_checker u_bsr_sched_checker (
     .defer(defer),
     .ins_in_ready(ins_in_ready),
     .sess_end(sess_end),
-    .grants_out(8'(grants_out_reg))
+    .grants_out(8'(grants_out_reg)),
+    .cal_free_push(u_cal.u_free_fifo.s_valid),
+    .cal_free_ready(u_cal.u_free_fifo.s_ready)
 );
