@@ -252,11 +252,19 @@ bind bsr_resp_rx bsr_resp_rx_maint_checker u_bsr_resp_rx_maint_checker (
 
 // Responder park buffer checker
 
-module bsr_resp_rx_park_checker (
+module bsr_resp_rx_park_checker #(
+    parameter int CTX_DEPTH = 16,
+    parameter int PTR_W = 5
+) (
     input logic clk,
     input logic rst,
     input logic open_valid,
-    input logic [1:0] open_state
+    input logic [1:0] open_state,
+    input logic act_open,
+    input logic free_found,
+    input logic act_push,
+    input logic hit,
+    input logic [PTR_W-1:0] push_used
 );
 
   // a wait is offered to the cache only while its context holds items
@@ -264,11 +272,28 @@ module bsr_resp_rx_park_checker (
   assert property (@(posedge clk) disable iff (rst) open_valid |-> open_state != 2'd0)
   else $error("resp_rx_park: wait open offered for a free context");
 
+  // item admission leaves a free context and a free place for every item in flight
+  a_open_room :
+  assert property (@(posedge clk) disable iff (rst) act_open |-> free_found)
+  else $error("resp_rx_park: wait opened with no free context");
+
+  a_push_room :
+  assert property (@(posedge clk) disable iff (rst) act_push |-> hit && int'(push_used) < CTX_DEPTH)
+  else $error("resp_rx_park: item parked into a full context");
+
 endmodule
 
-bind bsr_resp_rx_park bsr_resp_rx_park_checker u_bsr_resp_rx_park_checker (
+bind bsr_resp_rx_park bsr_resp_rx_park_checker #(
+    .CTX_DEPTH(CTX_DEPTH),
+    .PTR_W(PTR_W)
+) u_bsr_resp_rx_park_checker (
     .clk(clk),
     .rst(rst),
     .open_valid(m_xwait_open_valid),
-    .open_state(state_reg[open_pick])
+    .open_state(state_reg[open_pick]),
+    .act_open(act_valid && act_open),
+    .free_found(free_found),
+    .act_push(act_valid && act_push),
+    .hit(hit),
+    .push_used(wr_ptr_reg[hit_tag[CTX_W-1:0]] - cm_ptr_reg[hit_tag[CTX_W-1:0]])
 );
