@@ -623,6 +623,17 @@ Weaknesses
        covers the same write number takes that fence's place, and quiet
        entries give way to response entries for up to 15 cycles, so such an
        ACK can leave up to 15 cycles late.
+   * - Starved list of the receive WQE pool when every slot is on it
+     - The starved list has one place per slot (1,024). A slot whose refill
+       leaves the head in the cycle in which an event of the same slot is
+       refused again is queued again in that cycle. If all 1,024 slots were
+       on the list, that push would be lost, because the list's room does
+       not count the entry leaving, and the slot would stay marked as queued
+       without a refill. This was found by reading the code. No test comes
+       near it, and it was not shown whether all slots can be on the list at
+       once, which seems unlikely because a slot on the list holds no pool
+       entries and refills take admission ahead of new items. The assertion
+       ``a_starved_room`` of the pool checker would report it.
    * - Fence queue of ``bsr_resp_rd`` after a quiet fence is replaced
      - The fence queue has one place per slot (1,024), and its push is not
        checked for room. A quiet fence that an eligible snapshot with a

@@ -449,6 +449,10 @@ assertion               rule
 ``a_arrive_into_valid`` an RQ arrival that matches its slot, epoch and run finds all its
                         positions empty
 ``a_bind_copy``         a bind takes copy B exactly when the bind ahead moved CONS
+``a_starved_room``      a refused slot is queued only while the starved list has room
+``a_free_room``         a given-back entry always finds room in the free list
+``a_release_room``      a given-up window always finds room in the release queue
+``a_release_list_room`` a slot queued for reclaim always finds room in the release list
 ======================= =====================================================================
 
 Pool RAMs after synthesis
