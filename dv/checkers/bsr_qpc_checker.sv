@@ -283,3 +283,34 @@ bind bsr_qpc_park bsr_qpc_park_free_checker u_bsr_qpc_park_free_checker (
     .free_push(fifo_push),
     .free_ready(unused_free_ready)
 );
+
+// Owner queue checker
+
+module bsr_qpc_outq_checker #(
+    parameter int DEPTH = 3,
+    parameter int CNT_W = 2
+) (
+    input logic clk,
+    input logic rst,
+    input logic [CNT_W-1:0] count,
+    input logic [1:0] pushes,
+    input logic pop
+);
+
+  // the lanes push only into places that the room outputs promised
+  a_room :
+  assert property (@(posedge clk) disable iff (rst) int'(count) + int'(pushes) - int'(pop) <= DEPTH)
+  else $error("qpc_outq: %0d entries pushed into %0d of %0d places", pushes, count, DEPTH);
+
+endmodule
+
+bind bsr_qpc_outq bsr_qpc_outq_checker #(
+    .DEPTH(DEPTH),
+    .CNT_W(CNT_W)
+) u_bsr_qpc_outq_checker (
+    .clk(clk),
+    .rst(rst),
+    .count(count_reg),
+    .pushes(pushes),
+    .pop(pop)
+);
