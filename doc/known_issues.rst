@@ -362,6 +362,15 @@ Missed targets and failing tests
        does not move the resend position keeps the prefetch. At the top
        level this needs an ACK that retires the rewound WQE within one read
        latency of a timeout.
+   * - Ring-entry write error of a Read that has already ended
+     - ``resp_rd_spec_werr_late`` fails. ``bsr_resp_rd_atomic`` finds the QP
+       of a failed ring-entry write by the job number in the write's tag, but
+       a Read's job ends when its last response leaves, which does not wait
+       for the entry write to complete. With the B response 4,000 cycles
+       late, a Read of another QP takes the freed job first, and the QP error
+       names that QP (0x0706) instead of the one whose write failed
+       (0x0705). The wrong QP is moved to ERR, and the failing QP keeps
+       running with a lost ring entry.
 
 Waived mutants
 --------------
@@ -645,6 +654,17 @@ Weaknesses
        its writes are done, so the row allows two write latencies. The ACKs
        seen came one write latency and about 74 cycles after the Write with
        AckReq, so the row would not catch an ACK that is only slow.
+   * - Starved list of the receive WQE pool when every slot is on it
+     - The starved list has one place per slot (1,024). A slot whose refill
+       leaves the head in the cycle in which an event of the same slot is
+       refused again is queued again in that cycle. If all 1,024 slots were
+       on the list, that push would be lost, because the list's room does
+       not count the entry leaving, and the slot would stay marked as queued
+       without a refill. This was found by reading the code. No test comes
+       near it, and it was not shown whether all slots can be on the list at
+       once, which seems unlikely because a slot on the list holds no pool
+       entries and refills take admission ahead of new items. The assertion
+       ``a_starved_room`` of the pool checker would report it.
    * - Mark RAM of failed writebacks
      - The unit rows check marks set while fills test other words and the
        mutant that lets a set overlap a fill's test. A set taken in the cycle

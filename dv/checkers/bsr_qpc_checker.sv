@@ -260,3 +260,57 @@ bind bsr_qpc bsr_qpc_checker #(
     .local_refuse(u_lanes.local_refuse),
     .local_s3_item(u_lanes.local_s3_item)
 );
+
+// Park free list checker
+
+module bsr_qpc_park_free_checker (
+    input logic clk,
+    input logic rst,
+    input logic [1:0] free_push,
+    input logic [1:0] free_ready
+);
+
+  // an entry of a bank is given back once, so its free list never fills
+  a_free_room :
+  assert property (@(posedge clk) disable iff (rst) (free_push & ~free_ready) == 2'b00)
+  else $error("qpc_park: entry given back into a full free list");
+
+endmodule
+
+bind bsr_qpc_park bsr_qpc_park_free_checker u_bsr_qpc_park_free_checker (
+    .clk(clk),
+    .rst(rst),
+    .free_push(fifo_push),
+    .free_ready(unused_free_ready)
+);
+
+// Owner queue checker
+
+module bsr_qpc_outq_checker #(
+    parameter int DEPTH = 3,
+    parameter int CNT_W = 2
+) (
+    input logic clk,
+    input logic rst,
+    input logic [CNT_W-1:0] count,
+    input logic [1:0] pushes,
+    input logic pop
+);
+
+  // the lanes push only into places that the room outputs promised
+  a_room :
+  assert property (@(posedge clk) disable iff (rst) int'(count) + int'(pushes) - int'(pop) <= DEPTH)
+  else $error("qpc_outq: %0d entries pushed into %0d of %0d places", pushes, count, DEPTH);
+
+endmodule
+
+bind bsr_qpc_outq bsr_qpc_outq_checker #(
+    .DEPTH(DEPTH),
+    .CNT_W(CNT_W)
+) u_bsr_qpc_outq_checker (
+    .clk(clk),
+    .rst(rst),
+    .count(count_reg),
+    .pushes(pushes),
+    .pop(pop)
+);

@@ -77,7 +77,8 @@ module bsr_resp_rx_fetch_checker #(
     input logic s_rd_valid,
     input logic [TAG_W-1:0] rd_tag,
     input logic beat_s_ready,
-    input logic [$clog2(BEAT_DEPTH+1)-1:0] beat_credit
+    input logic [$clog2(BEAT_DEPTH+1)-1:0] beat_credit,
+    input logic tag_free_ready
 );
 
   logic [NUM_FETCH-1:0] busy;
@@ -113,6 +114,11 @@ module bsr_resp_rx_fetch_checker #(
   assert property (@(posedge clk) disable iff (rst) s_rd_valid |-> beat_s_ready);
   a_beat_credit_max :
   assert property (@(posedge clk) disable iff (rst) int'(beat_credit) <= BEAT_DEPTH);
+
+  // a released tag always finds a place in the free list
+  a_tag_free_room :
+  assert property (@(posedge clk) disable iff (rst) tag_release |-> tag_free_ready)
+  else $error("resp_rx_fetch: tag %0d released into a full free list", tag_release_tag);
 
 endmodule
 
@@ -267,7 +273,8 @@ bind bsr_resp_rx_fetch bsr_resp_rx_fetch_checker #(
     .s_rd_valid(s_rd_valid),
     .rd_tag(rd_tag),
     .beat_s_ready(u_beats.s_ready),
-    .beat_credit(beat_credit_reg)
+    .beat_credit(beat_credit_reg),
+    .tag_free_ready(u_tag_free.s_ready)
 );
 
 bind bsr_resp_rx bsr_resp_rx_maint_checker u_bsr_resp_rx_maint_checker (
@@ -281,11 +288,19 @@ bind bsr_resp_rx bsr_resp_rx_maint_checker u_bsr_resp_rx_maint_checker (
 
 // Responder park buffer checker
 
-module bsr_resp_rx_park_checker (
+module bsr_resp_rx_park_checker #(
+    parameter int CTX_DEPTH = 16,
+    parameter int PTR_W = 5
+) (
     input logic clk,
     input logic rst,
     input logic open_valid,
-    input logic [1:0] open_state
+    input logic [1:0] open_state,
+    input logic act_open,
+    input logic free_found,
+    input logic act_push,
+    input logic hit,
+    input logic [PTR_W-1:0] push_used
 );
 
   // a wait is offered to the cache only while its context holds items
@@ -293,11 +308,28 @@ module bsr_resp_rx_park_checker (
   assert property (@(posedge clk) disable iff (rst) open_valid |-> open_state != 2'd0)
   else $error("resp_rx_park: wait open offered for a free context");
 
+  // item admission leaves a free context and a free place for every item in flight
+  a_open_room :
+  assert property (@(posedge clk) disable iff (rst) act_open |-> free_found)
+  else $error("resp_rx_park: wait opened with no free context");
+
+  a_push_room :
+  assert property (@(posedge clk) disable iff (rst) act_push |-> hit && int'(push_used) < CTX_DEPTH)
+  else $error("resp_rx_park: item parked into a full context");
+
 endmodule
 
-bind bsr_resp_rx_park bsr_resp_rx_park_checker u_bsr_resp_rx_park_checker (
+bind bsr_resp_rx_park bsr_resp_rx_park_checker #(
+    .CTX_DEPTH(CTX_DEPTH),
+    .PTR_W(PTR_W)
+) u_bsr_resp_rx_park_checker (
     .clk(clk),
     .rst(rst),
     .open_valid(m_xwait_open_valid),
-    .open_state(state_reg[open_pick])
+    .open_state(state_reg[open_pick]),
+    .act_open(act_valid && act_open),
+    .free_found(free_found),
+    .act_push(act_valid && act_push),
+    .hit(hit),
+    .push_used(wr_ptr_reg[hit_tag[CTX_W-1:0]] - cm_ptr_reg[hit_tag[CTX_W-1:0]])
 );
