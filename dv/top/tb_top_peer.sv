@@ -783,6 +783,7 @@ module tb_top_peer;
   `include "tests_faults.svh"
   `include "tests_faults_marks.svh"
   `include "tests_faults_resend.svh"
+  `include "tests_faults_turn.svh"
 
   initial begin
     #0;
@@ -890,6 +891,16 @@ module tb_top_peer;
       "top_fault_resend_budget_last": test_fault_resend_budget("report", 2, 4, `BSR_PMTU_256, 129, 0, 63);
       "top_fault_resend_budget_mid": test_fault_resend_budget("tail", 5, 3, `BSR_PMTU_256, 480, 0, 31);
       "top_fault_resend_budget_1k": test_fault_resend_budget("report", 2, 3, `BSR_PMTU_1024, 129, 0, 63);
+      "top_fault_resend_turn_end": test_fault_resend_turn("quantum", 6, 480, "tail", -12, 35, 2);
+      "top_fault_resend_turn_end_173": test_fault_resend_turn("quantum", 6, 173, "tail", -12, 35, 2);
+      "top_fault_resend_turn_lose2": test_fault_resend_turn("quantum", 2, 480, "tail", -12, 35, 2);
+      "top_fault_resend_turn_lose7": test_fault_resend_turn("quantum", 7, 480, "tail", -12, 35, 2);
+      "top_fault_resend_turn_wide": test_fault_resend_turn("quantum", 6, 480, "tail", -12, 487, 4);
+      "top_fault_resend_turn_last": test_fault_resend_turn("quantum", 6, 480, "turn", -24, 23, 1);
+      "top_fault_resend_turn_ord": test_fault_resend_turn("ord", 3, 480, "turn", -24, 23, 1);
+      "top_fault_resend_turn_ord_tail": test_fault_resend_turn("ord", 3, 480, "tail", -24, 23, 1);
+      "top_fault_resend_turn_short": test_fault_resend_turn("short", 2, 480, "turn", -24, 23, 1);
+      "top_fault_resend_turn_short_tail": test_fault_resend_turn("short", 2, 480, "tail", -24, 23, 1);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (u_dut.u_host.errors != 0) fail($sformatf("%0d register access errors", u_dut.u_host.errors));

@@ -81,12 +81,14 @@
   endfunction
 
   // Fresh engine QP for one round, and its peer QP in the model
-  task automatic budget_open(input int unsigned round, input int unsigned pmtu_code, output qp_cfg_t cfg);
+  task automatic budget_open(input int unsigned round, input int unsigned pmtu_code, output qp_cfg_t cfg,
+                             input int unsigned ack_timeout = 14, input int unsigned max_ord = 16);
     qp_cfg_t peer;
     cfg = peer_cfg(BUDGET_QPN + round, BUDGET_PEER_QPN + round);
     cfg.pmtu_code = pmtu_code;
     cfg.sq_psn = 24'hFFFFFF - 24'd2 - ($urandom % 4);
-    cfg.ack_timeout = 14;
+    cfg.ack_timeout = ack_timeout;
+    cfg.max_ord = max_ord;
     u_dut.u_host.create_qp(cfg);
     model.add_qp(0, cfg);
     peer = peer_cfg(BUDGET_PEER_QPN + round, BUDGET_QPN + round);
