@@ -360,6 +360,7 @@
       note($sformatf("over the budget with the NAK from %0d to %0d cycles after the end (offset:cycles)%s",
                      over_from, over_to, over_list));
     gbn_quiet("after the last round", 3000);
+    gbn_completions("after the last round", 0, 0);
     budget_monitor = 0;
     budget_check_peer();
 
