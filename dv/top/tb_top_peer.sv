@@ -784,6 +784,7 @@ module tb_top_peer;
   `include "tests_faults_marks.svh"
   `include "tests_faults_resend.svh"
   `include "tests_faults_fence.svh"
+  `include "tests_faults_turn.svh"
 
   initial begin
     #0;
@@ -894,6 +895,16 @@ module tb_top_peer;
       "top_fault_fence_many": test_fault_fence_many(640, 3000);
       "top_fault_fence_many_6k": test_fault_fence_many(640, 6000);
       "top_fault_fence_many_1k": test_fault_fence_many(1024, 3000);
+      "top_fault_resend_turn_end": test_fault_resend_turn("quantum", 6, 480, "tail", -12, 35, 2);
+      "top_fault_resend_turn_end_173": test_fault_resend_turn("quantum", 6, 173, "tail", -12, 35, 2);
+      "top_fault_resend_turn_lose2": test_fault_resend_turn("quantum", 2, 480, "tail", -12, 35, 2);
+      "top_fault_resend_turn_lose7": test_fault_resend_turn("quantum", 7, 480, "tail", -12, 35, 2);
+      "top_fault_resend_turn_wide": test_fault_resend_turn("quantum", 6, 480, "tail", -12, 487, 4);
+      "top_fault_resend_turn_last": test_fault_resend_turn("quantum", 6, 480, "turn", -24, 23, 1);
+      "top_fault_resend_turn_ord": test_fault_resend_turn("ord", 3, 480, "turn", -24, 23, 1);
+      "top_fault_resend_turn_ord_tail": test_fault_resend_turn("ord", 3, 480, "tail", -24, 23, 1);
+      "top_fault_resend_turn_short": test_fault_resend_turn("short", 2, 480, "turn", -24, 23, 1);
+      "top_fault_resend_turn_short_tail": test_fault_resend_turn("short", 2, 480, "tail", -24, 23, 1);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (u_dut.u_host.errors != 0) fail($sformatf("%0d register access errors", u_dut.u_host.errors));
