@@ -337,6 +337,20 @@ Missed targets and failing tests
        at the shipped widths. The page-list read and the translation cache
        that turn a granted page index into a host page are checked only by
        the MPT unit tests.
+   * - Resend of a fifth QP rewound within one read latency
+     - ``req_tx_rewind_many`` and ``_400g`` fail. Five QPs that have each
+       sent one 2,000-byte Write are rewound in five consecutive cycles at a
+       480-cycle read latency. The resend prefetch has four entries, and each
+       is held until its QP has fetched the WQE again, so the fifth REWIND
+       starts no prefetch and its first resent payload is read only after
+       its WQE. The first four resent descriptors follow their REWIND after
+       510 to 519 cycles, and the fifth after 1,002 cycles (1,030 in the
+       1,024-bit build), against 580. At the top level five QPs need a
+       NAK-sequence or an implied NAK within about one read latency, which a
+       lossy link with many active QPs can cause. Sixteen entries met the
+       row, but ``top_progress_comp_refused`` then hung with every way of its
+       cache set pinned (each entry holds its REWIND's pin), so the count
+       was left at four.
    * - Resend of a QP without a session while every session waits for a WQE
      - ``req_tx_rewind_sessions_busy`` and ``_400g`` fail. A QP is rewound
        after its session has ended, just after 16 other QPs were granted a

@@ -751,7 +751,7 @@
 `define BSR_TXS_WQE_W (8 * `BSR_SQ_WQE_BYTES)
 `define BSR_TXS_REC_CAP_W 16
 `define BSR_TXS_PAYOFF_W 17
-`define BSR_TXS_PF_INDEX_W 4
+`define BSR_TXS_PF_INDEX_W 2
 `define BSR_TXS_MCHK_TAG_W 8
 `define BSR_TXS_PAGE_W 22
 

@@ -338,9 +338,9 @@ only a prefetch or a resend candidate (see Resend prefetch) may take them. Such
 a piece takes a kept tag when one is free and a normal tag otherwise. A REWIND
 leaves the QP's earlier reads in flight, and each keeps its tag until its data
 returns, so without the kept tags the resend could wait up to a read latency
-for a tag. The 16 kept tags cover 16 prefetches of one piece each (8 when
-every prefetch crosses a 4 KB boundary). A resend piece that finds them all
-taken waits for a normal tag as before.
+for a tag. The 16 kept tags cover 16 resend pieces at once (a piece that
+crosses a 4 KB boundary takes two). A resend piece that finds them all taken
+waits for a normal tag as before.
 
 The transmit port of ``bsr_mpt`` carries a 7-bit tag, so a kept tag ``128 +
 k`` sends its key check with ID ``k``, the same ID as normal tag ``k``. A flag
@@ -418,7 +418,7 @@ wait for the WQE, which costs a second host read latency.
 
 The item pipeline starts a prefetch when the REWIND's opcode is a Send or
 Write, its length is above its byte offset, the QP is in RTS and one of the
-16 prefetch entries in ``bsr_req_tx_prefetch`` is free. The entry takes the
+four prefetch entries in ``bsr_req_tx_prefetch`` is free. The entry takes the
 slot, the new generation, the PSN, the PD and PMTU from the configuration
 copy, and the record's local address and key. Two stages shared by all
 entries form the packet's address (local address + offset) and length (the
@@ -477,6 +477,12 @@ by them and 16 GRANTs of other QPs parked in the cache for a victim. Those
 16 GRANTs held the scheduler at its limit of 16 grants out, so the rewound QP
 was never granted. ``bsr_top`` now sets the limit to 255, more than the cache
 can hold, so the rewound QP is granted while other GRANTs wait for victims.
+
+There are four prefetch entries, and each holds its REWIND's pin. With
+sixteen entries ``top_progress_comp_refused_200g``, whose 48 QPs share one
+cache set, stopped with every way of the set pinned and a cache source waiting
+for a victim that never came, so the count stays at four until that hang is
+understood.
 
 The pending and kill flags are kept per descriptor queue place. A packet
 queued without a prefetch clears the flags of the place it takes, because a
