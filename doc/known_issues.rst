@@ -362,15 +362,6 @@ Missed targets and failing tests
        does not move the resend position keeps the prefetch. At the top
        level this needs an ACK that retires the rewound WQE within one read
        latency of a timeout.
-   * - Ring-entry write error of a Read that has already ended
-     - ``resp_rd_spec_werr_late`` fails. ``bsr_resp_rd_atomic`` finds the QP
-       of a failed ring-entry write by the job number in the write's tag, but
-       a Read's job ends when its last response leaves, which does not wait
-       for the entry write to complete. With the B response 4,000 cycles
-       late, a Read of another QP takes the freed job first, and the QP error
-       names that QP (0x0706) instead of the one whose write failed
-       (0x0705). The wrong QP is moved to ERR, and the failing QP keeps
-       running with a lost ring entry.
 
 Waived mutants
 --------------

@@ -15,7 +15,6 @@ module bsr_resp_rd_atomic #(
     // ring entries of new Reads and Atomics
     input wire s_rw_valid,
     output wire s_rw_ready,
-    input wire [JOB_W-1:0] s_rw_job,
     input wire [`BSR_QPN_W-1:0] s_rw_qpn,
     input wire [`BSR_RRD_RING_IDX_W-1:0] s_rw_index,
     input wire [`BSR_RRD_ENTRY_W-1:0] s_rw_entry,
@@ -103,6 +102,8 @@ module bsr_resp_rd_atomic #(
   localparam [`BSR_PKTLEN_W-1:0] RING_LEN = `BSR_RESP_RING_BYTES;
   localparam [`BSR_PKTLEN_W-1:0] ENTRY_LEN = `BSR_RESP_ENTRY_BYTES;
   localparam [`BSR_PKTLEN_W-1:0] RESULT_LEN = 13'd16;
+  localparam RW_DEPTH = 32;
+  localparam RW_W = $clog2(RW_DEPTH);
 
   // atomic states
   localparam [2:0] A_FREE = 3'd0;
@@ -432,7 +433,10 @@ module bsr_resp_rd_atomic #(
   reg [AT_W-1:0] wr_hold_entry_reg;
   wire wr_atomic = wr_hold_reg ? wr_hold_atomic_reg : write_found;
   wire [AT_W-1:0] wr_entry = wr_hold_reg ? wr_hold_entry_reg : write_entry;
-  wire rw_pick = s_rw_valid && !wr_atomic;
+  reg [RW_W:0] rw_tail_reg;
+  reg [RW_W:0] rw_head_reg;
+  wire rw_full = rw_tail_reg == {!rw_head_reg[RW_W], rw_head_reg[RW_W-1:0]};
+  wire rw_pick = s_rw_valid && !wr_atomic && !rw_full;
   wire [`BSR_ADDR_W-1:0] value_addr = {addr_reg[wr_entry], 3'b000};
   wire write_ring = !wr_atomic || state_reg[wr_entry] == A_RING;
   wire [`BSR_ADDR_W-1:0] rw_addr = cfg_resp_base +
@@ -487,7 +491,7 @@ module bsr_resp_rd_atomic #(
     end
   end
 
-  assign m_wr_req_valid = wr_atomic || s_rw_valid;
+  assign m_wr_req_valid = wr_atomic || s_rw_valid && !rw_full;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -505,19 +509,43 @@ module bsr_resp_rd_atomic #(
   assign m_wr_req_len = !write_ring ? 13'd8 : wr_atomic ? RESULT_LEN : ENTRY_LEN;
   assign m_wr_req_data = wr_data;
   assign m_wr_req_tag = wr_atomic ? {1'b1, {(7 - AT_W) {1'b0}}, wr_entry} :
-      {{(8 - JOB_W) {1'b0}}, s_rw_job};
+      {1'b0, {(7 - RW_W) {1'b0}}, rw_tail_reg[RW_W-1:0]};
   wire wr_fire = m_wr_req_valid && m_wr_req_ready;
 
   assign s_rw_ready = rw_pick && m_wr_req_ready;
   assign m_rw_done_valid = wr_fire && wr_atomic && write_ring;
   assign m_rw_done_job = job_reg[wr_entry];
 
-  // QPN of each Read's ring write, for its error
-  reg [`BSR_QPN_W-1:0] ring_qpn_reg[0:NUM_JOBS-1];
+  // Tag each entry write with its place in this ring, which keeps the QPN until the done number
+  // passes the write, because a Read's job can be taken again before the write's response
+  // returns. A failed write is done only once its error has been taken, so no place is reused
+  // before its error has read it.
+  reg [`BSR_QPN_W-1:0] rw_qpn_reg[0:RW_DEPTH-1];
+  reg [SEQ_W-1:0] rw_seq_reg[0:RW_DEPTH-1];
+  wire rw_fire = s_rw_valid && s_rw_ready;
+  wire [SEQ_W-1:0] rw_head_gap = s_wr_done_seq - rw_seq_reg[rw_head_reg[RW_W-1:0]];
+  wire rw_retire = rw_head_reg != rw_tail_reg && rw_head_gap != {SEQ_W{1'b0}} &&
+      !rw_head_gap[SEQ_W-1];
 
   always @(posedge clk) begin
-    if (s_rw_valid && s_rw_ready) begin
-      ring_qpn_reg[s_rw_job] <= s_rw_qpn;
+    if (rw_fire) begin
+      rw_qpn_reg[rw_tail_reg[RW_W-1:0]] <= s_rw_qpn;
+      rw_seq_reg[rw_tail_reg[RW_W-1:0]] <= s_wr_next_seq;
+    end
+  end
+
+  // advance the entry write pointers
+  always @(posedge clk) begin
+    if (rst) begin
+      rw_tail_reg <= {(RW_W + 1) {1'b0}};
+      rw_head_reg <= {(RW_W + 1) {1'b0}};
+    end else begin
+      if (rw_fire) begin
+        rw_tail_reg <= rw_tail_reg + 1'b1;
+      end
+      if (rw_retire) begin
+        rw_head_reg <= rw_head_reg + 1'b1;
+      end
     end
   end
 
@@ -535,7 +563,7 @@ module bsr_resp_rd_atomic #(
       .rst(rst),
       .s_valid(s_wr_err_valid && s_wr_err_ready && !err_atomic),
       .s_ready(),
-      .s_data(ring_qpn_reg[s_wr_err_tag[JOB_W-1:0]]),
+      .s_data(rw_qpn_reg[s_wr_err_tag[RW_W-1:0]]),
       .m_valid(m_qperr_valid),
       .m_ready(m_qperr_ready),
       .m_data(m_qperr_qpn),

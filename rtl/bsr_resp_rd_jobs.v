@@ -76,7 +76,6 @@ module bsr_resp_rd_jobs #(
     // ring entries of new Reads and Atomics
     output wire m_rw_valid,
     input wire m_rw_ready,
-    output wire [JOB_W-1:0] m_rw_job,
     output wire [`BSR_QPN_W-1:0] m_rw_qpn,
     output wire [`BSR_RRD_RING_IDX_W-1:0] m_rw_index,
     output wire [`BSR_RRD_ENTRY_W-1:0] m_rw_entry,
@@ -525,6 +524,8 @@ module bsr_resp_rd_jobs #(
     e1_entry[`BSR_RE_MSN] = e1_msn_reg;
   end
 
+  wire [JOB_W-1:0] rw_job;
+
   bsr_fifo #(
       .WIDTH(JOB_W + `BSR_QPN_W + IDX_W + ENTRY_W),
       .DEPTH(4)
@@ -536,7 +537,7 @@ module bsr_resp_rd_jobs #(
       .s_data({e1_job_reg, e1_qpn_reg, e1_index_reg, e1_entry}),
       .m_valid(m_rw_valid),
       .m_ready(m_rw_ready),
-      .m_data({m_rw_job, m_rw_qpn, m_rw_index, m_rw_entry}),
+      .m_data({rw_job, m_rw_qpn, m_rw_index, m_rw_entry}),
       .count(rw_count)
   );
 
@@ -692,7 +693,7 @@ module bsr_resp_rd_jobs #(
 
       // entry written
       if (m_rw_valid && m_rw_ready) begin
-        entry_wait_reg[m_rw_job] <= 1'b0;
+        entry_wait_reg[rw_job] <= 1'b0;
       end
 
       // job ended

@@ -144,7 +144,6 @@ module bsr_resp_rd_serve #(
 
   wire rw_valid;
   wire rw_ready;
-  wire [JOB_W-1:0] rw_job;
   wire [`BSR_QPN_W-1:0] rw_qpn;
   wire [`BSR_RRD_RING_IDX_W-1:0] rw_index;
   wire [`BSR_RRD_ENTRY_W-1:0] rw_entry;
@@ -232,7 +231,6 @@ module bsr_resp_rd_serve #(
       .m_pkt_cmp(pkt_cmp),
       .m_rw_valid(rw_valid),
       .m_rw_ready(rw_ready),
-      .m_rw_job(rw_job),
       .m_rw_qpn(rw_qpn),
       .m_rw_index(rw_index),
       .m_rw_entry(rw_entry),
@@ -364,7 +362,6 @@ module bsr_resp_rd_serve #(
       .cfg_resp_base(cfg_resp_base),
       .s_rw_valid(rw_valid),
       .s_rw_ready(rw_ready),
-      .s_rw_job(rw_job),
       .s_rw_qpn(rw_qpn),
       .s_rw_index(rw_index),
       .s_rw_entry(rw_entry),

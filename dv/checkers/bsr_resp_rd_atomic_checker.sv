@@ -26,8 +26,18 @@ module bsr_resp_rd_atomic_checker #(
     input logic qperr_push,
     input logic qperr_ready,
     input logic result_push,
-    input logic result_ready
+    input logic result_ready,
+    input logic err_valid,
+    input logic [7:0] err_tag,
+    input logic [5:0] rw_head,
+    input logic [5:0] rw_tail
 );
+
+  logic [4:0] err_offset;
+  logic [5:0] rw_count;
+
+  assign err_offset = err_tag[4:0] - rw_head[4:0];
+  assign rw_count   = rw_tail - rw_head;
 
   // host requests are held unchanged until taken
   a_rd_req_held :
@@ -59,6 +69,12 @@ module bsr_resp_rd_atomic_checker #(
   assert property (@(posedge clk) disable iff (rst) result_push |-> result_ready)
   else $error("resp_rd_atomic: atomic result pushed into a full queue");
 
+  // an entry write error names a write still in flight
+  a_err_in_flight :
+  assert property (@(posedge clk) disable iff (rst) err_valid && !err_tag[7] |->
+      {1'b0, err_offset} < rw_count)
+  else $error("resp_rd_atomic: entry write error for place %0d, not in flight", err_tag[4:0]);
+
 endmodule
 
 bind bsr_resp_rd_atomic bsr_resp_rd_atomic_checker #(
@@ -85,7 +101,11 @@ bind bsr_resp_rd_atomic bsr_resp_rd_atomic_checker #(
     .qperr_push(u_qperr_queue.s_valid),
     .qperr_ready(u_qperr_queue.s_ready),
     .result_push(u_result_queue.s_valid),
-    .result_ready(u_result_queue.s_ready)
+    .result_ready(u_result_queue.s_ready),
+    .err_valid(s_wr_err_valid),
+    .err_tag(s_wr_err_tag),
+    .rw_head(rw_head_reg),
+    .rw_tail(rw_tail_reg)
 );
 
 module bsr_resp_rd_jobs_checker #(

@@ -303,6 +303,7 @@ module tb_resp_rd_spec;
       "werr": test_write_error();
       "werr_psn": test_write_error_psn();
       "werr_late": test_ring_error_late();
+      "werr_late_reuse": test_ring_error_late_reuse();
       "pin_err": test_pin_in_error();
       "quiet_job": test_quiet_job();
       "fence_full": test_fence_full();

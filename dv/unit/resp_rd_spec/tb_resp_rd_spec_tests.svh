@@ -1019,6 +1019,35 @@
     write_latency_max = 40;
   endtask
 
+  // Fail one Read's ring entry late, after the same QP has taken its job again
+  task automatic test_ring_error_late_reuse();
+    qp_c qp;
+    entry_c lost;
+    longint unsigned entry_addr;
+    new_qp(qp, 77, 16'h0707, 1, 16, 0, 24'h00_0800, 70);
+
+    $display("resp_rd_spec: cycle %0d: a Read whose ring entry write alone fails 4000 cycles later",
+             cycle);
+    write_latency_min = 4000;
+    write_latency_max = 4000;
+    entry_addr = qp.ring_base() + longint'(qp.ring_index % 16) * 64;
+    fail_writes(entry_addr, entry_addr + 64);
+    do_read(qp, read_base(qp), 200);
+    lost = last_entry;
+    qp.ring[lost.ring_slot].valid = 0;
+    qp.qperr_expected++;
+    while (find_td(qp.slot, lost.psn, 0) < 0) @(posedge clk);
+    wait_cycles(100);
+
+    $display("resp_rd_spec: cycle %0d: a second Read of the same QP before the error returns",
+             cycle);
+    do_read(qp, read_base(qp) + 256, 200);
+    drain("late ring entry error after reuse");
+    clear_poison();
+    write_latency_min = 10;
+    write_latency_max = 40;
+  endtask
+
   //--------------------------------------------------------------------------
   // Placement errors under coalesced ACKs
 
