@@ -200,11 +200,14 @@ The tests without a build suffix run the 200G build.
        seventeenth Read is still answered, and duplicates of the first and
        of the seventeenth Read are dropped (the first lap's entry is left in
        the slot) while a duplicate of the second is answered.
-   * - ``resp_rd_spec_werr_late``
+   * - ``resp_rd_spec_werr_late``, ``_400g``
      - A Read whose ring entry write returns SLVERR 4,000 cycles after it was
        issued, and a Read of a second QP once the first Read's response has
-       left. The QP error must name the first QP and not the second. The row
-       is a known failure (:doc:`known_issues`).
+       left. The QP error must name the first QP and not the second.
+   * - ``resp_rd_spec_werr_reuse``, ``_400g``
+     - The same with the second Read on the first QP, so that its job is
+       taken again by the QP whose entry write fails. Only the first entry
+       fails. The QP is reported exactly once and both Reads are answered.
    * - ``resp_rd_spec_werr_psn``, ``_400g``
      - With ``ACK_COALESCE`` 8, a Write without AckReq whose placement write
        returns SLVERR 1,500 cycles late, followed by a Write with AckReq, and

@@ -373,6 +373,19 @@ flag bit 2 set. It takes its wait number only after its own entry write has gone
 is in host memory before the Atomic reads its address, and the rewrite cannot reach host memory
 first. A job that is killed before its first packet still writes its entry.
 
+Every entry written at admission takes a place in a ring of 32 entry writes in flight, which
+keeps the QPN and the write number (``s_wr_next_seq``) of the write. The place is the write's
+tag, and it is freed when the done number passes the write. Because ``bsr_dma`` counts a failed
+write as done only when its error has been taken, the error always finds the QPN of its own
+write. The job number cannot serve here, because a Read's job ends when its last response has
+been taken, which does not wait for the write's response, and the job can then be given to a
+Read of any QP. When all 32 places are in use, the next entry waits for the oldest write to be
+done, and its job does not issue meanwhile. The done number advances on the host's write
+responses alone, so the wait is at most one write latency and cannot deadlock. With a write
+latency longer than the read latency, the places rather than the pool limit new Reads and Atomics
+to 32 per write latency. The rewrite of an Atomic is tagged by its table entry and takes no
+place.
+
 ============ ============= ==================================================================
 bytes        field         meaning
 ============ ============= ==================================================================
@@ -459,9 +472,10 @@ Every admitted job stays in the pool until it ends, so a QP with jobs keeps its 
 evicted, and no job waits in the ring alone when its QP is moved to ERR. The entries are read only
 by duplicate searches.
 
-A write error on an entry written at admission reports the QP on ``m_qperr`` and nothing more.
-The responses already queued are still sent, because the error returns after the job may have
-issued. The entry keeps what it held before, and its lap bit then disagrees with every later
+A write error on an entry written at admission reports the QP of that entry on ``m_qperr`` and
+nothing more, also when its Read has already ended and its job has been taken by another request
+(see Response ring). No NAK is sent and no pin is taken or returned. The responses already queued
+are still sent, because the error returns after the job may have issued. The entry keeps what it held before, and its lap bit then disagrees with every later
 duplicate search of the QP, so the stale entry is never matched.
 
 RAM accesses per item
