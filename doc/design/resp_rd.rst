@@ -591,6 +591,12 @@ macros, and its worst path is ``u_serve.u_pay.u_read.u_piece_queue.rd_ptr_reg`` 
 ``m_pay_rd_req_addr``, which the change does not touch. The path from the execute stage
 (``s2_psn_reg``) to the write pointer of the fence queue has 94 ps.
 
+The ring of entry writes in flight was synthesized in the 200G build only. The unit meets
+2,083 ps with 25 ps of estimated slack (-593 ps before buffering), with 136,009 cells, 28,616
+registers and 125 macros. Its worst path is ``u_serve.u_pay.u_xlate_queue.rd_ptr_reg`` to
+``m_mchk_len``. No path through the ring's pointers is among the ten worst, so each has more
+than 96 ps.
+
 Waiting list and yield (not built)
 ----------------------------------
 
