@@ -883,7 +883,10 @@ response slice's ``RING_IDX``, which also carries the lap bit). A request is
 written when it is admitted, before its first response is prepared, and an
 Atomic rewrites bytes 0 to 15 with its original value after its result and
 before its Atomic Acknowledge is sent. Every entry of an earlier request is
-in host memory before a duplicate is looked up.
+in host memory before a duplicate is looked up. At most 32 entry writes are
+outstanding at once, and a further Read or Atomic waits for the oldest of
+them to complete, so when write responses come back more slowly than read
+data the responder starts at most 32 Reads and Atomics per write latency.
 
 .. list-table::
    :header-rows: 1
