@@ -16,9 +16,6 @@ module bsr_req_comp_exec #(
     input wire [`BSR_RC_ORD_W-1:0] op_ord,
 
     input wire [`BSR_RC_SLICE_W-1:0] slice_cur,
-    input wire [`BSR_RC_SLICE_W-1:0] slice_read,
-    input wire [`BSR_RC_SLICE_W-1:0] slice_fwd,
-    input wire bypass,
     input wire stale,
     input wire [`BSR_AP_W-1:0] rec_word,
     input wire [REC_AW-1:0] rec_next,
@@ -157,7 +154,7 @@ module bsr_req_comp_exec #(
 
   // Items, appends and records share wide words of which only a few fields
   // matter here. The PD rides along in the slice for the placement port.
-  wire unused_ok = &{1'b0, op_payload, rec_word, body, ap, slice_cur, slice_read, slice_fwd, 1'b0};
+  wire unused_ok = &{1'b0, op_payload, rec_word, body, ap, slice_cur, 1'b0};
 
   // PSNs relative to the oldest unacknowledged one
   wire [PSN_W-1:0] rel_psn = psn - ack_psn;
@@ -175,19 +172,25 @@ module bsr_req_comp_exec #(
   wire psn_next_ok = (rel_psn_next != {PSN_W{1'b0}}) && (rel_psn_next <= rel_end);
   wire psn_ok = (rel_psn != {PSN_W{1'b0}}) && (rel_psn <= rel_end);
   wire rd_ok = (rel_rd != {PSN_W{1'b0}}) && (rel_rd <= rel_end);
-  wire [PSN_W-1:0] ack_to_last = ack_psn - rec_last;
-  wire [PSN_W-1:0] psn_next_to_last = psn_next - rec_last;
-  wire [PSN_W-1:0] psn_to_last = psn - rec_last;
-  wire [PSN_W-1:0] rd_to_last = rd_psn - rec_last;
-  wire [PSN_W-1:0] txerr_to_last = txerr_psn - rec_last;
-  wire [PSN_W-1:0] event_to_last = body[PSN_W-1:0] - rec_last;
-  wire [PSN_W-1:0] ssn_to_msn = rec_ssn - msn_cur;
-  wire [PSN_W-1:0] ssn_to_aeth = rec_ssn - aeth_msn;
   wire aeth_newer = after(aeth_msn, msn_cur);
   wire psn_next_end = psn_next == end_psn;
   wire psn_end = psn == end_psn;
   wire rd_end_eq = rd_psn == end_psn;
   wire rnr_after_last = after(rnr_psn, rec_last);
+
+  // record bounds against every candidate PSN and MSN
+  wire ack_past_last = after(ack_psn, rec_last);
+  wire psn_next_past_last = after(psn_next, rec_last);
+  wire psn_past_last = after(psn, rec_last);
+  wire rd_past_last = after(rd_psn, rec_last);
+  wire ack_past_next = after_next(ack_psn, rec_last);
+  wire psn_next_past_next = after_next(psn_next, rec_last);
+  wire psn_past_next = after_next(psn, rec_last);
+  wire rd_past_next = after_next(rd_psn, rec_last);
+  wire ssn_after_msn = after(rec_ssn, msn_cur);
+  wire ssn_after_aeth = after(rec_ssn, aeth_msn);
+  wire next_ssn_after_msn = next_after(rec_ssn, msn_cur);
+  wire next_ssn_after_aeth = next_after(rec_ssn, aeth_msn);
 
   // response classes
   wire is_ack_pkt = opcode == `BSR_OP_ACK;
@@ -219,7 +222,7 @@ module bsr_req_comp_exec #(
   wire guess_refute = guess_live && !rec_read && rec_sel_rd && (rec_addr == rd_rec);
   wire resp_rd_valid = rd_valid && !(item_net && rd_opcode && !rec_is_rd) &&
       !(rd_guess && !guess_confirm);
-  wire refute_safe = guess_refute && is_ack_pkt && !after(psn, rec_last);
+  wire refute_safe = guess_refute && is_ack_pkt && !psn_past_last;
   wire rd_unknown = ((rd_valid && rd_guess && !guess_confirm) || (!rd_valid && (rd_count != {ORD_W{1'b0}}))) &&
       !refute_safe;
   wire txerr_live = op_txerr && !fence;
@@ -242,44 +245,26 @@ module bsr_req_comp_exec #(
     input qperr;
     input done;
     input waiting;
-    reg [PSN_W-1:0] ssn_diff;
     begin
-      ssn_diff = ssn - msn;
-      slice_hold = !seq_after(ssn_diff) && after(ack, last) && (placed_count == {ORD_W{1'b0}}) &&
+      slice_hold = !after(ssn, msn) && after(ack, last) && (placed_count == {ORD_W{1'b0}}) &&
           ((fenced && qperr) || (!done && (!fenced || (after(rnr, last) && !waiting))));
     end
   endfunction
 
-  // Decide the hold on the slice as read and on the forwarded one, and pick
-  // late. The compares would otherwise wait for the bypass select, which
-  // left the path to the retire decision short of the clock.
-  wire hold_read = slice_hold(
+  wire hold_slice = slice_hold(
       rec_ssn,
       rec_last,
-      slice_read[`BSR_RC_MSN_LSB+:PSN_W],
-      slice_read[`BSR_RC_ACK_PSN_LSB+:PSN_W],
-      slice_read[`BSR_RC_RNR_PSN_LSB+:PSN_W],
-      slice_read[`BSR_RC_PLACED_LSB+:ORD_W],
-      slice_read[`BSR_RC_FENCE_LSB],
-      slice_read[`BSR_RC_QPERR_LSB],
-      slice_read[`BSR_RC_ERR_DONE_LSB],
-      slice_read[`BSR_RC_RNR_WAIT_LSB]
-  );
-  wire hold_fwd = slice_hold(
-      rec_ssn,
-      rec_last,
-      slice_fwd[`BSR_RC_MSN_LSB+:PSN_W],
-      slice_fwd[`BSR_RC_ACK_PSN_LSB+:PSN_W],
-      slice_fwd[`BSR_RC_RNR_PSN_LSB+:PSN_W],
-      slice_fwd[`BSR_RC_PLACED_LSB+:ORD_W],
-      slice_fwd[`BSR_RC_FENCE_LSB],
-      slice_fwd[`BSR_RC_QPERR_LSB],
-      slice_fwd[`BSR_RC_ERR_DONE_LSB],
-      slice_fwd[`BSR_RC_RNR_WAIT_LSB]
+      slice_cur[`BSR_RC_MSN_LSB+:PSN_W],
+      ack_psn,
+      rnr_psn,
+      placed,
+      fence,
+      slice_cur[`BSR_RC_QPERR_LSB],
+      slice_cur[`BSR_RC_ERR_DONE_LSB],
+      rnr_wait
   );
   wire place_ok_last = is_placed && (place_status == PS_OK) && place_last;
   wire place_failed = is_placed && (place_status != PS_OK);
-  wire hold_slice = bypass ? hold_fwd : hold_read;
   wire place_hold = is_rd_op(rec_op) && hold_slice && !place_ok_last && !place_failed;
 
   wire implied;
@@ -367,8 +352,10 @@ module bsr_req_comp_exec #(
   reg prog_same;
   reg prog_ok;
   reg prog_end;
-  reg [PSN_W-1:0] ack_last_diff;
-  reg [PSN_W-1:0] ssn_msn_diff;
+  reg last_acked;
+  reg next_first_acked;
+  reg ssn_pending;
+  reg next_ssn_pending;
   reg n_rnr_after_last;
 
   // decisions and the outputs that retirement may change
@@ -527,12 +514,16 @@ module bsr_req_comp_exec #(
       n_rnr_used = {RETRY_W{1'b0}};
       progressed = 1'b1;
     end
-    ack_last_diff = !progressed ? ack_to_last :
-        (prog_next ? psn_next_to_last : (prog_same ? psn_to_last : rd_to_last));
-    ssn_msn_diff = ssn_to_msn;
+    last_acked = !progressed ? ack_past_last :
+        (prog_next ? psn_next_past_last : (prog_same ? psn_past_last : rd_past_last));
+    next_first_acked = !progressed ? ack_past_next :
+        (prog_next ? psn_next_past_next : (prog_same ? psn_past_next : rd_past_next));
+    ssn_pending = ssn_after_msn;
+    next_ssn_pending = next_ssn_after_msn;
     if (take_msn && aeth_newer) begin
       n_msn = aeth_msn;
-      ssn_msn_diff = ssn_to_aeth;
+      ssn_pending = ssn_after_aeth;
+      next_ssn_pending = next_ssn_after_aeth;
     end
 
     // restart the ACK timer on progress
@@ -553,7 +544,7 @@ module bsr_req_comp_exec #(
         end
         n_rnr_wait = 1'b1;
         n_rnr_psn = psn;
-        n_rnr_after_last = seq_after(psn_to_last);
+        n_rnr_after_last = psn_past_last;
         n_rew_pend = 1'b0;
         n_gap = 1'b0;
         early_tmr_push = 1'b1;
@@ -601,7 +592,7 @@ module bsr_req_comp_exec #(
       fail_code = ERR_LOCAL;
       n_rnr_wait = 1'b0;
       n_rnr_psn = txerr_psn;
-      n_rnr_after_last = seq_after(txerr_to_last);
+      n_rnr_after_last = after(txerr_psn, rec_last);
       n_err_at_psn = 1'b1;
     end
 
@@ -623,7 +614,7 @@ module bsr_req_comp_exec #(
         fail_code = (place_status == PS_PROT) ? ERR_PROT :
             (place_status == PS_HOST) ? ERR_LOCAL : ERR_BAD_RESP;
         n_rnr_psn = body[PSN_W-1:0];
-        n_rnr_after_last = seq_after(event_to_last);
+        n_rnr_after_last = after(body[PSN_W-1:0], rec_last);
         n_err_at_psn = 1'b1;
       end
     end
@@ -693,8 +684,10 @@ module bsr_req_comp_exec #(
       .take_msn(take_msn),
       .place_push(place_push),
       .rnr_after_last(n_rnr_after_last),
-      .ack_last_diff(ack_last_diff),
-      .ssn_msn_diff(ssn_msn_diff),
+      .last_acked(last_acked),
+      .next_first_acked(next_first_acked),
+      .ssn_pending(ssn_pending),
+      .next_ssn_pending(next_ssn_pending),
       .early_tmr_push(early_tmr_push),
       .early_tmr_action(early_tmr_action),
       .early_free_en(early_free_en),

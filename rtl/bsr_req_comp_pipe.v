@@ -311,9 +311,9 @@ module bsr_req_comp_pipe #(
       .rd_data(next_rd_word)
   );
 
-  // execute stage: merge the write of the op just ahead
+  // execute stage
   assign s2_bypass = s2_bypass_reg;
-  wire [SLICE_W-1:0] s2_slice = s2_bypass ? s3_slice_reg : s2_slice_reg;
+  wire [SLICE_W-1:0] s2_slice = s2_slice_reg;
   wire [LIST_W-1:0] s3_list = {
     s3_slice_reg[`BSR_RC_NONEMPTY_LSB],
     s3_slice_reg[`BSR_RC_TAIL_LSB+:REC_AW],
@@ -334,9 +334,6 @@ module bsr_req_comp_pipe #(
       .op_ssn(s2_ssn_reg),
       .op_ord(s2_ord_reg),
       .slice_cur(s2_slice),
-      .slice_read(s2_slice_reg),
-      .slice_fwd(s3_slice_reg),
-      .bypass(s2_bypass),
       .stale(s2_stale),
       .rec_word({rec_rd_data, {REC_LSB{1'b0}}}),
       .rec_next(next_rd_data),
@@ -428,8 +425,13 @@ module bsr_req_comp_pipe #(
     s2_ssn_reg <= s1_ssn_reg;
     s2_ord_reg <= s1_ord_reg;
     s2_rec_addr_reg <= rec_addr;
-    s2_slice_reg <= s1_slice;
     s2_psn_next_reg <= s1_payload_reg[`BSR_PH_PSN] + 1'b1;
+  end
+
+  // Merge the write of the op just ahead as the execute stage's slice is
+  // registered, so that the bypass select does not lead the execute path.
+  always @(posedge clk) begin
+    s2_slice_reg <= s2_bypass_next ? slice_new : s1_slice;
   end
 
   // post stage data and decisions

@@ -29,8 +29,10 @@ module bsr_req_comp_retire #(
     input wire take_msn,
     input wire place_push,
     input wire rnr_after_last,
-    input wire [`BSR_PSN_W-1:0] ack_last_diff,
-    input wire [`BSR_PSN_W-1:0] ssn_msn_diff,
+    input wire last_acked,
+    input wire next_first_acked,
+    input wire ssn_pending,
+    input wire next_ssn_pending,
 
     input wire early_tmr_push,
     input wire [`BSR_RC_TMR_KIND_W-1:0] early_tmr_action,
@@ -261,8 +263,7 @@ module bsr_req_comp_retire #(
     // retire or flush the head record
     eval_head = n_nonempty && !stale && !rec_sel_rd && ((op_walk && walk_retire_mode) ||
         (op_item && !drop && !walking) || (txerr_live && !walking));
-    retirable = !seq_after(ssn_msn_diff) && seq_after(ack_last_diff) &&
-        (!is_rd_op(rec_op) || (n_placed != {ORD_W{1'b0}}));
+    retirable = !ssn_pending && last_acked && (!is_rd_op(rec_op) || (n_placed != {ORD_W{1'b0}}));
     retired = eval_head && (((fail_now || fence_early) && !place_hold) || retirable);
     held = eval_head && place_hold;
     status = `BSR_ST_SUCCESS;
@@ -305,8 +306,7 @@ module bsr_req_comp_retire #(
         n_head = rec_next;
       end
     end
-    more_retire = n_nonempty &&
-        (n_fence || (!seq_next_after(ssn_msn_diff) && seq_after_next(ack_last_diff)));
+    more_retire = n_nonempty && (n_fence || (!next_ssn_pending && next_first_acked));
 
     // walk steps and item hand-off
     need_walk = 1'b0;
@@ -321,9 +321,9 @@ module bsr_req_comp_retire #(
             walk_mode = op_mode;
           end else begin
             if (op_mode == WALK_SEARCH) begin
-              found = !seq_after(ack_last_diff);
+              found = !last_acked;
             end else begin
-              found = is_rd_op(rec_op) && !seq_after(ack_last_diff);
+              found = is_rd_op(rec_op) && !last_acked;
             end
             need_walk = 1'b1;
             if (found && (op_mode == WALK_SEARCH)) begin
@@ -384,9 +384,7 @@ module bsr_req_comp_retire #(
     end else if (op_item) begin
       // rewind at once when the head holds the restart PSN
       if (!drop && !walking && !stale && !rec_sel_rd && !n_fence && n_nonempty && n_rew_pend &&
-          !retired && !seq_after(
-              ack_last_diff
-          )) begin
+          !retired && !last_acked) begin
         rewind_post = 1'b1;
         rewind_rec  = head;
         n_rew_pend  = 1'b0;
