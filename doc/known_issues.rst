@@ -191,14 +191,13 @@ Missed targets and failing tests
        section Equivalence of the units).
    * - Timing at 480 MHz for the whole top
      - Met only by estimates with small margins. On the RTL of commit
-       ``0c55167``, ``make synth`` meets 2,083 ps with 24 ps at 200G and
-       16 ps at 400G, both on the execute stage of ``bsr_req_comp``. The
-       RTL of ``7662400`` missed by 20 ps at 400G on the receive pipeline
-       of ``bsr_resp_rx``, from ``u_pipe.s2_srqn_reg`` to the write data of
-       ``u_pipe.u_ctx_ram``, a path that the next commit did not change, so
-       margins of this size are within the error of the estimate (Synthesis,
-       section Current result). These runs time ``rst`` with its input delay.
-       ``make synth`` does not fail on a negative slack. Layout and hold
+       ``e1a8c6d``, ``make synth`` meets 2,083 ps with 19 ps at 200G and
+       12 ps at 400G, both in ``bsr_req_tx``. The RTL of ``9528414``, which
+       had not changed the execute stage of ``bsr_req_comp`` since a run that
+       met, missed by 103 ps at 200G and 141 ps at 400G on that stage, so
+       margins of this size are within the error of the estimate
+       (Synthesis, section Current result). These runs time ``rst`` with its
+       input delay. ``make synth`` does not fail on a negative slack. Layout and hold
        timing have not been run on these netlists, and the whole-top
        netlists have not been checked for equivalence in one piece.
    * - Layout of the units at 480 MHz

@@ -71,16 +71,17 @@ is not in the libraries.
 Current result
 --------------
 
-Both builds of the RTL of commit ``0c55167`` were synthesized whole with
+Both builds of the RTL of commit ``e1a8c6d`` were synthesized whole with
 ``rst`` timed, at the same time, with ``make synth BUILDS=200g`` and ``make
 synth BUILDS=400g`` on a machine shared with other runs. The 200G build meets
-2,083 ps with 24 ps and the 400G build with 16 ps, both on the execute stage
-of ``bsr_req_comp``, from the bypass register of its read stage to the walk
-record. The slack is the estimate with wires, clock tree and port buffers.
-Area is in um\ :sup:`2` and includes the macros. CPU time and peak memory
-were not measured in these runs.
+2,083 ps with 19 ps, on the segmenter of ``bsr_req_tx`` (the byte offset to
+the low half of the payload address), and the 400G build with 12 ps, on the
+kill of a session's WQE read tags in ``bsr_req_tx`` (the item pipeline's slot
+to the dead flags of the fetch tags). The slack is the estimate with wires,
+clock tree and port buffers. Area is in um\ :sup:`2` and includes the macros.
+CPU time and peak memory were not measured in these runs.
 
-.. list-table:: Whole top, RTL of commit ``0c55167``
+.. list-table:: Whole top, RTL of commit ``e1a8c6d``
    :header-rows: 1
    :widths: 7 10 9 10 26 7 16 7 8
 
@@ -94,28 +95,34 @@ were not measured in these runs.
      - CPU time (s)
      - Peak memory (GB)
    * - 200G
-     - 1,412,944
-     - 327,944
-     - 983,720
+     - 1,419,672
+     - 328,332
+     - 984,328
      - 1,598: 58 fakeram7_2048x39, 74 fakeram7_256x256, 4 fakeram7_256x32,
        1,305 fakeregfile_128x64, 106 fakeregfile_32x46, 51 fakeregfile_64x64
-     - 24
-     - ``u_req_comp.u_pipe.s2_bypass_reg`` to ``s3_walk_rec_reg[1]``
+     - 19
+     - ``u_req_tx.u_sess.u_seg.s3_offset_next_reg[1]`` to
+       ``s4_raddr_low_reg[31]``
      - not measured
      - not measured
    * - 400G
-     - 1,522,537
-     - 356,281
-     - 1,068,893
+     - 1,515,504
+     - 356,668
+     - 1,068,524
      - 1,883: 58 fakeram7_2048x39, 74 fakeram7_256x256, 4 fakeram7_256x32,
        1,533 fakeregfile_128x64, 155 fakeregfile_32x46, 59 fakeregfile_64x64
-     - 16
-     - ``u_req_comp.u_pipe.s2_bypass_reg`` to ``s3_walk_rec_reg[10]``
+     - 12
+     - ``u_req_tx.u_items.x_slot_reg[7]`` to ``u_req_tx.u_fetch.dead_reg[2]``
      - not measured
      - not measured
 
 Every path meets the clock. The paths from the reset copies that the estimate
-lists have at least 115 ps at 200G (to the AXI4 valid outputs).
+lists have at least 189 ps at 200G (to the AXI4-Lite and AXI4 handshakes) and
+109 ps at 400G. The execute stage of ``bsr_req_comp``, which set the worst
+path of both builds before, now compares sequence numbers without
+subtractors and takes its forwarded slice from a register, and it is no
+longer among the latest paths. On commit ``9528414``, before that change,
+the same runs missed by 103 ps at 200G and 141 ps at 400G on that stage.
 
 The eight ``fakeregfile_128x64`` macros more than on ``818d38e`` hold the mark
 bits of failed context writebacks in ``bsr_qpc``. On ``818d38e`` the same
@@ -306,7 +313,7 @@ The netlist is flat, so the checkers that bind to units are left out. The
 checkers that the top-level benches bind to the ports of ``bsr_top`` (AXI4,
 AXI4-Lite, CQE order, reset ports, atomic writes and ORD) run.
 
-.. list-table:: Netlists of commit ``0c55167``, ``make netlist-sim``
+.. list-table:: Netlists of commit ``e1a8c6d``, ``make netlist-sim``
    :header-rows: 1
    :widths: 12 44 44
 
@@ -314,11 +321,11 @@ AXI4-Lite, CQE order, reset ports, atomic writes and ORD) run.
      - ``top_req_b2b_two_acks``
      - Reset from X
    * - 200G
-     - pass, 202 s
-     - pass, 44 s
+     - pass, 345 s
+     - pass, 118 s
    * - 400G
-     - pass, 221 s
-     - pass, 47 s
+     - pass, 479 s
+     - pass, 118 s
 
 Each netlist was run with ``make netlist-sim BUILDS=200g`` or
 ``BUILDS=400g`` after its ``make synth`` run of the section Current result,
