@@ -624,9 +624,18 @@ ACK timeout after its deadline      1,028 cycles     1,034 cycles     ``top_rese
 ==================================  ===============  ===============  ===================================
 
 Synthesized on its own (``make synth-units UNITS=bsr_req_tx``, with
-``BUILD=400g`` for the 1,024-bit build), the unit meets 2,083 ps with SLACK512 ps
-of slack in the 512-bit build and SLACK400 ps in the 1,024-bit build.
-PATHS
+``BUILD=400g`` for the 1,024-bit build), the unit meets 2,083 ps with 24 ps
+of slack in the 512-bit build and 40 ps in the 1,024-bit build. In the
+512-bit build the worst path runs through the segmenter's quantum update
+(``s3_pmtu_shift_reg`` to ``s4_quantum_reg``), depth 39, and in the 1,024-bit
+build through its length subtraction (``s2_tx_reg`` to ``s3_rem_reg``), depth
+33. That subtraction is done for both WQE banks and the bank selected after
+it, because with the select ahead of it synthesis built a ripple of 32 full
+adders in the 1,024-bit build and missed by 35 ps. In the whole top the kill
+of a session's WQE tags (``u_items.x_slot_reg`` to ``u_fetch.dead_reg``) is
+the worst path of the 400G build (Synthesis, section Current result). The
+worst slack of this unit moves by tens of picoseconds with any small change
+to its logic.
 
 One descriptor per cycle is not reached for one-packet messages. Each session
 buffers four WQEs and has one fetch outstanding, so 16 sessions keep at most
