@@ -616,11 +616,14 @@ Read cannot raise the placed count. The Read then completes as it would have
 without the hold: with the error status, or with the flush status when it
 ends below the PSN of a payload failure.
 
-The execute stage decides the hold twice, on the slice as read and on the
-slice forwarded from the post stage, and the bypass select picks one of the
-two results. The hold compares then run beside the forwarding select rather
-than after it, because behind the hold come the retire decision and the
-walk that it starts, the longest path of the stage.
+The execute stage takes its slice from a register. When the op ahead
+writes the same slot, its new slice is loaded into that register in place of
+the slice read, so the forwarding select sits ahead of the register and not
+on the execute path. Behind the hold come the retire decision and the walk
+that it starts, the longest path of the stage, so every sequence compare
+against a record field is built as a prefix compare (``bsr_req_comp_seq.vh``)
+and not as a subtraction, and each candidate PSN or MSN gets its own compare
+bit that the decision selects late.
 
 .. list-table::
    :header-rows: 1
@@ -729,10 +732,10 @@ Limitations
 * A response held while its QP searches for the next Read or Atomic also
   holds the items of other QPs behind it, for up to three cycles per record
   from the head of the held QP's list.
-* The execute stage still holds one 24-bit subtract and one 24-bit compare
-  ahead of the response classification, because the oldest unacknowledged
-  PSN of a slot can change in every cycle. Its timing is given in
-  ``doc/synthesis.rst``.
+* The execute stage still holds a 24-bit compare of the response PSN against
+  the oldest unacknowledged PSN ahead of the response classification,
+  because that PSN of a slot can change in every cycle. Its timing is given
+  in ``doc/synthesis.rst``.
 * An operation that follows another of its slot in the next cycle reads the
   head record before the one ahead has retired it, so it skips the head and
   starts a walk. A NAK-sequence right behind an ACK that retires the head
