@@ -336,6 +336,20 @@ Missed targets and failing tests
        at the shipped widths. The page-list read and the translation cache
        that turn a granted page index into a host page are checked only by
        the MPT unit tests.
+   * - ``req_tx_rewind_check_ids`` under other random streams
+     - The row rewinds four QPs 37 cycles apart while a fifth QP streams a
+       32 KB Write, at a 40-cycle read latency, and checks each first resent
+       descriptor against 140 cycles. It passes in the simulator with its
+       own seed, but misses by 6 to 43 cycles with 8 of the seeds 101 to 112
+       and under Verilator, where the coverage run expects that failure
+       (``dv/coverage/xfail.tsv``). The cause was not traced. The streaming
+       QP's packets queued ahead of the resend, which the specification
+       allows, may account for part of it.
+   * - ``req_tx_rewind_stale_pool`` under Verilator
+     - Under Verilator's random stream the bench never reaches a pool end
+       with a WQE read in flight, so the row stops with "no pool moment with
+       a WQE read in flight" and tests nothing there. The coverage run expects
+       that failure. In the simulator it passes with seeds 101 to 112.
    * - Resend of a fifth QP rewound within one read latency
      - ``req_tx_rewind_many`` and ``_400g`` fail. Five QPs that have each
        sent one 2,000-byte Write are rewound in five consecutive cycles at a
