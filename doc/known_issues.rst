@@ -342,9 +342,15 @@ Missed targets and failing tests
        descriptor against 140 cycles. It passes in the simulator with its
        own seed, but misses by 6 to 43 cycles with 8 of the seeds 101 to 112
        and under Verilator, where the coverage run expects that failure
-       (``dv/coverage/xfail.tsv``). The cause was not traced. The streaming
-       QP's packets queued ahead of the resend, which the specification
-       allows, may account for part of it.
+       (``dv/coverage/xfail.tsv``). Traced with probes in the bench on seed
+       104: the prefetch, its kept tag and its key check take about 23
+       cycles, and the resent descriptor then waits at the queue head behind
+       12 to 22 descriptors of other QPs, whose payload reads the bench's host
+       model, which returns a random due read each cycle, leaves waiting up
+       to 159 cycles at a 40-cycle latency. Frames of other QPs queued ahead
+       are allowed by the specification, and every figure seen (146 to 184)
+       is within its 150 cycles plus one read latency (190). The row's limit
+       of the latency plus 100 cycles is tighter than the specification.
    * - ``req_tx_rewind_stale_pool`` under Verilator
      - Under Verilator's random stream the bench never reaches a pool end
        with a WQE read in flight, so the row stops with "no pool moment with

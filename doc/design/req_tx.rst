@@ -431,10 +431,9 @@ any packet (on a kept tag when one is free), but its descriptor is held as
 pending, so the queue head does not pass it. The REWIND's pin stays with it.
 
 An entry is held until its QP's session has fetched the WQE again and the
-resend candidate has taken it, which is about one read latency. The 16
-entries match the 16 sessions, so every QP that can resend within that time
-has one. A REWIND that finds all 16 taken starts no prefetch, and its first
-resent payload is read after its WQE, one read latency later.
+resend candidate has taken it, which is about one read latency. A REWIND
+that finds all four entries taken starts no prefetch, and its first resent
+payload is read after its WQE, one read latency later.
 
 The REWIND also marks the session (or slice bit 189 when the QP has no
 session, for the next GRANT) so that the session's first packet is flagged as
