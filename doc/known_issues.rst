@@ -962,8 +962,11 @@ Weaknesses
        replaced the two arbiters of the memory check ports that it names,
        and before the changes since then to ``bsr_dma``, ``bsr_qpc``,
        ``bsr_req_tx``, ``bsr_req_comp``, ``bsr_resp_rd``, ``bsr_resp_rx``,
-       ``bsr_cq`` and ``bsr_csr``. Only ``bsr_dma`` was proved again, on
-       its own, after its write ID change and before its read beat flag.
+       ``bsr_cq`` and ``bsr_csr``. Since then ``bsr_dma`` was proved again,
+       on its own, after its write ID change and before its read beat flag,
+       and ``bsr_req_tx`` and ``bsr_resp_rd`` were proved on the RTL of
+       ``e1a8c6d``. ``bsr_req_comp`` was undecided again on that RTL, after
+       1,242 s (section Equivalence of the units of :doc:`synthesis`).
    * - Known-failure marks compare the first error only
      - A marked row is a known failure when its first error line matches its
        ``xfail_match``. Errors after the first are not compared, so a new

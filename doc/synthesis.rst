@@ -490,6 +490,14 @@ tried.
 The whole run took 3,842 s of wall time, with a peak of 3.3 GB in one
 process (``/usr/bin/time -v``). 13 of the 17 checks pass.
 
+The units whose RTL changed since then for the resend and fence-queue mends
+were checked again on the RTL of ``e1a8c6d`` with ``make equiv-unit
+UNIT="bsr_resp_rd bsr_req_tx"`` and ``make equiv-unit UNIT=bsr_req_comp``,
+200G build, with the default budget of 1,800 s, on a machine shared with
+other runs. ``bsr_req_tx`` passed (synthesis 31 s, check 111 s),
+``bsr_resp_rd`` passed (33 s, 189 s), and ``bsr_req_comp`` was undecided
+again (92 s, check stopped after 1,242 s: no relation found between the registers of the two sides, with 2,225 registers left without a partner).
+
 Whole top on commit ``fe13cd2``
 -------------------------------
 
