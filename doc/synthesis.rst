@@ -496,7 +496,8 @@ UNIT="bsr_resp_rd bsr_req_tx"`` and ``make equiv-unit UNIT=bsr_req_comp``,
 200G build, with the default budget of 1,800 s, on a machine shared with
 other runs. ``bsr_req_tx`` passed (synthesis 31 s, check 111 s),
 ``bsr_resp_rd`` passed (33 s, 189 s), and ``bsr_req_comp`` was undecided
-again (92 s, check stopped after 1,242 s: no relation found between the registers of the two sides, with 2,225 registers left without a partner).
+again (92 s, check stopped after 1,242 s: no relation found between the
+registers of the two sides, with 2,225 registers left without a partner).
 
 Whole top on commit ``fe13cd2``
 -------------------------------
