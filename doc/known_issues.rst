@@ -636,6 +636,21 @@ Weaknesses
        WQE has been fetched again, so descriptors of other QPs behind it wait
        about one host read latency. When the ring or the queue fills
        meanwhile, the prefetch is dropped and the payload read again.
+   * - Resend behind a ring full of the QP's own rewound packets
+     - When the payload ring is full of a QP's own packets with reads in
+       flight (4 KB PMTU, 16 KB Writes) and a REWIND reaches that QP, its
+       resend prefetch waits for ring room, which those stale reads free only
+       when their data has returned and the ring drains, and in the 512-bit
+       build the prefetch is then dropped and the payload read again after
+       the WQE. Found by reading ``bsr_req_tx_pay``. ``req_tx_ring_rewind_prefetch``
+       passes, and no row measures the resend time in this state.
+   * - Shared WQE read tags held by stale bursts
+     - The 32 WQE read tags are shared by the 16 sessions, and a burst made
+       stale by a REWIND, a STOP or a session end keeps its tag until its data
+       returns. If stale bursts held every tag, a fetch, a resend's among
+       them, would wait up to one read latency for one to return. This needs
+       about two session ends or rewinds per session within one read
+       latency, and was found by reasoning. No test reaches it.
    * - Request packets just after the move to ERR
      - The cache sends ``bsr_req_tx`` a STOP item in the step after it
        writes ERR. While the STOP waits behind earlier items in the owner
