@@ -285,27 +285,17 @@ Missed targets and failing tests
        rows only those named in :doc:`verification` were run under
        Verilator.
    * - ``make ci`` run time
-     - On 2 cores ``make ci`` is estimated at 83 minutes, above the 75
-       minutes aimed at and inside the limit of two hours, and on 8 cores at
-       25 minutes (:doc:`verification`, section Run time). The lane of the
-       checks and coverage sets the length, and the coverage step takes 4,630
-       s of its 4,954 s, of which the 231 unit rows take 3,030 s under
-       Verilator. The test lane is scaled from earlier row times, and the
-       2-core figure was not measured. ``.ci/run`` on a clean clone of
-       commit ``d193fae`` with an empty HOME passed in 52 minutes on the
-       8-core machine, which also ran a whole-top synthesis and one other
-       job (load average about 40). It ran 491 test rows that passed and 10
-       known failures, 14 proofs, 42 mutants killed and 2 waived in 456 s,
-       and the 200G coverage of 235 rows (96.7% of lines, 96.8% of branches,
-       12 of 12 cover points with one label of C5 waived).
-       On commit ``2f02579`` ``.ci/run`` on a clean clone with an empty
-       HOME passed in 48 minutes on the 8-core machine while another job ran
-       at times, with 615 test rows passed and 12 known failures. The 47
-       rows added with the resend, mark, fence and bench changes took 31
-       minutes of CPU time in both lanes, and 8 of the resend budget rows
-       (``_first``, ``_last``, ``_mid`` and ``_1k``) were then moved to
-       ``make regress``, so the 2-core figure is likely above the 83 minutes
-       estimated. It was not measured again.
+     - On 2 cores ``make ci`` was estimated at 83 minutes on an earlier and
+       smaller set of rows, above the 75 minutes aimed at and inside the
+       limit of two hours (:doc:`verification`, section Run time). The lane
+       of the checks and coverage sets the length. The 2-core figure was not
+       measured. ``.ci/run`` on a clean clone of commit ``8ff250a`` with an
+       empty HOME passed in 24 minutes on the 8-core machine, with no other
+       job running for most of it: 637 test rows passed with 18 known
+       failures, 14 proofs, 42 mutants killed and 2 waived, and the 200G
+       coverage (96.8% of lines, 97.0% of branches, 12 of 12 cover points).
+       The test rows have grown by about 150 since the estimate, so the
+       2-core figure is likely above it.
    * - Completion-order proof of the requester is bounded
      - The proof ``req_comp`` (``doc/formal.rst``, section Requester
        completion order) covers the whole of ``bsr_req_comp`` with two
