@@ -1947,13 +1947,13 @@ module tb_bsr_req_tx #(
       resent_cycle = cycle;
   end
 
-  task automatic case_rewind_stale_fetch();
-    packet_t saved[$];
-    int first;
-    int pmtu;
+  // Post six WQEs of QP 0 and ring them together, and return once the first
+  // packets are out and a WQE burst for the later ones has just left. The
+  // peer lost the second packet and NAKs the third, so every packet after the
+  // first is queued for the resend. The first PSN leaves no room for a wrap,
+  // so the PSNs compare as plain numbers.
+  task automatic stale_fetch_batch(input int pmtu, output int first, ref packet_t saved[$]);
     int start;
-    int stale_left;
-    if (!$value$plusargs("pmtu=%d", pmtu)) pmtu = 256;
     qp_pmtu_code[0] = (pmtu == 512) ? 2 : 1;
     qp_pmtu[0] = pmtu;
     qp_sq_log[0] = 3;
@@ -1983,11 +1983,18 @@ module tb_bsr_req_tx #(
         break;
       end
     end
-    stale_left = wqe_read_left();
-
-    // the peer lost the second packet and NAKs the third; the first PSN
-    // leaves no room for a wrap, so the PSNs compare as plain numbers
     foreach (saved[i]) if (saved[i].psn > first) resend[0].push_back(saved[i]);
+  endtask
+
+  task automatic case_rewind_stale_fetch();
+    packet_t saved[$];
+    int first;
+    int pmtu;
+    int start;
+    int stale_left;
+    if (!$value$plusargs("pmtu=%d", pmtu)) pmtu = 256;
+    stale_fetch_batch(pmtu, first, saved);
+    stale_left = wqe_read_left();
     $display("  REWIND to PSN %06h with a WQE read due in %0d cycles", first + 1, stale_left);
     send_local_item(0, `BSR_LK_REWIND, rewind_body(first + 1, pmtu, 1, 0, `BSR_WQE_SEND, 4 * pmtu,
                                                    64'h0000_00C1_0000_0000, 32'h0000_0100));
@@ -2569,35 +2576,7 @@ module tb_bsr_req_tx #(
     int start;
     int pmtu;
     pmtu = 256;
-    qp_pmtu_code[0] = 1;
-    qp_pmtu[0] = pmtu;
-    qp_sq_log[0] = 3;
-    ref_psn[0] = 24'h00_6000;
-    model_completion = 1'b0;
-    directed_start(1);
-
-    first = ref_psn[0];
-    post_one(0, `BSR_WQE_SEND, 4 * pmtu, 64'h0000_00C1_0000_0000);
-    post_one(0, `BSR_WQE_WRITE_IMM, 4 * pmtu, 64'h0000_00C2_0000_0000);
-    post_one(0, `BSR_WQE_SEND, pmtu / 2, 64'h0000_00C3_0000_0000);
-    post_one(0, `BSR_WQE_WRITE, pmtu / 2, 64'h0000_00C4_0000_0000);
-    post_one(0, `BSR_WQE_SEND, 2 * pmtu - 10, 64'h0000_00C5_0000_0000);
-    post_one(0, `BSR_WQE_SEND, 20, 64'h0000_00C6_0000_0000);
-    saved = expected[0];
-    ring(0);
-
-    // the first packets are out and a burst for the later WQEs has just left
-    start = cycle;
-    forever begin
-      @(negedge clk);
-      if (packets_seen >= 3 && wqe_read_left() > lat_max - 100) break;
-      if (cycle - start > 20000) begin
-        fail("no WQE read in flight once the first packets were out");
-        break;
-      end
-    end
-
-    foreach (saved[i]) if (saved[i].psn > first) resend[0].push_back(saved[i]);
+    stale_fetch_batch(pmtu, first, saved);
     budget_psn[0] = first + 1;
     $display("  REWIND to PSN %06h with a WQE read due in %0d cycles", first + 1, wqe_read_left());
     send_local_item(0, `BSR_LK_REWIND, rewind_body(first + 1, pmtu, 1, 0, `BSR_WQE_SEND, 4 * pmtu,
