@@ -7,6 +7,5 @@
 -v dv/models/fakeram7_64x25.v
 -v dv/models/fakeram7_64x256.v
 -v dv/models/fakeram7_64x28.v
--v dv/models/fakeregfile_128x64.v
 -v dv/models/fakeregfile_32x46.v
 -v dv/models/fakeregfile_64x64.v

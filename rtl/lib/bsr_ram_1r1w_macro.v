@@ -14,7 +14,10 @@ module bsr_ram_1r1w_macro #(
 );
 
   localparam ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-  localparam KIND_COUNT = 3;
+  // The 128x64 register file is not used, because its model places M4 power
+  // straps within corner spacing of its pins, which no route can clear. A
+  // 128-word array takes two 64-word macros instead.
+  localparam KIND_COUNT = 2;
 
   // macro table, area in um^2
   function integer kind_depth;
@@ -22,8 +25,7 @@ module bsr_ram_1r1w_macro #(
     begin
       case (kind)
         0: kind_depth = 32;
-        1: kind_depth = 64;
-        default: kind_depth = 128;
+        default: kind_depth = 64;
       endcase
     end
   endfunction
@@ -43,8 +45,7 @@ module bsr_ram_1r1w_macro #(
     begin
       case (kind)
         0: kind_area = 82;
-        1: kind_area = 229;
-        default: kind_area = 275;
+        default: kind_area = 229;
       endcase
     end
   endfunction
@@ -65,8 +66,7 @@ module bsr_ram_1r1w_macro #(
     begin
       case (kind)
         0: kind_size_y = 1680;
-        1: kind_size_y = 2800;
-        default: kind_size_y = 3360;
+        default: kind_size_y = 2800;
       endcase
     end
   endfunction

@@ -31,22 +31,9 @@ module bsr_ram_1r1w_tile #(
             .wmask_in(wr_mask)
         );
       end
-      1: begin : g_64x64
-        fakeregfile_64x64 u_ram (
-            .rclk(clk),
-            .ren_in(rd_en),
-            .raddr_in(rd_addr),
-            .rdata_out(rd_data),
-            .wclk(clk),
-            .wen_in(wr_en),
-            .waddr_in(wr_addr),
-            .wdata_in(wr_data),
-            .wmask_in(wr_mask)
-        );
-      end
       default:
-      begin : g_128x64
-        fakeregfile_128x64 u_ram (
+      begin : g_64x64
+        fakeregfile_64x64 u_ram (
             .rclk(clk),
             .ren_in(rd_en),
             .raddr_in(rd_addr),
