@@ -6,7 +6,8 @@
 # SYNTH_THREADS sets the thread count (2 by default), SDC the constraints,
 # SYNTH_MEMORY_MAX_BITS the largest array built from flops (4096 by default,
 # as in the OpenROAD flow) and SYNTH_PARAMETERS the parameters of the top
-# (NAME=VALUE words).
+# (NAME=VALUE words). With SYNTH_REQUIRE_TIMING=1 the run fails unless the
+# estimate meets the clock.
 set -euo pipefail
 
 if [ $# -lt 3 ]; then
@@ -67,4 +68,22 @@ if [ "$status" -ne 0 ] || [ ! -s "$build_dir/$top.v" ]; then
   exit 1
 fi
 grep -E '\[FLOW-04[0-9]\]' "$build_dir/synth.log" || true
+
+# Judge the timing estimate when asked to
+if [ "${SYNTH_REQUIRE_TIMING:-0}" = 1 ]; then
+  estimate=$(grep -E '\[FLOW-040\]' "$build_dir/synth.log" | tail -n 1 || true)
+  if [ -z "$estimate" ]; then
+    echo "synth: FAIL $top: the log has no timing estimate (FLOW-040)" >&2
+    exit 1
+  fi
+  if grep -q -E '\[FLOW-042\]' "$build_dir/synth.log"; then
+    echo "synth: FAIL $top: the clock was relaxed (FLOW-042)" >&2
+    exit 1
+  fi
+  if ! [[ $estimate =~ is\ met\ with\ ([0-9.]+)\ ps\ to\ spare ]]; then
+    echo "synth: FAIL $top: the estimate misses the clock" >&2
+    exit 1
+  fi
+  echo "synth: $top meets the clock with ${BASH_REMATCH[1]} ps to spare"
+fi
 echo "synth: PASS $top (netlist $build_dir/$top.v)"
