@@ -145,12 +145,16 @@ model:
 	done
 
 synth:
-	@for build in $(BUILDS); do \
+	@failed=""; \
+	for build in $(BUILDS); do \
 	  tops=$$(rtl/lint/tops.sh rtl/bsr_$$build.f $(TOP) $(TOP_FALLBACK)); \
 	  for top in $$tops; do \
-	    $(SYNTHESIZE) rtl/bsr_$$build.f $$top $(BUILD_DIR)/synth/$$build/$$top; \
+	    SYNTH_REQUIRE_TIMING=1 $(SYNTHESIZE) rtl/bsr_$$build.f $$top $(BUILD_DIR)/synth/$$build/$$top || \
+	      failed="$$failed $$build/$$top"; \
 	  done; \
-	done
+	done; \
+	if [ -n "$$failed" ]; then echo "synth: FAIL in$$failed"; exit 1; fi; \
+	echo "synth: PASS"
 
 # Synthesize units as their own tops, for example UNITS="bsr_qpc bsr_mpt".
 BUILD ?= 200g
