@@ -32,7 +32,7 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # Floorplan and placement
-BSR_SMALL_UNITS = bsr_cmd_merge bsr_timer_code
+BSR_SMALL_UNITS = bsr_cmd_merge bsr_timer_code bsr_chk_mux
 ifneq ($(filter $(BSR_UNIT),$(BSR_SMALL_UNITS)),)
 # Give the smallest units a fixed die, because their port buffers and pins
 # need more room than a die sized by their logic.
