@@ -65,6 +65,11 @@ cp "$build_dir/synth/$unit.v" "$results/1_2_yosys.v"
 cp "$root/syn/bsr.sdc" "$results/1_2_yosys.sdc"
 size_setting=""
 [ "$size" = full ] || size_setting=$size
+
+# Bound the skew of the clock tree. laypnr's tree builder otherwise spends
+# up to a few hundred ps of skew on setup, which leaves thousands of short
+# paths to be padded for hold, and the padding costs setup again.
+cts_args="-sink_clustering_enable -repair_clock_nets -max_skew ${PNR_MAX_SKEW:-50}"
 begin_step "layout into $build_dir/flow"
 status=0
 (
@@ -74,6 +79,7 @@ status=0
     DESIGN_CONFIG="$root/syn/config.mk" \
     BSR_BUILD="$build" BSR_UNIT="$unit" BSR_SIZE="$size_setting" \
     OPENROAD_EXE="$(command -v laypnr)" \
+    CTS_ARGS="$cts_args" \
     SYNTH_NETLIST_FILES="$results/1_2_yosys.v" \
     NUM_CORES="$cores" \
     WORK_HOME="$build_dir/flow" \
