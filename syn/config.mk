@@ -50,20 +50,16 @@ export CORE_UTILIZATION = 40
 endif
 export PLACE_DENSITY = 0.60
 
-# Hold repair
+# Timing repair
 # The 50 ps clock uncertainty also applies to hold, so most short register
 # paths need a buffer, and the flow's repair stops at its buffer cap. A
-# second repair after clock tree synthesis may add more, and the margin
-# covers the change from estimated to routed wires.
-export HOLD_SLACK_MARGIN = 5
+# second repair after clock tree synthesis may add more. The margins cover
+# the change from the estimated wires of the last repair to routed wires,
+# which took up to 20 ps of BC hold in the units with macros.
+export HOLD_SLACK_MARGIN = 25
+export SETUP_SLACK_MARGIN = 20
 export BSR_HOLD_BUFFER_PERCENT = 60
 export POST_CTS_TCL = $(BSR_ROOT)/syn/pnr_hold.tcl
-
-# Routing
-# Stop the router after 10 passes. The violations beside the edge pins of the
-# fakeregfile macros do not clear in later passes, and each pass of a unit
-# with macros takes minutes.
-export DETAILED_ROUTE_END_ITERATION = 10
 
 # Reports
 export POST_FINAL_REPORT_TCL = $(BSR_ROOT)/syn/pnr_figures.tcl
