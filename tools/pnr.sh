@@ -86,6 +86,9 @@ status=0
     finish < /dev/null > "$build_dir/flow.log" 2>&1
 ) || status=$?
 end_step layout $status
+
+# Drop the databases of the stages before routing, a few GB per unit
+find "$build_dir/flow/results" -name '[1-4]_*.odb' -delete
 if [ "$status" -ne 0 ]; then
   grep -E '^\[ERROR|^Error|Error:' "$build_dir/flow.log" | head -n 5 >&2 || true
   tail -n 5 "$build_dir/flow.log" >&2
