@@ -180,19 +180,23 @@ reset-report:
 
 # Layout is outside CI. Each unit of syn/pnr_units.txt is synthesized as its
 # own top and laid out alone, for example PNR_UNITS="bsr_cc bsr_sched".
+# PNR_JOBS units run at once, each on PNR_CORES cores. The flow of each unit
+# runs without this make's flags, so that its stages run in order.
 PNR_UNITS ?= $(shell awk '!/^#/ && NF { print $$1 }' syn/pnr_units.txt)
 PNR_CORES ?= 2
+PNR_JOBS ?= $(shell jobs=$$(( $$(nproc) / $(PNR_CORES) )); [ $$jobs -ge 1 ] || jobs=1; echo $$jobs)
 pnr:
 	@status=0; \
-	for unit in $(PNR_UNITS); do \
-	  line=$$(awk -v unit=$$unit '$$1 == unit' syn/pnr_units.txt); \
-	  if [ -z "$$line" ]; then echo "pnr: $$unit is not in syn/pnr_units.txt"; exit 1; fi; \
-	  set -- $$line; \
-	  NUM_CORES=$(PNR_CORES) $(PLACE_AND_ROUTE) rtl/bsr_$(BUILD).f $(BUILD) $$1 $$2 \
-	    $(BUILD_DIR)/pnr/$(BUILD)/$$1 "$${@:3}" || status=1; \
-	done; \
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS)) || status=1; \
 	python3 syn/pnr_report.py $(BUILD_DIR)/pnr/$(BUILD) $(PNR_UNITS) || status=1; \
 	exit $$status
+
+pnr-unit-%:
+	@line=$$(awk -v unit=$* '$$1 == unit' syn/pnr_units.txt); \
+	if [ -z "$$line" ]; then echo "pnr: $* is not in syn/pnr_units.txt"; exit 1; fi; \
+	set -- $$line; \
+	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL NUM_CORES=$(PNR_CORES) $(PLACE_AND_ROUTE) rtl/bsr_$(BUILD).f $(BUILD) $$1 $$2 \
+	  $(BUILD_DIR)/pnr/$(BUILD)/$$1 "$${@:3}"
 
 # Print the layout figures of an earlier make pnr
 pnr-report:
