@@ -188,7 +188,7 @@ PNR_JOBS ?= $(shell jobs=$$(( $$(nproc) / $(PNR_CORES) )); [ $$jobs -ge 1 ] || j
 pnr:
 	@status=0; \
 	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS)) || status=1; \
-	python3 syn/pnr_report.py $(BUILD_DIR)/pnr/$(BUILD) $(PNR_UNITS) || status=1; \
+	python3 syn/pnr_report.py --cover rtl/$(TOP).v $(BUILD_DIR)/pnr/$(BUILD) $(PNR_UNITS) || status=1; \
 	exit $$status
 
 pnr-unit-%:

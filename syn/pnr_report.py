@@ -140,6 +140,17 @@ def summarize(unit_dir):
     return summary
 
 
+def uncovered_units(top_path, list_path):
+    """Name the units of the top that the layout list leaves out."""
+    instanced = set(re.findall(r"^\s*(bsr_\w+)\s+(?:#\s*\(|u_\w+\s*\()", read(top_path), re.M))
+    listed = set()
+    for line in read(list_path).splitlines():
+        words = line.split()
+        if words and not words[0].startswith("#"):
+            listed.add(words[0])
+    return sorted(instanced - listed)
+
+
 def format_minutes(steps, step):
     if step not in steps:
         return "-"
@@ -150,10 +161,18 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("build_dir", help="folder that holds one folder per unit")
     parser.add_argument("units", nargs="+")
+    parser.add_argument("--cover", metavar="TOP.v",
+                        help="fail if a unit that this top instantiates is not in --list")
+    parser.add_argument("--list", default="syn/pnr_units.txt")
     arguments = parser.parse_args()
 
     summaries = []
     failed = []
+    if arguments.cover:
+        missing = uncovered_units(arguments.cover, arguments.list)
+        if missing:
+            print(f"pnr report: FAIL {arguments.list} leaves out {' '.join(missing)}", flush=True)
+            failed += missing
     for unit in arguments.units:
         try:
             summaries.append(summarize(os.path.join(arguments.build_dir, unit)))
