@@ -48,7 +48,10 @@ module bsr_req_comp_out #(
   localparam EV_FLUSH_IDX = EV_FLUSH + 1;
   localparam EV_W = EV_FLUSH_IDX + `BSR_IDX_W;
 
-  localparam QUEUE_DEPTH = DEPTH - 1;
+  // The queue has a power-of-two depth, so that no value of its read pointer
+  // points past the last entry. The room check still admits at most DEPTH
+  // events to the queue and the head together.
+  localparam QUEUE_DEPTH = DEPTH;
   localparam QUEUE_CW = $clog2(QUEUE_DEPTH + 1);
 
   wire [EV_W-1:0] in_word;
@@ -89,7 +92,7 @@ module bsr_req_comp_out #(
   wire load_queue = queue_valid && head_free;
 
   // Room is checked before an op enters the pipeline, so a push never meets a
-  // full queue. The queue and the head hold DEPTH events together.
+  // full queue.
   bsr_fifo #(
       .WIDTH(EV_W),
       .DEPTH(QUEUE_DEPTH)
@@ -105,7 +108,7 @@ module bsr_req_comp_out #(
       .count(queue_count)
   );
 
-  assign ev_count = {{($clog2(DEPTH + 1) - QUEUE_CW) {1'b0}}, queue_count} + head_valid_reg;
+  assign ev_count = queue_count + {{(QUEUE_CW - 1) {1'b0}}, head_valid_reg};
 
   wire [`BSR_QPN_W-1:0] head_qpn = head_word_reg[EV_QPN+:`BSR_QPN_W];
   wire head_order = head_word_reg[EV_ORDER];
