@@ -230,6 +230,10 @@ module bsr_req_comp_queues #(
 
   // Free records are handed out again after the never-used ones run out,
   // and four share a RAM word.
+  wire free_list_valid;
+  wire free_list_ready;
+  wire [REC_AW-1:0] free_list_data;
+
   bsr_fifo_packed #(
       .WIDTH(REC_AW),
       .DEPTH(NUM_REC),
@@ -240,10 +244,26 @@ module bsr_req_comp_queues #(
       .s_valid(op_valid && free_en),
       .s_ready(free_in_ready),
       .s_data(free_rec),
+      .m_valid(free_list_valid),
+      .m_ready(free_list_ready),
+      .m_data(free_list_data),
+      .count(free_count)
+  );
+
+  // Hand free records out from a skid buffer, because the pop of an append
+  // is decided late in the cycle and the RAM read enable follows the ready of
+  // the list in the same cycle.
+  bsr_skid #(
+      .WIDTH(REC_AW)
+  ) u_free_skid (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(free_list_valid),
+      .s_ready(free_list_ready),
+      .s_data(free_list_data),
       .m_valid(free_valid),
       .m_ready(free_pop),
-      .m_data(free_data),
-      .count(free_count)
+      .m_data(free_data)
   );
 
   // REWIND, CREDIT and ADVANCE items merge per slot, so that no op waits
