@@ -183,6 +183,8 @@ module bsr_req_comp #(
 
   reg free_pulse_reg;
   reg [`BSR_RC_STATS_W-1:0] stat_reg;
+  reg wb_seen_reg;
+  reg [`BSR_SLOT_W-1:0] wb_seen_slot_reg;
 
   // items held while the next Read is not known
   reg end1_valid_reg;
@@ -384,7 +386,12 @@ module bsr_req_comp #(
   wire [$clog2(NUM_SLOTS+1)-1:0] feedback_count;
   wire drained = !s1_valid_reg && !s2_valid_reg && !s3_valid_reg && !walk_valid &&
       (walk_count == {SIDE_CW{1'b0}}) && !feedback_stage_busy;
-  wire wb_port_valid = s_wb_valid && !feedback_slice_busy;
+
+  // The feedback table is looked up with the writeback slot of the cycle
+  // before, because the lookup over every slot is too deep behind an input
+  // port. A writeback therefore starts a cycle after its slot is seen.
+  wire wb_seen = wb_seen_reg && (wb_seen_slot_reg == s_wb_slot);
+  wire wb_port_valid = s_wb_valid && wb_seen && !feedback_slice_busy;
   wire fill_write;
   wire wb_read;
 
@@ -432,7 +439,7 @@ module bsr_req_comp #(
       .fill_slot(s_fill_slot),
       .fill_slice(fill_slice),
       .wb_read(wb_read),
-      .wb_slot(s_wb_slot),
+      .wb_slot(wb_seen_slot_reg),
       .slice_rd_data(slice_rd_data),
       .s1_valid_reg(s1_valid_reg),
       .s2_valid_reg(s2_valid_reg),
@@ -525,7 +532,7 @@ module bsr_req_comp #(
       .flush_valid(flush_valid),
       .flush_from_msn(s3_flush_from_msn_reg),
       .ev_count(ev_count),
-      .slice_slot(s_wb_slot),
+      .slice_slot(wb_seen_slot_reg),
       .feedback_slice_busy(feedback_slice_busy),
       .feedback_stage_busy(feedback_stage_busy),
       .feedback_count(feedback_count),
@@ -683,6 +690,7 @@ module bsr_req_comp #(
       s3_may_place_reg <= 1'b0;
       free_pulse_reg <= 1'b0;
       stat_reg <= {`BSR_RC_STATS_W{1'b0}};
+      wb_seen_reg <= 1'b0;
       end1_valid_reg <= 1'b0;
       end2_valid_reg <= 1'b0;
       find_valid_reg <= {FIND_DEPTH{1'b0}};
@@ -698,6 +706,7 @@ module bsr_req_comp #(
       s3_may_place_reg <= s2_may_place_reg;
       free_pulse_reg <= s3_go && free_en;
       stat_reg <= s3_go ? s3_stat_reg : {`BSR_RC_STATS_W{1'b0}};
+      wb_seen_reg <= s_wb_valid;
       end1_valid_reg <= take_item && comp_ends_read;
       end2_valid_reg <= end1_valid_reg;
       find_valid_reg <= find_valid_next;
@@ -705,6 +714,7 @@ module bsr_req_comp #(
   end
 
   always @(posedge clk) begin
+    wb_seen_slot_reg <= s_wb_slot;
     end1_slot_reg <= comp_slot;
     end2_slot_reg <= end1_slot_reg;
     for (find_k = 0; find_k < FIND_DEPTH; find_k = find_k + 1) begin
