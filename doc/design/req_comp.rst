@@ -133,15 +133,16 @@ Acknowledge can hand a job to placement, so only such an item waits for job
 room, counted over the operations in flight that can do the same. Placement
 events pass a skid register before selection.
 
-The event queue holds eight completion requests, QP error requests and
-flush hand-offs. A walk step, an item, a payload failure or a placement event
-is taken only while the queue has room for everything in flight. An append
-never puts an event in this queue and waits for no event room. The REWIND,
-ADVANCE and CREDIT items do not use the queue either. They are merged per
-slot (see Feedback to the cache), so no operation ever waits for their room.
-This is one half of the rule that breaks the transmit loop
-(``doc/interface.rst``, section Forward progress). The other half is that
-``bsr_req_tx`` takes every item, so the feedback always drains.
+The event queue holds eight completion requests, QP error requests and flush
+hand-offs, counted together with the head register in front of it. A walk
+step, an item, a payload failure or a placement event is taken only while the
+queue has room for everything in flight. An append never puts an event in this
+queue and waits for no event room. The REWIND, ADVANCE and CREDIT items do not
+use the queue either. They are merged per slot (see Feedback to the cache), so
+no operation ever waits for their room. This is one half of the rule that
+breaks the transmit loop (``doc/interface.rst``, section Forward progress).
+The other half is that ``bsr_req_tx`` takes every item, so the feedback always
+drains.
 
 The slice RAM holds the 224-bit slice and a copy of the configuration that
 the unit needs (retry count, RNR retry count, PMTU, ACK timeout, send CQN and
@@ -192,18 +193,19 @@ two cycles after its execute stage. The input readies are formed from
 registers and from the valid signals of the other inputs (and the opcode and
 slot of ``s_comp_data``). The placement ports are driven by ``bsr_req_comp_place``.
 
-A fill or a writeback stops new operations and lets queued walk steps run
-out. The shared ``bsr_slice_port`` then writes the fill in the first cycle in
-which the read, execute and post stages and the walk queue are empty, and
-raises ``s_fill_ready`` in the next cycle. A writeback reads the slice RAM in
-such a cycle, registers the slice in the cycle after, and raises
-``s_wb_ready`` one cycle later. A pending fill goes ahead of a writeback
-unless it has already been written. The slot concerned has no pins, so no
-item of it can be in flight. Walks must finish first, because a walk started
-by a read response carries no pin (the response's pin stays with its
-placement job). Ready is held until valid falls or the cache moves to another
-slot. The port would keep ``s_fill_ready`` for one cycle after valid falls,
-so the unit masks it with ``s_fill_valid``.
+A fill or a writeback stops new operations and lets queued walk steps run out.
+The shared ``bsr_slice_port`` then writes the fill in the first cycle in which
+the read, execute and post stages and the walk queue are empty, and raises
+``s_fill_ready`` in the next cycle. A writeback waits one cycle after its slot
+is first seen, because the unit registers the slot before it looks up the
+feedback table. It then reads the slice RAM in such a cycle, registers the
+slice in the cycle after, and raises ``s_wb_ready`` one cycle later. A pending
+fill goes ahead of a writeback unless it has already been written. The slot
+concerned has no pins, so no item of it can be in flight. Walks must finish
+first, because a walk started by a read response carries no pin (the
+response's pin stays with its placement job). Ready is held until valid falls
+or the cache moves to another slot. The port would keep ``s_fill_ready`` for
+one cycle after valid falls, so the unit masks it with ``s_fill_valid``.
 
 Only control state is reset: the stage valid bits, the forwarding and bypass
 selects, the admission flags, the allocation counter and the output pulses.
@@ -215,13 +217,16 @@ Record pool
 -----------
 
 A record is allocated when an append is taken. Records that were never used
-are handed out first, from a counter, and freed records are handed out
-through a free-list FIFO that holds every record, so no reset sweep is
-needed. The record RAM holds the body of every record (everything in the
-append except slot and QPN, 292 bits), and the link RAM holds the index of
-the record behind it in the QP's list and a bit that marks that record as a
-Read or Atomic. The slice keeps the head, the tail and an empty flag. Records, links and the free list are indexed by record and
-survive an eviction of the slot.
+are handed out first, from a counter, and freed records are handed out through
+a free-list FIFO that holds every record, so no reset sweep is needed. A skid
+buffer behind the FIFO hands the records out, so that the pop of an append
+does not reach the read enable of the FIFO's RAM. It costs a freed record one
+cycle on its way out. The record RAM holds the body of every record
+(everything in the append except slot and QPN, 292 bits), and the link RAM
+holds the index of the record behind it in the QP's list and a bit that marks
+that record as a Read or Atomic. The slice keeps the head, the tail and an
+empty flag. Records, links and the free list are indexed by record and survive
+an eviction of the slot.
 
 The record and link RAMs are single-port RAMs behind ``bsr_ram_sp``, and
 both are used only in the read stage, once per operation. Every operation
