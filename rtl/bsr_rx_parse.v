@@ -425,8 +425,18 @@ module bsr_rx_parse #(
   wire [1:0] res_class = res_q[RES_CLASS+:2];
   wire [16:0] res_ip_end = res_q[RES_IP_END+:17];
   wire [6:0] res_hl = res_q[RES_HL+:7];
-  wire [15:0] fw_used = fw_alloc_reg - cfg_fwrx_cons;
-  wire [15:0] fw_size = 16'd1 << cfg_fwrx_log;
+  reg [15:0] fw_cons_reg;
+  reg [15:0] fw_size_reg;
+
+  // Register the firmware ring's consumer index and size, so that no path
+  // from the CSR ports runs through the verdict. A returned slot is seen one
+  // cycle later.
+  always @(posedge clk) begin
+    fw_cons_reg <= cfg_fwrx_cons;
+    fw_size_reg <= 16'd1 << cfg_fwrx_log;
+  end
+
+  wire [15:0] fw_used = fw_alloc_reg - fw_cons_reg;
   wire desc_room;
   wire fw_job_room;
   wire is_roce = res_class == CLASS_ROCE || res_class == CLASS_ROCE_FW;
@@ -437,7 +447,7 @@ module bsr_rx_parse #(
       (res_class == CLASS_BAD || (is_roce && {1'b0, w_len} < res_ip_end));
   wire bad_icrc = !bad_fcs && !runt && !malformed && is_roce && crc_q_value != w_icrc;
   wire room = (w_first ? start_room : writing_reg) &&
-      (to_fw ? (fw_job_room && fw_used < fw_size && w_len <= FW_MAX_FRAME) : desc_room);
+      (to_fw ? (fw_job_room && fw_used < fw_size_reg && w_len <= FW_MAX_FRAME) : desc_room);
   wire no_room = !bad_fcs && !runt && !malformed && !bad_icrc && !room;
   wire accept = !bad_fcs && !runt && !malformed && !bad_icrc && room;
 

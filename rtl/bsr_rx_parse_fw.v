@@ -54,9 +54,19 @@ module bsr_rx_parse_fw #(
   wire [`BSR_PKTLEN_W-1:0] job_len = job_reg[BEAT_W+:`BSR_PKTLEN_W];
   wire [`BSR_HANDLE_W-1:0] job_handle = job_reg[BEAT_W+`BSR_PKTLEN_W+:`BSR_HANDLE_W];
   wire job_roce = job_reg[JOB_W-1];
-  wire [15:0] ring_mask = ~(16'hFFFF << cfg_fwrx_log);
-  wire [63:0] slot_addr = cfg_fwrx_base + {37'd0, slot_reg & ring_mask, {SLOT_LOG2{1'b0}}};
-  wire [`BSR_ADDR_W-1:0] data_addr = cfg_fwrx_base + {37'd0, slot_reg & ring_mask, DATA_OFFSET};
+  // Register the ring configuration, so that no path from the CSR ports runs
+  // through the address adds. A write reaches the ring one cycle later.
+  reg [63:0] base_reg;
+  reg [3:0] log_reg;
+
+  always @(posedge clk) begin
+    base_reg <= cfg_fwrx_base;
+    log_reg  <= cfg_fwrx_log;
+  end
+
+  wire [15:0] ring_mask = ~(16'hFFFF << log_reg);
+  wire [63:0] slot_addr = base_reg + {37'd0, slot_reg & ring_mask, {SLOT_LOG2{1'b0}}};
+  wire [`BSR_ADDR_W-1:0] data_addr = base_reg + {37'd0, slot_reg & ring_mask, DATA_OFFSET};
   reg [`BSR_ADDR_W-1:0] slot_addr_reg;
   reg [`BSR_ADDR_W-1:0] data_addr_reg;
   wire entry_done = state_reg == ST_ENTRY && m_wr_req_ready;
