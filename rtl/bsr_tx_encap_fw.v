@@ -89,9 +89,21 @@ module bsr_tx_encap_fw #(
   reg [`BSR_ADDR_W-1:0] second_addr_reg;
   reg [`BSR_PKTLEN_W-1:0] second_len_reg;
 
-  wire [15:0] ring_mask = ~(16'hFFFF << cfg_fwtx_log);
+  // Register the ring configuration, so that no path from the CSR ports runs
+  // through the address add. A write reaches the ring one cycle later.
+  reg [63:0] base_reg;
+  reg [3:0] log_reg;
+  reg [15:0] prod_reg;
+
+  always @(posedge clk) begin
+    base_reg <= cfg_fwtx_base;
+    log_reg  <= cfg_fwtx_log;
+    prod_reg <= cfg_fwtx_prod;
+  end
+
+  wire [15:0] ring_mask = ~(16'hFFFF << log_reg);
   wire [15:0] slot = cons_reg & ring_mask;
-  wire [63:0] entry_addr = cfg_fwtx_base + {44'd0, slot, 4'd0};
+  wire [63:0] entry_addr = base_reg + {44'd0, slot, 4'd0};
 
   // Pick the entry out of its beat
   reg [79:0] entry;
@@ -150,7 +162,7 @@ module bsr_tx_encap_fw #(
 
     case (state_reg)
       ST_IDLE: begin
-        if (cons_reg != cfg_fwtx_prod) begin
+        if (cons_reg != prod_reg) begin
           state_next = ST_ENTRY;
         end
       end
