@@ -361,6 +361,27 @@ module bsr_tx_encap #(
   assign m_rsp_td_done = done[SRC_RSP];
   assign fw_frame_done = done[SRC_FW];
 
+  // Register the firmware read beats. The entry decode and the staging
+  // buffer's write port then start at a register, so hold padding for the
+  // buffer's write port no longer lengthens the decode from the input ports.
+  reg fw_rd_valid_reg;
+  reg [DATA_W-1:0] fw_rd_data_reg;
+  reg [7:0] fw_rd_tag_reg;
+  reg fw_rd_last_reg;
+  reg fw_rd_err_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fw_rd_valid_reg <= 1'b0;
+    end else begin
+      fw_rd_valid_reg <= s_fw_rd_valid;
+    end
+    fw_rd_data_reg <= s_fw_rd_data;
+    fw_rd_tag_reg  <= s_fw_rd_tag;
+    fw_rd_last_reg <= s_fw_rd_last;
+    fw_rd_err_reg  <= s_fw_rd_err;
+  end
+
   // Firmware transmit ring
   bsr_tx_encap_fw #(
       .DATA_W(DATA_W)
@@ -376,11 +397,11 @@ module bsr_tx_encap #(
       .m_rd_req_addr(m_fw_rd_req_addr),
       .m_rd_req_len(m_fw_rd_req_len),
       .m_rd_req_tag(m_fw_rd_req_tag),
-      .s_rd_valid(s_fw_rd_valid),
-      .s_rd_data(s_fw_rd_data),
-      .s_rd_tag(s_fw_rd_tag),
-      .s_rd_last(s_fw_rd_last),
-      .s_rd_err(s_fw_rd_err),
+      .s_rd_valid(fw_rd_valid_reg),
+      .s_rd_data(fw_rd_data_reg),
+      .s_rd_tag(fw_rd_tag_reg),
+      .s_rd_last(fw_rd_last_reg),
+      .s_rd_err(fw_rd_err_reg),
       .m_frame_valid(fw_frame_valid),
       .m_frame_ready(grant_fw),
       .m_frame_offset(fw_frame_offset),
