@@ -59,6 +59,12 @@ export PLACE_DENSITY = 0.60
 export HOLD_SLACK_MARGIN = 25
 export SETUP_SLACK_MARGIN = 20
 export BSR_HOLD_BUFFER_PERCENT = 60
+# The encapsulation unit pads about 3,000 input bits for hold by about the
+# clock tree latency each, and its second repair ran out of buffers at 60 %
+# of the instances with the 25 ps margin.
+ifeq ($(BSR_UNIT),bsr_tx_encap)
+export BSR_HOLD_BUFFER_PERCENT = 100
+endif
 export POST_CTS_TCL = $(BSR_ROOT)/syn/pnr_hold.tcl
 
 # Reports
