@@ -109,7 +109,10 @@ by the free-running 16-bit producer and consumer counters modulo
      - Reserved
 
 The frame is read whole into a staging buffer, split at a 4 KB boundary when
-it crosses one, and the consumer index then advances. An entry with length 0,
+it crosses one, and the consumer index then advances. The read beats are
+registered on arrival, and the ring configuration (``cfg_fwtx_base``,
+``cfg_fwtx_log`` and ``cfg_fwtx_prod``) is registered inside the unit, so a
+write to it is seen one cycle later. An entry with length 0,
 a length above 2,048 or a read error is skipped. Firmware frames are sent as
 they are, padded to 60 bytes, without an ICRC, and they have the lowest
 priority.

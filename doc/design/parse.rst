@@ -93,7 +93,9 @@ Firmware receive ring
 ---------------------
 
 The firmware ring at ``cfg_fwrx_base`` holds ``2^cfg_fwrx_log`` slots of
-2,048 bytes, indexed by the free-running producer and consumer counters.
+2,048 bytes, indexed by the free-running producer and consumer counters. The
+unit registers ``cfg_fwrx_base``, ``cfg_fwrx_log`` and ``cfg_fwrx_cons``, so
+a write to them is seen one cycle later.
 
 .. list-table::
    :header-rows: 1
