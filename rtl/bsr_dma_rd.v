@@ -92,7 +92,9 @@ module bsr_dma_rd #(
   wire issue = ar_s_ready && (|(rq_valid_reg & rq_room));
   wire [NRD-1:0] taken = issue ? grant : {NRD{1'b0}};
 
-  assign s_rd_req_ready = rst ? {NRD{1'b0}} : (~rq_valid_reg | taken);
+  wire [NRD-1:0] rq_open = ~rq_valid_reg | taken;
+
+  assign s_rd_req_ready = rst ? {NRD{1'b0}} : rq_open;
 
   always @(*) begin
     for (i = 0; i < NRD; i = i + 1) begin
@@ -104,7 +106,10 @@ module bsr_dma_rd #(
   // returns in issue order.
   wire [NRD*ID_W-1:0] req_id;
   wire [NRD*8-1:0] req_arlen;
-  wire [NRD-1:0] load = s_rd_req_valid & s_rd_req_ready;
+  // Load the request fields without the reset gate of the ready. A load in
+  // reset is harmless because rq_valid_reg clears, and it keeps rst off the
+  // enables of some 700 data flops.
+  wire [NRD-1:0] load = s_rd_req_valid & rq_open;
 
   genvar c;
   generate
