@@ -159,8 +159,10 @@ module bsr_sched #(
   wire ins_room = ins_reserved < {1'b0, INS_DEPTH_COUNT};
 
   // Releases from the calendar go first. Doorbells and session ends
-  // alternate when both wait.
-  wire take_open = !rst && !init_reg && !cal_busy;
+  // alternate when both wait. Only the readies see rst, because the event
+  // stage clears in reset anyway, and rst would otherwise reach the state RAM
+  // address through the take.
+  wire take_open = !init_reg && !cal_busy;
   wire take_rel = take_open && rel_valid;
   // GRANTs that the cache sends back end like a declined session, and take
   // turns with the session ends of bsr_req_tx.
@@ -172,9 +174,9 @@ module bsr_sched #(
   wire take_db = db_can && !take_sess;
   wire [1:0] end_status = end_from_back ? SESS_MORE : s_sess_status;
 
-  assign s_sess_ready = take_sess && !end_from_back;
-  assign s_back_ready = take_sess && end_from_back;
-  assign s_db_ready   = take_db;
+  assign s_sess_ready = take_sess && !end_from_back && !rst;
+  assign s_back_ready = take_sess && end_from_back && !rst;
+  assign s_db_ready   = take_db && !rst;
 
   always @(*) begin
     e1_valid_next = take_rel || take_sess || take_db;
