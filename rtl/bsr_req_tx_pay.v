@@ -124,7 +124,7 @@ module bsr_req_tx_pay #(
   localparam OWED_W = 5;
   localparam MCHK_W = `BSR_KEY_W + `BSR_PD_W + `BSR_ADDR_W + 13 + `BSR_QPN_W + TAG_W;
   localparam RDQ_W = `BSR_ADDR_W + 13 + XTAG_W;
-  localparam OUT_W = `BSR_TD_W + 2 + BEATS_W + AP_SEQ_W;
+  localparam OUT_W = `BSR_TD_W + 2 + BEATS_W;
 
   integer i;
 
@@ -539,16 +539,13 @@ module bsr_req_tx_pay #(
       .rst(rst),
       .s_valid(out_push),
       .s_ready(out_in_ready),
-      .s_data({h2_desc_reg[DE_AP_SEQ+:AP_SEQ_W], h2_beats_reg, h2_void, h2_err_reg, td_in}),
+      .s_data({h2_beats_reg, h2_void, h2_err_reg, td_in}),
       .m_valid(out_valid),
       .m_ready(out_pop),
       .m_data(out_data),
       .count(out_count)
   );
 
-  // offer a descriptor once its append has been taken
-  wire [AP_SEQ_W-1:0] out_ap_seq = out_data[OUT_W-1-:AP_SEQ_W];
-  wire [AP_SEQ_W-1:0] ap_gap = ap_count_reg - out_ap_seq;
   wire done_in_ready;
   wire [4:0] done_count;
   wire done_valid;
@@ -565,13 +562,38 @@ module bsr_req_tx_pay #(
   reg [OUT_DEPTH-1:0] out_stop_reg;
   reg out_held_reg;
 
+  // offer a descriptor once its append has been taken
+  reg [AP_SEQ_W-1:0] out_ap_seq_reg[0:OUT_DEPTH-1];
+  reg [OUT_DEPTH-1:0] out_ap_ok_reg;
+  wire [AP_SEQ_W-1:0] ap_count_next = ap_count_reg + {{(AP_SEQ_W - 1) {1'b0}}, ap_accepted};
+  wire [AP_SEQ_W-1:0] h2_ap_seq = h2_desc_reg[DE_AP_SEQ+:AP_SEQ_W];
+  wire [OUT_DEPTH-1:0] out_ap_ok_next;
+  wire out_ap_ok = out_ap_ok_reg[out_rd_reg];
+
+  // The descriptor offer drives a port, so the append check of each place is
+  // kept in a register and the stop slot is compared with each place before
+  // the head is picked.
+  wire [OUT_DEPTH-1:0] out_stop_hit;
+  genvar place;
+  generate
+    for (place = 0; place < OUT_DEPTH; place = place + 1) begin : g_place
+      localparam [1:0] PLACE = place;
+      wire [AP_SEQ_W-1:0] seq_next = (out_push && out_wr_reg == PLACE) ? h2_ap_seq :
+          out_ap_seq_reg[place];
+      wire [AP_SEQ_W-1:0] gap_next = ap_count_next - seq_next;
+      assign out_ap_ok_next[place] = !gap_next[AP_SEQ_W-1];
+      assign out_stop_hit[place] = out_stop_reg[place] ||
+          (stop_reg && stop_slot_reg == out_slot_reg[place]);
+    end
+  endgenerate
+
   // An offer that waits for ready is kept, so only a new offer is stopped.
-  wire out_stop = !out_held_reg && (out_stop_reg[out_rd_reg] ||
-      (stop_reg && stop_slot_reg == out_slot_reg[out_rd_reg]));
+  wire out_stop = !out_held_reg && out_stop_hit[out_rd_reg];
   wire out_drop = out_void || out_stop;
   wire out_stop_pin = out_stop && !out_void && !out_err && out_data[`BSR_TD_PIN_REL];
-  wire out_go = out_valid && (out_drop || !ap_gap[AP_SEQ_W-1]) && done_in_ready &&
+  wire out_go = out_valid && (out_drop || out_ap_ok) && done_in_ready &&
       !(out_stop_pin && h2_pin_push);
+  wire out_offer = out_valid && out_ap_ok && done_in_ready && !out_void && !out_stop;
   wire out_pin_push = out_go && out_stop_pin;
   wire pin_push = h2_pin_push || out_pin_push;
   wire [`BSR_PH_W-1:0] out_header = out_data[`BSR_PH_W-1:0];
@@ -581,9 +603,9 @@ module bsr_req_tx_pay #(
   // of encapsulation, and a voided one goes nowhere. Both still take their
   // place in the done queue, so ring space and later pins are released in
   // ring order, after every earlier descriptor has been read.
-  assign m_td_valid = out_go && !out_err && !out_drop;
+  assign m_td_valid = out_offer && !out_err;
   assign m_td_data = out_data[`BSR_TD_W-1:0];
-  assign m_txerr_valid = out_go && out_err && !out_drop;
+  assign m_txerr_valid = out_offer && out_err;
   assign m_txerr_slot = out_data[`BSR_TD_SLOT];
   assign m_txerr_qpn = out_qpn[`BSR_QPN_W-1:0];
   assign m_txerr_psn = out_header[`BSR_PH_PSN];
@@ -788,9 +810,7 @@ module bsr_req_tx_pay #(
       end else if (owed_take && !owed_add) begin
         owed_reg <= owed_reg - 1'b1;
       end
-      if (ap_accepted) begin
-        ap_count_reg <= ap_count_reg + 1'b1;
-      end
+      ap_count_reg <= ap_count_next;
 
       // A payload failure moves the QP to ERR. Hold the head behind a failed
       // descriptor until the item pipeline takes the slot and advances its
@@ -844,7 +864,9 @@ module bsr_req_tx_pay #(
     if (out_push) begin
       out_slot_reg[out_wr_reg] <= h2_desc_reg[DE_SLOT+:`BSR_SLOT_W];
       out_pin_reg[out_wr_reg]  <= pin_after;
+      out_ap_seq_reg[out_wr_reg] <= h2_ap_seq;
     end
+    out_ap_ok_reg <= out_ap_ok_next;
   end
 
   wire unused_ok = &{1'b0, mchk_count, rdq_count, s_mres_qpn, s_mres_tag[7:TAG_W],
