@@ -45,6 +45,10 @@ export CORE_AREA = 2 2 38 38
 else ifeq ($(BSR_UNIT),bsr_timer_deliver)
 # The row bitmap ports need a longer die edge than the logic does.
 export CORE_UTILIZATION = 25
+else ifeq ($(BSR_UNIT),bsr_resp_rx)
+# The macros with their halos take 57 % of a 40 % die and leave its rows 9 %
+# full, so a denser die only shortens the wires and the clock tree.
+export CORE_UTILIZATION = 50
 else
 export CORE_UTILIZATION = 40
 endif
