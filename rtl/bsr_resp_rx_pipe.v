@@ -161,11 +161,9 @@ module bsr_resp_rx_pipe #(
   reg ctx_wr_valid_reg;
   reg [SLOT_W-1:0] ctx_wr_slot_reg;
   reg [CTX_W-1:0] ctx_wr_data_reg;
-  reg srq_wr_valid_reg;
-  reg [SRQN_W-1:0] srq_wr_srqn_reg;
+  reg srq_wr_hit_reg;
   reg [SRQ_W-1:0] srq_wr_data_reg;
-  reg srq_window_wr_valid_reg;
-  reg [SRQN_W-1:0] srq_window_wr_srqn_reg;
+  reg srq_window_wr_hit_reg;
   reg [SRQ_WORD_W-1:0] srq_window_wr_data_reg;
 
   reg [NUM_SLOTS-1:0] fence_reg;
@@ -320,7 +318,7 @@ module bsr_resp_rx_pipe #(
   );
 
   // SRQ same-key bypass
-  assign ev_srq = (srq_wr_valid_reg && srq_wr_srqn_reg == s2_srqn_reg) ? srq_wr_data_reg :
+  assign ev_srq = srq_wr_hit_reg ? srq_wr_data_reg :
       srq_ram_rdata;
 
   // receive WQE pool, read at S1 at CONS and CONS + 1
@@ -375,8 +373,7 @@ module bsr_resp_rx_pipe #(
   );
 
   // bypass the window write made while the read was in flight
-  assign ev_srq_window = (srq_window_wr_valid_reg && srq_window_wr_srqn_reg == s2_srqn_reg) ?
-      srq_window_wr_data_reg : srq_window_rdata;
+  assign ev_srq_window = srq_window_wr_hit_reg ? srq_window_wr_data_reg : srq_window_rdata;
 
   assign ev_valid = s2_valid_reg;
   assign ev_kind = s2_kind_reg;
@@ -443,25 +440,27 @@ module bsr_resp_rx_pipe #(
     end
   end
 
+  // The SRQ bypass selects drive hundreds of multiplexers, so compare the SRQ number of the
+  // write with that of the next S2 event a cycle ahead and register the hits.
+  wire s2_srqn_kept = !s1_valid_reg || s1_srqn == s2_srqn_reg;
+
   // remember the last writes
   always @(posedge clk) begin
     if (rst) begin
       ctx_wr_valid_reg <= 1'b0;
-      srq_wr_valid_reg <= 1'b0;
-      srq_window_wr_valid_reg <= 1'b0;
+      srq_wr_hit_reg <= 1'b0;
+      srq_window_wr_hit_reg <= 1'b0;
     end else begin
       ctx_wr_valid_reg <= ctx_ram_we;
-      srq_wr_valid_reg <= s2_valid_reg && srq_we;
-      srq_window_wr_valid_reg <= s2_valid_reg && srq_window_we;
+      srq_wr_hit_reg <= s2_valid_reg && srq_we && s2_srqn_kept;
+      srq_window_wr_hit_reg <= s2_valid_reg && srq_window_we && s2_srqn_kept;
     end
   end
 
   always @(posedge clk) begin
     ctx_wr_slot_reg <= ctx_ram_wslot;
     ctx_wr_data_reg <= ctx_ram_wdata;
-    srq_wr_srqn_reg <= s2_srqn_reg;
     srq_wr_data_reg <= srq_next;
-    srq_window_wr_srqn_reg <= s2_srqn_reg;
     srq_window_wr_data_reg <= srq_window_next;
   end
 
