@@ -296,6 +296,8 @@ module bsr_resp_rx #(
   wire unused_stat_nak_err;
   wire unused_post_nak_err;
   wire [1:0] unused_limit_count;
+  wire exec_stat_dup;
+  wire exec_stat_oos;
 
   wire [16:0] payoff = ev_item[`BSR_PH_PAYOFF];
 
@@ -507,8 +509,8 @@ module bsr_resp_rx #(
       .wake_is_srq(wake_is_srq),
       .wake_key(wake_key),
       .fence_set(fence_set),
-      .stat_dup(stat_dup),
-      .stat_oos(stat_oos),
+      .stat_dup(exec_stat_dup),
+      .stat_oos(exec_stat_oos),
       .stat_nak_seq(unused_stat_nak_seq),
       .stat_rnr(unused_stat_rnr),
       .stat_nak_err(unused_stat_nak_err)
@@ -768,5 +770,23 @@ module bsr_resp_rx #(
       .post_fence_slot(post_fence_slot),
       .stat_nak_err(unused_post_nak_err)
   );
+
+  // Register the counter pulses, because the PSN check behind them leaves no time for the
+  // output delay. The counters see each event one cycle later.
+  reg stat_dup_reg;
+  reg stat_oos_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      stat_dup_reg <= 1'b0;
+      stat_oos_reg <= 1'b0;
+    end else begin
+      stat_dup_reg <= exec_stat_dup;
+      stat_oos_reg <= exec_stat_oos;
+    end
+  end
+
+  assign stat_dup = stat_dup_reg;
+  assign stat_oos = stat_oos_reg;
 
 endmodule
