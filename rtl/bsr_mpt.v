@@ -74,8 +74,8 @@ module bsr_mpt (
   // The logic runs on a registered copy of rst, which keeps the reset port
   // off its long paths. The ports stay quiet in the cycle rst rises, before
   // the copy follows it, and for as long as the copy holds the logic in reset.
-  // The ports take their own copy, because the tree of the logic's copy is
-  // too slow for them.
+  // The ports and the check ports' hold take their own copy, because the
+  // tree of the logic's copy is too slow for them.
   reg rst_reg;
   (* keep *) reg rst_port_reg;
 
@@ -104,7 +104,7 @@ module bsr_mpt (
   wire inv_table = (inv_state_reg == INV_READ) || (inv_state_reg == INV_CLEAR);
   wire tw_fire = s_tw_valid && s_tw_ready;
   wire tw_is_mr = s_tw_data[`BSR_TW_TABLE] == `BSR_TBL_MR;
-  wire port_hold = s_tw_valid || inv_table;
+  wire port_hold = s_tw_valid || inv_table || rst_port_reg;
   wire [15:0] tw_index_field = s_tw_data[`BSR_TW_INDEX];
   wire [MR_W-1:0] tw_index = tw_index_field[MR_W-1:0];
 
