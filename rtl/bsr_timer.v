@@ -110,6 +110,10 @@ module bsr_timer #(
   wire stage_move = stage_valid_reg && stage_bank_ready;
   wire arm_open = !sweep_reg && synced_reg;
   wire arm_take = s_arm_valid && s_arm_ready;
+  wire [ROW_W-1:0] next_row = arm_take ? s_arm_qpn[8+:ROW_W] : stage_row;
+  wire [2:0] next_lane = arm_take ? s_arm_qpn[7:5] : stage_lane;
+  wire [4:0] next_bank = arm_take ? s_arm_qpn[4:0] : stage_bank;
+  wire next_valid = arm_take || (stage_valid_reg && !stage_move);
 
   // An arm taken after its row's record slot in this tick is one tick
   // further out, so the first scan it meets is never before the expiry.
@@ -217,6 +221,9 @@ module bsr_timer #(
           .s_push_kind(stage_kind_reg),
           .s_push_gen(stage_gen_reg),
           .s_push_deadline(stage_deadline),
+          .s_next_row(next_row),
+          .s_next_lane(next_lane),
+          .s_next_valid(next_valid && (next_bank == g)),
           .take_valid(take_valid[g]),
           .take_room(take_room[g]),
           .take_row(take_row),

@@ -25,6 +25,9 @@ module bsr_timer_bank #(
     input wire [1:0] s_push_kind,
     input wire [7:0] s_push_gen,
     input wire [COUNT_W-1:0] s_push_deadline,
+    input wire [ROW_W-1:0] s_next_row,
+    input wire [2:0] s_next_lane,
+    input wire s_next_valid,
 
     input wire take_valid,
     output wire take_room,
@@ -125,6 +128,18 @@ module bsr_timer_bank #(
   reg [SLOT_W-1:0] show_slot;
   reg [SLOT_COUNT_W-1:0] free_slots;
 
+  // entries that hold the row and lane of the push
+  reg [BUF_DEPTH-1:0] match_reg;
+  reg [BUF_DEPTH-1:0] match_next;
+  reg [ROW_W-1:0] cmp_row;
+  reg [2:0] cmp_lane;
+
+  // lanes of the scanned row with a newer arm waiting
+  reg [7:0] scan_sup_reg;
+  reg [7:0] scan_sup_next;
+  reg [ROW_W-1:0] scan_cmp_row;
+  reg [2:0] scan_cmp_lane;
+
   // combinational
   reg match_any;
   reg [PTR_W-1:0] match_index;
@@ -158,8 +173,8 @@ module bsr_timer_bank #(
 
   assign s_push_ready = match_any || (count_reg != FULL);
   assign take_room = take_count_reg != TAKE_FULL;
-  assign due = scan_d2_reg ? (due_reg & ~sup_mask & ~hold_mask) : 8'd0;
-  assign fire = scan_d2_reg ? (fire_reg & ~sup_mask) : 8'd0;
+  assign due = scan_d2_reg ? (due_reg & ~scan_sup_reg & ~hold_mask) : 8'd0;
+  assign fire = scan_d2_reg ? (fire_reg & ~scan_sup_reg) : 8'd0;
   assign result_mask = slot_mask_reg[show_slot];
   assign result_row = slot_row_reg[show_slot];
   assign result_kind = slot_kind_reg[show_slot];
@@ -179,6 +194,53 @@ module bsr_timer_bank #(
       .rd_data(ram_rd_data)
   );
 
+  // compare the next push with the entries of the next cycle
+  // The push ready reaches the arm input ready in the same cycle, so the
+  // compare is made a cycle early. An empty tail entry is compared as if this
+  // push were appended there, which is harmless because an entry that stays
+  // empty is masked by its valid bit.
+  always @(*) begin
+    for (i = 0; i < BUF_DEPTH; i = i + 1) begin
+      cmp_row  = ent_row_reg[i];
+      cmp_lane = ent_lane_reg[i];
+      if ((i[PTR_W-1:0] == tail_reg) && !ent_valid_reg[i]) begin
+        cmp_row  = s_push_row;
+        cmp_lane = s_push_lane;
+      end
+      match_next[i] = (cmp_row == s_next_row) && (cmp_lane == s_next_lane);
+    end
+  end
+
+  always @(posedge clk) begin
+    match_reg <= match_next;
+  end
+
+  // find the newer arms for the row that the scan shows next
+  // The fire output leaves the bank in the cycle of the scan, so this mask
+  // is made a cycle early. It stands for the newer-arm mask of the scanned
+  // row, because the read-modify-write pipeline is empty during the scan.
+  always @(*) begin
+    scan_sup_next = 8'd0;
+    for (i = 0; i < BUF_DEPTH; i = i + 1) begin
+      scan_cmp_row  = ent_row_reg[i];
+      scan_cmp_lane = ent_lane_reg[i];
+      if ((i[PTR_W-1:0] == tail_reg) && !ent_valid_reg[i]) begin
+        scan_cmp_row  = s_push_row;
+        scan_cmp_lane = s_push_lane;
+      end
+      if (ent_valid_next[i] && (scan_cmp_row == scan_row_d1_reg)) begin
+        scan_sup_next = scan_sup_next | (8'd1 << scan_cmp_lane);
+      end
+    end
+    if (s_next_valid && (s_next_row == scan_row_d1_reg)) begin
+      scan_sup_next = scan_sup_next | (8'd1 << s_next_lane);
+    end
+  end
+
+  always @(posedge clk) begin
+    scan_sup_reg <= scan_sup_next;
+  end
+
   // find a buffered arm for the same QPN
   // The head may be read out in this cycle, so a repeat arm for it is
   // appended behind instead of merged.
@@ -186,8 +248,7 @@ module bsr_timer_bank #(
     match_any   = 1'b0;
     match_index = {PTR_W{1'b0}};
     for (i = 0; i < BUF_DEPTH; i = i + 1) begin
-      if (ent_valid_reg[i] && (i[PTR_W-1:0] != head_reg) && (ent_row_reg[i] == s_push_row) &&
-          (ent_lane_reg[i] == s_push_lane)) begin
+      if (ent_valid_reg[i] && (i[PTR_W-1:0] != head_reg) && match_reg[i]) begin
         match_any   = 1'b1;
         match_index = i[PTR_W-1:0];
       end
