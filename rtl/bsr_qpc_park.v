@@ -199,19 +199,24 @@ module bsr_qpc_park #(
   assign list_empty = empty;
 
   // item banks
-  wire [`BSR_CI_W-1:0] bank_data[0:1];
+  // A parked item has come from the wire or from the park, so its slot field
+  // is always zero. The banks leave the field out, because synthesis removes
+  // a macro column that holds only those bits.
+  localparam STORE_W = `BSR_CI_W - `BSR_SLOT_W;
+
+  wire [STORE_W-1:0] bank_data[0:1];
   reg [1:0] bank_read;
   reg [LOCAL_W-1:0] read_local;
 
   bsr_ram_1r1w #(
       .DEPTH(BANK_DEPTH),
-      .WIDTH(`BSR_CI_W)
+      .WIDTH(STORE_W)
   ) u_bank_net (
       .clk(clk),
       .rst(rst),
       .wr_en(net_append),
       .wr_addr(alloc_local[0]),
-      .wr_data(net_append_item),
+      .wr_data(net_append_item[STORE_W-1:0]),
       .rd_en(bank_read[0]),
       .rd_addr(read_local),
       .rd_data(bank_data[0])
@@ -219,17 +224,19 @@ module bsr_qpc_park #(
 
   bsr_ram_1r1w #(
       .DEPTH(BANK_DEPTH),
-      .WIDTH(`BSR_CI_W)
+      .WIDTH(STORE_W)
   ) u_bank_local (
       .clk(clk),
       .rst(rst),
       .wr_en(local_append),
       .wr_addr(alloc_local[1]),
-      .wr_data(local_append_item),
+      .wr_data(local_append_item[STORE_W-1:0]),
       .rd_en(bank_read[1]),
       .rd_addr(read_local),
       .rd_data(bank_data[1])
   );
+
+  wire unused_slot = &{1'b0, net_append_item[`BSR_CI_SLOT], local_append_item[`BSR_CI_SLOT]};
 
   // replay entry choice
   reg current_valid_reg;
@@ -311,7 +318,7 @@ module bsr_qpc_park #(
   assign pop_valid = pop;
   assign pop_entry = current_reg;
   assign replay_valid = staged_valid_reg;
-  assign replay_item = bank_data[staged_bank_reg];
+  assign replay_item = {{`BSR_SLOT_W{1'b0}}, bank_data[staged_bank_reg]};
   assign replay_entry = staged_entry_reg;
   assign replay_way = staged_way_reg;
 
