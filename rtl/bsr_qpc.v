@@ -402,6 +402,15 @@ module bsr_qpc #(
       .commit_way(victim_way)
   );
 
+  // register the context base
+  // The base reaches two adders, so a copy is kept here to start them from a
+  // register instead of an input port.
+  reg [`BSR_ADDR_W-1:0] ctx_base_reg;
+
+  always @(posedge clk) begin
+    ctx_base_reg <= cfg_ctx_base;
+  end
+
   bsr_qpc_fill #(
       .SETS (SETS),
       .WAYS (WAYS),
@@ -411,7 +420,7 @@ module bsr_qpc #(
   ) u_fill (
       .clk(clk),
       .rst(rst),
-      .cfg_ctx_base(cfg_ctx_base),
+      .cfg_ctx_base(ctx_base_reg),
       .entry_valid(entry_valid),
       .entry_qpn(entry_qpn),
       .entry_phase(entry_phase),
@@ -463,7 +472,7 @@ module bsr_qpc #(
   ) u_wb (
       .clk(clk),
       .rst(rst),
-      .cfg_ctx_base(cfg_ctx_base),
+      .cfg_ctx_base(ctx_base_reg),
       .job_valid(victim_commit && victim_gather),
       .job_entry(victim_entry),
       .job_slot(victim_slot),
