@@ -93,6 +93,15 @@ module bsr_qpc_wb #(
   reg [ROW_W-1:0] finish_row;
   reg [WSEQ_W-1:0] distance;
 
+  // completed write number, a cycle late
+  // A row then finishes a cycle later, which is safe because the number
+  // only grows. It starts the row compares from a register.
+  reg [WSEQ_W-1:0] done_seq_reg;
+
+  always @(posedge clk) begin
+    done_seq_reg <= s_wr_done_seq;
+  end
+
   always @(*) begin
     free_row   = {ROW_W{1'b0}};
     queued_row = {ROW_W{1'b0}};
@@ -108,7 +117,7 @@ module bsr_qpc_wb #(
 
     // a row is done once the completed number has passed its last write
     for (r = 0; r < ROWS; r = r + 1) begin
-      distance = s_wr_done_seq - seq_reg[r];
+      distance = done_seq_reg - seq_reg[r];
       passed[r] = (distance != {WSEQ_W{1'b0}}) && !distance[WSEQ_W-1];
       finishing[r] = busy_reg[r] && issued_reg[r] && passed[r];
     end
@@ -288,7 +297,7 @@ module bsr_qpc_wb #(
 
     // Finish a discarded row on the next cycle, with no write of its own
     if (discard_done) begin
-      seq_reg[row_reg] <= s_wr_done_seq - 1'b1;
+      seq_reg[row_reg] <= done_seq_reg - 1'b1;
     end
   end
 
