@@ -512,6 +512,33 @@ module bsr_qpc #(
   );
 
 
+  // register the event counts
+  // The counter pulses leave from registers, so they reach the counters a
+  // cycle after the event.
+  reg stat_miss_reg;
+  reg stat_refused_reg;
+  reg stat_drop_reg;
+  reg stat_evict_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      stat_miss_reg <= 1'b0;
+      stat_refused_reg <= 1'b0;
+      stat_drop_reg <= 1'b0;
+      stat_evict_reg <= 1'b0;
+    end else begin
+      stat_miss_reg <= wait_stat_miss;
+      stat_refused_reg <= wait_stat_refused;
+      stat_drop_reg <= wait_stat_drop;
+      stat_evict_reg <= victim_commit && victim_gather;
+    end
+  end
+
+  assign stat_miss = stat_miss_reg;
+  assign stat_refused = stat_refused_reg;
+  assign stat_drop = stat_drop_reg;
+  assign stat_evict = stat_evict_reg;
+
   assign m_rd_req_valid = rd_req_valid && !rst;
   assign m_fill_valid = fill_valid && !rst;
   assign m_wb_valid = wb_valid && !rst;
@@ -519,9 +546,6 @@ module bsr_qpc #(
   assign m_event_valid = event_valid && !rst;
   assign m_rel_valid = rel_valid && !rst;
   assign m_back_valid = back_valid && !rst;
-  assign stat_miss = wait_stat_miss && !rst;
-  assign stat_refused = wait_stat_refused && !rst;
-  assign stat_drop = wait_stat_drop && !rst;
 
   // write errors are matched by tag
   wire unused_seq = &{1'b0, s_wr_err_seq};
@@ -531,7 +555,6 @@ module bsr_qpc #(
   assign m_wr_req_ring = {`BSR_BUF_AW{1'b0}};
   assign m_wr_req_handle = {`BSR_HANDLE_W{1'b0}};
   assign m_wr_req_release = 1'b0;
-  assign stat_evict = victim_commit && victim_gather && !rst;
 
   // owner queues in owner order: tx, rx, comp, cc, cq
   wire [OWNERS-1:0] queue_valid;
