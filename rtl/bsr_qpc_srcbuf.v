@@ -129,9 +129,12 @@ module bsr_qpc_srcbuf #(
     end
   end
 
-  // store accepted items
+  // store the input word in the free entry
+  // The entry at the write pointer is free whenever the buffer is not full,
+  // so it takes the input word in every such cycle. Its write enable then
+  // leaves out the input valid, which arrives late.
   always @(posedge clk) begin
-    if (push) begin
+    if (count_reg != FULL_COUNT) begin
       mem_reg[wr_ptr_reg] <= s_data;
     end
   end
