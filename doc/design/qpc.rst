@@ -86,6 +86,8 @@ Parameters
      - pin counter width
 
 ``cfg_ctx_base`` must be 256-byte aligned. Its low eight bits are ignored.
+The cache registers it once, so a new value takes effect one cycle after it
+appears at the input.
 
 Ports
 -----
@@ -148,7 +150,7 @@ Ports
      - context error events (type ``BSR_EQE_CTX_ERROR``) to ``bsr_cq``
    * - ``stat_miss``, ``stat_evict``, ``stat_refused``, ``stat_drop``
      - 1 each
-     - statistics pulses
+     - statistics pulses, registered, one cycle after the event
 
 Lookup pipeline
 ---------------
@@ -207,8 +209,9 @@ item parked in one cycle is linked behind the items parked before it, the
 network item ahead of the local item, so each list is in arrival order
 across both ports.
 
-Parked items sit in two 1R1W banks of ``PARK / 2`` items of ``BSR_CI_W``
-bits. The network lane parks into bank 0 and the local lane into bank 1, so
+Parked items sit in two 1R1W banks of ``PARK / 2`` items of ``BSR_CI_W -
+BSR_SLOT_W`` bits. A parked item comes from the wire or from the park, so its
+slot field is always zero and is not stored. The network lane parks into bank 0 and the local lane into bank 1, so
 each bank takes one write per cycle. List heads, tails, counts and links are
 flops. An entry replays when its context is installed and no receive-WQE wait
 is open on it. The replay reads one item per cycle and enters the local lane
@@ -388,7 +391,9 @@ engine gathers the five writable slices when every owner raises
 requests (three in the 512-bit build, two in the 1,024-bit build). Bytes 97
 to 99 are written as zero. The fill of the new QPN into that slot waits for
 the gather, and a fill of the evicted QPN waits until ``s_wr_done_seq`` has
-passed the last write of its writeback.
+passed the last write of its writeback. The rows compare a copy of
+``s_wr_done_seq`` taken one cycle earlier, so a row finishes one cycle after
+the write completes.
 
 A writeback row can also be a discard, which the LOAD of a QP cached in RESET
 asks for. It gathers the slot like any row, so that the owners let go of it,
