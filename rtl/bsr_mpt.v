@@ -71,21 +71,6 @@ module bsr_mpt (
   localparam [2:0] INV_WRITES = 3'd5;
   localparam [2:0] INV_SWEEP = 3'd6;
 
-  // The logic runs on a registered copy of rst, which keeps the reset port
-  // off its long paths. The ports stay quiet in the cycle rst rises, before
-  // the copy follows it, and for as long as the copy holds the logic in reset.
-  // The ports and the check ports' hold take their own copy, because the
-  // tree of the logic's copy is too slow for them.
-  reg rst_reg;
-  (* keep *) reg rst_port_reg;
-
-  always @(posedge clk) begin
-    rst_reg <= rst;
-    rst_port_reg <= rst;
-  end
-
-  wire port_quiet = rst || rst_port_reg;
-
   reg [2:0] inv_state_reg;
   reg [2:0] inv_state_next;
   reg [`BSR_KEY_W-1:0] inv_key_reg;
@@ -104,11 +89,11 @@ module bsr_mpt (
   wire inv_table = (inv_state_reg == INV_READ) || (inv_state_reg == INV_CLEAR);
   wire tw_fire = s_tw_valid && s_tw_ready;
   wire tw_is_mr = s_tw_data[`BSR_TW_TABLE] == `BSR_TBL_MR;
-  wire port_hold = s_tw_valid || inv_table || rst_port_reg;
+  wire port_hold = s_tw_valid || inv_table;
   wire [15:0] tw_index_field = s_tw_data[`BSR_TW_INDEX];
   wire [MR_W-1:0] tw_index = tw_index_field[MR_W-1:0];
 
-  assign s_tw_ready = !port_quiet && !inv_table;
+  assign s_tw_ready = !rst && !inv_table;
 
   // clear the entry only when the key names it
   wire [MR_W-1:0] inv_index = inv_key_reg[8+:MR_W];
@@ -126,7 +111,7 @@ module bsr_mpt (
   reg [1:0] rd_valid_bit_reg;
 
   always @(posedge clk) begin
-    if (rst_reg) begin
+    if (rst) begin
       mr_valid_reg <= {`BSR_NUM_MR{1'b0}};
     end else if (table_write) begin
       mr_valid_reg[write_index] <= !inv_clear && write_data[`BSR_MRE_VALID];
@@ -151,7 +136,7 @@ module bsr_mpt (
           .WIDTH(ENTRY_W)
       ) u_copy (
           .clk(clk),
-          .rst(rst_reg),
+          .rst(rst),
           .en(table_write || table_rd[port] || inv_read),
           .wr_en(table_write),
           .addr(table_write ? write_index : read_index),
@@ -174,11 +159,6 @@ module bsr_mpt (
   wire [2*SLOT_W-1:0] fetch_slot;
   wire purge_valid = inv_state_reg == INV_PURGE;
   wire [1:0] purge_busy;
-  wire [1:0] port_mchk_ready;
-  wire [1:0] port_mres_valid;
-
-  assign s_mchk_ready = port_quiet ? 2'b00 : port_mchk_ready;
-  assign m_mres_valid = port_quiet ? 2'b00 : port_mres_valid;
 
   generate
     for (port = 0; port < 2; port = port + 1) begin : g_port
@@ -187,9 +167,9 @@ module bsr_mpt (
           .SLOT_W(SLOT_W)
       ) u_port (
           .clk(clk),
-          .rst(rst_reg),
+          .rst(rst),
           .s_mchk_valid(s_mchk_valid[port]),
-          .s_mchk_ready(port_mchk_ready[port]),
+          .s_mchk_ready(s_mchk_ready[port]),
           .s_mchk_key(s_mchk_key[port*`BSR_KEY_W+:`BSR_KEY_W]),
           .s_mchk_pd(s_mchk_pd[port*`BSR_PD_W+:`BSR_PD_W]),
           .s_mchk_access(s_mchk_access[port*`BSR_ACC_W+:`BSR_ACC_W]),
@@ -197,7 +177,7 @@ module bsr_mpt (
           .s_mchk_len(s_mchk_len[port*`BSR_LEN_W+:`BSR_LEN_W]),
           .s_mchk_qpn(s_mchk_qpn[port*`BSR_QPN_W+:`BSR_QPN_W]),
           .s_mchk_tag(s_mchk_tag[port*8+:8]),
-          .m_mres_valid(port_mres_valid[port]),
+          .m_mres_valid(m_mres_valid[port]),
           .m_mres_ready(m_mres_ready[port]),
           .m_mres_status(m_mres_status[port*`BSR_MCHK_W+:`BSR_MCHK_W]),
           .m_mres_iova(m_mres_iova[port*ADDR_W+:ADDR_W]),
@@ -237,7 +217,7 @@ module bsr_mpt (
       .N(2)
   ) u_fetch_arb (
       .clk(clk),
-      .rst(rst_reg),
+      .rst(rst),
       .req(fetch_valid),
       .accept(fetch_take),
       .grant(fetch_grant)
@@ -246,7 +226,7 @@ module bsr_mpt (
   assign fetch_ready = rd_free ? fetch_grant : 2'b00;
 
   always @(posedge clk) begin
-    if (rst_reg) begin
+    if (rst) begin
       rd_valid_reg <= 1'b0;
     end else if (rd_free) begin
       rd_valid_reg <= |fetch_valid;
@@ -262,7 +242,7 @@ module bsr_mpt (
     end
   end
 
-  assign m_rd_req_valid = rd_valid_reg && !port_quiet;
+  assign m_rd_req_valid = rd_valid_reg && !rst;
   assign m_rd_req_addr  = rd_addr_reg;
   assign m_rd_req_len   = LIST_ENTRY_BYTES;
   assign m_rd_req_tag   = rd_tag_reg;
@@ -277,8 +257,8 @@ module bsr_mpt (
   wire writes_done = !seq_gap[SEQ_W-1];
   wire keyinv_fire = s_keyinv_valid && s_keyinv_ready;
 
-  assign s_keyinv_ready = !port_quiet && (inv_state_reg == INV_IDLE);
-  assign m_keyinv_done  = keyinv_done_reg && !port_quiet;
+  assign s_keyinv_ready = !rst && (inv_state_reg == INV_IDLE);
+  assign m_keyinv_done  = keyinv_done_reg && !rst;
 
   always @(*) begin
     inv_state_next = inv_state_reg;
@@ -319,7 +299,7 @@ module bsr_mpt (
   end
 
   always @(posedge clk) begin
-    if (rst_reg) begin
+    if (rst) begin
       inv_state_reg <= INV_IDLE;
       epoch_reg <= 1'b0;
       keyinv_done_reg <= 1'b0;

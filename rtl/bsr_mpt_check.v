@@ -161,14 +161,8 @@ module bsr_mpt_check (
   wire [17:0] iova1_carry_2 = {1'b0, off1_2[15:0], 1'b1} + {1'b0, s2_e_base_reg[31:16], 1'b1};
   wire [16:0] iova2_2 = {1'b0, off2_2[15:0]} + {1'b0, s2_e_base_reg[47:32]};
   wire [17:0] iova2_carry_2 = {1'b0, off2_2[15:0], 1'b1} + {1'b0, s2_e_base_reg[47:32], 1'b1};
-
-  // Sum the top limb for both borrows in and pick the sum in the next stage.
-  // Picked in this stage, synthesis shares one adder behind the borrow chain.
-  wire [15:0] iova3_plain_2 = s2_off3_reg[15:0] + s2_e_base_reg[63:48];
-  wire [15:0] iova3_borrow_2 = s2_off3_borrow_reg[15:0] + s2_e_base_reg[63:48];
-  wire [16:0] iova3_plain_carry_2 = {s2_off3_reg[15:0], 1'b1} + {s2_e_base_reg[63:48], 1'b1};
-  wire [16:0] iova3_borrow_carry_2 = {s2_off3_borrow_reg[15:0], 1'b1} +
-      {s2_e_base_reg[63:48], 1'b1};
+  wire [15:0] iova3_2 = off3_2[15:0] + s2_e_base_reg[63:48];
+  wire [16:0] iova3_carry_2 = {off3_2[15:0], 1'b1} + {s2_e_base_reg[63:48], 1'b1};
 
   wire [16:0] pos0_2 = {1'b0, s2_off0_reg[15:0]} + {1'b0, s2_first_off_reg[15:0]};
   wire [16:0] pos1_2 = {1'b0, off1_2[15:0]} + {12'd0, s2_first_off_reg[20:16]};
@@ -198,11 +192,8 @@ module bsr_mpt_check (
   reg [16:0] s3_iova1_carry_reg;
   reg [16:0] s3_iova2_reg;
   reg [16:0] s3_iova2_carry_reg;
-  reg s3_iova3_borrow_reg;
-  reg [15:0] s3_iova3_plain_reg;
-  reg [15:0] s3_iova3_plain_carry_reg;
-  reg [15:0] s3_iova3_borrow_sum_reg;
-  reg [15:0] s3_iova3_borrow_carry_reg;
+  reg [15:0] s3_iova3_reg;
+  reg [15:0] s3_iova3_carry_reg;
   reg [16:0] s3_pos0_reg;
   reg [16:0] s3_pos1_reg;
   reg [16:0] s3_pos1_carry_reg;
@@ -241,11 +232,8 @@ module bsr_mpt_check (
     s3_iova1_carry_reg <= iova1_carry_2[17:1];
     s3_iova2_reg <= iova2_2;
     s3_iova2_carry_reg <= iova2_carry_2[17:1];
-    s3_iova3_borrow_reg <= off2_2[16];
-    s3_iova3_plain_reg <= iova3_plain_2;
-    s3_iova3_plain_carry_reg <= iova3_plain_carry_2[16:1];
-    s3_iova3_borrow_sum_reg <= iova3_borrow_2;
-    s3_iova3_borrow_carry_reg <= iova3_borrow_carry_2[16:1];
+    s3_iova3_reg <= iova3_2;
+    s3_iova3_carry_reg <= iova3_carry_2[16:1];
     s3_pos0_reg <= pos0_2;
     s3_pos1_reg <= pos1_2;
     s3_pos1_carry_reg <= pos1_carry_2[17:1];
@@ -267,10 +255,7 @@ module bsr_mpt_check (
 
   wire [16:0] iova1_3 = s3_iova0_reg[16] ? s3_iova1_carry_reg : s3_iova1_reg;
   wire [16:0] iova2_3 = iova1_3[16] ? s3_iova2_carry_reg : s3_iova2_reg;
-  wire [15:0] iova3_sum_3 = s3_iova3_borrow_reg ? s3_iova3_borrow_sum_reg : s3_iova3_plain_reg;
-  wire [15:0] iova3_carry_3 = s3_iova3_borrow_reg ? s3_iova3_borrow_carry_reg :
-      s3_iova3_plain_carry_reg;
-  wire [15:0] iova3_3 = iova2_3[16] ? iova3_carry_3 : iova3_sum_3;
+  wire [15:0] iova3_3 = iova2_3[16] ? s3_iova3_carry_reg : s3_iova3_reg;
 
   wire [16:0] pos1_3 = s3_pos0_reg[16] ? s3_pos1_carry_reg : s3_pos1_reg;
   wire pos_carry_3 = pos1_3[16];
@@ -335,7 +320,7 @@ module bsr_mpt_check (
   end
 
   wire unused_carry_ok = &{1'b0, end1_carry_2[0], iova1_carry_2[0], iova2_carry_2[0],
-      iova3_plain_carry_2[0], iova3_borrow_carry_2[0], pos1_carry_2[0], 1'b0};
+      iova3_carry_2[0], pos1_carry_2[0], 1'b0};
 
   // stage 4: bounds verdict, page index and page room
   wire bounds_bad_4 = s4_below_reg || s4_end_above_reg;

@@ -309,7 +309,7 @@ module bsr_mpt_pool #(
     end
   end
 
-  assign m_mres_valid = out_valid_reg;
+  assign m_mres_valid = out_valid_reg && !rst;
   assign m_mres_status = out_status_reg;
   assign m_mres_iova = out_iova_reg;
   assign m_mres_page_left = out_page_left_reg;

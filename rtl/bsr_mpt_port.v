@@ -67,7 +67,7 @@ module bsr_mpt_port #(
   wire result_taken = m_mres_valid && m_mres_ready;
   wire result_epoch;
 
-  assign s_mchk_ready = !hold && (in_flight < CAPACITY);
+  assign s_mchk_ready = !rst && !hold && (in_flight < CAPACITY);
   assign table_rd = accept;
   assign table_rd_index = s_mchk_key[8+:MR_W];
 

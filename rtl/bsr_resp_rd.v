@@ -148,46 +148,6 @@ module bsr_resp_rd #(
   localparam [1:0] EV_ERR = 2'd2;
   localparam [1:0] EV_END = 2'd3;
 
-  // The logic runs on a registered copy of rst, which keeps the reset port
-  // off its long paths. The ports stay quiet in the cycle rst rises, before
-  // the copy follows it, and for as long as the copy holds the logic in reset.
-  // The ports take their own copy, because the tree of the logic's copy is
-  // too slow for them.
-  reg rst_reg;
-  (* keep *) reg rst_port_reg;
-
-  always @(posedge clk) begin
-    rst_reg <= rst;
-    rst_port_reg <= rst;
-  end
-
-  wire port_quiet = rst || rst_port_reg;
-
-  // quiet the handshakes in reset
-  wire s_fill_ready_inner;
-  wire s_wb_ready_inner;
-  wire m_pin_valid_inner;
-  wire m_qperr_valid_inner;
-  wire m_mchk_valid_inner;
-  wire s_mres_ready_inner;
-  wire m_pay_rd_req_valid_inner;
-  wire m_ring_rd_req_valid_inner;
-  wire m_wr_req_valid_inner;
-  wire s_ring_wr_err_ready_inner;
-  wire m_td_valid_inner;
-
-  assign s_fill_ready = s_fill_ready_inner && !port_quiet;
-  assign s_wb_ready = s_wb_ready_inner && !port_quiet;
-  assign m_pin_valid = m_pin_valid_inner && !port_quiet;
-  assign m_qperr_valid = m_qperr_valid_inner && !port_quiet;
-  assign m_mchk_valid = m_mchk_valid_inner && !port_quiet;
-  assign s_mres_ready = s_mres_ready_inner && !port_quiet;
-  assign m_pay_rd_req_valid = m_pay_rd_req_valid_inner && !port_quiet;
-  assign m_ring_rd_req_valid = m_ring_rd_req_valid_inner && !port_quiet;
-  assign m_wr_req_valid = m_wr_req_valid_inner && !port_quiet;
-  assign s_ring_wr_err_ready = s_ring_wr_err_ready_inner && !port_quiet;
-  assign m_td_valid = m_td_valid_inner && !port_quiet;
-
   // write number to slot and request table
   wire [SLOT_W-1:0] err_slot;
   wire [PSN_W-1:0] err_psn;
@@ -200,7 +160,7 @@ module bsr_resp_rd #(
       .WIDTH(SLOT_W + PSN_W + MSN_W)
   ) u_seq_table (
       .clk(clk),
-      .rst(rst_reg),
+      .rst(rst),
       .wr_en(s_wnote_valid),
       .wr_addr(s_wnote_seq[SEQ_TABLE_LOG2-1:0]),
       .wr_data({s_wnote_slot, s_wnote_psn, s_wnote_msn}),
@@ -210,24 +170,12 @@ module bsr_resp_rd #(
   );
 
   always @(posedge clk) begin
-    if (rst_reg) begin
+    if (rst) begin
       err_pend_reg <= 1'b0;
     end else if (err_take) begin
       err_pend_reg <= 1'b0;
     end else if (s_wr_err_valid) begin
       err_pend_reg <= 1'b1;
-    end
-  end
-
-  // A done number one cycle old only holds fences and waits back a cycle
-  // longer, and it keeps the port off the wide compares behind it.
-  reg [SEQ_W-1:0] done_seq_reg;
-
-  always @(posedge clk) begin
-    if (rst_reg) begin
-      done_seq_reg <= {SEQ_W{1'b0}};
-    end else begin
-      done_seq_reg <= s_wr_done_seq;
     end
   end
 
@@ -240,7 +188,7 @@ module bsr_resp_rd #(
   wire fence_quiet = fence_head[SLOT_W+SEQ_W];
   wire [SLOT_W-1:0] fence_slot = fence_head[SLOT_W+SEQ_W-1:SEQ_W];
   wire [SEQ_W-1:0] fence_seq = fence_head[SEQ_W-1:0];
-  wire [SEQ_W-1:0] fence_gap = done_seq_reg - fence_seq;
+  wire [SEQ_W-1:0] fence_gap = s_wr_done_seq - fence_seq;
   wire fence_due = fence_valid && fence_gap != {SEQ_W{1'b0}} && !fence_gap[SEQ_W-1];
 
   bsr_fifo_packed #(
@@ -249,7 +197,7 @@ module bsr_resp_rd #(
       .PACK (2)
   ) u_fence_queue (
       .clk(clk),
-      .rst(rst_reg),
+      .rst(rst),
       .s_valid(fence_push),
       .s_ready(),
       .s_data(fence_in),
@@ -277,7 +225,7 @@ module bsr_resp_rd #(
 
   // choose the next event
   wire maint_busy = s_fill_valid || s_wb_valid;
-  wire admit_open = room && !maint_busy && !rst_reg;
+  wire admit_open = room && !maint_busy && !rst;
   assign err_take = admit_open && err_pend_reg && s_wr_err_valid;
   wire rsp_offered = s_rsp_valid && pool_room;
 
@@ -291,7 +239,7 @@ module bsr_resp_rd #(
   wire take_rsp = admit_open && !err_take && !fence_take && !jend_valid && rsp_offered;
 
   always @(posedge clk) begin
-    if (rst_reg || take_leave) begin
+    if (rst || take_leave) begin
       yield_count_reg <= {YIELD_W{1'b0}};
     end else if (admit_open && !err_take && fence_due && fence_yield) begin
       yield_count_reg <= yield_count_reg + 1'b1;
@@ -300,13 +248,13 @@ module bsr_resp_rd #(
 
   wire admit = err_take || take_leave || take_end || take_rsp;
 
-  assign s_wr_err_ready = err_take && !port_quiet;
-  assign m_perr_valid = err_take && !port_quiet;
+  assign s_wr_err_ready = err_take;
+  assign m_perr_valid = err_take;
   assign m_perr_slot = err_slot;
   assign m_perr_seq = s_wr_err_seq;
   assign fence_ready = take_leave;
   assign jend_ready = take_end;
-  assign s_rsp_ready = take_rsp && !port_quiet;
+  assign s_rsp_ready = take_rsp;
 
   wire [1:0] s0_kind = err_take ? EV_ERR : take_leave ? EV_LEAVE : take_end ? EV_END : EV_RSP;
   wire [SLOT_W-1:0] s0_slot = err_take ? err_slot : take_leave ? fence_slot : take_end ?
@@ -375,15 +323,15 @@ module bsr_resp_rd #(
       .SLICE_W(SLICE_W)
   ) u_maint (
       .clk(clk),
-      .rst(rst_reg),
+      .rst(rst),
       .pipe_empty(pipe_empty),
       .s_fill_valid(s_fill_valid),
-      .s_fill_ready(s_fill_ready_inner),
+      .s_fill_ready(s_fill_ready),
       .s_fill_slot(s_fill_slot),
       .fill_do(fill_do),
       .fill_done(),
       .s_wb_valid(s_wb_valid),
-      .s_wb_ready(s_wb_ready_inner),
+      .s_wb_ready(s_wb_ready),
       .s_wb_slot(s_wb_slot),
       .s_wb_data(s_wb_data),
       .wb_read(wb_read),
@@ -401,7 +349,7 @@ module bsr_resp_rd #(
       .WIDTH(WORD_W)
   ) u_slice_ram (
       .clk(clk),
-      .rst(rst_reg),
+      .rst(rst),
       .wr_en(ram_we),
       .wr_addr(ram_wslot),
       .wr_data(ram_wdata),
@@ -420,7 +368,7 @@ module bsr_resp_rd #(
       .WIDTH(CFG_W)
   ) u_cfg_ram (
       .clk(clk),
-      .rst(rst_reg),
+      .rst(rst),
       .en(fill_do || admit),
       .wr_en(fill_do),
       .addr(fill_do ? s_fill_slot : s0_slot),
@@ -435,7 +383,7 @@ module bsr_resp_rd #(
       {queue_next, slice_next} : s1_slice;
 
   always @(posedge clk) begin
-    if (rst_reg) begin
+    if (rst) begin
       s1_valid_reg <= 1'b0;
       s2_valid_reg <= 1'b0;
       wr_valid_reg <= 1'b0;
@@ -581,7 +529,7 @@ module bsr_resp_rd #(
       .IN_FLIGHT(IN_FLIGHT)
   ) u_out (
       .clk(clk),
-      .rst(rst_reg),
+      .rst(rst),
       .slot(s2_slot_reg),
       .qpn(s2_qpn_reg),
       .td_push(td_push),
@@ -595,13 +543,13 @@ module bsr_resp_rd #(
       .m_ack_valid(ack_valid),
       .m_ack_ready(ack_ready),
       .m_ack_data(ack_data),
-      .m_pin_valid(m_pin_valid_inner),
+      .m_pin_valid(m_pin_valid),
       .m_pin_ready(m_pin_ready),
       .m_pin_slot(m_pin_slot),
       .s_ring_qperr_valid(ring_qperr_valid),
       .s_ring_qperr_ready(ring_qperr_ready),
       .s_ring_qperr_qpn(ring_qperr_qpn),
-      .m_qperr_valid(m_qperr_valid_inner),
+      .m_qperr_valid(m_qperr_valid),
       .m_qperr_ready(m_qperr_ready),
       .m_qperr_qpn(m_qperr_qpn),
       .pay_nak_err(pay_nak_err),
@@ -621,7 +569,7 @@ module bsr_resp_rd #(
       .JOB_W(JOB_W)
   ) u_serve (
       .clk(clk),
-      .rst(rst_reg),
+      .rst(rst),
       .cfg_resp_base(cfg_resp_base),
       .s_alloc_valid(alloc),
       .s_alloc_kind(alloc_kind),
@@ -651,14 +599,14 @@ module bsr_resp_rd #(
       .s_werr_seq(s1_seq_reg),
       .s_msn_valid(msn_valid),
       .s_wr_next_seq(s_wr_next_seq),
-      .s_wr_done_seq(done_seq_reg),
+      .s_wr_done_seq(s_wr_done_seq),
       .m_jend_valid(jend_valid),
       .m_jend_ready(jend_ready),
       .m_jend_slot(jend_slot),
       .m_jend_qpn(jend_qpn),
       .m_jend_new(jend_new),
       .m_jend_err(jend_err),
-      .m_mchk_valid(m_mchk_valid_inner),
+      .m_mchk_valid(m_mchk_valid),
       .m_mchk_ready(m_mchk_ready),
       .m_mchk_key(m_mchk_key),
       .m_mchk_pd(m_mchk_pd),
@@ -668,17 +616,17 @@ module bsr_resp_rd #(
       .m_mchk_qpn(m_mchk_qpn),
       .m_mchk_tag(m_mchk_tag),
       .s_mres_valid(s_mres_valid),
-      .s_mres_ready(s_mres_ready_inner),
+      .s_mres_ready(s_mres_ready),
       .s_mres_status(s_mres_status),
       .s_mres_iova(s_mres_iova),
       .s_mres_page_left(s_mres_page_left),
       .s_mres_tag(s_mres_tag),
-      .m_pay_rd_req_valid(m_pay_rd_req_valid_inner),
+      .m_pay_rd_req_valid(m_pay_rd_req_valid),
       .m_pay_rd_req_ready(m_pay_rd_req_ready),
       .m_pay_rd_req_addr(m_pay_rd_req_addr),
       .m_pay_rd_req_len(m_pay_rd_req_len),
       .m_pay_rd_req_tag(m_pay_rd_req_tag),
-      .m_ring_rd_req_valid(m_ring_rd_req_valid_inner),
+      .m_ring_rd_req_valid(m_ring_rd_req_valid),
       .m_ring_rd_req_ready(m_ring_rd_req_ready),
       .m_ring_rd_req_addr(m_ring_rd_req_addr),
       .m_ring_rd_req_len(m_ring_rd_req_len),
@@ -689,19 +637,19 @@ module bsr_resp_rd #(
       .s_rd_tag(s_rd_tag),
       .s_rd_last(s_rd_last),
       .s_rd_err(s_rd_err),
-      .m_wr_req_valid(m_wr_req_valid_inner),
+      .m_wr_req_valid(m_wr_req_valid),
       .m_wr_req_ready(m_wr_req_ready),
       .m_wr_req_addr(m_wr_req_addr),
       .m_wr_req_len(m_wr_req_len),
       .m_wr_req_data(m_wr_req_data),
       .m_wr_req_tag(m_wr_req_tag),
       .s_ring_wr_err_valid(s_ring_wr_err_valid),
-      .s_ring_wr_err_ready(s_ring_wr_err_ready_inner),
+      .s_ring_wr_err_ready(s_ring_wr_err_ready),
       .s_ring_wr_err_tag(s_ring_wr_err_tag),
       .s_ack_valid(ack_valid),
       .s_ack_ready(ack_ready),
       .s_ack_data(ack_data),
-      .m_td_valid(m_td_valid_inner),
+      .m_td_valid(m_td_valid),
       .m_td_ready(m_td_ready),
       .m_td_data(m_td_data),
       .s_txbuf_rd_valid(s_txbuf_rd_valid),

@@ -185,17 +185,12 @@ module bsr_resp_rd_pay #(
   );
 
   // translation work, one entry per packet
-  localparam XQ_W = PKT_W + 1 + `BSR_ADDR_W + LEN_W + LEN_W + `BSR_KEY_W + `BSR_PD_W +
-      `BSR_ACC_W + `BSR_QPN_W;
+  localparam XQ_W = PKT_W + 1 + 1 + `BSR_ADDR_W + LEN_W + `BSR_KEY_W + `BSR_PD_W + `BSR_ACC_W +
+      `BSR_QPN_W;
   wire xq_valid;
   wire xq_ready;
   wire [XQ_W-1:0] xq_out;
   wire [$clog2(8+1)-1:0] xq_count;
-
-  // Queue the length of the first check with the entry, so that the check
-  // port starts at the queue.
-  wire [LEN_W-1:0] pkt_chunk0 = (s_pkt_kind == PK_ATOMIC) ? 13'd8 :
-      pkt_two ? {1'b0, to_boundary} : s_pkt_len;
 
   bsr_fifo #(
       .WIDTH(XQ_W),
@@ -207,10 +202,10 @@ module bsr_resp_rd_pay #(
       .s_ready(),
       .s_data({
         tail,
+        s_pkt_kind == PK_ATOMIC,
         pkt_two,
         s_pkt_va,
         s_pkt_len,
-        pkt_chunk0,
         s_pkt_key,
         s_pkt_pd,
         s_pkt_access,
@@ -225,30 +220,23 @@ module bsr_resp_rd_pay #(
   assign xlate_room = xq_count <= 8 - 2;
 
   wire [PKT_W-1:0] xq_pkt;
+  wire xq_atomic;
   wire xq_two;
   wire [`BSR_ADDR_W-1:0] xq_va;
   wire [LEN_W-1:0] xq_len;
-  wire [LEN_W-1:0] xq_chunk0;
   wire [`BSR_KEY_W-1:0] xq_key;
   wire [`BSR_PD_W-1:0] xq_pd;
   wire [`BSR_ACC_W-1:0] xq_access;
   wire [`BSR_QPN_W-1:0] xq_qpn;
 
-  assign {xq_pkt, xq_two, xq_va, xq_len, xq_chunk0, xq_key, xq_pd, xq_access, xq_qpn} = xq_out;
+  assign {xq_pkt, xq_atomic, xq_two, xq_va, xq_len, xq_key, xq_pd, xq_access, xq_qpn} = xq_out;
 
   // send one check per chunk
   reg xq_phase_reg;
-  reg [`BSR_ADDR_W-1:0] xq_va1_reg;
-  reg [LEN_W-1:0] xq_len1_reg;
+  wire [11:0] xq_first_len = 12'd0 - xq_va[11:0];
+  wire [LEN_W-1:0] xq_chunk0 = xq_two ? {1'b0, xq_first_len} : xq_len;
+  wire [`BSR_ADDR_W-1:0] xq_va1 = {xq_va[`BSR_ADDR_W-1:12] + 1'b1, 12'd0};
   wire xq_fire = xq_valid && m_mchk_ready;
-
-  // form the second chunk while the first waits
-  always @(posedge clk) begin
-    if (!xq_phase_reg) begin
-      xq_va1_reg  <= {xq_va[`BSR_ADDR_W-1:12] + 1'b1, 12'd0};
-      xq_len1_reg <= xq_len - xq_chunk0;
-    end
-  end
 
   assign xq_ready = xq_fire && (xq_phase_reg || !xq_two);
 
@@ -266,8 +254,9 @@ module bsr_resp_rd_pay #(
   assign m_mchk_key = xq_key;
   assign m_mchk_pd = xq_pd;
   assign m_mchk_access = xq_access;
-  assign m_mchk_va = xq_phase_reg ? xq_va1_reg : xq_va;
-  assign m_mchk_len = {{(`BSR_LEN_W - LEN_W) {1'b0}}, xq_phase_reg ? xq_len1_reg : xq_chunk0};
+  assign m_mchk_va = xq_phase_reg ? xq_va1 : xq_va;
+  assign m_mchk_len = xq_atomic ? 32'd8 : {{(`BSR_LEN_W - LEN_W) {1'b0}},
+                                           xq_phase_reg ? xq_len - xq_chunk0 : xq_chunk0};
   assign m_mchk_qpn = xq_qpn;
   assign m_mchk_tag = {1'b1, xq_pkt};
 

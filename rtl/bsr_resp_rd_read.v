@@ -123,19 +123,10 @@ module bsr_resp_rd_read #(
       pq_ring + {{(BUF_AW - LEN_W) {1'b0}}, pq_piece0} : pq_ring;
   wire rd_fire = pq_valid && tag_found && m_rd_req_ready;
 
-  // Form the address of the second piece while the first waits, so that the
-  // request port starts at a register.
-  reg [`BSR_ADDR_W-1:0] pq_iova1_reg;
-
-  always @(posedge clk) begin
-    if (!pq_second_reg) begin
-      pq_iova1_reg <= pq_iova + {{(`BSR_ADDR_W - LEN_W) {1'b0}}, pq_piece0};
-    end
-  end
-
   assign pq_ready = rd_fire && (pq_second_reg || pq_pieces == 2'd1);
   assign m_rd_req_valid = pq_valid && tag_found;
-  assign m_rd_req_addr = pq_second_reg ? pq_iova1_reg : pq_iova;
+  assign m_rd_req_addr = pq_second_reg ? pq_iova + {{(`BSR_ADDR_W - LEN_W) {1'b0}}, pq_piece0} :
+      pq_iova;
   assign m_rd_req_len = pq_second_reg ? pq_piece1 : pq_piece0;
   assign m_rd_req_tag = {1'b0, issue_tag};
 
