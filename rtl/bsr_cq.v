@@ -183,23 +183,18 @@ module bsr_cq #(
     end
   end
 
-  // Writes issued and not yet done, from the two write numbers. Both numbers
-  // are registered before the difference, which keeps the late input ports
-  // off the subtract. Pairing only needs the trend, so the two extra cycles
-  // are harmless.
-  reg [`BSR_WSEQ_W-1:0] next_seq_reg;
+  // Writes issued and not yet done, from the two write numbers. The compare
+  // is a cycle behind the difference, and pairing only needs the trend.
   reg [`BSR_WSEQ_W-1:0] level_reg;
   reg pair_on_reg;
 
   always @(posedge clk) begin
     if (rst_reg) begin
-      next_seq_reg <= {`BSR_WSEQ_W{1'b0}};
-      level_reg    <= {`BSR_WSEQ_W{1'b0}};
-      pair_on_reg  <= 1'b0;
+      level_reg   <= {`BSR_WSEQ_W{1'b0}};
+      pair_on_reg <= 1'b0;
     end else begin
-      next_seq_reg <= s_wr_next_seq;
-      level_reg    <= next_seq_reg - done_seq_reg;
-      pair_on_reg  <= level_reg >= PAIR_THRESHOLD;
+      level_reg   <= s_wr_next_seq - s_wr_done_seq;
+      pair_on_reg <= level_reg >= PAIR_THRESHOLD;
     end
   end
 
