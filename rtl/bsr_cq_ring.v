@@ -144,14 +144,14 @@ module bsr_cq_ring (
     end
   end
 
-  // Stage 1 and the table reads load in every cycle and are used only
-  // behind p1_valid_reg, which keeps the late take off their enables.
   always @(posedge clk) begin
-    p1_kind_reg <= p0_kind;
-    p1_cqn_reg <= p0_cqn;
-    p1_cr_reg <= s_cr_data;
-    p1_consumer_reg <= s_db_consumer;
-    p1_arm_reg <= s_db_arm;
+    if (take) begin
+      p1_kind_reg <= p0_kind;
+      p1_cqn_reg <= p0_cqn;
+      p1_cr_reg <= s_cr_data;
+      p1_consumer_reg <= s_db_consumer;
+      p1_arm_reg <= s_db_arm;
+    end
   end
 
   wire [CFG_W-1:0] cfg_rd;
@@ -169,7 +169,7 @@ module bsr_cq_ring (
   ) u_cfg (
       .clk(clk),
       .rst(rst),
-      .en(1'b1),
+      .en(take),
       .wr_en(take_tw),
       .addr(p0_cqn),
       .wr_data(tw_cfg),
@@ -185,7 +185,7 @@ module bsr_cq_ring (
       .wr_en(state_wr),
       .wr_addr(p1_cqn_reg),
       .wr_data(state_new),
-      .rd_en(1'b1),
+      .rd_en(take),
       .rd_addr(p0_cqn),
       .rd_data(state_rd)
   );
@@ -213,7 +213,9 @@ module bsr_cq_ring (
   reg [KNOWN_WORD_W-1:0] known_last_word_reg;
 
   always @(posedge clk) begin
-    known_rd_valid_reg <= known_word_valid_reg[known_rd_addr];
+    if (take) begin
+      known_rd_valid_reg <= known_word_valid_reg[known_rd_addr];
+    end
   end
 
   // take the word of the last write to the same address
@@ -233,7 +235,7 @@ module bsr_cq_ring (
       .wr_en(known_wr),
       .wr_addr(known_addr),
       .wr_data(known_word_new),
-      .rd_en(1'b1),
+      .rd_en(take),
       .rd_addr(known_rd_addr),
       .rd_data(known_rd)
   );
@@ -283,10 +285,6 @@ module bsr_cq_ring (
   reg [7:0] event_type_1;
   reg [EQN_W-1:0] event_eqn_1;
 
-  // The new state word is built whether or not it is written, so the late
-  // checks of the CQ only reach the write enable.
-  wire cq_live = p1_valid_reg && c_valid && !s_err;
-
   always @(*) begin
     known_wr = 1'b0;
     state_wr = 1'b0;
@@ -295,39 +293,42 @@ module bsr_cq_ring (
     event_1 = 1'b0;
     event_type_1 = `BSR_EQE_CQ_ERROR;
     event_eqn_1 = c_eqn;
-    case (p1_kind_reg)
-      ITEM_TW: begin
-        known_wr  = p1_valid_reg;
-        state_wr  = p1_valid_reg;
-        state_new = {STATE_W{1'b0}};
-      end
-      ITEM_ERR: begin
-        state_wr = p1_valid_reg;
-        state_new[ST_ERR] = 1'b1;
-        event_1 = cq_live;
-        event_eqn_1 = {EQN_W{1'b0}};
-      end
-      ITEM_DB: begin
-        state_wr = p1_valid_reg;
-        state_new[3+:IDX_W] = p1_consumer_reg;
-        state_new[ST_ARM_ANY] = s_arm_any || p1_arm_reg[0];
-        state_new[ST_ARM_SOL] = s_arm_sol || p1_arm_reg[1];
-      end
-      default: begin
-        state_wr = cq_live;
-        if (full) begin
+    if (p1_valid_reg) begin
+      case (p1_kind_reg)
+        ITEM_TW: begin
+          known_wr  = 1'b1;
+          state_wr  = 1'b1;
+          state_new = {STATE_W{1'b0}};
+        end
+        ITEM_ERR: begin
+          state_wr = 1'b1;
           state_new[ST_ERR] = 1'b1;
-          event_1 = cq_live;
-        end else begin
-          write_1 = cq_live;
-          state_new[3+IDX_W+:IDX_W] = s_producer + 1'b1;
-          if (fire) begin
-            state_new[ST_ARM_ANY] = 1'b0;
-            state_new[ST_ARM_SOL] = 1'b0;
+          event_1 = c_valid && !s_err;
+          event_eqn_1 = {EQN_W{1'b0}};
+        end
+        ITEM_DB: begin
+          state_wr = 1'b1;
+          state_new[3+:IDX_W] = p1_consumer_reg;
+          state_new[ST_ARM_ANY] = s_arm_any || p1_arm_reg[0];
+          state_new[ST_ARM_SOL] = s_arm_sol || p1_arm_reg[1];
+        end
+        default: begin
+          if (c_valid && !s_err && full) begin
+            state_wr = 1'b1;
+            state_new[ST_ERR] = 1'b1;
+            event_1 = 1'b1;
+          end else if (c_valid && !s_err) begin
+            state_wr = 1'b1;
+            write_1 = 1'b1;
+            state_new[3+IDX_W+:IDX_W] = s_producer + 1'b1;
+            if (fire) begin
+              state_new[ST_ARM_ANY] = 1'b0;
+              state_new[ST_ARM_SOL] = 1'b0;
+            end
           end
         end
-      end
-    endcase
+      endcase
+    end
   end
 
   always @(posedge clk) begin
