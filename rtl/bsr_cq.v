@@ -142,17 +142,6 @@ module bsr_cq #(
   localparam [`BSR_PKTLEN_W-1:0] EQE_LEN = `BSR_EQE_BYTES;
   localparam [`BSR_PKTLEN_W-1:0] MSIX_LEN = 4;
 
-  // The logic runs on a registered copy of rst, which keeps the reset port
-  // off its long paths. The ports stay quiet in the cycle rst rises, before
-  // the copy follows it, and for as long as the copy holds the logic in reset.
-  reg rst_reg;
-
-  always @(posedge clk) begin
-    rst_reg <= rst;
-  end
-
-  wire port_quiet = rst || rst_reg;
-
   // split table writes and doorbells by queue kind
   wire tw_cq = s_tw_data[`BSR_TW_TABLE] == `BSR_TBL_CQ;
   wire tw_eq = s_tw_data[`BSR_TW_TABLE] == `BSR_TBL_EQ;
@@ -161,7 +150,7 @@ module bsr_cq #(
   wire ring_tw_ready;
   wire eq_tw_ready;
 
-  assign s_tw_ready = !port_quiet && (tw_cq ? ring_tw_ready : (tw_eq ? eq_tw_ready : 1'b1));
+  assign s_tw_ready = tw_cq ? ring_tw_ready : (tw_eq ? eq_tw_ready : !rst);
 
   wire db_cq = s_db_data[`BSR_DB_KIND] == `BSR_DB_CQ;
   wire [15:0] db_target = s_db_data[`BSR_DB_TARGET];
@@ -169,14 +158,14 @@ module bsr_cq #(
   wire ring_db_ready;
   wire eq_db_ready;
 
-  assign s_db_ready = !port_quiet && (db_cq ? ring_db_ready : eq_db_ready);
+  assign s_db_ready = db_cq ? ring_db_ready : eq_db_ready;
 
   // A done number one cycle old only holds requests back a cycle longer, and
   // it keeps the port off the path into the CQ table read.
   reg [`BSR_WSEQ_W-1:0] done_seq_reg;
 
   always @(posedge clk) begin
-    if (rst_reg) begin
+    if (rst) begin
       done_seq_reg <= {`BSR_WSEQ_W{1'b0}};
     end else begin
       done_seq_reg <= s_wr_done_seq;
@@ -189,7 +178,7 @@ module bsr_cq #(
   reg pair_on_reg;
 
   always @(posedge clk) begin
-    if (rst_reg) begin
+    if (rst) begin
       level_reg   <= {`BSR_WSEQ_W{1'b0}};
       pair_on_reg <= 1'b0;
     end else begin
@@ -220,7 +209,7 @@ module bsr_cq #(
       .WAIT_SOURCES(5'b00011)
   ) u_in (
       .clk(clk),
-      .rst(rst_reg),
+      .rst(rst),
       .s_cr_valid({rflush_cr_valid, flush_cr_valid, s_cr_valid}),
       .s_cr_ready(cr_ready_all),
       .s_cr_data({rflush_cr_data, flush_cr_data, s_cr_data}),
@@ -233,7 +222,7 @@ module bsr_cq #(
       .m_empty(in_empty)
   );
 
-  assign s_cr_ready = port_quiet ? 3'b000 : cr_ready_all[2:0];
+  assign s_cr_ready = cr_ready_all[2:0];
   assign flush_cr_ready = cr_ready_all[3];
   assign rflush_cr_ready = cr_ready_all[4];
 
@@ -271,15 +260,11 @@ module bsr_cq #(
   assign in_ready = in_range ? range_room : in_go && (cr_ready || (in_responder && no_cqe));
 
   // placement errors wait for the receive requests that cover them
-  wire perr_ready;
-
-  assign s_perr_ready = perr_ready && !port_quiet;
-
   bsr_cq_perr u_perr (
       .clk(clk),
-      .rst(rst_reg),
+      .rst(rst),
       .s_perr_valid(s_perr_valid),
-      .s_perr_ready(perr_ready),
+      .s_perr_ready(s_perr_ready),
       .s_perr_slot(s_perr_slot),
       .s_perr_seq(s_perr_seq),
       .s_fill_valid(s_fill_valid),
@@ -314,7 +299,7 @@ module bsr_cq #(
 
   bsr_cq_ring u_ring (
       .clk(clk),
-      .rst(rst_reg),
+      .rst(rst),
       .pair_on(pair_on_reg),
       .s_tw_valid(s_tw_valid && tw_cq),
       .s_tw_ready(ring_tw_ready),
@@ -389,7 +374,7 @@ module bsr_cq #(
   assign cqe_ready  = wr_free && pick_cqe;
 
   always @(posedge clk) begin
-    if (rst_reg) begin
+    if (rst) begin
       wr_valid_reg <= 1'b0;
     end else if (wr_free) begin
       wr_valid_reg <= wr_load;
@@ -423,7 +408,7 @@ module bsr_cq #(
     end
   end
 
-  assign m_wr_req_valid = wr_valid_reg && !port_quiet;
+  assign m_wr_req_valid = wr_valid_reg && !rst;
   assign m_wr_req_addr = wr_addr_reg;
   assign m_wr_req_len = (wr_kind_reg == KIND_CQE) ? wr_length_reg :
       ((wr_kind_reg == KIND_EQE) ? EQE_LEN : MSIX_LEN);
@@ -435,7 +420,7 @@ module bsr_cq #(
   assign m_wr_req_tag = {6'd0, wr_kind_reg};
 
   always @(posedge clk) begin
-    if (rst_reg) begin
+    if (rst) begin
       stat_cqe  <= 1'b0;
       stat_eqe  <= 1'b0;
       stat_msix <= 1'b0;
@@ -455,7 +440,7 @@ module bsr_cq #(
       .WIDTH(MAP_W)
   ) u_owner_map (
       .clk(clk),
-      .rst(rst_reg),
+      .rst(rst),
       .wr_en(wr_fire),
       .wr_addr(s_wr_next_seq[MAP_AW-1:0]),
       .wr_data({wr_kind_reg, wr_number_reg}),
@@ -476,12 +461,12 @@ module bsr_cq #(
   wire misc_eq_err = err_state_reg == ERR_EQ;
   wire misc_ready;
 
-  assign s_wr_err_ready = !port_quiet && (err_state_reg == ERR_IDLE);
+  assign s_wr_err_ready = !rst && (err_state_reg == ERR_IDLE);
   assign cqerr_valid = err_state_reg == ERR_CQ;
   assign cqerr_cqn = err_number_reg;
 
   always @(posedge clk) begin
-    if (rst_reg) begin
+    if (rst) begin
       err_state_reg <= ERR_IDLE;
     end else begin
       case (err_state_reg)
@@ -525,49 +510,22 @@ module bsr_cq #(
   wire [QPN_W-1:0] qerr_qpn;
   wire qerr_take;
 
-  // A requester QP error goes to the queue in the cycle it arrives, or waits
-  // in the hold register while a responder error or a full queue keeps it
-  // out. Ready then depends on the hold register alone, because the
-  // responder error comes from deep in the wait queues.
-  reg qperr_hold_valid_reg;
-  reg [QPN_W-1:0] qperr_hold_qpn_reg;
-  wire qperr_accept = s_qperr_valid && !qperr_hold_valid_reg;
-  wire qerr_push = resp_error_push || qperr_hold_valid_reg || qperr_accept;
-  wire qperr_queued = qerr_room && !resp_error_push;
-
   bsr_fifo #(
       .WIDTH(QPN_W),
       .DEPTH(4)
   ) u_qerr (
       .clk(clk),
-      .rst(rst_reg),
-      .s_valid(qerr_push),
+      .rst(rst),
+      .s_valid(resp_error_push || (s_qperr_valid && s_qperr_ready)),
       .s_ready(qerr_room),
-      .s_data(resp_error_push ? in_wire_qpn[QPN_W-1:0] :
-               (qperr_hold_valid_reg ? qperr_hold_qpn_reg : s_qperr_qpn)),
+      .s_data(resp_error_push ? in_wire_qpn[QPN_W-1:0] : s_qperr_qpn),
       .m_valid(qerr_valid),
       .m_ready(qerr_take),
       .m_data(qerr_qpn),
       .count(qerr_count)
   );
 
-  assign s_qperr_ready = !port_quiet && !qperr_hold_valid_reg;
-
-  always @(posedge clk) begin
-    if (rst_reg) begin
-      qperr_hold_valid_reg <= 1'b0;
-    end else if (qperr_hold_valid_reg) begin
-      qperr_hold_valid_reg <= !qperr_queued;
-    end else begin
-      qperr_hold_valid_reg <= qperr_accept && !qperr_queued;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (qperr_accept) begin
-      qperr_hold_qpn_reg <= s_qperr_qpn;
-    end
-  end
+  assign s_qperr_ready = !rst && qerr_room && !resp_error_push;
 
   // QP errors: an event and a state change, each taken on its own
   reg qperr_event_reg;
@@ -582,14 +540,14 @@ module bsr_cq #(
       s_srq_limit_valid;
   wire srq_event_ready = misc_srq && misc_ready;
 
-  assign qerr_take = !rst_reg && !qperr_event_reg && !qperr_cmd_reg && qerr_valid;
-  assign m_qperr_valid = qperr_cmd_reg && !port_quiet;
+  assign qerr_take = !rst && !qperr_event_reg && !qperr_cmd_reg && qerr_valid;
+  assign m_qperr_valid = qperr_cmd_reg && !rst;
   assign m_qperr_qpn = qperr_qpn_reg;
-  assign s_event_ready = !port_quiet && misc_ext && misc_ready;
-  assign s_srq_limit_ready = !port_quiet && misc_limit && misc_ready;
+  assign s_event_ready = misc_ext && misc_ready;
+  assign s_srq_limit_ready = misc_limit && misc_ready;
 
   always @(posedge clk) begin
-    if (rst_reg) begin
+    if (rst) begin
       qperr_event_reg <= 1'b0;
       qperr_cmd_reg   <= 1'b0;
     end else if (qerr_take) begin
@@ -636,7 +594,7 @@ module bsr_cq #(
   // event queues and interrupts
   bsr_cq_eq u_eq (
       .clk(clk),
-      .rst(rst_reg),
+      .rst(rst),
       .s_tw_valid(s_tw_valid && tw_eq),
       .s_tw_ready(eq_tw_ready),
       .s_tw_eqn(tw_index[EQN_W-1:0]),
@@ -687,34 +645,24 @@ module bsr_cq #(
   );
 
   // flush hand-off, ranges and WQE reads
-  wire flush_ready;
-  wire local_valid;
-  wire range_ready;
-  wire rd_req_valid;
-
-  assign s_flush_ready = flush_ready && !port_quiet;
-  assign m_local_valid = local_valid && !port_quiet;
-  assign s_range_ready = range_ready && !port_quiet;
-  assign m_rd_req_valid = rd_req_valid && !port_quiet;
-
   bsr_cq_flushes u_flushes (
       .clk(clk),
-      .rst(rst_reg),
+      .rst(rst),
       .s_flush_valid(s_flush_valid),
-      .s_flush_ready(flush_ready),
+      .s_flush_ready(s_flush_ready),
       .s_flush_qpn(s_flush_qpn),
       .s_flush_sq_idx(s_flush_sq_idx),
       .sq_requests_empty(in_empty[0]),
-      .m_local_valid(local_valid),
+      .m_local_valid(m_local_valid),
       .m_local_ready(m_local_ready),
       .m_local_data(m_local_data),
       .s_range_valid(s_range_valid),
-      .s_range_ready(range_ready),
+      .s_range_ready(s_range_ready),
       .s_range_data(s_range_data),
       .s_rq_range_valid(range_take),
       .s_rq_range_ready(range_room),
       .s_rq_range_data(in_data),
-      .m_rd_req_valid(rd_req_valid),
+      .m_rd_req_valid(m_rd_req_valid),
       .m_rd_req_ready(m_rd_req_ready),
       .m_rd_req_addr(m_rd_req_addr),
       .m_rd_req_len(m_rd_req_len),
