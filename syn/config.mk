@@ -69,6 +69,11 @@ export BSR_HOLD_BUFFER_PERCENT = 60
 ifeq ($(BSR_UNIT),bsr_tx_encap)
 export BSR_HOLD_BUFFER_PERCENT = 100
 endif
+# The routed wires of the parser's RAM write paths took 27 ps of BC hold
+# from the repair's estimate, so its repair keeps a larger margin.
+ifeq ($(BSR_UNIT),bsr_rx_parse)
+export HOLD_SLACK_MARGIN = 40
+endif
 export POST_CTS_TCL = $(BSR_ROOT)/syn/pnr_hold.tcl
 
 # Reports
