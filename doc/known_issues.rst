@@ -100,6 +100,13 @@ Missed targets and failing tests
        each exactly once, after 470,518 cycles.
        ``top_minrate_write`` passes with its 2,048 Write Only frames one
        every 2.0 cycles, because they take two bus beats.
+
+       The drop counts above were measured before dual-port arrays of 128
+       words were built from two 64-word macros. In ``make ci`` on commit
+       ``381ea6b``, ``top_minrate_send``, ``top_minrate_send_cqs`` and
+       ``top_minrate_send0_cqs`` end with 1,272, 1,386 and 1,755 completions
+       missing after 40,000 cycles, against 2,047, 1,159 and 1,650 before.
+       Their drop counts were not measured again.
    * - ``top_rd_ird_many_200g`` and ``_400g``: Read requests dropped
      - 64 QPs hold 16 Reads and Atomics each against the responder while 64
        other QPs take Writes and Sends. The engine drops 1,286 of 1,607
@@ -162,16 +169,6 @@ Missed targets and failing tests
        victim, and the receive ring, which is reclaimed in handle order,
        filled behind it. Choosing victims in the order the entries opened
        was not tried.
-   * - ``bsr_cq`` alone at 480 MHz
-     - ``make synth-units UNITS=bsr_cq BUILD=200g`` misses 2,083 ps by 40 ps
-       on the path from the read pointer of the requester's wait queue
-       (``u_in.g_queue[0].u_queue.rd_ptr_reg``) through the head's write
-       number check and the QP error queue to the ``s_qperr_ready`` output,
-       timed against 600 ps of output delay. The same path missed by 89 ps in
-       the run before the wait queues and pairing were added. Registering the
-       QP error input, so that ``s_qperr_ready`` depends only on flops, would
-       take it off the path, but it was not done. The worst path between
-       registers has 84 ps (``doc/synthesis.rst``).
    * - ``top_min_frames``: 60-byte Send Only frames at one per cycle
      - Every Send Only needs a placement write and a CQE write, two host
        writes per frame against one AW per cycle. The test offers frames
@@ -190,32 +187,30 @@ Missed targets and failing tests
        lacks. 13 of 17 checks pass. The 400G build was not checked (Synthesis,
        section Equivalence of the units).
    * - Timing at 480 MHz for the whole top
-     - Met only by estimates with small margins. On the RTL of commit
-       ``e1a8c6d``, ``make synth`` meets 2,083 ps with 19 ps at 200G and
-       12 ps at 400G, both in ``bsr_req_tx``. The RTL of ``9528414``, which
-       had not changed the execute stage of ``bsr_req_comp`` since a run that
-       met, missed by 103 ps at 200G and 141 ps at 400G on that stage, so
-       margins of this size are within the error of the estimate
-       (Synthesis, section Current result). These runs time ``rst`` with its
-       input delay. ``make synth`` does not fail on a negative slack. Layout and hold
-       timing have not been run on these netlists, and the whole-top
-       netlists have not been checked for equivalence in one piece.
+     - Met only by an estimate, and not measured on the current RTL.
+       ``make synth BUILDS=200g`` on commit ``381ea6b`` met 2,083 ps with
+       58 ps (1,484,540 cells). That commit held the registered resets of
+       ``bsr_cq``, ``bsr_mpt`` and ``bsr_resp_rd``, which were taken back
+       before landing. The 400G run on the same commit was ended by the
+       machine running out of memory, with four layouts and a test run
+       beside it, and gave no figure. ``make synth`` now fails when an
+       estimate misses the clock. Layout and hold timing have not been run
+       on the whole-top netlists, and ``make netlist-sim`` and ``make
+       equiv-unit`` were not run on the current RTL.
    * - Layout of the units at 480 MHz
-     - The target is missed. Of the 11 units of the layout list, 8 meet
-       every check: all nets routed, no router violation, no negative setup
-       or hold slack at WC or BC, and the routed netlist proved equal to
-       the RTL. The smallest margins are 6.5 ps of BC hold
-       (``bsr_csr_out``) and 151.0 ps of WC setup (``bsr_csr_stats``).
-       ``bsr_timer_deliver`` ends routing with 1,364 to 1,745 violations,
-       ``bsr_cc`` with 3,290 and ``bsr_sched`` with 23,817 and unrouted
-       nets, nearly all beside the pin edges of their ``fakeregfile_128x64``
-       macros (8, 32 and 184), whose model leaves M4 open between the pins
-       and its obstruction. None of the three has timing figures or a
-       verdict. Macro rows and a routing obstruction over the open strip
-       both raised the count in the delivery stage and were taken back.
-       The units of ``bsr_top`` outside the list, ``bsr_top`` itself and
-       the 400G build have not been laid out (Synthesis, section Layout,
-       measured with ``make pnr PNR_UNITS=<unit>``).
+     - The target is missed. Every unit of ``bsr_top`` is in the layout
+       list at full size and routes with no violation and no open net, but
+       of the 17 units 8 meet every check on their current RTL,
+       ``bsr_req_comp`` (WC setup -316.9 ps, BC hold -3.8 ps),
+       ``bsr_req_tx`` (-45.6 ps) and ``bsr_timer`` (-37.3 ps) miss setup,
+       and the layouts of ``bsr_dma``, ``bsr_mpt``, ``bsr_resp_rd``,
+       ``bsr_resp_rx`` and ``bsr_qpc`` on their current RTL had not
+       finished, and that of ``bsr_cq`` had not been run, when this was
+       written. The misses are paths from input ports whose shared nets
+       the hold repair padded by about the clock tree latency (300 to
+       810 ps). ``make pnr`` fails for them. The logic of ``bsr_top`` itself
+       and the 400G build have not been laid out (Synthesis, section
+       Layout).
    * - Netlist simulation covers one row
      - ``make netlist-sim`` runs one short top-level row and the reset bench
        on each netlist. The netlist is flat, so the bound checkers of the

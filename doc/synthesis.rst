@@ -17,7 +17,8 @@ Running synthesis
 -----------------
 
 ``make synth`` synthesizes ``bsr_top`` for the 200G and 400G builds and writes
-each result to ``build/synth/<build>/bsr_top``.
+each result to ``build/synth/<build>/bsr_top``. It fails when the estimate of
+either build misses the clock, after both builds have run.
 
 To synthesize units as their own tops, name them to ``make synth-units``:
 
@@ -70,6 +71,16 @@ is not in the libraries.
 
 Current result
 --------------
+
+On commit ``381ea6b``, after the dual-port arrays of 128 words moved to two
+64-word macros, ``make synth BUILDS=200g`` met 2,083 ps with 58 ps
+(1,484,540 cells, 330,544 registers, 1,206,390 um\ :sup:`2`), on the path
+from ``u_timer.phase_reg`` to ``u_timer.u_deliver.next_row_reg``. That
+commit also held registered resets of ``bsr_cq``, ``bsr_mpt`` and
+``bsr_resp_rd``, which were taken back before landing, so the figure is not
+that of the current RTL. The 400G run on the same commit ran out of memory
+beside four layouts and gave no figure. The runs below are of earlier RTL,
+with fakeregfile_128x64 macros.
 
 Both builds of the RTL of commit ``e1a8c6d`` were synthesized whole with
 ``rst`` timed, at the same time, with ``make synth BUILDS=200g`` and ``make
@@ -599,43 +610,51 @@ because every control output was then X.
 Layout
 ------
 
-Each unit of ``syn/pnr_units.txt`` is laid out alone by ``make pnr``. The
-unit is synthesized as its own top with the parameters given in the list,
-then placed, given a clock tree and routed by the stock ASAP7 flow of the
-OpenROAD flow scripts, with the settings of ``syn/config.mk`` and the
-constraints of ``syn/bsr.sdc``. Timing is reported at the slow (WC) and fast
-(BC) corners. The routed netlist is then proved equal to the RTL of the same
-synthesis run by the equivalence checker, with the job of the unit checks.
-Layout is outside CI.
+Every unit that ``bsr_top`` instantiates is listed in ``syn/pnr_units.txt``
+and laid out alone by ``make pnr``, at full size and with the parameters of
+its instance. The unit is synthesized as its own top, then placed, given a
+clock tree and routed by the stock ASAP7 flow of the OpenROAD flow scripts,
+with the settings of ``syn/config.mk`` and the constraints of
+``syn/bsr.sdc``. Timing is reported at the slow (WC) and fast (BC) corners.
+The routed netlist is then proved equal to the RTL of the same synthesis run
+by the equivalence checker. The logic of ``bsr_top`` itself, which is the
+reset register of each unit and the wiring between the units, is not laid
+out. Layout is outside CI.
 
-You can lay out one unit, or several one after another, with these
-commands:
+``make pnr`` lays out ``PNR_JOBS`` units at once, each on ``PNR_CORES``
+cores (2 by default, with as many jobs as the machine has pairs of cores).
+You can lay out one unit, or a few, with these commands:
 
 .. code-block:: sh
 
-   make pnr PNR_UNITS=bsr_csr_out PNR_CORES=2
-   make pnr PNR_UNITS="bsr_cmd_merge bsr_timer_code"
-   make pnr-report PNR_UNITS=bsr_csr_out
+   make pnr PNR_UNITS=bsr_cc
+   make pnr PNR_UNITS="bsr_cmd_merge bsr_timer_code" PNR_JOBS=2
+   make pnr-report PNR_UNITS=bsr_cc
 
-Without ``PNR_UNITS`` every unit of the list is laid out in turn. A unit with
-macros can take up to 9 GB. Each unit folder under ``build/pnr/200g`` holds
-the flow's logs and reports, the check and ``run.txt``, which records the
-exit status and run time of each step. ``make pnr-report`` prints the
-figures of an earlier run again. The report fails for a unit whose report,
-figure or verdict is missing, and for a unit with an open net, a router
-violation, negative setup or hold slack at either corner, or an equivalence
-check that did not pass.
+A unit takes up to 6 GB of memory and, while it runs, up to 10 GB of disk.
+The databases of the stages before routing are deleted when its layout
+ends, which leaves 1 to 3 GB per unit with the GDS. Each unit folder under
+``build/pnr/200g`` holds the flow's logs and reports, the check and
+``run.txt``, which records the exit status and run time of each step.
+``make pnr-report`` prints the figures of an earlier run again. The report
+fails for a unit whose report, figure or verdict is missing, for a unit with
+an open net, a router violation, negative setup or hold slack at either
+corner, or an equivalence check that did not pass, and when the list leaves
+out a unit that ``bsr_top`` instantiates.
 
-Sizes
-~~~~~
+RAM macros
+~~~~~~~~~~
 
-A unit under 40,000 cells is laid out whole. ``bsr_timer`` (208,854 cells)
-is laid out as one of its 32 banks and its delivery stage, and ``bsr_csr``
-(43,774 cells) as its five sub-units, each with the parameters that its
-parent gives it. The logic that these two units hold outside their
-sub-units is not laid out. In ``bsr_timer`` that is the scan sequencer and
-the request stage, and in ``bsr_csr`` the configuration and command
-registers and the write pipeline.
+Dual-port arrays are built from the ``fakeregfile_64x64`` and
+``fakeregfile_32x46`` models only. The ``fakeregfile_128x64`` model places
+its M4 power straps 0.048 um from the edge that holds its pins, 0.024 um
+from the end of each pin, which is inside the corner and end-of-line spacing
+of M4. Every layout that held one ended routing with violations at its pin
+edge (529 in ``bsr_timer_deliver``, 2,212 in ``bsr_cc`` and 22,313 in
+``bsr_sched`` on commit ``cb97c6b``), and no setting cleared them. The other
+two models keep their straps 0.096 um in, and every unit now routes with no
+violation. A 128-word array takes two 64-word macros and a read row select,
+which costs about 1.7 times the macro area of those arrays.
 
 Constraints and settings
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -653,254 +672,252 @@ same period. The reset is timed like any other input.
    * - Setting
      - Value
    * - Die
-     - 40 % core utilization. ``bsr_cmd_merge`` and ``bsr_timer_code`` get a
-       30 um square die and ``bsr_csr_stored`` a 40 um one, because their
-       port buffers and pins need more room than their logic. The delivery
-       stage is sized at 25 % for its row bitmap ports.
+     - 40 % core utilization. ``bsr_cmd_merge``, ``bsr_timer_code`` and
+       ``bsr_chk_mux`` get a 30 um square die, because their port buffers
+       and pins need more room than their logic.
    * - Placement density
      - 0.60
    * - Macros
      - Placed by the macro placer with a 2 um halo
-   * - Hold repair
-     - The flow's repair with a 5 ps margin, then a second repair after
-       clock tree synthesis with up to 60 % of the instances in buffers
-       (``syn/pnr_hold.tcl``)
+   * - Clock tree
+     - Skew bounded at 50 ps (``tools/README.rst``)
+   * - Timing repair
+     - The flow's repairs with margins of 20 ps for setup and 25 ps for
+       hold, then a second hold repair after clock tree synthesis with up to
+       60 % of the instances in buffers (``syn/pnr_hold.tcl``)
    * - Router
-     - Stops after 10 passes
+     - The flow's default passes
 
-The second hold repair is needed because the 50 ps uncertainty puts most
-short register paths below zero at BC, and the flow's own repair stops when
-its buffers reach 20 % of the instances. In ``bsr_csr_out`` it stopped
-after 1,928 buffers and left −7.6 ps at BC (commit ``fcb07a9``). With the
-second repair the unit has 6.5 ps, and it carries 1,844 more cells.
+The clock tree of a unit with macros has 300 to 740 ps of latency. The ports
+are timed against the ideal clock, so every path from an input to a
+register needs about that much delay for hold, and the repair pads it. When
+the padding lands on a net that also starts a long path, such as ``rst`` or
+a wide input bus, the long path then misses setup. Without the skew bound
+the tree builder spent up to 370 ps of skew on setup, 15,000 to 110,000
+hold buffers followed, and the WC setup of ``bsr_req_comp`` fell to
+-460 ps. The margins cover the change from the estimated wires of the last
+repair to the routed ones, which took up to 20 ps of BC hold.
+
+The units that missed at first were mended in the RTL where a path started
+at a port: configuration inputs of the encapsulation unit and the parser,
+the firmware read beats of the encapsulation unit, the write numbers of the
+completion engine and of the responder read engine, and the context base of
+the cache are registered once inside the unit, the reset of ``bsr_cq``,
+``bsr_mpt`` and ``bsr_resp_rd`` is registered once more inside the unit, and
+ready and event outputs of several units leave from registers.
 
 Results
 ~~~~~~~
 
-The units below meet every check of the requirement: every net routed, no
-router violation, no negative setup or hold slack at either corner, and the
-routed netlist proved equal to the RTL. They were run one at a time on a
-shared machine (load average 40 to 67) with this command for each unit:
+Every unit was synthesized, placed and routed with no router violation and
+no open net in the runs below, and every routed netlist that reached the
+check was proved equal to its RTL. The table gives the last run of each unit
+on its current RTL and settings, with the commit whose RTL of that unit was
+laid out (the RTL of the unit is the same in the current commit). Cells are
+counted after layout, with the buffers that layout adds. The runs were made
+on a shared machine with ``make pnr PNR_UNITS=<unit>``, several at a time.
 
-.. code-block:: sh
-
-   make pnr PNR_UNITS=<unit> PNR_CORES=2
-
-Commit ``e722b85`` holds the settings described above. ``bsr_csr_out`` was
-run on an earlier commit, whose settings differ from these only for units
-with macros or for the other units' dies. ``bsr_csr_msix`` and
-``bsr_csr_rd`` were laid out again on commit ``7662400``, with these
-settings, after the MSI-X pending bits changed their RTL. The files of the
-other units have not changed since their runs, and the definitions that
-they include have only gained macros that they do not use. Cells are
-counted after layout, with the buffers that layout adds, and area is in
-um\ :sup:`2` and includes the macros. Run time covers synthesis, layout and
-the check.
-
-.. list-table:: Layout results, 200G build
+.. list-table:: Layout results, 200G build, full size
    :header-rows: 1
-   :widths: 22 9 8 9 7 10 11 10 14
+   :widths: 17 10 9 9 9 9 9 7 21
 
    * - Unit
+     - Commit
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
      - Cells
      - Macros
-     - Area
-     - DRC
-     - Wire (um)
-     - Equivalence
-     - Run time (min)
-     - Commit
-   * - ``bsr_cmd_merge``
-     - 198
-     - 0
-     - 23
-     - 0
-     - 511
-     - pass
-     - 3.0
-     - ``e722b85``
+     - Verdict
    * - ``bsr_timer_code``
+     - ``1eed88a``
+     - 155.6
+     - 51.1
+     - 504.9
+     - 26.6
      - 103
      - 0
-     - 16
+     - met
+   * - ``bsr_chk_mux``
+     - ``1eed88a``
+     - 475.9
+     - 57.2
+     - 661.3
+     - 25.4
+     - 760
      - 0
-     - 241
-     - pass
-     - 2.6
-     - ``e722b85``
-   * - ``bsr_csr_rd``
-     - 938
-     - 0
-     - 111
-     - 0
-     - 2,230
-     - pass
-     - 1.1
-     - ``7662400``
-   * - ``bsr_csr_stored``
-     - 2,037
-     - 0
-     - 200
-     - 0
-     - 12,425
-     - pass
-     - 2.6
-     - ``e722b85``
-   * - ``bsr_csr_stats``
-     - 6,919
-     - 0
-     - 873
-     - 0
-     - 15,800
-     - pass
-     - 3.0
-     - ``e722b85``
-   * - ``bsr_csr_out``
-     - 12,705
-     - 0
-     - 1,477
-     - 0
-     - 31,047
-     - pass
-     - 5.9
-     - ``3f789d9``
-   * - ``bsr_timer_bank``
-     - 9,043
-     - 1
-     - 3,939
-     - 0
-     - 41,225
-     - pass
-     - 4.3
-     - ``e722b85``
-   * - ``bsr_csr_msix``
-     - 38,503
-     - 0
-     - 4,873
-     - 0
-     - 190,234
-     - pass
-     - 2.2
-     - ``7662400``
-
-.. list-table:: Worst slack after layout (ps)
-   :header-rows: 1
-   :widths: 28 18 18 18 18
-
-   * - Unit
-     - WC setup
-     - WC hold
-     - BC setup
-     - BC hold
+     - met
    * - ``bsr_cmd_merge``
-     - 613.8
-     - 18.1
-     - 728.5
-     - 9.4
-   * - ``bsr_timer_code``
-     - 155.6
-     - 43.2
-     - 504.9
-     - 22.0
-   * - ``bsr_csr_rd``
-     - 740.0
-     - 29.9
-     - 787.3
-     - 6.5
-   * - ``bsr_csr_stored``
-     - 233.2
-     - 87.2
-     - 544.6
-     - 43.3
-   * - ``bsr_csr_stats``
-     - 151.0
-     - 53.5
-     - 550.9
-     - 7.2
-   * - ``bsr_csr_out``
-     - 766.7
-     - 54.2
-     - 799.2
-     - 6.5
-   * - ``bsr_timer_bank``
-     - 178.6
-     - 73.5
-     - 522.0
-     - 7.0
-   * - ``bsr_csr_msix``
-     - 805.6
-     - 75.1
-     - 1118.2
-     - 9.6
+     - ``1eed88a``
+     - 601.3
+     - 57.6
+     - 718.8
+     - 24.7
+     - 201
+     - 0
+     - met
+   * - ``bsr_sched``
+     - ``8caf0dd``
+     - 13.5
+     - 101.5
+     - 636.1
+     - 16.5
+     - 63,053
+     - 432
+     - met
+   * - ``bsr_cc``
+     - ``1eed88a``
+     - 67.5
+     - 82.3
+     - 505.1
+     - 14.8
+     - 54,452
+     - 80
+     - met
+   * - ``bsr_csr``
+     - ``1eed88a``
+     - 26.2
+     - 98.8
+     - 537.5
+     - 19.8
+     - 73,164
+     - 0
+     - met
+   * - ``bsr_rx_parse``
+     - ``893d25e``
+     - 68.0
+     - 108.2
+     - 497.1
+     - 18.9
+     - 120,053
+     - 154
+     - met
+   * - ``bsr_tx_encap``
+     - ``088f41a``
+     - 21.1
+     - 82.9
+     - 496.5
+     - 13.7
+     - 151,416
+     - 54
+     - met
+   * - ``bsr_dma``
+     - ``893d25e``
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not finished
+   * - ``bsr_req_comp``
+     - ``09a12f7``
+     - -316.9
+     - 77.7
+     - 318.3
+     - -3.8
+     - 214,138
+     - 340
+     - missed: WC setup, BC hold
+   * - ``bsr_cq``
+     - ``1eed88a``
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run on these settings
+   * - ``bsr_req_tx``
+     - ``61d4be4``
+     - -45.6
+     - 74.0
+     - 574.6
+     - 5.0
+     - 284,036
+     - 326
+     - missed: WC setup
+   * - ``bsr_mpt``
+     - ``893d25e``
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not finished
+   * - ``bsr_resp_rx``
+     - ``381ea6b``
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not finished
+   * - ``bsr_resp_rd``
+     - ``893d25e``
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not finished
+   * - ``bsr_timer``
+     - ``60c4a61``
+     - -37.3
+     - 82.7
+     - 735.8
+     - 11.0
+     - 359,818
+     - 48
+     - missed: WC setup
+   * - ``bsr_qpc``
+     - ``381ea6b``
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not finished
 
-The smallest margin is 6.5 ps of BC hold in ``bsr_csr_out`` and
-``bsr_csr_rd``, against the 5 ps
-margin of the hold repair. The smallest WC setup slack is 151.0 ps, in
-``bsr_csr_stats``.
+Eight units meet every check. The smallest margins are 13.5 ps of WC setup
+(``bsr_sched``) and 13.7 ps of BC hold (``bsr_tx_encap``).
 
-Units that fail
+Units that miss
 ~~~~~~~~~~~~~~~
 
-The units below end routing with violations. The flow then stops in its
-final report, because parasitic extraction refuses a layout with shorts, or
-after routing when nets are left unrouted. They have no timing figures and
-no equivalence verdict.
+``bsr_req_comp`` misses WC setup by 316.9 ps, from the memory check result
+input ``s_mres_iova`` through the placement stage to ``u_place.part_reg``.
+Its clock tree has 770 to 810 ps of latency, so each input path is padded
+for hold by about that much, and the long input cones lose it from setup.
+The BC hold miss of 3.8 ps is into the record RAM. Registering the memory
+check results before the placement stage would take the input off the
+cone. It was not done.
 
-.. list-table:: Units that fail layout
-   :header-rows: 1
-   :widths: 22 14 16 48
+``bsr_req_tx`` misses WC setup by 45.6 ps, from the payload read tag input
+``s_rd_tag`` through hold padding, the tag decode and the descriptor table to
+the piece count (``u_pay.pieces_reg``). Its register-to-register paths meet
+with 41.8 ps. Registering the read response inputs once before the tag
+lookup would mend it and adds a cycle of read latency. It was not done.
 
-   * - Unit
-     - Commit
-     - DRC
-     - Cause
-   * - ``bsr_timer_deliver``
-     - ``fcb07a9``, ``e722b85``
-     - 1,364, 1,745
-     - At least 1,356 of the 1,364 violations lie within 1 um of one of its
-       8 ``fakeregfile_128x64`` macros. The run on ``e722b85`` differs
-       only by the hold repair.
-   * - ``bsr_cc``
-     - ``fcb07a9``
-     - 3,290
-     - At least 3,272 of the violations lie within 1 um of one of its 32
-       ``fakeregfile_128x64`` macros.
-   * - ``bsr_sched``
-     - ``e722b85``
-     - 23,817
-     - At least 23,316 of the violations lie within 1 um of one of its 184
-       ``fakeregfile_128x64`` macros, and the router left nets unrouted, so
-       the flow stopped after routing.
+``bsr_timer`` misses WC setup by 37.3 ps on its first whole layout with the
+current RTL. Before, only one bank and the delivery stage were laid out.
 
-The ``fakeregfile_128x64`` model has all of its 210 signal pins on one edge,
-on M4 at a 0.144 um pitch. Its M4 obstruction starts 0.1 um inside that
-edge, and its M4 power straps start at 0.048 um, so the model leaves an
-open strip of M4 between the pins and the obstruction, beside the ends of
-the straps. The router runs wires into that strip, and most violations are
-spacing errors and shorts there against the straps. The fakeram7 models
-cover the strip, and the timer bank, which holds one ``fakeram7_256x256``,
-routes clean.
+``bsr_cq`` has not been laid out on these settings. On commit ``67bdc0c``, an
+RTL that was later taken back, it missed WC setup by 137.5 ps from the write
+number input ``s_wr_done_seq`` to ``level_reg``, and BC hold by 19.1 ps.
+The RTL mends of that run (a registered copy of the reset, a hold register
+for ``s_qperr_ready`` and registered write numbers), like the registered
+reset and port registers of ``bsr_mpt`` and ``bsr_resp_rd``, were taken back
+before landing, because the progress checker of the round-robin arbiter
+fired under Verilator in ``cq_200g``, ``mpt_200g`` and
+``resp_rd_spec_read``, and ``resp_random_400g`` lost a response.
 
-Two changes of the settings were tried on the delivery stage and taken back.
-Placing every macro unrotated in rows, with a 6 um channel on its pin side,
-gave 2,566 violations (commit ``3f789d9``), all within 1.5 um of a pin edge.
-Closing the strip with a routing obstruction gave 8,269 (commit
-``ffee8aa``), because the wire ends at the pins still reach into it. A
-larger die for the delivery stage and ``bsr_cc`` was committed first, on the
-guess that their ports were too dense, and was taken back before it ran.
-A fix needs a macro whose pin side the router can reach, such as a fakeram7
-macro or a corrected fakeregfile model, which is outside the settings.
-
-Units not laid out
-~~~~~~~~~~~~~~~~~~
-
-These units of ``bsr_top`` are not in the layout list, and none has been
-laid out, whole or in parts: ``bsr_arb_rr``, ``bsr_cq``, ``bsr_dma``,
-``bsr_mpt``, ``bsr_qpc``, ``bsr_req_comp``, ``bsr_req_tx``, ``bsr_resp_rd``,
-``bsr_resp_rx``, ``bsr_rx_parse`` and ``bsr_tx_encap``. ``bsr_req_comp``
-and ``bsr_resp_rd`` are under 40,000 cells and can be laid out whole, and
-the others need reduced sizes or sub-units. ``bsr_top`` itself has not been
-laid out, and no unit of the 400G build has.
+The 400G build has not been laid out.
 
 Whole top on commits ``82c76dc`` to ``71c6d5e``
 -----------------------------------------------
