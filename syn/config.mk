@@ -38,13 +38,6 @@ ifneq ($(filter $(BSR_UNIT),$(BSR_SMALL_UNITS)),)
 # need more room than a die sized by their logic.
 export DIE_AREA = 0 0 30 30
 export CORE_AREA = 2 2 28 28
-else ifeq ($(BSR_UNIT),bsr_csr_stored)
-# The table read ports need a 120 um die edge.
-export DIE_AREA = 0 0 40 40
-export CORE_AREA = 2 2 38 38
-else ifeq ($(BSR_UNIT),bsr_timer_deliver)
-# The row bitmap ports need a longer die edge than the logic does.
-export CORE_UTILIZATION = 25
 else ifeq ($(BSR_UNIT),bsr_resp_rx)
 # The macros with their halos take 57 % of a 40 % die and leave its rows 9 %
 # full, so a denser die only shortens the wires and the clock tree.
