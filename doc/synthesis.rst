@@ -810,7 +810,7 @@ on a shared machine with ``make pnr PNR_UNITS=<unit>``, several at a time.
      - -
      - -
      - -
-     - not finished
+     - stopped unfinished
    * - ``bsr_req_comp``
      - ``09a12f7``
      - -316.9
@@ -828,7 +828,7 @@ on a shared machine with ``make pnr PNR_UNITS=<unit>``, several at a time.
      - -
      - -
      - -
-     - not run on these settings
+     - stopped unfinished
    * - ``bsr_req_tx``
      - ``61d4be4``
      - -45.6
@@ -846,7 +846,7 @@ on a shared machine with ``make pnr PNR_UNITS=<unit>``, several at a time.
      - -
      - -
      - -
-     - not finished
+     - stopped unfinished
    * - ``bsr_resp_rx``
      - ``381ea6b``
      - -
@@ -864,7 +864,7 @@ on a shared machine with ``make pnr PNR_UNITS=<unit>``, several at a time.
      - -
      - -
      - -
-     - not finished
+     - stopped unfinished
    * - ``bsr_timer``
      - ``60c4a61``
      - -37.3
@@ -905,7 +905,27 @@ with 41.8 ps. Registering the read response inputs once before the tag
 lookup would mend it and adds a cycle of read latency. It was not done.
 
 ``bsr_timer`` misses WC setup by 37.3 ps on its first whole layout with the
-current RTL. Before, only one bank and the delivery stage were laid out.
+current RTL, from the ``tick`` input through the arm issue stage to the new
+scan mask register of each bank (``g_bank[*].scan_sup_reg``), a path that the
+early arm compare created. Building that mask from the registered entry
+valid bits and the appended tail entry would take the input off it. It was
+not done. Before, only one bank and the delivery stage were laid out.
+
+The layouts of ``bsr_dma``, ``bsr_mpt``, ``bsr_resp_rd`` and ``bsr_cq`` on
+their current RTL were started and stopped unfinished, so that the CI run
+had the machine, and those of ``bsr_qpc`` and ``bsr_resp_rx`` had not
+finished when this was written. Earlier runs of these units give their
+likely state. ``bsr_dma`` missed WC setup by 9.0 ps on commit ``6d41227``
+from ``rst`` into the request field enables of its read channel, which
+commit ``6190ff2`` takes off that path. ``bsr_mpt`` missed WC setup by
+17.4 ps on an RTL that was later taken back. ``bsr_qpc`` missed WC setup by
+176.2 ps and BC hold by 1.8 ps on commit ``732b987`` without the skew bound,
+and its check was undecided because synthesis had removed four macro columns
+of the park banks. Those columns are now gone from the RTL, and the context
+base, the completed write number and the event outputs are registered.
+``bsr_resp_rx`` reached clock tree synthesis with -997 ps of setup before
+repair and a tree of about 850 ps latency. ``bsr_resp_rd`` has never
+finished a layout.
 
 ``bsr_cq`` has not been laid out on these settings. On commit ``67bdc0c``, an
 RTL that was later taken back, it missed WC setup by 137.5 ps from the write
