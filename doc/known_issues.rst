@@ -203,10 +203,9 @@ Missed targets and failing tests
        of the 17 units 8 meet every check on their current RTL,
        ``bsr_req_comp`` (WC setup -316.9 ps, BC hold -3.8 ps),
        ``bsr_req_tx`` (-45.6 ps) and ``bsr_timer`` (-37.3 ps) miss setup,
-       the layouts of ``bsr_dma``, ``bsr_mpt``, ``bsr_resp_rd`` and
-       ``bsr_cq`` on their current RTL were stopped unfinished, and those of
-       ``bsr_resp_rx`` and ``bsr_qpc`` had not finished when this was
-       written. Of these, ``bsr_dma`` missed by 9.0 ps and ``bsr_qpc`` by
+       the layouts of ``bsr_dma``, ``bsr_mpt``, ``bsr_resp_rd``,
+       ``bsr_cq``, ``bsr_resp_rx`` and ``bsr_qpc`` on their current RTL
+       were stopped unfinished. Of these, ``bsr_dma`` missed by 9.0 ps and ``bsr_qpc`` by
        176.2 ps on earlier RTL, and ``bsr_resp_rd`` has never finished a
        layout. The misses are paths from input ports whose shared nets
        the hold repair padded by about the clock tree latency (300 to

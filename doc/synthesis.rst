@@ -855,7 +855,7 @@ on a shared machine with ``make pnr PNR_UNITS=<unit>``, several at a time.
      - -
      - -
      - -
-     - not finished
+     - stopped unfinished
    * - ``bsr_resp_rd``
      - ``893d25e``
      - -
@@ -882,7 +882,7 @@ on a shared machine with ``make pnr PNR_UNITS=<unit>``, several at a time.
      - -
      - -
      - -
-     - not finished
+     - stopped unfinished
 
 Eight units meet every check. The smallest margins are 13.5 ps of WC setup
 (``bsr_sched``) and 13.7 ps of BC hold (``bsr_tx_encap``).
@@ -911,10 +911,10 @@ early arm compare created. Building that mask from the registered entry
 valid bits and the appended tail entry would take the input off it. It was
 not done. Before, only one bank and the delivery stage were laid out.
 
-The layouts of ``bsr_dma``, ``bsr_mpt``, ``bsr_resp_rd`` and ``bsr_cq`` on
-their current RTL were started and stopped unfinished, so that the CI run
-had the machine, and those of ``bsr_qpc`` and ``bsr_resp_rx`` had not
-finished when this was written. Earlier runs of these units give their
+The layouts of ``bsr_dma``, ``bsr_mpt``, ``bsr_resp_rd``, ``bsr_cq``,
+``bsr_qpc`` and ``bsr_resp_rx`` on their current RTL were started and
+stopped unfinished, the last two in clock tree synthesis, so that the CI run
+had the machine. Earlier runs of these units give their
 likely state. ``bsr_dma`` missed WC setup by 9.0 ps on commit ``6d41227``
 from ``rst`` into the request field enables of its read channel, which
 commit ``6190ff2`` takes off that path. ``bsr_mpt`` missed WC setup by
