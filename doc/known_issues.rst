@@ -285,11 +285,15 @@ Missed targets and failing tests
        smaller set of rows, above the 75 minutes aimed at and inside the
        limit of two hours (:doc:`verification`, section Run time). The lane
        of the checks and coverage sets the length. The 2-core figure was not
-       measured. ``.ci/run`` on a clean clone of commit ``8ff250a`` with an
-       empty HOME passed in 24 minutes on the 8-core machine, with no other
-       job running for most of it: 637 test rows passed with 18 known
-       failures, 14 proofs, 42 mutants killed and 2 waived, and the 200G
-       coverage (96.8% of lines, 97.0% of branches, 12 of 12 cover points).
+       measured. ``.ci/run`` on a clean clone of commit ``893d25e`` with an
+       empty HOME ran for about 50 minutes on the 8-core machine beside
+       layouts and synthesis: lint, elaboration, 14 proofs, 42 mutants
+       killed and 2 waived, and 637 test rows passed with 18 known
+       failures, but the coverage lane failed because two files that the
+       exclusions took out whole now have points. Those two rows were
+       removed, and the coverage report of the same runs then passed
+       (96.9% of lines, 97.0% of branches, 12 of 12 cover points). The
+       whole ``.ci/run`` was not repeated after that change.
        The test rows have grown by about 150 since the estimate, so the
        2-core figure is likely above it.
    * - Completion-order proof of the requester is bounded
