@@ -187,16 +187,15 @@ Missed targets and failing tests
        lacks. 13 of 17 checks pass. The 400G build was not checked (Synthesis,
        section Equivalence of the units).
    * - Timing at 480 MHz for the whole top
-     - Met only by an estimate, and not measured on the current RTL.
-       ``make synth BUILDS=200g`` on commit ``381ea6b`` met 2,083 ps with
-       58 ps (1,484,540 cells). That commit held the registered resets of
-       ``bsr_cq``, ``bsr_mpt`` and ``bsr_resp_rd``, which were taken back
-       before landing. The 400G run on the same commit was ended by the
-       machine running out of memory, with four layouts and a test run
-       beside it, and gave no figure. ``make synth`` now fails when an
-       estimate misses the clock. Layout and hold timing have not been run
-       on the whole-top netlists, and ``make netlist-sim`` and ``make
-       equiv-unit`` were not run on the current RTL.
+     - Met only by estimates with small margins. ``make synth`` on commit
+       ``0d36c9b`` meets 2,083 ps with 27 ps at 200G, in the execute stage
+       of ``bsr_req_comp``, and 5 ps at 400G, from the SRQ write hit of
+       ``bsr_resp_rx`` to its context RAM (Synthesis, section Current
+       result). Margins of this size are within the error of the estimate.
+       ``make synth`` now fails when an estimate misses the clock. Layout
+       and hold timing have not been run on the whole-top netlists, and
+       ``make netlist-sim`` and ``make equiv-unit`` were not run on the
+       current RTL.
    * - Layout of the units at 480 MHz
      - The target is missed. Every unit of ``bsr_top`` is in the layout
        list at full size and routes with no violation and no open net, but

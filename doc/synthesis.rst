@@ -72,14 +72,21 @@ is not in the libraries.
 Current result
 --------------
 
-On commit ``381ea6b``, after the dual-port arrays of 128 words moved to two
-64-word macros, ``make synth BUILDS=200g`` met 2,083 ps with 58 ps
-(1,484,540 cells, 330,544 registers, 1,206,390 um\ :sup:`2`), on the path
-from ``u_timer.phase_reg`` to ``u_timer.u_deliver.next_row_reg``. That
-commit also held registered resets of ``bsr_cq``, ``bsr_mpt`` and
-``bsr_resp_rd``, which were taken back before landing, so the figure is not
-that of the current RTL. The 400G run on the same commit ran out of memory
-beside four layouts and gave no figure. The runs below are of earlier RTL,
+On commit ``0d36c9b``, after the dual-port arrays of 128 words moved to two
+64-word macros, ``make synth BUILDS=200g`` meets 2,083 ps with 27 ps
+(1,485,303 cells, 330,203 registers, 1,206,510 um\ :sup:`2`, 3,305 RAM
+macros: 58 fakeram7_2048x39, 74 fakeram7_256x256, 4 fakeram7_256x32, 910
+fakeregfile_32x46 and 2,259 fakeregfile_64x64), on the path from
+``u_req_comp.u_pipe.s2_slice_reg`` to ``s3_walk_rec_reg`` in the execute
+stage of ``bsr_req_comp``. It ran for 1,046 s beside a CI run. An earlier
+run on ``381ea6b``, whose RTL of ``bsr_cq``, ``bsr_mpt`` and ``bsr_resp_rd``
+was later taken back, met with 58 ps. ``make synth BUILDS=400g`` on
+``0d36c9b`` meets 2,083 ps with 5 ps (1,593,382 cells, 359,003 registers,
+1,333,440 um\ :sup:`2`), on the path from
+``u_resp_rx.u_pipe.srq_wr_hit_reg`` to the write data of the context RAM of
+``bsr_resp_rx``, in 704 s. Margins of this size are within the error of the
+estimate. ``make netlist-sim`` and ``make equiv-unit`` were not run on these
+netlists. The runs below are of earlier RTL,
 with fakeregfile_128x64 macros.
 
 Both builds of the RTL of commit ``e1a8c6d`` were synthesized whole with
